@@ -1,0 +1,422 @@
+Monzonite-PP interface specification
+====================================
+
+Monzonite-PP is the port packet processor of one port of an onboard cell
+switch. Packets arrive from the beam modems on the line interface, from the
+other switch ports as fabric cells, and from the application processor. Every
+packet is written whole into a chunked buffer in external DRAM while its first
+128 bytes are classified. Only descriptors are queued and scheduled, and output
+segmentation reads each packet back from DRAM when its descriptor is served.
+
+This document specifies what you see at the ports and in the registers. It is
+written so that you can build a reference model from it alone. The unit-level
+interfaces at the end are for designers of the units.
+
+Clock, reset and initialization
+-------------------------------
+
+Every port is synchronous to ``clk`` (80 MHz). ``rst_n`` is active low and
+asynchronous. It is deasserted inside the block through a synchronizer, so the
+block leaves reset two cycles after ``rst_n`` rises. The external DRAM
+controllers must be reset with ``rst_n``.
+
+After reset the block initializes. Every on-chip RAM is written with a valid
+zero word, which takes as many cycles as the deepest RAM bank (65,536 cycles at
+the default build). While the block is in reset or initializing:
+
+* every input port holds its ready low (``line_rx_tready``, ``proc_rx_tready``),
+* no fabric receive credit is returned and ``fab_link_up`` is low,
+* the DRAM masters issue nothing,
+* the AXI4-Lite port answers every access, from the first cycle after reset.
+  Register reads and writes complete normally. A table access through the
+  indirect window waits until initialization is done.
+
+``STATUS.INIT_DONE`` rises when initialization ends, and so does
+``fab_link_up``. The interrupt status bit ``INIT_DONE`` is set at the same time.
+
+A reset in mid-traffic abandons every packet in flight in the block. Packets
+that had not left the block are lost, and a packet that was leaving on the line
+or processor port is cut without its last beat. The other ports of the switch
+keep running across a reset of this one (see `Fabric flow control`_).
+
+Ports
+-----
+
+Line receive (AXI4-Stream slave, from the modems)
+
+=====================  =====  ======================================================
+Signal                 Width  Meaning
+=====================  =====  ======================================================
+``line_rx_tvalid``     1      Beat valid
+``line_rx_tready``     1      Beat accepted when both are high
+``line_rx_tdata``      256    Packet bytes, byte k of the beat in bits [8k+7:8k]
+``line_rx_tkeep``      32     Valid bytes, contiguous from byte 0, all ones except on the last beat
+``line_rx_tlast``      1      Last beat of the packet
+``line_rx_tid``        8      Interface (0 to 255)
+``line_rx_tuser``      1      Abort: the packet is dropped
+=====================  =====  ======================================================
+
+Beats of different interfaces may be interleaved beat by beat. The beats of
+one interface arrive in order. A packet is a raw IPv4 or IPv6 datagram, with
+no link-layer header.
+
+Line transmit (AXI4-Stream master, to the modems): ``line_tx_*`` with the
+same signals. ``line_tx_tid`` is the output interface. The block never
+interleaves packets on this port, so every packet leaves as consecutive beats.
+``line_tx_tuser`` is set on the last beat of a packet whose data suffered a DRAM
+read error or an uncorrectable memory error; the receiver must discard it.
+
+Processor receive and transmit (AXI4-Stream, 64 bits): ``proc_rx_*`` (slave)
+and ``proc_tx_*`` (master) with ``tvalid``, ``tready``, ``tdata`` (64),
+``tkeep`` (8), ``tlast`` and ``tuser``, and no ``tid``. Every packet in both
+directions begins with a 16-byte internal header (IH) and is followed by the
+IPv4 or IPv6 datagram.
+
+Fabric receive (cells from the switch)
+
+=====================  =====  ======================================================
+Signal                 Width  Meaning
+=====================  =====  ======================================================
+``fab_rx_valid``       1      Cell valid (no ready; flow control is by credits)
+``fab_rx_hdr``         64     Cell sideband header
+``fab_rx_data``        512    Cell payload, byte k in bits [8k+7:8k]
+``fab_rx_credit``      1      One receive credit returned to the fabric per cycle high
+=====================  =====  ======================================================
+
+Fabric transmit (cells to the switch)
+
+=========================  =====  ==================================================
+Signal                     Width  Meaning
+=========================  =====  ==================================================
+``fab_tx_valid``           1      Cell valid
+``fab_tx_hdr``             64     Cell sideband header
+``fab_tx_data``            512    Cell payload
+``fab_tx_credit_valid``    1      One transmit credit returned by the fabric
+``fab_tx_credit_dst``      5      Destination port the credit belongs to
+``fab_link_up``            1      Low during reset and initialization
+=========================  =====  ==================================================
+
+DRAM channels 0 and 1 (AXI4 masters, 512-bit data): ``mem0_*`` and ``mem1_*``
+with the AXI4 signals ``awid`` (5), ``awaddr`` (32), ``awlen``, ``awsize``,
+``awburst``, ``awvalid``, ``awready``, ``wdata`` (512), ``wstrb`` (64),
+``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``,
+``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arvalid``,
+``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid`` and
+``rready``. Bursts are INCR with a size of 64 bytes and never cross a 256-byte
+chunk. Writes use AWID 0 on both channels. Reads use up to 32 IDs per channel,
+and the DRAM controller may return different IDs out of order. A response of
+SLVERR or DECERR is an error (see `Errors`_).
+
+Control (AXI4-Lite slave, 32 bits): ``csr_awaddr`` (16), ``csr_awvalid``,
+``csr_awready``, ``csr_wdata``, ``csr_wstrb``, ``csr_wvalid``, ``csr_wready``,
+``csr_bresp``, ``csr_bvalid``, ``csr_bready``, ``csr_araddr`` (16),
+``csr_arvalid``, ``csr_arready``, ``csr_rdata``, ``csr_rresp``, ``csr_rvalid``,
+``csr_rready``. An access to an address that no register decodes completes with
+SLVERR. ``irq`` is a level interrupt, high while any enabled interrupt status
+bit is set.
+
+Packet formats
+--------------
+
+Internal header
+~~~~~~~~~~~~~~~
+
+Every buffered packet starts with a 16-byte internal header. Byte k of the IH
+holds bits [8k+7:8k] of the 128-bit word below.
+
+=========  =====  ==================  ==================================================
+Bits       Width  Field               Meaning
+=========  =====  ==================  ==================================================
+13:0       14     ``len``             Datagram length in bytes, without the IH
+15:14      2      ``src``             0 line, 1 fabric, 2 processor
+17:16      2      ``cmd``             0 classify as ingress, 1 classify as egress, 2 enqueue directly, 3 credit only
+22:18      5      ``in_port``         Fabric source port (fabric packets)
+30:23      8      ``in_if``           Line input interface
+35:31      5      ``out_port``        Fabric output port
+43:36      8      ``out_if``          Line output interface
+46:44      3      ``cls``             Class
+58:47      12     ``flow_hash``       Flow hash
+72:59      14     ``flow_id``         Flow identifier of an exact match
+88:73      16     ``qid``             Queue: kind in bits 88:87, index in bits 86:73
+112:89     24     ``timestamp``       Arrival cycle count, modulo 2^24
+117:113    5      ``flags``           Bit 113 multicast copy, 114 monitor copy, 115 reserved flow, 116 exception, 117 processor-directed
+121:118    4      ``credit_count``    Window credits returned by the processor
+127:122    6      ``credit_queue``    Processor queue the credits belong to
+=========  =====  ==================  ==================================================
+
+Queue kinds are 0 for a VOQ (index ``out_port * 8 + cls``), 1 for a reserved
+flow queue (index ``flow_id``), 2 for a best-effort queue (index
+``out_if * 4 + n``) and 3 for a processor queue (index 0 to 63).
+
+Reassembly writes the IH on arrival with ``len``, ``src``, ``cmd``,
+``in_port``, ``in_if`` and ``timestamp``, and with the remaining fields as the
+packet brought them (fabric and processor packets carry an IH) or zero (line
+packets). On the line, the IH is stripped. On the fabric and processor ports,
+output segmentation rebuilds it from the descriptor: ``len``, ``out_port``,
+``out_if``, ``cls``, ``flow_hash``, ``flow_id``, ``qid`` and ``flags`` come
+from the descriptor and its queue, ``src``, ``in_port``, ``in_if`` and
+``timestamp`` are kept, ``cmd`` is 1 (egress) on the fabric and unchanged to
+the processor, and the credit fields are zero.
+
+Fabric cells
+~~~~~~~~~~~~
+
+=========  =====  ============  ======================================================
+Bits       Width  Field         Meaning
+=========  =====  ============  ======================================================
+0          1      ``ctype``     0 data, 1 control
+5:1        5      ``dst``       Destination port
+10:6       5      ``src``       Source port
+13:11      3      ``cls``       Class
+21:14      8      ``seq``       Sequence number of the (source, destination, class) stream
+22         1      ``sop``       A packet starts in this cell
+24:23      2      ``sop_slot``  16-byte slot at which it starts
+25         1      ``err``       The data of a packet in this cell is bad
+63:26      38     reserved      Zero
+=========  =====  ============  ======================================================
+
+A packet on the fabric is its 16-byte IH followed by the datagram. The
+packets of one (destination, class) stream are packed back to back at 16-byte
+slots, and a cell holds at most one packet start. A packet therefore starts in
+the slot after the previous packet's last byte, or at slot 0 of the next cell
+when the current cell already holds a start. The receiver finds each packet's
+end from ``len`` in its IH. Bytes after a packet's end up to the next start or
+the end of the cell are padding and must be zero. A transmitter closes a cell
+with padding when it switches to another stream, or when the stream has no
+packet ready. Sequence numbers count the data cells of each stream, from 0
+after ``fab_link_up`` rises, modulo 256.
+
+A receiver treats a cell whose sequence number is not the expected one as a
+gap: it drops the packet in progress for that stream and resynchronizes at the
+next cell with ``sop``. It also treats a ``sop`` at a slot before the current
+packet's end as a gap: it drops the open packet and starts the new one there.
+A cell with ``err`` set drops the packet in progress and every packet that
+starts in it.
+
+Buffer layout in DRAM
+~~~~~~~~~~~~~~~~~~~~~
+
+The buffer has 65,536 chunks of 256 bytes. Chunk ``c`` lives on channel
+``c[0]`` at ``CHUNK_BASE + (c >> 1) * 256`` of that channel, where
+``CHUNK_BASE`` is a register of the memory port. A packet is its IH followed by
+the datagram, from byte 0 of its first chunk, and continues in the next chunk
+of its chain every 256 bytes. Each channel also holds a free-list ring of
+32,768 16-bit chunk numbers at ``RING_BASE``, read and written as 64-byte beats
+of 32 entries (entry k of a beat in bits [16k+15:16k]).
+
+Forwarding
+----------
+
+Line ingress
+~~~~~~~~~~~~
+
+A packet received on interface ``in_if`` is checked, then looked up by its
+destination address in the route table of its IP version. The route result
+gives the output port, output interface, an optional class and an action. The
+class is the route's class when it gives one, and otherwise comes from the
+DSCP map (``CLASS_MAP`` registers of the resolution unit, DSCP of IPv4 or the
+upper six bits of the IPv6 traffic class). A packet with no matching route is
+dropped or sent to processor queue 0, as ``NOROUTE_ACTION`` says. A forwarded
+packet is enqueued to the VOQ of (output port, class) and leaves as fabric
+cells to that port, with the rebuilt IH. The datagram itself is never
+modified.
+
+Fabric egress
+~~~~~~~~~~~~~
+
+A packet received from the fabric carries the IH written by the sending port.
+It is enqueued to best-effort queue ``flow_hash mod 4`` of its ``out_if`` and
+leaves on the line with ``line_tx_tid = out_if`` and the IH stripped. The flow
+hash is recomputed on arrival (see below).
+
+Processor packets
+~~~~~~~~~~~~~~~~~
+
+A packet from the processor carries an IH whose ``cmd`` says what to do:
+0 classifies it as if it had arrived on line interface ``in_if``, 1 classifies
+it as if it had arrived from the fabric for ``out_if``, 2 enqueues it to the
+queue named by ``qid``, and 3 applies only its credit fields and drops it.
+Packets sent to a processor queue leave on ``proc_tx`` with the rebuilt IH,
+whose ``qid`` names the processor queue.
+
+Flow hash
+~~~~~~~~~
+
+The flow hash is bits [11:0] of a CRC-32 (polynomial 0x04C11DB7, initial value
+0xFFFFFFFF, no reflection, no final inversion) over the flow key bytes in this
+order: source address, destination address, protocol (IPv4) or the upper-layer
+next header (IPv6), source port and destination port (two bytes each, zero
+unless the packet is TCP or UDP and not a non-first fragment). IPv4 addresses
+are 4 bytes and IPv6 addresses 16.
+
+Packet checks
+~~~~~~~~~~~~~
+
+Reassembly drops a packet and counts it by reason when:
+
+* ``tuser`` is set on any of its beats (abort),
+* it is longer than 9,216 bytes (over-length),
+* it is shorter than its IP header says (truncated) or longer (length mismatch),
+* the IP version is neither 4 nor 6, the IPv4 IHL is below 5, or the IPv4
+  header checksum is wrong (header error),
+* its context has seen no beat for ``TIMEOUT`` cycles while the packet is open
+  (time-out),
+* no chunk can be allocated for it (no buffer),
+* any of its DRAM writes returned an error (write error),
+* on the fabric, its stream had a sequence gap or an ``err`` cell (fabric error).
+
+Ordering
+~~~~~~~~
+
+Packets of one flow that are classified alike leave in arrival order. The
+order between packets of different input interfaces, fabric streams or
+queues is free.
+
+Fabric flow control
+-------------------
+
+Both directions use credits of one cell. On transmit, the block holds a credit
+counter per destination, which is zero while ``fab_link_up`` is low. The fabric
+returns credits on ``fab_tx_credit_valid``, at most one per cycle, and grants
+its initial credits toward every destination after ``fab_link_up`` rises. The
+block sends a cell only when its destination's counter is above zero. When a
+destination runs out of credit in the middle of a packet, the block leaves that
+packet at a cell boundary, keeps its position per (destination, class) stream,
+and serves other destinations. The packet resumes when that stream is next
+served with credit.
+
+On receive, the block has a receive FIFO of 32 cells. After ``fab_link_up``
+rises it returns 32 credits on ``fab_rx_credit``, one per cycle, and then one
+credit per cell drained from the FIFO. A cell that arrives while the FIFO is
+full is a protocol error: it is dropped and counted.
+
+Errors
+------
+
+A DRAM write error drops the packet that the write belonged to. A DRAM read
+error marks the packet bad as it leaves (``tuser`` on its last line or
+processor beat, ``err`` in its fabric cells). Every on-chip RAM carries SECDED.
+A correctable error is corrected and counted and is otherwise invisible. An
+uncorrectable error in a table lookup turns the lookup into an exception, which
+sends the packet to processor queue 0 or drops it as ``EXCEPTION_ACTION``
+says. An uncorrectable error in descriptor memory drops that packet, and one in
+a queue link drops the rest of that queue. Resources that became unreachable
+are counted as leaked and come back with the next reset.
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned addresses. Each unit owns a
+4 KiB block of the address map.
+
+=============  ========================================
+Address        Block
+=============  ========================================
+0x0000         Control, interrupts, table window, ECC
+0x1000         Reassembly
+0x2000         Buffer manager
+0x3000         Memory port
+0x4000         Route lookup
+0x5000         Exact match
+0x6000         General filter
+0x7000         Resolution and replication
+0x8000         Queue manager
+0x9000         Line scheduler
+0xA000         Fabric scheduler
+0xB000         Output segmentation
+0xC000         Statistics
+=============  ========================================
+
+The register tables of every block are generated from the register
+descriptions in ``doc/regs`` and are listed in the register reference.
+
+.. include:: registers.rst
+
+Table window
+~~~~~~~~~~~~
+
+Software reads and writes any table word through the indirect window of the
+control block. It writes the table identifier and word address, fills the data
+registers for a write, and starts the access. The status register shows the
+access busy until the owner of the table has carried it out. Table owners give
+their lookups priority, but grant the window one access in every eight cycles.
+A table word is at most 512 bits, held in 16 data registers with word 0 in
+bits [31:0].
+
+Requests that meet on one resource
+----------------------------------
+
+==========================================================  ==========================================================
+Meeting                                                     Outcome
+==========================================================  ==========================================================
+Enqueue and dequeue on one queue in the same cycle          Both take effect. A dequeue of an empty queue that is being enqueued returns nothing in that cycle.
+Scrub write-back and a functional write to one RAM word     The functional write wins and the write-back is dropped.
+Table write and a lookup of the same word                   The lookup returns the old or the new word, never a mix.
+Copy-count write and a release of the same packet           The count write is always carried out first.
+Two releases of one packet (copies) in the same cycle       Both are counted. The chain is freed after the last.
+Window access during initialization                          Waits until initialization is done.
+==========================================================  ==========================================================
+
+Unit interfaces
+---------------
+
+Units are connected by valid/ready handshakes that carry the structs of the
+package ``mzp_pkg``. A transfer happens in a cycle with valid and ready both
+high. Valid never depends on ready, and the payload is stable while valid is
+high and ready low. Units take their request and response structs as type
+parameters, with the package's types as defaults, and take the configuration
+struct ``mzp_cfg_t`` as the parameter ``CFG``.
+
+Common signals
+~~~~~~~~~~~~~~
+
+Every unit has ``clk``, ``rst_n`` (synchronized), ``run`` (high once
+initialization is done, after which the unit may accept traffic), ``ram_ctl``
+(``mzp_ram_ctl_t``, broadcast from the control block), ``ram_err``
+(``mzp_ram_err_t`` per RAM, collected by the control block), ``init_done``
+(all the unit's RAMs are initialized), ``csr_req``/``csr_rsp`` (register bus)
+and ``irq_evt`` (one-cycle event pulses, indexed by the package's ``IRQ_*``
+numbers). A table owner also has ``tbl_req_valid``, ``tbl_req_ready``,
+``tbl_req`` (``mzp_tbl_req_t``), ``tbl_rsp_valid`` and ``tbl_rsp``
+(``mzp_tbl_rsp_t``).
+
+Register bus. The control block presents ``csr_req`` with ``valid`` high for
+one cycle. The unit that decodes the address answers with ``csr_rsp.ack`` high
+for one cycle, one to sixteen cycles later, with ``rdata`` for a read and
+``err`` for an address it does not decode inside its block. Units ignore
+addresses outside their block and hold ``csr_rsp`` at zero. The control block
+ORs the responses.
+
+RAM wrappers. ``mzp_ram_sp`` and ``mzp_ram_tp`` hold every on-chip RAM. A read
+returns corrected data one cycle after its request, with ``rerr_corr`` and
+``rerr_uncorr``. The two-port wrapper returns the new word when a read meets a
+write to the same address. On ``ram_ctl.init_start`` each wrapper writes the
+zero word everywhere and then raises ``init_done``. On ``ram_ctl.scrub_tick``
+it reads one word in an idle cycle and writes back a corrected word in a later
+idle cycle, unless a functional write to that address came in between. An
+injection command (RAM identifier, address, one or two codeword bits) flips
+those bits of the stored word.
+
+Connections
+~~~~~~~~~~~
+
+=========================  ==========================  ======================  ===================================================
+From                       To                          Payload                 Rule
+=========================  ==========================  ======================  ===================================================
+Reassembly                 Buffer manager              ``mzp_alloc_req_t``     ``first`` picks the channel with more free chunks, otherwise the channel other than ``prev``'s, and links ``prev`` to the new chunk
+Buffer manager             Reassembly                  ``mzp_alloc_rsp_t``     In request order. ``ok`` low when the reserve forbids a first chunk
+Reassembly                 Memory port                 ``mzp_chunk_wr_t``      One 64-byte beat. Responses ``mzp_wr_rsp_t`` in request order per channel
+Buffer manager             Memory port                 ``mzp_ring_wr_t``       Spill beat. Responses in request order per channel
+Buffer manager             Memory port                 ``mzp_ring_rd_t``       Fill read. Data ``mzp_ring_data_t`` bypasses the reorder buffer, no ready
+Output segmentation        Memory port                 ``mzp_chunk_rd_t``      Per stream (``RD_LINE``, ``RD_FABRIC``, ``RD_PROC``). Accepted only with landing space. Data ``mzp_rd_data_t`` per stream in request order, with ready
+Reassembly                 Resolution                  ``mzp_hdr_rec_t``       Committed packets in commit order
+Resolution                 Route lookup                ``mzp_route_req_t``     Responses ``mzp_route_rsp_t`` in any order, by tag
+Resolution                 Buffer manager              ``mzp_count_wr_t``      Accepted into the count and release pipeline before the first copy is enqueued
+Resolution                 Queue manager               ``mzp_enq_t``           One per copy
+Queue manager              Line scheduler              ``mzp_qevent_t``        Flow, best-effort and processor queues, in the order the changes happened
+Queue manager              Fabric scheduler            ``mzp_qevent_t``        VOQs
+Schedulers                 Queue manager               ``mzp_deq_req_t``       Response ``mzp_deq_rsp_t`` in request order per scheduler
+Schedulers                 Output segmentation         ``mzp_seg_cmd_t``       Line, fabric and processor streams
+Sources of releases        Buffer manager              ``mzp_release_t``       Indexed by ``REL_*``. ``direct`` frees a chain that has no copy count
+Buffer manager             Queue manager               ``mzp_buf_status_t``    Free chunks per channel, for admission
+=========================  ==========================  ======================  ===================================================
