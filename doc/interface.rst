@@ -418,5 +418,6 @@ Queue manager              Fabric scheduler            ``mzp_qevent_t``        V
 Schedulers                 Queue manager               ``mzp_deq_req_t``       Response ``mzp_deq_rsp_t`` in request order per scheduler
 Schedulers                 Output segmentation         ``mzp_seg_cmd_t``       Line, fabric and processor streams
 Sources of releases        Buffer manager              ``mzp_release_t``       Indexed by ``REL_*``. ``direct`` frees a chain that has no copy count
+Output segmentation        Buffer manager              ``mzp_link_rd_t``       Link-table read of a chunk's successor. Responses ``mzp_link_rsp_t`` in request order, no ready, at least one per cycle
 Buffer manager             Queue manager               ``mzp_buf_status_t``    Free chunks per channel, for admission
 =========================  ==========================  ======================  ===================================================

@@ -259,6 +259,17 @@ package mzp_pkg;
     mzp_chunk_t head;
   } mzp_release_t;
 
+  // Link reads from output segmentation, answered in request order
+  typedef struct packed {
+    logic [1:0] stream;
+    mzp_chunk_t chunk;
+  } mzp_link_rd_t;
+
+  typedef struct packed {
+    logic [1:0] stream;
+    mzp_chunk_t next;
+  } mzp_link_rsp_t;
+
   typedef struct packed {
     logic [CHUNK_W:0] free_chan1;
     logic [CHUNK_W:0] free_chan0;
