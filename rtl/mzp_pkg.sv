@@ -387,6 +387,7 @@ package mzp_pkg;
 
   // Schedulers to output segmentation
   typedef struct packed {
+    logic resume;
     logic burst_last;
     mzp_desc_t desc;
     mzp_qid_t qid;
