@@ -290,6 +290,33 @@ rises it returns 32 credits on ``fab_rx_credit``, one per cycle, and then one
 credit per cell drained from the FIFO. A cell that arrives while the FIFO is
 full is a protocol error: it is dropped and counted.
 
+Rate exchange
+~~~~~~~~~~~~~
+
+The fabric scheduler and its rate allocator are not built yet. These rules
+bind their design. Every 256 cycles each port sends one control cell to every
+other port, ahead of data and under the same credits. The cell carries the
+period number, the sender's backlog and reserved rate toward the receiver for
+each class, the newest rate set from the receiver that the sender applies, and
+the rates that the sender, as an output, allocated to the receiver's VOQs
+toward it, with the newest set it has released.
+
+* An input applies a lower rate as soon as its cell arrives, and a higher rate
+  only once the output has released that set.
+* For each input, the output tracks the highest rate that the input may still
+  apply, over every set sent since the input's last echo. A set is released
+  only when, for every input, that highest rate is no larger than the input's
+  rate in the set. A set in which no rate fell is therefore not released while
+  an input that missed earlier sets still holds a higher rate.
+* An output that has had no report from an input for four periods marks its
+  rates to that input invalid, which starts the input's fallback. Four periods
+  later it counts that input at its base rate with no backlog, and releases
+  sets without its echo.
+* An input that has had no report from an output for four periods falls back
+  to the last base rate (its reservation share) that it received from that
+  output.
+* Allocated rates never sum past the output's capacity.
+
 Errors
 ------
 

@@ -1,0 +1,176 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it, and reviewed a second time later. Each row below is a fault that a
+reviewer showed with a concrete case, the fix that was made, and the test or
+run that covers it. A row whose covering test does not exist yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - The header path and queue manager were sized for 0.36 packets per
+       cycle. With 64-byte packets the line output is fed entirely from the
+       fabric at 19.5 Mpps, so the load is 0.49 per cycle, and one monitor or
+       multicast copy in 20 packets overran the capacity.
+     - Critical
+     - Dispatch, filter, merge and the queue manager take one packet per
+       cycle, with one enqueue and one dequeue every cycle. Exact match has
+       four entry banks and eight lookups in flight.
+     - Not written yet: top-level line-rate test at 64 bytes in both
+       directions with a monitor filter.
+   * - The SCFQ finish tag needs the length of a flow's new head packet, which
+       no dequeue result carried, so a flow alternating 9,216 and 64-byte
+       packets tagged every small packet too late.
+     - Critical
+     - The queue manager's link word carries the next packet's length and
+       chunk count, the queue state holds the head length, and scheduler
+       events carry the new head's length.
+     - Not written yet: line scheduler bench and a reserved-flow test with
+       mixed sizes.
+   * - The processor received the IH as reassembly wrote it, without queue,
+       flow or copy flags, so it could not replenish the window of the queue
+       that sent a packet, and the queue stalled after one window.
+     - Critical
+     - The processor stream rebuilds the IH from the descriptor, and the IH
+       has credit fields for replenishment.
+     - Not written yet: top-level processor window test.
+   * - The rate allocator shared its rounding remainder as excess when
+       reservations exceeded capacity. With C = 32,000 and 128 reservations
+       of 251 every rate should be 250, but one VOQ got 377.
+     - Critical
+     - Past capacity there is no excess and each rate is
+       floor(R x C / sum(R)). Otherwise the excess is the exact integer
+       C - sum(R). Reciprocals carry at least 40 bits.
+     - Not written yet: rate allocator test against the double-precision
+       computation.
+   * - One multiplier and a one-bit-per-cycle divider needed about 300 cycles
+       per period at 16 ports and 570 at 32, against 256.
+     - Major
+     - One product per VOQ per period from a snapshot, a divider that retires
+       two bits per cycle, and multipliers sized from the port count.
+     - Not written yet: rate allocator test at 16 and 32 ports.
+   * - A lost or late control cell let an input keep an old high rate while
+       another took its new high rate, offering up to 1.83 C to one output.
+     - Major
+     - Rate sets carry period numbers, inputs echo the set they apply,
+       increases wait for the output to release the set, and a set is
+       released only after every input whose rate fell has echoed it. The
+       second review tightened this rule (below).
+     - Not written yet: Murphi model of the rate exchange and a top-level
+       test that drops control cells.
+   * - A reset of one port while the fabric ran lost credits toward an idle
+       destination for good, let the fabric count twice the receive FIFO's
+       depth, and a half-written AXI burst misaligned later DRAM writes.
+     - Critical
+     - A link-up output makes the fabric drop the receive credits it held and
+       grant transmit credits again. The DRAM controllers are reset with the
+       block. Peers resynchronize on the sequence gap.
+     - Not written yet: top-level reset in mid-traffic with the fabric model
+       running.
+   * - DRAM write errors counted as completions. A failed spill let a later
+       fill read stale pointers and hand chunks out twice, and a failed packet
+       write still committed.
+     - Critical
+     - Write responses are matched through a tag FIFO. A spill keeps its
+       pointers until OKAY, retries, then leaks and marks the ring beat bad.
+       A failed fill is discarded and leaked. A packet with a failed write is
+       dropped at commit.
+     - Buffer manager bench and the buffer manager's protocol model.
+       Top-level test not written yet.
+   * - An uncorrectable descriptor word lost the length and chunk count
+       needed to undo the queue's accounting, leaving a phantom backlog.
+     - Major
+     - Length and chunk count sit in the separately protected link word, and
+       the queue state keeps packet, byte and chunk totals.
+     - Queue manager bench with errors injected in descriptor and link
+       memory.
+   * - Strict channel alternation by packet put every packet of one interface
+       on one channel, so a congested output could take a whole channel while
+       admission still saw half the buffer free.
+     - Major
+     - A packet starts on the channel with more free chunks, and admission
+       keeps a reserve per channel.
+     - Buffer manager bench, two interleaved interfaces of single-chunk
+       packets with one congested output.
+   * - IPv6 walks to /128 prefixes take 31 dependent accesses, so two cycles
+       per step gave one lookup per 7.75 cycles against 6.4.
+     - Critical
+     - Level k sits in bank k mod 6, walks advance in a fixed rotation at one
+       level per cycle, with SECDED off the address loop.
+     - Route lookup bench at line rate with /128-heavy tables.
+   * - Node banks of 6 x 16K words could not hold 16K IPv4 /32 and 4K IPv6
+       /128 host routes.
+     - Critical
+     - Node banks of 6 x 40K words.
+     - Route lookup bench with the disjoint worst case and the clustered
+       host routes.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A 9,216-byte packet to a port that is then reset runs out of credit
+       after a few cells. The single fabric stream waited on it, so every
+       other destination stopped for at least the reset's initialization.
+     - Critical
+     - Segmentation leaves the packet at a cell boundary, keeps its position
+       per (destination, class) stream and serves other VOQs. The fabric
+       scheduler resumes the parked VOQ once its destination has credit.
+     - Output segmentation bench, a destination whose credit stops
+       mid-packet.
+   * - Packet round robin between interfaces gave a saturated interface of
+       64-byte packets one packet per round beside 250 interfaces of
+       9,216-byte packets, 36% short of its reservation over 200,000 cycles.
+     - Critical
+     - The line is shared between eligible interfaces by deficit round robin
+       in bytes, with quanta set in proportion to the shaper rates.
+     - Line scheduler bench with the 250-interface case.
+   * - An input in reset never echoes a rate set, so no set is released and
+       other inputs never raise their rates while the output stays
+       overloaded.
+     - Major
+     - Rule in the specification: after four silent periods the output marks
+       its rates to that input invalid, which starts the input's fallback,
+       and four periods later counts it at its base rate with no backlog and
+       releases sets without its echo.
+     - Not built yet: the rate exchange's Murphi model and top-level test.
+   * - With rate sets 1 to 3 and lost cells to one input, a set whose rates
+       did not fall was released at once, so another input rose while the
+       silent input still applied its old high rate (1.6 C in all).
+     - Critical
+     - Rule in the specification: for each input, the output tracks the
+       highest rate the input may still apply over all sets since its last
+       echo, and releases a set only when none of these exceeds that input's
+       rate in the set.
+     - Not built yet: the rate exchange's Murphi model and top-level test.
+   * - A port reset in mid-packet restarts its sequence at 0. If the peer
+       happened to expect 0, no gap was seen and the next packet was spliced
+       onto the old one.
+     - Major
+     - A start of packet at a slot before the open packet's end is a gap: the
+       open packet is dropped and the new one starts there.
+     - Reassembly bench, a restarted stream whose first sequence number
+       matches.
+   * - A walk whose best match lies above its last node read its result from
+       the bank after that node, one full rotation later, so IPv6 fell to one
+       lookup per 6.9 cycles with the update slots.
+     - Major
+     - Results sit in a memory of their own, read after the walk leaves the
+       rotation.
+     - Route lookup bench, the /122 and /127 case at line rate.
