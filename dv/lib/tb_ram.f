@@ -1,0 +1,1 @@
+dv/lib/tb_ram.sv

@@ -1,0 +1,192 @@
+// Single-port RAM with SECDED
+
+module mzp_ram_sp #(
+    parameter int unsigned DATA_W = 32,
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned RAM_ID = 0,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               req,
+    input  logic                               we,
+    input  logic                  [    AW-1:0] addr,
+    input  logic                  [DATA_W-1:0] wdata,
+    output logic                               rvalid,
+    output logic                  [DATA_W-1:0] rdata,
+    output logic                               rerr_corr,
+    output logic                               rerr_uncorr,
+    input  mzp_pkg::mzp_ram_ctl_t              ctl,
+    output mzp_pkg::mzp_ram_err_t              err,
+    output logic                               init_done
+);
+
+  import mzp_pkg::*;
+  import mzp_sram_pkg::*;
+
+  localparam int unsigned CHECK_W = mzp_ecc_bits(DATA_W);
+  localparam int unsigned CODE_W = DATA_W + CHECK_W;
+  localparam mzp_sram_shape_t SHAPE = pick_1p(DEPTH, CODE_W);
+  localparam int unsigned INIT_DEPTH = (use_flops(
+      DEPTH, CODE_W
+  ) || DEPTH < SHAPE.depth) ? DEPTH : SHAPE.depth;
+
+  logic init_active;
+  logic [AW-1:0] init_addr;
+  logic func_rd;
+  logic func_wr;
+  logic maint_rd;
+  logic [AW-1:0] maint_rd_addr;
+  logic maint_wr;
+  logic [AW-1:0] maint_wr_addr;
+  logic maint_wr_encode;
+  logic [DATA_W-1:0] maint_wr_data;
+  logic [CODE_W-1:0] maint_wr_code;
+  logic scrub_check;
+  logic [AW-1:0] scrub_check_addr;
+
+  logic [DATA_W-1:0] enc_data;
+  logic [CODE_W-1:0] enc_code;
+  logic mem_en;
+  logic mem_we;
+  logic [AW-1:0] mem_addr;
+  logic [CODE_W-1:0] mem_wdata;
+  logic [CODE_W-1:0] mem_rdata;
+  logic [DATA_W-1:0] dec_data;
+  logic dec_corr;
+  logic dec_uncorr;
+
+  logic rd_q;
+  logic [AW-1:0] rd_addr_q;
+
+  // Functional accesses wait for initialization
+  assign func_rd = req && !we && !init_active;
+  assign func_wr = req && we && !init_active;
+
+  mzp_ram_maint #(
+      .DATA_W     (DATA_W),
+      .DEPTH      (DEPTH),
+      .RAM_ID     (RAM_ID),
+      .SINGLE_PORT(1'b1),
+      .INIT_DEPTH (INIT_DEPTH)
+  ) u_maint (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl             (ctl),
+      .init_active     (init_active),
+      .init_done       (init_done),
+      .init_addr       (init_addr),
+      .func_rd         (func_rd),
+      .func_rd_addr    (addr),
+      .func_wr         (func_wr),
+      .func_wr_addr    (addr),
+      .maint_rd        (maint_rd),
+      .maint_rd_addr   (maint_rd_addr),
+      .maint_wr        (maint_wr),
+      .maint_wr_addr   (maint_wr_addr),
+      .maint_wr_encode (maint_wr_encode),
+      .maint_wr_data   (maint_wr_data),
+      .maint_wr_code   (maint_wr_code),
+      .rd_code         (mem_rdata),
+      .rd_data         (dec_data),
+      .rd_corr         (dec_corr),
+      .scrub_check     (scrub_check),
+      .scrub_check_addr(scrub_check_addr)
+  );
+
+  // Encode functional or scrub write data
+  assign enc_data = func_wr ? wdata : maint_wr_data;
+
+  mzp_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data(enc_data),
+      .code(enc_code)
+  );
+
+  // Pick the access of this cycle
+  always_comb begin
+    mem_en = 1'b0;
+    mem_we = 1'b0;
+    mem_addr = addr;
+    mem_wdata = enc_code;
+    if (init_active) begin
+      mem_en = 1'b1;
+      mem_we = 1'b1;
+      mem_addr = init_addr;
+      mem_wdata = '0;
+    end else if (func_rd || func_wr) begin
+      mem_en = 1'b1;
+      mem_we = func_wr;
+    end else if (maint_wr) begin
+      mem_en = 1'b1;
+      mem_we = 1'b1;
+      mem_addr = maint_wr_addr;
+      mem_wdata = maint_wr_encode ? enc_code : maint_wr_code;
+    end else if (maint_rd) begin
+      mem_en   = 1'b1;
+      mem_addr = maint_rd_addr;
+    end
+  end
+
+  mzp_ram_sp_store #(
+      .WIDTH(CODE_W),
+      .DEPTH(DEPTH)
+  ) u_store (
+      .clk     (clk),
+      .en      (mem_en),
+      .we      (mem_we),
+      .all_rows(init_active),
+      .addr    (mem_addr),
+      .wdata   (mem_wdata),
+      .rdata   (mem_rdata)
+  );
+
+  mzp_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec (
+      .code  (mem_rdata),
+      .data  (dec_data),
+      .corr  (dec_corr),
+      .uncorr(dec_uncorr)
+  );
+
+  // Track the functional read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_q      <= 1'b0;
+      rd_addr_q <= '0;
+    end else begin
+      rd_q <= func_rd;
+      if (func_rd) rd_addr_q <= addr;
+    end
+  end
+
+  assign rvalid = rd_q;
+  assign rdata = dec_data;
+  assign rerr_corr = rd_q && dec_corr;
+  assign rerr_uncorr = rd_q && dec_uncorr;
+
+  // Report errors of functional and scrub reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err <= '0;
+    end else begin
+      err.valid  <= (rd_q || scrub_check) && (dec_corr || dec_uncorr);
+      err.uncorr <= dec_uncorr;
+      err.addr   <= 24'(rd_q ? rd_addr_q : scrub_check_addr);
+    end
+  end
+
+  // Assertions
+  a_no_access_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !req)
+  else $error("mzp_ram_sp %0d: access during initialization", RAM_ID);
+  a_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) req |-> (32'(addr) < DEPTH));
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req, ctl}));
+  a_read_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_q && scrub_check));
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/mzp_pkg.sv
