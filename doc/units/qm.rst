@@ -1,0 +1,238 @@
+Queue manager
+=============
+
+The queue manager (``mzp_qm``) keeps every buffered packet as a descriptor in
+a linked-list queue. It admits or discards each copy that resolution hands
+over, serves the dequeue requests of the line and fabric schedulers, and tells
+the schedulers when a queue changes between empty and non-empty. It carries
+out one enqueue and one dequeue in every cycle, also when both work on the
+same queue.
+
+Storage
+-------
+
+Each descriptor (``mzp_desc_t``) is stored in the descriptor RAM. A separate
+link RAM holds, for every descriptor, the number of the next descriptor in the
+queue together with that packet's length and chunk count, each RAM under its
+own SECDED code. The queue state keeps the head's length and chunk count and
+the queue's packet, byte and chunk totals, so a dequeue needs only one link
+read to return the new head's length.
+
+Free descriptors are handed out from a fresh-descriptor counter after reset and
+from a free-list RAM afterwards. Which descriptor number a packet gets is not
+specified.
+
+Queue numbers
+-------------
+
+Every queue has a flat number, used as the address of its configuration word
+in the table window. With ``P`` fabric ports, ``F`` flows and ``I``
+interfaces:
+
+==========================  ========================================  ==================
+Queue kind                  Flat number                               Count
+==========================  ========================================  ==================
+VOQ                         ``index`` (``out_port * 8 + cls``)        ``P * 8``
+Reserved flow               ``P * 8 + index``                         ``F``
+Best effort                 ``P * 8 + F + index`` (``out_if * 4 + n``)  ``I * 4``
+Processor                   ``P * 8 + F + I * 4 + index``              ``CFG.num_proc_queues``
+==========================  ========================================  ==================
+
+The default build has 5,312 queues and the SMALL build 1,184.
+
+Ports
+-----
+
+Besides the common signals and the table window, the unit has these ports.
+
+=====================  =========  ======================  =======================================================
+Port                   Direction  Payload                 Rule
+=====================  =========  ======================  =======================================================
+``buf_status``         in         ``mzp_buf_status_t``    Free chunks per channel, sampled when an arrival is accepted
+``enq_*``              in         ``mzp_enq_t``           valid/ready, one arrival per cycle
+``line_deq_*``         in         ``mzp_deq_req_t``       valid/ready, flow, best-effort and processor queues
+``fab_deq_*``          in         ``mzp_deq_req_t``       valid/ready, VOQs
+``line_rsp_*``         out        ``mzp_deq_rsp_t``       valid only, no ready, in request order
+``fab_rsp_*``          out        ``mzp_deq_rsp_t``       valid only, no ready, in request order
+``line_evt_*``         out        ``mzp_qevent_t``        valid/ready, events of flow, best-effort and processor queues
+``fab_evt_*``          out        ``mzp_qevent_t``        valid/ready, events of VOQs
+``rel_*``              out        ``mzp_release_t``       valid/ready, to the buffer manager as source ``REL_QM``
+=====================  =========  ======================  =======================================================
+
+Every input ready is low until ``run`` is high and the unit's RAMs are
+initialized. ``ram_err`` has six entries, one per RAM identifier from
+``RAM_ID_BASE``: descriptors (+0), links (+1), free list (+2), enqueue-side
+queue state (+3), dequeue-side queue state (+4) and best-effort interface
+counts (+5). The queue state and interface counts are held in two or three
+copies that share one identifier, so an injection command changes every copy
+of that word.
+
+Slots and order
+---------------
+
+The unit works in slots. In every cycle it accepts at most one dequeue and at
+most one enqueue or table access, and carries them out in this order: the
+dequeue first, then the enqueue. The results are exactly those of carrying out
+the slots one after the other in acceptance order. The dequeue slot is given
+to a pending push-out drop first (see below), and otherwise alternates between
+the two schedulers when both request. The enqueue slot goes to the table
+window after an access has waited seven accepted arrivals, and whenever no
+arrival is offered.
+
+A dequeue response is presented exactly four cycles after its request was
+accepted. It has no ready, so a scheduler must always accept it. The response
+carries the requested ``qid`` and:
+
+==============================  ========  =====  ===================  ==========================
+Case                            ``desc`` ``err``  ``next_valid``       ``next_len``, ``next_nchunks``
+==============================  ========  =====  ===================  ==========================
+Packet returned                 stored    0      1 if another packet  new head's, else 0
+                                                  remains
+Queue was empty                 0         1      0                    0
+Head descriptor uncorrectable   0         1      as above             as above
+Link word uncorrectable         stored    0      0                    0
+==============================  ========  =====  ===================  ==========================
+
+A scheduler must send nothing for a response with ``err`` set, and accounts
+with ``next_len`` of the response, never with an older event.
+
+Events
+------
+
+An event with ``nonempty`` set, and the new head's ``head_len`` and
+``head_nchunks``, is sent when an arrival is admitted into an empty queue. An
+event with ``nonempty`` clear is sent when a queue becomes empty other than by
+a scheduler's dequeue, which happens when a push-out drop takes its last
+packet or when a bad link word flushes it (also when the flush happened in a
+scheduler's dequeue). Events go to the line or fabric port by queue kind and
+keep the order of the slots that caused them, the dequeue's event ahead of the
+enqueue's within a slot. The events of a slot are presented no earlier than
+one cycle after that slot's dequeue response, so you never see a queue become
+non-empty before the response that emptied it.
+
+Admission
+---------
+
+An arrival is checked in this order, and the first failing check discards it:
+
+#. The queue holds fewer packets than its packet limit (a limit of 0 means no
+   limit).
+#. The queue's admission class holds fewer chunks than ``CLASS_LIMITn``.
+#. More descriptors are free than ``DESC_RESERVE``. A descriptor returned by
+   the dequeue of the same slot counts as free.
+#. Both channels have at least ``CHUNK_RESERVEn`` free chunks in
+   ``buf_status`` in the cycle the arrival is accepted.
+
+A discarded arrival is released at once with ``direct`` clear, its head chunk
+and chunk count, and is counted under its reason. Occupancies are those after
+every earlier slot and after the same slot's dequeue. Change a queue's
+admission class only while the queue is empty, because a dequeue subtracts its
+chunks from the class the queue has at that time.
+
+Best-effort push-out
+--------------------
+
+Each interface has a drop queue, one of its four best-effort queues, which is
+queue 0 after reset. When a best-effort arrival is admitted and its
+interface's best-effort occupancy (the chunks in its four queues before the
+arrival) is at least ``BE_LIMIT``, the unit chooses a queue to drop from:
+
+#. If the drop queue holds no more chunks than any of the four, the longest
+   queue (the lowest number on a tie) becomes the drop queue.
+#. Otherwise the drop queue stays.
+
+The drop itself takes the dequeue slot four cycles after the arrival was
+accepted, and both dequeue readies are low in that cycle. It removes the head
+of the drop queue as it is then. The dropped packet is released with
+``direct`` clear and counted in ``PUSHOUT_COUNT``. If the queue has already
+become empty, nothing is dropped. Note that the arrivals and dequeues of the
+three slots in between are carried out before the drop.
+
+Requests that meet
+------------------
+
+=====================================================  ==============================================================
+Meeting                                                Outcome
+=====================================================  ==============================================================
+Dequeue and enqueue of one queue in one slot           The dequeue acts first. An empty queue returns an ``err`` response and the arrival then makes it non-empty with an event.
+Back-to-back dequeues of one queue                     Each returns the next packet, one per cycle.
+Dequeue of the last packet and an arrival in one slot  The response has ``next_valid`` clear, and a non-empty event follows.
+Push-out drop and a scheduler dequeue                  The drop has the slot, the scheduler's request waits.
+Table write of a queue word and an arrival             The access takes the enqueue slot, so each arrival sees the old or the new word.
+=====================================================  ==============================================================
+
+Uncorrectable errors
+--------------------
+
+A bad descriptor word found at a dequeue or a drop loses that packet. The
+response (for a scheduler) has ``err`` set, the packet's chunks (as the queue
+state holds them) are counted as leaked, its descriptor returns to the free
+list, and ``DESC_ERR_COUNT`` counts it. A drop releases nothing in this case.
+
+A bad link word found at a dequeue or a drop of a packet that is not the last
+one in its queue flushes the queue. The head packet itself is returned or
+dropped normally, and every packet that remains after the slot's enqueue has
+been carried out (including an arrival of the same slot to that queue) is
+counted as leaked, with its descriptor and chunks. An empty event is sent, and
+``LINK_ERR_COUNT`` counts the flush. Both errors raise ``IRQ_QM_ERR``.
+Discards and push-out drops raise ``IRQ_QM_DROP``.
+
+At every cycle the free, queued and leaked descriptors add up to the build's
+descriptor count (``FREE_DESC``, ``QUEUED_DESC`` and ``LEAKED_DESC``). An
+uncorrectable word in the queue state or the interface counts is reported
+through ``ram_err`` only, and the state of that queue is undefined until the
+next reset.
+
+Queue configuration table
+-------------------------
+
+The queue manager owns table ``TBL_QM_QCFG``. The word address is the flat
+queue number. A write sets the configuration fields of word 0 and ignores the
+rest, and its response carries zero data. A read returns the configuration
+and the queue's occupancy after every earlier slot:
+
+==========  ============  ======  ===========================================
+Bits        Field         Access  Meaning
+==========  ============  ======  ===========================================
+16:0        ``limit``     RW      Packet limit, 0 for none
+26:24       ``aclass``    RW      Admission class
+48:32       ``packets``   RO      Packets queued
+80:64       ``chunks``    RO      Chunks queued
+125:96      ``bytes``     RO      Bytes queued (datagram lengths)
+==========  ============  ======  ===========================================
+
+Every field is zero after initialization. An access with another table
+identifier or an address past the last queue completes with ``err``.
+
+Throughput
+----------
+
+An enqueue and a dequeue are accepted in every cycle unless a push-out drop
+takes the dequeue slot, the table window takes the enqueue slot, or one of the
+event and release FIFOs (16 entries each) holds more than four entries. The
+sustained test measured 1.000 enqueues and 1.000 dequeues per cycle.
+
+Verification
+------------
+
+The testbench in ``dv/qm`` drives both schedulers, resolution and the table
+window, and checks every response, event, release and table answer against a
+slot-level reference model written from this document. It learns where each
+admitted descriptor was stored from the descriptor RAM's write port, which the
+specification leaves free, so that it can inject errors into the words of a
+chosen packet. Injections are made while requests are held for a few cycles.
+
+============  =================================================================
+Test          What it covers
+============  =================================================================
+random        Mixed queue kinds, random rates, back-pressure on events and releases
+samequeue     One queue enqueued and dequeued every cycle, emptying queues, back-to-back dequeues
+limits        Packet limit, class chunk limit, chunk reserves, descriptor reserve and exhaustion, table reads
+pushout       Push-out with the drop-queue hysteresis on one and two interfaces
+errors        Correctable and uncorrectable errors in descriptor and link words under traffic, also under push-out
+sustained     One enqueue and one dequeue per cycle, measured
+reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
+============  =================================================================
+
+Each test runs at the SMALL build on seeds 1 and 2 in both simulators, and
+``random`` also runs at the default build.

@@ -1,0 +1,363 @@
+// Reference model of the queue manager
+
+package mzp_qm_model_pkg;
+
+  import mzp_pkg::*;
+
+  localparam int SLOT_NONE = 0;
+  localparam int SLOT_LINE = 1;
+  localparam int SLOT_FAB = 2;
+  localparam int SLOT_ENQ = 1;
+  localparam int SLOT_TBL = 2;
+
+  // Drop slot follows the arrival by this many cycles
+  localparam int PUSHOUT_DELAY = 4;
+
+  localparam int C_ENQ = 0;
+  localparam int C_DEQ = 1;
+  localparam int C_DEQ_EMPTY = 2;
+  localparam int C_DROP_QLIMIT = 3;
+  localparam int C_DROP_CLASS = 4;
+  localparam int C_DROP_DESC = 5;
+  localparam int C_DROP_CHUNK = 6;
+  localparam int C_PUSHOUT = 7;
+  localparam int C_DESC_ERR = 8;
+  localparam int C_LINK_ERR = 9;
+  localparam int C_LEAK_DESC = 10;
+  localparam int C_LEAK_CHUNK = 11;
+  localparam int NUM_CNT = 12;
+
+  class qm_pkt;
+    mzp_desc_t desc;
+    int idx = -1;
+    bit desc_bad;
+    bit link_bad;
+  endclass
+
+  class qm_model;
+    int num_q, flow_base, be_base, proc_base, num_desc, num_if;
+    qm_pkt qs[][$];
+    int qlimit[];
+    int qclass[];
+    int drop_idx[];
+    int class_occ[8];
+    int class_limit[8];
+    int be_limit;
+    int desc_reserve;
+    int queued;
+    int leaked;
+    int drop_at[longint];
+    longint cnt[NUM_CNT];
+    mzp_deq_rsp_t exp_rsp[2][$];
+    mzp_qevent_t exp_evt[2][$];
+    mzp_release_t exp_rel[$];
+    mzp_tbl_rsp_t exp_tbl[$];
+    qm_pkt await_idx[$];
+    qm_pkt by_idx[int];
+    int errors;
+
+    function new(mzp_cfg_t cfg);
+      num_if = cfg.num_if;
+      flow_base = cfg.num_fab_ports * 8;
+      be_base = flow_base + cfg.num_flows;
+      proc_base = be_base + cfg.num_if * 4;
+      num_q = proc_base + cfg.num_proc_queues;
+      num_desc = cfg.num_desc;
+      qs = new[num_q];
+      qlimit = new[num_q];
+      qclass = new[num_q];
+      drop_idx = new[num_if];
+      reset();
+    endfunction
+
+    // Return to the state after reset and initialization
+    function void reset();
+      foreach (qs[q]) begin
+        qs[q].delete();
+        qlimit[q] = 0;
+        qclass[q] = 0;
+      end
+      foreach (drop_idx[i]) drop_idx[i] = 0;
+      foreach (class_occ[c]) begin
+        class_occ[c]   = 0;
+        class_limit[c] = 'h1FFFF;
+      end
+      be_limit = 'h1FFFF;
+      desc_reserve = 0;
+      queued = 0;
+      leaked = 0;
+      drop_at.delete();
+      foreach (cnt[i]) cnt[i] = 0;
+      exp_rsp[0].delete();
+      exp_rsp[1].delete();
+      exp_evt[0].delete();
+      exp_evt[1].delete();
+      exp_rel.delete();
+      exp_tbl.delete();
+      await_idx.delete();
+      by_idx.delete();
+    endfunction
+
+    function int flat(mzp_qid_t qid);
+      case (qid.kind)
+        QK_VOQ:  return int'(qid.index);
+        QK_FLOW: return flow_base + int'(qid.index);
+        QK_BE:   return be_base + int'(qid.index);
+        default: return proc_base + int'(qid.index);
+      endcase
+    endfunction
+
+    function mzp_qid_t qid_of(int q);
+      mzp_qid_t qid;
+      if (q < flow_base) qid = '{kind: QK_VOQ, index: QIDX_W'(q)};
+      else if (q < be_base) qid = '{kind: QK_FLOW, index: QIDX_W'(q - flow_base)};
+      else if (q < proc_base) qid = '{kind: QK_BE, index: QIDX_W'(q - be_base)};
+      else qid = '{kind: QK_PROC, index: QIDX_W'(q - proc_base)};
+      return qid;
+    endfunction
+
+    function int port_of(mzp_qid_t qid);
+      return (qid.kind == QK_VOQ) ? 1 : 0;
+    endfunction
+
+    function int chunks_of(int q);
+      int sum = 0;
+      for (int i = 0; i < qs[q].size(); i++) sum += qs[q][i].desc.nchunks;
+      return sum;
+    endfunction
+
+    function int bytes_of(int q);
+      int sum = 0;
+      for (int i = 0; i < qs[q].size(); i++) sum += qs[q][i].desc.len;
+      return sum;
+    endfunction
+
+    function int free_desc();
+      return num_desc - queued - leaked;
+    endfunction
+
+    function mzp_release_t release_of(mzp_desc_t desc);
+      return '{direct: 1'b0, nchunks: desc.nchunks, head: desc.head};
+    endfunction
+
+    // Take the head of a queue for a scheduler (port 0 or 1) or a drop (port -1)
+    function bit dequeue(int q, int port, ref bit has_evt, ref mzp_qevent_t evt);
+      qm_pkt p;
+      mzp_deq_rsp_t rsp;
+      bit flush;
+      mzp_qid_t qid;
+      qid = qid_of(q);
+      rsp = '0;
+      rsp.qid = qid;
+      has_evt = 0;
+      flush = 0;
+      if (qs[q].size() == 0) begin
+        rsp.err = 1'b1;
+        if (port >= 0) begin
+          exp_rsp[port].push_back(rsp);
+          cnt[C_DEQ_EMPTY]++;
+        end
+        return 0;
+      end
+      p = qs[q].pop_front();
+      queued--;
+      class_occ[qclass[q]] -= p.desc.nchunks;
+      flush = p.link_bad && (qs[q].size() != 0);
+      if (p.desc_bad) begin
+        cnt[C_DESC_ERR]++;
+        cnt[C_LEAK_CHUNK] += p.desc.nchunks;
+        rsp.err = 1'b1;
+      end else begin
+        rsp.desc = p.desc;
+      end
+      if (qs[q].size() != 0 && !flush) begin
+        rsp.next_valid = 1'b1;
+        rsp.next_len = qs[q][0].desc.len;
+        rsp.next_nchunks = qs[q][0].desc.nchunks;
+      end
+      if (port >= 0) begin
+        exp_rsp[port].push_back(rsp);
+        if (!p.desc_bad) cnt[C_DEQ]++;
+      end else begin
+        cnt[C_PUSHOUT]++;
+        if (!p.desc_bad) exp_rel.push_back(release_of(p.desc));
+      end
+      if (flush || (port < 0 && qs[q].size() == 0)) begin
+        has_evt = 1;
+        evt = '{head_nchunks: '0, head_len: '0, nonempty: 1'b0, qid: qid};
+      end
+      return flush;
+    endfunction
+
+    // Empty the rest of a queue whose link word was bad
+    function void flush_queue(int q);
+      int n;
+      n = qs[q].size();
+      cnt[C_LINK_ERR]++;
+      cnt[C_LEAK_DESC] += n;
+      leaked += n;
+      queued -= n;
+      for (int i = 0; i < qs[q].size(); i++) begin
+        cnt[C_LEAK_CHUNK] += qs[q][i].desc.nchunks;
+        class_occ[qclass[q]] -= qs[q][i].desc.nchunks;
+      end
+      qs[q].delete();
+    endfunction
+
+    // Admit or discard one arrival
+    function void enqueue(longint cycle, mzp_enq_t enq, bit chunk_ok, ref bit has_evt,
+                          ref mzp_qevent_t evt);
+      int q, cls;
+      qm_pkt p;
+      q = flat(enq.qid);
+      cls = qclass[q];
+      has_evt = 0;
+      if (qlimit[q] != 0 && qs[q].size() >= qlimit[q]) begin
+        cnt[C_DROP_QLIMIT]++;
+        exp_rel.push_back(release_of(enq.desc));
+        return;
+      end
+      if (class_occ[cls] >= class_limit[cls]) begin
+        cnt[C_DROP_CLASS]++;
+        exp_rel.push_back(release_of(enq.desc));
+        return;
+      end
+      if (free_desc() <= desc_reserve) begin
+        cnt[C_DROP_DESC]++;
+        exp_rel.push_back(release_of(enq.desc));
+        return;
+      end
+      if (!chunk_ok) begin
+        cnt[C_DROP_CHUNK]++;
+        exp_rel.push_back(release_of(enq.desc));
+        return;
+      end
+
+      // Push out from the interface's drop queue
+      if (enq.qid.kind == QK_BE) begin
+        int ifc, lens[4], total, cur, longest;
+        bit shortest;
+        ifc   = int'(enq.qid.index) / 4;
+        total = 0;
+        for (int k = 0; k < 4; k++) begin
+          lens[k] = chunks_of(be_base + ifc * 4 + k);
+          total += lens[k];
+        end
+        if (total >= be_limit) begin
+          cur = drop_idx[ifc];
+          shortest = 1;
+          for (int k = 0; k < 4; k++) if (lens[cur] > lens[k]) shortest = 0;
+          longest = 0;
+          for (int k = 1; k < 4; k++) if (lens[k] > lens[longest]) longest = k;
+          if (shortest) cur = longest;
+          drop_idx[ifc] = cur;
+          drop_at[cycle+PUSHOUT_DELAY] = be_base + ifc * 4 + cur;
+        end
+      end
+
+      p = new();
+      p.desc = enq.desc;
+      if (qs[q].size() == 0) begin
+        has_evt = 1;
+        evt = '{
+            head_nchunks: enq.desc.nchunks,
+            head_len: enq.desc.len,
+            nonempty: 1'b1,
+            qid: enq.qid
+        };
+      end
+      qs[q].push_back(p);
+      await_idx.push_back(p);
+      queued++;
+      class_occ[cls] += enq.desc.nchunks;
+      cnt[C_ENQ]++;
+    endfunction
+
+    // Carry out one table access
+    function void table_access(mzp_tbl_req_t req);
+      mzp_tbl_rsp_t rsp;
+      int q;
+      rsp = '0;
+      q   = int'(req.addr);
+      if (req.table_id != TBL_QM_QCFG || q >= num_q) begin
+        rsp.err = 1'b1;
+      end else if (req.we) begin
+        qlimit[q] = int'(req.wdata[16:0]);
+        qclass[q] = int'(req.wdata[26:24]);
+      end else begin
+        rsp.rdata[16:0]   = 17'(qlimit[q]);
+        rsp.rdata[26:24]  = 3'(qclass[q]);
+        rsp.rdata[48:32]  = 17'(qs[q].size());
+        rsp.rdata[80:64]  = 17'(chunks_of(q));
+        rsp.rdata[125:96] = 30'(bytes_of(q));
+      end
+      exp_tbl.push_back(rsp);
+    endfunction
+
+    // One cycle: the dequeue slot, then the enqueue slot
+    function void step(longint cycle, int d_kind, mzp_qid_t d_qid, int e_kind, mzp_enq_t enq,
+                       bit chunk_ok, mzp_tbl_req_t tbl);
+      bit flush, d_has, e_has;
+      int flush_q;
+      mzp_qevent_t d_evt, e_evt;
+      flush   = 0;
+      d_has   = 0;
+      e_has   = 0;
+      flush_q = -1;
+      if (drop_at.exists(cycle)) begin
+        if (d_kind != SLOT_NONE) begin
+          $error("model: a scheduler dequeue was accepted in the push-out slot of cycle %0d",
+                 cycle);
+          errors++;
+        end
+        flush_q = drop_at[cycle];
+        flush   = dequeue(flush_q, -1, d_has, d_evt);
+        drop_at.delete(cycle);
+      end else if (d_kind != SLOT_NONE) begin
+        flush_q = flat(d_qid);
+        flush   = dequeue(flush_q, d_kind - 1, d_has, d_evt);
+      end
+      if (e_kind == SLOT_ENQ) enqueue(cycle, enq, chunk_ok, e_has, e_evt);
+      if (e_kind == SLOT_TBL) table_access(tbl);
+
+      // A bad link takes the rest of the queue, the same slot's arrival included
+      if (flush) flush_queue(flush_q);
+      if (d_has) exp_evt[port_of(d_evt.qid)].push_back(d_evt);
+      if (e_has) exp_evt[port_of(e_evt.qid)].push_back(e_evt);
+    endfunction
+
+    // Record where an admitted descriptor was stored
+    function void stored(int idx, mzp_desc_t desc);
+      qm_pkt p;
+      if (await_idx.size() == 0) begin
+        $error("model: descriptor stored at %0d with no admitted packet", idx);
+        errors++;
+        return;
+      end
+      p = await_idx.pop_front();
+      if (p.desc != desc) begin
+        $error("model: descriptor stored at %0d differs from the admitted one", idx);
+        errors++;
+      end
+      p.idx = idx;
+      p.desc_bad = 0;
+      p.link_bad = 0;
+      by_idx[idx] = p;
+    endfunction
+
+    // Mark a stored word bad, if it still belongs to a queued packet
+    function void mark_bad(int idx, bit link);
+      if (!by_idx.exists(idx)) return;
+      if (link) by_idx[idx].link_bad = 1;
+      else by_idx[idx].desc_bad = 1;
+    endfunction
+
+    function int total_queued();
+      int n = 0;
+      foreach (qs[q]) n += qs[q].size();
+      return n;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,806 @@
+// Queue manager testbench
+
+module tb_qm #(
+    parameter int unsigned BUILD = mzp_pkg::MZP_BUILD_SMALL
+);
+
+  import mzp_pkg::*;
+  import mzp_qm_model_pkg::*;
+
+  localparam mzp_cfg_t CFG = mzp_cfg_preset(BUILD);
+  localparam int NUM_RAMS = 6;
+  localparam int RAM_DESC = RAMID_QM_BASE + 0;
+  localparam int RAM_LINK = RAMID_QM_BASE + 1;
+  localparam int DESC_DATA_W = $bits(mzp_desc_t);
+  localparam int LINK_DATA_W = 36;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic run = 1'b0;
+  mzp_ram_ctl_t ram_ctl = '0;
+  mzp_ram_err_t [NUM_RAMS-1:0] ram_err;
+  logic init_done;
+  mzp_csr_req_t csr_req = '0;
+  mzp_csr_rsp_t csr_rsp;
+  logic [NUM_IRQ-1:0] irq_evt;
+  logic tbl_req_valid = 1'b0;
+  logic tbl_req_ready;
+  mzp_tbl_req_t tbl_req = '0;
+  logic tbl_rsp_valid;
+  mzp_tbl_rsp_t tbl_rsp;
+  mzp_buf_status_t buf_status;
+  logic enq_valid = 1'b0;
+  logic enq_ready;
+  mzp_enq_t enq = '0;
+  logic line_deq_valid = 1'b0, fab_deq_valid = 1'b0;
+  logic line_deq_ready, fab_deq_ready;
+  mzp_deq_req_t line_deq = '0, fab_deq = '0;
+  logic line_rsp_valid, fab_rsp_valid;
+  mzp_deq_rsp_t line_rsp, fab_rsp;
+  logic line_evt_valid, fab_evt_valid;
+  logic line_evt_ready = 1'b1, fab_evt_ready = 1'b1;
+  mzp_qevent_t line_evt, fab_evt;
+  logic rel_valid;
+  logic rel_ready = 1'b1;
+  mzp_release_t rel;
+
+  mzp_qm #(
+      .CFG(CFG)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err),
+      .init_done     (init_done),
+      .csr_req       (csr_req),
+      .csr_rsp       (csr_rsp),
+      .irq_evt       (irq_evt),
+      .tbl_req_valid (tbl_req_valid),
+      .tbl_req_ready (tbl_req_ready),
+      .tbl_req       (tbl_req),
+      .tbl_rsp_valid (tbl_rsp_valid),
+      .tbl_rsp       (tbl_rsp),
+      .buf_status    (buf_status),
+      .enq_valid     (enq_valid),
+      .enq_ready     (enq_ready),
+      .enq           (enq),
+      .line_deq_valid(line_deq_valid),
+      .line_deq_ready(line_deq_ready),
+      .line_deq      (line_deq),
+      .line_rsp_valid(line_rsp_valid),
+      .line_rsp      (line_rsp),
+      .line_evt_valid(line_evt_valid),
+      .line_evt_ready(line_evt_ready),
+      .line_evt      (line_evt),
+      .fab_deq_valid (fab_deq_valid),
+      .fab_deq_ready (fab_deq_ready),
+      .fab_deq       (fab_deq),
+      .fab_rsp_valid (fab_rsp_valid),
+      .fab_rsp       (fab_rsp),
+      .fab_evt_valid (fab_evt_valid),
+      .fab_evt_ready (fab_evt_ready),
+      .fab_evt       (fab_evt),
+      .rel_valid     (rel_valid),
+      .rel_ready     (rel_ready),
+      .rel           (rel)
+  );
+
+  always #5 clk = ~clk;
+
+  qm_model model;
+  string test_name;
+  longint cycle = 0;
+  int fails = 0;
+  int checks = 0;
+
+  // Traffic settings of the running phase
+  int enq_rate = 0;
+  int line_rate = 0;
+  int fab_rate = 0;
+  int evt_ready_rate = 100;
+  int rel_ready_rate = 100;
+  int max_len = MAX_PKT_BYTES;
+  int hit_rate = 90;
+  mzp_qid_t enq_set[$];
+  mzp_qid_t line_set[$];
+  mzp_qid_t fab_set[$];
+  int chunk_free0 = 30000;
+  int chunk_free1 = 30000;
+  int chunk_reserve0 = 0;
+  int chunk_reserve1 = 0;
+  int serial = 0;
+
+  // Handshake bookkeeping
+  bit enq_fired, line_fired, fab_fired, tbl_fired;
+  longint enq_accepts = 0;
+  longint deq_accepts = 0;
+  longint drop_slots = 0;
+  longint busy_cycles = 0;
+  int corr_reports = 0;
+  int uncorr_reports = 0;
+  int qm_err_irqs = 0;
+
+  assign buf_status = '{free_chan1: 17'(chunk_free1), free_chan0: 17'(chunk_free0)};
+
+  function automatic void fail(string msg);
+    fails++;
+    $error("%s", msg);
+  endfunction
+
+  // Build one random descriptor with a serial number in its flow fields
+  function automatic mzp_desc_t make_desc();
+    mzp_desc_t d;
+    int len;
+    d = '0;
+    len = 40 + ($urandom % (max_len - 39));
+    d.len = LEN_W'(len);
+    d.nchunks = NCHUNK_W'((len + IH_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES);
+    d.head = CHUNK_W'($urandom);
+    d.flow_id = FLOW_W'(serial);
+    d.flow_hash = HASH_W'(serial >> FLOW_W);
+    d.cls = CLASS_W'($urandom);
+    d.out_if = IF_W'($urandom);
+    d.out_port = PORT_W'($urandom);
+    d.flags = 5'($urandom);
+    serial++;
+    return d;
+  endfunction
+
+  // Pick a queue, usually one the model holds packets in
+  function automatic mzp_qid_t pick(ref mzp_qid_t set[$]);
+    mzp_qid_t busy[$];
+    foreach (set[i]) if (model.qs[model.flat(set[i])].size() != 0) busy.push_back(set[i]);
+    if (busy.size() != 0 && ($urandom % 100) < hit_rate) return busy[$urandom%busy.size()];
+    return set[$urandom%set.size()];
+  endfunction
+
+  // Drive requests between edges
+  always @(negedge clk) begin
+    if (enq_fired || !enq_valid) begin
+      enq_valid = 1'b0;
+      if (run && enq_set.size() != 0 && ($urandom % 100) < enq_rate) begin
+        enq.qid   = enq_set[$urandom%enq_set.size()];
+        enq.desc  = make_desc();
+        enq_valid = 1'b1;
+      end
+    end
+    if (line_fired || !line_deq_valid) begin
+      line_deq_valid = 1'b0;
+      if (run && line_set.size() != 0 && ($urandom % 100) < line_rate) begin
+        line_deq.qid   = pick(line_set);
+        line_deq_valid = 1'b1;
+      end
+    end
+    if (fab_fired || !fab_deq_valid) begin
+      fab_deq_valid = 1'b0;
+      if (run && fab_set.size() != 0 && ($urandom % 100) < fab_rate) begin
+        fab_deq.qid   = pick(fab_set);
+        fab_deq_valid = 1'b1;
+      end
+    end
+    line_evt_ready = ($urandom % 100) < evt_ready_rate;
+    fab_evt_ready = ($urandom % 100) < evt_ready_rate;
+    rel_ready = ($urandom % 100) < rel_ready_rate;
+    enq_fired = 0;
+    line_fired = 0;
+    fab_fired = 0;
+    tbl_fired = 0;
+  end
+
+  // Monitor the slots and feed the model
+  always @(posedge clk) begin
+    int d_kind, e_kind;
+    mzp_qid_t d_qid;
+    bit chunk_ok;
+    if (rst_n) begin
+      cycle++;
+      d_kind = SLOT_NONE;
+      d_qid  = '0;
+      e_kind = SLOT_NONE;
+      if (line_deq_valid && line_deq_ready) begin
+        d_kind = SLOT_LINE;
+        d_qid = line_deq.qid;
+        line_fired = 1;
+      end
+      if (fab_deq_valid && fab_deq_ready) begin
+        if (d_kind != SLOT_NONE) fail("two dequeues accepted in one cycle");
+        d_kind = SLOT_FAB;
+        d_qid = fab_deq.qid;
+        fab_fired = 1;
+      end
+      if (enq_valid && enq_ready) begin
+        e_kind = SLOT_ENQ;
+        enq_fired = 1;
+        enq_accepts++;
+      end
+      if (tbl_req_valid && tbl_req_ready) begin
+        if (e_kind != SLOT_NONE) fail("enqueue and table access accepted in one cycle");
+        e_kind = SLOT_TBL;
+        tbl_fired = 1;
+      end
+      if (d_kind != SLOT_NONE) deq_accepts++;
+      if (model.drop_at.exists(cycle)) drop_slots++;
+      if (enq_valid && (line_deq_valid || fab_deq_valid)) busy_cycles++;
+      chunk_ok = (chunk_free0 >= chunk_reserve0) && (chunk_free1 >= chunk_reserve1);
+      model.step(cycle, d_kind, d_qid, e_kind, enq, chunk_ok, tbl_req);
+      check_outputs();
+    end
+  end
+
+
+  // Learn where each admitted descriptor was placed
+  always @(posedge clk) begin
+    if (rst_n && dut.u_pipe.u_desc.wr_en) begin
+      model.stored(int'(dut.u_pipe.u_desc.wr_addr), dut.u_pipe.u_desc.wr_data);
+    end
+    if (rst_n) begin
+      for (int r = 0; r < NUM_RAMS; r++) begin
+        if (ram_err[r].valid && ram_err[r].uncorr) uncorr_reports++;
+        else if (ram_err[r].valid) corr_reports++;
+      end
+      if (irq_evt[IRQ_QM_ERR]) qm_err_irqs++;
+    end
+  end
+
+  // Compare every output with the model
+  task automatic check_outputs();
+    if (line_rsp_valid) check_rsp(0, line_rsp);
+    if (fab_rsp_valid) check_rsp(1, fab_rsp);
+    if (line_evt_valid && line_evt_ready) check_evt(0, line_evt);
+    if (fab_evt_valid && fab_evt_ready) check_evt(1, fab_evt);
+    if (rel_valid && rel_ready) begin
+      checks++;
+      if (model.exp_rel.size() == 0) fail($sformatf("unexpected release %p", rel));
+      else if (model.exp_rel[0] != rel)
+        fail($sformatf("release %p, expected %p", rel, model.exp_rel[0]));
+      if (model.exp_rel.size() != 0) void'(model.exp_rel.pop_front());
+    end
+    if (tbl_rsp_valid) begin
+      checks++;
+      if (model.exp_tbl.size() == 0) fail("unexpected table response");
+      else if (model.exp_tbl[0] != tbl_rsp)
+        fail($sformatf("table response %h, expected %h", tbl_rsp, model.exp_tbl[0]));
+      if (model.exp_tbl.size() != 0) void'(model.exp_tbl.pop_front());
+    end
+  endtask
+
+  task automatic check_rsp(int port, mzp_deq_rsp_t rsp);
+    checks++;
+    if (model.exp_rsp[port].size() == 0) begin
+      fail($sformatf("unexpected response on port %0d: %p", port, rsp));
+      return;
+    end
+    if (model.exp_rsp[port][0] != rsp)
+      fail($sformatf(
+           "cycle %0d port %0d response %p, expected %p", cycle, port, rsp, model.exp_rsp[port][0]
+           ));
+    void'(model.exp_rsp[port].pop_front());
+  endtask
+
+  task automatic check_evt(int port, mzp_qevent_t evt);
+    checks++;
+    if (model.exp_evt[port].size() == 0) begin
+      fail($sformatf("unexpected event on port %0d: %p", port, evt));
+      return;
+    end
+    if (model.exp_evt[port][0] != evt)
+      fail($sformatf(
+           "cycle %0d port %0d event %p, expected %p", cycle, port, evt, model.exp_evt[port][0]));
+    void'(model.exp_evt[port].pop_front());
+  endtask
+
+  // Register and table access
+  task automatic csr_write(logic [11:0] offset, logic [31:0] data);
+    @(negedge clk);
+    csr_req = '{valid: 1'b1, we: 1'b1, addr: {CSR_BLK_QM, offset}, wdata: data};
+    @(negedge clk);
+    csr_req = '0;
+    while (!csr_rsp.ack) @(negedge clk);
+    if (csr_rsp.err) fail($sformatf("register write %h refused", offset));
+  endtask
+
+  task automatic csr_read(logic [11:0] offset, output logic [31:0] data);
+    @(negedge clk);
+    csr_req = '{valid: 1'b1, we: 1'b0, addr: {CSR_BLK_QM, offset}, wdata: '0};
+    @(negedge clk);
+    csr_req = '0;
+    while (!csr_rsp.ack) @(negedge clk);
+    if (csr_rsp.err) fail($sformatf("register read %h refused", offset));
+    data = csr_rsp.rdata;
+  endtask
+
+  task automatic tbl_access(bit we, int q, logic [31:0] word0);
+    @(negedge clk);
+    tbl_req = '0;
+    tbl_req.we = we;
+    tbl_req.table_id = TBL_QM_QCFG;
+    tbl_req.addr = TBL_ADDR_W'(q);
+    tbl_req.wdata[31:0] = word0;
+    tbl_req_valid = 1'b1;
+    @(posedge clk);
+    while (!tbl_req_ready) @(posedge clk);
+    @(negedge clk);
+    tbl_req_valid = 1'b0;
+  endtask
+
+  // Set a queue's packet limit and admission class
+  task automatic queue_config(mzp_qid_t qid, int limit, int aclass);
+    tbl_access(1'b1, model.flat(qid), 32'(limit) | (32'(aclass) << 24));
+  endtask
+
+  // Inject an error into a descriptor or link word while traffic is held
+  task automatic inject(int ram, int addr, bit two);
+    int width;
+    width = (ram == RAM_DESC) ? DESC_DATA_W : LINK_DATA_W;
+    @(negedge clk);
+    ram_ctl.inj_valid = 1'b1;
+    ram_ctl.inj_ram   = 8'(ram);
+    ram_ctl.inj_addr  = 24'(addr);
+    ram_ctl.inj_bit0  = 10'($urandom % width);
+    ram_ctl.inj_bit1  = 10'((int'(ram_ctl.inj_bit0) + 1 + $urandom % (width - 1)) % width);
+    ram_ctl.inj_two   = two;
+    @(negedge clk);
+    ram_ctl.inj_valid = 1'b0;
+    repeat (6) @(negedge clk);
+  endtask
+
+  function automatic mzp_qid_t qid(mzp_qkind_e kind, int index);
+    return '{kind: kind, index: QIDX_W'(index)};
+  endfunction
+
+  // Stop new requests and let the pipeline empty
+  task automatic hold();
+    int saved_enq, saved_line, saved_fab;
+    enq_rate  = 0;
+    line_rate = 0;
+    fab_rate  = 0;
+    while (enq_valid || line_deq_valid || fab_deq_valid) @(negedge clk);
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic set_rates(int enq_pct, int line_pct, int fab_pct);
+    enq_rate  = enq_pct;
+    line_rate = line_pct;
+    fab_rate  = fab_pct;
+  endtask
+
+  // Dequeue until the model holds nothing, then wait for the outputs
+  task automatic drain();
+    int guard;
+    set_rates(0, 100, 100);
+    hit_rate = 100;
+    evt_ready_rate = 100;
+    rel_ready_rate = 100;
+    guard = 0;
+    while (model.total_queued() != 0 && guard < 200000) begin
+      if (guard % 64 == 0) begin
+        line_set.delete();
+        fab_set.delete();
+        foreach (model.qs[q]) begin
+          if (model.qs[q].size() != 0) begin
+            if (q < model.flow_base) fab_set.push_back(model.qid_of(q));
+            else line_set.push_back(model.qid_of(q));
+          end
+        end
+        if (line_set.size() == 0) line_set.push_back(qid(QK_PROC, 0));
+        if (fab_set.size() == 0) fab_set.push_back(qid(QK_VOQ, 0));
+      end
+      @(negedge clk);
+      guard++;
+    end
+    hold();
+    repeat (40) @(negedge clk);
+    if (model.total_queued() != 0) fail("queues did not drain");
+  endtask
+
+  // Compare counters and occupancy with the model
+  task automatic final_checks();
+    logic [31:0] value;
+    for (int i = 0; i < NUM_CNT; i++) begin
+      csr_read(12'h080 + 12'(4 * i), value);
+      checks++;
+      if (value != 32'(model.cnt[i]))
+        fail($sformatf("counter %0d reads %0d, expected %0d", i, value, model.cnt[i]));
+    end
+    csr_read(12'h060, value);
+    checks++;
+    if (int'(value) != model.free_desc())
+      fail($sformatf("free descriptors %0d, expected %0d", value, model.free_desc()));
+    csr_read(12'h064, value);
+    checks++;
+    if (int'(value) != model.queued)
+      fail($sformatf("queued %0d, expected %0d", value, model.queued));
+    csr_read(12'h068, value);
+    checks++;
+    if (int'(value) != model.leaked)
+      fail($sformatf("leaked %0d, expected %0d", value, model.leaked));
+    for (int c = 0; c < 8; c++) begin
+      csr_read(12'h040 + 12'(4 * c), value);
+      checks++;
+      if (int'(value) != model.class_occ[c])
+        fail($sformatf("class %0d occupancy %0d, expected %0d", c, value, model.class_occ[c]));
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (model.exp_rsp[p].size() != 0)
+        fail($sformatf("%0d responses missing", model.exp_rsp[p].size()));
+      if (model.exp_evt[p].size() != 0)
+        fail($sformatf("%0d events missing", model.exp_evt[p].size()));
+    end
+    if (model.exp_rel.size() != 0) fail($sformatf("%0d releases missing", model.exp_rel.size()));
+    if (model.exp_tbl.size() != 0) fail("table responses missing");
+    if (model.errors != 0) fail("the model found slot errors");
+  endtask
+
+  // Reset, initialize and start
+  task automatic bring_up();
+    logic [31:0] value;
+    rst_n = 1'b0;
+    run = 1'b0;
+    csr_req = '0;
+    repeat (3) @(negedge clk);
+
+    // Read the status in the first cycle after reset
+    rst_n = 1'b1;
+    model.reset();
+    csr_req = '{valid: 1'b1, we: 1'b0, addr: {CSR_BLK_QM, 12'h000}, wdata: '0};
+    @(negedge clk);
+    csr_req = '0;
+    while (!csr_rsp.ack) @(negedge clk);
+    if (csr_rsp.err || csr_rsp.rdata[0]) fail("status read after reset is wrong");
+    @(negedge clk);
+    ram_ctl.init_start = 1'b1;
+    @(negedge clk);
+    ram_ctl.init_start = 1'b0;
+    while (!init_done) @(negedge clk);
+    csr_read(12'h000, value);
+    if (!value[0]) fail("status does not show initialization done");
+    run = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Queue sets used by the tests
+  task automatic mixed_sets(int spread);
+    enq_set.delete();
+    line_set.delete();
+    fab_set.delete();
+    for (int i = 0; i < spread; i++) begin
+      mzp_qid_t v, f, b, p;
+      v = qid(QK_VOQ, (i * 5) % (CFG.num_fab_ports * 8));
+      f = qid(QK_FLOW, (i * 37) % CFG.num_flows);
+      b = qid(QK_BE, (i * 3) % (CFG.num_if * 4));
+      p = qid(QK_PROC, i % CFG.num_proc_queues);
+      enq_set.push_back(v);
+      enq_set.push_back(f);
+      enq_set.push_back(b);
+      enq_set.push_back(p);
+      fab_set.push_back(v);
+      line_set.push_back(f);
+      line_set.push_back(b);
+      line_set.push_back(p);
+    end
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_random();
+    mixed_sets(6);
+    for (int phase = 0; phase < 4; phase++) begin
+      $display("random: phase %0d at cycle %0d", phase, cycle);
+      evt_ready_rate = (phase == 2) ? 40 : 100;
+      rel_ready_rate = (phase == 2) ? 50 : 100;
+      hit_rate = 70 + phase * 10;
+      set_rates(60 + phase * 10, 40 + phase * 10, 40 + phase * 10);
+      run_cycles(1500);
+    end
+  endtask
+
+  task automatic test_samequeue();
+    mzp_qid_t q0, q1;
+    q0 = qid(QK_FLOW, 3);
+    q1 = qid(QK_VOQ, 2);
+    max_len = 600;
+    hit_rate = 100;
+
+    // One queue enqueued and dequeued every cycle, from empty
+    $display("samequeue: one queue, both slots every cycle");
+    enq_set  = '{q0};
+    line_set = '{q0};
+    fab_set.delete();
+    set_rates(100, 100, 0);
+    run_cycles(800);
+
+    // Dequeue faster than arrivals, so the queue keeps emptying
+    $display("samequeue: dequeues of an emptying queue");
+    set_rates(50, 100, 0);
+    hit_rate = 0;
+    run_cycles(800);
+
+    // Build a backlog, then drain it back to back
+    $display("samequeue: backlog and back-to-back dequeues");
+    hit_rate = 100;
+    set_rates(100, 0, 0);
+    run_cycles(300);
+    set_rates(0, 100, 0);
+    run_cycles(400);
+
+    // Two queues on both ports
+    $display("samequeue: two queues, both schedulers");
+    enq_set = '{q0, q1};
+    fab_set = '{q1};
+    set_rates(100, 100, 100);
+    run_cycles(1500);
+  endtask
+
+  task automatic test_limits();
+    mzp_qid_t qa, qb, qc;
+    logic [31:0] value;
+    qa = qid(QK_FLOW, 10);
+    qb = qid(QK_PROC, 5);
+    qc = qid(QK_VOQ, 7);
+    max_len = 1500;
+
+    // Per-queue packet limit
+    $display("limits: packet limit of a queue");
+    queue_config(qa, 5, 1);
+    queue_config(qb, 0, 2);
+    queue_config(qc, 0, 2);
+    tbl_access(1'b0, model.flat(qa), '0);
+    enq_set  = '{qa};
+    line_set = '{qa};
+    set_rates(100, 0, 0);
+    run_cycles(40);
+    set_rates(100, 30, 0);
+    run_cycles(400);
+    tbl_access(1'b0, model.flat(qa), '0);
+
+    // Class chunk limit shared by two queues
+    $display("limits: class chunk limit");
+    hold();
+    csr_write(12'h020 + 12'(4 * 2), 60);
+    model.class_limit[2] = 60;
+    enq_set = '{qb, qc};
+    line_set = '{qb};
+    fab_set = '{qc};
+    set_rates(100, 20, 20);
+    run_cycles(600);
+    tbl_access(1'b0, model.flat(qb), '0);
+    hold();
+    csr_write(12'h020 + 12'(4 * 2), 'h1FFFF);
+    model.class_limit[2] = 'h1FFFF;
+
+    // Chunk reserves against the buffer status
+    $display("limits: per-channel chunk reserves");
+    csr_write(12'h00C, 100);
+    csr_write(12'h010, 200);
+    chunk_reserve0 = 100;
+    chunk_reserve1 = 200;
+    enq_set = '{qb, qc, qa};
+    set_rates(80, 50, 50);
+    for (int i = 0; i < 20; i++) begin
+      chunk_free0 = 90 + $urandom % 30;
+      chunk_free1 = 190 + $urandom % 30;
+      run_cycles(25);
+    end
+    hold();
+    chunk_free0 = 30000;
+    chunk_free1 = 30000;
+
+    // Descriptor reserve with every descriptor queued
+    $display("limits: descriptor reserve");
+    csr_write(12'h008, 100);
+    model.desc_reserve = 100;
+    max_len = 200;
+    enq_set = '{qb, qc};
+    set_rates(100, 0, 0);
+    run_cycles(CFG.num_desc + 300);
+    csr_read(12'h060, value);
+    $display("limits: %0d descriptors free with the reserve at 100", value);
+    set_rates(100, 30, 30);
+    run_cycles(500);
+    hold();
+
+    // Exhaust every descriptor, the same slot's dequeue feeding the enqueue
+    csr_write(12'h008, 0);
+    model.desc_reserve = 0;
+    set_rates(100, 0, 0);
+    run_cycles(200);
+    set_rates(100, 60, 60);
+    run_cycles(600);
+  endtask
+
+  task automatic test_pushout();
+    int ifc;
+    ifc = 5 % CFG.num_if;
+    max_len = 2000;
+
+    // Four queues of one interface against a small limit
+    $display("pushout: best-effort limit on interface %0d", ifc);
+    csr_write(12'h004, 40);
+    model.be_limit = 40;
+    enq_set.delete();
+    line_set.delete();
+    for (int k = 0; k < 4; k++) begin
+      enq_set.push_back(qid(QK_BE, ifc * 4 + k));
+      line_set.push_back(qid(QK_BE, ifc * 4 + k));
+    end
+    enq_set.push_back(qid(QK_BE, ifc * 4 + 1));
+    enq_set.push_back(qid(QK_BE, ifc * 4 + 1));
+    fab_set.delete();
+    set_rates(100, 20, 0);
+    run_cycles(1500);
+
+    // Two interfaces with other traffic around them
+    $display("pushout: two interfaces and mixed traffic");
+    for (int k = 0; k < 4; k++) enq_set.push_back(qid(QK_BE, ((ifc + 1) % CFG.num_if) * 4 + k));
+    enq_set.push_back(qid(QK_VOQ, 1));
+    fab_set = '{qid(QK_VOQ, 1)};
+    set_rates(90, 50, 50);
+    run_cycles(1500);
+    hold();
+    csr_write(12'h004, 'h1FFFF);
+    model.be_limit = 'h1FFFF;
+  endtask
+
+  task automatic test_errors();
+    qm_pkt target;
+    int q, pos;
+    mixed_sets(4);
+    max_len = 2500;
+    for (int round = 0; round < 24; round++) begin
+      set_rates(70, 35, 35);
+      hit_rate = 80;
+      run_cycles(150);
+      hold();
+
+      // Pick a queued packet that has a successor
+      target = null;
+      for (int tries = 0; tries < 50 && target == null; tries++) begin
+        q = model.flat(enq_set[$urandom%enq_set.size()]);
+        if (model.qs[q].size() >= 2) begin
+          pos = $urandom % (model.qs[q].size() - 1);
+          if (model.qs[q][pos].idx >= 0) target = model.qs[q][pos];
+        end
+      end
+      if (target == null) continue;
+      case (round % 4)
+        0: begin
+          $display("errors: round %0d, uncorrectable descriptor word %0d", round, target.idx);
+          inject(RAM_DESC, target.idx, 1'b1);
+          model.mark_bad(target.idx, 1'b0);
+        end
+        1: begin
+          $display("errors: round %0d, uncorrectable link word %0d", round, target.idx);
+          inject(RAM_LINK, target.idx, 1'b1);
+          model.mark_bad(target.idx, 1'b1);
+        end
+        2: begin
+          $display("errors: round %0d, correctable words %0d", round, target.idx);
+          inject(RAM_DESC, target.idx, 1'b0);
+          inject(RAM_LINK, target.idx, 1'b0);
+        end
+        default: begin
+          $display("errors: round %0d, both words of %0d", round, target.idx);
+          inject(RAM_DESC, target.idx, 1'b1);
+          inject(RAM_LINK, target.idx, 1'b1);
+          model.mark_bad(target.idx, 1'b0);
+          model.mark_bad(target.idx, 1'b1);
+        end
+      endcase
+    end
+
+    // A bad link word found by a push-out drop
+    $display("errors: bad link under push-out");
+    csr_write(12'h004, 30);
+    model.be_limit = 30;
+    enq_set = '{qid(QK_BE, 8), qid(QK_BE, 9)};
+    line_set = '{qid(QK_BE, 8), qid(QK_BE, 9)};
+    set_rates(100, 0, 0);
+    run_cycles(30);
+    hold();
+    q = model.flat(qid(QK_BE, 8));
+    if (model.qs[q].size() >= 2 && model.qs[q][0].idx >= 0) begin
+      inject(RAM_LINK, model.qs[q][0].idx, 1'b1);
+      model.mark_bad(model.qs[q][0].idx, 1'b1);
+    end
+    q = model.flat(qid(QK_BE, 9));
+    if (model.qs[q].size() >= 2 && model.qs[q][0].idx >= 0) begin
+      inject(RAM_DESC, model.qs[q][0].idx, 1'b1);
+      model.mark_bad(model.qs[q][0].idx, 1'b0);
+    end
+    set_rates(100, 10, 0);
+    run_cycles(300);
+    hold();
+    csr_write(12'h004, 'h1FFFF);
+    model.be_limit = 'h1FFFF;
+    if (model.cnt[C_DESC_ERR] == 0 || model.cnt[C_LINK_ERR] == 0)
+      fail("error rounds hit no descriptor or no link");
+    if (corr_reports == 0) fail("no correctable error was reported");
+  endtask
+
+  task automatic test_sustained();
+    longint enq0, deq0, busy0, drop0;
+    real enq_ratio, deq_ratio;
+    mixed_sets(8);
+    max_len  = 300;
+    hit_rate = 100;
+
+    // Build a backlog first so every dequeue finds a packet
+    set_rates(100, 0, 0);
+    run_cycles(400);
+    enq0  = enq_accepts;
+    deq0  = deq_accepts;
+    busy0 = busy_cycles;
+    drop0 = drop_slots;
+    $display("sustained: both slots requested every cycle");
+    set_rates(100, 100, 100);
+    run_cycles(3000);
+    enq_ratio = real'(enq_accepts - enq0) / 3000.0;
+    deq_ratio = real'(deq_accepts - deq0) / 3000.0;
+    $display("sustained: %0.3f enqueues and %0.3f dequeues per cycle", enq_ratio, deq_ratio);
+    if (enq_ratio < 0.99 || deq_ratio < 0.99) fail("one enqueue and one dequeue per cycle not met");
+  endtask
+
+  task automatic test_reset();
+    mixed_sets(4);
+    set_rates(80, 50, 50);
+    run_cycles(700);
+
+    // Reset in the middle of traffic and start over
+    $display("reset: reset under traffic at cycle %0d", cycle);
+    @(negedge clk);
+    enq_valid = 1'b0;
+    line_deq_valid = 1'b0;
+    fab_deq_valid = 1'b0;
+    bring_up();
+    set_rates(80, 50, 50);
+    run_cycles(700);
+  endtask
+
+  initial begin
+    model = new(CFG);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    $display("tb_qm: test %s, %0d queues, %0d descriptors", test_name, model.num_q, CFG.num_desc);
+    bring_up();
+    $display("tb_qm: initialized at cycle %0d", cycle);
+    case (test_name)
+      "random": test_random();
+      "samequeue": test_samequeue();
+      "limits": test_limits();
+      "pushout": test_pushout();
+      "errors": test_errors();
+      "sustained": test_sustained();
+      "reset": test_reset();
+      default: fail({"unknown test ", test_name});
+    endcase
+    drain();
+    final_checks();
+    $display("tb_qm: %0d checks, %0d enqueues, %0d dequeues, %0d push-outs, %0d leaks", checks,
+             model.cnt[C_ENQ], model.cnt[C_DEQ], model.cnt[C_PUSHOUT], model.cnt[C_LEAK_DESC]);
+    $display(
+        "tb_qm: discards by limit %0d, class %0d, descriptors %0d, chunks %0d; errors %0d desc %0d link",
+        model.cnt[C_DROP_QLIMIT], model.cnt[C_DROP_CLASS], model.cnt[C_DROP_DESC],
+        model.cnt[C_DROP_CHUNK], model.cnt[C_DESC_ERR], model.cnt[C_LINK_ERR]);
+    if (checks < 50) fail("too few checks ran");
+    if (fails == 0) begin
+      $display("PASS qm_%s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL qm_%s: %0d mismatches", test_name, fails);
+      $fatal(1, "qm_%s failed", test_name);
+    end
+  end
+
+  // Stop a hung run
+  initial begin
+    #(1000 * 1000 * 50);
+    $display("FAIL qm_%s: timeout", test_name);
+    $fatal(1, "timeout");
+  end
+
+endmodule
