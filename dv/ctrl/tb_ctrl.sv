@@ -1,0 +1,619 @@
+// Control block unit bench
+
+module tb_ctrl;
+
+  import mzp_pkg::*;
+  import ctrl_tb_pkg::*;
+
+  localparam int unsigned NUM_INIT_UNITS = 2;
+  localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS =
+      (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_EXACT) | (1 << TBL_OWN_SCHED);
+  localparam logic [3:0] UNIT_BLOCK = CSR_BLK_ROUTE;
+  localparam int unsigned SCRUB_DEFAULT = 1024;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // Assert the reset by an edge, so that it acts before the first clock
+  initial #1 rst_n = 1'b0;
+
+  ctrl_axil_if axil (.clk(clk));
+
+  logic run;
+  mzp_ram_ctl_t ram_ctl;
+  mzp_ram_err_t [NUM_RAM_IDS-1:0] ram_err = '0;
+  logic init_done;
+  mzp_csr_req_t csr_req;
+  mzp_csr_rsp_t csr_rsp;
+  logic [NUM_INIT_UNITS-1:0] unit_init_done;
+  mzp_csr_rsp_t unit_csr_rsp;
+  mzp_csr_rsp_t fake_rsp = '0;
+  logic [NUM_IRQ-1:0] unit_irq_evt = '0;
+  logic irq;
+  logic [NUM_TBL_OWN-1:0] tbl_req_valid;
+  logic [NUM_TBL_OWN-1:0] tbl_req_ready = '0;
+  mzp_tbl_req_t tbl_req;
+  logic [NUM_TBL_OWN-1:0] tbl_rsp_valid = '0;
+  mzp_tbl_rsp_t [NUM_TBL_OWN-1:0] tbl_rsp = '0;
+  logic other_done = 1'b0;
+
+  assign unit_init_done = {other_done, init_done};
+  assign unit_csr_rsp   = csr_rsp | fake_rsp;
+
+  mzp_ctrl #(
+      .NUM_INIT_UNITS(NUM_INIT_UNITS),
+      .TBL_OWNERS    (TBL_OWNERS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err),
+      .init_done     (init_done),
+      .csr_req       (csr_req),
+      .csr_rsp       (csr_rsp),
+      .unit_init_done(unit_init_done),
+      .unit_csr_rsp  (unit_csr_rsp),
+      .unit_irq_evt  (unit_irq_evt),
+      .irq           (irq),
+      .csr_awaddr    (axil.awaddr),
+      .csr_awvalid   (axil.awvalid),
+      .csr_awready   (axil.awready),
+      .csr_wdata     (axil.wdata),
+      .csr_wstrb     (axil.wstrb),
+      .csr_wvalid    (axil.wvalid),
+      .csr_wready    (axil.wready),
+      .csr_bresp     (axil.bresp),
+      .csr_bvalid    (axil.bvalid),
+      .csr_bready    (axil.bready),
+      .csr_araddr    (axil.araddr),
+      .csr_arvalid   (axil.arvalid),
+      .csr_arready   (axil.arready),
+      .csr_rdata     (axil.rdata),
+      .csr_rresp     (axil.rresp),
+      .csr_rvalid    (axil.rvalid),
+      .csr_rready    (axil.rready),
+      .tbl_req_valid (tbl_req_valid),
+      .tbl_req_ready (tbl_req_ready),
+      .tbl_req       (tbl_req),
+      .tbl_rsp_valid (tbl_rsp_valid),
+      .tbl_rsp       (tbl_rsp)
+  );
+
+  axil_master master;
+  string test_name;
+  longint unsigned cycle = 0;
+
+  // Events seen at the RAM control broadcast
+  int unsigned init_starts = 0;
+  int unsigned scrub_ticks = 0;
+  longint unsigned last_tick = 0;
+  longint unsigned tick_gap = 0;
+  int unsigned inj_pulses = 0;
+  mzp_ram_ctl_t last_inj;
+  bit run_seen = 0;
+
+  bit all_done_q = 0;
+  bit bus_valid_q = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    all_done_q <= &unit_init_done;
+    bus_valid_q <= csr_req.valid;
+    if (rst_n) begin
+      if (ram_ctl.init_start) init_starts <= init_starts + 1;
+      if (ram_ctl.scrub_tick) begin
+        scrub_ticks <= scrub_ticks + 1;
+        tick_gap <= cycle - last_tick;
+        last_tick <= cycle;
+        check(run, "scrub tick only while running");
+      end
+      if (ram_ctl.inj_valid) begin
+        inj_pulses <= inj_pulses + 1;
+        last_inj   <= ram_ctl;
+      end
+      if (run && !run_seen) begin
+        run_seen <= 1;
+        check(all_done_q, "run rises only after every unit is done");
+      end
+      check(!run_seen || run, "run stays high");
+      check(!(csr_req.valid && bus_valid_q), "register bus valid lasts one cycle");
+    end
+  end
+
+  // Register bus unit model at one block
+  int unsigned unit_delay = 1;
+  bit unit_err = 0;
+  bit unit_silent = 0;
+  logic [31:0] unit_rdata = '0;
+  mzp_csr_req_t unit_seen;
+  int unsigned unit_requests = 0;
+
+  always @(posedge clk) begin
+    if (csr_req.valid && csr_req.addr[15:12] == UNIT_BLOCK) begin
+      unit_seen <= csr_req;
+      unit_requests <= unit_requests + 1;
+      if (!unit_silent) begin
+        fork
+          begin
+            automatic mzp_csr_rsp_t rsp;
+            rsp.ack   = 1'b1;
+            rsp.err   = unit_err;
+            rsp.rdata = csr_req.we ? '0 : unit_rdata;
+            repeat (unit_delay - 1) @(posedge clk);
+            fake_rsp <= rsp;
+            @(posedge clk);
+            fake_rsp <= '0;
+          end
+        join_none
+      end
+    end
+  end
+
+  // Table owner model
+  int unsigned owner_ready_delay = 0;
+  int unsigned owner_rsp_delay = 1;
+  bit owner_err = 0;
+  logic [TBL_DATA_W-1:0] owner_rdata = '0;
+  mzp_tbl_req_t owner_seen;
+  int owner_seen_index = -1;
+  int unsigned owner_requests = 0;
+  bit owner_busy = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && |tbl_req_valid && !owner_busy) begin
+      owner_busy <= 1;
+      fork
+        begin
+          automatic int index = -1;
+          for (int i = 0; i < NUM_TBL_OWN; i++) if (tbl_req_valid[i]) index = i;
+          repeat (owner_ready_delay) begin
+            @(posedge clk);
+            check(tbl_req_valid[index], "table request held until ready");
+          end
+          @(negedge clk);
+          tbl_req_ready[index] = 1'b1;
+          owner_seen = tbl_req;
+          owner_seen_index = index;
+          @(negedge clk);
+          tbl_req_ready[index] = 1'b0;
+          owner_requests++;
+          repeat (owner_rsp_delay - 1) @(negedge clk);
+          tbl_rsp_valid[index] = 1'b1;
+          tbl_rsp[index].err   = owner_err;
+          tbl_rsp[index].rdata = owner_rdata;
+          @(negedge clk);
+          tbl_rsp_valid[index] = 1'b0;
+          tbl_rsp[index] = '0;
+          owner_busy = 0;
+        end
+      join_none
+    end
+  end
+
+  // Helpers
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_run();
+    int unsigned cycles = 0;
+    while (!run) begin
+      @(posedge clk);
+      if (++cycles > 1000) begin
+        check(0, "initialization ends");
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_table(output logic [31:0] status);
+    int unsigned polls = 0;
+    do begin
+      master.read_value(TBL_STATUS, status);
+      polls++;
+    end while ((status & TBL_BUSY) && polls < 100);
+    check(!(status & TBL_BUSY), "table access completes");
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    master.idle();
+    other_done = 1'b0;
+    wait_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Initialization holds, then opens
+  task automatic test_init();
+    logic [31:0] status;
+    $display("init: holding one unit in initialization");
+    wait_cycles(20);
+    check(init_starts == 1, $sformatf("one init_start pulse, saw %0d", init_starts));
+    check(init_done, "own init_done after init_start");
+    check(!run, "run low while a unit initializes");
+    master.expect_read(STATUS, '0);
+    master.expect_read(IRQ_STATUS, '0);
+    master.expect_read(ID, ID_VALUE);
+    master.expect_write(SCRATCH, 32'hA5A5_0F0F);
+    master.expect_read(SCRATCH, 32'hA5A5_0F0F);
+
+    $display("init: window access to an absent owner waits");
+    master.expect_write(TBL_ID, 32'(TBL_QM_QCFG));
+    master.expect_write(TBL_CMD, 32'h0);
+    repeat (5) master.expect_read(TBL_STATUS, TBL_BUSY);
+    master.expect_write(TBL_DATA + 4, 32'h1234_5678, RESP_SLVERR);
+    master.expect_read(TBL_DATA + 4, 32'h0);
+    master.expect_write(TBL_ID, 32'h3, RESP_SLVERR);
+    master.expect_write(TBL_CMD, 32'h1, RESP_SLVERR);
+    check(scrub_ticks == 0, "no scrub tick during initialization");
+
+    $display("init: releasing the unit");
+    @(negedge clk);
+    other_done = 1'b1;
+    wait_run();
+    check(init_starts == 1, "still one init_start pulse");
+    wait_table(status);
+    check(status == TBL_ERR, $sformatf("absent owner ends with ERR, status 0x%0h", status));
+    check(owner_requests == 0, "no request to any owner");
+    master.expect_read(STATUS, STATUS_INIT_DONE | STATUS_LINK_UP);
+    master.expect_read(IRQ_STATUS, (32'h1 << IRQ_INIT_DONE) | (32'h1 << IRQ_TBL_DONE));
+    master.expect_read(TBL_ID, 32'(TBL_QM_QCFG));
+  endtask
+
+  // Owner of a table identifier, from the identifier ranges of the package
+  function automatic int owner_of(logic [5:0] id);
+    if (id >= TBL_SCHED_BASE) return TBL_OWN_SCHED;
+    if (id >= TBL_RESOLVE_BASE) return TBL_OWN_RESOLVE;
+    if (id >= TBL_GFILTER_BASE) return TBL_OWN_GFILTER;
+    if (id >= TBL_EXACT_BASE) return TBL_OWN_EXACT;
+    if (id >= TBL_QM_QCFG) return TBL_OWN_QM;
+    return TBL_OWN_ROUTE;
+  endfunction
+
+  // Window accesses against the owner model
+  task automatic test_tbl();
+    logic [31:0] data_model[16];
+    logic [31:0] status;
+    logic [5:0] edge_ids[12] = '{
+        6'd0,
+        6'd15,
+        6'd16,
+        6'd23,
+        6'd24,
+        6'd31,
+        6'd32,
+        6'd47,
+        6'd48,
+        6'd55,
+        6'd56,
+        6'd63
+    };
+    int unsigned present = 0;
+    wait_run();
+    for (int w = 0; w < 16; w++) data_model[w] = '0;
+    for (int n = 0; n < 80; n++) begin
+      automatic logic [5:0] id = (n < 12) ? edge_ids[n] : 6'($urandom);
+      automatic int owner = owner_of(id);
+      automatic bit has_owner = TBL_OWNERS[owner];
+      automatic logic [19:0] addr = 20'($urandom);
+      automatic bit do_write = $urandom_range(0, 1);
+      automatic int unsigned requests = owner_requests;
+      owner_ready_delay = $urandom_range(0, 4);
+      owner_rsp_delay = ($urandom_range(0, 3) == 0) ? 60 : $urandom_range(1, 12);
+      owner_err = ($urandom_range(0, 3) == 0);
+      for (int w = 0; w < 16; w++) owner_rdata[32*w+:32] = $urandom;
+      if (do_write || n < 4) begin
+        for (int w = 0; w < 16; w++) begin
+          data_model[w] = $urandom;
+          master.expect_write(TBL_DATA + 16'(4 * w), data_model[w]);
+        end
+      end
+      master.expect_write(TBL_ID, 32'(id));
+      master.expect_write(TBL_ADDR, 32'(addr));
+      master.expect_write(TBL_CMD, 32'(do_write));
+      if (has_owner && owner_rsp_delay == 60) begin
+        master.expect_read(TBL_STATUS, TBL_BUSY);
+        master.expect_write(TBL_DATA, 32'hDEAD_BEEF, RESP_SLVERR);
+        master.expect_write(TBL_ADDR, 32'h0, RESP_SLVERR);
+        master.expect_write(TBL_CMD, 32'h0, RESP_SLVERR);
+      end
+      wait_table(status);
+      if (!has_owner) begin
+        check(status == TBL_ERR, $sformatf("access %0d to absent id %0d status 0x%0h", n, id, status
+              ));
+        check(owner_requests == requests, "absent id sends no request");
+      end else begin
+        present++;
+        check(status == (owner_err ? TBL_ERR : 32'h0), $sformatf(
+              "access %0d to id %0d status 0x%0h", n, id, status));
+        check(owner_requests == requests + 1, "one request per access");
+        check(owner_seen_index == owner, $sformatf(
+              "access %0d to id %0d went to owner %0d", n, id, owner_seen_index));
+        check(owner_seen.we == do_write && owner_seen.table_id == id && owner_seen.addr == addr,
+              $sformatf("access %0d request fields", n));
+        for (int w = 0; w < 16; w++) begin
+          check(owner_seen.wdata[32*w+:32] == data_model[w], $sformatf("access %0d wdata", n));
+        end
+        if (!do_write && !owner_err) begin
+          for (int w = 0; w < 16; w++) data_model[w] = owner_rdata[32*w+:32];
+        end
+      end
+      for (int w = 0; w < 16; w++) master.expect_read(TBL_DATA + 16'(4 * w), data_model[w]);
+      master.expect_read(TBL_ID, 32'(id));
+      master.expect_read(TBL_ADDR, 32'(addr));
+    end
+    $display("tbl: 80 accesses checked, %0d to present owners", present);
+  endtask
+
+  // Error collector
+  task automatic test_ecc();
+    int unsigned corr_model[NUM_RAM_IDS];
+    int unsigned uncorr_model[NUM_RAM_IDS];
+    logic [31:0] first_model;
+    bit first_valid = 0;
+    logic [31:0] data;
+    int unsigned events;
+    wait_run();
+    for (int i = 0; i < NUM_RAM_IDS; i++) begin
+      corr_model[i]   = 0;
+      uncorr_model[i] = 0;
+    end
+    master.expect_write(IRQ_STATUS, 32'hFFFF);
+    master.expect_read(ECC_FIRST, 32'h0);
+
+    $display("ecc: random events");
+    for (int c = 0; c < 3000; c++) begin
+      @(negedge clk);
+      for (int i = 0; i < NUM_RAM_IDS; i++) begin
+        ram_err[i] = '0;
+        if ($urandom_range(0, 40) == 0) begin
+          ram_err[i].valid  = 1'b1;
+          ram_err[i].uncorr = ($urandom_range(0, 3) == 0);
+          ram_err[i].addr   = 24'($urandom);
+          if (ram_err[i].uncorr) uncorr_model[i]++;
+          else corr_model[i]++;
+          if (!first_valid) begin
+            first_valid = 1;
+            first_model = {1'b1, ram_err[i].uncorr, 6'(i), ram_err[i].addr};
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    ram_err = '0;
+    wait_cycles(4);
+    for (int i = 0; i < NUM_RAM_IDS; i++) begin
+      master.expect_read(ECC_COUNT + 16'(4 * i), {16'(uncorr_model[i]), 16'(corr_model[i])});
+    end
+    master.expect_read(ECC_FIRST, first_model);
+    master.expect_read(IRQ_STATUS, (32'h1 << IRQ_ECC_CORR) | (32'h1 << IRQ_ECC_UNCORR));
+    check(!irq, "irq low with every source disabled");
+    master.expect_write(IRQ_ENABLE, 32'h1 << IRQ_ECC_UNCORR);
+    check(irq, "irq follows an enabled uncorrectable error");
+    master.expect_write(IRQ_STATUS, 32'h1 << IRQ_ECC_UNCORR);
+    check(!irq, "irq drops after the clear");
+    master.expect_read(IRQ_STATUS, 32'h1 << IRQ_ECC_CORR);
+
+    $display("ecc: first error latch");
+    master.expect_write(ECC_FIRST, 32'h7FFF_FFFF);
+    master.expect_read(ECC_FIRST, first_model);
+    master.expect_write(ECC_FIRST, 32'h8000_0000);
+    master.expect_read(ECC_FIRST, 32'h0);
+    @(negedge clk);
+    ram_err[40] = '{valid: 1'b1, uncorr: 1'b0, addr: 24'h00BEEF};
+    ram_err[17] = '{valid: 1'b1, uncorr: 1'b1, addr: 24'h123456};
+    @(negedge clk);
+    ram_err = '0;
+    ram_err[3] = '{valid: 1'b1, uncorr: 1'b0, addr: 24'h000001};
+    @(negedge clk);
+    ram_err = '0;
+    corr_model[40]++;
+    uncorr_model[17]++;
+    corr_model[3]++;
+    wait_cycles(3);
+    master.expect_read(ECC_FIRST, {1'b1, 1'b1, 6'd17, 24'h123456});
+
+    $display("ecc: clearing one RAM and all RAMs");
+    master.expect_write(ECC_CLEAR, 32'h100 | 32'd17);
+    uncorr_model[17] = 0;
+    corr_model[17]   = 0;
+    for (int i = 0; i < NUM_RAM_IDS; i++) begin
+      master.expect_read(ECC_COUNT + 16'(4 * i), {16'(uncorr_model[i]), 16'(corr_model[i])});
+    end
+    master.expect_write(ECC_CLEAR, 32'h200);
+    for (int i = 0; i < NUM_RAM_IDS; i++) begin
+      master.expect_read(ECC_COUNT + 16'(4 * i), 32'h0);
+    end
+    master.expect_write(ECC_CLEAR, 32'd17);
+    master.expect_read(ECC_FIRST, {1'b1, 1'b1, 6'd17, 24'h123456});
+
+    $display("ecc: clear under continuous events");
+    events = 0;
+    fork
+      begin
+        wait_cycles(10);
+        master.expect_write(ECC_CLEAR, 32'h100 | 32'd9);
+      end
+      begin
+        for (int c = 0; c < 60; c++) begin
+          @(negedge clk);
+          ram_err[9] = '{valid: 1'b1, uncorr: 1'b0, addr: 24'h0};
+        end
+        @(negedge clk);
+        ram_err = '0;
+      end
+    join
+    wait_cycles(70);
+    master.read_value(ECC_COUNT + 16'(4 * 9), data);
+    check(data[15:0] > 0 && data[15:0] < 60 && data[31:16] == 0, $sformatf(
+          "count after clear under events is %0d", data[15:0]));
+
+    $display("ecc: saturation");
+    master.expect_write(ECC_CLEAR, 32'h200);
+    @(negedge clk);
+    for (int c = 0; c < 65540; c++) begin
+      ram_err[5] = '{valid: 1'b1, uncorr: 1'b0, addr: 24'h0};
+      ram_err[6] = '{valid: 1'b1, uncorr: 1'b1, addr: 24'h0};
+      ram_err[7] = '{valid: (c < 65534), uncorr: 1'b0, addr: 24'h0};
+      @(negedge clk);
+    end
+    ram_err = '0;
+    wait_cycles(4);
+    master.expect_read(ECC_COUNT + 16'(4 * 5), 32'h0000_FFFF);
+    master.expect_read(ECC_COUNT + 16'(4 * 6), 32'hFFFF_0000);
+    master.expect_read(ECC_COUNT + 16'(4 * 7), 32'h0000_FFFE);
+  endtask
+
+  // Register bus to other units
+  task automatic test_bus();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [15:0] addr;
+    wait_run();
+    for (int n = 0; n < 60; n++) begin
+      automatic bit do_write = $urandom_range(0, 1);
+      automatic logic [31:0] wdata = $urandom;
+      automatic int unsigned count_earlier = unit_requests;
+      addr = {UNIT_BLOCK, 12'($urandom) & 12'hFFC};
+      unit_delay = (n < 2) ? (n == 0 ? 1 : BUS_TIMEOUT) : $urandom_range(1, BUS_TIMEOUT);
+      unit_err = ($urandom_range(0, 4) == 0);
+      unit_silent = ($urandom_range(0, 5) == 0);
+      unit_rdata = $urandom;
+      if (do_write) begin
+        master.write(addr, wdata, resp);
+      end else begin
+        master.read(addr, data, resp);
+      end
+      check(unit_requests == count_earlier + 1, "one request per access");
+      check(
+          unit_seen.addr == addr && unit_seen.we == do_write &&
+                (!do_write || unit_seen.wdata == wdata),
+          $sformatf("bus request %0d fields", n));
+      check(resp == ((unit_err || unit_silent) ? RESP_SLVERR : RESP_OKAY), $sformatf(
+            "bus access %0d delay %0d err %0d silent %0d resp %0d",
+            n,
+            unit_delay,
+            unit_err,
+            unit_silent,
+            resp
+            ));
+      if (!do_write) begin
+        check(data == ((unit_err || unit_silent) ? 32'h0 : unit_rdata), $sformatf(
+              "bus read %0d data 0x%08h", n, data));
+      end
+    end
+    unit_silent = 0;
+    unit_err = 0;
+    $display("bus: 60 accesses to another block checked");
+
+    // Unit interrupt events
+    master.expect_write(IRQ_STATUS, 32'hFFFF);
+    @(negedge clk);
+    unit_irq_evt = 16'h8421;
+    @(negedge clk);
+    unit_irq_evt = '0;
+    master.expect_read(IRQ_STATUS, 32'h8421);
+    master.expect_write(IRQ_ENABLE, 32'h0020);
+    check(irq, "irq with bit 5 enabled");
+    master.expect_write(IRQ_STATUS, 32'h0001);
+    check(irq, "irq still pending");
+    master.expect_write(IRQ_STATUS, 32'h0020);
+    check(!irq, "irq cleared");
+    master.expect_read(IRQ_STATUS, 32'h8400);
+
+    // An event in the cycle of the clear request keeps its bit set
+    fork
+      begin
+        @(negedge clk);
+        while (!(csr_req.valid && csr_req.we && csr_req.addr == IRQ_STATUS)) @(negedge clk);
+        unit_irq_evt = 16'h0400;
+        @(negedge clk);
+        unit_irq_evt = '0;
+      end
+      master.expect_write(IRQ_STATUS, 32'h8400);
+    join
+    master.expect_read(IRQ_STATUS, 32'h0400);
+    $display("bus: unit interrupt events checked");
+  endtask
+
+  // Scrub ticks and injection
+  task automatic test_scrub();
+    int unsigned ticks;
+    wait_run();
+    master.expect_read(SCRUB_PERIOD, 32'(SCRUB_DEFAULT));
+    wait_cycles(3 * SCRUB_DEFAULT);
+    check(scrub_ticks >= 2, $sformatf("default period ticks, saw %0d", scrub_ticks));
+    check(tick_gap == SCRUB_DEFAULT, $sformatf("default tick gap %0d", tick_gap));
+    master.expect_write(SCRUB_PERIOD, 32'd7);
+    wait_cycles(50);
+    check(tick_gap == 7, $sformatf("tick gap %0d with period 7", tick_gap));
+    master.expect_write(SCRUB_PERIOD, 32'd1);
+    wait_cycles(10);
+    check(tick_gap == 1, $sformatf("tick gap %0d with period 1", tick_gap));
+    master.expect_write(SCRUB_PERIOD, 32'd0);
+    wait_cycles(3);
+    ticks = scrub_ticks;
+    wait_cycles(2000);
+    check(scrub_ticks == ticks, "no tick with period zero");
+    $display("scrub: periods checked");
+
+    master.expect_write(INJ_ADDR, 32'h00AB_CDEF);
+    master.expect_write(INJ_BIT, 32'h0155_02AA);
+    master.expect_write(INJ_CTRL, 32'h0000_012A);
+    check(inj_pulses == 0, "no injection count_earlier GO");
+    master.expect_write(INJ_CTRL, 32'h8000_0033);
+    wait_cycles(3);
+    check(inj_pulses == 1, $sformatf("one injection pulse, saw %0d", inj_pulses));
+    check(
+        last_inj.inj_ram == 8'h33 && !last_inj.inj_two && last_inj.inj_addr == 24'hABCDEF &&
+              last_inj.inj_bit0 == 10'h2AA && last_inj.inj_bit1 == 10'h155,
+        "injection fields");
+    master.expect_read(INJ_CTRL, 32'h0000_0033);
+    master.expect_write(INJ_CTRL, 32'h8000_0107);
+    wait_cycles(3);
+    check(inj_pulses == 2 && last_inj.inj_two && last_inj.inj_ram == 8'h07, "second injection");
+    $display("scrub: injection checked");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tbl";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    test_label = {"ctrl_", test_name};
+    $display("tb_ctrl: test %s seed %0d", test_name, seed);
+    master = new(axil);
+    master.idle();
+    reset_dut();
+    case (test_name)
+      "init":  test_init();
+      "tbl": begin
+        other_done = 1'b1;
+        test_tbl();
+      end
+      "ecc": begin
+        other_done = 1'b1;
+        test_ecc();
+      end
+      "bus": begin
+        other_done = 1'b1;
+        test_bus();
+      end
+      "scrub": begin
+        other_done = 1'b1;
+        test_scrub();
+      end
+      default: check(0, {"unknown test ", test_name});
+    endcase
+    finish();
+  end
+
+  initial begin
+    #50_000_000;
+    check(0, "time limit");
+  end
+
+endmodule

@@ -1,0 +1,50 @@
+CTRL_TOP_FILES := rtl/mzp_pkg.f rtl/mzp_top.f dv/ctrl/tb_ctrl_top.f
+CTRL_UNIT_FILES := rtl/mzp_pkg.f rtl/mzp_ctrl.f dv/ctrl/tb_ctrl.f
+
+TESTS += ctrl_top_regs
+ctrl_top_regs_TOP      := tb_ctrl_top
+ctrl_top_regs_FILES    := $(CTRL_TOP_FILES)
+ctrl_top_regs_PLUSARGS := +test=regs
+ctrl_top_regs_SEEDS    := 1 2
+
+TESTS += ctrl_top_irq
+ctrl_top_irq_TOP      := tb_ctrl_top
+ctrl_top_irq_FILES    := $(CTRL_TOP_FILES)
+ctrl_top_irq_PLUSARGS := +test=irq
+ctrl_top_irq_SEEDS    := 1
+
+TESTS += ctrl_top_reset
+ctrl_top_reset_TOP      := tb_ctrl_top
+ctrl_top_reset_FILES    := $(CTRL_TOP_FILES)
+ctrl_top_reset_PLUSARGS := +test=reset
+ctrl_top_reset_SEEDS    := 1 2
+
+TESTS += ctrl_init
+ctrl_init_TOP      := tb_ctrl
+ctrl_init_FILES    := $(CTRL_UNIT_FILES)
+ctrl_init_PLUSARGS := +test=init
+ctrl_init_SEEDS    := 1
+
+TESTS += ctrl_tbl
+ctrl_tbl_TOP      := tb_ctrl
+ctrl_tbl_FILES    := $(CTRL_UNIT_FILES)
+ctrl_tbl_PLUSARGS := +test=tbl
+ctrl_tbl_SEEDS    := 1 2
+
+TESTS += ctrl_ecc
+ctrl_ecc_TOP      := tb_ctrl
+ctrl_ecc_FILES    := $(CTRL_UNIT_FILES)
+ctrl_ecc_PLUSARGS := +test=ecc
+ctrl_ecc_SEEDS    := 1 2
+
+TESTS += ctrl_bus
+ctrl_bus_TOP      := tb_ctrl
+ctrl_bus_FILES    := $(CTRL_UNIT_FILES)
+ctrl_bus_PLUSARGS := +test=bus
+ctrl_bus_SEEDS    := 1 2
+
+TESTS += ctrl_scrub
+ctrl_scrub_TOP      := tb_ctrl
+ctrl_scrub_FILES    := $(CTRL_UNIT_FILES)
+ctrl_scrub_PLUSARGS := +test=scrub
+ctrl_scrub_SEEDS    := 1

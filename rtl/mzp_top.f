@@ -1,0 +1,3 @@
+-f rtl/mzp_lib.f
+-f rtl/mzp_ctrl.f
+rtl/mzp_top.sv
