@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Place and route a synthesized netlist under the stock flow
+# usage: tools/pnr.sh CONFIG NETLIST WORK_DIR
+set -euo pipefail
+config=$1
+netlist=$2
+work=$3
+
+for file in "$config" "$netlist"; do
+  if [ ! -f "$file" ]; then
+    echo "pnr: $file not found"
+    exit 1
+  fi
+done
+mkdir -p "$work"
+
+# Run the flow from the synthesized netlist with the router in place of openroad
+echo "pnr: $config from $netlist"
+make -C "$work" -f "${FLOW_HOME:?FLOW_HOME is not set}/Makefile" \
+  DESIGN_CONFIG="$(realpath "$config")" \
+  SYNTH_NETLIST_FILES="$(realpath "$netlist")" \
+  OPENROAD_EXE="$(command -v laypnr)" \
+  NUM_CORES="$(nproc)" \
+  WORK_HOME="$(realpath "$work")"

@@ -1,0 +1,16 @@
+# Tool commands of the flow
+
+# Simulator: compile and run one test in the current folder
+#   $(call sim_cmd,TOP,FILE_LISTS,SEED,DUT)
+# DUT, when given, starts that module from random two-state values drawn from SEED.
+sim_cmd = poppy sim --threads 1 $(addprefix -f ,$(2)) --top $(1) --seed $(3) \
+  $(if $(4),--two-state=random:$(3) --two-state-module $(4))
+
+# Synthesis reads the design and refuses latches, loops and bad drivers
+#   $(call elab_cmd,TOP,FILE_LISTS,PARAMETERS,MACRO_LISTS,LOG)
+elab_cmd = tools/elab.sh $(1) "$(2)" "$(3)" "$(4)" $(5)
+
+# Synthesis of the full-size design at the slow corner
+SYNTH_CMD = tools/synth.sh
+PNR_CMD = tools/pnr.sh
+EQUIV_CMD = eqcheck --config
