@@ -1,0 +1,174 @@
+# Monzonite-PP build and test
+
+SHELL := bash
+NPROC := $(shell nproc)
+export TMPDIR ?= /tmp
+
+include tools/tools.mk
+include $(sort $(wildcard dv/*/tests.mk))
+
+.PHONY: ci lint test elab model mutants regs synth pnr clean FORCE
+.DEFAULT_GOAL := ci
+
+# Run every CI check, and fail if any of them failed
+ci:
+	@$(MAKE) --no-print-directory -k lint test elab mutants
+
+# Sources by list, where a plain source stands in for a list not yet written
+PKG_LIST := $(or $(wildcard rtl/mzp_pkg.f),rtl/mzp_pkg.sv)
+MACRO_LIST := $(wildcard rtl/mzp_sim_macros.f)
+source_args = $(foreach item,$(1),$(if $(filter %.f,$(item)),-f $(item),$(item)))
+
+# Shipped builds, as indexes into the preset table of the package
+BUILDS := 0 1 2 3 4 5 6 7
+
+# Check the whole top on every build, or the library modules until the top exists
+ifneq ($(wildcard rtl/mzp_top.f),)
+DESIGN_LISTS := $(PKG_LIST) rtl/mzp_top.f
+DESIGN_RUNS := $(addprefix mzp_top@,$(BUILDS))
+else
+DESIGN_LISTS := $(PKG_LIST) rtl/mzp_lib.f
+DESIGN_RUNS := $(addsuffix @0,mzp_ram_sp mzp_ram_tp mzp_fifo mzp_fifo_ram mzp_skid mzp_rst_sync)
+endif
+run_top = $(firstword $(subst @, ,$(1)))
+run_build = $(lastword $(subst @, ,$(1)))
+run_params = $(if $(filter mzp_top,$(call run_top,$(1))),BUILD=$(call run_build,$(1)))
+
+# Lint
+
+VERILATOR_LINT := verilator --lint-only -Wall rtl/lint/verilator.vlt
+SLANG_LINT := slang -Wextra -Werror -q -f rtl/lint/slang.f
+
+lint:
+	@$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(addprefix lint-verilator-,$(DESIGN_RUNS)) $(addprefix lint-slang-,$(DESIGN_RUNS))
+
+lint-verilator-%: FORCE
+	@mkdir -p build/lint
+	@if $(VERILATOR_LINT) --top-module $(call run_top,$*) \
+	    $(addprefix -G,$(call run_params,$*)) \
+	    $(call source_args,$(DESIGN_LISTS) $(MACRO_LIST)) >build/lint/verilator-$*.log 2>&1; then \
+	  echo "lint: Verilator $* clean"; \
+	else \
+	  grep -E '^%' build/lint/verilator-$*.log; \
+	  echo "lint: Verilator $* failed, see build/lint/verilator-$*.log"; \
+	  exit 1; \
+	fi
+
+lint-slang-%: FORCE
+	@mkdir -p build/lint
+	@if $(SLANG_LINT) --top $(call run_top,$*) \
+	    $(addprefix -G ,$(call run_params,$*)) \
+	    $(call source_args,$(DESIGN_LISTS) $(MACRO_LIST)) >build/lint/slang-$*.log 2>&1; then \
+	  echo "lint: slang $* clean"; \
+	else \
+	  grep -E 'error|warning' build/lint/slang-$*.log; \
+	  echo "lint: slang $* failed, see build/lint/slang-$*.log"; \
+	  exit 1; \
+	fi
+
+# Tests, on every seed in the simulator and in Verilator
+
+TEST_TIMEOUT ?= 300
+BUILD_TIMEOUT ?= 900
+SIMULATORS ?= sim verilator
+TEST_NAMES := $(or $(T),$(TESTS))
+VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --build-jobs 2
+
+test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+test_results = $(foreach seed,$($(1)_SEEDS),\
+  $(foreach simulator,$(SIMULATORS),build/test/$(1)/$(simulator)/$(seed)/result))
+TEST_RESULTS := $(foreach name,$(TEST_NAMES),$(call test_results,$(name)))
+
+test:
+	@if [ -z "$(TEST_NAMES)" ]; then echo "test: no tests registered"; exit 1; fi
+	@for name in $(TEST_NAMES); do \
+	  if [[ " $(TESTS) " != *" $$name "* ]]; then echo "test: $$name is not registered"; exit 1; fi; \
+	done
+	@echo "test: $(words $(TEST_RESULTS)) runs of $(words $(TEST_NAMES)) tests on $(NPROC) cores"
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_RESULTS) || true
+	@dv/run_tests.sh summary $(TEST_RESULTS)
+
+# Build each test once in Verilator, then run its seeds in folders of their own
+define test_rules
+build/test/$(1)/verilator/obj/V$($(1)_TOP): FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@MAKEFLAGS= timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) --top-module $($(1)_TOP) \
+	  $$(call source_args,$($(1)_FILES)) --Mdir $$(@D) -o V$($(1)_TOP) \
+	  >build/test/$(1)/verilator/build.log 2>&1 || \
+	  echo "BUILD $(1) failed in Verilator, see build/test/$(1)/verilator/build.log"
+
+build/test/$(1)/verilator/%/result: build/test/$(1)/verilator/obj/V$($(1)_TOP)
+	@dv/run_tests.sh run $(1) verilator $$* $$(@D) $$(call test_limit,$(1)) \
+	  $(CURDIR)/$$< +verilator+seed+$$* +verilator+rand+reset+2 +seed=$$* $($(1)_PLUSARGS)
+
+build/test/$(1)/sim/%/result: FORCE
+	@dv/run_tests.sh run $(1) sim $$* $$(@D) $$(call test_limit,$(1)) \
+	  $$(call sim_cmd,$($(1)_TOP),$($(1)_FILES),$$*,$($(1)_DUT)) +seed=$$* $($(1)_PLUSARGS)
+endef
+$(foreach name,$(TEST_NAMES),$(eval $(call test_rules,$(name))))
+
+# Elaboration by synthesis, with the SRAM macros as black boxes
+
+ELAB_BUILDS ?= $(BUILDS)
+ELAB_RUNS := $(filter $(addprefix %@,$(ELAB_BUILDS)),$(DESIGN_RUNS))
+
+elab:
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix elab-,$(ELAB_RUNS))
+
+elab-%: FORCE
+	@$(call elab_cmd,$(call run_top,$*),$(DESIGN_LISTS),$(call run_params,$*),$(MACRO_LIST),build/elab/$*.log)
+
+# Murphi models, outside CI
+
+MODELS := $(wildcard dv/model/*.m)
+MODEL_TIMEOUT ?= 300
+
+model:
+	@if [ -z "$(MODELS)" ]; then echo "model: no Murphi models in dv/model/"; exit 1; fi
+	@$(MAKE) --no-print-directory -k $(patsubst dv/model/%.m,model-%,$(MODELS))
+
+model-%: FORCE
+	@mkdir -p build/model/$*
+	@echo "model: $* generating the checker"
+	@rumur --output build/model/$*/$*.c dv/model/$*.m
+	@cc -O2 -mcx16 -o build/model/$*/$* build/model/$*/$*.c -lpthread
+	@echo "model: $* checking"
+	@timeout $(MODEL_TIMEOUT) build/model/$*/$* 2>&1 | tee build/model/$*/log | \
+	  awk '!/states explored/ || ++progress % 50 == 0'; \
+	  status=$${PIPESTATUS[0]}; \
+	  if [ $$status -eq 124 ]; then \
+	    echo "model: $* ran past $(MODEL_TIMEOUT) s"; exit 1; \
+	  elif [ $$status -ne 0 ] || ! grep -q 'No error found' build/model/$*/log; then \
+	    echo "model: $* failed (exit status $$status), see build/model/$*/log"; exit 1; \
+	  fi; \
+	  echo "model: $* passed"
+
+# Mutants of the drawn units
+
+mutants:
+	@dv/mutants/run.sh dv/mutants/mutants.csv
+
+# Register header and register document
+
+regs:
+	@if [ ! -f sw/gen_regs.py ]; then echo "regs: sw/gen_regs.py not found"; exit 1; fi
+	python3 sw/gen_regs.py
+
+# Synthesis and layout, outside CI
+
+SYNTH_TOP ?= mzp_top
+SYNTH_BUILD ?= 0
+
+synth:
+	$(SYNTH_CMD) $(SYNTH_TOP) "$(PKG_LIST) rtl/mzp_top.f" "BUILD=$(SYNTH_BUILD)" syn/$(SYNTH_TOP).sdc build/synth
+
+pnr: synth
+	$(PNR_CMD) syn/config.mk build/synth/$(SYNTH_TOP).v build/pnr
+
+clean:
+	rm -rf build/lint build/test build/elab build/model build/mutants build/synth build/pnr
+
+FORCE:
