@@ -1,0 +1,2 @@
+dv/route/route_tb_pkg.sv
+dv/route/tb_route.sv

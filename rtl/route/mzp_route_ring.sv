@@ -1,0 +1,294 @@
+// Route walk rotation over the node banks
+
+module mzp_route_ring #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_ROUTE_BASE,
+    parameter int unsigned WALK_W = 4,
+    localparam int unsigned NUM_BANKS = 6,
+    localparam int unsigned ROOT_BITS = CFG.route_root_bits,
+    localparam int unsigned KEY_W = 128 - ROOT_BITS,
+    localparam int unsigned NODE_W = 64,
+    localparam int unsigned PTR_W = 16,
+    localparam int unsigned NODE_AW = (CFG.route_node_words > 1) ? $clog2(CFG.route_node_words) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input mzp_pkg::mzp_ram_ctl_t ram_ctl,
+    output mzp_pkg::mzp_ram_err_t [NUM_BANKS-1:0] ram_err,
+    output logic init_done,
+
+    // Walks entering from the root
+    input  logic              enter_valid,
+    output logic              enter_ready,
+    input  logic [WALK_W-1:0] enter_id,
+    input  logic              enter_v6,
+    input  logic [ KEY_W-1:0] enter_key,
+    input  logic [ PTR_W-1:0] enter_child,
+    input  logic              enter_best_valid,
+    input  logic [ PTR_W-1:0] enter_best,
+
+    // Window accesses, granted only where bank_idle is high or by force
+    output logic [NUM_BANKS-1:0]             bank_idle,
+    input  logic [NUM_BANKS-1:0]             win_grant,
+    input  logic                             win_we,
+    input  logic [  NODE_AW-1:0]             win_addr,
+    input  logic [   NODE_W-1:0]             win_wdata,
+    output logic [NUM_BANKS-1:0][NODE_W-1:0] bank_rdata,
+    output logic [NUM_BANKS-1:0]             bank_uncorr,
+
+    // Walks leaving the rotation
+    output logic [NUM_BANKS-1:0]             leave_valid,
+    output logic [NUM_BANKS-1:0][WALK_W-1:0] leave_id,
+    output logic [NUM_BANKS-1:0]             leave_hit,
+    output logic [NUM_BANKS-1:0][ PTR_W-1:0] leave_best,
+    output logic [NUM_BANKS-1:0]             leave_err,
+    output logic [NUM_BANKS-1:0]             replay,
+    output logic [          4:0]             occupied
+);
+
+  import mzp_pkg::*;
+
+  // Stage 2b lands the data of bank b, stage 2b+1 steps on it and reads bank b+1
+  localparam int unsigned NUM_STAGES = 2 * NUM_BANKS;
+  localparam int unsigned LEVEL_W = 5;
+
+  typedef enum logic [1:0] {
+    WALK_ACTIVE,
+    WALK_HOLD,
+    WALK_FINISH
+  } walk_state_e;
+
+  // ACTIVE has a read in flight for `level` and keeps the node above it in `word`
+  // until it lands. HOLD and FINISH keep the node of `level` in `word`.
+  typedef struct packed {
+    logic               valid;
+    walk_state_e        state;
+    logic               err;
+    logic               check;
+    logic               check_corr;
+    logic               check_uncorr;
+    logic               read_corr;
+    logic               read_uncorr;
+    logic [WALK_W-1:0]  id;
+    logic               v6;
+    logic [LEVEL_W-1:0] level;
+    logic [2:0]         bank;
+    logic [KEY_W-1:0]   key;
+    logic [NODE_W-1:0]  word;
+    logic               best_valid;
+    logic [PTR_W-1:0]   best;
+    logic               prev_valid;
+    logic [PTR_W-1:0]   prev;
+  } walk_t;
+
+  walk_t [NUM_STAGES-1:0] walk_q;
+  walk_t [NUM_STAGES-1:0] walk_d;
+  walk_t enter_walk;
+
+  logic [NUM_BANKS-1:0] bank_init_done;
+  logic [NUM_BANKS-1:0] rd_req;
+  logic [NUM_BANKS-1:0][NODE_AW-1:0] rd_addr;
+  logic [NUM_BANKS-1:0] ram_req;
+  logic [NUM_BANKS-1:0][NODE_AW-1:0] ram_addr;
+  logic [NUM_BANKS-1:0] rvalid;
+  logic [NUM_BANKS-1:0] rerr_corr;
+  logic [NUM_BANKS-1:0] rerr_uncorr;
+  logic [NUM_BANKS-1:0] step_go;
+  logic [NUM_BANKS-1:0] child_hit;
+  logic [NUM_BANKS-1:0] leaf_hit;
+  logic [NUM_BANKS-1:0][PTR_W-1:0] child_index;
+  logic [NUM_BANKS-1:0] prefix_hit;
+  logic [NUM_BANKS-1:0][PTR_W-1:0] prefix_index;
+
+  assign init_done = &bank_init_done;
+
+  // Node banks
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign ram_req[b]  = win_grant[b] || rd_req[b];
+    assign ram_addr[b] = win_grant[b] ? win_addr : rd_addr[b];
+
+    mzp_ram_sp #(
+        .DATA_W(NODE_W),
+        .DEPTH (CFG.route_node_words),
+        .RAM_ID(RAM_ID_BASE + 2 + b)
+    ) u_bank (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (ram_req[b]),
+        .we         (win_grant[b] && win_we),
+        .addr       (ram_addr[b]),
+        .wdata      (win_wdata),
+        .rvalid     (rvalid[b]),
+        .rdata      (bank_rdata[b]),
+        .rerr_corr  (rerr_corr[b]),
+        .rerr_uncorr(rerr_uncorr[b]),
+        .ctl        (ram_ctl),
+        .err        (ram_err[b]),
+        .init_done  (bank_init_done[b])
+    );
+  end
+
+  assign bank_uncorr = rerr_uncorr;
+
+  // Step on a landed word or on a held one
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_step
+    assign step_go[b] = walk_q[2*b+1].valid && ((walk_q[2*b+1].state == WALK_ACTIVE) ||
+        ((walk_q[2*b+1].state == WALK_HOLD) && (walk_q[2*b+1].bank == 3'(b))));
+
+    mzp_route_step #(
+        .ROOT_BITS(ROOT_BITS)
+    ) u_step (
+        .word        (walk_q[2*b+1].word),
+        .level       (walk_q[2*b+1].level),
+        .v6          (walk_q[2*b+1].v6),
+        .key         (walk_q[2*b+1].key),
+        .child_hit   (child_hit[b]),
+        .leaf_hit    (leaf_hit[b]),
+        .child_index (child_index[b]),
+        .prefix_hit  (prefix_hit[b]),
+        .prefix_index(prefix_index[b])
+    );
+  end
+
+  // Advance every walk by one stage
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      walk_t landed;
+      walk_t stepped;
+      logic [2:0] previous;
+      int unsigned next_bank;
+      previous = 3'((b + NUM_BANKS - 1) % NUM_BANKS);
+      next_bank = (b + 1) % NUM_BANKS;
+
+      // Check the word of the last step, then land this bank's data
+      landed = walk_q[2*b];
+      landed.check = 1'b0;
+      replay[b] = 1'b0;
+      leave_valid[b] = 1'b0;
+      leave_err[b] = 1'b0;
+      if (walk_q[2*b].valid && walk_q[2*b].check && walk_q[2*b].check_uncorr) begin
+        leave_valid[b] = 1'b1;
+        leave_err[b]   = 1'b1;
+        landed.valid   = 1'b0;
+      end else if (walk_q[2*b].valid && walk_q[2*b].check && walk_q[2*b].check_corr) begin
+        // Replay the step when its bank comes round again. The check runs a cycle behind
+        // the step, so the step never waits for the decoder's verdict.
+        replay[b] = 1'b1;
+        landed.state = WALK_HOLD;
+        landed.err = 1'b0;
+        landed.bank = previous;
+        landed.best_valid = walk_q[2*b].prev_valid;
+        landed.best = walk_q[2*b].prev;
+        if (walk_q[2*b].state == WALK_ACTIVE) landed.level = walk_q[2*b].level - 1'b1;
+      end else if (walk_q[2*b].valid && walk_q[2*b].state == WALK_FINISH) begin
+        leave_valid[b] = 1'b1;
+        leave_err[b]   = walk_q[2*b].err;
+        landed.valid   = 1'b0;
+      end else if (walk_q[2*b].valid && walk_q[2*b].state == WALK_ACTIVE) begin
+        landed.word = bank_rdata[b];
+        landed.read_corr = rerr_corr[b];
+        landed.read_uncorr = rerr_uncorr[b];
+      end
+      leave_id[b] = walk_q[2*b].id;
+      leave_hit[b] = walk_q[2*b].best_valid;
+      leave_best[b] = walk_q[2*b].best;
+      walk_d[2*b+1] = landed;
+
+      // Step and read the next bank
+      stepped = walk_q[2*b+1];
+      rd_req[next_bank] = 1'b0;
+      rd_addr[next_bank] = NODE_AW'(child_index[b]);
+      if (step_go[b]) begin
+        stepped.check = (walk_q[2*b+1].state == WALK_ACTIVE);
+        stepped.check_corr = walk_q[2*b+1].read_corr;
+        stepped.check_uncorr = walk_q[2*b+1].read_uncorr;
+        stepped.prev_valid = walk_q[2*b+1].best_valid;
+        stepped.prev = walk_q[2*b+1].best;
+        if (leaf_hit[b]) begin
+          stepped.best_valid = 1'b1;
+          stepped.best = child_index[b];
+        end else if (prefix_hit[b]) begin
+          stepped.best_valid = 1'b1;
+          stepped.best = prefix_index[b];
+        end
+        if (!child_hit[b]) begin
+          stepped.state = WALK_FINISH;
+        end else if (32'(child_index[b]) >= CFG.route_node_words) begin
+          // A child pointer past the bank ends the walk as an exception
+          stepped.state = WALK_FINISH;
+          stepped.err   = 1'b1;
+        end else if (win_grant[next_bank]) begin
+          // The window holds the next bank, so keep this word for one rotation
+          stepped.state = WALK_HOLD;
+          stepped.bank = 3'(b);
+          stepped.best_valid = walk_q[2*b+1].best_valid;
+          stepped.best = walk_q[2*b+1].best;
+        end else begin
+          stepped.state = WALK_ACTIVE;
+          stepped.level = walk_q[2*b+1].level + 1'b1;
+          stepped.bank = 3'(next_bank);
+          rd_req[next_bank] = 1'b1;
+        end
+      end
+      walk_d[(2*b+2)%NUM_STAGES] = stepped;
+    end
+
+    // Take a new walk into a free slot of bank 0
+    enter_ready = !walk_q[NUM_STAGES-1].valid && !win_grant[0];
+    enter_walk = '0;
+    enter_walk.valid = 1'b1;
+    enter_walk.state = WALK_ACTIVE;
+    enter_walk.id = enter_id;
+    enter_walk.v6 = enter_v6;
+    enter_walk.key = enter_key;
+    enter_walk.best_valid = enter_best_valid;
+    enter_walk.best = enter_best;
+    enter_walk.prev_valid = enter_best_valid;
+    enter_walk.prev = enter_best;
+    if (enter_valid && enter_ready) begin
+      walk_d[0]  = enter_walk;
+      rd_req[0]  = 1'b1;
+      rd_addr[0] = NODE_AW'(enter_child);
+    end
+  end
+
+  // Estimate idle banks from registered state only
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      int unsigned s;
+      s = (2 * b + NUM_STAGES - 1) % NUM_STAGES;
+      bank_idle[b] = !(walk_q[s].valid && ((walk_q[s].state == WALK_ACTIVE) ||
+          ((walk_q[s].state == WALK_HOLD) && (walk_q[s].bank == 3'((b + NUM_BANKS - 1) % NUM_BANKS)))));
+    end
+    bank_idle[0] = bank_idle[0] && !enter_valid;
+  end
+
+  always_comb begin
+    occupied = '0;
+    for (int unsigned s = 0; s < NUM_STAGES; s++) occupied = occupied + 5'(walk_q[s].valid);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q <= '0;
+    end else begin
+      walk_q <= walk_d;
+    end
+  end
+
+  // Assertions
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_assert
+    a_one_user :
+    assert property (@(posedge clk) disable iff (!rst_n) !(win_grant[b] && rd_req[b]));
+    a_grant_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) win_grant[b] && bank_idle[b] |-> !rd_req[b]);
+    a_read_lands :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req[b] |=> rvalid[b] && walk_q[2*b].valid && walk_q[2*b].state == WALK_ACTIVE);
+    a_no_early_access :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_req[b] |-> bank_init_done[b]);
+  end
+  a_enter_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({enter_valid, win_grant}));
+
+endmodule
