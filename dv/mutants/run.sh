@@ -27,6 +27,8 @@ run_one() {
       verdict="no build"
     elif grep -qs '^XFAIL\|^XPASS' "$dir"/build/test/*/verilator/*/result; then
       verdict="test is a known failure"
+    elif grep -qs '^FAIL time-out' "$dir"/build/test/*/verilator/*/result; then
+      verdict="time-out, not a kill"
     elif grep -qs '^FAIL' "$dir"/build/test/*/verilator/*/result; then
       verdict="killed"
     elif [ -n "$waiver" ]; then
