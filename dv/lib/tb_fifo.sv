@@ -3,7 +3,8 @@
 module tb_fifo_check #(
     parameter string NAME = "fifo",
     parameter int unsigned KIND = 0,
-    parameter int unsigned DEPTH = 5
+    parameter int unsigned DEPTH = 5,
+    parameter bit READ_REG = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -15,7 +16,7 @@ module tb_fifo_check #(
 
   typedef logic [19:0] word_t;
 
-  localparam int unsigned CW = $clog2(DEPTH + 3);
+  localparam int unsigned CW = $clog2(DEPTH + 4);
 
   logic in_valid;
   logic in_ready;
@@ -50,11 +51,12 @@ module tb_fifo_check #(
       assign out_err = 1'b0;
       assign init_done = 1'b1;
     end else if (KIND == 1) begin : g_fifo_ram
-      logic [$clog2(DEPTH+3)-1:0] fifo_count;
+      logic [$clog2(DEPTH+3+READ_REG)-1:0] fifo_count;
       mzp_fifo_ram #(
-          .T     (word_t),
-          .DEPTH (DEPTH),
-          .RAM_ID(9)
+          .T       (word_t),
+          .DEPTH   (DEPTH),
+          .RAM_ID  (9),
+          .READ_REG(READ_REG)
       ) u_dut (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -171,7 +173,7 @@ module tb_fifo_check #(
       end
     end
 
-    $display("%s: depth %0d, random push and pop", NAME, DEPTH);
+    $display("%s: depth %0d, read register %0d, random push and pop", NAME, DEPTH, READ_REG);
     phase(3000, 50, 50);
     $display("%s: backpressure", NAME);
     phase(2000, 90, 20);
@@ -197,8 +199,8 @@ module tb_fifo;
 
   logic clk;
   logic rst_n;
-  logic [3:0] done;
-  int failures[4];
+  logic [5:0] done;
+  int failures[6];
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -248,6 +250,29 @@ module tb_fifo;
       .rst_n(rst_n),
       .done(done[3]),
       .failures(failures[3])
+  );
+
+  tb_fifo_check #(
+      .NAME    ("fifo_ram_rr"),
+      .KIND    (1),
+      .DEPTH   (300),
+      .READ_REG(1'b1)
+  ) u_fifo_ram_rr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done(done[4]),
+      .failures(failures[4])
+  );
+  tb_fifo_check #(
+      .NAME    ("fifo_ram_flops_rr"),
+      .KIND    (1),
+      .DEPTH   (100),
+      .READ_REG(1'b1)
+  ) u_fifo_ram_flops_rr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done(done[5]),
+      .failures(failures[5])
   );
 
   initial begin

@@ -5,7 +5,8 @@ module tb_ram_check #(
     parameter bit TWO_PORT = 1'b0,
     parameter int unsigned DATA_W = 16,
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned RAM_ID = 3
+    parameter int unsigned RAM_ID = 3,
+    parameter bit READ_REG = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -17,6 +18,11 @@ module tb_ram_check #(
 
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned CODE_W = DATA_W + mzp_ecc_bits(DATA_W);
+  // Read data, and the error report one cycle after it
+  localparam int READ_LATENCY = 1 + int'(READ_REG);
+  localparam int REPORT_CYCLES = READ_LATENCY + 1;
+  // An injection reads the word, waits for its codeword and writes it back
+  localparam int INJECT_CYCLES = 3 + READ_LATENCY;
 
   // Stimulus of one cycle
   logic sp_req;
@@ -39,9 +45,10 @@ module tb_ram_check #(
   generate
     if (TWO_PORT) begin : g_tp
       mzp_ram_tp #(
-          .DATA_W(DATA_W),
-          .DEPTH (DEPTH),
-          .RAM_ID(RAM_ID)
+          .DATA_W  (DATA_W),
+          .DEPTH   (DEPTH),
+          .RAM_ID  (RAM_ID),
+          .READ_REG(READ_REG)
       ) u_dut (
           .clk        (clk),
           .rst_n      (rst_n),
@@ -63,9 +70,10 @@ module tb_ram_check #(
       assign sp_we   = wr_en;
       assign sp_addr = wr_en ? wr_addr : rd_addr;
       mzp_ram_sp #(
-          .DATA_W(DATA_W),
-          .DEPTH (DEPTH),
-          .RAM_ID(RAM_ID)
+          .DATA_W  (DATA_W),
+          .DEPTH   (DEPTH),
+          .RAM_ID  (RAM_ID),
+          .READ_REG(READ_REG)
       ) u_dut (
           .clk        (clk),
           .rst_n      (rst_n),
@@ -100,8 +108,9 @@ module tb_ram_check #(
     bit allow_corr;
   } expect_t;
 
-  bit pending_read;
-  expect_t pending;
+  // Reads on their way through the wrapper, oldest first
+  bit in_flight[$];
+  expect_t in_flight_expect[$];
   bit want_corr;
   bit want_uncorr;
   bit may_corr;
@@ -120,11 +129,12 @@ module tb_ram_check #(
     end
   end
 
-  // Drive one cycle, then check the read issued in it
+  // Drive one cycle, then check the read that is due after it
   task automatic step();
     expect_t e;
     bit do_read;
     do_read = rd_en;
+    e = '{default: '0};
     if (do_read) begin
       e.addr = rd_addr;
       e.data = model[rd_addr];
@@ -136,7 +146,11 @@ module tb_ram_check #(
     end
     if (wr_en) model[wr_addr] = wr_data;
     if (ctl.scrub_tick) scrub_reads++;
+    in_flight.push_back(do_read);
+    in_flight_expect.push_back(e);
     @(negedge clk);
+    do_read = in_flight.pop_front();
+    e = in_flight_expect.pop_front();
     if (rvalid != do_read) fail($sformatf("rvalid %0d, want %0d", rvalid, do_read));
     if (do_read && rvalid) begin
       if (!e.expect_uncorr && rdata != e.data) begin
@@ -242,11 +256,15 @@ module tb_ram_check #(
     scrub_reads = 0;
     err_corr_events = 0;
     err_uncorr_events = 0;
+    for (int i = 1; i < READ_LATENCY; i++) begin
+      in_flight.push_back(1'b0);
+      in_flight_expect.push_back('{default: '0});
+    end
     wait (rst_n);
     @(negedge clk);
 
     // Initialization
-    $display("%s: %0d x %0d, initialization", NAME, DEPTH, DATA_W);
+    $display("%s: %0d x %0d, read latency %0d, initialization", NAME, DEPTH, DATA_W, READ_LATENCY);
     if (init_done) fail("init_done high out of reset");
     ctl.init_start = 1'b1;
     step();
@@ -254,6 +272,7 @@ module tb_ram_check #(
     while (!init_done) @(negedge clk);
     foreach (model[i]) model[i] = '0;
     for (int i = 0; i < DEPTH; i++) read(i);
+    idle(REPORT_CYCLES);
     if (err_corr_events + err_uncorr_events != 0) fail("errors after initialization");
 
     // Traffic
@@ -267,10 +286,10 @@ module tb_ram_check #(
     for (int b = 0; b < CODE_W; b++) begin
       addr = $urandom_range(DEPTH - 1);
       inject(addr, b, 0, 1'b0);
-      idle(4);
+      idle(INJECT_CYCLES);
       events = err_corr_events;
       read(addr, 1, 0);
-      idle(2);
+      idle(REPORT_CYCLES);
       if (err_corr_events != events + 1 || last_err_addr != 24'(addr)) begin
         fail($sformatf("single flip of bit %0d at %0d not counted", b, addr));
       end
@@ -283,10 +302,10 @@ module tb_ram_check #(
       for (int b1 = b0 + 1; b1 < CODE_W; b1++) begin
         addr = $urandom_range(DEPTH - 1);
         inject(addr, b0, b1, 1'b1);
-        idle(4);
+        idle(INJECT_CYCLES);
         events = err_uncorr_events;
         read(addr, 0, 1);
-        idle(2);
+        idle(REPORT_CYCLES);
         if (err_uncorr_events != events + 1 || last_err_addr != 24'(addr)) begin
           fail($sformatf("double flip of bits %0d,%0d at %0d not counted", b0, b1, addr));
         end
@@ -300,14 +319,37 @@ module tb_ram_check #(
     ctl.inj_ram = 8'(RAM_ID + 1);
     ctl.inj_addr = 24'(addr);
     step();
-    idle(4);
+    idle(INJECT_CYCLES);
     read(addr);
+
+    // A bit index past the codeword flips nothing, and a second index in range still flips
+    $display("%s: injection with bit indexes past the codeword", NAME);
+    events = err_corr_events + err_uncorr_events;
+    addr   = $urandom_range(DEPTH - 1);
+    inject(addr, CODE_W, 0, 1'b0);
+    idle(INJECT_CYCLES);
+    read(addr);
+    addr = $urandom_range(DEPTH - 1);
+    inject(addr, 1023, 1023, 1'b1);
+    idle(INJECT_CYCLES);
+    read(addr);
+    idle(REPORT_CYCLES);
+    if (err_corr_events + err_uncorr_events != events) fail("out-of-range bit index flipped a bit");
+    addr = $urandom_range(DEPTH - 1);
+    inject(addr, CODE_W + 64, 0, 1'b1);
+    idle(INJECT_CYCLES);
+    read(addr, 1, 0);
+    idle(REPORT_CYCLES);
+    if (err_corr_events + err_uncorr_events != events + 1) begin
+      fail("in-range bit beside an out-of-range one not flipped");
+    end
+    write(addr, random_word());
 
     // Scrub finds and repairs a single-bit error
     $display("%s: scrub pass over %0d words", NAME, DEPTH);
     addr = (scrub_reads + DEPTH / 2) % DEPTH;
     inject(addr, CODE_W / 2, 0, 1'b0);
-    idle(4);
+    idle(INJECT_CYCLES);
     events = err_corr_events;
     for (int i = 0; i < DEPTH; i++) begin
       ctl.scrub_tick = 1'b1;
@@ -316,37 +358,37 @@ module tb_ram_check #(
     end
     if (err_corr_events != events + 1 || last_err_addr != 24'(addr)) fail("scrub missed the error");
     read(addr);
-    idle(2);
+    idle(REPORT_CYCLES);
     if (err_corr_events != events + 1) fail("scrub did not write back");
 
-    // A functional write between scrub read and write-back wins
+    // A functional write between scrub read and write-back wins, in every cycle of the read
     $display("%s: scrub write-back racing functional writes", NAME);
-    for (int gap = 1; gap <= 2; gap++) begin
+    for (int gap = 1; gap <= 1 + READ_LATENCY; gap++) begin
       addr = scrub_reads % DEPTH;
       inject(addr, 1, 0, 1'b0);
-      idle(4);
+      idle(INJECT_CYCLES);
       ctl.scrub_tick = 1'b1;
       step();
       // The scrub read goes in this idle cycle
       step();
-      if (gap == 2) step();
+      idle(gap - 1);
       write(addr, random_word());
-      idle(4);
+      idle(INJECT_CYCLES);
       read(addr);
       traffic(50, 0);
     end
 
     // A functional write between injection read and write-back restarts the injection
     $display("%s: injection racing functional writes", NAME);
-    for (int gap = 1; gap <= 2; gap++) begin
+    for (int gap = 1; gap <= 1 + READ_LATENCY; gap++) begin
       addr = $urandom_range(DEPTH - 1);
       inject(addr, 2, 0, 1'b0);
       step();
       // The injection read goes in this idle cycle
       step();
-      if (gap == 2) step();
+      idle(gap - 1);
       write(addr, random_word());
-      idle(4);
+      idle(INJECT_CYCLES);
       read(addr, 1, 0);
       write(addr, random_word());
     end
@@ -373,7 +415,7 @@ module tb_ram_check #(
     foreach (tainted[i]) tainted[i] = 1'b0;
     events = err_corr_events + err_uncorr_events;
     for (int i = 0; i < DEPTH; i++) read(i);
-    idle(2);
+    idle(REPORT_CYCLES);
     if (err_corr_events + err_uncorr_events != events) fail("errors after second initialization");
 
     $display("%s: %0d corrected and %0d uncorrectable events, %0d failures", NAME, err_corr_events,
@@ -387,9 +429,8 @@ module tb_ram;
 
   logic clk;
   logic rst_n;
-  logic [3:0] done;
-  int failures[4];
-  string test;
+  logic [7:0] done;
+  int failures[8];
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -400,58 +441,64 @@ module tb_ram;
     rst_n <= 1'b1;
   end
 
-  // Flop and macro sizes of both wrappers
-  tb_ram_check #(
-      .NAME("sp_flops"),
-      .TWO_PORT(1'b0),
-      .DATA_W(16),
-      .DEPTH(64),
-      .RAM_ID(3)
-  ) u_sp_flops (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .done    (done[0]),
-      .failures(failures[0])
-  );
+  // Flop and macro sizes of both wrappers, with and without the read register
+  for (genvar rr = 0; rr < 2; rr++) begin : g_read_reg
+    tb_ram_check #(
+        .NAME    (rr ? "sp_flops_rr" : "sp_flops"),
+        .TWO_PORT(1'b0),
+        .DATA_W  (16),
+        .DEPTH   (64),
+        .RAM_ID  (3 + 8 * rr),
+        .READ_REG(rr == 1)
+    ) u_sp_flops (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .done    (done[4*rr]),
+        .failures(failures[4*rr])
+    );
 
-  tb_ram_check #(
-      .NAME("sp_macros"),
-      .TWO_PORT(1'b0),
-      .DATA_W(72),
-      .DEPTH(1500),
-      .RAM_ID(4)
-  ) u_sp_macros (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .done    (done[1]),
-      .failures(failures[1])
-  );
+    tb_ram_check #(
+        .NAME    (rr ? "sp_macros_rr" : "sp_macros"),
+        .TWO_PORT(1'b0),
+        .DATA_W  (72),
+        .DEPTH   (1500),
+        .RAM_ID  (4 + 8 * rr),
+        .READ_REG(rr == 1)
+    ) u_sp_macros (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .done    (done[4*rr+1]),
+        .failures(failures[4*rr+1])
+    );
 
-  tb_ram_check #(
-      .NAME("tp_flops"),
-      .TWO_PORT(1'b1),
-      .DATA_W(24),
-      .DEPTH(100),
-      .RAM_ID(5)
-  ) u_tp_flops (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .done    (done[2]),
-      .failures(failures[2])
-  );
+    tb_ram_check #(
+        .NAME    (rr ? "tp_flops_rr" : "tp_flops"),
+        .TWO_PORT(1'b1),
+        .DATA_W  (24),
+        .DEPTH   (100),
+        .RAM_ID  (5 + 8 * rr),
+        .READ_REG(rr == 1)
+    ) u_tp_flops (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .done    (done[4*rr+2]),
+        .failures(failures[4*rr+2])
+    );
 
-  tb_ram_check #(
-      .NAME("tp_macros"),
-      .TWO_PORT(1'b1),
-      .DATA_W(40),
-      .DEPTH(1500),
-      .RAM_ID(6)
-  ) u_tp_macros (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .done    (done[3]),
-      .failures(failures[3])
-  );
+    tb_ram_check #(
+        .NAME    (rr ? "tp_macros_rr" : "tp_macros"),
+        .TWO_PORT(1'b1),
+        .DATA_W  (40),
+        .DEPTH   (1500),
+        .RAM_ID  (6 + 8 * rr),
+        .READ_REG(rr == 1)
+    ) u_tp_macros (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .done    (done[4*rr+3]),
+        .failures(failures[4*rr+3])
+    );
+  end
 
   initial begin
     int total;

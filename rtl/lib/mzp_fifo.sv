@@ -61,7 +61,7 @@ module mzp_fifo #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> (count != '0));
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CW'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid && $stable(

@@ -4,7 +4,11 @@ module mzp_fifo_ram #(
     parameter type T = logic [31:0],
     parameter int unsigned DEPTH = 256,
     parameter int unsigned RAM_ID = 0,
-    localparam int unsigned PREFETCH = 2,
+    // Register the RAM codeword ahead of its decoder, which adds a cycle of read latency and a
+    // prefetch entry
+    parameter bit READ_REG = 1'b0,
+    localparam int unsigned READ_LATENCY = 1 + 32'(READ_REG),
+    localparam int unsigned PREFETCH = READ_LATENCY + 1,
     localparam int unsigned CW = $clog2(DEPTH + PREFETCH + 1)
 ) (
     input  logic                           clk,
@@ -26,6 +30,7 @@ module mzp_fifo_ram #(
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned UW = $clog2(DEPTH + 1);
   localparam int unsigned PCW = $clog2(PREFETCH + 1);
+  localparam int unsigned FW = $clog2(READ_LATENCY + 1);
 
   typedef struct packed {
     logic err;
@@ -35,7 +40,8 @@ module mzp_fifo_ram #(
   logic [AW-1:0] wr_ptr;
   logic [AW-1:0] rd_ptr;
   logic [UW-1:0] ram_used;
-  logic inflight;
+  logic [READ_LATENCY-1:0] issued_q;
+  logic [FW-1:0] inflight;
   logic push;
   logic pop;
   logic rd_issue;
@@ -57,9 +63,10 @@ module mzp_fifo_ram #(
       ((32'(prefetch_count) + 32'(inflight)) < (PREFETCH + 32'(pop)));
 
   mzp_ram_tp #(
-      .DATA_W(DATA_W),
-      .DEPTH (DEPTH),
-      .RAM_ID(RAM_ID)
+      .DATA_W  (DATA_W),
+      .DEPTH   (DEPTH),
+      .RAM_ID  (RAM_ID),
+      .READ_REG(READ_REG)
   ) u_ram (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -83,12 +90,12 @@ module mzp_fifo_ram #(
       wr_ptr   <= '0;
       rd_ptr   <= '0;
       ram_used <= '0;
-      inflight <= 1'b0;
+      issued_q <= '0;
     end else if (ctl.init_start) begin
       wr_ptr   <= '0;
       rd_ptr   <= '0;
       ram_used <= '0;
-      inflight <= 1'b0;
+      issued_q <= '0;
     end else begin
       if (push) wr_ptr <= (wr_ptr == AW'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
       if (rd_issue) rd_ptr <= (rd_ptr == AW'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
@@ -97,8 +104,14 @@ module mzp_fifo_ram #(
       end else if (rd_issue && !push) begin
         ram_used <= ram_used - 1'b1;
       end
-      inflight <= rd_issue;
+      issued_q <= READ_LATENCY'({issued_q, rd_issue});
     end
+  end
+
+  // Count the reads in flight
+  always_comb begin
+    inflight = '0;
+    for (int unsigned i = 0; i < READ_LATENCY; i++) inflight += FW'(issued_q[i]);
   end
 
   // Hold read words for the output
@@ -124,10 +137,12 @@ module mzp_fifo_ram #(
   assign count = CW'(ram_used) + CW'(inflight) + CW'(prefetch_count);
 
   // Assertions
+  a_flags_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rerr_corr || rerr_uncorr |-> rvalid);
   a_prefetch_room :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> prefetch_ready);
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready |-> ram_used < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready |-> 32'(ram_used) < DEPTH);
   a_init_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) ctl.init_start |-> count == '0);
   a_out_stable :

@@ -6,6 +6,7 @@ module mzp_ram_maint #(
     parameter int unsigned RAM_ID = 0,
     parameter bit SINGLE_PORT = 1'b1,
     parameter int unsigned INIT_DEPTH = DEPTH,
+    parameter bit READ_REG = 1'b0,
     localparam int unsigned CODE_W = DATA_W + mzp_pkg::mzp_ecc_bits(DATA_W),
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -33,7 +34,7 @@ module mzp_ram_maint #(
     output logic [DATA_W-1:0] maint_wr_data,
     output logic [CODE_W-1:0] maint_wr_code,
 
-    // Read data of the previous cycle
+    // Read data at the decoder, one or two cycles after the read
     input logic [CODE_W-1:0] rd_code,
     input logic [DATA_W-1:0] rd_data,
     input logic              rd_corr,
@@ -47,9 +48,10 @@ module mzp_ram_maint #(
 
   localparam int unsigned INIT_AW = (INIT_DEPTH > 1) ? $clog2(INIT_DEPTH) : 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     INJ_IDLE,
     INJ_READ,
+    INJ_FLIGHT,
     INJ_WAIT,
     INJ_WRITE
   } inj_state_e;
@@ -60,6 +62,8 @@ module mzp_ram_maint #(
   logic [AW-1:0] scrub_addr;
   logic scrub_rd_q;
   logic [AW-1:0] scrub_rd_addr_q;
+  logic scrub_busy;
+  logic scrub_stale;
   logic wb_valid;
   logic [AW-1:0] wb_addr;
   logic [DATA_W-1:0] wb_data;
@@ -107,27 +111,30 @@ module mzp_ram_maint #(
   assign inj_arm = init_done && ctl.inj_valid && (ctl.inj_ram == 8'(RAM_ID)) &&
       (ctl.inj_addr < 24'(DEPTH));
 
+  // Decode the flipped bits, and flip nothing for an index past the codeword
   always_comb begin
-    inj_arm_mask = '0;
-    inj_arm_mask[ctl.inj_bit0] = 1'b1;
-    if (ctl.inj_two) inj_arm_mask[ctl.inj_bit1] = 1'b1;
+    for (int unsigned b = 0; b < CODE_W; b++) begin
+      inj_arm_mask[b] = (32'(ctl.inj_bit0) == b) || (ctl.inj_two && (32'(ctl.inj_bit1) == b));
+    end
   end
 
   // Grant idle slots, writes first
-  generate
-    if (SINGLE_PORT) begin : g_single
-      assign write_slot = init_done && !func_rd && !func_wr;
-      assign wb_go = write_slot && wb_valid;
-      assign inj_wr_go = write_slot && !wb_valid && (inj_state == INJ_WRITE);
-      assign read_slot = write_slot && !wb_go && !inj_wr_go;
-    end else begin : g_two
-      assign write_slot = init_done && !func_wr;
-      assign wb_go = write_slot && wb_valid && !(func_rd && (func_rd_addr == wb_addr));
-      assign inj_wr_go = write_slot && !wb_valid && (inj_state == INJ_WRITE) &&
-          !(func_rd && (func_rd_addr == inj_addr));
-      assign read_slot = init_done && !func_rd;
+  always_comb begin
+    if (SINGLE_PORT) begin
+      write_slot = init_done && !func_rd && !func_wr;
+    end else begin
+      write_slot = init_done && !func_wr;
     end
-  endgenerate
+    // Only functional writes are forwarded, so a maintenance write yields to a read of its word
+    wb_go = write_slot && wb_valid && !(func_rd && (func_rd_addr == wb_addr));
+    inj_wr_go = write_slot && !wb_valid && (inj_state == INJ_WRITE) &&
+        !(func_rd && (func_rd_addr == inj_addr));
+    if (SINGLE_PORT) begin
+      read_slot = write_slot && !wb_go && !inj_wr_go;
+    end else begin
+      read_slot = init_done && !func_rd;
+    end
+  end
 
   // Merge the writes of this cycle
   always_comb begin
@@ -143,7 +150,7 @@ module mzp_ram_maint #(
 
   // A read never shares its cycle with a write to the same word
   assign inj_rd_go = read_slot && (inj_state == INJ_READ) && !(any_wr && (any_wr_addr == inj_addr));
-  assign scrub_rd_go = read_slot && !inj_rd_go && scrub_want && !scrub_rd_q && !wb_valid &&
+  assign scrub_rd_go = read_slot && !inj_rd_go && scrub_want && !scrub_busy && !wb_valid &&
       !(any_wr && (any_wr_addr == scrub_addr));
 
   assign maint_rd = inj_rd_go || scrub_rd_go;
@@ -183,9 +190,10 @@ module mzp_ram_maint #(
       if (scrub_rd_go) scrub_rd_addr_q <= scrub_addr;
 
       // Capture a corrected word for write-back
-      if (scrub_rd_q && rd_corr && !(any_wr && (any_wr_addr == scrub_rd_addr_q))) begin
+      if (scrub_check && rd_corr && !scrub_stale &&
+          !(any_wr && (any_wr_addr == scrub_check_addr))) begin
         wb_valid <= 1'b1;
-        wb_addr  <= scrub_rd_addr_q;
+        wb_addr  <= scrub_check_addr;
         wb_data  <= rd_data;
       end else if (wb_go || wb_killed) begin
         wb_valid <= 1'b0;
@@ -193,8 +201,40 @@ module mzp_ram_maint #(
     end
   end
 
-  assign scrub_check = scrub_rd_q;
-  assign scrub_check_addr = scrub_rd_addr_q;
+  // Carry the scrub read to the decoder, and mark it stale when its word is written on the way
+  generate
+    if (READ_REG) begin : g_scrub_reg
+      logic scrub_late_q;
+      logic [AW-1:0] scrub_late_addr_q;
+      logic scrub_late_stale_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          scrub_late_q       <= 1'b0;
+          scrub_late_addr_q  <= '0;
+          scrub_late_stale_q <= 1'b0;
+        end else if (ctl.init_start || init_active) begin
+          scrub_late_q <= 1'b0;
+        end else begin
+          scrub_late_q <= scrub_rd_q;
+          if (scrub_rd_q) begin
+            scrub_late_addr_q  <= scrub_rd_addr_q;
+            scrub_late_stale_q <= any_wr && (any_wr_addr == scrub_rd_addr_q);
+          end
+        end
+      end
+
+      assign scrub_busy = scrub_rd_q || scrub_late_q;
+      assign scrub_check = scrub_late_q;
+      assign scrub_check_addr = scrub_late_addr_q;
+      assign scrub_stale = scrub_late_stale_q;
+    end else begin : g_scrub_direct
+      assign scrub_busy = scrub_rd_q;
+      assign scrub_check = scrub_rd_q;
+      assign scrub_check_addr = scrub_rd_addr_q;
+      assign scrub_stale = 1'b0;
+    end
+  endgenerate
 
   // Run the injection
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,7 +252,10 @@ module mzp_ram_maint #(
     end else begin
       case (inj_state)
         INJ_READ: begin
-          if (inj_rd_go) inj_state <= INJ_WAIT;
+          if (inj_rd_go) inj_state <= READ_REG ? INJ_FLIGHT : INJ_WAIT;
+        end
+        INJ_FLIGHT: begin
+          inj_state <= inj_killed ? INJ_READ : INJ_WAIT;
         end
         INJ_WAIT: begin
           if (inj_killed) begin
@@ -248,6 +291,12 @@ module mzp_ram_maint #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !(maint_rd && func_rd) && !(maint_wr && func_wr));
   end
+  if (!READ_REG) begin : g_direct_assert
+    a_no_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) inj_state != INJ_FLIGHT);
+  end
+  a_one_scrub_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_rd_go |-> !scrub_busy && !wb_valid);
   a_idle_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_active |-> !maint_rd && !maint_wr);
 

@@ -4,6 +4,9 @@ module mzp_ram_sp #(
     parameter int unsigned DATA_W = 32,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned RAM_ID = 0,
+    // Register the codeword ahead of the decoder for macros too slow to decode in their own cycle.
+    // Read data and error flags then come two cycles after the request instead of one.
+    parameter bit READ_REG = 1'b0,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                               clk,
@@ -26,10 +29,10 @@ module mzp_ram_sp #(
 
   localparam int unsigned CHECK_W = mzp_ecc_bits(DATA_W);
   localparam int unsigned CODE_W = DATA_W + CHECK_W;
+  localparam bit FLOPS = use_flops(DEPTH, CODE_W);
   localparam mzp_sram_shape_t SHAPE = pick_1p(DEPTH, CODE_W);
-  localparam int unsigned INIT_DEPTH = (use_flops(
-      DEPTH, CODE_W
-  ) || DEPTH < SHAPE.depth) ? DEPTH : SHAPE.depth;
+  localparam int unsigned INIT_DEPTH = (FLOPS || DEPTH < SHAPE.depth) ? DEPTH : SHAPE.depth;
+  localparam int unsigned READ_LATENCY = 1 + 32'(READ_REG);
 
   logic init_active;
   logic [AW-1:0] init_addr;
@@ -52,12 +55,15 @@ module mzp_ram_sp #(
   logic [AW-1:0] mem_addr;
   logic [CODE_W-1:0] mem_wdata;
   logic [CODE_W-1:0] mem_rdata;
+  logic [CODE_W-1:0] dec_code;
   logic [DATA_W-1:0] dec_data;
   logic dec_corr;
   logic dec_uncorr;
 
   logic rd_q;
   logic [AW-1:0] rd_addr_q;
+  logic dec_rd;
+  logic [AW-1:0] dec_rd_addr;
 
   // Functional accesses wait for initialization
   assign func_rd = req && !we && !init_active;
@@ -68,7 +74,8 @@ module mzp_ram_sp #(
       .DEPTH      (DEPTH),
       .RAM_ID     (RAM_ID),
       .SINGLE_PORT(1'b1),
-      .INIT_DEPTH (INIT_DEPTH)
+      .INIT_DEPTH (INIT_DEPTH),
+      .READ_REG   (READ_REG)
   ) u_maint (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -87,7 +94,7 @@ module mzp_ram_sp #(
       .maint_wr_encode (maint_wr_encode),
       .maint_wr_data   (maint_wr_data),
       .maint_wr_code   (maint_wr_code),
-      .rd_code         (mem_rdata),
+      .rd_code         (dec_code),
       .rd_data         (dec_data),
       .rd_corr         (dec_corr),
       .scrub_check     (scrub_check),
@@ -129,27 +136,35 @@ module mzp_ram_sp #(
     end
   end
 
-  mzp_ram_sp_store #(
-      .WIDTH(CODE_W),
-      .DEPTH(DEPTH)
-  ) u_store (
-      .clk     (clk),
-      .en      (mem_en),
-      .we      (mem_we),
-      .all_rows(init_active),
-      .addr    (mem_addr),
-      .wdata   (mem_wdata),
-      .rdata   (mem_rdata)
-  );
+  // Hold the codewords in flops or in macros
+  generate
+    if (FLOPS) begin : g_flops
+      logic [CODE_W-1:0] mem[DEPTH];
 
-  mzp_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_dec (
-      .code  (mem_rdata),
-      .data  (dec_data),
-      .corr  (dec_corr),
-      .uncorr(dec_uncorr)
-  );
+      // Write or read one word
+      always_ff @(posedge clk) begin
+        if (mem_en && mem_we) begin
+          mem[mem_addr] <= mem_wdata;
+        end else if (mem_en) begin
+          mem_rdata <= mem[mem_addr];
+        end
+      end
+
+    end else begin : g_macros
+      mzp_ram_sp_store #(
+          .WIDTH(CODE_W),
+          .DEPTH(DEPTH)
+      ) u_store (
+          .clk     (clk),
+          .en      (mem_en),
+          .we      (mem_we),
+          .all_rows(init_active),
+          .addr    (mem_addr),
+          .wdata   (mem_wdata),
+          .rdata   (mem_rdata)
+      );
+    end
+  endgenerate
 
   // Track the functional read
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,19 +177,59 @@ module mzp_ram_sp #(
     end
   end
 
-  assign rvalid = rd_q;
+  // Give the decoder a cycle of its own when asked
+  generate
+    if (READ_REG) begin : g_read_reg
+      logic mem_rd_q;
+      logic [CODE_W-1:0] code_q;
+
+      // Register the codeword of a read from any source
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mem_rd_q    <= 1'b0;
+          dec_rd      <= 1'b0;
+          dec_rd_addr <= '0;
+        end else begin
+          mem_rd_q <= mem_en && !mem_we;
+          dec_rd   <= rd_q;
+          if (rd_q) dec_rd_addr <= rd_addr_q;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (mem_rd_q) code_q <= mem_rdata;
+      end
+
+      assign dec_code = code_q;
+    end else begin : g_read_direct
+      assign dec_code = mem_rdata;
+      assign dec_rd = rd_q;
+      assign dec_rd_addr = rd_addr_q;
+    end
+  endgenerate
+
+  mzp_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec (
+      .code  (dec_code),
+      .data  (dec_data),
+      .corr  (dec_corr),
+      .uncorr(dec_uncorr)
+  );
+
+  assign rvalid = dec_rd;
   assign rdata = dec_data;
-  assign rerr_corr = rd_q && dec_corr;
-  assign rerr_uncorr = rd_q && dec_uncorr;
+  assign rerr_corr = dec_rd && dec_corr;
+  assign rerr_uncorr = dec_rd && dec_uncorr;
 
   // Report errors of functional and scrub reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err <= '0;
     end else begin
-      err.valid  <= (rd_q || scrub_check) && (dec_corr || dec_uncorr);
+      err.valid  <= (dec_rd || scrub_check) && (dec_corr || dec_uncorr);
       err.uncorr <= dec_uncorr;
-      err.addr   <= 24'(rd_q ? rd_addr_q : scrub_check_addr);
+      err.addr   <= 24'(dec_rd ? dec_rd_addr : scrub_check_addr);
     end
   end
 
@@ -187,6 +242,8 @@ module mzp_ram_sp #(
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req, ctl}));
   a_read_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_q && scrub_check));
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_rd && scrub_check));
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) func_rd |-> ##READ_LATENCY rvalid);
 
 endmodule

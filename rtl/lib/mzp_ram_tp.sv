@@ -4,6 +4,9 @@ module mzp_ram_tp #(
     parameter int unsigned DATA_W = 32,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned RAM_ID = 0,
+    // Register the codeword ahead of the decoder for macros too slow to decode in their own cycle.
+    // Read data, forwarded data and error flags then come two cycles after the request.
+    parameter bit READ_REG = 1'b0,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                               clk,
@@ -27,10 +30,10 @@ module mzp_ram_tp #(
 
   localparam int unsigned CHECK_W = mzp_ecc_bits(DATA_W);
   localparam int unsigned CODE_W = DATA_W + CHECK_W;
+  localparam bit FLOPS = use_flops(DEPTH, CODE_W);
   localparam mzp_sram_shape_t SHAPE = pick_2p(DEPTH, CODE_W);
-  localparam int unsigned INIT_DEPTH = (use_flops(
-      DEPTH, CODE_W
-  ) || DEPTH < SHAPE.depth) ? DEPTH : SHAPE.depth;
+  localparam int unsigned INIT_DEPTH = (FLOPS || DEPTH < SHAPE.depth) ? DEPTH : SHAPE.depth;
+  localparam int unsigned READ_LATENCY = 1 + 32'(READ_REG);
 
   logic init_active;
   logic [AW-1:0] init_addr;
@@ -54,6 +57,7 @@ module mzp_ram_tp #(
   logic mem_rd_en;
   logic [AW-1:0] mem_rd_addr;
   logic [CODE_W-1:0] mem_rd_data;
+  logic [CODE_W-1:0] dec_code;
   logic [DATA_W-1:0] dec_data;
   logic dec_corr;
   logic dec_uncorr;
@@ -62,6 +66,10 @@ module mzp_ram_tp #(
   logic [AW-1:0] rd_addr_q;
   logic forward_q;
   logic [DATA_W-1:0] forward_data_q;
+  logic dec_rd;
+  logic [AW-1:0] dec_rd_addr;
+  logic dec_forward;
+  logic [DATA_W-1:0] dec_forward_data;
 
   // Functional accesses wait for initialization
   assign func_rd = rd_en && !init_active;
@@ -72,7 +80,8 @@ module mzp_ram_tp #(
       .DEPTH      (DEPTH),
       .RAM_ID     (RAM_ID),
       .SINGLE_PORT(1'b0),
-      .INIT_DEPTH (INIT_DEPTH)
+      .INIT_DEPTH (INIT_DEPTH),
+      .READ_REG   (READ_REG)
   ) u_maint (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -91,7 +100,7 @@ module mzp_ram_tp #(
       .maint_wr_encode (maint_wr_encode),
       .maint_wr_data   (maint_wr_data),
       .maint_wr_code   (maint_wr_code),
-      .rd_code         (mem_rd_data),
+      .rd_code         (dec_code),
       .rd_data         (dec_data),
       .rd_corr         (dec_corr),
       .scrub_check     (scrub_check),
@@ -126,28 +135,37 @@ module mzp_ram_tp #(
   assign mem_rd_en   = func_rd || maint_rd;
   assign mem_rd_addr = func_rd ? rd_addr : maint_rd_addr;
 
-  mzp_ram_tp_store #(
-      .WIDTH(CODE_W),
-      .DEPTH(DEPTH)
-  ) u_store (
-      .clk        (clk),
-      .wr_en      (mem_wr_en),
-      .wr_all_rows(init_active),
-      .wr_addr    (mem_wr_addr),
-      .wr_data    (mem_wr_data),
-      .rd_en      (mem_rd_en),
-      .rd_addr    (mem_rd_addr),
-      .rd_data    (mem_rd_data)
-  );
+  // Hold the codewords in flops or in macros
+  generate
+    if (FLOPS) begin : g_flops
+      logic [CODE_W-1:0] mem[DEPTH];
 
-  mzp_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_dec (
-      .code  (mem_rd_data),
-      .data  (dec_data),
-      .corr  (dec_corr),
-      .uncorr(dec_uncorr)
-  );
+      // Write one word
+      always_ff @(posedge clk) begin
+        if (mem_wr_en) mem[mem_wr_addr] <= mem_wr_data;
+      end
+
+      // Read one word
+      always_ff @(posedge clk) begin
+        if (mem_rd_en) mem_rd_data <= mem[mem_rd_addr];
+      end
+
+    end else begin : g_macros
+      mzp_ram_tp_store #(
+          .WIDTH(CODE_W),
+          .DEPTH(DEPTH)
+      ) u_store (
+          .clk        (clk),
+          .wr_en      (mem_wr_en),
+          .wr_all_rows(init_active),
+          .wr_addr    (mem_wr_addr),
+          .wr_data    (mem_wr_data),
+          .rd_en      (mem_rd_en),
+          .rd_addr    (mem_rd_addr),
+          .rd_data    (mem_rd_data)
+      );
+    end
+  endgenerate
 
   // Track the functional read and forward a same-cycle write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,19 +182,67 @@ module mzp_ram_tp #(
     end
   end
 
-  assign rvalid = rd_q;
-  assign rdata = forward_q ? forward_data_q : dec_data;
-  assign rerr_corr = rd_q && !forward_q && dec_corr;
-  assign rerr_uncorr = rd_q && !forward_q && dec_uncorr;
+  // Give the decoder a cycle of its own when asked
+  generate
+    if (READ_REG) begin : g_read_reg
+      logic mem_rd_q;
+      logic [CODE_W-1:0] code_q;
+
+      // Register the codeword of a read from either source, and delay the forwarded word with it
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mem_rd_q         <= 1'b0;
+          dec_rd           <= 1'b0;
+          dec_rd_addr      <= '0;
+          dec_forward      <= 1'b0;
+          dec_forward_data <= '0;
+        end else begin
+          mem_rd_q    <= mem_rd_en;
+          dec_rd      <= rd_q;
+          dec_forward <= forward_q;
+          if (rd_q) begin
+            dec_rd_addr      <= rd_addr_q;
+            dec_forward_data <= forward_data_q;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (mem_rd_q) code_q <= mem_rd_data;
+      end
+
+      assign dec_code = code_q;
+    end else begin : g_read_direct
+      assign dec_code = mem_rd_data;
+      assign dec_rd = rd_q;
+      assign dec_rd_addr = rd_addr_q;
+      assign dec_forward = forward_q;
+      assign dec_forward_data = forward_data_q;
+    end
+  endgenerate
+
+  mzp_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec (
+      .code  (dec_code),
+      .data  (dec_data),
+      .corr  (dec_corr),
+      .uncorr(dec_uncorr)
+  );
+
+  assign rvalid = dec_rd;
+  assign rdata = dec_forward ? dec_forward_data : dec_data;
+  assign rerr_corr = dec_rd && !dec_forward && dec_corr;
+  assign rerr_uncorr = dec_rd && !dec_forward && dec_uncorr;
 
   // Report errors of functional and scrub reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err <= '0;
     end else begin
-      err.valid  <= ((rd_q && !forward_q) || scrub_check) && (dec_corr || dec_uncorr);
+      err.valid  <= ((dec_rd && !dec_forward) || scrub_check) && (dec_corr || dec_uncorr);
       err.uncorr <= dec_uncorr;
-      err.addr   <= 24'(rd_q ? rd_addr_q : scrub_check_addr);
+      err.addr   <= 24'(dec_rd ? dec_rd_addr : scrub_check_addr);
     end
   end
 
@@ -191,6 +257,8 @@ module mzp_ram_tp #(
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({rd_en, wr_en, ctl}));
   a_read_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_q && scrub_check));
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_rd && scrub_check));
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) func_rd |-> ##READ_LATENCY rvalid);
 
 endmodule

@@ -95,8 +95,8 @@ package mzp_sram_pkg;
                                                  mzp_sram_shape_t shape);
     longint unsigned rows;
     longint unsigned columns;
-    rows = (depth + shape.depth - 1) / shape.depth;
-    columns = (width + shape.width - 1) / shape.width;
+    rows = (64'(depth) + 64'(shape.depth) - 1) / 64'(shape.depth);
+    columns = (64'(width) + 64'(shape.width) - 1) / 64'(shape.width);
     return rows * columns;
   endfunction
 
