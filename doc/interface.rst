@@ -415,8 +415,9 @@ addresses outside their block and hold ``csr_rsp`` at zero. The control block
 ORs the responses.
 
 RAM wrappers. ``mzp_ram_sp`` and ``mzp_ram_tp`` hold every on-chip RAM. A read
-returns corrected data one cycle after its request, with ``rerr_corr`` and
-``rerr_uncorr``. The two-port wrapper returns the new word when a read meets a
+returns corrected data one cycle after its request, or two cycles when the
+wrapper's ``READ_REG`` parameter is set, with ``rerr_corr`` and
+``rerr_uncorr``. Arrays on the slower macros set ``READ_REG``. The two-port wrapper returns the new word when a read meets a
 write to the same address. On ``ram_ctl.init_start`` each wrapper writes the
 zero word everywhere and then raises ``init_done``. On ``ram_ctl.scrub_tick``
 it reads one word in an idle cycle and writes back a corrected word in a later
