@@ -1,0 +1,192 @@
+Memory port
+===========
+
+The memory port ``mzp_memport`` connects the buffer to the two DRAM channels.
+Each channel has its own AXI4 master with a write queue, a read queue and a
+batch arbiter. Chunk reads of output segmentation return through a reorder
+buffer of 256 beats, which gives each stream its data in request order across
+both channels. Free-list ring reads of the buffer manager bypass it.
+
+Ports
+-----
+
+Besides the common signals, the unit has these ports. All handshakes follow
+the rules given under Unit interfaces.
+
+=========================  =========  ====================  ==================================================
+Port                       Direction  Payload               Use
+=========================  =========  ====================  ==================================================
+``chunk_wr``               in         ``mzp_chunk_wr_t``    Chunk beat writes from reassembly
+``chunk_wr_rsp[c]``        out        ``mzp_wr_rsp_t``      Their responses on channel ``c``, valid only, no ready
+``ring_wr``                in         ``mzp_ring_wr_t``     Spill writes from the buffer manager
+``ring_wr_rsp[c]``         out        ``mzp_wr_rsp_t``      Their responses on channel ``c``, valid only, no ready
+``ring_rd``                in         ``mzp_ring_rd_t``     Fill reads from the buffer manager
+``ring_data``              out        ``mzp_ring_data_t``   Fill data, valid only, no ready
+``chunk_rd[s]``            in         ``mzp_chunk_rd_t``    Chunk reads of stream ``s`` (``RD_LINE``, ``RD_FABRIC``, ``RD_PROC``)
+``rd_data[s]``             out        ``mzp_rd_data_t``     Their data, with ready
+``mem0_*``, ``mem1_*``     out/in     AXI4                  DRAM channels 0 and 1, as at the top level
+=========================  =========  ====================  ==================================================
+
+A response port has one valid bit per channel (``chunk_wr_rsp_valid[1:0]``,
+``ring_wr_rsp_valid[1:0]``), so both channels can answer in the same cycle.
+The ``chan`` field of a response always equals its index. The unit has two
+RAMs, the halves of the reorder buffer, with the identifiers
+``RAM_ID_BASE`` (even landing slots) and ``RAM_ID_BASE + 1`` (odd landing
+slots).
+
+Every input ready is low while ``run`` is low, and no AXI request is issued.
+``bready`` is always high, because write responses leave on ports that have
+no ready.
+
+Addresses
+---------
+
+A chunk beat goes to channel ``chunk[0]`` at
+``CHUNK_BASEc + (chunk >> 1) * 256 + beat * 64``. A chunk read of beats
+``first_beat`` to ``last_beat`` is one INCR burst of ``last_beat - first_beat + 1``
+beats from the address of ``first_beat``. A ring beat goes to channel ``chan``
+at ``RING_BASEc + ring_beat * 64``. Writes are single-beat bursts with AWID 0
+and ``wlast`` high. All bursts use a size of 64 bytes. Ring writes have every
+strobe bit set, and chunk writes carry the strobes of the request.
+
+Writes
+------
+
+Each channel takes at most one write per cycle into its write queue of four
+entries. When chunk and ring writes for one channel are both waiting, they
+are taken in turn. A write's address and data are presented on AW and W in
+the same cycle and each is held until it is taken. Up to 32 writes per
+channel can wait for their response. A FIFO of requester tags matches the
+in-order B responses to their requesters, so each requester receives its
+responses for one channel in the order its writes were accepted there. A
+response arrives two or more cycles after B. ``err`` is set for SLVERR and
+DECERR.
+
+Reads and the reorder buffer
+----------------------------
+
+Each channel accepts at most one read per cycle, chosen round robin among the
+ring port and the three streams whose request targets that channel and has
+space. A read goes to the read queue of four entries and is issued on AR with
+the lowest free ID among 32. The ID is freed by the last beat of the burst.
+Data of different IDs may interleave and return in any order.
+
+Each stream owns a region of the 256 landing slots whose size is its share
+(``SHARE_LINE``, ``SHARE_FABRIC``, ``SHARE_PROC``, rounded down to an even
+number). A chunk read of ``n`` beats is accepted only when the stream holds
+at most ``share - n`` beats, whichever channel it reads. Its beats are
+reserved at acceptance and freed when the stream takes them from
+``rd_data``. A stream whose consumer stops can fill only its own region, so
+the other streams and both channels keep running. Requests of one stream are
+taken in order, so a request refused for space holds back the stream's later
+requests.
+
+The slots are held in two RAMs, even slots in one and odd slots in the other,
+so a stream that takes its beats in order alternates between them. Returned
+beats pass through three staging entries per channel, and each RAM writes one
+staged beat per cycle in any order. ``rready`` is low only while a channel's
+staging entries are full. It never depends on a consumer.
+
+``rd_data`` returns every beat of every accepted request in acceptance order,
+whichever channel it came from, with ``last`` on the final beat of each
+request. With ``rd_data_ready`` held high, a stream receives one beat per
+cycle, and the reorder buffer delivers up to two beats per cycle in total.
+
+A ring read reserves one of two landing slots of its channel. Its data
+appears on ``ring_data`` in request order per channel, and the order between
+channels is free. When both channels have data in the same cycle, they take
+turns.
+
+Batching
+--------
+
+Each channel issues either reads or writes at a time. A batch ends after
+``BATCH.rd_batch`` reads or ``BATCH.wr_batch`` writes, or earlier when its
+own kind has nothing to issue (queue empty, or no free read ID or write tag)
+and the other kind is waiting. At the end of a batch the channel turns to
+the other kind if it is waiting, and otherwise starts a new batch of the
+same kind. A request already on AR, AW or W stays there until it is taken,
+whatever the batch.
+
+Errors
+------
+
+An error response on a read sets ``err`` on every beat of that burst, in
+``rd_data`` or in ``ring_data``, and the data is passed on as it came. An
+uncorrectable SECDED error in the reorder buffer also sets ``err`` on that
+beat. A correctable one is corrected and reported only on ``ram_err``.
+A write error response sets ``err`` in the write's response. Every read beat
+and write response with an error is counted per channel and raises the
+``IRQ_MEM_ERR`` event.
+
+Requests that meet
+------------------
+
+=======================================================  ==================================================
+Meeting                                                  Outcome
+=======================================================  ==================================================
+Read and write of the same address                       The order is free. A read accepted after the write's response was returned sees the written data.
+Two writes to one address on one channel                 Written in acceptance order.
+Chunk and ring writes for one channel in the same cycle  One is taken, in turn.
+Several reads for one channel in the same cycle          One is taken, round robin over ring, line, fabric and processor.
+Ring data of both channels in the same cycle             One leaves, in turn. The other waits in its slot.
+Share registers written while reads are outstanding      The new shares are taken over once all three streams hold no beats.
+=======================================================  ==================================================
+
+Registers
+---------
+
+The unit decodes block ``0x3000``. A write to a read-only register is
+ignored. An address outside the table below completes with ``err``.
+
+=============  ======  ===============  ==================================================
+Register       Offset  Reset            Meaning
+=============  ======  ===============  ==================================================
+CHUNK_BASE0/1  0x000   0                Chunk base per channel, bits 31:8
+RING_BASE0/1   0x008   0                Ring base per channel, bits 31:6
+BATCH          0x010   0x1010           ``rd_batch`` in 4:0 and ``wr_batch`` in 12:8, 0 acts as 1
+SHARE_LINE     0x014   96               Line stream share in beats, bits 8:0
+SHARE_FABRIC   0x018   96               Fabric stream share in beats, bits 8:0
+SHARE_PROC     0x01C   64               Processor stream share in beats, bits 8:0
+STATUS         0x020   0                ``share_pending`` in bit 0, ``share_bad`` in bit 1
+RD_BEATS0/1    0x040   0                Read beats per channel
+WR_BEATS0/1    0x048   0                Write beats per channel
+RD_ERRORS0/1   0x050   0                Read beats with an error response per channel
+WR_ERRORS0/1   0x058   0                Write responses with an error per channel
+=============  ======  ===============  ==================================================
+
+Each pair occupies consecutive words, channel 0 first. The counters wrap at
+2^32 and are cleared only by reset. A share is rounded down to an even number
+of beats, and a share below 4 cannot take a four-beat read. Shares that sum
+past 256 are never taken over, and ``STATUS.share_bad`` shows it. Change the
+shares only when you can stop the streams, because new shares wait until all
+three streams hold no beats.
+
+Throughput
+----------
+
+Each channel issues one AR or one AW with its W beat per cycle, takes one R
+beat per cycle, and holds up to 32 reads of four beats in flight, which
+covers 60 cycles of read latency. A single stream holds at most its share,
+so with the default share of 96 beats it receives a little under one beat per
+cycle against the DRAM model's latency of 20 to 60 cycles.
+
+The unit testbench (``memport_throughput``, seeds 1 to 3 in the simulator)
+measures these rates with no DRAM backpressure and whole bursts returned out
+of order:
+
+====================================================  ===============================
+Traffic                                               Beats per cycle, both channels
+====================================================  ===============================
+Four-beat reads, line on channel 0, fabric on 1       1.89 to 1.91 read
+Three streams reading chains, alternating channels    1.98 to 2.00 read
+Chunk writes on channel 0, ring writes on channel 1   2.00 write
+Reads and writes together, batches of 16              1.92 to 1.95 read, 1.42 to 1.43 write
+====================================================  ===============================
+
+Reset
+-----
+
+Reset abandons every request in flight and every beat in the reorder
+buffer. The DRAM controllers must be reset at the same time. After reset the
+unit accepts requests in the first cycle that ``run`` is high.

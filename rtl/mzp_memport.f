@@ -1,0 +1,4 @@
+rtl/memport/mzp_memport_chan.sv
+rtl/memport/mzp_memport_rob.sv
+rtl/memport/mzp_memport_regs.sv
+rtl/memport/mzp_memport.sv
