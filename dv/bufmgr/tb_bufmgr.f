@@ -1,0 +1,1 @@
+dv/bufmgr/tb_bufmgr.sv
