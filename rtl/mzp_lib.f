@@ -12,3 +12,4 @@ rtl/lib/mzp_fifo.sv
 rtl/lib/mzp_fifo_ram.sv
 rtl/lib/mzp_skid.sv
 rtl/lib/mzp_rst_sync.sv
+rtl/lib/mzp_rr_pick.sv

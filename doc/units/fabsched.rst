@@ -1,0 +1,146 @@
+Fabric scheduler
+================
+
+The fabric scheduler (``mzp_fabsched``) picks the VOQs whose packets go into
+the fabric. It learns which VOQs hold packets from the queue manager's fabric
+events, dequeues through the fabric dequeue port of the queue manager, and
+sends each descriptor to the fabric stream of output segmentation, one VOQ
+burst at a time. Pacing, the report exchange and the rate allocator are not
+built yet.
+
+VOQ selection
+-------------
+
+A VOQ is eligible when it is believed to hold a packet, its destination has
+credit (``dst_credit_ok[voq / 8]``) and it is not parked (``voq_parked``).
+The scheduler picks the next eligible VOQ after the one it served last,
+wrapping after the last VOQ, and serves it for one burst. The selector also
+takes an eligibility mask, which a pacer will drive. In this release every
+bit of the mask is set.
+
+A burst has a budget of ``BURST_BYTES``. Its first packet is always sent,
+whatever its length. Each later packet is dequeued only when all of these
+hold in the cycle in which the previous response arrives:
+
+* the response had ``next_valid`` set,
+* the new head (``next_len``) fits in what is left of the budget,
+* the destination still has credit, and the VOQ is neither parked nor masked.
+
+So a burst of more than one packet never holds more than ``BURST_BYTES``
+bytes (datagram lengths). The command of the last packet of a burst has
+``burst_last`` set. One dequeue is in flight at a time, and the next VOQ's
+burst starts in the cycle after the last response of the previous one at
+the earliest.
+
+Parked VOQs
+-----------
+
+When a VOQ is parked and its destination has credit, the scheduler sends a
+command with ``resume`` and ``burst_last`` set, ``qid`` naming the VOQ and a
+zero descriptor. A resume is sent only between bursts, when no dequeue is in
+flight and the command FIFO is empty or its first command waits for a parked
+VOQ, so a resume never splits a running burst. After a resume has been
+accepted, the same VOQ is not resumed again for five cycles, which covers the
+three cycles that output segmentation takes to clear ``voq_parked``.
+
+A packet command for a parked VOQ is held in the command FIFO until the VOQ
+is no longer parked. Only the command that was already offered when the VOQ
+parked reaches output segmentation, which keeps it as the parked packet's
+follower. A burst stops at the first response that finds its VOQ parked.
+
+Queue state
+-----------
+
+The scheduler keeps one bit per VOQ. An event sets it to ``nonempty``, and a
+dequeue response sets it to ``next_valid``. When both arrive in one cycle,
+the response is applied last. The head lengths in events are not used.
+
+Ports
+-----
+
+Besides the common signals, the unit has these ports. ``ram_err`` has one
+entry, which is always zero, and ``init_done`` is always high, because the
+unit has no RAMs yet.
+
+=======================  =========  ======================  =======================================================
+Port                     Direction  Payload                 Rule
+=======================  =========  ======================  =======================================================
+``evt_*``                in         ``mzp_qevent_t``        valid/ready, from the queue manager's ``fab_evt``
+``deq_*``                out        ``mzp_deq_req_t``       valid/ready, to the queue manager's ``fab_deq``
+``rsp_valid``, ``rsp``   in         ``mzp_deq_rsp_t``       From ``fab_rsp``, in request order, no ready
+``cmd_*``                out        ``mzp_seg_cmd_t``       valid/ready, to the fabric stream (``fab_cmd``)
+``dst_credit_ok``        in         one bit per port        From output segmentation
+``voq_parked``           in         one bit per VOQ         From output segmentation
+=======================  =========  ======================  =======================================================
+
+Every input ready is low and no dequeue is sent while ``run`` is low. A
+packet command carries the response's ``desc`` and ``qid``. A response with
+``err`` set produces no command and ends the burst, so in that case the
+burst's last command has ``burst_last`` clear and output segmentation closes
+the cell when the next command arrives.
+
+Throughput
+----------
+
+With the queue manager answering in four cycles, a burst sends one packet
+every five cycles. The unit testbench measured 5.42 cycles per packet with
+every VOQ backlogged and always credited, and 5.04 cycles per packet on one
+VOQ of 65-byte packets. This is below the fabric target at
+65-byte packets (one packet every 4.16 cycles) and is listed as a known
+issue. Two dequeues in flight per burst need the budget check to use the
+length of a packet that is not yet known, and overlapped bursts of two VOQs
+need their commands kept apart, so either is planned together with pacing.
+
+Registers
+---------
+
+================  ======  ======  ==================================================
+Register          Offset  Access  Meaning
+================  ======  ======  ==================================================
+``BURST_BYTES``   0x000   RW      Byte budget of a burst (bits 15:0), reset 4,096
+``BURSTS``        0x010   RO      Bursts started
+``PKTS``          0x014   RO      Packets sent to the fabric stream
+``BYTES``         0x018   RO      Bytes of those packets (datagram lengths)
+``RESUMES``       0x01C   RO      Resume commands accepted by output segmentation
+``EMPTY_DEQS``    0x020   RO      Dequeue responses with ``err`` set
+================  ======  ======  ==================================================
+
+Counters are 32 bits and wrap. A register access is answered one cycle after
+the request, and an offset that no register decodes completes with ``err``.
+A new ``BURST_BYTES`` applies from the next burst.
+
+Requests that meet
+------------------
+
+=====================================================  ==============================================================
+Meeting                                                Outcome
+=====================================================  ==============================================================
+A resume and a new burst can both start                The resume is loaded first, and the burst's dequeue is sent in the same cycle.
+A VOQ parks while its burst runs                        The burst ends at the next response, with ``burst_last``.
+Credit of the destination drops during a burst         The burst ends at the next response, with ``burst_last``.
+=====================================================  ==============================================================
+
+Verification
+------------
+
+The testbench in ``dv/fabsched`` holds a model of the queue manager, as for
+the line scheduler, and a model of output segmentation that flips destination
+credits, parks a VOQ after some of its commands and after any command whose
+destination has no credit, and clears the parked flag three cycles after a
+resume. It checks every command against the dequeued packet, every burst
+against ``BURST_BYTES``, that ``burst_last`` closes each burst before another
+VOQ is served, that no dequeue is sent for a VOQ without credit or while it is
+parked, that every resume names a parked VOQ, that a parked VOQ whose
+destination has had credit for 400 cycles has been resumed, and that a parked
+VOQ gets at most its one follower.
+
+============  =================================================================
+Test          What it covers
+============  =================================================================
+random        Random traffic, credits, parking and backpressure, random ``BURST_BYTES``, counters
+burst         Every VOQ backlogged with credit, burst sizes at 4,096 and 9,000 bytes, cycles per packet
+reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
+rate          One VOQ of 65-byte packets against one packet every 4.16 cycles (fails, see Throughput)
+============  =================================================================
+
+Every test runs at the default build in both simulators.

@@ -1,0 +1,605 @@
+// Fabric scheduler testbench
+
+`timescale 1ns / 1ps
+
+module tb_fabsched;
+  import mzp_pkg::*;
+
+  localparam mzp_cfg_t CFG = MZP_CFG_DEFAULT;
+  localparam int NUM_PORTS = CFG.num_fab_ports;
+  localparam int NUM_VOQ = NUM_PORTS * 8;
+  localparam int MAX_PKT = 9216;
+  localparam int BURST_RESET = 4096;
+  localparam logic [15:0] BLK = 16'hA000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic run = 1'b0;
+  logic run_next = 1'b0;
+  mzp_ram_ctl_t ram_ctl;
+  mzp_ram_err_t [0:0] ram_err;
+  logic init_done;
+  mzp_csr_req_t csr_req;
+  mzp_csr_rsp_t csr_rsp;
+  logic [NUM_IRQ-1:0] irq_evt;
+  logic evt_valid;
+  logic evt_ready;
+  mzp_qevent_t evt;
+  logic deq_valid;
+  logic deq_ready;
+  mzp_deq_req_t deq;
+  logic rsp_valid;
+  mzp_deq_rsp_t rsp;
+  logic cmd_valid;
+  logic cmd_ready;
+  mzp_seg_cmd_t cmd;
+  logic [NUM_PORTS-1:0] dst_credit_ok;
+  logic [NUM_VOQ-1:0] voq_parked;
+
+  always #5 clk = ~clk;
+
+  mzp_fabsched #(
+      .CFG(CFG)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (ram_err),
+      .init_done    (init_done),
+      .csr_req      (csr_req),
+      .csr_rsp      (csr_rsp),
+      .irq_evt      (irq_evt),
+      .evt_valid    (evt_valid),
+      .evt_ready    (evt_ready),
+      .evt          (evt),
+      .deq_valid    (deq_valid),
+      .deq_ready    (deq_ready),
+      .deq          (deq),
+      .rsp_valid    (rsp_valid),
+      .rsp          (rsp),
+      .cmd_valid    (cmd_valid),
+      .cmd_ready    (cmd_ready),
+      .cmd          (cmd),
+      .dst_credit_ok(dst_credit_ok),
+      .voq_parked   (voq_parked)
+  );
+
+  // Queue manager model
+  typedef struct {
+    int unsigned id;
+    int unsigned len;
+  } pkt_t;
+  typedef struct {
+    longint t;
+    mzp_deq_rsp_t rsp;
+  } timed_rsp_t;
+  typedef struct {
+    longint t;
+    mzp_qevent_t e;
+  } timed_evt_t;
+
+  pkt_t voq[NUM_VOQ][$];
+  timed_rsp_t rsp_sched[$];
+  timed_evt_t evt_sched[$];
+  int unsigned exp_cmd[$];
+  longint cyc;
+  longint last_rsp_t;
+  int unsigned next_id;
+  int failures;
+  string test;
+  int seed;
+
+  int deq_ready_pct;
+  int cmd_ready_pct;
+  int rsp_extra;
+  int arrival_pct;
+  int len_lo;
+  int len_hi;
+  int credit_flip_pct;
+  int park_pct;
+  bit arrivals_on;
+  bit keep_backlog;
+  int burst_bytes;
+
+  // Output segmentation model
+  bit parked[NUM_VOQ];
+  longint parked_since[NUM_VOQ];
+  int follower_ok[NUM_VOQ];
+  int unpark_at[NUM_VOQ];
+  bit park_next[NUM_VOQ];
+  logic [NUM_PORTS-1:0] credit_prev;
+  logic [NUM_VOQ-1:0] parked_prev;
+  int credit_run[NUM_PORTS];
+  mzp_seg_cmd_t presented;
+  bit presented_valid;
+
+  // Results
+  longint pkts;
+  longint bytes_total;
+  longint bursts;
+  longint resumes;
+  int burst_voq;
+  longint burst_sum;
+  int burst_count;
+  longint max_burst;
+
+  function automatic void fail(string msg);
+    failures++;
+    $display("ERROR %0t: %s", $time, msg);
+  endfunction
+
+  function automatic longint event_time(longint slot);
+    return (slot + 5 > last_rsp_t + 1) ? slot + 5 : last_rsp_t + 1;
+  endfunction
+
+  function automatic void arrive(int v, int unsigned len, longint slot);
+    pkt_t p;
+    timed_evt_t te;
+    p.id  = next_id++;
+    p.len = len;
+    if (voq[v].size() == 0) begin
+      te.t = event_time(slot);
+      te.e = '0;
+      te.e.qid.kind = QK_VOQ;
+      te.e.qid.index = QIDX_W'(v);
+      te.e.nonempty = 1'b1;
+      te.e.head_len = LEN_W'(len);
+      evt_sched.push_back(te);
+    end
+    voq[v].push_back(p);
+  endfunction
+
+  function automatic void dequeue(mzp_qid_t qid, longint slot);
+    timed_rsp_t tr;
+    pkt_t p;
+    int v;
+    tr.rsp = '0;
+    tr.rsp.qid = qid;
+    v = int'(qid.index);
+    if (qid.kind != QK_VOQ || v >= NUM_VOQ) begin
+      fail($sformatf("dequeue of queue kind %0d index %0d", qid.kind, v));
+      tr.rsp.err = 1'b1;
+    end else if (voq[v].size() == 0) begin
+      tr.rsp.err = 1'b1;
+    end else begin
+      p = voq[v].pop_front();
+      tr.rsp.next_valid = voq[v].size() > 0;
+      if (tr.rsp.next_valid) tr.rsp.next_len = LEN_W'(voq[v][0].len);
+      tr.rsp.desc.len = LEN_W'(p.len);
+      tr.rsp.desc.head = CHUNK_W'(p.id);
+      tr.rsp.desc.flow_id = FLOW_W'(p.id >> CHUNK_W);
+      tr.rsp.desc.out_port = PORT_W'(v / 8);
+      tr.rsp.desc.cls = CLASS_W'(v % 8);
+      exp_cmd.push_back(p.id);
+    end
+    tr.t = slot + 4 + $urandom_range(rsp_extra, 0);
+    if (tr.t <= last_rsp_t) tr.t = last_rsp_t + 1;
+    last_rsp_t = tr.t;
+    rsp_sched.push_back(tr);
+  endfunction
+
+  function automatic int unsigned cmd_id(mzp_seg_cmd_t c);
+    return {c.desc.flow_id, c.desc.head};
+  endfunction
+
+  // Check one accepted command against queue order, bursts, parking and resumes
+  function automatic void take_cmd(mzp_seg_cmd_t c);
+    int v;
+    int unsigned want;
+    v = int'(c.qid.index);
+    if (c.qid.kind != QK_VOQ || v >= NUM_VOQ) begin
+      fail("command for a queue that is not a VOQ");
+      return;
+    end
+    if (c.resume) begin
+      resumes++;
+      // A parked VOQ leaves no open cell, so only a running burst must not be split
+      if (burst_count > 0 && !parked[burst_voq]) begin
+        fail($sformatf("resume of VOQ %0d inside the burst of VOQ %0d", v, burst_voq));
+      end
+      if (!parked[v]) fail($sformatf("resume of VOQ %0d, which is not parked", v));
+      else unpark_at[v] = 3;
+
+      // The resumed packet ends the parked burst when the resume carries burst_last
+      if (burst_count > 0 && v == burst_voq && c.burst_last) begin
+        burst_count = 0;
+        burst_sum   = 0;
+      end
+      return;
+    end
+    if (exp_cmd.size() == 0) begin
+      fail("packet command with no packet dequeued");
+      return;
+    end
+    want = exp_cmd.pop_front();
+    if (cmd_id(c) != want) fail($sformatf("command id %0d, expected %0d", cmd_id(c), want));
+    if (parked[v]) begin
+      if (follower_ok[v] == 0) fail($sformatf("second command for parked VOQ %0d", v));
+      follower_ok[v] = 0;
+    end
+    if (burst_count > 0 && v != burst_voq) begin
+      fail($sformatf("VOQ %0d served inside the open burst of VOQ %0d", v, burst_voq));
+      burst_count = 0;
+      burst_sum   = 0;
+    end
+    burst_voq = v;
+    burst_sum += c.desc.len;
+    burst_count++;
+    pkts++;
+    bytes_total += c.desc.len;
+    if (c.burst_last) begin
+      if (burst_count > 1 && burst_sum > burst_bytes) begin
+        fail($sformatf("burst of %0d packets and %0d bytes on VOQ %0d", burst_count, burst_sum, v));
+      end
+      if (burst_sum > max_burst) max_burst = burst_sum;
+      bursts++;
+      burst_count = 0;
+      burst_sum   = 0;
+    end
+
+    // Park the VOQ now and then, as a packet short of credit does
+    if (!parked[v] && ($urandom_range(99, 0) < park_pct || credit_run[v/8] == 0))
+      park_next[v] = 1'b1;
+  endfunction
+
+  // Check each new dequeue against the credit and parking the scheduler saw
+  function automatic void check_deq();
+    int v;
+    v = int'(deq.qid.index);
+    if (v < NUM_VOQ && (!credit_prev[v/8] || parked_prev[v])) begin
+      fail($sformatf("VOQ %0d dequeued without credit or while parked", v));
+    end
+  endfunction
+
+  bit evt_held;
+  bit deq_new;
+  bit deq_waiting;
+
+  task automatic cycle_models();
+    @(negedge clk);
+    cyc++;
+    run = run_next;
+    credit_prev = dst_credit_ok;
+    parked_prev = voq_parked;
+
+    // Responses and events
+    rsp_valid = 1'b0;
+    rsp = '0;
+    if (rsp_sched.size() > 0 && rsp_sched[0].t == cyc) begin
+      rsp_valid = 1'b1;
+      rsp = rsp_sched.pop_front().rsp;
+    end
+    if (!evt_held) begin
+      evt_valid = 1'b0;
+      if (evt_sched.size() > 0 && evt_sched[0].t <= cyc) begin
+        evt_valid = 1'b1;
+        evt = evt_sched.pop_front().e;
+      end
+    end
+    deq_ready = run && ($urandom_range(99, 0) < deq_ready_pct);
+    cmd_ready = $urandom_range(99, 0) < cmd_ready_pct;
+
+    // Credits flip now and then, and parked VOQs clear after their resume
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      if ($urandom_range(999, 0) < credit_flip_pct * 10) dst_credit_ok[d] = !dst_credit_ok[d];
+      credit_run[d] = dst_credit_ok[d] ? credit_run[d] + 1 : 0;
+    end
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (park_next[v]) begin
+        park_next[v] = 1'b0;
+        parked[v] = 1'b1;
+        parked_since[v] = cyc;
+        follower_ok[v] = (cmd_valid && !cmd.resume && int'(cmd.qid.index) == v) ? 1 : 0;
+      end else if (unpark_at[v] > 0) begin
+        unpark_at[v]--;
+        if (unpark_at[v] == 0) begin
+          if ($urandom_range(9, 0) == 0) begin
+            parked_since[v] = cyc;
+          end else begin
+            parked[v] = 1'b0;
+          end
+        end
+      end
+      voq_parked[v] = parked[v];
+      if (parked[v] && credit_run[v/8] > 400 && cyc - parked_since[v] > 400) begin
+        fail($sformatf("VOQ %0d parked with credit for 400 cycles and no resume", v));
+        parked_since[v] = cyc;
+      end
+    end
+    #1;
+
+    evt_held = evt_valid && !evt_ready;
+    deq_new  = deq_valid && !deq_waiting;
+    if (deq_new) check_deq();
+    deq_waiting = deq_valid && !deq_ready;
+    if (cmd_valid && cmd_ready) take_cmd(cmd);
+    if (deq_valid && deq_ready) dequeue(deq.qid, cyc);
+    presented_valid = cmd_valid && !cmd_ready;
+    presented = cmd;
+    if (arrivals_on && $urandom_range(99, 0) < arrival_pct) begin
+      arrive($urandom_range(NUM_VOQ - 1, 0), $urandom_range(len_hi, len_lo), cyc);
+    end
+    if (keep_backlog) begin
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        while (voq[v].size() < 4) arrive(v, $urandom_range(len_hi, len_lo), cyc);
+      end
+    end
+  endtask
+
+  task automatic csr_access(bit we, logic [11:0] offset, logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic err);
+    int waited;
+    cycle_models();
+    csr_req.valid = 1'b1;
+    csr_req.we = we;
+    csr_req.addr = BLK | 16'(offset);
+    csr_req.wdata = wdata;
+    cycle_models();
+    csr_req = '0;
+    waited  = 1;
+    while (!csr_rsp.ack && waited < 16) begin
+      cycle_models();
+      waited++;
+    end
+    if (!csr_rsp.ack) fail($sformatf("no register response at 0x%03h", offset));
+    rdata = csr_rsp.rdata;
+    err   = csr_rsp.err;
+  endtask
+
+  task automatic csr_expect(logic [11:0] offset, logic [31:0] want, string name);
+    logic [31:0] rdata;
+    logic err;
+    csr_access(1'b0, offset, '0, rdata, err);
+    if (err || rdata !== want)
+      fail($sformatf("%s reads 0x%08h, expected 0x%08h", name, rdata, want));
+  endtask
+
+  task automatic set_burst(int value);
+    logic [31:0] rdata;
+    logic err;
+    burst_bytes = value;
+    csr_access(1'b1, 12'h000, 32'(value), rdata, err);
+    if (err) fail("BURST_BYTES write failed");
+    csr_expect(12'h000, 32'(value), "BURST_BYTES");
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) cycle_models();
+  endtask
+
+  function automatic int queued();
+    int n;
+    n = 0;
+    for (int v = 0; v < NUM_VOQ; v++) n += voq[v].size();
+    return n;
+  endfunction
+
+  // Give every destination credit and wait until every VOQ is served
+  task automatic drain(int limit);
+    int waited;
+    bit busy;
+    arrivals_on = 1'b0;
+    keep_backlog = 1'b0;
+    credit_flip_pct = 0;
+    park_pct = 0;
+    dst_credit_ok = '1;
+    cmd_ready_pct = 100;
+    deq_ready_pct = 100;
+    waited = 0;
+    do begin
+      cycle_models();
+      waited++;
+      busy = rsp_sched.size() > 0 || evt_sched.size() > 0 || exp_cmd.size() > 0 || queued() > 0;
+      for (int v = 0; v < NUM_VOQ; v++) if (parked[v]) busy = 1'b1;
+    end while (busy && waited < limit);
+    if (busy)
+      fail($sformatf("VOQs not drained after %0d cycles, %0d packets queued", limit, queued()));
+    run_cycles(50);
+  endtask
+
+  task automatic reset_models();
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      voq[v].delete();
+      parked[v] = 1'b0;
+      park_next[v] = 1'b0;
+      unpark_at[v] = 0;
+      follower_ok[v] = 0;
+      parked_since[v] = 0;
+    end
+    for (int d = 0; d < NUM_PORTS; d++) credit_run[d] = 0;
+    rsp_sched.delete();
+    evt_sched.delete();
+    exp_cmd.delete();
+    voq_parked = '0;
+    evt_held = 1'b0;
+    evt_valid = 1'b0;
+    rsp_valid = 1'b0;
+    presented_valid = 1'b0;
+    deq_waiting = 1'b0;
+    last_rsp_t = cyc;
+    pkts = 0;
+    bytes_total = 0;
+    bursts = 0;
+    resumes = 0;
+    burst_count = 0;
+    burst_sum = 0;
+    max_burst = 0;
+    burst_bytes = BURST_RESET;
+  endtask
+
+  task automatic counters_match();
+    csr_expect(12'h010, 32'(bursts), "BURSTS");
+    csr_expect(12'h014, 32'(pkts), "PKTS");
+    csr_expect(12'h018, 32'(bytes_total), "BYTES");
+    csr_expect(12'h01C, 32'(resumes), "RESUMES");
+  endtask
+
+  // Random traffic, credits and parking
+  task automatic test_random();
+    logic [31:0] rdata;
+    logic err;
+    deq_ready_pct = 80;
+    cmd_ready_pct = 60;
+    rsp_extra = 3;
+    arrival_pct = 25;
+    len_lo = 64;
+    len_hi = 3000;
+    credit_flip_pct = 1;
+    park_pct = 5;
+    dst_credit_ok = '1;
+    csr_expect(12'h000, BURST_RESET, "BURST_BYTES after reset");
+    set_burst($urandom_range(6000, 1500));
+    csr_access(1'b0, 12'h300, '0, rdata, err);
+    if (!err) fail("undecoded register answered without error");
+    run_next = 1'b1;
+    arrivals_on = 1'b1;
+    for (int k = 0; k < 10; k++) begin
+      run_cycles(2000);
+      $display("random: %0d cycles, %0d packets in %0d bursts, %0d resumes, %0d queued", cyc, pkts,
+               bursts, resumes, queued());
+    end
+    drain(100000);
+    counters_match();
+    if (pkts < 1000 || resumes < 20) fail("too little traffic to judge");
+  endtask
+
+  // Every VOQ backlogged with credit: burst sizes and cycles per packet
+  task automatic test_burst();
+    longint first_cyc;
+    longint first_pkts;
+    real per;
+    deq_ready_pct = 100;
+    cmd_ready_pct = 100;
+    rsp_extra = 0;
+    len_lo = 64;
+    len_hi = 1500;
+    credit_flip_pct = 0;
+    park_pct = 0;
+    dst_credit_ok = '1;
+    keep_backlog = 1'b1;
+    run_next = 1'b1;
+    run_cycles(300);
+    first_cyc  = cyc;
+    first_pkts = pkts;
+    run_cycles(8000);
+    per = real'(cyc - first_cyc) / real'(pkts - first_pkts);
+    $display("burst: %0d bursts, largest %0d bytes, %.2f cycles per packet", bursts, max_burst,
+             per);
+    if (bursts < 50) fail("too few bursts");
+    set_burst(9000);
+    run_cycles(4000);
+    $display("burst: at 9,000 bytes, largest burst %0d bytes", max_burst);
+    drain(100000);
+    counters_match();
+  endtask
+
+  // One VOQ of 65-byte packets against the fabric target of one packet every 4.16 cycles
+  task automatic test_rate();
+    longint first_cyc;
+    longint first_pkts;
+    real per;
+    deq_ready_pct = 100;
+    cmd_ready_pct = 100;
+    rsp_extra = 0;
+    credit_flip_pct = 0;
+    park_pct = 0;
+    dst_credit_ok = '1;
+    for (int n = 0; n < 3000; n++) arrive(9, 65, cyc);
+    run_next = 1'b1;
+    run_cycles(300);
+    first_cyc  = cyc;
+    first_pkts = pkts;
+    run_cycles(4000);
+    per = real'(cyc - first_cyc) / real'(pkts - first_pkts);
+    $display("rate: one VOQ of 65-byte packets, %.2f cycles per packet", per);
+    if (per > 4.16) fail($sformatf("%.2f cycles per packet, target 4.16", per));
+    drain(100000);
+  endtask
+
+  // Reset in mid-traffic, a register read in the first cycle after it, then traffic again
+  task automatic test_reset();
+    deq_ready_pct = 80;
+    cmd_ready_pct = 70;
+    rsp_extra = 2;
+    arrival_pct = 30;
+    len_lo = 64;
+    len_hi = 1500;
+    credit_flip_pct = 1;
+    park_pct = 5;
+    dst_credit_ok = '1;
+    set_burst(2000);
+    run_next = 1'b1;
+    arrivals_on = 1'b1;
+    run_cycles(3000);
+    $display("reset: %0d packets before the reset", pkts);
+    arrivals_on = 1'b0;
+    rst_n = 1'b0;
+    run = 1'b0;
+    run_next = 1'b0;
+    reset_models();
+    @(negedge clk);
+    rst_n = 1'b1;
+    csr_req.valid = 1'b1;
+    csr_req.we = 1'b0;
+    csr_req.addr = BLK;
+    @(negedge clk);
+    csr_req = '0;
+    if (!csr_rsp.ack || csr_rsp.rdata != BURST_RESET) begin
+      fail($sformatf("BURST_BYTES after reset read 0x%08h", csr_rsp.rdata));
+    end
+    if (deq_valid || cmd_valid || evt_ready) fail("outputs active after reset before run");
+    run_next = 1'b1;
+    arrivals_on = 1'b1;
+    run_cycles(3000);
+    drain(100000);
+    counters_match();
+    $display("reset: %0d packets after the reset", pkts);
+  endtask
+
+  initial begin
+    ram_ctl = '0;
+    csr_req = '0;
+    evt = '0;
+    evt_valid = 1'b0;
+    rsp = '0;
+    rsp_valid = 1'b0;
+    deq_ready = 1'b0;
+    cmd_ready = 1'b0;
+    dst_credit_ok = '0;
+    voq_parked = '0;
+    cyc = 0;
+    next_id = 1;
+    failures = 0;
+    arrivals_on = 1'b0;
+    keep_backlog = 1'b0;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_fabsched: test %s, seed %0d", test, seed);
+    reset_models();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    case (test)
+      "random": test_random();
+      "burst":  test_burst();
+      "reset":  test_reset();
+      "rate":   test_rate();
+      default:  fail($sformatf("unknown test %s", test));
+    endcase
+    if (failures == 0) begin
+      $display("PASS fabsched_%s", test);
+      $finish;
+    end else begin
+      $display("FAIL fabsched_%s: %0d errors", test, failures);
+      $fatal(1, "fabsched_%s failed", test);
+    end
+  end
+
+  initial begin
+    #400ms;
+    $display("FAIL fabsched_%s: time-out", test);
+    $fatal(1, "time-out");
+  end
+
+endmodule

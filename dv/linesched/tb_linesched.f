@@ -1,0 +1,1 @@
+dv/linesched/tb_linesched.sv

@@ -1,0 +1,1 @@
+rtl/fabsched/mzp_fabsched.sv

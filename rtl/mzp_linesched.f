@@ -1,0 +1,1 @@
+rtl/linesched/mzp_linesched.sv
