@@ -1,0 +1,247 @@
+Output segmentation
+===================
+
+Output segmentation (``mzp_oseg``) reads each scheduled packet back from the
+buffer and sends it on the line, processor or fabric port. It has three
+streams that run side by side: line, processor and fabric. Each stream takes
+commands from its scheduler, walks the packet's chain of chunks, reads the
+chunks from the memory port in chain order and formats the data for its
+port. A stream never waits for another one. The three streams share one link
+read port to the buffer manager and one release port.
+
+Ports
+-----
+
+Besides the common signals, the unit has these ports. All handshakes follow
+the rules given under Unit interfaces. Stream ``s`` is indexed by ``RD_LINE``,
+``RD_FABRIC`` and ``RD_PROC``.
+
+=========================  =========  =====================  ==================================================
+Port                       Direction  Payload                Use
+=========================  =========  =====================  ==================================================
+``line_cmd``               in         ``mzp_seg_cmd_t``      Packets for the line port, from the line scheduler
+``proc_cmd``               in         ``mzp_seg_cmd_t``      Packets for the processor port
+``fab_cmd``                in         ``mzp_seg_cmd_t``      Packets and resumes for the fabric, from the fabric scheduler
+``dst_credit_ok``          out        one bit per port       The destination's transmit credit counter is above zero
+``voq_parked``             out        one bit per VOQ        The VOQ holds a parked packet
+``fab_ctrl``               in         64-bit header, data    Control cells of the fabric scheduler
+``link_rd``                out        ``mzp_link_rd_t``      Link reads to the buffer manager
+``link_rsp``               in         ``mzp_link_rsp_t``     Their responses in request order, valid only
+``chunk_rd[s]``            out        ``mzp_chunk_rd_t``     Chunk reads of stream ``s`` to the memory port
+``rd_data[s]``             in         ``mzp_rd_data_t``      Their data in request order, with ready
+``rel``                    out        ``mzp_release_t``      One release per copy, to the buffer manager's ``REL_OSEG`` port
+``line_tx_*``              out/in     AXI4-Stream, 256 bits  Line transmit, as at the top level
+``proc_tx_*``              out/in     AXI4-Stream, 64 bits   Processor transmit, as at the top level
+``fab_tx_*``               out/in     cells and credits      Fabric transmit, as at the top level
+=========================  =========  =====================  ==================================================
+
+``fab_ctrl`` has ``fab_ctrl_valid``, ``fab_ctrl_ready``, ``fab_ctrl_hdr`` and
+``fab_ctrl_data``. Every command ready and ``fab_ctrl_ready`` are low while
+``run`` is low. The unit has four RAMs: the parked packets (``RAM_ID_BASE``),
+the parked followers (``RAM_ID_BASE + 1``), the parked chunks
+(``RAM_ID_BASE + 2``) and the fabric job queue (``RAM_ID_BASE + 3``).
+
+Chain walk and reads
+--------------------
+
+Each stream turns a command into a read job and a format job. The read job
+walks the chain. It sends one chunk read per chunk, with ``first_beat`` and
+``last_beat`` set to the beats of the chunk that the job needs, and one link
+read per chunk whose successor it needs. The link read of a chunk is sent as
+soon as the chunk number is known, so it overlaps the chunk's own read. Each
+stream has at most one link read outstanding, so a chain is walked at one
+chunk per link round trip. The link reads of the three streams are merged
+round robin into ``link_rd`` in the cycle they are made, with ``stream`` set
+to the stream number, and an offered read is held until it is taken. Each
+response is matched to its stream by that number.
+
+A stream sends its chunk reads as fast as the memory port accepts them. The
+memory port accepts a read only when the stream has landing space, so the
+read-ahead of a stream is bounded by its share of the reorder buffer and by
+its format job queue: 32 packets for the line and fabric streams and 16 for
+the processor stream. At 10 Gb/s of 65-byte packets this covers more than 60
+cycles of DRAM latency.
+
+Line stream
+-----------
+
+The line stream drops the 16-byte IH and sends the datagram in 256-bit beats.
+Every beat but the last of a packet carries 32 bytes. The last beat carries
+the rest, with ``tkeep`` contiguous from byte 0. ``line_tx_tid`` is the
+descriptor's ``out_if`` on every beat. Packets never interleave and never
+share a beat. ``line_tx_tuser`` is set on the last beat of a packet with a
+read error.
+
+Processor stream
+----------------
+
+The processor stream sends the rebuilt IH and the datagram in 64-bit beats,
+with ``tkeep`` as on the line. The IH is rebuilt as the Internal header
+section of the interface specification says, with ``cmd`` kept from DRAM.
+``qid`` is the command's queue. ``proc_tx_tuser`` is set on the last beat of
+a packet with a read error.
+
+Fabric stream
+-------------
+
+The fabric stream rebuilds the IH with ``cmd`` set to 1 and packs the IH and
+the datagram at 16-byte slots into cells. A cell carries the packets of one
+VOQ, that is one (destination, class) stream. Its header has ``ctype`` 0,
+``dst`` and ``cls`` of the VOQ, ``src`` from ``PORT_ID``, ``seq`` from the
+VOQ's 8-bit counter, and ``sop`` with ``sop_slot`` when a packet starts in
+it. Sequence counters count data cells from 0 after ``run`` rises. Bytes
+after a packet's end are zero, in its last slot and in every padding slot.
+
+The stream plans each packet before it reads it. It keeps the last cell of
+the VOQ it serves open while commands for that VOQ follow, and places the
+next packet in the slot after the previous packet's end. It closes the open
+cell with padding in these cases:
+
+* the next command is for another VOQ, or is a resume,
+* the next packet would be a second start in the open cell,
+* the last command had ``burst_last`` and no command for the same VOQ is
+  waiting in the next cycle.
+
+A command without ``burst_last`` keeps the cell open until the next command
+comes, so the fabric scheduler must set ``burst_last`` on the last command
+it sends for a VOQ before it turns to another VOQ or pauses.
+
+Transmit credits
+~~~~~~~~~~~~~~~~
+
+The unit holds one credit counter per destination. A cycle with
+``fab_tx_credit_valid`` adds one to the counter of ``fab_tx_credit_dst``. The
+counters are zero while ``run`` is low. A packet takes the credits of its new
+cells when it is planned, before its data is read, so a planned cell always
+has its credit and leaves as soon as its data is in. Up to 32 planned packets
+can hold credits ahead of the port. ``dst_credit_ok[d]`` is high while the
+counter of ``d`` is above zero.
+
+Because a credit is held from planning until the fabric returns it, it covers
+the DRAM read latency as well as the fabric's own return time. One
+destination therefore gets at most its credits divided by that loop time,
+about 0.4 cells per cycle with 32 credits at the latencies of the unit
+testbench. The port as a whole reaches higher rates only when it serves
+several destinations.
+
+Parking
+~~~~~~~
+
+When a packet needs more new cells than its destination has credits, the
+stream plans as many full cells as the credits allow and parks the rest of
+the packet at that cell boundary. It stores the descriptor, the queue, the
+quad at which the packet stops and, once the chain walk gets there, the chunk
+that holds that byte, and raises ``voq_parked[v]``. It then goes on with the
+next command, so other destinations keep running. A packet that gets no
+credit at all is parked before its first cell. A parked packet leaves no
+open cell behind.
+
+The fabric scheduler sends no new packet for a parked VOQ. When the
+destination has credit again, it sends a command with ``resume`` set and
+``qid`` naming the VOQ (the descriptor is ignored, and ``burst_last`` applies
+to the resumed packet). The stream continues the packet at slot 0 of the
+VOQ's next cell with the next sequence number. A resumed packet can park
+again. ``voq_parked[v]`` stays high until the resumed packet has been
+planned without parking, at the earliest three cycles after the resume is
+accepted. A resume for a VOQ that is not parked is accepted and ignored.
+
+The fabric scheduler may have offered one more command for a VOQ in the
+cycle in which the VOQ parked. The stream accepts it and keeps it with the
+parked packet as its follower. After the resume it is planned right after the
+parked packet, in the same run of cells. At most one such command is allowed
+per parked VOQ.
+
+Control cells
+~~~~~~~~~~~~~
+
+A control cell on ``fab_ctrl`` is sent unchanged, ahead of data, when its
+destination's counter is above zero. It takes one credit and does not count
+in any sequence. It waits while a packet for the same destination is being
+planned in that cycle.
+
+Releases
+--------
+
+Each command leads to exactly one release with ``direct`` 0, ``head`` and
+``nchunks`` from the descriptor. A line or processor copy is released after
+its last beat has been taken. A fabric copy is released after the cell that
+holds its last byte has been sent, and a parked copy only after its last part.
+Releases of the three streams are merged round robin, and their order across
+streams is free.
+
+Errors
+------
+
+A read beat with ``err`` marks its packet bad. The line and processor streams
+set ``tuser`` on the packet's last beat. The fabric stream sets ``err`` in
+every cell that holds a slot of the packet from the first bad 64-byte beat
+on, counting beats from byte 0 of the IH. The mark is kept across a park.
+Because a receiver drops every packet that has bytes in a cell with ``err``,
+a good packet that shares such a cell with a bad one is lost as well. Each
+bad packet raises the ``IRQ_OSEG_ERR`` event once, when it is released.
+
+An uncorrectable SECDED error in the parked state of a resumed packet drops
+that packet without a release, counts it in ``PARK_LOST`` and raises
+``IRQ_OSEG_ERR``. Its chunks stay allocated until the next reset. A follower
+is planned normally unless its own word has an uncorrectable error. An
+uncorrectable error in the fabric job queue marks the job's cells with
+``err``. Correctable errors are only reported on ``ram_err``.
+
+Throughput
+----------
+
+The line stream sends one beat per cycle and starts a new packet in the cycle
+after the last beat of the previous one. The fabric stream sends up to one
+cell per cycle while credits last, and the processor stream one beat per
+cycle. The unit testbench measured these figures with random read latencies
+of 20 to 60 cycles, link read latencies of 1 to 3 cycles, fabric credit
+returns after 4 to 30 cycles and no backpressure. A 65-byte packet at
+10 Gb/s arrives every 4.16 cycles.
+
+=================================================  ===============================  ======================
+Case                                               Measured                         Target
+=================================================  ===============================  ======================
+Line, 400 packets of 65 bytes                      3.00 to 3.06 cycles per packet   4.16 cycles per packet
+Fabric, 1,000 packets of 65 bytes to one port      3.96 to 4.04 cycles per packet   4.16 cycles per packet
+Fabric, 60 packets of 9,216 bytes to four ports    0.86 to 0.88 cells per cycle     none set
+=================================================  ===============================  ======================
+
+The fabric runs used 32 credits per destination.
+
+Registers
+---------
+
+================  ======  ======  ==================================================
+Register          Offset  Access  Meaning
+================  ======  ======  ==================================================
+``PORT_ID``       0x000   RW      Own port number, bits 4:0, sent as ``src``
+``LINE_PKTS``     0x010   RO      Packets sent on the line port
+``LINE_BEATS``    0x014   RO      Beats sent on the line port
+``LINE_ERRORS``   0x018   RO      Line packets sent with ``tuser``
+``PROC_PKTS``     0x01C   RO      Packets sent on the processor port
+``PROC_BEATS``    0x020   RO      Beats sent on the processor port
+``PROC_ERRORS``   0x024   RO      Processor packets sent with ``tuser``
+``FAB_PKTS``      0x028   RO      Fabric packets released
+``FAB_CELLS``     0x02C   RO      Data cells sent
+``FAB_ERRORS``    0x030   RO      Fabric packets released with ``err`` in their cells
+``CTRL_CELLS``    0x034   RO      Control cells sent
+``PARKS``         0x038   RO      Times a VOQ became parked (a packet that parks again after its resume is not counted again)
+``PARK_LOST``     0x03C   RO      Parked packets dropped for an uncorrectable error
+================  ======  ======  ==================================================
+
+Counters are 32 bits and wrap. A register access is answered one cycle after
+the request.
+
+Requests that meet
+------------------
+
+==========================================================  ==========================================================
+Meeting                                                     Outcome
+==========================================================  ==========================================================
+A credit return and a planned packet on one destination     Both apply in the same cycle.
+A control cell and a packet planned for one destination     The packet is planned and the control cell waits a cycle.
+A command for a VOQ in the cycle it parks                   Accepted and kept as the parked packet's follower.
+A resume for a VOQ that is not parked                       Accepted and ignored.
+Link reads of several streams                               Served round robin, one per cycle.
+Releases of several streams                                 Sent round robin, one per cycle.
+==========================================================  ==========================================================

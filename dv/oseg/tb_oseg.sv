@@ -1,0 +1,1311 @@
+// Output segmentation testbench
+
+module tb_oseg;
+
+  import mzp_pkg::*;
+  import oseg_tb_pkg::*;
+
+  localparam mzp_cfg_t CFG = MZP_CFG_DEFAULT;
+  localparam int NUM_PORTS = CFG.num_fab_ports;
+  localparam int NUM_VOQ = NUM_PORTS * CFG.num_classes;
+  localparam int NUM_ST = NUM_RD_SRC;
+  localparam int NUM_RAMS = 4;
+  localparam int PORT_ID = 9;
+  localparam int WATCHDOG = 20000;
+  localparam int LINE_TARGET_X100 = 416;
+  localparam logic [15:0] CSR_BASE = 16'hB000;
+  localparam int REG_PORT_ID = 'h000;
+  localparam int REG_COUNTER0 = 'h010;
+
+  // Counters in register order
+  localparam int CNT_LINE_PKTS = 0;
+  localparam int CNT_LINE_BEATS = 1;
+  localparam int CNT_LINE_ERRORS = 2;
+  localparam int CNT_PROC_PKTS = 3;
+  localparam int CNT_PROC_BEATS = 4;
+  localparam int CNT_PROC_ERRORS = 5;
+  localparam int CNT_FAB_PKTS = 6;
+  localparam int CNT_FAB_CELLS = 7;
+  localparam int CNT_FAB_ERRORS = 8;
+  localparam int CNT_CTRL_CELLS = 9;
+  localparam int CNT_PARKS = 10;
+  localparam int NUM_COUNTERS = 12;
+
+  typedef struct {
+    logic [LINE_DATA_W-1:0] data;
+    logic [LINE_KEEP_W-1:0] keep;
+    bit last;
+    bit user;
+    logic [IF_W-1:0] tid;
+    int head;
+  } line_beat_t;
+
+  typedef struct {
+    logic [PROC_DATA_W-1:0] data;
+    logic [PROC_KEEP_W-1:0] keep;
+    bit last;
+    bit user;
+    int head;
+  } proc_beat_t;
+
+  // One fabric copy as the receiver expects it
+  class FabCopy;
+    int voq;
+    int head;
+    int nchunks;
+    int total;
+    int first_bad_beat;
+    bit burst_last;
+    bit next_same;
+    bit parked;
+    byte unsigned bytes[];
+  endclass
+
+  typedef struct {
+    int due;
+    int dst;
+  } credit_t;
+
+  typedef struct {
+    int due;
+    logic [MEM_DATA_W-1:0] data;
+    bit err;
+    bit last;
+  } mem_beat_t;
+
+  typedef struct {
+    int due;
+    int stream;
+    int next;
+  } link_rsp_t;
+
+  // Clock, reset and the device
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic run = 1'b0;
+  always #5 clk = ~clk;
+
+  mzp_ram_ctl_t ram_ctl;
+  mzp_ram_err_t [NUM_RAMS-1:0] ram_err;
+  logic init_done;
+  mzp_csr_req_t csr_req;
+  mzp_csr_rsp_t csr_rsp;
+  logic [NUM_IRQ-1:0] irq_evt;
+
+  logic line_cmd_valid;
+  logic line_cmd_ready;
+  mzp_seg_cmd_t line_cmd;
+  logic proc_cmd_valid;
+  logic proc_cmd_ready;
+  mzp_seg_cmd_t proc_cmd;
+  logic fab_cmd_valid;
+  logic fab_cmd_ready;
+  mzp_seg_cmd_t fab_cmd;
+  logic [NUM_PORTS-1:0] dst_credit_ok;
+  logic [NUM_VOQ-1:0] voq_parked;
+  logic fab_ctrl_valid;
+  logic fab_ctrl_ready;
+  logic [CELL_HDR_W-1:0] fab_ctrl_hdr;
+  logic [CELL_DATA_W-1:0] fab_ctrl_data;
+  logic link_rd_valid;
+  logic link_rd_ready;
+  mzp_link_rd_t link_rd;
+  logic link_rsp_valid;
+  mzp_link_rsp_t link_rsp;
+  logic [NUM_ST-1:0] chunk_rd_valid;
+  logic [NUM_ST-1:0] chunk_rd_ready;
+  mzp_chunk_rd_t chunk_rd[NUM_ST];
+  logic [NUM_ST-1:0] rd_data_valid;
+  logic [NUM_ST-1:0] rd_data_ready;
+  mzp_rd_data_t rd_data[NUM_ST];
+  logic rel_valid;
+  logic rel_ready;
+  mzp_release_t rel;
+  logic line_tx_tvalid;
+  logic line_tx_tready;
+  logic [LINE_DATA_W-1:0] line_tx_tdata;
+  logic [LINE_KEEP_W-1:0] line_tx_tkeep;
+  logic line_tx_tlast;
+  logic [IF_W-1:0] line_tx_tid;
+  logic line_tx_tuser;
+  logic proc_tx_tvalid;
+  logic proc_tx_tready;
+  logic [PROC_DATA_W-1:0] proc_tx_tdata;
+  logic [PROC_KEEP_W-1:0] proc_tx_tkeep;
+  logic proc_tx_tlast;
+  logic proc_tx_tuser;
+  logic fab_tx_valid;
+  logic [CELL_HDR_W-1:0] fab_tx_hdr;
+  logic [CELL_DATA_W-1:0] fab_tx_data;
+  logic fab_tx_credit_valid;
+  logic [PORT_W-1:0] fab_tx_credit_dst;
+
+  mzp_oseg #(
+      .CFG(CFG)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .run                (run),
+      .ram_ctl            (ram_ctl),
+      .ram_err            (ram_err),
+      .init_done          (init_done),
+      .csr_req            (csr_req),
+      .csr_rsp            (csr_rsp),
+      .irq_evt            (irq_evt),
+      .line_cmd_valid     (line_cmd_valid),
+      .line_cmd_ready     (line_cmd_ready),
+      .line_cmd           (line_cmd),
+      .proc_cmd_valid     (proc_cmd_valid),
+      .proc_cmd_ready     (proc_cmd_ready),
+      .proc_cmd           (proc_cmd),
+      .fab_cmd_valid      (fab_cmd_valid),
+      .fab_cmd_ready      (fab_cmd_ready),
+      .fab_cmd            (fab_cmd),
+      .dst_credit_ok      (dst_credit_ok),
+      .voq_parked         (voq_parked),
+      .fab_ctrl_valid     (fab_ctrl_valid),
+      .fab_ctrl_ready     (fab_ctrl_ready),
+      .fab_ctrl_hdr       (fab_ctrl_hdr),
+      .fab_ctrl_data      (fab_ctrl_data),
+      .link_rd_valid      (link_rd_valid),
+      .link_rd_ready      (link_rd_ready),
+      .link_rd            (link_rd),
+      .link_rsp_valid     (link_rsp_valid),
+      .link_rsp           (link_rsp),
+      .chunk_rd_valid     (chunk_rd_valid),
+      .chunk_rd_ready     (chunk_rd_ready),
+      .chunk_rd           (chunk_rd),
+      .rd_data_valid      (rd_data_valid),
+      .rd_data_ready      (rd_data_ready),
+      .rd_data            (rd_data),
+      .rel_valid          (rel_valid),
+      .rel_ready          (rel_ready),
+      .rel                (rel),
+      .line_tx_tvalid     (line_tx_tvalid),
+      .line_tx_tready     (line_tx_tready),
+      .line_tx_tdata      (line_tx_tdata),
+      .line_tx_tkeep      (line_tx_tkeep),
+      .line_tx_tlast      (line_tx_tlast),
+      .line_tx_tid        (line_tx_tid),
+      .line_tx_tuser      (line_tx_tuser),
+      .proc_tx_tvalid     (proc_tx_tvalid),
+      .proc_tx_tready     (proc_tx_tready),
+      .proc_tx_tdata      (proc_tx_tdata),
+      .proc_tx_tkeep      (proc_tx_tkeep),
+      .proc_tx_tlast      (proc_tx_tlast),
+      .proc_tx_tuser      (proc_tx_tuser),
+      .fab_tx_valid       (fab_tx_valid),
+      .fab_tx_hdr         (fab_tx_hdr),
+      .fab_tx_data        (fab_tx_data),
+      .fab_tx_credit_valid(fab_tx_credit_valid),
+      .fab_tx_credit_dst  (fab_tx_credit_dst)
+  );
+
+  // Test settings
+  string test_name;
+  int seed;
+  int num_line;
+  int num_proc;
+  int num_fab;
+  int copy_percent;
+  int err_percent;
+  int line_ready_percent;
+  int proc_ready_percent;
+  int rel_ready_percent;
+  int mem_ready_percent;
+  int ctrl_percent;
+  int small_percent;
+  int line_len_fixed;
+  int init_credits;
+  int stall_dst;
+  int stall_start_cmds;
+  int stall_cycles;
+  int fab_gap_percent;
+  int inject_period;
+  int fab_ports_used;
+  bit measure_line;
+  bit measure_fab;
+
+  // Bench state
+  int cycle;
+  int errors;
+  int last_progress;
+  bit started;
+
+  // DRAM, links and injected read errors
+  byte unsigned dram[POOL_CHUNKS*256];
+  int link_next[POOL_CHUNKS];
+  bit bad_beat[POOL_CHUNKS*4];
+  int next_free[2];
+  Packet packets[int];
+
+  // Command queues, one per stream, and the fabric VOQs
+  mzp_seg_cmd_t line_q[$];
+  mzp_seg_cmd_t proc_q[$];
+  mzp_seg_cmd_t fab_q[NUM_VOQ][$];
+  int fab_queued;
+
+  // Expected outputs
+  line_beat_t line_exp[$];
+  proc_beat_t proc_exp[$];
+  FabCopy fab_pending[NUM_VOQ][$];
+  FabCopy fab_cur[NUM_VOQ];
+  int fab_pos[NUM_VOQ];
+  int fab_seq[NUM_VOQ];
+  FabCopy fab_last_accepted;
+  logic [CELL_HDR_W+CELL_DATA_W-1:0] ctrl_exp[$];
+  int completed[int];
+  int commands_total;
+  int releases_total;
+
+  // Model counters
+  int model_count[NUM_COUNTERS];
+
+  // Credits
+  credit_t credit_list[$];
+  credit_t credit_held[$];
+  int granted[NUM_PORTS];
+  int sent[NUM_PORTS];
+  int stall_from;
+  int stall_until;
+  int stall_other_cells;
+  int parks_seen;
+  logic [NUM_VOQ-1:0] parked_prev;
+
+  // Memory port and link models
+  mem_beat_t mem_q[NUM_ST][$];
+  int mem_reserved[NUM_ST];
+  int mem_last_due[NUM_ST];
+  int mem_share[NUM_ST];
+  link_rsp_t link_q[$];
+
+  // Line throughput
+  int line_first_cycle;
+  int line_last_cycle;
+  int line_packets_seen;
+  int fab_first_cycle;
+  int fab_last_cycle;
+  int fab_cells_seen;
+  bit credits_granted;
+
+  function automatic void fail(string reason);
+    errors++;
+    $display("FAIL oseg_%s: %s (cycle %0d)", test_name, reason, cycle);
+    $fatal(1, "check failed");
+  endfunction
+
+  // Build a packet in DRAM with a chain that alternates channels
+  function automatic Packet make_packet(int len);
+    Packet packet;
+    int channel;
+    int nbeats;
+    packet = new();
+    packet.id = packets.num();
+    packet.len = len;
+    channel = $urandom_range(1);
+    for (int i = 0; i < packet.nchunks(); i++) begin
+      if (next_free[channel] >= POOL_CHUNKS) $fatal(1, "chunk pool exhausted");
+      packet.chunks.push_back(next_free[channel]);
+      next_free[channel] += 2;
+      channel ^= 1;
+    end
+    packet.stored = new[packet.stored_bytes()];
+    for (int k = 0; k < packet.stored_bytes(); k++) packet.stored[k] = 8'($urandom);
+    packet.stored[0] = len[7:0];
+    packet.stored[1] = {packet.stored[1][7:6], 6'(len >> 8)};
+    for (int i = 0; i < packet.nchunks(); i++) begin
+      int chunk;
+      chunk = packet.chunks[i];
+      for (int k = 0; k < 256; k++) begin
+        int offset;
+        offset = i * 256 + k;
+        dram[chunk*256+k] = (offset < packet.stored_bytes()) ? packet.stored[offset] :
+            8'($urandom_range(255, 1));
+      end
+      link_next[chunk] = (i + 1 < packet.nchunks()) ? packet.chunks[i+1] :
+          $urandom_range(POOL_CHUNKS - 1);
+    end
+    nbeats = (packet.stored_bytes() + 63) / 64;
+    packet.first_bad_beat = -1;
+    if ($urandom_range(99) < err_percent) begin
+      int beat;
+      beat = $urandom_range(nbeats - 1);
+      bad_beat[packet.chunks[beat/4]*4+beat%4] = 1'b1;
+      packet.first_bad_beat = beat;
+    end
+    packets[packet.chunks[0]] = packet;
+    return packet;
+  endfunction
+
+  function automatic int random_len();
+    if (line_len_fixed != 0) return line_len_fixed;
+    if ($urandom_range(99) < small_percent) return $urandom_range(300, 20);
+    if ($urandom_range(99) < 70) return $urandom_range(2000, 300);
+    return $urandom_range(9216, 2000);
+  endfunction
+
+  function automatic mzp_seg_cmd_t make_cmd(Packet packet, mzp_qkind_e kind, int index, int dst,
+                                            int cls);
+    mzp_seg_cmd_t command;
+    command = '0;
+    command.desc.flags = 5'($urandom);
+    command.desc.flow_hash = 12'($urandom);
+    command.desc.flow_id = 14'($urandom);
+    command.desc.cls = 3'(cls);
+    command.desc.out_if = 8'($urandom);
+    command.desc.out_port = 5'(dst);
+    command.desc.nchunks = 6'(packet.nchunks());
+    command.desc.len = 14'(packet.len);
+    command.desc.head = 16'(packet.chunks[0]);
+    command.qid.kind = kind;
+    command.qid.index = 14'(index);
+    return command;
+  endfunction
+
+  // Predict line beats: the datagram without its IH, cut at 32 bytes
+  function automatic void predict_line(mzp_seg_cmd_t command);
+    Packet packet;
+    int nbeats;
+    packet = packets[int'(command.desc.head)];
+    nbeats = (packet.len + 31) / 32;
+    for (int b = 0; b < nbeats; b++) begin
+      line_beat_t beat;
+      beat.data = '0;
+      beat.keep = '0;
+      for (int k = 0; k < 32; k++) begin
+        if (b * 32 + k < packet.len) begin
+          beat.data[8*k+:8] = packet.stored[16+b*32+k];
+          beat.keep[k] = 1'b1;
+        end
+      end
+      beat.last = (b == nbeats - 1);
+      beat.user = beat.last && (packet.first_bad_beat >= 0);
+      beat.tid  = command.desc.out_if;
+      beat.head = packet.chunks[0];
+      line_exp.push_back(beat);
+    end
+    model_count[CNT_LINE_PKTS]++;
+    model_count[CNT_LINE_BEATS] += nbeats;
+    if (packet.first_bad_beat >= 0) model_count[CNT_LINE_ERRORS]++;
+  endfunction
+
+  // Predict processor beats: rebuilt IH and datagram, cut at 8 bytes
+  function automatic void predict_proc(mzp_seg_cmd_t command);
+    Packet packet;
+    byte unsigned bytes[];
+    int nbeats;
+    packet = packets[int'(command.desc.head)];
+    bytes  = outgoing_bytes(packet, command.desc, command.qid, 1'b0);
+    nbeats = (bytes.size() + 7) / 8;
+    for (int b = 0; b < nbeats; b++) begin
+      proc_beat_t beat;
+      beat.data = '0;
+      beat.keep = '0;
+      for (int k = 0; k < 8; k++) begin
+        if (b * 8 + k < bytes.size()) begin
+          beat.data[8*k+:8] = bytes[b*8+k];
+          beat.keep[k] = 1'b1;
+        end
+      end
+      beat.last = (b == nbeats - 1);
+      beat.user = beat.last && (packet.first_bad_beat >= 0);
+      beat.head = packet.chunks[0];
+      proc_exp.push_back(beat);
+    end
+    model_count[CNT_PROC_PKTS]++;
+    model_count[CNT_PROC_BEATS] += nbeats;
+    if (packet.first_bad_beat >= 0) model_count[CNT_PROC_ERRORS]++;
+  endfunction
+
+  // Record a fabric command in the receiver's expectation
+  function automatic void predict_fab(mzp_seg_cmd_t command, bit follow);
+    FabCopy copy;
+    Packet packet;
+    int voq;
+    voq = int'(command.qid.index);
+    if (fab_last_accepted != null) begin
+      fab_last_accepted.next_same = !command.resume && !follow && (fab_last_accepted.voq == voq);
+    end
+    fab_last_accepted = null;
+    if (command.resume) return;
+    packet = packets[int'(command.desc.head)];
+    copy = new();
+    copy.voq = voq;
+    copy.head = packet.chunks[0];
+    copy.nchunks = packet.nchunks();
+    copy.total = packet.stored_bytes();
+    copy.first_bad_beat = packet.first_bad_beat;
+    copy.burst_last = command.burst_last;
+    copy.parked = follow;
+    copy.bytes = outgoing_bytes(packet, command.desc, command.qid, 1'b1);
+    fab_pending[voq].push_back(copy);
+    if (!follow) fab_last_accepted = copy;
+    model_count[CNT_FAB_PKTS]++;
+    if (packet.first_bad_beat >= 0) model_count[CNT_FAB_ERRORS]++;
+  endfunction
+
+  // Check one fabric cell against the receiver's rules
+  function automatic void check_cell(logic [CELL_HDR_W-1:0] hdr_bits, logic [CELL_DATA_W-1:0] data);
+    mzp_cell_hdr_t hdr;
+    int voq;
+    bit padding;
+    bit started_here;
+    bit any_data;
+    bit exp_err;
+    FabCopy last_done;
+    hdr = mzp_cell_hdr_t'(hdr_bits);
+    if (int'(hdr.dst) >= NUM_PORTS) begin
+      fail($sformatf("cell to port %0d out of range", hdr.dst));
+      return;
+    end
+    sent[hdr.dst]++;
+    if (sent[hdr.dst] > granted[hdr.dst]) begin
+      fail($sformatf(
+           "cell to port %0d without credit (%0d sent, %0d granted)",
+           hdr.dst,
+           sent[hdr.dst],
+           granted[hdr.dst]
+           ));
+    end
+    if (hdr.ctype == CELL_CTRL) begin
+      if (ctrl_exp.size() == 0) fail("unexpected control cell");
+      else if (ctrl_exp.pop_front() != {hdr_bits, data}) fail("control cell changed");
+      return;
+    end
+    if (cycle >= stall_from + 200 && cycle < stall_until && int'(hdr.dst) != stall_dst) begin
+      stall_other_cells++;
+    end
+    voq = int'(hdr.dst) * CFG.num_classes + int'(hdr.cls);
+    if (hdr.src != PORT_W'(PORT_ID)) fail($sformatf("cell source %0d", hdr.src));
+    if (hdr.rsvd != '0) fail("reserved header bits set");
+    if (hdr.seq != SEQ_W'(fab_seq[voq])) begin
+      fail($sformatf("VOQ %0d sequence %0d, expected %0d", voq, hdr.seq, SEQ_W'(fab_seq[voq])));
+    end
+    fab_seq[voq]++;
+    padding = 1'b0;
+    started_here = 1'b0;
+    any_data = 1'b0;
+    exp_err = 1'b0;
+    last_done = null;
+    for (int slot = 0; slot < SLOTS_PER_CELL; slot++) begin
+      logic [127:0] quad;
+      quad = data[128*slot+:128];
+      if (fab_cur[voq] == null && hdr.sop && int'(hdr.sop_slot) == slot && !started_here) begin
+        if (padding) fail($sformatf("VOQ %0d packet starts after padding", voq));
+        if (fab_pending[voq].size() == 0) begin
+          fail($sformatf("VOQ %0d unexpected packet start", voq));
+          return;
+        end
+        fab_cur[voq] = fab_pending[voq].pop_front();
+        fab_pos[voq] = 0;
+        started_here = 1'b1;
+      end
+      if (fab_cur[voq] != null) begin
+        FabCopy copy;
+        copy = fab_cur[voq];
+        if (padding) fail($sformatf("VOQ %0d data after padding", voq));
+        for (int k = 0; k < 16; k++) begin
+          int offset;
+          byte unsigned expected;
+          offset   = fab_pos[voq] + k;
+          expected = (offset < copy.total) ? copy.bytes[offset] : 8'h00;
+          if (quad[8*k+:8] != expected) begin
+            fail($sformatf(
+                 "VOQ %0d head %0d byte %0d is %02x, expected %02x",
+                 voq,
+                 copy.head,
+                 offset,
+                 quad[8*k+:8],
+                 expected
+                 ));
+            break;
+          end
+        end
+        if (copy.first_bad_beat >= 0 && fab_pos[voq] / 64 >= copy.first_bad_beat) exp_err = 1'b1;
+        any_data = 1'b1;
+        fab_pos[voq] += 16;
+        if (fab_pos[voq] >= copy.total) begin
+          completed[copy.head]++;
+          last_done = copy;
+          fab_cur[voq] = null;
+        end
+      end else begin
+        if (quad != '0) fail($sformatf("VOQ %0d padding not zero in slot %0d", voq, slot));
+        if (!padding && last_done != null && !started_here && last_done.next_same &&
+            !last_done.burst_last && !last_done.parked) begin
+          fail($sformatf("VOQ %0d cell closed inside a burst", voq));
+        end
+        padding = 1'b1;
+      end
+    end
+    if (hdr.sop && !started_here) fail($sformatf("VOQ %0d sop without a packet start", voq));
+    if (!any_data) fail($sformatf("VOQ %0d cell carries no data", voq));
+    if (hdr.err != exp_err)
+      fail($sformatf("VOQ %0d cell err %0d, expected %0d", voq, hdr.err, exp_err));
+    model_count[CNT_FAB_CELLS]++;
+  endfunction
+
+  // Clock-edge bookkeeping
+  always @(posedge clk) begin
+    if (rst_n) cycle <= cycle + 1;
+  end
+
+  // Memory port model: landing space, in-order data with random latency, injected errors
+  always @(posedge clk) begin
+    for (int s = 0; s < NUM_ST; s++) begin
+      if (chunk_rd_valid[s] && chunk_rd_ready[s]) begin
+        int first;
+        int last;
+        int due;
+        first = int'(chunk_rd[s].first_beat);
+        last  = int'(chunk_rd[s].last_beat);
+        due   = cycle + $urandom_range(60, 20);
+        if (due < mem_last_due[s]) due = mem_last_due[s];
+        mem_last_due[s] = due;
+        if (last < first) fail("chunk read with last beat before first");
+        for (int b = first; b <= last; b++) begin
+          mem_beat_t beat;
+          for (int k = 0; k < 64; k++) beat.data[8*k+:8] = dram[int'(chunk_rd[s].chunk)*256+b*64+k];
+          beat.err  = bad_beat[int'(chunk_rd[s].chunk)*4+b];
+          beat.last = (b == last);
+          beat.due  = due;
+          mem_q[s].push_back(beat);
+        end
+        mem_reserved[s] += last - first + 1;
+      end
+      if (rd_data_valid[s] && rd_data_ready[s]) begin
+        void'(mem_q[s].pop_front());
+        mem_reserved[s]--;
+      end
+      chunk_rd_ready[s] <= started && ($urandom_range(
+          99
+      ) < mem_ready_percent) && (mem_reserved[s] + 4 <= mem_share[s]);
+      if (mem_q[s].size() > 0 && mem_q[s][0].due <= cycle) begin
+        rd_data_valid[s] <= 1'b1;
+        rd_data[s].data  <= mem_q[s][0].data;
+        rd_data[s].err   <= mem_q[s][0].err;
+        rd_data[s].last  <= mem_q[s][0].last;
+      end else begin
+        rd_data_valid[s] <= 1'b0;
+      end
+    end
+  end
+
+  // Buffer manager link reads: in order, one to four cycles
+  always @(posedge clk) begin
+    link_rsp_t response;
+    if (link_rd_valid && link_rd_ready) begin
+      response.due = cycle + $urandom_range(3, 1);
+      if (link_q.size() > 0 && response.due <= link_q[$].due) response.due = link_q[$].due + 1;
+      response.stream = int'(link_rd.stream);
+      response.next   = link_next[int'(link_rd.chunk)];
+      link_q.push_back(response);
+    end
+    link_rd_ready  <= started && ($urandom_range(99) < 90);
+    link_rsp_valid <= 1'b0;
+    if (link_q.size() > 0 && link_q[0].due <= cycle) begin
+      response = link_q.pop_front();
+      link_rsp_valid  <= 1'b1;
+      link_rsp.stream <= 2'(response.stream);
+      link_rsp.next   <= 16'(response.next);
+    end
+  end
+
+  // Line and processor schedulers
+  always @(posedge clk) begin
+    if (started) begin
+      if (line_cmd_valid && line_cmd_ready) begin
+        predict_line(line_cmd);
+        commands_total++;
+      end
+      if (!line_cmd_valid || line_cmd_ready) begin
+        if (started && line_q.size() > 0 && (measure_line || $urandom_range(99) < 80)) begin
+          line_cmd <= line_q.pop_front();
+          line_cmd_valid <= 1'b1;
+        end else begin
+          line_cmd_valid <= 1'b0;
+        end
+      end
+      if (proc_cmd_valid && proc_cmd_ready) begin
+        predict_proc(proc_cmd);
+        commands_total++;
+      end
+      if (!proc_cmd_valid || proc_cmd_ready) begin
+        if (started && proc_q.size() > 0 && $urandom_range(99) < 70) begin
+          proc_cmd <= proc_q.pop_front();
+          proc_cmd_valid <= 1'b1;
+        end else begin
+          proc_cmd_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fabric scheduler: bursts per VOQ under credit, resumes for parked VOQs
+  int burst_voq = -1;
+  int burst_left = 0;
+  int resume_hold[NUM_VOQ];
+  always @(posedge clk) begin
+    bit accepted;
+    accepted = started && fab_cmd_valid && fab_cmd_ready;
+    if (accepted) begin
+      predict_fab(fab_cmd, !fab_cmd.resume && voq_parked[int'(fab_cmd.qid.index)]);
+      if (fab_cmd.resume) resume_hold[int'(fab_cmd.qid.index)] = 6;
+      else commands_total++;
+    end
+    for (int v = 0; v < NUM_VOQ; v++) if (resume_hold[v] > 0) resume_hold[v]--;
+    if (started && (!fab_cmd_valid || accepted)) begin
+      int pick;
+      pick = -1;
+      fab_cmd_valid <= 1'b0;
+      if (started && (!measure_fab || credits_granted) && $urandom_range(
+              99
+          ) >= fab_gap_percent) begin
+        // Resume a parked VOQ whose destination has credit again
+        for (int v = 0; v < NUM_VOQ && pick < 0; v++) begin
+          if (voq_parked[v] && resume_hold[v] == 0 && dst_credit_ok[v/CFG.num_classes]) pick = v;
+        end
+        if (pick >= 0) begin
+          mzp_seg_cmd_t command;
+          command = '0;
+          command.resume = 1'b1;
+          command.burst_last = 1'b1;
+          command.qid.kind = QK_VOQ;
+          command.qid.index = 14'(pick);
+          fab_cmd <= command;
+          fab_cmd_valid <= 1'b1;
+          burst_left = 0;
+        end else begin
+          if (burst_left == 0 || burst_voq < 0 || fab_q[burst_voq].size() == 0 ||
+              voq_parked[burst_voq] || resume_hold[burst_voq] != 0) begin
+            int tries;
+            burst_left = 0;
+            for (tries = 0; tries < 64; tries++) begin
+              int v;
+              v = $urandom_range(NUM_VOQ - 1);
+              if (fab_q[v].size() > 0 && !voq_parked[v] && resume_hold[v] == 0 &&
+                  dst_credit_ok[v/CFG.num_classes]) begin
+                burst_voq  = v;
+                burst_left = $urandom_range(4, 1);
+                break;
+              end
+            end
+          end
+          if (burst_left > 0) begin
+            mzp_seg_cmd_t command;
+            command = fab_q[burst_voq].pop_front();
+            fab_queued--;
+            burst_left--;
+            command.burst_last = (burst_left == 0) || (fab_q[burst_voq].size() == 0);
+            if (command.burst_last) burst_left = 0;
+            fab_cmd <= command;
+            fab_cmd_valid <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Control cells from the fabric scheduler
+  always @(posedge clk) begin
+    if (started) begin
+      if (fab_ctrl_valid && fab_ctrl_ready) begin
+        ctrl_exp.push_back({fab_ctrl_hdr, fab_ctrl_data});
+        model_count[CNT_CTRL_CELLS]++;
+      end
+      if (!fab_ctrl_valid || fab_ctrl_ready) begin
+        if (started && $urandom_range(999) < ctrl_percent) begin
+          mzp_cell_hdr_t hdr;
+          logic [CELL_DATA_W-1:0] data;
+          hdr = '0;
+          hdr.ctype = CELL_CTRL;
+          do hdr.dst = 5'($urandom_range(NUM_PORTS - 1)); while (int'(hdr.dst) == stall_dst);
+          hdr.src = 5'(PORT_ID);
+          for (int w = 0; w < CELL_DATA_W / 32; w++) data[32*w+:32] = $urandom;
+          fab_ctrl_hdr   <= hdr;
+          fab_ctrl_data  <= data;
+          fab_ctrl_valid <= 1'b1;
+        end else begin
+          fab_ctrl_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fabric credits: initial grant, returns after a delay, one destination stalled for a while
+  always @(posedge clk) begin
+    if (started && fab_tx_valid) begin
+      credit_t entry;
+      mzp_cell_hdr_t hdr;
+      hdr = mzp_cell_hdr_t'(fab_tx_hdr);
+      entry.due = cycle + $urandom_range(30, 4);
+      entry.dst = int'(hdr.dst);
+      if (int'(hdr.dst) == stall_dst && cycle >= stall_from && cycle < stall_until) begin
+        credit_held.push_back(entry);
+      end else begin
+        credit_list.push_back(entry);
+      end
+    end
+    if (cycle == stall_until) begin
+      foreach (credit_held[i]) credit_list.push_back(credit_held[i]);
+      credit_held.delete();
+    end
+    fab_tx_credit_valid <= 1'b0;
+    if (started && credit_list.size() == 0) credits_granted <= 1'b1;
+    if (started) begin
+      for (int i = 0; i < credit_list.size(); i++) begin
+        if (credit_list[i].due <= cycle) begin
+          if (int'(credit_list[i].dst) == stall_dst && cycle >= stall_from && cycle < stall_until)
+            continue;
+          fab_tx_credit_valid <= 1'b1;
+          fab_tx_credit_dst   <= 5'(credit_list[i].dst);
+          granted[credit_list[i].dst]++;
+          credit_list.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // Output monitors and the release checker
+  always @(posedge clk) begin
+    if (started) begin
+      line_tx_tready <= $urandom_range(99) < line_ready_percent;
+      proc_tx_tready <= $urandom_range(99) < proc_ready_percent;
+      rel_ready <= $urandom_range(99) < rel_ready_percent;
+    end
+    if (started && line_tx_tvalid && line_tx_tready) begin
+      line_beat_t beat;
+      last_progress = cycle;
+      if (line_first_cycle < 0) line_first_cycle = cycle;
+      line_last_cycle = cycle;
+      if (line_exp.size() == 0) begin
+        fail("unexpected line beat");
+      end else begin
+        beat = line_exp.pop_front();
+        if (line_tx_tkeep != beat.keep)
+          fail($sformatf("line tkeep %h, expected %h", line_tx_tkeep, beat.keep));
+        for (int k = 0; k < 32; k++) begin
+          if (beat.keep[k] && line_tx_tdata[8*k+:8] != beat.data[8*k+:8]) begin
+            fail($sformatf(
+                 "line head %0d byte %0d of beat is %02x, expected %02x",
+                 beat.head,
+                 k,
+                 line_tx_tdata[8*k+:8],
+                 beat.data[8*k+:8]
+                 ));
+            break;
+          end
+        end
+        if (line_tx_tlast != beat.last) fail("line tlast");
+        if (line_tx_tuser != beat.user)
+          fail($sformatf("line tuser %0d, expected %0d", line_tx_tuser, beat.user));
+        if (line_tx_tid != beat.tid) fail("line tid");
+        if (beat.last) begin
+          completed[beat.head]++;
+          line_packets_seen++;
+        end
+      end
+    end
+    if (started && proc_tx_tvalid && proc_tx_tready) begin
+      proc_beat_t beat;
+      last_progress = cycle;
+      if (proc_exp.size() == 0) begin
+        fail("unexpected processor beat");
+      end else begin
+        beat = proc_exp.pop_front();
+        if (proc_tx_tkeep != beat.keep) fail("processor tkeep");
+        for (int k = 0; k < 8; k++) begin
+          if (beat.keep[k] && proc_tx_tdata[8*k+:8] != beat.data[8*k+:8]) begin
+            fail($sformatf(
+                 "processor head %0d byte %0d is %02x, expected %02x",
+                 beat.head,
+                 k,
+                 proc_tx_tdata[8*k+:8],
+                 beat.data[8*k+:8]
+                 ));
+            break;
+          end
+        end
+        if (proc_tx_tlast != beat.last) fail("processor tlast");
+        if (proc_tx_tuser != beat.user) fail("processor tuser");
+        if (beat.last) completed[beat.head]++;
+      end
+    end
+    if (started && fab_tx_valid) begin
+      if (fab_first_cycle < 0) fab_first_cycle = cycle;
+      fab_last_cycle = cycle;
+      fab_cells_seen++;
+      last_progress = cycle;
+      check_cell(fab_tx_hdr, fab_tx_data);
+    end
+    if (started && rel_valid && rel_ready) begin
+      int head;
+      head = int'(rel.head);
+      last_progress = cycle;
+      releases_total++;
+      if (rel.direct) fail("release with direct set");
+      if (!completed.exists(head) || completed[head] == 0) begin
+        fail($sformatf("release of head %0d before its copy left", head));
+      end else begin
+        completed[head]--;
+        if (int'(rel.nchunks) != packets[head].nchunks()) fail("release chunk count");
+      end
+    end
+
+    // Mark copies of VOQs that park, which may close their cells early
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (started && voq_parked[v] && !parked_prev[v]) begin
+        parks_seen++;
+        if (fab_cur[v] != null) fab_cur[v].parked = 1'b1;
+        for (int i = 0; i < fab_pending[v].size(); i++) fab_pending[v][i].parked = 1'b1;
+      end
+    end
+    parked_prev <= voq_parked;
+  end
+
+  // Flip one bit of a word of a RAM that has no flip outstanding, and scrub often. Words are
+  // taken in turn, because a read reports a flip without repairing it and a second flip in the
+  // same word would be uncorrectable.
+  int injections;
+  int corrected;
+  int inject_wait[NUM_RAMS];
+  int inject_addr[NUM_RAMS];
+  always @(posedge clk) begin
+    int ram;
+    ram_ctl.scrub_tick <= started && (inject_period != 0) && ($urandom_range(3) == 0);
+    ram_ctl.inj_valid  <= 1'b0;
+    ram = $urandom_range(NUM_RAMS - 1);
+    if (started && inject_period != 0 && inject_wait[ram] == 0 && $urandom_range(
+            inject_period - 1
+        ) == 0) begin
+      ram_ctl.inj_valid <= 1'b1;
+      ram_ctl.inj_ram   <= 8'(RAMID_OSEG_BASE + ram);
+      ram_ctl.inj_addr  <= 24'(inject_addr[ram]);
+      inject_addr[ram] = (inject_addr[ram] + 1) % 32;
+      ram_ctl.inj_bit0 <= 10'($urandom_range(21));
+      ram_ctl.inj_bit1 <= '0;
+      ram_ctl.inj_two  <= 1'b0;
+      inject_wait[ram] = 2000;
+      injections++;
+    end
+    for (int r = 0; r < NUM_RAMS; r++) begin
+      if (inject_wait[r] > 0) inject_wait[r]--;
+      if (started && ram_err[r].valid) begin
+        if (ram_err[r].uncorr) fail($sformatf("uncorrectable error reported by RAM %0d", r));
+        corrected++;
+        inject_wait[r] = 0;
+      end
+    end
+  end
+
+  // Register access
+  task automatic csr_access(input bit write, input int offset, input logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    int wait_cycles;
+    @(posedge clk);
+    csr_req.valid <= 1'b1;
+    csr_req.we <= write;
+    csr_req.addr <= CSR_BASE | 16'(offset);
+    csr_req.wdata <= wdata;
+    @(posedge clk);
+    csr_req <= '0;
+    wait_cycles = 0;
+    while (!csr_rsp.ack) begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > 16) begin
+        fail("register access not answered");
+        break;
+      end
+    end
+    rdata = csr_rsp.rdata;
+    if (csr_rsp.err) fail($sformatf("register access at %h answered with an error", offset));
+  endtask
+
+  // Load the commands of the chosen test
+  task automatic load_traffic();
+    for (int i = 0; i < num_line; i++) begin
+      Packet packet;
+      packet = make_packet(random_len());
+      line_q.push_back(
+          make_cmd(
+          packet, QK_BE, $urandom_range(1023), $urandom_range(NUM_PORTS - 1), $urandom_range(7)));
+    end
+    for (int i = 0; i < num_proc; i++) begin
+      Packet packet;
+      if (num_line > 0 && $urandom_range(99) < copy_percent) begin
+        packet = packets[int'(line_q[$urandom_range(line_q.size()-1)].desc.head)];
+      end else begin
+        packet = make_packet(random_len());
+      end
+      proc_q.push_back(
+          make_cmd(
+          packet, QK_PROC, $urandom_range(63), $urandom_range(NUM_PORTS - 1), $urandom_range(7)));
+    end
+    for (int i = 0; i < num_fab; i++) begin
+      Packet packet;
+      int dst;
+      int cls;
+      if (fab_ports_used > 0) dst = (5 + 4 * (i % fab_ports_used)) % NUM_PORTS;
+      else if (i % 7 == 0 && stall_dst >= 0) dst = stall_dst;
+      else dst = $urandom_range(NUM_PORTS - 1);
+      cls = $urandom_range(3);
+      if (num_line > 0 && $urandom_range(99) < copy_percent) begin
+        packet = packets[int'(line_q[$urandom_range(line_q.size()-1)].desc.head)];
+      end else begin
+        packet = make_packet((dst == stall_dst) ? $urandom_range(6000, 1500) : random_len());
+      end
+      fab_q[dst*CFG.num_classes+cls].push_back(
+          make_cmd(packet, QK_VOQ, dst * CFG.num_classes + cls, dst, cls));
+      fab_queued++;
+    end
+  endtask
+
+  function automatic bit drained();
+    bit fab_idle;
+    fab_idle = 1'b1;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (fab_pending[v].size() != 0 || fab_cur[v] != null || voq_parked[v]) fab_idle = 1'b0;
+    end
+    return line_q.size() == 0 && proc_q.size() == 0 && fab_queued == 0 && !line_cmd_valid &&
+        !proc_cmd_valid && !fab_cmd_valid && line_exp.size() == 0 && proc_exp.size() == 0 &&
+        fab_idle && ctrl_exp.size() == 0 && !fab_ctrl_valid && releases_total == commands_total;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    num_line = 120;
+    num_proc = 60;
+    num_fab = 200;
+    copy_percent = 10;
+    err_percent = 10;
+    line_ready_percent = 80;
+    proc_ready_percent = 80;
+    rel_ready_percent = 70;
+    mem_ready_percent = 90;
+    ctrl_percent = 5;
+    small_percent = 55;
+    line_len_fixed = 0;
+    init_credits = 8;
+    stall_dst = 3;
+    stall_start_cmds = 40;
+    stall_cycles = 3000;
+    fab_gap_percent = 15;
+    inject_period = 0;
+    fab_ports_used = 0;
+    measure_line = 1'b0;
+    measure_fab = 1'b0;
+    case (test_name)
+      "rate": begin
+        num_line = 400;
+        num_proc = 0;
+        num_fab = 0;
+        copy_percent = 0;
+        err_percent = 0;
+        line_ready_percent = 100;
+        rel_ready_percent = 100;
+        mem_ready_percent = 100;
+        ctrl_percent = 0;
+        line_len_fixed = 65;
+        stall_dst = -1;
+        measure_line = 1'b1;
+      end
+      "park": begin
+        num_line = 0;
+        num_proc = 0;
+        num_fab = 300;
+        copy_percent = 0;
+        init_credits = 3;
+        stall_start_cmds = 20;
+        stall_cycles = 4000;
+        ctrl_percent = 0;
+      end
+      "pack": begin
+        num_line = 0;
+        num_proc = 0;
+        num_fab = 400;
+        copy_percent = 0;
+        init_credits = 32;
+        stall_dst = -1;
+        fab_gap_percent = 40;
+      end
+      "ecc": begin
+        init_credits  = 4;
+        inject_period = 40;
+      end
+      "fabrate", "fabcells": begin
+        num_line = 0;
+        num_proc = 0;
+        num_fab = (test_name == "fabrate") ? 1000 : 60;
+        copy_percent = 0;
+        err_percent = 0;
+        init_credits = 32;
+        stall_dst = -1;
+        fab_gap_percent = 0;
+        ctrl_percent = 0;
+        mem_ready_percent = 100;
+        rel_ready_percent = 100;
+        line_len_fixed = (test_name == "fabrate") ? 65 : 9216;
+        fab_ports_used = (test_name == "fabrate") ? 1 : 4;
+        measure_fab = 1'b1;
+      end
+      "random", "reset": init_credits = 16;
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    $display("oseg_%s: seed %0d, %0d line, %0d processor and %0d fabric packets", test_name, seed,
+             num_line, num_proc, num_fab);
+
+    mem_share[RD_LINE] = 96;
+    mem_share[RD_FABRIC] = 96;
+    mem_share[RD_PROC] = 64;
+    next_free[0] = 0;
+    next_free[1] = 1;
+    quiet_inputs();
+
+    // Traffic from reset to the end, or cut by a reset halfway
+    reset_models();
+    load_traffic();
+    bring_up();
+    if (test_name == "reset") begin
+      run_traffic(1'b1);
+      reset_midway();
+      reset_models();
+      load_traffic();
+      bring_up();
+    end
+    run_traffic(1'b0);
+    final_checks();
+
+    if (errors == 0) $display("PASS oseg_%s", test_name);
+    else begin
+      $display("FAIL oseg_%s: %0d errors", test_name, errors);
+      $fatal(1, "failed");
+    end
+    $finish;
+  end
+
+  // Inputs at rest
+  task automatic quiet_inputs();
+    ram_ctl = '0;
+    csr_req = '0;
+    line_cmd_valid = 1'b0;
+    proc_cmd_valid = 1'b0;
+    fab_cmd_valid = 1'b0;
+    fab_ctrl_valid = 1'b0;
+    line_cmd = '0;
+    proc_cmd = '0;
+    fab_cmd = '0;
+    fab_ctrl_hdr = '0;
+    fab_ctrl_data = '0;
+    link_rd_ready = 1'b0;
+    link_rsp_valid = 1'b0;
+    link_rsp = '0;
+    chunk_rd_ready = '0;
+    rd_data_valid = '0;
+    for (int s = 0; s < NUM_ST; s++) rd_data[s] = '0;
+    rel_ready = 1'b0;
+    line_tx_tready = 1'b0;
+    proc_tx_tready = 1'b0;
+    fab_tx_credit_valid = 1'b0;
+    fab_tx_credit_dst = '0;
+  endtask
+
+  // Forget everything in flight, as the models must across a reset
+  task automatic reset_models();
+    line_q.delete();
+    proc_q.delete();
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      fab_q[v].delete();
+      fab_pending[v].delete();
+      fab_cur[v] = null;
+      fab_pos[v] = 0;
+      fab_seq[v] = 0;
+    end
+    fab_queued = 0;
+    fab_last_accepted = null;
+    line_exp.delete();
+    proc_exp.delete();
+    ctrl_exp.delete();
+    completed.delete();
+    commands_total = 0;
+    releases_total = 0;
+    for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
+    credit_list.delete();
+    credit_held.delete();
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      granted[d] = 0;
+      sent[d] = 0;
+    end
+    stall_from = 1 << 30;
+    stall_until = 1 << 30;
+    stall_other_cells = 0;
+    parks_seen = 0;
+    parked_prev = '0;
+    for (int s = 0; s < NUM_ST; s++) begin
+      mem_q[s].delete();
+      mem_reserved[s] = 0;
+      mem_last_due[s] = 0;
+    end
+    link_q.delete();
+    line_first_cycle = -1;
+    line_last_cycle = 0;
+    line_packets_seen = 0;
+    fab_first_cycle = -1;
+    fab_last_cycle = 0;
+    fab_cells_seen = 0;
+    credits_granted = 1'b0;
+  endtask
+
+  // Reset, initialize the RAMs, set the port number and start
+  task automatic bring_up();
+    logic [31:0] value;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Access the registers and offer a command in the first cycle after reset
+    csr_req.valid <= 1'b1;
+    csr_req.we <= 1'b0;
+    csr_req.addr <= CSR_BASE | 16'(REG_PORT_ID);
+    if (line_q.size() > 0) begin
+      line_cmd <= line_q.pop_front();
+      line_cmd_valid <= 1'b1;
+    end
+    @(posedge clk);
+    csr_req <= '0;
+    @(posedge clk);
+    if (!csr_rsp.ack || csr_rsp.err || csr_rsp.rdata != '0) begin
+      fail("register read in the first cycle after reset");
+    end
+    ram_ctl.init_start <= 1'b1;
+    @(posedge clk);
+    ram_ctl.init_start <= 1'b0;
+    while (!init_done) begin
+      @(posedge clk);
+      if (line_cmd_ready || proc_cmd_ready || fab_cmd_ready || fab_ctrl_ready) begin
+        fail("command accepted during initialization");
+      end
+    end
+    $display("oseg_%s: RAMs initialized at cycle %0d", test_name, cycle);
+    csr_access(1'b1, REG_PORT_ID, 32'(PORT_ID), value);
+    csr_access(1'b0, REG_PORT_ID, '0, value);
+    if (value != 32'(PORT_ID)) fail($sformatf("PORT_ID reads %0d", value));
+    if (line_cmd_ready || proc_cmd_ready || fab_cmd_ready) fail("command accepted before run");
+    run <= 1'b1;
+    started <= 1'b1;
+    @(posedge clk);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      for (int c = 0; c < init_credits; c++) credit_list.push_back('{due: cycle, dst: d});
+    end
+    last_progress = cycle;
+  endtask
+
+  // Reset in the middle of traffic and check that every port goes quiet
+  task automatic reset_midway();
+    $display("oseg_%s: reset at cycle %0d with %0d of %0d copies released", test_name, cycle,
+             releases_total, commands_total);
+    started <= 1'b0;
+    rst_n <= 1'b0;
+    run <= 1'b0;
+    @(posedge clk);
+    quiet_inputs();
+    repeat (3) begin
+      @(posedge clk);
+      if (line_tx_tvalid || proc_tx_tvalid || fab_tx_valid || rel_valid || link_rd_valid ||
+          chunk_rd_valid != '0 || line_cmd_ready || proc_cmd_ready || fab_cmd_ready ||
+          fab_ctrl_ready || rd_data_ready != '0 || voq_parked != '0 || dst_credit_ok != '0) begin
+        fail("a port is active during reset");
+      end
+    end
+  endtask
+
+  // Run until every copy is out and released, or until half are accepted
+  task automatic run_traffic(bit halfway);
+    int report_at;
+    int total;
+    total = num_line + num_proc + num_fab;
+    report_at = cycle + 5000;
+    while (halfway ? (commands_total < total / 2) : !drained()) begin
+      @(posedge clk);
+      if (stall_dst >= 0 && stall_from == (1 << 30) && commands_total >= stall_start_cmds) begin
+        stall_from  = cycle;
+        stall_until = cycle + stall_cycles;
+        $display("oseg_%s: port %0d stops returning credits at cycle %0d", test_name, stall_dst,
+                 cycle);
+      end
+      if (cycle >= report_at) begin
+        report_at = cycle + 5000;
+        $display("oseg_%s: cycle %0d, %0d of %0d copies released, %0d parks", test_name, cycle,
+                 releases_total, total, parks_seen);
+      end
+      if (cycle - last_progress > WATCHDOG) begin
+        for (int v = 0; v < NUM_VOQ; v++) begin
+          if (fab_pending[v].size() != 0 || fab_cur[v] != null || voq_parked[v] ||
+              fab_q[v].size() != 0) begin
+            $display("oseg_%s: VOQ %0d has %0d queued, %0d expected, %s, parked %0d, credit %0d",
+                     test_name, v, fab_q[v].size(), fab_pending[v].size(),
+                     (fab_cur[v] != null) ? $sformatf("packet open at byte %0d", fab_pos[v])
+                     : "no open packet", voq_parked[v], dst_credit_ok[v/CFG.num_classes]);
+          end
+        end
+        $display("FAIL oseg_%s: no progress for %0d cycles (%0d line, %0d processor beats left)",
+                 test_name, WATCHDOG, line_exp.size(), proc_exp.size());
+        $fatal(1, "hang");
+      end
+    end
+  endtask
+
+  // Counters and scenario checks once traffic has drained
+  task automatic final_checks();
+    logic [31:0] value;
+    repeat (20) @(posedge clk);
+    $display("oseg_%s: drained at cycle %0d, %0d copies released", test_name, cycle,
+             releases_total);
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (i == CNT_PARKS || i == NUM_COUNTERS - 1) continue;
+      csr_access(1'b0, REG_COUNTER0 + 4 * i, '0, value);
+      if (int'(value) != model_count[i]) begin
+        fail($sformatf("counter %0d reads %0d, expected %0d", i, value, model_count[i]));
+      end
+    end
+    csr_access(1'b0, REG_COUNTER0 + 4 * CNT_PARKS, '0, value);
+    if (int'(value) != parks_seen) fail($sformatf("park counter %0d, %0d seen", value, parks_seen));
+    if (releases_total != num_line + num_proc + num_fab) fail("not every copy was released");
+    if (stall_dst >= 0) begin
+      $display("oseg_%s: %0d parks, %0d cells to other ports while port %0d was stalled",
+               test_name, parks_seen, stall_other_cells, stall_dst);
+      if (stall_other_cells == 0) fail("other ports stopped while one port had no credit");
+      if (test_name == "park" && parks_seen == 0) fail("no packet parked");
+    end
+    if (inject_period != 0) begin
+      $display("oseg_%s: %0d single-bit errors injected, %0d corrected reads reported", test_name,
+               injections, corrected);
+      if (corrected == 0) fail("no injected error was found");
+    end
+    if (measure_fab) begin
+      int span;
+      span = fab_last_cycle - fab_first_cycle + 1;
+      $display(
+          "oseg_%s: fabric, %0d packets of %0d bytes to %0d ports with %0d credits each, %0d cells in %0d cycles, %0d.%02d cells per cycle, %0d.%02d cycles per packet",
+          test_name, num_fab, line_len_fixed, fab_ports_used, init_credits, fab_cells_seen, span,
+          fab_cells_seen / span, fab_cells_seen * 100 / span % 100, span / num_fab,
+          span * 100 / num_fab % 100);
+      if (test_name == "fabrate" && span * 100 / num_fab > LINE_TARGET_X100) begin
+        fail("fabric below 10 Gb/s of 65-byte packets to one port");
+      end
+    end
+    if (measure_line) begin
+      int x100;
+      x100 = (line_last_cycle - line_first_cycle + 1) * 100 / line_packets_seen;
+      $display(
+          "oseg_%s: line, %0d packets of %0d bytes in %0d cycles, %0d.%02d cycles per packet (target %0d.%02d)",
+          test_name, line_packets_seen, line_len_fixed, line_last_cycle - line_first_cycle + 1,
+          x100 / 100, x100 % 100, LINE_TARGET_X100 / 100, LINE_TARGET_X100 % 100);
+      if (x100 > LINE_TARGET_X100) fail("line throughput below 10 Gb/s of 65-byte packets");
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,55 @@
+TESTS += oseg_random
+oseg_random_TOP      := tb_oseg
+oseg_random_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_random_PLUSARGS := +test=random
+oseg_random_SEEDS    := 1 2
+oseg_random_DUT      := mzp_oseg
+
+TESTS += oseg_rate
+oseg_rate_TOP      := tb_oseg
+oseg_rate_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_rate_PLUSARGS := +test=rate
+oseg_rate_SEEDS    := 1
+oseg_rate_DUT      := mzp_oseg
+
+TESTS += oseg_park
+oseg_park_TOP      := tb_oseg
+oseg_park_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_park_PLUSARGS := +test=park
+oseg_park_SEEDS    := 1 2
+oseg_park_DUT      := mzp_oseg
+
+TESTS += oseg_pack
+oseg_pack_TOP      := tb_oseg
+oseg_pack_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_pack_PLUSARGS := +test=pack
+oseg_pack_SEEDS    := 1
+oseg_pack_DUT      := mzp_oseg
+
+TESTS += oseg_reset
+oseg_reset_TOP      := tb_oseg
+oseg_reset_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_reset_PLUSARGS := +test=reset
+oseg_reset_SEEDS    := 1 2
+oseg_reset_DUT      := mzp_oseg
+
+TESTS += oseg_ecc
+oseg_ecc_TOP      := tb_oseg
+oseg_ecc_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_ecc_PLUSARGS := +test=ecc
+oseg_ecc_SEEDS    := 1
+oseg_ecc_DUT      := mzp_oseg
+
+TESTS += oseg_fabrate
+oseg_fabrate_TOP      := tb_oseg
+oseg_fabrate_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_fabrate_PLUSARGS := +test=fabrate
+oseg_fabrate_SEEDS    := 1
+oseg_fabrate_DUT      := mzp_oseg
+
+TESTS += oseg_fabcells
+oseg_fabcells_TOP      := tb_oseg
+oseg_fabcells_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_fabcells_PLUSARGS := +test=fabcells
+oseg_fabcells_SEEDS    := 1
+oseg_fabcells_DUT      := mzp_oseg

@@ -1,0 +1,422 @@
+// Output segmentation
+
+module mzp_oseg #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter type SEG_CMD_T = mzp_pkg::mzp_seg_cmd_t,
+    parameter type LINK_RD_T = mzp_pkg::mzp_link_rd_t,
+    parameter type LINK_RSP_T = mzp_pkg::mzp_link_rsp_t,
+    parameter type CHUNK_RD_T = mzp_pkg::mzp_chunk_rd_t,
+    parameter type RD_DATA_T = mzp_pkg::mzp_rd_data_t,
+    parameter type RELEASE_T = mzp_pkg::mzp_release_t,
+    parameter type CSR_REQ_T = mzp_pkg::mzp_csr_req_t,
+    parameter type CSR_RSP_T = mzp_pkg::mzp_csr_rsp_t,
+    parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_OSEG_BASE,
+    localparam int unsigned NUM_RAMS = 4,
+    localparam int unsigned NUM_STREAMS = mzp_pkg::NUM_RD_SRC,
+    localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
+    localparam int unsigned NUM_VOQ = CFG.num_fab_ports * CFG.num_classes,
+    localparam int unsigned PORT_W = mzp_pkg::PORT_W,
+    localparam int unsigned IF_W = mzp_pkg::IF_W,
+    localparam int unsigned LINE_DATA_W = mzp_pkg::LINE_DATA_W,
+    localparam int unsigned LINE_KEEP_W = mzp_pkg::LINE_KEEP_W,
+    localparam int unsigned PROC_DATA_W = mzp_pkg::PROC_DATA_W,
+    localparam int unsigned PROC_KEEP_W = mzp_pkg::PROC_KEEP_W,
+    localparam int unsigned CELL_DATA_W = mzp_pkg::CELL_DATA_W,
+    localparam int unsigned CELL_HDR_W = mzp_pkg::CELL_HDR_W
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         run,
+    input  mzp_pkg::mzp_ram_ctl_t                        ram_ctl,
+    output mzp_pkg::mzp_ram_err_t [        NUM_RAMS-1:0] ram_err,
+    output logic                                         init_done,
+    input  CSR_REQ_T                                     csr_req,
+    output CSR_RSP_T                                     csr_rsp,
+    output logic                  [mzp_pkg::NUM_IRQ-1:0] irq_evt,
+
+    // Commands from the schedulers
+    input  logic     line_cmd_valid,
+    output logic     line_cmd_ready,
+    input  SEG_CMD_T line_cmd,
+    input  logic     proc_cmd_valid,
+    output logic     proc_cmd_ready,
+    input  SEG_CMD_T proc_cmd,
+    input  logic     fab_cmd_valid,
+    output logic     fab_cmd_ready,
+    input  SEG_CMD_T fab_cmd,
+
+    // Fabric state for the fabric scheduler
+    output logic [NUM_PORTS-1:0] dst_credit_ok,
+    output logic [  NUM_VOQ-1:0] voq_parked,
+
+    // Control cells from the fabric scheduler
+    input  logic                   fab_ctrl_valid,
+    output logic                   fab_ctrl_ready,
+    input  logic [ CELL_HDR_W-1:0] fab_ctrl_hdr,
+    input  logic [CELL_DATA_W-1:0] fab_ctrl_data,
+
+    // Link reads to the buffer manager
+    output logic      link_rd_valid,
+    input  logic      link_rd_ready,
+    output LINK_RD_T  link_rd,
+    input  logic      link_rsp_valid,
+    input  LINK_RSP_T link_rsp,
+
+    // Chunk reads to the memory port, indexed by RD_LINE, RD_FABRIC and RD_PROC
+    output logic      [NUM_STREAMS-1:0] chunk_rd_valid,
+    input  logic      [NUM_STREAMS-1:0] chunk_rd_ready,
+    output CHUNK_RD_T                   chunk_rd      [NUM_STREAMS],
+    input  logic      [NUM_STREAMS-1:0] rd_data_valid,
+    output logic      [NUM_STREAMS-1:0] rd_data_ready,
+    input  RD_DATA_T                    rd_data       [NUM_STREAMS],
+
+    // Releases to the buffer manager
+    output logic     rel_valid,
+    input  logic     rel_ready,
+    output RELEASE_T rel,
+
+    // Line transmit
+    output logic                   line_tx_tvalid,
+    input  logic                   line_tx_tready,
+    output logic [LINE_DATA_W-1:0] line_tx_tdata,
+    output logic [LINE_KEEP_W-1:0] line_tx_tkeep,
+    output logic                   line_tx_tlast,
+    output logic [       IF_W-1:0] line_tx_tid,
+    output logic                   line_tx_tuser,
+
+    // Processor transmit
+    output logic                   proc_tx_tvalid,
+    input  logic                   proc_tx_tready,
+    output logic [PROC_DATA_W-1:0] proc_tx_tdata,
+    output logic [PROC_KEEP_W-1:0] proc_tx_tkeep,
+    output logic                   proc_tx_tlast,
+    output logic                   proc_tx_tuser,
+
+    // Fabric transmit and its credits
+    output logic                   fab_tx_valid,
+    output logic [ CELL_HDR_W-1:0] fab_tx_hdr,
+    output logic [CELL_DATA_W-1:0] fab_tx_data,
+    input  logic                   fab_tx_credit_valid,
+    input  logic [     PORT_W-1:0] fab_tx_credit_dst
+);
+
+  import mzp_pkg::*;
+  import mzp_oseg_pkg::*;
+
+  localparam int unsigned NUM_COUNTERS = 12;
+  localparam int unsigned CNT_LINE_PKTS = 0;
+  localparam int unsigned CNT_LINE_BEATS = 1;
+  localparam int unsigned CNT_LINE_ERRORS = 2;
+  localparam int unsigned CNT_PROC_PKTS = 3;
+  localparam int unsigned CNT_PROC_BEATS = 4;
+  localparam int unsigned CNT_PROC_ERRORS = 5;
+  localparam int unsigned CNT_FAB_PKTS = 6;
+  localparam int unsigned CNT_FAB_CELLS = 7;
+  localparam int unsigned CNT_FAB_ERRORS = 8;
+  localparam int unsigned CNT_CTRL_CELLS = 9;
+  localparam int unsigned CNT_PARKS = 10;
+  localparam int unsigned CNT_PARK_LOST = 11;
+
+  logic [PORT_W-1:0] port_id;
+  logic [NUM_COUNTERS-1:0] count_evt;
+
+  // Chain walk jobs and link reads per stream
+  logic [NUM_STREAMS-1:0] rd_job_valid;
+  logic [NUM_STREAMS-1:0] rd_job_ready;
+  rd_job_t rd_job[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] link_req_valid;
+  logic [NUM_STREAMS-1:0] link_req_grant;
+  LINK_RD_T link_req[NUM_STREAMS];
+  mzp_chunk_t link_req_chunk[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] link_rsp_hit;
+  logic [NUM_STREAMS-1:0] park_valid;
+  logic [VOQ_W-1:0] park_voq[NUM_STREAMS];
+  mzp_chunk_t park_chunk[NUM_STREAMS];
+
+  // Releases per stream
+  logic [NUM_STREAMS-1:0] rel_req_valid;
+  logic [NUM_STREAMS-1:0] rel_req_grant;
+  RELEASE_T rel_req[NUM_STREAMS];
+
+  // Fabric plan to cells
+  logic fab_job_valid;
+  logic fab_job_ready;
+  fab_job_t fab_job;
+  logic fab_job_err;
+  logic ctrl_take;
+
+  // Counter events per stream
+  logic line_evt_pkt;
+  logic line_evt_beat;
+  logic line_evt_err;
+  logic proc_evt_pkt;
+  logic proc_evt_beat;
+  logic proc_evt_err;
+  logic fab_evt_pkt;
+  logic fab_evt_cell;
+  logic fab_evt_err;
+  logic fab_evt_ctrl;
+  logic fab_evt_park;
+  logic fab_evt_lost;
+
+  // Registers
+  mzp_oseg_regs #(
+      .CSR_REQ_T(CSR_REQ_T),
+      .CSR_RSP_T(CSR_RSP_T)
+  ) u_regs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .csr_req  (csr_req),
+      .csr_rsp  (csr_rsp),
+      .port_id  (port_id),
+      .count_evt(count_evt)
+  );
+
+  always_comb begin
+    count_evt = '0;
+    count_evt[CNT_LINE_PKTS] = line_evt_pkt;
+    count_evt[CNT_LINE_BEATS] = line_evt_beat;
+    count_evt[CNT_LINE_ERRORS] = line_evt_err;
+    count_evt[CNT_PROC_PKTS] = proc_evt_pkt;
+    count_evt[CNT_PROC_BEATS] = proc_evt_beat;
+    count_evt[CNT_PROC_ERRORS] = proc_evt_err;
+    count_evt[CNT_FAB_PKTS] = fab_evt_pkt;
+    count_evt[CNT_FAB_CELLS] = fab_evt_cell;
+    count_evt[CNT_FAB_ERRORS] = fab_evt_err;
+    count_evt[CNT_CTRL_CELLS] = fab_evt_ctrl;
+    count_evt[CNT_PARKS] = fab_evt_park;
+    count_evt[CNT_PARK_LOST] = fab_evt_lost;
+  end
+
+  always_comb begin
+    irq_evt = '0;
+    irq_evt[IRQ_OSEG_ERR] = line_evt_err || proc_evt_err || fab_evt_err || fab_evt_lost;
+  end
+
+  // Line stream
+  mzp_oseg_line #(
+      .SEG_CMD_T(SEG_CMD_T),
+      .RD_DATA_T(RD_DATA_T),
+      .RELEASE_T(RELEASE_T)
+  ) u_line (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .cmd_valid    (line_cmd_valid),
+      .cmd_ready    (line_cmd_ready),
+      .cmd          (line_cmd),
+      .rd_job_valid (rd_job_valid[RD_LINE]),
+      .rd_job_ready (rd_job_ready[RD_LINE]),
+      .rd_job       (rd_job[RD_LINE]),
+      .rd_data_valid(rd_data_valid[RD_LINE]),
+      .rd_data_ready(rd_data_ready[RD_LINE]),
+      .rd_data      (rd_data[RD_LINE]),
+      .tx_tvalid    (line_tx_tvalid),
+      .tx_tready    (line_tx_tready),
+      .tx_tdata     (line_tx_tdata),
+      .tx_tkeep     (line_tx_tkeep),
+      .tx_tlast     (line_tx_tlast),
+      .tx_tid       (line_tx_tid),
+      .tx_tuser     (line_tx_tuser),
+      .rel_valid    (rel_req_valid[RD_LINE]),
+      .rel_ready    (rel_req_grant[RD_LINE]),
+      .rel          (rel_req[RD_LINE]),
+      .evt_pkt      (line_evt_pkt),
+      .evt_beat     (line_evt_beat),
+      .evt_err      (line_evt_err)
+  );
+
+  // Processor stream
+  mzp_oseg_proc #(
+      .SEG_CMD_T(SEG_CMD_T),
+      .RD_DATA_T(RD_DATA_T),
+      .RELEASE_T(RELEASE_T)
+  ) u_proc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .cmd_valid    (proc_cmd_valid),
+      .cmd_ready    (proc_cmd_ready),
+      .cmd          (proc_cmd),
+      .rd_job_valid (rd_job_valid[RD_PROC]),
+      .rd_job_ready (rd_job_ready[RD_PROC]),
+      .rd_job       (rd_job[RD_PROC]),
+      .rd_data_valid(rd_data_valid[RD_PROC]),
+      .rd_data_ready(rd_data_ready[RD_PROC]),
+      .rd_data      (rd_data[RD_PROC]),
+      .tx_tvalid    (proc_tx_tvalid),
+      .tx_tready    (proc_tx_tready),
+      .tx_tdata     (proc_tx_tdata),
+      .tx_tkeep     (proc_tx_tkeep),
+      .tx_tlast     (proc_tx_tlast),
+      .tx_tuser     (proc_tx_tuser),
+      .rel_valid    (rel_req_valid[RD_PROC]),
+      .rel_ready    (rel_req_grant[RD_PROC]),
+      .rel          (rel_req[RD_PROC]),
+      .evt_pkt      (proc_evt_pkt),
+      .evt_beat     (proc_evt_beat),
+      .evt_err      (proc_evt_err)
+  );
+
+  // Fabric stream
+  mzp_oseg_fab_plan #(
+      .CFG        (CFG),
+      .SEG_CMD_T  (SEG_CMD_T),
+      .RAM_ID_BASE(RAM_ID_BASE)
+  ) u_fab_plan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (ram_err),
+      .init_done    (init_done),
+      .cmd_valid    (fab_cmd_valid),
+      .cmd_ready    (fab_cmd_ready),
+      .cmd          (fab_cmd),
+      .credit_valid (fab_tx_credit_valid),
+      .credit_dst   (fab_tx_credit_dst),
+      .dst_credit_ok(dst_credit_ok),
+      .voq_parked   (voq_parked),
+      .ctrl_valid   (fab_ctrl_valid),
+      .ctrl_dst     (PORT_W'(fab_ctrl_hdr >> 1)),
+      .ctrl_take    (ctrl_take),
+      .rd_job_valid (rd_job_valid[RD_FABRIC]),
+      .rd_job_ready (rd_job_ready[RD_FABRIC]),
+      .rd_job       (rd_job[RD_FABRIC]),
+      .park_valid   (park_valid[RD_FABRIC]),
+      .park_voq     (park_voq[RD_FABRIC]),
+      .park_chunk   (park_chunk[RD_FABRIC]),
+      .job_valid    (fab_job_valid),
+      .job_ready    (fab_job_ready),
+      .job          (fab_job),
+      .job_err      (fab_job_err),
+      .evt_park     (fab_evt_park),
+      .evt_lost     (fab_evt_lost)
+  );
+
+  assign fab_ctrl_ready = ctrl_take;
+
+  mzp_oseg_fab_cell #(
+      .CFG      (CFG),
+      .RD_DATA_T(RD_DATA_T),
+      .RELEASE_T(RELEASE_T)
+  ) u_fab_cell (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .port_id      (port_id),
+      .job_valid    (fab_job_valid),
+      .job_ready    (fab_job_ready),
+      .job          (fab_job),
+      .job_err      (fab_job_err),
+      .rd_data_valid(rd_data_valid[RD_FABRIC]),
+      .rd_data_ready(rd_data_ready[RD_FABRIC]),
+      .rd_data      (rd_data[RD_FABRIC]),
+      .ctrl_take    (ctrl_take),
+      .ctrl_hdr     (fab_ctrl_hdr),
+      .ctrl_data    (fab_ctrl_data),
+      .tx_valid     (fab_tx_valid),
+      .tx_hdr       (fab_tx_hdr),
+      .tx_data      (fab_tx_data),
+      .rel_valid    (rel_req_valid[RD_FABRIC]),
+      .rel_ready    (rel_req_grant[RD_FABRIC]),
+      .rel          (rel_req[RD_FABRIC]),
+      .evt_cell     (fab_evt_cell),
+      .evt_ctrl     (fab_evt_ctrl),
+      .evt_pkt      (fab_evt_pkt),
+      .evt_err      (fab_evt_err)
+  );
+
+  // Chain walks, one per stream
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_reader
+    mzp_oseg_reader #(
+        .CHUNK_RD_T(CHUNK_RD_T)
+    ) u_reader (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .run           (run),
+        .job_valid     (rd_job_valid[s]),
+        .job_ready     (rd_job_ready[s]),
+        .job           (rd_job[s]),
+        .link_req_valid(link_req_valid[s]),
+        .link_req_grant(link_req_grant[s]),
+        .link_req_chunk(link_req_chunk[s]),
+        .link_rsp_valid(link_rsp_hit[s]),
+        .link_rsp_next (link_rsp.next),
+        .chunk_rd_valid(chunk_rd_valid[s]),
+        .chunk_rd_ready(chunk_rd_ready[s]),
+        .chunk_rd      (chunk_rd[s]),
+        .park_valid    (park_valid[s]),
+        .park_voq      (park_voq[s]),
+        .park_chunk    (park_chunk[s])
+    );
+
+    always_comb begin
+      link_req[s] = '0;
+      link_req[s].stream = 2'(s);
+      link_req[s].chunk = link_req_chunk[s];
+    end
+
+    assign link_rsp_hit[s] = link_rsp_valid && (link_rsp.stream == 2'(s));
+  end
+
+  // Offer link reads without a register, because the chain walk waits on each one
+  mzp_oseg_arb #(
+      .T      (LINK_RD_T),
+      .N      (NUM_STREAMS),
+      .OUT_REG(1'b0)
+  ) u_link_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(link_req_valid),
+      .req_grant(link_req_grant),
+      .req_data (link_req),
+      .out_valid(link_rd_valid),
+      .out_ready(link_rd_ready),
+      .out_data (link_rd)
+  );
+
+  // Shared release port
+  mzp_oseg_arb #(
+      .T(RELEASE_T),
+      .N(NUM_STREAMS)
+  ) u_rel_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(rel_req_valid),
+      .req_grant(rel_req_grant),
+      .req_data (rel_req),
+      .out_valid(rel_valid),
+      .out_ready(rel_ready),
+      .out_data (rel)
+  );
+
+  // Assertions
+  a_line_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_cmd_valid && !line_cmd_ready |=> line_cmd_valid && $stable(
+      line_cmd
+  ));
+  a_proc_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      proc_cmd_valid && !proc_cmd_ready |=> proc_cmd_valid && $stable(
+      proc_cmd
+  ));
+  a_ctrl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fab_ctrl_valid && !fab_ctrl_ready |=> fab_ctrl_valid && $stable(
+      {fab_ctrl_hdr, fab_ctrl_data}
+  ));
+  a_no_park_report_off_fabric :
+  assert property (@(posedge clk) disable iff (!rst_n) park_valid[RD_LINE] == 1'b0 &&
+      park_valid[RD_PROC] == 1'b0);
+  a_ready_low_until_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run |-> !line_cmd_ready && !proc_cmd_ready && !fab_cmd_ready && !fab_ctrl_ready);
+  a_link_rsp_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_rsp_valid |-> 32'(link_rsp.stream) < NUM_STREAMS);
+  a_rel_direct_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> !rel.direct);
+
+endmodule

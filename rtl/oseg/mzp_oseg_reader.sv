@@ -1,0 +1,183 @@
+// Chain walker
+
+module mzp_oseg_reader #(
+    parameter type CHUNK_RD_T = mzp_pkg::mzp_chunk_rd_t,
+    localparam int unsigned VOQ_W = mzp_oseg_pkg::VOQ_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+
+    // Jobs in stream order
+    input  logic                  job_valid,
+    output logic                  job_ready,
+    input  mzp_oseg_pkg::rd_job_t job,
+
+    // Link reads, one outstanding
+    output logic                link_req_valid,
+    input  logic                link_req_grant,
+    output mzp_pkg::mzp_chunk_t link_req_chunk,
+    input  logic                link_rsp_valid,
+    input  mzp_pkg::mzp_chunk_t link_rsp_next,
+
+    // Chunk reads to the memory port
+    output logic      chunk_rd_valid,
+    input  logic      chunk_rd_ready,
+    output CHUNK_RD_T chunk_rd,
+
+    // Chunk that holds the stop byte of a parked job
+    output logic                            park_valid,
+    output logic                [VOQ_W-1:0] park_voq,
+    output mzp_pkg::mzp_chunk_t             park_chunk
+);
+
+  import mzp_pkg::*;
+  import mzp_oseg_pkg::*;
+
+  localparam int unsigned INDEX_W = OFFSET_W - 8;
+
+  typedef enum logic [1:0] {
+    LINK_IDLE,
+    LINK_WAIT,
+    LINK_HAVE
+  } link_state_e;
+
+  logic active_q;
+  logic empty_q;
+  logic park_q;
+  logic boundary_q;
+  logic [VOQ_W-1:0] voq_q;
+  mzp_chunk_t chunk_q;
+  mzp_chunk_t next_q;
+  logic [INDEX_W-1:0] index_q;
+  logic [INDEX_W-1:0] first_index_q;
+  logic [INDEX_W-1:0] last_index_q;
+  logic [1:0] first_beat_q;
+  logic [1:0] last_beat_q;
+  logic read_done_q;
+  link_state_e link_state_q;
+
+  logic link_need;
+  logic have_next;
+  mzp_chunk_t next_chunk;
+  logic read_ok;
+  logic chunk_done;
+  logic finish;
+  logic load;
+  logic [OFFSET_W-1:0] job_last_byte;
+
+  // Decide what the current chunk still needs
+  assign link_need = (index_q != last_index_q) || (park_q && boundary_q && !empty_q);
+  assign have_next = (link_state_q == LINK_HAVE) || ((link_state_q == LINK_WAIT) && link_rsp_valid);
+  assign next_chunk = (link_state_q == LINK_HAVE) ? next_q : link_rsp_next;
+  assign read_ok = empty_q || read_done_q || (chunk_rd_valid && chunk_rd_ready);
+  assign chunk_done = active_q && read_ok && (!link_need || have_next);
+  assign finish = chunk_done && (index_q == last_index_q);
+  assign job_ready = run && (!active_q || finish);
+  assign load = job_valid && job_ready;
+  assign job_last_byte = job.stop - OFFSET_W'(1);
+
+  // Request the chunk's successor as soon as the chunk is known
+  assign link_req_valid = active_q && link_need && (link_state_q == LINK_IDLE);
+  assign link_req_chunk = chunk_q;
+
+  // Read the chunk's beats of this job
+  assign chunk_rd_valid = active_q && !empty_q && !read_done_q;
+  always_comb begin
+    chunk_rd = '0;
+    chunk_rd.chunk = chunk_q;
+    chunk_rd.first_beat = (index_q == first_index_q) ? first_beat_q : 2'd0;
+    chunk_rd.last_beat = (index_q == last_index_q) ? last_beat_q : 2'd3;
+  end
+
+  // Walk the chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      empty_q <= 1'b0;
+      park_q <= 1'b0;
+      boundary_q <= 1'b0;
+      voq_q <= '0;
+      chunk_q <= '0;
+      next_q <= '0;
+      index_q <= '0;
+      first_index_q <= '0;
+      last_index_q <= '0;
+      first_beat_q <= '0;
+      last_beat_q <= '0;
+      read_done_q <= 1'b0;
+      link_state_q <= LINK_IDLE;
+    end else if (!run) begin
+      active_q <= 1'b0;
+      read_done_q <= 1'b0;
+      link_state_q <= LINK_IDLE;
+    end else begin
+      if (load) begin
+        active_q <= 1'b1;
+        empty_q <= job.empty;
+        park_q <= job.park;
+        boundary_q <= (job.stop[7:0] == 8'h00);
+        voq_q <= job.voq;
+        chunk_q <= job.chunk;
+        index_q <= INDEX_W'(job.start >> 8);
+        first_index_q <= INDEX_W'(job.start >> 8);
+        last_index_q <= job.empty ? INDEX_W'(job.start >> 8) : INDEX_W'(job_last_byte >> 8);
+        first_beat_q <= job.start[7:6];
+        last_beat_q <= job_last_byte[7:6];
+        read_done_q <= 1'b0;
+        link_state_q <= LINK_IDLE;
+      end else if (finish) begin
+        active_q <= 1'b0;
+      end else if (chunk_done) begin
+        chunk_q <= next_chunk;
+        index_q <= index_q + 1'b1;
+        read_done_q <= 1'b0;
+        link_state_q <= LINK_IDLE;
+      end else begin
+        if (chunk_rd_valid && chunk_rd_ready) read_done_q <= 1'b1;
+        if (link_req_valid && link_req_grant) link_state_q <= LINK_WAIT;
+        if ((link_state_q == LINK_WAIT) && link_rsp_valid) begin
+          link_state_q <= LINK_HAVE;
+          next_q <= link_rsp_next;
+        end
+      end
+    end
+  end
+
+  // Report where a parked job stopped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid <= 1'b0;
+      park_voq   <= '0;
+      park_chunk <= '0;
+    end else begin
+      park_valid <= run && finish && park_q;
+      park_voq   <= voq_q;
+      park_chunk <= (boundary_q && !empty_q) ? next_chunk : chunk_q;
+    end
+  end
+
+  // Assertions
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_rd_valid && !chunk_rd_ready |=> chunk_rd_valid && $stable(
+      chunk_rd
+  ));
+  a_link_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_req_valid && !link_req_grant |=> link_req_valid && $stable(
+      link_req_chunk
+  ));
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) link_req_grant |-> link_req_valid);
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) link_rsp_valid |-> link_state_q == LINK_WAIT);
+  a_job_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> (job.empty ? job.stop == job.start : job.stop > job.start));
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {job_valid, chunk_rd_ready, link_req_grant, link_rsp_valid}
+  ));
+
+endmodule
