@@ -8,16 +8,28 @@ root, every trie node covers a stride of 4 address bits. Node level ``k`` is
 kept in node bank ``k mod 6``, and the prefixes' results are kept in a result
 memory of their own.
 
-A walk descends one level every two cycles. In the first cycle the node word
-is read and registered, and in the second the walk steps on it and reads the
-next bank. The SRAM macros of the node banks need most of a clock period at
-the slow corner to deliver a word, so the step cannot share that cycle. Every
-cycle each of the six banks serves exactly one walk, so up to twelve walks
-move through the banks in a fixed rotation of twelve cycles. A new walk enters
-only a free slot of the rotation. Up to sixteen lookups are in flight: twelve
-in the rotation and the others reading their root, waiting to enter or reading
-their result. An IPv4 walk makes at most 7 reads (root, five nodes, result)
-and an IPv6 walk at most 31 (root, 29 nodes, result).
+A walk descends one level every three cycles. In the first cycle the macros
+of the node bank read the word and its codeword is registered, in the second
+the word is corrected and registered, and in the third the walk steps on it
+and reads the next bank. The SRAM macros need up to about 9 ns at the slow
+corner to deliver a word, so neither the decoder nor the step can share their
+cycle. The roots and the result memory are read in two cycles as well.
+
+Bank ``k`` is read only by walks that have just stepped on a node of bank
+``k - 1``, so every bank serves a fixed phase of the rotation and no
+arbitration between walks is needed. Each cycle each of the six banks serves
+at most one walk, and up to eighteen walks move through the banks in a fixed
+rotation of eighteen cycles. A new walk enters only a free slot of the
+rotation. Up to 24 lookups are in flight: eighteen in the rotation and the
+others reading their root, waiting to enter or reading their result. An IPv4
+walk makes at most 7 reads (root, five nodes, result) and an IPv6 walk at most
+31 (root, 29 nodes, result).
+
+With the rotation free and the window idle, a lookup is answered 8 cycles
+after it was accepted when the root decides it, 25 cycles after it when it
+reaches the last IPv4 level, and 97 cycles after it when it reaches the last
+IPv6 level. A walk that stops higher in the trie is answered three cycles
+sooner for each level that it does not descend.
 
 Ports
 -----
@@ -157,8 +169,8 @@ Table updates
 Lookups have priority over the window, but a window access is carried out at
 most eight cycles after it was presented. An access waits for a cycle in which
 its memory is idle and takes a busy slot after seven cycles of waiting. A walk
-that loses its bank to the window waits one rotation (twelve cycles) and reads
-again. The window's response follows two cycles after the access.
+that loses its bank to the window waits one rotation (eighteen cycles) and
+reads again. The window's response follows three cycles after the access.
 
 An insert or delete must first write every new node and result array into
 free words, and then rewrite exactly one node word (bitmaps and pointers
@@ -182,34 +194,33 @@ the word is uncorrectable.
 Errors
 ------
 
-Every word is read through a SECDED decoder. The error flags of a node word
-are checked in the cycle after the step that used it, so the check stays off
-the address path. When the word had a correctable error, the step is replayed
-from the corrected word when its bank comes round again, twelve cycles later,
-and ``REPLAY_COUNT`` counts it. A correctable error in a root or result word is
-corrected without a replay. An uncorrectable error in any word ends the walk
-and answers it with ``err``. Each error is also reported on ``ram_err``, and
-every answer with ``err`` pulses ``irq_evt[IRQ_ROUTE_ERR]``.
+Every word is read through a SECDED decoder, which has a cycle of its own
+ahead of the walk's step. A correctable error is corrected before the word is
+used, so the lookup is neither delayed nor changed, and ``CORRECTED_COUNT``
+counts the word. An uncorrectable error in any word ends the walk and answers
+it with ``err``. Each error is also reported on ``ram_err``, and every answer
+with ``err`` pulses ``irq_evt[IRQ_ROUTE_ERR]``.
 
 Throughput
 ----------
 
 A walk that leaves the rotation frees its slot for a new walk at once, also
 when its best match lies above its last node, because its result is read
-outside the rotation. An IPv6 walk down to a /128 holds its slot for 60
-cycles, so twelve slots give one lookup per 5 cycles with the window idle. The
-testbench measured these rates with full tables of 16,384 IPv4 /32 and 4,096
-IPv6 /128 prefixes and every lookup offered back to back. With the window
-busy, it wrote node words continuously and got at least one access in every
-eight cycles.
+outside the rotation. An IPv6 walk down to a /128 holds its slot for 87
+cycles, so eighteen slots give one lookup per 4.8 cycles with the window idle.
+A window access that takes a bank by force costs one walk a rotation of
+eighteen cycles. The testbench measured these rates with full tables of
+16,384 IPv4 /32 and 4,096 IPv6 /128 prefixes and every lookup offered back to
+back. With the window busy, it wrote node words continuously and got at least
+one access in every eight cycles.
 
 ================================================  ============  =================
 Traffic                                           Target        Measured
 ================================================  ============  =================
-IPv6 /128, window idle                            6.4 cycles    4.93 cycles
-IPv6 /128, window writing to the node banks       6.4 cycles    5.63 cycles
-IPv6, best match above the last node, window busy 6.4 cycles    5.63 cycles
-IPv4 /32, window idle                             4.0 cycles    1.12 cycles
+IPv6 /128, window idle                            6.4 cycles    4.87 cycles
+IPv6 /128, window writing to the node banks       6.4 cycles    5.56 cycles
+IPv6, best match above the last node, window busy 6.4 cycles    5.56 cycles
+IPv4 /32, window idle                             4.0 cycles    1.04 cycles
 IPv4 /32, window writing to the node banks        4.0 cycles    1.18 cycles
 ================================================  ============  =================
 
@@ -236,8 +247,8 @@ Offset   Register              Access  Meaning
 0x004    ``HIT_COUNT``         RO      Lookups answered with ``hit``
 0x008    ``MISS_COUNT``        RO      Lookups answered with neither ``hit`` nor ``err``
 0x00C    ``EXCEPTION_COUNT``   RO      Lookups answered with ``err``
-0x010    ``REPLAY_COUNT``      RO      Walk steps replayed after a correctable node error
-0x014    ``STATUS``            RO      Bit 0 ``INIT_DONE``, bits 5:1 lookups still reading the tables
+0x010    ``CORRECTED_COUNT``   RO      Table words that lookups read with a correctable error
+0x014    ``STATUS``            RO      Bit 0 ``INIT_DONE``, bits 5:1 lookups still reading the tables (0 to 24)
 =======  ====================  ======  =====================================================================
 
 The counters are 32 bits and wrap. A lookup is counted when its answer enters

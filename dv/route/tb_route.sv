@@ -90,6 +90,8 @@ module tb_route;
   int seen_hits;
   int seen_misses;
   int seen_errors;
+  longint fastest[2];
+  longint slowest[2];
   int backpressure_pct;
   longint first_write_cycle;
   longint swap_done_cycle;
@@ -158,6 +160,10 @@ module tb_route;
             if (ok_new && !ok_old) seen_new++;
           end
         end
+        if (cycle - accept_cycle[rsp.tag] < fastest[item.v6])
+          fastest[item.v6] = cycle - accept_cycle[rsp.tag];
+        if (cycle - accept_cycle[rsp.tag] > slowest[item.v6])
+          slowest[item.v6] = cycle - accept_cycle[rsp.tag];
         if (rsp.err) begin
           seen_errors++;
         end else if (rsp.hit) begin
@@ -430,6 +436,12 @@ module tb_route;
     check(value == seen_errors, $sformatf("EXCEPTIONS %0d, expected %0d", value, seen_errors));
     $display("[%0d] counters agree: %0d lookups, %0d hits, %0d misses, %0d exceptions", cycle,
              received, seen_hits, seen_misses, seen_errors);
+    foreach (fastest[v]) begin
+      if (slowest[v] > 0) begin
+        $display("[%0d] %s latency from acceptance to response: %0d to %0d cycles", cycle,
+                 v ? "IPv6" : "IPv4", fastest[v], slowest[v]);
+      end
+    end
   endtask
 
   // Offer lookups at full rate and measure cycles per accepted lookup
@@ -608,7 +620,7 @@ module tb_route;
     check_counters();
   endtask
 
-  // Inject errors through the RAM control and check replay and exceptions
+  // Inject errors through the RAM control and check corrections and exceptions
   task automatic inject(int ram, int addr, int bit0, int bit1, bit two);
     ram_ctl.inj_valid <= 1'b1;
     ram_ctl.inj_ram   <= 8'(RAMID_ROUTE_BASE + ram);
@@ -624,8 +636,8 @@ module tb_route;
   task automatic test_ecc();
     word_ref_t words[$];
     lookup_t items[$];
-    bit [31:0] replays_before;
-    bit [31:0] replays_after;
+    bit [31:0] corrected_before;
+    bit [31:0] corrected_after;
     int result_addr;
     int code_bits[int];
     random_table(1500, 600);
@@ -652,7 +664,7 @@ module tb_route;
         bit0 = $urandom_range(0, code_bits[words[w].ram] - 1);
         bit1 = (bit0 + $urandom_range(1, code_bits[words[w].ram] - 1)) % code_bits[words[w].ram];
         // Correctable, under background traffic
-        csr_read(12'h010, replays_before);
+        csr_read(12'h010, corrected_before);
         inject(words[w].ram, words[w].addr, bit0, 0, 1'b0);
         items.delete();
         for (int i = 0; i < 40; i++) begin
@@ -661,15 +673,15 @@ module tb_route;
         end
         stream(items, 0);
         wait_idle();
-        csr_read(12'h010, replays_after);
-        if (words[w].ram >= 2 && words[w].ram < 8) begin
-          check(replays_after >= replays_before + 40, $sformatf(
-                "RAM %0d word %0d: %0d replays for 40 lookups",
-                words[w].ram,
-                words[w].addr,
-                replays_after - replays_before
-                ));
-        end
+        csr_read(12'h010, corrected_after);
+        // Every lookup of the item reads the word once, and the others at most once
+        check(corrected_after >= corrected_before + 40 && corrected_after <= corrected_before + 80,
+              $sformatf(
+              "RAM %0d word %0d: %0d corrections for 40 lookups of it among 80",
+              words[w].ram,
+              words[w].addr,
+              corrected_after - corrected_before
+              ));
         inject(words[w].ram, words[w].addr, bit0, 0, 1'b0);
         // Uncorrectable, alone
         inject(words[w].ram, words[w].addr, bit0, bit1, 1'b1);
@@ -835,6 +847,8 @@ module tb_route;
     backpressure_pct = 0;
     next_tag = 0;
     stream_abort = 1'b0;
+    fastest = '{default: 64'h7fffffffffffffff};
+    slowest = '{default: 0};
     builder = new(CFG.route_node_words);
     model = new();
     first_write_cycle = 64'h7fffffffffffffff;

@@ -43,8 +43,8 @@ module mzp_route #(
   import mzp_pkg::*;
 
   localparam int unsigned NUM_BANKS = 6;
-  localparam int unsigned WALKS = 16;
-  localparam int unsigned WALK_W = 4;
+  localparam int unsigned WALKS = 24;
+  localparam int unsigned WALK_W = 5;
   localparam int unsigned ROOT_BITS = CFG.route_root_bits;
   localparam int unsigned ROOT_WORDS = 1 << ROOT_BITS;
   localparam int unsigned ROOT_AW = ROOT_BITS;
@@ -57,8 +57,8 @@ module mzp_route #(
   localparam int unsigned RESULT_WORDS = CFG.route_node_words;
   localparam int unsigned RESULT_AW = (RESULT_WORDS > 1) ? $clog2(RESULT_WORDS) : 1;
   localparam int unsigned RESULT_W = $bits(result_t);
-  localparam int unsigned ENTRY_DEPTH = 4;
-  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned ENTRY_DEPTH = 6;
+  localparam int unsigned RSP_DEPTH = 6;
   localparam int unsigned WAIT_LIMIT = 7;
 
   // RAM order in ram_err and RAM identifiers
@@ -165,7 +165,9 @@ module mzp_route #(
   logic root_uncorr4;
   logic root_uncorr6;
   root_walk_t root_q;
+  root_walk_t root_code_q;
   root_data_t root_data_q;
+  logic root_corr;
   root_word_t root_word;
   logic root_uncorr;
   logic root_leave;
@@ -190,7 +192,7 @@ module mzp_route #(
   logic [NUM_BANKS-1:0] leave_hit;
   logic [NUM_BANKS-1:0][PTR_W-1:0] leave_best;
   logic [NUM_BANKS-1:0] leave_err;
-  logic [NUM_BANKS-1:0] replay;
+  logic [NUM_BANKS-1:0] node_corr;
   logic [4:0] occupied;
 
   // Walks waiting for the result memory
@@ -207,10 +209,12 @@ module mzp_route #(
   logic result_rd;
   logic [RESULT_AW-1:0] result_addr;
   result_walk_t result_q;
+  result_walk_t result_code_q;
   result_data_t result_data_q;
   result_t result_rdata;
   logic result_rvalid;
   logic result_corr;
+  logic result_corr_walk;
   logic result_uncorr;
 
   // Response buffer
@@ -229,6 +233,9 @@ module mzp_route #(
   logic window_grant_result;
   logic window_rd_q;
   logic window_done_q;
+  logic window_rd_code_q;
+  logic window_done_code_q;
+  target_e window_target_code_q;
   tbl_rsp_t window_rsp;
   target_e window_target_q;
   logic [NODE_W-1:0] window_rdata;
@@ -255,7 +262,8 @@ module mzp_route #(
 
   // Accept a lookup when a slot, a root read and entry space are certain
   assign req_ready_base = run && init_done && free_any &&
-      ((32'(entry_count) + 32'(root_q.valid) + 32'(root_data_q.valid)) < ENTRY_DEPTH);
+      ((32'(entry_count) + 32'(root_q.valid) + 32'(root_code_q.valid) +
+      32'(root_data_q.valid)) < ENTRY_DEPTH);
   assign req_ready = req_ready_base && !(window_force &&
       (window_q.target == TGT_ROOT4 || window_q.target == TGT_ROOT6));
   assign accept = req_valid && req_ready;
@@ -280,9 +288,10 @@ module mzp_route #(
   assign root_addr6 = window_grant_root6 ? ROOT_AW'(window_q.addr) : req.addr[127-:ROOT_BITS];
 
   mzp_ram_sp #(
-      .DATA_W(ROOT_W),
-      .DEPTH (ROOT_WORDS),
-      .RAM_ID(RAM_ID_BASE + RAM_ROOT4)
+      .DATA_W  (ROOT_W),
+      .DEPTH   (ROOT_WORDS),
+      .RAM_ID  (RAM_ID_BASE + RAM_ROOT4),
+      .READ_REG(1'b1)
   ) u_root4 (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -300,9 +309,10 @@ module mzp_route #(
   );
 
   mzp_ram_sp #(
-      .DATA_W(ROOT_W),
-      .DEPTH (ROOT_WORDS),
-      .RAM_ID(RAM_ID_BASE + RAM_ROOT6)
+      .DATA_W  (ROOT_W),
+      .DEPTH   (ROOT_WORDS),
+      .RAM_ID  (RAM_ID_BASE + RAM_ROOT6),
+      .READ_REG(1'b1)
   ) u_root6 (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -319,9 +329,11 @@ module mzp_route #(
       .init_done  (root_init_done6)
   );
 
+  // Follow the root read through the macro and the codeword register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      root_q <= '0;
+      root_q      <= '0;
+      root_code_q <= '0;
     end else begin
       root_q.valid <= accept;
       if (accept) begin
@@ -329,24 +341,32 @@ module mzp_route #(
         root_q.v6  <= req.v6;
         root_q.key <= req.addr[KEY_W-1:0];
       end
+      root_code_q.valid <= root_q.valid;
+      if (root_q.valid) begin
+        root_code_q.id  <= root_q.id;
+        root_code_q.v6  <= root_q.v6;
+        root_code_q.key <= root_q.key;
+      end
     end
   end
 
-  // Register the root word before it is used
+  // Register the decoded root word before it is used
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       root_data_q <= '0;
     end else begin
-      root_data_q.valid <= root_q.valid;
-      if (root_q.valid) begin
-        root_data_q.id     <= root_q.id;
-        root_data_q.v6     <= root_q.v6;
-        root_data_q.key    <= root_q.key;
-        root_data_q.word   <= root_q.v6 ? root_word_t'(root_rdata6) : root_word_t'(root_rdata4);
-        root_data_q.uncorr <= root_q.v6 ? root_uncorr6 : root_uncorr4;
+      root_data_q.valid <= root_code_q.valid;
+      if (root_code_q.valid) begin
+        root_data_q.id <= root_code_q.id;
+        root_data_q.v6 <= root_code_q.v6;
+        root_data_q.key <= root_code_q.key;
+        root_data_q.word <= root_code_q.v6 ? root_word_t'(root_rdata6) : root_word_t'(root_rdata4);
+        root_data_q.uncorr <= root_code_q.v6 ? root_uncorr6 : root_uncorr4;
       end
     end
   end
+
+  assign root_corr = root_code_q.valid && (root_code_q.v6 ? root_corr6 : root_corr4);
 
   // Send the walk into the rotation or straight to the result
   assign root_word = root_data_q.word;
@@ -409,7 +429,7 @@ module mzp_route #(
       .leave_hit       (leave_hit),
       .leave_best      (leave_best),
       .leave_err       (leave_err),
-      .replay          (replay),
+      .corrected       (node_corr),
       .occupied        (occupied)
   );
 
@@ -451,8 +471,8 @@ module mzp_route #(
     end
   end
 
-  assign result_room = (32'(rsp_count) + 32'(result_q.valid) + 32'(result_data_q.valid)) <
-      RSP_DEPTH;
+  assign result_room = (32'(rsp_count) + 32'(result_q.valid) + 32'(result_code_q.valid) +
+      32'(result_data_q.valid)) < RSP_DEPTH;
   assign pick_go = pick_any && result_room && !window_grant_result;
   assign result_addr = window_grant_result ? RESULT_AW'(window_q.addr) :
       RESULT_AW'(pend_best[pick_id]);
@@ -461,9 +481,10 @@ module mzp_route #(
       window_grant_result;
 
   mzp_ram_sp #(
-      .DATA_W(RESULT_W),
-      .DEPTH (RESULT_WORDS),
-      .RAM_ID(RAM_ID_BASE + RAM_RESULT)
+      .DATA_W  (RESULT_W),
+      .DEPTH   (RESULT_WORDS),
+      .RAM_ID  (RAM_ID_BASE + RAM_RESULT),
+      .READ_REG(1'b1)
   ) u_result (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -480,36 +501,46 @@ module mzp_route #(
       .init_done  (result_init_done)
   );
 
+  // Follow the result read through the macro and the codeword register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_q <= '0;
-      rr_ptr   <= '0;
+      result_q      <= '0;
+      result_code_q <= '0;
+      rr_ptr        <= '0;
     end else begin
       result_q.valid <= pick_go;
       if (pick_go) begin
         result_q.id  <= pick_id;
         result_q.hit <= pend_hit[pick_id] && !pend_err[pick_id] && !pick_bad;
         result_q.err <= pend_err[pick_id] || pick_bad;
-        rr_ptr       <= pick_id + 1'b1;
+        rr_ptr       <= (32'(pick_id) == WALKS - 1) ? '0 : pick_id + 1'b1;
+      end
+      result_code_q.valid <= result_q.valid;
+      if (result_q.valid) begin
+        result_code_q.id  <= result_q.id;
+        result_code_q.hit <= result_q.hit;
+        result_code_q.err <= result_q.err;
       end
     end
   end
 
-  // Register the result word before it is used
+  // Register the decoded result word before it is used
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_data_q <= '0;
     end else begin
-      result_data_q.valid <= result_q.valid;
-      if (result_q.valid) begin
-        result_data_q.id     <= result_q.id;
-        result_data_q.hit    <= result_q.hit;
-        result_data_q.err    <= result_q.err;
-        result_data_q.uncorr <= result_q.hit && result_uncorr;
+      result_data_q.valid <= result_code_q.valid;
+      if (result_code_q.valid) begin
+        result_data_q.id     <= result_code_q.id;
+        result_data_q.hit    <= result_code_q.hit;
+        result_data_q.err    <= result_code_q.err;
+        result_data_q.uncorr <= result_code_q.hit && result_uncorr;
         result_data_q.result <= result_rdata;
       end
     end
   end
+
+  assign result_corr_walk = result_code_q.valid && result_code_q.hit && result_corr;
 
   // Form the response and free the walk slot
   always_comb begin
@@ -609,27 +640,33 @@ module mzp_route #(
     end
   end
 
-  // Answer the window two cycles after its access, from a register
+  // Answer the window three cycles after its access, from a register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_done_q   <= 1'b0;
-      window_rd_q     <= 1'b0;
-      window_target_q <= TGT_NONE;
-      tbl_rsp_valid   <= 1'b0;
-      tbl_rsp         <= '0;
+      window_done_q        <= 1'b0;
+      window_rd_q          <= 1'b0;
+      window_target_q      <= TGT_NONE;
+      window_done_code_q   <= 1'b0;
+      window_rd_code_q     <= 1'b0;
+      window_target_code_q <= TGT_NONE;
+      tbl_rsp_valid        <= 1'b0;
+      tbl_rsp              <= '0;
     end else begin
-      window_done_q   <= window_grant;
-      window_rd_q     <= window_grant && !window_q.we;
-      window_target_q <= window_q.target;
-      tbl_rsp_valid   <= window_done_q;
-      tbl_rsp         <= window_rsp;
+      window_done_q        <= window_grant;
+      window_rd_q          <= window_grant && !window_q.we;
+      window_target_q      <= window_q.target;
+      window_done_code_q   <= window_done_q;
+      window_rd_code_q     <= window_rd_q;
+      window_target_code_q <= window_target_q;
+      tbl_rsp_valid        <= window_done_code_q;
+      tbl_rsp              <= window_rsp;
     end
   end
 
   always_comb begin
     window_rdata  = '0;
     window_uncorr = 1'b0;
-    case (window_target_q)
+    case (window_target_code_q)
       TGT_ROOT4: begin
         window_rdata  = NODE_W'(root_rdata4);
         window_uncorr = root_uncorr4;
@@ -645,7 +682,7 @@ module mzp_route #(
       TGT_NONE: ;
       default: begin
         for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-          if (window_target_q == target_e'(4'(b) + TGT_BANK0)) begin
+          if (window_target_code_q == target_e'(4'(b) + TGT_BANK0)) begin
             window_rdata  = bank_rdata[b];
             window_uncorr = bank_uncorr[b];
           end
@@ -656,8 +693,8 @@ module mzp_route #(
 
   always_comb begin
     window_rsp = '0;
-    window_rsp.err = (window_target_q == TGT_NONE) || (window_rd_q && window_uncorr);
-    if (window_rd_q) window_rsp.rdata = TBL_DATA_W'(window_rdata);
+    window_rsp.err = (window_target_code_q == TGT_NONE) || (window_rd_code_q && window_uncorr);
+    if (window_rd_code_q) window_rsp.rdata = TBL_DATA_W'(window_rdata);
   end
 
   // Track the walks that started before a drain request
@@ -693,7 +730,7 @@ module mzp_route #(
       .lookup_done(rsp_push),
       .lookup_hit (rsp_in.hit),
       .lookup_err (rsp_in.err),
-      .replays    (3'($countones(replay))),
+      .corrections(4'($countones({node_corr, root_corr, result_corr_walk}))),
       .walks      (5'($countones(busy_q))),
       .init_done  (init_done)
   );
@@ -739,10 +776,10 @@ module mzp_route #(
   end
   a_root_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      root_q.valid |-> (root_q.v6 ? root_rvalid6 : root_rvalid4));
+      root_code_q.valid |-> (root_code_q.v6 ? root_rvalid6 : root_rvalid4));
   a_result_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_q.valid && result_q.hit |-> result_rvalid);
+      result_code_q.valid && result_code_q.hit |-> result_rvalid);
   a_ring_walks_busy :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(occupied) <= $countones(busy_q));
   a_one_error_kind :

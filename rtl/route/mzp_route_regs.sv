@@ -1,7 +1,7 @@
 // Route lookup registers
 
 module mzp_route_regs #(
-    parameter int unsigned WALKS = 16
+    parameter int unsigned WALKS = 24
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -12,7 +12,7 @@ module mzp_route_regs #(
     input logic       lookup_done,
     input logic       lookup_hit,
     input logic       lookup_err,
-    input logic [2:0] replays,
+    input logic [3:0] corrections,
     input logic [4:0] walks,
     input logic       init_done
 );
@@ -23,14 +23,14 @@ module mzp_route_regs #(
   localparam logic [11:0] REG_HITS = 12'h004;
   localparam logic [11:0] REG_MISSES = 12'h008;
   localparam logic [11:0] REG_EXCEPTIONS = 12'h00C;
-  localparam logic [11:0] REG_REPLAYS = 12'h010;
+  localparam logic [11:0] REG_CORRECTED = 12'h010;
   localparam logic [11:0] REG_STATUS = 12'h014;
 
   logic [31:0] lookups;
   logic [31:0] hits;
   logic [31:0] misses;
   logic [31:0] exceptions;
-  logic [31:0] replay_count;
+  logic [31:0] corrected;
   logic selected;
   logic [31:0] read_data;
   logic decoded;
@@ -39,11 +39,11 @@ module mzp_route_regs #(
   // Count lookups by outcome
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookups      <= '0;
-      hits         <= '0;
-      misses       <= '0;
-      exceptions   <= '0;
-      replay_count <= '0;
+      lookups    <= '0;
+      hits       <= '0;
+      misses     <= '0;
+      exceptions <= '0;
+      corrected  <= '0;
     end else begin
       if (lookup_done) lookups <= lookups + 1'b1;
       if (lookup_done && lookup_err) begin
@@ -53,7 +53,7 @@ module mzp_route_regs #(
       end else if (lookup_done) begin
         misses <= misses + 1'b1;
       end
-      replay_count <= replay_count + 32'(replays);
+      corrected <= corrected + 32'(corrections);
     end
   end
 
@@ -71,7 +71,7 @@ module mzp_route_regs #(
       REG_HITS: read_data = hits;
       REG_MISSES: read_data = misses;
       REG_EXCEPTIONS: read_data = exceptions;
-      REG_REPLAYS: read_data = replay_count;
+      REG_CORRECTED: read_data = corrected;
       REG_STATUS: read_data = {26'd0, walks, init_done};
       default: decoded = 1'b0;
     endcase

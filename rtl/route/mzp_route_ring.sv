@@ -3,7 +3,7 @@
 module mzp_route_ring #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_ROUTE_BASE,
-    parameter int unsigned WALK_W = 4,
+    parameter int unsigned WALK_W = 5,
     localparam int unsigned NUM_BANKS = 6,
     localparam int unsigned ROOT_BITS = CFG.route_root_bits,
     localparam int unsigned KEY_W = 128 - ROOT_BITS,
@@ -42,15 +42,20 @@ module mzp_route_ring #(
     output logic [NUM_BANKS-1:0]             leave_hit,
     output logic [NUM_BANKS-1:0][ PTR_W-1:0] leave_best,
     output logic [NUM_BANKS-1:0]             leave_err,
-    output logic [NUM_BANKS-1:0]             replay,
+    output logic [NUM_BANKS-1:0]             corrected,
     output logic [          4:0]             occupied
 );
 
   import mzp_pkg::*;
 
-  // Stage 2b lands the data of bank b, stage 2b+1 steps on it and reads bank b+1
-  localparam int unsigned NUM_STAGES = 2 * NUM_BANKS;
+  // Bank b owns three stages: 3b while its macros read, 3b+1 to land the
+  // decoded word, and 3b+2 to step on it and read bank b+1
+  localparam int unsigned PHASES = 3;
+  localparam int unsigned NUM_STAGES = PHASES * NUM_BANKS;
   localparam int unsigned LEVEL_W = 5;
+  localparam int unsigned STRIDE = 4;
+  localparam int unsigned LAST4 = (32 - ROOT_BITS) / STRIDE - 1;
+  localparam int unsigned LAST6 = (128 - ROOT_BITS) / STRIDE - 1;
 
   typedef enum logic [1:0] {
     WALK_ACTIVE,
@@ -58,27 +63,22 @@ module mzp_route_ring #(
     WALK_FINISH
   } walk_state_e;
 
-  // ACTIVE has a read in flight for `level` and keeps the node above it in `word`
-  // until it lands. HOLD and FINISH keep the node of `level` in `word`.
+  // ACTIVE has a read in flight for `level` until it lands in `word`.
+  // HOLD and FINISH keep the node of `level` in `word`. The key is shifted
+  // by a stride at every descent, so its top bits always select in `word`.
   typedef struct packed {
     logic               valid;
     walk_state_e        state;
     logic               err;
-    logic               check;
-    logic               check_corr;
-    logic               check_uncorr;
-    logic               read_corr;
-    logic               read_uncorr;
     logic [WALK_W-1:0]  id;
     logic               v6;
     logic [LEVEL_W-1:0] level;
+    logic               last;
     logic [2:0]         bank;
     logic [KEY_W-1:0]   key;
     logic [NODE_W-1:0]  word;
     logic               best_valid;
     logic [PTR_W-1:0]   best;
-    logic               prev_valid;
-    logic [PTR_W-1:0]   prev;
   } walk_t;
 
   walk_t [NUM_STAGES-1:0] walk_q;
@@ -102,15 +102,16 @@ module mzp_route_ring #(
 
   assign init_done = &bank_init_done;
 
-  // Node banks
+  // Node banks, with the codeword registered ahead of the decoder
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign ram_req[b]  = win_grant[b] || rd_req[b];
     assign ram_addr[b] = win_grant[b] ? win_addr : rd_addr[b];
 
     mzp_ram_sp #(
-        .DATA_W(NODE_W),
-        .DEPTH (CFG.route_node_words),
-        .RAM_ID(RAM_ID_BASE + 2 + b)
+        .DATA_W  (NODE_W),
+        .DEPTH   (CFG.route_node_words),
+        .RAM_ID  (RAM_ID_BASE + 2 + b),
+        .READ_REG(1'b1)
     ) u_bank (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -132,16 +133,14 @@ module mzp_route_ring #(
 
   // Step on a landed word or on a held one
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_step
-    assign step_go[b] = walk_q[2*b+1].valid && ((walk_q[2*b+1].state == WALK_ACTIVE) ||
-        ((walk_q[2*b+1].state == WALK_HOLD) && (walk_q[2*b+1].bank == 3'(b))));
+    assign step_go[b] = walk_q[PHASES*b+2].valid &&
+        ((walk_q[PHASES*b+2].state == WALK_ACTIVE) ||
+        ((walk_q[PHASES*b+2].state == WALK_HOLD) && (walk_q[PHASES*b+2].bank == 3'(b))));
 
-    mzp_route_step #(
-        .ROOT_BITS(ROOT_BITS)
-    ) u_step (
-        .word        (walk_q[2*b+1].word),
-        .level       (walk_q[2*b+1].level),
-        .v6          (walk_q[2*b+1].v6),
-        .key         (walk_q[2*b+1].key),
+    mzp_route_step u_step (
+        .word        (walk_q[PHASES*b+2].word),
+        .nibble      (walk_q[PHASES*b+2].key[KEY_W-1-:STRIDE]),
+        .last        (walk_q[PHASES*b+2].last),
         .child_hit   (child_hit[b]),
         .leaf_hit    (leaf_hit[b]),
         .child_index (child_index[b]),
@@ -153,57 +152,42 @@ module mzp_route_ring #(
   // Advance every walk by one stage
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      walk_t passed;
       walk_t landed;
       walk_t stepped;
-      logic [2:0] previous;
       int unsigned next_bank;
-      previous = 3'((b + NUM_BANKS - 1) % NUM_BANKS);
       next_bank = (b + 1) % NUM_BANKS;
 
-      // Check the word of the last step, then land this bank's data
-      landed = walk_q[2*b];
-      landed.check = 1'b0;
-      replay[b] = 1'b0;
-      leave_valid[b] = 1'b0;
-      leave_err[b] = 1'b0;
-      if (walk_q[2*b].valid && walk_q[2*b].check && walk_q[2*b].check_uncorr) begin
-        leave_valid[b] = 1'b1;
-        leave_err[b]   = 1'b1;
-        landed.valid   = 1'b0;
-      end else if (walk_q[2*b].valid && walk_q[2*b].check && walk_q[2*b].check_corr) begin
-        // Replay the step when its bank comes round again. The check runs a cycle behind
-        // the step, so the step never waits for the decoder's verdict.
-        replay[b] = 1'b1;
-        landed.state = WALK_HOLD;
-        landed.err = 1'b0;
-        landed.bank = previous;
-        landed.best_valid = walk_q[2*b].prev_valid;
-        landed.best = walk_q[2*b].prev;
-        if (walk_q[2*b].state == WALK_ACTIVE) landed.level = walk_q[2*b].level - 1'b1;
-      end else if (walk_q[2*b].valid && walk_q[2*b].state == WALK_FINISH) begin
-        leave_valid[b] = 1'b1;
-        leave_err[b]   = walk_q[2*b].err;
-        landed.valid   = 1'b0;
-      end else if (walk_q[2*b].valid && walk_q[2*b].state == WALK_ACTIVE) begin
+      // Let finished walks leave while the bank reads
+      passed = walk_q[PHASES*b];
+      leave_valid[b] = walk_q[PHASES*b].valid && (walk_q[PHASES*b].state == WALK_FINISH);
+      leave_err[b] = walk_q[PHASES*b].err;
+      leave_id[b] = walk_q[PHASES*b].id;
+      leave_hit[b] = walk_q[PHASES*b].best_valid;
+      leave_best[b] = walk_q[PHASES*b].best;
+      if (leave_valid[b]) passed.valid = 1'b0;
+      walk_d[PHASES*b+1] = passed;
+
+      // Land the decoded word, and end the walk on an uncorrectable one
+      landed = walk_q[PHASES*b+1];
+      corrected[b] = 1'b0;
+      if (walk_q[PHASES*b+1].valid && walk_q[PHASES*b+1].state == WALK_ACTIVE) begin
         landed.word = bank_rdata[b];
-        landed.read_corr = rerr_corr[b];
-        landed.read_uncorr = rerr_uncorr[b];
+        landed.last = walk_q[PHASES*b+1].v6 ? (walk_q[PHASES*b+1].level == LEVEL_W'(LAST6)) :
+            (walk_q[PHASES*b+1].level == LEVEL_W'(LAST4));
+        corrected[b] = rerr_corr[b];
+        if (rerr_uncorr[b]) begin
+          landed.state = WALK_FINISH;
+          landed.err   = 1'b1;
+        end
       end
-      leave_id[b] = walk_q[2*b].id;
-      leave_hit[b] = walk_q[2*b].best_valid;
-      leave_best[b] = walk_q[2*b].best;
-      walk_d[2*b+1] = landed;
+      walk_d[PHASES*b+2] = landed;
 
       // Step and read the next bank
-      stepped = walk_q[2*b+1];
+      stepped = walk_q[PHASES*b+2];
       rd_req[next_bank] = 1'b0;
       rd_addr[next_bank] = NODE_AW'(child_index[b]);
       if (step_go[b]) begin
-        stepped.check = (walk_q[2*b+1].state == WALK_ACTIVE);
-        stepped.check_corr = walk_q[2*b+1].read_corr;
-        stepped.check_uncorr = walk_q[2*b+1].read_uncorr;
-        stepped.prev_valid = walk_q[2*b+1].best_valid;
-        stepped.prev = walk_q[2*b+1].best;
         if (leaf_hit[b]) begin
           stepped.best_valid = 1'b1;
           stepped.best = child_index[b];
@@ -221,16 +205,17 @@ module mzp_route_ring #(
           // The window holds the next bank, so keep this word for one rotation
           stepped.state = WALK_HOLD;
           stepped.bank = 3'(b);
-          stepped.best_valid = walk_q[2*b+1].best_valid;
-          stepped.best = walk_q[2*b+1].best;
+          stepped.best_valid = walk_q[PHASES*b+2].best_valid;
+          stepped.best = walk_q[PHASES*b+2].best;
         end else begin
           stepped.state = WALK_ACTIVE;
-          stepped.level = walk_q[2*b+1].level + 1'b1;
+          stepped.level = walk_q[PHASES*b+2].level + 1'b1;
+          stepped.key = walk_q[PHASES*b+2].key << STRIDE;
           stepped.bank = 3'(next_bank);
           rd_req[next_bank] = 1'b1;
         end
       end
-      walk_d[(2*b+2)%NUM_STAGES] = stepped;
+      walk_d[(PHASES*b+PHASES)%NUM_STAGES] = stepped;
     end
 
     // Take a new walk into a free slot of bank 0
@@ -243,8 +228,6 @@ module mzp_route_ring #(
     enter_walk.key = enter_key;
     enter_walk.best_valid = enter_best_valid;
     enter_walk.best = enter_best;
-    enter_walk.prev_valid = enter_best_valid;
-    enter_walk.prev = enter_best;
     if (enter_valid && enter_ready) begin
       walk_d[0]  = enter_walk;
       rd_req[0]  = 1'b1;
@@ -256,7 +239,7 @@ module mzp_route_ring #(
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       int unsigned s;
-      s = (2 * b + NUM_STAGES - 1) % NUM_STAGES;
+      s = (PHASES * b + NUM_STAGES - 1) % NUM_STAGES;
       bank_idle[b] = !(walk_q[s].valid && ((walk_q[s].state == WALK_ACTIVE) ||
           ((walk_q[s].state == WALK_HOLD) && (walk_q[s].bank == 3'((b + NUM_BANKS - 1) % NUM_BANKS)))));
     end
@@ -284,7 +267,11 @@ module mzp_route_ring #(
     assert property (@(posedge clk) disable iff (!rst_n) win_grant[b] && bank_idle[b] |-> !rd_req[b]);
     a_read_lands :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_req[b] |=> rvalid[b] && walk_q[2*b].valid && walk_q[2*b].state == WALK_ACTIVE);
+        rd_req[b] |-> ##2 rvalid[b] && walk_q[PHASES*b+1].valid &&
+        walk_q[PHASES*b+1].state == WALK_ACTIVE);
+    a_active_has_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_q[PHASES*b+1].valid && walk_q[PHASES*b+1].state == WALK_ACTIVE |-> rvalid[b]);
     a_no_early_access :
     assert property (@(posedge clk) disable iff (!rst_n) rd_req[b] |-> bank_init_done[b]);
   end

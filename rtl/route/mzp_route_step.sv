@@ -1,35 +1,26 @@
 // Route node step
 
 module mzp_route_step #(
-    parameter int unsigned ROOT_BITS = 12,
-    localparam int unsigned KEY_W = 128 - ROOT_BITS,
-    localparam int unsigned LEVEL_W = 5,
-    localparam int unsigned PTR_W = 16
+    localparam int unsigned STRIDE = 4,
+    localparam int unsigned PTR_W  = 16
 ) (
-    input  logic [       63:0] word,
-    input  logic [LEVEL_W-1:0] level,
-    input  logic               v6,
-    input  logic [  KEY_W-1:0] key,
-    output logic               child_hit,
-    output logic               leaf_hit,
-    output logic [  PTR_W-1:0] child_index,
-    output logic               prefix_hit,
-    output logic [  PTR_W-1:0] prefix_index
+    input  logic [      63:0] word,
+    input  logic [STRIDE-1:0] nibble,
+    input  logic              last,
+    output logic              child_hit,
+    output logic              leaf_hit,
+    output logic [ PTR_W-1:0] child_index,
+    output logic              prefix_hit,
+    output logic [ PTR_W-1:0] prefix_index
 );
 
-  localparam int unsigned STRIDE = 4;
   localparam int unsigned INT_W = 15;
   localparam int unsigned EXT_W = 16;
-  localparam int unsigned NUM_LEVELS = KEY_W / STRIDE;
-  localparam int unsigned LAST4 = (32 - ROOT_BITS) / STRIDE - 1;
-  localparam int unsigned LAST6 = (128 - ROOT_BITS) / STRIDE - 1;
 
   logic [INT_W-1:0] internal;
   logic [EXT_W-1:0] external;
   logic [PTR_W-1:0] child_base;
   logic [PTR_W-1:0] result_base;
-  logic [STRIDE-1:0] nibble;
-  logic last;
   logic [3:0] prefix_bit;
   logic [EXT_W-1:0] external_below;
   logic [INT_W-1:0] internal_below;
@@ -42,16 +33,6 @@ module mzp_route_step #(
   assign child_base = word[46:31];
   assign result_base = word[62:47];
   assign unused_reserved = word[63];
-
-  // Pick the stride of this level
-  always_comb begin
-    nibble = '0;
-    for (int unsigned l = 0; l < NUM_LEVELS; l++) begin
-      if (level == LEVEL_W'(l)) nibble = key[KEY_W-1-STRIDE*l-:STRIDE];
-    end
-  end
-
-  assign last = v6 ? (level == LEVEL_W'(LAST6)) : (level == LEVEL_W'(LAST4));
 
   // Count children below the stride value
   always_comb begin
