@@ -48,9 +48,12 @@ Each stream turns a command into a read job and a format job. The read job
 walks the chain. It sends one chunk read per chunk, with ``first_beat`` and
 ``last_beat`` set to the beats of the chunk that the job needs, and one link
 read per chunk whose successor it needs. The link read of a chunk is sent as
-soon as the chunk number is known, so it overlaps the chunk's own read. Each
-stream has at most one link read outstanding, so a chain is walked at one
-chunk per link round trip. The link reads of the three streams are merged
+soon as the chunk number is known. The walk places each chunk read in a
+queue of eight and moves on to the next link without waiting for the memory
+port, so the links of a packet, and of the packets after it, are read ahead
+of their data. Each stream has at most one link read outstanding, so one
+chain is walked at one chunk per link round trip, which is shorter than the
+four beats that the chunk itself takes. The link reads of the three streams are merged
 round robin into ``link_rd`` in the cycle they are made, with ``stream`` set
 to the stream number, and an offered read is held until it is taken. Each
 response is matched to its stream by that number.
@@ -198,15 +201,20 @@ of 20 to 60 cycles, link read latencies of 1 to 3 cycles, fabric credit
 returns after 4 to 30 cycles and no backpressure. A 65-byte packet at
 10 Gb/s arrives every 4.16 cycles.
 
-=================================================  ===============================  ======================
-Case                                               Measured                         Target
-=================================================  ===============================  ======================
-Line, 400 packets of 65 bytes                      3.00 to 3.06 cycles per packet   4.16 cycles per packet
-Fabric, 1,000 packets of 65 bytes to one port      3.96 to 4.04 cycles per packet   4.16 cycles per packet
-Fabric, 60 packets of 9,216 bytes to four ports    0.86 to 0.88 cells per cycle     none set
-=================================================  ===============================  ======================
+============================================================  ==============================  ======================
+Case                                                          Measured                        Target
+============================================================  ==============================  ======================
+Line, 400 packets of 65 bytes                                 3.00 to 3.06 cycles per packet  4.16 cycles per packet
+Fabric, 1,000 packets of 65 bytes to one port                 4.09 to 4.10 cycles per packet  4.16 cycles per packet
+Fabric, 60 packets of 9,216 bytes to four ports               0.87 to 0.89 cells per cycle    none set
+Fabric, 40 packets of 9,216 bytes to one port, fixed delay    0.38 cells per cycle            0.95 cells per cycle
+Fabric, 60 packets of 9,216 bytes to four ports, fixed delay  0.88 to 0.89 cells per cycle    0.95 cells per cycle
+============================================================  ==============================  ======================
 
-The fabric runs used 32 credits per destination.
+The fabric runs used 32 credits per destination. In the fixed-delay cases the
+fabric returns each credit exactly 20 cycles after its cell. The last two cases miss
+their target because a credit is held from planning through the DRAM read,
+as Transmit credits explains.
 
 Registers
 ---------

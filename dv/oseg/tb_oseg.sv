@@ -13,6 +13,7 @@ module tb_oseg;
   localparam int PORT_ID = 9;
   localparam int WATCHDOG = 20000;
   localparam int LINE_TARGET_X100 = 416;
+  localparam int FAB_TARGET_X100 = 95;
   localparam logic [15:0] CSR_BASE = 16'hB000;
   localparam int REG_PORT_ID = 'h000;
   localparam int REG_COUNTER0 = 'h010;
@@ -223,6 +224,8 @@ module tb_oseg;
   int fab_gap_percent;
   int inject_period;
   int fab_ports_used;
+  int credit_delay;
+  int fab_target_x100;
   bit measure_line;
   bit measure_fab;
 
@@ -738,7 +741,7 @@ module tb_oseg;
       credit_t entry;
       mzp_cell_hdr_t hdr;
       hdr = mzp_cell_hdr_t'(fab_tx_hdr);
-      entry.due = cycle + $urandom_range(30, 4);
+      entry.due = cycle + ((credit_delay > 0) ? credit_delay : $urandom_range(30, 4));
       entry.dst = int'(hdr.dst);
       if (int'(hdr.dst) == stall_dst && cycle >= stall_from && cycle < stall_until) begin
         credit_held.push_back(entry);
@@ -997,6 +1000,8 @@ module tb_oseg;
     fab_gap_percent = 15;
     inject_period = 0;
     fab_ports_used = 0;
+    credit_delay = 0;
+    fab_target_x100 = 0;
     measure_line = 1'b0;
     measure_fab = 1'b0;
     case (test_name)
@@ -1051,6 +1056,25 @@ module tb_oseg;
         rel_ready_percent = 100;
         line_len_fixed = (test_name == "fabrate") ? 65 : 9216;
         fab_ports_used = (test_name == "fabrate") ? 1 : 4;
+        measure_fab = 1'b1;
+      end
+      // Long packets under a fixed fabric credit delay, to one port or to four
+      "fabone", "fabfour": begin
+        num_line = 0;
+        num_proc = 0;
+        num_fab = (test_name == "fabone") ? 40 : 60;
+        copy_percent = 0;
+        err_percent = 0;
+        init_credits = 32;
+        credit_delay = 20;
+        stall_dst = -1;
+        fab_gap_percent = 0;
+        ctrl_percent = 0;
+        mem_ready_percent = 100;
+        rel_ready_percent = 100;
+        line_len_fixed = 9216;
+        fab_ports_used = (test_name == "fabone") ? 1 : 4;
+        fab_target_x100 = FAB_TARGET_X100;
         measure_fab = 1'b1;
       end
       "random", "reset": init_credits = 16;
@@ -1295,6 +1319,14 @@ module tb_oseg;
           span * 100 / num_fab % 100);
       if (test_name == "fabrate" && span * 100 / num_fab > LINE_TARGET_X100) begin
         fail("fabric below 10 Gb/s of 65-byte packets to one port");
+      end
+      if (fab_target_x100 != 0 && fab_cells_seen * 100 / span < fab_target_x100) begin
+        fail($sformatf(
+             "fabric below %0d.%02d cells per cycle with a %0d-cycle credit delay",
+             fab_target_x100 / 100,
+             fab_target_x100 % 100,
+             credit_delay
+             ));
       end
     end
     if (measure_line) begin

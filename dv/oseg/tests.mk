@@ -53,3 +53,17 @@ oseg_fabcells_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/m
 oseg_fabcells_PLUSARGS := +test=fabcells
 oseg_fabcells_SEEDS    := 1
 oseg_fabcells_DUT      := mzp_oseg
+
+TESTS += oseg_fabone
+oseg_fabone_TOP      := tb_oseg
+oseg_fabone_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_fabone_PLUSARGS := +test=fabone
+oseg_fabone_SEEDS    := 1
+oseg_fabone_DUT      := mzp_oseg
+
+TESTS += oseg_fabfour
+oseg_fabfour_TOP      := tb_oseg
+oseg_fabfour_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_fabfour_PLUSARGS := +test=fabfour
+oseg_fabfour_SEEDS    := 1
+oseg_fabfour_DUT      := mzp_oseg

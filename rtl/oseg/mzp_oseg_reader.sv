@@ -36,6 +36,9 @@ module mzp_oseg_reader #(
 
   localparam int unsigned INDEX_W = OFFSET_W - 8;
 
+  // Chunk reads queued behind the walk, so that links run ahead of the data
+  localparam int unsigned READ_DEPTH = 8;
+
   typedef enum logic [1:0] {
     LINK_IDLE,
     LINK_WAIT,
@@ -57,6 +60,12 @@ module mzp_oseg_reader #(
   logic read_done_q;
   link_state_e link_state_q;
 
+  logic rd_push_valid;
+  logic rd_push_ready;
+  logic rd_queued;
+  CHUNK_RD_T rd_push;
+  logic [$clog2(READ_DEPTH+1)-1:0] unused_rd_count;
+
   logic link_need;
   logic have_next;
   mzp_chunk_t next_chunk;
@@ -70,7 +79,7 @@ module mzp_oseg_reader #(
   assign link_need = (index_q != last_index_q) || (park_q && boundary_q && !empty_q);
   assign have_next = (link_state_q == LINK_HAVE) || ((link_state_q == LINK_WAIT) && link_rsp_valid);
   assign next_chunk = (link_state_q == LINK_HAVE) ? next_q : link_rsp_next;
-  assign read_ok = empty_q || read_done_q || (chunk_rd_valid && chunk_rd_ready);
+  assign read_ok = empty_q || read_done_q || (rd_push_valid && rd_push_ready);
   assign chunk_done = active_q && read_ok && (!link_need || have_next);
   assign finish = chunk_done && (index_q == last_index_q);
   assign job_ready = run && (!active_q || finish);
@@ -81,14 +90,32 @@ module mzp_oseg_reader #(
   assign link_req_valid = active_q && link_need && (link_state_q == LINK_IDLE);
   assign link_req_chunk = chunk_q;
 
-  // Read the chunk's beats of this job
-  assign chunk_rd_valid = active_q && !empty_q && !read_done_q;
+  // Queue the chunk's beats of this job for reading
+  assign rd_push_valid = active_q && !empty_q && !read_done_q;
   always_comb begin
-    chunk_rd = '0;
-    chunk_rd.chunk = chunk_q;
-    chunk_rd.first_beat = (index_q == first_index_q) ? first_beat_q : 2'd0;
-    chunk_rd.last_beat = (index_q == last_index_q) ? last_beat_q : 2'd3;
+    rd_push = '0;
+    rd_push.chunk = chunk_q;
+    rd_push.first_beat = (index_q == first_index_q) ? first_beat_q : 2'd0;
+    rd_push.last_beat = (index_q == last_index_q) ? last_beat_q : 2'd3;
   end
+
+  mzp_fifo #(
+      .T    (CHUNK_RD_T),
+      .DEPTH(READ_DEPTH)
+  ) u_reads (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_push_valid),
+      .in_ready (rd_push_ready),
+      .in_data  (rd_push),
+      .out_valid(rd_queued),
+      .out_ready(chunk_rd_ready || !run),
+      .out_data (chunk_rd),
+      .count    (unused_rd_count)
+  );
+
+  // Empty the read queue while the unit is stopped
+  assign chunk_rd_valid = run && rd_queued;
 
   // Walk the chain
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,7 +161,7 @@ module mzp_oseg_reader #(
         read_done_q <= 1'b0;
         link_state_q <= LINK_IDLE;
       end else begin
-        if (chunk_rd_valid && chunk_rd_ready) read_done_q <= 1'b1;
+        if (rd_push_valid && rd_push_ready) read_done_q <= 1'b1;
         if (link_req_valid && link_req_grant) link_state_q <= LINK_WAIT;
         if ((link_state_q == LINK_WAIT) && link_rsp_valid) begin
           link_state_q <= LINK_HAVE;
