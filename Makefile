@@ -165,8 +165,17 @@ SYNTH_BUILD ?= 0
 synth:
 	$(SYNTH_CMD) $(SYNTH_TOP) "$(PKG_LIST) rtl/mzp_top.f" "BUILD=$(SYNTH_BUILD)" syn/$(SYNTH_TOP).sdc build/synth
 
-pnr: synth
-	$(PNR_CMD) syn/config.mk build/synth/$(SYNTH_TOP).v build/pnr
+# Layout runs unit by unit at the reduced build, from one configuration and the unit constraints
+PNR_UNITS ?= route qm resolve ctrl
+
+synth-small-%: FORCE
+	$(SYNTH_CMD) mzp_$*_small "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f syn/mzp_$*_small.sv" "" \
+	  syn/mzp_unit.sdc build/synth/$*_small
+
+pnr-%: synth-small-%
+	PNR_UNIT=$* $(PNR_CMD) syn/config.mk build/synth/$*_small/mzp_$*_small.v build/pnr/$*
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
 	rm -rf build/lint build/test build/elab build/model build/mutants build/synth build/pnr

@@ -1,0 +1,90 @@
+// Resolution and replication at the reduced layout size
+
+module mzp_resolve_small
+  import mzp_pkg::*;
+#(
+    localparam mzp_cfg_t CFG = mzp_cfg_preset(MZP_BUILD_SMALL),
+    localparam int unsigned NUM_RAMS = 2
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        run,
+    input  mzp_ram_ctl_t                ram_ctl,
+    output mzp_ram_err_t [NUM_RAMS-1:0] ram_err,
+    output logic                        init_done,
+    input  mzp_csr_req_t                csr_req,
+    output mzp_csr_rsp_t                csr_rsp,
+    output logic         [ NUM_IRQ-1:0] irq_evt,
+
+    // Header records from reassembly
+    input  logic         hdr_rec_valid,
+    output logic         hdr_rec_ready,
+    input  mzp_hdr_rec_t hdr_rec,
+
+    // Route lookup
+    output logic           route_req_valid,
+    input  logic           route_req_ready,
+    output mzp_route_req_t route_req,
+    input  logic           route_rsp_valid,
+    output logic           route_rsp_ready,
+    input  mzp_route_rsp_t route_rsp,
+
+    // Copy counts to the buffer manager
+    output logic          count_wr_valid,
+    input  logic          count_wr_ready,
+    output mzp_count_wr_t count_wr,
+
+    // Enqueues to the queue manager
+    output logic     enq_valid,
+    input  logic     enq_ready,
+    output mzp_enq_t enq,
+
+    // Releases of dropped packets
+    output logic         rel_valid,
+    input  logic         rel_ready,
+    output mzp_release_t rel,
+
+    // Processor window credits to the line scheduler
+    output logic            proc_credit_valid,
+    input  logic            proc_credit_ready,
+    output logic [PQ_W-1:0] proc_credit_queue,
+    output logic [     3:0] proc_credit_count
+);
+
+  mzp_resolve #(
+      .CFG(CFG)
+  ) u_resolve (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run              (run),
+      .ram_ctl          (ram_ctl),
+      .ram_err          (ram_err),
+      .init_done        (init_done),
+      .csr_req          (csr_req),
+      .csr_rsp          (csr_rsp),
+      .irq_evt          (irq_evt),
+      .hdr_rec_valid    (hdr_rec_valid),
+      .hdr_rec_ready    (hdr_rec_ready),
+      .hdr_rec          (hdr_rec),
+      .route_req_valid  (route_req_valid),
+      .route_req_ready  (route_req_ready),
+      .route_req        (route_req),
+      .route_rsp_valid  (route_rsp_valid),
+      .route_rsp_ready  (route_rsp_ready),
+      .route_rsp        (route_rsp),
+      .count_wr_valid   (count_wr_valid),
+      .count_wr_ready   (count_wr_ready),
+      .count_wr         (count_wr),
+      .enq_valid        (enq_valid),
+      .enq_ready        (enq_ready),
+      .enq              (enq),
+      .rel_valid        (rel_valid),
+      .rel_ready        (rel_ready),
+      .rel              (rel),
+      .proc_credit_valid(proc_credit_valid),
+      .proc_credit_ready(proc_credit_ready),
+      .proc_credit_queue(proc_credit_queue),
+      .proc_credit_count(proc_credit_count)
+  );
+
+endmodule
