@@ -19,18 +19,35 @@ takes an eligibility mask, which a pacer will drive. In this release every
 bit of the mask is set.
 
 A burst has a budget of ``BURST_BYTES``. Its first packet is always sent,
-whatever its length. Each later packet is dequeued only when all of these
-hold in the cycle in which the previous response arrives:
+whatever its length. Every response of the burst tells whether the VOQ's
+next packet joins the burst. It joins when all of these hold in the cycle in
+which the response arrives:
 
 * the response had ``next_valid`` set,
 * the new head (``next_len``) fits in what is left of the budget,
-* the destination still has credit, and the VOQ is neither parked nor masked.
+* the destination still has credit, and the VOQ is neither parked nor masked,
+* the command FIFO has room for every response still to come.
 
 So a burst of more than one packet never holds more than ``BURST_BYTES``
 bytes (datagram lengths). The command of the last packet of a burst has
-``burst_last`` set. One dequeue is in flight at a time, and the next VOQ's
-burst starts in the cycle after the last response of the previous one at
-the earliest.
+``burst_last`` set.
+
+Up to two dequeues of the burst are in flight. Once the head that joined the
+burst has been dequeued, and some budget is left after it, the scheduler
+dequeues the packet behind it before its length is known. This speculative
+dequeue is made under the same credit, parking and room conditions, and is
+never cancelled. When the response ahead of it lets its packet join the
+burst, the next speculative dequeue follows in the same cycle. Otherwise the
+burst ends there, and the speculative packet is sent on its own as a burst of
+one packet with ``burst_last`` set. It is the VOQ's next packet in queue
+order, so every dequeued packet is sent exactly once and in order. A VOQ
+therefore gets at most ``BURST_BYTES`` plus one packet in one turn.
+
+No speculative dequeue is made before the first response of a burst, so a
+VOQ that holds one packet costs one dequeue. A speculative dequeue that finds
+the queue empty returns ``err`` and produces no command. The next VOQ's burst
+starts once the last response of the previous one is in and the command
+FIFO has drained.
 
 Parked VOQs
 -----------
@@ -75,21 +92,31 @@ Port                     Direction  Payload                 Rule
 
 Every input ready is low and no dequeue is sent while ``run`` is low. A
 packet command carries the response's ``desc`` and ``qid``. A response with
-``err`` set produces no command and ends the burst, so in that case the
-burst's last command has ``burst_last`` clear and output segmentation closes
-the cell when the next command arrives.
+``err`` set produces no command. Within a burst its ``next_valid`` and
+``next_len`` still decide whether the next packet joins, because the queue
+manager returns them with an uncorrectable descriptor word. When such a
+response ends the burst, the command before it has ``burst_last`` clear,
+and output segmentation closes the cell when the next command arrives. A
+packet of a speculative dequeue that is still in flight then also joins
+that cell, and the budget does not bound it.
 
 Throughput
 ----------
 
-With the queue manager answering in four cycles, a burst sends one packet
-every five cycles. The unit testbench measured 5.42 cycles per packet with
-every VOQ backlogged and always credited, and 5.04 cycles per packet on one
-VOQ of 65-byte packets. This is below the fabric target at
-65-byte packets (one packet every 4.16 cycles) and is listed as a known
-issue. Two dequeues in flight per burst need the budget check to use the
-length of a packet that is not yet known, and overlapped bursts of two VOQs
-need their commands kept apart, so either is planned together with pacing.
+With the queue manager answering in four cycles and two dequeues in flight,
+a burst sends two packets every five cycles. The fabric target at 65-byte
+packets is one packet every 4.16 cycles. The unit testbench measured:
+
+=====================================================================  =================
+Case                                                                   Cycles per packet
+=====================================================================  =================
+One VOQ of 65-byte packets, every dequeue slot                         2.61
+One VOQ of 65-byte packets, half of the dequeue slots at random        3.35
+Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  3.58
+=====================================================================  =================
+
+Bursts of different VOQs do not overlap, so each burst costs a few cycles of
+turnaround, which these figures include.
 
 Registers
 ---------
@@ -98,11 +125,11 @@ Registers
 Register          Offset  Access  Meaning
 ================  ======  ======  ==================================================
 ``BURST_BYTES``   0x000   RW      Byte budget of a burst (bits 15:0), reset 4,096
-``BURSTS``        0x010   RO      Bursts started
+``BURSTS``        0x010   RO      Packet commands with ``burst_last`` set
 ``PKTS``          0x014   RO      Packets sent to the fabric stream
 ``BYTES``         0x018   RO      Bytes of those packets (datagram lengths)
 ``RESUMES``       0x01C   RO      Resume commands accepted by output segmentation
-``EMPTY_DEQS``    0x020   RO      Dequeue responses with ``err`` set
+``EMPTY_DEQS``    0x020   RO      Dequeue responses with ``err`` set, speculative ones included
 ================  ======  ======  ==================================================
 
 Counters are 32 bits and wrap. A register access is answered one cycle after
@@ -112,13 +139,15 @@ A new ``BURST_BYTES`` applies from the next burst.
 Requests that meet
 ------------------
 
-=====================================================  ==============================================================
-Meeting                                                Outcome
-=====================================================  ==============================================================
-A resume and a new burst can both start                The resume is loaded first, and the burst's dequeue is sent in the same cycle.
-A VOQ parks while its burst runs                        The burst ends at the next response, with ``burst_last``.
-Credit of the destination drops during a burst         The burst ends at the next response, with ``burst_last``.
-=====================================================  ==============================================================
+======================================================  ==============================================================
+Meeting                                                 Outcome
+======================================================  ==============================================================
+A resume and a new burst can both start                 The resume is loaded first, and the burst's dequeue is sent in the same cycle.
+A VOQ parks while its burst runs                        The burst ends at the next response, with ``burst_last``. A speculative packet in flight is sent after it as a burst of one and waits in the command FIFO while the VOQ is parked.
+Credit of the destination drops during a burst          The burst ends at the next response, with ``burst_last``. A speculative packet in flight is sent after it as a burst of one.
+A speculative packet does not fit the budget            It is sent as a burst of one packet, right after the burst.
+The queue gets a packet after ``next_valid`` was clear  A speculative dequeue still in flight returns it, and it is sent as a burst of one packet.
+======================================================  ==============================================================
 
 Verification
 ------------
@@ -129,7 +158,7 @@ credits, parks a VOQ after some of its commands and after any command whose
 destination has no credit, and clears the parked flag three cycles after a
 resume. It checks every command against the dequeued packet, every burst
 against ``BURST_BYTES``, that ``burst_last`` closes each burst before another
-VOQ is served, that no dequeue is sent for a VOQ without credit or while it is
+VOQ is served, that every dequeued packet is sent once and in queue order, that no dequeue is sent for a VOQ without credit or while it is
 parked, that every resume names a parked VOQ, that a parked VOQ whose
 destination has had credit for 400 cycles has been resumed, and that a parked
 VOQ gets at most its one follower.
@@ -138,9 +167,9 @@ VOQ gets at most its one follower.
 Test          What it covers
 ============  =================================================================
 random        Random traffic, credits, parking and backpressure, random ``BURST_BYTES``, counters
-burst         Every VOQ backlogged with credit, burst sizes at 4,096 and 9,000 bytes, cycles per packet
+burst         Every VOQ backlogged with credit, burst sizes at 4,096 and 9,000 bytes, cycles per packet against 4.16, no empty dequeue while backlogged
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
-rate          One VOQ of 65-byte packets against one packet every 4.16 cycles (fails, see Throughput)
+rate          One VOQ of 65-byte packets against one packet every 4.16 cycles, with every dequeue slot and with half of them
 ============  =================================================================
 
 Every test runs at the default build in both simulators.

@@ -119,6 +119,7 @@ module tb_fabsched;
   longint bytes_total;
   longint bursts;
   longint resumes;
+  longint empty_deqs;
   int burst_voq;
   longint burst_sum;
   int burst_count;
@@ -162,6 +163,7 @@ module tb_fabsched;
       tr.rsp.err = 1'b1;
     end else if (voq[v].size() == 0) begin
       tr.rsp.err = 1'b1;
+      empty_deqs++;
     end else begin
       p = voq[v].pop_front();
       tr.rsp.next_valid = voq[v].size() > 0;
@@ -422,6 +424,7 @@ module tb_fabsched;
     bytes_total = 0;
     bursts = 0;
     resumes = 0;
+    empty_deqs = 0;
     burst_count = 0;
     burst_sum = 0;
     max_burst = 0;
@@ -433,6 +436,7 @@ module tb_fabsched;
     csr_expect(12'h014, 32'(pkts), "PKTS");
     csr_expect(12'h018, 32'(bytes_total), "BYTES");
     csr_expect(12'h01C, 32'(resumes), "RESUMES");
+    csr_expect(12'h020, 32'(empty_deqs), "EMPTY_DEQS");
   endtask
 
   // Random traffic, credits and parking
@@ -487,6 +491,8 @@ module tb_fabsched;
     $display("burst: %0d bursts, largest %0d bytes, %.2f cycles per packet", bursts, max_burst,
              per);
     if (bursts < 50) fail("too few bursts");
+    if (per > 4.16) fail($sformatf("%.2f cycles per packet, target 4.16", per));
+    if (empty_deqs != 0) fail($sformatf("%0d dequeues found a backlogged VOQ empty", empty_deqs));
     set_burst(9000);
     run_cycles(4000);
     $display("burst: at 9,000 bytes, largest burst %0d bytes", max_burst);
@@ -505,16 +511,28 @@ module tb_fabsched;
     credit_flip_pct = 0;
     park_pct = 0;
     dst_credit_ok = '1;
-    for (int n = 0; n < 3000; n++) arrive(9, 65, cyc);
+    for (int n = 0; n < 5000; n++) arrive(9, 65, cyc);
     run_next = 1'b1;
     run_cycles(300);
     first_cyc  = cyc;
     first_pkts = pkts;
     run_cycles(4000);
     per = real'(cyc - first_cyc) / real'(pkts - first_pkts);
-    $display("rate: one VOQ of 65-byte packets, %.2f cycles per packet", per);
+    $display("rate: one VOQ of 65-byte packets, %.2f cycles per packet, %0d bursts", per, bursts);
     if (per > 4.16) fail($sformatf("%.2f cycles per packet, target 4.16", per));
+    if (empty_deqs != 0) fail($sformatf("%0d dequeues found the backlogged VOQ empty", empty_deqs));
+
+    // Share the dequeue port with the line scheduler, which takes about every other slot
+    deq_ready_pct = 50;
+    first_cyc = cyc;
+    first_pkts = pkts;
+    run_cycles(4000);
+    per = real'(cyc - first_cyc) / real'(pkts - first_pkts);
+    $display("rate: with half the dequeue slots, %.2f cycles per packet", per);
+    if (per > 4.16) fail($sformatf("%.2f cycles per packet with half the slots, target 4.16", per));
+    if (empty_deqs != 0) fail($sformatf("%0d dequeues found the backlogged VOQ empty", empty_deqs));
     drain(100000);
+    counters_match();
   endtask
 
   // Reset in mid-traffic, a register read in the first cycle after it, then traffic again

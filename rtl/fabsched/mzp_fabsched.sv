@@ -44,8 +44,10 @@ module mzp_fabsched #(
   import mzp_pkg::*;
 
   localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
-  localparam int unsigned FIFO_DEPTH = 2;
+  localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned MAX_INFLIGHT = 2;
+  localparam int unsigned OUT_W = $clog2(MAX_INFLIGHT + 1);
   localparam int unsigned BUDGET_W = 17;
   localparam logic [15:0] BURST_DEFAULT = 16'd4096;
   localparam logic [1:0] PICK_SETTLE = 2'd3;
@@ -77,15 +79,34 @@ module mzp_fabsched #(
   burst_state_e burst_state;
   logic [VOQ_IDX_W-1:0] cur_voq;
   logic [BUDGET_W-1:0] budget;
-  logic [BUDGET_W-1:0] budget_left;
   logic [1:0] settle;
   logic [VOQ_IDX_W-1:0] voq_ptr;
   logic serve_pick_valid;
   logic [VOQ_IDX_W-1:0] serve_pick;
   logic burst_start;
+  logic burst_open;
+  logic first_open;
+  logic [OUT_W-1:0] outstanding;
+  logic [OUT_W-1:0] outstanding_next;
+  logic burst_open_next;
+
+  // Dequeues of the burst
+  logic rsp_member;
+  logic rsp_extra;
+  logic spec_inflight;
+  logic [BUDGET_W-1:0] rsp_len;
+  logic first_fits;
+  logic [BUDGET_W-1:0] left_now;
+  logic [BUDGET_W:0] next_diff;
+  logic [BUDGET_W-1:0] left_next;
+  logic voq_ok;
+  logic deq_free;
+  logic room;
   logic burst_more;
-  logic burst_stop;
-  logic inflight;
+  logic issue_member;
+  logic issue_spec_now;
+  logic issue_spec_later;
+  logic issue;
 
   // Resumes
   logic [VOQ_IDX_W-1:0] resume_ptr;
@@ -164,12 +185,34 @@ module mzp_fabsched #(
   assign burst_start = (burst_state == BURST_PICK) && run && (settle == '0) && serve_pick_valid &&
       serve_req[serve_pick] && pace_ok[serve_pick] && (fifo_count == '0) && (!deq_valid || deq_ready);
 
-  // Go on with the next packet while it fits the budget and the VOQ may still send
-  assign budget_left = budget - BUDGET_W'(rsp.desc.len);
-  assign burst_more = rsp_valid && !rsp.err && rsp.next_valid &&
-      (BUDGET_W'(rsp.next_len) <= budget_left) && (budget >= BUDGET_W'(rsp.desc.len)) &&
-      voq_credit[cur_voq] && !voq_parked[cur_voq] && pace_ok[cur_voq];
-  assign burst_stop = (burst_state == BURST_SERVE) && rsp_valid && !burst_more;
+  // Sort the response into the running burst or a packet dequeued after it ended
+  assign rsp_member = rsp_valid && burst_open;
+  assign rsp_extra = rsp_valid && !burst_open;
+  assign spec_inflight = (outstanding == OUT_W'(MAX_INFLIGHT));
+
+  // Charge the first packet, whose length only its own response gives
+  assign rsp_len = first_open ? BUDGET_W'(rsp.desc.len) : '0;
+  assign first_fits = (budget >= rsp_len);
+  assign left_now = budget - rsp_len;
+  assign next_diff = {1'b0, left_now} - (BUDGET_W + 1)'(rsp.next_len);
+  assign left_next = next_diff[BUDGET_W-1:0];
+
+  // Check the VOQ and the room for every response still to come
+  assign voq_ok = run && voq_credit[cur_voq] && !voq_parked[cur_voq] && pace_ok[cur_voq];
+  assign deq_free = !deq_valid || deq_ready;
+  assign room = (32'(fifo_count) + 32'(outstanding)) < FIFO_DEPTH;
+
+  // Take the new head into the burst while it fits, then keep one dequeue ahead of it
+  assign burst_more = rsp_member && rsp.next_valid && first_fits && !next_diff[BUDGET_W] &&
+      voq_ok && (spec_inflight || room);
+  assign issue_member = burst_more && !spec_inflight;
+  assign issue_spec_now = burst_more && spec_inflight && (left_next != '0) && deq_free && room;
+  assign issue_spec_later = burst_open && !rsp_valid && !first_open &&
+      (outstanding == OUT_W'(1)) && (budget != '0) && voq_ok && deq_free && room;
+  assign issue = burst_start || issue_member || issue_spec_now || issue_spec_later;
+
+  assign outstanding_next = outstanding + OUT_W'(issue) - OUT_W'(rsp_valid);
+  assign burst_open_next = burst_start || (burst_open && !(rsp_member && !burst_more));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,32 +221,36 @@ module mzp_fabsched #(
       budget <= '0;
       settle <= '0;
       voq_ptr <= VOQ_IDX_W'(NUM_VOQ - 1);
-      inflight <= 1'b0;
+      burst_open <= 1'b0;
+      first_open <= 1'b0;
+      outstanding <= '0;
       deq_valid <= 1'b0;
       deq <= '0;
     end else begin
       if (settle != '0) settle <= settle - 1'b1;
 
       if (burst_start) begin
-        burst_state <= BURST_SERVE;
         cur_voq <= serve_pick;
         budget <= BUDGET_W'(burst_bytes);
         voq_ptr <= serve_pick;
         settle <= PICK_SETTLE;
-        deq_valid <= 1'b1;
+        first_open <= 1'b1;
         deq.qid.kind <= QK_VOQ;
         deq.qid.index <= QIDX_W'(serve_pick);
-      end else if (burst_state == BURST_SERVE && rsp_valid && burst_more) begin
-        budget <= budget_left;
-        deq_valid <= 1'b1;
-      end else if (deq_ready) begin
-        deq_valid <= 1'b0;
+      end else if (rsp_member) begin
+        first_open <= 1'b0;
+        if (burst_more) budget <= left_next;
       end
 
-      if (burst_stop) burst_state <= BURST_PICK;
+      if (issue) deq_valid <= 1'b1;
+      else if (deq_ready) deq_valid <= 1'b0;
 
-      if (burst_start || (rsp_valid && burst_more)) inflight <= 1'b1;
-      else if (rsp_valid) inflight <= 1'b0;
+      outstanding <= outstanding_next;
+      burst_open  <= burst_open_next;
+
+      // Leave the burst once it has ended and its last response is in
+      if (burst_start) burst_state <= BURST_SERVE;
+      else if (!burst_open_next && outstanding_next == '0) burst_state <= BURST_PICK;
     end
   end
 
@@ -226,7 +273,7 @@ module mzp_fabsched #(
     rsp_cmd = '0;
     rsp_cmd.desc = rsp.desc;
     rsp_cmd.qid = rsp.qid;
-    rsp_cmd.burst_last = !burst_more;
+    rsp_cmd.burst_last = rsp_extra || !burst_more;
   end
 
   mzp_fifo #(
@@ -295,7 +342,7 @@ module mzp_fabsched #(
       resumes <= '0;
       empty_deqs <= '0;
     end else begin
-      if (burst_start) bursts <= bursts + 1'b1;
+      if (rsp_valid && !rsp.err && rsp_cmd.burst_last) bursts <= bursts + 1'b1;
       if (rsp_valid && !rsp.err) begin
         pkts <= pkts + 1'b1;
         bytes_sent <= bytes_sent + 32'(rsp.desc.len);
@@ -353,11 +400,22 @@ module mzp_fabsched #(
   ));
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && !rsp.err |-> fifo_in_ready);
+  a_room_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(fifo_count) + 32'(outstanding) <= FIFO_DEPTH);
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid |-> inflight && rsp.qid.kind == QK_VOQ && rsp.qid.index == QIDX_W'(cur_voq));
-  a_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !rsp_valid);
+      rsp_valid |-> outstanding != '0 && rsp.qid.kind == QK_VOQ && rsp.qid.index == QIDX_W'(cur_voq));
+  a_inflight_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= MAX_INFLIGHT);
+  a_open_has_deq :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_open |-> outstanding != '0);
+  a_serve_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (burst_open || outstanding != '0) |-> burst_state == BURST_SERVE);
+  a_deq_voq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid |-> deq.qid.kind == QK_VOQ && deq.qid.index == QIDX_W'(cur_voq));
   a_hold_until_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !evt_ready && !deq_valid);
 
