@@ -1,0 +1,15 @@
+// Top-level verification environment
+
+package mzp_top_env_pkg;
+
+  import mzp_pkg::*;
+  import mzp_pkt_pkg::*;
+  import mzp_axi_mem_pkg::*;
+
+  `include "mzp_top_regs.svh"
+  `include "mzp_top_model.svh"
+  `include "mzp_top_fabric.svh"
+  `include "mzp_top_sb.svh"
+  `include "mzp_top_env.svh"
+
+endpackage

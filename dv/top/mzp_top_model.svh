@@ -1,0 +1,432 @@
+// Reference model and route table builder
+
+typedef struct {
+  logic [127:0] addr;
+  int unsigned len;
+  bit v6;
+  logic [34:0] result;
+} route_t;
+
+typedef enum {
+  DEST_DROP,
+  DEST_FABRIC,
+  DEST_LINE,
+  DEST_PROC
+} dest_e;
+
+// One predicted departure
+class mzp_expect;
+  mzp_packet pkt;
+  dest_e dest;
+  string reason;
+  int unsigned port;
+  mzp_ih_t ih;
+  bit check_ih;
+  bit may_be_bad;
+  string flow;
+endclass
+
+// Route table images in the layout of the route lookup unit
+class mzp_route_builder;
+  int unsigned node_words;
+  logic [33:0] root[2][int unsigned];
+  logic [63:0] bank[6][int unsigned];
+  logic [34:0] result_mem[int unsigned];
+  int unsigned bank_next[6];
+  int unsigned result_next;
+
+  function new(int unsigned node_words);
+    this.node_words = node_words;
+  endfunction
+
+  function void clear();
+    root[0].delete();
+    root[1].delete();
+    foreach (bank[i]) begin
+      bank[i].delete();
+      bank_next[i] = 0;
+    end
+    result_mem.delete();
+    result_next = 0;
+  endfunction
+
+  function int unsigned alloc_result(logic [34:0] value);
+    result_mem[result_next] = value;
+    return result_next++;
+  endfunction
+
+  function logic [127:0] prefix_mask(int unsigned len);
+    return (len == 0) ? '0 : ~((128'd1 << (128 - len)) - 1);
+  endfunction
+
+  // Build one node at a reserved address, then its children below it
+  function void build_node(route_t routes[$], int unsigned level, int unsigned last_level,
+                           int unsigned addr);
+    int unsigned depth;
+    logic [14:0] internal;
+    logic [15:0] external;
+    logic [63:0] word;
+    int unsigned child_base;
+    int unsigned result_base;
+    route_t below[16][$];
+    logic [34:0] internal_result[15];
+    logic [34:0] full_result[16];
+    int unsigned value;
+    int unsigned rel;
+    int unsigned bit_index;
+    int unsigned n;
+
+    depth = 12 + 4 * level;
+    internal = '0;
+    external = '0;
+    foreach (routes[i]) begin
+      value = int'((routes[i].addr >> (124 - depth)) & 128'hF);
+      if (routes[i].len < depth + 4) begin
+        rel = routes[i].len - depth;
+        bit_index = (1 << rel) - 1 + (value >> (4 - rel));
+        internal[bit_index] = 1'b1;
+        internal_result[bit_index] = routes[i].result;
+      end else if (level == last_level) begin
+        external[value] = 1'b1;
+        full_result[value] = routes[i].result;
+      end else begin
+        external[value] = 1'b1;
+        below[value].push_back(routes[i]);
+      end
+    end
+
+    // Allocate the result array, then the children as one contiguous block
+    result_base = result_next;
+    for (int j = 0; j < 15; j++) if (internal[j]) void'(alloc_result(internal_result[j]));
+    if (level == last_level) begin
+      child_base = result_next;
+      for (int v = 0; v < 16; v++) if (external[v]) void'(alloc_result(full_result[v]));
+    end else begin
+      child_base = bank_next[(level+1)%6];
+      bank_next[(level+1)%6] += $countones(external);
+      n = 0;
+      for (int v = 0; v < 16; v++) begin
+        if (external[v]) begin
+          build_node(below[v], level + 1, last_level, child_base + n);
+          n++;
+        end
+      end
+    end
+    word = '0;
+    word[14:0] = internal;
+    word[30:15] = external;
+    word[46:31] = 16'(child_base);
+    word[62:47] = 16'(result_base);
+    bank[level%6][addr] = word;
+  endfunction
+
+  // Turn a prefix list into the images
+  function void build(route_t routes[$]);
+    int unsigned root_len[2][int unsigned];
+    route_t deep[2][int unsigned][$];
+    int unsigned fam;
+    int unsigned first;
+    int unsigned count;
+    int unsigned result_addr;
+    int unsigned node_addr;
+    logic [33:0] word;
+    clear();
+    foreach (routes[i]) begin
+      fam = routes[i].v6;
+      if (routes[i].len <= 12) begin
+        first = int'(routes[i].addr[127:116]) & ~((1 << (12 - routes[i].len)) - 1);
+        count = 1 << (12 - routes[i].len);
+        result_addr = alloc_result(routes[i].result);
+        for (int e = first; e < first + count; e++) begin
+          if (!root_len[fam].exists(e) || root_len[fam][e] <= routes[i].len) begin
+            root_len[fam][e] = routes[i].len;
+            word = root[fam].exists(e) ? root[fam][e] : '0;
+            word[32:17] = 16'(result_addr);
+            word[33] = 1'b1;
+            root[fam][e] = word;
+          end
+        end
+      end else begin
+        deep[fam][int'(routes[i].addr[127:116])].push_back(routes[i]);
+      end
+    end
+    for (fam = 0; fam < 2; fam++) begin
+      foreach (deep[fam][e]) begin
+        node_addr = bank_next[0]++;
+        build_node(deep[fam][e], 0, fam ? 28 : 4, node_addr);
+        word = root[fam].exists(e) ? root[fam][e] : '0;
+        word[15:0] = 16'(node_addr);
+        word[16] = 1'b1;
+        root[fam][e] = word;
+      end
+    end
+  endfunction
+
+  // Walk the images as the specification describes, for the model's self-check
+  function bit walk(logic [127:0] addr, bit v6, output logic [34:0] result);
+    logic [33:0] word;
+    logic [63:0] node;
+    int unsigned best;
+    bit found;
+    int unsigned last_level;
+    int unsigned level;
+    int unsigned node_addr;
+    int unsigned value;
+    int unsigned index;
+    logic [14:0] internal;
+    logic [15:0] external;
+    last_level = v6 ? 28 : 4;
+    word = root[v6].exists(int'(addr[127:116])) ? root[v6][int'(addr[127:116])] : '0;
+    found = word[33];
+    best = word[32:17];
+    if (word[16]) begin
+      node_addr = word[15:0];
+      for (level = 0; level <= last_level; level++) begin
+        node = bank[level%6].exists(node_addr) ? bank[level%6][node_addr] : '0;
+        internal = node[14:0];
+        external = node[30:15];
+        value = int'((addr >> (112 - 4 * level)) & 128'hF);
+        for (int r = 3; r >= 0; r--) begin
+          index = (1 << r) - 1 + (value >> (4 - r));
+          if (internal[index]) begin
+            found = 1'b1;
+            best  = node[62:47] + $countones(internal & ((15'd1 << index) - 1));
+            break;
+          end
+        end
+        if (!external[value]) break;
+        if (level == last_level) begin
+          found = 1'b1;
+          best  = node[46:31] + $countones(external & ((16'd1 << value) - 1));
+        end else begin
+          node_addr = node[46:31] + $countones(external & ((16'd1 << value) - 1));
+        end
+      end
+    end
+    result = found && result_mem.exists(best) ? result_mem[best] : '0;
+    return found;
+  endfunction
+
+  function int unsigned words_used();
+    int unsigned total;
+    total = result_next;
+    foreach (bank_next[i]) total += bank_next[i];
+    return total;
+  endfunction
+endclass
+
+// Transaction-level model of the unicast path
+class mzp_ref_model;
+  route_t routes[$];
+  int unsigned class_map[64];
+  bit noroute_to_proc;
+  bit exception_to_proc;
+  int unsigned port_id;
+  int unsigned drops[string];
+
+  function new();
+    for (int d = 0; d < 64; d++) class_map[d] = d / 8;
+    noroute_to_proc = 1'b0;
+    exception_to_proc = 1'b0;
+    port_id = 0;
+  endfunction
+
+  // Linear longest-prefix match
+  function bit lookup(logic [127:0] addr, bit v6, output logic [34:0] result);
+    int best;
+    best   = -1;
+    result = '0;
+    foreach (routes[i]) begin
+      if (routes[i].v6 == v6 && (routes[i].len == 0 ||
+          (addr >> (128 - routes[i].len)) == (routes[i].addr >> (128 - routes[i].len)))) begin
+        if (best < 0 || routes[i].len >= routes[best].len) best = i;
+      end
+    end
+    if (best >= 0) result = routes[best].result;
+    return best >= 0;
+  endfunction
+
+  // Reassembly checks, in the order of the specification
+  function string check(mzp_packet pkt);
+    ip_info_t ip;
+    if (pkt.abort) return "abort";
+    if (pkt.size() > MAX_PKT_BYTES) return "over-length";
+    ip = pkt.info();
+    if (ip.version != 4 && ip.version != 6) return "header";
+    if (ip.version == 4 && pkt.size() >= 1 && (pkt.data[0] & 8'h0F) < 5) return "header";
+    if (ip.version == 4 && pkt.size() < 20) return "truncated";
+    if (ip.version == 6 && pkt.size() < 40) return "truncated";
+    if (pkt.size() < ip.ip_len) return "truncated";
+    if (pkt.size() > ip.ip_len) return "length";
+    if (ip.version == 4 && !pkt.ipv4_checksum_ok()) return "header";
+    return "";
+  endfunction
+
+  function void count_drop(string reason);
+    if (!drops.exists(reason)) drops[reason] = 0;
+    drops[reason]++;
+  endfunction
+
+  function string flow_of(mzp_packet pkt, string where);
+    return {where, ":", pkt.key_string()};
+  endfunction
+
+  // IH that output segmentation rebuilds for a fabric or processor copy
+  function mzp_ih_t rebuilt_ih(mzp_packet pkt, mzp_src_e src, mzp_cmd_e cmd, int unsigned in_if,
+                               int unsigned out_port, int unsigned out_if, int unsigned cls,
+                               mzp_qkind_e kind, int unsigned qindex);
+    mzp_ih_t ih;
+    ih = '0;
+    ih.len = LEN_W'(pkt.size());
+    ih.src = src;
+    ih.cmd = cmd;
+    ih.in_if = IF_W'(in_if);
+    ih.out_port = PORT_W'(out_port);
+    ih.out_if = IF_W'(out_if);
+    ih.cls = CLASS_W'(cls);
+    ih.flow_hash = HASH_W'(pkt.flow_hash());
+    ih.qkind = kind;
+    ih.qindex = QIDX_W'(qindex);
+    return ih;
+  endfunction
+
+  // A datagram that arrived on line interface in_if, or from the processor as ingress
+  function mzp_expect predict_ingress(mzp_packet pkt, mzp_src_e src);
+    mzp_expect exp;
+    logic [34:0] result;
+    mzp_route_result_t route;
+    ip_info_t ip;
+    int unsigned cls;
+    exp = new();
+    exp.pkt = pkt;
+    exp.check_ih = 1'b1;
+    exp.reason = check(pkt);
+    if (exp.reason != "") begin
+      exp.dest = DEST_DROP;
+      count_drop(exp.reason);
+      return exp;
+    end
+    ip = pkt.info();
+    if (!lookup(ip.dst, ip.version == 6, result)) begin
+      exp.reason = "noroute";
+      exp.dest   = noroute_to_proc ? DEST_PROC : DEST_DROP;
+    end else begin
+      route = mzp_route_result_t'(result);
+      cls   = route.cls_valid ? int'(route.cls) : class_map[ip.dscp];
+      case (route.action)
+        RT_FORWARD: begin
+          exp.dest = DEST_FABRIC;
+          exp.port = route.out_port;
+          exp.ih = rebuilt_ih(
+              pkt,
+              src,
+              CMD_EGRESS,
+              pkt.in_if,
+              route.out_port,
+              route.out_if,
+              cls,
+              QK_VOQ,
+              route.out_port * 8 + cls
+          );
+          exp.flow = flow_of(pkt, $sformatf("fabric%0d.%0d", route.out_port, cls));
+          return exp;
+        end
+        RT_PROC: begin
+          exp.reason = "route-proc";
+          exp.dest   = DEST_PROC;
+        end
+        default: begin
+          exp.reason = "route-drop";
+          exp.dest   = DEST_DROP;
+        end
+      endcase
+    end
+    if (exp.dest == DEST_PROC) begin
+      exp.port = 0;
+      exp.ih = rebuilt_ih(pkt, src, CMD_INGRESS, pkt.in_if, 0, 0, 0, QK_PROC, 0);
+      exp.flow = flow_of(pkt, "proc0");
+      exp.check_ih = 1'b0;
+    end else begin
+      count_drop(exp.reason);
+    end
+    return exp;
+  endfunction
+
+  // A packet from the processor, by the command in its IH
+  function mzp_expect predict_proc(mzp_packet pkt, mzp_ih_t ih);
+    mzp_expect   exp;
+    int unsigned index;
+    case (ih.cmd)
+      CMD_INGRESS: begin
+        pkt.in_if = ih.in_if;
+        exp = predict_ingress(pkt, SRC_PROC);
+        if (exp.dest == DEST_PROC) exp.ih.cmd = CMD_INGRESS;
+        return exp;
+      end
+      CMD_EGRESS: return predict_egress(pkt, ih.out_if, 1'b0);
+      CMD_DIRECT: begin
+        exp = new();
+        exp.pkt = pkt;
+        exp.reason = check(pkt);
+        if (exp.reason != "") begin
+          exp.dest = DEST_DROP;
+          count_drop(exp.reason);
+          return exp;
+        end
+        index = ih.qindex;
+        case (ih.qkind)
+          QK_VOQ: begin
+            exp.dest = DEST_FABRIC;
+            exp.port = index / 8;
+            exp.ih = rebuilt_ih(pkt, SRC_PROC, CMD_EGRESS, ih.in_if, index / 8, ih.out_if,
+                                index % 8, QK_VOQ, index);
+            exp.check_ih = 1'b0;
+            exp.flow = flow_of(pkt, $sformatf("fabric%0d.%0d", index / 8, index % 8));
+          end
+          QK_BE: begin
+            exp.dest = DEST_LINE;
+            exp.port = index / 4;
+            exp.flow = flow_of(pkt, $sformatf("line%0d.%0d", index / 4, index % 4));
+          end
+          QK_PROC: begin
+            exp.dest = DEST_PROC;
+            exp.port = index;
+            exp.ih = rebuilt_ih(pkt, SRC_PROC, CMD_DIRECT, ih.in_if, ih.out_port, ih.out_if, ih.cls,
+                                QK_PROC, index);
+            exp.check_ih = 1'b0;
+            exp.flow = flow_of(pkt, $sformatf("proc%0d", index));
+          end
+          default: begin
+            exp.dest   = DEST_DROP;
+            exp.reason = "flow-queue";
+          end
+        endcase
+        return exp;
+      end
+      default: begin
+        exp = new();
+        exp.pkt = pkt;
+        exp.dest = DEST_DROP;
+        exp.reason = "credit";
+        return exp;
+      end
+    endcase
+  endfunction
+
+  // A packet that arrived from the fabric for line interface out_if
+  function mzp_expect predict_egress(mzp_packet pkt, int unsigned out_if, bit cell_error);
+    mzp_expect exp;
+    exp = new();
+    exp.pkt = pkt;
+    exp.reason = cell_error ? "fabric" : check(pkt);
+    if (exp.reason != "") begin
+      exp.dest = DEST_DROP;
+      count_drop(exp.reason);
+      return exp;
+    end
+    exp.dest = DEST_LINE;
+    exp.port = out_if;
+    exp.flow = flow_of(pkt, $sformatf("line%0d.%0d", out_if, pkt.flow_hash() % 4));
+    return exp;
+  endfunction
+endclass

@@ -1,0 +1,78 @@
+TB_TOP_FILES := rtl/mzp_pkg.f rtl/mzp_top.f rtl/mzp_sim_macros.f dv/top/tb_top.f
+
+# Reset, registers and the model's own algorithms
+TESTS += top_model
+top_model_TOP      := tb_top
+top_model_FILES    := $(TB_TOP_FILES)
+top_model_PLUSARGS := +test=model
+top_model_SEEDS    := 1
+
+TESTS += top_agents
+top_agents_TOP      := tb_agents
+top_agents_FILES    := $(TB_TOP_FILES)
+top_agents_PLUSARGS :=
+top_agents_SEEDS    := 1 2
+
+TESTS += top_pcap
+top_pcap_TOP      := tb_top
+top_pcap_FILES    := $(TB_TOP_FILES)
+top_pcap_PLUSARGS := +test=pcap
+top_pcap_SEEDS    := 1
+
+TESTS += top_regs
+top_regs_TOP      := tb_top
+top_regs_FILES    := $(TB_TOP_FILES)
+top_regs_PLUSARGS := +test=regs
+top_regs_SEEDS    := 1 2
+
+TESTS += top_regs_default
+top_regs_default_TOP      := tb_top_default
+top_regs_default_FILES    := $(TB_TOP_FILES)
+top_regs_default_PLUSARGS := +test=regs
+top_regs_default_SEEDS    := 1
+
+TESTS += top_init
+top_init_TOP      := tb_top
+top_init_FILES    := $(TB_TOP_FILES)
+top_init_PLUSARGS := +test=init
+top_init_SEEDS    := 1 2
+
+TESTS += top_first_access
+top_first_access_TOP      := tb_top
+top_first_access_FILES    := $(TB_TOP_FILES)
+top_first_access_PLUSARGS := +test=first_access
+top_first_access_SEEDS    := 1 2
+
+TESTS += top_reset_activity
+top_reset_activity_TOP      := tb_top
+top_reset_activity_FILES    := $(TB_TOP_FILES)
+top_reset_activity_PLUSARGS := +test=reset_activity
+top_reset_activity_SEEDS    := 1 2 3
+
+TESTS += top_random_start
+top_random_start_TOP      := tb_top
+top_random_start_FILES    := $(TB_TOP_FILES)
+top_random_start_PLUSARGS := +test=random_start
+top_random_start_SEEDS    := 1 2
+top_random_start_DUT      := mzp_top
+
+# Unicast path, registered once every unit on it is in the top's file list
+TOP_BUILT_UNITS := $(shell sed -n 's|^-f rtl/mzp_\(.*\)\.f$$|\1|p' rtl/mzp_top.f 2>/dev/null)
+TOP_UNICAST_UNITS := reasm bufmgr memport route resolve qm oseg
+TOP_UNICAST_MODES := 64 65 129 1500 9216 v6 mixed errors backpressure reset
+TOP_PROC_UNITS := $(TOP_UNICAST_UNITS) linesched
+
+define top_unicast_test
+TESTS += top_unicast_$(1)
+top_unicast_$(1)_TOP      := tb_top
+top_unicast_$(1)_FILES    := $$(TB_TOP_FILES)
+top_unicast_$(1)_PLUSARGS := +test=unicast_$(1)
+top_unicast_$(1)_SEEDS    := 1
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_UNICAST_UNITS)),)
+$(foreach mode,$(TOP_UNICAST_MODES),$(eval $(call top_unicast_test,$(mode))))
+endif
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
+$(eval $(call top_unicast_test,proc))
+endif
