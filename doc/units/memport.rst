@@ -16,7 +16,7 @@ the rules given under Unit interfaces.
 =========================  =========  ====================  ==================================================
 Port                       Direction  Payload               Use
 =========================  =========  ====================  ==================================================
-``chunk_wr``               in         ``mzp_chunk_wr_t``    Chunk beat writes from reassembly
+``chunk_wr[c]``            in         ``mzp_chunk_wr_t``    Chunk beat writes from reassembly to channel ``c``
 ``chunk_wr_rsp[c]``        out        ``mzp_wr_rsp_t``      Their responses on channel ``c``, valid only, no ready
 ``ring_wr``                in         ``mzp_ring_wr_t``     Spill writes from the buffer manager
 ``ring_wr_rsp[c]``         out        ``mzp_wr_rsp_t``      Their responses on channel ``c``, valid only, no ready
@@ -27,7 +27,10 @@ Port                       Direction  Payload               Use
 ``mem0_*``, ``mem1_*``     out/in     AXI4                  DRAM channels 0 and 1, as at the top level
 =========================  =========  ====================  ==================================================
 
-A response port has one valid bit per channel (``chunk_wr_rsp_valid[1:0]``,
+There is one chunk write port per channel (``chunk_wr_valid[1:0]``,
+``chunk_wr_ready[1:0]``, ``chunk_wr[2]``), and port ``c`` must only carry
+chunks with ``chunk[0]`` equal to ``c``. An assertion checks this. A response
+port has one valid bit per channel (``chunk_wr_rsp_valid[1:0]``,
 ``ring_wr_rsp_valid[1:0]``), so both channels can answer in the same cycle.
 The ``chan`` field of a response always equals its index. The unit has two
 RAMs, the halves of the reorder buffer, with the identifiers
@@ -52,9 +55,11 @@ strobe bit set, and chunk writes carry the strobes of the request.
 Writes
 ------
 
-Each channel takes at most one write per cycle into its write queue of four
-entries. When chunk and ring writes for one channel are both waiting, they
-are taken in turn. A write's address and data are presented on AW and W in
+Chunk write port ``c`` feeds channel ``c`` alone, so the two ports never wait
+on each other and both can be taken in the same cycle. Each channel takes at
+most one write per cycle into its write queue of four entries. When chunk
+port ``c`` and a ring write for channel ``c`` are both waiting, they are taken
+in turn. A write's address and data are presented on AW and W in
 the same cycle and each is held until it is taken. Up to 32 writes per
 channel can wait for their response. A FIFO of requester tags matches the
 in-order B responses to their requesters, so each requester receives its
@@ -127,6 +132,7 @@ Meeting                                                  Outcome
 =======================================================  ==================================================
 Read and write of the same address                       The order is free. A read accepted after the write's response was returned sees the written data.
 Two writes to one address on one channel                 Written in acceptance order.
+Chunk writes on both ports in the same cycle             Both are taken, each by its own channel.
 Chunk and ring writes for one channel in the same cycle  One is taken, in turn.
 Several reads for one channel in the same cycle          One is taken, round robin over ring, line, fabric and processor.
 Ring data of both channels in the same cycle             One leaves, in turn. The other waits in its slot.
@@ -167,22 +173,29 @@ Throughput
 
 Each channel issues one AR or one AW with its W beat per cycle, takes one R
 beat per cycle, and holds up to 32 reads of four beats in flight, which
-covers 60 cycles of read latency. A single stream holds at most its share,
-so with the default share of 96 beats it receives a little under one beat per
-cycle against the DRAM model's latency of 20 to 60 cycles.
+covers 60 cycles of read latency. The two chunk write ports together take up
+to two beats per cycle, one on each channel, which covers the 1.5 beats per
+cycle that reassembly writes with line and fabric input at full rate. A
+single stream holds at most its share, so with the default share of 96 beats
+it receives a little under one beat per cycle against the DRAM model's
+latency of 20 to 60 cycles.
 
 The unit testbench (``memport_throughput``, seeds 1 to 3 in the simulator)
 measures these rates with no DRAM backpressure and whole bursts returned out
 of order:
 
-====================================================  ===============================
-Traffic                                               Beats per cycle, both channels
-====================================================  ===============================
-Four-beat reads, line on channel 0, fabric on 1       1.89 to 1.91 read
-Three streams reading chains, alternating channels    1.98 to 2.00 read
-Chunk writes on channel 0, ring writes on channel 1   2.00 write
-Reads and writes together, batches of 16              1.92 to 1.95 read, 1.42 to 1.43 write
-====================================================  ===============================
+=====================================================  ===============================
+Traffic                                                Beats per cycle, both channels
+=====================================================  ===============================
+Four-beat reads, line on channel 0, fabric on 1        1.90 to 1.93 read
+Three streams reading chains, alternating channels     2.00 read
+Chunk writes on both ports                             2.00 write, 1.00 per port
+Chunk writes on both ports, ring writes on either      2.00 write, 0.64 to 0.69 per port
+Reads and writes together, batches of 16               1.94 to 1.97 read, 1.41 to 1.42 write
+=====================================================  ===============================
+
+With both chunk write ports busy and no ring writes, both ports are taken in
+the same cycle in every cycle of the measurement.
 
 Reset
 -----

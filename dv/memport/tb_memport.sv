@@ -56,9 +56,9 @@ module tb_memport;
   mzp_csr_rsp_t csr_rsp;
   logic [NUM_IRQ-1:0] irq_evt;
 
-  logic chunk_wr_valid;
-  logic chunk_wr_ready;
-  mzp_chunk_wr_t chunk_wr;
+  logic [NUM_CH-1:0] chunk_wr_valid;
+  logic [NUM_CH-1:0] chunk_wr_ready;
+  mzp_chunk_wr_t chunk_wr[NUM_CH];
   logic [1:0] chunk_wr_rsp_valid;
   mzp_wr_rsp_t chunk_wr_rsp[2];
   logic ring_wr_valid;
@@ -181,7 +181,7 @@ module tb_memport;
   );
 
   // Device outputs as they stand before each rising edge
-  logic seen_chunk_wr_ready;
+  logic [NUM_CH-1:0] seen_chunk_wr_ready;
   logic seen_ring_wr_ready;
   logic seen_ring_rd_ready;
   logic [NUM_ST-1:0] seen_chunk_rd_ready;
@@ -249,8 +249,6 @@ module tb_memport;
   bit chain_order;
   int last_parity[NUM_ST];
   int stream_channel[NUM_ST] = '{-1, -1, -1};
-  int chunk_wr_channel = -1;
-  int ring_wr_channel = -1;
   int ring_pool[NUM_CH][$];
   bit bad_key[int];
   int wr_pending[int];
@@ -266,18 +264,17 @@ module tb_memport;
   int unsigned stream_requests[NUM_ST];
 
   // Requesters whose request was taken at this edge can present the next one at once
-  bit chunk_wr_taken;
+  bit [NUM_CH-1:0] chunk_wr_taken;
   bit ring_wr_taken;
   bit ring_rd_taken;
   bit [NUM_ST-1:0] chunk_rd_taken;
 
-  int chunk_wr_key;
   int ring_wr_key;
   int ring_rd_key;
   int chunk_rd_key[NUM_ST];
 
   // Traffic knobs
-  int unsigned pct_chunk_wr;
+  int unsigned pct_chunk_wr[NUM_CH];
   int unsigned pct_ring_wr;
   int unsigned pct_ring_rd;
   int unsigned pct_chunk_rd[NUM_ST];
@@ -287,6 +284,10 @@ module tb_memport;
   // Results
   int unsigned done_reads[NUM_ST];
   int unsigned done_chunk_wr;
+  int unsigned both_chunk_wr;
+  int unsigned taken_chunk_wr[NUM_CH];
+  real port_rate[NUM_CH];
+  real both_rate;
   int unsigned done_ring_wr;
   int unsigned done_ring_rd;
   int unsigned exp_rd_beats[NUM_CH];
@@ -560,32 +561,34 @@ module tb_memport;
 
   // Choose a new request for every idle requester
   task automatic choose_requests();
-    if ((!chunk_wr_valid || chunk_wr_taken) && $urandom_range(99, 0) < pct_chunk_wr) begin
-      int c;
-      c = chunk_pool[$urandom_range(pool_chunks-1, 0)];
-      while (chunk_wr_channel >= 0 && c % 2 != chunk_wr_channel) begin
+    // Drive each chunk write port on its own, with chunks of its channel only
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if ((!chunk_wr_valid[ch] || chunk_wr_taken[ch]) && $urandom_range(
+              99, 0
+          ) < pct_chunk_wr[ch]) begin
+        int c;
         c = chunk_pool[$urandom_range(pool_chunks-1, 0)];
-      end
-      if (pending(rd_pending, c) == 0) begin
-        mzp_chunk_wr_t request;
-        request.chunk = 16'(c);
-        request.beat  = 2'($urandom_range(3, 0));
-        request.data  = random_beat();
-        request.strb  = '1;
-        if ($urandom_range(99, 0) < 30) begin
-          for (int i = 0; i < MEM_STRB_W / 32; i++) request.strb[32*i+:32] = $urandom;
+        while (c % 2 != ch) c = chunk_pool[$urandom_range(pool_chunks-1, 0)];
+        if (pending(rd_pending, c) == 0) begin
+          mzp_chunk_wr_t request;
+          request.chunk = 16'(c);
+          request.beat  = 2'($urandom_range(3, 0));
+          request.data  = random_beat();
+          request.strb  = '1;
+          if ($urandom_range(99, 0) < 30) begin
+            for (int i = 0; i < MEM_STRB_W / 32; i++) request.strb[32*i+:32] = $urandom;
+          end
+          wr_pending[c] = pending(wr_pending, c) + 1;
+          chunk_wr[ch] <= request;
+          chunk_wr_valid[ch] <= 1'b1;
         end
-        wr_pending[c] = pending(wr_pending, c) + 1;
-        chunk_wr_key  = c;
-        chunk_wr <= request;
-        chunk_wr_valid <= 1'b1;
       end
     end
 
     if ((!ring_wr_valid || ring_wr_taken) && $urandom_range(99, 0) < pct_ring_wr) begin
       int ch;
       int rb;
-      ch = (ring_wr_channel >= 0) ? ring_wr_channel : $urandom_range(1, 0);
+      ch = $urandom_range(1, 0);
       rb = ring_pool[ch][$urandom_range(POOL_RING-1, 0)];
       if (pending(rd_pending, ring_key(ch, rb)) == 0) begin
         mzp_ring_wr_t request;
@@ -645,7 +648,7 @@ module tb_memport;
 
   // Drop every held request after a reset
   task automatic drop_requests();
-    chunk_wr_valid <= 1'b0;
+    chunk_wr_valid <= '0;
     ring_wr_valid  <= 1'b0;
     ring_rd_valid  <= 1'b0;
     chunk_rd_valid <= '0;
@@ -654,26 +657,28 @@ module tb_memport;
 
   // Record what the accepted requests must produce
   task automatic take_accepted();
-    chunk_wr_taken = 1'b0;
+    chunk_wr_taken = '0;
     ring_wr_taken  = 1'b0;
     ring_rd_taken  = 1'b0;
     chunk_rd_taken = '0;
-    if (chunk_wr_valid && seen_chunk_wr_ready) begin
-      int ch;
-      exp_wr_t expect_;
-      ch = int'(chunk_wr.chunk[0]);
-      expect_.err = bad_key.exists(int'(chunk_wr.chunk));
-      expect_.key = int'(chunk_wr.chunk);
-      if (!expect_.err) begin
-        model_write(ch, chunk_addr(int'(chunk_wr.chunk), int'(chunk_wr.beat)), chunk_wr.data,
-                    chunk_wr.strb);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (chunk_wr_valid[ch] && seen_chunk_wr_ready[ch]) begin
+        exp_wr_t expect_;
+        expect_.err = bad_key.exists(int'(chunk_wr[ch].chunk));
+        expect_.key = int'(chunk_wr[ch].chunk);
+        if (!expect_.err) begin
+          model_write(ch, chunk_addr(int'(chunk_wr[ch].chunk), int'(chunk_wr[ch].beat)),
+                      chunk_wr[ch].data, chunk_wr[ch].strb);
+        end
+        exp_chunk_rsp[ch].push_back(expect_);
+        exp_wr_beats[ch]++;
+        if (expect_.err) exp_wr_errors[ch]++;
+        chunk_wr_valid[ch] <= 1'b0;
+        chunk_wr_taken[ch] = 1'b1;
+        taken_chunk_wr[ch]++;
       end
-      exp_chunk_rsp[ch].push_back(expect_);
-      exp_wr_beats[ch]++;
-      if (expect_.err) exp_wr_errors[ch]++;
-      chunk_wr_valid <= 1'b0;
-      chunk_wr_taken = 1'b1;
     end
+    if (chunk_wr_taken == '1) both_chunk_wr++;
 
     if (ring_wr_valid && seen_ring_wr_ready) begin
       int ch;
@@ -834,7 +839,7 @@ module tb_memport;
 
   // Nothing may be taken while the port is stopped
   task automatic check_stopped();
-    if (!run && (seen_chunk_wr_ready || seen_ring_wr_ready || seen_ring_rd_ready || seen_chunk_rd_ready != '0)) begin
+    if (!run && (seen_chunk_wr_ready != '0 || seen_ring_wr_ready || seen_ring_rd_ready || seen_chunk_rd_ready != '0)) begin
       fail("a request was taken while run was low");
     end
     if (!run && (seen_axi0_arvalid || seen_axi0_awvalid || seen_axi1_arvalid || seen_axi1_awvalid)) begin
@@ -848,7 +853,7 @@ module tb_memport;
       if (exp_chunk_rsp[ch].size() != 0 || exp_ring_rsp[ch].size() != 0) return 1'b0;
       if (exp_ring[ch].size() != 0) return 1'b0;
     end
-    return !(chunk_wr_valid || ring_wr_valid || ring_rd_valid || chunk_rd_valid != '0);
+    return !(chunk_wr_valid != '0 || ring_wr_valid || ring_rd_valid || chunk_rd_valid != '0);
   endfunction
 
   // Run the traffic loop for a number of cycles
@@ -931,7 +936,7 @@ module tb_memport;
   endtask
 
   task automatic set_mix(int unsigned write_pct, int unsigned read_pct, int unsigned ready_pct);
-    pct_chunk_wr = write_pct;
+    pct_chunk_wr = '{write_pct, write_pct};
     pct_ring_wr  = write_pct / 4;
     pct_ring_rd  = read_pct / 4;
     for (int s = 0; s < NUM_ST; s++) begin
@@ -954,6 +959,8 @@ module tb_memport;
       if (done_reads[s] < 200)
         fail($sformatf("stream %0d finished only %0d reads", s, done_reads[s]));
     end
+    $display("[tb] both chunk write ports taken in the same cycle %0d times", both_chunk_wr);
+    if (both_chunk_wr < 20) fail("the two chunk write ports were rarely taken in the same cycle");
   endtask
 
   // A stalled stream must be refused only for want of landing space on its channel
@@ -1074,20 +1081,31 @@ module tb_memport;
                          output real write_rate);
     int unsigned rd_start[NUM_CH];
     int unsigned wr_start[NUM_CH];
+    int unsigned port_start[NUM_CH];
+    int unsigned both_start;
     traffic(1000);
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      rd_start[ch] = mem[ch].rd_beats;
-      wr_start[ch] = mem[ch].wr_beats;
+      rd_start[ch]   = mem[ch].rd_beats;
+      wr_start[ch]   = mem[ch].wr_beats;
+      port_start[ch] = taken_chunk_wr[ch];
     end
+    both_start = both_chunk_wr;
     traffic(cycles);
     read_rate  = 0.0;
     write_rate = 0.0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       read_rate += real'(mem[ch].rd_beats - rd_start[ch]) / real'(cycles);
       write_rate += real'(mem[ch].wr_beats - wr_start[ch]) / real'(cycles);
+      port_rate[ch] = real'(taken_chunk_wr[ch] - port_start[ch]) / real'(cycles);
     end
+    both_rate = real'(both_chunk_wr - both_start) / real'(cycles);
     $display("[tb] %s: %0.2f read and %0.2f write beats per cycle on both channels", label,
              read_rate, write_rate);
+    if (write_rate > 0.0) begin
+      $display(
+          "[tb] %s: chunk write ports %0.2f and %0.2f beats per cycle, both in %0.0f%% of cycles",
+          label, port_rate[0], port_rate[1], 100.0 * both_rate);
+    end
   endtask
 
   task automatic test_throughput();
@@ -1106,15 +1124,33 @@ module tb_memport;
     if (read_rate < 1.8) fail($sformatf("reads reach only %0.2f beats per cycle", read_rate));
     stream_channel = '{-1, -1, -1};
 
-    // One write beat per cycle on each channel
+    // One write beat per cycle on each channel from the two chunk write ports
+    set_mix(100, 0, 100);
+    pct_ring_wr = 0;
+    measure("chunk writes on both ports", 3000, read_rate, write_rate);
+    if (write_rate < 1.9) fail($sformatf("writes reach only %0.2f beats per cycle", write_rate));
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (port_rate[ch] < 0.95)
+        fail($sformatf("chunk write port %0d takes only %0.2f beats per cycle", ch, port_rate[ch]));
+    end
+    if (both_rate < 0.9)
+      fail($sformatf(
+           "both chunk write ports were taken together in only %0.0f%% of cycles", 100.0 * both_rate
+           ));
+
+    // Ring writes share each channel with its chunk write port
     set_mix(100, 0, 100);
     pct_ring_wr = 100;
-    chunk_wr_channel = 0;
-    ring_wr_channel = 1;
-    measure("chunk writes on channel 0, ring writes on channel 1", 3000, read_rate, write_rate);
+    measure("chunk writes on both ports with ring writes", 3000, read_rate, write_rate);
     if (write_rate < 1.9) fail($sformatf("writes reach only %0.2f beats per cycle", write_rate));
-    chunk_wr_channel = -1;
-    ring_wr_channel = -1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (port_rate[ch] < 0.25)
+        fail($sformatf(
+             "chunk write port %0d takes only %0.2f beats per cycle beside ring writes",
+             ch,
+             port_rate[ch]
+             ));
+    end
 
     // Three streams walking chains, against two beats per cycle
     chain_order = 1'b1;
@@ -1128,8 +1164,6 @@ module tb_memport;
     set_mix(100, 100, 100);
     pct_ring_wr = 100;
     pct_ring_rd = 0;
-    chunk_wr_channel = 0;
-    ring_wr_channel = 1;
     measure("reads and writes together", 3000, read_rate, write_rate);
     if (read_rate < 1.0 || write_rate < 1.0 || read_rate + write_rate < 2.5) begin
       fail($sformatf(
@@ -1152,12 +1186,12 @@ module tb_memport;
     test_name = {"memport_", test_name};
     $display("[tb] %s starting", test_name);
 
-    chunk_wr_valid = 1'b0;
-    ring_wr_valid = 1'b0;
-    ring_rd_valid = 1'b0;
+    chunk_wr_valid = '0;
+    ring_wr_valid  = 1'b0;
+    ring_rd_valid  = 1'b0;
     chunk_rd_valid = '0;
-    rd_data_ready = '0;
-    chunk_wr = '0;
+    rd_data_ready  = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) chunk_wr[ch] = '0;
     ring_wr = '0;
     ring_rd = '0;
     for (int s = 0; s < NUM_ST; s++) chunk_rd[s] = '0;

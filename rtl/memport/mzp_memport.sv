@@ -30,10 +30,10 @@ module mzp_memport #(
     output CSR_RSP_T                                     csr_rsp,
     output logic                  [mzp_pkg::NUM_IRQ-1:0] irq_evt,
 
-    // Chunk writes from reassembly and their responses per channel
-    input  logic                         chunk_wr_valid,
-    output logic                         chunk_wr_ready,
-    input  CHUNK_WR_T                    chunk_wr,
+    // Chunk writes from reassembly and their responses, one port per channel
+    input  logic      [NUM_CHANNELS-1:0] chunk_wr_valid,
+    output logic      [NUM_CHANNELS-1:0] chunk_wr_ready,
+    input  CHUNK_WR_T                    chunk_wr          [NUM_CHANNELS],
     output logic      [NUM_CHANNELS-1:0] chunk_wr_rsp_valid,
     output WR_RSP_T                      chunk_wr_rsp      [NUM_CHANNELS],
 
@@ -258,18 +258,18 @@ module mzp_memport #(
       .wr_err_evt   (wr_err_evt)
   );
 
-  // Route writes to the channel of their chunk or ring
+  // Route chunk writes by port and ring writes by their channel
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      chan_chunk_wr_valid[c] = chunk_wr_valid && (chunk_wr.chunk[0] == 1'(c));
+      chan_chunk_wr_valid[c] = chunk_wr_valid[c];
       chan_chunk_wr_addr[c] = chunk_base[c] +
-          ADDR_W'({chunk_wr.chunk[CHUNK_W-1:1], chunk_wr.beat, 6'h00});
+          ADDR_W'({chunk_wr[c].chunk[CHUNK_W-1:1], chunk_wr[c].beat, 6'h00});
       chan_ring_wr_valid[c] = ring_wr_valid && (ring_wr.chan == 1'(c));
       chan_ring_wr_addr[c] = ring_base[c] + ADDR_W'({ring_wr.ring_beat, 6'h00});
     end
   end
 
-  assign chunk_wr_ready = chan_chunk_wr_ready[chunk_wr.chunk[0]];
+  assign chunk_wr_ready = chan_chunk_wr_ready;
   assign ring_wr_ready  = chan_ring_wr_ready[ring_wr.chan];
 
   // Answer writes per channel
@@ -388,8 +388,8 @@ module mzp_memport #(
         .chunk_wr_valid(chan_chunk_wr_valid[c]),
         .chunk_wr_ready(chan_chunk_wr_ready[c]),
         .chunk_wr_addr (chan_chunk_wr_addr[c]),
-        .chunk_wr_data (chunk_wr.data),
-        .chunk_wr_strb (chunk_wr.strb),
+        .chunk_wr_data (chunk_wr[c].data),
+        .chunk_wr_strb (chunk_wr[c].strb),
         .ring_wr_valid (chan_ring_wr_valid[c]),
         .ring_wr_ready (chan_ring_wr_ready[c]),
         .ring_wr_addr  (chan_ring_wr_addr[c]),
@@ -636,11 +636,6 @@ module mzp_memport #(
     a_rd_held :
     assert property (@(posedge clk) disable iff (!rst_n) !run |-> !chunk_rd_ready[s]);
   end
-  a_chunk_wr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chunk_wr_valid && !chunk_wr_ready |=> chunk_wr_valid && $stable(
-      chunk_wr
-  ));
   a_ring_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_wr_valid && !ring_wr_ready |=> ring_wr_valid && $stable(
@@ -653,8 +648,21 @@ module mzp_memport #(
   ));
   a_held_in_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !run |-> !chunk_wr_ready && !ring_wr_ready && !ring_rd_ready);
+      !run |-> chunk_wr_ready == '0 && !ring_wr_ready && !ring_rd_ready);
+
+  CHUNK_WR_T [NUM_CHANNELS-1:0] write_held;
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_assert_chan
+    assign write_held[c] = chunk_wr[c];
+    a_chunk_wr_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chunk_wr_valid[c] && !chunk_wr_ready[c] |=> chunk_wr_valid[c] && $stable(
+        write_held[c]
+    ));
+    a_chunk_wr_channel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chunk_wr_valid[c] |-> chunk_wr[c].chunk[0] == 1'(c))
+    else $error("mzp_memport: chunk %0d written on the port of channel %0d", chunk_wr[c].chunk, c);
     a_ring_slot_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         beat_valid[c] && beat_ring[c] |-> !ring_filled_q[c][beat_slot[c][0]]);
