@@ -1,0 +1,213 @@
+Reassembly
+==========
+
+Reassembly (``mzp_reasm``) turns the three receive streams into buffered
+packets. Each arriving beat or cell is written into the packet's chunk chain
+in DRAM, the first 128 datagram bytes are kept on chip, and once every DRAM
+write of a packet has been answered with OKAY the unit hands a header record
+(``mzp_hdr_rec_t``) to resolution. A packet that fails a check is dropped, its
+chain is released and the drop is counted by reason.
+
+The unit has three paths, each with its own contexts:
+
+================  ===========================  ======================================
+Path              Contexts                     Input
+================  ===========================  ======================================
+Line              ``num_if`` (one per TID)     32-byte AXI4-Stream beats, interleaved
+Fabric            ``num_fab_ports`` x 8        Cells, through a 32-cell receive FIFO
+Processor         1                            8-byte beats, gathered to 32 bytes
+================  ===========================  ======================================
+
+Ports
+-----
+
+The common signals are as in the Unit interfaces section of the interface
+specification. ``ram_err`` has eight entries, one per RAM identifier (see
+`RAMs`_).
+
+=======================================  =========  =================================================
+Port                                     Direction  Meaning
+=======================================  =========  =================================================
+``line_rx_*``                            in         Line receive, as the top-level port
+``fab_rx_valid``, ``_hdr``, ``_data``    in         Fabric receive cells
+``fab_rx_credit``                        out        One receive credit per cycle high
+``ctrl_cell_valid``, ``_hdr``, ``_data`` out        Control cells for the fabric scheduler, one cycle each, no ready
+``proc_rx_*``                            in         Processor receive, as the top-level port
+``alloc_req_valid/ready``, ``alloc_req`` out        Chunk allocation (``mzp_alloc_req_t``)
+``alloc_rsp_valid``, ``alloc_rsp``       in         Allocation answers in request order, no ready
+``rel_valid/ready``, ``rel``             out        Chain releases (``mzp_release_t``, ``direct`` = 1)
+``chunk_wr_valid/ready[2]``, ``chunk_wr`` out       Chunk writes, one stream per channel (index = ``chunk[0]``)
+``wr_rsp_valid[2]``, ``wr_rsp[2]``       in         Write answers of each channel, in issue order, no ready
+``hdr_rec_valid/ready``, ``hdr_rec``     out        Committed header records, in commit order
+=======================================  =========  =================================================
+
+Every ready is held low, and no credit is returned, until ``run`` is high.
+
+Buffer layout and writes
+------------------------
+
+A packet is written from byte 0 of its first chunk as the 16-byte IH followed
+by the datagram. Each context stages its bytes so that every DRAM write is a
+whole 64-byte beat with all strobes set, except the last beat of a packet.
+
+Beat 0 of a packet (the IH and datagram bytes 0 to 47) is kept on chip and
+written once, when the packet has passed its checks, as the last write of the
+packet. Its bytes are taken from the header buffer, so no extra staging is
+needed. A packet of at most 48 datagram bytes is therefore a single partial
+write of beat 0.
+
+The IH written for each source is:
+
+============  =============================================================================
+Source        IH fields
+============  =============================================================================
+Line          ``len``, ``src`` = 0, ``cmd`` = 0, ``in_if`` = TID, ``timestamp``, every other field zero
+Fabric        As received, with ``len``, ``src`` = 1, ``in_port`` = the cell's ``src`` and ``timestamp`` replaced
+Processor     As received, with ``len``, ``src`` = 2, ``in_port`` = 0 and ``timestamp`` replaced
+============  =============================================================================
+
+``timestamp`` is a free-running 24-bit cycle counter, started by reset, taken
+when the packet's first beat or cell is processed. ``len`` is the number of
+datagram bytes received.
+
+The header record carries the datagram's first 128 bytes, with bytes past the
+datagram's end set to zero, the IH as written to DRAM, the head chunk and the
+chain length.
+
+Chunk allocation
+----------------
+
+Each path keeps a pool of first chunks, requested with ``first`` = 1 ahead of
+need (eight for the line, four for the fabric and the processor). A packet takes
+its head from the pool when it starts. A context requests its next chunk, with
+``prev`` set to its current chunk, when it first writes into that chunk (for the
+head, when DRAM beat 1 is written) and the length the packet claims needs
+another one (the IPv4 total length or IPv6
+payload length for the line, ``len`` of the IH for the fabric and the
+processor). A context has at most one request outstanding. No chunk is linked
+beyond the claimed length, so a normal packet never holds a spare chunk. At
+quiescence up to 16 first chunks wait unlinked in the pools.
+
+Requests leave in the order they are granted, context requests and pool
+refills in round robin. An answer with ``ok`` low for a first chunk drops the
+packet that takes it from the pool (no buffer).
+
+Commit
+------
+
+A checked packet goes to the in-order commit queue (``commit_depth`` entries)
+and its beat 0 is written. Write answers of each channel are matched to their
+writes through a tag FIFO (64 entries per channel). A commit entry records, when
+its beat 0 is issued, the number of writes issued on each channel up to that
+point. The head entry commits once both channels have answered that many
+writes. Because a packet's other writes all leave before its beat 0, this covers
+every write of the packet.
+
+A write answered with an error marks the packet it belongs to, wherever the
+packet is: open in its context, waiting to be checked, or in the commit queue.
+A marked packet is dropped when it reaches the head of the commit queue (write
+error). A dropped chain is released only after all its writes have been issued,
+so a reused chunk is never overwritten by a late write of the dropped packet.
+
+Packet checks
+-------------
+
+Checks are applied as each beat arrives. The first check that fails names the
+reason, the chain is released at once, and the context discards the rest of the
+packet up to ``tlast`` (line, processor) or the next cell with ``sop``
+(fabric). Within one beat the order is:
+
+#. abort (``tuser``),
+#. header error: IP version other than 4 or 6, or IPv4 IHL below 5 (first line beat only),
+#. over-length: more than 9,216 datagram bytes received,
+#. length mismatch: more bytes received than the packet claims,
+#. truncated: the last beat arrives before the claimed length,
+#. no buffer: the head chunk, or a next chunk, was refused.
+
+After the last beat, line IPv4 packets are checked for an IHL that reaches past
+the datagram and for the header checksum (header error). The IP header checks
+apply to line packets only. Fabric and processor packets are checked against
+``len`` of their IH, and a fabric packet whose ``len`` exceeds 9,216 is dropped
+as over-length when it starts.
+
+A context whose packet is open and has seen no beat for ``TIMEOUT`` cycles is
+dropped (time-out). A background scan reads one context of each path per
+cycle, so each context is visited every ``num_if`` (line) or
+``num_fab_ports`` x 8 (fabric) cycles. ``TIMEOUT`` must be at least four times
+that. A context that is discarding the rest of a dropped packet is also closed
+by the time-out, without being counted again. After a time-out the next beat
+of that interface starts a new packet.
+
+Fabric receive
+--------------
+
+Cells are taken into the receive FIFO of ``fab_rx_fifo_cells`` cells. After
+``run`` rises the unit returns that many credits on ``fab_rx_credit``, one per
+cycle, and then one credit per cell drained. A cell that arrives while the FIFO
+is full is dropped and counted in ``FAB_OVERFLOW``. Control cells are passed out
+on ``ctrl_cell_*`` in arrival order and not reassembled. Cells from a source
+port outside the build are ignored.
+
+Each (source, class) stream follows the rules of the Fabric cells section of
+the interface specification. The expected sequence number of a stream starts at
+0 and is set to the received number plus one after every data cell, so a gap
+is counted once. A cell with a gap and ``sop`` drops the open packet and starts
+the new one at ``sop_slot`` of the same cell. A packet dropped for a gap, an
+early ``sop`` or an ``err`` cell, and a packet starting in an ``err`` cell, are
+each counted as fabric error.
+
+Registers
+---------
+
+The registers are listed in the register reference. Drop counters are 32 bits,
+count every dropped packet once under its first reason, and wrap. Each drop also
+raises the ``IRQ_REASM_DROP`` event.
+
+=========  ==============  ==============================================
+Counter    Offset          Reason
+=========  ==============  ==============================================
+1          0x020           Abort
+2          0x024           Over-length
+3          0x028           Truncated
+4          0x02C           Length mismatch
+5          0x030           Header error
+6          0x034           Time-out
+7          0x038           No buffer
+8          0x03C           Write error
+9          0x040           Fabric error
+10         0x044           Uncorrectable error in a reassembly RAM
+=========  ==============  ==============================================
+
+RAMs
+----
+
+================  ===========================================================
+Identifier        RAMs
+================  ===========================================================
+base + 0          Line context state
+base + 1          Line allocation slots, time-out shadow, staging, header buffers
+base + 2          Fabric context state
+base + 3          Fabric allocation slots, time-out shadow, staging, header buffers
+base + 4          Fabric receive FIFO payloads
+base + 5          Processor context state
+base + 6          Processor slot, shadow, staging and header buffer
+base + 7          Commit queue records
+================  ===========================================================
+
+Staging and header buffers are banks of 16 bytes, so a beat writes only the
+banks it fills. The banks of one identifier share it, and an injection command
+flips the addressed word in each of them. An uncorrectable error in a context's
+state word closes the context and counts the packet under reason 10, leaving
+its chain as leaked. One in a staging or header bank drops the packet under
+reason 10 and releases its chain.
+
+Throughput
+----------
+
+The line path accepts one beat per cycle with interleaved interfaces, and the
+fabric path one cell per cycle, both at once. A cell may end one packet and
+start the next. Each path writes up to two DRAM beats per cycle into its queue,
+and the two channels take one beat each per cycle. A beat waits, and the path
+replays it two cycles later, only when it needs a chunk that has not yet
+arrived or a queue is full. The testbench measures one line beat per cycle
+with no backpressure for 4,000 beats of 64- to 1,500-byte packets.

@@ -1,0 +1,2 @@
+dv/reasm/tb_reasm.sv
+dv/reasm/tb_reasm_default.sv

@@ -1,0 +1,47 @@
+REASM_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_reasm.f dv/reasm/tb_reasm.f
+
+TESTS += reasm_ctx_all
+reasm_ctx_all_TOP      := tb_reasm
+reasm_ctx_all_FILES    := $(REASM_FILES)
+reasm_ctx_all_PLUSARGS := +test=ctx_all
+reasm_ctx_all_SEEDS    := 1 2
+
+TESTS += reasm_drops
+reasm_drops_TOP      := tb_reasm
+reasm_drops_FILES    := $(REASM_FILES)
+reasm_drops_PLUSARGS := +test=drops
+reasm_drops_SEEDS    := 1 2
+
+
+
+TESTS += reasm_line_rate
+reasm_line_rate_TOP      := tb_reasm
+reasm_line_rate_FILES    := $(REASM_FILES)
+reasm_line_rate_PLUSARGS := +test=line_rate
+reasm_line_rate_SEEDS    := 1 2
+
+TESTS += reasm_random
+reasm_random_TOP      := tb_reasm
+reasm_random_FILES    := $(REASM_FILES)
+reasm_random_PLUSARGS := +test=random
+reasm_random_SEEDS    := 1 2 3
+
+TESTS += reasm_ctx_all_default
+reasm_ctx_all_default_TOP      := tb_reasm_default
+reasm_ctx_all_default_FILES    := $(REASM_FILES)
+reasm_ctx_all_default_PLUSARGS := +test=ctx_all
+reasm_ctx_all_default_SEEDS    := 1
+
+
+
+TESTS += reasm_random_default
+reasm_random_default_TOP      := tb_reasm_default
+reasm_random_default_FILES    := $(REASM_FILES)
+reasm_random_default_PLUSARGS := +test=random
+reasm_random_default_SEEDS    := 1
+
+TESTS += reasm_line_rate_default
+reasm_line_rate_default_TOP      := tb_reasm_default
+reasm_line_rate_default_FILES    := $(REASM_FILES)
+reasm_line_rate_default_PLUSARGS := +test=line_rate
+reasm_line_rate_default_SEEDS    := 1

@@ -1,0 +1,8 @@
+rtl/reasm/mzp_reasm_pkg.sv
+rtl/reasm/mzp_reasm_fifo2.sv
+rtl/reasm/mzp_reasm_finq.sv
+rtl/reasm/mzp_reasm_line.sv
+rtl/reasm/mzp_reasm_fab.sv
+rtl/reasm/mzp_reasm_pgear.sv
+rtl/reasm/mzp_reasm_commit.sv
+rtl/reasm/mzp_reasm.sv

@@ -1,0 +1,634 @@
+// Reassembly
+
+module mzp_reasm #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter type alloc_req_t = mzp_pkg::mzp_alloc_req_t,
+    parameter type alloc_rsp_t = mzp_pkg::mzp_alloc_rsp_t,
+    parameter type chunk_wr_t = mzp_pkg::mzp_chunk_wr_t,
+    parameter type wr_rsp_t = mzp_pkg::mzp_wr_rsp_t,
+    parameter type release_t = mzp_pkg::mzp_release_t,
+    parameter type hdr_rec_t = mzp_pkg::mzp_hdr_rec_t,
+    parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_REASM_BASE,
+    localparam int unsigned NUM_RAMS = 8
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         run,
+    input  mzp_pkg::mzp_ram_ctl_t                        ram_ctl,
+    output mzp_pkg::mzp_ram_err_t                        ram_err  [NUM_RAMS],
+    output logic                                         init_done,
+    input  mzp_pkg::mzp_csr_req_t                        csr_req,
+    output mzp_pkg::mzp_csr_rsp_t                        csr_rsp,
+    output logic                  [mzp_pkg::NUM_IRQ-1:0] irq_evt,
+
+    // Line receive
+    input  logic                            line_rx_tvalid,
+    output logic                            line_rx_tready,
+    input  logic [mzp_pkg::LINE_DATA_W-1:0] line_rx_tdata,
+    input  logic [mzp_pkg::LINE_KEEP_W-1:0] line_rx_tkeep,
+    input  logic                            line_rx_tlast,
+    input  logic [       mzp_pkg::IF_W-1:0] line_rx_tid,
+    input  logic                            line_rx_tuser,
+
+    // Fabric receive and control cells
+    input  logic                            fab_rx_valid,
+    input  logic [ mzp_pkg::CELL_HDR_W-1:0] fab_rx_hdr,
+    input  logic [mzp_pkg::CELL_DATA_W-1:0] fab_rx_data,
+    output logic                            fab_rx_credit,
+    output logic                            ctrl_cell_valid,
+    output logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_cell_hdr,
+    output logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_cell_data,
+
+    // Processor receive
+    input  logic                            proc_rx_tvalid,
+    output logic                            proc_rx_tready,
+    input  logic [mzp_pkg::PROC_DATA_W-1:0] proc_rx_tdata,
+    input  logic [mzp_pkg::PROC_KEEP_W-1:0] proc_rx_tkeep,
+    input  logic                            proc_rx_tlast,
+    input  logic                            proc_rx_tuser,
+
+    // Buffer manager
+    output logic       alloc_req_valid,
+    input  logic       alloc_req_ready,
+    output alloc_req_t alloc_req,
+    input  logic       alloc_rsp_valid,
+    input  alloc_rsp_t alloc_rsp,
+    output logic       rel_valid,
+    input  logic       rel_ready,
+    output release_t   rel,
+
+    // Memory port, one write stream per channel
+    output logic      chunk_wr_valid[2],
+    input  logic      chunk_wr_ready[2],
+    output chunk_wr_t chunk_wr      [2],
+    input  logic      wr_rsp_valid  [2],
+    input  wr_rsp_t   wr_rsp        [2],
+
+    // Resolution
+    output logic     hdr_rec_valid,
+    input  logic     hdr_rec_ready,
+    output hdr_rec_t hdr_rec
+);
+
+  import mzp_pkg::*;
+  import mzp_reasm_pkg::*;
+
+  localparam int unsigned NUM_SRC_ALLOC = 2 * NUM_PATHS;
+  localparam int unsigned TRACK_DEPTH = 16;
+  localparam int unsigned TRACK_CW = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned NUM_DROP_EV = 6;
+  localparam logic [23:0] TIMEOUT_RESET = 24'h010000;
+
+  // Register offsets
+  localparam logic [11:0] REG_TIMEOUT = 12'h000;
+  localparam logic [11:0] REG_STATUS = 12'h004;
+  localparam logic [11:0] REG_COMMITTED = 12'h010;
+  localparam logic [11:0] REG_FAB_OVERFLOW = 12'h014;
+  localparam logic [11:0] REG_DROP_BASE = 12'h020;
+
+  logic [TS_W-1:0] now;
+  logic [TS_W-1:0] timeout;
+  logic [NUM_PATHS-1:0] path_init_done;
+  logic commit_init_done;
+
+  // Free-running arrival clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Paths
+
+  logic pool_want[NUM_PATHS];
+  logic pool_req_sent[NUM_PATHS];
+  logic pool_rsp_valid[NUM_PATHS];
+  logic areq_valid[NUM_PATHS];
+  logic areq_ready[NUM_PATHS];
+  mzp_reasm_areq_t areq[NUM_PATHS];
+  logic slot_wr[NUM_PATHS];
+  mzp_reasm_slot_t slot_wr_data;
+  logic [CTX_W-1:0] slot_wr_ctx;
+  logic path_wr_valid[NUM_PATHS];
+  logic path_wr_ready[NUM_PATHS];
+  mzp_reasm_wr_t path_wr[NUM_PATHS];
+  logic fin_valid[NUM_PATHS];
+  logic fin_ready[NUM_PATHS];
+  mzp_reasm_fin_t fin[NUM_PATHS];
+  logic prel_valid[NUM_PATHS];
+  logic prel_ready[NUM_PATHS];
+  mzp_release_t prel[NUM_PATHS];
+  logic [1:0] err_valid;
+  mzp_reasm_tag_t err_tag[2];
+  logic [NUM_DROP_EV-1:0] drop_valid;
+  mzp_reasm_reason_e drop_reason[NUM_DROP_EV];
+  logic fab_overflow;
+  logic commit_event;
+  mzp_alloc_rsp_t pool_rsp;
+
+  mzp_reasm_beat_t line_beat;
+  mzp_ram_err_t line_ram_err[2];
+  mzp_ram_err_t fab_ram_err[3];
+  mzp_ram_err_t proc_ram_err[2];
+  logic [1:0] fab_drop_valid;
+  mzp_reasm_reason_e fab_drop_reason[2];
+  logic [1:0] commit_drop_valid;
+  mzp_reasm_reason_e commit_drop_reason[2];
+
+  // Count the line bytes of a beat
+  always_comb begin
+    line_beat.data   = line_rx_tdata;
+    line_beat.nbytes = '0;
+    for (int i = 0; i < LINE_KEEP_W; i++)
+    line_beat.nbytes = line_beat.nbytes + NBYTES_W'(line_rx_tkeep[i]);
+    line_beat.last = line_rx_tlast;
+    line_beat.aborted = line_rx_tuser;
+    line_beat.ctx = CTX_W'(line_rx_tid);
+    line_beat.ih = '0;
+  end
+
+  mzp_reasm_line #(
+      .CFG         (CFG),
+      .PATH        (PATH_LINE),
+      .NUM_CTX     (CFG.num_if),
+      .HAS_IH      (1'b0),
+      .POOL_DEPTH  (8),
+      .RAM_ID_STATE(RAM_ID_BASE + 0),
+      .RAM_ID_AUX  (RAM_ID_BASE + 1)
+  ) u_line (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .now           (now),
+      .timeout       (timeout),
+      .in_valid      (line_rx_tvalid),
+      .in_ready      (line_rx_tready),
+      .in_beat       (line_beat),
+      .pool_want     (pool_want[PATH_LINE]),
+      .pool_req_sent (pool_req_sent[PATH_LINE]),
+      .pool_rsp_valid(pool_rsp_valid[PATH_LINE]),
+      .pool_rsp      (pool_rsp),
+      .areq_valid    (areq_valid[PATH_LINE]),
+      .areq_ready    (areq_ready[PATH_LINE]),
+      .areq          (areq[PATH_LINE]),
+      .slot_wr       (slot_wr[PATH_LINE]),
+      .slot_wr_ctx   (slot_wr_ctx),
+      .slot_wr_data  (slot_wr_data),
+      .wr_valid      (path_wr_valid[PATH_LINE]),
+      .wr_ready      (path_wr_ready[PATH_LINE]),
+      .wr            (path_wr[PATH_LINE]),
+      .fin_valid     (fin_valid[PATH_LINE]),
+      .fin_ready     (fin_ready[PATH_LINE]),
+      .fin           (fin[PATH_LINE]),
+      .rel_valid     (prel_valid[PATH_LINE]),
+      .rel_ready     (prel_ready[PATH_LINE]),
+      .rel           (prel[PATH_LINE]),
+      .err_valid     (err_valid),
+      .err_tag       (err_tag),
+      .drop_valid    (drop_valid[0]),
+      .drop_reason   (drop_reason[0]),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (line_ram_err),
+      .init_done     (path_init_done[PATH_LINE])
+  );
+
+  mzp_reasm_fab #(
+      .CFG         (CFG),
+      .RAM_ID_STATE(RAM_ID_BASE + 2),
+      .RAM_ID_AUX  (RAM_ID_BASE + 3),
+      .RAM_ID_FIFO (RAM_ID_BASE + 4)
+  ) u_fab (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .now            (now),
+      .timeout        (timeout),
+      .fab_rx_valid   (fab_rx_valid),
+      .fab_rx_hdr     (fab_rx_hdr),
+      .fab_rx_data    (fab_rx_data),
+      .fab_rx_credit  (fab_rx_credit),
+      .overflow       (fab_overflow),
+      .ctrl_cell_valid(ctrl_cell_valid),
+      .ctrl_cell_hdr  (ctrl_cell_hdr),
+      .ctrl_cell_data (ctrl_cell_data),
+      .pool_want      (pool_want[PATH_FAB]),
+      .pool_req_sent  (pool_req_sent[PATH_FAB]),
+      .pool_rsp_valid (pool_rsp_valid[PATH_FAB]),
+      .pool_rsp       (pool_rsp),
+      .areq_valid     (areq_valid[PATH_FAB]),
+      .areq_ready     (areq_ready[PATH_FAB]),
+      .areq           (areq[PATH_FAB]),
+      .slot_wr        (slot_wr[PATH_FAB]),
+      .slot_wr_ctx    (slot_wr_ctx),
+      .slot_wr_data   (slot_wr_data),
+      .wr_valid       (path_wr_valid[PATH_FAB]),
+      .wr_ready       (path_wr_ready[PATH_FAB]),
+      .wr             (path_wr[PATH_FAB]),
+      .fin_valid      (fin_valid[PATH_FAB]),
+      .fin_ready      (fin_ready[PATH_FAB]),
+      .fin            (fin[PATH_FAB]),
+      .rel_valid      (prel_valid[PATH_FAB]),
+      .rel_ready      (prel_ready[PATH_FAB]),
+      .rel            (prel[PATH_FAB]),
+      .err_valid      (err_valid),
+      .err_tag        (err_tag),
+      .drop_valid     (fab_drop_valid),
+      .drop_reason    (fab_drop_reason),
+      .ram_ctl        (ram_ctl),
+      .ram_err        (fab_ram_err),
+      .init_done      (path_init_done[PATH_FAB])
+  );
+
+  logic pgear_valid;
+  logic pgear_ready;
+  mzp_reasm_beat_t pgear_beat;
+
+  mzp_reasm_pgear u_pgear (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .proc_rx_tvalid(proc_rx_tvalid),
+      .proc_rx_tready(proc_rx_tready),
+      .proc_rx_tdata (proc_rx_tdata),
+      .proc_rx_tkeep (proc_rx_tkeep),
+      .proc_rx_tlast (proc_rx_tlast),
+      .proc_rx_tuser (proc_rx_tuser),
+      .out_valid     (pgear_valid),
+      .out_ready     (pgear_ready),
+      .out_beat      (pgear_beat)
+  );
+
+  mzp_reasm_line #(
+      .CFG         (CFG),
+      .PATH        (PATH_PROC),
+      .NUM_CTX     (1),
+      .HAS_IH      (1'b1),
+      .RAM_ID_STATE(RAM_ID_BASE + 5),
+      .RAM_ID_AUX  (RAM_ID_BASE + 6)
+  ) u_proc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .now           (now),
+      .timeout       (timeout),
+      .in_valid      (pgear_valid),
+      .in_ready      (pgear_ready),
+      .in_beat       (pgear_beat),
+      .pool_want     (pool_want[PATH_PROC]),
+      .pool_req_sent (pool_req_sent[PATH_PROC]),
+      .pool_rsp_valid(pool_rsp_valid[PATH_PROC]),
+      .pool_rsp      (pool_rsp),
+      .areq_valid    (areq_valid[PATH_PROC]),
+      .areq_ready    (areq_ready[PATH_PROC]),
+      .areq          (areq[PATH_PROC]),
+      .slot_wr       (slot_wr[PATH_PROC]),
+      .slot_wr_ctx   (slot_wr_ctx),
+      .slot_wr_data  (slot_wr_data),
+      .wr_valid      (path_wr_valid[PATH_PROC]),
+      .wr_ready      (path_wr_ready[PATH_PROC]),
+      .wr            (path_wr[PATH_PROC]),
+      .fin_valid     (fin_valid[PATH_PROC]),
+      .fin_ready     (fin_ready[PATH_PROC]),
+      .fin           (fin[PATH_PROC]),
+      .rel_valid     (prel_valid[PATH_PROC]),
+      .rel_ready     (prel_ready[PATH_PROC]),
+      .rel           (prel[PATH_PROC]),
+      .err_valid     (err_valid),
+      .err_tag       (err_tag),
+      .drop_valid    (drop_valid[1]),
+      .drop_reason   (drop_reason[1]),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (proc_ram_err),
+      .init_done     (path_init_done[PATH_PROC])
+  );
+
+  assign drop_valid[3:2] = fab_drop_valid;
+  assign drop_reason[2]  = fab_drop_reason[0];
+  assign drop_reason[3]  = fab_drop_reason[1];
+
+  // ---------------------------------------------------------------------------
+  // Commit
+
+  logic crel_valid;
+  logic crel_ready;
+  mzp_release_t crel;
+
+  mzp_reasm_commit #(
+      .CFG       (CFG),
+      .chunk_wr_t(chunk_wr_t),
+      .wr_rsp_t  (wr_rsp_t),
+      .hdr_rec_t (hdr_rec_t),
+      .RAM_ID    (RAM_ID_BASE + 7)
+  ) u_commit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fin_valid     (fin_valid),
+      .fin_ready     (fin_ready),
+      .fin           (fin),
+      .path_wr_valid (path_wr_valid),
+      .path_wr_ready (path_wr_ready),
+      .path_wr       (path_wr),
+      .chunk_wr_valid(chunk_wr_valid),
+      .chunk_wr_ready(chunk_wr_ready),
+      .chunk_wr      (chunk_wr),
+      .wr_rsp_valid  (wr_rsp_valid),
+      .wr_rsp        (wr_rsp),
+      .err_valid     (err_valid),
+      .err_tag       (err_tag),
+      .rel_valid     (crel_valid),
+      .rel_ready     (crel_ready),
+      .rel           (crel),
+      .hdr_rec_valid (hdr_rec_valid),
+      .hdr_rec_ready (hdr_rec_ready),
+      .hdr_rec       (hdr_rec),
+      .drop_valid    (commit_drop_valid),
+      .drop_reason   (commit_drop_reason),
+      .commit_event  (commit_event),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err[7]),
+      .init_done     (commit_init_done)
+  );
+
+  assign drop_valid[5:4] = commit_drop_valid;
+  assign drop_reason[4] = commit_drop_reason[0];
+  assign drop_reason[5] = commit_drop_reason[1];
+
+  assign ram_err[0] = line_ram_err[0];
+  assign ram_err[1] = line_ram_err[1];
+  assign ram_err[2] = fab_ram_err[0];
+  assign ram_err[3] = fab_ram_err[1];
+  assign ram_err[4] = fab_ram_err[2];
+  assign ram_err[5] = proc_ram_err[0];
+  assign ram_err[6] = proc_ram_err[1];
+  assign init_done = (&path_init_done) && commit_init_done;
+
+  // ---------------------------------------------------------------------------
+  // Chunk allocation: context requests first, then pool refills
+
+  typedef struct packed {
+    logic pool;
+    logic [PATH_W-1:0] path;
+    logic [CTX_W-1:0] ctx;
+    logic toggle;
+  } track_t;
+
+  logic [NUM_SRC_ALLOC-1:0] alloc_src_valid;
+  logic [2:0] alloc_rr;
+  logic [2:0] alloc_pick;
+  logic alloc_any;
+  logic alloc_load;
+  logic track_in_ready;
+  logic track_out_valid;
+  track_t track_in;
+  track_t track_head;
+  logic [TRACK_CW-1:0] track_count;
+  alloc_req_t alloc_req_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      alloc_src_valid[p] = areq_valid[p];
+      alloc_src_valid[NUM_PATHS+p] = pool_want[p];
+    end
+  end
+
+  always_comb begin
+    alloc_any  = 1'b0;
+    alloc_pick = alloc_rr;
+    for (int i = NUM_SRC_ALLOC - 1; i >= 0; i--) begin
+      logic [2:0] s;
+      s = 3'((32'(alloc_rr) + 32'(i)) % NUM_SRC_ALLOC);
+      if (alloc_src_valid[s]) begin
+        alloc_any  = 1'b1;
+        alloc_pick = s;
+      end
+    end
+  end
+
+  assign alloc_load = alloc_any && (!alloc_req_valid || alloc_req_ready) &&
+      (32'(track_count) + 2 <= TRACK_DEPTH);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      areq_ready[p] = alloc_load && (alloc_pick == 3'(p));
+      pool_req_sent[p] = alloc_load && (alloc_pick == 3'(NUM_PATHS + p));
+    end
+    if (32'(alloc_pick) < NUM_PATHS) begin
+      track_in = '{
+          pool: 1'b0,
+          path: PATH_W'(alloc_pick),
+          ctx: areq[alloc_pick[1:0]].ctx,
+          toggle: areq[alloc_pick[1:0]].toggle
+      };
+    end else begin
+      track_in = '{
+          pool: 1'b1,
+          path: PATH_W'(alloc_pick - 3'(NUM_PATHS)),
+          ctx: '0,
+          toggle: 1'b0
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_req_valid <= 1'b0;
+      alloc_rr <= '0;
+    end else begin
+      if (alloc_load) begin
+        alloc_req_valid <= 1'b1;
+        alloc_rr <= (alloc_pick == 3'(NUM_SRC_ALLOC - 1)) ? '0 : alloc_pick + 1'b1;
+      end else if (alloc_req_ready) begin
+        alloc_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_load) begin
+      alloc_req_q.first <= !(32'(alloc_pick) < NUM_PATHS);
+      alloc_req_q.prev  <= (32'(alloc_pick) < NUM_PATHS) ? areq[alloc_pick[1:0]].prev : '0;
+    end
+  end
+  assign alloc_req = alloc_req_q;
+
+  // Answers come back in request order
+  mzp_fifo #(
+      .T    (track_t),
+      .DEPTH(TRACK_DEPTH)
+  ) u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (alloc_load),
+      .in_ready (track_in_ready),
+      .in_data  (track_in),
+      .out_valid(track_out_valid),
+      .out_ready(alloc_rsp_valid),
+      .out_data (track_head),
+      .count    (track_count)
+  );
+
+  assign pool_rsp = '{ok: alloc_rsp.ok, chunk: alloc_rsp.chunk};
+  assign slot_wr_ctx = track_head.ctx;
+  assign slot_wr_data = '{toggle: track_head.toggle, ok: alloc_rsp.ok, chunk: alloc_rsp.chunk};
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      pool_rsp_valid[p] = alloc_rsp_valid && track_head.pool && (track_head.path == PATH_W'(p));
+      slot_wr[p] = alloc_rsp_valid && !track_head.pool && (track_head.path == PATH_W'(p));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Releases
+
+  localparam int unsigned NUM_REL = NUM_PATHS + 1;
+  logic rel_src_valid[NUM_REL];
+  release_t rel_src[NUM_REL];
+  logic [1:0] rel_rr;
+  logic [1:0] rel_pick;
+  logic rel_any;
+  logic rel_load;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      rel_src_valid[p] = prel_valid[p];
+      rel_src[p] = prel[p];
+    end
+    rel_src_valid[NUM_PATHS] = crel_valid;
+    rel_src[NUM_PATHS] = crel;
+    rel_any = 1'b0;
+    rel_pick = rel_rr;
+    for (int i = NUM_REL - 1; i >= 0; i--) begin
+      logic [1:0] s;
+      s = 2'(rel_rr + 2'(i));
+      if (rel_src_valid[s]) begin
+        rel_any  = 1'b1;
+        rel_pick = s;
+      end
+    end
+  end
+
+  assign rel_load = rel_any && (!rel_valid || rel_ready);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) prel_ready[p] = rel_load && (rel_pick == 2'(p));
+    crel_ready = rel_load && (rel_pick == 2'(NUM_PATHS));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid <= 1'b0;
+      rel_rr <= '0;
+    end else begin
+      if (rel_load) begin
+        rel_valid <= 1'b1;
+        rel_rr <= rel_pick + 1'b1;
+      end else if (rel_ready) begin
+        rel_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rel_load) rel <= rel_src[rel_pick];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers and counters
+
+  logic [31:0] drop_count[NUM_REASONS];
+  logic [31:0] committed_count;
+  logic [31:0] overflow_count;
+  logic csr_hit;
+  logic [11:0] csr_offset;
+  logic [CSR_DATA_W-1:0] csr_rdata;
+  logic csr_decoded;
+
+  assign csr_hit = csr_req.valid && (csr_req.addr[15:12] == CSR_BLK_REASM);
+  assign csr_offset = csr_req.addr[11:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_REASONS; r++) drop_count[r] <= '0;
+      committed_count <= '0;
+      overflow_count  <= '0;
+    end else begin
+      for (int r = 1; r < NUM_REASONS; r++) begin
+        logic [2:0] inc;
+        inc = '0;
+        for (int e = 0; e < NUM_DROP_EV; e++) begin
+          inc = inc + 3'(drop_valid[e] && (drop_reason[e] == mzp_reasm_reason_e'(r)));
+        end
+        drop_count[r] <= drop_count[r] + 32'(inc);
+      end
+      committed_count <= committed_count + 32'(commit_event);
+      overflow_count  <= overflow_count + 32'(fab_overflow);
+    end
+  end
+
+  // Decode a register read
+  always_comb begin
+    csr_rdata   = '0;
+    csr_decoded = 1'b1;
+    if (csr_offset == REG_TIMEOUT) begin
+      csr_rdata = 32'(timeout);
+    end else if (csr_offset == REG_STATUS) begin
+      csr_rdata = 32'(init_done);
+    end else if (csr_offset == REG_COMMITTED) begin
+      csr_rdata = committed_count;
+    end else if (csr_offset == REG_FAB_OVERFLOW) begin
+      csr_rdata = overflow_count;
+    end else if ((csr_offset >= REG_DROP_BASE) &&
+                 (csr_offset < REG_DROP_BASE + 12'(4 * (NUM_REASONS - 1))) &&
+                 (csr_offset[1:0] == 2'b00)) begin
+      csr_rdata = drop_count[4'((csr_offset-REG_DROP_BASE)>>2)+4'd1];
+    end else begin
+      csr_decoded = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout <= TIMEOUT_RESET;
+      csr_rsp <= '0;
+    end else begin
+      csr_rsp <= '0;
+      if (csr_hit) begin
+        csr_rsp.ack   <= 1'b1;
+        csr_rsp.err   <= !csr_decoded;
+        csr_rsp.rdata <= csr_req.we ? '0 : csr_rdata;
+        if (csr_req.we && (csr_offset == REG_TIMEOUT)) timeout <= csr_req.wdata[TS_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    irq_evt = '0;
+    irq_evt[IRQ_REASM_DROP] = |drop_valid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  a_track_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_load |-> track_in_ready);
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_rsp_valid |-> track_out_valid)
+  else $error("allocation response without a request");
+  a_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_req_valid && !alloc_req_ready |=> alloc_req_valid && $stable(
+      alloc_req
+  ));
+  a_rel_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && !rel_ready |=> rel_valid && $stable(
+      rel
+  ));
+  a_idle_before_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !run |-> !line_rx_tready && !proc_rx_tready && !fab_rx_credit);
+  a_csr_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !csr_hit |=> !csr_rsp.ack);
+
+endmodule

@@ -1,0 +1,577 @@
+// Finish checks, chunk write issue and in-order commit
+
+module mzp_reasm_commit #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter type chunk_wr_t = mzp_pkg::mzp_chunk_wr_t,
+    parameter type wr_rsp_t = mzp_pkg::mzp_wr_rsp_t,
+    parameter type hdr_rec_t = mzp_pkg::mzp_hdr_rec_t,
+    parameter int unsigned TAG_DEPTH = 64,
+    parameter int unsigned RAM_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Finished packets of each path
+    input  logic                          fin_valid[mzp_reasm_pkg::NUM_PATHS],
+    output logic                          fin_ready[mzp_reasm_pkg::NUM_PATHS],
+    input  mzp_reasm_pkg::mzp_reasm_fin_t fin      [mzp_reasm_pkg::NUM_PATHS],
+
+    // Chunk writes of each path
+    input  logic                         path_wr_valid[mzp_reasm_pkg::NUM_PATHS],
+    output logic                         path_wr_ready[mzp_reasm_pkg::NUM_PATHS],
+    input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr      [mzp_reasm_pkg::NUM_PATHS],
+
+    // Memory port, one write stream per channel
+    output logic      chunk_wr_valid[2],
+    input  logic      chunk_wr_ready[2],
+    output chunk_wr_t chunk_wr      [2],
+    input  logic      wr_rsp_valid  [2],
+    input  wr_rsp_t   wr_rsp        [2],
+
+    // Failed writes, by packet
+    output logic                          [1:0] err_valid,
+    output mzp_reasm_pkg::mzp_reasm_tag_t       err_tag  [2],
+
+    // Chains to release
+    output logic                  rel_valid,
+    input  logic                  rel_ready,
+    output mzp_pkg::mzp_release_t rel,
+
+    // Committed header records
+    output logic     hdr_rec_valid,
+    input  logic     hdr_rec_ready,
+    output hdr_rec_t hdr_rec,
+
+    // Events for the counters
+    output logic [1:0] drop_valid,
+    output mzp_reasm_pkg::mzp_reasm_reason_e drop_reason[2],
+    output logic commit_event,
+
+    input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
+    output mzp_pkg::mzp_ram_err_t ram_err,
+    output logic                  init_done
+);
+
+  import mzp_pkg::*;
+  import mzp_reasm_pkg::*;
+
+  localparam int unsigned DEPTH = CFG.commit_depth;
+  localparam int unsigned SW = $clog2(DEPTH);
+  localparam int unsigned NUM_SRC = NUM_PATHS + 1;
+  localparam int unsigned SRC_FIN = NUM_PATHS;
+  localparam int unsigned TCW = $clog2(TAG_DEPTH + 1);
+  localparam int unsigned REC_W = $bits(mzp_hdr_rec_t);
+
+  typedef struct packed {
+    logic fin;
+    logic [SW-1:0] slot;
+    mzp_reasm_tag_t tag;
+  } wtag_t;
+
+  typedef struct packed {
+    mzp_reasm_wr_t w;
+    logic [SW-1:0] slot;
+  } fin_wr_t;
+
+  typedef struct packed {
+    mzp_reasm_tag_t tag;
+    logic snap_valid;
+    logic [MARK_W-1:0] snap0;
+    logic [MARK_W-1:0] snap1;
+    logic failed;
+    mzp_chunk_t head;
+    mzp_nchunk_t nchunks;
+  } meta_t;
+
+  function automatic logic err_hit(mzp_reasm_tag_t tag, logic [1:0] valid, mzp_reasm_tag_t tags[2]);
+    return (valid[0] && (tags[0] == tag)) || (valid[1] && (tags[1] == tag));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Finish stage 1: pick a path and sum the IPv4 header
+
+  logic [1:0] fin_rr;
+  logic [1:0] fin_pick;
+  logic fin_any;
+  logic f1_valid;
+  logic f1_take;
+  logic f1_advance;
+  mzp_reasm_fin_t f1;
+  logic [3:0][18:0] f1_sum;
+  mzp_reasm_fin_t fin_sel;
+  logic [3:0][18:0] sum_now;
+
+  always_comb begin
+    fin_any  = 1'b0;
+    fin_pick = fin_rr;
+    for (int i = NUM_PATHS - 1; i >= 0; i--) begin
+      logic [1:0] p;
+      p = 2'((32'(fin_rr) + 32'(i)) % NUM_PATHS);
+      if (fin_valid[p]) begin
+        fin_any  = 1'b1;
+        fin_pick = p;
+      end
+    end
+  end
+
+  assign f1_take = fin_any && (!f1_valid || f1_advance);
+  assign fin_sel = fin[fin_pick];
+
+  always_comb begin
+    for (int i = 0; i < NUM_PATHS; i++) fin_ready[i] = f1_take && (fin_pick == 2'(i));
+  end
+
+  // Add the header words the IHL covers, in four groups
+  always_comb begin
+    logic [5:0] words;
+    words = {fin_sel.hdr[3:0], 1'b0};
+    for (int g = 0; g < 4; g++) begin
+      sum_now[g] = '0;
+      for (int w = 0; w < 8; w++) begin
+        if (6'(g * 8 + w) < words) begin
+          sum_now[g] = sum_now[g] + 19'({fin_sel.hdr[8*(2*(g*8+w))+:8],
+                                         fin_sel.hdr[8*(2*(g*8+w)+1)+:8]});
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid <= 1'b0;
+      fin_rr   <= '0;
+    end else begin
+      if (f1_take) begin
+        f1_valid <= 1'b1;
+        fin_rr   <= (fin_pick == 2'(NUM_PATHS - 1)) ? '0 : fin_pick + 1'b1;
+      end else if (f1_advance) begin
+        f1_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f1_take) begin
+      f1 <= fin_sel;
+      f1.failed <= fin_sel.failed || err_hit(fin_sel.tag, err_valid, err_tag);
+      f1_sum <= sum_now;
+    end else if (f1_valid && err_hit(f1.tag, err_valid, err_tag)) begin
+      f1.failed <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Finish stage 2: check the header, then commit or drop
+
+  logic [20:0] sum_all;
+  logic [16:0] fold1;
+  logic [15:0] fold2;
+  logic hdr_fail;
+  logic f1_failed_now;
+  logic [SW:0] cq_wr;
+  logic [SW:0] cq_rd;
+  logic cq_full;
+  logic fwq_space_ok;
+  logic crel_space_ok;
+  logic f2_commit;
+  logic f2_drop;
+  meta_t meta[DEPTH];
+  logic [DEPTH-1:0] meta_valid;
+  fin_wr_t fwq_in;
+  logic [6:0] beat0_bytes;
+
+  assign sum_all = 21'(f1_sum[0]) + 21'(f1_sum[1]) + 21'(f1_sum[2]) + 21'(f1_sum[3]);
+  assign fold1   = 17'(sum_all[15:0]) + 17'(sum_all[20:16]);
+  assign fold2   = fold1[15:0] + 16'(fold1[16]);
+
+  always_comb begin
+    hdr_fail = 1'b0;
+    if ((32'(f1.tag.path) == PATH_LINE) && (f1.hdr[7:4] == 4'd4)) begin
+      hdr_fail = (fold2 != 16'hFFFF) || (DLEN_W'({f1.hdr[3:0], 2'b00}) > f1.len);
+    end
+  end
+
+  assign f1_failed_now = f1.failed || err_hit(f1.tag, err_valid, err_tag);
+  assign cq_full = (cq_wr - cq_rd) == (SW + 1)'(DEPTH);
+  assign f1_advance = f1_valid && !cq_full && fwq_space_ok && crel_space_ok;
+  assign f2_drop = f1_advance && hdr_fail;
+  assign f2_commit = f1_advance && !hdr_fail;
+
+  // Beat 0 carries the IH and the first 48 datagram bytes
+  assign beat0_bytes = (f1.len >= DLEN_W'(MEM_STRB_W - IH_BYTES)) ? 7'(MEM_STRB_W) :
+      7'(IH_BYTES) + 7'(f1.len);
+
+  mzp_ih_t ih_out;
+  always_comb begin
+    ih_out = f1.ih_in;
+    if (32'(f1.tag.path) == PATH_LINE) begin
+      ih_out = '0;
+      ih_out.cmd = CMD_INGRESS;
+      ih_out.in_if = IF_W'(f1.tag.ctx);
+    end
+    ih_out.len = LEN_W'(f1.len);
+    ih_out.src = (32'(f1.tag.path) == PATH_LINE) ? SRC_LINE :
+        (32'(f1.tag.path) == PATH_FAB) ? SRC_FABRIC : SRC_PROC;
+    ih_out.in_port = f1.in_port;
+    ih_out.timestamp = f1.timestamp;
+  end
+
+  assign fwq_in = '{
+          w: '{
+              wr: '{
+                  data: {f1.hdr[(MEM_STRB_W-IH_BYTES)*8-1:0], ih_out},
+                  strb: first_bytes(beat0_bytes),
+                  beat: 2'd0,
+                  chunk: f1.head
+              },
+              tag: f1.tag
+          },
+          slot: cq_wr[SW-1:0]
+      };
+
+  // ---------------------------------------------------------------------------
+  // Beat-0 writes of committed packets
+
+  logic fwq_valid;
+  logic fwq_ready;
+  fin_wr_t fwq_head;
+  logic [2:0] fwq_count;
+  logic [2:0] fwq_space;
+
+  mzp_reasm_fifo2 #(
+      .T    (fin_wr_t),
+      .DEPTH(4)
+  ) u_fwq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (f2_commit),
+      .data0    (fwq_in),
+      .push1    (1'b0),
+      .data1    (fwq_in),
+      .out_valid(fwq_valid),
+      .out_ready(fwq_ready),
+      .out_data (fwq_head),
+      .count    (fwq_count),
+      .space    (fwq_space)
+  );
+  assign fwq_space_ok = (fwq_space != '0);
+
+  // ---------------------------------------------------------------------------
+  // Channel arbiters with an output register each
+
+  logic [NUM_SRC-1:0] src_valid;
+  mzp_reasm_wr_t src_wr[NUM_SRC];
+  logic [SW-1:0] src_slot[NUM_SRC];
+  logic [NUM_SRC-1:0] src_grant;
+  logic [1:0][NUM_SRC-1:0] grant;
+  logic [1:0][1:0] rr;
+  logic [1:0] out_valid;
+  chunk_wr_t out_wr[2];
+  wtag_t out_tag[2];
+  logic [1:0] load;
+  logic [1:0] issued;
+  logic [MARK_W-1:0] issued_count[2];
+  logic [MARK_W-1:0] done_count[2];
+  logic [1:0] tag_in_ready;
+  logic [1:0] tag_out_valid;
+  wtag_t tag_head[2];
+  logic [TCW-1:0] tag_count[2];
+
+  always_comb begin
+    for (int s = 0; s < NUM_PATHS; s++) begin
+      src_valid[s] = path_wr_valid[s];
+      src_wr[s] = path_wr[s];
+      src_slot[s] = '0;
+    end
+    src_valid[SRC_FIN] = fwq_valid;
+    src_wr[SRC_FIN] = fwq_head.w;
+    src_slot[SRC_FIN] = fwq_head.slot;
+  end
+
+  // Round robin among the sources whose head goes to this channel
+  always_comb begin
+    grant = '0;
+    for (int c = 0; c < 2; c++) begin
+      load[c] = 1'b0;
+      if ((!out_valid[c] || chunk_wr_ready[c]) && (32'(tag_count[c]) + 2 <= TAG_DEPTH)) begin
+        for (int i = NUM_SRC - 1; i >= 0; i--) begin
+          logic [1:0] s;
+          s = 2'(rr[c] + 2'(i));
+          if (src_valid[s] && (src_wr[s].wr.chunk[0] == 1'(c))) begin
+            grant[c] = '0;
+            grant[c][s] = 1'b1;
+            load[c] = 1'b1;
+          end
+        end
+      end
+    end
+    src_grant = grant[0] | grant[1];
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_PATHS; s++) path_wr_ready[s] = src_grant[s];
+  end
+  assign fwq_ready = src_grant[SRC_FIN];
+
+  for (genvar c = 0; c < 2; c++) begin : g_chan
+    logic [1:0] pick;
+    always_comb begin
+      pick = '0;
+      for (int s = 0; s < NUM_SRC; s++) if (grant[c][s]) pick = 2'(s);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_valid[c] <= 1'b0;
+        rr[c] <= '0;
+        out_tag[c] <= '0;
+        issued_count[c] <= '0;
+        done_count[c] <= '0;
+      end else begin
+        if (load[c]) begin
+          out_valid[c] <= 1'b1;
+          rr[c] <= pick + 1'b1;
+          out_tag[c] <= '{
+              fin: (pick == 2'(SRC_FIN)),
+              slot: src_slot[pick],
+              tag: src_wr[pick].tag
+          };
+        end else if (chunk_wr_ready[c]) begin
+          out_valid[c] <= 1'b0;
+        end
+        issued_count[c] <= issued_count[c] + MARK_W'(issued[c]);
+        done_count[c]   <= done_count[c] + MARK_W'(wr_rsp_valid[c]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load[c]) out_wr[c] <= src_wr[pick].wr;
+    end
+
+    assign issued[c] = out_valid[c] && chunk_wr_ready[c];
+    assign chunk_wr_valid[c] = out_valid[c];
+    assign chunk_wr[c] = out_wr[c];
+
+    // Responses return in issue order on each channel
+    mzp_fifo #(
+        .T    (wtag_t),
+        .DEPTH(TAG_DEPTH)
+    ) u_tags (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (issued[c]),
+        .in_ready (tag_in_ready[c]),
+        .in_data  (out_tag[c]),
+        .out_valid(tag_out_valid[c]),
+        .out_ready(wr_rsp_valid[c]),
+        .out_data (tag_head[c]),
+        .count    (tag_count[c])
+    );
+
+    assign err_valid[c] = wr_rsp_valid[c] && wr_rsp[c].err;
+    assign err_tag[c]   = tag_head[c].tag;
+
+    // Compare against a copy, which both simulators sample alike for a wide struct
+    chunk_wr_t held_wr_q;
+    logic held_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) held_q <= 1'b0;
+      else held_q <= out_valid[c] && !chunk_wr_ready[c];
+    end
+    always_ff @(posedge clk) held_wr_q <= out_wr[c];
+
+    a_wr_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_q |-> out_valid[c] && (out_wr[c] == held_wr_q));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit queue
+
+  logic rec_wr;
+  mzp_hdr_rec_t rec_wdata;
+  logic rec_rd;
+  logic rec_rvalid;
+  mzp_hdr_rec_t rec_rdata;
+  logic rec_corr;
+  logic rec_uncorr;
+  meta_t head_meta;
+  logic crel_space_ok_head;
+  logic head_ready;
+  logic head_commit;
+  logic head_drop;
+  logic [1:0] out_count;
+  logic rec_inflight;
+  logic out_push;
+  logic out_pop;
+  mzp_hdr_rec_t out_q[2];
+  logic out_rd_ptr;
+  logic out_wr_ptr;
+  logic out_uncorr_q[2];
+
+  assign rec_wr = f2_commit;
+  assign rec_wdata = '{hdr: f1.hdr, ih: ih_out, head: f1.head, nchunks: f1.nchunks};
+
+  mzp_ram_tp #(
+      .DATA_W(REC_W),
+      .DEPTH (DEPTH),
+      .RAM_ID(RAM_ID)
+  ) u_rec (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (rec_wr),
+      .wr_addr    (cq_wr[SW-1:0]),
+      .wr_data    (rec_wdata),
+      .rd_en      (rec_rd),
+      .rd_addr    (cq_rd[SW-1:0]),
+      .rvalid     (rec_rvalid),
+      .rdata      (rec_rdata),
+      .rerr_corr  (rec_corr),
+      .rerr_uncorr(rec_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err),
+      .init_done  (init_done)
+  );
+
+  assign head_meta = meta[cq_rd[SW-1:0]];
+
+  // The head commits once both channels have answered every write up to its beat 0
+  assign head_ready = (cq_wr != cq_rd) && head_meta.snap_valid && mark_reached(
+      done_count[0], head_meta.snap0
+  ) && mark_reached(
+      done_count[1], head_meta.snap1
+  );
+  assign head_drop = head_ready && head_meta.failed && crel_space_ok_head;
+  assign head_commit = head_ready && !head_meta.failed && ((32'(out_count) + 32'(rec_inflight)) < 2);
+  assign rec_rd = head_commit;
+
+  logic [2:0] crel_space;
+  logic [2:0] crel_count;
+  logic crel_out_valid;
+  mzp_reasm_rel_t crel_head;
+  mzp_reasm_rel_t crel_in0;
+  mzp_reasm_rel_t crel_in1;
+
+  assign crel_in0 = '{head: f1.head, nchunks: f1.nchunks, mark: '0};
+  assign crel_in1 = '{head: head_meta.head, nchunks: head_meta.nchunks, mark: '0};
+  assign crel_space_ok = (crel_space >= 3'd2);
+  assign crel_space_ok_head = (crel_space >= 3'd2);
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_reasm_rel_t),
+      .DEPTH(4)
+  ) u_crel (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (f2_drop),
+      .data0    (crel_in0),
+      .push1    (head_drop),
+      .data1    (crel_in1),
+      .out_valid(crel_out_valid),
+      .out_ready(rel_ready),
+      .out_data (crel_head),
+      .count    (crel_count),
+      .space    (crel_space)
+  );
+
+  assign rel_valid = crel_out_valid;
+  assign rel = '{direct: 1'b1, nchunks: crel_head.nchunks, head: crel_head.head};
+
+  // Track commit entries and mark failed writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_wr <= '0;
+      cq_rd <= '0;
+      meta_valid <= '0;
+      for (int i = 0; i < DEPTH; i++) meta[i] <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (meta_valid[i] && err_hit(meta[i].tag, err_valid, err_tag)) meta[i].failed <= 1'b1;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (issued[c] && out_tag[c].fin) begin
+          meta[out_tag[c].slot].snap_valid <= 1'b1;
+          meta[out_tag[c].slot].snap0 <= issued_count[0] + MARK_W'(issued[0]) +
+              MARK_W'(c == 1 && out_valid[0] && !issued[0]);
+          meta[out_tag[c].slot].snap1 <= issued_count[1] + MARK_W'(issued[1]) +
+              MARK_W'(c == 0 && out_valid[1] && !issued[1]);
+        end
+      end
+      if (f2_commit) begin
+        meta[cq_wr[SW-1:0]] <= '{
+            tag: f1.tag,
+            snap_valid: 1'b0,
+            snap0: '0,
+            snap1: '0,
+            failed: f1_failed_now,
+            head: f1.head,
+            nchunks: f1.nchunks
+        };
+        meta_valid[cq_wr[SW-1:0]] <= 1'b1;
+        cq_wr <= cq_wr + 1'b1;
+      end
+      if (head_drop || head_commit) begin
+        meta_valid[cq_rd[SW-1:0]] <= 1'b0;
+        cq_rd <= cq_rd + 1'b1;
+      end
+    end
+  end
+
+  // Two-entry output queue fed by the record RAM
+  assign out_push = rec_rvalid;
+  assign out_pop = hdr_rec_valid && hdr_rec_ready;
+  assign hdr_rec_valid = (out_count != '0);
+  assign hdr_rec = out_q[out_rd_ptr];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count <= '0;
+      out_rd_ptr <= 1'b0;
+      out_wr_ptr <= 1'b0;
+      rec_inflight <= 1'b0;
+    end else begin
+      rec_inflight <= rec_rd;
+      if (out_push) out_wr_ptr <= !out_wr_ptr;
+      if (out_pop) out_rd_ptr <= !out_rd_ptr;
+      out_count <= out_count + 2'(out_push) - 2'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) out_q[out_wr_ptr] <= rec_rdata;
+  end
+
+  assign drop_valid = {head_drop, f2_drop};
+  assign drop_reason[0] = DROP_HDR;
+  assign drop_reason[1] = DROP_WRERR;
+  assign commit_event = head_commit;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  a_tag_fifo_accepts :
+  assert property (@(posedge clk) disable iff (!rst_n) issued[0] |-> tag_in_ready[0]);
+  a_tag_fifo_accepts1 :
+  assert property (@(posedge clk) disable iff (!rst_n) issued[1] |-> tag_in_ready[1]);
+  a_rsp_expected0 :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid[0] |-> tag_out_valid[0])
+  else $error("write response on channel 0 without a write");
+  a_rsp_expected1 :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid[1] |-> tag_out_valid[1])
+  else $error("write response on channel 1 without a write");
+  a_rec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_rec_valid && !hdr_rec_ready |=> hdr_rec_valid && $stable(
+      hdr_rec
+  ));
+  a_rel_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_valid && !rel_ready |=> rel_valid && $stable(
+      rel
+  ));
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_count < 2'd2 || out_pop);
+  a_one_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(grant[0] & grant[1])));
+
+endmodule

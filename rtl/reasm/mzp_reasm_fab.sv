@@ -1,0 +1,978 @@
+// Fabric receive FIFO and stream contexts
+
+module mzp_reasm_fab #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned POOL_DEPTH = 4,
+    parameter int unsigned RAM_ID_STATE = 0,
+    parameter int unsigned RAM_ID_AUX = 1,
+    parameter int unsigned RAM_ID_FIFO = 2,
+    localparam int unsigned NUM_CTX = CFG.num_fab_ports * 8,
+    localparam int unsigned AW = $clog2(NUM_CTX)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic [mzp_pkg::TS_W-1:0] now,
+    input logic [mzp_pkg::TS_W-1:0] timeout,
+
+    // Cells from the fabric
+    input  logic                            fab_rx_valid,
+    input  logic [ mzp_pkg::CELL_HDR_W-1:0] fab_rx_hdr,
+    input  logic [mzp_pkg::CELL_DATA_W-1:0] fab_rx_data,
+    output logic                            fab_rx_credit,
+    output logic                            overflow,
+
+    // Control cells for the fabric scheduler
+    output logic                            ctrl_cell_valid,
+    output logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_cell_hdr,
+    output logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_cell_data,
+
+    // First-chunk pool
+    output logic                    pool_want,
+    input  logic                    pool_req_sent,
+    input  logic                    pool_rsp_valid,
+    input  mzp_pkg::mzp_alloc_rsp_t pool_rsp,
+
+    // Next-chunk requests and their results
+    output logic                                                      areq_valid,
+    input  logic                                                      areq_ready,
+    output mzp_reasm_pkg::mzp_reasm_areq_t                            areq,
+    input  logic                                                      slot_wr,
+    input  logic                           [mzp_reasm_pkg::CTX_W-1:0] slot_wr_ctx,
+    input  mzp_reasm_pkg::mzp_reasm_slot_t                            slot_wr_data,
+
+    // Chunk writes, finished packets and releases
+    output logic                          wr_valid,
+    input  logic                          wr_ready,
+    output mzp_reasm_pkg::mzp_reasm_wr_t  wr,
+    output logic                          fin_valid,
+    input  logic                          fin_ready,
+    output mzp_reasm_pkg::mzp_reasm_fin_t fin,
+    output logic                          rel_valid,
+    input  logic                          rel_ready,
+    output mzp_pkg::mzp_release_t         rel,
+
+    // Failed writes
+    input logic                          [1:0] err_valid,
+    input mzp_reasm_pkg::mzp_reasm_tag_t       err_tag  [2],
+
+    // Drop events, the open packet and a packet starting in the cell
+    output logic                             [1:0] drop_valid,
+    output mzp_reasm_pkg::mzp_reasm_reason_e       drop_reason[2],
+
+    input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
+    output mzp_pkg::mzp_ram_err_t ram_err  [3],
+    output logic                  init_done
+);
+
+  import mzp_pkg::*;
+  import mzp_reasm_pkg::*;
+
+  localparam int unsigned DEPTH = CFG.fab_rx_fifo_cells;
+  localparam int unsigned FPW = $clog2(DEPTH);
+  localparam int unsigned NUM_STG = 3;
+  localparam int unsigned NUM_HDR = 9;
+  localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
+  localparam int unsigned NUM_AUX = 2 + NUM_STG + NUM_HDR;
+  localparam int unsigned POS_W = 15;
+
+  typedef struct packed {
+    logic open;
+    logic [SEQ_W-1:0] exp_seq;
+    logic [1:0] start_slot;
+    logic [POS_W-1:0] pos;
+    logic [POS_W-1:0] plen;
+    mzp_chunk_t head;
+    mzp_chunk_t cur;
+    mzp_nchunk_t nchunks;
+    logic req;
+    logic toggle;
+    logic [GEN_W-1:0] gen;
+    logic [TS_W-1:0] timestamp;
+    logic [TS_W-1:0] last_seen;
+  } state_t;
+
+  typedef struct packed {
+    logic active;
+    logic [TS_W-1:0] last_seen;
+  } shadow_t;
+
+  localparam int unsigned STATE_W = $bits(state_t);
+  localparam int unsigned SLOT_W = $bits(mzp_reasm_slot_t);
+  localparam int unsigned SHADOW_W = $bits(shadow_t);
+
+  // ---------------------------------------------------------------------------
+  // Receive FIFO, headers in flops and payloads in RAM, drained with replay
+
+  mzp_cell_hdr_t cell_hdr_mem[DEPTH];
+  logic [FPW:0] rx_wr_ptr;
+  logic [FPW:0] rx_issue_ptr;
+  logic [FPW:0] rx_commit_ptr;
+  logic [FPW:0] rx_count;
+  logic rx_push;
+  logic [7:0] credits_owed;
+  logic run_q;
+  logic fifo_rvalid;
+  logic [CELL_DATA_W-1:0] fifo_rdata;
+  logic fifo_corr;
+  logic fifo_uncorr;
+  logic fifo_init_done;
+
+  assign rx_count = rx_wr_ptr - rx_commit_ptr;
+  assign rx_push  = fab_rx_valid && run && (rx_count < (FPW + 1)'(DEPTH));
+  assign overflow = fab_rx_valid && !rx_push;
+
+  always_ff @(posedge clk) begin
+    if (rx_push) cell_hdr_mem[rx_wr_ptr[FPW-1:0]] <= fab_rx_hdr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+
+  logic tmo_pending;
+  logic tmo_inflight;
+  logic [AW-1:0] tmo_ctx;
+  logic issue_tmo;
+  logic issue_cell;
+  logic issue;
+  logic [AW-1:0] issue_ctx;
+  mzp_cell_hdr_t issue_hdr;
+  logic stall;
+  logic s1_done;
+
+  logic s1_valid;
+  logic s1_tmo;
+  logic [AW-1:0] s1_ctx;
+  mzp_cell_hdr_t s1_hdr;
+
+  assign issue_hdr = cell_hdr_mem[rx_issue_ptr[FPW-1:0]];
+  assign issue_tmo = run && tmo_pending && !tmo_inflight;
+  assign issue_cell = run && !issue_tmo && (rx_issue_ptr != rx_wr_ptr);
+  assign issue = issue_tmo || issue_cell;
+  assign issue_ctx = issue_tmo ? tmo_ctx : AW'({issue_hdr.src, issue_hdr.cls});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_wr_ptr <= '0;
+      rx_issue_ptr <= '0;
+      rx_commit_ptr <= '0;
+      s1_valid <= 1'b0;
+      s1_tmo <= 1'b0;
+      s1_ctx <= '0;
+      s1_hdr <= '0;
+    end else begin
+      if (rx_push) rx_wr_ptr <= rx_wr_ptr + 1'b1;
+      if (s1_done && !s1_tmo) rx_commit_ptr <= rx_commit_ptr + 1'b1;
+      if (stall) begin
+        rx_issue_ptr <= rx_commit_ptr;
+      end else if (issue_cell) begin
+        rx_issue_ptr <= rx_issue_ptr + 1'b1;
+      end
+      s1_valid <= issue && !stall;
+      s1_tmo   <= issue_tmo;
+      s1_ctx   <= issue_ctx;
+      s1_hdr   <= issue_hdr;
+    end
+  end
+
+  // Return the FIFO depth once running, then one credit per drained cell
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+      credits_owed <= '0;
+    end else begin
+      run_q <= run;
+      credits_owed <= credits_owed + 8'(s1_done && !s1_tmo) - 8'(fab_rx_credit) +
+          ((run && !run_q) ? 8'(DEPTH) : 8'd0);
+    end
+  end
+  assign fab_rx_credit = run_q && (credits_owed != '0);
+
+  mzp_ram_tp #(
+      .DATA_W(CELL_DATA_W),
+      .DEPTH (DEPTH),
+      .RAM_ID(RAM_ID_FIFO)
+  ) u_cells (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (rx_push),
+      .wr_addr    (rx_wr_ptr[FPW-1:0]),
+      .wr_data    (fab_rx_data),
+      .rd_en      (issue_cell),
+      .rd_addr    (rx_issue_ptr[FPW-1:0]),
+      .rvalid     (fifo_rvalid),
+      .rdata      (fifo_rdata),
+      .rerr_corr  (fifo_corr),
+      .rerr_uncorr(fifo_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err[2]),
+      .init_done  (fifo_init_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context RAMs
+
+  logic st_wr;
+  state_t st_wdata;
+  logic st_rvalid;
+  state_t st_rdata;
+  logic st_uncorr;
+  logic st_corr;
+  logic st_init_done;
+
+  logic slot_rvalid;
+  mzp_reasm_slot_t slot_rdata;
+  logic slot_uncorr;
+  logic slot_corr;
+
+  logic shadow_wr;
+  shadow_t shadow_wdata;
+  logic scan_rd;
+  logic [AW-1:0] scan_ctx;
+  logic [AW-1:0] scan_ctx_q;
+  logic scan_q;
+  logic shadow_rvalid;
+  shadow_t shadow_rdata;
+  logic shadow_uncorr;
+  logic shadow_corr;
+
+  logic [NUM_STG-1:0] stg_wr;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
+  logic [NUM_STG-1:0] stg_uncorr;
+
+  logic [NUM_HDR-1:0] hdr_wr;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
+  logic [NUM_HDR-1:0] hdr_uncorr;
+
+  logic [NUM_AUX-1:0] aux_init_done;
+  mzp_ram_err_t aux_err[NUM_AUX];
+
+  mzp_ram_tp #(
+      .DATA_W(STATE_W),
+      .DEPTH (NUM_CTX),
+      .RAM_ID(RAM_ID_STATE)
+  ) u_state (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (st_wr),
+      .wr_addr    (s1_ctx),
+      .wr_data    (st_wdata),
+      .rd_en      (issue),
+      .rd_addr    (issue_ctx),
+      .rvalid     (st_rvalid),
+      .rdata      (st_rdata),
+      .rerr_corr  (st_corr),
+      .rerr_uncorr(st_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err[0]),
+      .init_done  (st_init_done)
+  );
+
+  mzp_ram_tp #(
+      .DATA_W(SLOT_W),
+      .DEPTH (NUM_CTX),
+      .RAM_ID(RAM_ID_AUX)
+  ) u_slot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (slot_wr),
+      .wr_addr    (AW'(slot_wr_ctx)),
+      .wr_data    (slot_wr_data),
+      .rd_en      (issue),
+      .rd_addr    (issue_ctx),
+      .rvalid     (slot_rvalid),
+      .rdata      (slot_rdata),
+      .rerr_corr  (slot_corr),
+      .rerr_uncorr(slot_uncorr),
+      .ctl        (ram_ctl),
+      .err        (aux_err[0]),
+      .init_done  (aux_init_done[0])
+  );
+
+  mzp_ram_tp #(
+      .DATA_W(SHADOW_W),
+      .DEPTH (NUM_CTX),
+      .RAM_ID(RAM_ID_AUX)
+  ) u_shadow (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (shadow_wr),
+      .wr_addr    (s1_ctx),
+      .wr_data    (shadow_wdata),
+      .rd_en      (scan_rd),
+      .rd_addr    (scan_ctx),
+      .rvalid     (shadow_rvalid),
+      .rdata      (shadow_rdata),
+      .rerr_corr  (shadow_corr),
+      .rerr_uncorr(shadow_uncorr),
+      .ctl        (ram_ctl),
+      .err        (aux_err[1]),
+      .init_done  (aux_init_done[1])
+  );
+
+  for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
+    logic rvalid_b;
+    logic corr_b;
+    mzp_ram_tp #(
+        .DATA_W(SLOT_BITS),
+        .DEPTH (NUM_CTX),
+        .RAM_ID(RAM_ID_AUX)
+    ) u_stg (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .wr_en      (stg_wr[b]),
+        .wr_addr    (s1_ctx),
+        .wr_data    (stg_wdata[b]),
+        .rd_en      (issue),
+        .rd_addr    (issue_ctx),
+        .rvalid     (rvalid_b),
+        .rdata      (stg_rdata[b]),
+        .rerr_corr  (corr_b),
+        .rerr_uncorr(stg_uncorr[b]),
+        .ctl        (ram_ctl),
+        .err        (aux_err[2+b]),
+        .init_done  (aux_init_done[2+b])
+    );
+  end
+
+  for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
+    logic rvalid_b;
+    logic corr_b;
+    mzp_ram_tp #(
+        .DATA_W(SLOT_BITS),
+        .DEPTH (NUM_CTX),
+        .RAM_ID(RAM_ID_AUX)
+    ) u_hdr (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .wr_en      (hdr_wr[b]),
+        .wr_addr    (s1_ctx),
+        .wr_data    (hdr_wdata[b]),
+        .rd_en      (issue),
+        .rd_addr    (issue_ctx),
+        .rvalid     (rvalid_b),
+        .rdata      (hdr_rdata[b]),
+        .rerr_corr  (corr_b),
+        .rerr_uncorr(hdr_uncorr[b]),
+        .ctl        (ram_ctl),
+        .err        (aux_err[2+NUM_STG+b]),
+        .init_done  (aux_init_done[2+NUM_STG+b])
+    );
+  end
+
+  assign init_done = st_init_done && fifo_init_done && (&aux_init_done);
+
+  // Report the first auxiliary RAM with an error
+  always_comb begin
+    ram_err[1] = '0;
+    for (int i = NUM_AUX - 1; i >= 0; i--) begin
+      if (aux_err[i].valid) ram_err[1] = aux_err[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Time-out scan
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_ctx <= '0;
+      scan_q <= 1'b0;
+      scan_ctx_q <= '0;
+      tmo_pending <= 1'b0;
+      tmo_inflight <= 1'b0;
+      tmo_ctx <= '0;
+    end else begin
+      scan_q <= scan_rd;
+      scan_ctx_q <= scan_ctx;
+      if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
+      if (issue_tmo && !stall) tmo_inflight <= 1'b1;
+      if (s1_valid && s1_tmo) tmo_inflight <= 1'b0;
+      if (s1_done && s1_tmo) begin
+        tmo_pending <= 1'b0;
+      end else if (!tmo_pending && scan_q && shadow_rdata.active &&
+                   ((now - shadow_rdata.last_seen) >= timeout)) begin
+        tmo_pending <= 1'b1;
+        tmo_ctx <= scan_ctx_q;
+      end
+    end
+  end
+
+  assign scan_rd = run;
+
+  // ---------------------------------------------------------------------------
+  // Output queues
+
+  logic pool_pop;
+  logic pool_out_valid;
+  mzp_alloc_rsp_t pool_head;
+  logic [PCW-1:0] pool_count;
+  logic [PCW-1:0] pool_space;
+  logic [PCW-1:0] pool_inflight;
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_alloc_rsp_t),
+      .DEPTH(POOL_DEPTH)
+  ) u_pool (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (pool_rsp_valid),
+      .data0    (pool_rsp),
+      .push1    (1'b0),
+      .data1    (pool_rsp),
+      .out_valid(pool_out_valid),
+      .out_ready(pool_pop),
+      .out_data (pool_head),
+      .count    (pool_count),
+      .space    (pool_space)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_inflight <= '0;
+    end else begin
+      pool_inflight <= pool_inflight + PCW'(pool_req_sent) - PCW'(pool_rsp_valid);
+    end
+  end
+
+  assign pool_want = run && ((pool_count + pool_inflight) < PCW'(POOL_DEPTH));
+
+  logic wr_push0;
+  logic wr_push1;
+  mzp_reasm_wr_t wr_data0;
+  mzp_reasm_wr_t wr_data1;
+  logic [FCW-1:0] wr_space;
+  logic [FCW-1:0] wr_count;
+  logic [MARK_W-1:0] wr_pushed;
+  logic [MARK_W-1:0] wr_popped;
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_reasm_wr_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_wrq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (wr_push0),
+      .data0    (wr_data0),
+      .push1    (wr_push1),
+      .data1    (wr_data1),
+      .out_valid(wr_valid),
+      .out_ready(wr_ready),
+      .out_data (wr),
+      .count    (wr_count),
+      .space    (wr_space)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_pushed <= '0;
+      wr_popped <= '0;
+    end else begin
+      wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
+      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready);
+    end
+  end
+
+  logic fin_push0;
+  logic fin_push1;
+  mzp_reasm_fin_t fin_data0;
+  mzp_reasm_fin_t fin_data1;
+  logic fin_head_valid;
+  logic [FCW-1:0] fin_space;
+
+  mzp_reasm_finq #(
+      .DEPTH(FIFO_DEPTH)
+  ) u_finq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (fin_push0),
+      .data0    (fin_data0),
+      .push1    (fin_push1),
+      .data1    (fin_data1),
+      .out_valid(fin_head_valid),
+      .out_ready(fin_ready && fin_valid),
+      .out_data (fin),
+      .space    (fin_space),
+      .err_valid(err_valid),
+      .err_tag  (err_tag)
+  );
+
+  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin.mark);
+
+  logic rel_push;
+  mzp_reasm_rel_t rel_data;
+  logic rel_head_valid;
+  mzp_reasm_rel_t rel_head;
+  logic [FCW-1:0] rel_space;
+  logic [FCW-1:0] rel_count;
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_reasm_rel_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_relq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (rel_push),
+      .data0    (rel_data),
+      .push1    (1'b0),
+      .data1    (rel_data),
+      .out_valid(rel_head_valid),
+      .out_ready(rel_ready && rel_valid),
+      .out_data (rel_head),
+      .count    (rel_count),
+      .space    (rel_space)
+  );
+
+  assign rel_valid = rel_head_valid && mark_reached(wr_popped, rel_head.mark);
+  assign rel.direct = 1'b1;
+  assign rel.nchunks = rel_head.nchunks;
+  assign rel.head = rel_head.head;
+
+  logic areq_push;
+  mzp_reasm_areq_t areq_data;
+  logic [FCW-1:0] areq_space;
+  logic [FCW-1:0] areq_count;
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_reasm_areq_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_areq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (areq_push),
+      .data0    (areq_data),
+      .push1    (1'b0),
+      .data1    (areq_data),
+      .out_valid(areq_valid),
+      .out_ready(areq_ready),
+      .out_data (areq),
+      .count    (areq_count),
+      .space    (areq_space)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cell stage
+
+  logic [NUM_CTX-1:0] werr_valid;
+  logic [GEN_W-1:0] werr_gen[NUM_CTX];
+
+  state_t st;
+  state_t st_next;
+  mzp_cell_hdr_t ch;
+  logic [CELL_DATA_W-1:0] cd;
+  logic is_ctrl;
+  logic port_ok;
+  logic gap;
+  logic old_open;
+  logic [POS_W-1:0] old_rem;
+  logic old_ends;
+  logic [1:0] old_end_slot;
+  logic sop_early;
+  logic old_drop;
+  logic old_ok;
+  logic [7:0] cell_index;
+  logic [7:0] beat_a;
+  logic [7:0] beat_b;
+  logic want_wr0;
+  logic want_wr1;
+  logic new_chunk0;
+  logic new_chunk1;
+  logic need_slot;
+  logic slot_ready;
+  logic [NCHUNK_W-1:0] nchunks_after;
+  logic [NCHUNK_W-1:0] rel_nchunks;
+  logic [POS_W-1:0] old_bytes_here;
+  logic [POS_W-1:0] pos_new;
+  logic [6:0] stage_bytes;
+  logic [MEM_DATA_W-1:0] data0;
+  logic [MEM_STRB_W-1:0] strb0;
+  logic [MEM_DATA_W-1:0] data1;
+  logic [MEM_STRB_W-1:0] strb1;
+  mzp_chunk_t chunk0;
+  mzp_chunk_t chunk1;
+  logic old_want_areq;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] old_hdr_now;
+  logic [HDR_BYTES*8-1:0] old_hdr;
+  logic [GEN_W-1:0] old_gen;
+  mzp_reasm_tag_t old_tag;
+  logic old_werr;
+
+  logic new_sop;
+  logic [1:0] ns;
+  mzp_ih_t new_ih;
+  logic [POS_W-1:0] new_plen;
+  logic [6:0] new_room;
+  logic new_ends;
+  mzp_reasm_reason_e new_reason;
+  logic new_drop;
+  logic new_ok;
+  logic new_want_areq;
+  logic need_pool;
+  logic [GEN_W-1:0] new_gen;
+  mzp_reasm_tag_t new_tag;
+  logic new_werr;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] new_hdr_now;
+  logic [HDR_BYTES*8-1:0] new_hdr;
+  logic data_uncorr;
+  logic tmo_expired;
+  logic out_space_ok;
+  mzp_reasm_reason_e old_reason;
+
+  assign st = st_rdata;
+  assign ch = s1_hdr;
+  assign cd = fifo_rdata;
+  assign is_ctrl = (ch.ctype == CELL_CTRL);
+  assign port_ok = 32'(ch.src) < CFG.num_fab_ports;
+  assign gap = (ch.seq != st.exp_seq);
+  assign data_uncorr = (|stg_uncorr) || (|hdr_uncorr) || slot_uncorr || fifo_uncorr;
+  assign tmo_expired = st.open && ((now - st.last_seen) >= timeout);
+
+  // Place the open packet in this cell
+  assign old_open = !s1_tmo && st.open;
+  assign old_rem = st.plen - st.pos;
+  assign old_ends = (old_rem <= POS_W'(CELL_BYTES));
+  assign old_end_slot = 2'((old_rem - 1'b1) >> 4);
+  assign sop_early = ch.sop && (!old_ends || (POS_W'({ch.sop_slot, 4'h0}) < old_rem));
+  assign old_bytes_here = old_ends ? old_rem : POS_W'(CELL_BYTES);
+  assign pos_new = st.pos + old_bytes_here;
+  assign cell_index = 8'((st.pos + POS_W'({st.start_slot, 4'h0})) >> 6);
+  assign old_gen = st.gen;
+  assign old_tag = '{path: PATH_W'(PATH_FAB), ctx: CTX_W'(s1_ctx), gen: old_gen};
+
+  always_comb begin
+    old_reason = DROP_NONE;
+    if (old_open) begin
+      if (gap || ch.err || sop_early) old_reason = DROP_FABRIC;
+      else if (data_uncorr) old_reason = DROP_ECC;
+      else if (need_slot && slot_ready && !slot_rdata.ok) old_reason = DROP_NOBUF;
+    end else if (s1_tmo && st.open && tmo_expired) begin
+      old_reason = DROP_TIMEOUT;
+    end
+  end
+  assign old_drop = (old_reason != DROP_NONE);
+  assign old_ok   = old_open && !old_drop;
+
+  // With a start slot s, DRAM beat m-1 closes in slots 0 to s-1 of cell m
+  always_comb begin
+    stage_bytes = 7'(CELL_BYTES) - 7'({st.start_slot, 4'h0});
+    if (st.start_slot == 2'd0) begin
+      beat_a = cell_index;
+      beat_b = cell_index;
+      want_wr0 = (cell_index != '0);
+      want_wr1 = 1'b0;
+      data0 = cd;
+      strb0 = old_ends ? first_bytes(7'(old_rem)) : '1;
+      data1 = cd;
+      strb1 = '0;
+    end else begin
+      beat_a = cell_index - 8'd1;
+      beat_b = cell_index;
+      want_wr0 = (beat_a != '0);
+      want_wr1 = old_ends && (old_rem > POS_W'({st.start_slot, 4'h0}));
+      data0 = '0;
+      for (int i = 0; i < NUM_STG; i++) begin
+        if (2'(i) < 2'(4 - st.start_slot)) data0[i*SLOT_BITS+:SLOT_BITS] = stg_rdata[i];
+      end
+      for (int i = 0; i < 4; i++) begin
+        if (2'(i) < st.start_slot) begin
+          data0[(i+4-st.start_slot)*SLOT_BITS+:SLOT_BITS] = cd[i*SLOT_BITS+:SLOT_BITS];
+        end
+      end
+      strb0 = (old_ends && (old_rem < POS_W'({st.start_slot, 4'h0}))) ?
+          first_bytes(stage_bytes + 7'(old_rem)) : '1;
+      data1 = cd >> ({st.start_slot, 4'h0} * 8);
+      strb1 = first_bytes(7'(old_rem) - 7'({st.start_slot, 4'h0}));
+    end
+  end
+
+  assign new_chunk0 = want_wr0 && (beat_a[1:0] == 2'd0);
+  assign new_chunk1 = want_wr1 && (beat_b[1:0] == 2'd0);
+  assign need_slot = old_open && (new_chunk0 || new_chunk1);
+  assign slot_ready = st.req && (slot_rdata.toggle != st.toggle);
+  assign nchunks_after = st.nchunks + NCHUNK_W'(need_slot);
+  assign rel_nchunks = st.nchunks + NCHUNK_W'(st.req && slot_ready && slot_rdata.ok);
+  assign chunk0 = new_chunk0 ? slot_rdata.chunk : st.cur;
+  assign chunk1 = (new_chunk0 || new_chunk1) ? slot_rdata.chunk : st.cur;
+  assign old_want_areq = old_ok && need_slot &&
+      (32'(st.plen) > (32'(nchunks_after) << 8)) && (32'(nchunks_after) < MAX_CHUNKS);
+
+  // Header bytes of the open packet with this cell merged in
+  always_comb begin
+    old_hdr_now = hdr_rdata;
+    for (int b = 0; b < NUM_HDR; b++) begin
+      logic [9:0] rel_slot;
+      rel_slot = 10'(b) + 10'(st.start_slot) - 10'({cell_index, 2'b00});
+      if (rel_slot < 10'd4) old_hdr_now[b] = cd[rel_slot[1:0]*SLOT_BITS+:SLOT_BITS];
+    end
+    for (int i = 0; i < HDR_BYTES; i++) begin
+      old_hdr[8*i+:8] = (POS_W'(i + IH_BYTES) < st.plen) ? old_hdr_now[1+i/16][8*(i%16)+:8] : 8'h00;
+    end
+  end
+
+  assign old_werr = (werr_valid[s1_ctx] && (werr_gen[s1_ctx] == old_gen)) ||
+      (err_valid[0] && (err_tag[0] == old_tag)) || (err_valid[1] && (err_tag[1] == old_tag));
+
+  // A packet starting in this cell
+  assign new_sop = !s1_tmo && ch.sop;
+  assign ns = ch.sop_slot;
+  assign new_ih = cd[ns*SLOT_BITS+:SLOT_BITS];
+  assign new_plen = POS_W'(IH_BYTES) + POS_W'(new_ih.len);
+  assign new_room = 7'(CELL_BYTES) - 7'({ns, 4'h0});
+  assign new_ends = (new_plen <= POS_W'(new_room));
+  assign new_gen = (old_open ? st.gen : st.gen) + 1'b1;
+  assign new_tag = '{path: PATH_W'(PATH_FAB), ctx: CTX_W'(s1_ctx), gen: new_gen};
+
+  always_comb begin
+    new_reason = DROP_NONE;
+    if (new_sop) begin
+      if (ch.err) new_reason = DROP_FABRIC;
+      else if (32'(new_ih.len) > MAX_PKT_BYTES) new_reason = DROP_OVERLEN;
+      else if (fifo_uncorr) new_reason = DROP_ECC;
+      else if (pool_out_valid && !pool_head.ok) new_reason = DROP_NOBUF;
+    end
+  end
+  assign new_drop = (new_reason != DROP_NONE);
+  assign new_ok = new_sop && !new_drop;
+  assign need_pool = new_sop && !ch.err && (32'(new_ih.len) <= MAX_PKT_BYTES);
+  assign new_want_areq = new_ok && (32'(new_plen) > CHUNK_BYTES);
+
+  always_comb begin
+    new_hdr_now = '0;
+    for (int b = 0; b < 4; b++) begin
+      if (2'(b) <= 2'(3 - ns)) new_hdr_now[b] = cd[(32'(ns)+b)*SLOT_BITS+:SLOT_BITS];
+    end
+    for (int i = 0; i < HDR_BYTES; i++) begin
+      new_hdr[8*i+:8] = (POS_W'(i + IH_BYTES) < new_plen) ? new_hdr_now[1+i/16][8*(i%16)+:8] : 8'h00;
+    end
+  end
+
+  assign new_werr = (err_valid[0] && (err_tag[0] == new_tag)) ||
+      (err_valid[1] && (err_tag[1] == new_tag));
+
+  assign out_space_ok = (wr_space >= FCW'(2)) && (fin_space >= FCW'(2)) &&
+      (rel_space != '0) && (areq_space != '0);
+
+  // Stall and replay when something the cell needs is not there yet
+  always_comb begin
+    stall = 1'b0;
+    if (s1_valid && !st_uncorr && !(is_ctrl && !s1_tmo)) begin
+      if (!out_space_ok) stall = 1'b1;
+      if (need_pool && !pool_out_valid) stall = 1'b1;
+      if (old_ok && need_slot && !slot_ready) stall = 1'b1;
+      if (old_drop && st.req && !slot_ready) stall = 1'b1;
+    end
+    if (s1_valid && st_uncorr && !out_space_ok) stall = 1'b1;
+  end
+  assign s1_done = s1_valid && !stall;
+
+  // Next state, queue pushes and RAM writes
+  always_comb begin
+    st_next = st;
+    st_wr = 1'b0;
+    shadow_wr = 1'b0;
+    wr_push0 = 1'b0;
+    wr_push1 = 1'b0;
+    fin_push0 = 1'b0;
+    fin_push1 = 1'b0;
+    rel_push = 1'b0;
+    areq_push = 1'b0;
+    pool_pop = 1'b0;
+    stg_wr = '0;
+    hdr_wr = '0;
+    drop_valid = '0;
+    drop_reason[0] = old_reason;
+    drop_reason[1] = new_reason;
+    ctrl_cell_valid = 1'b0;
+    rel_data = '{head: st.head, nchunks: rel_nchunks, mark: wr_pushed};
+    areq_data = '{ctx: CTX_W'(s1_ctx), toggle: 1'b0, prev: slot_rdata.chunk};
+    fin_data0 = '0;
+    fin_data1 = '0;
+    for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
+    for (int b = 0; b < NUM_HDR; b++) hdr_wdata[b] = '0;
+    wr_data0 = '{wr: '{data: data0, strb: strb0, beat: beat_a[1:0], chunk: chunk0}, tag: old_tag};
+    wr_data1 = '{wr: '{data: data1, strb: strb1, beat: beat_b[1:0], chunk: chunk1}, tag: old_tag};
+
+    if (s1_done && !s1_tmo && is_ctrl) begin
+      ctrl_cell_valid = 1'b1;
+    end else if (s1_done && !s1_tmo && !port_ok) begin
+      // Cells from a port outside the build are ignored
+    end else if (s1_done && st_uncorr) begin
+      st_wr = 1'b1;
+      st_next = '0;
+      st_next.exp_seq = s1_tmo ? '0 : ch.seq + 1'b1;
+      shadow_wr = 1'b1;
+      drop_valid[0] = 1'b1;
+      drop_reason[0] = DROP_ECC;
+    end else if (s1_done && s1_tmo) begin
+      if (tmo_expired) begin
+        st_wr = 1'b1;
+        shadow_wr = 1'b1;
+        st_next.open = 1'b0;
+        st_next.req = 1'b0;
+        if (st.req && slot_ready) st_next.toggle = !st.toggle;
+        drop_valid[0] = 1'b1;
+        rel_push = (rel_nchunks != '0);
+      end
+    end else if (s1_done) begin
+      st_wr = 1'b1;
+      shadow_wr = 1'b1;
+      st_next.exp_seq = ch.seq + 1'b1;
+      st_next.last_seen = now;
+
+      // Close, continue or drop the open packet
+      if (old_drop) begin
+        drop_valid[0] = 1'b1;
+        rel_push = (rel_nchunks != '0);
+        st_next.open = 1'b0;
+        st_next.req = 1'b0;
+        if (st.req && slot_ready) st_next.toggle = !st.toggle;
+      end else if (old_ok) begin
+        wr_push0 = want_wr0;
+        wr_push1 = want_wr1;
+        st_next.pos = pos_new;
+        if (need_slot) begin
+          st_next.cur = slot_rdata.chunk;
+          st_next.nchunks = nchunks_after;
+          st_next.toggle = !st.toggle;
+          st_next.req = 1'b0;
+        end
+        if (old_want_areq) begin
+          areq_push = 1'b1;
+          st_next.req = 1'b1;
+          areq_data.prev = slot_rdata.chunk;
+          areq_data.toggle = !st_next.toggle;
+        end
+        if (old_ends) begin
+          st_next.open = 1'b0;
+          fin_push0 = 1'b1;
+          fin_data0 = '{
+              hdr: old_hdr,
+              ih_in: old_hdr_now[0],
+              tag: old_tag,
+              in_port: PORT_W'(ch.src),
+              len: DLEN_W'(st.plen - POS_W'(IH_BYTES)),
+              timestamp: st.timestamp,
+              head: st.head,
+              nchunks: nchunks_after,
+              mark: wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1),
+              failed: old_werr
+          };
+        end else begin
+          // Stage the slots that belong to the next DRAM beat
+          for (int i = 0; i < NUM_STG; i++) begin
+            if (st.start_slot != 2'd0 && 2'(i) < 2'(4 - st.start_slot)) begin
+              stg_wr[i] = 1'b1;
+              stg_wdata[i] = cd[(i+st.start_slot)*SLOT_BITS+:SLOT_BITS];
+            end
+          end
+          for (int b = 0; b < NUM_HDR; b++) begin
+            logic [9:0] rel_slot;
+            rel_slot = 10'(b) + 10'(st.start_slot) - 10'({cell_index, 2'b00});
+            if (rel_slot < 10'd4) begin
+              hdr_wr[b] = 1'b1;
+              hdr_wdata[b] = cd[rel_slot[1:0]*SLOT_BITS+:SLOT_BITS];
+            end
+          end
+        end
+      end
+
+      // Start a packet at the start slot
+      if (new_sop) begin
+        st_next.gen = new_gen;
+        if (new_drop) begin
+          drop_valid[1] = 1'b1;
+          st_next.open  = 1'b0;
+          if (new_reason == DROP_NOBUF) pool_pop = 1'b1;
+        end else begin
+          pool_pop = 1'b1;
+          st_next.open = !new_ends;
+          st_next.start_slot = ns;
+          st_next.pos = POS_W'(new_room);
+          st_next.plen = new_plen;
+          st_next.head = pool_head.chunk;
+          st_next.cur = pool_head.chunk;
+          st_next.nchunks = NCHUNK_W'(1);
+          st_next.req = 1'b0;
+          st_next.timestamp = now;
+          if (new_want_areq) begin
+            areq_push = 1'b1;
+            st_next.req = 1'b1;
+            areq_data.prev = pool_head.chunk;
+            areq_data.toggle = !st_next.toggle;
+          end
+          for (int b = 0; b < 4; b++) begin
+            if (2'(b) <= 2'(3 - ns)) begin
+              hdr_wr[b] = 1'b1;
+              hdr_wdata[b] = cd[(32'(ns)+b)*SLOT_BITS+:SLOT_BITS];
+            end
+          end
+          if (new_ends) begin
+            fin_push1 = 1'b1;
+            fin_data1 = '{
+                hdr: new_hdr,
+                ih_in: new_ih,
+                tag: new_tag,
+                in_port: PORT_W'(ch.src),
+                len: DLEN_W'(new_ih.len),
+                timestamp: now,
+                head: pool_head.chunk,
+                nchunks: NCHUNK_W'(1),
+                mark: wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1),
+                failed: new_werr
+            };
+          end
+        end
+      end
+    end
+  end
+
+  assign st_wdata = st_next;
+  assign shadow_wdata = '{active: st_next.open, last_seen: now};
+  assign ctrl_cell_hdr = s1_hdr;
+  assign ctrl_cell_data = fifo_rdata;
+
+  // Write-error flags of open packets, newest generation kept
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      werr_valid <= '0;
+      for (int i = 0; i < NUM_CTX; i++) werr_gen[i] <= '0;
+    end else begin
+      if (s1_done && !s1_tmo && werr_valid[s1_ctx] && (werr_gen[s1_ctx] != st_next.gen)) begin
+        werr_valid[s1_ctx] <= 1'b0;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (err_valid[c] && (32'(err_tag[c].path) == PATH_FAB) &&
+            (32'(err_tag[c].ctx) < NUM_CTX)) begin
+          logic [GEN_W-1:0] diff;
+          diff = err_tag[c].gen - werr_gen[AW'(err_tag[c].ctx)];
+          if (!werr_valid[AW'(err_tag[c].ctx)] || (diff != '0 && !diff[GEN_W-1])) begin
+            werr_valid[AW'(err_tag[c].ctx)] <= 1'b1;
+            werr_gen[AW'(err_tag[c].ctx)]   <= err_tag[c].gen;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits_owed) <= DEPTH);
+  a_ctx_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> 32'(s1_ctx) < NUM_CTX);
+  a_one_start_per_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_done && old_ok && !old_ends |-> !new_sop);
+  a_no_slot_left_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_done && !s1_tmo && old_ok && old_ends |-> !st.req || need_slot);
+  a_pool_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_out_valid);
+  a_no_overflow_before_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !fab_rx_credit);
+
+endmodule

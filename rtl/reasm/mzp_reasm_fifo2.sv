@@ -1,0 +1,74 @@
+// Flop FIFO with two pushes a cycle
+
+module mzp_reasm_fifo2 #(
+    parameter type T = logic [7:0],
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned CW = $clog2(DEPTH + 1)
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          push0,
+    input  T              data0,
+    input  logic          push1,
+    input  T              data1,
+    output logic          out_valid,
+    input  logic          out_ready,
+    output T              out_data,
+    output logic [CW-1:0] count,
+    output logic [CW-1:0] space
+);
+
+  localparam int unsigned PW = $clog2(DEPTH);
+
+  T mem[DEPTH];
+  logic [PW-1:0] wr_ptr;
+  logic [PW-1:0] wr_ptr_next;
+  logic [PW-1:0] rd_ptr;
+  logic pop;
+  logic [1:0] pushes;
+
+  function automatic logic [PW-1:0] step(logic [PW-1:0] ptr);
+    return (ptr == PW'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign out_valid = (count != '0);
+  assign out_data = mem[rd_ptr];
+  assign pop = out_valid && out_ready;
+  assign pushes = 2'(push0) + 2'(push1);
+  assign space = CW'(DEPTH) - count;
+  assign wr_ptr_next = step(wr_ptr);
+
+  // Store one or two entries
+  always_ff @(posedge clk) begin
+    if (push0) mem[wr_ptr] <= data0;
+    if (push1) mem[push0?wr_ptr_next : wr_ptr] <= data1;
+  end
+
+  // Advance pointers and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      count  <= '0;
+    end else begin
+      if (pushes == 2'd1) wr_ptr <= wr_ptr_next;
+      if (pushes == 2'd2) wr_ptr <= step(wr_ptr_next);
+      if (pop) rd_ptr <= step(rd_ptr);
+      count <= count + CW'(pushes) - CW'(pop);
+    end
+  end
+
+  // Assertions
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) + 32'(pushes) <= DEPTH + 32'(pop));
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> (count != '0));
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push0, push1, out_ready}));
+
+endmodule

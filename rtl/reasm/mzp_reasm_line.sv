@@ -1,0 +1,896 @@
+// Line-format context engine
+
+module mzp_reasm_line #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned PATH = mzp_reasm_pkg::PATH_LINE,
+    parameter int unsigned NUM_CTX = 256,
+    parameter bit HAS_IH = 1'b0,
+    parameter int unsigned IN_DEPTH = 4,
+    parameter int unsigned POOL_DEPTH = 4,
+    parameter int unsigned RAM_ID_STATE = 0,
+    parameter int unsigned RAM_ID_AUX = 1,
+    localparam int unsigned AW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic [mzp_pkg::TS_W-1:0] now,
+    input logic [mzp_pkg::TS_W-1:0] timeout,
+
+    // Beats
+    input  logic                           in_valid,
+    output logic                           in_ready,
+    input  mzp_reasm_pkg::mzp_reasm_beat_t in_beat,
+
+    // First-chunk pool
+    output logic                    pool_want,
+    input  logic                    pool_req_sent,
+    input  logic                    pool_rsp_valid,
+    input  mzp_pkg::mzp_alloc_rsp_t pool_rsp,
+
+    // Next-chunk requests and their results
+    output logic                                                      areq_valid,
+    input  logic                                                      areq_ready,
+    output mzp_reasm_pkg::mzp_reasm_areq_t                            areq,
+    input  logic                                                      slot_wr,
+    input  logic                           [mzp_reasm_pkg::CTX_W-1:0] slot_wr_ctx,
+    input  mzp_reasm_pkg::mzp_reasm_slot_t                            slot_wr_data,
+
+    // Chunk writes, finished packets and releases
+    output logic                          wr_valid,
+    input  logic                          wr_ready,
+    output mzp_reasm_pkg::mzp_reasm_wr_t  wr,
+    output logic                          fin_valid,
+    input  logic                          fin_ready,
+    output mzp_reasm_pkg::mzp_reasm_fin_t fin,
+    output logic                          rel_valid,
+    input  logic                          rel_ready,
+    output mzp_pkg::mzp_release_t         rel,
+
+    // Failed writes
+    input logic                          [1:0] err_valid,
+    input mzp_reasm_pkg::mzp_reasm_tag_t       err_tag  [2],
+
+    // Drop events
+    output logic                             drop_valid,
+    output mzp_reasm_pkg::mzp_reasm_reason_e drop_reason,
+
+    input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
+    output mzp_pkg::mzp_ram_err_t ram_err  [2],
+    output logic                  init_done
+);
+
+  import mzp_pkg::*;
+  import mzp_reasm_pkg::*;
+
+  localparam int unsigned NUM_STG = 3;
+  localparam int unsigned NUM_HDR = 9;
+  localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
+  localparam int unsigned IPW = $clog2(IN_DEPTH);
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned WR_DEPTH = 8;
+  localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned WCW = $clog2(WR_DEPTH + 1);
+  localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
+  localparam int unsigned NUM_AUX = 3 + NUM_STG + NUM_HDR;
+
+  typedef struct packed {
+    logic open;
+    logic discard;
+    logic [DLEN_W-1:0] dlen;
+    logic [15:0] exp_len;
+    mzp_chunk_t head;
+    mzp_chunk_t cur;
+    mzp_nchunk_t nchunks;
+    logic req;
+    logic toggle;
+    logic [GEN_W-1:0] gen;
+    logic [TS_W-1:0] timestamp;
+    logic [TS_W-1:0] last_seen;
+  } state_t;
+
+  typedef struct packed {
+    logic active;
+    logic [TS_W-1:0] last_seen;
+  } shadow_t;
+
+  localparam int unsigned STATE_W = $bits(state_t);
+  localparam int unsigned SLOT_W = $bits(mzp_reasm_slot_t);
+  localparam int unsigned SHADOW_W = $bits(shadow_t);
+
+  // ---------------------------------------------------------------------------
+  // Input FIFO with replay
+
+  mzp_reasm_beat_t in_mem[IN_DEPTH];
+  logic [IPW:0] in_wr_ptr;
+  logic [IPW:0] in_issue_ptr;
+  logic [IPW:0] in_commit_ptr;
+  logic [IPW:0] in_count;
+  logic in_push;
+
+  assign in_count = in_wr_ptr - in_commit_ptr;
+  assign in_ready = run && (in_count < (IPW + 1)'(IN_DEPTH));
+  assign in_push  = in_valid && in_ready;
+
+  always_ff @(posedge clk) begin
+    if (in_push) in_mem[in_wr_ptr[IPW-1:0]] <= in_beat;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+
+  logic tmo_pending;
+  logic tmo_inflight;
+  logic [AW-1:0] tmo_ctx;
+  logic issue_tmo;
+  logic issue_beat;
+  logic issue;
+  logic [AW-1:0] issue_ctx;
+  logic stall;
+  logic s1_done;
+
+  logic s1_valid;
+  logic s1_tmo;
+  logic [AW-1:0] s1_ctx;
+  mzp_reasm_beat_t s1_beat;
+
+  assign issue_tmo = run && tmo_pending && !tmo_inflight;
+  assign issue_beat = run && !issue_tmo && (in_issue_ptr != in_wr_ptr);
+  assign issue = issue_tmo || issue_beat;
+  assign issue_ctx = issue_tmo ? tmo_ctx : AW'(in_mem[in_issue_ptr[IPW-1:0]].ctx);
+
+  // Replay from the committed entry after a stall
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_wr_ptr <= '0;
+      in_issue_ptr <= '0;
+      in_commit_ptr <= '0;
+      s1_valid <= 1'b0;
+      s1_tmo <= 1'b0;
+      s1_ctx <= '0;
+    end else begin
+      if (in_push) in_wr_ptr <= in_wr_ptr + 1'b1;
+      if (s1_done && !s1_tmo) in_commit_ptr <= in_commit_ptr + 1'b1;
+      if (stall) begin
+        in_issue_ptr <= in_commit_ptr;
+      end else if (issue_beat) begin
+        in_issue_ptr <= in_issue_ptr + 1'b1;
+      end
+      s1_valid <= issue && !stall;
+      s1_tmo   <= issue_tmo;
+      s1_ctx   <= issue_ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_beat <= in_mem[in_issue_ptr[IPW-1:0]];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context RAMs
+
+  logic st_wr;
+  state_t st_wdata;
+  logic st_rvalid;
+  state_t st_rdata;
+  logic st_uncorr;
+  logic st_corr;
+  logic st_init_done;
+  mzp_ram_err_t st_err;
+
+  logic slot_rvalid;
+  mzp_reasm_slot_t slot_rdata;
+  logic slot_uncorr;
+  logic slot_corr;
+
+  logic shadow_wr;
+  shadow_t shadow_wdata;
+  logic scan_rd;
+  logic [AW-1:0] scan_ctx;
+  logic [AW-1:0] scan_ctx_q;
+  logic scan_q;
+  logic shadow_rvalid;
+  shadow_t shadow_rdata;
+  logic shadow_uncorr;
+  logic shadow_corr;
+
+  logic [NUM_STG-1:0] stg_wr;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
+  logic [NUM_STG-1:0] stg_uncorr;
+
+  logic [NUM_HDR-1:0] hdr_wr;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
+  logic [NUM_HDR-1:0] hdr_uncorr;
+
+  logic [NUM_AUX-1:0] aux_init_done;
+  mzp_ram_err_t aux_err[NUM_AUX];
+  logic [NUM_AUX-1:0] unused_rvalid;
+  logic [NUM_AUX-1:0] unused_corr;
+
+  mzp_ram_tp #(
+      .DATA_W(STATE_W),
+      .DEPTH (NUM_CTX),
+      .RAM_ID(RAM_ID_STATE)
+  ) u_state (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (st_wr),
+      .wr_addr    (s1_ctx),
+      .wr_data    (st_wdata),
+      .rd_en      (issue),
+      .rd_addr    (issue_ctx),
+      .rvalid     (st_rvalid),
+      .rdata      (st_rdata),
+      .rerr_corr  (st_corr),
+      .rerr_uncorr(st_uncorr),
+      .ctl        (ram_ctl),
+      .err        (st_err),
+      .init_done  (st_init_done)
+  );
+
+  mzp_ram_tp #(
+      .DATA_W(SLOT_W),
+      .DEPTH (NUM_CTX),
+      .RAM_ID(RAM_ID_AUX)
+  ) u_slot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (slot_wr),
+      .wr_addr    (AW'(slot_wr_ctx)),
+      .wr_data    (slot_wr_data),
+      .rd_en      (issue),
+      .rd_addr    (issue_ctx),
+      .rvalid     (slot_rvalid),
+      .rdata      (slot_rdata),
+      .rerr_corr  (slot_corr),
+      .rerr_uncorr(slot_uncorr),
+      .ctl        (ram_ctl),
+      .err        (aux_err[0]),
+      .init_done  (aux_init_done[0])
+  );
+
+  mzp_ram_tp #(
+      .DATA_W(SHADOW_W),
+      .DEPTH (NUM_CTX),
+      .RAM_ID(RAM_ID_AUX)
+  ) u_shadow (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (shadow_wr),
+      .wr_addr    (s1_ctx),
+      .wr_data    (shadow_wdata),
+      .rd_en      (scan_rd),
+      .rd_addr    (scan_ctx),
+      .rvalid     (shadow_rvalid),
+      .rdata      (shadow_rdata),
+      .rerr_corr  (shadow_corr),
+      .rerr_uncorr(shadow_uncorr),
+      .ctl        (ram_ctl),
+      .err        (aux_err[1]),
+      .init_done  (aux_init_done[1])
+  );
+
+  assign aux_err[2] = '0;
+  assign aux_init_done[2] = 1'b1;
+  assign unused_rvalid = '0;
+  assign unused_corr = '0;
+
+  for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
+    logic rvalid_b;
+    logic corr_b;
+    mzp_ram_tp #(
+        .DATA_W(SLOT_BITS),
+        .DEPTH (NUM_CTX),
+        .RAM_ID(RAM_ID_AUX)
+    ) u_stg (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .wr_en      (stg_wr[b]),
+        .wr_addr    (s1_ctx),
+        .wr_data    (stg_wdata[b]),
+        .rd_en      (issue),
+        .rd_addr    (issue_ctx),
+        .rvalid     (rvalid_b),
+        .rdata      (stg_rdata[b]),
+        .rerr_corr  (corr_b),
+        .rerr_uncorr(stg_uncorr[b]),
+        .ctl        (ram_ctl),
+        .err        (aux_err[3+b]),
+        .init_done  (aux_init_done[3+b])
+    );
+  end
+
+  for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
+    if (b == 0 && !HAS_IH) begin : g_none
+      assign hdr_rdata[b] = '0;
+      assign hdr_uncorr[b] = 1'b0;
+      assign aux_err[3+NUM_STG+b] = '0;
+      assign aux_init_done[3+NUM_STG+b] = 1'b1;
+    end else begin : g_bank
+      logic rvalid_b;
+      logic corr_b;
+      mzp_ram_tp #(
+          .DATA_W(SLOT_BITS),
+          .DEPTH (NUM_CTX),
+          .RAM_ID(RAM_ID_AUX)
+      ) u_hdr (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .wr_en      (hdr_wr[b]),
+          .wr_addr    (s1_ctx),
+          .wr_data    (hdr_wdata[b]),
+          .rd_en      (issue),
+          .rd_addr    (issue_ctx),
+          .rvalid     (rvalid_b),
+          .rdata      (hdr_rdata[b]),
+          .rerr_corr  (corr_b),
+          .rerr_uncorr(hdr_uncorr[b]),
+          .ctl        (ram_ctl),
+          .err        (aux_err[3+NUM_STG+b]),
+          .init_done  (aux_init_done[3+NUM_STG+b])
+      );
+    end
+  end
+
+  assign init_done  = st_init_done && (&aux_init_done);
+  assign ram_err[0] = st_err;
+
+  // Report the first auxiliary RAM with an error
+  always_comb begin
+    ram_err[1] = '0;
+    for (int i = NUM_AUX - 1; i >= 0; i--) begin
+      if (aux_err[i].valid) ram_err[1] = aux_err[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Time-out scan
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_ctx <= '0;
+      scan_q <= 1'b0;
+      scan_ctx_q <= '0;
+      tmo_pending <= 1'b0;
+      tmo_inflight <= 1'b0;
+      tmo_ctx <= '0;
+    end else begin
+      scan_q <= scan_rd;
+      scan_ctx_q <= scan_ctx;
+      if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
+      if (issue_tmo && !stall) tmo_inflight <= 1'b1;
+      if (s1_valid && s1_tmo) tmo_inflight <= 1'b0;
+      if (s1_done && s1_tmo) begin
+        tmo_pending <= 1'b0;
+      end else if (!tmo_pending && scan_q && shadow_rdata.active &&
+                   ((now - shadow_rdata.last_seen) >= timeout)) begin
+        tmo_pending <= 1'b1;
+        tmo_ctx <= scan_ctx_q;
+      end
+    end
+  end
+
+  assign scan_rd = run;
+
+  // ---------------------------------------------------------------------------
+  // Output queues
+
+  logic pool_pop;
+  logic pool_out_valid;
+  mzp_alloc_rsp_t pool_head;
+  logic [PCW-1:0] pool_count;
+  logic [PCW-1:0] pool_space;
+  logic [PCW-1:0] pool_inflight;
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_alloc_rsp_t),
+      .DEPTH(POOL_DEPTH)
+  ) u_pool (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (pool_rsp_valid),
+      .data0    (pool_rsp),
+      .push1    (1'b0),
+      .data1    (pool_rsp),
+      .out_valid(pool_out_valid),
+      .out_ready(pool_pop),
+      .out_data (pool_head),
+      .count    (pool_count),
+      .space    (pool_space)
+  );
+
+  // Keep the pool topped up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_inflight <= '0;
+    end else begin
+      pool_inflight <= pool_inflight + PCW'(pool_req_sent) - PCW'(pool_rsp_valid);
+    end
+  end
+
+  assign pool_want = run && ((pool_count + pool_inflight) < PCW'(POOL_DEPTH));
+
+  logic wr_push0;
+  logic wr_push1;
+  mzp_reasm_wr_t wr_data0;
+  mzp_reasm_wr_t wr_data1;
+  logic [WCW-1:0] wr_space;
+  logic [WCW-1:0] wr_count;
+  logic [MARK_W-1:0] wr_pushed;
+  logic [MARK_W-1:0] wr_popped;
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_reasm_wr_t),
+      .DEPTH(WR_DEPTH)
+  ) u_wrq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (wr_push0),
+      .data0    (wr_data0),
+      .push1    (wr_push1),
+      .data1    (wr_data1),
+      .out_valid(wr_valid),
+      .out_ready(wr_ready),
+      .out_data (wr),
+      .count    (wr_count),
+      .space    (wr_space)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_pushed <= '0;
+      wr_popped <= '0;
+    end else begin
+      wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
+      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready);
+    end
+  end
+
+  logic fin_push;
+  mzp_reasm_fin_t fin_data;
+  logic fin_head_valid;
+  logic [WCW-1:0] fin_space;
+
+  mzp_reasm_finq #(
+      .DEPTH(WR_DEPTH)
+  ) u_finq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (fin_push),
+      .data0    (fin_data),
+      .push1    (1'b0),
+      .data1    (fin_data),
+      .out_valid(fin_head_valid),
+      .out_ready(fin_ready && fin_valid),
+      .out_data (fin),
+      .space    (fin_space),
+      .err_valid(err_valid),
+      .err_tag  (err_tag)
+  );
+
+  // A finished packet waits until all its chunk writes have left the queue
+  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin.mark);
+
+  logic rel_push;
+  mzp_reasm_rel_t rel_data;
+  logic rel_head_valid;
+  mzp_reasm_rel_t rel_head;
+  logic [FCW-1:0] rel_space;
+  logic [FCW-1:0] rel_count;
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_reasm_rel_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_relq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (rel_push),
+      .data0    (rel_data),
+      .push1    (1'b0),
+      .data1    (rel_data),
+      .out_valid(rel_head_valid),
+      .out_ready(rel_ready && rel_valid),
+      .out_data (rel_head),
+      .count    (rel_count),
+      .space    (rel_space)
+  );
+
+  // A dropped chain is released only after its queued writes have gone out
+  assign rel_valid = rel_head_valid && mark_reached(wr_popped, rel_head.mark);
+  assign rel.direct = 1'b1;
+  assign rel.nchunks = rel_head.nchunks;
+  assign rel.head = rel_head.head;
+
+  logic areq_push;
+  mzp_reasm_areq_t areq_data;
+  logic [FCW-1:0] areq_space;
+  logic [FCW-1:0] areq_count;
+
+  mzp_reasm_fifo2 #(
+      .T    (mzp_reasm_areq_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_areq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push0    (areq_push),
+      .data0    (areq_data),
+      .push1    (1'b0),
+      .data1    (areq_data),
+      .out_valid(areq_valid),
+      .out_ready(areq_ready),
+      .out_data (areq),
+      .count    (areq_count),
+      .space    (areq_space)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context stage
+
+  logic [NUM_CTX-1:0] werr_valid;
+  logic [GEN_W-1:0] werr_gen[NUM_CTX];
+
+  state_t st;
+  state_t st_next;
+  mzp_reasm_beat_t beat;
+  logic starting;
+  logic [8:0] beat_index;
+  logic [DLEN_W:0] dlen_new;
+  logic [15:0] exp_len;
+  logic hdr_bad;
+  logic [3:0] version;
+  logic [3:0] ihl;
+  logic [15:0] ip_len;
+  logic odd;
+  logic [8:0] dram_beat0;
+  logic [8:0] dram_beat1;
+  logic want_wr0;
+  logic want_wr1;
+  logic new_chunk0;
+  logic new_chunk1;
+  logic need_slot;
+  logic slot_ready;
+  logic data_uncorr;
+  mzp_reasm_reason_e reason;
+  logic drop;
+  logic done_pkt;
+  logic need_pool;
+  logic out_space_ok;
+  logic [WCW-1:0] wr_need;
+  logic tmo_expired;
+  logic [NCHUNK_W-1:0] rel_nchunks;
+  logic [NCHUNK_W-1:0] nchunks_after;
+  logic [GEN_W-1:0] gen_cur;
+  logic [HDR_BYTES*8-1:0] hdr_merged;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_now;
+  logic [IH_BYTES*8-1:0] ih_now;
+  mzp_reasm_tag_t tag_cur;
+  logic werr_hit;
+  mzp_chunk_t chunk0;
+  mzp_chunk_t chunk1;
+  logic [MEM_DATA_W-1:0] data0;
+  logic [MEM_STRB_W-1:0] strb0;
+  logic want_areq;
+  logic [15:0] need_bytes;
+
+  assign st = st_rdata;
+  assign beat = s1_beat;
+  assign starting = !s1_tmo && !st.open && !st.discard;
+  assign beat_index = starting ? 9'd0 : 9'(st.dlen >> 5);
+  assign dlen_new = (starting ? '0 : (DLEN_W + 1)'(st.dlen)) + (DLEN_W + 1)'(beat.nbytes);
+  assign odd = beat_index[0];
+  assign gen_cur = starting ? st.gen + 1'b1 : st.gen;
+  assign tag_cur = '{path: PATH_W'(PATH), ctx: CTX_W'(s1_ctx), gen: gen_cur};
+
+  // Parse the length that the packet claims
+  assign version = beat.data[7:4];
+  assign ihl = beat.data[3:0];
+  always_comb begin
+    ip_len  = '0;
+    hdr_bad = 1'b0;
+    if (HAS_IH) begin
+      ip_len = 16'(beat.ih[LEN_W-1:0]);
+    end else if (version == 4'd4) begin
+      ip_len  = {beat.data[23:16], beat.data[31:24]};
+      hdr_bad = (ihl < 4'd5);
+    end else if (version == 4'd6) begin
+      ip_len = {beat.data[39:32], beat.data[47:40]} + 16'd40;
+    end else begin
+      hdr_bad = 1'b1;
+    end
+  end
+  assign exp_len = starting ? ip_len : st.exp_len;
+
+  // Place the beat in DRAM beats: an odd beat completes DRAM beat (k-1)/2
+  assign dram_beat0 = odd ? (beat_index - 9'd1) >> 1 : beat_index >> 1;
+  assign dram_beat1 = dram_beat0 + 9'd1;
+  assign want_wr0 = odd ? (beat_index >= 9'd3) : (beat.last && beat_index >= 9'd2);
+  assign want_wr1 = odd && beat.last && (beat.nbytes > 6'd16);
+  assign new_chunk0 = want_wr0 && (dram_beat0[1:0] == 2'd0);
+  assign new_chunk1 = want_wr1 && (dram_beat1[1:0] == 2'd0);
+  assign need_slot = !s1_tmo && (st.open || starting) && (new_chunk0 || new_chunk1);
+  assign slot_ready = st.req && (slot_rdata.toggle != st.toggle);
+
+  assign data_uncorr = (|stg_uncorr) || (|hdr_uncorr) || slot_uncorr;
+  assign tmo_expired = (st.open || st.discard) && ((now - st.last_seen) >= timeout);
+
+  // Pick the drop reason, first match wins
+  always_comb begin
+    reason = DROP_NONE;
+    if (!s1_tmo && (st.open || starting)) begin
+      if (beat.aborted) reason = DROP_ABORT;
+      else if (starting && hdr_bad) reason = DROP_HDR;
+      else if (dlen_new > (DLEN_W + 1)'(MAX_PKT_BYTES)) reason = DROP_OVERLEN;
+      else if (17'(dlen_new) > 17'(exp_len)) reason = DROP_MISMATCH;
+      else if (beat.last && (17'(dlen_new) < 17'(exp_len))) reason = DROP_TRUNC;
+      else if (data_uncorr) reason = DROP_ECC;
+      else if (starting && pool_out_valid && !pool_head.ok) reason = DROP_NOBUF;
+      else if (need_slot && slot_ready && !slot_rdata.ok) reason = DROP_NOBUF;
+    end else if (s1_tmo && st.open && tmo_expired) begin
+      reason = DROP_TIMEOUT;
+    end
+  end
+  assign drop = (reason != DROP_NONE);
+
+  // Chunks of the chain to release on a drop, with a linked chunk still in the slot
+  assign rel_nchunks = (starting ? '0 : st.nchunks) +
+      NCHUNK_W'(!starting && st.req && slot_ready && slot_rdata.ok);
+  assign nchunks_after = st.nchunks + NCHUNK_W'(need_slot);
+
+  assign need_pool = starting && !(beat.aborted || hdr_bad);
+  // Only the writes this beat makes must fit
+  assign wr_need = (!s1_tmo && (st.open || starting)) ? WCW'(want_wr0) + WCW'(want_wr1) : '0;
+  assign out_space_ok = (wr_space >= wr_need) && (fin_space != '0) && (rel_space != '0) &&
+      (areq_space != '0);
+
+  // Stall and replay when something the beat needs is not there yet
+  always_comb begin
+    stall = 1'b0;
+    if (s1_valid && !st_uncorr) begin
+      if (!out_space_ok) stall = 1'b1;
+      if (need_pool && !pool_out_valid) stall = 1'b1;
+      if (!s1_tmo && !drop && need_slot && !slot_ready) stall = 1'b1;
+      if (drop && !starting && st.req && !slot_ready) stall = 1'b1;
+    end
+    if (s1_valid && st_uncorr && !out_space_ok) stall = 1'b1;
+  end
+  assign s1_done  = s1_valid && !stall;
+  assign done_pkt = !s1_tmo && (st.open || starting) && beat.last && !drop;
+
+  // Header bytes with this beat merged in
+  always_comb begin
+    hdr_now = hdr_rdata;
+    if (HAS_IH && starting) hdr_now[0] = beat.ih;
+    if (!s1_tmo && beat_index < 9'd4) begin
+      hdr_now[1+2*beat_index[1:0]] = beat.data[SLOT_BITS-1:0];
+      hdr_now[2+2*beat_index[1:0]] = beat.data[2*SLOT_BITS-1:SLOT_BITS];
+    end
+  end
+  assign ih_now = hdr_now[0];
+
+  // Clear header bytes past the datagram end
+  always_comb begin
+    for (int i = 0; i < HDR_BYTES; i++) begin
+      hdr_merged[8*i+:8] = (17'(i) < 17'(dlen_new)) ? hdr_now[1+i/16][8*(i%16)+:8] : 8'h00;
+    end
+  end
+
+  assign werr_hit = (werr_valid[s1_ctx] && (werr_gen[s1_ctx] == gen_cur)) ||
+      (err_valid[0] && (err_tag[0] == tag_cur)) || (err_valid[1] && (err_tag[1] == tag_cur));
+
+  // Assemble the chunk writes
+  assign chunk0 = new_chunk0 ? slot_rdata.chunk : st.cur;
+  assign chunk1 = new_chunk1 ? slot_rdata.chunk : (new_chunk0 ? slot_rdata.chunk : st.cur);
+
+  always_comb begin
+    if (odd) begin
+      data0 = {beat.data[SLOT_BITS-1:0], stg_rdata[2], stg_rdata[1], stg_rdata[0]};
+      strb0 = (beat.last && beat.nbytes < 6'd16) ? first_bytes(7'd48 + 7'(beat.nbytes)) : '1;
+    end else begin
+      data0 = {{SLOT_BITS{1'b0}}, beat.data, stg_rdata[0]};
+      strb0 = first_bytes(7'd16 + 7'(beat.nbytes));
+    end
+  end
+
+  assign wr_data0 = '{
+          wr: '{data: data0, strb: strb0, beat: dram_beat0[1:0], chunk: chunk0},
+          tag: tag_cur
+      };
+  assign wr_data1 = '{
+          wr: '{
+              data: MEM_DATA_W'(beat.data[LINE_DATA_W-1:SLOT_BITS]),
+              strb: first_bytes(7'(beat.nbytes) - 7'd16),
+              beat: dram_beat1[1:0],
+              chunk: chunk1
+          },
+          tag: tag_cur
+      };
+
+  // Request the next chunk while the packet still needs one. The second chunk is asked for
+  // at the first write into the head, which spreads requests when many interfaces start at once.
+  assign need_bytes = 16'(IH_BYTES) + exp_len;
+  always_comb begin
+    want_areq = 1'b0;
+    if (!drop && !s1_tmo) begin
+      if (!starting && !st.req && (st.nchunks == NCHUNK_W'(1)) && want_wr0 &&
+          (dram_beat0 == 9'd1)) begin
+        want_areq = need_bytes > 16'(CHUNK_BYTES);
+      end else if (need_slot) begin
+        want_areq = (need_bytes > (16'(nchunks_after) << 8)) && (32'(nchunks_after) < MAX_CHUNKS);
+      end
+    end
+  end
+
+  // Next state, queue pushes and RAM writes
+  always_comb begin
+    st_next = st;
+    st_wr = 1'b0;
+    wr_push0 = 1'b0;
+    wr_push1 = 1'b0;
+    fin_push = 1'b0;
+    rel_push = 1'b0;
+    areq_push = 1'b0;
+    pool_pop = 1'b0;
+    stg_wr = '0;
+    hdr_wr = '0;
+    shadow_wr = 1'b0;
+    drop_valid = 1'b0;
+    drop_reason = reason;
+    rel_data = '{head: st.head, nchunks: rel_nchunks, mark: wr_pushed};
+    areq_data = '{ctx: CTX_W'(s1_ctx), toggle: 1'b0, prev: st.cur};
+    fin_data = '0;
+    for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
+    for (int b = 0; b < NUM_HDR; b++) hdr_wdata[b] = hdr_now[b];
+
+    if (s1_done && st_uncorr) begin
+      // An unreadable state word is dropped and its chain left as leaked
+      st_wr = 1'b1;
+      st_next = '0;
+      st_next.discard = !s1_tmo && !beat.last;
+      shadow_wr = 1'b1;
+      drop_valid = 1'b1;
+      drop_reason = DROP_ECC;
+    end else if (s1_done && s1_tmo) begin
+      if (tmo_expired) begin
+        st_wr = 1'b1;
+        st_next.open = 1'b0;
+        st_next.discard = 1'b0;
+        st_next.req = 1'b0;
+        if (st.req && slot_ready) st_next.toggle = !st.toggle;
+        shadow_wr = 1'b1;
+        if (st.open) begin
+          drop_valid = 1'b1;
+          rel_push   = (rel_nchunks != '0);
+        end
+      end
+    end else if (s1_done) begin
+      st_wr = 1'b1;
+      shadow_wr = 1'b1;
+      st_next.last_seen = now;
+      if (st.discard) begin
+        st_next.discard = !beat.last;
+      end else if (drop) begin
+        drop_valid = 1'b1;
+        rel_push   = (rel_nchunks != '0);
+        if (starting && pool_out_valid && (reason == DROP_NOBUF)) pool_pop = 1'b1;
+        st_next.open = 1'b0;
+        st_next.discard = !beat.last;
+        st_next.req = 1'b0;
+        st_next.gen = gen_cur;
+        if (!starting && st.req && slot_ready) st_next.toggle = !st.toggle;
+      end else begin
+        st_next.open = !beat.last;
+        st_next.dlen = DLEN_W'(dlen_new);
+        st_next.gen  = gen_cur;
+        if (starting) begin
+          pool_pop = 1'b1;
+          st_next.exp_len = exp_len;
+          st_next.head = pool_head.chunk;
+          st_next.cur = pool_head.chunk;
+          st_next.nchunks = NCHUNK_W'(1);
+          st_next.req = 1'b0;
+          st_next.timestamp = now;
+          areq_data.prev = pool_head.chunk;
+        end
+        if (need_slot) begin
+          st_next.cur = slot_rdata.chunk;
+          st_next.nchunks = nchunks_after;
+          st_next.toggle = !st.toggle;
+          st_next.req = 1'b0;
+          areq_data.prev = slot_rdata.chunk;
+        end
+        if (want_areq) begin
+          areq_push = 1'b1;
+          st_next.req = 1'b1;
+          areq_data.toggle = !st_next.toggle;
+        end
+        wr_push0 = want_wr0;
+        wr_push1 = want_wr1;
+
+        // Stage the bytes of the DRAM beat still open
+        if (odd) begin
+          stg_wr[0] = 1'b1;
+          stg_wdata[0] = beat.data[2*SLOT_BITS-1:SLOT_BITS];
+        end else begin
+          stg_wr[1] = 1'b1;
+          stg_wr[2] = 1'b1;
+          stg_wdata[1] = beat.data[SLOT_BITS-1:0];
+          stg_wdata[2] = beat.data[2*SLOT_BITS-1:SLOT_BITS];
+        end
+
+        // Keep the first 128 datagram bytes
+        if (beat_index < 9'd4) begin
+          hdr_wr[1+2*beat_index[1:0]] = 1'b1;
+          hdr_wr[2+2*beat_index[1:0]] = 1'b1;
+        end
+        if (HAS_IH && starting) hdr_wr[0] = 1'b1;
+
+        if (beat.last) begin
+          fin_push = 1'b1;
+          fin_data = '{
+              hdr: hdr_merged,
+              ih_in: ih_now,
+              tag: tag_cur,
+              in_port: '0,
+              len: DLEN_W'(dlen_new),
+              timestamp: starting ? now : st.timestamp,
+              head: starting ? pool_head.chunk : st.head,
+              nchunks: starting ? NCHUNK_W'(1) : nchunks_after,
+              mark: wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1),
+              failed: werr_hit
+          };
+        end
+      end
+    end
+  end
+
+  assign st_wdata = st_next;
+  assign shadow_wdata = '{active: st_next.open || st_next.discard, last_seen: now};
+
+  // ---------------------------------------------------------------------------
+  // Write-error flags of open packets, newest generation kept
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      werr_valid <= '0;
+      for (int i = 0; i < NUM_CTX; i++) werr_gen[i] <= '0;
+    end else begin
+      // Forget flags of older packets of a context that moves on
+      if (s1_done && !s1_tmo && werr_valid[s1_ctx] && (werr_gen[s1_ctx] != gen_cur)) begin
+        werr_valid[s1_ctx] <= 1'b0;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (err_valid[c] && (32'(err_tag[c].path) == PATH) && (32'(err_tag[c].ctx) < NUM_CTX)) begin
+          logic [GEN_W-1:0] diff;
+          diff = err_tag[c].gen - werr_gen[AW'(err_tag[c].ctx)];
+          if (!werr_valid[AW'(err_tag[c].ctx)] || (diff != '0 && !diff[GEN_W-1])) begin
+            werr_valid[AW'(err_tag[c].ctx)] <= 1'b1;
+            werr_gen[AW'(err_tag[c].ctx)]   <= err_tag[c].gen;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+  a_in_ready_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !in_ready);
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && !s1_tmo |-> in_commit_ptr != in_wr_ptr);
+  a_no_slot_left_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_done && !st_uncorr && done_pkt |-> !st_next.req);
+  a_pool_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_out_valid);
+  a_pool_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pool_rsp_valid |-> (pool_count + pool_inflight) <= PCW'(POOL_DEPTH));
+  a_chain_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_done && st_wr |-> 32'(st_next.nchunks) <= MAX_CHUNKS);
+
+endmodule
