@@ -79,7 +79,7 @@ the two schedulers when both request. The enqueue slot goes to the table
 window after an access has waited seven accepted arrivals, and whenever no
 arrival is offered.
 
-A dequeue response is presented exactly four cycles after its request was
+A dequeue response is presented exactly five cycles after its request was
 accepted. It has no ready, so a scheduler must always accept it. The response
 carries the requested ``qid`` and:
 
@@ -141,12 +141,12 @@ arrival) is at least ``BE_LIMIT``, the unit chooses a queue to drop from:
    queue (the lowest number on a tie) becomes the drop queue.
 #. Otherwise the drop queue stays.
 
-The drop itself takes the dequeue slot four cycles after the arrival was
+The drop itself takes the dequeue slot five cycles after the arrival was
 accepted, and both dequeue readies are low in that cycle. It removes the head
 of the drop queue as it is then. The dropped packet is released with
 ``direct`` clear and counted in ``PUSHOUT_COUNT``. If the queue has already
 become empty, nothing is dropped. Note that the arrivals and dequeues of the
-three slots in between are carried out before the drop.
+four slots in between are carried out before the drop.
 
 Requests that meet
 ------------------
@@ -175,10 +175,13 @@ dropped normally, and every packet that remains after the slot's enqueue has
 been carried out (including an arrival of the same slot to that queue) is
 counted as leaked, with its descriptor and chunks. An empty event is sent, and
 ``LINK_ERR_COUNT`` counts the flush. Both errors raise ``IRQ_QM_ERR``.
-Discards and push-out drops raise ``IRQ_QM_DROP``.
+Discards and push-out drops raise ``IRQ_QM_DROP``. The interrupt events and
+the counters follow the slot that caused them by six cycles, which is one
+cycle after its response or release is presented.
 
 At every cycle the free, queued and leaked descriptors add up to the build's
-descriptor count (``FREE_DESC``, ``QUEUED_DESC`` and ``LEAKED_DESC``). An
+descriptor count (``FREE_DESC``, ``QUEUED_DESC`` and ``LEAKED_DESC``). These
+three registers and ``CLASS_OCCn`` show the state of two cycles earlier. An
 uncorrectable word in the queue state or the interface counts is reported
 through ``ram_err`` only, and the state of that queue is undefined until the
 next reset.

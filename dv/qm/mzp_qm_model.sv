@@ -11,7 +11,7 @@ package mzp_qm_model_pkg;
   localparam int SLOT_TBL = 2;
 
   // Drop slot follows the arrival by this many cycles
-  localparam int PUSHOUT_DELAY = 4;
+  localparam int PUSHOUT_DELAY = 5;
 
   localparam int C_ENQ = 0;
   localparam int C_DEQ = 1;

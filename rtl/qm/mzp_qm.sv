@@ -343,32 +343,43 @@ module mzp_qm #(
       .count    (rel_count)
   );
 
-  // Count events
+  // Register the event strobes, then count them
+  logic [NUM_COUNTERS-1:0][CNT_W-1:0] strobe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe <= '0;
+    end else begin
+      strobe[CNT_ENQ] <= CNT_W'(st_enq);
+      strobe[CNT_DEQ] <= CNT_W'(st_deq);
+      strobe[CNT_DEQ_EMPTY] <= CNT_W'(st_deq_empty);
+      strobe[CNT_DROP_QLIMIT] <= CNT_W'(st_drop_qlimit);
+      strobe[CNT_DROP_CLASS] <= CNT_W'(st_drop_class);
+      strobe[CNT_DROP_DESC] <= CNT_W'(st_drop_desc);
+      strobe[CNT_DROP_CHUNK] <= CNT_W'(st_drop_chunk);
+      strobe[CNT_PUSHOUT] <= CNT_W'(st_pushout);
+      strobe[CNT_DESC_ERR] <= CNT_W'(st_desc_err);
+      strobe[CNT_LINK_ERR] <= CNT_W'(st_link_err);
+      strobe[CNT_LEAK_DESC] <= st_leak_desc;
+      strobe[CNT_LEAK_CHUNK] <= st_leak_chunk;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counters <= '0;
     end else begin
-      counters[CNT_ENQ] <= counters[CNT_ENQ] + 32'(st_enq);
-      counters[CNT_DEQ] <= counters[CNT_DEQ] + 32'(st_deq);
-      counters[CNT_DEQ_EMPTY] <= counters[CNT_DEQ_EMPTY] + 32'(st_deq_empty);
-      counters[CNT_DROP_QLIMIT] <= counters[CNT_DROP_QLIMIT] + 32'(st_drop_qlimit);
-      counters[CNT_DROP_CLASS] <= counters[CNT_DROP_CLASS] + 32'(st_drop_class);
-      counters[CNT_DROP_DESC] <= counters[CNT_DROP_DESC] + 32'(st_drop_desc);
-      counters[CNT_DROP_CHUNK] <= counters[CNT_DROP_CHUNK] + 32'(st_drop_chunk);
-      counters[CNT_PUSHOUT] <= counters[CNT_PUSHOUT] + 32'(st_pushout);
-      counters[CNT_DESC_ERR] <= counters[CNT_DESC_ERR] + 32'(st_desc_err);
-      counters[CNT_LINK_ERR] <= counters[CNT_LINK_ERR] + 32'(st_link_err);
-      counters[CNT_LEAK_DESC] <= counters[CNT_LEAK_DESC] + 32'(st_leak_desc);
-      counters[CNT_LEAK_CHUNK] <= counters[CNT_LEAK_CHUNK] + 32'(st_leak_chunk);
+      for (int i = 0; i < NUM_COUNTERS; i++) counters[i] <= counters[i] + 32'(strobe[i]);
     end
   end
 
-  // Raise interrupt events
+  // Raise interrupt events from the registered strobes
   always_comb begin
     irq_evt = '0;
-    irq_evt[IRQ_QM_ERR] = st_desc_err || st_link_err;
-    irq_evt[IRQ_QM_DROP] = st_drop_qlimit || st_drop_class || st_drop_desc || st_drop_chunk ||
-        st_pushout;
+    irq_evt[IRQ_QM_ERR] = (strobe[CNT_DESC_ERR] != '0) || (strobe[CNT_LINK_ERR] != '0);
+    irq_evt[IRQ_QM_DROP] = (strobe[CNT_DROP_QLIMIT] != '0) || (strobe[CNT_DROP_CLASS] != '0) ||
+        (strobe[CNT_DROP_DESC] != '0) || (strobe[CNT_DROP_CHUNK] != '0) ||
+        (strobe[CNT_PUSHOUT] != '0);
   end
 
   // Register access
@@ -472,18 +483,18 @@ module mzp_qm #(
   a_one_dequeue :
   assert property (@(posedge clk) disable iff (!rst_n) !(line_go && fab_go));
 
-  // Responses leave in request order, a fixed four cycles after the request
+  // Responses leave in request order, a fixed five cycles after the request
   a_line_rsp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_go |-> ##4 line_rsp_valid && (line_rsp.qid == $past(
-      line_deq.qid, 4
+      line_go |-> ##5 line_rsp_valid && (line_rsp.qid == $past(
+      line_deq.qid, 5
   )));
   a_fab_rsp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fab_go |-> ##4 fab_rsp_valid && (fab_rsp.qid == $past(
-      fab_deq.qid, 4
+      fab_go |-> ##5 fab_rsp_valid && (fab_rsp.qid == $past(
+      fab_deq.qid, 5
   )));
   a_rsp_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) line_rsp_valid |-> $past(line_go, 4));
+  assert property (@(posedge clk) disable iff (!rst_n) line_rsp_valid |-> $past(line_go, 5));
 
 endmodule

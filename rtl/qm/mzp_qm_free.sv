@@ -36,6 +36,9 @@ module mzp_qm_free #(
   logic [CW-1:0] ram_count;
   logic read_q;
 
+  logic push_q;
+  logic [DAW-1:0] push_q_desc;
+  logic take;
   logic fill_fresh;
   logic ram_read;
   logic bypass;
@@ -58,15 +61,18 @@ module mzp_qm_free #(
   assign fill_fresh = fresh_left && (committed < PF_CW'(PF_DEPTH));
   assign ram_read = !fresh_left && (ram_count != '0) && (committed < PF_CW'(PF_DEPTH));
 
-  // Keep a returned descriptor on chip while the prefetch has room
-  assign bypass = push && (ram_count == '0) && !ram_read &&
-      ((committed + PF_CW'(fill_fresh)) < PF_CW'(PF_DEPTH));
-  assign ram_write = push && !bypass;
+  // Keep a returned descriptor on chip while the prefetch has room. A returned descriptor waits
+  // one cycle in push_q, so the ring's enables come from flops and not from admission.
+  // With the prefetch empty it always stays on chip, and a pop in that cycle takes it directly.
+  assign take = pop && (pf_count == '0);
+  assign bypass = push_q && ((pf_count == '0) || ((ram_count == '0) && !ram_read &&
+      ((committed + PF_CW'(fill_fresh)) < PF_CW'(PF_DEPTH))));
+  assign ram_write = push_q && !bypass;
 
   assign arrive = read_q && !ram_uncorr;
   assign arrive_bad = read_q && ram_uncorr;
   assign arrive_desc = fill_fresh ? DAW'(fresh_next) : ram_rdata;
-  assign pf_writes = {1'b0, fill_fresh || arrive} + {1'b0, bypass};
+  assign pf_writes = {1'b0, fill_fresh || arrive} + {1'b0, bypass && !take};
 
   mzp_ram_tp #(
       .DATA_W(DAW),
@@ -77,7 +83,7 @@ module mzp_qm_free #(
       .rst_n      (rst_n),
       .wr_en      (ram_write),
       .wr_addr    (ram_wr_ptr),
-      .wr_data    (push_desc),
+      .wr_data    (push_q_desc),
       .rd_en      (ram_read),
       .rd_addr    (ram_rd_ptr),
       .rvalid     (ram_rvalid),
@@ -92,25 +98,30 @@ module mzp_qm_free #(
   // Write the prefetch entries, refill ahead of a bypass
   always_ff @(posedge clk) begin
     if (fill_fresh || arrive) prefetch[pf_wr_ptr] <= arrive_desc;
-    if (bypass) prefetch[(fill_fresh||arrive)?PF_AW'(pf_wr_ptr+1'b1) : pf_wr_ptr] <= push_desc;
+    if (bypass && !take)
+      prefetch[(fill_fresh||arrive)?PF_AW'(pf_wr_ptr+1'b1) : pf_wr_ptr] <= push_q_desc;
   end
 
   // Track pointers and counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_wr_ptr  <= '0;
-      pf_rd_ptr  <= '0;
-      pf_count   <= '0;
-      fresh_next <= '0;
-      ram_wr_ptr <= '0;
-      ram_rd_ptr <= '0;
-      ram_count  <= '0;
-      read_q     <= 1'b0;
-      count      <= CW'(NUM_DESC);
+      pf_wr_ptr   <= '0;
+      pf_rd_ptr   <= '0;
+      pf_count    <= '0;
+      fresh_next  <= '0;
+      ram_wr_ptr  <= '0;
+      ram_rd_ptr  <= '0;
+      ram_count   <= '0;
+      read_q      <= 1'b0;
+      push_q      <= 1'b0;
+      push_q_desc <= '0;
+      count       <= CW'(NUM_DESC);
     end else begin
+      push_q <= push;
+      push_q_desc <= push_desc;
       pf_wr_ptr <= PF_AW'(pf_wr_ptr + PF_AW'(pf_writes));
-      if (pop) pf_rd_ptr <= PF_AW'(pf_rd_ptr + 1'b1);
-      pf_count <= pf_count + PF_CW'(pf_writes) - PF_CW'(pop);
+      if (pop && !take) pf_rd_ptr <= PF_AW'(pf_rd_ptr + 1'b1);
+      pf_count <= pf_count + PF_CW'(pf_writes) - PF_CW'(pop && !take);
       if (fill_fresh) fresh_next <= fresh_next + 1'b1;
       if (ram_write) ram_wr_ptr <= (ram_wr_ptr == DAW'(NUM_DESC - 1)) ? '0 : ram_wr_ptr + 1'b1;
       if (ram_read) ram_rd_ptr <= (ram_rd_ptr == DAW'(NUM_DESC - 1)) ? '0 : ram_rd_ptr + 1'b1;
@@ -120,8 +131,8 @@ module mzp_qm_free #(
     end
   end
 
-  assign head_valid = (pf_count != '0);
-  assign head = prefetch[pf_rd_ptr];
+  assign head_valid = (pf_count != '0) || push_q;
+  assign head = (pf_count != '0) ? prefetch[pf_rd_ptr] : push_q_desc;
   assign leak = arrive_bad;
   assign unused_status = ram_rvalid ^ ram_corr;
 

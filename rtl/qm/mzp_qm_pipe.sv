@@ -169,9 +169,9 @@ module mzp_qm_pipe #(
   localparam int unsigned LINK_W = $bits(link_t);
   localparam int unsigned DESC_REC_W = $bits(mzp_desc_t);
 
-  // Stage registers
-  dop_t a_d, b_d;
-  eop_t a_e, b_e;
+  // Stage registers, with R covering the registered queue-state read
+  dop_t a_d, r_d, b_d;
+  eop_t a_e, r_e, b_e;
 
   // Dequeue at C
   dop_t c_d;
@@ -229,6 +229,10 @@ module mzp_qm_pipe #(
   logic [DAW-1:0] free_head;
   logic [DAW:0] free_module_count;
   logic free_leak;
+  logic [CNT_W-1:0] free_now;
+
+  // Class occupancy with the updates of the last cycle, which are applied a cycle late
+  logic [7:0][CNT_W-1:0] class_now;
 
   // Map a queue identifier to its interface and position
   function automatic logic [IFAW+2:0] be_split(mzp_qid_t qid);
@@ -260,14 +264,62 @@ module mzp_qm_pipe #(
     end
   end
 
-  // Move A to B
+  // Move A through R to B
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      r_d <= '0;
+      r_e <= '0;
       b_d <= '0;
       b_e <= '0;
     end else begin
-      b_d <= a_d;
-      b_e <= a_e;
+      r_d <= a_d;
+      r_e <= a_e;
+      b_d <= r_d;
+      b_e <= r_e;
+    end
+  end
+
+  // Keep last cycle's queue-state writes, which the registered reads miss
+  logic e2_wr;
+  logic [QAW-1:0] e2_q;
+  erec_t e2_erec;
+  logic e2_be_wr;
+  logic [IFAW-1:0] e2_ifc;
+  be_t e2_be_in;
+  logic d2_wr;
+  logic [QAW-1:0] d2_q;
+  drec_t d2_drec;
+  logic d2_be_wr;
+  logic [IFAW-1:0] d2_ifc;
+  be_t d2_be;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e2_wr <= 1'b0;
+      e2_q <= '0;
+      e2_erec <= '0;
+      e2_be_wr <= 1'b0;
+      e2_ifc <= '0;
+      e2_be_in <= '0;
+      d2_wr <= 1'b0;
+      d2_q <= '0;
+      d2_drec <= '0;
+      d2_be_wr <= 1'b0;
+      d2_ifc <= '0;
+      d2_be <= '0;
+    end else begin
+      e2_wr <= c_e.valid && c_e_wr;
+      e2_q <= c_e.q;
+      e2_erec <= c_e_erec;
+      e2_be_wr <= c_e.valid && c_e_admit && c_e.be;
+      e2_ifc <= c_e.ifc;
+      e2_be_in <= c_e_be_in;
+      d2_wr <= d_wr;
+      d2_q <= d_q;
+      d2_drec <= d_drec;
+      d2_be_wr <= d_be_wr;
+      d2_ifc <= d_ifc;
+      d2_be <= d_be;
     end
   end
 
@@ -287,28 +339,35 @@ module mzp_qm_pipe #(
   logic [DESC_W-1:0] bd_head;
 
   drec_t cd_drec_new;
+  drec_t cd_drec_fwd;
   be_t cd_be_new;
   logic cd_flush;
+  logic bd_flush_hit;
   logic [CNT_W-1:0] cd_rem_pkts;
   logic [CNT_W-1:0] cd_rem_chunks;
 
   always_comb begin
     // Pick the newest enqueue side
     bd_er = erec_d_rdata;
+    if (e2_wr && (e2_q == b_d.q)) bd_er = e2_erec;
     if (c_e.valid && c_e_wr && (c_e.q == b_d.q)) bd_er = c_e_erec;
 
     // Pick the newest dequeue side
     bd_dr = drec_d_rdata;
+    if (d2_wr && (d2_q == b_d.q)) bd_dr = d2_drec;
     if (d_wr && (d_q == b_d.q)) bd_dr = d_drec;
-    if (c_d.valid && c_d_nonempty && (c_d.q == b_d.q)) bd_dr = cd_drec_new;
+    if (c_d.valid && c_d_nonempty && (c_d.q == b_d.q)) bd_dr = cd_drec_fwd;
 
     bd_be = bed_d_rdata;
+    if (d2_be_wr && (d2_ifc == b_d.ifc)) bd_be = d2_be;
     if (d_be_wr && (d_ifc == b_d.ifc)) bd_be = d_be;
     if (c_d.valid && c_d_nonempty && c_d.be && (c_d.ifc == b_d.ifc)) bd_be = cd_be_new;
 
-    // Find the head
+    // Find the head. A flush at C of the same queue leaves it empty, which is applied last
+    // because the flush comes from the link word read in this cycle.
+    bd_flush_hit = cd_flush && (c_d.q == b_d.q);
     bd_occ = bd_er.pkts - bd_dr.pkts;
-    bd_nonempty = b_d.valid && (bd_occ != '0);
+    bd_nonempty = b_d.valid && (bd_occ != '0) && !bd_flush_hit;
     bd_last = (bd_occ == CNT_W'(1));
     bd_drec = bd_dr;
     if (!bd_dr.head_valid) begin
@@ -389,6 +448,13 @@ module mzp_qm_pipe #(
 
     cd_be_new = c_d_be;
     if (cd_flush && c_d.be) cd_be_new[c_d.sub] = c_d_be[c_d.sub] + cd_rem_chunks;
+
+    // Forward the head without the flush, whose effect later stages apply on their own
+    cd_drec_fwd = c_d_drec;
+    cd_drec_fwd.head_valid = !c_d_last;
+    cd_drec_fwd.head = link_rdata.next;
+    cd_drec_fwd.head_len = link_rdata.len;
+    cd_drec_fwd.head_nch = link_rdata.nch;
   end
 
   // Register the write-back, the response and the dequeue event
@@ -442,14 +508,27 @@ module mzp_qm_pipe #(
   /* verilator lint_on UNUSEDSIGNAL */
   be_t be_in;
   be_t be_out;
+  be_t be_lens_keep;
+  be_t be_lens_deq;
   be_t be_lens;
+  logic be_same_q;
+  logic be_deq_hit;
+  logic be_flush_hit;
+  logic [CNT_W-1:0] be_keep_pkts;
+  logic [CNT_W-1:0] be_keep_chunks;
+  logic [BYTE_W-1:0] be_keep_bytes;
+  logic be_limit_keep;
+  logic be_limit_deq;
+  logic [CNT_W-1:0] be_class_base;
+  logic [3:0][CNT_W-1:0] be_class_occs;
+  logic [3:0] be_class_oks;
+  logic [1:0] be_class_sel;
   be_t be_in_new;
   erec_t be_er_new;
   logic [CNT_W-1:0] be_occ_pkts;
   logic [CNT_W-1:0] be_occ_chunks;
   logic [BYTE_W-1:0] be_occ_bytes;
   logic be_empty;
-  logic [CNT_W-1:0] be_class_occ;
   logic [CNT_W:0] be_free_now;
   logic be_is_enq;
   logic be_limit_ok;
@@ -465,31 +544,61 @@ module mzp_qm_pipe #(
   always_comb begin
     // Pick the newest enqueue side
     be_er = erec_e_rdata;
+    if (e2_wr && (e2_q == b_e.q)) be_er = e2_erec;
     if (c_e.valid && c_e_wr && (c_e.q == b_e.q)) be_er = c_e_erec;
 
     // Pick the newest dequeue counts, the same slot's dequeue last
     be_dr = drec_e_rdata;
+    if (d2_wr && (d2_q == b_e.q)) be_dr = d2_drec;
     if (d_wr && (d_q == b_e.q)) be_dr = d_drec;
-    if (c_d.valid && c_d_nonempty && (c_d.q == b_e.q)) be_dr = cd_drec_new;
-    if (bd_nonempty && (b_d.q == b_e.q)) be_dr = bd_drec;
+    if (c_d.valid && c_d_nonempty && (c_d.q == b_e.q)) be_dr = cd_drec_fwd;
 
-    be_occ_pkts = be_er.pkts - be_dr.pkts;
-    be_occ_chunks = be_er.chunks - be_dr.chunks;
-    be_occ_bytes = be_er.bytes - be_dr.bytes;
-    be_empty = (be_occ_pkts == '0);
+    // Occupancy before the same slot's dequeue and before a flush at C. Both arrive late, so
+    // every check is made for each outcome and the outcome only selects.
+    be_same_q = b_d.valid && (b_d.q == b_e.q);
+    be_deq_hit = bd_nonempty && be_same_q;
+    be_flush_hit = cd_flush && (c_d.q == b_e.q);
+    be_keep_pkts = be_er.pkts - be_dr.pkts;
+    be_keep_chunks = be_er.chunks - be_dr.chunks;
+    be_keep_bytes = be_er.bytes - be_dr.bytes;
+    be_occ_pkts = be_keep_pkts;
+    be_occ_chunks = be_keep_chunks;
+    be_occ_bytes = be_keep_bytes;
+    if (be_deq_hit) begin
+      be_occ_pkts   = be_keep_pkts - 1'b1;
+      be_occ_chunks = be_keep_chunks - CNT_W'(bd_drec.head_nch);
+      be_occ_bytes  = be_keep_bytes - BYTE_W'(bd_drec.head_len);
+    end
+    if (be_flush_hit) begin
+      be_occ_pkts   = '0;
+      be_occ_chunks = '0;
+      be_occ_bytes  = '0;
+    end
+    be_empty = be_flush_hit || (be_deq_hit ? (be_keep_pkts == CNT_W'(1)) : (be_keep_pkts == '0));
 
-    // Occupancy of the admission class
-    be_class_occ = class_occ[be_er.aclass];
-    if (bd_nonempty && (bd_er.aclass == be_er.aclass))
-      be_class_occ = be_class_occ - CNT_W'(bd_drec.head_nch);
-    if (cd_flush && (c_d_aclass == be_er.aclass)) be_class_occ = be_class_occ - cd_rem_chunks;
-    be_free_now = {1'b0, free_count} + (CNT_W + 1)'(bd_nonempty);
+    // Packet limit
+    be_limit_keep = (be_er.limit == '0) || (be_keep_pkts < be_er.limit);
+    be_limit_deq = (be_er.limit == '0) || ((be_keep_pkts - 1'b1) < be_er.limit);
+    be_limit_ok = be_flush_hit || (be_deq_hit ? be_limit_deq : be_limit_keep);
+
+    // Occupancy of the admission class, for each of the dequeue and flush outcomes
+    be_class_base = class_now[be_er.aclass];
+    be_class_occs[0] = be_class_base;
+    be_class_occs[1] = be_class_base - CNT_W'(bd_drec.head_nch);
+    be_class_occs[2] = be_class_base - cd_rem_chunks;
+    be_class_occs[3] = be_class_base - CNT_W'(bd_drec.head_nch) - cd_rem_chunks;
+    for (int k = 0; k < 4; k++) be_class_oks[k] = be_class_occs[k] < class_limit[be_er.aclass];
+    be_class_sel[0] = bd_nonempty && (bd_er.aclass == be_er.aclass);
+    be_class_sel[1] = cd_flush && (c_d_aclass == be_er.aclass);
+    be_class_ok = be_class_oks[be_class_sel];
+
+    // Descriptors, counting the one the same slot's dequeue returns
+    be_free_now = {1'b0, free_now};
+    be_desc_ok = bd_nonempty ? (be_free_now >= {1'b0, desc_reserve}) :
+        (be_free_now > {1'b0, desc_reserve});
 
     // Admission checks
     be_is_enq = b_e.valid && (b_e.op == OP_ENQ);
-    be_limit_ok = (be_er.limit == '0) || (be_occ_pkts < be_er.limit);
-    be_class_ok = be_class_occ < class_limit[be_er.aclass];
-    be_desc_ok = be_free_now > {1'b0, desc_reserve};
     be_admit = be_is_enq && be_limit_ok && be_class_ok && be_desc_ok && b_e.chunk_ok;
 
     // Take a free descriptor, or the one the same slot's dequeue returns
@@ -516,12 +625,17 @@ module mzp_qm_pipe #(
 
     // Best-effort lengths of the interface before the arrival
     be_in = bee_rdata;
+    if (e2_be_wr && (e2_ifc == b_e.ifc)) be_in = e2_be_in;
     if (ce_be_wr && (c_e.ifc == b_e.ifc)) be_in = c_e_be_in;
     be_out = bed_e_rdata;
+    if (d2_be_wr && (d2_ifc == b_e.ifc)) be_out = d2_be;
     if (d_be_wr && (d_ifc == b_e.ifc)) be_out = d_be;
     if (c_d.valid && c_d_nonempty && c_d.be && (c_d.ifc == b_e.ifc)) be_out = cd_be_new;
-    if (bd_nonempty && b_d.be && (b_d.ifc == b_e.ifc)) be_out = bd_be_new;
-    for (int k = 0; k < 4; k++) be_lens[k] = be_in[k] - be_out[k];
+    for (int k = 0; k < 4; k++) begin
+      be_lens_keep[k] = be_in[k] - be_out[k];
+      be_lens_deq[k]  = be_in[k] - bd_be_new[k];
+    end
+    be_lens = (bd_nonempty && b_d.be && (b_d.ifc == b_e.ifc)) ? be_lens_deq : be_lens_keep;
     be_in_new = be_in;
     be_in_new[b_e.sub] = be_in[b_e.sub] + CNT_W'(b_e.desc.nchunks);
   end
@@ -648,16 +762,26 @@ module mzp_qm_pipe #(
     end
   end
 
-  // Release a dropped packet, then a discarded arrival
-  always_comb begin
-    rel0_push = c_d.valid && c_d_nonempty && (c_d.src == SRC_DROP) && !cd_desc_bad;
-    rel0 = '{direct: 1'b0, nchunks: c_d_drec.head_nch, head: desc_rdata.head};
-    rel1_push = c_e.valid && c_e_discard;
-    rel1 = '{direct: 1'b0, nchunks: c_e.desc.nchunks, head: c_e.desc.head};
-    if (!rel0_push) begin
-      rel0_push = rel1_push;
-      rel0 = rel1;
-      rel1_push = 1'b0;
+  // Register the releases of a dropped packet and a discarded arrival, the drop first
+  logic cd_rel_drop;
+  logic ce_rel_discard;
+
+  assign cd_rel_drop = c_d.valid && c_d_nonempty && (c_d.src == SRC_DROP) && !cd_desc_bad;
+  assign ce_rel_discard = c_e.valid && c_e_discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel0_push <= 1'b0;
+      rel0 <= '0;
+      rel1_push <= 1'b0;
+      rel1 <= '0;
+    end else begin
+      rel0_push <= cd_rel_drop || ce_rel_discard;
+      rel1_push <= cd_rel_drop && ce_rel_discard;
+      rel1 <= '{direct: 1'b0, nchunks: c_e.desc.nchunks, head: c_e.desc.head};
+      if (cd_rel_drop)
+        rel0 <= '{direct: 1'b0, nchunks: c_d_drec.head_nch, head: desc_rdata.head};
+      else rel0 <= '{direct: 1'b0, nchunks: c_e.desc.nchunks, head: c_e.desc.head};
     end
   end
 
@@ -685,27 +809,78 @@ module mzp_qm_pipe #(
 
   logic [CNT_W-1:0] queued_q;
   logic [CNT_W-1:0] leaked_q;
+  logic [CNT_W-1:0] free_q;
+
+  // Hold the updates of one cycle and apply them in the next, to keep admission off these adders
+  logic pend_enq;
+  logic [CLASS_W-1:0] pend_enq_class;
+  logic [CNT_W-1:0] pend_enq_chunks;
+  logic pend_deq;
+  logic [CLASS_W-1:0] pend_deq_class;
+  logic [CNT_W-1:0] pend_deq_chunks;
+  logic pend_flush;
+  logic [CLASS_W-1:0] pend_flush_class;
+  logic [CNT_W-1:0] pend_flush_chunks;
+  logic [CNT_W-1:0] pend_flush_pkts;
+  logic pend_leak;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_enq <= 1'b0;
+      pend_enq_class <= '0;
+      pend_enq_chunks <= '0;
+      pend_deq <= 1'b0;
+      pend_deq_class <= '0;
+      pend_deq_chunks <= '0;
+      pend_flush <= 1'b0;
+      pend_flush_class <= '0;
+      pend_flush_chunks <= '0;
+      pend_flush_pkts <= '0;
+      pend_leak <= 1'b0;
+    end else begin
+      pend_enq <= be_admit;
+      pend_enq_class <= be_er.aclass;
+      pend_enq_chunks <= CNT_W'(b_e.desc.nchunks);
+      pend_deq <= bd_nonempty;
+      pend_deq_class <= bd_er.aclass;
+      pend_deq_chunks <= CNT_W'(bd_drec.head_nch);
+      pend_flush <= cd_flush;
+      pend_flush_class <= c_d_aclass;
+      pend_flush_chunks <= cd_rem_chunks;
+      pend_flush_pkts <= cd_rem_pkts;
+      pend_leak <= free_leak;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < 8; c++) begin
+      class_now[c] = class_occ[c] +
+          ((pend_enq && (pend_enq_class == 3'(c))) ? pend_enq_chunks : '0) -
+          ((pend_deq && (pend_deq_class == 3'(c))) ? pend_deq_chunks : '0) -
+          ((pend_flush && (pend_flush_class == 3'(c))) ? pend_flush_chunks : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_occ <= '0;
-      queued_q  <= '0;
-      leaked_q  <= '0;
+      queued_q <= '0;
+      leaked_q <= '0;
+      free_q <= CNT_W'(NUM_DESC);
     end else begin
-      for (int c = 0; c < 8; c++) begin
-        class_occ[c] <= class_occ[c] +
-            ((be_admit && (be_er.aclass == 3'(c))) ? CNT_W'(b_e.desc.nchunks) : '0) -
-            ((bd_nonempty && (bd_er.aclass == 3'(c))) ? CNT_W'(bd_drec.head_nch) : '0) -
-            ((cd_flush && (c_d_aclass == 3'(c))) ? cd_rem_chunks : '0);
-      end
-      queued_q <= queued_q + CNT_W'(be_admit) - CNT_W'(bd_nonempty) - (cd_flush ? cd_rem_pkts : '0);
-      leaked_q <= leaked_q + (cd_flush ? cd_rem_pkts : '0) + CNT_W'(free_leak);
+      class_occ <= class_now;
+      queued_q <= queued_q + CNT_W'(pend_enq) - CNT_W'(pend_deq) -
+          (pend_flush ? pend_flush_pkts : '0);
+      leaked_q <= leaked_q + (pend_flush ? pend_flush_pkts : '0) + CNT_W'(pend_leak);
+      free_q <= free_now;
     end
   end
 
+  // Report the three descriptor counts as of the same cycle
   assign queued_count = queued_q;
   assign leaked_count = leaked_q;
-  assign free_count = CNT_W'(free_module_count);
+  assign free_count = free_q;
+  assign free_now = CNT_W'(free_module_count);
 
   assign st_enq = be_admit;
   assign st_drop_qlimit = be_is_enq && !be_limit_ok;
@@ -737,8 +912,9 @@ module mzp_qm_pipe #(
   // Queue state, each record twice so both slots read it in one cycle
   mzp_ram_tp #(
       .DATA_W(EREC_W),
-      .DEPTH (NUM_Q),
-      .RAM_ID(RAM_ID_BASE + RAM_EREC)
+      .DEPTH(NUM_Q),
+      .RAM_ID(RAM_ID_BASE + RAM_EREC),
+      .READ_REG(1'b1)
   ) u_erec_e (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -758,8 +934,9 @@ module mzp_qm_pipe #(
 
   mzp_ram_tp #(
       .DATA_W(EREC_W),
-      .DEPTH (NUM_Q),
-      .RAM_ID(RAM_ID_BASE + RAM_EREC)
+      .DEPTH(NUM_Q),
+      .RAM_ID(RAM_ID_BASE + RAM_EREC),
+      .READ_REG(1'b1)
   ) u_erec_d (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -779,8 +956,9 @@ module mzp_qm_pipe #(
 
   mzp_ram_tp #(
       .DATA_W(DREC_W),
-      .DEPTH (NUM_Q),
-      .RAM_ID(RAM_ID_BASE + RAM_DREC)
+      .DEPTH(NUM_Q),
+      .RAM_ID(RAM_ID_BASE + RAM_DREC),
+      .READ_REG(1'b1)
   ) u_drec_d (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -800,8 +978,9 @@ module mzp_qm_pipe #(
 
   mzp_ram_tp #(
       .DATA_W(DREC_W),
-      .DEPTH (NUM_Q),
-      .RAM_ID(RAM_ID_BASE + RAM_DREC)
+      .DEPTH(NUM_Q),
+      .RAM_ID(RAM_ID_BASE + RAM_DREC),
+      .READ_REG(1'b1)
   ) u_drec_e (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -822,8 +1001,9 @@ module mzp_qm_pipe #(
   // Best-effort chunk counts per interface
   mzp_ram_tp #(
       .DATA_W(BE_W),
-      .DEPTH (CFG.num_if),
-      .RAM_ID(RAM_ID_BASE + RAM_BE)
+      .DEPTH(CFG.num_if),
+      .RAM_ID(RAM_ID_BASE + RAM_BE),
+      .READ_REG(1'b1)
   ) u_be_in (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -843,8 +1023,9 @@ module mzp_qm_pipe #(
 
   mzp_ram_tp #(
       .DATA_W(BE_W),
-      .DEPTH (CFG.num_if),
-      .RAM_ID(RAM_ID_BASE + RAM_BE)
+      .DEPTH(CFG.num_if),
+      .RAM_ID(RAM_ID_BASE + RAM_BE),
+      .READ_REG(1'b1)
   ) u_be_out_d (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -864,8 +1045,9 @@ module mzp_qm_pipe #(
 
   mzp_ram_tp #(
       .DATA_W(BE_W),
-      .DEPTH (CFG.num_if),
-      .RAM_ID(RAM_ID_BASE + RAM_BE)
+      .DEPTH(CFG.num_if),
+      .RAM_ID(RAM_ID_BASE + RAM_BE),
+      .READ_REG(1'b1)
   ) u_be_out_e (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -967,14 +1149,9 @@ module mzp_qm_pipe #(
   else $error("mzp_qm_pipe: admitted without a free descriptor");
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(free_module_count) + 32'(queued_q) + 32'(leaked_q)) == NUM_DESC)
+      (32'(free_q) + 32'(queued_q) + 32'(leaked_q)) == NUM_DESC)
   else
-    $error(
-        "mzp_qm_pipe: descriptors free %0d queued %0d leaked %0d",
-        free_module_count,
-        queued_q,
-        leaked_q
-    );
+    $error("mzp_qm_pipe: descriptors free %0d queued %0d leaked %0d", free_q, queued_q, leaked_q);
   a_drop_slot :
   assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> slot_d_valid &&
       (slot_d_src == SRC_DROP) && (slot_d_q == drop_q))
