@@ -90,17 +90,24 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_RESULTS) || true
 	@dv/run_tests.sh summary $(TEST_RESULTS)
 
-# Build each test once in Verilator, then run its seeds in folders of their own
-define test_rules
-build/test/$(1)/verilator/obj/V$($(1)_TOP): FORCE
+# Build each testbench top once in Verilator, then run every test and seed in folders of their own
+test_bin = build/test/verilator/$($(1)_TOP)/V$($(1)_TOP)
+TEST_TOPS := $(sort $(foreach name,$(TESTS),$($(name)_TOP)))
+first_test_of = $(firstword $(foreach name,$(TESTS),$(if $(filter $(1),$($(name)_TOP)),$(name))))
+
+define bin_rules
+build/test/verilator/$(1)/V$(1): FORCE
 	@mkdir -p $$(@D)
 	@rm -f $$@
-	@MAKEFLAGS= timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) --top-module $($(1)_TOP) \
-	  $$(call source_args,$($(1)_FILES)) --Mdir $$(@D) -o V$($(1)_TOP) \
-	  >build/test/$(1)/verilator/build.log 2>&1 || \
-	  echo "BUILD $(1) failed in Verilator, see build/test/$(1)/verilator/build.log"
+	@MAKEFLAGS= timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) --top-module $(1) \
+	  $$(call source_args,$($(call first_test_of,$(1))_FILES)) --Mdir $$(@D) -o V$(1) \
+	  >$$(@D)/build.log 2>&1 || \
+	  echo "BUILD $(1) failed in Verilator, see $$(@D)/build.log"
+endef
+$(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
 
-build/test/$(1)/verilator/%/result: build/test/$(1)/verilator/obj/V$($(1)_TOP)
+define test_rules
+build/test/$(1)/verilator/%/result: $(call test_bin,$(1))
 	@dv/run_tests.sh run $(1) verilator $$* $$(@D) $$(call test_limit,$(1)) \
 	  $(CURDIR)/$$< +verilator+seed+$$* +verilator+rand+reset+2 +seed=$$* $($(1)_PLUSARGS)
 
