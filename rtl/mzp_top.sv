@@ -143,10 +143,34 @@ module mzp_top #(
 
   // Units that report initialization to the control block
   localparam int unsigned INIT_CTRL = 0;
-  localparam int unsigned NUM_INIT_UNITS = 1;
+  localparam int unsigned INIT_REASM = 1;
+  localparam int unsigned INIT_BUFMGR = 2;
+  localparam int unsigned INIT_MEMPORT = 3;
+  localparam int unsigned INIT_ROUTE = 4;
+  localparam int unsigned INIT_RESOLVE = 5;
+  localparam int unsigned INIT_QM = 6;
+  localparam int unsigned INIT_LINESCHED = 7;
+  localparam int unsigned INIT_FABSCHED = 8;
+  localparam int unsigned INIT_OSEG = 9;
+  localparam int unsigned NUM_INIT_UNITS = 10;
 
   // Table owners built so far
-  localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = '0;
+  localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_QM);
+
+  // RAMs per unit
+  localparam int unsigned REASM_RAMS = 8;
+  localparam int unsigned BUFMGR_RAMS = 5;
+  localparam int unsigned MEMPORT_RAMS = 2;
+  localparam int unsigned ROUTE_RAMS = 9;
+  localparam int unsigned RESOLVE_RAMS = 2;
+  localparam int unsigned QM_RAMS = 6;
+  localparam int unsigned LINESCHED_RAMS = 1;
+  localparam int unsigned FABSCHED_RAMS = 1;
+  localparam int unsigned OSEG_RAMS = 4;
+
+  localparam int unsigned NUM_CHANNELS = 2;
+  localparam int unsigned NUM_PORTS = CFG.num_fab_ports;
+  localparam int unsigned NUM_VOQ = CFG.num_fab_ports * CFG.num_classes;
 
   logic sys_rst_n;
   logic run;
@@ -163,8 +187,142 @@ module mzp_top #(
   logic [NUM_TBL_OWN-1:0] tbl_rsp_valid;
   mzp_tbl_rsp_t [NUM_TBL_OWN-1:0] tbl_rsp;
 
-  logic ctrl_init_done;
+  // Per-unit register responses and events
   mzp_csr_rsp_t ctrl_csr_rsp;
+  mzp_csr_rsp_t reasm_csr_rsp;
+  mzp_csr_rsp_t bufmgr_csr_rsp;
+  mzp_csr_rsp_t memport_csr_rsp;
+  mzp_csr_rsp_t route_csr_rsp;
+  mzp_csr_rsp_t resolve_csr_rsp;
+  mzp_csr_rsp_t qm_csr_rsp;
+  mzp_csr_rsp_t linesched_csr_rsp;
+  mzp_csr_rsp_t fabsched_csr_rsp;
+  mzp_csr_rsp_t oseg_csr_rsp;
+  logic [NUM_IRQ-1:0] reasm_irq_evt;
+  logic [NUM_IRQ-1:0] bufmgr_irq_evt;
+  logic [NUM_IRQ-1:0] memport_irq_evt;
+  logic [NUM_IRQ-1:0] route_irq_evt;
+  logic [NUM_IRQ-1:0] resolve_irq_evt;
+  logic [NUM_IRQ-1:0] qm_irq_evt;
+  logic [NUM_IRQ-1:0] linesched_irq_evt;
+  logic [NUM_IRQ-1:0] fabsched_irq_evt;
+  logic [NUM_IRQ-1:0] oseg_irq_evt;
+
+  // Per-unit RAM error reports
+  mzp_ram_err_t reasm_ram_err[REASM_RAMS];
+  mzp_ram_err_t bufmgr_ram_err[BUFMGR_RAMS];
+  mzp_ram_err_t memport_ram_err[MEMPORT_RAMS];
+  mzp_ram_err_t [ROUTE_RAMS-1:0] route_ram_err;
+  mzp_ram_err_t [RESOLVE_RAMS-1:0] resolve_ram_err;
+  mzp_ram_err_t [QM_RAMS-1:0] qm_ram_err;
+  mzp_ram_err_t [LINESCHED_RAMS-1:0] linesched_ram_err;
+  mzp_ram_err_t [FABSCHED_RAMS-1:0] fabsched_ram_err;
+  mzp_ram_err_t [OSEG_RAMS-1:0] oseg_ram_err;
+
+  // Allocation and releases
+  logic alloc_req_valid;
+  logic alloc_req_ready;
+  mzp_alloc_req_t alloc_req;
+  logic alloc_rsp_valid;
+  mzp_alloc_rsp_t alloc_rsp;
+  logic count_wr_valid;
+  logic count_wr_ready;
+  mzp_count_wr_t count_wr;
+  logic [NUM_REL_SRC-1:0] rel_valid;
+  logic [NUM_REL_SRC-1:0] rel_ready;
+  mzp_release_t rel[NUM_REL_SRC];
+  mzp_buf_status_t buf_status;
+
+  // Chunk writes and their responses
+  logic reasm_wr_valid[NUM_CHANNELS];
+  logic reasm_wr_ready[NUM_CHANNELS];
+  mzp_chunk_wr_t chunk_wr[NUM_CHANNELS];
+  logic reasm_wr_rsp_valid[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] chunk_wr_valid;
+  logic [NUM_CHANNELS-1:0] chunk_wr_ready;
+  logic [NUM_CHANNELS-1:0] chunk_wr_rsp_valid;
+  mzp_wr_rsp_t chunk_wr_rsp[NUM_CHANNELS];
+
+  // Free-list ring traffic
+  logic ring_wr_valid;
+  logic ring_wr_ready;
+  mzp_ring_wr_t ring_wr;
+  logic [NUM_CHANNELS-1:0] ring_wr_rsp_valid;
+  mzp_wr_rsp_t ring_wr_rsp[NUM_CHANNELS];
+  logic ring_rd_valid;
+  logic ring_rd_ready;
+  mzp_ring_rd_t ring_rd;
+  logic ring_data_valid;
+  mzp_ring_data_t ring_data;
+
+  // Chunk reads and link reads of output segmentation
+  logic [NUM_RD_SRC-1:0] chunk_rd_valid;
+  logic [NUM_RD_SRC-1:0] chunk_rd_ready;
+  mzp_chunk_rd_t chunk_rd[NUM_RD_SRC];
+  logic [NUM_RD_SRC-1:0] rd_data_valid;
+  logic [NUM_RD_SRC-1:0] rd_data_ready;
+  mzp_rd_data_t rd_data[NUM_RD_SRC];
+  logic link_rd_valid;
+  logic link_rd_ready;
+  mzp_link_rd_t link_rd;
+  logic link_rsp_valid;
+  mzp_link_rsp_t link_rsp;
+
+  // Header path
+  logic hdr_rec_valid;
+  logic hdr_rec_ready;
+  mzp_hdr_rec_t hdr_rec;
+  logic route_req_valid;
+  logic route_req_ready;
+  mzp_route_req_t route_req;
+  logic route_rsp_valid;
+  logic route_rsp_ready;
+  mzp_route_rsp_t route_rsp;
+  logic enq_valid;
+  logic enq_ready;
+  mzp_enq_t enq;
+  logic proc_credit_valid;
+  logic proc_credit_ready;
+  logic [PQ_W-1:0] proc_credit_queue;
+  logic [3:0] proc_credit_count;
+
+  // Queue events and dequeues
+  logic line_evt_valid;
+  logic line_evt_ready;
+  mzp_qevent_t line_evt;
+  logic line_deq_valid;
+  logic line_deq_ready;
+  mzp_deq_req_t line_deq;
+  logic line_rsp_valid;
+  mzp_deq_rsp_t line_rsp;
+  logic fab_evt_valid;
+  logic fab_evt_ready;
+  mzp_qevent_t fab_evt;
+  logic fab_deq_valid;
+  logic fab_deq_ready;
+  mzp_deq_req_t fab_deq;
+  logic fab_rsp_valid;
+  mzp_deq_rsp_t fab_rsp;
+
+  // Segmentation commands
+  logic line_cmd_valid;
+  logic line_cmd_ready;
+  mzp_seg_cmd_t line_cmd;
+  logic proc_cmd_valid;
+  logic proc_cmd_ready;
+  mzp_seg_cmd_t proc_cmd;
+  logic fab_cmd_valid;
+  logic fab_cmd_ready;
+  mzp_seg_cmd_t fab_cmd;
+  logic [NUM_PORTS-1:0] dst_credit_ok;
+  logic [NUM_VOQ-1:0] voq_parked;
+
+  // Control cells, whose consumer and producer are not built yet
+  logic ctrl_cell_valid;
+  logic [CELL_HDR_W-1:0] ctrl_cell_hdr;
+  logic [CELL_DATA_W-1:0] ctrl_cell_data;
+  logic fab_ctrl_ready;
+  logic route_drain_done;
 
   // Reset
   mzp_rst_sync u_rst_sync (
@@ -184,7 +342,7 @@ module mzp_top #(
       .run           (run),
       .ram_ctl       (ram_ctl),
       .ram_err       (ram_err),
-      .init_done     (ctrl_init_done),
+      .init_done     (unit_init_done[INIT_CTRL]),
       .csr_req       (csr_req),
       .csr_rsp       (ctrl_csr_rsp),
       .unit_init_done(unit_init_done),
@@ -216,79 +374,462 @@ module mzp_top #(
   );
 
   // Gather the units' responses and events
-  assign unit_csr_rsp = ctrl_csr_rsp;
-  assign unit_init_done[INIT_CTRL] = ctrl_init_done;
-  assign unit_irq_evt = '0;
-  assign ram_err = '0;
+  assign unit_csr_rsp = ctrl_csr_rsp | reasm_csr_rsp | bufmgr_csr_rsp | memport_csr_rsp |
+      route_csr_rsp | resolve_csr_rsp | qm_csr_rsp | linesched_csr_rsp | fabsched_csr_rsp |
+      oseg_csr_rsp;
+  assign unit_irq_evt = reasm_irq_evt | bufmgr_irq_evt | memport_irq_evt | route_irq_evt |
+      resolve_irq_evt | qm_irq_evt | linesched_irq_evt | fabsched_irq_evt | oseg_irq_evt;
 
-  // Answer no table request until its owner is built
-  assign tbl_req_ready = '0;
-  assign tbl_rsp_valid = '0;
-  assign tbl_rsp = '0;
+  always_comb begin
+    ram_err = '0;
+    for (int i = 0; i < REASM_RAMS; i++) ram_err[RAMID_REASM_BASE+i] = reasm_ram_err[i];
+    for (int i = 0; i < BUFMGR_RAMS; i++) ram_err[RAMID_BUFMGR_BASE+i] = bufmgr_ram_err[i];
+    for (int i = 0; i < MEMPORT_RAMS; i++) ram_err[RAMID_MEMPORT_BASE+i] = memport_ram_err[i];
+    for (int i = 0; i < ROUTE_RAMS; i++) ram_err[RAMID_ROUTE_BASE+i] = route_ram_err[i];
+    for (int i = 0; i < RESOLVE_RAMS; i++) ram_err[RAMID_RESOLVE_BASE+i] = resolve_ram_err[i];
+    for (int i = 0; i < QM_RAMS; i++) ram_err[RAMID_QM_BASE+i] = qm_ram_err[i];
+    for (int i = 0; i < LINESCHED_RAMS; i++) begin
+      ram_err[RAMID_LINESCHED_BASE+i] = linesched_ram_err[i];
+    end
+    for (int i = 0; i < FABSCHED_RAMS; i++) begin
+      ram_err[RAMID_FABSCHED_BASE+i] = fabsched_ram_err[i];
+    end
+    for (int i = 0; i < OSEG_RAMS; i++) ram_err[RAMID_OSEG_BASE+i] = oseg_ram_err[i];
+  end
 
-  // Reassembly slot
-  assign line_rx_tready = 1'b0;
-  assign proc_rx_tready = 1'b0;
+  // Answer the table owners that are not built yet
+  assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
+  assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
+  assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
 
-  // Fabric receive slot
-  assign fab_rx_credit = 1'b0;
+  // Reassembly
+  mzp_reasm #(
+      .CFG(CFG)
+  ) u_reasm (
+      .clk            (clk),
+      .rst_n          (sys_rst_n),
+      .run            (run),
+      .ram_ctl        (ram_ctl),
+      .ram_err        (reasm_ram_err),
+      .init_done      (unit_init_done[INIT_REASM]),
+      .csr_req        (csr_req),
+      .csr_rsp        (reasm_csr_rsp),
+      .irq_evt        (reasm_irq_evt),
+      .line_rx_tvalid (line_rx_tvalid),
+      .line_rx_tready (line_rx_tready),
+      .line_rx_tdata  (line_rx_tdata),
+      .line_rx_tkeep  (line_rx_tkeep),
+      .line_rx_tlast  (line_rx_tlast),
+      .line_rx_tid    (line_rx_tid),
+      .line_rx_tuser  (line_rx_tuser),
+      .fab_rx_valid   (fab_rx_valid),
+      .fab_rx_hdr     (fab_rx_hdr),
+      .fab_rx_data    (fab_rx_data),
+      .fab_rx_credit  (fab_rx_credit),
+      .ctrl_cell_valid(ctrl_cell_valid),
+      .ctrl_cell_hdr  (ctrl_cell_hdr),
+      .ctrl_cell_data (ctrl_cell_data),
+      .proc_rx_tvalid (proc_rx_tvalid),
+      .proc_rx_tready (proc_rx_tready),
+      .proc_rx_tdata  (proc_rx_tdata),
+      .proc_rx_tkeep  (proc_rx_tkeep),
+      .proc_rx_tlast  (proc_rx_tlast),
+      .proc_rx_tuser  (proc_rx_tuser),
+      .alloc_req_valid(alloc_req_valid),
+      .alloc_req_ready(alloc_req_ready),
+      .alloc_req      (alloc_req),
+      .alloc_rsp_valid(alloc_rsp_valid),
+      .alloc_rsp      (alloc_rsp),
+      .rel_valid      (rel_valid[REL_REASM]),
+      .rel_ready      (rel_ready[REL_REASM]),
+      .rel            (rel[REL_REASM]),
+      .chunk_wr_valid (reasm_wr_valid),
+      .chunk_wr_ready (reasm_wr_ready),
+      .chunk_wr       (chunk_wr),
+      .wr_rsp_valid   (reasm_wr_rsp_valid),
+      .wr_rsp         (chunk_wr_rsp),
+      .hdr_rec_valid  (hdr_rec_valid),
+      .hdr_rec_ready  (hdr_rec_ready),
+      .hdr_rec        (hdr_rec)
+  );
+
+  // Pass chunk writes between the array ports of the two units
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      chunk_wr_valid[c] = reasm_wr_valid[c];
+      reasm_wr_ready[c] = chunk_wr_ready[c];
+      reasm_wr_rsp_valid[c] = chunk_wr_rsp_valid[c];
+    end
+  end
+
+  // Buffer manager
+  mzp_bufmgr #(
+      .CFG(CFG)
+  ) u_bufmgr (
+      .clk              (clk),
+      .rst_n            (sys_rst_n),
+      .run              (run),
+      .ram_ctl          (ram_ctl),
+      .ram_err          (bufmgr_ram_err),
+      .init_done        (unit_init_done[INIT_BUFMGR]),
+      .csr_req          (csr_req),
+      .csr_rsp          (bufmgr_csr_rsp),
+      .irq_evt          (bufmgr_irq_evt),
+      .alloc_req_valid  (alloc_req_valid),
+      .alloc_req_ready  (alloc_req_ready),
+      .alloc_req        (alloc_req),
+      .alloc_rsp_valid  (alloc_rsp_valid),
+      .alloc_rsp        (alloc_rsp),
+      .count_wr_valid   (count_wr_valid),
+      .count_wr_ready   (count_wr_ready),
+      .count_wr         (count_wr),
+      .rel_valid        (rel_valid),
+      .rel_ready        (rel_ready),
+      .rel              (rel),
+      .link_rd_valid    (link_rd_valid),
+      .link_rd_ready    (link_rd_ready),
+      .link_rd          (link_rd),
+      .link_rsp_valid   (link_rsp_valid),
+      .link_rsp         (link_rsp),
+      .ring_wr_valid    (ring_wr_valid),
+      .ring_wr_ready    (ring_wr_ready),
+      .ring_wr          (ring_wr),
+      .ring_wr_rsp_valid(ring_wr_rsp_valid),
+      .ring_wr_rsp      (ring_wr_rsp),
+      .ring_rd_valid    (ring_rd_valid),
+      .ring_rd_ready    (ring_rd_ready),
+      .ring_rd          (ring_rd),
+      .ring_data_valid  (ring_data_valid),
+      .ring_data        (ring_data),
+      .buf_status       (buf_status)
+  );
+
+  // Memory port
+  mzp_memport #(
+      .CFG(CFG)
+  ) u_memport (
+      .clk               (clk),
+      .rst_n             (sys_rst_n),
+      .run               (run),
+      .ram_ctl           (ram_ctl),
+      .ram_err           (memport_ram_err),
+      .init_done         (unit_init_done[INIT_MEMPORT]),
+      .csr_req           (csr_req),
+      .csr_rsp           (memport_csr_rsp),
+      .irq_evt           (memport_irq_evt),
+      .chunk_wr_valid    (chunk_wr_valid),
+      .chunk_wr_ready    (chunk_wr_ready),
+      .chunk_wr          (chunk_wr),
+      .chunk_wr_rsp_valid(chunk_wr_rsp_valid),
+      .chunk_wr_rsp      (chunk_wr_rsp),
+      .ring_wr_valid     (ring_wr_valid),
+      .ring_wr_ready     (ring_wr_ready),
+      .ring_wr           (ring_wr),
+      .ring_wr_rsp_valid (ring_wr_rsp_valid),
+      .ring_wr_rsp       (ring_wr_rsp),
+      .ring_rd_valid     (ring_rd_valid),
+      .ring_rd_ready     (ring_rd_ready),
+      .ring_rd           (ring_rd),
+      .ring_data_valid   (ring_data_valid),
+      .ring_data         (ring_data),
+      .chunk_rd_valid    (chunk_rd_valid),
+      .chunk_rd_ready    (chunk_rd_ready),
+      .chunk_rd          (chunk_rd),
+      .rd_data_valid     (rd_data_valid),
+      .rd_data_ready     (rd_data_ready),
+      .rd_data           (rd_data),
+      .mem0_awid         (mem0_awid),
+      .mem0_awaddr       (mem0_awaddr),
+      .mem0_awlen        (mem0_awlen),
+      .mem0_awsize       (mem0_awsize),
+      .mem0_awburst      (mem0_awburst),
+      .mem0_awvalid      (mem0_awvalid),
+      .mem0_awready      (mem0_awready),
+      .mem0_wdata        (mem0_wdata),
+      .mem0_wstrb        (mem0_wstrb),
+      .mem0_wlast        (mem0_wlast),
+      .mem0_wvalid       (mem0_wvalid),
+      .mem0_wready       (mem0_wready),
+      .mem0_bid          (mem0_bid),
+      .mem0_bresp        (mem0_bresp),
+      .mem0_bvalid       (mem0_bvalid),
+      .mem0_bready       (mem0_bready),
+      .mem0_arid         (mem0_arid),
+      .mem0_araddr       (mem0_araddr),
+      .mem0_arlen        (mem0_arlen),
+      .mem0_arsize       (mem0_arsize),
+      .mem0_arburst      (mem0_arburst),
+      .mem0_arvalid      (mem0_arvalid),
+      .mem0_arready      (mem0_arready),
+      .mem0_rid          (mem0_rid),
+      .mem0_rdata        (mem0_rdata),
+      .mem0_rresp        (mem0_rresp),
+      .mem0_rlast        (mem0_rlast),
+      .mem0_rvalid       (mem0_rvalid),
+      .mem0_rready       (mem0_rready),
+      .mem1_awid         (mem1_awid),
+      .mem1_awaddr       (mem1_awaddr),
+      .mem1_awlen        (mem1_awlen),
+      .mem1_awsize       (mem1_awsize),
+      .mem1_awburst      (mem1_awburst),
+      .mem1_awvalid      (mem1_awvalid),
+      .mem1_awready      (mem1_awready),
+      .mem1_wdata        (mem1_wdata),
+      .mem1_wstrb        (mem1_wstrb),
+      .mem1_wlast        (mem1_wlast),
+      .mem1_wvalid       (mem1_wvalid),
+      .mem1_wready       (mem1_wready),
+      .mem1_bid          (mem1_bid),
+      .mem1_bresp        (mem1_bresp),
+      .mem1_bvalid       (mem1_bvalid),
+      .mem1_bready       (mem1_bready),
+      .mem1_arid         (mem1_arid),
+      .mem1_araddr       (mem1_araddr),
+      .mem1_arlen        (mem1_arlen),
+      .mem1_arsize       (mem1_arsize),
+      .mem1_arburst      (mem1_arburst),
+      .mem1_arvalid      (mem1_arvalid),
+      .mem1_arready      (mem1_arready),
+      .mem1_rid          (mem1_rid),
+      .mem1_rdata        (mem1_rdata),
+      .mem1_rresp        (mem1_rresp),
+      .mem1_rlast        (mem1_rlast),
+      .mem1_rvalid       (mem1_rvalid),
+      .mem1_rready       (mem1_rready)
+  );
+
+  // Resolution
+  mzp_resolve #(
+      .CFG(CFG)
+  ) u_resolve (
+      .clk              (clk),
+      .rst_n            (sys_rst_n),
+      .run              (run),
+      .ram_ctl          (ram_ctl),
+      .ram_err          (resolve_ram_err),
+      .init_done        (unit_init_done[INIT_RESOLVE]),
+      .csr_req          (csr_req),
+      .csr_rsp          (resolve_csr_rsp),
+      .irq_evt          (resolve_irq_evt),
+      .hdr_rec_valid    (hdr_rec_valid),
+      .hdr_rec_ready    (hdr_rec_ready),
+      .hdr_rec          (hdr_rec),
+      .route_req_valid  (route_req_valid),
+      .route_req_ready  (route_req_ready),
+      .route_req        (route_req),
+      .route_rsp_valid  (route_rsp_valid),
+      .route_rsp_ready  (route_rsp_ready),
+      .route_rsp        (route_rsp),
+      .count_wr_valid   (count_wr_valid),
+      .count_wr_ready   (count_wr_ready),
+      .count_wr         (count_wr),
+      .enq_valid        (enq_valid),
+      .enq_ready        (enq_ready),
+      .enq              (enq),
+      .rel_valid        (rel_valid[REL_RESOLVE]),
+      .rel_ready        (rel_ready[REL_RESOLVE]),
+      .rel              (rel[REL_RESOLVE]),
+      .proc_credit_valid(proc_credit_valid),
+      .proc_credit_ready(proc_credit_ready),
+      .proc_credit_queue(proc_credit_queue),
+      .proc_credit_count(proc_credit_count)
+  );
+
+  // Route lookup; the table-update sequencer that will use its drain is not built yet
+  mzp_route #(
+      .CFG(CFG)
+  ) u_route (
+      .clk          (clk),
+      .rst_n        (sys_rst_n),
+      .run          (run),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (route_ram_err),
+      .init_done    (unit_init_done[INIT_ROUTE]),
+      .csr_req      (csr_req),
+      .csr_rsp      (route_csr_rsp),
+      .irq_evt      (route_irq_evt),
+      .tbl_req_valid(tbl_req_valid[TBL_OWN_ROUTE]),
+      .tbl_req_ready(tbl_req_ready[TBL_OWN_ROUTE]),
+      .tbl_req      (tbl_req),
+      .tbl_rsp_valid(tbl_rsp_valid[TBL_OWN_ROUTE]),
+      .tbl_rsp      (tbl_rsp[TBL_OWN_ROUTE]),
+      .drain_req    (1'b0),
+      .drain_done   (route_drain_done),
+      .req_valid    (route_req_valid),
+      .req_ready    (route_req_ready),
+      .req          (route_req),
+      .rsp_valid    (route_rsp_valid),
+      .rsp_ready    (route_rsp_ready),
+      .rsp          (route_rsp)
+  );
+
+  // Queue manager
+  mzp_qm #(
+      .CFG(CFG)
+  ) u_qm (
+      .clk           (clk),
+      .rst_n         (sys_rst_n),
+      .run           (run),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (qm_ram_err),
+      .init_done     (unit_init_done[INIT_QM]),
+      .csr_req       (csr_req),
+      .csr_rsp       (qm_csr_rsp),
+      .irq_evt       (qm_irq_evt),
+      .tbl_req_valid (tbl_req_valid[TBL_OWN_QM]),
+      .tbl_req_ready (tbl_req_ready[TBL_OWN_QM]),
+      .tbl_req       (tbl_req),
+      .tbl_rsp_valid (tbl_rsp_valid[TBL_OWN_QM]),
+      .tbl_rsp       (tbl_rsp[TBL_OWN_QM]),
+      .buf_status    (buf_status),
+      .enq_valid     (enq_valid),
+      .enq_ready     (enq_ready),
+      .enq           (enq),
+      .line_deq_valid(line_deq_valid),
+      .line_deq_ready(line_deq_ready),
+      .line_deq      (line_deq),
+      .line_rsp_valid(line_rsp_valid),
+      .line_rsp      (line_rsp),
+      .line_evt_valid(line_evt_valid),
+      .line_evt_ready(line_evt_ready),
+      .line_evt      (line_evt),
+      .fab_deq_valid (fab_deq_valid),
+      .fab_deq_ready (fab_deq_ready),
+      .fab_deq       (fab_deq),
+      .fab_rsp_valid (fab_rsp_valid),
+      .fab_rsp       (fab_rsp),
+      .fab_evt_valid (fab_evt_valid),
+      .fab_evt_ready (fab_evt_ready),
+      .fab_evt       (fab_evt),
+      .rel_valid     (rel_valid[REL_QM]),
+      .rel_ready     (rel_ready[REL_QM]),
+      .rel           (rel[REL_QM])
+  );
+
+  // Line scheduler
+  mzp_linesched #(
+      .CFG(CFG)
+  ) u_linesched (
+      .clk              (clk),
+      .rst_n            (sys_rst_n),
+      .run              (run),
+      .ram_ctl          (ram_ctl),
+      .ram_err          (linesched_ram_err),
+      .init_done        (unit_init_done[INIT_LINESCHED]),
+      .csr_req          (csr_req),
+      .csr_rsp          (linesched_csr_rsp),
+      .irq_evt          (linesched_irq_evt),
+      .evt_valid        (line_evt_valid),
+      .evt_ready        (line_evt_ready),
+      .evt              (line_evt),
+      .deq_valid        (line_deq_valid),
+      .deq_ready        (line_deq_ready),
+      .deq              (line_deq),
+      .rsp_valid        (line_rsp_valid),
+      .rsp              (line_rsp),
+      .line_cmd_valid   (line_cmd_valid),
+      .line_cmd_ready   (line_cmd_ready),
+      .line_cmd         (line_cmd),
+      .proc_cmd_valid   (proc_cmd_valid),
+      .proc_cmd_ready   (proc_cmd_ready),
+      .proc_cmd         (proc_cmd),
+      .proc_credit_valid(proc_credit_valid),
+      .proc_credit_ready(proc_credit_ready),
+      .proc_credit_queue(proc_credit_queue),
+      .proc_credit_count(proc_credit_count)
+  );
+
+  // Fabric scheduler
+  mzp_fabsched #(
+      .CFG(CFG)
+  ) u_fabsched (
+      .clk          (clk),
+      .rst_n        (sys_rst_n),
+      .run          (run),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (fabsched_ram_err),
+      .init_done    (unit_init_done[INIT_FABSCHED]),
+      .csr_req      (csr_req),
+      .csr_rsp      (fabsched_csr_rsp),
+      .irq_evt      (fabsched_irq_evt),
+      .evt_valid    (fab_evt_valid),
+      .evt_ready    (fab_evt_ready),
+      .evt          (fab_evt),
+      .deq_valid    (fab_deq_valid),
+      .deq_ready    (fab_deq_ready),
+      .deq          (fab_deq),
+      .rsp_valid    (fab_rsp_valid),
+      .rsp          (fab_rsp),
+      .cmd_valid    (fab_cmd_valid),
+      .cmd_ready    (fab_cmd_ready),
+      .cmd          (fab_cmd),
+      .dst_credit_ok(dst_credit_ok),
+      .voq_parked   (voq_parked)
+  );
+
+  // Output segmentation; control cells have no producer yet
+  mzp_oseg #(
+      .CFG(CFG)
+  ) u_oseg (
+      .clk                (clk),
+      .rst_n              (sys_rst_n),
+      .run                (run),
+      .ram_ctl            (ram_ctl),
+      .ram_err            (oseg_ram_err),
+      .init_done          (unit_init_done[INIT_OSEG]),
+      .csr_req            (csr_req),
+      .csr_rsp            (oseg_csr_rsp),
+      .irq_evt            (oseg_irq_evt),
+      .line_cmd_valid     (line_cmd_valid),
+      .line_cmd_ready     (line_cmd_ready),
+      .line_cmd           (line_cmd),
+      .proc_cmd_valid     (proc_cmd_valid),
+      .proc_cmd_ready     (proc_cmd_ready),
+      .proc_cmd           (proc_cmd),
+      .fab_cmd_valid      (fab_cmd_valid),
+      .fab_cmd_ready      (fab_cmd_ready),
+      .fab_cmd            (fab_cmd),
+      .dst_credit_ok      (dst_credit_ok),
+      .voq_parked         (voq_parked),
+      .fab_ctrl_valid     (1'b0),
+      .fab_ctrl_ready     (fab_ctrl_ready),
+      .fab_ctrl_hdr       ('0),
+      .fab_ctrl_data      ('0),
+      .link_rd_valid      (link_rd_valid),
+      .link_rd_ready      (link_rd_ready),
+      .link_rd            (link_rd),
+      .link_rsp_valid     (link_rsp_valid),
+      .link_rsp           (link_rsp),
+      .chunk_rd_valid     (chunk_rd_valid),
+      .chunk_rd_ready     (chunk_rd_ready),
+      .chunk_rd           (chunk_rd),
+      .rd_data_valid      (rd_data_valid),
+      .rd_data_ready      (rd_data_ready),
+      .rd_data            (rd_data),
+      .rel_valid          (rel_valid[REL_OSEG]),
+      .rel_ready          (rel_ready[REL_OSEG]),
+      .rel                (rel[REL_OSEG]),
+      .line_tx_tvalid     (line_tx_tvalid),
+      .line_tx_tready     (line_tx_tready),
+      .line_tx_tdata      (line_tx_tdata),
+      .line_tx_tkeep      (line_tx_tkeep),
+      .line_tx_tlast      (line_tx_tlast),
+      .line_tx_tid        (line_tx_tid),
+      .line_tx_tuser      (line_tx_tuser),
+      .proc_tx_tvalid     (proc_tx_tvalid),
+      .proc_tx_tready     (proc_tx_tready),
+      .proc_tx_tdata      (proc_tx_tdata),
+      .proc_tx_tkeep      (proc_tx_tkeep),
+      .proc_tx_tlast      (proc_tx_tlast),
+      .proc_tx_tuser      (proc_tx_tuser),
+      .fab_tx_valid       (fab_tx_valid),
+      .fab_tx_hdr         (fab_tx_hdr),
+      .fab_tx_data        (fab_tx_data),
+      .fab_tx_credit_valid(fab_tx_credit_valid),
+      .fab_tx_credit_dst  (fab_tx_credit_dst)
+  );
+
   assign fab_link_up = run;
-
-  // Output segmentation slot
-  assign line_tx_tvalid = 1'b0;
-  assign line_tx_tdata = '0;
-  assign line_tx_tkeep = '0;
-  assign line_tx_tlast = 1'b0;
-  assign line_tx_tid = '0;
-  assign line_tx_tuser = 1'b0;
-  assign proc_tx_tvalid = 1'b0;
-  assign proc_tx_tdata = '0;
-  assign proc_tx_tkeep = '0;
-  assign proc_tx_tlast = 1'b0;
-  assign proc_tx_tuser = 1'b0;
-  assign fab_tx_valid = 1'b0;
-  assign fab_tx_hdr = '0;
-  assign fab_tx_data = '0;
-
-  // Memory port slot, channel 0
-  assign mem0_awid = '0;
-  assign mem0_awaddr = '0;
-  assign mem0_awlen = '0;
-  assign mem0_awsize = '0;
-  assign mem0_awburst = '0;
-  assign mem0_awvalid = 1'b0;
-  assign mem0_wdata = '0;
-  assign mem0_wstrb = '0;
-  assign mem0_wlast = 1'b0;
-  assign mem0_wvalid = 1'b0;
-  assign mem0_bready = 1'b0;
-  assign mem0_arid = '0;
-  assign mem0_araddr = '0;
-  assign mem0_arlen = '0;
-  assign mem0_arsize = '0;
-  assign mem0_arburst = '0;
-  assign mem0_arvalid = 1'b0;
-  assign mem0_rready = 1'b0;
-
-  // Memory port slot, channel 1
-  assign mem1_awid = '0;
-  assign mem1_awaddr = '0;
-  assign mem1_awlen = '0;
-  assign mem1_awsize = '0;
-  assign mem1_awburst = '0;
-  assign mem1_awvalid = 1'b0;
-  assign mem1_wdata = '0;
-  assign mem1_wstrb = '0;
-  assign mem1_wlast = 1'b0;
-  assign mem1_wvalid = 1'b0;
-  assign mem1_bready = 1'b0;
-  assign mem1_arid = '0;
-  assign mem1_araddr = '0;
-  assign mem1_arlen = '0;
-  assign mem1_arsize = '0;
-  assign mem1_arburst = '0;
-  assign mem1_arvalid = 1'b0;
-  assign mem1_rready = 1'b0;
 
   // Assertions
   a_inputs_closed_in_init :

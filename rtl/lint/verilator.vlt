@@ -7,4 +7,12 @@ lint_off -file "*rtl/lib/sim/*"
 lint_off -rule UNUSEDPARAM -file "*rtl/mzp_pkg.sv"
 
 // The reset also disables the concurrent assertions, which Verilator counts as a synchronous use
-lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'*"
+
+// The encoder and decoder replicate the data word once per check bit, which passes the default limit for the 1,174-bit commit records
+lint_off -rule WIDTHCONCAT -file "*rtl/lib/mzp_secded_*.sv"
+
+// Control cells and the route drain have no consumer until the rate exchange and the table-update sequencer are built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*ctrl_cell_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*fab_ctrl_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*route_drain_done*"
