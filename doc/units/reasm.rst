@@ -196,10 +196,31 @@ base + 7          Commit queue records
 
 Staging and header buffers are banks of 16 bytes, so a beat writes only the
 banks it fills. The banks of one identifier share it, and an injection command
-flips the addressed word in each of them. An uncorrectable error in a context's
-state word closes the context and counts the packet under reason 10, leaving
-its chain as leaked. One in a staging or header bank drops the packet under
-reason 10 and releases its chain.
+flips the addressed word in each of them. Corrected errors are reported on
+``ram_err`` and are otherwise invisible.
+
+An uncorrectable error is handled where the word is read:
+
+=========================  ==================================================================
+Word read                  Outcome
+=========================  ==================================================================
+Context state              The context is closed and one drop is counted under reason 10. The chain cannot be found, so its chunks are leaked
+Staging or header bank     The packet is dropped under reason 10 and its chain is released
+Allocation slot            As a staging bank
+Cell payload               The open packet of the cell's stream is dropped under reason 10
+Time-out shadow            The context is visited by the time-out check, which decides from the state word
+Commit record              The packet is dropped under reason 10 instead of being passed to resolution, and its chain is released
+=========================  ==================================================================
+
+The head chunk and chain length of every commit entry are also held in flops,
+so a packet whose commit record cannot be read still has its chain released and
+leaks nothing. Such a packet is not counted as committed. Every drop under
+reason 10 raises ``IRQ_REASM_DROP`` like any other drop.
+
+Note that an unreadable state word is counted as a drop even when the context
+held no open packet or was discarding the rest of one, because the state word
+was the only record of it. The drop counter can therefore exceed the packets
+lost by at most the number of state words read with an uncorrectable error.
 
 Throughput
 ----------

@@ -163,8 +163,18 @@ module tb_reasm #(
   int mem_err_pmil = 0;
   int rel_ready_pct = 100;
   int rec_ready_pct = 100;
+  int line_idle_pct = 0;
+  int fab_send_pct = 95;
   bit injected = 1'b0;
   bit verbose = 1'b0;
+  bit ecc_lossy = 1'b0;
+  bit leak_ok = 1'b0;
+  int state_uncorr_reads = 0;
+  int ecc_corr[NUM_RAMS];
+  int ecc_uncorr[NUM_RAMS];
+  localparam int RAM_RECORDS = 7;
+  localparam int MAX_CHAIN = 37;
+  localparam int RAM_CELLS = 4;
 
   // ---------------------------------------------------------------------------
   // Buffer manager model: in-order answers after a random latency
@@ -568,6 +578,8 @@ module tb_reasm #(
         t = (line_rr + i) % NUM_IF;
         if (line_cur < 0 && line_q[t].size() > 0 && !line_hold[t]) line_cur = t;
       end
+      // Leave idle cycles when asked, which RAM maintenance needs to reach the context RAMs
+      if (($urandom % 100) < line_idle_pct) line_cur = -1;
       if (line_cur >= 0) begin
         line_rr = (line_cur + 1) % NUM_IF;
         line_rx_tvalid <= 1'b1;
@@ -803,7 +815,7 @@ module tb_reasm #(
       if (fab_credits > FIFO_CELLS) fail("more receive credits than FIFO cells");
     end
     fab_rx_valid <= 1'b0;
-    if (rst_n && fab_q.size() > 0 && (fab_credits > 0) && ($urandom % 100) < 95) begin
+    if (rst_n && fab_q.size() > 0 && (fab_credits > 0) && ($urandom % 100) < fab_send_pct) begin
       cell_t c;
       c = fab_q.pop_front();
       fab_credits--;
@@ -1002,16 +1014,22 @@ module tb_reasm #(
   // Every chunk is committed, released, or waiting unlinked in a first-chunk pool
   function automatic void check_chunks();
     int spare = 0;
+    int leaked = 0;
     foreach (chunk_used[c]) begin
       if (chunk_used[c] && !(chunk_held.exists(c) && chunk_held[c])) begin
-        if (!chunk_first[c] || chunk_next.exists(c)) fail($sformatf("chunk %0d leaked", c));
-        else spare++;
+        if (!chunk_first[c] || chunk_next.exists(c)) begin
+          if (leak_ok) leaked++;
+          else fail($sformatf("chunk %0d leaked", c));
+        end else spare++;
       end
     end
-    if (spare > POOL_SLACK)
+    if (!leak_ok && spare > POOL_SLACK)
       fail($sformatf("%0d unlinked chunks left, more than the pools hold", spare));
-    $display("[%0t] chunks: %0d allocated, %0d released, %0d in pools", $time, alloc_count,
-             released_chunks, spare);
+    if (leak_ok && (spare + leaked > POOL_SLACK + state_uncorr_reads * MAX_CHAIN))
+      fail($sformatf("%0d chunks leaked after %0d unreadable state words", leaked,
+                     state_uncorr_reads));
+    $display("[%0t] chunks: %0d allocated, %0d released, %0d in pools, %0d leaked", $time,
+             alloc_count, released_chunks, spare, leaked);
   endfunction
 
   task automatic check_counters();
@@ -1032,18 +1050,27 @@ module tb_reasm #(
       got[r] = int'(value);
     end
     for (int r = 1; r < NUM_R; r++) begin
-      if (r == R_NOBUF || r == R_WRERR) continue;
+      if (r == R_NOBUF || r == R_WRERR || (ecc_lossy && r == R_ECC)) continue;
       if (got[r] != exp_drops[r])
         fail($sformatf("drop counter %0d is %0d, expected %0d", r, got[r], exp_drops[r]));
     end
-    if (got[R_NOBUF] + got[R_WRERR] != lost) begin
+    // An unreadable state word may also count a context that held no packet
+    if (ecc_lossy && (got[R_ECC] < lost || got[R_ECC] > lost + state_uncorr_reads)) begin
+      fail($sformatf("%0d packets lost, %0d ECC drops counted after %0d unreadable state words",
+                     lost, got[R_ECC], state_uncorr_reads));
+    end
+    if (!ecc_lossy && got[R_NOBUF] + got[R_WRERR] != lost) begin
       fail($sformatf(
-           "%0d packets lost, counters say %0d no-buffer and %0d write error",
+           "%0d packets lost, counters say %0d no-buffer, %0d write error and %0d ECC",
            lost,
            got[R_NOBUF],
-           got[R_WRERR]
+           got[R_WRERR],
+           got[R_ECC]
            ));
     end
+    if (got[R_ECC] < ecc_uncorr[RAM_RECORDS])
+      fail($sformatf("%0d commit records read with errors, only %0d ECC drops", ecc_uncorr[
+                     RAM_RECORDS], got[R_ECC]));
     if (!injected && lost != 0) fail($sformatf("%0d packets lost without injected errors", lost));
     csr_read(REG_COMMITTED, value);
     if (int'(value) != committed)
@@ -1336,6 +1363,139 @@ module tb_reasm #(
     drain();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // SECDED error injection
+
+  localparam int RAM_STATE_LINE = 0;
+  localparam int RAM_STATE_FAB = 2;
+  localparam int RAM_STATE_PROC = 5;
+  int injections = 0;
+
+  // Count the error reports of each RAM, a functional read each since scrub is off
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NUM_RAMS; r++) begin
+        if (ram_err[r].valid && ram_err[r].uncorr) ecc_uncorr[r]++;
+        else if (ram_err[r].valid) ecc_corr[r]++;
+      end
+    end
+  end
+
+  function automatic int ram_words(int r);
+    case (r)
+      0, 1: return NUM_IF;
+      2, 3: return NUM_PORTS * 8;
+      4: return FIFO_CELLS;
+      5, 6: return 1;
+      default: return int'(CFG.commit_depth);
+    endcase
+  endfunction
+
+  // Flip one or two data bits of one word. A single flip always takes the same bit of a word,
+  // so a word hit twice before it is rewritten goes back to good rather than to two errors.
+  task automatic inject(int r, int addr, bit two);
+    int bit0, bit1;
+    bit0 = two ? $urandom % 16 : (r + addr) % 16;
+    bit1 = (bit0 + 1 + ($urandom % 15)) % 16;
+    ram_ctl.inj_valid <= 1'b1;
+    ram_ctl.inj_ram   <= 8'(RAMID_REASM_BASE + r);
+    ram_ctl.inj_addr  <= 24'(addr);
+    ram_ctl.inj_bit0  <= 10'(bit0);
+    ram_ctl.inj_bit1  <= 10'(bit1);
+    ram_ctl.inj_two   <= two;
+    @(posedge clk);
+    ram_ctl.inj_valid <= 1'b0;
+    injections++;
+    if (verbose) $display("[%0t] inject RAM %0d word %0d bits %0d/%0d two %0d", $time, r, addr,
+                          bit0, bit1, two);
+  endtask
+
+  // Mixed traffic on all three inputs with prompt, error-free models
+  task automatic ecc_traffic(int count);
+    byte d[$];
+    mem_lat_max = 40;
+    line_idle_pct = 40;
+    fab_send_pct = 30;
+    mem_ready_pct = 60;
+    for (int i = 0; i < count; i++) begin
+      int len = rand_len(64, 1500);
+      int choice = $urandom % 10;
+      if (choice < 6) line_good($urandom % NUM_IF, len, choice == 0);
+      else if (choice < 9) begin
+        make_ipv4(d, len, next_id);
+        void'(fab_packet($urandom % NUM_PORTS, $urandom % 8, d));
+      end else begin
+        make_ipv4(d, len, next_id);
+        void'(proc_packet(d, len));
+      end
+    end
+    foreach (streams[k]) begin
+      stream_close(k);
+      foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
+      streams[k].cells.delete();
+    end
+  endtask
+
+  // Inject into every RAM in turn while traffic flows. Every other injection into the records
+  // and the cell payloads aims at the newest entry, which is read soon after.
+  task automatic ecc_inject_under_traffic(bit two);
+    int r = 0;
+    bit aim = 1'b0;
+    while (traffic_left()) begin
+      int addr;
+      repeat (4 + ($urandom % 8)) @(posedge clk);
+      addr = $urandom % ram_words(r);
+      if (r == RAM_RECORDS) begin
+        if (aim) addr = int'(dut.u_commit.cq_wr[$clog2(CFG.commit_depth)-1:0]) - 1;
+        aim = !aim;
+      end
+      if (r == RAM_CELLS && aim) addr = int'(dut.u_fab.rx_wr_ptr[$clog2(FIFO_CELLS)-1:0]) - 1;
+      if (addr < 0) addr += ram_words(r);
+      inject(r, addr, two);
+      r = (r + 1) % NUM_RAMS;
+    end
+  endtask
+
+  // Single-bit errors are corrected and change nothing
+  task automatic test_ecc_corr();
+    ecc_traffic(300);
+    ecc_inject_under_traffic(1'b0);
+    drain();
+    $display("[%0t] %0d single-bit injections, corrected reads per RAM %p", $time, injections,
+             ecc_corr);
+    foreach (ecc_uncorr[r])
+      if (ecc_uncorr[r] != 0) fail($sformatf("RAM %0d reported an uncorrectable error", r));
+    // Cell payloads are read a few cycles after they are written, so few injections land there
+    foreach (ecc_corr[r])
+      if (ecc_corr[r] == 0 && r != RAM_CELLS)
+        fail($sformatf("no corrected read in RAM %0d, the injections missed", r));
+  endtask
+
+  // Double-bit errors drop the packets that read them, each counted once
+  task automatic test_ecc_uncorr();
+    int reads;
+    ecc_lossy = 1'b1;
+    injected = 1'b1;
+    ecc_traffic(300);
+    ecc_inject_under_traffic(1'b1);
+    drain();
+    state_uncorr_reads = ecc_uncorr[RAM_STATE_LINE] + ecc_uncorr[RAM_STATE_FAB] +
+        ecc_uncorr[RAM_STATE_PROC];
+    leak_ok = (state_uncorr_reads > 0);
+    reads = 0;
+    foreach (ecc_uncorr[r]) reads += ecc_uncorr[r];
+    $display("[%0t] %0d double-bit injections, uncorrectable reads per RAM %p", $time,
+             injections, ecc_uncorr);
+    if (ecc_uncorr[RAM_RECORDS] == 0) fail("no commit record was read with an error");
+    if (reads == 0) fail("no uncorrectable read, the injections missed");
+  endtask
+
+  // Every record read with an error is one ECC drop
+  always @(posedge clk) begin
+    if (rst_n && ram_err[RAM_RECORDS].valid && ram_err[RAM_RECORDS].uncorr && verbose)
+      $display("[%0t] commit record %0d unreadable", $time, ram_err[RAM_RECORDS].addr);
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     verbose = $test$plusargs("verbose");
@@ -1349,6 +1509,8 @@ module tb_reasm #(
       "proc": proc_basic(1'b1);
       "line_rate": test_line_rate();
       "random": test_random();
+      "ecc_corr": test_ecc_corr();
+      "ecc_uncorr": test_ecc_uncorr();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -45,3 +45,15 @@ reasm_line_rate_default_TOP      := tb_reasm_default
 reasm_line_rate_default_FILES    := $(REASM_FILES)
 reasm_line_rate_default_PLUSARGS := +test=line_rate
 reasm_line_rate_default_SEEDS    := 1
+
+TESTS += reasm_ecc_corr
+reasm_ecc_corr_TOP      := tb_reasm
+reasm_ecc_corr_FILES    := $(REASM_FILES)
+reasm_ecc_corr_PLUSARGS := +test=ecc_corr
+reasm_ecc_corr_SEEDS    := 1 2
+
+TESTS += reasm_ecc_uncorr
+reasm_ecc_uncorr_TOP      := tb_reasm
+reasm_ecc_uncorr_FILES    := $(REASM_FILES)
+reasm_ecc_uncorr_PLUSARGS := +test=ecc_uncorr
+reasm_ecc_uncorr_SEEDS    := 1 2

@@ -139,8 +139,9 @@ module mzp_reasm #(
   always_comb begin
     line_beat.data   = line_rx_tdata;
     line_beat.nbytes = '0;
-    for (int i = 0; i < LINE_KEEP_W; i++)
-    line_beat.nbytes = line_beat.nbytes + NBYTES_W'(line_rx_tkeep[i]);
+    for (int i = 0; i < LINE_KEEP_W; i++) begin
+      line_beat.nbytes = line_beat.nbytes + NBYTES_W'(line_rx_tkeep[i]);
+    end
     line_beat.last = line_rx_tlast;
     line_beat.aborted = line_rx_tuser;
     line_beat.ctx = CTX_W'(line_rx_tid);
@@ -148,7 +149,6 @@ module mzp_reasm #(
   end
 
   mzp_reasm_line #(
-      .CFG         (CFG),
       .PATH        (PATH_LINE),
       .NUM_CTX     (CFG.num_if),
       .HAS_IH      (1'b0),
@@ -259,7 +259,6 @@ module mzp_reasm #(
   );
 
   mzp_reasm_line #(
-      .CFG         (CFG),
       .PATH        (PATH_PROC),
       .NUM_CTX     (1),
       .HAS_IH      (1'b1),

@@ -124,7 +124,7 @@ module mzp_reasm_commit #(
   // Add the header words the IHL covers, in four groups
   always_comb begin
     logic [5:0] words;
-    words = {fin_sel.hdr[3:0], 1'b0};
+    words = 6'({fin_sel.hdr[3:0], 1'b0});
     for (int g = 0; g < 4; g++) begin
       sum_now[g] = '0;
       for (int w = 0; w < 8; w++) begin
@@ -235,7 +235,6 @@ module mzp_reasm_commit #(
   logic fwq_valid;
   logic fwq_ready;
   fin_wr_t fwq_head;
-  logic [2:0] fwq_count;
   logic [2:0] fwq_space;
 
   mzp_reasm_fifo2 #(
@@ -251,7 +250,6 @@ module mzp_reasm_commit #(
       .out_valid(fwq_valid),
       .out_ready(fwq_ready),
       .out_data (fwq_head),
-      .count    (fwq_count),
       .space    (fwq_space)
   );
   assign fwq_space_ok = (fwq_space != '0);
@@ -290,12 +288,13 @@ module mzp_reasm_commit #(
 
   // Round robin among the sources whose head goes to this channel
   always_comb begin
+    logic [1:0] s;
     grant = '0;
+    s = '0;
     for (int c = 0; c < 2; c++) begin
       load[c] = 1'b0;
       if ((!out_valid[c] || chunk_wr_ready[c]) && (32'(tag_count[c]) + 2 <= TAG_DEPTH)) begin
         for (int i = NUM_SRC - 1; i >= 0; i--) begin
-          logic [1:0] s;
           s = 2'(rr[c] + 2'(i));
           if (src_valid[s] && (src_wr[s].wr.chunk[0] == 1'(c))) begin
             grant[c] = '0;
@@ -393,10 +392,11 @@ module mzp_reasm_commit #(
   logic rec_rd;
   logic rec_rvalid;
   mzp_hdr_rec_t rec_rdata;
-  logic rec_corr;
+  logic unused_rec_corr;
   logic rec_uncorr;
-  meta_t head_meta;
+  logic [SW-1:0] head_slot;
   logic crel_space_ok_head;
+  logic [2:0] crel_space;
   logic head_ready;
   logic head_commit;
   logic head_drop;
@@ -407,7 +407,9 @@ module mzp_reasm_commit #(
   mzp_hdr_rec_t out_q[2];
   logic out_rd_ptr;
   logic out_wr_ptr;
-  logic out_uncorr_q[2];
+  logic ecc_drop;
+  mzp_chunk_t rd_head;
+  mzp_nchunk_t rd_nchunks;
 
   assign rec_wr = f2_commit;
   assign rec_wdata = '{hdr: f1.hdr, ih: ih_out, head: f1.head, nchunks: f1.nchunks};
@@ -426,56 +428,58 @@ module mzp_reasm_commit #(
       .rd_addr    (cq_rd[SW-1:0]),
       .rvalid     (rec_rvalid),
       .rdata      (rec_rdata),
-      .rerr_corr  (rec_corr),
+      .rerr_corr  (unused_rec_corr),
       .rerr_uncorr(rec_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err),
       .init_done  (init_done)
   );
 
-  assign head_meta = meta[cq_rd[SW-1:0]];
+  assign head_slot = cq_rd[SW-1:0];
 
   // The head commits once both channels have answered every write up to its beat 0
-  assign head_ready = (cq_wr != cq_rd) && head_meta.snap_valid && mark_reached(
-      done_count[0], head_meta.snap0
+  assign head_ready = (cq_wr != cq_rd) && meta[head_slot].snap_valid && mark_reached(
+      done_count[0], meta[head_slot].snap0
   ) && mark_reached(
-      done_count[1], head_meta.snap1
+      done_count[1], meta[head_slot].snap1
   );
-  assign head_drop = head_ready && head_meta.failed && crel_space_ok_head;
-  assign head_commit = head_ready && !head_meta.failed && ((32'(out_count) + 32'(rec_inflight)) < 2);
+
+  // A record read may need the release queue in its return cycle. So a drop waits for that
+  // cycle to pass, and a commit keeps room for its own release beside two others.
+  assign head_drop = head_ready && meta[head_slot].failed && crel_space_ok_head && !rec_inflight;
+  assign head_commit = head_ready && !meta[head_slot].failed && (crel_space >= 3'd3) &&
+      ((32'(out_count) + 32'(rec_inflight)) < 2);
   assign rec_rd = head_commit;
 
-  logic [2:0] crel_space;
-  logic [2:0] crel_count;
   logic crel_out_valid;
-  mzp_reasm_rel_t crel_head;
-  mzp_reasm_rel_t crel_in0;
-  mzp_reasm_rel_t crel_in1;
+  mzp_release_t crel_in0;
+  mzp_release_t crel_in1;
 
-  assign crel_in0 = '{head: f1.head, nchunks: f1.nchunks, mark: '0};
-  assign crel_in1 = '{head: head_meta.head, nchunks: head_meta.nchunks, mark: '0};
+  // Drop a record read with an uncorrectable error and release its chain from the flop copy
+  assign ecc_drop = rec_rvalid && rec_uncorr;
+  assign crel_in0 = '{direct: 1'b1, nchunks: f1.nchunks, head: f1.head};
+  assign crel_in1 = ecc_drop ? '{direct: 1'b1, nchunks: rd_nchunks, head: rd_head} :
+      '{direct: 1'b1, nchunks: meta[head_slot].nchunks, head: meta[head_slot].head};
   assign crel_space_ok = (crel_space >= 3'd2);
   assign crel_space_ok_head = (crel_space >= 3'd2);
 
   mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_rel_t),
+      .T    (mzp_release_t),
       .DEPTH(4)
   ) u_crel (
       .clk      (clk),
       .rst_n    (rst_n),
       .push0    (f2_drop),
       .data0    (crel_in0),
-      .push1    (head_drop),
+      .push1    (head_drop || ecc_drop),
       .data1    (crel_in1),
       .out_valid(crel_out_valid),
       .out_ready(rel_ready),
-      .out_data (crel_head),
-      .count    (crel_count),
+      .out_data (rel),
       .space    (crel_space)
   );
 
   assign rel_valid = crel_out_valid;
-  assign rel = '{direct: 1'b1, nchunks: crel_head.nchunks, head: crel_head.head};
 
   // Track commit entries and mark failed writes
   always_ff @(posedge clk or negedge rst_n) begin
@@ -518,7 +522,7 @@ module mzp_reasm_commit #(
   end
 
   // Two-entry output queue fed by the record RAM
-  assign out_push = rec_rvalid;
+  assign out_push = rec_rvalid && !rec_uncorr;
   assign out_pop = hdr_rec_valid && hdr_rec_ready;
   assign hdr_rec_valid = (out_count != '0);
   assign hdr_rec = out_q[out_rd_ptr];
@@ -529,8 +533,14 @@ module mzp_reasm_commit #(
       out_rd_ptr <= 1'b0;
       out_wr_ptr <= 1'b0;
       rec_inflight <= 1'b0;
+      rd_head <= '0;
+      rd_nchunks <= '0;
     end else begin
       rec_inflight <= rec_rd;
+      if (rec_rd) begin
+        rd_head <= meta[head_slot].head;
+        rd_nchunks <= meta[head_slot].nchunks;
+      end
       if (out_push) out_wr_ptr <= !out_wr_ptr;
       if (out_pop) out_rd_ptr <= !out_rd_ptr;
       out_count <= out_count + 2'(out_push) - 2'(out_pop);
@@ -541,10 +551,10 @@ module mzp_reasm_commit #(
     if (out_push) out_q[out_wr_ptr] <= rec_rdata;
   end
 
-  assign drop_valid = {head_drop, f2_drop};
+  assign drop_valid = {head_drop || ecc_drop, f2_drop};
   assign drop_reason[0] = DROP_HDR;
-  assign drop_reason[1] = DROP_WRERR;
-  assign commit_event = head_commit;
+  assign drop_reason[1] = ecc_drop ? DROP_ECC : DROP_WRERR;
+  assign commit_event = out_push;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -571,6 +581,10 @@ module mzp_reasm_commit #(
   ));
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_count < 2'd2 || out_pop);
+  a_rec_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_rvalid == rec_inflight);
+  a_one_head_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !(head_drop && ecc_drop));
   a_one_channel :
   assert property (@(posedge clk) disable iff (!rst_n) !(|(grant[0] & grant[1])));
 

@@ -117,7 +117,7 @@ module mzp_reasm_fab #(
   logic run_q;
   logic fifo_rvalid;
   logic [CELL_DATA_W-1:0] fifo_rdata;
-  logic fifo_corr;
+  logic unused_fifo_corr;
   logic fifo_uncorr;
   logic fifo_init_done;
 
@@ -205,7 +205,7 @@ module mzp_reasm_fab #(
       .rd_addr    (rx_issue_ptr[FPW-1:0]),
       .rvalid     (fifo_rvalid),
       .rdata      (fifo_rdata),
-      .rerr_corr  (fifo_corr),
+      .rerr_corr  (unused_fifo_corr),
       .rerr_uncorr(fifo_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[2]),
@@ -220,33 +220,34 @@ module mzp_reasm_fab #(
   logic st_rvalid;
   state_t st_rdata;
   logic st_uncorr;
-  logic st_corr;
+  logic unused_st_corr;
   logic st_init_done;
 
   logic slot_rvalid;
   mzp_reasm_slot_t slot_rdata;
   logic slot_uncorr;
-  logic slot_corr;
+  logic unused_slot_corr;
 
   logic shadow_wr;
   shadow_t shadow_wdata;
   logic scan_rd;
   logic [AW-1:0] scan_ctx;
   logic [AW-1:0] scan_ctx_q;
-  logic scan_q;
   logic shadow_rvalid;
   shadow_t shadow_rdata;
   logic shadow_uncorr;
-  logic shadow_corr;
+  logic unused_shadow_corr;
 
   logic [NUM_STG-1:0] stg_wr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
+  logic [NUM_STG-1:0] stg_rvalid;
   logic [NUM_STG-1:0] stg_uncorr;
 
   logic [NUM_HDR-1:0] hdr_wr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
+  logic [NUM_HDR-1:0] hdr_rvalid;
   logic [NUM_HDR-1:0] hdr_uncorr;
 
   logic [NUM_AUX-1:0] aux_init_done;
@@ -266,7 +267,7 @@ module mzp_reasm_fab #(
       .rd_addr    (issue_ctx),
       .rvalid     (st_rvalid),
       .rdata      (st_rdata),
-      .rerr_corr  (st_corr),
+      .rerr_corr  (unused_st_corr),
       .rerr_uncorr(st_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[0]),
@@ -287,7 +288,7 @@ module mzp_reasm_fab #(
       .rd_addr    (issue_ctx),
       .rvalid     (slot_rvalid),
       .rdata      (slot_rdata),
-      .rerr_corr  (slot_corr),
+      .rerr_corr  (unused_slot_corr),
       .rerr_uncorr(slot_uncorr),
       .ctl        (ram_ctl),
       .err        (aux_err[0]),
@@ -308,7 +309,7 @@ module mzp_reasm_fab #(
       .rd_addr    (scan_ctx),
       .rvalid     (shadow_rvalid),
       .rdata      (shadow_rdata),
-      .rerr_corr  (shadow_corr),
+      .rerr_corr  (unused_shadow_corr),
       .rerr_uncorr(shadow_uncorr),
       .ctl        (ram_ctl),
       .err        (aux_err[1]),
@@ -316,8 +317,7 @@ module mzp_reasm_fab #(
   );
 
   for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
-    logic rvalid_b;
-    logic corr_b;
+    logic unused_corr;
     mzp_ram_tp #(
         .DATA_W(SLOT_BITS),
         .DEPTH (NUM_CTX),
@@ -330,9 +330,9 @@ module mzp_reasm_fab #(
         .wr_data    (stg_wdata[b]),
         .rd_en      (issue),
         .rd_addr    (issue_ctx),
-        .rvalid     (rvalid_b),
+        .rvalid     (stg_rvalid[b]),
         .rdata      (stg_rdata[b]),
-        .rerr_corr  (corr_b),
+        .rerr_corr  (unused_corr),
         .rerr_uncorr(stg_uncorr[b]),
         .ctl        (ram_ctl),
         .err        (aux_err[2+b]),
@@ -341,8 +341,7 @@ module mzp_reasm_fab #(
   end
 
   for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
-    logic rvalid_b;
-    logic corr_b;
+    logic unused_corr;
     mzp_ram_tp #(
         .DATA_W(SLOT_BITS),
         .DEPTH (NUM_CTX),
@@ -355,9 +354,9 @@ module mzp_reasm_fab #(
         .wr_data    (hdr_wdata[b]),
         .rd_en      (issue),
         .rd_addr    (issue_ctx),
-        .rvalid     (rvalid_b),
+        .rvalid     (hdr_rvalid[b]),
         .rdata      (hdr_rdata[b]),
-        .rerr_corr  (corr_b),
+        .rerr_corr  (unused_corr),
         .rerr_uncorr(hdr_uncorr[b]),
         .ctl        (ram_ctl),
         .err        (aux_err[2+NUM_STG+b]),
@@ -378,24 +377,24 @@ module mzp_reasm_fab #(
   // ---------------------------------------------------------------------------
   // Time-out scan
 
+  // An unreadable shadow word sends its context to the time-out check, which decides from the
+  // state word, so a stalled context is never missed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_ctx <= '0;
-      scan_q <= 1'b0;
       scan_ctx_q <= '0;
       tmo_pending <= 1'b0;
       tmo_inflight <= 1'b0;
       tmo_ctx <= '0;
     end else begin
-      scan_q <= scan_rd;
       scan_ctx_q <= scan_ctx;
       if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
       if (issue_tmo && !stall) tmo_inflight <= 1'b1;
       if (s1_valid && s1_tmo) tmo_inflight <= 1'b0;
       if (s1_done && s1_tmo) begin
         tmo_pending <= 1'b0;
-      end else if (!tmo_pending && scan_q && shadow_rdata.active &&
-                   ((now - shadow_rdata.last_seen) >= timeout)) begin
+      end else if (!tmo_pending && shadow_rvalid && (shadow_uncorr || (shadow_rdata.active &&
+                   ((now - shadow_rdata.last_seen) >= timeout)))) begin
         tmo_pending <= 1'b1;
         tmo_ctx <= scan_ctx_q;
       end
@@ -410,7 +409,6 @@ module mzp_reasm_fab #(
   logic pool_pop;
   logic pool_out_valid;
   mzp_alloc_rsp_t pool_head;
-  logic [PCW-1:0] pool_count;
   logic [PCW-1:0] pool_space;
   logic [PCW-1:0] pool_inflight;
 
@@ -427,7 +425,6 @@ module mzp_reasm_fab #(
       .out_valid(pool_out_valid),
       .out_ready(pool_pop),
       .out_data (pool_head),
-      .count    (pool_count),
       .space    (pool_space)
   );
 
@@ -439,14 +436,13 @@ module mzp_reasm_fab #(
     end
   end
 
-  assign pool_want = run && ((pool_count + pool_inflight) < PCW'(POOL_DEPTH));
+  assign pool_want = run && (pool_inflight < pool_space);
 
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
   mzp_reasm_wr_t wr_data1;
   logic [FCW-1:0] wr_space;
-  logic [FCW-1:0] wr_count;
   logic [MARK_W-1:0] wr_pushed;
   logic [MARK_W-1:0] wr_popped;
 
@@ -463,7 +459,6 @@ module mzp_reasm_fab #(
       .out_valid(wr_valid),
       .out_ready(wr_ready),
       .out_data (wr),
-      .count    (wr_count),
       .space    (wr_space)
   );
 
@@ -481,6 +476,9 @@ module mzp_reasm_fab #(
   logic fin_push1;
   mzp_reasm_fin_t fin_data0;
   mzp_reasm_fin_t fin_data1;
+  logic [MARK_W-1:0] fin_mark0;
+  logic [MARK_W-1:0] fin_mark1;
+  logic [MARK_W-1:0] fin_head_mark;
   logic fin_head_valid;
   logic [FCW-1:0] fin_space;
 
@@ -491,24 +489,26 @@ module mzp_reasm_fab #(
       .rst_n    (rst_n),
       .push0    (fin_push0),
       .data0    (fin_data0),
+      .mark0    (fin_mark0),
       .push1    (fin_push1),
       .data1    (fin_data1),
+      .mark1    (fin_mark1),
       .out_valid(fin_head_valid),
       .out_ready(fin_ready && fin_valid),
       .out_data (fin),
+      .out_mark (fin_head_mark),
       .space    (fin_space),
       .err_valid(err_valid),
       .err_tag  (err_tag)
   );
 
-  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin.mark);
+  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin_head_mark);
 
   logic rel_push;
   mzp_reasm_rel_t rel_data;
   logic rel_head_valid;
   mzp_reasm_rel_t rel_head;
   logic [FCW-1:0] rel_space;
-  logic [FCW-1:0] rel_count;
 
   mzp_reasm_fifo2 #(
       .T    (mzp_reasm_rel_t),
@@ -523,7 +523,6 @@ module mzp_reasm_fab #(
       .out_valid(rel_head_valid),
       .out_ready(rel_ready && rel_valid),
       .out_data (rel_head),
-      .count    (rel_count),
       .space    (rel_space)
   );
 
@@ -535,7 +534,6 @@ module mzp_reasm_fab #(
   logic areq_push;
   mzp_reasm_areq_t areq_data;
   logic [FCW-1:0] areq_space;
-  logic [FCW-1:0] areq_count;
 
   mzp_reasm_fifo2 #(
       .T    (mzp_reasm_areq_t),
@@ -550,7 +548,6 @@ module mzp_reasm_fab #(
       .out_valid(areq_valid),
       .out_ready(areq_ready),
       .out_data (areq),
-      .count    (areq_count),
       .space    (areq_space)
   );
 
@@ -562,7 +559,6 @@ module mzp_reasm_fab #(
 
   state_t st;
   state_t st_next;
-  mzp_cell_hdr_t ch;
   logic [CELL_DATA_W-1:0] cd;
   logic is_ctrl;
   logic port_ok;
@@ -570,13 +566,12 @@ module mzp_reasm_fab #(
   logic old_open;
   logic [POS_W-1:0] old_rem;
   logic old_ends;
-  logic [1:0] old_end_slot;
   logic sop_early;
   logic old_drop;
   logic old_ok;
   logic [7:0] cell_index;
   logic [7:0] beat_a;
-  logic [7:0] beat_b;
+  logic [1:0] beat_b;
   logic want_wr0;
   logic want_wr1;
   logic new_chunk0;
@@ -595,6 +590,7 @@ module mzp_reasm_fab #(
   mzp_chunk_t chunk0;
   mzp_chunk_t chunk1;
   logic old_want_areq;
+  logic [NUM_HDR-1:0][9:0] hdr_cell_slot;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] old_hdr_now;
   logic [HDR_BYTES*8-1:0] old_hdr;
   logic [GEN_W-1:0] old_gen;
@@ -623,11 +619,10 @@ module mzp_reasm_fab #(
   mzp_reasm_reason_e old_reason;
 
   assign st = st_rdata;
-  assign ch = s1_hdr;
   assign cd = fifo_rdata;
-  assign is_ctrl = (ch.ctype == CELL_CTRL);
-  assign port_ok = 32'(ch.src) < CFG.num_fab_ports;
-  assign gap = (ch.seq != st.exp_seq);
+  assign is_ctrl = (s1_hdr.ctype == CELL_CTRL);
+  assign port_ok = 32'(s1_hdr.src) < CFG.num_fab_ports;
+  assign gap = (s1_hdr.seq != st.exp_seq);
   assign data_uncorr = (|stg_uncorr) || (|hdr_uncorr) || slot_uncorr || fifo_uncorr;
   assign tmo_expired = st.open && ((now - st.last_seen) >= timeout);
 
@@ -635,8 +630,7 @@ module mzp_reasm_fab #(
   assign old_open = !s1_tmo && st.open;
   assign old_rem = st.plen - st.pos;
   assign old_ends = (old_rem <= POS_W'(CELL_BYTES));
-  assign old_end_slot = 2'((old_rem - 1'b1) >> 4);
-  assign sop_early = ch.sop && (!old_ends || (POS_W'({ch.sop_slot, 4'h0}) < old_rem));
+  assign sop_early = s1_hdr.sop && (!old_ends || (POS_W'({s1_hdr.sop_slot, 4'h0}) < old_rem));
   assign old_bytes_here = old_ends ? old_rem : POS_W'(CELL_BYTES);
   assign pos_new = st.pos + old_bytes_here;
   assign cell_index = 8'((st.pos + POS_W'({st.start_slot, 4'h0})) >> 6);
@@ -646,7 +640,7 @@ module mzp_reasm_fab #(
   always_comb begin
     old_reason = DROP_NONE;
     if (old_open) begin
-      if (gap || ch.err || sop_early) old_reason = DROP_FABRIC;
+      if (gap || s1_hdr.err || sop_early) old_reason = DROP_FABRIC;
       else if (data_uncorr) old_reason = DROP_ECC;
       else if (need_slot && slot_ready && !slot_rdata.ok) old_reason = DROP_NOBUF;
     end else if (s1_tmo && st.open && tmo_expired) begin
@@ -661,7 +655,7 @@ module mzp_reasm_fab #(
     stage_bytes = 7'(CELL_BYTES) - 7'({st.start_slot, 4'h0});
     if (st.start_slot == 2'd0) begin
       beat_a = cell_index;
-      beat_b = cell_index;
+      beat_b = cell_index[1:0];
       want_wr0 = (cell_index != '0);
       want_wr1 = 1'b0;
       data0 = cd;
@@ -670,7 +664,7 @@ module mzp_reasm_fab #(
       strb1 = '0;
     end else begin
       beat_a = cell_index - 8'd1;
-      beat_b = cell_index;
+      beat_b = cell_index[1:0];
       want_wr0 = (beat_a != '0);
       want_wr1 = old_ends && (old_rem > POS_W'({st.start_slot, 4'h0}));
       data0 = '0;
@@ -679,7 +673,7 @@ module mzp_reasm_fab #(
       end
       for (int i = 0; i < 4; i++) begin
         if (2'(i) < st.start_slot) begin
-          data0[(i+4-st.start_slot)*SLOT_BITS+:SLOT_BITS] = cd[i*SLOT_BITS+:SLOT_BITS];
+          data0[(i+4-32'(st.start_slot))*SLOT_BITS+:SLOT_BITS] = cd[i*SLOT_BITS+:SLOT_BITS];
         end
       end
       strb0 = (old_ends && (old_rem < POS_W'({st.start_slot, 4'h0}))) ?
@@ -690,7 +684,7 @@ module mzp_reasm_fab #(
   end
 
   assign new_chunk0 = want_wr0 && (beat_a[1:0] == 2'd0);
-  assign new_chunk1 = want_wr1 && (beat_b[1:0] == 2'd0);
+  assign new_chunk1 = want_wr1 && (beat_b == 2'd0);
   assign need_slot = old_open && (new_chunk0 || new_chunk1);
   assign slot_ready = st.req && (slot_rdata.toggle != st.toggle);
   assign nchunks_after = st.nchunks + NCHUNK_W'(need_slot);
@@ -700,13 +694,18 @@ module mzp_reasm_fab #(
   assign old_want_areq = old_ok && need_slot &&
       (32'(st.plen) > (32'(nchunks_after) << 8)) && (32'(nchunks_after) < MAX_CHUNKS);
 
+  // Place each header bank against the slots of this cell
+  always_comb begin
+    for (int b = 0; b < NUM_HDR; b++) begin
+      hdr_cell_slot[b] = 10'(b) + 10'(st.start_slot) - 10'({cell_index, 2'b00});
+    end
+  end
+
   // Header bytes of the open packet with this cell merged in
   always_comb begin
     old_hdr_now = hdr_rdata;
     for (int b = 0; b < NUM_HDR; b++) begin
-      logic [9:0] rel_slot;
-      rel_slot = 10'(b) + 10'(st.start_slot) - 10'({cell_index, 2'b00});
-      if (rel_slot < 10'd4) old_hdr_now[b] = cd[rel_slot[1:0]*SLOT_BITS+:SLOT_BITS];
+      if (hdr_cell_slot[b] < 10'd4) old_hdr_now[b] = cd[hdr_cell_slot[b][1:0]*SLOT_BITS+:SLOT_BITS];
     end
     for (int i = 0; i < HDR_BYTES; i++) begin
       old_hdr[8*i+:8] = (POS_W'(i + IH_BYTES) < st.plen) ? old_hdr_now[1+i/16][8*(i%16)+:8] : 8'h00;
@@ -717,8 +716,8 @@ module mzp_reasm_fab #(
       (err_valid[0] && (err_tag[0] == old_tag)) || (err_valid[1] && (err_tag[1] == old_tag));
 
   // A packet starting in this cell
-  assign new_sop = !s1_tmo && ch.sop;
-  assign ns = ch.sop_slot;
+  assign new_sop = !s1_tmo && s1_hdr.sop;
+  assign ns = s1_hdr.sop_slot;
   assign new_ih = cd[ns*SLOT_BITS+:SLOT_BITS];
   assign new_plen = POS_W'(IH_BYTES) + POS_W'(new_ih.len);
   assign new_room = 7'(CELL_BYTES) - 7'({ns, 4'h0});
@@ -729,7 +728,7 @@ module mzp_reasm_fab #(
   always_comb begin
     new_reason = DROP_NONE;
     if (new_sop) begin
-      if (ch.err) new_reason = DROP_FABRIC;
+      if (s1_hdr.err) new_reason = DROP_FABRIC;
       else if (32'(new_ih.len) > MAX_PKT_BYTES) new_reason = DROP_OVERLEN;
       else if (fifo_uncorr) new_reason = DROP_ECC;
       else if (pool_out_valid && !pool_head.ok) new_reason = DROP_NOBUF;
@@ -737,7 +736,7 @@ module mzp_reasm_fab #(
   end
   assign new_drop = (new_reason != DROP_NONE);
   assign new_ok = new_sop && !new_drop;
-  assign need_pool = new_sop && !ch.err && (32'(new_ih.len) <= MAX_PKT_BYTES);
+  assign need_pool = new_sop && !s1_hdr.err && (32'(new_ih.len) <= MAX_PKT_BYTES);
   assign new_want_areq = new_ok && (32'(new_plen) > CHUNK_BYTES);
 
   always_comb begin
@@ -791,10 +790,12 @@ module mzp_reasm_fab #(
     areq_data = '{ctx: CTX_W'(s1_ctx), toggle: 1'b0, prev: slot_rdata.chunk};
     fin_data0 = '0;
     fin_data1 = '0;
+    fin_mark0 = '0;
+    fin_mark1 = '0;
     for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
     for (int b = 0; b < NUM_HDR; b++) hdr_wdata[b] = '0;
     wr_data0 = '{wr: '{data: data0, strb: strb0, beat: beat_a[1:0], chunk: chunk0}, tag: old_tag};
-    wr_data1 = '{wr: '{data: data1, strb: strb1, beat: beat_b[1:0], chunk: chunk1}, tag: old_tag};
+    wr_data1 = '{wr: '{data: data1, strb: strb1, beat: beat_b, chunk: chunk1}, tag: old_tag};
 
     if (s1_done && !s1_tmo && is_ctrl) begin
       ctrl_cell_valid = 1'b1;
@@ -803,7 +804,7 @@ module mzp_reasm_fab #(
     end else if (s1_done && st_uncorr) begin
       st_wr = 1'b1;
       st_next = '0;
-      st_next.exp_seq = s1_tmo ? '0 : ch.seq + 1'b1;
+      st_next.exp_seq = s1_tmo ? '0 : s1_hdr.seq + 1'b1;
       shadow_wr = 1'b1;
       drop_valid[0] = 1'b1;
       drop_reason[0] = DROP_ECC;
@@ -820,7 +821,7 @@ module mzp_reasm_fab #(
     end else if (s1_done) begin
       st_wr = 1'b1;
       shadow_wr = 1'b1;
-      st_next.exp_seq = ch.seq + 1'b1;
+      st_next.exp_seq = s1_hdr.seq + 1'b1;
       st_next.last_seen = now;
 
       // Close, continue or drop the open packet
@@ -849,16 +850,16 @@ module mzp_reasm_fab #(
         if (old_ends) begin
           st_next.open = 1'b0;
           fin_push0 = 1'b1;
+          fin_mark0 = wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1);
           fin_data0 = '{
               hdr: old_hdr,
               ih_in: old_hdr_now[0],
               tag: old_tag,
-              in_port: PORT_W'(ch.src),
+              in_port: PORT_W'(s1_hdr.src),
               len: DLEN_W'(st.plen - POS_W'(IH_BYTES)),
               timestamp: st.timestamp,
               head: st.head,
               nchunks: nchunks_after,
-              mark: wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1),
               failed: old_werr
           };
         end else begin
@@ -866,15 +867,13 @@ module mzp_reasm_fab #(
           for (int i = 0; i < NUM_STG; i++) begin
             if (st.start_slot != 2'd0 && 2'(i) < 2'(4 - st.start_slot)) begin
               stg_wr[i] = 1'b1;
-              stg_wdata[i] = cd[(i+st.start_slot)*SLOT_BITS+:SLOT_BITS];
+              stg_wdata[i] = cd[(i+32'(st.start_slot))*SLOT_BITS+:SLOT_BITS];
             end
           end
           for (int b = 0; b < NUM_HDR; b++) begin
-            logic [9:0] rel_slot;
-            rel_slot = 10'(b) + 10'(st.start_slot) - 10'({cell_index, 2'b00});
-            if (rel_slot < 10'd4) begin
+            if (hdr_cell_slot[b] < 10'd4) begin
               hdr_wr[b] = 1'b1;
-              hdr_wdata[b] = cd[rel_slot[1:0]*SLOT_BITS+:SLOT_BITS];
+              hdr_wdata[b] = cd[hdr_cell_slot[b][1:0]*SLOT_BITS+:SLOT_BITS];
             end
           end
         end
@@ -912,16 +911,16 @@ module mzp_reasm_fab #(
           end
           if (new_ends) begin
             fin_push1 = 1'b1;
+            fin_mark1 = wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
             fin_data1 = '{
                 hdr: new_hdr,
                 ih_in: new_ih,
                 tag: new_tag,
-                in_port: PORT_W'(ch.src),
+                in_port: PORT_W'(s1_hdr.src),
                 len: DLEN_W'(new_ih.len),
                 timestamp: now,
                 head: pool_head.chunk,
                 nchunks: NCHUNK_W'(1),
-                mark: wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1),
                 failed: new_werr
             };
           end
@@ -974,5 +973,12 @@ module mzp_reasm_fab #(
   assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_out_valid);
   a_no_overflow_before_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !fab_rx_credit);
+  a_ctx_read_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid |-> st_rvalid && slot_rvalid && (&stg_rvalid) && (&hdr_rvalid));
+  a_cell_read_back :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && !s1_tmo |-> fifo_rvalid);
+  a_slot_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_wr |-> 32'(slot_wr_ctx) < NUM_CTX);
 
 endmodule

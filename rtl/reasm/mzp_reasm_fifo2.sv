@@ -14,13 +14,13 @@ module mzp_reasm_fifo2 #(
     output logic          out_valid,
     input  logic          out_ready,
     output T              out_data,
-    output logic [CW-1:0] count,
     output logic [CW-1:0] space
 );
 
   localparam int unsigned PW = $clog2(DEPTH);
 
   T mem[DEPTH];
+  logic [CW-1:0] count;
   logic [PW-1:0] wr_ptr;
   logic [PW-1:0] wr_ptr_next;
   logic [PW-1:0] rd_ptr;

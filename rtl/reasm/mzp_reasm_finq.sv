@@ -8,11 +8,14 @@ module mzp_reasm_finq #(
     input  logic                                   rst_n,
     input  logic                                   push0,
     input  mzp_reasm_pkg::mzp_reasm_fin_t          data0,
+    input  logic                          [mzp_reasm_pkg::MARK_W-1:0] mark0,
     input  logic                                   push1,
     input  mzp_reasm_pkg::mzp_reasm_fin_t          data1,
+    input  logic                          [mzp_reasm_pkg::MARK_W-1:0] mark1,
     output logic                                   out_valid,
     input  logic                                   out_ready,
     output mzp_reasm_pkg::mzp_reasm_fin_t          out_data,
+    output logic                          [mzp_reasm_pkg::MARK_W-1:0] out_mark,
     output logic                          [CW-1:0] space,
     input  logic                          [   1:0] err_valid,
     input  mzp_reasm_pkg::mzp_reasm_tag_t          err_tag  [2]
@@ -23,6 +26,7 @@ module mzp_reasm_finq #(
   localparam int unsigned PW = $clog2(DEPTH);
 
   mzp_reasm_fin_t mem[DEPTH];
+  logic [MARK_W-1:0] mark_mem[DEPTH];
   logic [DEPTH-1:0] used;
   logic [DEPTH-1:0] hit;
   logic [PW-1:0] wr_ptr;
@@ -56,6 +60,7 @@ module mzp_reasm_finq #(
     out_data = mem[rd_ptr];
     out_data.failed = mem[rd_ptr].failed || hit[rd_ptr];
   end
+  assign out_mark = mark_mem[rd_ptr];
 
   // Store entries and marks
   always_ff @(posedge clk) begin
@@ -64,10 +69,12 @@ module mzp_reasm_finq #(
     end
     if (push0) begin
       mem[wr_ptr] <= data0;
+      mark_mem[wr_ptr] <= mark0;
       mem[wr_ptr].failed <= data0.failed || tag_hit(data0.tag, err_valid, err_tag);
     end
     if (push1) begin
       mem[push0?wr_ptr_next : wr_ptr] <= data1;
+      mark_mem[push0?wr_ptr_next : wr_ptr] <= mark1;
       mem[push0?wr_ptr_next : wr_ptr].failed <= data1.failed || tag_hit(
           data1.tag, err_valid, err_tag
       );

@@ -1,7 +1,6 @@
 // Line-format context engine
 
 module mzp_reasm_line #(
-    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
     parameter int unsigned PATH = mzp_reasm_pkg::PATH_LINE,
     parameter int unsigned NUM_CTX = 256,
     parameter bit HAS_IH = 1'b0,
@@ -174,40 +173,39 @@ module mzp_reasm_line #(
   logic st_rvalid;
   state_t st_rdata;
   logic st_uncorr;
-  logic st_corr;
+  logic unused_st_corr;
   logic st_init_done;
   mzp_ram_err_t st_err;
 
   logic slot_rvalid;
   mzp_reasm_slot_t slot_rdata;
   logic slot_uncorr;
-  logic slot_corr;
+  logic unused_slot_corr;
 
   logic shadow_wr;
   shadow_t shadow_wdata;
   logic scan_rd;
   logic [AW-1:0] scan_ctx;
   logic [AW-1:0] scan_ctx_q;
-  logic scan_q;
   logic shadow_rvalid;
   shadow_t shadow_rdata;
   logic shadow_uncorr;
-  logic shadow_corr;
+  logic unused_shadow_corr;
 
   logic [NUM_STG-1:0] stg_wr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
+  logic [NUM_STG-1:0] stg_rvalid;
   logic [NUM_STG-1:0] stg_uncorr;
 
   logic [NUM_HDR-1:0] hdr_wr;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_now;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
+  logic [NUM_HDR-1:0] hdr_rvalid;
   logic [NUM_HDR-1:0] hdr_uncorr;
 
   logic [NUM_AUX-1:0] aux_init_done;
   mzp_ram_err_t aux_err[NUM_AUX];
-  logic [NUM_AUX-1:0] unused_rvalid;
-  logic [NUM_AUX-1:0] unused_corr;
 
   mzp_ram_tp #(
       .DATA_W(STATE_W),
@@ -223,7 +221,7 @@ module mzp_reasm_line #(
       .rd_addr    (issue_ctx),
       .rvalid     (st_rvalid),
       .rdata      (st_rdata),
-      .rerr_corr  (st_corr),
+      .rerr_corr  (unused_st_corr),
       .rerr_uncorr(st_uncorr),
       .ctl        (ram_ctl),
       .err        (st_err),
@@ -244,7 +242,7 @@ module mzp_reasm_line #(
       .rd_addr    (issue_ctx),
       .rvalid     (slot_rvalid),
       .rdata      (slot_rdata),
-      .rerr_corr  (slot_corr),
+      .rerr_corr  (unused_slot_corr),
       .rerr_uncorr(slot_uncorr),
       .ctl        (ram_ctl),
       .err        (aux_err[0]),
@@ -265,7 +263,7 @@ module mzp_reasm_line #(
       .rd_addr    (scan_ctx),
       .rvalid     (shadow_rvalid),
       .rdata      (shadow_rdata),
-      .rerr_corr  (shadow_corr),
+      .rerr_corr  (unused_shadow_corr),
       .rerr_uncorr(shadow_uncorr),
       .ctl        (ram_ctl),
       .err        (aux_err[1]),
@@ -274,12 +272,9 @@ module mzp_reasm_line #(
 
   assign aux_err[2] = '0;
   assign aux_init_done[2] = 1'b1;
-  assign unused_rvalid = '0;
-  assign unused_corr = '0;
 
   for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
-    logic rvalid_b;
-    logic corr_b;
+    logic unused_corr;
     mzp_ram_tp #(
         .DATA_W(SLOT_BITS),
         .DEPTH (NUM_CTX),
@@ -292,9 +287,9 @@ module mzp_reasm_line #(
         .wr_data    (stg_wdata[b]),
         .rd_en      (issue),
         .rd_addr    (issue_ctx),
-        .rvalid     (rvalid_b),
+        .rvalid     (stg_rvalid[b]),
         .rdata      (stg_rdata[b]),
-        .rerr_corr  (corr_b),
+        .rerr_corr  (unused_corr),
         .rerr_uncorr(stg_uncorr[b]),
         .ctl        (ram_ctl),
         .err        (aux_err[3+b]),
@@ -305,12 +300,15 @@ module mzp_reasm_line #(
   for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
     if (b == 0 && !HAS_IH) begin : g_none
       assign hdr_rdata[b] = '0;
+      assign hdr_rvalid[b] = 1'b1;
       assign hdr_uncorr[b] = 1'b0;
       assign aux_err[3+NUM_STG+b] = '0;
       assign aux_init_done[3+NUM_STG+b] = 1'b1;
+
+      a_no_ih_write :
+      assert property (@(posedge clk) disable iff (!rst_n) !hdr_wr[b]);
     end else begin : g_bank
-      logic rvalid_b;
-      logic corr_b;
+      logic unused_corr;
       mzp_ram_tp #(
           .DATA_W(SLOT_BITS),
           .DEPTH (NUM_CTX),
@@ -320,12 +318,12 @@ module mzp_reasm_line #(
           .rst_n      (rst_n),
           .wr_en      (hdr_wr[b]),
           .wr_addr    (s1_ctx),
-          .wr_data    (hdr_wdata[b]),
+          .wr_data    (hdr_now[b]),
           .rd_en      (issue),
           .rd_addr    (issue_ctx),
-          .rvalid     (rvalid_b),
+          .rvalid     (hdr_rvalid[b]),
           .rdata      (hdr_rdata[b]),
-          .rerr_corr  (corr_b),
+          .rerr_corr  (unused_corr),
           .rerr_uncorr(hdr_uncorr[b]),
           .ctl        (ram_ctl),
           .err        (aux_err[3+NUM_STG+b]),
@@ -348,24 +346,24 @@ module mzp_reasm_line #(
   // ---------------------------------------------------------------------------
   // Time-out scan
 
+  // An unreadable shadow word sends its context to the time-out check, which decides from the
+  // state word, so a stalled context is never missed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_ctx <= '0;
-      scan_q <= 1'b0;
       scan_ctx_q <= '0;
       tmo_pending <= 1'b0;
       tmo_inflight <= 1'b0;
       tmo_ctx <= '0;
     end else begin
-      scan_q <= scan_rd;
       scan_ctx_q <= scan_ctx;
       if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
       if (issue_tmo && !stall) tmo_inflight <= 1'b1;
       if (s1_valid && s1_tmo) tmo_inflight <= 1'b0;
       if (s1_done && s1_tmo) begin
         tmo_pending <= 1'b0;
-      end else if (!tmo_pending && scan_q && shadow_rdata.active &&
-                   ((now - shadow_rdata.last_seen) >= timeout)) begin
+      end else if (!tmo_pending && shadow_rvalid && (shadow_uncorr || (shadow_rdata.active &&
+                   ((now - shadow_rdata.last_seen) >= timeout)))) begin
         tmo_pending <= 1'b1;
         tmo_ctx <= scan_ctx_q;
       end
@@ -380,7 +378,6 @@ module mzp_reasm_line #(
   logic pool_pop;
   logic pool_out_valid;
   mzp_alloc_rsp_t pool_head;
-  logic [PCW-1:0] pool_count;
   logic [PCW-1:0] pool_space;
   logic [PCW-1:0] pool_inflight;
 
@@ -397,7 +394,6 @@ module mzp_reasm_line #(
       .out_valid(pool_out_valid),
       .out_ready(pool_pop),
       .out_data (pool_head),
-      .count    (pool_count),
       .space    (pool_space)
   );
 
@@ -410,14 +406,13 @@ module mzp_reasm_line #(
     end
   end
 
-  assign pool_want = run && ((pool_count + pool_inflight) < PCW'(POOL_DEPTH));
+  assign pool_want = run && (pool_inflight < pool_space);
 
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
   mzp_reasm_wr_t wr_data1;
   logic [WCW-1:0] wr_space;
-  logic [WCW-1:0] wr_count;
   logic [MARK_W-1:0] wr_pushed;
   logic [MARK_W-1:0] wr_popped;
 
@@ -434,7 +429,6 @@ module mzp_reasm_line #(
       .out_valid(wr_valid),
       .out_ready(wr_ready),
       .out_data (wr),
-      .count    (wr_count),
       .space    (wr_space)
   );
 
@@ -450,6 +444,8 @@ module mzp_reasm_line #(
 
   logic fin_push;
   mzp_reasm_fin_t fin_data;
+  logic [MARK_W-1:0] fin_mark;
+  logic [MARK_W-1:0] fin_head_mark;
   logic fin_head_valid;
   logic [WCW-1:0] fin_space;
 
@@ -460,25 +456,27 @@ module mzp_reasm_line #(
       .rst_n    (rst_n),
       .push0    (fin_push),
       .data0    (fin_data),
+      .mark0    (fin_mark),
       .push1    (1'b0),
       .data1    (fin_data),
+      .mark1    (fin_mark),
       .out_valid(fin_head_valid),
       .out_ready(fin_ready && fin_valid),
       .out_data (fin),
+      .out_mark (fin_head_mark),
       .space    (fin_space),
       .err_valid(err_valid),
       .err_tag  (err_tag)
   );
 
   // A finished packet waits until all its chunk writes have left the queue
-  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin.mark);
+  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin_head_mark);
 
   logic rel_push;
   mzp_reasm_rel_t rel_data;
   logic rel_head_valid;
   mzp_reasm_rel_t rel_head;
   logic [FCW-1:0] rel_space;
-  logic [FCW-1:0] rel_count;
 
   mzp_reasm_fifo2 #(
       .T    (mzp_reasm_rel_t),
@@ -493,7 +491,6 @@ module mzp_reasm_line #(
       .out_valid(rel_head_valid),
       .out_ready(rel_ready && rel_valid),
       .out_data (rel_head),
-      .count    (rel_count),
       .space    (rel_space)
   );
 
@@ -506,7 +503,6 @@ module mzp_reasm_line #(
   logic areq_push;
   mzp_reasm_areq_t areq_data;
   logic [FCW-1:0] areq_space;
-  logic [FCW-1:0] areq_count;
 
   mzp_reasm_fifo2 #(
       .T    (mzp_reasm_areq_t),
@@ -521,7 +517,6 @@ module mzp_reasm_line #(
       .out_valid(areq_valid),
       .out_ready(areq_ready),
       .out_data (areq),
-      .count    (areq_count),
       .space    (areq_space)
   );
 
@@ -544,7 +539,7 @@ module mzp_reasm_line #(
   logic [15:0] ip_len;
   logic odd;
   logic [8:0] dram_beat0;
-  logic [8:0] dram_beat1;
+  logic [1:0] dram_beat1;
   logic want_wr0;
   logic want_wr1;
   logic new_chunk0;
@@ -563,7 +558,6 @@ module mzp_reasm_line #(
   logic [NCHUNK_W-1:0] nchunks_after;
   logic [GEN_W-1:0] gen_cur;
   logic [HDR_BYTES*8-1:0] hdr_merged;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_now;
   logic [IH_BYTES*8-1:0] ih_now;
   mzp_reasm_tag_t tag_cur;
   logic werr_hit;
@@ -604,11 +598,11 @@ module mzp_reasm_line #(
 
   // Place the beat in DRAM beats: an odd beat completes DRAM beat (k-1)/2
   assign dram_beat0 = odd ? (beat_index - 9'd1) >> 1 : beat_index >> 1;
-  assign dram_beat1 = dram_beat0 + 9'd1;
+  assign dram_beat1 = dram_beat0[1:0] + 2'd1;
   assign want_wr0 = odd ? (beat_index >= 9'd3) : (beat.last && beat_index >= 9'd2);
   assign want_wr1 = odd && beat.last && (beat.nbytes > 6'd16);
   assign new_chunk0 = want_wr0 && (dram_beat0[1:0] == 2'd0);
-  assign new_chunk1 = want_wr1 && (dram_beat1[1:0] == 2'd0);
+  assign new_chunk1 = want_wr1 && (dram_beat1 == 2'd0);
   assign need_slot = !s1_tmo && (st.open || starting) && (new_chunk0 || new_chunk1);
   assign slot_ready = st.req && (slot_rdata.toggle != st.toggle);
 
@@ -701,7 +695,7 @@ module mzp_reasm_line #(
           wr: '{
               data: MEM_DATA_W'(beat.data[LINE_DATA_W-1:SLOT_BITS]),
               strb: first_bytes(7'(beat.nbytes) - 7'd16),
-              beat: dram_beat1[1:0],
+              beat: dram_beat1,
               chunk: chunk1
           },
           tag: tag_cur
@@ -741,7 +735,6 @@ module mzp_reasm_line #(
     areq_data = '{ctx: CTX_W'(s1_ctx), toggle: 1'b0, prev: st.cur};
     fin_data = '0;
     for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
-    for (int b = 0; b < NUM_HDR; b++) hdr_wdata[b] = hdr_now[b];
 
     if (s1_done && st_uncorr) begin
       // An unreadable state word is dropped and its chain left as leaked
@@ -837,7 +830,6 @@ module mzp_reasm_line #(
               timestamp: starting ? now : st.timestamp,
               head: starting ? pool_head.chunk : st.head,
               nchunks: starting ? NCHUNK_W'(1) : nchunks_after,
-              mark: wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1),
               failed: werr_hit
           };
         end
@@ -845,6 +837,7 @@ module mzp_reasm_line #(
     end
   end
 
+  assign fin_mark = wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1);
   assign st_wdata = st_next;
   assign shadow_wdata = '{active: st_next.open || st_next.discard, last_seen: now};
 
@@ -873,8 +866,23 @@ module mzp_reasm_line #(
     end
   end
 
+  // Ignore context bits above the build's count
+  if (AW < CTX_W) begin : g_ctx_high
+    logic [CTX_W-AW-1:0] unused_ctx_high;
+    assign unused_ctx_high = beat.ctx[CTX_W-1:AW] | slot_wr_ctx[CTX_W-1:AW];
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
+
+  a_ctx_read_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid |-> st_rvalid && slot_rvalid && (&stg_rvalid) && (&hdr_rvalid));
+  a_beat_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && !s1_tmo |-> AW'(beat.ctx) == s1_ctx);
+  a_slot_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_wr |-> 32'(slot_wr_ctx) < NUM_CTX);
 
   a_in_ready_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !in_ready);
@@ -888,7 +896,7 @@ module mzp_reasm_line #(
   assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_out_valid);
   a_pool_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pool_rsp_valid |-> (pool_count + pool_inflight) <= PCW'(POOL_DEPTH));
+      pool_rsp_valid |-> pool_inflight <= pool_space);
   a_chain_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_done && st_wr |-> 32'(st_next.nchunks) <= MAX_CHUNKS);

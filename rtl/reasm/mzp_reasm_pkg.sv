@@ -68,7 +68,6 @@ package mzp_reasm_pkg;
     logic [TS_W-1:0] timestamp;
     mzp_chunk_t head;
     mzp_nchunk_t nchunks;
-    logic [MARK_W-1:0] mark;
     logic failed;
   } mzp_reasm_fin_t;
 
