@@ -12,11 +12,19 @@ Storage
 -------
 
 Each descriptor (``mzp_desc_t``) is stored in the descriptor RAM. A separate
-link RAM holds, for every descriptor, the number of the next descriptor in the
-queue together with that packet's length and chunk count, each RAM under its
-own SECDED code. The queue state keeps the head's length and chunk count and
-the queue's packet, byte and chunk totals, so a dequeue needs only one link
-read to return the new head's length.
+link RAM holds, for every descriptor, the number of the descriptor two places
+behind it in the queue together with that packet's length and chunk count,
+each RAM under its own SECDED code. The queue state keeps the head and the
+packet behind it, each with its length and chunk count, and the queue's
+packet, byte and chunk totals. A dequeue therefore takes its descriptor address
+and the new head's length from the queue state, and the link word it reads is
+needed only by the dequeue after next. This gives the link read two cycles, so
+back-to-back dequeues of one queue run at one per cycle although a link word
+cannot address the RAMs in the cycle it is read.
+
+An arrival into an empty queue, or into a queue of one packet, is recorded in
+the queue state and writes no link word. Any later arrival writes the link word
+of the packet two places ahead of it.
 
 Free descriptors are handed out from a fresh-descriptor counter after reset and
 from a free-list RAM afterwards. Which descriptor number a packet gets is not
@@ -159,6 +167,7 @@ Back-to-back dequeues of one queue                     Each returns the next pac
 Dequeue of the last packet and an arrival in one slot  The response has ``next_valid`` clear, and a non-empty event follows.
 Push-out drop and a scheduler dequeue                  The drop has the slot, the scheduler's request waits.
 Table write of a queue word and an arrival             The access takes the enqueue slot, so each arrival sees the old or the new word.
+Flush and the next slot's requests of that queue       They are carried out on the queue as it was before the flush (see below).
 =====================================================  ==============================================================
 
 Uncorrectable errors
@@ -169,11 +178,16 @@ response (for a scheduler) has ``err`` set, the packet's chunks (as the queue
 state holds them) are counted as leaked, its descriptor returns to the free
 list, and ``DESC_ERR_COUNT`` counts it. A drop releases nothing in this case.
 
-A bad link word found at a dequeue or a drop of a packet that is not the last
-one in its queue flushes the queue. The head packet itself is returned or
-dropped normally, and every packet that remains after the slot's enqueue has
-been carried out (including an arrival of the same slot to that queue) is
-counted as leaked, with its descriptor and chunks. An empty event is sent, and
+The link word of the head is read only when at least two packets are behind
+it, and a bad link word found then at a dequeue or a drop flushes the queue.
+The head packet itself is returned or dropped normally, with ``next_valid``
+clear. The flush takes effect at the end of the following slot: that slot's
+dequeue and arrival of the queue are carried out on the queue as it was, and
+the dequeue returns its packet with ``next_valid`` clear. Every packet that
+remains after that slot, including arrivals of both slots to the queue, is then
+counted as leaked with its descriptor and chunks. A bad link word found in the
+following slot of the same queue starts no second flush. The empty event takes
+the place of the dequeue's event in the slot that found the bad word, and
 ``LINK_ERR_COUNT`` counts the flush. Both errors raise ``IRQ_QM_ERR``.
 Discards and push-out drops raise ``IRQ_QM_DROP``. The interrupt events and
 the counters follow the slot that caused them by six cycles, which is one
@@ -224,6 +238,8 @@ slot-level reference model written from this document. It learns where each
 admitted descriptor was stored from the descriptor RAM's write port, which the
 specification leaves free, so that it can inject errors into the words of a
 chosen packet. Injections are made while requests are held for a few cycles.
+A bad link word is injected only into a packet with two packets behind it,
+because the link word of any other packet is not yet written.
 
 ============  =================================================================
 Test          What it covers
@@ -232,7 +248,7 @@ random        Mixed queue kinds, random rates, back-pressure on events and relea
 samequeue     One queue enqueued and dequeued every cycle, emptying queues, back-to-back dequeues
 limits        Packet limit, class chunk limit, chunk reserves, descriptor reserve and exhaustion, table reads
 pushout       Push-out with the drop-queue hysteresis on one and two interfaces
-errors        Correctable and uncorrectable errors in descriptor and link words under traffic, also under push-out
+errors        Correctable and uncorrectable errors in descriptor and link words under traffic, also under push-out and under back-to-back dequeues, where the slot after a flush dequeues from or enqueues to the flushed queue
 sustained     One enqueue and one dequeue per cycle, measured
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
 ============  =================================================================

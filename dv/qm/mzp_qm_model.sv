@@ -47,6 +47,10 @@ package mzp_qm_model_pkg;
     int queued;
     int leaked;
     int drop_at[longint];
+    int flush_next;
+    int after_flush_deq;
+    int after_flush_enq;
+    int drop_flushes;
     longint cnt[NUM_CNT];
     mzp_deq_rsp_t exp_rsp[2][$];
     mzp_qevent_t exp_evt[2][$];
@@ -87,6 +91,10 @@ package mzp_qm_model_pkg;
       queued = 0;
       leaked = 0;
       drop_at.delete();
+      flush_next = -1;
+      after_flush_deq = 0;
+      after_flush_enq = 0;
+      drop_flushes = 0;
       foreach (cnt[i]) cnt[i] = 0;
       exp_rsp[0].delete();
       exp_rsp[1].delete();
@@ -140,8 +148,9 @@ package mzp_qm_model_pkg;
       return '{direct: 1'b0, nchunks: desc.nchunks, head: desc.head};
     endfunction
 
-    // Take the head of a queue for a scheduler (port 0 or 1) or a drop (port -1)
-    function bit dequeue(int q, int port, ref bit has_evt, ref mzp_qevent_t evt);
+    // Take the head of a queue for a scheduler (port 0 or 1) or a drop (port -1). A queue that
+    // is flushed at the end of this slot returns no next packet and is not flushed again.
+    function bit dequeue(int q, int port, bit flushing, ref bit has_evt, ref mzp_qevent_t evt);
       qm_pkt p;
       mzp_deq_rsp_t rsp;
       bit flush;
@@ -162,7 +171,9 @@ package mzp_qm_model_pkg;
       p = qs[q].pop_front();
       queued--;
       class_occ[qclass[q]] -= p.desc.nchunks;
-      flush = p.link_bad && (qs[q].size() != 0);
+
+      // The link word is read only with two packets behind the head
+      flush = p.link_bad && (qs[q].size() >= 2) && !flushing;
       if (p.desc_bad) begin
         cnt[C_DESC_ERR]++;
         cnt[C_LEAK_CHUNK] += p.desc.nchunks;
@@ -170,7 +181,7 @@ package mzp_qm_model_pkg;
       end else begin
         rsp.desc = p.desc;
       end
-      if (qs[q].size() != 0 && !flush) begin
+      if (qs[q].size() != 0 && !flush && !flushing) begin
         rsp.next_valid = 1'b1;
         rsp.next_len = qs[q][0].desc.len;
         rsp.next_nchunks = qs[q][0].desc.nchunks;
@@ -182,6 +193,7 @@ package mzp_qm_model_pkg;
         cnt[C_PUSHOUT]++;
         if (!p.desc_bad) exp_rel.push_back(release_of(p.desc));
       end
+      if (flush && port < 0) drop_flushes++;
       if (flush || (port < 0 && qs[q].size() == 0)) begin
         has_evt = 1;
         evt = '{head_nchunks: '0, head_len: '0, nonempty: 1'b0, qid: qid};
@@ -294,16 +306,18 @@ package mzp_qm_model_pkg;
       exp_tbl.push_back(rsp);
     endfunction
 
-    // One cycle: the dequeue slot, then the enqueue slot
+    // One cycle: the dequeue slot, then the enqueue slot, then a flush found in the previous slot
     function void step(longint cycle, int d_kind, mzp_qid_t d_qid, int e_kind, mzp_enq_t enq,
                        bit chunk_ok, mzp_tbl_req_t tbl);
       bit flush, d_has, e_has;
-      int flush_q;
+      int flush_q, flush_due;
       mzp_qevent_t d_evt, e_evt;
-      flush   = 0;
-      d_has   = 0;
-      e_has   = 0;
+      flush = 0;
+      d_has = 0;
+      e_has = 0;
       flush_q = -1;
+      flush_due = flush_next;
+      flush_next = -1;
       if (drop_at.exists(cycle)) begin
         if (d_kind != SLOT_NONE) begin
           $error("model: a scheduler dequeue was accepted in the push-out slot of cycle %0d",
@@ -311,17 +325,20 @@ package mzp_qm_model_pkg;
           errors++;
         end
         flush_q = drop_at[cycle];
-        flush   = dequeue(flush_q, -1, d_has, d_evt);
+        flush   = dequeue(flush_q, -1, flush_q == flush_due, d_has, d_evt);
         drop_at.delete(cycle);
       end else if (d_kind != SLOT_NONE) begin
         flush_q = flat(d_qid);
-        flush   = dequeue(flush_q, d_kind - 1, d_has, d_evt);
+        flush   = dequeue(flush_q, d_kind - 1, flush_q == flush_due, d_has, d_evt);
       end
       if (e_kind == SLOT_ENQ) enqueue(cycle, enq, chunk_ok, e_has, e_evt);
       if (e_kind == SLOT_TBL) table_access(tbl);
+      if (flush_due >= 0 && flush_q == flush_due) after_flush_deq++;
+      if (flush_due >= 0 && e_kind == SLOT_ENQ && flat(enq.qid) == flush_due) after_flush_enq++;
 
-      // A bad link takes the rest of the queue, the same slot's arrival included
-      if (flush) flush_queue(flush_q);
+      // A bad link takes the rest of the queue at the end of the next slot
+      if (flush) flush_next = flush_q;
+      if (flush_due >= 0) flush_queue(flush_due);
       if (d_has) exp_evt[port_of(d_evt.qid)].push_back(d_evt);
       if (e_has) exp_evt[port_of(e_evt.qid)].push_back(e_evt);
     endfunction

@@ -231,8 +231,8 @@ module tb_qm #(
 
   // Learn where each admitted descriptor was placed
   always @(posedge clk) begin
-    if (rst_n && dut.u_pipe.u_desc.wr_en) begin
-      model.stored(int'(dut.u_pipe.u_desc.wr_addr), dut.u_pipe.u_desc.wr_data);
+    if (rst_n && dut.u_pipe.u_mem.u_desc.wr_en) begin
+      model.stored(int'(dut.u_pipe.u_mem.u_desc.wr_addr), dut.u_pipe.u_mem.u_desc.wr_data);
     end
     if (rst_n) begin
       for (int r = 0; r < NUM_RAMS; r++) begin
@@ -649,7 +649,7 @@ module tb_qm #(
 
   task automatic test_errors();
     qm_pkt target;
-    int q, pos;
+    int q, pos, need;
     mixed_sets(4);
     max_len = 2500;
     for (int round = 0; round < 24; round++) begin
@@ -658,12 +658,14 @@ module tb_qm #(
       run_cycles(150);
       hold();
 
-      // Pick a queued packet that has a successor
+      // Pick a queued packet that has a successor, or two for a bad link word, whose link word
+      // is written only when the second one arrives
+      need   = ((round % 4) == 1 || (round % 4) == 3) ? 3 : 2;
       target = null;
       for (int tries = 0; tries < 50 && target == null; tries++) begin
         q = model.flat(enq_set[$urandom%enq_set.size()]);
-        if (model.qs[q].size() >= 2) begin
-          pos = $urandom % (model.qs[q].size() - 1);
+        if (model.qs[q].size() >= need) begin
+          pos = $urandom % (model.qs[q].size() - need + 1);
           if (model.qs[q][pos].idx >= 0) target = model.qs[q][pos];
         end
       end
@@ -698,13 +700,16 @@ module tb_qm #(
     $display("errors: bad link under push-out");
     csr_write(12'h004, 30);
     model.be_limit = 30;
-    enq_set = '{qid(QK_BE, 8), qid(QK_BE, 9)};
+    max_len = 300;
+    enq_set = '{qid(QK_BE, 8), qid(QK_BE, 8), qid(QK_BE, 9)};
     line_set = '{qid(QK_BE, 8), qid(QK_BE, 9)};
     set_rates(100, 0, 0);
     run_cycles(30);
     hold();
     q = model.flat(qid(QK_BE, 8));
-    if (model.qs[q].size() >= 2 && model.qs[q][0].idx >= 0) begin
+    if (model.qs[q].size() < 3 || model.qs[q][0].idx < 0) begin
+      fail("push-out left no queue with two packets behind its head");
+    end else begin
       inject(RAM_LINK, model.qs[q][0].idx, 1'b1);
       model.mark_bad(model.qs[q][0].idx, 1'b1);
     end
@@ -713,11 +718,55 @@ module tb_qm #(
       inject(RAM_DESC, model.qs[q][0].idx, 1'b1);
       model.mark_bad(model.qs[q][0].idx, 1'b0);
     end
-    set_rates(100, 10, 0);
+    set_rates(100, 0, 0);
     run_cycles(300);
     hold();
     csr_write(12'h004, 'h1FFFF);
     model.be_limit = 'h1FFFF;
+    $display("errors: %0d flushes found by a push-out drop", model.drop_flushes);
+    if (model.drop_flushes == 0) fail("no push-out drop found a bad link word");
+    max_len = 2500;
+
+    // Bad link words under back-to-back dequeues of two queues of one interface, so that the
+    // slot after a flush dequeues from or enqueues to the flushed queue or its neighbour
+    $display("errors: bad links under back-to-back dequeues");
+    enq_set  = '{qid(QK_BE, 12), qid(QK_BE, 13)};
+    line_set = '{qid(QK_BE, 12), qid(QK_BE, 13)};
+    fab_set.delete();
+    hit_rate = 100;
+    for (int round = 0; round < 10; round++) begin
+      longint links;
+      int injected;
+      set_rates(100, 0, 0);
+      run_cycles(40);
+      hold();
+      links = model.cnt[C_LINK_ERR];
+      injected = 0;
+      for (int k = 0; k < 2; k++) begin
+        q   = model.flat(line_set[k]);
+        pos = (round + k) % 3;
+        if (model.qs[q].size() >= pos + 3 && model.qs[q][pos].idx >= 0) begin
+          inject(RAM_LINK, model.qs[q][pos].idx, 1'b1);
+          model.mark_bad(model.qs[q][pos].idx, 1'b1);
+          injected++;
+        end
+      end
+      set_rates(60, 100, 0);
+      run_cycles(150);
+      hold();
+      if (model.cnt[C_LINK_ERR] != links + injected)
+        fail($sformatf(
+             "round %0d flushed %0d queues for %0d bad link words",
+             round,
+             model.cnt[C_LINK_ERR] - links,
+             injected
+             ));
+    end
+    $display("errors: slots after a flush dequeued %0d and enqueued %0d times from the queue",
+             model.after_flush_deq, model.after_flush_enq);
+    if (model.after_flush_deq == 0 || model.after_flush_enq == 0)
+      fail("no slot after a flush met the flushed queue");
+
     if (model.cnt[C_DESC_ERR] == 0 || model.cnt[C_LINK_ERR] == 0)
       fail("error rounds hit no descriptor or no link");
     if (corr_reports == 0) fail("no correctable error was reported");

@@ -62,11 +62,12 @@ module mzp_qm #(
 );
 
   import mzp_pkg::*;
+  import mzp_qm_pkg::*;
 
   localparam int unsigned NUM_Q = CFG.num_fab_ports * 8 + CFG.num_flows + CFG.num_if * 4 +
       CFG.num_proc_queues;
   localparam int unsigned QAW = $clog2(NUM_Q);
-  localparam int unsigned CNT_W = 17;
+  localparam int unsigned CNT_W = QM_CNT_W;
   localparam int unsigned FLOW_BASE = CFG.num_fab_ports * 8;
   localparam int unsigned BE_BASE = FLOW_BASE + CFG.num_flows;
   localparam int unsigned PROC_BASE = BE_BASE + CFG.num_if * 4;
@@ -75,13 +76,6 @@ module mzp_qm #(
 
   // Room each output FIFO keeps for the slots already in flight
   localparam int unsigned FIFO_FILL_MAX = 4;
-
-  localparam logic [1:0] SRC_LINE_DEQ = 2'd0;
-  localparam logic [1:0] SRC_FAB_DEQ = 2'd1;
-  localparam logic [1:0] SRC_DROP = 2'd2;
-  localparam logic [1:0] OP_ENQ = 2'd0;
-  localparam logic [1:0] OP_TBL_RD = 2'd1;
-  localparam logic [1:0] OP_TBL_WR = 2'd2;
 
   // Register offsets
   localparam logic [11:0] REG_STATUS = 12'h000;
