@@ -38,8 +38,9 @@ Port                       Direction  Payload                Use
 ``fab_ctrl`` has ``fab_ctrl_valid``, ``fab_ctrl_ready``, ``fab_ctrl_hdr`` and
 ``fab_ctrl_data``. Every command ready and ``fab_ctrl_ready`` are low while
 ``run`` is low. The unit has four RAMs: the parked packets (``RAM_ID_BASE``),
-the parked followers (``RAM_ID_BASE + 1``), the parked chunks
-(``RAM_ID_BASE + 2``) and the fabric job queue (``RAM_ID_BASE + 3``).
+the packets planned behind a parked one (``RAM_ID_BASE + 1``), the commands
+that came for a parked VOQ (``RAM_ID_BASE + 2``) and the fabric job queue
+(``RAM_ID_BASE + 3``).
 
 Chain walk and reads
 --------------------
@@ -62,7 +63,9 @@ A stream sends its chunk reads as fast as the memory port accepts them. The
 memory port accepts a read only when the stream has landing space, so the
 read-ahead of a stream is bounded by its share of the reorder buffer and by
 its format job queue: 32 packets for the line and fabric streams and 16 for
-the processor stream. At 10 Gb/s of 65-byte packets this covers more than 60
+the processor stream. The fabric stream also keeps the chunk number of every
+read until its data has been formatted, and holds its reads while 32 are
+outstanding. At 10 Gb/s of 65-byte packets this covers more than 60
 cycles of DRAM latency.
 
 Line stream
@@ -114,53 +117,73 @@ Transmit credits
 
 The unit holds one credit counter per destination. A cycle with
 ``fab_tx_credit_valid`` adds one to the counter of ``fab_tx_credit_dst``. The
-counters are zero while ``run`` is low. A packet takes the credits of its new
-cells when it is planned, before its data is read, so a planned cell always
-has its credit and leaves as soon as its data is in. Up to 32 planned packets
-can hold credits ahead of the port. ``dst_credit_ok[d]`` is high while the
+counters are zero while ``run`` is low. ``dst_credit_ok[d]`` is high while the
 counter of ``d`` is above zero.
 
-Because a credit is held from planning until the fabric returns it, it covers
-the DRAM read latency as well as the fabric's own return time. One
-destination therefore gets at most its credits divided by that loop time,
-about 0.4 cells per cycle with 32 credits at the latencies of the unit
-testbench. The port as a whole reaches higher rates only when it serves
-several destinations.
+A cell takes its credit when the formatter opens it, that is when the quad
+for its slot 0 is taken from the read data, one or two cycles before the cell
+is sent. The credit loop therefore holds only the fabric's own return time,
+and 32 credits keep one destination at a cell per cycle as long as the
+fabric returns each credit within about 25 cycles.
+
+The planner does not wait for credits. Besides each counter it keeps the
+credits that are left once every planned but unopened cell of the
+destination has one. A packet whose new cells all fit in what is left is
+covered, and its cells are sure to find their credits. Any other packet is
+speculative, and its cells can find the counter at zero when they are
+opened. A destination has at most two speculative packets between planning
+and the formatter. A command that would be a third waits at the input until
+the older one has been formatted or dropped, which bounds what a park leaves
+behind.
 
 Parking
 ~~~~~~~
 
-When a packet needs more new cells than its destination has credits, the
-stream plans as many full cells as the credits allow and parks the rest of
-the packet at that cell boundary. It stores the descriptor, the queue, the
-quad at which the packet stops and, once the chain walk gets there, the chunk
-that holds that byte, and raises ``voq_parked[v]``. It then goes on with the
-next command, so other destinations keep running. A packet that gets no
-credit at all is parked before its first cell. A parked packet leaves no
-open cell behind.
+When a cell is due to be opened and the counter of its destination is zero,
+the formatter parks the packet at that cell boundary. The cells before the
+boundary already hold their credits and are sent. The formatter stores the
+descriptor, the queue, the quad at which the packet stops and the chunk that
+holds that quad, and ``voq_parked[v]`` rises in the next cycle. A packet
+whose first cell finds no credit is parked before its first cell. Only a
+speculative packet can park.
 
-The fabric scheduler sends no new packet for a parked VOQ. When the
-destination has credit again, it sends a command with ``resume`` set and
-``qid`` naming the VOQ (the descriptor is ignored, and ``burst_last`` applies
-to the resumed packet). The stream continues the packet at slot 0 of the
-VOQ's next cell with the next sequence number. A resumed packet can park
-again. ``voq_parked[v]`` stays high until the resumed packet has been
-planned without parking, at the earliest three cycles after the resume is
-accepted. A resume for a VOQ that is not parked is accepted and ignored.
+From then on the formatter drops the data of every job that the VOQ had
+planned before the park, up to the resumed packet. At most one more packet
+of the VOQ can be among them, because its destination had at most two
+speculative packets. The formatter keeps that packet's descriptor as the
+parked packet's first follower. The planner gives up the VOQ's open cell
+without padding it, and other VOQs keep running. Note that the data of a
+parked packet that was read ahead is read again after the resume, so a
+destination that keeps running out of credit costs read bandwidth.
 
-The fabric scheduler may have offered one more command for a VOQ in the
-cycle in which the VOQ parked. The stream accepts it and keeps it with the
-parked packet as its follower. After the resume it is planned right after the
-parked packet, in the same run of cells. At most one such command is allowed
-per parked VOQ.
+The fabric scheduler sends no new packet for a parked VOQ. It may have
+offered one more command for the VOQ in the cycle in which ``voq_parked[v]``
+rose. The stream accepts it and keeps it as the second follower. At most one
+such command is allowed per parked VOQ.
+
+When the destination has credit again, the scheduler sends a command with
+``resume`` set and ``qid`` naming the VOQ (the descriptor is ignored). The
+stream waits until every job that the VOQ had in flight at the park has left
+the formatter. It then continues the packet at slot 0 of the VOQ's next cell
+with the next sequence number and plans the followers right after it, in the
+same run of cells. ``burst_last`` of the resume applies to the last of these
+packets. A resumed packet or a follower can park again. ``voq_parked[v]``
+stays high until the resumed packet and its followers have been planned, at
+the earliest four cycles after the resume is accepted. A resume for a VOQ
+that is not parked is accepted and ignored. While the stream resumes a VOQ,
+it takes no other command.
 
 Control cells
 ~~~~~~~~~~~~~
 
 A control cell on ``fab_ctrl`` is sent unchanged, ahead of data, when its
-destination's counter is above zero. It takes one credit and does not count
-in any sequence. It waits while a packet for the same destination is being
-planned in that cycle.
+destination has a credit that no planned cell needs. It takes one credit and
+does not count in any sequence. It waits while a packet for the same
+destination is being planned in that cycle. A control cell therefore waits
+while planned cells need every credit of its destination, which is usually
+the case while a speculative packet is in flight. Taking a credit that a
+covered cell needs could park a covered packet, and more packets would then
+be left behind the park than the stream can keep.
 
 Releases
 --------
@@ -186,7 +209,8 @@ bad packet raises the ``IRQ_OSEG_ERR`` event once, when it is released.
 An uncorrectable SECDED error in the parked state of a resumed packet drops
 that packet without a release, counts it in ``PARK_LOST`` and raises
 ``IRQ_OSEG_ERR``. Its chunks stay allocated until the next reset. A follower
-is planned normally unless its own word has an uncorrectable error. An
+is planned normally unless its own word has an uncorrectable error, in which
+case it is dropped and counted in the same way. An
 uncorrectable error in the fabric job queue marks the job's cells with
 ``err``. Correctable errors are only reported on ``ram_err``.
 
@@ -205,16 +229,21 @@ returns after 4 to 30 cycles and no backpressure. A 65-byte packet at
 Case                                                          Measured                        Target
 ============================================================  ==============================  ======================
 Line, 400 packets of 65 bytes                                 3.00 to 3.06 cycles per packet  4.16 cycles per packet
-Fabric, 1,000 packets of 65 bytes to one port                 4.09 to 4.10 cycles per packet  4.16 cycles per packet
-Fabric, 60 packets of 9,216 bytes to four ports               0.87 to 0.89 cells per cycle    none set
-Fabric, 40 packets of 9,216 bytes to one port, fixed delay    0.38 cells per cycle            0.95 cells per cycle
-Fabric, 60 packets of 9,216 bytes to four ports, fixed delay  0.88 to 0.89 cells per cycle    0.95 cells per cycle
+Fabric, 1,000 packets of 65 bytes to one port                 3.91 to 3.94 cycles per packet  4.16 cycles per packet
+Fabric, 60 packets of 9,216 bytes to four ports               0.97 cells per cycle            none set
+Fabric, 40 packets of 9,216 bytes to one port, fixed delay    0.96 cells per cycle            0.95 cells per cycle
+Fabric, 60 packets of 9,216 bytes to four ports, fixed delay  0.96 to 0.97 cells per cycle    0.95 cells per cycle
 ============================================================  ==============================  ======================
 
 The fabric runs used 32 credits per destination. In the fixed-delay cases the
-fabric returns each credit exactly 20 cycles after its cell. The last two cases miss
-their target because a credit is held from planning through the DRAM read,
-as Transmit credits explains.
+fabric returns each credit exactly 20 cycles after its cell. No packet parked
+in these runs. The few idle cycles that remain in the long-packet cases come
+from the chain walk, because one link round trip per chunk takes about as
+long as the chunk's four beats at the testbench's link latencies.
+
+With three or four credits per destination, as in the park and ECC tests,
+long packets park several times each and their read-ahead is read again, so
+those runs are slower than the credits alone would explain.
 
 Registers
 ---------
@@ -233,7 +262,7 @@ Register          Offset  Access  Meaning
 ``FAB_CELLS``     0x02C   RO      Data cells sent
 ``FAB_ERRORS``    0x030   RO      Fabric packets released with ``err`` in their cells
 ``CTRL_CELLS``    0x034   RO      Control cells sent
-``PARKS``         0x038   RO      Times a VOQ became parked (a packet that parks again after its resume is not counted again)
+``PARKS``         0x038   RO      Times ``voq_parked`` rose (a park while the VOQ is still being resumed is not counted again)
 ``PARK_LOST``     0x03C   RO      Parked packets dropped for an uncorrectable error
 ================  ======  ======  ==================================================
 
@@ -246,10 +275,11 @@ Requests that meet
 ==========================================================  ==========================================================
 Meeting                                                     Outcome
 ==========================================================  ==========================================================
-A credit return and a planned packet on one destination     Both apply in the same cycle.
+A credit return and a cell opened on one destination        Both apply in the same cycle.
 A control cell and a packet planned for one destination     The packet is planned and the control cell waits a cycle.
 A command for a VOQ in the cycle it parks                   Accepted and kept as the parked packet's follower.
 A resume for a VOQ that is not parked                       Accepted and ignored.
+A command while the stream resumes a VOQ                    Waits until the resumed packet and its followers are planned.
 Link reads of several streams                               Served round robin, one per cycle.
 Releases of several streams                                 Sent round robin, one per cycle.
 ==========================================================  ==========================================================

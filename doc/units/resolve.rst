@@ -97,18 +97,18 @@ only for ``cmd`` 3. The route lookup is requested for ingress packets only,
 with the destination address in ``addr[127:96]`` for IPv4 and ``addr`` for
 IPv6.
 
-====================================================  ============================  ==========================
-Case                                                  Queue                         Counter
-====================================================  ============================  ==========================
-Ingress, route answer with ``err``                    Processor queue 0 or drop     ``PROC_EXCEPTION_COUNT`` or ``DROP_EXCEPTION_COUNT``, by ``EXCEPTION_ACTION``
-Ingress, no ``hit``                                   Processor queue 0 or drop     ``PROC_NOROUTE_COUNT`` or ``DROP_NOROUTE_COUNT``, by ``NOROUTE_ACTION``
-Ingress, ``hit``, action forward (0)                  VOQ ``out_port * 8 + cls``    ``VOQ_COUNT``
-Ingress, ``hit``, action processor (2)                Processor queue 0             ``PROC_ROUTE_COUNT``
-Ingress, ``hit``, action drop (1) or 3                Drop                          ``DROP_ROUTE_COUNT``
-Egress                                                Best effort ``out_if * 4 + flow_hash[1:0]``  ``BE_COUNT``
-Direct                                                The IH's ``qid``              ``DIRECT_COUNT``
-Credit only                                           Drop                          ``DROP_CMD_COUNT``
-====================================================  ============================  ==========================
+====================================================  =============================================  ==========================
+Case                                                  Queue                                          Counter
+====================================================  =============================================  ==========================
+Ingress, route answer with ``err``                    Processor queue 0 or drop                      ``PROC_EXCEPTION_COUNT`` or ``DROP_EXCEPTION_COUNT``, by ``EXCEPTION_ACTION``
+Ingress, no ``hit``                                   Processor queue 0 or drop                      ``PROC_NOROUTE_COUNT`` or ``DROP_NOROUTE_COUNT``, by ``NOROUTE_ACTION``
+Ingress, ``hit``, action forward (0)                  VOQ ``out_port * 8 + cls``                     ``VOQ_COUNT``
+Ingress, ``hit``, action processor (2)                Processor queue 0                              ``PROC_ROUTE_COUNT``
+Ingress, ``hit``, action drop (1) or 3                Drop                                           ``DROP_ROUTE_COUNT``
+Egress                                                Best effort ``out_if * 4 + flow_hash[1:0]``    ``BE_COUNT``
+Direct                                                The IH's ``qid``                               ``DIRECT_COUNT``
+Credit only                                           Drop                                           ``DROP_CMD_COUNT``
+====================================================  =============================================  ==========================
 
 The descriptor of an enqueued packet carries ``head``, ``len`` (the IH's
 length) and ``nchunks`` from the record, the flow hash, ``flow_id`` 0, and:
@@ -116,7 +116,13 @@ length) and ``nchunks`` from the record, the flow hash, ``flow_id`` 0, and:
 * For ingress packets, ``out_port`` and ``out_if`` of the route result when the
   route hit, otherwise those of the IH. The class is the route's ``cls`` when
   the route hit with ``cls_valid`` set, and otherwise ``CLASS_MAP`` of the DSCP.
-* For egress and direct packets, ``out_port``, ``out_if`` and ``cls`` of the IH.
+* For egress packets, ``out_port``, ``out_if`` and ``cls`` of the IH.
+* For direct packets, the fields that the queue implies come from ``qid``,
+  because the schedulers and output segmentation send a packet where its
+  queue points. A VOQ gives ``out_port`` and ``cls`` (index
+  ``out_port * 8 + cls``), and a best-effort queue gives ``out_if`` (index
+  ``out_if * 4 + n``). The other fields come from the IH, and a packet for a
+  processor or flow queue keeps all three from the IH.
 * ``flags.cpu`` when the queue is a processor queue, and ``flags.exc`` when the
   packet goes to processor queue 0 because its lookup failed. The other flags
   are zero.

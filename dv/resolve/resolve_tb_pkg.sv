@@ -512,6 +512,12 @@ package resolve_tb_pkg;
           enq_valid = 1;
           enq.qid = p.qid;
           result = R_DIRECT;
+          if (p.qid.kind == QK_VOQ) begin
+            enq.desc.out_port = PORT_W'(p.qid.index / 8);
+            enq.desc.cls = CLASS_W'(p.qid.index % 8);
+          end else if (p.qid.kind == QK_BE) begin
+            enq.desc.out_if = IF_W'(p.qid.index / 4);
+          end
         end
         default: result = R_DROP_CMD;
       endcase

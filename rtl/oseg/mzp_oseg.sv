@@ -129,9 +129,8 @@ module mzp_oseg #(
   LINK_RD_T link_req[NUM_STREAMS];
   mzp_chunk_t link_req_chunk[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] link_rsp_hit;
-  logic [NUM_STREAMS-1:0] park_valid;
-  logic [VOQ_W-1:0] park_voq[NUM_STREAMS];
-  mzp_chunk_t park_chunk[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] reader_rd_valid;
+  logic [NUM_STREAMS-1:0] reader_rd_ready;
 
   // Releases per stream
   logic [NUM_STREAMS-1:0] rel_req_valid;
@@ -144,6 +143,31 @@ module mzp_oseg #(
   fab_job_t fab_job;
   logic fab_job_err;
   logic ctrl_take;
+  logic fab_tag_ready;
+
+  // Fabric credits, speculative packets and parks
+  logic plan_valid;
+  logic [PORT_W-1:0] plan_dst;
+  logic [VOQ_W-1:0] plan_voq;
+  logic [QUAD_W-1:0] plan_cells;
+  logic plan_spec;
+  logic signed [AVAIL_W-1:0] plan_avail;
+  logic plan_spec_room;
+  logic [VOQ_W-1:0] settle_voq;
+  logic settled;
+  logic claim_valid;
+  logic [PORT_W-1:0] claim_dst;
+  logic unclaimed_valid;
+  logic [PORT_W-1:0] unclaimed_dst;
+  logic [QUAD_W-1:0] unclaimed_cells;
+  logic spec_done_valid;
+  logic [PORT_W-1:0] spec_done_dst;
+  logic fab_park_valid;
+  logic [VOQ_W-1:0] fab_park_voq;
+  park_word_t fab_park_word;
+  logic fab_stale_valid;
+  logic [VOQ_W-1:0] fab_stale_voq;
+  follow_word_t fab_stale_word;
 
   // Counter events per stream
   logic line_evt_pkt;
@@ -264,34 +288,71 @@ module mzp_oseg #(
       .SEG_CMD_T  (SEG_CMD_T),
       .RAM_ID_BASE(RAM_ID_BASE)
   ) u_fab_plan (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .ram_ctl      (ram_ctl),
-      .ram_err      (ram_err),
-      .init_done    (init_done),
-      .cmd_valid    (fab_cmd_valid),
-      .cmd_ready    (fab_cmd_ready),
-      .cmd          (fab_cmd),
-      .credit_valid (fab_tx_credit_valid),
-      .credit_dst   (fab_tx_credit_dst),
-      .dst_credit_ok(dst_credit_ok),
-      .voq_parked   (voq_parked),
-      .ctrl_valid   (fab_ctrl_valid),
-      .ctrl_dst     (PORT_W'(fab_ctrl_hdr >> 1)),
-      .ctrl_take    (ctrl_take),
-      .rd_job_valid (rd_job_valid[RD_FABRIC]),
-      .rd_job_ready (rd_job_ready[RD_FABRIC]),
-      .rd_job       (rd_job[RD_FABRIC]),
-      .park_valid   (park_valid[RD_FABRIC]),
-      .park_voq     (park_voq[RD_FABRIC]),
-      .park_chunk   (park_chunk[RD_FABRIC]),
-      .job_valid    (fab_job_valid),
-      .job_ready    (fab_job_ready),
-      .job          (fab_job),
-      .job_err      (fab_job_err),
-      .evt_park     (fab_evt_park),
-      .evt_lost     (fab_evt_lost)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run         (run),
+      .ram_ctl     (ram_ctl),
+      .ram_err     (ram_err),
+      .init_done   (init_done),
+      .cmd_valid   (fab_cmd_valid),
+      .cmd_ready   (fab_cmd_ready),
+      .cmd         (fab_cmd),
+      .voq_parked  (voq_parked),
+      .plan_valid  (plan_valid),
+      .plan_dst    (plan_dst),
+      .plan_voq    (plan_voq),
+      .plan_cells  (plan_cells),
+      .plan_spec   (plan_spec),
+      .avail       (plan_avail),
+      .spec_room   (plan_spec_room),
+      .settle_voq  (settle_voq),
+      .settled     (settled),
+      .park_valid  (fab_park_valid),
+      .park_voq    (fab_park_voq),
+      .park_word   (fab_park_word),
+      .stale_valid (fab_stale_valid),
+      .stale_voq   (fab_stale_voq),
+      .stale_word  (fab_stale_word),
+      .rd_job_valid(rd_job_valid[RD_FABRIC]),
+      .rd_job_ready(rd_job_ready[RD_FABRIC]),
+      .rd_job      (rd_job[RD_FABRIC]),
+      .job_valid   (fab_job_valid),
+      .job_ready   (fab_job_ready),
+      .job         (fab_job),
+      .job_err     (fab_job_err),
+      .evt_park    (fab_evt_park),
+      .evt_lost    (fab_evt_lost)
+  );
+
+  mzp_oseg_fab_credit #(
+      .CFG(CFG)
+  ) u_fab_credit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .credit_valid   (fab_tx_credit_valid),
+      .credit_dst     (fab_tx_credit_dst),
+      .dst_credit_ok  (dst_credit_ok),
+      .plan_valid     (plan_valid),
+      .plan_dst       (plan_dst),
+      .plan_voq       (plan_voq),
+      .plan_cells     (plan_cells),
+      .plan_spec      (plan_spec),
+      .query_dst      (plan_dst),
+      .query_avail    (plan_avail),
+      .query_spec_room(plan_spec_room),
+      .settle_voq     (settle_voq),
+      .settled        (settled),
+      .claim_valid    (claim_valid),
+      .claim_dst      (claim_dst),
+      .unclaimed_valid(unclaimed_valid),
+      .unclaimed_dst  (unclaimed_dst),
+      .unclaimed_cells(unclaimed_cells),
+      .spec_done_valid(spec_done_valid),
+      .spec_done_dst  (spec_done_dst),
+      .ctrl_valid     (fab_ctrl_valid),
+      .ctrl_dst       (PORT_W'(fab_ctrl_hdr >> 1)),
+      .ctrl_take      (ctrl_take)
   );
 
   assign fab_ctrl_ready = ctrl_take;
@@ -301,30 +362,47 @@ module mzp_oseg #(
       .RD_DATA_T(RD_DATA_T),
       .RELEASE_T(RELEASE_T)
   ) u_fab_cell (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .port_id      (port_id),
-      .job_valid    (fab_job_valid),
-      .job_ready    (fab_job_ready),
-      .job          (fab_job),
-      .job_err      (fab_job_err),
-      .rd_data_valid(rd_data_valid[RD_FABRIC]),
-      .rd_data_ready(rd_data_ready[RD_FABRIC]),
-      .rd_data      (rd_data[RD_FABRIC]),
-      .ctrl_take    (ctrl_take),
-      .ctrl_hdr     (fab_ctrl_hdr),
-      .ctrl_data    (fab_ctrl_data),
-      .tx_valid     (fab_tx_valid),
-      .tx_hdr       (fab_tx_hdr),
-      .tx_data      (fab_tx_data),
-      .rel_valid    (rel_req_valid[RD_FABRIC]),
-      .rel_ready    (rel_req_grant[RD_FABRIC]),
-      .rel          (rel_req[RD_FABRIC]),
-      .evt_cell     (fab_evt_cell),
-      .evt_ctrl     (fab_evt_ctrl),
-      .evt_pkt      (fab_evt_pkt),
-      .evt_err      (fab_evt_err)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .port_id        (port_id),
+      .job_valid      (fab_job_valid),
+      .job_ready      (fab_job_ready),
+      .job            (fab_job),
+      .job_err        (fab_job_err),
+      .tag_valid      (chunk_rd_valid[RD_FABRIC] && chunk_rd_ready[RD_FABRIC]),
+      .tag_ready      (fab_tag_ready),
+      .tag_chunk      (chunk_rd[RD_FABRIC].chunk),
+      .rd_data_valid  (rd_data_valid[RD_FABRIC]),
+      .rd_data_ready  (rd_data_ready[RD_FABRIC]),
+      .rd_data        (rd_data[RD_FABRIC]),
+      .credit_ok      (dst_credit_ok),
+      .claim_valid    (claim_valid),
+      .claim_dst      (claim_dst),
+      .unclaimed_valid(unclaimed_valid),
+      .unclaimed_dst  (unclaimed_dst),
+      .unclaimed_cells(unclaimed_cells),
+      .spec_done_valid(spec_done_valid),
+      .spec_done_dst  (spec_done_dst),
+      .park_valid     (fab_park_valid),
+      .park_voq       (fab_park_voq),
+      .park_word      (fab_park_word),
+      .stale_valid    (fab_stale_valid),
+      .stale_voq      (fab_stale_voq),
+      .stale_word     (fab_stale_word),
+      .ctrl_take      (ctrl_take),
+      .ctrl_hdr       (fab_ctrl_hdr),
+      .ctrl_data      (fab_ctrl_data),
+      .tx_valid       (fab_tx_valid),
+      .tx_hdr         (fab_tx_hdr),
+      .tx_data        (fab_tx_data),
+      .rel_valid      (rel_req_valid[RD_FABRIC]),
+      .rel_ready      (rel_req_grant[RD_FABRIC]),
+      .rel            (rel_req[RD_FABRIC]),
+      .evt_cell       (fab_evt_cell),
+      .evt_ctrl       (fab_evt_ctrl),
+      .evt_pkt        (fab_evt_pkt),
+      .evt_err        (fab_evt_err)
   );
 
   // Chain walks, one per stream
@@ -343,13 +421,19 @@ module mzp_oseg #(
         .link_req_chunk(link_req_chunk[s]),
         .link_rsp_valid(link_rsp_hit[s]),
         .link_rsp_next (link_rsp.next),
-        .chunk_rd_valid(chunk_rd_valid[s]),
-        .chunk_rd_ready(chunk_rd_ready[s]),
-        .chunk_rd      (chunk_rd[s]),
-        .park_valid    (park_valid[s]),
-        .park_voq      (park_voq[s]),
-        .park_chunk    (park_chunk[s])
+        .chunk_rd_valid(reader_rd_valid[s]),
+        .chunk_rd_ready(reader_rd_ready[s]),
+        .chunk_rd      (chunk_rd[s])
     );
+
+    // Hold fabric reads while the formatter has no room for their chunk numbers
+    if (s == RD_FABRIC) begin : g_tagged
+      assign chunk_rd_valid[s]  = reader_rd_valid[s] && fab_tag_ready;
+      assign reader_rd_ready[s] = chunk_rd_ready[s] && fab_tag_ready;
+    end else begin : g_untagged
+      assign chunk_rd_valid[s]  = reader_rd_valid[s];
+      assign reader_rd_ready[s] = chunk_rd_ready[s];
+    end
 
     always_comb begin
       link_req[s] = '0;
@@ -407,9 +491,6 @@ module mzp_oseg #(
       fab_ctrl_valid && !fab_ctrl_ready |=> fab_ctrl_valid && $stable(
       {fab_ctrl_hdr, fab_ctrl_data}
   ));
-  a_no_park_report_off_fabric :
-  assert property (@(posedge clk) disable iff (!rst_n) park_valid[RD_LINE] == 1'b0 &&
-      park_valid[RD_PROC] == 1'b0);
   a_ready_low_until_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> !line_cmd_ready && !proc_cmd_ready && !fab_cmd_ready && !fab_ctrl_ready);

@@ -10,14 +10,12 @@ package mzp_oseg_pkg;
   localparam int unsigned QUAD_BITS = 8 * SLOT_BYTES;
   localparam int unsigned VOQ_W = 8;
   localparam int unsigned CREDIT_W = 10;
+  localparam int unsigned AVAIL_W = CREDIT_W + 2;
 
   typedef logic [QUAD_BITS-1:0] quad_t;
 
   // Chain walk of one stream
   typedef struct packed {
-    logic park;
-    logic empty;
-    logic [VOQ_W-1:0] voq;
     logic [OFFSET_W-1:0] start;
     logic [OFFSET_W-1:0] stop;
     mzp_chunk_t chunk;
@@ -27,12 +25,11 @@ package mzp_oseg_pkg;
   typedef struct packed {
     logic close;
     logic pkt_start;
-    logic pkt_end;
-    logic park;
+    logic resume;
+    logic spec;
     logic [VOQ_W-1:0] voq;
-    logic [SEQ_W-1:0] seq;
+    logic [QUAD_W-1:0] cells;
     logic [QUAD_W-1:0] start_quad;
-    logic [QUAD_W-1:0] stop_quad;
     mzp_desc_t desc;
     mzp_qid_t qid;
   } fab_job_t;
@@ -40,15 +37,15 @@ package mzp_oseg_pkg;
   // Parked packet of one fabric stream
   typedef struct packed {
     logic [QUAD_W-1:0] quad;
+    mzp_chunk_t chunk;
     mzp_desc_t desc;
     mzp_qid_t qid;
   } park_word_t;
 
-  // Command that came for a VOQ while it was parked
+  // Packet that waits behind a parked one
   typedef struct packed {
-    logic burst_last;
     mzp_desc_t desc;
-    mzp_qid_t qid;
+    mzp_qid_t  qid;
   } follow_word_t;
 
   // Bytes in DRAM of a packet: the IH and the datagram

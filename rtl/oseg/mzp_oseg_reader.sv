@@ -1,8 +1,7 @@
 // Chain walker
 
 module mzp_oseg_reader #(
-    parameter type CHUNK_RD_T = mzp_pkg::mzp_chunk_rd_t,
-    localparam int unsigned VOQ_W = mzp_oseg_pkg::VOQ_W
+    parameter type CHUNK_RD_T = mzp_pkg::mzp_chunk_rd_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,12 +22,7 @@ module mzp_oseg_reader #(
     // Chunk reads to the memory port
     output logic      chunk_rd_valid,
     input  logic      chunk_rd_ready,
-    output CHUNK_RD_T chunk_rd,
-
-    // Chunk that holds the stop byte of a parked job
-    output logic                            park_valid,
-    output logic                [VOQ_W-1:0] park_voq,
-    output mzp_pkg::mzp_chunk_t             park_chunk
+    output CHUNK_RD_T chunk_rd
 );
 
   import mzp_pkg::*;
@@ -46,10 +40,6 @@ module mzp_oseg_reader #(
   } link_state_e;
 
   logic active_q;
-  logic empty_q;
-  logic park_q;
-  logic boundary_q;
-  logic [VOQ_W-1:0] voq_q;
   mzp_chunk_t chunk_q;
   mzp_chunk_t next_q;
   logic [INDEX_W-1:0] index_q;
@@ -76,10 +66,10 @@ module mzp_oseg_reader #(
   logic [OFFSET_W-1:0] job_last_byte;
 
   // Decide what the current chunk still needs
-  assign link_need = (index_q != last_index_q) || (park_q && boundary_q && !empty_q);
+  assign link_need = (index_q != last_index_q);
   assign have_next = (link_state_q == LINK_HAVE) || ((link_state_q == LINK_WAIT) && link_rsp_valid);
   assign next_chunk = (link_state_q == LINK_HAVE) ? next_q : link_rsp_next;
-  assign read_ok = empty_q || read_done_q || (rd_push_valid && rd_push_ready);
+  assign read_ok = read_done_q || (rd_push_valid && rd_push_ready);
   assign chunk_done = active_q && read_ok && (!link_need || have_next);
   assign finish = chunk_done && (index_q == last_index_q);
   assign job_ready = run && (!active_q || finish);
@@ -91,7 +81,7 @@ module mzp_oseg_reader #(
   assign link_req_chunk = chunk_q;
 
   // Queue the chunk's beats of this job for reading
-  assign rd_push_valid = active_q && !empty_q && !read_done_q;
+  assign rd_push_valid = active_q && !read_done_q;
   always_comb begin
     rd_push = '0;
     rd_push.chunk = chunk_q;
@@ -121,10 +111,6 @@ module mzp_oseg_reader #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      empty_q <= 1'b0;
-      park_q <= 1'b0;
-      boundary_q <= 1'b0;
-      voq_q <= '0;
       chunk_q <= '0;
       next_q <= '0;
       index_q <= '0;
@@ -141,14 +127,10 @@ module mzp_oseg_reader #(
     end else begin
       if (load) begin
         active_q <= 1'b1;
-        empty_q <= job.empty;
-        park_q <= job.park;
-        boundary_q <= (job.stop[7:0] == 8'h00);
-        voq_q <= job.voq;
         chunk_q <= job.chunk;
         index_q <= INDEX_W'(job.start >> 8);
         first_index_q <= INDEX_W'(job.start >> 8);
-        last_index_q <= job.empty ? INDEX_W'(job.start >> 8) : INDEX_W'(job_last_byte >> 8);
+        last_index_q <= INDEX_W'(job_last_byte >> 8);
         first_beat_q <= job.start[7:6];
         last_beat_q <= job_last_byte[7:6];
         read_done_q <= 1'b0;
@@ -171,19 +153,6 @@ module mzp_oseg_reader #(
     end
   end
 
-  // Report where a parked job stopped
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      park_valid <= 1'b0;
-      park_voq   <= '0;
-      park_chunk <= '0;
-    end else begin
-      park_valid <= run && finish && park_q;
-      park_voq   <= voq_q;
-      park_chunk <= (boundary_q && !empty_q) ? next_chunk : chunk_q;
-    end
-  end
-
   // Assertions
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,8 +169,7 @@ module mzp_oseg_reader #(
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) link_rsp_valid |-> link_state_q == LINK_WAIT);
   a_job_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> (job.empty ? job.stop == job.start : job.stop > job.start));
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job.stop > job.start);
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {job_valid, chunk_rd_ready, link_req_grant, link_rsp_valid}

@@ -384,6 +384,14 @@ module mzp_resolve #(
         do_enq = 1'b1;
         enq_next.qid = m2_rec.qid;
         outcome[OUT_DIRECT] = 1'b1;
+
+        // Take the destination that the queue implies
+        if (m2_rec.qid.kind == QK_VOQ) begin
+          enq_next.desc.out_port = PORT_W'(m2_rec.qid.index >> CLASS_W);
+          enq_next.desc.cls = CLASS_W'(m2_rec.qid.index);
+        end else if (m2_rec.qid.kind == QK_BE) begin
+          enq_next.desc.out_if = IF_W'(m2_rec.qid.index >> BE_SEL_W);
+        end
       end else begin
         outcome[OUT_DROP_CMD] = 1'b1;
       end

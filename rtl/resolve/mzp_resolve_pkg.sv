@@ -28,6 +28,9 @@ package mzp_resolve_pkg;
     logic hit;
   } mzp_resolve_route_t;
 
+  // Best-effort queues per line interface, as index bits
+  localparam int unsigned BE_SEL_W = 2;
+
   // Outcomes, each with its own counter
   localparam int unsigned OUT_VOQ = 0;
   localparam int unsigned OUT_BE = 1;
