@@ -57,8 +57,22 @@ command with ``resume`` and ``burst_last`` set, ``qid`` naming the VOQ and a
 zero descriptor. A resume is sent only between bursts, when no dequeue is in
 flight and the command FIFO is empty or its first command waits for a parked
 VOQ, so a resume never splits a running burst. After a resume has been
-accepted, the same VOQ is not resumed again for five cycles, which covers the
-three cycles that output segmentation takes to clear ``voq_parked``.
+accepted, the same VOQ is not resumed again for five cycles.
+
+Output segmentation clears ``voq_parked`` at the earliest four cycles after
+it accepts a resume, and later while the VOQ's dropped jobs leave its
+formatter or the resumed packet waits for room among its destination's
+speculative packets. It takes no command while it resumes a VOQ. A VOQ
+that is still parked after the five cycles can therefore be resumed a
+second time. That resume waits at output segmentation until the first one
+is done and is then ignored, unless the resumed packet has parked again.
+It is counted in ``RESUMES`` either way.
+
+``dst_credit_ok`` tells that the destination holds a credit, not that a
+credit is free. Credits that planned cells will need are still held, so a
+destination can show credit while every one of its credits is spoken for,
+and the scheduler keeps sending its packets. Such a packet is speculative
+in output segmentation and can park on its first cell.
 
 A packet command for a parked VOQ is held in the command FIFO until the VOQ
 is no longer parked. Only the command that was already offered when the VOQ
@@ -153,15 +167,22 @@ Verification
 ------------
 
 The testbench in ``dv/fabsched`` holds a model of the queue manager, as for
-the line scheduler, and a model of output segmentation that flips destination
-credits, parks a VOQ after some of its commands and after any command whose
-destination has no credit, and clears the parked flag three cycles after a
-resume. It checks every command against the dequeued packet, every burst
-against ``BURST_BYTES``, that ``burst_last`` closes each burst before another
-VOQ is served, that every dequeued packet is sent once and in queue order, that no dequeue is sent for a VOQ without credit or while it is
-parked, that every resume names a parked VOQ, that a parked VOQ whose
-destination has had credit for 400 cycles has been resumed, and that a parked
-VOQ gets at most its one follower.
+the line scheduler, and a model of output segmentation. The model flips
+destination credits and parks a VOQ after some of its commands, whether or
+not its destination shows credit, and after any command whose destination
+has no credit. After a resume it takes no command and clears the parked
+flag four cycles later, or in one resume of four 5 to 44 cycles later. One
+resume in ten leaves the VOQ parked again.
+
+The testbench checks every command against the dequeued packet, every burst
+against ``BURST_BYTES``, that ``burst_last`` closes each burst before
+another VOQ is served, and that every dequeued packet is sent once and in
+queue order. It also checks that no dequeue is sent for a VOQ without
+credit or while it is parked, that every resume names a VOQ that was parked
+when the resume was offered, that a parked VOQ whose destination has had
+credit for 400 cycles has been resumed, and that a parked VOQ gets at most
+its one follower. The random test reports the resumes that came after the
+VOQ had been cleared.
 
 ============  =================================================================
 Test          What it covers

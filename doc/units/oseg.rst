@@ -152,9 +152,34 @@ planned before the park, up to the resumed packet. At most one more packet
 of the VOQ can be among them, because its destination had at most two
 speculative packets. The formatter keeps that packet's descriptor as the
 parked packet's first follower. The planner gives up the VOQ's open cell
-without padding it, and other VOQs keep running. Note that the data of a
-parked packet that was read ahead is read again after the resume, so a
-destination that keeps running out of credit costs read bandwidth.
+without padding it, and other VOQs keep running.
+
+The chain walk stops reading for a parked VOQ in the cycle after the park.
+Its current job and every later job of the VOQ up to the resumed packet end
+with a single one-beat read, which the formatter drops. Only the reads that
+were already queued or sent to the memory port are lost, and they are read
+again after the resume.
+
+Read-ahead under low credit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A destination that has parked a packet reads ahead only a little. The unit
+counts, per destination, the beats that the chain walk has queued and the
+formatter has not yet taken. Once a destination has parked, a speculative
+job for it stops reading when that count reaches the credits it holds plus
+four beats, and any speculative job stops when its destination holds no
+credit. The destination reads ahead freely again after one of its
+speculative packets has been sent whole. A stopped job always reads at
+least one whole beat other than its first, and the formatter parks the
+packet at the cell boundary in its last beat read, whether or not that
+cell would find a credit. This park is the same as one for lack of credit.
+
+A job stops only while no covered job of its destination is between
+planning and the formatter. While a stopped job is in flight, every new
+packet for its destination is planned as speculative. Both rules keep the
+packets left behind a park within the one follower that the stream stores.
+With plenty of credit, a destination never holds zero credits and never
+parks, so its reads are not limited.
 
 The fabric scheduler sends no new packet for a parked VOQ. It may have
 offered one more command for the VOQ in the cycle in which ``voq_parked[v]``
@@ -169,9 +194,12 @@ with the next sequence number and plans the followers right after it, in the
 same run of cells. ``burst_last`` of the resume applies to the last of these
 packets. A resumed packet or a follower can park again. ``voq_parked[v]``
 stays high until the resumed packet and its followers have been planned, at
-the earliest four cycles after the resume is accepted. A resume for a VOQ
-that is not parked is accepted and ignored. While the stream resumes a VOQ,
-it takes no other command.
+the earliest four cycles after the resume is accepted, and longer while
+the VOQ's dropped jobs are still leaving the formatter or while the
+resumed packet waits for room among the speculative packets of its
+destination. A resume for a VOQ that is not parked is accepted and ignored.
+While the stream resumes a VOQ, it takes no other command, a second resume
+included.
 
 Control cells
 ~~~~~~~~~~~~~
@@ -208,11 +236,13 @@ bad packet raises the ``IRQ_OSEG_ERR`` event once, when it is released.
 
 An uncorrectable SECDED error in the parked state of a resumed packet drops
 that packet without a release, counts it in ``PARK_LOST`` and raises
-``IRQ_OSEG_ERR``. Its chunks stay allocated until the next reset. A follower
-is planned normally unless its own word has an uncorrectable error, in which
-case it is dropped and counted in the same way. An
-uncorrectable error in the fabric job queue marks the job's cells with
-``err``. Correctable errors are only reported on ``ram_err``.
+``IRQ_OSEG_ERR``. Its chunks stay allocated until the next reset, and the
+cells it sent before the park are left without the packet's end. A follower
+is planned normally, starting in a new cell, unless its own word has an
+uncorrectable error, in which case it is dropped and counted in the same
+way. An uncorrectable error in the fabric job queue marks every cell that
+holds a slot of the job's packet with ``err``, and the packet counts in
+``FAB_ERRORS``. Correctable errors are only reported on ``ram_err``.
 
 Throughput
 ----------
@@ -241,9 +271,21 @@ in these runs. The few idle cycles that remain in the long-packet cases come
 from the chain walk, because one link round trip per chunk takes about as
 long as the chunk's four beats at the testbench's link latencies.
 
-With three or four credits per destination, as in the park and ECC tests,
-long packets park several times each and their read-ahead is read again, so
-those runs are slower than the credits alone would explain.
+With three or four credits per destination, long packets park several times
+each. The unit testbench measured these runs with random credit returns and
+one destination held without credit for 3,000 or 4,000 cycles.
+
+===============================  ===============  ===================  =====
+Case                             Cycles to drain  Beats read per cell  Parks
+===============================  ===============  ===================  =====
+Park test, seed 1, 3 credits     88,837           4.0                  3,194
+Park test, seed 2, 3 credits     96,116           4.1                  2,450
+ECC test, 4 credits              39,948           3.3                  1,454
+Random test, seed 1, 16 credits  14,683           1.6                  282
+===============================  ===============  ===================  =====
+
+A beat read per cell is the least a run can reach. The rest is read ahead
+for packets that parked and read again after their resumes.
 
 Registers
 ---------

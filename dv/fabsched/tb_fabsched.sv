@@ -10,6 +10,7 @@ module tb_fabsched;
   localparam int NUM_VOQ = NUM_PORTS * 8;
   localparam int MAX_PKT = 9216;
   localparam int BURST_RESET = 4096;
+  localparam int RESUME_MIN = 4;
   localparam logic [15:0] BLK = 16'hA000;
 
   logic clk = 1'b0;
@@ -107,6 +108,9 @@ module tb_fabsched;
   longint parked_since[NUM_VOQ];
   int follower_ok[NUM_VOQ];
   int unpark_at[NUM_VOQ];
+  longint unparked_cyc[NUM_VOQ];
+  bit offer_parked;
+  longint ignored_resumes;
   bit park_next[NUM_VOQ];
   logic [NUM_PORTS-1:0] credit_prev;
   logic [NUM_VOQ-1:0] parked_prev;
@@ -200,8 +204,13 @@ module tb_fabsched;
       if (burst_count > 0 && !parked[burst_voq]) begin
         fail($sformatf("resume of VOQ %0d inside the burst of VOQ %0d", v, burst_voq));
       end
-      if (!parked[v]) fail($sformatf("resume of VOQ %0d, which is not parked", v));
-      else unpark_at[v] = 3;
+      // A resume offered while the VOQ was parked can be taken after an earlier resume cleared it
+      if (!parked[v]) begin
+        if (!offer_parked) fail($sformatf("resume of VOQ %0d, which is not parked", v));
+        else ignored_resumes++;
+      end else begin
+        unpark_at[v] = RESUME_MIN + (($urandom_range(3, 0) == 0) ? $urandom_range(40, 1) : 0);
+      end
 
       // The resumed packet ends the parked burst when the resume carries burst_last
       if (burst_count > 0 && v == burst_voq && c.burst_last) begin
@@ -280,7 +289,10 @@ module tb_fabsched;
       end
     end
     deq_ready = run && ($urandom_range(99, 0) < deq_ready_pct);
+
+    // Output segmentation takes no command while it resumes a VOQ
     cmd_ready = $urandom_range(99, 0) < cmd_ready_pct;
+    for (int v = 0; v < NUM_VOQ; v++) if (unpark_at[v] > 0) cmd_ready = 1'b0;
 
     // Credits flip now and then, and parked VOQs clear after their resume
     for (int d = 0; d < NUM_PORTS; d++) begin
@@ -300,6 +312,7 @@ module tb_fabsched;
             parked_since[v] = cyc;
           end else begin
             parked[v] = 1'b0;
+            unparked_cyc[v] = cyc;
           end
         end
       end
@@ -315,6 +328,10 @@ module tb_fabsched;
     deq_new  = deq_valid && !deq_waiting;
     if (deq_new) check_deq();
     deq_waiting = deq_valid && !deq_ready;
+    if (cmd_valid && !presented_valid) begin
+      offer_parked = cmd.resume && 32'(cmd.qid.index) < NUM_VOQ &&
+          (parked[int'(cmd.qid.index)] || cyc - unparked_cyc[int'(cmd.qid.index)] <= 2);
+    end
     if (cmd_valid && cmd_ready) take_cmd(cmd);
     if (deq_valid && deq_ready) dequeue(deq.qid, cyc);
     presented_valid = cmd_valid && !cmd_ready;
@@ -406,6 +423,7 @@ module tb_fabsched;
       parked[v] = 1'b0;
       park_next[v] = 1'b0;
       unpark_at[v] = 0;
+      unparked_cyc[v] = -10;
       follower_ok[v] = 0;
       parked_since[v] = 0;
     end
@@ -424,6 +442,7 @@ module tb_fabsched;
     bytes_total = 0;
     bursts = 0;
     resumes = 0;
+    ignored_resumes = 0;
     empty_deqs = 0;
     burst_count = 0;
     burst_sum = 0;
@@ -460,8 +479,8 @@ module tb_fabsched;
     arrivals_on = 1'b1;
     for (int k = 0; k < 10; k++) begin
       run_cycles(2000);
-      $display("random: %0d cycles, %0d packets in %0d bursts, %0d resumes, %0d queued", cyc, pkts,
-               bursts, resumes, queued());
+      $display("random: %0d cycles, %0d packets in %0d bursts, %0d resumes (%0d ignored), %0d queued",
+               cyc, pkts, bursts, resumes, ignored_resumes, queued());
     end
     drain(100000);
     counters_match();

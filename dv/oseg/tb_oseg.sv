@@ -30,7 +30,16 @@ module tb_oseg;
   localparam int CNT_FAB_ERRORS = 8;
   localparam int CNT_CTRL_CELLS = 9;
   localparam int CNT_PARKS = 10;
+  localparam int CNT_PARK_LOST = 11;
   localparam int NUM_COUNTERS = 12;
+
+  // RAMs of the unit and the first Hamming bit of their codewords
+  localparam int RAM_PARK = 0;
+  localparam int RAM_JOBS = 3;
+  localparam int PARK_DATA_W = $bits(mzp_oseg_pkg::park_word_t);
+  localparam int JOB_DATA_W = $bits(mzp_oseg_pkg::fab_job_t);
+  localparam int JOB_QUEUE_DEPTH = 32;
+  localparam int JOB_PREFETCH = 2;
 
   typedef struct {
     logic [LINE_DATA_W-1:0] data;
@@ -229,6 +238,21 @@ module tb_oseg;
   bit measure_line;
   bit measure_fab;
 
+  // Injections of double-bit errors and what they are expected to cause
+  typedef struct {
+    int ram;
+    int addr;
+  } inject_t;
+  inject_t inject_q[$];
+  int uncorr_seen[NUM_RAMS];
+  int uncorr_expected[NUM_RAMS];
+  bit lost_pending[NUM_VOQ];
+  int lost_target;
+  int lost_planned;
+  int park_lost_expected;
+  bit mem_hold;
+  int queue_test_packets;
+
   // Bench state
   int cycle;
   int errors;
@@ -256,6 +280,7 @@ module tb_oseg;
   int fab_pos[NUM_VOQ];
   int fab_seq[NUM_VOQ];
   FabCopy fab_last_accepted;
+  FabCopy fab_accepted[$];
   logic [CELL_HDR_W+CELL_DATA_W-1:0] ctrl_exp[$];
   int completed[int];
   int commands_total;
@@ -289,6 +314,8 @@ module tb_oseg;
   int fab_first_cycle;
   int fab_last_cycle;
   int fab_cells_seen;
+  int fab_beats_read;
+  int data_cells_seen;
   bit credits_granted;
 
   function automatic void fail(string reason);
@@ -442,6 +469,7 @@ module tb_oseg;
     copy.parked = follow;
     copy.bytes = outgoing_bytes(packet, command.desc, command.qid, 1'b1);
     fab_pending[voq].push_back(copy);
+    if (mem_hold) fab_accepted.push_back(copy);
     if (!follow) fab_last_accepted = copy;
     model_count[CNT_FAB_PKTS]++;
     if (packet.first_bad_beat >= 0) model_count[CNT_FAB_ERRORS]++;
@@ -478,6 +506,7 @@ module tb_oseg;
     if (cycle >= stall_from + 200 && cycle < stall_until && int'(hdr.dst) != stall_dst) begin
       stall_other_cells++;
     end
+    data_cells_seen++;
     voq = int'(hdr.dst) * CFG.num_classes + int'(hdr.cls);
     if (hdr.src != PORT_W'(PORT_ID)) fail($sformatf("cell source %0d", hdr.src));
     if (hdr.rsvd != '0) fail("reserved header bits set");
@@ -577,13 +606,14 @@ module tb_oseg;
         mem_reserved[s] += last - first + 1;
       end
       if (rd_data_valid[s] && rd_data_ready[s]) begin
+        if (s == RD_FABRIC) fab_beats_read++;
         void'(mem_q[s].pop_front());
         mem_reserved[s]--;
       end
       chunk_rd_ready[s] <= started && ($urandom_range(
           99
       ) < mem_ready_percent) && (mem_reserved[s] + 4 <= mem_share[s]);
-      if (mem_q[s].size() > 0 && mem_q[s][0].due <= cycle) begin
+      if (mem_q[s].size() > 0 && mem_q[s][0].due <= cycle && !mem_hold) begin
         rd_data_valid[s] <= 1'b1;
         rd_data[s].data  <= mem_q[s][0].data;
         rd_data[s].err   <= mem_q[s][0].err;
@@ -653,6 +683,9 @@ module tb_oseg;
     accepted = started && fab_cmd_valid && fab_cmd_ready;
     if (accepted) begin
       predict_fab(fab_cmd, !fab_cmd.resume && voq_parked[int'(fab_cmd.qid.index)]);
+      if (fab_cmd.resume && lost_pending[int'(fab_cmd.qid.index)]) begin
+        lose_parked(int'(fab_cmd.qid.index));
+      end
       if (fab_cmd.resume) resume_hold[int'(fab_cmd.qid.index)] = 6;
       else commands_total++;
     end
@@ -860,12 +893,41 @@ module tb_oseg;
     for (int v = 0; v < NUM_VOQ; v++) begin
       if (started && voq_parked[v] && !parked_prev[v]) begin
         parks_seen++;
+        if (lost_target > lost_planned && !lost_pending[v]) begin
+          // Corrupt the parked word beyond repair and hold the resume until the flip has landed
+          inject_q.push_back('{ram: RAM_PARK, addr: v});
+          lost_pending[v] = 1'b1;
+          resume_hold[v] = 80;
+          lost_planned++;
+        end
         if (fab_cur[v] != null) fab_cur[v].parked = 1'b1;
         for (int i = 0; i < fab_pending[v].size(); i++) fab_pending[v][i].parked = 1'b1;
       end
     end
     parked_prev <= voq_parked;
   end
+
+  // Drop the parked copy of a VOQ whose word was corrupted: it is never finished or released
+  function automatic void lose_parked(int voq);
+    FabCopy copy;
+    lost_pending[voq] = 1'b0;
+    if (fab_cur[voq] != null) begin
+      copy = fab_cur[voq];
+      fab_cur[voq] = null;
+    end else if (fab_pending[voq].size() > 0) begin
+      copy = fab_pending[voq].pop_front();
+    end else begin
+      fail($sformatf("VOQ %0d resumed without a parked packet", voq));
+      return;
+    end
+    $display("oseg_%s: VOQ %0d resumed with a corrupted word, head %0d is lost", test_name, voq,
+             copy.head);
+    commands_total--;
+    model_count[CNT_FAB_PKTS]--;
+    if (copy.first_bad_beat >= 0) model_count[CNT_FAB_ERRORS]--;
+    park_lost_expected++;
+    uncorr_expected[RAM_PARK]++;
+  endfunction
 
   // Flip one bit of a word of a RAM that has no flip outstanding, and scrub often. Words are
   // taken in turn, because a read reports a flip without repairing it and a second flip in the
@@ -874,12 +936,26 @@ module tb_oseg;
   int corrected;
   int inject_wait[NUM_RAMS];
   int inject_addr[NUM_RAMS];
+  int double_gap;
   always @(posedge clk) begin
     int ram;
     ram_ctl.scrub_tick <= started && (inject_period != 0) && ($urandom_range(3) == 0);
     ram_ctl.inj_valid  <= 1'b0;
     ram = $urandom_range(NUM_RAMS - 1);
-    if (started && inject_period != 0 && inject_wait[ram] == 0 && $urandom_range(
+    if (double_gap > 0) double_gap--;
+
+    // Flip two Hamming bits, which leaves the data intact but cannot be corrected
+    if (started && inject_q.size() > 0 && double_gap == 0) begin
+      inject_t request;
+      request = inject_q.pop_front();
+      ram_ctl.inj_valid <= 1'b1;
+      ram_ctl.inj_ram   <= 8'(RAMID_OSEG_BASE + request.ram);
+      ram_ctl.inj_addr  <= 24'(request.addr);
+      ram_ctl.inj_bit0  <= 10'((request.ram == RAM_JOBS) ? JOB_DATA_W : PARK_DATA_W);
+      ram_ctl.inj_bit1  <= 10'((request.ram == RAM_JOBS) ? JOB_DATA_W + 1 : PARK_DATA_W + 1);
+      ram_ctl.inj_two   <= 1'b1;
+      double_gap = 10;
+    end else if (started && inject_period != 0 && inject_wait[ram] == 0 && $urandom_range(
             inject_period - 1
         ) == 0) begin
       ram_ctl.inj_valid <= 1'b1;
@@ -895,8 +971,14 @@ module tb_oseg;
     for (int r = 0; r < NUM_RAMS; r++) begin
       if (inject_wait[r] > 0) inject_wait[r]--;
       if (started && ram_err[r].valid) begin
-        if (ram_err[r].uncorr) fail($sformatf("uncorrectable error reported by RAM %0d", r));
-        corrected++;
+        if (ram_err[r].uncorr) begin
+          uncorr_seen[r]++;
+          if (uncorr_seen[r] > uncorr_expected[r]) begin
+            fail($sformatf("uncorrectable error reported by RAM %0d", r));
+          end
+        end else begin
+          corrected++;
+        end
         inject_wait[r] = 0;
       end
     end
@@ -1002,6 +1084,7 @@ module tb_oseg;
     fab_ports_used = 0;
     credit_delay = 0;
     fab_target_x100 = 0;
+    lost_target = 0;
     measure_line = 1'b0;
     measure_fab = 1'b0;
     case (test_name)
@@ -1077,6 +1160,16 @@ module tb_oseg;
         fab_target_x100 = FAB_TARGET_X100;
         measure_fab = 1'b1;
       end
+      // Double-bit errors in the job queue and in the words of parked packets
+      "lost": begin
+        num_line = 30;
+        num_proc = 20;
+        num_fab = 150;
+        err_percent = 5;
+        init_credits = 4;
+        ctrl_percent = 0;
+        lost_target = 6;
+      end
       "random", "reset": init_credits = 16;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -1092,8 +1185,12 @@ module tb_oseg;
 
     // Traffic from reset to the end, or cut by a reset halfway
     reset_models();
+    if (test_name == "lost") begin
+      bring_up();
+      job_queue_errors();
+    end
     load_traffic();
-    bring_up();
+    if (test_name != "lost") bring_up();
     if (test_name == "reset") begin
       run_traffic(1'b1);
       reset_midway();
@@ -1111,6 +1208,40 @@ module tb_oseg;
     end
     $finish;
   end
+
+  // Hold the read data while fabric jobs queue up, corrupt every word of the job queue, and expect
+  // err in the cells of each job that was still in the RAM rather than in its prefetch buffer
+  task automatic job_queue_errors();
+    localparam int NUM_JOBS = 10;
+    int first;
+    $display("oseg_%s: job queue errors with %0d packets held in the queue", test_name, NUM_JOBS);
+    mem_hold = 1'b1;
+    first = fab_accepted.size();
+    for (int i = 0; i < NUM_JOBS; i++) begin
+      Packet packet;
+      int voq;
+      // Whole cells only, so that no close job is queued between the packets
+      packet = make_packet(112);
+      voq = i * CFG.num_classes;
+      fab_q[voq].push_back(make_cmd(packet, QK_VOQ, voq, i, 0));
+      fab_queued++;
+    end
+    while (fab_queued != 0 || fab_cmd_valid) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (fab_accepted.size() != first + NUM_JOBS) fail("job queue packets not all accepted");
+    queue_test_packets = NUM_JOBS;
+    for (int i = first + JOB_PREFETCH; i < fab_accepted.size(); i++) begin
+      if (fab_accepted[i].first_bad_beat < 0) model_count[CNT_FAB_ERRORS]++;
+      fab_accepted[i].first_bad_beat = 0;
+      uncorr_expected[RAM_JOBS]++;
+    end
+    for (int a = 0; a < JOB_QUEUE_DEPTH; a++) inject_q.push_back('{ram: RAM_JOBS, addr: a});
+    while (inject_q.size() != 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+    mem_hold = 1'b0;
+    while (!drained()) @(posedge clk);
+    $display("oseg_%s: job queue drained at cycle %0d", test_name, cycle);
+  endtask
 
   // Inputs at rest
   task automatic quiet_inputs();
@@ -1151,6 +1282,17 @@ module tb_oseg;
     end
     fab_queued = 0;
     fab_last_accepted = null;
+    fab_accepted.delete();
+    inject_q.delete();
+    for (int r = 0; r < NUM_RAMS; r++) begin
+      uncorr_seen[r] = 0;
+      uncorr_expected[r] = 0;
+    end
+    for (int v = 0; v < NUM_VOQ; v++) lost_pending[v] = 1'b0;
+    lost_planned = 0;
+    park_lost_expected = 0;
+    mem_hold = 1'b0;
+    queue_test_packets = 0;
     line_exp.delete();
     proc_exp.delete();
     ctrl_exp.delete();
@@ -1181,6 +1323,8 @@ module tb_oseg;
     fab_first_cycle = -1;
     fab_last_cycle = 0;
     fab_cells_seen = 0;
+    fab_beats_read = 0;
+    data_cells_seen = 0;
     credits_granted = 1'b0;
   endtask
 
@@ -1289,7 +1433,7 @@ module tb_oseg;
     $display("oseg_%s: drained at cycle %0d, %0d copies released", test_name, cycle,
              releases_total);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      if (i == CNT_PARKS || i == NUM_COUNTERS - 1) continue;
+      if (i == CNT_PARKS || i == CNT_PARK_LOST) continue;
       csr_access(1'b0, REG_COUNTER0 + 4 * i, '0, value);
       if (int'(value) != model_count[i]) begin
         fail($sformatf("counter %0d reads %0d, expected %0d", i, value, model_count[i]));
@@ -1297,7 +1441,28 @@ module tb_oseg;
     end
     csr_access(1'b0, REG_COUNTER0 + 4 * CNT_PARKS, '0, value);
     if (int'(value) != parks_seen) fail($sformatf("park counter %0d, %0d seen", value, parks_seen));
-    if (releases_total != num_line + num_proc + num_fab) fail("not every copy was released");
+    csr_access(1'b0, REG_COUNTER0 + 4 * CNT_PARK_LOST, '0, value);
+    if (int'(value) != park_lost_expected) begin
+      fail($sformatf("PARK_LOST reads %0d, expected %0d", value, park_lost_expected));
+    end
+    for (int r = 0; r < NUM_RAMS; r++) begin
+      if (uncorr_seen[r] != uncorr_expected[r]) begin
+        fail($sformatf("RAM %0d reported %0d uncorrectable reads, expected %0d", r, uncorr_seen[r],
+                       uncorr_expected[r]));
+      end
+    end
+    if (lost_target != 0) begin
+      $display("oseg_%s: %0d parked packets lost, %0d jobs read with an uncorrectable error",
+               test_name, park_lost_expected, uncorr_seen[RAM_JOBS]);
+      if (park_lost_expected == 0) fail("no parked packet was resumed from a corrupted word");
+    end
+    if (releases_total != num_line + num_proc + num_fab + queue_test_packets - park_lost_expected) begin
+      fail("not every copy was released");
+    end
+    if (num_fab > 0) begin
+      $display("oseg_%s: %0d fabric beats read for %0d data cells", test_name, fab_beats_read,
+               data_cells_seen);
+    end
     if (stall_dst >= 0) begin
       $display("oseg_%s: %0d parks, %0d cells to other ports while port %0d was stalled",
                test_name, parks_seen, stall_other_cells, stall_dst);

@@ -67,3 +67,10 @@ oseg_fabfour_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mz
 oseg_fabfour_PLUSARGS := +test=fabfour
 oseg_fabfour_SEEDS    := 1
 oseg_fabfour_DUT      := mzp_oseg
+
+TESTS += oseg_lost
+oseg_lost_TOP      := tb_oseg
+oseg_lost_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_lost_PLUSARGS := +test=lost
+oseg_lost_SEEDS    := 1 2
+oseg_lost_DUT      := mzp_oseg

@@ -131,6 +131,17 @@ module mzp_oseg #(
   logic [NUM_STREAMS-1:0] link_rsp_hit;
   logic [NUM_STREAMS-1:0] reader_rd_valid;
   logic [NUM_STREAMS-1:0] reader_rd_ready;
+  logic [NUM_STREAMS-1:0] reader_rd_end;
+  logic unused_rd_end;
+  logic [VOQ_W-1:0] reader_voq[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] reader_credit_ok;
+  logic [NUM_STREAMS-1:0] reader_push_valid;
+  logic [2:0] reader_push_beats[NUM_STREAMS];
+  logic fab_read_ok;
+  logic [NUM_STREAMS-1:0] reader_push_stop;
+  logic [NUM_STREAMS-1:0] reader_rd_stopped;
+  logic fab_covered_done;
+  logic fab_stop_done;
 
   // Releases per stream
   logic [NUM_STREAMS-1:0] rel_req_valid;
@@ -153,6 +164,7 @@ module mzp_oseg #(
   logic plan_spec;
   logic signed [AVAIL_W-1:0] plan_avail;
   logic plan_spec_room;
+  logic plan_hold;
   logic [VOQ_W-1:0] settle_voq;
   logic settled;
   logic claim_valid;
@@ -162,6 +174,9 @@ module mzp_oseg #(
   logic [QUAD_W-1:0] unclaimed_cells;
   logic spec_done_valid;
   logic [PORT_W-1:0] spec_done_dst;
+  logic fab_used_valid;
+  logic [PORT_W-1:0] fab_used_dst;
+  logic fab_spec_whole;
   logic fab_park_valid;
   logic [VOQ_W-1:0] fab_park_voq;
   park_word_t fab_park_word;
@@ -305,6 +320,7 @@ module mzp_oseg #(
       .plan_spec   (plan_spec),
       .avail       (plan_avail),
       .spec_room   (plan_spec_room),
+      .hold        (plan_hold),
       .settle_voq  (settle_voq),
       .settled     (settled),
       .park_valid  (fab_park_valid),
@@ -341,6 +357,7 @@ module mzp_oseg #(
       .query_dst      (plan_dst),
       .query_avail    (plan_avail),
       .query_spec_room(plan_spec_room),
+      .query_hold     (plan_hold),
       .settle_voq     (settle_voq),
       .settled        (settled),
       .claim_valid    (claim_valid),
@@ -350,6 +367,20 @@ module mzp_oseg #(
       .unclaimed_cells(unclaimed_cells),
       .spec_done_valid(spec_done_valid),
       .spec_done_dst  (spec_done_dst),
+      .read_valid     (reader_push_valid[RD_FABRIC]),
+      .read_dst       (PORT_W'(reader_voq[RD_FABRIC] >> CLASS_W)),
+      .read_beats     (reader_push_beats[RD_FABRIC]),
+      .used_valid     (fab_used_valid),
+      .used_dst       (fab_used_dst),
+      .short_valid    (fab_park_valid),
+      .short_dst      (PORT_W'(fab_park_voq >> CLASS_W)),
+      .done_valid     (fab_spec_whole),
+      .done_dst       (fab_used_dst),
+      .stop_valid     (reader_push_stop[RD_FABRIC]),
+      .stop_done_valid(fab_stop_done),
+      .covered_done_valid(fab_covered_done),
+      .read_query_dst (PORT_W'(reader_voq[RD_FABRIC] >> CLASS_W)),
+      .read_query_ok  (fab_read_ok),
       .ctrl_valid     (fab_ctrl_valid),
       .ctrl_dst       (PORT_W'(fab_ctrl_hdr >> 1)),
       .ctrl_take      (ctrl_take)
@@ -373,6 +404,8 @@ module mzp_oseg #(
       .tag_valid      (chunk_rd_valid[RD_FABRIC] && chunk_rd_ready[RD_FABRIC]),
       .tag_ready      (fab_tag_ready),
       .tag_chunk      (chunk_rd[RD_FABRIC].chunk),
+      .tag_end        (reader_rd_end[RD_FABRIC]),
+      .tag_stopped    (reader_rd_stopped[RD_FABRIC]),
       .rd_data_valid  (rd_data_valid[RD_FABRIC]),
       .rd_data_ready  (rd_data_ready[RD_FABRIC]),
       .rd_data        (rd_data[RD_FABRIC]),
@@ -384,6 +417,11 @@ module mzp_oseg #(
       .unclaimed_cells(unclaimed_cells),
       .spec_done_valid(spec_done_valid),
       .spec_done_dst  (spec_done_dst),
+      .used_valid     (fab_used_valid),
+      .used_dst       (fab_used_dst),
+      .spec_whole_valid(fab_spec_whole),
+      .covered_done_valid(fab_covered_done),
+      .stop_done_valid(fab_stop_done),
       .park_valid     (fab_park_valid),
       .park_voq       (fab_park_voq),
       .park_word      (fab_park_word),
@@ -408,7 +446,8 @@ module mzp_oseg #(
   // Chain walks, one per stream
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_reader
     mzp_oseg_reader #(
-        .CHUNK_RD_T(CHUNK_RD_T)
+        .CHUNK_RD_T(CHUNK_RD_T),
+        .NUM_VOQ   ((s == RD_FABRIC) ? NUM_VOQ : 1)
     ) u_reader (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -421,16 +460,27 @@ module mzp_oseg #(
         .link_req_chunk(link_req_chunk[s]),
         .link_rsp_valid(link_rsp_hit[s]),
         .link_rsp_next (link_rsp.next),
+        .cut_valid     ((s == RD_FABRIC) && fab_park_valid),
+        .cut_voq       ((s == RD_FABRIC) ? fab_park_voq : '0),
+        .job_voq       (reader_voq[s]),
+        .job_credit_ok (reader_credit_ok[s]),
+        .push_valid    (reader_push_valid[s]),
+        .push_beats    (reader_push_beats[s]),
+        .push_stop     (reader_push_stop[s]),
         .chunk_rd_valid(reader_rd_valid[s]),
         .chunk_rd_ready(reader_rd_ready[s]),
-        .chunk_rd      (chunk_rd[s])
+        .chunk_rd      (chunk_rd[s]),
+        .chunk_rd_end  (reader_rd_end[s]),
+        .chunk_rd_stopped(reader_rd_stopped[s])
     );
 
     // Hold fabric reads while the formatter has no room for their chunk numbers
     if (s == RD_FABRIC) begin : g_tagged
+      assign reader_credit_ok[s] = fab_read_ok;
       assign chunk_rd_valid[s]  = reader_rd_valid[s] && fab_tag_ready;
       assign reader_rd_ready[s] = chunk_rd_ready[s] && fab_tag_ready;
     end else begin : g_untagged
+      assign reader_credit_ok[s] = 1'b1;
       assign chunk_rd_valid[s]  = reader_rd_valid[s];
       assign reader_rd_ready[s] = chunk_rd_ready[s];
     end
@@ -443,6 +493,14 @@ module mzp_oseg #(
 
     assign link_rsp_hit[s] = link_rsp_valid && (link_rsp.stream == 2'(s));
   end
+
+  // Only the fabric stream cuts jobs short, and only its formatter needs to know where a job ends
+  assign unused_rd_end = ^{reader_rd_end[RD_LINE], reader_rd_end[RD_PROC], reader_voq[RD_LINE],
+                           reader_voq[RD_PROC], reader_push_valid[RD_LINE],
+                           reader_push_valid[RD_PROC], reader_push_beats[RD_LINE],
+                           reader_push_beats[RD_PROC], reader_push_stop[RD_LINE],
+                           reader_push_stop[RD_PROC], reader_rd_stopped[RD_LINE],
+                           reader_rd_stopped[RD_PROC]};
 
   // Offer link reads without a register, because the chain walk waits on each one
   mzp_oseg_arb #(

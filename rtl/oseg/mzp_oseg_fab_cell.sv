@@ -28,6 +28,8 @@ module mzp_oseg_fab_cell #(
     input  logic                tag_valid,
     output logic                tag_ready,
     input  mzp_pkg::mzp_chunk_t tag_chunk,
+    input  logic                tag_end,
+    input  logic                tag_stopped,
     input  logic                rd_data_valid,
     output logic                rd_data_ready,
     input  RD_DATA_T            rd_data,
@@ -41,6 +43,13 @@ module mzp_oseg_fab_cell #(
     output logic [   QUAD_W-1:0] unclaimed_cells,
     output logic                 spec_done_valid,
     output logic [   PORT_W-1:0] spec_done_dst,
+
+    // Beats taken or dropped, and speculative packets that ended without a park
+    output logic                 used_valid,
+    output logic [   PORT_W-1:0] used_dst,
+    output logic                 spec_whole_valid,
+    output logic                 covered_done_valid,
+    output logic                 stop_done_valid,
 
     // Parks and the packets that were planned behind a parked one
     output logic                                   park_valid,
@@ -90,6 +99,12 @@ module mzp_oseg_fab_cell #(
     RELEASE_T rel;
   } rel_wait_t;
 
+  typedef struct packed {
+    logic end_of_job;
+    logic stopped;
+    mzp_chunk_t chunk;
+  } tag_t;
+
   // Cell buffer and the stream it holds
   logic [BUF_QUADS-1:0][QUAD_BITS-1:0] buf_q;
   logic [BUF_QUADS-1:0] sop_q;
@@ -131,6 +146,7 @@ module mzp_oseg_fab_cell #(
   logic dropping;
   logic [COUNT_W-1:0] open_pos;
   logic opens;
+  logic data_end;
   logic short;
   logic [COUNT_W-1:0] quad_keep;
   logic sticky_in;
@@ -157,7 +173,7 @@ module mzp_oseg_fab_cell #(
   logic [3:0] cell_valid;
 
   logic tag_head_valid;
-  mzp_chunk_t tag_head;
+  tag_t tag_head;
   logic tag_pop;
   logic tag_in_ready;
   logic [TAG_CW-1:0] tag_count;
@@ -196,7 +212,8 @@ module mzp_oseg_fab_cell #(
   // A quad that lands in slot 0 opens a cell, which needs a credit or parks the packet there
   assign open_pos = (remain + COUNT_W'(3)) & ~COUNT_W'(3);
   assign opens = (32'(open_pos) < 32'(remain) + 32'(quad_in));
-  assign short = opens && !credit_ok[PORT_AW'(job_dst)];
+  assign data_end = rd_data.last && tag_head.end_of_job && !job_last;
+  assign short = opens && (!credit_ok[PORT_AW'(job_dst)] || data_end);
   assign quad_keep = short ? (open_pos - remain) : COUNT_W'(quad_in);
 
   // Find the packet's last quad and the bytes it holds
@@ -241,7 +258,7 @@ module mzp_oseg_fab_cell #(
   end
   assign claim = take && opens && !short;
   assign park = take && short;
-  assign pop_data = (take || drop_take) && job_last;
+  assign pop_data = (take || drop_take) && rd_data.last && tag_head.end_of_job;
   assign rel_push = take && job_last && !short;
   assign rd_data_ready = take || drop_take;
   assign job_ready = pop_data || close_pop;
@@ -256,6 +273,11 @@ module mzp_oseg_fab_cell #(
   assign unclaimed_dst = job_dst;
   assign spec_done_valid = pop_data && job.spec;
   assign spec_done_dst = job_dst;
+  assign used_valid = rd_data_ready;
+  assign used_dst = job_dst;
+  assign spec_whole_valid = rel_push && job.spec;
+  assign covered_done_valid = pop_data && !job.spec;
+  assign stop_done_valid = pop_data && tag_head.stopped;
 
   // Park the packet at the cell that found no credit
   assign park_valid = park;
@@ -263,7 +285,7 @@ module mzp_oseg_fab_cell #(
   always_comb begin
     park_word = '0;
     park_word.quad = QUAD_W'({this_beat, 2'b00}) + QUAD_W'(quad_lo) + QUAD_W'(open_pos - remain);
-    park_word.chunk = tag_head;
+    park_word.chunk = tag_head.chunk;
     park_word.desc = job.desc;
     park_word.qid = job.qid;
   end
@@ -275,14 +297,14 @@ module mzp_oseg_fab_cell #(
 
   // Chunk of the beat at the head of the read data
   mzp_fifo #(
-      .T    (mzp_chunk_t),
+      .T    (tag_t),
       .DEPTH(TAG_DEPTH)
   ) u_tags (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (tag_valid),
       .in_ready (tag_in_ready),
-      .in_data  (tag_chunk),
+      .in_data  ('{end_of_job: tag_end, stopped: tag_stopped, chunk: tag_chunk}),
       .out_valid(tag_head_valid),
       .out_ready(tag_pop),
       .out_data (tag_head),
@@ -342,7 +364,7 @@ module mzp_oseg_fab_cell #(
       count_q <= remain + (take ? quad_keep : '0);
       cell_count_q <= cell_count_next;
       if (emit_full || emit_pad) cell_seq_q <= cell_seq_q + 1'b1;
-      if (take || drop_take) beat_q <= job_last ? '0 : beat_q + 1'b1;
+      if (take || drop_take) beat_q <= pop_data ? '0 : beat_q + 1'b1;
       if (take) sticky_q <= sticky_now;
       claimed_q <= pop_data ? '0 : claimed_total;
       if (claim) seq_q[job_index] <= seq_q[job_index] + 1'b1;
@@ -456,6 +478,12 @@ module mzp_oseg_fab_cell #(
   ));
   a_tag_for_data :
   assert property (@(posedge clk) disable iff (!rst_n) take || drop_take |-> tag_head_valid);
+  a_end_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && job_last |-> rd_data.last && tag_head.end_of_job);
+  a_stop_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && data_end |-> opens && job.spec);
   a_tag_room :
   assert property (@(posedge clk) disable iff (!rst_n) tag_valid |-> tag_ready);
   a_cells_as_planned :

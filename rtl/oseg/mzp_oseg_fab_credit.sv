@@ -6,7 +6,8 @@ module mzp_oseg_fab_credit #(
     localparam int unsigned PORT_W = mzp_pkg::PORT_W,
     localparam int unsigned VOQ_W = mzp_oseg_pkg::VOQ_W,
     localparam int unsigned QUAD_W = mzp_oseg_pkg::QUAD_W,
-    localparam int unsigned AVAIL_W = mzp_oseg_pkg::AVAIL_W
+    localparam int unsigned AVAIL_W = mzp_oseg_pkg::AVAIL_W,
+    localparam int unsigned BEATS_W = mzp_oseg_pkg::CREDIT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,7 @@ module mzp_oseg_fab_credit #(
     input  logic        [ PORT_W-1:0] query_dst,
     output logic signed [AVAIL_W-1:0] query_avail,
     output logic                      query_spec_room,
+    output logic                      query_hold,
     input  logic        [  VOQ_W-1:0] settle_voq,
     output logic                      settled,
 
@@ -40,6 +42,22 @@ module mzp_oseg_fab_credit #(
     input logic              spec_done_valid,
     input logic [PORT_W-1:0] spec_done_dst,
 
+    // Beats read ahead per destination, parks and finished packets, and the chain walk's query
+    input  logic              read_valid,
+    input  logic [PORT_W-1:0] read_dst,
+    input  logic [       2:0] read_beats,
+    input  logic              used_valid,
+    input  logic [PORT_W-1:0] used_dst,
+    input  logic              short_valid,
+    input  logic [PORT_W-1:0] short_dst,
+    input  logic              done_valid,
+    input  logic [PORT_W-1:0] done_dst,
+    input  logic              stop_valid,
+    input  logic              stop_done_valid,
+    input  logic              covered_done_valid,
+    input  logic [PORT_W-1:0] read_query_dst,
+    output logic              read_query_ok,
+
     // Control cells
     input  logic              ctrl_valid,
     input  logic [PORT_W-1:0] ctrl_dst,
@@ -50,6 +68,8 @@ module mzp_oseg_fab_credit #(
   import mzp_oseg_pkg::*;
 
   localparam int unsigned PORT_AW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned SHORT_AHEAD = 4;
+  localparam int unsigned COVERED_W = 7;
 
   // Credits held, and credits left once every planned cell has its own
   logic [NUM_PORTS-1:0][CREDIT_W-1:0] credit_q;
@@ -61,6 +81,17 @@ module mzp_oseg_fab_credit #(
   logic [NUM_PORTS-1:0][VOQ_W-1:0] spec0_voq_q;
   logic [NUM_PORTS-1:0][VOQ_W-1:0] spec1_voq_q;
 
+  // Data read ahead, and destinations that parked since their last whole packet
+  logic [NUM_PORTS-1:0][BEATS_W-1:0] ahead_q;
+  logic [NUM_PORTS-1:0] short_q;
+
+  // Covered jobs between planning and the formatter, and jobs whose reads were stopped
+  logic [NUM_PORTS-1:0][COVERED_W-1:0] covered_q;
+  logic [NUM_PORTS-1:0][1:0] stopping_q;
+  logic want_stop;
+  logic may_stop;
+
+  logic [PORT_AW-1:0] read_query_index;
   logic [PORT_W-1:0] settle_dst;
   logic [PORT_AW-1:0] settle_index;
   logic spec_push;
@@ -78,6 +109,47 @@ module mzp_oseg_fab_credit #(
   assign ctrl_take = run && ctrl_valid && ($signed(
       avail_q[PORT_AW'(ctrl_dst)]
   ) > 0) && !(plan_valid && (plan_dst == ctrl_dst));
+
+  // Let a destination that parked read ahead only a little more than the credits it holds
+  assign read_query_index = PORT_AW'(read_query_dst);
+  assign want_stop = (credit_q[read_query_index] == '0) || (short_q[read_query_index] &&
+      (32'(ahead_q[read_query_index]) >= 32'(credit_q[read_query_index]) + SHORT_AHEAD));
+
+  // Stop only where no covered job can follow, because the stream keeps one dropped job per VOQ
+  assign may_stop = (covered_q[read_query_index] == '0) &&
+      !(plan_valid && !plan_spec && (plan_dst == read_query_dst));
+  assign read_query_ok = !(want_stop && may_stop);
+
+  // Plan every packet of a destination as speculative while one of its jobs is stopped
+  assign query_hold = (stopping_q[PORT_AW'(query_dst)] != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+      short_q <= '0;
+      covered_q <= '0;
+      stopping_q <= '0;
+    end else if (!run) begin
+      ahead_q <= '0;
+      short_q <= '0;
+      covered_q <= '0;
+      stopping_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NUM_PORTS; d++) begin
+        logic read;
+        logic used;
+        read = read_valid && (read_dst == PORT_W'(d));
+        used = used_valid && (used_dst == PORT_W'(d));
+        ahead_q[d] <= ahead_q[d] + (read ? BEATS_W'(read_beats) : '0) - BEATS_W'(used);
+        covered_q[d] <= covered_q[d] +
+            COVERED_W'(plan_valid && !plan_spec && (plan_dst == PORT_W'(d))) -
+            COVERED_W'(covered_done_valid && used);
+        stopping_q[d] <= stopping_q[d] + 2'(stop_valid && read) - 2'(stop_done_valid && used);
+        if (done_valid && (done_dst == PORT_W'(d))) short_q[d] <= 1'b0;
+        if (short_valid && (short_dst == PORT_W'(d))) short_q[d] <= 1'b1;
+      end
+    end
+  end
 
   // Count credits per destination
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,6 +231,9 @@ module mzp_oseg_fab_credit #(
   a_credit_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
       credit_valid |-> credit_q[PORT_AW'(credit_dst)] != '1);
+  a_ahead_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used_valid |-> ahead_q[PORT_AW'(used_dst)] != '0);
   a_credit_dst_range :
   assert property (@(posedge clk) disable iff (!rst_n) credit_valid |-> 32'(credit_dst) < NUM_PORTS);
   a_ctrl_dst_range :

@@ -33,6 +33,7 @@ module mzp_oseg_fab_plan #(
     output logic                      plan_spec,
     input  logic signed [AVAIL_W-1:0] avail,
     input  logic                      spec_room,
+    input  logic                      hold,
     output logic        [  VOQ_W-1:0] settle_voq,
     input  logic                      settled,
 
@@ -84,6 +85,7 @@ module mzp_oseg_fab_plan #(
   logic [NUM_VOQ-1:0] parked_q;
   logic [NUM_VOQ-1:0] stale_q;
   logic [NUM_VOQ-1:0] follow_q;
+  logic [NUM_VOQ-1:0] fresh_q;
 
   // Open run and its last cell
   logic run_valid_q;
@@ -254,7 +256,7 @@ module mzp_oseg_fab_plan #(
   assign room = (fill != 2'd0) ? QUAD_W'(3'd4 - 3'(fill)) : '0;
   assign cells = (quads > room) ? QUAD_W'((quads - room + QUAD_W'(3)) >> 2) : '0;
   assign avail_after = (AVAIL_W + 1)'(avail) - $signed((AVAIL_W + 1)'(cells));
-  assign covered = !avail_after[AVAIL_W];
+  assign covered = !avail_after[AVAIL_W] && !hold;
   assign fill_next = 2'(fill + 2'(quads));
 
   // Choose this cycle's action
@@ -292,13 +294,16 @@ module mzp_oseg_fab_plan #(
     rd_in.start = OFFSET_W'({cand_quad, 4'h0});
     rd_in.stop = stored_bytes(cand_desc.len);
     rd_in.chunk = cand_chunk;
+    rd_in.voq = cand_voq;
+    rd_in.resume = fresh_q[VOQ_AW'(cand_voq)];
+    rd_in.spec = !covered;
     job_in = '0;
     if (do_close) begin
       job_in.close = 1'b1;
       job_in.voq   = run_voq_q;
     end else begin
       job_in.pkt_start = cand_new;
-      job_in.resume = cand_from_resume;
+      job_in.resume = fresh_q[VOQ_AW'(cand_voq)];
       job_in.spec = !covered;
       job_in.voq = cand_voq;
       job_in.cells = cells;
@@ -426,11 +431,17 @@ module mzp_oseg_fab_plan #(
       parked_q <= '0;
       stale_q  <= '0;
       follow_q <= '0;
+      fresh_q  <= '0;
     end else if (!run) begin
       parked_q <= '0;
       stale_q  <= '0;
       follow_q <= '0;
+      fresh_q  <= '0;
     end else begin
+      // Flag the first job of a VOQ after its resume, which ends the drop in the formatter and the
+      // cut in the chain walk. It is a follower or a new packet when the parked word was lost.
+      if (res_read) fresh_q[res_index] <= 1'b1;
+      if (do_plan) fresh_q[VOQ_AW'(cand_voq)] <= 1'b0;
       if (res_done) parked_q[res_index] <= 1'b0;
       if ((do_plan || do_skip) && cand_from_stale) stale_q[res_index] <= 1'b0;
       if ((do_plan || do_skip) && cand_from_follow) follow_q[res_index] <= 1'b0;

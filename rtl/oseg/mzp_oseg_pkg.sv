@@ -19,6 +19,9 @@ package mzp_oseg_pkg;
     logic [OFFSET_W-1:0] start;
     logic [OFFSET_W-1:0] stop;
     mzp_chunk_t chunk;
+    logic [VOQ_W-1:0] voq;
+    logic resume;
+    logic spec;
   } rd_job_t;
 
   // Cell formatting of one fabric job
