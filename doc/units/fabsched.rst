@@ -57,13 +57,14 @@ command with ``resume`` and ``burst_last`` set, ``qid`` naming the VOQ and a
 zero descriptor. A resume is sent only between bursts, when no dequeue is in
 flight and the command FIFO is empty or its first command waits for a parked
 VOQ, so a resume never splits a running burst. After a resume has been
-accepted, the same VOQ is not resumed again for five cycles.
+accepted, the same VOQ is not resumed again until its ``voq_parked`` falls,
+or for 63 cycles at most.
 
 Output segmentation clears ``voq_parked`` at the earliest four cycles after
 it accepts a resume, and later while the VOQ's dropped jobs leave its
 formatter or the resumed packet waits for room among its destination's
 speculative packets. It takes no command while it resumes a VOQ. A VOQ
-that is still parked after the five cycles can therefore be resumed a
+that is still parked after the 63 cycles can therefore be resumed a
 second time. That resume waits at output segmentation until the first one
 is done and is then ignored, unless the resumed packet has parked again.
 It is counted in ``RESUMES`` either way.

@@ -52,8 +52,9 @@ module mzp_fabsched #(
   localparam logic [15:0] BURST_DEFAULT = 16'd4096;
   localparam logic [1:0] PICK_SETTLE = 2'd3;
 
-  // Cycles after an accepted resume until the parked flag has settled
-  localparam logic [2:0] RESUME_HOLD = 3'd5;
+  // Cycles after an accepted resume during which the same VOQ is not resumed again, unless its
+  // parked flag falls first
+  localparam logic [5:0] RESUME_HOLD = 6'd63;
 
   // Register offsets
   localparam logic [11:0] REG_BURST_BYTES = 12'h000;
@@ -113,7 +114,7 @@ module mzp_fabsched #(
   logic resume_pick_valid;
   logic [VOQ_IDX_W-1:0] resume_pick;
   logic resume_want;
-  logic [2:0] resume_hold;
+  logic [5:0] resume_hold;
   logic [VOQ_IDX_W-1:0] resume_voq;
 
   // Commands
@@ -326,9 +327,9 @@ module mzp_fabsched #(
       end else if (cmd_ready) begin
         cmd_valid <= 1'b0;
       end
-      // Count the hold down only once the resume has left
+      // Count the hold down only once the resume has left, and end it when the VOQ unparks
       if (!load_resume && resume_hold != '0 && !(cmd_valid && cmd.resume && !cmd_ready)) begin
-        resume_hold <= resume_hold - 1'b1;
+        resume_hold <= voq_parked[resume_voq] ? resume_hold - 1'b1 : '0;
       end
     end
   end
