@@ -86,6 +86,31 @@ For correct operation ``FILL_LOW + 32`` must not exceed ``SPILL_HIGH``, and
 ``SPILL_HIGH`` must be at least 32 and below the cache depth. The reset values
 (a quarter and three quarters of the cache depth) meet these rules.
 
+``CACHED0`` and ``CACHED1`` read the count that ``FILL_LOW`` and ``SPILL_HIGH``
+are compared with.
+
+After initialization
+~~~~~~~~~~~~~~~~~~~~
+
+Once ``run`` rises, each cache takes fresh chunks until it holds ``FILL_LOW``
+entries, and reassembly fills its pools of first chunks (see Chunk allocation
+in the Reassembly chapter). The pool requests alternate between the channels
+by the allocation rule below, so each channel hands out half of them. With no
+traffic and the reset values, the registers then read as follows.
+
+===========================  ==================================================
+Register                     Value
+===========================  ==================================================
+``FREE0``, ``FREE1``         ``num_chunks / 2`` less that channel's pool chunks
+``CACHED0``, ``CACHED1``     ``FILL_LOW``
+``CHAINED``                  The chunks held in the reassembly pools
+``RING0``, ``RING1``         0
+``LEAKED``                   0
+===========================  ==================================================
+
+At the default build that is 32,760 free and 128 cached chunks per channel and
+16 chained chunks, and in the small build 2,040 free and 32 cached per channel.
+
 Allocation
 ----------
 

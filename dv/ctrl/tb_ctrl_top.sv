@@ -5,9 +5,21 @@ module tb_ctrl_top;
   import mzp_pkg::*;
   import ctrl_tb_pkg::*;
 
+  parameter int unsigned BUILD = MZP_BUILD_DEFAULT;
+  localparam mzp_cfg_t CFG = mzp_cfg_preset(BUILD);
+
   localparam logic [31:0] POST_INIT_STATUS = STATUS_INIT_DONE | STATUS_LINK_UP;
   localparam logic [31:0] POST_INIT_IRQ = 32'h1 << IRQ_INIT_DONE;
   localparam int unsigned SYNC_EDGES = 3;
+  localparam logic [15:0] BUILD_OFFSET = 16'h0008;
+  localparam logic [31:0] INJ_GO = 32'h8000_0000;
+  localparam logic [15:0] UNDECODED_OFFSET = 16'h0FFC;
+  localparam logic [15:0] REASM_TIMEOUT = 16'h1000;
+  localparam logic [31:0] REASM_TIMEOUT_RESET = 32'h0001_0000;
+
+  // Initialization writes the deepest RAM once
+  localparam int unsigned INIT_LIMIT = ((CFG.num_chunks > CFG.route_node_words) ?
+      CFG.num_chunks : CFG.route_node_words) + 1000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -16,6 +28,15 @@ module tb_ctrl_top;
 
   // Assert the reset by an edge, so that it acts before the first clock
   initial #1 rst_n = 1'b0;
+
+  // Hold assertions off until the first edge has passed. A two-state simulator starts flops at
+  // random, and those behind the synchronized reset see no reset edge when that net starts low,
+  // so they take the reset level only at the first clock.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #1 $asserton;
+  end
 
   ctrl_axil_if axil (.clk(clk));
 
@@ -115,7 +136,9 @@ module tb_ctrl_top;
   logic mem1_rready;
   logic irq;
 
-  mzp_top dut (
+  mzp_top #(
+      .BUILD(BUILD)
+  ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
       .line_rx_tvalid     (line_rx_tvalid),
@@ -235,74 +258,73 @@ module tb_ctrl_top;
   axil_master master;
   reg_model model;
   string test_name;
+  longint unsigned cycle = 0;
 
-  // Every port of a unit not yet built stays idle
-  logic idle_outputs;
-  assign idle_outputs = ~|{
-      line_rx_tready,
-      line_tx_tvalid,
-      line_tx_tdata,
-      line_tx_tkeep,
-      line_tx_tlast,
-      line_tx_tid,
-      line_tx_tuser,
-      proc_rx_tready,
-      proc_tx_tvalid,
-      proc_tx_tdata,
-      proc_tx_tkeep,
-      proc_tx_tlast,
-      proc_tx_tuser,
-      fab_rx_credit,
-      fab_tx_valid,
-      fab_tx_hdr,
-      fab_tx_data,
-      mem0_awid,
-      mem0_awaddr,
-      mem0_awlen,
-      mem0_awsize,
-      mem0_awburst,
-      mem0_awvalid,
-      mem0_wdata,
-      mem0_wstrb,
-      mem0_wlast,
-      mem0_wvalid,
-      mem0_bready,
-      mem0_arid,
-      mem0_araddr,
-      mem0_arlen,
-      mem0_arsize,
-      mem0_arburst,
-      mem0_arvalid,
-      mem0_rready,
-      mem1_awid,
-      mem1_awaddr,
-      mem1_awlen,
-      mem1_awsize,
-      mem1_awburst,
-      mem1_awvalid,
-      mem1_wdata,
-      mem1_wstrb,
-      mem1_wlast,
-      mem1_wvalid,
-      mem1_bready,
-      mem1_arid,
-      mem1_araddr,
-      mem1_arlen,
-      mem1_arsize,
-      mem1_arburst,
-      mem1_arvalid,
-      mem1_rready
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Outputs that must be known from the first cycle after reset
+  logic [17:0] control_outputs;
+  assign control_outputs = {
+    line_rx_tready,
+    proc_rx_tready,
+    line_tx_tvalid,
+    proc_tx_tvalid,
+    fab_tx_valid,
+    fab_rx_credit,
+    fab_link_up,
+    irq,
+    mem0_awvalid,
+    mem0_wvalid,
+    mem0_arvalid,
+    mem0_bready,
+    mem0_rready,
+    mem1_awvalid,
+    mem1_wvalid,
+    mem1_arvalid,
+    mem1_bready,
+    mem1_rready
   };
+
+  logic dram_requests;
+  assign dram_requests = mem0_awvalid | mem0_wvalid | mem0_arvalid |
+                         mem1_awvalid | mem1_wvalid | mem1_arvalid;
 
   // Start checking at the second edge, because flops that start at random see the reset
   // level only at the first one
   bit started = 0;
+  int unsigned rx_credits = 0;
+  int unsigned link_cycles = 0;
+  int unsigned link_rises = 0;
 
+  // Ports of a block that is offered no traffic and granted no fabric credit
   always @(posedge clk) begin
     started <= 1;
     if (started) begin
-      check(idle_outputs, "unit ports idle");
+      if (rst_n) check(!$isunknown(control_outputs), "control outputs known after reset");
       if (!rst_n) check(!fab_link_up && !irq, "link-up and irq low in reset");
+      check(!(line_tx_tvalid === 1'b1 || proc_tx_tvalid === 1'b1),
+            "no packet leaves a block that received none");
+      check(fab_tx_valid !== 1'b1, "no cell sent without a transmit credit");
+      check(dram_requests !== 1'b1, "DRAM masters idle without traffic");
+      if (fab_link_up !== 1'b1) begin
+        check(line_rx_tready !== 1'b1 && proc_rx_tready !== 1'b1,
+              "input ports closed until link-up");
+        check(fab_rx_credit !== 1'b1, "no receive credit before link-up");
+        rx_credits  <= 0;
+        link_cycles <= 0;
+      end else begin
+        if (link_cycles == 0) link_rises <= link_rises + 1;
+        link_cycles <= link_cycles + 1;
+        if (fab_rx_credit) rx_credits <= rx_credits + 1;
+        check(rx_credits <= CFG.fab_rx_fifo_cells, $sformatf(
+              "%0d receive credits, more than the %0d FIFO cells", rx_credits, CFG.fab_rx_fifo_cells
+              ));
+        if (link_cycles == CFG.fab_rx_fifo_cells + 16) begin
+          check(rx_credits == CFG.fab_rx_fifo_cells, $sformatf(
+                "%0d receive credits after link-up, expected %0d", rx_credits, CFG.fab_rx_fifo_cells
+                ));
+        end
+      end
     end
   end
 
@@ -312,12 +334,14 @@ module tb_ctrl_top;
 
   task automatic wait_init();
     logic [31:0] status;
-    int unsigned polls = 0;
+    longint unsigned start = cycle;
     do begin
       master.read_value(STATUS, status);
-      check(++polls < 50, "initialization ends");
+      check(cycle - start < INIT_LIMIT, $sformatf(
+            "initialization ends within %0d cycles", INIT_LIMIT));
     end while (!(status & STATUS_INIT_DONE));
     check(fab_link_up, "fab_link_up with INIT_DONE");
+    $display("init: done after %0d cycles", cycle - start);
   endtask
 
   task automatic wait_table(output logic [31:0] status);
@@ -341,6 +365,9 @@ module tb_ctrl_top;
   // Expected value of every register after initialization
   function automatic void model_after_init();
     model = new();
+    model.set(BUILD_OFFSET,
+              CFG.num_if | (CFG.num_fab_ports << 10) |
+              ((CFG.num_flows / 256) << 16) | ((CFG.num_rules / 16) << 24));
     model.set(STATUS, POST_INIT_STATUS);
     model.set(IRQ_STATUS, POST_INIT_IRQ);
   endfunction
@@ -364,6 +391,8 @@ module tb_ctrl_top;
         // A command write would start a table access
         if (CTRL_REG_OFFSET[i] == TBL_CMD) continue;
         data = $urandom;
+        // Keep GO clear, because an injection now reaches the units' RAMs and the scrub reports it
+        if (CTRL_REG_OFFSET[i] == INJ_CTRL) data &= ~INJ_GO;
         master.expect_write(CTRL_REG_OFFSET[i], data);
         model.predict_write(i, data);
         master.expect_read(CTRL_REG_OFFSET[i], model.predict_read(i));
@@ -381,8 +410,18 @@ module tb_ctrl_top;
       master.expect_read(addr, 32'h0, RESP_SLVERR);
       master.expect_write(addr, $urandom, RESP_SLVERR);
     end
+    // Every unit answers an offset it does not decode with an error
     for (int block = 1; block < 16; block++) begin
-      logic [15:0] addr = {4'(block), 12'($urandom) & 12'hFFC};
+      logic [15:0] addr = {4'(block), UNDECODED_OFFSET[11:0]};
+      master.expect_read(addr, 32'h0, RESP_SLVERR);
+      master.expect_write(addr, $urandom, RESP_SLVERR);
+    end
+
+    // Blocks past the statistics block have no owner, so nothing answers
+    for (int n = 0; n < 12; n++) begin
+      logic [15:0] addr = {
+        4'($urandom_range(15, int'(CSR_BLK_STATS) + 1)), 12'($urandom) & 12'hFFC
+      };
       master.expect_read(addr, 32'h0, RESP_SLVERR);
       master.expect_write(addr, $urandom, RESP_SLVERR);
     end
@@ -415,7 +454,7 @@ module tb_ctrl_top;
     master.expect_read(IRQ_STATUS, 32'h0);
     check(!irq, "irq low after the clear");
 
-    $display("irq: table completions with no owner built");
+    $display("irq: table accesses that end with an error");
     for (int n = 0; n < 7; n++) begin
       master.expect_write(TBL_DATA, 32'h5A5A_0000 | 32'(n));
       master.expect_write(TBL_ID, 32'(ids[n]));
@@ -432,6 +471,31 @@ module tb_ctrl_top;
       check(!irq, "TBL_DONE cleared");
       master.expect_write(IRQ_ENABLE, 32'h0);
     end
+
+    // A built owner completes a write and a read without an error
+    $display("irq: a route root word written and read back");
+    master.expect_write(TBL_ID, 32'(TBL_ROUTE_ROOT4));
+    master.expect_write(TBL_ADDR, 32'd5);
+    master.expect_write(TBL_DATA, 32'hA5C3_0F01);
+    master.expect_write(TBL_DATA + 16'h4, 32'h2);
+    master.expect_write(TBL_CMD, 32'h1);
+    wait_table(status);
+    check(status == 0, $sformatf("root write ends with status 0x%0h", status));
+    master.expect_read(IRQ_STATUS, 32'h1 << IRQ_TBL_DONE);
+    master.expect_write(IRQ_STATUS, 32'h1 << IRQ_TBL_DONE);
+    master.expect_write(TBL_DATA, 32'h0);
+    master.expect_write(TBL_DATA + 16'h4, 32'h0);
+    master.expect_write(IRQ_ENABLE, 32'h1 << IRQ_TBL_DONE);
+    master.expect_write(TBL_CMD, 32'h0);
+    wait_table(status);
+    check(status == 0, $sformatf("root read ends with status 0x%0h", status));
+    check(irq, "irq raised by a completion without an error");
+    master.expect_read(TBL_DATA, 32'hA5C3_0F01);
+    master.read_value(TBL_DATA + 16'h4, status);
+    check(status[1:0] == 2'b10, $sformatf("root word bits 33:32 read 0x%0h", status[1:0]));
+    master.expect_write(IRQ_STATUS, 32'h1 << IRQ_TBL_DONE);
+    master.expect_write(IRQ_ENABLE, 32'h0);
+    check(!irq, "irq low after the last clear");
   endtask
 
   // First access after reset, and reset in the middle of an access
@@ -480,6 +544,8 @@ module tb_ctrl_top;
       // Leave a write in flight and reset under it
       master.expect_write(SCRATCH, 32'hC0DE_0000 | 32'(pass));
       master.expect_read(SCRATCH, 32'hC0DE_0000 | 32'(pass));
+      master.expect_write(REASM_TIMEOUT, 32'h0000_4321 + 32'(pass));
+      master.expect_read(REASM_TIMEOUT, 32'h0000_4321 + 32'(pass));
       @(negedge clk);
       axil.awaddr  = 16'h5000;
       axil.awvalid = 1'b1;
@@ -504,6 +570,7 @@ module tb_ctrl_top;
       wait_init();
       master.expect_read(IRQ_STATUS, POST_INIT_IRQ);
       master.expect_read(SCRATCH, 32'h600D_0000 | 32'(pass));
+      master.expect_read(REASM_TIMEOUT, REASM_TIMEOUT_RESET);
       master.expect_write(SCRATCH, 32'h0);
     end
   endtask
@@ -523,6 +590,13 @@ module tb_ctrl_top;
       "reset": test_reset();
       default: check(0, {"unknown test ", test_name});
     endcase
+
+    // Let the receive credits of the last link-up arrive
+    wait_cycles(CFG.fab_rx_fifo_cells + 20);
+    check(link_rises == ((test_name == "reset") ? 3 : 1), $sformatf(
+          "fab_link_up rose %0d times", link_rises));
+    $display("%s: link-up seen %0d times, %0d receive credits since the last", test_name,
+             link_rises, rx_credits);
     finish();
   end
 

@@ -1,4 +1,4 @@
-CTRL_TOP_FILES := rtl/mzp_pkg.f rtl/mzp_top.f dv/ctrl/tb_ctrl_top.f
+CTRL_TOP_FILES := rtl/mzp_pkg.f rtl/mzp_top.f rtl/mzp_sim_macros.f dv/ctrl/tb_ctrl_top.f
 CTRL_UNIT_FILES := rtl/mzp_pkg.f rtl/mzp_ctrl.f dv/ctrl/tb_ctrl.f
 
 TESTS += ctrl_top_regs

@@ -68,6 +68,7 @@ module mzp_bufmgr #(
 
   localparam int unsigned FREE_W = CHUNK_W + 1;
   localparam int unsigned CACHE_W = $clog2(CFG.free_cache_depth + 3);
+  localparam int unsigned THRESH_W = (CACHE_W > 10) ? CACHE_W : 10;
   localparam int unsigned RING_BEATS = CFG.num_chunks / 64;
   localparam int unsigned BEAT_W = $clog2(RING_BEATS);
 
@@ -76,8 +77,8 @@ module mzp_bufmgr #(
   localparam int unsigned RAM_LINK0 = 2;
   localparam int unsigned RAM_COUNT = 4;
 
-  logic [CACHE_W-1:0] fill_low;
-  logic [CACHE_W-1:0] spill_high;
+  logic [THRESH_W-1:0] fill_low;
+  logic [THRESH_W-1:0] spill_high;
   logic [FREE_W-1:0] reserve[2];
   logic [3:0] spill_retry;
 

@@ -8,7 +8,8 @@ module mzp_bufmgr_chan #(
     localparam int unsigned FREE_W = mzp_pkg::CHUNK_W + 1,
     localparam int unsigned RING_BEATS = CFG.num_chunks / 64,
     localparam int unsigned BEAT_W = $clog2(RING_BEATS),
-    localparam int unsigned CACHE_W = $clog2(CFG.free_cache_depth + 3)
+    localparam int unsigned CACHE_W = $clog2(CFG.free_cache_depth + 3),
+    localparam int unsigned THRESH_W = (CACHE_W > 10) ? CACHE_W : 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,8 +19,8 @@ module mzp_bufmgr_chan #(
     output logic init_done,
 
     // Settings
-    input logic [CACHE_W-1:0] fill_low,
-    input logic [CACHE_W-1:0] spill_high,
+    input logic [THRESH_W-1:0] fill_low,
+    input logic [THRESH_W-1:0] spill_high,
     input logic [3:0] spill_retry,
 
     // Allocation
@@ -146,7 +147,7 @@ module mzp_bufmgr_chan #(
   assign ret_ready = cache_in_ready;
   assign fill_push = !ret_valid && (fill_state == FILL_UNPACK) && cache_in_ready;
   assign fresh_push = !ret_valid && (fill_state != FILL_UNPACK) && run &&
-      (fresh_left != '0) && (cache_count < fill_low) && cache_in_ready;
+      (fresh_left != '0) && (THRESH_W'(cache_count) < fill_low) && cache_in_ready;
   assign cache_in_valid = ret_valid || (fill_state == FILL_UNPACK) || fresh_push;
 
   always_comb begin
@@ -199,7 +200,7 @@ module mzp_bufmgr_chan #(
     end else begin
       case (spill_state)
         SPILL_IDLE: begin
-          if (run && (cache_count > spill_high) && ring_room) begin
+          if (run && (THRESH_W'(cache_count) > spill_high) && ring_room) begin
             spill_state <= SPILL_GATHER;
             gather_left <= BATCH_W'(BATCH);
             spill_tries <= '0;
@@ -241,7 +242,7 @@ module mzp_bufmgr_chan #(
     end else begin
       case (fill_state)
         FILL_IDLE: begin
-          if (run && (fresh_left == '0) && (cache_count < fill_low) && (ring_beats != '0) &&
+          if (run && (fresh_left == '0) && (THRESH_W'(cache_count) < fill_low) && (ring_beats != '0) &&
               !head_on_bad) begin
             fill_state <= FILL_SEND;
           end

@@ -4,6 +4,7 @@ module mzp_bufmgr_regs #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
     localparam int unsigned FREE_W = mzp_pkg::CHUNK_W + 1,
     localparam int unsigned CACHE_W = $clog2(CFG.free_cache_depth + 3),
+    localparam int unsigned THRESH_W = (CACHE_W > 10) ? CACHE_W : 10,
     localparam int unsigned BEAT_W = $clog2(CFG.num_chunks / 64)
 ) (
     input logic clk,
@@ -12,8 +13,8 @@ module mzp_bufmgr_regs #(
     output mzp_pkg::mzp_csr_rsp_t csr_rsp,
 
     // Settings
-    output logic [CACHE_W-1:0] fill_low,
-    output logic [CACHE_W-1:0] spill_high,
+    output logic [THRESH_W-1:0] fill_low,
+    output logic [THRESH_W-1:0] spill_high,
     output logic [FREE_W-1:0] reserve[2],
     output logic [3:0] spill_retry,
 
@@ -75,15 +76,15 @@ module mzp_bufmgr_regs #(
   // Writable settings
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_low    <= CACHE_W'(CFG.free_cache_depth / 4);
-      spill_high  <= CACHE_W'(CFG.free_cache_depth * 3 / 4);
+      fill_low    <= THRESH_W'(CFG.free_cache_depth / 4);
+      spill_high  <= THRESH_W'(CFG.free_cache_depth * 3 / 4);
       reserve[0]  <= FREE_W'(RESERVE_DEFAULT);
       reserve[1]  <= FREE_W'(RESERVE_DEFAULT);
       spill_retry <= 4'd3;
     end else if (hit && csr_req.we) begin
       case (offset)
-        REG_FILL_LOW: fill_low <= csr_req.wdata[CACHE_W-1:0];
-        REG_SPILL_HIGH: spill_high <= csr_req.wdata[CACHE_W-1:0];
+        REG_FILL_LOW: fill_low <= csr_req.wdata[THRESH_W-1:0];
+        REG_SPILL_HIGH: spill_high <= csr_req.wdata[THRESH_W-1:0];
         REG_RESERVE0: reserve[0] <= csr_req.wdata[FREE_W-1:0];
         REG_RESERVE1: reserve[1] <= csr_req.wdata[FREE_W-1:0];
         REG_SPILL_RETRY: spill_retry <= csr_req.wdata[3:0];
