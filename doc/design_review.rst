@@ -31,9 +31,9 @@ First review
        no dequeue result carried, so a flow alternating 9,216 and 64-byte
        packets tagged every small packet too late.
      - Critical
-     - The queue manager's link word carries the next packet's length and
-       chunk count, the queue state holds the head length, and scheduler
-       events carry the new head's length.
+     - The queue manager's link word carries the length and chunk count of
+       a later packet of the queue, the queue state holds the head's length,
+       and scheduler events carry the new head's length.
      - Not written yet: line scheduler bench and a reserved-flow test with
        mixed sizes.
    * - The processor received the IH as reassembly wrote it, without queue,
@@ -174,3 +174,86 @@ Second review
      - Results sit in a memory of their own, read after the walk leaves the
        rotation.
      - Route lookup bench, the /122 and /127 case at line rate.
+
+Review of later changes
+-----------------------
+
+Three changes to the plan were reviewed in the same way after they were
+made. Route lookup steps in three cycles per level, because the SRAM macros'
+access time fills most of a cycle, and holds eighteen walks in its rotation.
+The queue manager's link word points two packets behind its descriptor, so
+that a dequeue issues from registered state. Output segmentation spends a
+fabric credit when a cell opens, plans packets that credit does not cover
+speculatively, and parks a packet at a cell boundary when its destination
+has no credit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A window write to one node bank every 18 cycles, with the rotation
+       full of IPv6 walks, takes the bank's cycle from the same walk every
+       time. The walk never advances, the drain never ends, and resolution
+       stops taking packets once 128 are in flight.
+     - Major
+     - PENDING-R1
+     - PENDING-R1T
+   * - The chapter's throughput bound for /128 walks ignored that a new walk
+       enters only at the first bank's phase.
+     - Minor
+     - PENDING-R2
+     - PENDING-R2T
+   * - With the line scheduler holding its events, ten arrivals that each
+       enter an empty queue and push out another interface's only packet
+       make 20 events for a 16-entry event FIFO, and a lost event strands
+       a queue.
+     - Major
+     - PENDING-Q1
+     - PENDING-Q1T
+   * - The scheduler chapters assumed a queue manager that answers in four
+       cycles.
+     - Minor
+     - PENDING-Q2
+     - PENDING-Q2T
+   * - Commands of a burst that stay behind a parked VOQ in the fabric
+       scheduler's command FIFO stop every other destination for as long as
+       the parked destination returns no credit.
+     - Critical
+     - PENDING-F1
+     - PENDING-F1T
+   * - A resumed packet and its two followers are planned at once, park
+       again, and a command offered meanwhile becomes a third follower
+       where there are places for two. Its descriptor and chunks are lost.
+     - Critical
+     - PENDING-F2
+     - PENDING-F2T
+   * - Two packets to one destination park while a third waits for the
+       speculative limit on another VOQ. No resume is sent, because the
+       waiting command's VOQ is not parked, and the stream stops.
+     - Major
+     - PENDING-F3
+     - PENDING-F3T
+   * - A burst that ends on an error response leaves the last cell of the
+       previous packet open until the next fabric command.
+     - Major
+     - PENDING-F4
+     - PENDING-F4T
+   * - After a park, the rest of the packet was read and dropped, and a
+       resume on one returned credit let it park again, so the fabric stream
+       spent its reads on data it threw away.
+     - Major
+     - The chain walk stops at a park, and a speculative packet to a
+       destination that has parked reads no more than its credits and four
+       beats ahead.
+     - ``oseg_park`` and ``oseg_ecc`` (read beats per cell reported)
+   * - A control cell that waits for credit to a port in reset holds back
+       the control cells to every other port.
+     - Major
+     - Rule in the specification: each destination's control cell waits on
+       its own, and a cell still waiting when the next period's is ready is
+       replaced and counted as lost.
+     - Not built yet: the rate exchange.

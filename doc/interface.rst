@@ -21,8 +21,9 @@ block leaves reset two cycles after ``rst_n`` rises. The external DRAM
 controllers must be reset with ``rst_n``.
 
 After reset the block initializes. Every on-chip RAM is written with a valid
-zero word, which takes as many cycles as the deepest RAM bank (65,536 cycles at
-the default build). While the block is in reset or initializing:
+zero word. The macros of one RAM are written in parallel, so this takes about
+as many cycles as the deepest macro has words (about 4,100 cycles at the
+default build). While the block is in reset or initializing:
 
 * every input port holds its ready low (``line_rx_tready``, ``proc_rx_tready``),
 * no fabric receive credit is returned and ``fab_link_up`` is low,
@@ -316,6 +317,10 @@ toward it, with the newest set it has released.
   to the last base rate (its reservation share) that it received from that
   output.
 * Allocated rates never sum past the output's capacity.
+* A control cell waits for credit on its own and never holds back the control
+  cells to other destinations. A control cell that has not been sent by the
+  time the next period's cell to the same destination is ready is replaced by
+  it and counted as lost.
 
 Errors
 ------
