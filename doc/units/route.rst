@@ -18,18 +18,28 @@ cycle. The roots and the result memory are read in two cycles as well.
 Bank ``k`` is read only by walks that have just stepped on a node of bank
 ``k - 1``, so every bank serves a fixed phase of the rotation and no
 arbitration between walks is needed. Each cycle each of the six banks serves
-at most one walk, and up to eighteen walks move through the banks in a fixed
-rotation of eighteen cycles. A new walk enters only a free slot of the
-rotation. Up to 24 lookups are in flight: eighteen in the rotation and the
-others reading their root, waiting to enter or reading their result. An IPv4
-walk makes at most 7 reads (root, five nodes, result) and an IPv6 walk at most
-31 (root, 29 nodes, result).
+at most one walk. The rotation has eighteen slots and takes eighteen cycles.
+Every sixth slot is kept for the table window and never takes a walk, so up
+to fifteen walks move through the banks and each bank is idle for the window
+at least once in every six cycles. A new walk enters a free slot of the
+rotation as it passes bank 0. Up to 24 lookups are in flight: fifteen in the
+rotation and the others reading their root, waiting to enter or reading their
+result. An IPv4 walk makes at most 7 reads (root, five nodes, result) and an
+IPv6 walk at most 31 (root, 29 nodes, result).
 
-With the rotation free and the window idle, a lookup is answered 8 cycles
-after it was accepted when the root decides it, 25 cycles after it when it
-reaches the last IPv4 level, and 97 cycles after it when it reaches the last
-IPv6 level. A walk that stops higher in the trie is answered three cycles
-sooner for each level that it does not descend.
+With the rotation empty, a lookup is answered 8 cycles after it was accepted
+when the root decides it, 25 cycles after it when it reaches the last IPv4
+level, and 97 cycles after it when it reaches the last IPv6 level. A walk
+that meets a slot of the window at bank 0 enters one cycle later. A walk that
+stops higher in the trie is answered three cycles sooner for each level that
+it does not descend.
+
+A walk in the rotation is never delayed, whatever the window does. With
+``rsp_ready`` held high, every lookup is answered at most 220 cycles after it
+was accepted, also with the rotation full of IPv6 walks to the last level.
+The bound is made up of the wait for a slot (at most 90 cycles, the time a
+slot is held by the longest walk), the walk itself and the round-robin wait
+for the result memory.
 
 Ports
 -----
@@ -76,14 +86,14 @@ Software builds the trie and writes it through the table window. Every table
 word is given below with its bits as they sit in the window's data registers.
 Unused bits must be written as zero.
 
-==================  ======================  ========  ==========================
-Table identifier    Memory                  Words     Data bits
-==================  ======================  ========  ==========================
-``TBL_ROUTE_ROOT4`` IPv4 root               4,096     34
-``TBL_ROUTE_ROOT6`` IPv6 root               4,096     34
-``TBL_ROUTE_BANK0`` Node bank 0 (to +5)     40,960    64
-``TBL_ROUTE_RESULT`` Result memory          40,960    35
-==================  ======================  ========  ==========================
+====================  ======================  ========  ==========================
+Table identifier      Memory                  Words     Data bits
+====================  ======================  ========  ==========================
+``TBL_ROUTE_ROOT4``   IPv4 root               4,096     34
+``TBL_ROUTE_ROOT6``   IPv6 root               4,096     34
+``TBL_ROUTE_BANK0``   Node bank 0 (to +5)     40,960    64
+``TBL_ROUTE_RESULT``  Result memory           40,960    35
+====================  ======================  ========  ==========================
 
 The node banks and the result memory have ``CFG.route_node_words`` words each
 (40,960 at the default build, 4,096 in the SMALL build).
@@ -166,11 +176,15 @@ first three bits are ``0b001``, so the prefix sets ``internal`` bit
 Table updates
 -------------
 
-Lookups have priority over the window, but a window access is carried out at
-most eight cycles after it was presented. An access waits for a cycle in which
-its memory is idle and takes a busy slot after seven cycles of waiting. A walk
-that loses its bank to the window waits one rotation (eighteen cycles) and
-reads again. The window's response follows three cycles after the access.
+A window access to a node bank waits for a cycle in which the bank is idle.
+The slots that are kept for the window guarantee such a cycle, so the access
+is carried out at most six cycles after it was presented, and no walk ever
+gives up its bank. An access to a root or to the result memory also waits for
+an idle cycle, but after seven cycles of waiting it takes the memory's next
+cycle, at most eight cycles after it was presented. The lookup that would
+have been accepted, or the finished walk that would have read its result,
+then waits one cycle. The window's response follows three cycles after the
+access.
 
 An insert or delete must first write every new node and result array into
 free words, and then rewrite exactly one node word (bitmaps and pointers
@@ -183,8 +197,10 @@ Words that the new table no longer uses may still be read by walks that
 started earlier. Before you reuse them, pulse ``drain_req`` and wait for
 ``drain_done``. ``drain_done`` pulses once every lookup accepted before or in
 the cycle of ``drain_req`` has made its last table read. Its response may still
-be waiting in the output. A second ``drain_req`` before ``drain_done`` is
-merged into the first, and ``drain_done`` then covers both.
+be waiting in the output. With ``rsp_ready`` held high, ``drain_done`` follows
+``drain_req`` within 220 cycles, the bound on a lookup's answer. A second
+``drain_req`` before ``drain_done`` is merged into the first, and
+``drain_done`` then covers both.
 
 Window accesses to a table identifier of the unit with an address past the end
 of that memory, and to any other identifier, are answered with ``err`` and
@@ -204,25 +220,34 @@ with ``err`` pulses ``irq_evt[IRQ_ROUTE_ERR]``.
 Throughput
 ----------
 
-A walk that leaves the rotation frees its slot for a new walk at once, also
-when its best match lies above its last node, because its result is read
-outside the rotation. An IPv6 walk down to a /128 holds its slot for 87
-cycles, so eighteen slots give one lookup per 4.8 cycles with the window idle.
-A window access that takes a bank by force costs one walk a rotation of
-eighteen cycles. The testbench measured these rates with full tables of
-16,384 IPv4 /32 and 4,096 IPv6 /128 prefixes and every lookup offered back to
-back. With the window busy, it wrote node words continuously and got at least
-one access in every eight cycles.
+A walk that leaves the rotation frees its slot, also when its best match lies
+above its last node, because its result is read outside the rotation. The slot
+takes a new walk when it next passes bank 0, so a walk holds its slot for a
+whole number of rotations. An IPv4 walk to the last level leaves after 15
+cycles and holds its slot for one rotation. An IPv6 walk to a /128 leaves
+after 87 cycles, at position 15 of its slot, and holds the slot for five
+rotations (90 cycles). Fifteen slots therefore give one IPv6 /128 lookup per
+6.0 cycles. The window uses only idle bank cycles, so the rate is the same
+with the window busy.
 
-================================================  ============  =================
-Traffic                                           Target        Measured
-================================================  ============  =================
-IPv6 /128, window idle                            6.4 cycles    4.87 cycles
-IPv6 /128, window writing to the node banks       6.4 cycles    5.56 cycles
-IPv6, best match above the last node, window busy 6.4 cycles    5.56 cycles
-IPv4 /32, window idle                             4.0 cycles    1.04 cycles
-IPv4 /32, window writing to the node banks        4.0 cycles    1.18 cycles
-================================================  ============  =================
+The testbench measured these rates with full tables of 16,384 IPv4 /32 and
+4,096 IPv6 /128 prefixes, and it checks for every lookup that the walk reads
+every level down to the last one. The lookups are offered back to back, and
+the rate is taken over the accepted lookups after the first 48, which only
+fill the rotation and the queues. With the window busy, the testbench wrote
+node words back to back and got at least one access in every six cycles, or
+wrote one node word every 18 cycles to one bank.
+
+=====================================================  ============  =================
+Traffic                                                Target        Measured
+=====================================================  ============  =================
+IPv6 /128, window idle                                 6.4 cycles    6.01 cycles
+IPv6 /128, window writing to the node banks            6.4 cycles    6.01 cycles
+IPv6 /128, window writing to bank 2 every 18 cycles    6.4 cycles    6.02 cycles
+IPv6, best match above the last node, window busy      6.4 cycles    6.03 cycles
+IPv4 /32, window idle                                  4.0 cycles    1.20 cycles
+IPv4 /32, window writing to the node banks             4.0 cycles    1.20 cycles
+=====================================================  ============  =================
 
 Requests that meet
 ------------------
@@ -231,8 +256,9 @@ Requests that meet
 Meeting                                                     Outcome
 ==========================================================  ==========================================================
 Window write and a lookup reading the same word             The lookup reads the old or the new word, never a mix
-Window access and a walk on the same bank                   The walk goes first unless the access has waited seven cycles, then the walk waits one rotation
+Window access and a walk on the same bank                   The walk goes first, and the access takes an idle cycle of the bank at most six cycles after it was presented
 Window access and a lookup on the same root                 The lookup goes first unless the access has waited seven cycles
+Window access and a result read                             The result read goes first unless the access has waited seven cycles
 Drain request and a lookup accepted in the same cycle       The drain waits for that lookup too
 Several walks finishing in one cycle                        Their result reads are served round robin, one per cycle
 ==========================================================  ==========================================================

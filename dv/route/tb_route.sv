@@ -9,6 +9,10 @@ module tb_route;
   localparam int NUM_RAMS = 9;
   localparam int TAGS = 1 << TAG_W;
   localparam int LOAD_LIMIT = 400000;
+  localparam int RATE_WARMUP = 48;
+  localparam int LATENCY_LIMIT = 220;
+  localparam int WINDOW_RSP_LIMIT = 9;
+  localparam int DRAIN_TO_ANSWER = 8;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -98,6 +102,9 @@ module tb_route;
   int seen_old;
   int seen_new;
   bit stream_abort;
+  longint accepted_at[$];
+  longint latency_limit;
+  bit window_stop;
 
   // Table port state
   int tbl_sent;
@@ -105,6 +112,7 @@ module tb_route;
   int tbl_errors;
   bit [63:0] image[bit [63:0]];
   mzp_tbl_rsp_t tbl_last;
+  longint tbl_rsp_cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -160,6 +168,14 @@ module tb_route;
             if (ok_new && !ok_old) seen_new++;
           end
         end
+        if (latency_limit > 0) begin
+          check(cycle - accept_cycle[rsp.tag] <= latency_limit, $sformatf(
+                "tag %0d answered %0d cycles after acceptance, limit %0d",
+                rsp.tag,
+                cycle - accept_cycle[rsp.tag],
+                latency_limit
+                ));
+        end
         if (cycle - accept_cycle[rsp.tag] < fastest[item.v6])
           fastest[item.v6] = cycle - accept_cycle[rsp.tag];
         if (cycle - accept_cycle[rsp.tag] > slowest[item.v6])
@@ -183,7 +199,26 @@ module tb_route;
     if (rst_n && tbl_rsp_valid) begin
       tbl_done++;
       tbl_last = tbl_rsp;
+      tbl_rsp_cycle = cycle;
       if (tbl_rsp.err) tbl_errors++;
+    end
+  end
+
+  // Catch a lookup that is never answered as soon as it overruns the limit
+  always @(negedge clk) begin
+    if (rst_n && latency_limit > 0) begin
+      foreach (tag_busy[t]) begin
+        if (tag_busy[t] && cycle - accept_cycle[t] > latency_limit) begin
+          fail($sformatf(
+               "tag %0d (%s %h) unanswered %0d cycles after acceptance, limit %0d",
+               t,
+               pending[t].v6 ? "IPv6" : "IPv4",
+               pending[t].addr,
+               cycle - accept_cycle[t],
+               latency_limit
+               ));
+        end
+      end
     end
   end
 
@@ -316,6 +351,7 @@ module tb_route;
       end
       tag_busy[next_tag] = 1'b1;
       accept_cycle[next_tag] = cycle;
+      accepted_at.push_back(cycle);
       outstanding++;
       sent++;
       next_tag = (next_tag + 1) % TAGS;
@@ -444,6 +480,20 @@ module tb_route;
     end
   endtask
 
+  // Nodes that a lookup of this address reads, from the bench's own table
+  function automatic int nodes_read(bit v6, bit [127:0] addr);
+    word_ref_t words[$];
+    int result_addr;
+    builder.path(v6, addr, words, result_addr);
+    return words.size() - 1;
+  endfunction
+
+  // Cycles per accepted lookup once the walk slots and queues are full
+  function automatic real steady_rate(int first, int count);
+    return real'(accepted_at[first+count-1] - accepted_at[first+RATE_WARMUP]) /
+        real'(count - 1 - RATE_WARMUP);
+  endfunction
+
   // Offer lookups at full rate and measure cycles per accepted lookup
   task automatic measure(input lookup_t items[$], input string what, input real limit,
                          input bit window_busy);
@@ -453,10 +503,9 @@ module tb_route;
     bit stop;
     int writes_before;
     table_write_t rewrites[$];
-    first = sent;
-    stop  = 1'b0;
+    stop = 1'b0;
     if (window_busy) begin
-      // Rewrite node words with their own contents so the window steals bank slots
+      // Rewrite node words with their own contents so the window competes for the banks
       for (int b = 0; b < NUM_BANKS; b++) begin
         for (int i = 0; i < 64; i++) begin
           bit [63:0] data;
@@ -467,6 +516,7 @@ module tb_route;
       end
     end
     start = cycle;
+    first = accepted_at.size();
     writes_before = tbl_sent;
     fork
       stream(items, 0);
@@ -479,20 +529,21 @@ module tb_route;
           tbl_req.wdata <= TBL_DATA_W'(rewrites[i].data);
           wait_table_ready();
           tbl_sent++;
-          if (sent - first >= items.size()) stop = 1'b1;
+          if (accepted_at.size() - first >= items.size()) stop = 1'b1;
         end
       end
     join_any
     stop = 1'b1;
     wait fork;
     tbl_req_valid <= 1'b0;
-    rate = real'(cycle - start) / real'(items.size());
-    $display(
-        "[%0d] %s: %0d lookups in %0d cycles, %0.2f cycles per lookup (limit %0.1f), %0d window writes",
-        cycle, what, items.size(), cycle - start, rate, limit, tbl_sent - writes_before);
+    rate = steady_rate(first, items.size());
+    $display("[%0d] %s: %0d lookups in %0d cycles, %0d window writes", cycle, what, items.size(),
+             cycle - start, tbl_sent - writes_before);
+    $display("[%0d] %s: %0.2f cycles per lookup after the first %0d (limit %0.1f)", cycle, what,
+             rate, RATE_WARMUP, limit);
     if (window_busy) begin
-      check(tbl_sent - writes_before >= (cycle - start) / 8 - 2,
-            "the window got less than one access in eight cycles");
+      check(tbl_sent - writes_before >= (cycle - start) / 6 - 2,
+            "the window got less than one access in six cycles");
     end
     check(rate <= limit, $sformatf("%s: %0.2f cycles per lookup, over %0.1f", what, rate, limit));
     wait_idle();
@@ -579,13 +630,21 @@ module tb_route;
     lookup_t items[$];
     test_disjoint();
     for (int i = 0; i < model.prefixes[1].size(); i++) begin
-      if (items.size() < 600) items.push_back(expect_lookup(1'b1, model.prefixes[1][i].addr));
+      if (items.size() < 3000) items.push_back(expect_lookup(1'b1, model.prefixes[1][i].addr));
+    end
+    // Every walk must read all 29 levels and end on its /128
+    foreach (items[i]) begin
+      check(items[i].hit && items[i].result == model.prefixes[1][i].result && nodes_read(
+            1'b1, items[i].addr) == last_level(1'b1) + 1, $sformatf(
+            "bench: %h does not walk to its /128", items[i].addr));
     end
     measure(items, "IPv6 /128", 6.4, 1'b0);
     measure(items, "IPv6 /128", 6.4, 1'b1);
     items.delete();
     for (int i = 0; i < 1200; i++) begin
       items.push_back(expect_lookup(1'b0, model.prefixes[0][$urandom_range(0, 16383)].addr));
+      check(items[$].hit && nodes_read(1'b0, items[$].addr) == last_level(1'b0) + 1, $sformatf(
+            "bench: %h does not walk to its /32", items[$].addr));
     end
     measure(items, "IPv4 /32", 4.0, 1'b0);
     measure(items, "IPv4 /32", 4.0, 1'b1);
@@ -612,11 +671,165 @@ module tb_route;
       items.push_back(expect_lookup(1'b1, addr));
       check(items[$].hit && items[$].result == model.prefixes[1][model.prefixes[1].size()-2].result,
             "bench: the /122 is not the best match");
+      check(nodes_read(1'b1, addr) == last_level(1'b1) + 1,
+            "bench: the walk stops above the last node");
     end
     measure(items, "IPv6 best match above the last node", 6.4, 1'b1);
     items.delete();
     for (int i = 0; i < 200; i++) items.push_back(expect_lookup(1'b1, inner ^ 128'(i % 2)));
     stream(items, 0);
+    check_counters();
+  endtask
+
+  // Present one window write every period cycles, moving by bank_step banks each time
+  task automatic window_stream(input table_write_t words[NUM_BANKS][$], input int period,
+                               input int first_bank, input int bank_step, output int count,
+                               output longint slowest_rsp);
+    longint due;
+    longint presented;
+    int target;
+    count = 0;
+    slowest_rsp = 0;
+    due = cycle;
+    for (int k = 0; !window_stop; k++) begin
+      int bank;
+      table_write_t word;
+      while (cycle < due) @(posedge clk);
+      bank = (first_bank + k * bank_step) % NUM_BANKS;
+      word = words[bank][k%words[bank].size()];
+      tbl_req_valid <= 1'b1;
+      tbl_req.we <= 1'b1;
+      tbl_req.table_id <= word.table_id;
+      tbl_req.addr <= TBL_ADDR_W'(word.addr);
+      tbl_req.wdata <= TBL_DATA_W'(word.data);
+      target = tbl_done + 1;
+      @(negedge clk);
+      presented = cycle;
+      while (!tbl_req_ready) begin
+        @(posedge clk);
+        @(negedge clk);
+      end
+      @(posedge clk);
+      tbl_sent++;
+      tbl_req_valid <= 1'b0;
+      while (tbl_done < target) begin
+        if (cycle - presented > WINDOW_RSP_LIMIT + 1) break;
+        @(posedge clk);
+      end
+      check(tbl_done >= target && tbl_rsp_cycle - presented <= WINDOW_RSP_LIMIT, $sformatf(
+            "window write to bank %0d answered %0d cycles after it was presented, limit %0d",
+            bank,
+            tbl_done >= target ? tbl_rsp_cycle - presented : cycle - presented,
+            WINDOW_RSP_LIMIT
+            ));
+      if (tbl_rsp_cycle - presented > slowest_rsp) slowest_rsp = tbl_rsp_cycle - presented;
+      count++;
+      due += period;
+    end
+  endtask
+
+  // Keep the rotation full of /128 walks under window writes at the periods that meet one walk slot
+  task automatic test_window();
+    table_write_t words[NUM_BANKS][$];
+    lookup_t items[$];
+    int periods[3] = '{18, 21, 19};
+    int first_banks[3] = '{2, 0, 2};
+    int bank_steps[3] = '{0, 1, 0};
+    for (int i = 0; i < 1024; i++) begin
+      bit [127:0] addr;
+      addr = {$urandom, $urandom, $urandom, $urandom};
+      addr[127:116] = 12'(i);
+      add_prefix(1'b1, addr, 128);
+    end
+    builder.build();
+    load_table();
+
+    // Read back words of every bank to rewrite with their own contents
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < 32; i++) begin
+        bit [63:0] data;
+        bit err;
+        table_read(TBL_ID_W'(TBL_ROUTE_BANK0 + b), i, data, err);
+        check(!err, "bench: window read failed");
+        words[b].push_back('{TBL_ID_W'(TBL_ROUTE_BANK0 + b), i, data});
+      end
+    end
+
+    latency_limit = LATENCY_LIMIT;
+    foreach (periods[p]) begin
+      int first;
+      int writes;
+      longint slowest_rsp;
+      longint start;
+      longint drain_cycle;
+      longint drain_wait;
+      real rate;
+      items.delete();
+      for (int i = 0; i < 900; i++) begin
+        int pick;
+        pick = $urandom_range(0, model.prefixes[1].size() - 1);
+        items.push_back(expect_lookup(1'b1, model.prefixes[1][pick].addr));
+        check(items[$].hit && items[$].result == model.prefixes[1][pick].result && nodes_read(
+              1'b1, items[$].addr) == last_level(1'b1) + 1, $sformatf(
+              "bench: %h does not walk to its /128", items[$].addr));
+      end
+      $display("[%0d] %0d IPv6 /128 lookups back to back, a window write every %0d cycles to %s",
+               cycle, items.size(), periods[p], bank_steps[p] == 0 ? $sformatf
+               ("bank %0d", first_banks[p]) : "the next bank each time");
+      first = accepted_at.size();
+      start = cycle;
+      window_stop = 1'b0;
+      drain_wait = -1;
+      fork
+        window_stream(words, periods[p], first_banks[p], bank_steps[p], writes, slowest_rsp);
+        begin
+          fork
+            stream(items, 0);
+            begin
+              // Drain in mid-stream, with the rotation full and the window writing
+              while (accepted_at.size() - first < items.size() / 2) @(posedge clk);
+              drain_req <= 1'b1;
+              @(negedge clk);
+              drain_cycle = cycle;
+              @(posedge clk);
+              drain_req <= 1'b0;
+              for (int i = 0;; i++) begin
+                if (i > LATENCY_LIMIT)
+                  fail($sformatf("drain not done %0d cycles after its request", i));
+                @(negedge clk);
+                if (drain_done) break;
+                @(posedge clk);
+              end
+              drain_wait = cycle - drain_cycle;
+              // Answers may still be in the result read and the output
+              repeat (DRAIN_TO_ANSWER) @(posedge clk);
+              @(negedge clk);
+              foreach (tag_busy[t]) begin
+                check(!tag_busy[t] || accept_cycle[t] > drain_cycle, $sformatf(
+                      "tag %0d accepted before the drain is unanswered %0d cycles after drain_done",
+                      t,
+                      DRAIN_TO_ANSWER
+                      ));
+              end
+            end
+          join
+          window_stop = 1'b1;
+        end
+      join
+      check(writes >= (cycle - start) / periods[p] - 2, "the window writes fell behind");
+      wait_idle();
+      rate = steady_rate(first, items.size());
+      $display("[%0d] %0d window writes, each answered within %0d cycles of its presentation",
+               cycle, writes, slowest_rsp);
+      $display(
+          "[%0d] drain done %0d cycles after its request, longest latency so far %0d (limit %0d)",
+          cycle, drain_wait, slowest[1], LATENCY_LIMIT);
+      $display("[%0d] %0.2f cycles per lookup after the first %0d (limit 6.4)", cycle, rate,
+               RATE_WARMUP);
+      check(rate <= 6.4, $sformatf("%0.2f cycles per lookup with the window writing, over 6.4", rate
+            ));
+    end
+    latency_limit = 0;
     check_counters();
   endtask
 
@@ -847,6 +1060,8 @@ module tb_route;
     backpressure_pct = 0;
     next_tag = 0;
     stream_abort = 1'b0;
+    latency_limit = 0;
+    window_stop = 1'b0;
     fastest = '{default: 64'h7fffffffffffffff};
     slowest = '{default: 0};
     builder = new(CFG.route_node_words);
@@ -865,6 +1080,7 @@ module tb_route;
       "ecc": test_ecc();
       "update": test_update();
       "reset": test_reset();
+      "window": test_window();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();

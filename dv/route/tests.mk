@@ -57,3 +57,10 @@ route_reset_FILES    := $(ROUTE_FILES)
 route_reset_PLUSARGS := +test=reset
 route_reset_SEEDS    := 1 2
 route_reset_DUT      := mzp_route
+
+TESTS += route_window
+route_window_TOP      := tb_route
+route_window_FILES    := $(ROUTE_FILES)
+route_window_PLUSARGS := +test=window
+route_window_SEEDS    := 1 2
+route_window_DUT      := mzp_route

@@ -590,7 +590,8 @@ module mzp_route #(
     end
   end
 
-  // Give the window an idle slot, or force one after it has waited seven cycles
+  // Give the window an idle cycle, or a root or result cycle after seven cycles of waiting.
+  // Node banks need no force, because the rotation leaves each of them idle once in six cycles.
   assign window_force = window_q.valid && (window_q.wait_count == 3'(WAIT_LIMIT));
 
   always_comb begin
@@ -617,7 +618,7 @@ module mzp_route #(
         default: begin
           for (int unsigned b = 0; b < NUM_BANKS; b++) begin
             if (window_q.target == target_e'(4'(b) + TGT_BANK0)) begin
-              bank_grant[b] = window_force || bank_idle[b];
+              bank_grant[b] = bank_idle[b];
               window_grant  = bank_grant[b];
             end
           end
@@ -767,6 +768,10 @@ module mzp_route #(
   assert property (@(posedge clk) disable iff (!rst_n) (release_walk & ~busy_q) == '0);
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) window_q.valid |-> ##[0:7] window_grant);
+  a_window_bank_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_q.valid && window_q.target >= TGT_BANK0 && window_q.target <= TGT_BANK5 |->
+      ##[0:5] window_grant);
   a_root_leave_unparked :
   assert property (@(posedge clk) disable iff (!rst_n) root_leave |-> !pend_valid[root_data_q.id]);
   for (genvar s = 0; s < NUM_BANKS; s++) begin : g_assert_leave

@@ -27,7 +27,7 @@ module mzp_route_ring #(
     input  logic              enter_best_valid,
     input  logic [ PTR_W-1:0] enter_best,
 
-    // Window accesses, granted only where bank_idle is high or by force
+    // Window accesses, granted only where bank_idle is high
     output logic [NUM_BANKS-1:0]             bank_idle,
     input  logic [NUM_BANKS-1:0]             win_grant,
     input  logic                             win_we,
@@ -57,15 +57,19 @@ module mzp_route_ring #(
   localparam int unsigned LAST4 = (32 - ROOT_BITS) / STRIDE - 1;
   localparam int unsigned LAST6 = (128 - ROOT_BITS) / STRIDE - 1;
 
-  typedef enum logic [1:0] {
+  // Every sixth slot of the rotation never takes a walk, so each bank is idle
+  // for the window at least once in six cycles and no walk is ever displaced
+  localparam int unsigned WINDOW_GAP = 6;
+  localparam int unsigned GAP_W = $clog2(WINDOW_GAP);
+
+  typedef enum logic {
     WALK_ACTIVE,
-    WALK_HOLD,
     WALK_FINISH
   } walk_state_e;
 
   // ACTIVE has a read in flight for `level` until it lands in `word`.
-  // HOLD and FINISH keep the node of `level` in `word`. The key is shifted
-  // by a stride at every descent, so its top bits always select in `word`.
+  // FINISH keeps the node of `level` in `word`. The key is shifted by a
+  // stride at every descent, so its top bits always select in `word`.
   typedef struct packed {
     logic               valid;
     walk_state_e        state;
@@ -74,7 +78,6 @@ module mzp_route_ring #(
     logic               v6;
     logic [LEVEL_W-1:0] level;
     logic               last;
-    logic [2:0]         bank;
     logic [KEY_W-1:0]   key;
     logic [NODE_W-1:0]  word;
     logic               best_valid;
@@ -84,6 +87,9 @@ module mzp_route_ring #(
   walk_t [NUM_STAGES-1:0] walk_q;
   walk_t [NUM_STAGES-1:0] walk_d;
   walk_t enter_walk;
+  logic [GAP_W-1:0] gap_q;
+  logic window_slot;
+  logic enter_go;
 
   logic [NUM_BANKS-1:0] bank_init_done;
   logic [NUM_BANKS-1:0] rd_req;
@@ -131,11 +137,9 @@ module mzp_route_ring #(
 
   assign bank_uncorr = rerr_uncorr;
 
-  // Step on a landed word or on a held one
+  // Step on each landed word
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_step
-    assign step_go[b] = walk_q[PHASES*b+2].valid &&
-        ((walk_q[PHASES*b+2].state == WALK_ACTIVE) ||
-        ((walk_q[PHASES*b+2].state == WALK_HOLD) && (walk_q[PHASES*b+2].bank == 3'(b))));
+    assign step_go[b] = walk_q[PHASES*b+2].valid && (walk_q[PHASES*b+2].state == WALK_ACTIVE);
 
     mzp_route_step u_step (
         .word        (walk_q[PHASES*b+2].word),
@@ -201,25 +205,18 @@ module mzp_route_ring #(
           // A child pointer past the bank ends the walk as an exception
           stepped.state = WALK_FINISH;
           stepped.err   = 1'b1;
-        end else if (win_grant[next_bank]) begin
-          // The window holds the next bank, so keep this word for one rotation
-          stepped.state = WALK_HOLD;
-          stepped.bank = 3'(b);
-          stepped.best_valid = walk_q[PHASES*b+2].best_valid;
-          stepped.best = walk_q[PHASES*b+2].best;
         end else begin
           stepped.state = WALK_ACTIVE;
           stepped.level = walk_q[PHASES*b+2].level + 1'b1;
           stepped.key = walk_q[PHASES*b+2].key << STRIDE;
-          stepped.bank = 3'(next_bank);
           rd_req[next_bank] = 1'b1;
         end
       end
       walk_d[(PHASES*b+PHASES)%NUM_STAGES] = stepped;
     end
 
-    // Take a new walk into a free slot of bank 0
-    enter_ready = !walk_q[NUM_STAGES-1].valid && !win_grant[0];
+    // Take a new walk into a free slot of bank 0 that is not kept for the window
+    enter_ready = !walk_q[NUM_STAGES-1].valid && !window_slot;
     enter_walk = '0;
     enter_walk.valid = 1'b1;
     enter_walk.state = WALK_ACTIVE;
@@ -228,22 +225,34 @@ module mzp_route_ring #(
     enter_walk.key = enter_key;
     enter_walk.best_valid = enter_best_valid;
     enter_walk.best = enter_best;
-    if (enter_valid && enter_ready) begin
+    if (enter_go) begin
       walk_d[0]  = enter_walk;
       rd_req[0]  = 1'b1;
       rd_addr[0] = NODE_AW'(enter_child);
     end
   end
 
+  assign enter_go = enter_valid && enter_ready;
+
+  // Count the slots passing bank 0 and mark the window's own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else begin
+      gap_q <= (gap_q == GAP_W'(WINDOW_GAP - 1)) ? '0 : gap_q + 1'b1;
+    end
+  end
+
+  assign window_slot = (gap_q == '0);
+
   // Estimate idle banks from registered state only
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       int unsigned s;
       s = (PHASES * b + NUM_STAGES - 1) % NUM_STAGES;
-      bank_idle[b] = !(walk_q[s].valid && ((walk_q[s].state == WALK_ACTIVE) ||
-          ((walk_q[s].state == WALK_HOLD) && (walk_q[s].bank == 3'((b + NUM_BANKS - 1) % NUM_BANKS)))));
+      bank_idle[b] = !(walk_q[s].valid && (walk_q[s].state == WALK_ACTIVE));
     end
-    bank_idle[0] = bank_idle[0] && !enter_valid;
+    bank_idle[0] = bank_idle[0] && !enter_go;
   end
 
   always_comb begin
@@ -264,7 +273,10 @@ module mzp_route_ring #(
     a_one_user :
     assert property (@(posedge clk) disable iff (!rst_n) !(win_grant[b] && rd_req[b]));
     a_grant_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) win_grant[b] && bank_idle[b] |-> !rd_req[b]);
+    assert property (@(posedge clk) disable iff (!rst_n) win_grant[b] |-> bank_idle[b] && !rd_req[b]);
+    a_idle_every_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !bank_idle[b] [* WINDOW_GAP-1] |=> bank_idle[b]);
     a_read_lands :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_req[b] |-> ##2 rvalid[b] && walk_q[PHASES*b+1].valid &&
@@ -275,6 +287,9 @@ module mzp_route_ring #(
     a_no_early_access :
     assert property (@(posedge clk) disable iff (!rst_n) rd_req[b] |-> bank_init_done[b]);
   end
+  a_window_slot_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) window_slot |-> !enter_go &&
+      !walk_q[NUM_STAGES-1].valid);
   a_enter_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({enter_valid, win_grant}));
 
