@@ -93,29 +93,33 @@ request order.
 Throughput
 ----------
 
-A response is charged and its slot reused in the cycle it arrives, so two
-dequeues are sent every five cycles on one queue when the queue manager
-answers in four cycles. The unit testbench measured 2.55 cycles per decision
-on one backlogged queue of 64-byte packets, against a target of at most
-three. An interface turn that is not followed by the same interface adds
+A response is charged and its slot reused in the cycle it arrives. The queue
+manager answers five cycles after it accepts a dequeue, so two dequeues are
+sent every six cycles on one queue, which is one decision every 3.0 cycles
+with no margin against the target of at most three. The unit testbench
+measured 3.05 cycles per decision on one backlogged queue of 64-byte packets,
+because every turn of the interface (about 144 packets at the default
+quantum) adds a few cycles of selection. With the largest quantum it measured
+3.01. This release therefore misses the target, and the ``rate`` test
+fails. An interface turn that is not followed by the same interface adds
 about five cycles.
 
 Registers
 ---------
 
-================  ======  ======  ==================================================
-Register          Offset  Access  Meaning
-================  ======  ======  ==================================================
-``LINE_PKTS``     0x000   RO      Packets sent to the line stream
-``LINE_BYTES``    0x004   RO      Bytes of those packets (datagram lengths)
-``PROC_PKTS``     0x008   RO      Packets sent to the processor stream
-``EMPTY_DEQS``    0x00C   RO      Dequeue responses with ``err`` set
-``TURNS``         0x010   RO      Interface turns started
-``PROC_CREDITS``  0x014   RO      Sum of the credit counts received from resolution
-``CREDIT_EVENTS`` 0x018   RO      Credit events received
-``FLOW_EVENTS``   0x01C   RO      Events of reserved-flow queues
-``QUANTUM[i]``    0x400   RW      Quantum of interface ``i`` in bytes (bits 15:0) at 0x400 + 4 * i, reset 9,216
-================  ======  ======  ==================================================
+=================  ======  ======  =============================================================================
+Register           Offset  Access  Meaning
+=================  ======  ======  =============================================================================
+``LINE_PKTS``      0x000   RO      Packets sent to the line stream
+``LINE_BYTES``     0x004   RO      Bytes of those packets (datagram lengths)
+``PROC_PKTS``      0x008   RO      Packets sent to the processor stream
+``EMPTY_DEQS``     0x00C   RO      Dequeue responses with ``err`` set
+``TURNS``          0x010   RO      Interface turns started
+``PROC_CREDITS``   0x014   RO      Sum of the credit counts received from resolution
+``CREDIT_EVENTS``  0x018   RO      Credit events received
+``FLOW_EVENTS``    0x01C   RO      Events of reserved-flow queues
+``QUANTUM[i]``     0x400   RW      Quantum of interface ``i`` in bytes (bits 15:0) at 0x400 + 4 * i, reset 9,216
+=================  ======  ======  =============================================================================
 
 Counters are 32 bits and wrap. A register access is answered one cycle after
 the request, and an offset that no register decodes completes with ``err``.
@@ -135,12 +139,15 @@ Line and processor dequeues in one cycle               They alternate, one per c
 Verification
 ------------
 
-The testbench in ``dv/linesched`` holds a model of the queue manager (queues
-of random packets, events no earlier than the responses of their slots,
-push-out drops, responses four to seven cycles after the request) and of
-output segmentation (random backpressure). Every command is checked against
-the packet that the model dequeued, so every packet leaves exactly once and in
-queue order, and every queue must drain at the end. The DRR bound is checked
+The testbench in ``dv/linesched`` holds a model of the queue manager and of
+output segmentation. The queue manager model keeps queues of random packets
+and makes push-out drops. It answers a dequeue exactly five cycles after
+accepting it, as the queue manager does, and in the ``random``, ``share`` and
+``reset`` tests up to three cycles later. It presents the events of a slot
+no earlier than one cycle after the responses of that slot. The output
+segmentation model applies random backpressure. Every command is checked
+against the packet that the model dequeued, so every packet leaves exactly
+once and in queue order, and every queue must drain at the end. The DRR bound is checked
 from the command stream alone.
 
 ============  =================================================================

@@ -37,14 +37,14 @@ Every queue has a flat number, used as the address of its configuration word
 in the table window. With ``P`` fabric ports, ``F`` flows and ``I``
 interfaces:
 
-==========================  ========================================  ==================
-Queue kind                  Flat number                               Count
-==========================  ========================================  ==================
-VOQ                         ``index`` (``out_port * 8 + cls``)        ``P * 8``
-Reserved flow               ``P * 8 + index``                         ``F``
-Best effort                 ``P * 8 + F + index`` (``out_if * 4 + n``)  ``I * 4``
-Processor                   ``P * 8 + F + I * 4 + index``              ``CFG.num_proc_queues``
-==========================  ========================================  ==================
+==================  ============================================  =========================
+Queue kind          Flat number                                   Count
+==================  ============================================  =========================
+VOQ                 ``index`` (``out_port * 8 + cls``)            ``P * 8``
+Reserved flow       ``P * 8 + index``                             ``F``
+Best effort         ``P * 8 + F + index`` (``out_if * 4 + n``)    ``I * 4``
+Processor           ``P * 8 + F + I * 4 + index``                 ``CFG.num_proc_queues``
+==================  ============================================  =========================
 
 The default build has 5,312 queues and the SMALL build 1,184.
 
@@ -91,15 +91,16 @@ A dequeue response is presented exactly five cycles after its request was
 accepted. It has no ready, so a scheduler must always accept it. The response
 carries the requested ``qid`` and:
 
-==============================  ========  =====  ===================  ==========================
-Case                            ``desc`` ``err``  ``next_valid``       ``next_len``, ``next_nchunks``
-==============================  ========  =====  ===================  ==========================
-Packet returned                 stored    0      1 if another packet  new head's, else 0
-                                                  remains
-Queue was empty                 0         1      0                    0
-Head descriptor uncorrectable   0         1      as above             as above
-Link word uncorrectable         stored    0      0                    0
-==============================  ========  =====  ===================  ==========================
+=============================  ==========  =======  ====================  ==================================
+Case                           ``desc``    ``err``  ``next_valid``        ``next_len``, ``next_nchunks``
+=============================  ==========  =======  ====================  ==================================
+Packet returned                stored      0        1 if another packet   new head's, else 0
+                                                    remains
+Queue was empty                0           1        0                     0
+Head descriptor uncorrectable  0           1        as above              as above
+Link word uncorrectable        stored      0        0                     0
+Both words uncorrectable       0           1        0                     0
+=============================  ==========  =======  ====================  ==================================
 
 A scheduler must send nothing for a response with ``err`` set, and accounts
 with ``next_len`` of the response, never with an older event.
@@ -188,7 +189,11 @@ remains after that slot, including arrivals of both slots to the queue, is then
 counted as leaked with its descriptor and chunks. A bad link word found in the
 following slot of the same queue starts no second flush. The empty event takes
 the place of the dequeue's event in the slot that found the bad word, and
-``LINK_ERR_COUNT`` counts the flush. Both errors raise ``IRQ_QM_ERR``.
+``LINK_ERR_COUNT`` counts the flush. When the head's descriptor word and its
+link word are both bad, both rules apply: the packet is lost as above, the
+queue is flushed, and the response has ``err`` set and ``next_valid`` clear.
+``DESC_ERR_COUNT`` and ``LINK_ERR_COUNT`` then count one each, and the empty
+event is sent. Both errors raise ``IRQ_QM_ERR``.
 Discards and push-out drops raise ``IRQ_QM_DROP``. The interrupt events and
 the counters follow the slot that caused them by six cycles, which is one
 cycle after its response or release is presented.
@@ -226,8 +231,28 @@ Throughput
 
 An enqueue and a dequeue are accepted in every cycle unless a push-out drop
 takes the dequeue slot, the table window takes the enqueue slot, or one of the
-event and release FIFOs (16 entries each) holds more than four entries. The
-sustained test measured 1.000 enqueues and 1.000 dequeues per cycle.
+event and release FIFOs is too full. The sustained test measured 1.000
+enqueues and 1.000 dequeues per cycle.
+
+A slot pushes its events and releases five cycles after it is accepted, and a
+push-out drop runs five cycles after its arrival even while no slot is
+accepted. A slot is therefore accepted only while every FIFO has room for all
+that the slots in flight can still push, which is two events for each of six
+slots plus one line event for the drop of each of the last five. An arrival is
+either discarded or starts a drop, so releases need one entry for each of
+eleven arrivals.
+
+==============  =======  ====================  =========================
+FIFO            Entries  Entries in flight     Accepts while it holds
+==============  =======  ====================  =========================
+Line events     32       17                    at most 15
+Fabric events   16       12                    at most 4
+Releases        16       11                    at most 5
+==============  =======  ====================  =========================
+
+A scheduler can therefore hold ``*_evt_ready`` low for as long as it needs.
+Both input sides stop, the drops already started still run, and no event or
+release is lost.
 
 Verification
 ------------
@@ -239,7 +264,9 @@ admitted descriptor was stored from the descriptor RAM's write port, which the
 specification leaves free, so that it can inject errors into the words of a
 chosen packet. Injections are made while requests are held for a few cycles.
 A bad link word is injected only into a packet with two packets behind it,
-because the link word of any other packet is not yet written.
+because the link word of any other packet is not yet written. The testbench
+also follows the fill of the three output FIFOs, and a test fails if one of
+them holds more entries than it has.
 
 ============  =================================================================
 Test          What it covers
@@ -248,10 +275,12 @@ random        Mixed queue kinds, random rates, back-pressure on events and relea
 samequeue     One queue enqueued and dequeued every cycle, emptying queues, back-to-back dequeues
 limits        Packet limit, class chunk limit, chunk reserves, descriptor reserve and exhaustion, table reads
 pushout       Push-out with the drop-queue hysteresis on one and two interfaces
-errors        Correctable and uncorrectable errors in descriptor and link words under traffic, also under push-out and under back-to-back dequeues, where the slot after a flush dequeues from or enqueues to the flushed queue
+errors        Correctable and uncorrectable errors in descriptor and link words under traffic, also under push-out and under back-to-back dequeues, where the slot after a flush dequeues from or enqueues to the flushed queue, and both words of one head bad
+heldevents    Ten interfaces at the push-out limit take one arrival each in ten cycles while line events are held, then push-out on every arrival while events and releases are held
 sustained     One enqueue and one dequeue per cycle, measured
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
 ============  =================================================================
 
-Each test runs at the SMALL build on seeds 1 and 2 in both simulators, and
-``random`` also runs at the default build.
+Each test runs at the SMALL build in both simulators, on seeds 1 and 2
+except ``sustained`` and ``reset``, which run on seed 1. ``random`` also runs
+at the default build.

@@ -14,6 +14,9 @@ module tb_linesched;
   localparam int QUANTUM_RESET = 9216;
   localparam logic [15:0] BLK = 16'h9000;
 
+  // The queue manager answers a dequeue five cycles after accepting it
+  localparam int QM_RSP_CYCLES = 5;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic run = 1'b0;
@@ -138,7 +141,7 @@ module tb_linesched;
   endfunction
 
   function automatic longint event_time(longint slot);
-    return (slot + 5 > last_rsp_t + 1) ? slot + 5 : last_rsp_t + 1;
+    return (slot + QM_RSP_CYCLES + 1 > last_rsp_t + 1) ? slot + QM_RSP_CYCLES + 1 : last_rsp_t + 1;
   endfunction
 
   function automatic void push_event(mzp_qkind_e kind, int index, bit nonempty, int unsigned len,
@@ -202,7 +205,7 @@ module tb_linesched;
     end else begin
       tr.rsp.err = 1'b1;
     end
-    tr.t = slot + 4 + $urandom_range(rsp_extra, 0);
+    tr.t = slot + QM_RSP_CYCLES + $urandom_range(rsp_extra, 0);
     if (tr.t <= last_rsp_t) tr.t = last_rsp_t + 1;
     last_rsp_t = tr.t;
     rsp_sched.push_back(tr);

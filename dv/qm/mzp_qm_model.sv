@@ -51,6 +51,7 @@ package mzp_qm_model_pkg;
     int after_flush_deq;
     int after_flush_enq;
     int drop_flushes;
+    int both_bad_flushes;
     longint cnt[NUM_CNT];
     mzp_deq_rsp_t exp_rsp[2][$];
     mzp_qevent_t exp_evt[2][$];
@@ -95,6 +96,7 @@ package mzp_qm_model_pkg;
       after_flush_deq = 0;
       after_flush_enq = 0;
       drop_flushes = 0;
+      both_bad_flushes = 0;
       foreach (cnt[i]) cnt[i] = 0;
       exp_rsp[0].delete();
       exp_rsp[1].delete();
@@ -194,6 +196,7 @@ package mzp_qm_model_pkg;
         if (!p.desc_bad) exp_rel.push_back(release_of(p.desc));
       end
       if (flush && port < 0) drop_flushes++;
+      if (flush && p.desc_bad) both_bad_flushes++;
       if (flush || (port < 0 && qs[q].size() == 0)) begin
         has_evt = 1;
         evt = '{head_nchunks: '0, head_len: '0, nonempty: 1'b0, qid: qid};

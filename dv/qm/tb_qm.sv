@@ -111,12 +111,24 @@ module tb_qm #(
   int chunk_reserve1 = 0;
   int serial = 0;
 
+  // Arrivals of a directed test, offered ahead of the random ones
+  mzp_enq_t enq_script[$];
+
   // Handshake bookkeeping
   bit enq_fired, line_fired, fab_fired, tbl_fired;
   longint enq_accepts = 0;
   longint deq_accepts = 0;
   longint drop_slots = 0;
   longint busy_cycles = 0;
+  longint enq_stalls = 0;
+
+  // Output FIFO sizes from the specification, and the fill seen
+  localparam int LINE_EVT_ENTRIES = 32;
+  localparam int FAB_EVT_ENTRIES = 16;
+  localparam int REL_ENTRIES = 16;
+  int line_evt_peak = 0;
+  int fab_evt_peak = 0;
+  int rel_peak = 0;
   int corr_reports = 0;
   int uncorr_reports = 0;
   int qm_err_irqs = 0;
@@ -147,6 +159,15 @@ module tb_qm #(
     return d;
   endfunction
 
+  // Build a descriptor of the given length
+  function automatic mzp_desc_t sized_desc(int len);
+    mzp_desc_t d;
+    d = make_desc();
+    d.len = LEN_W'(len);
+    d.nchunks = NCHUNK_W'((len + IH_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES);
+    return d;
+  endfunction
+
   // Pick a queue, usually one the model holds packets in
   function automatic mzp_qid_t pick(ref mzp_qid_t set[$]);
     mzp_qid_t busy[$];
@@ -159,7 +180,10 @@ module tb_qm #(
   always @(negedge clk) begin
     if (enq_fired || !enq_valid) begin
       enq_valid = 1'b0;
-      if (run && enq_set.size() != 0 && ($urandom % 100) < enq_rate) begin
+      if (run && enq_script.size() != 0) begin
+        enq = enq_script.pop_front();
+        enq_valid = 1'b1;
+      end else if (run && enq_set.size() != 0 && ($urandom % 100) < enq_rate) begin
         enq.qid   = enq_set[$urandom%enq_set.size()];
         enq.desc  = make_desc();
         enq_valid = 1'b1;
@@ -222,6 +246,7 @@ module tb_qm #(
       if (d_kind != SLOT_NONE) deq_accepts++;
       if (model.drop_at.exists(cycle)) drop_slots++;
       if (enq_valid && (line_deq_valid || fab_deq_valid)) busy_cycles++;
+      if (enq_valid && !enq_ready) enq_stalls++;
       chunk_ok = (chunk_free0 >= chunk_reserve0) && (chunk_free1 >= chunk_reserve1);
       model.step(cycle, d_kind, d_qid, e_kind, enq, chunk_ok, tbl_req);
       check_outputs();
@@ -240,6 +265,11 @@ module tb_qm #(
         else if (ram_err[r].valid) corr_reports++;
       end
       if (irq_evt[IRQ_QM_ERR]) qm_err_irqs++;
+
+      // Track the fill of the output FIFOs
+      if (int'(dut.line_evt_count) > line_evt_peak) line_evt_peak = int'(dut.line_evt_count);
+      if (int'(dut.fab_evt_count) > fab_evt_peak) fab_evt_peak = int'(dut.fab_evt_count);
+      if (int'(dut.rel_count) > rel_peak) rel_peak = int'(dut.rel_count);
     end
   end
 
@@ -359,6 +389,11 @@ module tb_qm #(
     repeat (8) @(negedge clk);
   endtask
 
+  // Wait until the scripted arrivals are accepted
+  task automatic wait_script();
+    while (enq_script.size() != 0 || enq_valid) @(negedge clk);
+  endtask
+
   task automatic set_rates(int enq_pct, int line_pct, int fab_pct);
     enq_rate  = enq_pct;
     line_rate = line_pct;
@@ -430,6 +465,11 @@ module tb_qm #(
     if (model.exp_rel.size() != 0) fail($sformatf("%0d releases missing", model.exp_rel.size()));
     if (model.exp_tbl.size() != 0) fail("table responses missing");
     if (model.errors != 0) fail("the model found slot errors");
+    $display("tb_qm: FIFO peaks %0d line events, %0d fabric events, %0d releases", line_evt_peak,
+             fab_evt_peak, rel_peak);
+    if (line_evt_peak > LINE_EVT_ENTRIES || fab_evt_peak > FAB_EVT_ENTRIES ||
+        rel_peak > REL_ENTRIES)
+      fail("an output FIFO held more entries than it has");
   endtask
 
   // Reset, initialize and start
@@ -767,6 +807,31 @@ module tb_qm #(
     if (model.after_flush_deq == 0 || model.after_flush_enq == 0)
       fail("no slot after a flush met the flushed queue");
 
+    // Both words of a head with two packets behind it, found by a scheduler dequeue
+    $display("errors: descriptor and link word of one head both bad");
+    enq_set = '{qid(QK_FLOW, 20)};
+    line_set = '{qid(QK_FLOW, 20)};
+    q = model.flat(qid(QK_FLOW, 20));
+    set_rates(100, 0, 0);
+    run_cycles(12);
+    hold();
+    if (model.qs[q].size() < 3 || model.qs[q][0].idx < 0) begin
+      fail("no queue with two packets behind its head for the double error");
+    end else begin
+      int both;
+      both = model.both_bad_flushes;
+      inject(RAM_DESC, model.qs[q][0].idx, 1'b1);
+      inject(RAM_LINK, model.qs[q][0].idx, 1'b1);
+      model.mark_bad(model.qs[q][0].idx, 1'b0);
+      model.mark_bad(model.qs[q][0].idx, 1'b1);
+      set_rates(50, 100, 0);
+      run_cycles(60);
+      hold();
+      if (model.both_bad_flushes == both) fail("the head with both words bad did not flush");
+    end
+    $display("errors: %0d dequeues and drops found both words of the head bad",
+             model.both_bad_flushes);
+
     if (model.cnt[C_DESC_ERR] == 0 || model.cnt[C_LINK_ERR] == 0)
       fail("error rounds hit no descriptor or no link");
     if (corr_reports == 0) fail("no correctable error was reported");
@@ -793,6 +858,90 @@ module tb_qm #(
     deq_ratio = real'(deq_accepts - deq0) / 3000.0;
     $display("sustained: %0.3f enqueues and %0.3f dequeues per cycle", enq_ratio, deq_ratio);
     if (enq_ratio < 0.99 || deq_ratio < 0.99) fail("one enqueue and one dequeue per cycle not met");
+  endtask
+
+  task automatic test_heldevents();
+    mzp_enq_t arrival;
+    longint pushouts, stalls;
+    int num_if;
+    num_if = (CFG.num_if < 10) ? CFG.num_if : 10;
+    enq_set.delete();
+    line_set.delete();
+    fab_set.delete();
+
+    // Put one largest packet into queue 0 of each interface, which reaches the limit
+    $display("heldevents: %0d interfaces hold one packet at the limit of 37 chunks", num_if);
+    csr_write(12'h004, 37);
+    model.be_limit = 37;
+    for (int i = 0; i < num_if; i++) begin
+      arrival.qid  = qid(QK_BE, i * 4);
+      arrival.desc = sized_desc(MAX_PKT_BYTES);
+      if (arrival.desc.nchunks != 37) fail("the largest packet does not take 37 chunks");
+      enq_script.push_back(arrival);
+    end
+    wait_script();
+    hold();
+
+    // Hold the line events and send one arrival per cycle to queue 1 of each interface
+    $display("heldevents: line events held, %0d arrivals back to back at cycle %0d", num_if, cycle);
+    evt_ready_rate = 0;
+    @(negedge clk);
+    pushouts = model.cnt[C_PUSHOUT];
+    for (int i = 0; i < num_if; i++) begin
+      arrival.qid  = qid(QK_BE, i * 4 + 1);
+      arrival.desc = sized_desc(64);
+      enq_script.push_back(arrival);
+    end
+    wait_script();
+    run_cycles(40);
+    if (model.cnt[C_PUSHOUT] - pushouts != num_if)
+      fail($sformatf("%0d push-outs for %0d arrivals", model.cnt[C_PUSHOUT] - pushouts, num_if));
+    if (model.exp_evt[0].size() != 2 * num_if)
+      fail($sformatf(
+           "%0d line events waiting while held, %0d expected", model.exp_evt[0].size(), 2 * num_if
+           ));
+    $display("heldevents: %0d line events waiting, releasing them", model.exp_evt[0].size());
+    evt_ready_rate = 100;
+    run_cycles(60);
+    if (model.exp_evt[0].size() != 0)
+      fail($sformatf("%0d line events never came out", model.exp_evt[0].size()));
+    hold();
+
+    // Push out on every arrival while events and releases stay held
+    $display("heldevents: push-out flood with events and releases held");
+    csr_write(12'h004, 8);
+    model.be_limit = 8;
+    max_len = 1200;
+    for (int k = 0; k < 8; k++) begin
+      enq_set.push_back(qid(QK_BE, k));
+      line_set.push_back(qid(QK_BE, k));
+    end
+    queue_config(qid(QK_BE, 2), 2, 0);
+    enq_set.push_back(qid(QK_VOQ, 3));
+    fab_set = '{qid(QK_VOQ, 3)};
+    hit_rate = 60;
+    evt_ready_rate = 0;
+    rel_ready_rate = 0;
+    stalls = enq_stalls;
+    set_rates(100, 30, 30);
+    run_cycles(200);
+    if (enq_stalls == stalls) fail("arrivals were never held back with the outputs held");
+    $display("heldevents: arrivals held back in %0d cycles", enq_stalls - stalls);
+    evt_ready_rate = 100;
+    rel_ready_rate = 100;
+    run_cycles(100);
+
+    // Hold and free the outputs in turn under the same traffic
+    for (int round = 0; round < 12; round++) begin
+      evt_ready_rate = (round % 2 == 0) ? 0 : ((round % 4 == 1) ? 100 : 30);
+      rel_ready_rate = (round % 3 == 0) ? 0 : 100;
+      run_cycles(60 + 20 * (round % 3));
+    end
+    hold();
+    csr_write(12'h004, 'h1FFFF);
+    model.be_limit = 'h1FFFF;
+    $display("heldevents: %0d push-outs, %0d arrivals held back in all", model.cnt[C_PUSHOUT],
+             enq_stalls);
   endtask
 
   task automatic test_reset();
@@ -825,6 +974,7 @@ module tb_qm #(
       "errors": test_errors();
       "sustained": test_sustained();
       "reset": test_reset();
+      "heldevents": test_heldevents();
       default: fail({"unknown test ", test_name});
     endcase
     drain();

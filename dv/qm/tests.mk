@@ -48,3 +48,9 @@ qm_default_random_TOP      := tb_qm_default
 qm_default_random_FILES    := $(QM_FILES)
 qm_default_random_PLUSARGS := +test=random
 qm_default_random_SEEDS    := 1
+
+TESTS += qm_heldevents
+qm_heldevents_TOP      := tb_qm
+qm_heldevents_FILES    := $(QM_FILES)
+qm_heldevents_PLUSARGS := +test=heldevents
+qm_heldevents_SEEDS    := 1 2

@@ -71,11 +71,23 @@ module mzp_qm #(
   localparam int unsigned FLOW_BASE = CFG.num_fab_ports * 8;
   localparam int unsigned BE_BASE = FLOW_BASE + CFG.num_flows;
   localparam int unsigned PROC_BASE = BE_BASE + CFG.num_if * 4;
-  localparam int unsigned FIFO_DEPTH = 16;
-  localparam int unsigned FIFO_CW = 5;
 
-  // Room each output FIFO keeps for the slots already in flight
-  localparam int unsigned FIFO_FILL_MAX = 4;
+  // Output FIFOs
+  localparam int unsigned LINE_EVT_DEPTH = 32;
+  localparam int unsigned FAB_EVT_DEPTH = 16;
+  localparam int unsigned REL_DEPTH = 16;
+
+  // A slot pushes its entries five cycles after it is accepted, and a push-out drop takes the
+  // dequeue slot five cycles after its arrival even while no slot is accepted. Once acceptance
+  // stops, the six slots in flight can still push two events each, and the drops of the last five
+  // of them one more line event each. A slot is accepted only while every FIFO has that much room
+  // left. An arrival is either discarded or starts a drop, so releases need less.
+  localparam int unsigned LINE_EVT_IN_FLIGHT = 17;
+  localparam int unsigned FAB_EVT_IN_FLIGHT = 12;
+  localparam int unsigned REL_IN_FLIGHT = 11;
+  localparam int unsigned LINE_EVT_CW = $clog2(LINE_EVT_DEPTH + 1);
+  localparam int unsigned FAB_EVT_CW = $clog2(FAB_EVT_DEPTH + 1);
+  localparam int unsigned REL_CW = $clog2(REL_DEPTH + 1);
 
   // Register offsets
   localparam logic [11:0] REG_STATUS = 12'h000;
@@ -141,7 +153,9 @@ module mzp_qm #(
   logic [CNT_W-1:0] free_count;
   logic [CNT_W-1:0] queued_count;
   logic [CNT_W-1:0] leaked_count;
-  logic [FIFO_CW-1:0] line_evt_count, fab_evt_count, rel_count;
+  logic [LINE_EVT_CW-1:0] line_evt_count;
+  logic [FAB_EVT_CW-1:0] fab_evt_count;
+  logic [REL_CW-1:0] rel_count;
   logic line_first;
   logic [2:0] tbl_wait;
   logic tbl_turn;
@@ -160,8 +174,10 @@ module mzp_qm #(
   endfunction
 
   // Accept a slot only with room for everything in flight
-  assign slot_ok = run && init_done && (line_evt_count <= FIFO_CW'(FIFO_FILL_MAX)) &&
-      (fab_evt_count <= FIFO_CW'(FIFO_FILL_MAX)) && (rel_count <= FIFO_CW'(FIFO_FILL_MAX));
+  assign slot_ok = run && init_done &&
+      (line_evt_count <= LINE_EVT_CW'(LINE_EVT_DEPTH - LINE_EVT_IN_FLIGHT)) &&
+      (fab_evt_count <= FAB_EVT_CW'(FAB_EVT_DEPTH - FAB_EVT_IN_FLIGHT)) &&
+      (rel_count <= REL_CW'(REL_DEPTH - REL_IN_FLIGHT));
 
   // Dequeue slot: a push-out drop first, then the schedulers in turn
   assign line_deq_ready = slot_ok && !drop_valid && (line_first || !fab_deq_valid);
@@ -291,7 +307,7 @@ module mzp_qm #(
   // Event FIFOs, one per scheduler
   mzp_qm_fifo2 #(
       .WIDTH($bits(mzp_qevent_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(LINE_EVT_DEPTH)
   ) u_line_evt (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -307,7 +323,7 @@ module mzp_qm #(
 
   mzp_qm_fifo2 #(
       .WIDTH($bits(mzp_qevent_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(FAB_EVT_DEPTH)
   ) u_fab_evt (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -323,7 +339,7 @@ module mzp_qm #(
 
   mzp_qm_fifo2 #(
       .WIDTH($bits(mzp_release_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(REL_DEPTH)
   ) u_rel (
       .clk      (clk),
       .rst_n    (rst_n),
