@@ -49,6 +49,8 @@ package mzp_pkt_pkg;
     int unsigned in_if;
     int unsigned abort_beat;
     bit abort;
+    int unsigned cut_beat;
+    bit cut;
     string kind;
 
     // Prediction, filled in by the reference model
@@ -60,6 +62,8 @@ package mzp_pkt_pkg;
     function new();
       abort_beat = 0;
       abort = 1'b0;
+      cut_beat = 0;
+      cut = 1'b0;
       kind = "";
       flow = "";
     endfunction
@@ -72,6 +76,8 @@ package mzp_pkt_pkg;
       other.in_if = in_if;
       other.abort_beat = abort_beat;
       other.abort = abort;
+      other.cut_beat = cut_beat;
+      other.cut = cut;
       other.kind = kind;
       other.out_port = out_port;
       other.out_if = out_if;
@@ -457,7 +463,9 @@ package mzp_pkt_pkg;
       if (offset[held_if] == 0 && beat_index[held_if] == 0) accepted.push_back(pkt);
       offset[held_if] += BYTES;
       beat_index[held_if]++;
-      if (offset[held_if] >= pkt.size()) begin
+
+      // A cut packet stops after its cut beat, without tlast
+      if (offset[held_if] >= pkt.size() || (pkt.cut && beat_index[held_if] > pkt.cut_beat)) begin
         sent_packets++;
         sent_bytes += pkt.size();
         active.delete(held_if);
@@ -526,7 +534,7 @@ package mzp_pkt_pkg;
       vif.tvalid <= 1'b1;
       vif.tdata  <= data;
       vif.tkeep  <= keep;
-      vif.tlast  <= (at + BYTES >= pkt.size());
+      vif.tlast  <= (at + BYTES >= pkt.size()) && !pkt.cut;
       vif.tid    <= ID_W'(pkt.in_if);
       vif.tuser  <= pkt.abort && (beat_index[held_if] == pkt.abort_beat);
     endfunction

@@ -1,5 +1,8 @@
 // Environment and tests of the top level
 
+typedef class mzp_top_errors;
+typedef class mzp_top_review;
+
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
 typedef mzp_axis_sink#(LINE_DATA_W, IF_W) line_sink_t;
 typedef mzp_axis_source#(PROC_DATA_W, 1) proc_source_t;
@@ -64,6 +67,7 @@ class mzp_top_env;
     mem[1] = new(mem1_vif, "mem1");
     model = new();
     builder = new(cfg.route_node_words);
+    model.builder = builder;
     if (!$value$plusargs("test=%s", test)) test = "regs";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     find_units();
@@ -193,25 +197,7 @@ class mzp_top_env;
 
   // Value that a register reads after initialization, from its description
   function logic [31:0] settled_value(int unsigned addr);
-    logic [31:0] value;
-    string unit;
-    string reg_name;
-    value = regs.reset_value(addr);
-    unit = regs.fields[addr][0].unit;
-    reg_name = regs.names[addr];
-    foreach (regs.fields[addr][i]) begin
-      if (regs.fields[addr][i].field == "INIT_DONE" && regs.fields[addr][i].access == "RO") begin
-        value |= regs.mask(regs.fields[addr][i]);
-      end
-    end
-    if (unit == "ctrl" && reg_name == "STATUS") value |= regs.field_mask(addr, "LINK_UP");
-    if (unit == "ctrl" && reg_name == "IRQ_STATUS") value |= regs.field_mask(addr, "INIT_DONE");
-    if (unit == "ctrl" && reg_name == "BUILD") begin
-      value = cfg.num_if | (cfg.num_fab_ports << 10) | ((cfg.num_flows / 256) << 16) |
-          ((cfg.num_rules / 16) << 24);
-    end
-    if (unit == "qm" && reg_name == "FREE_DESC") value = cfg.num_desc;
-    return value;
+    return regs.settled_value(addr);
   endfunction
 
   function bit all_rw(int unsigned addr);
@@ -239,6 +225,7 @@ class mzp_top_env;
     foreach (unit_list[i]) void'(regs.load(unit_list[i]));
     if (regs.unit_list.size() == 0 || regs.unit_list[0] != "ctrl")
       fail("no control register description");
+    regs.apply_build(cfg, has("reasm"));
   endfunction
 
   // Every described register of the built unit_list, and one of every other block
@@ -247,6 +234,9 @@ class mzp_top_env;
     int unsigned count;
     int unsigned probed[int unsigned];
     count = 0;
+
+    // Give the caches and the first-chunk pools time to fill after initialization
+    repeat (2 * cfg.free_cache_depth) @(posedge ctl.clk);
     foreach (regs.fields[addr]) begin
       string unit;
       unit = regs.fields[addr][0].unit;
@@ -263,11 +253,11 @@ class mzp_top_env;
     note($sformatf("read %0d registers of the built units", count));
   endtask
 
-  // Random values through every read-write register, then the reset values back
+  // Random values, ones and zeros through every read-write register, then the reset values back
   task check_read_write();
     logic [31:0] data;
-    logic [31:0] value;
     logic [31:0] rw;
+    logic [31:0] patterns[3];
     int unsigned count;
     count = 0;
     foreach (regs.fields[addr]) begin
@@ -275,10 +265,13 @@ class mzp_top_env;
       unit = regs.fields[addr][0].unit;
       if ((has(unit) || unit == "ctrl") && all_rw(addr)) begin
         rw = regs.access_mask(addr, "RW");
-        value = $urandom();
-        write(addr, value);
-        read(addr, data);
-        expect_eq(data, value & rw, $sformatf("%s.%s after a write", unit, regs.names[addr]));
+        patterns = '{$urandom(), 32'hFFFF_FFFF, 32'h0};
+        foreach (patterns[p]) begin
+          write(addr, patterns[p]);
+          read(addr, data);
+          expect_eq(data, patterns[p] & rw, $sformatf(
+                    "%s.%s after writing 0x%08x", unit, regs.names[addr], patterns[p]));
+        end
         write(addr, regs.reset_value(addr));
         count++;
       end
@@ -331,7 +324,7 @@ class mzp_top_env;
     write(16'h0FFC, 32'h1, RESP_ERR);
     write(regs.find("ctrl", "ID"), 32'h0);
     read(regs.find("ctrl", "ID"), data);
-    expect_eq(data, 32'h4D5A_5050, "ID after a write");
+    expect_eq(data, regs.reset_value(regs.find("ctrl", "ID")), "ID after a write");
   endtask
 
   // Interrupt output follows status and enable
@@ -447,7 +440,8 @@ class mzp_top_env;
       axil.read_finish(data, resp, ok);
       checks++;
       if (!ok || resp != RESP_OK) fail($sformatf("%s: first read answered %0d", what, resp));
-      expect_eq(data, 32'h4D5A_5050, {what, ": ID in the first cycle after reset"});
+      expect_eq(data, regs.reset_value(regs.find("ctrl", "ID")), {
+                what, ": ID in the first cycle after reset"});
 
       // A write right behind it
       write(regs.find("ctrl", "SCRATCH"), 32'hA5A5_0001);
@@ -508,8 +502,9 @@ class mzp_top_env;
     end
   endtask
 
-  // Register traffic, a reset in the middle of it, and the first access after
-  task reset_in_activity(bit use_write);
+  // Register and packet traffic, a reset in the middle of it, and the first access after. The
+  // packets still waiting are offered again after the reset unless the input stops with it.
+  task reset_in_activity(bit use_write, bit input_stops);
     logic [31:0] data;
     int unsigned rises;
     rises = fabric.link_rises;
@@ -532,12 +527,18 @@ class mzp_top_env;
         disable fork;
       end
     join
-    note("reset asserted in the middle of register accesses");
+    note($sformatf(
+         "reset asserted in the middle of register accesses, %0d packets still to offer%s",
+         line_in.pending.size(),
+         input_stops ? ", which the input drops" : ""
+         ));
+    if (input_stops) line_in.pending.delete();
     first_access("reset in activity", use_write);
     sb.abandon();
-    wait_init();
+    check_init_gate();
     read(regs.find("ctrl", "SCRUB_PERIOD"), data);
-    expect_eq(data, 32'h400, "SCRUB_PERIOD after the reset");
+    expect_eq(data, regs.reset_value(regs.find("ctrl", "SCRUB_PERIOD")),
+              "SCRUB_PERIOD after the reset");
     repeat (4) @(posedge ctl.clk);
     checks++;
     if (fabric.link_rises != rises + 1) fail("the fabric model did not see link-up again");
@@ -603,7 +604,7 @@ class mzp_top_env;
   endfunction
 
   // Routes toward the other ports, with both families and several lengths
-  function void make_routes(int unsigned count);
+  function void make_routes(int unsigned count, bit with_default = 1'b1);
     route_t route;
     mzp_route_result_t result;
     model.routes.delete();
@@ -626,6 +627,7 @@ class mzp_top_env;
     end
 
     // Default routes of both families
+    if (!with_default) return;
     route.len = 0;
     route.addr = '0;
     result = '0;
@@ -738,15 +740,8 @@ class mzp_top_env;
       flow = $urandom_range(NUM_FLOWS - 1, 0);
       name = $sformatf("in%0d.%0d", flow, size < 100);
       if (!flow_base.exists(name)) begin
-        int unsigned pick;
-        pkt  = flow_packet(name, size >= 100, $urandom_range(cfg.num_if - 1, 0));
-        pick = $urandom_range(model.routes.size() - 1, 0);
-        if (model.routes[pick].v6 == (pkt.version() == 6)) begin
-          logic [127:0] dst;
-          dst = {$urandom, $urandom, $urandom, $urandom};
-          dst = (dst & ~builder.prefix_mask(model.routes[pick].len)) | model.routes[pick].addr;
-          set_destination(flow_base[name], dst);
-        end
+        pkt = flow_packet(name, size >= 100, $urandom_range(cfg.num_if - 1, 0));
+        route_destination(flow_base[name]);
       end
       pkt = flow_packet(name, size >= 100, 0);
       size_packet(pkt, size);
@@ -754,6 +749,19 @@ class mzp_top_env;
       sb.add(model.predict_ingress(pkt, SRC_LINE));
       line_in.send(pkt);
     end
+  endfunction
+
+  // Send a packet under a random route of its own family
+  function void route_destination(mzp_packet pkt);
+    int unsigned picks[$];
+    int unsigned pick;
+    logic [127:0] dst;
+    foreach (model.routes[i]) if (model.routes[i].v6 == (pkt.version() == 6)) picks.push_back(i);
+    if (picks.size() == 0) return;
+    pick = picks[$urandom_range(picks.size()-1, 0)];
+    dst  = {$urandom, $urandom, $urandom, $urandom};
+    dst  = (dst & ~builder.prefix_mask(model.routes[pick].len)) | model.routes[pick].addr;
+    set_destination(pkt, dst);
   endfunction
 
   // Break one rule of the reassembly checks
@@ -828,7 +836,7 @@ class mzp_top_env;
       end
       ih = flow_ih[name];
       ih.timestamp = TS_W'($urandom);
-      sb.add(model.predict_egress(pkt, ih.out_if, 1'b0));
+      sb.add(model.predict_egress(pkt, ih.out_if, 1'b0, model.fabric_origin(ih.in_port, ih.cls)));
       fabric.send(ih.in_port, ih.cls, ih, pkt);
     end
   endfunction
@@ -1099,7 +1107,11 @@ class mzp_top_env;
     int unsigned mean;
     real gbps;
     real rate;
-    gbps  = 10.0;
+    bit short_run;
+
+    // Runs named after a build are short, with a few hundred packets each way
+    short_run = (mode == "if16" || mode == "ports4" || mode == "ports32");
+    gbps = 10.0;
     sizes = sizes4;
     if (mode == "64") sizes = '{64};
     else if (mode == "65") sizes = '{65};
@@ -1107,6 +1119,7 @@ class mzp_top_env;
     else if (mode == "1500") sizes = '{1500};
     else if (mode == "9216") sizes = '{9216};
     else if (mode == "v6") sizes = sizes6;
+    else if (short_run) sizes = '{64, 65, 129, 300, 576, 1500};
 
     // Size each run to about 10,000 cycles of line rate per direction
     mean = 0;
@@ -1116,7 +1129,9 @@ class mzp_top_env;
     if (count < 20) count = 20;
     watchdog = cycle + 400000;
     sb.pcap  = new("line_tx.pcap");
-    make_routes(64);
+
+    // Only the mixed run writes the default routes, whose root words take most of the load time
+    make_routes(64, mode == "mixed");
     configure();
     fabric.bytes_per_cycle = gbps * 1.0e9 / 8.0 / 80.0e6;
     if (mode == "backpressure") begin
@@ -1237,7 +1252,7 @@ class mzp_top_env;
       end
       "reset_activity": begin
         wait_init();
-        for (int i = 0; i < 4; i++) reset_in_activity(i % 2);
+        for (int i = 0; i < 4; i++) reset_in_activity(i % 2, i == 3);
         check_reset_values();
       end
       "random_start": begin
@@ -1245,7 +1260,15 @@ class mzp_top_env;
         check_reset_values();
       end
       default: begin
-        if (test.len() > 8 && test.substr(0, 7) == "unicast_") begin
+        if (test.len() > 7 && test.substr(0, 6) == "errors_") begin
+          mzp_top_errors error_tests;
+          error_tests = new(this);
+          error_tests.run(test.substr(7, test.len() - 1));
+        end else if (test.len() > 7 && test.substr(0, 6) == "review_") begin
+          mzp_top_review review_tests;
+          review_tests = new(this);
+          review_tests.run(test.substr(7, test.len() - 1));
+        end else if (test.len() > 8 && test.substr(0, 7) == "unicast_") begin
           if (!unicast_path_built() && !$test$plusargs("force")) begin
             fail("the unicast path is not built in the top");
           end else unicast(test.substr(8, test.len() - 1));

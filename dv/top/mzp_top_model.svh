@@ -23,6 +23,7 @@ class mzp_expect;
   mzp_ih_t ih;
   bit check_ih;
   bit may_be_bad;
+  bit bad;
   string flow;
 endclass
 
@@ -34,6 +35,7 @@ class mzp_route_builder;
   logic [34:0] result_mem[int unsigned];
   int unsigned bank_next[6];
   int unsigned result_next;
+  logic [31:0] reads[$];
 
   function new(int unsigned node_words);
     this.node_words = node_words;
@@ -176,12 +178,15 @@ class mzp_route_builder;
     logic [14:0] internal;
     logic [15:0] external;
     last_level = v6 ? 28 : 4;
-    word = root[v6].exists(int'(addr[127:116])) ? root[v6][int'(addr[127:116])] : '0;
+    reads.delete();
+    reads.push_back(word_key(v6 ? 1 : 0, int'(addr[127:116])));
+    word  = root[v6].exists(int'(addr[127:116])) ? root[v6][int'(addr[127:116])] : '0;
     found = word[33];
-    best = word[32:17];
+    best  = word[32:17];
     if (word[16]) begin
       node_addr = word[15:0];
       for (level = 0; level <= last_level; level++) begin
+        reads.push_back(word_key(2 + level % 6, node_addr));
         node = bank[level%6].exists(node_addr) ? bank[level%6][node_addr] : '0;
         internal = node[14:0];
         external = node[30:15];
@@ -203,8 +208,14 @@ class mzp_route_builder;
         end
       end
     end
+    if (found) reads.push_back(word_key(8, best));
     result = found && result_mem.exists(best) ? result_mem[best] : '0;
     return found;
+  endfunction
+
+  // Route RAM offset and word address of one table read, as one key
+  function logic [31:0] word_key(int unsigned ram, int unsigned addr);
+    return (32'(ram) << 24) | 32'(addr & 24'hFF_FFFF);
   endfunction
 
   function int unsigned words_used();
@@ -223,12 +234,30 @@ class mzp_ref_model;
   bit exception_to_proc;
   int unsigned port_id;
   int unsigned drops[string];
+  int unsigned enqueues[string];
+
+  // Route table words with injected errors, keyed as the builder keys its reads
+  mzp_route_builder builder;
+  bit uncorrectable[logic [31:0]];
+  bit correctable[logic [31:0]];
+  int unsigned error_reads[logic [31:0]];
+  int unsigned lookups;
+  int unsigned hits;
+  int unsigned misses;
+  int unsigned exceptions;
+  int unsigned corrected_reads;
 
   function new();
     for (int d = 0; d < 64; d++) class_map[d] = d / 8;
     noroute_to_proc = 1'b0;
     exception_to_proc = 1'b0;
     port_id = 0;
+    builder = null;
+    lookups = 0;
+    hits = 0;
+    misses = 0;
+    exceptions = 0;
+    corrected_reads = 0;
   endfunction
 
   // Linear longest-prefix match
@@ -246,6 +275,22 @@ class mzp_ref_model;
     return best >= 0;
   endfunction
 
+  // Walk the table images and note the words with errors that the walk reads
+  function bit lookup_fails(logic [127:0] addr, bit v6);
+    logic [34:0] unused;
+    if (builder == null || (uncorrectable.num() == 0 && correctable.num() == 0)) return 1'b0;
+    void'(builder.walk(addr, v6, unused));
+    foreach (builder.reads[i]) begin
+      if (uncorrectable.exists(builder.reads[i]) || correctable.exists(builder.reads[i])) begin
+        error_reads[builder.reads[i]] = error_reads.exists(builder.reads[i]) ?
+            error_reads[builder.reads[i]] + 1 : 1;
+      end
+      if (uncorrectable.exists(builder.reads[i])) return 1'b1;
+      if (correctable.exists(builder.reads[i])) corrected_reads++;
+    end
+    return 1'b0;
+  endfunction
+
   // Reassembly checks, in the order of the specification
   function string check(mzp_packet pkt);
     ip_info_t ip;
@@ -258,6 +303,7 @@ class mzp_ref_model;
     if (ip.version == 6 && pkt.size() < 40) return "truncated";
     if (pkt.size() < ip.ip_len) return "truncated";
     if (pkt.size() > ip.ip_len) return "length";
+    if (ip.version == 4 && ip.hdr_len > pkt.size()) return "header";
     if (ip.version == 4 && !pkt.ipv4_checksum_ok()) return "header";
     return "";
   endfunction
@@ -267,8 +313,26 @@ class mzp_ref_model;
     drops[reason]++;
   endfunction
 
-  function string flow_of(mzp_packet pkt, string where);
-    return {where, ":", pkt.key_string()};
+  function void count_enqueue(string kind);
+    if (!enqueues.exists(kind)) enqueues[kind] = 0;
+    enqueues[kind]++;
+  endfunction
+
+  function int unsigned dropped(string reason);
+    return drops.exists(reason) ? drops[reason] : 0;
+  endfunction
+
+  function int unsigned enqueued(string kind);
+    return enqueues.exists(kind) ? enqueues[kind] : 0;
+  endfunction
+
+  // Flow of a packet at one output, from one input: order holds only inside it
+  function string flow_of(mzp_packet pkt, string where, string origin);
+    return {where, " from ", origin, ":", pkt.key_string()};
+  endfunction
+
+  function string fabric_origin(int unsigned src, int unsigned cls);
+    return $sformatf("fabric%0d.%0d", src, cls);
   endfunction
 
   // IH that output segmentation rebuilds for a fabric or processor copy
@@ -287,16 +351,24 @@ class mzp_ref_model;
     ih.flow_hash = HASH_W'(pkt.flow_hash());
     ih.qkind = kind;
     ih.qindex = QIDX_W'(qindex);
+    ih.flags.cpu = (kind == QK_PROC);
     return ih;
   endfunction
 
   // A datagram that arrived on line interface in_if, or from the processor as ingress
-  function mzp_expect predict_ingress(mzp_packet pkt, mzp_src_e src);
+  function mzp_expect predict_ingress(mzp_packet pkt, mzp_src_e src, int unsigned ih_out_port = 0,
+                                      int unsigned ih_out_if = 0);
     mzp_expect exp;
     logic [34:0] result;
     mzp_route_result_t route;
     ip_info_t ip;
     int unsigned cls;
+    int unsigned out_port;
+    int unsigned out_if;
+    bit failed;
+    bit hit;
+    string origin;
+    origin = (src == SRC_LINE) ? $sformatf("if%0d", pkt.in_if) : "processor";
     exp = new();
     exp.pkt = pkt;
     exp.check_ih = 1'b1;
@@ -306,46 +378,52 @@ class mzp_ref_model;
       count_drop(exp.reason);
       return exp;
     end
+
+    // Look up, then take port, interface and class from the route when it hit
     ip = pkt.info();
-    if (!lookup(ip.dst, ip.version == 6, result)) begin
+    lookups++;
+    failed = lookup_fails(ip.dst, ip.version == 6);
+    hit = !failed && lookup(ip.dst, ip.version == 6, result);
+    route = hit ? mzp_route_result_t'(result) : '0;
+    cls = (hit && route.cls_valid) ? int'(route.cls) : class_map[ip.dscp];
+    out_port = hit ? int'(route.out_port) : ih_out_port;
+    out_if = hit ? int'(route.out_if) : ih_out_if;
+    if (failed) begin
+      exceptions++;
+      exp.reason = "exception";
+      exp.dest   = exception_to_proc ? DEST_PROC : DEST_DROP;
+    end else if (!hit) begin
+      misses++;
       exp.reason = "noroute";
       exp.dest   = noroute_to_proc ? DEST_PROC : DEST_DROP;
     end else begin
-      route = mzp_route_result_t'(result);
-      cls   = route.cls_valid ? int'(route.cls) : class_map[ip.dscp];
+      hits++;
       case (route.action)
         RT_FORWARD: begin
           exp.dest = DEST_FABRIC;
           exp.port = route.out_port;
-          exp.ih = rebuilt_ih(
-              pkt,
-              src,
-              CMD_EGRESS,
-              pkt.in_if,
-              route.out_port,
-              route.out_if,
-              cls,
-              QK_VOQ,
-              route.out_port * 8 + cls
-          );
-          exp.flow = flow_of(pkt, $sformatf("fabric%0d.%0d", route.out_port, cls));
+          exp.ih = rebuilt_ih(pkt, src, CMD_EGRESS, pkt.in_if, out_port, out_if, cls, QK_VOQ,
+                              out_port * 8 + cls);
+          exp.flow = flow_of(pkt, $sformatf("fabric%0d.%0d", route.out_port, cls), origin);
+          count_enqueue("voq");
           return exp;
         end
         RT_PROC: begin
-          exp.reason = "route-proc";
+          exp.reason = "route";
           exp.dest   = DEST_PROC;
         end
         default: begin
-          exp.reason = "route-drop";
+          exp.reason = "route";
           exp.dest   = DEST_DROP;
         end
       endcase
     end
     if (exp.dest == DEST_PROC) begin
       exp.port = 0;
-      exp.ih = rebuilt_ih(pkt, src, CMD_INGRESS, pkt.in_if, 0, 0, 0, QK_PROC, 0);
-      exp.flow = flow_of(pkt, "proc0");
-      exp.check_ih = 1'b0;
+      exp.ih = rebuilt_ih(pkt, src, CMD_INGRESS, pkt.in_if, out_port, out_if, cls, QK_PROC, 0);
+      exp.ih.flags.exc = failed;
+      exp.flow = flow_of(pkt, "proc0", origin);
+      count_enqueue({"proc-", exp.reason});
     end else begin
       count_drop(exp.reason);
     end
@@ -356,14 +434,13 @@ class mzp_ref_model;
   function mzp_expect predict_proc(mzp_packet pkt, mzp_ih_t ih);
     mzp_expect   exp;
     int unsigned index;
+    if (ih.credit_count != 0 && check(pkt) == "") count_enqueue("credit-event");
     case (ih.cmd)
       CMD_INGRESS: begin
         pkt.in_if = ih.in_if;
-        exp = predict_ingress(pkt, SRC_PROC);
-        if (exp.dest == DEST_PROC) exp.ih.cmd = CMD_INGRESS;
-        return exp;
+        return predict_ingress(pkt, SRC_PROC, ih.out_port, ih.out_if);
       end
-      CMD_EGRESS: return predict_egress(pkt, ih.out_if, 1'b0);
+      CMD_EGRESS: return predict_egress(pkt, ih.out_if, 1'b0, "processor");
       CMD_DIRECT: begin
         exp = new();
         exp.pkt = pkt;
@@ -373,28 +450,28 @@ class mzp_ref_model;
           count_drop(exp.reason);
           return exp;
         end
+        count_enqueue("direct");
         index = ih.qindex;
+        exp.check_ih = 1'b1;
         case (ih.qkind)
           QK_VOQ: begin
             exp.dest = DEST_FABRIC;
             exp.port = index / 8;
             exp.ih = rebuilt_ih(pkt, SRC_PROC, CMD_EGRESS, ih.in_if, index / 8, ih.out_if,
                                 index % 8, QK_VOQ, index);
-            exp.check_ih = 1'b0;
-            exp.flow = flow_of(pkt, $sformatf("fabric%0d.%0d", index / 8, index % 8));
+            exp.flow = flow_of(pkt, $sformatf("fabric%0d.%0d", index / 8, index % 8), "processor");
           end
           QK_BE: begin
             exp.dest = DEST_LINE;
             exp.port = index / 4;
-            exp.flow = flow_of(pkt, $sformatf("line%0d.%0d", index / 4, index % 4));
+            exp.flow = flow_of(pkt, $sformatf("line%0d.%0d", index / 4, index % 4), "processor");
           end
           QK_PROC: begin
             exp.dest = DEST_PROC;
             exp.port = index;
             exp.ih = rebuilt_ih(pkt, SRC_PROC, CMD_DIRECT, ih.in_if, ih.out_port, ih.out_if, ih.cls,
                                 QK_PROC, index);
-            exp.check_ih = 1'b0;
-            exp.flow = flow_of(pkt, $sformatf("proc%0d", index));
+            exp.flow = flow_of(pkt, $sformatf("proc%0d", index), "processor");
           end
           default: begin
             exp.dest   = DEST_DROP;
@@ -407,14 +484,17 @@ class mzp_ref_model;
         exp = new();
         exp.pkt = pkt;
         exp.dest = DEST_DROP;
-        exp.reason = "credit";
+        exp.reason = check(pkt);
+        if (exp.reason == "") exp.reason = "credit";
+        count_drop(exp.reason);
         return exp;
       end
     endcase
   endfunction
 
   // A packet that arrived from the fabric for line interface out_if
-  function mzp_expect predict_egress(mzp_packet pkt, int unsigned out_if, bit cell_error);
+  function mzp_expect predict_egress(mzp_packet pkt, int unsigned out_if, bit cell_error,
+                                     string origin = "fabric");
     mzp_expect exp;
     exp = new();
     exp.pkt = pkt;
@@ -426,7 +506,8 @@ class mzp_ref_model;
     end
     exp.dest = DEST_LINE;
     exp.port = out_if;
-    exp.flow = flow_of(pkt, $sformatf("line%0d.%0d", out_if, pkt.flow_hash() % 4));
+    exp.flow = flow_of(pkt, $sformatf("line%0d.%0d", out_if, pkt.flow_hash() % 4), origin);
+    count_enqueue("be");
     return exp;
   endfunction
 endclass

@@ -10,10 +10,15 @@ typedef struct {
   logic [31:0] reset;
 } reg_field_t;
 
+// First chunks that reassembly holds in its pools (eight line, four fabric, four processor)
+localparam int unsigned REASM_POOL_CHUNKS = 16;
+
 class mzp_reg_model;
   reg_field_t fields[int unsigned][$];
   string names[int unsigned];
   string unit_list[$];
+  mzp_cfg_t cfg;
+  bit reasm_built;
 
   function int unsigned block_of(string unit);
     case (unit)
@@ -133,6 +138,92 @@ class mzp_reg_model;
   function logic [31:0] field_mask(int unsigned addr, string name);
     foreach (fields[addr][i]) if (fields[addr][i].field == name) return mask(fields[addr][i]);
     return '0;
+  endfunction
+
+  // Replace the reset value of one field, for values that depend on the build
+  function void set_reset(string unit, string reg_name, string field, logic [31:0] value);
+    int unsigned addr;
+    addr = find(unit, reg_name);
+    if (!fields.exists(addr)) return;
+    foreach (fields[addr][i]) begin
+      if (fields[addr][i].field == field) begin
+        fields[addr][i].reset = value;
+        return;
+      end
+    end
+    $display("ERROR regs: no field %s in %s.%s", field, unit, reg_name);
+  endfunction
+
+  // The descriptions show the default build where a reset value depends on the build
+  function void apply_build(mzp_cfg_t cfg, bit reasm_built);
+    this.cfg = cfg;
+    this.reasm_built = reasm_built;
+    set_reset("ctrl", "BUILD", "IFS", cfg.num_if);
+    set_reset("ctrl", "BUILD", "PORTS", cfg.num_fab_ports);
+    set_reset("ctrl", "BUILD", "FLOWS", cfg.num_flows / 256);
+    set_reset("ctrl", "BUILD", "RULES", cfg.num_rules / 16);
+    set_reset("bufmgr", "FILL_LOW", "entries", cfg.free_cache_depth / 4);
+    set_reset("bufmgr", "SPILL_HIGH", "entries", cfg.free_cache_depth * 3 / 4);
+    set_reset("bufmgr", "FREE0", "chunks", cfg.num_chunks / 2);
+    set_reset("bufmgr", "FREE1", "chunks", cfg.num_chunks / 2);
+  endfunction
+
+  // First chunks that reassembly takes for its pools once it runs, per channel. Each goes to
+  // the channel with more free chunks, channel 0 on a tie, unless the reserve refuses it.
+  function void pool_chunks(output int unsigned taken[2]);
+    int unsigned free_count[2];
+    int unsigned reserve[2];
+    int unsigned channel;
+    taken = '{0, 0};
+    if (!reasm_built) return;
+    free_count = '{cfg.num_chunks / 2, cfg.num_chunks / 2};
+    reserve[0] = reset_value(find("bufmgr", "RESERVE0"));
+    reserve[1] = reset_value(find("bufmgr", "RESERVE1"));
+    for (int i = 0; i < REASM_POOL_CHUNKS; i++) begin
+      channel = (free_count[1] > free_count[0]) ? 1 : 0;
+      if (free_count[channel] > reserve[channel]) begin
+        free_count[channel]--;
+        taken[channel]++;
+      end
+    end
+  endfunction
+
+  // Value of a register once initialization has ended, with no traffic since
+  function logic [31:0] settled_value(int unsigned addr);
+    logic [31:0] value;
+    string unit;
+    string reg_name;
+    int unsigned taken[2];
+    int unsigned fill_low;
+    int unsigned channel;
+    value = reset_value(addr);
+    unit = fields[addr][0].unit;
+    reg_name = names[addr];
+    foreach (fields[addr][i]) begin
+      if (fields[addr][i].field == "INIT_DONE" && fields[addr][i].access == "RO") begin
+        value |= mask(fields[addr][i]);
+      end
+    end
+    if (unit == "ctrl" && reg_name == "STATUS") value |= field_mask(addr, "LINK_UP");
+    if (unit == "ctrl" && reg_name == "IRQ_STATUS") value |= field_mask(addr, "INIT_DONE");
+    if (unit == "qm" && reg_name == "FREE_DESC") value = cfg.num_desc;
+
+    // Pools of first chunks, and caches topped up with fresh chunks to FILL_LOW
+    if (unit == "bufmgr") begin
+      pool_chunks(taken);
+      fill_low = reset_value(find("bufmgr", "FILL_LOW"));
+      channel  = (reg_name.len() > 0 && reg_name[reg_name.len()-1] == "1") ? 1 : 0;
+      case (reg_name)
+        "FREE0", "FREE1": value = cfg.num_chunks / 2 - taken[channel];
+        "CACHED0", "CACHED1": begin
+          value = cfg.num_chunks / 2 - taken[channel];
+          if (value > fill_low) value = fill_low;
+        end
+        "CHAINED": value = taken[0] + taken[1];
+        default: ;
+      endcase
+    end
+    return value;
   endfunction
 
   function int unsigned find(string unit, string reg_name);

@@ -115,7 +115,11 @@ class mzp_top_sb extends mzp_fab_sink;
     if (has_ih) check_ih(exp, ih);
     if (bad) begin
       bad_packets++;
-      if (!allow_bad) error($sformatf("%s left on %s marked bad", exp.pkt.describe(), where));
+      if (!allow_bad && !exp.bad && !exp.may_be_bad) begin
+        error($sformatf("%s left on %s marked bad", exp.pkt.describe(), where));
+      end
+    end else if (exp.bad) begin
+      error($sformatf("%s left on %s without its bad mark", exp.pkt.describe(), where));
     end
 
     // Check the order within the flow
@@ -164,10 +168,12 @@ class mzp_top_sb extends mzp_fab_sink;
     end
     if (exp.check_ih && (ih.out_port != want.out_port || ih.out_if != want.out_if ||
                          ih.cls != want.cls || ih.flow_hash != want.flow_hash ||
-                         ih.in_if != want.in_if || ih.flow_id != 0 || ih.flags != 0)) begin
+                         ih.in_if != want.in_if || ih.in_port != want.in_port ||
+                         ih.flow_id != 0 || ih.flags != want.flags)) begin
       error($sformatf(
-            "%s: IH if %0d to %0d.%0d class %0d hash %03x flow %0d flags %02b, expected %0d to %0d.%0d class %0d hash %03x",
+            "%s: IH port %0d if %0d to %0d.%0d class %0d hash %03x flow %0d flags %05b, expected port %0d if %0d to %0d.%0d class %0d hash %03x flow 0 flags %05b",
             exp.pkt.describe(),
+            ih.in_port,
             ih.in_if,
             ih.out_port,
             ih.out_if,
@@ -175,11 +181,13 @@ class mzp_top_sb extends mzp_fab_sink;
             ih.flow_hash,
             ih.flow_id,
             ih.flags,
+            want.in_port,
             want.in_if,
             want.out_port,
             want.out_if,
             want.cls,
-            want.flow_hash
+            want.flow_hash,
+            want.flags
             ));
     end
   endfunction

@@ -9,4 +9,7 @@ dv/top/mzp_top_ctl_if.sv
 dv/top/mzp_top_env_pkg.sv
 dv/top/tb_top.sv
 dv/top/tb_top_default.sv
+dv/top/tb_top_if16.sv
+dv/top/tb_top_ports4.sv
+dv/top/tb_top_ports32.sv
 dv/top/tb_agents.sv

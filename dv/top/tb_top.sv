@@ -63,6 +63,15 @@ module tb_top;
     #1 ctl.rst_n = 1'b0;
   end
 
+  // Hold assertions off until the first edge has passed. A two-state simulator starts flops at
+  // random, and those behind the synchronized reset see no reset edge when that net starts low,
+  // so they take the reset level only at the first clock.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #1 $asserton;
+  end
+
   assign proc_tx.tid = '0;
   assign ctl.link_up = fab.link_up;
   assign ctl.rx_ready_any = line_rx.tready | proc_rx.tready | fab.rx_credit;

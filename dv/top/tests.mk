@@ -76,3 +76,32 @@ endif
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
 $(eval $(call top_unicast_test,proc))
 endif
+
+# Short unicast runs at the other interface and port counts
+TOP_BUILD_TOPS := if16 ports4 ports32
+
+define top_build_test
+TESTS += top_unicast_$(1)
+top_unicast_$(1)_TOP      := tb_top_$(1)
+top_unicast_$(1)_FILES    := $$(TB_TOP_FILES)
+top_unicast_$(1)_PLUSARGS := +test=unicast_$(1)
+top_unicast_$(1)_SEEDS    := 1
+endef
+
+# Error cases and design-review cases, each predicted by the model
+TOP_ERROR_TESTS := checks timeout fabric dram route_ecc
+TOP_REVIEW_TESTS := header_rate channel_balance proc_ih
+
+define top_named_test
+TESTS += top_$(1)_$(2)
+top_$(1)_$(2)_TOP      := tb_top
+top_$(1)_$(2)_FILES    := $$(TB_TOP_FILES)
+top_$(1)_$(2)_PLUSARGS := +test=$(1)_$(2)
+top_$(1)_$(2)_SEEDS    := $(3)
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
+$(foreach top,$(TOP_BUILD_TOPS),$(eval $(call top_build_test,$(top))))
+$(foreach name,$(TOP_ERROR_TESTS),$(eval $(call top_named_test,errors,$(name),1 2)))
+$(foreach name,$(TOP_REVIEW_TESTS),$(eval $(call top_named_test,review,$(name),1)))
+endif
