@@ -204,6 +204,7 @@ module tb_bufmgr_env #(
   int congested_ctx;
   int max_imbalance;
   bit seen_empty_spill;
+  bit seen_bad_tail;
   bit seen_two_walks;
   int alloc_ctx_q;
   int ctx_rr;
@@ -438,6 +439,7 @@ module tb_bufmgr_env #(
         seen_empty_spill = 1;
       end
       if (dut.u_link.walk_state[0] != 0 && dut.u_link.walk_state[1] != 0) seen_two_walks = 1;
+      if (dut.g_chan[0].u_chan.tail_on_bad || dut.g_chan[1].u_chan.tail_on_bad) seen_bad_tail = 1;
       if (dut.g_chan[1].u_chan.spill_state != 0 && dut.g_chan[1].u_chan.cache_count == 0 &&
           dut.g_chan[1].u_chan.fresh_left == 0) begin
         seen_empty_spill = 1;
@@ -753,9 +755,13 @@ module tb_bufmgr_env #(
   // Wait until every release has been taken and every chain walked
   task automatic drain();
     int quiet;
+    int idle;
     quiet = 0;
+    idle = 0;
     while (quiet < 200) begin
       @(posedge clk);
+      idle = progress_guard(idle);
+      if (idle >= WATCHDOG) break;
       if (packets.num() == 0 && alloc_pending.size() == 0 && dut.u_link.walk_state[0] == 0 && dut.u_link.walk_state[1] == 0 &&
           !dut.free_valid && count_queue.size() == 0) begin
         quiet++;
@@ -847,6 +853,23 @@ module tb_bufmgr_env #(
     if (got != N - leaked_expect)
       fail($sformatf("held %0d chunks, model %0d", got, N - leaked_expect));
     release_held(held);
+    csr_write(REG_RESERVE0, 256);
+    csr_write(REG_RESERVE0 + 4, 256);
+  endtask
+
+  // Hold every free chunk one at a time, then free them all, so that every ring fills
+  task automatic cycle_all();
+    int held[$];
+    int got;
+    drain();
+    csr_write(REG_RESERVE0, 0);
+    csr_write(REG_RESERVE0 + 4, 0);
+    hold_all(1, held, got);
+    $display("[%0t] held %0d chunks, model %0d", $time, got, N - leaked_expect);
+    if (got != N - leaked_expect)
+      fail($sformatf("held %0d chunks, model %0d", got, N - leaked_expect));
+    release_held(held);
+    drain();
     csr_write(REG_RESERVE0, 256);
     csr_write(REG_RESERVE0 + 4, 256);
   endtask
@@ -1048,6 +1071,7 @@ module tb_bufmgr_env #(
     refused_first = 0;
     refused_next = 0;
     seen_empty_spill = 0;
+    seen_bad_tail = 0;
     seen_two_walks = 0;
     ctx_rr = 0;
     count_src_spread = -1;
@@ -1085,6 +1109,9 @@ module tb_bufmgr_env #(
         csr_write(REG_SPILL_HIGH, 80);
         exhaust_fresh();
         random_traffic(1500, MAX_CHAIN, 10);
+        // Bring each ring tail round to the beats that abandoned spills left bad
+        repeat (2) cycle_all();
+        if (!seen_bad_tail) fail("no ring tail reached a bad beat");
       end
       "spill_race": begin
         // A cache runs dry while its own spill is still in flight

@@ -66,13 +66,18 @@ def mutation(code, number, rules):
 
 def candidates(files, table):
     rules = operators()
-    drawn = {(row["file"], row["line"]) for row in read_table(table)}
+    rows = read_table(table)
+    drawn = {(row["file"], row["line"]) for row in rows}
+    # A drawn line that edits have moved is still known by its text
+    drawn_text = {(row["file"], row["old"]) for row in rows}
     for name in files:
         for number, text in enumerate(Path(name).read_text().splitlines(), 1):
             code = text.split("//")[0].strip()
             if END_OF_LOGIC.search(code):
                 break
             if not code or SKIP_START.match(code) or (name, str(number)) in drawn:
+                continue
+            if (name, code) in drawn_text:
                 continue
             mutated, control = mutation(code, number, rules)
             if mutated and mutated != code:
@@ -83,7 +88,7 @@ def read_table(table):
     if not Path(table).exists():
         return []
     with open(table, newline="") as handle:
-        return list(csv.DictReader(handle))
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
 def append(table, unit, test):
@@ -92,7 +97,7 @@ def append(table, unit, test):
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     new_file = not Path(table).exists() or Path(table).stat().st_size == 0
     with open(table, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
+        writer = csv.DictWriter(handle, FIELDS)
         if new_file:
             writer.writeheader()
         for picked in sys.stdin.read().split("\n"):
@@ -108,19 +113,30 @@ def append(table, unit, test):
             next_id += 1
 
 
-def tsv(table):
+def tsv(table, *ids):
     for row in read_table(table):
-        print("\t".join(row[field] for field in FIELDS))
+        if not ids or row["id"] in ids:
+            print("\t".join(row[field] for field in FIELDS))
 
 
 def apply(name, number, old, new):
-    lines = Path(name).read_text().split("\n")
-    text = lines[int(number) - 1]
-    code = text.split("//")[0].strip()
-    if code != old:
-        print(f"line {name}:{number} no longer reads '{old}'")
+    if not Path(name).exists():
+        print(f"file {name} is gone")
         sys.exit(3)
-    lines[int(number) - 1] = text[: len(text) - len(text.lstrip())] + new
+    lines = Path(name).read_text().split("\n")
+    number = int(number)
+
+    # Follow a line that edits above it have moved, to the nearest line of the same text
+    codes = [text.split("//")[0].strip() for text in lines]
+    found = [index + 1 for index, code in enumerate(codes) if code == old]
+    if not found:
+        print(f"line {name}:{number} is gone, no line reads '{old}'")
+        sys.exit(3)
+    line = min(found, key=lambda index: abs(index - number))
+    if line != number:
+        print(f"moved to line {line}")
+    text = lines[line - 1]
+    lines[line - 1] = text[: len(text) - len(text.lstrip())] + new
     Path(name).write_text("\n".join(lines))
 
 

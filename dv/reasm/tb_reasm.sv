@@ -1490,6 +1490,42 @@ module tb_reasm #(
     if (reads == 0) fail("no uncorrectable read, the injections missed");
   endtask
 
+  // An unreadable fabric context word drops the open packet under reason 10 and leaks its chain
+  task automatic test_ecc_state();
+    byte d[$];
+    int id;
+    int s;
+    int key;
+    s = 1;
+    make_ipv4(d, 1000, next_id);
+    id = fab_packet(s / 8, s % 8, d);
+    stream_close(s);
+
+    // Open the packet with its first cells
+    for (int i = 0; i < 4; i++) fab_deliver(streams[s].cells[i]);
+    while (fab_q.size() > 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    // Spoil the context word, and let the flip land before the next cell rewrites it
+    injected = 1'b1;
+    leak_ok = 1'b1;
+    state_uncorr_reads = 1;
+    inject(RAM_STATE_FAB, s, 1'b1);
+    repeat (10) @(posedge clk);
+
+    // Send the rest and expect one ECC drop in place of the packet
+    for (int i = 4; i < streams[s].cells.size(); i++) fab_deliver(streams[s].cells[i]);
+    streams[s].cells.delete();
+    key = ctx_key(K_FAB, s);
+    if (ctx_q[key].size() != 1 || ctx_q[key][0] != id) fail("receiver model lost the packet");
+    else void'(ctx_q[key].pop_front());
+    pkts[id].reason = R_ECC;
+    expect_pkt(id);
+    drain();
+    if (ecc_uncorr[RAM_STATE_FAB] != 1)
+      fail($sformatf("%0d unreadable fabric state reads, expected 1", ecc_uncorr[RAM_STATE_FAB]));
+  endtask
+
   // Every record read with an error is one ECC drop
   always @(posedge clk) begin
     if (rst_n && ram_err[RAM_RECORDS].valid && ram_err[RAM_RECORDS].uncorr && verbose)
@@ -1511,6 +1547,7 @@ module tb_reasm #(
       "random": test_random();
       "ecc_corr": test_ecc_corr();
       "ecc_uncorr": test_ecc_uncorr();
+      "ecc_state": test_ecc_state();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -57,3 +57,9 @@ reasm_ecc_uncorr_TOP      := tb_reasm
 reasm_ecc_uncorr_FILES    := $(REASM_FILES)
 reasm_ecc_uncorr_PLUSARGS := +test=ecc_uncorr
 reasm_ecc_uncorr_SEEDS    := 1 2
+
+TESTS += reasm_ecc_state
+reasm_ecc_state_TOP      := tb_reasm
+reasm_ecc_state_FILES    := $(REASM_FILES)
+reasm_ecc_state_PLUSARGS := +test=ecc_state
+reasm_ecc_state_SEEDS    := 1 2
