@@ -13,11 +13,11 @@ out=$6
 wall=${EQUIV_WALL:-300}
 threads=${EQUIV_THREADS:-2}
 
-if [ -z "${PDK_ROOT:-}" ]; then
-  echo "equiv: PDK_ROOT is not set"
+lib=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+if [ ! -f "$lib" ]; then
+  echo "equiv: cell library $lib not found (set PDK_ROOT)"
   exit 1
 fi
-lib=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 rm -rf "$out"
 mkdir -p "$out/golden" "$out/candidate"
 out=$(realpath "$out")
