@@ -24,28 +24,29 @@ once every response has returned and the deficit is zero or below, or the
 interface has no packet left. A negative deficit is carried to the next turn
 as an overdraft, and a positive deficit is dropped.
 
-Up to two dequeues of the current interface can be in flight, because the
-length of a packet is only known from its response. The second dequeue is
-sent before the first one's length is charged, so a turn can overshoot its
-deficit by at most two packets. For an interface that stays backlogged, the
-bytes served after ``k`` turns therefore lie in ``[k * Q, k * Q + 2 * 9216)``,
-where ``Q`` is its quantum, as long as ``Q`` is larger than the largest
-overdraft (18,432 bytes). With a smaller quantum, some turns serve nothing
-while the overdraft is paid off, and the long-run share still follows the
-quanta.
+Up to three dequeues of the current interface can be in flight, because the
+length of a packet is only known from its response. The second and third
+dequeues are sent before the lengths of the earlier ones are charged, so a
+turn can overshoot its deficit by at most three packets. For an interface
+that stays backlogged, the bytes served after ``k`` turns therefore lie in
+``[k * Q, k * Q + 3 * 9216)``, where ``Q`` is its quantum, as long as ``Q`` is
+larger than the largest overdraft (27,648 bytes). With a smaller quantum,
+some turns serve nothing while the overdraft is paid off, and the long-run
+share still follows the quanta.
 
 Software sets the quanta in proportion to the interface rates. The default
 quantum of 9,216 bytes is one maximum packet, so that with every quantum at
-its default a round of 256 backlogged interfaces is at most 256 x 3 x 9,216
-bytes (about 7.1 MB, 5.7 ms at 10 Gb/s). A quantum of 0 keeps an interface
+its default a round of 256 backlogged interfaces is at most 256 x 4 x 9,216
+bytes (about 9.4 MB, 7.5 ms at 10 Gb/s). A quantum of 0 keeps an interface
 from being served. Note that each turn costs about five cycles of selection
 even when it serves nothing, so quanta far below the packet sizes lower the
 decision rate.
 
 Inside an interface the four best-effort queues are served in turn: each
 dequeue goes to the next queue after the last one served that is believed to
-hold a packet. Two dequeues in flight may be for the same queue. If the queue
-turns out to be empty, the response has ``err`` set and nothing is sent.
+hold a packet. Several dequeues in flight may be for the same queue. If the
+queue turns out to be empty, the response has ``err`` set and nothing is
+sent.
 
 The processor queues are served round robin, one dequeue in flight per queue
 and at most two in all. The dequeue port alternates between the line and
@@ -94,15 +95,14 @@ Throughput
 ----------
 
 A response is charged and its slot reused in the cycle it arrives. The queue
-manager answers five cycles after it accepts a dequeue, so two dequeues are
-sent every six cycles on one queue, which is one decision every 3.0 cycles
-with no margin against the target of at most three. The unit testbench
-measured 3.05 cycles per decision on one backlogged queue of 64-byte packets,
-because every turn of the interface (about 144 packets at the default
-quantum) adds a few cycles of selection. With the largest quantum it measured
-3.01. This release therefore misses the target, and the ``rate`` test
-fails. An interface turn that is not followed by the same interface adds
-about five cycles.
+manager answers five cycles after it accepts a dequeue, so each of the three
+slots sends a dequeue every six cycles, which is one decision every 2.0 cycles
+on one queue against the target of at most three. Every turn adds about ten
+cycles, in which the dequeues still in flight return and the next interface
+is picked. The unit testbench measured 2.07 cycles per decision on one
+backlogged queue of 64-byte packets at the default quantum (about 144 packets
+a turn), 2.01 with the largest quantum, and 2.07 with two such interfaces
+taking turns.
 
 Registers
 ---------
@@ -160,6 +160,10 @@ rate          Cycles per decision on one queue of 64-byte packets
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
 ============  =================================================================
 
-In the mixed test the small interface received 1/251 of the bytes (0.00398)
-over twenty rounds, which is about 143 of its packets per 72,000 line cycles.
+The mixed test allows every interface to differ from 1/251 of the bytes by
+two overdrafts (55,296 bytes). The small interface received 0.00398 of the
+bytes over twenty runs of its commands, which is about 143 of its packets per
+72,000 line cycles, and every large interface received exactly its share.
+With its quantum at one maximum packet, a large interface sends three packets
+in one turn and nothing in the next two, while it pays off the overdraft.
 Every test runs at the default build in both simulators.

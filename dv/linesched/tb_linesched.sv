@@ -10,7 +10,10 @@ module tb_linesched;
   localparam int NUM_BEQ = NUM_IF * 4;
   localparam int NUM_PQ = CFG.num_proc_queues;
   localparam int MAX_PKT = 9216;
-  localparam int SPEC_DEPTH = 2;
+  localparam int SPEC_DEPTH = 3;
+
+  // Over whole rounds an interface is off its share by at most two overdrafts
+  localparam longint SHARE_SLACK = 2 * SPEC_DEPTH * MAX_PKT;
   localparam int QUANTUM_RESET = 9216;
   localparam logic [15:0] BLK = 16'h9000;
 
@@ -559,6 +562,7 @@ module tb_linesched;
     longint start_bytes[SMALL];
     longint total_start;
     longint small_start;
+    longint worst;
     int rounds;
     real share;
     deq_ready_pct = 100;
@@ -600,17 +604,23 @@ module tb_linesched;
     $display("mixed: small interface sends %.1f packets per 72,000 line cycles",
              share * 72000.0 * 32.0 / 64.0);
 
-    // Every interface gets total/251 bytes within the bound of two rounds' overdraft
-    if (small_bytes * 251 < total - 251 * 4 * MAX_PKT || small_bytes * 251 > total + 251 * 4 * MAX_PKT) begin
+    // Check every interface against total/251 bytes
+    if (small_bytes * 251 < total - 251 * SHARE_SLACK ||
+        small_bytes * 251 > total + 251 * SHARE_SLACK) begin
       fail("small interface share outside the bound");
     end
+    worst = 0;
     for (int i = 0; i < SMALL; i++) begin
       longint got;
       got = served[i] - start_bytes[i];
-      if (got * 251 < total - 251 * 4 * MAX_PKT || got * 251 > total + 251 * 4 * MAX_PKT) begin
+      if (got * 251 < total - 251 * SHARE_SLACK || got * 251 > total + 251 * SHARE_SLACK) begin
         fail($sformatf("interface %0d got %0d bytes of %0d", i, got, total));
       end
+      if (got * 251 - total > worst) worst = got * 251 - total;
+      if (total - got * 251 > worst) worst = total - got * 251;
     end
+    $display("mixed: largest difference of a large interface from its share %0d bytes",
+             worst / 251);
     drain(400000);
   endtask
 

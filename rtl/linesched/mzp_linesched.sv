@@ -56,8 +56,10 @@ module mzp_linesched #(
   localparam int unsigned BEQ_IDX_W = $clog2(NUM_BEQ);
 
   // Requests in flight and command FIFO depths per stream
-  localparam int unsigned LINE_DEPTH = 2;
+  localparam int unsigned LINE_DEPTH = 3;
   localparam int unsigned PROC_DEPTH = 2;
+  localparam int unsigned MAX_INFLIGHT = (LINE_DEPTH > PROC_DEPTH) ? LINE_DEPTH : PROC_DEPTH;
+  localparam int unsigned INFLIGHT_W = $clog2(MAX_INFLIGHT + 1);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1);
 
@@ -65,6 +67,7 @@ module mzp_linesched #(
   localparam int unsigned CARRY_W = 16;
   localparam int unsigned DEFICIT_W = 19;
   localparam logic [QUANTUM_W-1:0] QUANTUM_DEFAULT = 16'd9216;
+  localparam logic signed [DEFICIT_W-1:0] MAX_OVERDRAFT = DEFICIT_W'(LINE_DEPTH * MAX_PKT_BYTES);
 
   // Picker latency plus one, so that a pick sees the pointer of the last turn
   localparam logic [1:0] PICK_SETTLE = 2'd3;
@@ -108,10 +111,10 @@ module mzp_linesched #(
   logic turn_start;
   logic turn_end;
   logic [1:0] cur_queue;
-  logic [1:0] line_inflight;
-  logic [1:0] proc_inflight;
-  logic [1:0] line_inflight_now;
-  logic [1:0] proc_inflight_now;
+  logic [INFLIGHT_W-1:0] line_inflight;
+  logic [INFLIGHT_W-1:0] proc_inflight;
+  logic [INFLIGHT_W-1:0] line_inflight_now;
+  logic [INFLIGHT_W-1:0] proc_inflight_now;
   logic signed [DEFICIT_W-1:0] deficit_now;
 
   // Processor queue selection
@@ -214,8 +217,8 @@ module mzp_linesched #(
   end
 
   // Count a response of this cycle as done, so that its slot is reused at once
-  assign line_inflight_now = line_inflight - ((rsp_be) ? 2'd1 : 2'd0);
-  assign proc_inflight_now = proc_inflight - ((rsp_proc) ? 2'd1 : 2'd0);
+  assign line_inflight_now = line_inflight - INFLIGHT_W'(rsp_be);
+  assign proc_inflight_now = proc_inflight - INFLIGHT_W'(rsp_proc);
   assign deficit_now = deficit - ((rsp_be && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
 
   // Decide which stream issues a dequeue this cycle
@@ -295,8 +298,8 @@ module mzp_linesched #(
       if (line_issue) queue_ptr[cur_if] <= cur_queue + 2'd1;
       if (proc_issue) proc_ptr <= proc_pick;
 
-      line_inflight <= line_inflight_now + (line_issue ? 2'd1 : 2'd0);
-      proc_inflight <= proc_inflight_now + (proc_issue ? 2'd1 : 2'd0);
+      line_inflight <= line_inflight_now + INFLIGHT_W'(line_issue);
+      proc_inflight <= proc_inflight_now + INFLIGHT_W'(proc_issue);
     end
   end
 
@@ -451,10 +454,12 @@ module mzp_linesched #(
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_be || rsp_proc);
   a_line_inflight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(line_inflight) <= LINE_DEPTH && !(rsp_be && line_inflight == '0));
+      32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_be && line_inflight == '0));
   a_proc_inflight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(proc_inflight) <= PROC_DEPTH && !(rsp_proc && proc_inflight == '0));
+      32'(proc_inflight_now) + 32'(proc_issue) <= PROC_DEPTH && !(rsp_proc && proc_inflight == '0));
+  a_overdraft :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
   a_hold_until_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> !evt_ready && !proc_credit_ready && !deq_valid);
