@@ -110,7 +110,8 @@ cell with padding in these cases:
 
 A command without ``burst_last`` keeps the cell open until the next command
 comes, so the fabric scheduler must set ``burst_last`` on the last command
-it sends for a VOQ before it turns to another VOQ or pauses.
+it sends for a VOQ before it turns to another VOQ or pauses. When it cannot,
+it sends a resume naming the VOQ, which closes the cell.
 
 Transmit credits
 ~~~~~~~~~~~~~~~~
@@ -181,10 +182,11 @@ packets left behind a park within the one follower that the stream stores.
 With plenty of credit, a destination never holds zero credits and never
 parks, so its reads are not limited.
 
-The fabric scheduler sends no new packet for a parked VOQ. It may have
-offered one more command for the VOQ in the cycle in which ``voq_parked[v]``
-rose. The stream accepts it and keeps it as the second follower. At most one
-such command is allowed per parked VOQ.
+The fabric scheduler loads no packet command for a VOQ whose
+``voq_parked[v]`` is high. Only the command that is valid on ``fab_cmd`` in
+the first cycle in which ``voq_parked[v]`` is high can therefore be for the
+parked VOQ. The stream accepts it and keeps it as the second follower. At
+most one such command is allowed per parked VOQ.
 
 When the destination has credit again, the scheduler sends a command with
 ``resume`` set and ``qid`` naming the VOQ (the descriptor is ignored). The
@@ -192,12 +194,15 @@ stream waits until every job that the VOQ had in flight at the park has left
 the formatter. It then continues the packet at slot 0 of the VOQ's next cell
 with the next sequence number and plans the followers right after it, in the
 same run of cells. ``burst_last`` of the resume applies to the last of these
-packets. A resumed packet or a follower can park again. ``voq_parked[v]``
-stays high until the resumed packet and its followers have been planned, at
-the earliest four cycles after the resume is accepted, and longer while
-the VOQ's dropped jobs are still leaving the formatter or while the
-resumed packet waits for room among the speculative packets of its
-destination. A resume for a VOQ that is not parked is accepted and ignored.
+packets. The resumed packet and its followers count against the limit of two
+speculative packets per destination like any other packet, and each can park
+again. ``voq_parked[v]`` falls in the cycle after the resumed packet and its
+followers have been planned. That is four cycles after the resume is accepted
+at the earliest, one more for each follower, and later while the VOQ's dropped
+jobs are still leaving the formatter or while one of these packets waits for
+room among the speculative packets of its destination. The flag stays high
+when one of them parks again. A resume for a VOQ that is not parked is
+accepted and ignored, apart from closing the open cell.
 While the stream resumes a VOQ, it takes no other command, a second resume
 included.
 
@@ -230,6 +235,12 @@ A read beat with ``err`` marks its packet bad. The line and processor streams
 set ``tuser`` on the packet's last beat. The fabric stream sets ``err`` in
 every cell that holds a slot of the packet from the first bad 64-byte beat
 on, counting beats from byte 0 of the IH. The mark is kept across a park.
+Data that the formatter drops after a park does not mark the packet, and the
+same data read again after the resume marks it only if that read has an
+error. The beat in which the packet parks is the exception. Its error is kept
+across the park even when none of its bytes were sent, so the cells after the
+resume carry ``err`` although the beat may read cleanly the second time. A
+packet that parks before its first cell keeps no mark.
 Because a receiver drops every packet that has bytes in a cell with ``err``,
 a good packet that shares such a cell with a bad one is lost as well. Each
 bad packet raises the ``IRQ_OSEG_ERR`` event once, when it is released.
@@ -262,7 +273,7 @@ Line, 400 packets of 65 bytes                                 3.00 to 3.06 cycle
 Fabric, 1,000 packets of 65 bytes to one port                 3.91 to 3.94 cycles per packet  4.16 cycles per packet
 Fabric, 60 packets of 9,216 bytes to four ports               0.97 cells per cycle            none set
 Fabric, 40 packets of 9,216 bytes to one port, fixed delay    0.96 cells per cycle            0.95 cells per cycle
-Fabric, 60 packets of 9,216 bytes to four ports, fixed delay  0.96 to 0.97 cells per cycle    0.95 cells per cycle
+Fabric, 60 packets of 9,216 bytes to four ports, fixed delay  0.95 to 0.97 cells per cycle    0.95 cells per cycle
 ============================================================  ==============================  ======================
 
 The fabric runs used 32 credits per destination. In the fixed-delay cases the
@@ -278,10 +289,10 @@ one destination held without credit for 3,000 or 4,000 cycles.
 ===============================  ===============  ===================  =====
 Case                             Cycles to drain  Beats read per cell  Parks
 ===============================  ===============  ===================  =====
-Park test, seed 1, 3 credits     88,837           4.0                  3,194
-Park test, seed 2, 3 credits     96,116           4.1                  2,450
-ECC test, 4 credits              39,948           3.3                  1,454
-Random test, seed 1, 16 credits  14,683           1.6                  282
+Park test, seed 1, 3 credits     94,232           4.0                  3,300
+Park test, seed 2, 3 credits     96,041           4.1                  2,296
+ECC test, 4 credits              39,000           3.1                  1,467
+Random test, seed 1, 16 credits  15,434           1.6                  288
 ===============================  ===============  ===================  =====
 
 A beat read per cell is the least a run can reach. The rest is read ahead
@@ -319,8 +330,8 @@ Meeting                                                     Outcome
 ==========================================================  ==========================================================
 A credit return and a cell opened on one destination        Both apply in the same cycle.
 A control cell and a packet planned for one destination     The packet is planned and the control cell waits a cycle.
-A command for a VOQ in the cycle it parks                   Accepted and kept as the parked packet's follower.
-A resume for a VOQ that is not parked                       Accepted and ignored.
+A command for a VOQ in the first cycle it shows parked       Accepted and kept as the parked packet's follower.
+A resume for a VOQ that is not parked                       Closes the open cell, then accepted and ignored.
 A command while the stream resumes a VOQ                    Waits until the resumed packet and its followers are planned.
 Link reads of several streams                               Served round robin, one per cycle.
 Releases of several streams                                 Sent round robin, one per cycle.

@@ -83,7 +83,8 @@ module tb_fabsched;
   pkt_t voq[NUM_VOQ][$];
   timed_rsp_t rsp_sched[$];
   timed_evt_t evt_sched[$];
-  int unsigned exp_cmd[$];
+  int unsigned exp_cmd[NUM_VOQ][$];
+  int exp_total;
   longint cyc;
   longint last_rsp_t;
   int unsigned next_id;
@@ -102,6 +103,11 @@ module tb_fabsched;
   bit arrivals_on;
   bit keep_backlog;
   int burst_bytes;
+  int flush_pct;
+  bit flush_next[NUM_VOQ];
+  bit err_cut[NUM_VOQ];
+  int unsigned flush_after_id;
+  int voq_sent[NUM_VOQ];
 
   // Output segmentation model
   bit parked[NUM_VOQ];
@@ -117,6 +123,8 @@ module tb_fabsched;
   int credit_run[NUM_PORTS];
   mzp_seg_cmd_t presented;
   bit presented_valid;
+  longint last_cmd_cyc;
+  longint closes;
 
   // Results
   longint pkts;
@@ -168,8 +176,16 @@ module tb_fabsched;
     end else if (voq[v].size() == 0) begin
       tr.rsp.err = 1'b1;
       empty_deqs++;
+    end else if (flush_next[v] || $urandom_range(999, 0) < flush_pct) begin
+      // An uncorrectable head or a flush: the queue is emptied and the response has err set
+      flush_next[v] = 1'b0;
+      err_cut[v] = 1'b1;
+      voq[v].delete();
+      tr.rsp.err = 1'b1;
+      empty_deqs++;
     end else begin
       p = voq[v].pop_front();
+      if (p.id == flush_after_id) flush_next[v] = 1'b1;
       tr.rsp.next_valid = voq[v].size() > 0;
       if (tr.rsp.next_valid) tr.rsp.next_len = LEN_W'(voq[v][0].len);
       tr.rsp.desc.len = LEN_W'(p.len);
@@ -177,7 +193,8 @@ module tb_fabsched;
       tr.rsp.desc.flow_id = FLOW_W'(p.id >> CHUNK_W);
       tr.rsp.desc.out_port = PORT_W'(v / 8);
       tr.rsp.desc.cls = CLASS_W'(v % 8);
-      exp_cmd.push_back(p.id);
+      exp_cmd[v].push_back(p.id);
+      exp_total++;
     end
     tr.t = slot + 4 + $urandom_range(rsp_extra, 0);
     if (tr.t <= last_rsp_t) tr.t = last_rsp_t + 1;
@@ -189,6 +206,11 @@ module tb_fabsched;
     return {c.desc.flow_id, c.desc.head};
   endfunction
 
+  // A burst cut short by an error response is closed by whatever command comes next
+  function automatic bit cut_done();
+    return err_cut[burst_voq] && exp_cmd[burst_voq].size() == 0;
+  endfunction
+
   // Check one accepted command against queue order, bursts, parking and resumes
   function automatic void take_cmd(mzp_seg_cmd_t c);
     int v;
@@ -198,47 +220,69 @@ module tb_fabsched;
       fail("command for a queue that is not a VOQ");
       return;
     end
+    last_cmd_cyc = cyc;
     if (c.resume) begin
       resumes++;
-      // A parked VOQ leaves no open cell, so only a running burst must not be split
-      if (burst_count > 0 && !parked[burst_voq]) begin
+      // A parked VOQ leaves no open cell, so only a running burst must not be split, except by the
+      // resume that closes it
+      if (burst_count > 0 && !parked[burst_voq] && v != burst_voq && !cut_done()) begin
         fail($sformatf("resume of VOQ %0d inside the burst of VOQ %0d", v, burst_voq));
+      end
+      if (burst_count > 0 && v != burst_voq && cut_done()) begin
+        err_cut[burst_voq] = 1'b0;
+        burst_count = 0;
+        burst_sum = 0;
       end
       // A resume offered while the VOQ was parked can be taken after an earlier resume cleared it
       if (!parked[v]) begin
-        if (!offer_parked) fail($sformatf("resume of VOQ %0d, which is not parked", v));
-        else ignored_resumes++;
+        if (burst_count > 0 && v == burst_voq && exp_cmd[v].size() == 0) closes++;
+        else if (!offer_parked) begin
+          fail($sformatf(
+               "resume of VOQ %0d, which is not parked (burst of VOQ %0d, %0d packets, %0d expected)",
+               v,
+               burst_voq,
+               burst_count,
+               exp_cmd[v].size()
+               ));
+        end else ignored_resumes++;
       end else begin
         unpark_at[v] = RESUME_MIN + (($urandom_range(3, 0) == 0) ? $urandom_range(40, 1) : 0);
       end
 
       // The resumed packet ends the parked burst when the resume carries burst_last
       if (burst_count > 0 && v == burst_voq && c.burst_last) begin
+        err_cut[v]  = 1'b0;
         burst_count = 0;
         burst_sum   = 0;
       end
       return;
     end
-    if (exp_cmd.size() == 0) begin
-      fail("packet command with no packet dequeued");
+    if (exp_cmd[v].size() == 0) begin
+      fail($sformatf("packet command for VOQ %0d with no packet dequeued", v));
       return;
     end
-    want = exp_cmd.pop_front();
+    want = exp_cmd[v].pop_front();
+    exp_total--;
     if (cmd_id(c) != want) fail($sformatf("command id %0d, expected %0d", cmd_id(c), want));
     if (parked[v]) begin
       if (follower_ok[v] == 0) fail($sformatf("second command for parked VOQ %0d", v));
       follower_ok[v] = 0;
     end
+    // A burst cut by a park is left open, and its held packets come after the resume
     if (burst_count > 0 && v != burst_voq) begin
-      fail($sformatf("VOQ %0d served inside the open burst of VOQ %0d", v, burst_voq));
+      if (!parked[burst_voq] && !cut_done()) begin
+        fail($sformatf("VOQ %0d served inside the open burst of VOQ %0d", v, burst_voq));
+      end
       burst_count = 0;
       burst_sum   = 0;
     end
+    voq_sent[v]++;
     burst_voq = v;
     burst_sum += c.desc.len;
     burst_count++;
     pkts++;
     bytes_total += c.desc.len;
+    if (c.burst_last) err_cut[v] = 1'b0;
     if (c.burst_last) begin
       if (burst_count > 1 && burst_sum > burst_bytes) begin
         fail($sformatf("burst of %0d packets and %0d bytes on VOQ %0d", burst_count, burst_sum, v));
@@ -322,6 +366,13 @@ module tb_fabsched;
         parked_since[v] = cyc;
       end
     end
+    // A burst must not stay open once nothing of it is left to send
+    if (burst_count > 0 && !parked[burst_voq] && exp_cmd[burst_voq].size() == 0 &&
+        cyc - last_cmd_cyc > 300) begin
+      fail($sformatf("burst of VOQ %0d left open for 300 cycles", burst_voq));
+      burst_count = 0;
+      burst_sum   = 0;
+    end
     #1;
 
     evt_held = evt_valid && !evt_ready;
@@ -346,19 +397,36 @@ module tb_fabsched;
     end
   endtask
 
+  // Run the models from one process, and let the tests wait for each cycle. A single call site
+  // keeps the Verilator build small.
+  event cycle_done;
+  bit   models_on;
+
+  initial begin
+    wait (models_on);
+    forever begin
+      cycle_models();
+      ->cycle_done;
+    end
+  end
+
+  task automatic tick();
+    @(cycle_done);
+  endtask
+
   task automatic csr_access(bit we, logic [11:0] offset, logic [31:0] wdata,
                             output logic [31:0] rdata, output logic err);
     int waited;
-    cycle_models();
+    tick();
     csr_req.valid = 1'b1;
     csr_req.we = we;
     csr_req.addr = BLK | 16'(offset);
     csr_req.wdata = wdata;
-    cycle_models();
+    tick();
     csr_req = '0;
     waited  = 1;
     while (!csr_rsp.ack && waited < 16) begin
-      cycle_models();
+      tick();
       waited++;
     end
     if (!csr_rsp.ack) fail($sformatf("no register response at 0x%03h", offset));
@@ -384,7 +452,7 @@ module tb_fabsched;
   endtask
 
   task automatic run_cycles(int n);
-    repeat (n) cycle_models();
+    repeat (n) tick();
   endtask
 
   function automatic int queued();
@@ -407,9 +475,10 @@ module tb_fabsched;
     deq_ready_pct = 100;
     waited = 0;
     do begin
-      cycle_models();
+      tick();
       waited++;
-      busy = rsp_sched.size() > 0 || evt_sched.size() > 0 || exp_cmd.size() > 0 || queued() > 0;
+      busy = rsp_sched.size() > 0 || evt_sched.size() > 0 || exp_total > 0 || queued() > 0 ||
+          burst_count > 0;
       for (int v = 0; v < NUM_VOQ; v++) if (parked[v]) busy = 1'b1;
     end while (busy && waited < limit);
     if (busy)
@@ -430,7 +499,17 @@ module tb_fabsched;
     for (int d = 0; d < NUM_PORTS; d++) credit_run[d] = 0;
     rsp_sched.delete();
     evt_sched.delete();
-    exp_cmd.delete();
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      exp_cmd[v].delete();
+      flush_next[v] = 1'b0;
+      err_cut[v] = 1'b0;
+    end
+    exp_total = 0;
+    flush_pct = 0;
+    flush_after_id = 0;
+    for (int v = 0; v < NUM_VOQ; v++) voq_sent[v] = 0;
+    closes = 0;
+    last_cmd_cyc = cyc;
     voq_parked = '0;
     evt_held = 1'b0;
     evt_valid = 1'b0;
@@ -470,6 +549,7 @@ module tb_fabsched;
     len_hi = 3000;
     credit_flip_pct = 1;
     park_pct = 5;
+    flush_pct = 4;
     dst_credit_ok = '1;
     csr_expect(12'h000, BURST_RESET, "BURST_BYTES after reset");
     set_burst($urandom_range(6000, 1500));
@@ -479,8 +559,9 @@ module tb_fabsched;
     arrivals_on = 1'b1;
     for (int k = 0; k < 10; k++) begin
       run_cycles(2000);
-      $display("random: %0d cycles, %0d packets in %0d bursts, %0d resumes (%0d ignored), %0d queued",
-               cyc, pkts, bursts, resumes, ignored_resumes, queued());
+      $display(
+          "random: %0d cycles, %0d packets in %0d bursts, %0d resumes (%0d ignored), %0d queued",
+          cyc, pkts, bursts, resumes, ignored_resumes, queued());
     end
     drain(100000);
     counters_match();
@@ -554,6 +635,89 @@ module tb_fabsched;
     counters_match();
   endtask
 
+  // A burst whose last response is an error leaves the cell of its last packet open, which a close
+  // must end
+  task automatic test_close();
+    int v;
+    int waited;
+    deq_ready_pct = 100;
+    cmd_ready_pct = 100;
+    rsp_extra = 0;
+    credit_flip_pct = 0;
+    park_pct = 0;
+    dst_credit_ok = '1;
+    v = 9;
+    run_next = 1'b1;
+    run_cycles(20);
+    for (int round = 0; round < 4; round++) begin
+      // First packet joins a burst with the second, whose dequeue returns an error
+      flush_after_id = next_id + 32'(round % 2);
+      for (int n = 0; n < 2 + round % 2; n++) arrive(v, 100, cyc);
+      waited = 0;
+      while (closes == longint'(round) && waited < 400) begin
+        tick();
+        waited++;
+      end
+      if (closes != longint'(round + 1)) begin
+        fail($sformatf(
+             "round %0d: no close after a burst ended by an error, %0d packets sent", round, pkts));
+      end
+      run_cycles(30);
+      if (burst_count != 0) fail($sformatf("round %0d: burst still open", round));
+      $display("close: round %0d, %0d packets, %0d closes, %0d error responses at cycle %0d",
+               round, pkts, closes, empty_deqs, cyc);
+    end
+    drain(10000);
+    counters_match();
+  endtask
+
+  // A VOQ parked without credit must not hold up the others: its packets wait in the hold
+  task automatic test_hold();
+    localparam int PARK_VOQ = 24;
+    int waited;
+    int others;
+    deq_ready_pct = 100;
+    cmd_ready_pct = 100;
+    rsp_extra = 0;
+    credit_flip_pct = 0;
+    park_pct = 0;
+    dst_credit_ok = '1;
+    for (int n = 0; n < 8; n++) arrive(PARK_VOQ, 300, cyc);
+    run_next = 1'b1;
+    while (voq_sent[PARK_VOQ] == 0) tick();
+
+    // Its destination runs out of credit and the VOQ parks with the rest of its burst in flight
+    dst_credit_ok[PARK_VOQ/8] = 1'b0;
+    park_next[PARK_VOQ] = 1'b1;
+    cmd_ready_pct = 60;
+    run_cycles(5);
+    others = 0;
+    for (int k = 0; k < 12; k++) begin
+      int v;
+      v = (k * 37 + 5) % NUM_VOQ;
+      if (v / 8 == PARK_VOQ / 8) continue;
+      for (int n = 0; n < 5; n++) arrive(v, $urandom_range(1500, 64), cyc);
+      others += 5;
+    end
+    waited = 0;
+    while (queued() - voq[PARK_VOQ].size() + exp_total - exp_cmd[PARK_VOQ].size() > 0 &&
+           waited < 3000) begin
+      tick();
+      waited++;
+    end
+    $display("hold: %0d packets of other VOQs sent in %0d cycles, VOQ %0d sent %0d, parked %0d",
+             others, waited, PARK_VOQ, voq_sent[PARK_VOQ], voq_parked[PARK_VOQ]);
+    if (waited >= 3000) fail("other VOQs not served while one VOQ was parked without credit");
+    if (!voq_parked[PARK_VOQ]) fail("parked VOQ cleared without credit");
+
+    // Credit comes back: the VOQ is resumed and its held packets follow in queue order
+    dst_credit_ok[PARK_VOQ/8] = 1'b1;
+    drain(10000);
+    if (voq_sent[PARK_VOQ] != 8)
+      fail($sformatf("VOQ %0d sent %0d of 8", PARK_VOQ, voq_sent[PARK_VOQ]));
+    counters_match();
+  endtask
+
   // Reset in mid-traffic, a register read in the first cycle after it, then traffic again
   task automatic test_reset();
     deq_ready_pct = 80;
@@ -575,12 +739,12 @@ module tb_fabsched;
     run = 1'b0;
     run_next = 1'b0;
     reset_models();
-    @(negedge clk);
+    tick();
     rst_n = 1'b1;
     csr_req.valid = 1'b1;
     csr_req.we = 1'b0;
     csr_req.addr = BLK;
-    @(negedge clk);
+    tick();
     csr_req = '0;
     if (!csr_rsp.ack || csr_rsp.rdata != BURST_RESET) begin
       fail($sformatf("BURST_BYTES after reset read 0x%08h", csr_rsp.rdata));
@@ -617,11 +781,14 @@ module tb_fabsched;
     reset_models();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    models_on = 1'b1;
     case (test)
       "random": test_random();
       "burst":  test_burst();
       "reset":  test_reset();
       "rate":   test_rate();
+      "close":  test_close();
+      "hold":   test_hold();
       default:  fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin

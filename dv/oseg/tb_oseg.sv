@@ -74,7 +74,13 @@ module tb_oseg;
   typedef struct {
     int due;
     int dst;
+    bit preset;
   } credit_t;
+
+  typedef struct {
+    int due;
+    mzp_deq_rsp_t rsp;
+  } qm_rsp_t;
 
   typedef struct {
     int due;
@@ -149,6 +155,55 @@ module tb_oseg;
   logic [CELL_DATA_W-1:0] fab_tx_data;
   logic fab_tx_credit_valid;
   logic [PORT_W-1:0] fab_tx_credit_dst;
+
+  // Fabric commands from the bench's model or from the fabric scheduler
+  bit use_sched;
+  logic model_cmd_valid;
+  mzp_seg_cmd_t model_cmd;
+  logic sched_cmd_valid;
+  mzp_seg_cmd_t sched_cmd;
+  logic sched_evt_valid;
+  logic sched_evt_ready;
+  mzp_qevent_t sched_evt;
+  logic sched_deq_valid;
+  logic sched_deq_ready;
+  mzp_deq_req_t sched_deq;
+  logic sched_rsp_valid;
+  mzp_deq_rsp_t sched_rsp;
+  mzp_ram_err_t [0:0] sched_ram_err;
+  logic sched_init_done;
+  mzp_csr_rsp_t sched_csr_rsp;
+  logic [NUM_IRQ-1:0] sched_irq_evt;
+
+  assign fab_cmd_valid = use_sched ? sched_cmd_valid : model_cmd_valid;
+  assign fab_cmd = use_sched ? sched_cmd : model_cmd;
+
+  mzp_fabsched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run && use_sched),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (sched_ram_err),
+      .init_done    (sched_init_done),
+      .csr_req      (csr_req),
+      .csr_rsp      (sched_csr_rsp),
+      .irq_evt      (sched_irq_evt),
+      .evt_valid    (sched_evt_valid),
+      .evt_ready    (sched_evt_ready),
+      .evt          (sched_evt),
+      .deq_valid    (sched_deq_valid),
+      .deq_ready    (sched_deq_ready),
+      .deq          (sched_deq),
+      .rsp_valid    (sched_rsp_valid),
+      .rsp          (sched_rsp),
+      .cmd_valid    (sched_cmd_valid),
+      .cmd_ready    (fab_cmd_ready && use_sched),
+      .cmd          (sched_cmd),
+      .dst_credit_ok(dst_credit_ok),
+      .voq_parked   (voq_parked)
+  );
 
   mzp_oseg #(
       .CFG(CFG)
@@ -235,6 +290,9 @@ module tb_oseg;
   int fab_ports_used;
   int credit_delay;
   int fab_target_x100;
+  int stall_init_credits;
+  int drip_credits;
+  bit check_others;
   bit measure_line;
   bit measure_fab;
 
@@ -272,6 +330,15 @@ module tb_oseg;
   mzp_seg_cmd_t fab_q[NUM_VOQ][$];
   int fab_queued;
 
+  // Queue manager model in front of the fabric scheduler
+  qm_rsp_t qm_q[$];
+  mzp_qevent_t qm_evt_q[$];
+  bit qm_announced[NUM_VOQ];
+  bit qm_flush_after[int];
+  bit qm_flush_next[NUM_VOQ];
+  int sched_inflight;
+  int fab_flushed;
+
   // Expected outputs
   line_beat_t line_exp[$];
   proc_beat_t proc_exp[$];
@@ -298,6 +365,7 @@ module tb_oseg;
   int stall_until;
   int stall_other_cells;
   int parks_seen;
+  int parks_of[NUM_VOQ];
   logic [NUM_VOQ-1:0] parked_prev;
 
   // Memory port and link models
@@ -688,12 +756,13 @@ module tb_oseg;
       end
       if (fab_cmd.resume) resume_hold[int'(fab_cmd.qid.index)] = 6;
       else commands_total++;
+      if (use_sched && !fab_cmd.resume) sched_inflight--;
     end
     for (int v = 0; v < NUM_VOQ; v++) if (resume_hold[v] > 0) resume_hold[v]--;
-    if (started && (!fab_cmd_valid || accepted)) begin
+    if (started && !use_sched && (!fab_cmd_valid || accepted)) begin
       int pick;
       pick = -1;
-      fab_cmd_valid <= 1'b0;
+      model_cmd_valid <= 1'b0;
       if (started && (!measure_fab || credits_granted) && $urandom_range(
               99
           ) >= fab_gap_percent) begin
@@ -708,8 +777,8 @@ module tb_oseg;
           command.burst_last = 1'b1;
           command.qid.kind = QK_VOQ;
           command.qid.index = 14'(pick);
-          fab_cmd <= command;
-          fab_cmd_valid <= 1'b1;
+          model_cmd <= command;
+          model_cmd_valid <= 1'b1;
           burst_left = 0;
         end else begin
           if (burst_left == 0 || burst_voq < 0 || fab_q[burst_voq].size() == 0 ||
@@ -734,11 +803,70 @@ module tb_oseg;
             burst_left--;
             command.burst_last = (burst_left == 0) || (fab_q[burst_voq].size() == 0);
             if (command.burst_last) burst_left = 0;
-            fab_cmd <= command;
-            fab_cmd_valid <= 1'b1;
+            model_cmd <= command;
+            model_cmd_valid <= 1'b1;
           end
         end
       end
+    end
+  end
+
+  // Queue manager: announce each VOQ that holds packets, answer dequeues in order after four cycles
+  always @(posedge clk) begin
+    if (started && use_sched) begin
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        if (fab_q[v].size() > 0 && !qm_announced[v]) begin
+          mzp_qevent_t event_word;
+          event_word = '0;
+          event_word.qid.kind = QK_VOQ;
+          event_word.qid.index = 14'(v);
+          event_word.nonempty = 1'b1;
+          event_word.head_len = fab_q[v][0].desc.len;
+          qm_evt_q.push_back(event_word);
+          qm_announced[v] = 1'b1;
+        end
+      end
+      if (sched_evt_valid && sched_evt_ready) void'(qm_evt_q.pop_front());
+      if (sched_deq_valid && sched_deq_ready) begin
+        qm_rsp_t response;
+        int v;
+        v = int'(sched_deq.qid.index);
+        response.rsp = '0;
+        response.rsp.qid = sched_deq.qid;
+        response.due = cycle + 4;
+        if (qm_q.size() > 0 && response.due <= qm_q[$].due) response.due = qm_q[$].due + 1;
+        if (fab_q[v].size() == 0) begin
+          response.rsp.err = 1'b1;
+        end else if (qm_flush_next[v]) begin
+          // An uncorrectable head or a flush empties the queue and answers with err
+          qm_flush_next[v] = 1'b0;
+          $display("oseg_%s: VOQ %0d flushed with %0d packets at cycle %0d", test_name, v,
+                   fab_q[v].size(), cycle);
+          fab_flushed += fab_q[v].size();
+          fab_queued -= fab_q[v].size();
+          fab_q[v].delete();
+          response.rsp.err = 1'b1;
+        end else begin
+          mzp_seg_cmd_t command;
+          command = fab_q[v].pop_front();
+          fab_queued--;
+          sched_inflight++;
+          if (qm_flush_after.exists(int'(command.desc.head))) qm_flush_next[v] = 1'b1;
+          response.rsp.desc = command.desc;
+          response.rsp.next_valid = fab_q[v].size() > 0;
+          if (fab_q[v].size() > 0) response.rsp.next_len = fab_q[v][0].desc.len;
+        end
+        if (!response.rsp.next_valid) qm_announced[v] = 1'b0;
+        qm_q.push_back(response);
+      end
+    end
+    sched_evt_valid <= started && use_sched && qm_evt_q.size() > 0;
+    if (qm_evt_q.size() > 0) sched_evt <= qm_evt_q[0];
+    sched_deq_ready <= started && use_sched && ($urandom_range(99) < 90);
+    sched_rsp_valid <= 1'b0;
+    if (qm_q.size() > 0 && qm_q[0].due <= cycle) begin
+      sched_rsp_valid <= 1'b1;
+      sched_rsp <= qm_q.pop_front().rsp;
     end
   end
 
@@ -776,6 +904,7 @@ module tb_oseg;
       hdr = mzp_cell_hdr_t'(fab_tx_hdr);
       entry.due = cycle + ((credit_delay > 0) ? credit_delay : $urandom_range(30, 4));
       entry.dst = int'(hdr.dst);
+      entry.preset = 1'b0;
       if (int'(hdr.dst) == stall_dst && cycle >= stall_from && cycle < stall_until) begin
         credit_held.push_back(entry);
       end else begin
@@ -791,7 +920,8 @@ module tb_oseg;
     if (started) begin
       for (int i = 0; i < credit_list.size(); i++) begin
         if (credit_list[i].due <= cycle) begin
-          if (int'(credit_list[i].dst) == stall_dst && cycle >= stall_from && cycle < stall_until)
+          if (int'(credit_list[i].dst) == stall_dst && cycle >= stall_from && cycle < stall_until &&
+              !credit_list[i].preset)
             continue;
           fab_tx_credit_valid <= 1'b1;
           fab_tx_credit_dst   <= 5'(credit_list[i].dst);
@@ -893,11 +1023,12 @@ module tb_oseg;
     for (int v = 0; v < NUM_VOQ; v++) begin
       if (started && voq_parked[v] && !parked_prev[v]) begin
         parks_seen++;
+        parks_of[v]++;
         if (lost_target > lost_planned && !lost_pending[v]) begin
           // Corrupt the parked word beyond repair and hold the resume until the flip has landed
           inject_q.push_back('{ram: RAM_PARK, addr: v});
           lost_pending[v] = 1'b1;
-          resume_hold[v] = 80;
+          resume_hold[v]  = 80;
           lost_planned++;
         end
         if (fab_cur[v] != null) fab_cur[v].parked = 1'b1;
@@ -1047,6 +1178,60 @@ module tb_oseg;
     end
   endtask
 
+  // Add one fabric packet to a VOQ
+  function automatic void add_fab(int voq, int len);
+    Packet packet;
+    packet = make_packet(len);
+    fab_q[voq].push_back(make_cmd(packet, QK_VOQ, voq, voq / CFG.num_classes, voq % CFG.num_classes
+                         ));
+    fab_queued++;
+    num_fab++;
+  endfunction
+
+  // Directed fabric cases for the fabric scheduler and the stream together. Port 3 has one credit
+  // at the start, and VOQ (3,0) is served first because the other traffic goes to ports 4 and up.
+  task automatic load_sched_case();
+    int stall_voq;
+    num_fab   = 0;
+    stall_voq = 3 * CFG.num_classes;
+    case (test_name)
+      // A park with commands behind it, while other ports have traffic
+      "schedblock": begin
+        for (int n = 0; n < 8; n++) add_fab(stall_voq, 300);
+        for (int n = 0; n < 150; n++) begin
+          add_fab($urandom_range(4 * CFG.num_classes, NUM_VOQ - 1), $urandom_range(1500, 64));
+        end
+      end
+      // The parked packet parks again after each resume that finds one credit
+      "schedrepark": begin
+        for (int n = 0; n < 10; n++) add_fab(stall_voq, 400);
+        for (int n = 0; n < 40; n++) begin
+          add_fab($urandom_range(4 * CFG.num_classes, NUM_VOQ - 1), $urandom_range(1500, 64));
+        end
+      end
+      // Two speculative packets of other VOQs park while a third waits at the stream's input
+      "schedspec": begin
+        add_fab(stall_voq, 300);
+        add_fab(stall_voq + 1, 300);
+        for (int n = 0; n < 4; n++) add_fab(stall_voq + 2, 300);
+        for (int n = 0; n < 40; n++) begin
+          add_fab($urandom_range(4 * CFG.num_classes, NUM_VOQ - 1), $urandom_range(1500, 64));
+        end
+      end
+      // Each burst ends with a dequeue that flushes the queue, and nothing follows the last one
+      default: begin
+        for (int k = 0; k < 3; k++) begin
+          int voq;
+          voq = 40 + k;
+          add_fab(voq, 70);
+          qm_flush_after[int'(fab_q[voq][0].desc.head)] = 1'b1;
+          add_fab(voq, 70);
+        end
+      end
+    endcase
+    $display("oseg_%s: %0d fabric packets for the fabric scheduler", test_name, num_fab);
+  endtask
+
   function automatic bit drained();
     bit fab_idle;
     fab_idle = 1'b1;
@@ -1055,7 +1240,8 @@ module tb_oseg;
     end
     return line_q.size() == 0 && proc_q.size() == 0 && fab_queued == 0 && !line_cmd_valid &&
         !proc_cmd_valid && !fab_cmd_valid && line_exp.size() == 0 && proc_exp.size() == 0 &&
-        fab_idle && ctrl_exp.size() == 0 && !fab_ctrl_valid && releases_total == commands_total;
+        fab_idle && ctrl_exp.size() == 0 && !fab_ctrl_valid && releases_total == commands_total &&
+        sched_inflight == 0 && qm_q.size() == 0;
   endfunction
 
   initial begin
@@ -1085,6 +1271,10 @@ module tb_oseg;
     credit_delay = 0;
     fab_target_x100 = 0;
     lost_target = 0;
+    use_sched = 1'b0;
+    stall_init_credits = -1;
+    drip_credits = 0;
+    check_others = 1'b0;
     measure_line = 1'b0;
     measure_fab = 1'b0;
     case (test_name)
@@ -1171,6 +1361,41 @@ module tb_oseg;
         lost_target = 6;
       end
       "random", "reset": init_credits = 16;
+      // The fabric scheduler in front of the fabric stream
+      "schedpark": begin
+        use_sched = 1'b1;
+        num_line = 0;
+        num_proc = 0;
+        num_fab = 300;
+        copy_percent = 0;
+        init_credits = 3;
+        stall_start_cmds = 20;
+        stall_cycles = 4000;
+        ctrl_percent = 0;
+      end
+      "schedblock", "schedrepark", "schedspec", "schedclose": begin
+        use_sched = 1'b1;
+        num_line = 0;
+        num_proc = 0;
+        copy_percent = 0;
+        ctrl_percent = 0;
+        num_fab = 0;
+        init_credits = 16;
+        stall_start_cmds = 0;
+        stall_init_credits = 1;
+        case (test_name)
+          "schedblock": begin
+            stall_cycles = 15000;
+            check_others = 1'b1;
+          end
+          "schedrepark": begin
+            stall_cycles = 1 << 24;
+            drip_credits = 6;
+          end
+          "schedspec": stall_cycles = 3000;
+          default: stall_dst = -1;
+        endcase
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("oseg_%s: seed %0d, %0d line, %0d processor and %0d fabric packets", test_name, seed,
@@ -1189,7 +1414,8 @@ module tb_oseg;
       bring_up();
       job_queue_errors();
     end
-    load_traffic();
+    if (use_sched && test_name != "schedpark") load_sched_case();
+    else load_traffic();
     if (test_name != "lost") bring_up();
     if (test_name == "reset") begin
       run_traffic(1'b1);
@@ -1249,11 +1475,16 @@ module tb_oseg;
     csr_req = '0;
     line_cmd_valid = 1'b0;
     proc_cmd_valid = 1'b0;
-    fab_cmd_valid = 1'b0;
+    model_cmd_valid = 1'b0;
     fab_ctrl_valid = 1'b0;
+    sched_evt_valid = 1'b0;
+    sched_evt = '0;
+    sched_deq_ready = 1'b0;
+    sched_rsp_valid = 1'b0;
+    sched_rsp = '0;
     line_cmd = '0;
     proc_cmd = '0;
-    fab_cmd = '0;
+    model_cmd = '0;
     fab_ctrl_hdr = '0;
     fab_ctrl_data = '0;
     link_rd_ready = 1'b0;
@@ -1281,6 +1512,15 @@ module tb_oseg;
       fab_seq[v] = 0;
     end
     fab_queued = 0;
+    qm_q.delete();
+    qm_evt_q.delete();
+    qm_flush_after.delete();
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      qm_announced[v]  = 1'b0;
+      qm_flush_next[v] = 1'b0;
+    end
+    sched_inflight = 0;
+    fab_flushed = 0;
     fab_last_accepted = null;
     fab_accepted.delete();
     inject_q.delete();
@@ -1310,6 +1550,7 @@ module tb_oseg;
     stall_until = 1 << 30;
     stall_other_cells = 0;
     parks_seen = 0;
+    for (int v = 0; v < NUM_VOQ; v++) parks_of[v] = 0;
     parked_prev = '0;
     for (int s = 0; s < NUM_ST; s++) begin
       mem_q[s].delete();
@@ -1351,7 +1592,7 @@ module tb_oseg;
     ram_ctl.init_start <= 1'b1;
     @(posedge clk);
     ram_ctl.init_start <= 1'b0;
-    while (!init_done) begin
+    while (!init_done || (use_sched && !sched_init_done)) begin
       @(posedge clk);
       if (line_cmd_ready || proc_cmd_ready || fab_cmd_ready || fab_ctrl_ready) begin
         fail("command accepted during initialization");
@@ -1366,7 +1607,10 @@ module tb_oseg;
     started <= 1'b1;
     @(posedge clk);
     for (int d = 0; d < NUM_PORTS; d++) begin
-      for (int c = 0; c < init_credits; c++) credit_list.push_back('{due: cycle, dst: d});
+      int credits;
+      credits = (d == stall_dst && stall_init_credits >= 0) ? stall_init_credits : init_credits;
+      for (int c = 0; c < credits; c++)
+      credit_list.push_back('{due: cycle, dst: d, preset: 1'b1});
     end
     last_progress = cycle;
   endtask
@@ -1394,10 +1638,49 @@ module tb_oseg;
   task automatic run_traffic(bit halfway);
     int report_at;
     int total;
+    int drips;
+    int drip_at;
     total = num_line + num_proc + num_fab;
     report_at = cycle + 5000;
+    drips = 0;
+    drip_at = 0;
     while (halfway ? (commands_total < total / 2) : !drained()) begin
       @(posedge clk);
+
+      // Give the stalled port one credit at a time while it has a parked VOQ, then all of them
+      if (drip_credits > 0 && stall_dst >= 0 && cycle < stall_until && cycle >= drip_at &&
+          !dst_credit_ok[stall_dst] &&
+          voq_parked[stall_dst*CFG.num_classes+:CFG.num_classes] != '0) begin
+        drip_at = cycle + 200;
+        if (drips < drip_credits) begin
+          credit_list.push_back('{due: cycle, dst: stall_dst, preset: 1'b1});
+          drips++;
+          $display("oseg_%s: one credit to port %0d at cycle %0d (%0d of %0d)", test_name,
+                   stall_dst, cycle, drips, drip_credits);
+        end else begin
+          stall_until = cycle + 2;
+          $display("oseg_%s: port %0d returns credits again at cycle %0d", test_name, stall_dst,
+                   stall_until);
+        end
+      end
+
+      // Traffic to the other ports must drain while the stalled port has no credit
+      if (check_others && cycle == stall_until) begin
+        for (int v = 0; v < NUM_VOQ; v++) begin
+          if (v / CFG.num_classes == stall_dst) continue;
+          if (fab_q[v].size() != 0 || fab_pending[v].size() != 0 || fab_cur[v] != null) begin
+            fail($sformatf(
+                 "VOQ %0d still has %0d queued and %0d accepted packets after port %0d was stalled for %0d cycles",
+                 v,
+                 fab_q[v].size(),
+                 fab_pending[v].size(),
+                 stall_dst,
+                 stall_cycles
+                 ));
+          end
+        end
+        $display("oseg_%s: other ports drained while port %0d had no credit", test_name, stall_dst);
+      end
       if (stall_dst >= 0 && stall_from == (1 << 30) && commands_total >= stall_start_cmds) begin
         stall_from  = cycle;
         stall_until = cycle + stall_cycles;
@@ -1447,8 +1730,12 @@ module tb_oseg;
     end
     for (int r = 0; r < NUM_RAMS; r++) begin
       if (uncorr_seen[r] != uncorr_expected[r]) begin
-        fail($sformatf("RAM %0d reported %0d uncorrectable reads, expected %0d", r, uncorr_seen[r],
-                       uncorr_expected[r]));
+        fail($sformatf(
+             "RAM %0d reported %0d uncorrectable reads, expected %0d",
+             r,
+             uncorr_seen[r],
+             uncorr_expected[r]
+             ));
       end
     end
     if (lost_target != 0) begin
@@ -1456,12 +1743,20 @@ module tb_oseg;
                test_name, park_lost_expected, uncorr_seen[RAM_JOBS]);
       if (park_lost_expected == 0) fail("no parked packet was resumed from a corrupted word");
     end
-    if (releases_total != num_line + num_proc + num_fab + queue_test_packets - park_lost_expected) begin
+    if (releases_total != num_line + num_proc + num_fab + queue_test_packets - park_lost_expected -
+        fab_flushed) begin
       fail("not every copy was released");
     end
     if (num_fab > 0) begin
       $display("oseg_%s: %0d fabric beats read for %0d data cells", test_name, fab_beats_read,
                data_cells_seen);
+    end
+    if (drip_credits > 0) begin
+      $display("oseg_%s: VOQ %0d parked %0d times", test_name, stall_dst * CFG.num_classes,
+               parks_of[stall_dst*CFG.num_classes]);
+      if (parks_of[stall_dst*CFG.num_classes] <= drip_credits / 2) begin
+        fail("the stalled VOQ did not park again after its resumes");
+      end
     end
     if (stall_dst >= 0) begin
       $display("oseg_%s: %0d parks, %0d cells to other ports while port %0d was stalled",

@@ -52,6 +52,12 @@ module mzp_fabsched #(
   localparam logic [15:0] BURST_DEFAULT = 16'd4096;
   localparam logic [1:0] PICK_SETTLE = 2'd3;
 
+  // Commands held for parked VOQs, at most what the FIFO and the dequeues in flight can hold
+  localparam int unsigned HOLD_DEPTH = FIFO_DEPTH;
+  localparam int unsigned HOLD_SLOT_W = $clog2(HOLD_DEPTH);
+  localparam int unsigned HOLD_CW = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned CMD_W = $bits(seg_cmd_t);
+
   // Cycles after an accepted resume during which the same VOQ is not resumed again, unless its
   // parked flag falls first
   localparam logic [5:0] RESUME_HOLD = 6'd63;
@@ -128,7 +134,42 @@ module mzp_fabsched #(
   logic load_resume;
   logic load_packet;
   logic head_parked;
+  logic [VOQ_IDX_W-1:0] head_voq;
   logic evt_go;
+
+  // Held commands of parked VOQs
+  logic [NUM_VOQ-1:0][HOLD_SLOT_W-1:0] hold_base;
+  logic [NUM_VOQ-1:0][HOLD_CW-1:0] hold_count;
+  logic [NUM_VOQ-1:0] held;
+  logic [NUM_VOQ-1:0] hold_req;
+  logic [VOQ_IDX_W-1:0] hold_ptr;
+  logic hold_pick_valid;
+  logic [VOQ_IDX_W-1:0] hold_pick;
+  logic move_head;
+  logic [HOLD_SLOT_W-1:0] move_slot;
+  logic drain_start;
+  logic drain_active;
+  logic [VOQ_IDX_W-1:0] drain_voq;
+  logic fetch;
+  logic fetch_pending;
+  logic [VOQ_IDX_W-1:0] fetch_voq;
+  logic fetch_rvalid;
+  logic [CMD_W-1:0] fetch_rdata;
+  logic fetch_uncorr;
+  logic fetch_corr;
+  logic stage_valid;
+  logic [VOQ_IDX_W-1:0] stage_voq;
+  seg_cmd_t stage_cmd;
+  logic draining;
+  logic load_held;
+  logic hold_pop;
+  logic [VOQ_IDX_W-1:0] pop_voq;
+
+  // Cell left open by a burst that ended without burst_last
+  logic tail_open;
+  logic [VOQ_IDX_W-1:0] tail_voq;
+  logic close_want;
+  logic load_close;
 
   logic [31:0] bursts;
   logic [31:0] pkts;
@@ -138,11 +179,8 @@ module mzp_fabsched #(
 
   // Inputs kept for pacing and the rate exchange
   logic unused;
-  assign unused = ^{ram_ctl, evt.head_len, evt.head_nchunks, rsp.next_nchunks, RAM_ID_BASE};
+  assign unused = ^{evt.head_len, evt.head_nchunks, rsp.next_nchunks, fetch_corr};
 
-  // No RAMs yet
-  assign init_done = 1'b1;
-  assign ram_err = '0;
   assign irq_evt = '0;
 
   assign evt_ready = run;
@@ -154,7 +192,7 @@ module mzp_fabsched #(
   always_comb begin
     for (int v = 0; v < NUM_VOQ; v++) voq_credit[v] = dst_credit_ok[v/8];
   end
-  assign serve_req  = voq_active & voq_credit & ~voq_parked;
+  assign serve_req  = voq_active & voq_credit & ~voq_parked & ~held;
   assign resume_req = voq_parked & voq_credit;
 
   // Pick the next VOQ to serve and the next parked VOQ to resume
@@ -184,7 +222,8 @@ module mzp_fabsched #(
 
   // Start a burst on a picked VOQ that is still eligible
   assign burst_start = (burst_state == BURST_PICK) && run && (settle == '0) && serve_pick_valid &&
-      serve_req[serve_pick] && pace_ok[serve_pick] && (fifo_count == '0) && (!deq_valid || deq_ready);
+      serve_req[serve_pick] && pace_ok[serve_pick] && (fifo_count == '0) &&
+      (!deq_valid || deq_ready) && !draining;
 
   // Sort the response into the running burst or a packet dequeued after it ended
   assign rsp_member = rsp_valid && burst_open;
@@ -292,16 +331,124 @@ module mzp_fabsched #(
       .count    (fifo_count)
   );
 
-  // Resume a parked VOQ ahead of queued packets, and hold a packet while its VOQ is parked
+  // Resume a parked VOQ ahead of queued packets
   assign cmd_free = !cmd_valid || cmd_ready;
   // A resume goes out only between bursts, so that it never splits the cells of a burst
   assign resume_want = run && resume_pick_valid && resume_req[resume_pick] &&
-      (burst_state == BURST_PICK) && (!fifo_out_valid || head_parked) &&
+      (burst_state == BURST_PICK) && (!fifo_out_valid || head_parked) && !draining &&
       !(resume_hold != '0 && resume_voq == resume_pick);
   assign load_resume = cmd_free && resume_want;
-  assign head_parked = voq_parked[fifo_out.qid.index[VOQ_IDX_W-1:0]];
-  assign load_packet = cmd_free && !load_resume && fifo_out_valid && !head_parked;
-  assign fifo_out_ready = load_packet;
+
+  // Move a packet of a parked VOQ, and every later one of that VOQ, out of the FIFO into its hold
+  assign head_voq = fifo_out.qid.index[VOQ_IDX_W-1:0];
+  assign head_parked = voq_parked[head_voq];
+  assign move_head = fifo_out_valid && (head_parked || held[head_voq]);
+  assign move_slot = hold_base[head_voq] + HOLD_SLOT_W'(hold_count[head_voq]);
+  assign load_packet = cmd_free && !load_resume && fifo_out_valid && !move_head;
+  assign fifo_out_ready = load_packet || move_head;
+
+  // Send the held packets of a VOQ once it is no longer parked, between bursts
+  always_comb begin
+    for (int v = 0; v < NUM_VOQ; v++) held[v] = (hold_count[v] != '0);
+  end
+  assign hold_req = held & ~voq_parked & voq_credit;
+
+  mzp_rr_pick #(
+      .N(NUM_VOQ)
+  ) u_hold_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (hold_req),
+      .mask      ({NUM_VOQ{1'b1}}),
+      .ptr       (hold_ptr),
+      .pick_valid(hold_pick_valid),
+      .pick      (hold_pick)
+  );
+
+  // Send a VOQ's held packets back to back, like a burst
+  assign drain_start = run && (burst_state == BURST_PICK) && !fifo_out_valid && !drain_active &&
+      hold_pick_valid && hold_req[hold_pick];
+  assign draining = drain_active || drain_start;
+  assign fetch = drain_active && !fetch_pending && !stage_valid && held[drain_voq] &&
+      !voq_parked[drain_voq];
+  assign load_held = cmd_free && !load_resume && stage_valid && !voq_parked[stage_voq];
+
+  // Drop a held word that reads back uncorrectable, because its descriptor cannot be trusted
+  assign hold_pop = load_held || (fetch_rvalid && fetch_uncorr);
+  assign pop_voq = load_held ? stage_voq : fetch_voq;
+
+  mzp_ram_tp #(
+      .DATA_W(CMD_W),
+      .DEPTH (NUM_VOQ * HOLD_DEPTH),
+      .RAM_ID(RAM_ID_BASE)
+  ) u_hold_ram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (move_head),
+      .wr_addr    ({head_voq, move_slot}),
+      .wr_data    (fifo_out),
+      .rd_en      (fetch),
+      .rd_addr    ({drain_voq, hold_base[drain_voq]}),
+      .rvalid     (fetch_rvalid),
+      .rdata      (fetch_rdata),
+      .rerr_corr  (fetch_corr),
+      .rerr_uncorr(fetch_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err[0]),
+      .init_done  (init_done)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_base <= '0;
+      hold_count <= '0;
+      hold_ptr <= VOQ_IDX_W'(NUM_VOQ - 1);
+      drain_active <= 1'b0;
+      drain_voq <= '0;
+      fetch_pending <= 1'b0;
+      fetch_voq <= '0;
+      stage_valid <= 1'b0;
+      stage_voq <= '0;
+      stage_cmd <= '0;
+    end else begin
+      if (move_head) hold_count[head_voq] <= hold_count[head_voq] + 1'b1;
+      if (hold_pop) begin
+        hold_count[pop_voq] <= hold_count[pop_voq] - 1'b1;
+        hold_base[pop_voq]  <= hold_base[pop_voq] + 1'b1;
+      end
+
+      // End the drain once the hold is empty or the VOQ parks again
+      if (drain_start) begin
+        drain_active <= 1'b1;
+        drain_voq <= hold_pick;
+        hold_ptr <= hold_pick;
+      end else if (drain_active && !fetch_pending && !stage_valid &&
+                   (!held[drain_voq] || voq_parked[drain_voq])) begin
+        drain_active <= 1'b0;
+      end
+
+      if (fetch) begin
+        fetch_pending <= 1'b1;
+        fetch_voq <= drain_voq;
+      end else if (fetch_rvalid) begin
+        fetch_pending <= 1'b0;
+      end
+
+      // Stage the word, and give it up if its VOQ parks again before it is sent
+      if (fetch_rvalid && !fetch_uncorr) begin
+        stage_valid <= 1'b1;
+        stage_voq   <= fetch_voq;
+        stage_cmd   <= seg_cmd_t'(fetch_rdata);
+      end else if (load_held || (stage_valid && voq_parked[stage_voq])) begin
+        stage_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Close a cell that a burst left open when no command of that burst is left to close it
+  assign close_want = run && tail_open && (burst_state == BURST_PICK) && !fifo_out_valid &&
+      !draining && !voq_parked[tail_voq] && !held[tail_voq];
+  assign load_close = cmd_free && !load_resume && close_want;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,22 +457,39 @@ module mzp_fabsched #(
       resume_hold <= '0;
       resume_voq <= '0;
       resume_ptr <= VOQ_IDX_W'(NUM_VOQ - 1);
+      tail_open <= 1'b0;
+      tail_voq <= '0;
     end else begin
-      if (load_resume) begin
+      if (load_resume || load_close) begin
         cmd_valid <= 1'b1;
         cmd <= '0;
         cmd.resume <= 1'b1;
         cmd.burst_last <= 1'b1;
         cmd.qid.kind <= QK_VOQ;
-        cmd.qid.index <= QIDX_W'(resume_pick);
-        resume_voq <= resume_pick;
-        resume_ptr <= resume_pick;
-        resume_hold <= RESUME_HOLD;
+        cmd.qid.index <= QIDX_W'(load_resume ? resume_pick : tail_voq);
       end else if (load_packet) begin
         cmd_valid <= 1'b1;
         cmd <= fifo_out;
+      end else if (load_held) begin
+        cmd_valid <= 1'b1;
+        cmd <= stage_cmd;
       end else if (cmd_ready) begin
         cmd_valid <= 1'b0;
+      end
+
+      // Remember a packet sent without burst_last, whose cell stays open. A parked VOQ has none.
+      if (load_resume || load_close) tail_open <= 1'b0;
+      else if (load_packet || load_held) begin
+        tail_open <= !(load_packet ? fifo_out.burst_last : stage_cmd.burst_last);
+        tail_voq  <= load_packet ? head_voq : stage_voq;
+      end else if (tail_open && voq_parked[tail_voq]) begin
+        tail_open <= 1'b0;
+      end
+
+      if (load_resume) begin
+        resume_voq  <= resume_pick;
+        resume_ptr  <= resume_pick;
+        resume_hold <= RESUME_HOLD;
       end
       // Count the hold down only once the resume has left, and end it when the VOQ unparks
       if (!load_resume && resume_hold != '0 && !(cmd_valid && cmd.resume && !cmd_ready)) begin
@@ -417,6 +581,21 @@ module mzp_fabsched #(
   a_deq_voq :
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_valid |-> deq.qid.kind == QK_VOQ && deq.qid.index == QIDX_W'(cur_voq));
+  a_hold_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      move_head |-> 32'(hold_count[head_voq]) < HOLD_DEPTH);
+  a_hold_one_side :
+  assert property (@(posedge clk) disable iff (!rst_n) !(move_head && hold_pop));
+  a_hold_pop_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_pop |-> held[pop_voq]);
+  a_held_after_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_active |-> burst_state == BURST_PICK && !fifo_out_valid);
+  a_stage_of_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid |-> drain_active && stage_voq == drain_voq);
+  a_fetch_of_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_pending |-> drain_active);
   a_hold_until_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !evt_ready && !deq_valid);
 
