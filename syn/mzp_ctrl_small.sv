@@ -47,11 +47,20 @@ module mzp_ctrl_small
     input  mzp_tbl_rsp_t [NUM_TBL_OWN-1:0] tbl_rsp
 );
 
+  logic unit_rst_n;
+
+  // Synchronize the reset as the top does, so that layout times the reset tree of the unit
+  mzp_rst_sync u_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n      (unit_rst_n)
+  );
+
   mzp_ctrl #(
       .CFG(CFG)
   ) u_ctrl (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .run           (run),
       .ram_ctl       (ram_ctl),
       .ram_err       (ram_err),

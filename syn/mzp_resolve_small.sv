@@ -51,11 +51,20 @@ module mzp_resolve_small
     output logic [     3:0] proc_credit_count
 );
 
+  logic unit_rst_n;
+
+  // Synchronize the reset as the top does, so that layout times the reset tree of the unit
+  mzp_rst_sync u_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n      (unit_rst_n)
+  );
+
   mzp_resolve #(
       .CFG(CFG)
   ) u_resolve (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n),
       .run              (run),
       .ram_ctl          (ram_ctl),
       .ram_err          (ram_err),

@@ -36,11 +36,20 @@ module mzp_route_small
     output mzp_route_rsp_t rsp
 );
 
+  logic unit_rst_n;
+
+  // Synchronize the reset as the top does, so that layout times the reset tree of the unit
+  mzp_rst_sync u_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n      (unit_rst_n)
+  );
+
   mzp_route #(
       .CFG(CFG)
   ) u_route (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .run          (run),
       .ram_ctl      (ram_ctl),
       .ram_err      (ram_err),

@@ -85,30 +85,34 @@ Scrub
 ~~~~~
 
 Each ``ctl.scrub_tick`` asks for one scrub read. The scrub address starts at 0
-after initialization and steps through every word in turn. The read goes in
-the next cycle that functional accesses leave free (on the two-port wrapper, a
-cycle without a functional read), so scrub never delays a functional access.
-Only one scrub read is in flight at a time, and ticks that arrive while a
-scrub read waits for its cycle are merged into it. If the word needs correction, the corrected word
-is written back in a later free write cycle. The write-back is dropped if a
-functional write or an injection reaches that word at any point between the
-scrub read and the write-back, so a newer word is never overwritten.
+after initialization and steps through every word in turn. The tick is
+registered at the wrapper input. The read goes in the first cycle, two or
+more cycles after the tick, that functional accesses leave free (on the
+two-port wrapper, a cycle without a functional read). Scrub never delays a
+functional access. Only one scrub read is in flight at a time, and ticks that
+arrive while a scrub read waits for its cycle are merged into it. If the word
+needs correction, the corrected word is written back in a later free write
+cycle. The write-back is dropped if a functional write or an injection reaches
+that word at any point between the scrub read and the write-back, so a newer
+word is never overwritten.
 
 Error injection
 ~~~~~~~~~~~~~~~
 
 An injection command is ``ctl.inj_valid`` with ``inj_ram`` equal to the
-wrapper's ``RAM_ID`` and ``inj_addr`` below ``DEPTH``. The wrapper reads the
-stored codeword, inverts bit ``inj_bit0`` and, when ``inj_two`` is set, bit
-``inj_bit1``, and writes the codeword back. Codeword bits are numbered as in
-`SECDED code`_. A bit index at or past the codeword width flips nothing. The
-read and write use free cycles like scrub. A functional write to the word
-between the read and the write-back restarts the injection, so the flip always
-lands on the newest word. A new command replaces an injection that has not
-finished. Commands are ignored before ``init_done``.
+wrapper's ``RAM_ID`` and ``inj_addr`` below ``DEPTH``. The command is
+registered at the wrapper input and takes effect one cycle after it is given.
+The wrapper then reads the stored codeword, inverts bit ``inj_bit0`` and, when
+``inj_two`` is set, bit ``inj_bit1``, and writes the codeword back. Codeword
+bits are numbered as in `SECDED code`_. A bit index at or past the codeword
+width flips nothing. The read and write use free cycles like scrub. A
+functional write to the word between the read and the write-back restarts the
+injection, so the flip always lands on the newest word. A new command replaces
+an injection that has not finished. A command is ignored if ``init_done`` is
+still low in the cycle after it.
 
-Without competing accesses, a read requested four cycles after the command
-(five with ``READ_REG = 1``) sees the flipped bits.
+Without competing accesses, a read requested five cycles after the command
+(six with ``READ_REG = 1``) sees the flipped bits.
 
 Error reports
 ~~~~~~~~~~~~~

@@ -21,8 +21,8 @@ module tb_ram_check #(
   // Read data, and the error report one cycle after it
   localparam int READ_LATENCY = 1 + int'(READ_REG);
   localparam int REPORT_CYCLES = READ_LATENCY + 1;
-  // An injection reads the word, waits for its codeword and writes it back
-  localparam int INJECT_CYCLES = 3 + READ_LATENCY;
+  // An injection is registered, reads the word, waits for its codeword and writes it back
+  localparam int INJECT_CYCLES = 4 + READ_LATENCY;
 
   // Stimulus of one cycle
   logic sp_req;
@@ -369,8 +369,8 @@ module tb_ram_check #(
       idle(INJECT_CYCLES);
       ctl.scrub_tick = 1'b1;
       step();
-      // The scrub read goes in this idle cycle
-      step();
+      // The tick is registered, and the scrub read goes in the second idle cycle
+      idle(2);
       idle(gap - 1);
       write(addr, random_word());
       idle(INJECT_CYCLES);
@@ -384,8 +384,8 @@ module tb_ram_check #(
       addr = $urandom_range(DEPTH - 1);
       inject(addr, 2, 0, 1'b0);
       step();
-      // The injection read goes in this idle cycle
-      step();
+      // The command is registered, and the injection read goes in the second idle cycle
+      idle(2);
       idle(gap - 1);
       write(addr, random_word());
       idle(INJECT_CYCLES);

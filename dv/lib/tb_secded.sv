@@ -23,6 +23,7 @@ module tb_secded_width #(
   logic [CODE_W-1:0] code;
   logic [CODE_W-1:0] received;
   logic [DATA_W-1:0] decoded;
+  logic [CODE_W-1:0] fixed;
   logic corr;
   logic uncorr;
 
@@ -38,9 +39,29 @@ module tb_secded_width #(
   ) u_dec (
       .code  (received),
       .data  (decoded),
+      .fixed (fixed),
       .corr  (corr),
       .uncorr(uncorr)
   );
+
+  // Codeword from the definition: data bit j at the j-th position from 3 that is not a power
+  // of two, Hamming bit i over the positions with bit i set, and parity over all other bits
+  function automatic logic [CODE_W-1:0] reference_code(input logic [DATA_W-1:0] word);
+    logic [CHECK_W-2:0] hamming;
+    logic parity;
+    int unsigned position;
+    hamming  = '0;
+    position = 3;
+    for (int unsigned j = 0; j < DATA_W; j++) begin
+      while ((position & (position - 1)) == 0) position++;
+      for (int unsigned i = 0; i < CHECK_W - 1; i++) begin
+        if (position[i]) hamming[i] ^= word[j];
+      end
+      position++;
+    end
+    parity = ^{hamming, word};
+    return {parity, hamming, word};
+  endfunction
 
   task automatic fail(input string what);
     failures++;
@@ -70,11 +91,15 @@ module tb_secded_width #(
       if (w == WORDS - 1) data = '1;
       #1;
       if (code[DATA_W-1:0] != data) fail("data bits not at the bottom of the codeword");
+      if (code != reference_code(data)) begin
+        fail($sformatf("codeword %h, want %h", code, reference_code(data)));
+      end
 
       // Clean word
       received = code;
       #1;
       if (decoded != data || corr || uncorr) fail("clean word altered or flagged");
+      if (fixed != code) fail("clean codeword altered");
 
       // Every single flip
       for (int i = 0; i < CODE_W; i++) begin
@@ -83,6 +108,8 @@ module tb_secded_width #(
         #1;
         singles++;
         if (decoded != data) fail($sformatf("single flip of bit %0d not corrected", i));
+        if (fixed != code)
+          fail($sformatf("single flip of bit %0d not corrected in the codeword", i));
         if (!corr || uncorr)
           fail($sformatf("single flip of bit %0d flagged %0d/%0d", i, corr, uncorr));
       end

@@ -30,13 +30,11 @@ module mzp_ram_maint #(
     output logic [    AW-1:0] maint_rd_addr,
     output logic              maint_wr,
     output logic [    AW-1:0] maint_wr_addr,
-    output logic              maint_wr_encode,
-    output logic [DATA_W-1:0] maint_wr_data,
     output logic [CODE_W-1:0] maint_wr_code,
 
     // Read data at the decoder, one or two cycles after the read
     input logic [CODE_W-1:0] rd_code,
-    input logic [DATA_W-1:0] rd_data,
+    input logic [CODE_W-1:0] rd_fixed,
     input logic              rd_corr,
 
     // Scrub read result this cycle
@@ -58,6 +56,14 @@ module mzp_ram_maint #(
 
   logic [INIT_AW-1:0] init_count;
 
+  logic scrub_tick_q;
+  logic inj_valid_q;
+  logic [7:0] inj_ram_q;
+  logic [23:0] inj_addr_q;
+  logic [9:0] inj_bit0_q;
+  logic [9:0] inj_bit1_q;
+  logic inj_two_q;
+
   logic scrub_want;
   logic [AW-1:0] scrub_addr;
   logic scrub_rd_q;
@@ -66,7 +72,7 @@ module mzp_ram_maint #(
   logic scrub_stale;
   logic wb_valid;
   logic [AW-1:0] wb_addr;
-  logic [DATA_W-1:0] wb_data;
+  logic [CODE_W-1:0] wb_code;
 
   inj_state_e inj_state;
   logic [AW-1:0] inj_addr;
@@ -75,12 +81,17 @@ module mzp_ram_maint #(
   logic inj_arm;
   logic [CODE_W-1:0] inj_arm_mask;
 
+  logic func_rd_on_wb;
+  logic func_rd_on_inj;
+  logic func_wr_on_wb;
+  logic func_wr_on_inj;
+  logic func_wr_on_scrub;
+  logic func_wr_on_check;
   logic wb_go;
   logic inj_wr_go;
   logic inj_rd_go;
   logic scrub_rd_go;
-  logic any_wr;
-  logic [AW-1:0] any_wr_addr;
+  logic wb_capture;
   logic read_slot;
   logic write_slot;
   logic wb_killed;
@@ -107,63 +118,83 @@ module mzp_ram_maint #(
 
   assign init_addr = AW'(init_count);
 
+  // Register the scrub and injection commands before any logic, because they cross the die
+  // from the control block. Both take effect one cycle after the command.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_tick_q <= 1'b0;
+      inj_valid_q  <= 1'b0;
+    end else begin
+      scrub_tick_q <= ctl.scrub_tick;
+      inj_valid_q  <= ctl.inj_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inj_ram_q  <= ctl.inj_ram;
+    inj_addr_q <= ctl.inj_addr;
+    inj_bit0_q <= ctl.inj_bit0;
+    inj_bit1_q <= ctl.inj_bit1;
+    inj_two_q  <= ctl.inj_two;
+  end
+
   // Decode an injection command
-  assign inj_arm = init_done && ctl.inj_valid && (ctl.inj_ram == 8'(RAM_ID)) &&
-      (ctl.inj_addr < 24'(DEPTH));
+  assign inj_arm = init_done && inj_valid_q && (inj_ram_q == 8'(RAM_ID)) &&
+      (inj_addr_q < 24'(DEPTH));
 
   // Decode the flipped bits, and flip nothing for an index past the codeword
   always_comb begin
     for (int unsigned b = 0; b < CODE_W; b++) begin
-      inj_arm_mask[b] = (32'(ctl.inj_bit0) == b) || (ctl.inj_two && (32'(ctl.inj_bit1) == b));
+      inj_arm_mask[b] = (32'(inj_bit0_q) == b) || (inj_two_q && (32'(inj_bit1_q) == b));
     end
   end
 
-  // Grant idle slots, writes first
+  // Compare the functional addresses with the maintenance words
+  assign func_rd_on_wb = func_rd && (func_rd_addr == wb_addr);
+  assign func_rd_on_inj = func_rd && (func_rd_addr == inj_addr);
+  assign func_wr_on_wb = func_wr && (func_wr_addr == wb_addr);
+  assign func_wr_on_inj = func_wr && (func_wr_addr == inj_addr);
+  assign func_wr_on_scrub = func_wr && (func_wr_addr == scrub_addr);
+  assign func_wr_on_check = func_wr && (func_wr_addr == scrub_check_addr);
+
+  // Grant idle slots, writes first. A single-port slot is idle only without a functional
+  // access, so its grants compare no functional address. A two-port read never shares its
+  // cycle with a write to the same word, and at most one writer goes in a cycle, so each is
+  // compared alone to keep the late functional address to one compare.
   always_comb begin
     if (SINGLE_PORT) begin
       write_slot = init_done && !func_rd && !func_wr;
+      wb_go = write_slot && wb_valid;
+      inj_wr_go = write_slot && !wb_valid && (inj_state == INJ_WRITE);
+      read_slot = write_slot && !wb_go && !inj_wr_go;
+      inj_rd_go = read_slot && (inj_state == INJ_READ);
+      scrub_rd_go = read_slot && !inj_rd_go && scrub_want && !scrub_busy && !wb_valid;
     end else begin
       write_slot = init_done && !func_wr;
-    end
-    // Only functional writes are forwarded, so a maintenance write yields to a read of its word
-    wb_go = write_slot && wb_valid && !(func_rd && (func_rd_addr == wb_addr));
-    inj_wr_go = write_slot && !wb_valid && (inj_state == INJ_WRITE) &&
-        !(func_rd && (func_rd_addr == inj_addr));
-    if (SINGLE_PORT) begin
-      read_slot = write_slot && !wb_go && !inj_wr_go;
-    end else begin
+      // Only functional writes are forwarded, so a maintenance write yields to a read of its word
+      wb_go = write_slot && wb_valid && !func_rd_on_wb;
+      inj_wr_go = write_slot && !wb_valid && (inj_state == INJ_WRITE) && !func_rd_on_inj;
       read_slot = init_done && !func_rd;
+      inj_rd_go = read_slot && (inj_state == INJ_READ) && !func_wr_on_inj &&
+          !(wb_go && (wb_addr == inj_addr));
+      scrub_rd_go = read_slot && !inj_rd_go && scrub_want && !scrub_busy && !wb_valid &&
+          !func_wr_on_scrub && !(inj_wr_go && (inj_addr == scrub_addr));
     end
   end
-
-  // Merge the writes of this cycle
-  always_comb begin
-    any_wr = func_wr || wb_go || inj_wr_go;
-    if (func_wr) begin
-      any_wr_addr = func_wr_addr;
-    end else if (wb_go) begin
-      any_wr_addr = wb_addr;
-    end else begin
-      any_wr_addr = inj_addr;
-    end
-  end
-
-  // A read never shares its cycle with a write to the same word
-  assign inj_rd_go = read_slot && (inj_state == INJ_READ) && !(any_wr && (any_wr_addr == inj_addr));
-  assign scrub_rd_go = read_slot && !inj_rd_go && scrub_want && !scrub_busy && !wb_valid &&
-      !(any_wr && (any_wr_addr == scrub_addr));
 
   assign maint_rd = inj_rd_go || scrub_rd_go;
   assign maint_rd_addr = inj_rd_go ? inj_addr : scrub_addr;
   assign maint_wr = wb_go || inj_wr_go;
-  assign maint_wr_addr = wb_go ? wb_addr : inj_addr;
-  assign maint_wr_encode = wb_go;
-  assign maint_wr_data = wb_data;
-  assign maint_wr_code = inj_code;
+  assign maint_wr_addr = wb_valid ? wb_addr : inj_addr;
+  assign maint_wr_code = wb_valid ? wb_code : inj_code;
 
   // Drop a write-back or restart an injection when another write hits its word
-  assign wb_killed = (func_wr && (func_wr_addr == wb_addr)) || (inj_wr_go && (inj_addr == wb_addr));
-  assign inj_killed = (func_wr && (func_wr_addr == inj_addr)) || (wb_go && (wb_addr == inj_addr));
+  assign wb_killed = func_wr_on_wb || (inj_wr_go && (inj_addr == wb_addr));
+  assign inj_killed = func_wr_on_inj || (wb_go && (wb_addr == inj_addr));
+
+  // Write back a corrected scrub word that no write has reached
+  assign wb_capture = scrub_check && rd_corr && !scrub_stale && !func_wr_on_check &&
+      !(wb_go && (wb_addr == scrub_check_addr)) && !(inj_wr_go && (inj_addr == scrub_check_addr));
 
   // Run the scrub pointer and write-back
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,7 +205,6 @@ module mzp_ram_maint #(
       scrub_rd_addr_q <= '0;
       wb_valid        <= 1'b0;
       wb_addr         <= '0;
-      wb_data         <= '0;
     end else if (ctl.init_start || init_active) begin
       scrub_want <= 1'b0;
       scrub_addr <= '0;
@@ -185,20 +215,24 @@ module mzp_ram_maint #(
         scrub_want <= 1'b0;
         scrub_addr <= (scrub_addr == AW'(DEPTH - 1)) ? '0 : scrub_addr + 1'b1;
       end
-      if (ctl.scrub_tick && init_done) scrub_want <= 1'b1;
+      if (scrub_tick_q && init_done) scrub_want <= 1'b1;
       scrub_rd_q <= scrub_rd_go;
       if (scrub_rd_go) scrub_rd_addr_q <= scrub_addr;
 
-      // Capture a corrected word for write-back
-      if (scrub_check && rd_corr && !scrub_stale &&
-          !(any_wr && (any_wr_addr == scrub_check_addr))) begin
+      // Capture a write-back
+      if (scrub_check) wb_addr <= scrub_check_addr;
+      if (wb_capture) begin
         wb_valid <= 1'b1;
-        wb_addr  <= scrub_check_addr;
-        wb_data  <= rd_data;
       end else if (wb_go || wb_killed) begin
         wb_valid <= 1'b0;
       end
     end
+  end
+
+  // Keep the corrected codeword of every scrub read, so that the encoder serves functional
+  // writes alone. No write-back is pending while a scrub read is in flight.
+  always_ff @(posedge clk) begin
+    if (scrub_check) wb_code <= rd_fixed;
   end
 
   // Carry the scrub read to the decoder, and mark it stale when its word is written on the way
@@ -218,8 +252,10 @@ module mzp_ram_maint #(
         end else begin
           scrub_late_q <= scrub_rd_q;
           if (scrub_rd_q) begin
-            scrub_late_addr_q  <= scrub_rd_addr_q;
-            scrub_late_stale_q <= any_wr && (any_wr_addr == scrub_rd_addr_q);
+            scrub_late_addr_q <= scrub_rd_addr_q;
+            scrub_late_stale_q <= (func_wr && (func_wr_addr == scrub_rd_addr_q)) ||
+                (wb_go && (wb_addr == scrub_rd_addr_q)) ||
+                (inj_wr_go && (inj_addr == scrub_rd_addr_q));
           end
         end
       end
@@ -242,12 +278,11 @@ module mzp_ram_maint #(
       inj_state <= INJ_IDLE;
       inj_addr  <= '0;
       inj_mask  <= '0;
-      inj_code  <= '0;
     end else if (ctl.init_start || init_active) begin
       inj_state <= INJ_IDLE;
     end else if (inj_arm) begin
       inj_state <= INJ_READ;
-      inj_addr  <= AW'(ctl.inj_addr);
+      inj_addr  <= AW'(inj_addr_q);
       inj_mask  <= inj_arm_mask;
     end else begin
       case (inj_state)
@@ -262,7 +297,6 @@ module mzp_ram_maint #(
             inj_state <= INJ_READ;
           end else begin
             inj_state <= INJ_WRITE;
-            inj_code  <= rd_code ^ inj_mask;
           end
         end
         INJ_WRITE: begin
@@ -275,6 +309,12 @@ module mzp_ram_maint #(
         default: ;
       endcase
     end
+  end
+
+  // Flip the bits of the word read in every wait cycle. A restart goes back to the read, so
+  // the enable can leave out the late restart check.
+  always_ff @(posedge clk) begin
+    if (inj_state == INJ_WAIT) inj_code <= rd_code ^ inj_mask;
   end
 
   // Assertions
@@ -295,6 +335,8 @@ module mzp_ram_maint #(
     a_no_flight :
     assert property (@(posedge clk) disable iff (!rst_n) inj_state != INJ_FLIGHT);
   end
+  a_check_without_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_check |-> !wb_valid);
   a_one_scrub_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_rd_go |-> !scrub_busy && !wb_valid);
   a_idle_in_init :

@@ -42,13 +42,10 @@ module mzp_ram_sp #(
   logic [AW-1:0] maint_rd_addr;
   logic maint_wr;
   logic [AW-1:0] maint_wr_addr;
-  logic maint_wr_encode;
-  logic [DATA_W-1:0] maint_wr_data;
   logic [CODE_W-1:0] maint_wr_code;
   logic scrub_check;
   logic [AW-1:0] scrub_check_addr;
 
-  logic [DATA_W-1:0] enc_data;
   logic [CODE_W-1:0] enc_code;
   logic mem_en;
   logic mem_we;
@@ -57,6 +54,7 @@ module mzp_ram_sp #(
   logic [CODE_W-1:0] mem_rdata;
   logic [CODE_W-1:0] dec_code;
   logic [DATA_W-1:0] dec_data;
+  logic [CODE_W-1:0] dec_fixed;
   logic dec_corr;
   logic dec_uncorr;
 
@@ -91,48 +89,53 @@ module mzp_ram_sp #(
       .maint_rd_addr   (maint_rd_addr),
       .maint_wr        (maint_wr),
       .maint_wr_addr   (maint_wr_addr),
-      .maint_wr_encode (maint_wr_encode),
-      .maint_wr_data   (maint_wr_data),
       .maint_wr_code   (maint_wr_code),
       .rd_code         (dec_code),
-      .rd_data         (dec_data),
+      .rd_fixed        (dec_fixed),
       .rd_corr         (dec_corr),
       .scrub_check     (scrub_check),
       .scrub_check_addr(scrub_check_addr)
   );
 
-  // Encode functional or scrub write data
-  assign enc_data = func_wr ? wdata : maint_wr_data;
-
+  // Encode functional write data
   mzp_secded_enc #(
       .DATA_W(DATA_W)
   ) u_enc (
-      .data(enc_data),
+      .data(wdata),
       .code(enc_code)
   );
 
   // Pick the access of this cycle
   always_comb begin
-    mem_en = 1'b0;
-    mem_we = 1'b0;
+    mem_en   = 1'b0;
+    mem_we   = 1'b0;
     mem_addr = addr;
-    mem_wdata = enc_code;
     if (init_active) begin
-      mem_en = 1'b1;
-      mem_we = 1'b1;
+      mem_en   = 1'b1;
+      mem_we   = 1'b1;
       mem_addr = init_addr;
-      mem_wdata = '0;
     end else if (func_rd || func_wr) begin
       mem_en = 1'b1;
       mem_we = func_wr;
     end else if (maint_wr) begin
-      mem_en = 1'b1;
-      mem_we = 1'b1;
+      mem_en   = 1'b1;
+      mem_we   = 1'b1;
       mem_addr = maint_wr_addr;
-      mem_wdata = maint_wr_encode ? enc_code : maint_wr_code;
     end else if (maint_rd) begin
       mem_en   = 1'b1;
       mem_addr = maint_rd_addr;
+    end
+  end
+
+  // Pick the write data by the functional write alone, which keeps the late maintenance grant
+  // off the data pins.
+  always_comb begin
+    if (init_active) begin
+      mem_wdata = '0;
+    end else if (func_wr) begin
+      mem_wdata = enc_code;
+    end else begin
+      mem_wdata = maint_wr_code;
     end
   end
 
@@ -213,6 +216,7 @@ module mzp_ram_sp #(
   ) u_dec (
       .code  (dec_code),
       .data  (dec_data),
+      .fixed (dec_fixed),
       .corr  (dec_corr),
       .uncorr(dec_uncorr)
   );

@@ -43,13 +43,10 @@ module mzp_ram_tp #(
   logic [AW-1:0] maint_rd_addr;
   logic maint_wr;
   logic [AW-1:0] maint_wr_addr;
-  logic maint_wr_encode;
-  logic [DATA_W-1:0] maint_wr_data;
   logic [CODE_W-1:0] maint_wr_code;
   logic scrub_check;
   logic [AW-1:0] scrub_check_addr;
 
-  logic [DATA_W-1:0] enc_data;
   logic [CODE_W-1:0] enc_code;
   logic mem_wr_en;
   logic [AW-1:0] mem_wr_addr;
@@ -59,6 +56,7 @@ module mzp_ram_tp #(
   logic [CODE_W-1:0] mem_rd_data;
   logic [CODE_W-1:0] dec_code;
   logic [DATA_W-1:0] dec_data;
+  logic [CODE_W-1:0] dec_fixed;
   logic dec_corr;
   logic dec_uncorr;
 
@@ -97,23 +95,19 @@ module mzp_ram_tp #(
       .maint_rd_addr   (maint_rd_addr),
       .maint_wr        (maint_wr),
       .maint_wr_addr   (maint_wr_addr),
-      .maint_wr_encode (maint_wr_encode),
-      .maint_wr_data   (maint_wr_data),
       .maint_wr_code   (maint_wr_code),
       .rd_code         (dec_code),
-      .rd_data         (dec_data),
+      .rd_fixed        (dec_fixed),
       .rd_corr         (dec_corr),
       .scrub_check     (scrub_check),
       .scrub_check_addr(scrub_check_addr)
   );
 
-  // Encode functional or scrub write data
-  assign enc_data = func_wr ? wr_data : maint_wr_data;
-
+  // Encode functional write data
   mzp_secded_enc #(
       .DATA_W(DATA_W)
   ) u_enc (
-      .data(enc_data),
+      .data(wr_data),
       .code(enc_code)
   );
 
@@ -127,7 +121,7 @@ module mzp_ram_tp #(
       mem_wr_data = '0;
     end else if (!func_wr) begin
       mem_wr_addr = maint_wr_addr;
-      mem_wr_data = maint_wr_encode ? enc_code : maint_wr_code;
+      mem_wr_data = maint_wr_code;
     end
   end
 
@@ -226,6 +220,7 @@ module mzp_ram_tp #(
   ) u_dec (
       .code  (dec_code),
       .data  (dec_data),
+      .fixed (dec_fixed),
       .corr  (dec_corr),
       .uncorr(dec_uncorr)
   );

@@ -5,6 +5,7 @@ module mzp_secded_dec #(
 ) (
     input  logic [DATA_W+mzp_pkg::mzp_ecc_bits(DATA_W)-1:0] code,
     output logic [                              DATA_W-1:0] data,
+    output logic [DATA_W+mzp_pkg::mzp_ecc_bits(DATA_W)-1:0] fixed,
     output logic                                            corr,
     output logic                                            uncorr
 );
@@ -51,6 +52,8 @@ module mzp_secded_dec #(
   logic parity_error;
   logic syndrome_valid;
   logic [DATA_W-1:0] flip;
+  logic [HAMMING_W-1:0] hamming_flip;
+  logic parity_flip;
 
   assign data_in = code[DATA_W-1:0];
   assign hamming_in = code[DATA_W+:HAMMING_W];
@@ -72,7 +75,17 @@ module mzp_secded_dec #(
   // A syndrome past the last position can only come from three or more flips
   assign syndrome_valid = ({1'b0, syndrome} <= (HAMMING_W + 1)'(LAST_POSITION));
 
+  // Locate a flipped check bit, for a write-back of the whole corrected codeword
+  always_comb begin
+    for (int unsigned i = 0; i < HAMMING_W; i++) begin
+      hamming_flip[i] = parity_error && (syndrome == HAMMING_W'(1 << i));
+    end
+  end
+
+  assign parity_flip = parity_error && (syndrome == '0);
+
   assign data = data_in ^ flip;
+  assign fixed = {code[DATA_W+HAMMING_W] ^ parity_flip, hamming_in ^ hamming_flip, data};
   assign corr = parity_error && syndrome_valid;
   assign uncorr = (!parity_error && (syndrome != '0)) || (parity_error && !syndrome_valid);
 

@@ -26,7 +26,22 @@ module mzp_secded_enc #(
     return masks;
   endfunction
 
+  // A data bit reaches the overall parity once directly and once through each Hamming bit
+  // that covers it, so only bits at positions with an even number of ones count. Taking the
+  // parity from the data alone keeps it as shallow as a Hamming bit.
+  function automatic logic [DATA_W-1:0] parity_mask();
+    mask_t masks;
+    logic [DATA_W-1:0] mask;
+    masks = hamming_masks();
+    for (int unsigned j = 0; j < DATA_W; j++) begin
+      mask[j] = 1'b1;
+      for (int unsigned i = 0; i < HAMMING_W; i++) mask[j] ^= masks[i][j];
+    end
+    return mask;
+  endfunction
+
   localparam mask_t MASKS = hamming_masks();
+  localparam logic [DATA_W-1:0] PARITY_MASK = parity_mask();
 
   logic [HAMMING_W-1:0] hamming;
   logic parity;
@@ -37,7 +52,7 @@ module mzp_secded_enc #(
   end
 
   // Form overall parity
-  assign parity = ^{hamming, data};
+  assign parity = ^(data & PARITY_MASK);
 
   assign code   = {parity, hamming, data};
 
