@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Place and route a synthesized netlist under the stock flow
 # usage: tools/pnr.sh CONFIG NETLIST WORK_DIR
+# PNR_THREADS sets the threads (all cores by default).
 set -euo pipefail
 config=$1
 netlist=$2
@@ -20,5 +21,5 @@ make -C "$work" -f "${FLOW_HOME:?FLOW_HOME is not set}/Makefile" \
   DESIGN_CONFIG="$(realpath "$config")" \
   SYNTH_NETLIST_FILES="$(realpath "$netlist")" \
   OPENROAD_EXE="$(command -v laypnr)" \
-  NUM_CORES="$(nproc)" \
+  NUM_CORES="${PNR_THREADS:-$(nproc)}" \
   WORK_HOME="$(realpath "$work")"
