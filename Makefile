@@ -77,8 +77,10 @@ VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno
   --x-assign unique --x-initial unique --build-jobs 2
 
 test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+# A test may name the simulators it runs in (NAME_SIMULATORS); the default is both
+test_simulators = $(filter $(SIMULATORS),$(or $($(1)_SIMULATORS),sim verilator))
 test_results = $(foreach seed,$($(1)_SEEDS),\
-  $(foreach simulator,$(SIMULATORS),build/test/$(1)/$(simulator)/$(seed)/result))
+  $(foreach simulator,$(call test_simulators,$(1)),build/test/$(1)/$(simulator)/$(seed)/result))
 TEST_RESULTS := $(foreach name,$(TEST_NAMES),$(call test_results,$(name)))
 
 test:

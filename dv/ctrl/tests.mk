@@ -6,18 +6,21 @@ ctrl_top_regs_TOP      := tb_ctrl_top
 ctrl_top_regs_FILES    := $(CTRL_TOP_FILES)
 ctrl_top_regs_PLUSARGS := +test=regs
 ctrl_top_regs_SEEDS    := 1 2
+ctrl_top_regs_SIMULATORS := sim
 
 TESTS += ctrl_top_irq
 ctrl_top_irq_TOP      := tb_ctrl_top
 ctrl_top_irq_FILES    := $(CTRL_TOP_FILES)
 ctrl_top_irq_PLUSARGS := +test=irq
 ctrl_top_irq_SEEDS    := 1
+ctrl_top_irq_SIMULATORS := sim
 
 TESTS += ctrl_top_reset
 ctrl_top_reset_TOP      := tb_ctrl_top
 ctrl_top_reset_FILES    := $(CTRL_TOP_FILES)
 ctrl_top_reset_PLUSARGS := +test=reset
 ctrl_top_reset_SEEDS    := 1 2
+ctrl_top_reset_SIMULATORS := sim
 
 TESTS += ctrl_init
 ctrl_init_TOP      := tb_ctrl

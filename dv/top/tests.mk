@@ -30,6 +30,7 @@ top_regs_default_TOP      := tb_top_default
 top_regs_default_FILES    := $(TB_TOP_FILES)
 top_regs_default_PLUSARGS := +test=regs
 top_regs_default_SEEDS    := 1
+top_regs_default_SIMULATORS := sim
 
 TESTS += top_init
 top_init_TOP      := tb_top
@@ -77,7 +78,8 @@ ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
 $(eval $(call top_unicast_test,proc))
 endif
 
-# Short unicast runs at the other interface and port counts
+# Short unicast runs at the other interface and port counts, in the simulator only, because each
+# build is a Verilator build of the whole design of its own
 TOP_BUILD_TOPS := if16 ports4 ports32
 
 define top_build_test
@@ -86,6 +88,7 @@ top_unicast_$(1)_TOP      := tb_top_$(1)
 top_unicast_$(1)_FILES    := $$(TB_TOP_FILES)
 top_unicast_$(1)_PLUSARGS := +test=unicast_$(1)
 top_unicast_$(1)_SEEDS    := 1
+top_unicast_$(1)_SIMULATORS := sim
 endef
 
 # Error cases and design-review cases, each predicted by the model
