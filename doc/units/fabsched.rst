@@ -33,20 +33,22 @@ So a burst of more than one packet never holds more than ``BURST_BYTES``
 bytes (datagram lengths). The command of the last packet of a burst has
 ``burst_last`` set.
 
-Up to two dequeues of the burst are in flight. Once the head that joined the
-burst has been dequeued, and some budget is left after it, the scheduler
-dequeues the packet behind it before its length is known. This speculative
-dequeue is made under the same credit, parking and room conditions, and is
-never cancelled. When the response ahead of it lets its packet join the
-burst, the next speculative dequeue follows in the same cycle. Otherwise the
-burst ends there, and the speculative packet is sent on its own as a burst of
-one packet with ``burst_last`` set. It is the VOQ's next packet in queue
-order, so every dequeued packet is sent exactly once and in order. A VOQ
-therefore gets at most ``BURST_BYTES`` plus one packet in one turn.
+Up to three dequeues of the burst are in flight. Once the head that joined
+the burst has been dequeued, and some budget is left after it, the scheduler
+dequeues the two packets behind it before their lengths are known, one per
+cycle. These speculative dequeues are made under the same credit, parking
+and room conditions, and are never cancelled. When a response lets the
+packet behind it join the burst, the next speculative dequeue follows in the
+same cycle. Otherwise the burst ends there, and each speculative packet
+still in flight is sent on its own as a burst of one packet with
+``burst_last`` set. They are the VOQ's next packets in queue order, so every
+dequeued packet is sent exactly once and in order. A VOQ therefore gets at
+most ``BURST_BYTES`` plus two packets in one turn.
 
 No speculative dequeue is made before the first response of a burst, so a
 VOQ that holds one packet costs one dequeue. A speculative dequeue that finds
-the queue empty returns ``err`` and produces no command. The next VOQ's burst
+the queue empty returns ``err`` and produces no command. A VOQ that holds two
+packets therefore costs two empty dequeues. The next VOQ's burst
 starts once the last response of the previous one is in and the command
 FIFO has drained.
 
@@ -113,7 +115,8 @@ output segmentation close the last cell. When a response with ``err`` ends
 the burst, the command before it has already gone out with ``burst_last``
 clear. If a speculative packet is still in flight, it follows as a burst of
 one packet with ``burst_last`` set and joins the open cell, and the budget
-does not bound it. Otherwise the scheduler sends a close once the burst is
+does not bound it. A second one follows as a burst of one of its own.
+Otherwise the scheduler sends a close once the burst is
 over and the command FIFO is empty: a resume command naming the VOQ. Output
 segmentation closes the open cell for it and ignores the resume, because the
 VOQ is not parked. No close is sent for a VOQ that has parked, because a
@@ -157,16 +160,18 @@ a response ends is closed as Closing a burst describes.
 Throughput
 ----------
 
-With the queue manager answering in four cycles and two dequeues in flight,
-a burst sends two packets every five cycles. The fabric target at 65-byte
-packets is one packet every 4.16 cycles. The unit testbench measured:
+The queue manager answers a dequeue in five cycles, and a response lets the
+next dequeue go out in the following cycle. With three dequeues in flight, a
+burst therefore sends three packets every six cycles. The fabric needs one
+packet every 4.16 cycles at 65 bytes and one every 4.096 cycles at 64 bytes.
+The unit testbench measured:
 
 =====================================================================  =================
 Case                                                                   Cycles per packet
 =====================================================================  =================
-One VOQ of 65-byte packets, every dequeue slot                         2.61
-One VOQ of 65-byte packets, half of the dequeue slots at random        3.27
-Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  3.56 to 3.59
+One VOQ of 65-byte packets, every dequeue slot                         2.15
+One VOQ of 65-byte packets, half of the dequeue slots at random        2.83 to 2.85
+Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  3.46 to 3.49
 =====================================================================  =================
 
 Bursts of different VOQs do not overlap, so each burst costs a few cycles of
@@ -197,8 +202,8 @@ Requests that meet
 Meeting                                                 Outcome
 ======================================================  ==============================================================
 A resume and a new burst can both start                 The resume is loaded first, and the burst's dequeue is sent in the same cycle.
-A VOQ parks while its burst runs                        The burst ends at the next response, with ``burst_last``. A speculative packet in flight is sent after it as a burst of one. Commands of the VOQ that reach the head of the command FIFO move to its hold.
-Credit of the destination drops during a burst          The burst ends at the next response, with ``burst_last``. A speculative packet in flight is sent after it as a burst of one.
+A VOQ parks while its burst runs                        The burst ends at the next response, with ``burst_last``. Speculative packets in flight are sent after it, each as a burst of one. Commands of the VOQ that reach the head of the command FIFO move to its hold.
+Credit of the destination drops during a burst          The burst ends at the next response, with ``burst_last``. Speculative packets in flight are sent after it, each as a burst of one.
 A speculative packet does not fit the budget            It is sent as a burst of one packet, right after the burst.
 The queue gets a packet after ``next_valid`` was clear  A speculative dequeue still in flight returns it, and it is sent as a burst of one packet.
 A burst ends with an ``err`` response                   A speculative packet in flight closes the cell. Otherwise a close follows once the FIFO is empty.
@@ -209,7 +214,9 @@ Verification
 ------------
 
 The testbench in ``dv/fabsched`` holds a model of the queue manager, as for
-the line scheduler, and a model of output segmentation. The model flips
+the line scheduler, and a model of output segmentation. The queue model
+answers every dequeue exactly five cycles after accepting it and presents
+the events of a slot one cycle after that slot's response. The model flips
 destination credits and parks a VOQ after some of its commands, whether or
 not its destination shows credit, and after any command whose destination
 has no credit. After a resume it takes no command and clears the parked
@@ -245,7 +252,7 @@ hold          A VOQ parked without credit with its burst in flight, other VOQs s
 ============  =================================================================
 
 The output segmentation testbench also runs the scheduler in front of the
-fabric stream, with a queue model that answers dequeues after four cycles,
+fabric stream, with a queue model that answers dequeues after five cycles,
 and checks every cell, release and counter as in its own tests. Port 3
 starts with one credit in the first three cases, and the credits of its cells
 are held back.

@@ -174,6 +174,9 @@ speculative packets has been sent whole. A stopped job always reads at
 least one whole beat other than its first, and the formatter parks the
 packet at the cell boundary in its last beat read, whether or not that
 cell would find a credit. This park is the same as one for lack of credit.
+The read that stops a job is always its last one. This holds also when the
+read had to wait for room in the read queue and the link of the next chunk
+came back meanwhile.
 
 A job stops only while no covered job of its destination is between
 planning and the formatter. While a stopped job is in flight, every new
@@ -293,7 +296,15 @@ Park test, seed 1, 3 credits     94,232           4.0                  3,300
 Park test, seed 2, 3 credits     96,041           4.1                  2,296
 ECC test, 4 credits              39,000           3.1                  1,467
 Random test, seed 1, 16 credits  15,434           1.6                  288
+Read backpressure, seed 1        29,200           1.9                  292
+Read backpressure, seed 3        33,699           2.0                  283
 ===============================  ===============  ===================  =====
+
+The read backpressure runs send 300 packets through the fabric scheduler
+with 16 credits per destination. Each credit comes back 40 cycles after its
+cell, and a due credit is returned in 30% of the cycles. The memory port
+takes a read in 15% of the cycles, which often fills the chain walk's read
+queue.
 
 A beat read per cell is the least a run can reach. The rest is read ahead
 for packets that parked and read again after their resumes.

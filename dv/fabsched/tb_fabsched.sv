@@ -86,7 +86,6 @@ module tb_fabsched;
   int unsigned exp_cmd[NUM_VOQ][$];
   int exp_total;
   longint cyc;
-  longint last_rsp_t;
   int unsigned next_id;
   int failures;
   string test;
@@ -94,7 +93,6 @@ module tb_fabsched;
 
   int deq_ready_pct;
   int cmd_ready_pct;
-  int rsp_extra;
   int arrival_pct;
   int len_lo;
   int len_hi;
@@ -142,8 +140,9 @@ module tb_fabsched;
     $display("ERROR %0t: %s", $time, msg);
   endfunction
 
+  // Present a slot's events one cycle after its dequeue response, which comes five cycles after it
   function automatic longint event_time(longint slot);
-    return (slot + 5 > last_rsp_t + 1) ? slot + 5 : last_rsp_t + 1;
+    return slot + 6;
   endfunction
 
   function automatic void arrive(int v, int unsigned len, longint slot);
@@ -196,9 +195,7 @@ module tb_fabsched;
       exp_cmd[v].push_back(p.id);
       exp_total++;
     end
-    tr.t = slot + 4 + $urandom_range(rsp_extra, 0);
-    if (tr.t <= last_rsp_t) tr.t = last_rsp_t + 1;
-    last_rsp_t = tr.t;
+    tr.t = slot + 5;
     rsp_sched.push_back(tr);
   endfunction
 
@@ -516,7 +513,6 @@ module tb_fabsched;
     rsp_valid = 1'b0;
     presented_valid = 1'b0;
     deq_waiting = 1'b0;
-    last_rsp_t = cyc;
     pkts = 0;
     bytes_total = 0;
     bursts = 0;
@@ -543,7 +539,6 @@ module tb_fabsched;
     logic err;
     deq_ready_pct = 80;
     cmd_ready_pct = 60;
-    rsp_extra = 3;
     arrival_pct = 25;
     len_lo = 64;
     len_hi = 3000;
@@ -575,7 +570,6 @@ module tb_fabsched;
     real per;
     deq_ready_pct = 100;
     cmd_ready_pct = 100;
-    rsp_extra = 0;
     len_lo = 64;
     len_hi = 1500;
     credit_flip_pct = 0;
@@ -607,7 +601,6 @@ module tb_fabsched;
     real per;
     deq_ready_pct = 100;
     cmd_ready_pct = 100;
-    rsp_extra = 0;
     credit_flip_pct = 0;
     park_pct = 0;
     dst_credit_ok = '1;
@@ -642,7 +635,6 @@ module tb_fabsched;
     int waited;
     deq_ready_pct = 100;
     cmd_ready_pct = 100;
-    rsp_extra = 0;
     credit_flip_pct = 0;
     park_pct = 0;
     dst_credit_ok = '1;
@@ -678,7 +670,6 @@ module tb_fabsched;
     int others;
     deq_ready_pct = 100;
     cmd_ready_pct = 100;
-    rsp_extra = 0;
     credit_flip_pct = 0;
     park_pct = 0;
     dst_credit_ok = '1;
@@ -722,7 +713,6 @@ module tb_fabsched;
   task automatic test_reset();
     deq_ready_pct = 80;
     cmd_ready_pct = 70;
-    rsp_extra = 2;
     arrival_pct = 30;
     len_lo = 64;
     len_hi = 1500;

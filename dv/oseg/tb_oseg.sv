@@ -68,6 +68,7 @@ module tb_oseg;
     bit burst_last;
     bit next_same;
     bit parked;
+    bit lost;
     byte unsigned bytes[];
   endclass
 
@@ -289,6 +290,7 @@ module tb_oseg;
   int inject_period;
   int fab_ports_used;
   int credit_delay;
+  int credit_percent;
   int fab_target_x100;
   int stall_init_credits;
   int drip_credits;
@@ -316,6 +318,7 @@ module tb_oseg;
   int errors;
   int last_progress;
   bit started;
+  bit ctrl_stopped;
 
   // DRAM, links and injected read errors
   byte unsigned dram[POOL_CHUNKS*256];
@@ -587,6 +590,12 @@ module tb_oseg;
     any_data = 1'b0;
     exp_err = 1'b0;
     last_done = null;
+
+    // End a lost copy at its park, which is on a cell boundary, once the next packet starts
+    if (fab_cur[voq] != null && fab_cur[voq].lost && hdr.sop && hdr.sop_slot == '0) begin
+      fab_cur[voq] = null;
+    end
+
     for (int slot = 0; slot < SLOTS_PER_CELL; slot++) begin
       logic [127:0] quad;
       quad = data[128*slot+:128];
@@ -811,7 +820,7 @@ module tb_oseg;
     end
   end
 
-  // Queue manager: announce each VOQ that holds packets, answer dequeues in order after four cycles
+  // Queue manager: announce each VOQ that holds packets, answer dequeues in order after five cycles
   always @(posedge clk) begin
     if (started && use_sched) begin
       for (int v = 0; v < NUM_VOQ; v++) begin
@@ -878,7 +887,7 @@ module tb_oseg;
         model_count[CNT_CTRL_CELLS]++;
       end
       if (!fab_ctrl_valid || fab_ctrl_ready) begin
-        if (started && $urandom_range(999) < ctrl_percent) begin
+        if (started && !ctrl_stopped && $urandom_range(999) < ctrl_percent) begin
           mzp_cell_hdr_t hdr;
           logic [CELL_DATA_W-1:0] data;
           hdr = '0;
@@ -919,7 +928,8 @@ module tb_oseg;
     if (started && credit_list.size() == 0) credits_granted <= 1'b1;
     if (started) begin
       for (int i = 0; i < credit_list.size(); i++) begin
-        if (credit_list[i].due <= cycle) begin
+        if (credit_list[i].due <= cycle &&
+            (credit_percent >= 100 || $urandom_range(99) < credit_percent)) begin
           if (int'(credit_list[i].dst) == stall_dst && cycle >= stall_from && cycle < stall_until &&
               !credit_list[i].preset)
             continue;
@@ -1043,8 +1053,9 @@ module tb_oseg;
     FabCopy copy;
     lost_pending[voq] = 1'b0;
     if (fab_cur[voq] != null) begin
+      // Keep checking the cells sent before the park, which can still be on their way
       copy = fab_cur[voq];
-      fab_cur[voq] = null;
+      copy.lost = 1'b1;
     end else if (fab_pending[voq].size() > 0) begin
       copy = fab_pending[voq].pop_front();
     end else begin
@@ -1236,7 +1247,8 @@ module tb_oseg;
     bit fab_idle;
     fab_idle = 1'b1;
     for (int v = 0; v < NUM_VOQ; v++) begin
-      if (fab_pending[v].size() != 0 || fab_cur[v] != null || voq_parked[v]) fab_idle = 1'b0;
+      if (fab_pending[v].size() != 0 || (fab_cur[v] != null && !fab_cur[v].lost) || voq_parked[v])
+        fab_idle = 1'b0;
     end
     return line_q.size() == 0 && proc_q.size() == 0 && fab_queued == 0 && !line_cmd_valid &&
         !proc_cmd_valid && !fab_cmd_valid && line_exp.size() == 0 && proc_exp.size() == 0 &&
@@ -1269,6 +1281,7 @@ module tb_oseg;
     inject_period = 0;
     fab_ports_used = 0;
     credit_delay = 0;
+    credit_percent = 100;
     fab_target_x100 = 0;
     lost_target = 0;
     use_sched = 1'b0;
@@ -1300,6 +1313,20 @@ module tb_oseg;
         init_credits = 3;
         stall_start_cmds = 20;
         stall_cycles = 4000;
+        ctrl_percent = 0;
+      end
+      // Parks while the memory port takes few reads and every port gets its credits back late
+      "parkdram": begin
+        num_line = 0;
+        num_proc = 0;
+        use_sched = 1'b1;
+        num_fab = 300;
+        copy_percent = 0;
+        init_credits = 16;
+        credit_delay = 40;
+        credit_percent = 30;
+        mem_ready_percent = 15;
+        stall_dst = -1;
         ctrl_percent = 0;
       end
       "pack": begin
@@ -1414,7 +1441,7 @@ module tb_oseg;
       bring_up();
       job_queue_errors();
     end
-    if (use_sched && test_name != "schedpark") load_sched_case();
+    if (use_sched && !(test_name inside {"schedpark", "parkdram"})) load_sched_case();
     else load_traffic();
     if (test_name != "lost") bring_up();
     if (test_name == "reset") begin
@@ -1712,6 +1739,13 @@ module tb_oseg;
   // Counters and scenario checks once traffic has drained
   task automatic final_checks();
     logic [31:0] value;
+
+    // Stop offering control cells, so that none is taken while the counters are read
+    ctrl_stopped = 1'b1;
+    for (int wait_cycles = 0; wait_cycles < 1000 && (fab_ctrl_valid || ctrl_exp.size() != 0);
+         wait_cycles++) begin
+      @(posedge clk);
+    end
     repeat (20) @(posedge clk);
     $display("oseg_%s: drained at cycle %0d, %0d copies released", test_name, cycle,
              releases_total);
@@ -1763,6 +1797,10 @@ module tb_oseg;
                test_name, parks_seen, stall_other_cells, stall_dst);
       if (stall_other_cells == 0) fail("other ports stopped while one port had no credit");
       if (test_name == "park" && parks_seen == 0) fail("no packet parked");
+    end
+    if (test_name == "parkdram") begin
+      $display("oseg_%s: %0d parks with every port short of credit", test_name, parks_seen);
+      if (parks_seen == 0) fail("no packet parked");
     end
     if (inject_period != 0) begin
       $display("oseg_%s: %0d single-bit errors injected, %0d corrected reads reported", test_name,

@@ -109,3 +109,10 @@ oseg_schedpark_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/
 oseg_schedpark_PLUSARGS := +test=schedpark
 oseg_schedpark_SEEDS    := 1 2
 oseg_schedpark_DUT      := mzp_oseg
+
+TESTS += oseg_parkdram
+oseg_parkdram_TOP      := tb_oseg
+oseg_parkdram_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_fabsched.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_parkdram_PLUSARGS := +test=parkdram
+oseg_parkdram_SEEDS    := 1 2 3
+oseg_parkdram_DUT      := mzp_oseg

@@ -46,7 +46,7 @@ module mzp_fabsched #(
   localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned MAX_INFLIGHT = 2;
+  localparam int unsigned MAX_INFLIGHT = 3;
   localparam int unsigned OUT_W = $clog2(MAX_INFLIGHT + 1);
   localparam int unsigned BUDGET_W = 17;
   localparam logic [15:0] BURST_DEFAULT = 16'd4096;
@@ -100,7 +100,7 @@ module mzp_fabsched #(
   // Dequeues of the burst
   logic rsp_member;
   logic rsp_extra;
-  logic spec_inflight;
+  logic next_inflight;
   logic [BUDGET_W-1:0] rsp_len;
   logic first_fits;
   logic [BUDGET_W-1:0] left_now;
@@ -228,7 +228,7 @@ module mzp_fabsched #(
   // Sort the response into the running burst or a packet dequeued after it ended
   assign rsp_member = rsp_valid && burst_open;
   assign rsp_extra = rsp_valid && !burst_open;
-  assign spec_inflight = (outstanding == OUT_W'(MAX_INFLIGHT));
+  assign next_inflight = (outstanding > OUT_W'(1));
 
   // Charge the first packet, whose length only its own response gives
   assign rsp_len = first_open ? BUDGET_W'(rsp.desc.len) : '0;
@@ -242,13 +242,14 @@ module mzp_fabsched #(
   assign deq_free = !deq_valid || deq_ready;
   assign room = (32'(fifo_count) + 32'(outstanding)) < FIFO_DEPTH;
 
-  // Take the new head into the burst while it fits, then keep one dequeue ahead of it
+  // Take the new head into the burst while it fits, then keep two dequeues ahead of it
   assign burst_more = rsp_member && rsp.next_valid && first_fits && !next_diff[BUDGET_W] &&
-      voq_ok && (spec_inflight || room);
-  assign issue_member = burst_more && !spec_inflight;
-  assign issue_spec_now = burst_more && spec_inflight && (left_next != '0) && deq_free && room;
+      voq_ok && (next_inflight || room);
+  assign issue_member = burst_more && !next_inflight;
+  assign issue_spec_now = burst_more && next_inflight && (left_next != '0) && deq_free && room;
   assign issue_spec_later = burst_open && !rsp_valid && !first_open &&
-      (outstanding == OUT_W'(1)) && (budget != '0) && voq_ok && deq_free && room;
+      (outstanding != '0) && (outstanding < OUT_W'(MAX_INFLIGHT)) && (budget != '0) && voq_ok &&
+      deq_free && room;
   assign issue = burst_start || issue_member || issue_spec_now || issue_spec_later;
 
   assign outstanding_next = outstanding + OUT_W'(issue) - OUT_W'(rsp_valid);

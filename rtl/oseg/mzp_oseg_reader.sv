@@ -90,6 +90,7 @@ module mzp_oseg_reader #(
   mzp_chunk_t next_chunk;
   logic read_ok;
   logic chunk_done;
+  logic last_done;
   logic cut;
   logic stop;
   logic cut_finish;
@@ -110,13 +111,21 @@ module mzp_oseg_reader #(
   assign link_need = (index_q != last_index_q);
   assign have_next = (link_state_q == LINK_HAVE) || ((link_state_q == LINK_WAIT) && link_rsp_valid);
   assign next_chunk = (link_state_q == LINK_HAVE) ? next_q : link_rsp_next;
-  assign read_ok = read_done_q || (rd_push_valid && rd_push_ready);
+
+  // A read that stops the job ends its walk, even when the link is already in because the read
+  // waited on backpressure. Moving on would add a read that no job of the formatter expects.
+  assign read_ok = read_done_q || (rd_push_valid && rd_push_ready && !stop);
   assign chunk_done = active_q && !cut && read_ok && (!link_need || have_next);
+
+  // Finish the job's last chunk without the stop, which depends on planning through the credit
+  // query and never applies to the last chunk
+  assign last_done = active_q && !cut && (read_done_q || (rd_push_valid && rd_push_ready)) &&
+      (index_q == last_index_q);
 
   // End a cut job once its last read is queued and no link read of it is outstanding
   assign link_clear = !link_req_valid && ((link_state_q != LINK_WAIT) || link_rsp_valid);
   assign cut_finish = cut && (end_done_q || (rd_push_valid && rd_push_ready)) && link_clear;
-  assign finish = (chunk_done && (index_q == last_index_q)) || cut_finish;
+  assign finish = last_done || cut_finish;
   assign job_ready = run && (!active_q || finish);
   assign load = job_valid && job_ready;
   assign job_last_byte = job.stop - OFFSET_W'(1);
