@@ -25,8 +25,9 @@ First review
      - Dispatch, filter, merge and the queue manager take one packet per
        cycle, with one enqueue and one dequeue every cycle. Exact match has
        four entry banks and eight lookups in flight.
-     - Not written yet: top-level line-rate test at 64 bytes in both
-       directions with a monitor filter.
+     - ``top_review_header_rate``: 64-byte packets at 10 Gb/s on the line and
+       from the fabric. The monitor filter is not built yet, so the test runs
+       without one.
    * - The SCFQ finish tag needs the length of a flow's new head packet, which
        no dequeue result carried, so a flow alternating 9,216 and 64-byte
        packets tagged every small packet too late.
@@ -42,7 +43,8 @@ First review
      - Critical
      - The processor stream rebuilds the IH from the descriptor, and the IH
        has credit fields for replenishment.
-     - Not written yet: top-level processor window test.
+     - ``top_review_proc_ih`` checks every rebuilt IH and its credit events.
+       The processor window is not built yet, so no window is run.
    * - The rate allocator shared its rounding remainder as excess when
        reservations exceeded capacity. With C = 32,000 and 128 reservations
        of 251 every rate should be 250, but one VOQ got 377.
@@ -74,8 +76,7 @@ First review
      - A link-up output makes the fabric drop the receive credits it held and
        grant transmit credits again. The DRAM controllers are reset with the
        block. Peers resynchronize on the sequence gap.
-     - Not written yet: top-level reset in mid-traffic with the fabric model
-       running.
+     - ``top_unicast_reset`` and ``top_reset_activity``.
    * - DRAM write errors counted as completions. A failed spill let a later
        fill read stale pointers and hand chunks out twice, and a failed packet
        write still committed.
@@ -84,35 +85,34 @@ First review
        pointers until OKAY, retries, then leaks and marks the ring beat bad.
        A failed fill is discarded and leaked. A packet with a failed write is
        dropped at commit.
-     - Buffer manager bench and the buffer manager's protocol model.
-       Top-level test not written yet.
+     - ``bufmgr_errors``, the buffer manager's protocol model (``make
+       model``) and ``top_errors_dram``.
    * - An uncorrectable descriptor word lost the length and chunk count
        needed to undo the queue's accounting, leaving a phantom backlog.
      - Major
      - Length and chunk count sit in the separately protected link word, and
        the queue state keeps packet, byte and chunk totals.
-     - Queue manager bench with errors injected in descriptor and link
-       memory.
+     - ``qm_errors``. The top-level test with errors in descriptor and link
+       memory under traffic is not written yet.
    * - Strict channel alternation by packet put every packet of one interface
        on one channel, so a congested output could take a whole channel while
        admission still saw half the buffer free.
      - Major
      - A packet starts on the channel with more free chunks, and admission
        keeps a reserve per channel.
-     - Buffer manager bench, two interleaved interfaces of single-chunk
-       packets with one congested output.
+     - ``bufmgr_congestion`` and ``top_review_channel_balance``.
    * - IPv6 walks to /128 prefixes take 31 dependent accesses, so two cycles
        per step gave one lookup per 7.75 cycles against 6.4.
      - Critical
      - Level k sits in bank k mod 6, walks advance in a fixed rotation at one
        level per cycle, with SECDED off the address loop.
-     - Route lookup bench at line rate with /128-heavy tables.
+     - ``route_rate`` and ``route_window``, and synthesis of route lookup
+       (``make synth-small-route``).
    * - Node banks of 6 x 16K words could not hold 16K IPv4 /32 and 4K IPv6
        /128 host routes.
      - Critical
      - Node banks of 6 x 40K words.
-     - Route lookup bench with the disjoint worst case and the clustered
-       host routes.
+     - ``route_disjoint`` and ``route_clustered``.
 
 Second review
 -------------
@@ -132,15 +132,14 @@ Second review
      - Segmentation leaves the packet at a cell boundary, keeps its position
        per (destination, class) stream and serves other VOQs. The fabric
        scheduler resumes the parked VOQ once its destination has credit.
-     - Output segmentation bench, a destination whose credit stops
-       mid-packet.
+     - ``oseg_park``.
    * - Packet round robin between interfaces gave a saturated interface of
        64-byte packets one packet per round beside 250 interfaces of
        9,216-byte packets, 36% short of its reservation over 200,000 cycles.
      - Critical
      - The line is shared between eligible interfaces by deficit round robin
        in bytes, with quanta set in proportion to the shaper rates.
-     - Line scheduler bench with the 250-interface case.
+     - ``linesched_mixed``.
    * - An input in reset never echoes a rate set, so no set is released and
        other inputs never raise their rates while the output stays
        overloaded.
@@ -165,7 +164,7 @@ Second review
      - Major
      - A start of packet at a slot before the open packet's end is a gap: the
        open packet is dropped and the new one starts there.
-     - Reassembly bench, a restarted stream whose first sequence number
+     - ``reasm_drops``, a restarted stream whose first sequence number
        matches.
    * - A walk whose best match lies above its last node read its result from
        the bank after that node, one full rotation later, so IPv6 fell to one
@@ -173,7 +172,7 @@ Second review
      - Major
      - Results sit in a memory of their own, read after the walk leaves the
        rotation.
-     - Route lookup bench, the /122 and /127 case at line rate.
+     - ``route_deep``.
 
 Review of later changes
 -----------------------
@@ -200,48 +199,60 @@ has no credit.
        time. The walk never advances, the drain never ends, and resolution
        stops taking packets once 128 are in flight.
      - Major
-     - PENDING-R1
-     - PENDING-R1T
+     - Every sixth slot of the rotation is kept for the window, and window
+       accesses to node banks use idle cycles only. A lookup is answered
+       within 220 cycles.
+     - ``route_window``: writes every 18, 19 and 21 cycles with the rotation
+       full of /128 walks, and a drain.
    * - The chapter's throughput bound for /128 walks ignored that a new walk
        enters only at the first bank's phase.
      - Minor
-     - PENDING-R2
-     - PENDING-R2T
+     - The chapter counts whole rotations per walk, and the rate test measures
+       in steady state with every walk checked to reach its last level.
+     - ``route_rate``
    * - With the line scheduler holding its events, ten arrivals that each
        enter an empty queue and push out another interface's only packet
        make 20 events for a 16-entry event FIFO, and a lost event strands
        a queue.
      - Major
-     - PENDING-Q1
-     - PENDING-Q1T
+     - The line event FIFO has 32 entries, and each output FIFO accepts a
+       slot only while it has room for every entry that the slots and
+       push-out drops already in flight can still add.
+     - ``qm_heldevents``
    * - The scheduler chapters assumed a queue manager that answers in four
        cycles.
      - Minor
-     - PENDING-Q2
-     - PENDING-Q2T
+     - The scheduler benches answer dequeues in five cycles, and both
+       schedulers keep three dequeues in flight.
+     - ``linesched_rate`` and ``fabsched_burst``
    * - Commands of a burst that stay behind a parked VOQ in the fabric
        scheduler's command FIFO stop every other destination for as long as
        the parked destination returns no credit.
      - Critical
-     - PENDING-F1
-     - PENDING-F1T
+     - The fabric scheduler moves the commands of a parked VOQ into a hold
+       of four per VOQ and starts the next burst. They go out back to back
+       once the VOQ is resumed.
+     - ``fabsched_hold`` and ``oseg_schedblock``
    * - A resumed packet and its two followers are planned at once, park
        again, and a command offered meanwhile becomes a third follower
        where there are places for two. Its descriptor and chunks are lost.
      - Critical
-     - PENDING-F2
-     - PENDING-F2T
+     - Already handled: resumed packets and their followers are planned under
+       the same limit of two speculative packets, and ``voq_parked`` stays
+       high until all of them are planned.
+     - ``oseg_schedrepark``
    * - Two packets to one destination park while a third waits for the
        speculative limit on another VOQ. No resume is sent, because the
        waiting command's VOQ is not parked, and the stream stops.
      - Major
-     - PENDING-F3
-     - PENDING-F3T
+     - Already handled: a parked packet leaves the speculative count once its
+       cut-short reads have drained.
+     - ``oseg_schedspec``
    * - A burst that ends on an error response leaves the last cell of the
        previous packet open until the next fabric command.
      - Major
-     - PENDING-F4
-     - PENDING-F4T
+     - The scheduler closes a burst that ends without ``burst_last``.
+     - ``fabsched_close`` and ``oseg_schedclose``
    * - After a park, the rest of the packet was read and dropped, and a
        resume on one returned credit let it park again, so the fabric stream
        spent its reads on data it threw away.
