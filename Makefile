@@ -174,6 +174,10 @@ SYNTH_BUILD ?= 0
 synth:
 	$(SYNTH_CMD) $(SYNTH_TOP) "$(PKG_LIST) rtl/mzp_top.f" "BUILD=$(SYNTH_BUILD)" syn/$(SYNTH_TOP).sdc build/synth
 
+# One unit alone at the default build, with the unit constraints
+synth-unit-%: FORCE
+	$(SYNTH_CMD) mzp_$* "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f" "" syn/mzp_unit.sdc build/synth/unit_$*
+
 # Layout runs unit by unit at the reduced build, from one configuration and the unit constraints
 PNR_UNITS ?= route qm resolve ctrl
 
