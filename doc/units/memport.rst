@@ -59,13 +59,15 @@ Chunk write port ``c`` feeds channel ``c`` alone, so the two ports never wait
 on each other and both can be taken in the same cycle. Each channel takes at
 most one write per cycle into its write queue of four entries. When chunk
 port ``c`` and a ring write for channel ``c`` are both waiting, they are taken
-in turn. A write's address and data are presented on AW and W in
-the same cycle and each is held until it is taken. Up to 32 writes per
-channel can wait for their response. A FIFO of requester tags matches the
-in-order B responses to their requesters, so each requester receives its
-responses for one channel in the order its writes were accepted there. A
-response arrives two or more cycles after B. ``err`` is set for SLVERR and
-DECERR.
+in turn. An issued write places its address and its data in two separate
+two-entry buffers that drive AW and W, so each is taken on its own ready and
+the channel can go on issuing while the DRAM controller holds one of them
+back. Reads go out through a two-entry buffer on AR in the same way. Up to
+32 writes per channel can wait for their response. A FIFO of requester tags
+matches the in-order B responses to their requesters, so each requester
+receives its responses for one channel in the order its writes were accepted
+there. A response arrives two or more cycles after B. ``err`` is set for
+SLVERR and DECERR.
 
 Reads and the reorder buffer
 ----------------------------
@@ -105,13 +107,18 @@ turns.
 Batching
 --------
 
-Each channel issues either reads or writes at a time. A batch ends after
-``BATCH.rd_batch`` reads or ``BATCH.wr_batch`` writes, or earlier when its
-own kind has nothing to issue (queue empty, or no free read ID or write tag)
-and the other kind is waiting. At the end of a batch the channel turns to
-the other kind if it is waiting, and otherwise starts a new batch of the
-same kind. A request already on AR, AW or W stays there until it is taken,
-whatever the batch.
+Each channel issues at most one request per cycle and groups its reads and
+writes into batches. A batch ends after ``BATCH.rd_batch`` reads or
+``BATCH.wr_batch`` writes, and the channel then turns to the other kind if it
+is waiting, or otherwise starts a new batch of the same kind.
+
+A batch never leaves the channel idle. In a cycle where the batch's kind
+cannot issue (its queue is empty, no read ID or write tag is free, or its AXI
+buffer is full) and the other kind can, the other kind issues and starts a
+new batch of its own. Because the AR, AW and W buffers drain on their own
+readies, reads and writes of neighbouring batches can be on the AXI channels
+at the same time. A request already in a buffer stays there until it is
+taken, whatever the batch.
 
 Errors
 ------
@@ -180,6 +187,14 @@ single stream holds at most its share, so with the default share of 96 beats
 it receives a little under one beat per cycle against the DRAM model's
 latency of 20 to 60 cycles.
 
+With 64-byte packets at 10 Gb/s in both directions, each channel carries
+about 0.5 writes and 0.25 reads per cycle. The DRAM model of the top-level
+testbench raises each of AWREADY, WREADY and ARREADY in 80% of cycles. If AW
+and W had to be taken together, a channel would manage only about 0.69
+writes per cycle, and less while a blocked batch kept the other kind
+waiting. With the separate buffers and the switch between kinds, each AXI
+channel is limited only by its own ready.
+
 The unit testbench (``memport_throughput``, seeds 1 to 3 in the simulator)
 measures these rates with no DRAM backpressure and whole bursts returned out
 of order:
@@ -187,15 +202,23 @@ of order:
 =====================================================  ===============================
 Traffic                                                Beats per cycle, both channels
 =====================================================  ===============================
-Four-beat reads, line on channel 0, fabric on 1        1.90 to 1.93 read
+Four-beat reads, line on channel 0, fabric on 1        1.88 to 1.90 read
 Three streams reading chains, alternating channels     2.00 read
 Chunk writes on both ports                             2.00 write, 1.00 per port
 Chunk writes on both ports, ring writes on either      2.00 write, 0.64 to 0.69 per port
-Reads and writes together, batches of 16               1.94 to 1.97 read, 1.41 to 1.42 write
+Reads and writes together, batches of 16               1.94 to 1.98 read, 1.50 to 1.51 write
 =====================================================  ===============================
 
 With both chunk write ports busy and no ring writes, both ports are taken in
 the same cycle in every cycle of the measurement.
+
+The same test then offers half a write and a quarter of a read request per
+cycle to each channel, first with no backpressure and then with AR, AW and W
+each ready in 80% of cycles. Writes must stay within 3% of the first run and
+reads within 10%. Seeds 1 to 3 in the simulator carry 0.93 to 0.95 write and
+0.85 to 0.86 read beats per cycle under backpressure against 0.94 to 0.96 and
+0.81 to 0.86 without it. With AW and W taken together and no switch between
+batches, writes fell to 0.87 to 0.89 and reads to 0.74 to 0.75.
 
 Reset
 -----

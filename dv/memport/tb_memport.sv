@@ -1111,6 +1111,8 @@ module tb_memport;
   task automatic test_throughput();
     real read_rate;
     real write_rate;
+    real free_read;
+    real free_write;
     whole_chunks = 1'b1;
 
     // One read beat per cycle on each channel, one stream per channel
@@ -1170,6 +1172,36 @@ module tb_memport;
            "reads and writes together reach only %0.2f and %0.2f beats per cycle",
            read_rate,
            write_rate
+           ));
+    end
+
+    // The load of 64-byte packets at line rate both ways, half a write and a quarter of a read
+    // request per cycle per channel, must pass as well against a DRAM that takes each of AR, AW
+    // and W in only 80% of cycles
+    whole_chunks = 1'b0;
+    set_mix(50, 25, 100);
+    pct_ring_wr = 0;
+    pct_ring_rd = 0;
+    pct_chunk_rd[RD_PROC] = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        mem[ch].ar_ready_pct = (pass == 0) ? 100 : 80;
+        mem[ch].aw_ready_pct = (pass == 0) ? 100 : 80;
+        mem[ch].w_ready_pct  = (pass == 0) ? 100 : 80;
+      end
+      free_read  = read_rate;
+      free_write = write_rate;
+      measure((pass == 0) ? "line-rate load" : "line-rate load under DRAM backpressure", 4000,
+              read_rate, write_rate);
+    end
+    // Read beats vary more between runs, with the random burst lengths and chunk choices
+    if (read_rate < 0.90 * free_read || write_rate < 0.97 * free_write) begin
+      fail($sformatf(
+           "under DRAM backpressure reads and writes fall to %0.2f and %0.2f beats per cycle from %0.2f and %0.2f",
+           read_rate,
+           write_rate,
+           free_read,
+           free_write
            ));
     end
     drain();

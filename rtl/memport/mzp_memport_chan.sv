@@ -123,6 +123,17 @@ module mzp_memport_chan #(
     logic [ADDR_W-1:0] addr;
   } rd_entry_t;
 
+  typedef struct packed {
+    logic [STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
+  } w_beat_t;
+
+  typedef struct packed {
+    logic [IDX_W-1:0] id;
+    logic [1:0] len;
+    logic [ADDR_W-1:0] addr;
+  } ar_t;
+
   // Write arbitration
   logic wr_pick_ring;
   logic wr_rr_ring;
@@ -143,11 +154,8 @@ module mzp_memport_chan #(
   logic [$clog2(WR_OUTSTANDING+1)-1:0] tag_count;
   logic b_valid_q;
   logic b_err_q;
-  logic awvalid_q;
-  logic [ADDR_W-1:0] awaddr_q;
-  logic wvalid_q;
-  logic [DATA_W-1:0] wdata_q;
-  logic [STRB_W-1:0] wstrb_q;
+  w_beat_t w_in;
+  w_beat_t w_out;
 
   // Read issue
   rd_entry_t rd_in;
@@ -159,10 +167,8 @@ module mzp_memport_chan #(
   logic [IDX_W-1:0] id_free;
   logic ar_free;
   logic load_ar;
-  logic arvalid_q;
-  logic [IDX_W-1:0] arid_q;
-  logic [ADDR_W-1:0] araddr_q;
-  logic [1:0] arlen_q;
+  ar_t ar_in;
+  ar_t ar_out;
 
   // Read ID table
   logic id_ring_q[NUM_IDS];
@@ -185,9 +191,13 @@ module mzp_memport_chan #(
   logic [BATCH_W-1:0] batch_count_q;
   logic rd_waiting;
   logic wr_waiting;
+  logic rd_can;
+  logic wr_can;
   logic batch_end;
   logic [BATCH_W-1:0] batch_limit;
+  logic [BATCH_W-1:0] batch_count_next;
   logic issue;
+  mode_e issue_mode;
 
   // Pick between chunk and ring writes, alternating under contention
   always_comb begin
@@ -261,69 +271,66 @@ module mzp_memport_chan #(
     end
   end
 
-  // Decide what this cycle issues
-  assign aw_free = !awvalid_q || awready;
-  assign w_free = !wvalid_q || wready;
-  assign ar_free = !arvalid_q || arready;
+  // Issue the batch's kind, or the other kind in a cycle where the batch's kind cannot go
   assign rd_waiting = rd_out_valid && id_free_any;
   assign wr_waiting = wr_out_valid && tag_in_ready;
-  assign load_ar = run && (mode_q == MODE_READ) && rd_waiting && ar_free;
-  assign load_wr = run && (mode_q == MODE_WRITE) && wr_waiting && aw_free && w_free;
+  assign rd_can = rd_waiting && ar_free;
+  assign wr_can = wr_waiting && aw_free && w_free;
+  assign load_ar = run && rd_can && ((mode_q == MODE_READ) || !wr_can);
+  assign load_wr = run && wr_can && ((mode_q == MODE_WRITE) || !rd_can);
   assign issue = load_ar || load_wr;
-  assign batch_limit = (mode_q == MODE_READ) ? rd_batch : wr_batch;
+  assign issue_mode = load_wr ? MODE_WRITE : MODE_READ;
 
-  // End a batch at its limit, or early when this kind ran dry and the other waits
-  always_comb begin
-    if (issue) begin
-      batch_end = (batch_count_q + 1'b1 >= batch_limit);
-    end else if (mode_q == MODE_READ) begin
-      batch_end = !rd_waiting && wr_waiting;
-    end else begin
-      batch_end = !wr_waiting && rd_waiting;
-    end
-  end
+  // An issue of the other kind starts a new batch of that kind
+  assign batch_count_next = (issue_mode == mode_q) ? batch_count_q + 1'b1 : BATCH_W'(1);
+  assign batch_limit = load_wr ? wr_batch : rd_batch;
+  assign batch_end = issue && (batch_count_next >= batch_limit);
 
+  // At the end of a batch turn to the other kind if it waits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q <= MODE_WRITE;
       batch_count_q <= '0;
-    end else if (run) begin
+    end else if (issue) begin
       if (batch_end) begin
         batch_count_q <= '0;
-        if (mode_q == MODE_READ && wr_waiting) mode_q <= MODE_WRITE;
-        if (mode_q == MODE_WRITE && rd_waiting) mode_q <= MODE_READ;
-      end else if (issue) begin
-        batch_count_q <= batch_count_q + 1'b1;
+        if (issue_mode == MODE_READ) mode_q <= wr_waiting ? MODE_WRITE : MODE_READ;
+        else mode_q <= rd_waiting ? MODE_READ : MODE_WRITE;
+      end else begin
+        batch_count_q <= batch_count_next;
+        mode_q <= issue_mode;
       end
     end
   end
 
-  // Hold the write address and data until each is taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awvalid_q <= 1'b0;
-      wvalid_q  <= 1'b0;
-    end else begin
-      if (load_wr) begin
-        awvalid_q <= 1'b1;
-      end else if (awready) begin
-        awvalid_q <= 1'b0;
-      end
-      if (load_wr) begin
-        wvalid_q <= 1'b1;
-      end else if (wready) begin
-        wvalid_q <= 1'b0;
-      end
-    end
-  end
+  // Buffer the write address and data apart, so that each AXI channel drains on its own ready
+  assign w_in = '{strb: wr_out.strb, data: wr_out.data};
 
-  always_ff @(posedge clk) begin
-    if (load_wr) begin
-      awaddr_q <= wr_out.addr;
-      wdata_q  <= wr_out.data;
-      wstrb_q  <= wr_out.strb;
-    end
-  end
+  mzp_skid #(
+      .T(logic [ADDR_W-1:0])
+  ) u_aw_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_wr),
+      .in_ready (aw_free),
+      .in_data  (wr_out.addr),
+      .out_valid(awvalid),
+      .out_ready(awready),
+      .out_data (awaddr)
+  );
+
+  mzp_skid #(
+      .T(w_beat_t)
+  ) u_w_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_wr),
+      .in_ready (w_free),
+      .in_data  (w_in),
+      .out_valid(wvalid),
+      .out_ready(wready),
+      .out_data (w_out)
+  );
 
   // Remember the requester of every write in flight
   mzp_fifo #(
@@ -353,27 +360,24 @@ module mzp_memport_chan #(
   end
 
   assign chunk_wr_done = b_valid_q && !tag_out_ring;
-  assign ring_wr_done  = b_valid_q && tag_out_ring;
-  assign wr_done_err   = b_err_q;
+  assign ring_wr_done = b_valid_q && tag_out_ring;
+  assign wr_done_err = b_err_q;
 
-  // Hold the read address until it is taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arvalid_q <= 1'b0;
-    end else if (load_ar) begin
-      arvalid_q <= 1'b1;
-    end else if (arready) begin
-      arvalid_q <= 1'b0;
-    end
-  end
+  // Buffer the read address
+  assign ar_in = '{id: id_free, len: rd_out.len, addr: rd_out.addr};
 
-  always_ff @(posedge clk) begin
-    if (load_ar) begin
-      arid_q   <= id_free;
-      araddr_q <= rd_out.addr;
-      arlen_q  <= rd_out.len;
-    end
-  end
+  mzp_skid #(
+      .T(ar_t)
+  ) u_ar_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (load_ar),
+      .in_ready (ar_free),
+      .in_data  (ar_in),
+      .out_valid(arvalid),
+      .out_ready(arready),
+      .out_data (ar_out)
+  );
 
   // Register returned read beats
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,29 +451,25 @@ module mzp_memport_chan #(
   assign unused_ok = ^{bresp[0], rresp[0], wr_count, tag_count, rd_count};
 
   // Count beats and error responses
-  assign wr_beat_evt = wvalid_q && wready;
+  assign wr_beat_evt = wvalid && wready;
   assign wr_err_evt = b_valid_q && b_err_q;
   assign rd_beat_evt = r_valid_q;
   assign rd_err_evt = r_valid_q && r_err_q;
 
   // Drive the AXI4 master
   assign awid = '0;
-  assign awaddr = awaddr_q;
   assign awlen = '0;
   assign awsize = SIZE_64B;
   assign awburst = BURST_INCR;
-  assign awvalid = awvalid_q;
-  assign wdata = wdata_q;
-  assign wstrb = wstrb_q;
+  assign wdata = w_out.data;
+  assign wstrb = w_out.strb;
   assign wlast = 1'b1;
-  assign wvalid = wvalid_q;
   assign bready = 1'b1;
-  assign arid = ID_W'(arid_q);
-  assign araddr = araddr_q;
-  assign arlen = 8'(arlen_q);
+  assign arid = ID_W'(ar_out.id);
+  assign araddr = ar_out.addr;
+  assign arlen = 8'(ar_out.len);
   assign arsize = SIZE_64B;
   assign arburst = BURST_INCR;
-  assign arvalid = arvalid_q;
   assign rready = beat_ready;
 
   // Assertions
@@ -489,6 +489,8 @@ module mzp_memport_chan #(
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !load_ar && !load_wr);
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_ar && load_wr));
+  a_no_idle_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) run && (rd_can || wr_can) |-> issue);
   a_rd_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_ready);
   a_b_expected :
