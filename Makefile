@@ -92,7 +92,8 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_RESULTS) || true
 	@dv/run_tests.sh summary $(TEST_RESULTS)
 
-# Build each testbench top once in Verilator, then run every test and seed in folders of their own
+# Build each testbench top once in Verilator (with TOP_VERILATOR_FLAGS where a top sets them), then
+# run every test and seed in folders of their own
 test_bin = build/test/verilator/$($(1)_TOP)/V$($(1)_TOP)
 TEST_TOPS := $(sort $(foreach name,$(TESTS),$($(name)_TOP)))
 first_test_of = $(firstword $(foreach name,$(TESTS),$(if $(filter $(1),$($(name)_TOP)),$(name))))
@@ -101,7 +102,7 @@ define bin_rules
 build/test/verilator/$(1)/V$(1): FORCE
 	@mkdir -p $$(@D)
 	@rm -f $$@
-	@MAKEFLAGS= timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) --top-module $(1) \
+	@MAKEFLAGS= timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) --top-module $(1) \
 	  $$(call source_args,$($(call first_test_of,$(1))_FILES)) --Mdir $$(@D) -o V$(1) \
 	  >$$(@D)/build.log 2>&1 || \
 	  echo "BUILD $(1) failed in Verilator, see $$(@D)/build.log"

@@ -1,3 +1,7 @@
+# The bench's main sequence becomes one coroutine that the C++ compiler takes many minutes to
+# optimize, so it is compiled without optimization
+tb_memport_VERILATOR_FLAGS := -CFLAGS -O0
+
 MEMPORT_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_memport.f dv/memport/tb_memport.f
 
 TESTS += memport_order
