@@ -617,13 +617,16 @@ module tb_reasm #(
     return ih;
   endfunction
 
-  function automatic int proc_packet(byte d[$], int claimed, int abort_group = -1);
+  // Queue one processor packet, or only its first cut_beats beats with no last
+  function automatic int proc_packet(byte d[$], int claimed, int abort_group = -1,
+                                     int cut_beats = -1);
     int id, n, groups;
     byte all[$];
     logic [127:0] ih;
     id = next_id++;
     ih = random_ih(claimed, $urandom % 3, $urandom % 8);
     new_pkt(id, K_PROC, 0, d, ih, proc_reason(d, claimed, abort_group));
+    if (cut_beats >= 0) pkts[id].reason = R_TIMEOUT;
     expect_pkt(id);
     for (int i = 0; i < 16; i++) all.push_back(ih[8*i+:8]);
     foreach (d[i]) all.push_back(d[i]);
@@ -642,6 +645,8 @@ module tb_reasm #(
       b.user = (abort_group >= 0) && (group == abort_group) && (k == 0 || k == 2 + 4 * group);
       b.id = id;
       b.first = (k == 0);
+      if (cut_beats >= 0 && k >= cut_beats) break;
+      if (cut_beats >= 0 && k == cut_beats - 1) b.last = 1'b0;
       proc_q.push_back(b);
     end
     return id;
@@ -1309,6 +1314,27 @@ module tb_reasm #(
     drain();
   endtask
 
+  // A processor packet stops mid-datagram and times out, then good packets follow
+  task automatic test_proc_timeout();
+    int proc_cut_beats[3] = '{21, 9, 6};
+    byte d[$];
+    int timeout = 2000;
+    csr_write(REG_TIMEOUT, 32'(timeout));
+    foreach (proc_cut_beats[i]) begin
+      make_ipv4(d, 576, next_id);
+      void'(proc_packet(d, 576, -1, proc_cut_beats[i]));
+      $display("[%0t] processor packet cut after %0d beats", $time, proc_cut_beats[i]);
+      drain(3 * timeout);
+      for (int k = 0; k < 6; k++) begin
+        int len = rand_len(40, 1000);
+        make_ipv4(d, len, next_id);
+        void'(proc_packet(d, len));
+      end
+      drain();
+      $display("[%0t] six processor packets sent after the time-out", $time);
+    end
+  endtask
+
   // Sustained line beats with prompt models
   task automatic test_line_rate();
     int beats_before, stalls_before;
@@ -1543,6 +1569,7 @@ module tb_reasm #(
       "drops": test_drops();
       "fabric": fab_basic(1'b1);
       "proc": proc_basic(1'b1);
+      "proc_timeout": test_proc_timeout();
       "line_rate": test_line_rate();
       "random": test_random();
       "ecc_corr": test_ecc_corr();

@@ -63,3 +63,9 @@ reasm_ecc_state_TOP      := tb_reasm
 reasm_ecc_state_FILES    := $(REASM_FILES)
 reasm_ecc_state_PLUSARGS := +test=ecc_state
 reasm_ecc_state_SEEDS    := 1 2
+
+TESTS += reasm_proc_timeout
+reasm_proc_timeout_TOP      := tb_reasm
+reasm_proc_timeout_FILES    := $(REASM_FILES)
+reasm_proc_timeout_PLUSARGS := +test=proc_timeout
+reasm_proc_timeout_SEEDS    := 1 2

@@ -148,6 +148,9 @@ module mzp_reasm #(
     line_beat.ih = '0;
   end
 
+  // Line interfaces recover from a time-out inside their own contexts
+  logic unused_line_timed_out;
+
   mzp_reasm_line #(
       .PATH        (PATH_LINE),
       .NUM_CTX     (CFG.num_if),
@@ -187,6 +190,7 @@ module mzp_reasm #(
       .err_tag       (err_tag),
       .drop_valid    (drop_valid[0]),
       .drop_reason   (drop_reason[0]),
+      .timed_out     (unused_line_timed_out),
       .ram_ctl       (ram_ctl),
       .ram_err       (line_ram_err),
       .init_done     (path_init_done[PATH_LINE])
@@ -242,11 +246,15 @@ module mzp_reasm #(
   logic pgear_valid;
   logic pgear_ready;
   mzp_reasm_beat_t pgear_beat;
+  logic proc_timed_out;
 
   mzp_reasm_pgear u_pgear (
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
+      .now           (now),
+      .timeout       (timeout),
+      .ctx_timed_out (proc_timed_out),
       .proc_rx_tvalid(proc_rx_tvalid),
       .proc_rx_tready(proc_rx_tready),
       .proc_rx_tdata (proc_rx_tdata),
@@ -296,6 +304,7 @@ module mzp_reasm #(
       .err_tag       (err_tag),
       .drop_valid    (drop_valid[1]),
       .drop_reason   (drop_reason[1]),
+      .timed_out     (proc_timed_out),
       .ram_ctl       (ram_ctl),
       .ram_err       (proc_ram_err),
       .init_done     (path_init_done[PATH_PROC])
@@ -601,9 +610,14 @@ module mzp_reasm #(
     end
   end
 
-  always_comb begin
-    irq_evt = '0;
-    irq_evt[IRQ_REASM_DROP] = |drop_valid;
+  // Register the drop event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_evt <= '0;
+    end else begin
+      irq_evt <= '0;
+      irq_evt[IRQ_REASM_DROP] <= |drop_valid;
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -230,6 +230,9 @@ module mzp_reasm_fab #(
 
   logic shadow_wr;
   shadow_t shadow_wdata;
+  logic shadow_wr_q;
+  logic [AW-1:0] shadow_ctx_q;
+  shadow_t shadow_wdata_q;
   logic scan_rd;
   logic [AW-1:0] scan_ctx;
   logic [AW-1:0] scan_ctx_q;
@@ -302,9 +305,9 @@ module mzp_reasm_fab #(
   ) u_shadow (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_en      (shadow_wr),
-      .wr_addr    (s1_ctx),
-      .wr_data    (shadow_wdata),
+      .wr_en      (shadow_wr_q),
+      .wr_addr    (shadow_ctx_q),
+      .wr_data    (shadow_wdata_q),
       .rd_en      (scan_rd),
       .rd_addr    (scan_ctx),
       .rvalid     (shadow_rvalid),
@@ -561,6 +564,7 @@ module mzp_reasm_fab #(
   state_t st_next;
   logic [CELL_DATA_W-1:0] cd;
   logic is_ctrl;
+  logic ctrl_take;
   logic port_ok;
   logic gap;
   logic old_open;
@@ -785,7 +789,7 @@ module mzp_reasm_fab #(
     drop_valid = '0;
     drop_reason[0] = old_reason;
     drop_reason[1] = new_reason;
-    ctrl_cell_valid = 1'b0;
+    ctrl_take = 1'b0;
     rel_data = '{head: st.head, nchunks: rel_nchunks, mark: wr_pushed};
     areq_data = '{ctx: CTX_W'(s1_ctx), toggle: 1'b0, prev: slot_rdata.chunk};
     fin_data0 = '0;
@@ -798,7 +802,7 @@ module mzp_reasm_fab #(
     wr_data1 = '{wr: '{data: data1, strb: strb1, beat: beat_b, chunk: chunk1}, tag: old_tag};
 
     if (s1_done && !s1_tmo && is_ctrl) begin
-      ctrl_cell_valid = 1'b1;
+      ctrl_take = 1'b1;
     end else if (s1_done && !s1_tmo && !port_ok) begin
       // Cells from a port outside the build are ignored
     end else if (s1_done && st_uncorr) begin
@@ -931,8 +935,35 @@ module mzp_reasm_fab #(
 
   assign st_wdata = st_next;
   assign shadow_wdata = '{active: st_next.open, last_seen: now};
-  assign ctrl_cell_hdr = s1_hdr;
-  assign ctrl_cell_data = fifo_rdata;
+
+  // Delay the shadow write by a cycle
+  // The state RAM output is too late to reach the shadow RAM in the same cycle. A scan that reads
+  // the old word meanwhile only raises a time-out check, which the state word then decides, or
+  // misses the context until its next turn.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr_q <= 1'b0;
+      shadow_ctx_q <= '0;
+      shadow_wdata_q <= '0;
+    end else begin
+      shadow_wr_q <= shadow_wr;
+      shadow_ctx_q <= s1_ctx;
+      shadow_wdata_q <= shadow_wdata;
+    end
+  end
+
+  // Register the control cell output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctrl_cell_valid <= 1'b0;
+    else ctrl_cell_valid <= ctrl_take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctrl_take) begin
+      ctrl_cell_hdr  <= s1_hdr;
+      ctrl_cell_data <= fifo_rdata;
+    end
+  end
 
   // Write-error flags of open packets, newest generation kept
   always_ff @(posedge clk or negedge rst_n) begin

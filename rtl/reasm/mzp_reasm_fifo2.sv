@@ -18,8 +18,15 @@ module mzp_reasm_fifo2 #(
 );
 
   localparam int unsigned PW = $clog2(DEPTH);
+  localparam int unsigned DATA_W = $bits(T);
+  localparam int unsigned SLICE_W = mzp_sram_pkg::FLOP_MAX_BITS / DEPTH;
+  localparam int unsigned NUM_SLICES = (DATA_W + SLICE_W - 1) / SLICE_W;
 
-  T mem[DEPTH];
+  // Two pushes a cycle and a same-cycle head keep the queue in flops. Wide entries are cut into
+  // slices so that no array exceeds the flop limit of the RAM rules.
+  logic [DATA_W-1:0] wr_data0;
+  logic [DATA_W-1:0] wr_data1;
+  logic [DATA_W-1:0] rd_data;
   logic [CW-1:0] count;
   logic [PW-1:0] wr_ptr;
   logic [PW-1:0] wr_ptr_next;
@@ -32,16 +39,28 @@ module mzp_reasm_fifo2 #(
   endfunction
 
   assign out_valid = (count != '0);
-  assign out_data = mem[rd_ptr];
+  assign out_data = T'(rd_data);
   assign pop = out_valid && out_ready;
   assign pushes = 2'(push0) + 2'(push1);
   assign space = CW'(DEPTH) - count;
   assign wr_ptr_next = step(wr_ptr);
 
   // Store one or two entries
-  always_ff @(posedge clk) begin
-    if (push0) mem[wr_ptr] <= data0;
-    if (push1) mem[push0?wr_ptr_next : wr_ptr] <= data1;
+  assign wr_data0 = data0;
+  assign wr_data1 = data1;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    localparam int unsigned LOW = slice * SLICE_W;
+    localparam int unsigned WIDTH = (DATA_W - LOW < SLICE_W) ? DATA_W - LOW : SLICE_W;
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (push0) mem[wr_ptr] <= wr_data0[LOW+:WIDTH];
+      if (push1) mem[push0?wr_ptr_next : wr_ptr] <= wr_data1[LOW+:WIDTH];
+    end
+
+    assign rd_data[LOW+:WIDTH] = mem[rd_ptr];
   end
 
   // Advance pointers and count

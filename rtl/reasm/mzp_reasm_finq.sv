@@ -24,8 +24,21 @@ module mzp_reasm_finq #(
   import mzp_reasm_pkg::*;
 
   localparam int unsigned PW = $clog2(DEPTH);
+  localparam int unsigned FIN_W = $bits(mzp_reasm_fin_t);
+  localparam int unsigned SLICE_W = mzp_sram_pkg::FLOP_MAX_BITS / DEPTH;
+  localparam int unsigned NUM_SLICES = (FIN_W + SLICE_W - 1) / SLICE_W;
 
-  mzp_reasm_fin_t mem[DEPTH];
+  // The queue stays in flops because it is far shallower than the smallest macro and its head is
+  // read in the cycle it is needed. The entry is cut into slices so that no array exceeds the
+  // flop limit of the RAM rules.
+  logic [FIN_W-1:0] body_wr0;
+  logic [FIN_W-1:0] body_wr1;
+  logic [FIN_W-1:0] body_rd;
+  mzp_reasm_tag_t tag_mem[DEPTH];
+  logic [DEPTH-1:0] failed;
+  logic [1:0] late_push;
+  logic [PW-1:0] late_index[2];
+  logic [1:0] late_failed;
   logic [MARK_W-1:0] mark_mem[DEPTH];
   logic [DEPTH-1:0] used;
   logic [DEPTH-1:0] hit;
@@ -52,32 +65,45 @@ module mzp_reasm_finq #(
 
   // Mark entries whose packet saw a failed write this cycle
   always_comb begin
-    for (int i = 0; i < DEPTH; i++) hit[i] = used[i] && tag_hit(mem[i].tag, err_valid, err_tag);
+    for (int i = 0; i < DEPTH; i++) hit[i] = used[i] && tag_hit(tag_mem[i], err_valid, err_tag);
   end
 
   // Pass a same-cycle mark to the leaving entry
   always_comb begin
-    out_data = mem[rd_ptr];
-    out_data.failed = mem[rd_ptr].failed || hit[rd_ptr];
+    out_data = mzp_reasm_fin_t'(body_rd);
+    out_data.failed = failed[rd_ptr] || hit[rd_ptr] ||
+        (late_push[0] && (late_index[0] == rd_ptr) && late_failed[0]) ||
+        (late_push[1] && (late_index[1] == rd_ptr) && late_failed[1]);
   end
   assign out_mark = mark_mem[rd_ptr];
 
-  // Store entries and marks
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      if (hit[i]) mem[i].failed <= 1'b1;
+  // Store entry slices
+  assign body_wr0 = data0;
+  assign body_wr1 = data1;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+    localparam int unsigned LOW = slice * SLICE_W;
+    localparam int unsigned WIDTH = (FIN_W - LOW < SLICE_W) ? FIN_W - LOW : SLICE_W;
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (push0) mem[wr_ptr] <= body_wr0[LOW+:WIDTH];
+      if (push1) mem[push0?wr_ptr_next : wr_ptr] <= body_wr1[LOW+:WIDTH];
     end
+
+    assign body_rd[LOW+:WIDTH] = mem[rd_ptr];
+  end
+
+  // Store tags and marks
+  always_ff @(posedge clk) begin
     if (push0) begin
-      mem[wr_ptr] <= data0;
+      tag_mem[wr_ptr]  <= data0.tag;
       mark_mem[wr_ptr] <= mark0;
-      mem[wr_ptr].failed <= data0.failed || tag_hit(data0.tag, err_valid, err_tag);
     end
     if (push1) begin
-      mem[push0?wr_ptr_next : wr_ptr] <= data1;
+      tag_mem[push0?wr_ptr_next : wr_ptr]  <= data1.tag;
       mark_mem[push0?wr_ptr_next : wr_ptr] <= mark1;
-      mem[push0?wr_ptr_next : wr_ptr].failed <= data1.failed || tag_hit(
-          data1.tag, err_valid, err_tag
-      );
     end
   end
 
@@ -88,7 +114,28 @@ module mzp_reasm_finq #(
       rd_ptr <= '0;
       count  <= '0;
       used   <= '0;
+      failed <= '0;
+      late_push <= '0;
+      late_index <= '{default: '0};
+      late_failed <= '0;
     end else begin
+      // Take the marks of new entries a cycle late
+      // The push comes too late in the cycle to be decoded into the mark of each entry. The mark
+      // waits in a register and is merged into the leaving entry until then.
+      late_push <= {push1, push0};
+      late_index[0] <= wr_ptr;
+      late_index[1] <= push0 ? wr_ptr_next : wr_ptr;
+      late_failed[0] <= data0.failed || tag_hit(data0.tag, err_valid, err_tag);
+      late_failed[1] <= data1.failed || tag_hit(data1.tag, err_valid, err_tag);
+      for (int i = 0; i < DEPTH; i++) begin
+        if (hit[i]) failed[i] <= 1'b1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (late_push[k]) failed[late_index[k]] <= late_failed[k] || hit[late_index[k]];
+      end
+
+      // Leave a freed entry unmarked for the next packet
+      if (pop) failed[rd_ptr] <= 1'b0;
       if (pop) begin
         rd_ptr <= step(rd_ptr);
         used[rd_ptr] <= 1'b0;

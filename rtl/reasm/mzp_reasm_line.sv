@@ -53,6 +53,7 @@ module mzp_reasm_line #(
     // Drop events
     output logic                             drop_valid,
     output mzp_reasm_pkg::mzp_reasm_reason_e drop_reason,
+    output logic                             timed_out,
 
     input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
     output mzp_pkg::mzp_ram_err_t ram_err  [2],
@@ -650,6 +651,7 @@ module mzp_reasm_line #(
     if (s1_valid && st_uncorr && !out_space_ok) stall = 1'b1;
   end
   assign s1_done  = s1_valid && !stall;
+  assign timed_out = s1_done && s1_tmo && st_wr;
   assign done_pkt = !s1_tmo && (st.open || starting) && beat.last && !drop;
 
   // Header bytes with this beat merged in

@@ -4,6 +4,9 @@ module mzp_reasm_pgear (
     input logic clk,
     input logic rst_n,
     input logic run,
+    input logic [mzp_pkg::TS_W-1:0] now,
+    input logic [mzp_pkg::TS_W-1:0] timeout,
+    input logic ctx_timed_out,
 
     input  logic                            proc_rx_tvalid,
     output logic                            proc_rx_tready,
@@ -37,8 +40,35 @@ module mzp_reasm_pgear (
   logic take;
   logic [3:0] beat_bytes;
   logic emit;
+  logic mid_packet;
+  logic sent;
+  logic [TS_W-1:0] last_take;
+  logic idle_expired;
+  logic ctx_closed;
+  logic flush;
 
-  assign proc_rx_tready = run && (!out_valid || out_ready);
+  // Restart after a time-out
+  // A packet cut before its first line beat left is forgotten here on its own idle time. Once a
+  // line beat has left, the context owns the time-out, and the next packet is held back until
+  // the context reports it, so that its beats can never join the old packet.
+  assign mid_packet = (phase != PH_IH0);
+  assign flush = mid_packet && (sent ? ctx_closed : idle_expired);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_take <= '0;
+      idle_expired <= 1'b0;
+      ctx_closed <= 1'b0;
+    end else begin
+      if (take) last_take <= now;
+      idle_expired <= !take && ((now - last_take) >= timeout);
+      if (flush || !mid_packet) ctx_closed <= 1'b0;
+      else if (ctx_timed_out && sent) ctx_closed <= 1'b1;
+    end
+  end
+
+  assign proc_rx_tready = run && (!out_valid || out_ready) &&
+      !(mid_packet && (idle_expired || ctx_closed));
   assign take = proc_rx_tvalid && proc_rx_tready;
 
   // Count the valid bytes of one beat
@@ -57,11 +87,20 @@ module mzp_reasm_pgear (
       acc_bytes <= '0;
       acc_abort <= 1'b0;
       out_valid <= 1'b0;
+      sent <= 1'b0;
     end else begin
       if (out_valid && out_ready) out_valid <= 1'b0;
+      if (flush) begin
+        phase <= PH_IH0;
+        acc_beats <= '0;
+        acc_bytes <= '0;
+        acc_abort <= 1'b0;
+        sent <= 1'b0;
+      end
       if (take) begin
         if (emit) begin
           out_valid <= 1'b1;
+          sent <= !proc_rx_tlast;
           acc_beats <= '0;
           acc_bytes <= '0;
           acc_abort <= 1'b0;
@@ -112,6 +151,8 @@ module mzp_reasm_pgear (
       out_valid && !out_ready |=> out_valid && $stable(
       out_beat
   ));
+  a_no_take_on_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !take);
   a_ready_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !proc_rx_tready);
 
