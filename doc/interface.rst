@@ -106,7 +106,7 @@ with the AXI4 signals ``awid`` (5), ``awaddr`` (32), ``awlen``, ``awsize``,
 ``rready``. Bursts are INCR with a size of 64 bytes and never cross a 256-byte
 chunk. Writes use AWID 0 on both channels. Reads use up to 32 IDs per channel,
 and the DRAM controller may return different IDs out of order. A response of
-SLVERR or DECERR is an error (see `Errors`_).
+SLVERR or DECERR is an error (see `Error handling`_).
 
 Control (AXI4-Lite slave, 32 bits): ``csr_awaddr`` (16), ``csr_awvalid``,
 ``csr_awready``, ``csr_wdata``, ``csr_wstrb``, ``csr_wvalid``, ``csr_wready``,
@@ -322,8 +322,8 @@ toward it, with the newest set it has released.
   time the next period's cell to the same destination is ready is replaced by
   it and counted as lost.
 
-Errors
-------
+Error handling
+--------------
 
 A DRAM write error drops the packet that the write belonged to. A DRAM read
 error marks the packet bad as it leaves (``tuser`` on its last line or
@@ -454,3 +454,27 @@ Sources of releases        Buffer manager              ``mzp_release_t``       I
 Output segmentation        Buffer manager              ``mzp_link_rd_t``       Link-table read of a chunk's successor. Responses ``mzp_link_rsp_t`` in request order, no ready, at least one per cycle
 Buffer manager             Queue manager               ``mzp_buf_status_t``    Free chunks per channel, for admission
 =========================  ==========================  ======================  ===================================================
+
+The sections below give each unit's own rules, registers and measured figures.
+
+.. include:: units/lib.rst
+
+.. include:: units/ctrl.rst
+
+.. include:: units/reasm.rst
+
+.. include:: units/bufmgr.rst
+
+.. include:: units/memport.rst
+
+.. include:: units/route.rst
+
+.. include:: units/resolve.rst
+
+.. include:: units/qm.rst
+
+.. include:: units/linesched.rst
+
+.. include:: units/fabsched.rst
+
+.. include:: units/oseg.rst

@@ -1,5 +1,5 @@
 Buffer manager
-==============
+--------------
 
 The buffer manager (``mzp_bufmgr``) owns the 65,536 chunks of the packet
 buffer. Chunk ``c`` lives on DRAM channel ``c[0]``. The manager hands chunks to
@@ -10,7 +10,7 @@ on-chip cache that spills to and fills from a free-list ring in that channel's
 DRAM. Its registers are listed in the register reference under Buffer manager.
 
 Interfaces
-----------
+~~~~~~~~~~
 
 All data interfaces are valid/ready handshakes as described in Unit
 interfaces, except where the table says there is no ready.
@@ -36,7 +36,7 @@ the channel's ring (0 to 1,023 at the default build). Every input is held not
 ready until ``run`` is high.
 
 Free chunks
------------
+~~~~~~~~~~~
 
 A chunk of a channel is free while it is in one of these places, and the free
 count of the channel (``FREE0``, ``FREE1`` and ``buf_status``) is their sum:
@@ -90,7 +90,7 @@ For correct operation ``FILL_LOW + 32`` must not exceed ``SPILL_HIGH``, and
 are compared with.
 
 After initialization
-~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^
 
 Once ``run`` rises, each cache takes fresh chunks until it holds ``FILL_LOW``
 entries, and reassembly fills its pools of first chunks (see Chunk allocation
@@ -112,7 +112,7 @@ At the default build that is 32,760 free and 128 cached chunks per channel and
 16 chained chunks, and in the small build 2,040 free and 32 cached per channel.
 
 Allocation
-----------
+~~~~~~~~~~
 
 Each request is answered one cycle after it is taken, and one request can be
 taken every cycle.
@@ -133,7 +133,7 @@ writes the link ``prev -> chunk`` in the cycle the request is taken, so a link
 read of ``prev`` from the next cycle on returns the new chunk.
 
 Copy counts and releases
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 Count writes and releases share one in-order pipeline that takes one operation
 per cycle, chosen round robin among ``rel[0]`` to ``rel[3]`` and ``count_wr``.
@@ -164,7 +164,7 @@ The following rules bind the sources of count writes and releases.
   of a released chunk returns an undefined value.
 
 Requests that meet
-~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^
 
 ==========================================================  ==========================================================
 Meeting                                                     Outcome
@@ -178,7 +178,7 @@ A fill of the beat a spill is about to write                Cannot happen. A bea
 ==========================================================  ==========================================================
 
 Errors and leaks
-----------------
+~~~~~~~~~~~~~~~~
 
 =================================================  ===========================================================
 Event                                              Effect
@@ -197,8 +197,8 @@ Every leak raises ``irq_evt[IRQ_BUF_LEAK]`` for one cycle, and every ring
 write or read error raises ``irq_evt[IRQ_MEM_ERR]``. Leaked chunks come back
 with the next reset.
 
-RAMs
-----
+On-chip RAMs
+~~~~~~~~~~~~
 
 =============  =========================  ===============
 RAM            Size                       Identifier
@@ -214,7 +214,7 @@ Links bank ``b`` holds the successor of every chunk of channel ``b`` at address
 ``c >> 1``.
 
 Registers
----------
+~~~~~~~~~
 
 ==========  ===============  ======  ====================================================
 Offset      Register         Access  Meaning
@@ -244,7 +244,7 @@ Offset      Register         Access  Meaning
 Any other offset in the block answers with an error.
 
 Throughput
-----------
+~~~~~~~~~~
 
 Allocation takes one request per cycle while the cache of the chosen channel
 has entries. The release pipeline takes one operation per cycle while the
@@ -255,7 +255,7 @@ latency of 60 cycles, one channel can be refilled at about half a chunk per
 cycle.
 
 Protocol models
----------------
+~~~~~~~~~~~~~~~
 
 The allocation, spill, fill, commit and release protocol was model-checked in
 Murphi before the RTL was written, together with a cycle model of the release
@@ -288,7 +288,7 @@ the RTL follows.
   this cannot deadlock.
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The unit bench ``dv/bufmgr`` drives allocation, count writes, releases from all
 four sources and link reads, and models the memory port's ring interface with

@@ -1,5 +1,5 @@
 Control block
-=============
+-------------
 
 The control block (``mzp_ctrl``) terminates the AXI4-Lite port. It turns every
 access into one request on the internal register bus, answers the accesses to
@@ -9,7 +9,7 @@ injection commands to the RAM wrappers, and gives you an indirect window to
 every table. Its registers are listed in the register reference under Control.
 
 Register access
----------------
+~~~~~~~~~~~~~~~
 
 The AXI4-Lite port handles one access at a time. ``csr_arready``,
 ``csr_awready`` and ``csr_wready`` are low while the block is in reset and high
@@ -37,7 +37,7 @@ Address bits 1:0 are ignored. Writes to read-only registers and fields complete
 with OKAY and have no effect. Fields of access WO read as zero.
 
 Initialization
---------------
+~~~~~~~~~~~~~~
 
 In the second cycle after reset the control block asserts
 ``ram_ctl.init_start`` for one cycle. From the cycle after that pulse it waits until the
@@ -52,7 +52,7 @@ Until its own RAMs are built, the control block reports its own ``init_done``
 high from the cycle after ``init_start``.
 
 Interrupts
-----------
+~~~~~~~~~~
 
 ``IRQ_STATUS`` holds one bit per event source, numbered as the package's
 ``IRQ_*`` constants. A bit is set by a one-cycle event from a unit or from the
@@ -73,7 +73,7 @@ Bit                 Cause
 ==================  ====================================================
 
 Scrub and error injection
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``run`` is high, the control block pulses ``ram_ctl.scrub_tick`` once
 every ``SCRUB_PERIOD`` cycles. The reset value is 1,024 cycles, and zero stops
@@ -86,7 +86,7 @@ that same write for the ``INJ_CTRL`` fields. The wrapper whose RAM identifier
 matches flips the codeword bits, as the unit interfaces section describes.
 
 ECC error collector
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 Every RAM wrapper reports its errors on ``ram_err``, indexed by RAM
 identifier. For each identifier the collector keeps a corrected count and an
@@ -104,7 +104,7 @@ with ``ALL`` set clears the counts of every RAM. An error reported in the cycle
 of the clear is counted after it, so the count restarts at one.
 
 Table window
-------------
+~~~~~~~~~~~~
 
 A table word is read or written in four steps:
 
@@ -145,7 +145,7 @@ request, read or write, with one cycle of ``tbl_rsp_valid`` and ``tbl_rsp``, at
 least one cycle after the handshake. Only one access is in progress at a time.
 
 Unit ports
-----------
+~~~~~~~~~~
 
 Beside the AXI4-Lite port and the ports listed for every unit, ``mzp_ctrl``
 has the following.
@@ -174,7 +174,7 @@ The parameter ``TBL_OWNERS`` has one bit per ``TBL_OWN_*`` index and is set
 for each owner that the top level connects.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 =====================================================  =============================================
 Meeting                                                Outcome

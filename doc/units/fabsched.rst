@@ -1,5 +1,5 @@
 Fabric scheduler
-================
+----------------
 
 The fabric scheduler (``mzp_fabsched``) picks the VOQs whose packets go into
 the fabric. It learns which VOQs hold packets from the queue manager's fabric
@@ -9,7 +9,7 @@ burst at a time. Pacing, the report exchange and the rate allocator are not
 built yet.
 
 VOQ selection
--------------
+~~~~~~~~~~~~~
 
 A VOQ is eligible when it is believed to hold a packet, its destination has
 credit (``dst_credit_ok[voq / 8]``), it is not parked (``voq_parked``) and it
@@ -53,7 +53,7 @@ starts once the last response of the previous one is in and the command
 FIFO has drained.
 
 Parked VOQs
------------
+~~~~~~~~~~~
 
 When a VOQ is parked and its destination has credit, the scheduler sends a
 command with ``resume`` and ``burst_last`` set, ``qid`` naming the VOQ and a
@@ -88,7 +88,7 @@ packet's follower. A burst stops at the first response that finds its VOQ
 parked.
 
 Held packets
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 A packet command of a parked VOQ does not wait in the command FIFO, where it
 would stop every other VOQ. When the FIFO's first command is for a parked
@@ -108,7 +108,7 @@ that reads back with an uncorrectable error is dropped. Its packet is lost
 and its chunks stay allocated, and the error is reported on ``ram_err``.
 
 Closing a burst
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 A burst normally ends with ``burst_last`` on its last command, which lets
 output segmentation close the last cell. When a response with ``err`` ends
@@ -126,14 +126,14 @@ last of which carries ``burst_last``. The queue manager can answer with
 flush of the queue.
 
 Queue state
------------
+~~~~~~~~~~~
 
 The scheduler keeps one bit per VOQ. An event sets it to ``nonempty``, and a
 dequeue response sets it to ``next_valid``. When both arrive in one cycle,
 the response is applied last. The head lengths in events are not used.
 
 Ports
------
+~~~~~
 
 Besides the common signals, the unit has these ports. ``ram_err`` has one
 entry, for the RAM of held packets, and ``init_done`` follows that RAM's
@@ -158,7 +158,7 @@ manager returns them with an uncorrectable descriptor word. A burst that such
 a response ends is closed as Closing a burst describes.
 
 Throughput
-----------
+~~~~~~~~~~
 
 The queue manager answers a dequeue in five cycles, and a response lets the
 next dequeue go out in the following cycle. With three dequeues in flight, a
@@ -178,7 +178,7 @@ Bursts of different VOQs do not overlap, so each burst costs a few cycles of
 turnaround, which these figures include.
 
 Registers
----------
+~~~~~~~~~
 
 ================  ======  ======  ==================================================
 Register          Offset  Access  Meaning
@@ -196,7 +196,7 @@ the request, and an offset that no register decodes completes with ``err``.
 A new ``BURST_BYTES`` applies from the next burst.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 ======================================================  ==============================================================
 Meeting                                                 Outcome
@@ -211,7 +211,7 @@ A close and a resume are both due                       The resume goes first an
 ======================================================  ==============================================================
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The testbench in ``dv/fabsched`` holds a model of the queue manager, as for
 the line scheduler, and a model of output segmentation. The queue model

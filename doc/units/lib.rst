@@ -1,5 +1,5 @@
 Shared library
-==============
+--------------
 
 Every on-chip RAM of the block sits in one of two SECDED wrappers, the
 single-port ``mzp_ram_sp`` and the two-port ``mzp_ram_tp``. A wrapper encodes
@@ -12,10 +12,10 @@ the RAM-backed FIFO ``mzp_fifo_ram``, the skid buffer ``mzp_skid`` and the
 reset synchronizer ``mzp_rst_sync``.
 
 RAM wrappers
-------------
+~~~~~~~~~~~~
 
 Parameters
-~~~~~~~~~~
+^^^^^^^^^^
 
 ============  =======  ==================================================================
 Parameter     Default  Meaning
@@ -27,7 +27,7 @@ Parameter     Default  Meaning
 ============  =======  ==================================================================
 
 Ports
-~~~~~
+^^^^^
 
 The single-port wrapper takes one access per cycle on ``req``, ``we``,
 ``addr`` and ``wdata``. The two-port wrapper takes one write (``wr_en``,
@@ -47,7 +47,7 @@ Port             Direction  Type                Meaning
 ===============  =========  ==================  ==========================================================
 
 Read latency
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 ``rvalid``, ``rdata`` and both error flags arrive a fixed number of cycles
 after the cycle in which the read was requested, and every read returns.
@@ -71,7 +71,7 @@ forwarded word arrives two cycles later, like any other read. A write in a
 later cycle never affects a read that was already requested.
 
 Initialization
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 On ``ctl.init_start`` the wrapper writes the zero codeword, which is a valid
 SECDED word, to every address and then raises ``init_done``. ``init_done``
@@ -82,7 +82,7 @@ Scrub and injection wait until it has finished, and an ``init_start`` abandons
 any scrub or injection in progress.
 
 Scrub
-~~~~~
+^^^^^
 
 Each ``ctl.scrub_tick`` asks for one scrub read. The scrub address starts at 0
 after initialization and steps through every word in turn. The tick is
@@ -97,7 +97,7 @@ that word at any point between the scrub read and the write-back, so a newer
 word is never overwritten.
 
 Error injection
-~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 An injection command is ``ctl.inj_valid`` with ``inj_ram`` equal to the
 wrapper's ``RAM_ID`` and ``inj_addr`` below ``DEPTH``. The command is
@@ -115,7 +115,7 @@ Without competing accesses, a read requested five cycles after the command
 (six with ``READ_REG = 1``) sees the flipped bits.
 
 Error reports
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 Every functional read or scrub read that finds a correctable or uncorrectable
 error raises ``err.valid`` for one cycle, one cycle after the read data. A
@@ -130,7 +130,7 @@ Field         Meaning
 ============  ==========================================================
 
 SECDED code
------------
+~~~~~~~~~~~
 
 The code is an extended Hamming code over ``DATA_W`` data bits with ``r``
 Hamming bits, where ``r`` is the smallest number with ``2**r >= DATA_W + r +
@@ -156,7 +156,7 @@ Parity check    Syndrome                          Outcome
 ==============  ================================  ==========================================
 
 FIFOs
------
+~~~~~
 
 ``mzp_fifo`` holds ``DEPTH`` entries of type ``T`` in flops. ``out_valid``
 is high while it holds an entry and ``out_data`` is the oldest one. It accepts

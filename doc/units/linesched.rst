@@ -1,5 +1,5 @@
 Line scheduler
-==============
+--------------
 
 The line scheduler (``mzp_linesched``) picks the packets that leave on the
 line and processor ports. It learns which best-effort and processor queues
@@ -10,7 +10,7 @@ interface and the processor queues. The interface shapers, SCFQ over the
 reserved flows and the processor window are not built yet.
 
 Interface selection
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 Interfaces are served by deficit round robin in bytes, in the form in which
 the deficit may go negative (surplus round robin). The scheduler visits the
@@ -53,7 +53,7 @@ and at most two in all. The dequeue port alternates between the line and
 processor streams when both have a dequeue to send.
 
 Queue state
------------
+~~~~~~~~~~~
 
 The scheduler keeps one bit per best-effort and processor queue. An event
 sets it to ``nonempty``. A dequeue response sets it to ``next_valid``, also a
@@ -65,7 +65,7 @@ queues are not served yet. The head lengths in events and responses are not
 used in this release.
 
 Ports
------
+~~~~~
 
 Besides the common signals, the unit has these ports. ``ram_err`` has one
 entry, which is always zero, and ``init_done`` is always high, because the
@@ -92,7 +92,7 @@ never lost. Responses may come any number of cycles after their request, in
 request order.
 
 Throughput
-----------
+~~~~~~~~~~
 
 A response is charged and its slot reused in the cycle it arrives. The queue
 manager answers five cycles after it accepts a dequeue, so each of the three
@@ -105,7 +105,7 @@ a turn), 2.01 with the largest quantum, and 2.07 with two such interfaces
 taking turns.
 
 Registers
----------
+~~~~~~~~~
 
 =================  ======  ======  =============================================================================
 Register           Offset  Access  Meaning
@@ -126,7 +126,7 @@ the request, and an offset that no register decodes completes with ``err``.
 Writes to read-only registers are ignored.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 =====================================================  ==============================================================
 Meeting                                                Outcome
@@ -137,7 +137,7 @@ Line and processor dequeues in one cycle               They alternate, one per c
 =====================================================  ==============================================================
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The testbench in ``dv/linesched`` holds a model of the queue manager and of
 output segmentation. The queue manager model keeps queues of random packets

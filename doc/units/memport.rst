@@ -1,5 +1,5 @@
 Memory port
-===========
+-----------
 
 The memory port ``mzp_memport`` connects the buffer to the two DRAM channels.
 Each channel has its own AXI4 master with a write queue, a read queue and a
@@ -8,7 +8,7 @@ buffer of 256 beats, which gives each stream its data in request order across
 both channels. Free-list ring reads of the buffer manager bypass it.
 
 Ports
------
+~~~~~
 
 Besides the common signals, the unit has these ports. All handshakes follow
 the rules given under Unit interfaces.
@@ -42,7 +42,7 @@ Every input ready is low while ``run`` is low, and no AXI request is issued.
 no ready.
 
 Addresses
----------
+~~~~~~~~~
 
 A chunk beat goes to channel ``chunk[0]`` at
 ``CHUNK_BASEc + (chunk >> 1) * 256 + beat * 64``. A chunk read of beats
@@ -53,7 +53,7 @@ and ``wlast`` high. All bursts use a size of 64 bytes. Ring writes have every
 strobe bit set, and chunk writes carry the strobes of the request.
 
 Writes
-------
+~~~~~~
 
 Chunk write port ``c`` feeds channel ``c`` alone, so the two ports never wait
 on each other and both can be taken in the same cycle. Each channel takes at
@@ -70,7 +70,7 @@ there. A response arrives two or more cycles after B. ``err`` is set for
 SLVERR and DECERR.
 
 Reads and the reorder buffer
-----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each channel accepts at most one read per cycle, chosen round robin among the
 ring port and the three streams whose request targets that channel and has
@@ -105,7 +105,7 @@ channels is free. When both channels have data in the same cycle, they take
 turns.
 
 Batching
---------
+~~~~~~~~
 
 Each channel issues at most one request per cycle and groups its reads and
 writes into batches. A batch ends after ``BATCH.rd_batch`` reads or
@@ -121,7 +121,7 @@ at the same time. A request already in a buffer stays there until it is
 taken, whatever the batch.
 
 Errors
-------
+~~~~~~
 
 An error response on a read sets ``err`` on every beat of that burst, in
 ``rd_data`` or in ``ring_data``, and the data is passed on as it came. An
@@ -132,7 +132,7 @@ and write response with an error is counted per channel and raises the
 ``IRQ_MEM_ERR`` event.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 =======================================================  ==================================================
 Meeting                                                  Outcome
@@ -147,7 +147,7 @@ Share registers written while reads are outstanding      The new shares are take
 =======================================================  ==================================================
 
 Registers
----------
+~~~~~~~~~
 
 The unit decodes block ``0x3000``. A write to a read-only register is
 ignored. An address outside the table below completes with ``err``.
@@ -176,7 +176,7 @@ shares only when you can stop the streams, because new shares wait until all
 three streams hold no beats.
 
 Throughput
-----------
+~~~~~~~~~~
 
 Each channel issues one AR or one AW with its W beat per cycle, takes one R
 beat per cycle, and holds up to 32 reads of four beats in flight, which
@@ -221,7 +221,7 @@ reads within 10%. Seeds 1 to 3 in the simulator carry 0.93 to 0.95 write and
 batches, writes fell to 0.87 to 0.89 and reads to 0.74 to 0.75.
 
 Reset
------
+~~~~~
 
 Reset abandons every request in flight and every beat in the reorder
 buffer. The DRAM controllers must be reset at the same time. After reset the

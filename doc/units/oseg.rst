@@ -1,5 +1,5 @@
 Output segmentation
-===================
+-------------------
 
 Output segmentation (``mzp_oseg``) reads each scheduled packet back from the
 buffer and sends it on the line, processor or fabric port. It has three
@@ -10,7 +10,7 @@ port. A stream never waits for another one. The three streams share one link
 read port to the buffer manager and one release port.
 
 Ports
------
+~~~~~
 
 Besides the common signals, the unit has these ports. All handshakes follow
 the rules given under Unit interfaces. Stream ``s`` is indexed by ``RD_LINE``,
@@ -43,7 +43,7 @@ that came for a parked VOQ (``RAM_ID_BASE + 2``) and the fabric job queue
 (``RAM_ID_BASE + 3``).
 
 Chain walk and reads
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 Each stream turns a command into a read job and a format job. The read job
 walks the chain. It sends one chunk read per chunk, with ``first_beat`` and
@@ -69,7 +69,7 @@ outstanding. At 10 Gb/s of 65-byte packets this covers more than 60
 cycles of DRAM latency.
 
 Line stream
------------
+~~~~~~~~~~~
 
 The line stream drops the 16-byte IH and sends the datagram in 256-bit beats.
 Every beat but the last of a packet carries 32 bytes. The last beat carries
@@ -79,7 +79,7 @@ share a beat. ``line_tx_tuser`` is set on the last beat of a packet with a
 read error.
 
 Processor stream
-----------------
+~~~~~~~~~~~~~~~~
 
 The processor stream sends the rebuilt IH and the datagram in 64-bit beats,
 with ``tkeep`` as on the line. The IH is rebuilt as the Internal header
@@ -88,7 +88,7 @@ section of the interface specification says, with ``cmd`` kept from DRAM.
 a packet with a read error.
 
 Fabric stream
--------------
+~~~~~~~~~~~~~
 
 The fabric stream rebuilds the IH with ``cmd`` set to 1 and packs the IH and
 the datagram at 16-byte slots into cells. A cell carries the packets of one
@@ -114,7 +114,7 @@ it sends for a VOQ before it turns to another VOQ or pauses. When it cannot,
 it sends a resume naming the VOQ, which closes the cell.
 
 Transmit credits
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 The unit holds one credit counter per destination. A cycle with
 ``fab_tx_credit_valid`` adds one to the counter of ``fab_tx_credit_dst``. The
@@ -138,7 +138,7 @@ the older one has been formatted or dropped, which bounds what a park leaves
 behind.
 
 Parking
-~~~~~~~
+^^^^^^^
 
 When a cell is due to be opened and the counter of its destination is zero,
 the formatter parks the packet at that cell boundary. The cells before the
@@ -162,7 +162,7 @@ were already queued or sent to the memory port are lost, and they are read
 again after the resume.
 
 Read-ahead under low credit
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A destination that has parked a packet reads ahead only a little. The unit
 counts, per destination, the beats that the chain walk has queued and the
@@ -210,7 +210,7 @@ While the stream resumes a VOQ, it takes no other command, a second resume
 included.
 
 Control cells
-~~~~~~~~~~~~~
+^^^^^^^^^^^^^
 
 A control cell on ``fab_ctrl`` is sent unchanged, ahead of data, when its
 destination has a credit that no planned cell needs. It takes one credit and
@@ -222,7 +222,7 @@ covered cell needs could park a covered packet, and more packets would then
 be left behind the park than the stream can keep.
 
 Releases
---------
+~~~~~~~~
 
 Each command leads to exactly one release with ``direct`` 0, ``head`` and
 ``nchunks`` from the descriptor. A line or processor copy is released after
@@ -232,7 +232,7 @@ Releases of the three streams are merged round robin, and their order across
 streams is free.
 
 Errors
-------
+~~~~~~
 
 A read beat with ``err`` marks its packet bad. The line and processor streams
 set ``tuser`` on the packet's last beat. The fabric stream sets ``err`` in
@@ -259,7 +259,7 @@ holds a slot of the job's packet with ``err``, and the packet counts in
 ``FAB_ERRORS``. Correctable errors are only reported on ``ram_err``.
 
 Throughput
-----------
+~~~~~~~~~~
 
 The line stream sends one beat per cycle and starts a new packet in the cycle
 after the last beat of the previous one. The fabric stream sends up to one
@@ -310,7 +310,7 @@ A beat read per cell is the least a run can reach. The rest is read ahead
 for packets that parked and read again after their resumes.
 
 Registers
----------
+~~~~~~~~~
 
 ================  ======  ======  ==================================================
 Register          Offset  Access  Meaning
@@ -334,7 +334,7 @@ Counters are 32 bits and wrap. A register access is answered one cycle after
 the request.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 ==========================================================  ==========================================================
 Meeting                                                     Outcome

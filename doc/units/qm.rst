@@ -1,5 +1,5 @@
 Queue manager
-=============
+-------------
 
 The queue manager (``mzp_qm``) keeps every buffered packet as a descriptor in
 a linked-list queue. It admits or discards each copy that resolution hands
@@ -9,7 +9,7 @@ out one enqueue and one dequeue in every cycle, also when both work on the
 same queue.
 
 Storage
--------
+~~~~~~~
 
 Each descriptor (``mzp_desc_t``) is stored in the descriptor RAM. A separate
 link RAM holds, for every descriptor, the number of the descriptor two places
@@ -31,7 +31,7 @@ from a free-list RAM afterwards. Which descriptor number a packet gets is not
 specified.
 
 Queue numbers
--------------
+~~~~~~~~~~~~~
 
 Every queue has a flat number, used as the address of its configuration word
 in the table window. With ``P`` fabric ports, ``F`` flows and ``I``
@@ -49,7 +49,7 @@ Processor           ``P * 8 + F + I * 4 + index``                 ``CFG.num_proc
 The default build has 5,312 queues and the SMALL build 1,184.
 
 Ports
------
+~~~~~
 
 Besides the common signals and the table window, the unit has these ports.
 
@@ -76,7 +76,7 @@ copies that share one identifier, so an injection command changes every copy
 of that word.
 
 Slots and order
----------------
+~~~~~~~~~~~~~~~
 
 The unit works in slots. In every cycle it accepts at most one dequeue and at
 most one enqueue or table access, and carries them out in this order: the
@@ -106,7 +106,7 @@ A scheduler must send nothing for a response with ``err`` set, and accounts
 with ``next_len`` of the response, never with an older event.
 
 Events
-------
+~~~~~~
 
 An event with ``nonempty`` set, and the new head's ``head_len`` and
 ``head_nchunks``, is sent when an arrival is admitted into an empty queue. An
@@ -120,7 +120,7 @@ one cycle after that slot's dequeue response, so you never see a queue become
 non-empty before the response that emptied it.
 
 Admission
----------
+~~~~~~~~~
 
 An arrival is checked in this order, and the first failing check discards it:
 
@@ -139,7 +139,7 @@ admission class only while the queue is empty, because a dequeue subtracts its
 chunks from the class the queue has at that time.
 
 Best-effort push-out
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 Each interface has a drop queue, one of its four best-effort queues, which is
 queue 0 after reset. When a best-effort arrival is admitted and its
@@ -158,7 +158,7 @@ become empty, nothing is dropped. Note that the arrivals and dequeues of the
 four slots in between are carried out before the drop.
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 =====================================================  ==============================================================
 Meeting                                                Outcome
@@ -172,7 +172,7 @@ Flush and the next slot's requests of that queue       They are carried out on t
 =====================================================  ==============================================================
 
 Uncorrectable errors
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 A bad descriptor word found at a dequeue or a drop loses that packet. The
 response (for a scheduler) has ``err`` set, the packet's chunks (as the queue
@@ -206,7 +206,7 @@ through ``ram_err`` only, and the state of that queue is undefined until the
 next reset.
 
 Queue configuration table
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The queue manager owns table ``TBL_QM_QCFG``. The word address is the flat
 queue number. A write sets the configuration fields of word 0 and ignores the
@@ -227,7 +227,7 @@ Every field is zero after initialization. An access with another table
 identifier or an address past the last queue completes with ``err``.
 
 Throughput
-----------
+~~~~~~~~~~
 
 An enqueue and a dequeue are accepted in every cycle unless a push-out drop
 takes the dequeue slot, the table window takes the enqueue slot, or one of the
@@ -255,7 +255,7 @@ Both input sides stop, the drops already started still run, and no event or
 release is lost.
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The testbench in ``dv/qm`` drives both schedulers, resolution and the table
 window, and checks every response, event, release and table answer against a

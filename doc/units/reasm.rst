@@ -1,5 +1,5 @@
 Reassembly
-==========
+----------
 
 Reassembly (``mzp_reasm``) turns the three receive streams into buffered
 packets. Each arriving beat or cell is written into the packet's chunk chain
@@ -19,32 +19,32 @@ Processor         1                            8-byte beats, gathered to 32 byte
 ================  ===========================  ======================================
 
 Ports
------
+~~~~~
 
 The common signals are as in the Unit interfaces section of the interface
 specification. ``ram_err`` has eight entries, one per RAM identifier (see
 `RAMs`_).
 
-=======================================  =========  =================================================
-Port                                     Direction  Meaning
-=======================================  =========  =================================================
-``line_rx_*``                            in         Line receive, as the top-level port
-``fab_rx_valid``, ``_hdr``, ``_data``    in         Fabric receive cells
-``fab_rx_credit``                        out        One receive credit per cycle high
-``ctrl_cell_valid``, ``_hdr``, ``_data`` out        Control cells for the fabric scheduler, one cycle each, no ready
-``proc_rx_*``                            in         Processor receive, as the top-level port
-``alloc_req_valid/ready``, ``alloc_req`` out        Chunk allocation (``mzp_alloc_req_t``)
-``alloc_rsp_valid``, ``alloc_rsp``       in         Allocation answers in request order, no ready
-``rel_valid/ready``, ``rel``             out        Chain releases (``mzp_release_t``, ``direct`` = 1)
-``chunk_wr_valid/ready[2]``, ``chunk_wr`` out       Chunk writes, one stream per channel (index = ``chunk[0]``)
-``wr_rsp_valid[2]``, ``wr_rsp[2]``       in         Write answers of each channel, in issue order, no ready
-``hdr_rec_valid/ready``, ``hdr_rec``     out        Committed header records, in commit order
-=======================================  =========  =================================================
+==========================================  =========  =================================================
+Port                                        Direction  Meaning
+==========================================  =========  =================================================
+``line_rx_*``                               in         Line receive, as the top-level port
+``fab_rx_valid``, ``_hdr``, ``_data``       in         Fabric receive cells
+``fab_rx_credit``                           out        One receive credit per cycle high
+``ctrl_cell_valid``, ``_hdr``, ``_data``    out        Control cells for the fabric scheduler, one cycle each, no ready
+``proc_rx_*``                               in         Processor receive, as the top-level port
+``alloc_req_valid/ready``, ``alloc_req``    out        Chunk allocation (``mzp_alloc_req_t``)
+``alloc_rsp_valid``, ``alloc_rsp``          in         Allocation answers in request order, no ready
+``rel_valid/ready``, ``rel``                out        Chain releases (``mzp_release_t``, ``direct`` = 1)
+``chunk_wr_valid/ready[2]``, ``chunk_wr``   out        Chunk writes, one stream per channel (index = ``chunk[0]``)
+``wr_rsp_valid[2]``, ``wr_rsp[2]``          in         Write answers of each channel, in issue order, no ready
+``hdr_rec_valid/ready``, ``hdr_rec``        out        Committed header records, in commit order
+==========================================  =========  =================================================
 
 Every ready is held low, and no credit is returned, until ``run`` is high.
 
 Buffer layout and writes
-------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 A packet is written from byte 0 of its first chunk as the 16-byte IH followed
 by the datagram. Each context stages its bytes so that every DRAM write is a
@@ -75,7 +75,7 @@ datagram's end set to zero, the IH as written to DRAM, the head chunk and the
 chain length.
 
 Chunk allocation
-----------------
+~~~~~~~~~~~~~~~~
 
 Each path keeps a pool of first chunks, requested with ``first`` = 1 ahead of
 need (eight for the line, four for the fabric and the processor). A packet takes
@@ -93,7 +93,7 @@ refills in round robin. An answer with ``ok`` low for a first chunk drops the
 packet that takes it from the pool (no buffer).
 
 Commit
-------
+~~~~~~
 
 A checked packet goes to the in-order commit queue (``commit_depth`` entries)
 and its beat 0 is written. Write answers of each channel are matched to their
@@ -110,7 +110,7 @@ error). A dropped chain is released only after all its writes have been issued,
 so a reused chunk is never overwritten by a late write of the dropped packet.
 
 Packet checks
--------------
+~~~~~~~~~~~~~
 
 Checks are applied as each beat arrives. The first check that fails names the
 reason, the chain is released at once, and the context discards the rest of the
@@ -138,14 +138,23 @@ that. A context that is discarding the rest of a dropped packet is also closed
 by the time-out, without being counted again. After a time-out the next beat
 of that interface starts a new packet.
 
+On the processor interface the 8-byte beats are gathered before they reach the
+context. When the context times out, the gathered bytes of the cut packet are
+discarded as well, and ``proc_rx_tready`` stays low from the end of the idle
+period until the context has closed, so that the next beat is taken as the
+first beat of a new IH. A packet cut before its first 32 datagram bytes never
+reaches the context. It is discarded after ``TIMEOUT`` idle cycles and is not
+counted.
+
 Fabric receive
---------------
+~~~~~~~~~~~~~~
 
 Cells are taken into the receive FIFO of ``fab_rx_fifo_cells`` cells. After
 ``run`` rises the unit returns that many credits on ``fab_rx_credit``, one per
 cycle, and then one credit per cell drained. A cell that arrives while the FIFO
 is full is dropped and counted in ``FAB_OVERFLOW``. Control cells are passed out
-on ``ctrl_cell_*`` in arrival order and not reassembled. Cells from a source
+on ``ctrl_cell_*`` in arrival order and not reassembled. They leave from
+registers, one cycle after the cell is processed. Cells from a source
 port outside the build are ignored.
 
 Each (source, class) stream follows the rules of the Fabric cells section of
@@ -157,11 +166,11 @@ early ``sop`` or an ``err`` cell, and a packet starting in an ``err`` cell, are
 each counted as fabric error.
 
 Registers
----------
+~~~~~~~~~
 
 The registers are listed in the register reference. Drop counters are 32 bits,
 count every dropped packet once under its first reason, and wrap. Each drop also
-raises the ``IRQ_REASM_DROP`` event.
+raises the ``IRQ_REASM_DROP`` event, from a register one cycle after the drop.
 
 =========  ==============  ==============================================
 Counter    Offset          Reason
@@ -179,7 +188,7 @@ Counter    Offset          Reason
 =========  ==============  ==============================================
 
 RAMs
-----
+~~~~
 
 ================  ===========================================================
 Identifier        RAMs
@@ -223,7 +232,7 @@ was the only record of it. The drop counter can therefore exceed the packets
 lost by at most the number of state words read with an uncorrectable error.
 
 Throughput
-----------
+~~~~~~~~~~
 
 The line path accepts one beat per cycle with interleaved interfaces, and the
 fabric path one cell per cycle, both at once. A cell may end one packet and

@@ -1,5 +1,5 @@
 Resolution
-==========
+----------
 
 The resolution unit (``mzp_resolve``) takes the header record of every
 committed packet, parses its IP header, computes the flow hash, asks the route
@@ -19,7 +19,7 @@ requested and present bits of their own, and the merge will wait for them in
 the same way.
 
 Ports
------
+~~~~~
 
 Besides the common signals, the unit has these ports.
 
@@ -49,7 +49,7 @@ for each request.
 reorder records (+0) and the route answers (+1). ``irq_evt`` is always zero.
 
 Parsing
--------
+~~~~~~~
 
 The parser reads the first 128 bytes of the datagram (``hdr``), and only the
 bytes below both the datagram's length and byte 128. The IP version is the
@@ -88,7 +88,7 @@ The flow hash is computed for every packet as the interface specification says
 address, protocol and the four port bytes, in that order.
 
 Resolution
-----------
+~~~~~~~~~~
 
 A packet's kind follows from the IH. Line packets are ingress and fabric
 packets are egress. A processor packet (``src`` 2, or the unused value 3) is
@@ -136,7 +136,7 @@ event with ``credit_queue`` and ``credit_count``, whatever its ``cmd``. Line and
 fabric packets never send credit events. ``CREDIT_COUNT`` counts the events.
 
 Output order
-------------
+~~~~~~~~~~~~
 
 For an enqueued packet the unit first presents the count write. The
 enqueue is presented only in a cycle after the count write was accepted.
@@ -146,7 +146,7 @@ is released with ``direct`` set, its head chunk and its chunk count, and
 nothing else is sent for it.
 
 Errors
-------
+~~~~~~
 
 Both RAMs carry SECDED. A corrected word is invisible apart from its report on
 ``ram_err``. An uncorrectable route answer turns the packet's lookup into an
@@ -156,7 +156,7 @@ is sent, because no field of the record can be trusted. Its chunks are leaked
 until the next reset, and ``RECORD_ERR_COUNT`` counts it.
 
 Registers
----------
+~~~~~~~~~
 
 The registers are listed in ``doc/regs/resolve.csv`` and in the register
 reference. ``CLASS_MAPm`` holds the classes of DSCP ``8m`` to ``8m + 7`` in
@@ -166,7 +166,7 @@ the class of DSCP ``d`` is ``d >> 3`` and both actions drop. The counters are
 with ``err``, and writes to read-only registers are ignored.
 
 Reset
------
+~~~~~
 
 A reset abandons every packet in flight in the unit. Live tags, results and
 queued outputs are cleared, the registers return to their reset values, and
@@ -175,7 +175,7 @@ must be discarded outside the unit, for example by resetting the route lookup
 with it. The register bus answers from the first cycle after reset.
 
 Throughput
-----------
+~~~~~~~~~~
 
 With no back-pressure the unit accepts a record and presents an enqueue in
 every cycle, as long as route answers come back within about 100 cycles.
@@ -190,7 +190,7 @@ into its output queue within four cycles. The count write can then be accepted
 in the next cycle, and the enqueue one cycle later.
 
 Verification
-------------
+~~~~~~~~~~~~
 
 The testbench in ``dv/resolve`` drives header records, answers route lookups
 from a linear longest-prefix match over a random table with random latency,

@@ -1,5 +1,5 @@
 Route lookup
-============
+------------
 
 The route lookup unit (``mzp_route``) finds the longest matching prefix of an
 IPv4 or IPv6 destination address with a Tree Bitmap trie. Each address family
@@ -42,7 +42,7 @@ slot is held by the longest walk), the walk itself and the round-robin wait
 for the result memory.
 
 Ports
------
+~~~~~
 
 Besides the common signals and the table window, the unit has these ports.
 
@@ -62,7 +62,7 @@ IPv4 root (+0), IPv6 root (+1), node banks 0 to 5 (+2 to +7) and result
 memory (+8).
 
 Lookups
--------
+~~~~~~~
 
 An IPv6 lookup uses all 128 bits of ``addr``. An IPv4 lookup has its address
 in ``addr[127:96]`` and ignores the other bits. The response carries:
@@ -80,7 +80,7 @@ A prefix of length 0 matches every address of its family. When no prefix
 matches and nothing failed, both ``hit`` and ``err`` are low.
 
 Table formats
--------------
+~~~~~~~~~~~~~
 
 Software builds the trie and writes it through the table window. Every table
 word is given below with its bits as they sit in the window's data registers.
@@ -99,7 +99,7 @@ The node banks and the result memory have ``CFG.route_node_words`` words each
 (40,960 at the default build, 4,096 in the SMALL build).
 
 Root word
-~~~~~~~~~
+^^^^^^^^^
 
 =========  =====  ====================  ==================================================
 Bits       Width  Field                 Meaning
@@ -115,7 +115,7 @@ of length 0 to 12 live only in the root: each such prefix is expanded into
 every root entry it covers, and an entry holds the longest of them.
 
 Node word
-~~~~~~~~~
+^^^^^^^^^
 
 =========  =====  ==================  =====================================================
 Bits       Width  Field               Meaning
@@ -156,14 +156,14 @@ result word is read last. A child or result address that is not below
 ``CFG.route_node_words`` ends the walk with ``err``.
 
 Result word
-~~~~~~~~~~~
+^^^^^^^^^^^
 
 A result word holds ``mzp_route_result_t`` in bits 34:0: ``out_port`` in 4:0,
 ``out_if`` in 12:5, ``cls_valid`` in 13, ``cls`` in 16:14, ``action`` in 18:17
 and the reserved field in 34:19, which is returned as written.
 
 Example
-~~~~~~~
+^^^^^^^
 
 The IPv4 prefix 10.1.2.0/23 is the address 0x0A010200. Its top 12 bits are
 0x0A0, so it lies below IPv4 root entry 160. Its length 23 is ``12 + 4k + r``
@@ -174,7 +174,7 @@ first three bits are ``0b001``, so the prefix sets ``internal`` bit
 ``7 + 1 = 8``.
 
 Table updates
--------------
+~~~~~~~~~~~~~
 
 A window access to a node bank waits for a cycle in which the bank is idle.
 The slots that are kept for the window guarantee such a cycle, so the access
@@ -208,7 +208,7 @@ change nothing. A read answers with the corrected word, and with ``err`` if
 the word is uncorrectable.
 
 Errors
-------
+~~~~~~
 
 Every word is read through a SECDED decoder, which has a cycle of its own
 ahead of the walk's step. A correctable error is corrected before the word is
@@ -218,7 +218,7 @@ it with ``err``. Each error is also reported on ``ram_err``, and every answer
 with ``err`` pulses ``irq_evt[IRQ_ROUTE_ERR]``.
 
 Throughput
-----------
+~~~~~~~~~~
 
 A walk that leaves the rotation frees its slot, also when its best match lies
 above its last node, because its result is read outside the rotation. The slot
@@ -250,7 +250,7 @@ IPv4 /32, window writing to the node banks             4.0 cycles    1.20 cycles
 =====================================================  ============  =================
 
 Requests that meet
-------------------
+~~~~~~~~~~~~~~~~~~
 
 ==========================================================  ==========================================================
 Meeting                                                     Outcome
@@ -264,7 +264,7 @@ Several walks finishing in one cycle                        Their result reads a
 ==========================================================  ==========================================================
 
 Registers
----------
+~~~~~~~~~
 
 =======  ====================  ======  =====================================================================
 Offset   Register              Access  Meaning
