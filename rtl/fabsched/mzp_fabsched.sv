@@ -412,11 +412,12 @@ module mzp_fabsched #(
       stage_voq <= '0;
       stage_cmd <= '0;
     end else begin
-      if (move_head) hold_count[head_voq] <= hold_count[head_voq] + 1'b1;
-      if (hold_pop) begin
-        hold_count[pop_voq] <= hold_count[pop_voq] - 1'b1;
-        hold_base[pop_voq]  <= hold_base[pop_voq] + 1'b1;
+      // Count a move and a pop of one VOQ in the same cycle together
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        hold_count[v] <= hold_count[v] + HOLD_CW'(move_head && (head_voq == VOQ_IDX_W'(v))) -
+            HOLD_CW'(hold_pop && (pop_voq == VOQ_IDX_W'(v)));
       end
+      if (hold_pop) hold_base[pop_voq] <= hold_base[pop_voq] + 1'b1;
 
       // End the drain once the hold is empty or the VOQ parks again
       if (drain_start) begin
