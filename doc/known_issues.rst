@@ -37,9 +37,11 @@ Missed targets
        outputs and to the shadow RAM's address were fixed.
    * - 80 MHz at the slow corner, whole block
      - Not measured after the last changes. An earlier ``make synth`` missed by 1.57 ns, on a
-       reassembly path since fixed. Every other unit met the clock alone at the default build
-       (``make synth-unit-<unit>``), memory port by 0.004 ns, route lookup and the fabric
-       scheduler by 0.09 ns and the queue manager by 0.15 ns.
+       reassembly path since fixed. Every other unit meets the clock alone at the default build
+       (``make synth-unit-<unit>``), with little to spare: memory port 0.004 ns, route lookup
+       0.05 ns, line scheduler 0.06 ns, queue manager 0.08 ns, fabric scheduler 0.12 ns, buffer
+       manager 0.19 ns, output segmentation 0.23 ns. Resolution and the control block were last
+       measured before the final changes to other units, at 0.92 ns and 1.19 ns.
    * - CI in ten minutes
      - The last run of ``.ci/run`` on 8 cores took 15.4 minutes: lint, 381 test runs, elaboration
        of eight builds and 25 mutants.

@@ -80,7 +80,7 @@ needs the Python package scapy.
 | Output segmentation, fabric, four destinations | 1 cell per cycle under credits | 0.95 to 0.97 cells per cycle | `make test T=oseg_fabfour` |
 | Line scheduler, decisions | 1 per 3 cycles | 1 per 2.07 cycles | `make test T=linesched_rate` |
 | Fabric scheduler, every VOQ backlogged | 1 packet per 4.096 cycles | 1 per 3.46 to 3.49 cycles | `make test T=fabsched_burst` |
-| Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit but reassembly, which misses by 1.88 ns | `make synth-unit-<unit>` |
+| Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit but reassembly, which misses by 1.88 ns; the others meet by 0.004 to 1.19 ns | `make synth-unit-<unit>` |
 | Layout of resolution at the reduced build | no violation | +3.71 ns setup, +0.15 ns hold, no router DRC | `make pnr-resolve` |
 
 See `tools/README.rst` for which tool runs each step.
