@@ -32,9 +32,8 @@ Missed targets
      - Misses by 1.88 ns (``make synth-unit-reasm``). The fabric context's state word is read
        from a two-port macro, decoded, updated and written back in one cycle, and the macro's
        output arrives about 5.4 ns after the edge. Moving the read to a registered output needs
-       one more stage in the fabric pipeline with forwarding of the two previous writes. This was
-       the second attempt at this unit's clock. The earlier paths from its RAMs to the unit's
-       outputs and to the shadow RAM's address were fixed.
+       one more stage in the fabric pipeline with forwarding of the two previous writes. The paths
+       from its RAMs to the unit's outputs and to the shadow RAM's address were fixed first.
    * - 80 MHz at the slow corner, whole block
      - Not measured after the last changes. An earlier ``make synth`` missed by 1.57 ns, on a
        reassembly path since fixed. Every other unit meets the clock alone at the default build
