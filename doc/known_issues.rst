@@ -42,7 +42,7 @@ Missed targets
        manager 0.19 ns, output segmentation 0.23 ns. Resolution and the control block were last
        measured before the final changes to other units, at 0.92 ns and 1.19 ns.
    * - CI in ten minutes
-     - The last run of ``.ci/run`` on 8 cores took 15.4 minutes: lint, 381 test runs, elaboration
+     - The last two runs of ``.ci/run`` on 8 cores took 15.4 and 18.1 minutes: lint, 381 test runs, elaboration
        of eight builds and 25 mutants.
    * - Layout of every unit (``make pnr``)
      - Only resolution was laid out after the last constraint changes, with no violation. Route
