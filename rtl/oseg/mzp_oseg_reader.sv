@@ -114,17 +114,16 @@ module mzp_oseg_reader #(
 
   // A read that stops the job ends its walk, even when the link is already in because the read
   // waited on backpressure. Moving on would add a read that no job of the formatter expects.
-  assign read_ok = read_done_q || (rd_push_valid && rd_push_ready && !stop);
+  assign read_ok = read_done_q || (push_valid && !stop);
   assign chunk_done = active_q && !cut && read_ok && (!link_need || have_next);
 
   // Finish the job's last chunk without the stop, which depends on planning through the credit
   // query and never applies to the last chunk
-  assign last_done = active_q && !cut && (read_done_q || (rd_push_valid && rd_push_ready)) &&
-      (index_q == last_index_q);
+  assign last_done = active_q && !cut && (read_done_q || push_valid) && (index_q == last_index_q);
 
   // End a cut job once its last read is queued and no link read of it is outstanding
   assign link_clear = !link_req_valid && ((link_state_q != LINK_WAIT) || link_rsp_valid);
-  assign cut_finish = cut && (end_done_q || (rd_push_valid && rd_push_ready)) && link_clear;
+  assign cut_finish = cut && (end_done_q || push_valid) && link_clear;
   assign finish = last_done || cut_finish;
   assign job_ready = run && (!active_q || finish);
   assign load = job_valid && job_ready;
@@ -222,9 +221,9 @@ module mzp_oseg_reader #(
         read_done_q <= 1'b0;
         link_state_q <= LINK_IDLE;
       end else begin
-        if (rd_push_valid && rd_push_ready) read_done_q <= 1'b1;
-        if (rd_push_valid && rd_push_ready && rd_push.end_of_job) end_done_q <= 1'b1;
-        if (rd_push_valid && rd_push_ready && rd_push.stopped) stopped_q <= 1'b1;
+        if (push_valid) read_done_q <= 1'b1;
+        if (push_valid && rd_push.end_of_job) end_done_q <= 1'b1;
+        if (push_valid && rd_push.stopped) stopped_q <= 1'b1;
         if (link_req_valid && link_req_grant) link_state_q <= LINK_WAIT;
         if ((link_state_q == LINK_WAIT) && link_rsp_valid) begin
           link_state_q <= LINK_HAVE;
