@@ -453,7 +453,46 @@ Schedulers                 Output segmentation         ``mzp_seg_cmd_t``       L
 Sources of releases        Buffer manager              ``mzp_release_t``       Indexed by ``REL_*``. ``direct`` frees a chain that has no copy count
 Output segmentation        Buffer manager              ``mzp_link_rd_t``       Link-table read of a chunk's successor. Responses ``mzp_link_rsp_t`` in request order, no ready, at least one per cycle
 Buffer manager             Queue manager               ``mzp_buf_status_t``    Free chunks per channel, for admission
+Resolution                 Exact match                 ``mzp_exact_req_t``     Responses ``mzp_exact_rsp_t`` in any order, by tag
+Resolution                 General filter              ``mzp_gf_req_t``        Responses ``mzp_gf_rsp_t`` in any order, by tag
+Units with counters        Control (statistics)        ``mzp_stat_evt_t``      One packet and ``bytes`` added to the counter pair ``index``
 =========================  ==========================  ======================  ===================================================
+
+Classification results
+~~~~~~~~~~~~~~~~~~~~~~
+
+Exact match entries and filter rules carry the same action (``mzp_action_t``).
+Its ``kind`` forwards (0), sends to the queue in ``arg`` (1, kind in bits 15:14
+and index in bits 13:0), sends to processor queue ``arg[5:0]`` (2), drops (3),
+or replicates to multicast group ``arg[9:0]`` (4). With ``cls_valid`` set the
+action also overrides the class. ``prio`` orders an exact match against the
+best exclusive filter, and a tie goes to the exact match. The flow key
+(``mzp_flow_key_t``) holds the addresses in network byte order from bit 127
+down, with an IPv4 address in bits 127:96 and zeros below it, and the ports
+are zero where the parser takes none. ``crc`` of an exact match request is the
+whole CRC-32 of the flow hash, of which the flow hash is bits 11:0.
+
+Table identifiers and barriers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  ================================  =====================
+Identifiers    Tables                            Owner
+=============  ================================  =====================
+0 to 15        Route roots, node banks, results  Route lookup
+16 to 23       Queue configuration               Queue manager
+24 to 31       Flow table and flow counters      Exact match
+32 to 46       Filter field tables               General filter
+47             Bank swap (a write swaps)         General filter
+48 to 55       Multicast groups and lists        Resolution
+56 to 59       Line scheduler parameters         Line scheduler
+60 to 63       Fabric scheduler parameters       Fabric scheduler
+=============  ================================  =====================
+
+Every table owner also has ``tbl_barrier_req`` (in, one-cycle pulse) and
+``tbl_barrier_done`` (out, one-cycle pulse). The owner answers a barrier
+request once every lookup that it had accepted before the request has
+finished, and answers requests in order. An owner with no lookups in flight
+answers in the next cycle.
 
 The sections below give each unit's own rules, registers and measured figures.
 

@@ -359,6 +359,85 @@ package mzp_pkg;
     logic [TAG_W-1:0] tag;
   } mzp_route_rsp_t;
 
+  // Flow key of the classifiers, addresses in network byte order from bit 127 down
+  typedef struct packed {
+    logic [127:0] src_addr;
+    logic [127:0] dst_addr;
+    logic [7:0] proto;
+    logic [15:0] src_l4;
+    logic [15:0] dst_l4;
+    logic v6;
+  } mzp_flow_key_t;
+
+  // Classification action, shared by exact match entries and filter rules
+  typedef enum logic [2:0] {
+    ACT_FORWARD = 3'd0,
+    ACT_QUEUE   = 3'd1,
+    ACT_PROC    = 3'd2,
+    ACT_DROP    = 3'd3,
+    ACT_MCAST   = 3'd4
+  } mzp_act_kind_e;
+
+  // arg is the queue (kind in 15:14, index in 13:0) for ACT_QUEUE, the processor queue for
+  // ACT_PROC and the multicast group for ACT_MCAST
+  typedef struct packed {
+    logic [PRIO_W-1:0] prio;
+    logic cls_valid;
+    logic [CLASS_W-1:0] cls;
+    mzp_act_kind_e kind;
+    logic [15:0] arg;
+  } mzp_action_t;
+
+  // Exact match
+  typedef struct packed {
+    mzp_flow_key_t key;
+    logic [31:0] crc;
+    logic egress;
+    logic [LEN_W-1:0] len;
+    logic [TAG_W-1:0] tag;
+  } mzp_exact_req_t;
+
+  typedef struct packed {
+    mzp_action_t action;
+    logic [FLOW_W-1:0] flow_id;
+    logic err;
+    logic hit;
+    logic [TAG_W-1:0] tag;
+  } mzp_exact_rsp_t;
+
+  // General filter
+  typedef struct packed {
+    mzp_flow_key_t key;
+    logic egress;
+    mzp_src_e src;
+    logic [PORT_W-1:0] in_port;
+    logic [IF_W-1:0] in_if;
+    logic [TAG_W-1:0] tag;
+  } mzp_gf_req_t;
+
+  typedef struct packed {
+    mzp_action_t mon_action;
+    logic [RULE_W-1:0] mon_rule;
+    logic mon_hit;
+    mzp_action_t excl_action;
+    logic [RULE_W-1:0] excl_rule;
+    logic excl_hit;
+    logic err;
+    logic [TAG_W-1:0] tag;
+  } mzp_gf_rsp_t;
+
+  // Multicast list entry: one copy
+  typedef struct packed {
+    logic [IF_W-1:0] out_if;
+    logic [15:0] qid;
+  } mzp_mc_copy_t;
+
+  // Statistics event: add one packet and bytes to a counter pair
+  typedef struct packed {
+    logic [11:0] index;
+    logic [LEN_W-1:0] bytes;
+  } mzp_stat_evt_t;
+
   // Queue manager
   typedef struct packed {
     mzp_desc_t desc;
@@ -459,8 +538,10 @@ package mzp_pkg;
   localparam logic [TBL_ID_W-1:0] TBL_QM_QCFG = 6'd16;
   localparam logic [TBL_ID_W-1:0] TBL_EXACT_BASE = 6'd24;
   localparam logic [TBL_ID_W-1:0] TBL_GFILTER_BASE = 6'd32;
+  localparam logic [TBL_ID_W-1:0] TBL_GFILTER_SWAP = 6'd47;
   localparam logic [TBL_ID_W-1:0] TBL_RESOLVE_BASE = 6'd48;
   localparam logic [TBL_ID_W-1:0] TBL_SCHED_BASE = 6'd56;
+  localparam logic [TBL_ID_W-1:0] TBL_FABSCHED_BASE = 6'd60;
 
   // Table owners on the window
   localparam int unsigned TBL_OWN_ROUTE = 0;
@@ -469,7 +550,8 @@ package mzp_pkg;
   localparam int unsigned TBL_OWN_GFILTER = 3;
   localparam int unsigned TBL_OWN_RESOLVE = 4;
   localparam int unsigned TBL_OWN_SCHED = 5;
-  localparam int unsigned NUM_TBL_OWN = 6;
+  localparam int unsigned TBL_OWN_FABSCHED = 6;
+  localparam int unsigned NUM_TBL_OWN = 7;
 
   // RAM identifiers for error injection and the error collector
   localparam int unsigned NUM_RAM_IDS = 64;

@@ -266,6 +266,7 @@ module tb_ctrl;
 
   // Owner of a table identifier, from the identifier ranges of the package
   function automatic int owner_of(logic [5:0] id);
+    if (id >= TBL_FABSCHED_BASE) return TBL_OWN_FABSCHED;
     if (id >= TBL_SCHED_BASE) return TBL_OWN_SCHED;
     if (id >= TBL_RESOLVE_BASE) return TBL_OWN_RESOLVE;
     if (id >= TBL_GFILTER_BASE) return TBL_OWN_GFILTER;

@@ -72,7 +72,9 @@ module mzp_ctrl_tbl #(
   // Map table identifier ranges to their owners
   always_comb begin
     owner = '0;
-    if (table_id >= TBL_SCHED_BASE) begin
+    if (table_id >= TBL_FABSCHED_BASE) begin
+      owner[TBL_OWN_FABSCHED] = 1'b1;
+    end else if (table_id >= TBL_SCHED_BASE) begin
       owner[TBL_OWN_SCHED] = 1'b1;
     end else if (table_id >= TBL_RESOLVE_BASE) begin
       owner[TBL_OWN_RESOLVE] = 1'b1;
