@@ -128,8 +128,6 @@ module mzp_memport #(
   localparam int unsigned SHARE_W = $clog2(CFG.rob_beats) + 1;
   localparam int unsigned BATCH_W = 5;
   localparam int unsigned RING_SLOTS = 2;
-  localparam int unsigned NUM_REQUESTERS = NUM_STREAMS + 1;
-  localparam int unsigned REQ_RING = NUM_STREAMS;
 
   // Settings
   logic [NUM_CHANNELS-1:0][ADDR_W-1:0] chunk_base;
@@ -157,10 +155,7 @@ module mzp_memport #(
   logic [NUM_STREAMS-1:0][1:0] request_len;
   logic [NUM_STREAMS-1:0] land_ok;
   logic [NUM_STREAMS-1:0][SLOT_W-1:0] land_slot;
-  logic [NUM_CHANNELS-1:0][NUM_REQUESTERS-1:0] candidate;
-  logic [NUM_CHANNELS-1:0][NUM_REQUESTERS-1:0] grant;
   logic [NUM_CHANNELS-1:0][1:0] grant_index;
-  logic [NUM_CHANNELS-1:0][1:0] rr_q;
   logic [NUM_CHANNELS-1:0] accept;
   logic [NUM_CHANNELS-1:0] chan_rd_ready;
   logic [NUM_CHANNELS-1:0][ADDR_W-1:0] chan_rd_addr;
@@ -169,9 +164,6 @@ module mzp_memport #(
   logic [NUM_CHANNELS-1:0][1:0] chan_rd_stream;
   logic [NUM_CHANNELS-1:0][SLOT_W-1:0] chan_rd_slot;
   logic [NUM_CHANNELS-1:0] reserve_valid;
-  CHUNK_RD_T granted_rd[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0][1:0] granted_len;
-  logic [NUM_CHANNELS-1:0][SLOT_W-1:0] granted_slot;
 
   // Returned beats
   logic [NUM_CHANNELS-1:0] beat_valid;
@@ -183,16 +175,9 @@ module mzp_memport #(
   logic [NUM_CHANNELS-1:0] beat_ready;
 
   // Ring landing slots per channel
-  logic [NUM_CHANNELS-1:0][RING_SLOTS-1:0] ring_filled_q;
-  logic [NUM_CHANNELS-1:0][RING_SLOTS-1:0][DATA_W-1:0] ring_slot_data_q;
-  logic [NUM_CHANNELS-1:0][RING_SLOTS-1:0] ring_slot_err_q;
-  logic [NUM_CHANNELS-1:0] ring_head_q;
-  logic [NUM_CHANNELS-1:0] ring_tail_q;
-  logic [NUM_CHANNELS-1:0][1:0] ring_used_q;
-  logic [NUM_CHANNELS-1:0] ring_ready_chan;
-  logic [NUM_CHANNELS-1:0] ring_pop;
-  logic ring_rr_q;
-  logic ring_pick;
+  logic [NUM_CHANNELS-1:0] ring_tail;
+  logic [NUM_CHANNELS-1:0][1:0] ring_used;
+  logic [NUM_CHANNELS-1:0] ring_take;
 
   // Reorder buffer outputs
   logic [NUM_STREAMS-1:0][DATA_W-1:0] out_data;
@@ -286,91 +271,38 @@ module mzp_memport #(
     end
   end
 
-  // Find the requesters of each channel that have landing space
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      request_len[s] = chunk_rd[s].last_beat - chunk_rd[s].first_beat;
-    end
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        candidate[c][s] = chunk_rd_valid[s] && (chunk_rd[s].chunk[0] == 1'(c)) && land_ok[s];
-      end
-      candidate[c][REQ_RING] = ring_rd_valid && (ring_rd.chan == 1'(c)) &&
-          (ring_used_q[c] < 2'(RING_SLOTS));
-    end
-  end
-
-  // Accept one read per channel, round robin over the requesters
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      grant[c] = '0;
-      grant_index[c] = '0;
-      for (int k = NUM_REQUESTERS - 1; k >= 0; k--) begin
-        automatic logic [1:0] r = rr_q[c] + 2'(k);
-        if (candidate[c][r]) begin
-          grant[c] = '0;
-          grant[c][r] = 1'b1;
-          grant_index[c] = r;
-        end
-      end
-      accept[c] = run && chan_rd_ready[c] && (grant[c] != '0);
-      if (!accept[c]) grant[c] = '0;
-      reserve_valid[c] = accept[c] && (grant_index[c] != 2'(REQ_RING));
-    end
-  end
-
-  always_comb begin
-    chunk_rd_ready = '0;
-    ring_rd_ready  = 1'b0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      chunk_rd_ready = chunk_rd_ready | grant[c][NUM_STREAMS-1:0];
-      ring_rd_ready  = ring_rd_ready | grant[c][REQ_RING];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (accept[c]) rr_q[c] <= grant_index[c] + 1'b1;
-      end
-    end
-  end
-
-  // Build the read of each channel
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      granted_rd[c]   = chunk_rd[0];
-      granted_len[c]  = request_len[0];
-      granted_slot[c] = land_slot[0];
-      for (int s = 1; s < NUM_STREAMS; s++) begin
-        if (grant_index[c] == 2'(s)) begin
-          granted_rd[c]   = chunk_rd[s];
-          granted_len[c]  = request_len[s];
-          granted_slot[c] = land_slot[s];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      chan_rd_ring[c]   = (grant_index[c] == 2'(REQ_RING));
-      chan_rd_stream[c] = grant_index[c];
-      if (chan_rd_ring[c]) begin
-        chan_rd_addr[c] = ring_base[c] + ADDR_W'({ring_rd.ring_beat, 6'h00});
-        chan_rd_len[c]  = '0;
-        chan_rd_slot[c] = SLOT_W'(ring_tail_q[c]);
-      end else begin
-        chan_rd_addr[c] = chunk_base[c] + ADDR_W'({
-          granted_rd[c].chunk[CHUNK_W-1:1], granted_rd[c].first_beat, 6'h00
-        });
-        chan_rd_len[c] = granted_len[c];
-        chan_rd_slot[c] = granted_slot[c];
-      end
-    end
-  end
+  mzp_memport_accept #(
+      .CHUNK_RD_T(CHUNK_RD_T),
+      .RING_RD_T (RING_RD_T),
+      .SLOT_W    (SLOT_W),
+      .RING_SLOTS(RING_SLOTS)
+  ) u_accept (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .chunk_base    (chunk_base),
+      .ring_base     (ring_base),
+      .chunk_rd_valid(chunk_rd_valid),
+      .chunk_rd_ready(chunk_rd_ready),
+      .chunk_rd      (chunk_rd),
+      .ring_rd_valid (ring_rd_valid),
+      .ring_rd_ready (ring_rd_ready),
+      .ring_rd       (ring_rd),
+      .request_len   (request_len),
+      .land_ok       (land_ok),
+      .land_slot     (land_slot),
+      .ring_used     (ring_used),
+      .ring_tail     (ring_tail),
+      .reserve_valid (reserve_valid),
+      .grant_index   (grant_index),
+      .accept        (accept),
+      .chan_rd_ready (chan_rd_ready),
+      .chan_rd_addr  (chan_rd_addr),
+      .chan_rd_len   (chan_rd_len),
+      .chan_rd_ring  (chan_rd_ring),
+      .chan_rd_stream(chan_rd_stream),
+      .chan_rd_slot  (chan_rd_slot)
+  );
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     mzp_memport_chan #(
@@ -489,54 +421,27 @@ module mzp_memport #(
     end
   end
 
-  // Return ring beats in request order per channel, alternating between channels
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      ring_ready_chan[c] = ring_filled_q[c][ring_head_q[c]];
-    end
-    ring_pick = ring_ready_chan[1] && (!ring_ready_chan[0] || ring_rr_q);
-    ring_pop = '0;
-    ring_pop[ring_pick] = ring_ready_chan[ring_pick];
-    ring_data_valid = |ring_ready_chan;
-    ring_data = '0;
-    ring_data.chan = ring_pick;
-    ring_data.data = ring_slot_data_q[ring_pick][ring_head_q[ring_pick]];
-    ring_data.err = ring_slot_err_q[ring_pick][ring_head_q[ring_pick]];
-  end
+  // Land fill reads apart from the reorder buffer
+  assign ring_take = accept & chan_rd_ring;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_filled_q <= '0;
-      ring_slot_err_q <= '0;
-      ring_head_q <= '0;
-      ring_tail_q <= '0;
-      ring_used_q <= '0;
-      ring_rr_q <= 1'b0;
-    end else begin
-      if (ring_data_valid) ring_rr_q <= !ring_pick;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        automatic logic take = accept[c] && chan_rd_ring[c];
-        if (take) ring_tail_q[c] <= ring_tail_q[c] + 1'b1;
-        if (ring_pop[c]) ring_head_q[c] <= ring_head_q[c] + 1'b1;
-        if (take && !ring_pop[c]) begin
-          ring_used_q[c] <= ring_used_q[c] + 1'b1;
-        end else if (!take && ring_pop[c]) begin
-          ring_used_q[c] <= ring_used_q[c] - 1'b1;
-        end
-        if (ring_pop[c]) ring_filled_q[c][ring_head_q[c]] <= 1'b0;
-        if (beat_valid[c] && beat_ring[c]) begin
-          ring_filled_q[c][beat_slot[c][0]]   <= 1'b1;
-          ring_slot_err_q[c][beat_slot[c][0]] <= beat_err[c];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (beat_valid[c] && beat_ring[c]) ring_slot_data_q[c][beat_slot[c][0]] <= beat_data[c];
-    end
-  end
+  mzp_memport_ring #(
+      .RING_DATA_T(RING_DATA_T),
+      .SLOT_W     (SLOT_W),
+      .RING_SLOTS (RING_SLOTS)
+  ) u_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .take           (ring_take),
+      .ring_used      (ring_used),
+      .ring_tail      (ring_tail),
+      .beat_valid     (beat_valid),
+      .beat_ring      (beat_ring),
+      .beat_slot      (beat_slot),
+      .beat_data      (beat_data),
+      .beat_err       (beat_err),
+      .ring_data_valid(ring_data_valid),
+      .ring_data      (ring_data)
+  );
 
   // Raise the memory error event on any error response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -663,11 +568,6 @@ module mzp_memport #(
     assert property (@(posedge clk) disable iff (!rst_n)
         chunk_wr_valid[c] |-> chunk_wr[c].chunk[0] == 1'(c))
     else $error("mzp_memport: chunk %0d written on the port of channel %0d", chunk_wr[c].chunk, c);
-    a_ring_slot_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        beat_valid[c] && beat_ring[c] |-> !ring_filled_q[c][beat_slot[c][0]]);
-    a_ring_used :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_used_q[c] <= 2'(RING_SLOTS));
   end
 
 endmodule
