@@ -120,6 +120,7 @@ module tb_exact;
   int seen_errors;
   int seen_old;
   int seen_new;
+  longint last_latency;
   int backpressure_pct;
   bit stream_abort;
   longint accepted_at[$];
@@ -217,6 +218,7 @@ module tb_exact;
           seen_misses++;
           if (took_new ? item.new_limit : item.limit) seen_limits++;
         end
+        last_latency = cycle - accept_cycle[rsp.tag];
         tag_busy[rsp.tag] = 1'b0;
         outstanding--;
         received++;
@@ -692,6 +694,48 @@ module tb_exact;
     end
     builder.build();
     load("chains of four");
+
+    // Latency of one lookup in an idle unit: 5 cycles at an empty bucket, 4p + 5 at position p
+    for (int position = 0; position <= 5; position++) begin
+      lookup_t items[$];
+      key_bits_t key;
+      int ids[$];
+      bit egress;
+      int expected;
+      egress = 1'b0;
+      if (position == 0) begin
+        do key = random_key(1'b0); while (builder.head.exists(builder.bucket_of(key)));
+        expected = 5;
+      end else if (position <= 4) begin
+        key = chains[0][0];
+        builder.chain(builder.bucket_of(key), ids);
+        key = builder.entry[ids[position-1]].key;
+        egress = builder.entry[ids[position-1]].egress;
+        expected = 4 * position + 5;
+      end else begin
+        // A key of the bucket that no entry holds misses after the fourth entry
+        key = chains[0][0];
+        egress = !builder.entry[ids[3]].egress;
+        while (builder.position(
+            egress, key
+        ) != 0 || !builder.valid_bits(
+            builder.bucket_of(key)
+        ) [egress]) begin
+          key = chains[$urandom_range(0, chains.size()-1)][$urandom_range(0, 3)];
+          egress = 1'($urandom);
+        end
+        expected = 21;
+      end
+      items.push_back(expect_lookup(egress, key));
+      stream(items, 0);
+      wait_idle();
+      $display("[%0d] %s answered %0d cycles after acceptance (expected %0d)", cycle,
+               position == 0 ? "empty bucket" : position <= 4 ? $sformatf("hit at position %0d",
+                                                                          position)
+               : "miss after four entries", last_latency, expected);
+      check(last_latency == expected, $sformatf(
+            "lookup answered after %0d cycles, expected %0d", last_latency, expected));
+    end
     for (int position = 1; position <= 4; position++) begin
       lookup_t items[$];
       for (int i = 0; i < 2000; i++) begin
