@@ -230,7 +230,7 @@ Hits at chain position 4, window writing         0.5         0.668 per cycle
 ==============================================  ==========  ================
 
 Synthesis of the unit alone at the default build (``make synth-unit-exact``)
-meets 80 MHz at the slow corner with 0.03 ns to spare, by its estimate of the
+meets 80 MHz at the slow corner with 0.17 ns to spare, by its estimate of the
 layout. The unit has not been placed and routed.
 
 Requests that meet

@@ -74,6 +74,8 @@ module mzp_exact_count #(
   mzp_exact_count_t landed_data_q;
   logic landed_uncorr_q;
   sum_t [HISTORY-1:0] history_q;
+  logic [HISTORY-1:0] forward_q;
+  logic sum_valid;
 
   logic rd_en;
   logic [COUNT_PAIR_W-1:0] rdata;
@@ -172,12 +174,25 @@ module mzp_exact_count #(
     if (code_q.valid) landed_data_q <= (code_q.op == COUNT_SET) ? set_q : mzp_exact_count_t'(rdata);
   end
 
+  // Compare addresses a cycle ahead, against the sums that will be in the history when the read
+  // lands, which keeps the compare off the adder's path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_q <= '0;
+    end else begin
+      forward_q[0] <= sum_valid && (landed_q.addr == code_q.addr);
+      for (int h = 1; h < HISTORY; h++) begin
+        forward_q[h] <= history_q[h-1].valid && (history_q[h-1].addr == code_q.addr);
+      end
+    end
+  end
+
   // Take the newest sum of the same word that the RAM did not yet hold at the read
   always_comb begin
     base = landed_data_q;
     base_bad = landed_uncorr_q;
     for (int h = HISTORY - 1; h >= 0; h--) begin
-      if (history_q[h].valid && history_q[h].addr == landed_q.addr) begin
+      if (forward_q[h]) begin
         base = history_q[h].value;
         base_bad = 1'b0;
       end
@@ -202,13 +217,15 @@ module mzp_exact_count #(
     endcase
   end
 
+  assign sum_valid = landed_q.valid && write_back;
+
   // Shift the sums on their way into the RAM. history_q[0] is written this cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_q <= '0;
     end else begin
       for (int h = HISTORY - 1; h > 0; h--) history_q[h] <= history_q[h-1];
-      history_q[0].valid <= landed_q.valid && write_back;
+      history_q[0].valid <= sum_valid;
       history_q[0].addr  <= landed_q.addr;
       history_q[0].value <= sum;
     end
@@ -240,6 +257,16 @@ module mzp_exact_count #(
   a_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue.valid |-> (32'(issue.addr) < CFG.num_flows));
+  for (genvar h = 0; h < HISTORY; h++) begin : g_assert_forward
+    a_forward_same_word :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        landed_q.valid && forward_q[h] |-> history_q[h].valid &&
+        history_q[h].addr == landed_q.addr);
+    a_forward_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        landed_q.valid && history_q[h].valid && history_q[h].addr == landed_q.addr |->
+        forward_q[h]);
+  end
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({hit_valid, win_grant}));
 
