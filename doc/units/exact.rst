@@ -186,7 +186,9 @@ the memory's next cycle, in which a new lookup is not accepted (bucket words),
 no walk is given the bank (entries) or no hit enters the counter pipeline
 (counters). Every access is therefore answered at most 12 cycles after it was
 presented, when no earlier access was open: 11 cycles for a bucket or entry
-word, 12 for a counter word. A write answers with ``err`` low. A read answers
+word, 12 for a counter word. With no lookups in flight, a bucket or entry
+access is answered 4 cycles after it was presented, and a counter access 5
+cycles after. A write answers with ``err`` low. A read answers
 with the corrected word, or with ``err`` set and zero data if the word is
 uncorrectable. Window accesses to an address past the end of a table, and to
 identifiers without a table, are answered with ``err`` and change nothing.

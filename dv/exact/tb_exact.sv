@@ -133,6 +133,11 @@ module tb_exact;
   mzp_tbl_rsp_t tbl_last;
   longint tbl_rsp_cycle;
   longint window_slowest;
+  longint window_latency;
+
+  // Barrier state
+  bit barrier_open;
+  int barrier_dones;
 
   // Error reports
   int corr_reports[NUM_RAMS];
@@ -255,6 +260,16 @@ module tb_exact;
     end
   end
 
+  // Every barrier answer belongs to an open request
+  always @(negedge clk) begin
+    if (rst_n && tbl_barrier_done) begin
+      check(barrier_open, "barrier answered without a request");
+      barrier_open = 1'b0;
+      barrier_dones++;
+    end
+    if (rst_n && tbl_barrier_req) barrier_open = 1'b1;
+  end
+
   // Apply response backpressure
   always @(posedge clk) begin
     rsp_ready <= ($urandom_range(0, 99) >= backpressure_pct);
@@ -323,7 +338,8 @@ module tb_exact;
       if (i > 50) fail("window access not answered");
       @(posedge clk);
     end
-    if (tbl_rsp_cycle - presented > window_slowest) window_slowest = tbl_rsp_cycle - presented;
+    window_latency = tbl_rsp_cycle - presented;
+    if (window_latency > window_slowest) window_slowest = window_latency;
     rdata = tbl_last.rdata;
     err   = tbl_last.err;
   endtask
@@ -587,10 +603,29 @@ module tb_exact;
       backpressure_pct = (phase == 0) ? 30 : 0;
       $display("[%0d] %0d random lookups, %s", cycle, items.size(),
                (phase == 0) ? "with gaps and 30% response backpressure" : "back to back");
-      stream(items, (phase == 0) ? 30 : 0);
+      fork
+        stream(items, (phase == 0) ? 30 : 0);
+        begin
+          // Barriers under traffic, each answered once
+          for (int b = 0; b < 8; b++) begin
+            wait_cycles(200 + $urandom_range(0, 100));
+            barrier(HANG_LIMIT);
+          end
+        end
+      join
       wait_idle();
     end
     backpressure_pct = 0;
+    begin
+      longint request_cycle;
+      longint done_cycle;
+      wait_cycles(10);
+      barrier_timed(1, request_cycle, done_cycle);
+      check(done_cycle == request_cycle + 1, "idle barrier not answered in the next cycle");
+      wait_cycles(10);
+      check(!barrier_open, "barrier left open");
+      $display("[%0d] %0d barriers answered, the idle one in the next cycle", cycle, barrier_dones);
+    end
 
     // Read a sample of the table back
     begin
@@ -613,6 +648,8 @@ module tb_exact;
           read_word(TBL_BUCKETS, bucket, data, err);
           check(!err && data == builder.bucket_word(bucket, builder.valid_bits(bucket)), $sformatf(
                 "bucket %0d reads back %h", bucket, data));
+          check(window_latency == 4, $sformatf(
+                "idle bucket read answered after %0d cycles", window_latency));
           checked++;
         end
       end
@@ -629,6 +666,10 @@ module tb_exact;
       check(err, "bucket read past the table not refused");
       read_word(TBL_EXACT_BASE + 3, 0, data, err);
       check(err, "unknown table not refused");
+      check(window_latency == 4, $sformatf("refusal answered after %0d cycles", window_latency));
+      read_word(TBL_COUNTERS, 0, data, err);
+      check(!err && window_latency == 5, $sformatf(
+            "idle counter read answered after %0d cycles", window_latency));
     end
 
     // Counters of a sample of flows, with and without hits
