@@ -157,8 +157,8 @@ module mzp_exact #(
 
   // Counters
   logic count_init_done;
-  logic [2:0] count_queue;
-  logic count_space;
+  logic count_empty;
+  logic count_room;
   logic count_hit;
   logic count_retire;
   logic count_dropped;
@@ -398,11 +398,10 @@ module mzp_exact #(
   end
 
   // Answer finished walks round robin, a hit only when its count has room
-  assign count_space = (32'(count_queue) < 4);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      done_ready[s] = (state_q[s] == SLOT_DONE) && (!hit_q[s] || count_space);
+      done_ready[s] = (state_q[s] == SLOT_DONE) && (!hit_q[s] || count_room);
     end
     done_any  = 1'b0;
     done_pick = '0;
@@ -465,7 +464,8 @@ module mzp_exact #(
       .hit_valid    (count_hit),
       .hit_flow     (FLOW_AW'(ptr_q[done_pick])),
       .hit_len      (len_q[done_pick]),
-      .queue_count  (count_queue),
+      .queue_empty  (count_empty),
+      .queue_room   (count_room),
       .win_grant    (count_grant),
       .win_we       (window_q.we),
       .win_addr     (FLOW_AW'(window_q.addr)),
@@ -529,7 +529,7 @@ module mzp_exact #(
           end
         end
         TGT_COUNT: begin
-          count_grant  = window_force || (count_queue == '0);
+          count_grant  = window_force || count_empty;
           window_grant = count_grant;
         end
         default: window_grant = 1'b1;

@@ -178,7 +178,7 @@ module mzp_exact_bank #(
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_valid && win_grant));
   a_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n) code_q.valid |-> rvalid);
-  a_ptr_in_bank :
+  a_ptr_in_table :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (32'(rd_ptr) < CFG.num_flows));
   a_hops_range :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (32'(rd_hops) < WALK_LIMIT));

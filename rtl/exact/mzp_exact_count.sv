@@ -18,7 +18,8 @@ module mzp_exact_count #(
     input  logic                      hit_valid,
     input  logic [            AW-1:0] hit_flow,
     input  logic [mzp_pkg::LEN_W-1:0] hit_len,
-    output logic [            QW-1:0] queue_count,
+    output logic                      queue_empty,
+    output logic                      queue_room,
 
     // Window access, which takes the pipeline in place of a queued hit
     input  logic                    win_grant,
@@ -60,6 +61,7 @@ module mzp_exact_count #(
     mzp_exact_count_t value;
   } sum_t;
 
+  logic [QW-1:0] queue_count;
   hit_t queue_in;
   hit_t queue_head;
   logic queue_valid;
@@ -108,8 +110,11 @@ module mzp_exact_count #(
       .count    (queue_count)
   );
 
+  assign queue_empty = (queue_count == '0);
+  assign queue_room  = (32'(queue_count) < QUEUE_DEPTH);
+
   // Issue a window access or the oldest hit
-  assign queue_pop = queue_valid && !win_grant;
+  assign queue_pop   = queue_valid && !win_grant;
 
   always_comb begin
     issue = '0;
