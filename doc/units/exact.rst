@@ -123,8 +123,9 @@ none. A lookup matches an entry only when all 297 key bits and the direction
 are equal.
 
 A ``head`` or ``next`` that is not below ``CFG.num_flows`` ends the walk with
-``err`` when the walk would follow it. This can only happen in builds with
-fewer than 16,384 flows.
+``err`` when the walk would follow it. Both fields are 14 bits wide in every
+build, so such a pointer can be written in any build with fewer than 16,384
+flows, the default build included.
 
 Counter word
 ^^^^^^^^^^^^

@@ -1253,6 +1253,28 @@ module tb_exact;
                what);
     end
 
+    // A pointer past the last entry is never followed
+    begin
+      bit [TBL_DATA_W-1:0] word;
+      word = builder.bucket_word(bucket, builder.valid_bits(bucket));
+      word[FLOW_W-1:0] = FLOW_W'(CFG.num_flows + $urandom_range(0, 1000));
+      write_word(TBL_BUCKETS, bucket, word);
+      chain_lookups(keys, dirs, 5, 1, 2);
+      builder.write_bucket(bucket);
+      load("");
+      word = builder.entry_word(second);
+      word[KEY_W+1+ACTION_W+:FLOW_W+1] = {
+        1'b1, FLOW_W'((1 << FLOW_W) - 1 - $urandom_range(0, 100))
+      };
+      write_word(TBL_ENTRIES, second, word);
+      chain_lookups(keys, dirs, 5, 3, 2);
+      builder.write_entry(second);
+      load("");
+      chain_lookups(keys, dirs, 5, 0, 1);
+      $display("[%0d] head and next pointers past the last entry end the walk with an exception",
+               cycle);
+    end
+
     // A bad counter word drops the hits that meet it and is counted
     begin
       int id;
