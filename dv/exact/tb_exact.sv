@@ -837,6 +837,7 @@ module tb_exact;
       items.push_back(expect_lookup(dirs[f], keys[f]));
     end
     backpressure_pct = 20;
+    window_slowest   = 0;
     $display("[%0d] 600 hits on three flows with counter reads in between", cycle);
     fork
       stream(items, 10);
@@ -865,7 +866,11 @@ module tb_exact;
           reads[i][127:64]
           ));
     end
-    $display("[%0d] 60 counter reads in mid-traffic each match one moment of their flow", cycle);
+    $display(
+        "[%0d] 60 counter reads in mid-traffic each match one moment of their flow, the slowest answered %0d cycles after presentation",
+        cycle, window_slowest);
+    check(window_slowest <= WINDOW_LIMIT, $sformatf(
+          "a counter read took %0d cycles, limit %0d", window_slowest, WINDOW_LIMIT));
     check_flow_counts(ids);
 
     // Set a counter near the wrap, then count through it
