@@ -213,23 +213,23 @@ With the unit idle, a lookup whose bucket is empty in its direction is answered
 5 cycles after it was accepted, and a lookup that ends on the entry at chain
 position ``p`` (by a hit, a miss or the walk limit) is answered ``4p + 5``
 cycles after it was accepted. With ``rsp_ready`` held high, one lookup can be
-accepted and one answered in every cycle.
+accepted and one answered in every cycle. The rate test checks these latencies.
 
 The testbench (``make test T=exact_rate``) measured these rates with a table
 of chains of exactly four entries, each entry in a different bank, and lookups
 offered back to back. The rate is taken over the accepted lookups after the
 first 32. With the window busy, entries were rewritten with their own contents
-back to back, and every access was answered within 11 cycles. The figure is the
-lower of seeds 1 and 2.
+back to back, and every access was answered within 11 cycles. Each figure is
+the lowest of seeds 1 and 2 in both simulators.
 
 ==============================================  ==========  ================
 Traffic                                          Target      Measured
 ==============================================  ==========  ================
 Hits at chain position 1                         0.5         1.000 per cycle
 Hits at chain position 2                         0.5         0.999 per cycle
-Hits at chain position 3                         0.5         0.829 per cycle
-Hits at chain position 4                         0.5         0.670 per cycle
-Hits at chain position 4, window writing         0.5         0.668 per cycle
+Hits at chain position 3                         0.5         0.831 per cycle
+Hits at chain position 4                         0.5         0.665 per cycle
+Hits at chain position 4, window writing         0.5         0.665 per cycle
 ==============================================  ==========  ================
 
 Synthesis of the unit alone at the default build (``make synth-unit-exact``)

@@ -8,6 +8,8 @@ package mzp_exact_pkg;
   localparam int unsigned BANK_SEL_W = 2;
   localparam int unsigned WALK_LIMIT = 16;
   localparam int unsigned HOP_W = 5;
+  // A walk spends four cycles on every entry, so a lookup at chain position 4 holds its slot for
+  // 21 cycles. Sixteen slots keep half a lookup per cycle in flight at that depth.
   localparam int unsigned SLOTS = 16;
   localparam int unsigned SLOT_W = 4;
   localparam int unsigned COUNT_W = 64;
