@@ -212,8 +212,9 @@ Throughput and latency
 With the unit idle, a lookup whose bucket is empty in its direction is answered
 5 cycles after it was accepted, and a lookup that ends on the entry at chain
 position ``p`` (by a hit, a miss or the walk limit) is answered ``4p + 5``
-cycles after it was accepted. With ``rsp_ready`` held high, one lookup can be
-accepted and one answered in every cycle. The rate test checks these latencies.
+cycles after it was accepted. The rate test checks these latencies. With
+``rsp_ready`` held high, one lookup can be accepted and one answered in every
+cycle.
 
 The testbench (``make test T=exact_rate``) measured these rates with a table
 of chains of exactly four entries, each entry in a different bank, and lookups
