@@ -270,6 +270,12 @@ module tb_exact;
     if (rst_n && tbl_barrier_req) barrier_open = 1'b1;
   end
 
+  // Tick the background scrub every fourth cycle while asked
+  bit scrub_on;
+  always @(posedge clk) begin
+    ram_ctl.scrub_tick <= scrub_on && (cycle % 4 == 0);
+  end
+
   // Apply response backpressure
   always @(posedge clk) begin
     rsp_ready <= ($urandom_range(0, 99) >= backpressure_pct);
@@ -603,6 +609,7 @@ module tb_exact;
       backpressure_pct = (phase == 0) ? 30 : 0;
       $display("[%0d] %0d random lookups, %s", cycle, items.size(),
                (phase == 0) ? "with gaps and 30% response backpressure" : "back to back");
+      scrub_on = (phase == 0);
       fork
         stream(items, (phase == 0) ? 30 : 0);
         begin
@@ -614,8 +621,13 @@ module tb_exact;
         end
       join
       wait_idle();
+      scrub_on = 1'b0;
     end
     backpressure_pct = 0;
+    foreach (corr_reports[r]) begin
+      check(corr_reports[r] == 0 && uncorr_reports[r] == 0, $sformatf(
+            "RAM %0d reported errors with none injected", r));
+    end
     begin
       longint request_cycle;
       longint done_cycle;
@@ -1258,6 +1270,31 @@ module tb_exact;
                what);
     end
 
+    // Scrub writes a corrected word back, after which reads find no error
+    begin
+      int ram;
+      int addr;
+      bit [TBL_DATA_W-1:0] data;
+      bit err;
+      ram  = RAM_BANK0 + ids[2] % 4;
+      addr = ids[2] / 4;
+      inject(ram, addr, $urandom_range(0, entry_code - 1), 0, 1'b0);
+      corr_reports[ram] = 0;
+      scrub_on = 1'b1;
+      for (int i = 0; corr_reports[ram] == 0 || last_report_addr[ram] != addr; i++) begin
+        if (i > 20 * CFG.num_flows) fail("scrub never reached the flipped word");
+        @(posedge clk);
+      end
+      scrub_on = 1'b0;
+      wait_cycles(20);
+      corr_reports[ram] = 0;
+      read_word(TBL_ENTRIES, ids[2], data, err);
+      chain_lookups(keys, dirs, 5, 0, 2);
+      check(!err && data == builder.entry_word(ids[2]) && corr_reports[ram] == 0,
+            "the word scrub found still reads with an error");
+      $display("[%0d] scrub corrected a flipped bit of entry %0d", cycle, ids[2]);
+    end
+
     // A pointer past the last entry is never followed
     begin
       bit [TBL_DATA_W-1:0] word;
@@ -1454,6 +1491,7 @@ module tb_exact;
     backpressure_pct = 0;
     next_tag = 0;
     stream_abort = 1'b0;
+    scrub_on = 1'b0;
     window_slowest = 0;
     first_write_cycle = 64'h7fffffffffffffff;
     last_write_cycle = 64'h7fffffffffffffff;
