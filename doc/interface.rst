@@ -375,6 +375,11 @@ their lookups priority, but grant the window one access in every eight cycles.
 A table word is at most 512 bits, held in 16 data registers with word 0 in
 bits [31:0].
 
+Under traffic, you change tables through the table-update queue of the
+control block, which carries out queued writes, filter bank swaps and barriers
+in order. A window access is ordered after the commands queued before it. The
+control block's section gives the registers and rules.
+
 Requests that meet on one resource
 ----------------------------------
 
@@ -387,6 +392,9 @@ Table write and a lookup of the same word                   The lookup returns t
 Copy-count write and a release of the same packet           The count write is always carried out first.
 Two releases of one packet (copies) in the same cycle       Both are counted. The chain is freed after the last.
 Window access during initialization                          Waits until initialization is done.
+Window access and queued table commands                      The window access follows the commands queued before it and precedes those queued after it.
+Barrier and a lookup accepted in the cycle of its request    The barrier waits for that lookup.
+Statistics updates of one counter in consecutive cycles      Each is counted.
 ==========================================================  ==========================================================
 
 Unit interfaces
@@ -455,7 +463,7 @@ Output segmentation        Buffer manager              ``mzp_link_rd_t``       L
 Buffer manager             Queue manager               ``mzp_buf_status_t``    Free chunks per channel, for admission
 Resolution                 Exact match                 ``mzp_exact_req_t``     Responses ``mzp_exact_rsp_t`` in any order, by tag
 Resolution                 General filter              ``mzp_gf_req_t``        Responses ``mzp_gf_rsp_t`` in any order, by tag
-Units with counters        Control (statistics)        ``mzp_stat_evt_t``      One packet and ``bytes`` added to the counter pair ``index``
+Units with counters        Statistics                  ``mzp_stat_evt_t``      One packet and ``bytes`` added to the counter pair ``index``
 =========================  ==========================  ======================  ===================================================
 
 Classification results
@@ -490,9 +498,11 @@ Identifiers    Tables                            Owner
 
 Every table owner also has ``tbl_barrier_req`` (in, one-cycle pulse) and
 ``tbl_barrier_done`` (out, one-cycle pulse). The owner answers a barrier
-request once every lookup that it had accepted before the request has
-finished, and answers requests in order. An owner with no lookups in flight
-answers in the next cycle.
+request once every lookup that it had accepted before or in the cycle of the
+request has finished. An owner with no lookups in flight answers in the next
+cycle. The control block sends a new request only after every owner has
+answered the last one, so an owner that merges a second request into the
+first is correct.
 
 The sections below give each unit's own rules, registers and measured figures.
 

@@ -1,3 +1,4 @@
+rtl/ctrl/mzp_ctrl_pkg.sv
 rtl/ctrl/mzp_ctrl_axil.sv
 rtl/ctrl/mzp_ctrl_init.sv
 rtl/ctrl/mzp_ctrl_regs.sv

@@ -1,5 +1,6 @@
 -f rtl/mzp_lib.f
 -f rtl/mzp_ctrl.f
+-f rtl/mzp_stats.f
 -f rtl/mzp_reasm.f
 -f rtl/mzp_bufmgr.f
 -f rtl/mzp_memport.f

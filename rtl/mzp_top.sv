@@ -152,7 +152,8 @@ module mzp_top #(
   localparam int unsigned INIT_LINESCHED = 7;
   localparam int unsigned INIT_FABSCHED = 8;
   localparam int unsigned INIT_OSEG = 9;
-  localparam int unsigned NUM_INIT_UNITS = 10;
+  localparam int unsigned INIT_STATS = 10;
+  localparam int unsigned NUM_INIT_UNITS = 11;
 
   // Table owners built so far
   localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_QM);
@@ -167,6 +168,7 @@ module mzp_top #(
   localparam int unsigned LINESCHED_RAMS = 1;
   localparam int unsigned FABSCHED_RAMS = 1;
   localparam int unsigned OSEG_RAMS = 4;
+  localparam int unsigned STATS_RAMS = mzp_stats_pkg::STAT_BANKS;
 
   localparam int unsigned NUM_CHANNELS = 2;
   localparam int unsigned NUM_PORTS = CFG.num_fab_ports;
@@ -186,6 +188,12 @@ module mzp_top #(
   mzp_tbl_req_t tbl_req;
   logic [NUM_TBL_OWN-1:0] tbl_rsp_valid;
   mzp_tbl_rsp_t [NUM_TBL_OWN-1:0] tbl_rsp;
+  logic [NUM_TBL_OWN-1:0] tbl_barrier_req;
+  logic [NUM_TBL_OWN-1:0] tbl_barrier_done;
+
+  // Statistics updates from the port taps
+  logic [mzp_stats_pkg::NUM_TAPS-1:0] stat_valid;
+  mzp_stats_pkg::mzp_stat_upd_t [mzp_stats_pkg::NUM_TAPS-1:0] stat_upd;
 
   // Per-unit register responses and events
   mzp_csr_rsp_t ctrl_csr_rsp;
@@ -198,6 +206,7 @@ module mzp_top #(
   mzp_csr_rsp_t linesched_csr_rsp;
   mzp_csr_rsp_t fabsched_csr_rsp;
   mzp_csr_rsp_t oseg_csr_rsp;
+  mzp_csr_rsp_t stats_csr_rsp;
   logic [NUM_IRQ-1:0] reasm_irq_evt;
   logic [NUM_IRQ-1:0] bufmgr_irq_evt;
   logic [NUM_IRQ-1:0] memport_irq_evt;
@@ -207,6 +216,7 @@ module mzp_top #(
   logic [NUM_IRQ-1:0] linesched_irq_evt;
   logic [NUM_IRQ-1:0] fabsched_irq_evt;
   logic [NUM_IRQ-1:0] oseg_irq_evt;
+  logic [NUM_IRQ-1:0] stats_irq_evt;
 
   // Per-unit RAM error reports
   mzp_ram_err_t reasm_ram_err[REASM_RAMS];
@@ -218,6 +228,7 @@ module mzp_top #(
   mzp_ram_err_t [LINESCHED_RAMS-1:0] linesched_ram_err;
   mzp_ram_err_t [FABSCHED_RAMS-1:0] fabsched_ram_err;
   mzp_ram_err_t [OSEG_RAMS-1:0] oseg_ram_err;
+  mzp_ram_err_t [STATS_RAMS-1:0] stats_ram_err;
 
   // Allocation and releases
   logic alloc_req_valid;
@@ -322,7 +333,6 @@ module mzp_top #(
   logic [CELL_HDR_W-1:0] ctrl_cell_hdr;
   logic [CELL_DATA_W-1:0] ctrl_cell_data;
   logic fab_ctrl_ready;
-  logic route_drain_done;
 
   // Reset
   mzp_rst_sync u_rst_sync (
@@ -337,48 +347,96 @@ module mzp_top #(
       .NUM_INIT_UNITS(NUM_INIT_UNITS),
       .TBL_OWNERS    (TBL_OWNERS)
   ) u_ctrl (
+      .clk             (clk),
+      .rst_n           (sys_rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (ram_err),
+      .init_done       (unit_init_done[INIT_CTRL]),
+      .csr_req         (csr_req),
+      .csr_rsp         (ctrl_csr_rsp),
+      .unit_init_done  (unit_init_done),
+      .unit_csr_rsp    (unit_csr_rsp),
+      .unit_irq_evt    (unit_irq_evt),
+      .irq             (irq),
+      .csr_awaddr      (csr_awaddr),
+      .csr_awvalid     (csr_awvalid),
+      .csr_awready     (csr_awready),
+      .csr_wdata       (csr_wdata),
+      .csr_wstrb       (csr_wstrb),
+      .csr_wvalid      (csr_wvalid),
+      .csr_wready      (csr_wready),
+      .csr_bresp       (csr_bresp),
+      .csr_bvalid      (csr_bvalid),
+      .csr_bready      (csr_bready),
+      .csr_araddr      (csr_araddr),
+      .csr_arvalid     (csr_arvalid),
+      .csr_arready     (csr_arready),
+      .csr_rdata       (csr_rdata),
+      .csr_rresp       (csr_rresp),
+      .csr_rvalid      (csr_rvalid),
+      .csr_rready      (csr_rready),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .tbl_barrier_req (tbl_barrier_req),
+      .tbl_barrier_done(tbl_barrier_done)
+  );
+
+  // Count the traffic at the ports
+  mzp_stats_tap u_tap (
       .clk           (clk),
       .rst_n         (sys_rst_n),
-      .run           (run),
-      .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err),
-      .init_done     (unit_init_done[INIT_CTRL]),
-      .csr_req       (csr_req),
-      .csr_rsp       (ctrl_csr_rsp),
-      .unit_init_done(unit_init_done),
-      .unit_csr_rsp  (unit_csr_rsp),
-      .unit_irq_evt  (unit_irq_evt),
-      .irq           (irq),
-      .csr_awaddr    (csr_awaddr),
-      .csr_awvalid   (csr_awvalid),
-      .csr_awready   (csr_awready),
-      .csr_wdata     (csr_wdata),
-      .csr_wstrb     (csr_wstrb),
-      .csr_wvalid    (csr_wvalid),
-      .csr_wready    (csr_wready),
-      .csr_bresp     (csr_bresp),
-      .csr_bvalid    (csr_bvalid),
-      .csr_bready    (csr_bready),
-      .csr_araddr    (csr_araddr),
-      .csr_arvalid   (csr_arvalid),
-      .csr_arready   (csr_arready),
-      .csr_rdata     (csr_rdata),
-      .csr_rresp     (csr_rresp),
-      .csr_rvalid    (csr_rvalid),
-      .csr_rready    (csr_rready),
-      .tbl_req_valid (tbl_req_valid),
-      .tbl_req_ready (tbl_req_ready),
-      .tbl_req       (tbl_req),
-      .tbl_rsp_valid (tbl_rsp_valid),
-      .tbl_rsp       (tbl_rsp)
+      .line_rx_tvalid(line_rx_tvalid),
+      .line_rx_tready(line_rx_tready),
+      .line_rx_tkeep (line_rx_tkeep),
+      .line_rx_tlast (line_rx_tlast),
+      .line_rx_tid   (line_rx_tid),
+      .line_tx_tvalid(line_tx_tvalid),
+      .line_tx_tready(line_tx_tready),
+      .line_tx_tkeep (line_tx_tkeep),
+      .line_tx_tlast (line_tx_tlast),
+      .line_tx_tid   (line_tx_tid),
+      .fab_rx_valid  (fab_rx_valid),
+      .fab_rx_hdr    (fab_rx_hdr),
+      .fab_tx_valid  (fab_tx_valid),
+      .fab_tx_hdr    (fab_tx_hdr),
+      .proc_rx_tvalid(proc_rx_tvalid),
+      .proc_rx_tready(proc_rx_tready),
+      .proc_rx_tkeep (proc_rx_tkeep),
+      .proc_rx_tlast (proc_rx_tlast),
+      .proc_tx_tvalid(proc_tx_tvalid),
+      .proc_tx_tready(proc_tx_tready),
+      .proc_tx_tkeep (proc_tx_tkeep),
+      .proc_tx_tlast (proc_tx_tlast),
+      .upd_valid     (stat_valid),
+      .upd           (stat_upd)
+  );
+
+  // Statistics
+  mzp_stats u_stats (
+      .clk      (clk),
+      .rst_n    (sys_rst_n),
+      .run      (run),
+      .ram_ctl  (ram_ctl),
+      .ram_err  (stats_ram_err),
+      .init_done(unit_init_done[INIT_STATS]),
+      .csr_req  (csr_req),
+      .csr_rsp  (stats_csr_rsp),
+      .irq_evt  (stats_irq_evt),
+      .upd_valid(stat_valid),
+      .upd      (stat_upd)
   );
 
   // Gather the units' responses and events
   assign unit_csr_rsp = ctrl_csr_rsp | reasm_csr_rsp | bufmgr_csr_rsp | memport_csr_rsp |
       route_csr_rsp | resolve_csr_rsp | qm_csr_rsp | linesched_csr_rsp | fabsched_csr_rsp |
-      oseg_csr_rsp;
+      oseg_csr_rsp | stats_csr_rsp;
   assign unit_irq_evt = reasm_irq_evt | bufmgr_irq_evt | memport_irq_evt | route_irq_evt |
-      resolve_irq_evt | qm_irq_evt | linesched_irq_evt | fabsched_irq_evt | oseg_irq_evt;
+      resolve_irq_evt | qm_irq_evt | linesched_irq_evt | fabsched_irq_evt | oseg_irq_evt |
+      stats_irq_evt;
 
   always_comb begin
     ram_err = '0;
@@ -395,12 +453,14 @@ module mzp_top #(
       ram_err[RAMID_FABSCHED_BASE+i] = fabsched_ram_err[i];
     end
     for (int i = 0; i < OSEG_RAMS; i++) ram_err[RAMID_OSEG_BASE+i] = oseg_ram_err[i];
+    for (int i = 0; i < STATS_RAMS; i++) ram_err[RAMID_STATS_BASE+i] = stats_ram_err[i];
   end
 
   // Answer the table owners that are not built yet
   assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
   assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
   assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
+  assign tbl_barrier_done[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
 
   // Reassembly
   mzp_reasm #(
@@ -635,75 +695,77 @@ module mzp_top #(
       .proc_credit_count(proc_credit_count)
   );
 
-  // Route lookup; the table-update sequencer that will use its drain is not built yet
+  // Route lookup
   mzp_route #(
       .CFG(CFG)
   ) u_route (
-      .clk          (clk),
-      .rst_n        (sys_rst_n),
-      .run          (run),
-      .ram_ctl      (ram_ctl),
-      .ram_err      (route_ram_err),
-      .init_done    (unit_init_done[INIT_ROUTE]),
-      .csr_req      (csr_req),
-      .csr_rsp      (route_csr_rsp),
-      .irq_evt      (route_irq_evt),
-      .tbl_req_valid(tbl_req_valid[TBL_OWN_ROUTE]),
-      .tbl_req_ready(tbl_req_ready[TBL_OWN_ROUTE]),
-      .tbl_req      (tbl_req),
-      .tbl_rsp_valid(tbl_rsp_valid[TBL_OWN_ROUTE]),
-      .tbl_rsp      (tbl_rsp[TBL_OWN_ROUTE]),
-      .drain_req    (1'b0),
-      .drain_done   (route_drain_done),
-      .req_valid    (route_req_valid),
-      .req_ready    (route_req_ready),
-      .req          (route_req),
-      .rsp_valid    (route_rsp_valid),
-      .rsp_ready    (route_rsp_ready),
-      .rsp          (route_rsp)
+      .clk             (clk),
+      .rst_n           (sys_rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (route_ram_err),
+      .init_done       (unit_init_done[INIT_ROUTE]),
+      .csr_req         (csr_req),
+      .csr_rsp         (route_csr_rsp),
+      .irq_evt         (route_irq_evt),
+      .tbl_req_valid   (tbl_req_valid[TBL_OWN_ROUTE]),
+      .tbl_req_ready   (tbl_req_ready[TBL_OWN_ROUTE]),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid[TBL_OWN_ROUTE]),
+      .tbl_rsp         (tbl_rsp[TBL_OWN_ROUTE]),
+      .tbl_barrier_req (tbl_barrier_req[TBL_OWN_ROUTE]),
+      .tbl_barrier_done(tbl_barrier_done[TBL_OWN_ROUTE]),
+      .req_valid       (route_req_valid),
+      .req_ready       (route_req_ready),
+      .req             (route_req),
+      .rsp_valid       (route_rsp_valid),
+      .rsp_ready       (route_rsp_ready),
+      .rsp             (route_rsp)
   );
 
   // Queue manager
   mzp_qm #(
       .CFG(CFG)
   ) u_qm (
-      .clk           (clk),
-      .rst_n         (sys_rst_n),
-      .run           (run),
-      .ram_ctl       (ram_ctl),
-      .ram_err       (qm_ram_err),
-      .init_done     (unit_init_done[INIT_QM]),
-      .csr_req       (csr_req),
-      .csr_rsp       (qm_csr_rsp),
-      .irq_evt       (qm_irq_evt),
-      .tbl_req_valid (tbl_req_valid[TBL_OWN_QM]),
-      .tbl_req_ready (tbl_req_ready[TBL_OWN_QM]),
-      .tbl_req       (tbl_req),
-      .tbl_rsp_valid (tbl_rsp_valid[TBL_OWN_QM]),
-      .tbl_rsp       (tbl_rsp[TBL_OWN_QM]),
-      .buf_status    (buf_status),
-      .enq_valid     (enq_valid),
-      .enq_ready     (enq_ready),
-      .enq           (enq),
-      .line_deq_valid(line_deq_valid),
-      .line_deq_ready(line_deq_ready),
-      .line_deq      (line_deq),
-      .line_rsp_valid(line_rsp_valid),
-      .line_rsp      (line_rsp),
-      .line_evt_valid(line_evt_valid),
-      .line_evt_ready(line_evt_ready),
-      .line_evt      (line_evt),
-      .fab_deq_valid (fab_deq_valid),
-      .fab_deq_ready (fab_deq_ready),
-      .fab_deq       (fab_deq),
-      .fab_rsp_valid (fab_rsp_valid),
-      .fab_rsp       (fab_rsp),
-      .fab_evt_valid (fab_evt_valid),
-      .fab_evt_ready (fab_evt_ready),
-      .fab_evt       (fab_evt),
-      .rel_valid     (rel_valid[REL_QM]),
-      .rel_ready     (rel_ready[REL_QM]),
-      .rel           (rel[REL_QM])
+      .clk             (clk),
+      .rst_n           (sys_rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (qm_ram_err),
+      .init_done       (unit_init_done[INIT_QM]),
+      .csr_req         (csr_req),
+      .csr_rsp         (qm_csr_rsp),
+      .irq_evt         (qm_irq_evt),
+      .tbl_req_valid   (tbl_req_valid[TBL_OWN_QM]),
+      .tbl_req_ready   (tbl_req_ready[TBL_OWN_QM]),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid[TBL_OWN_QM]),
+      .tbl_rsp         (tbl_rsp[TBL_OWN_QM]),
+      .tbl_barrier_req (tbl_barrier_req[TBL_OWN_QM]),
+      .tbl_barrier_done(tbl_barrier_done[TBL_OWN_QM]),
+      .buf_status      (buf_status),
+      .enq_valid       (enq_valid),
+      .enq_ready       (enq_ready),
+      .enq             (enq),
+      .line_deq_valid  (line_deq_valid),
+      .line_deq_ready  (line_deq_ready),
+      .line_deq        (line_deq),
+      .line_rsp_valid  (line_rsp_valid),
+      .line_rsp        (line_rsp),
+      .line_evt_valid  (line_evt_valid),
+      .line_evt_ready  (line_evt_ready),
+      .line_evt        (line_evt),
+      .fab_deq_valid   (fab_deq_valid),
+      .fab_deq_ready   (fab_deq_ready),
+      .fab_deq         (fab_deq),
+      .fab_rsp_valid   (fab_rsp_valid),
+      .fab_rsp         (fab_rsp),
+      .fab_evt_valid   (fab_evt_valid),
+      .fab_evt_ready   (fab_evt_ready),
+      .fab_evt         (fab_evt),
+      .rel_valid       (rel_valid[REL_QM]),
+      .rel_ready       (rel_ready[REL_QM]),
+      .rel             (rel[REL_QM])
   );
 
   // Line scheduler

@@ -23,9 +23,9 @@ module mzp_route_small
     output logic         tbl_rsp_valid,
     output mzp_tbl_rsp_t tbl_rsp,
 
-    // Drain for the table-update sequencer
-    input  logic drain_req,
-    output logic drain_done,
+    // Barrier of the table-update sequencer
+    input  logic tbl_barrier_req,
+    output logic tbl_barrier_done,
 
     // Lookups
     input  logic           req_valid,
@@ -48,28 +48,28 @@ module mzp_route_small
   mzp_route #(
       .CFG(CFG)
   ) u_route (
-      .clk          (clk),
-      .rst_n        (unit_rst_n),
-      .run          (run),
-      .ram_ctl      (ram_ctl),
-      .ram_err      (ram_err),
-      .init_done    (init_done),
-      .csr_req      (csr_req),
-      .csr_rsp      (csr_rsp),
-      .irq_evt      (irq_evt),
-      .tbl_req_valid(tbl_req_valid),
-      .tbl_req_ready(tbl_req_ready),
-      .tbl_req      (tbl_req),
-      .tbl_rsp_valid(tbl_rsp_valid),
-      .tbl_rsp      (tbl_rsp),
-      .drain_req    (drain_req),
-      .drain_done   (drain_done),
-      .req_valid    (req_valid),
-      .req_ready    (req_ready),
-      .req          (req),
-      .rsp_valid    (rsp_valid),
-      .rsp_ready    (rsp_ready),
-      .rsp          (rsp)
+      .clk             (clk),
+      .rst_n           (unit_rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (ram_err),
+      .init_done       (init_done),
+      .csr_req         (csr_req),
+      .csr_rsp         (csr_rsp),
+      .irq_evt         (irq_evt),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .tbl_barrier_req (tbl_barrier_req),
+      .tbl_barrier_done(tbl_barrier_done),
+      .req_valid       (req_valid),
+      .req_ready       (req_ready),
+      .req             (req),
+      .rsp_valid       (rsp_valid),
+      .rsp_ready       (rsp_ready),
+      .rsp             (rsp)
   );
 
 endmodule

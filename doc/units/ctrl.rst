@@ -5,8 +5,11 @@ The control block (``mzp_ctrl``) terminates the AXI4-Lite port. It turns every
 access into one request on the internal register bus, answers the accesses to
 its own 4 KiB block at 0x0000, sequences initialization after reset, collects
 interrupt events and RAM error reports, broadcasts the scrub tick and error
-injection commands to the RAM wrappers, and gives you an indirect window to
-every table. Its registers are listed in the register reference under Control.
+injection commands to the RAM wrappers, gives you an indirect window to every
+table, and runs a queue of table updates under traffic. Its registers are
+listed in the register reference under Control. The statistics engine
+(``mzp_stats``) sits beside it as a unit of its own with the 4 KiB block at
+0xC000 (see `Statistics`_).
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -69,15 +72,28 @@ Bit                 Cause
 ``INIT_DONE``       Initialization has ended
 ``ECC_CORR``        A RAM reported a corrected error
 ``ECC_UNCORR``      A RAM reported an uncorrectable error
-``TBL_DONE``        A table window access has completed, with or without ``ERR``
+``TBL_DONE``        A table window access has completed, with or without ``ERR``, a queued barrier has completed, or the update queue has halted
 ==================  ====================================================
 
 Scrub and error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While ``run`` is high, the control block pulses ``ram_ctl.scrub_tick`` once
-every ``SCRUB_PERIOD`` cycles. The reset value is 1,024 cycles, and zero stops
-the ticks. A new period applies to the interval in progress.
+every ``SCRUB_PERIOD`` cycles. Every RAM wrapper reads one word per tick, so
+all RAMs are scrubbed at the same rate in words, and the deepest RAM sets the
+time of a full pass. The reset value is 64 cycles, and zero stops the ticks. A
+new period applies to the interval in progress.
+
+The deepest RAMs of the default build (descriptors, queue links and copy
+counts) have 65,536 words. At the reset value, scrub reaches every word of
+such a RAM within 65,536 x 64 = 4,194,304 cycles of ``run`` rising (52.4 ms at
+80 MHz), plus the 16 cycles from the last tick to its error report, provided
+that the RAM has at least one cycle free of functional reads in every scrub
+period. A RAM that is read in every cycle is not scrubbed, and its ticks are
+merged until it has a free cycle. ``make test T=ctrl_scrub_cover`` measured the
+last word of a 65,536-word RAM reached 4,194,311 cycles after ``run`` rose.
+At the SMALL build the deepest RAM has 4,096 words, and a pass takes 262,144
+cycles.
 
 Writing ``INJ_CTRL`` with ``GO`` set sends one ``ram_ctl.inj_valid`` pulse in
 the next cycle. The pulse carries ``INJ_CTRL.RAM``, ``INJ_CTRL.TWO``,
@@ -131,7 +147,8 @@ Identifiers   Owner                       Owner index (``TBL_OWN_*``)
 24 to 31      Exact match                 ``TBL_OWN_EXACT``
 32 to 47      General filter              ``TBL_OWN_GFILTER``
 48 to 55      Resolution and replication  ``TBL_OWN_RESOLVE``
-56 to 63      Schedulers                  ``TBL_OWN_SCHED``
+56 to 59      Line scheduler              ``TBL_OWN_SCHED``
+60 to 63      Fabric scheduler            ``TBL_OWN_FABSCHED``
 ============  ==========================  ===========================
 
 An access to a range whose owner is not built completes with ``ERR`` in the
@@ -142,7 +159,92 @@ answers with ``err`` for those it does not hold.
 Toward the owner, the window raises ``tbl_req_valid`` of that owner with
 ``tbl_req`` and holds both until ``tbl_req_ready``. The owner answers every
 request, read or write, with one cycle of ``tbl_rsp_valid`` and ``tbl_rsp``, at
-least one cycle after the handshake. Only one access is in progress at a time.
+least one cycle after the handshake. Only one access, from the window or the
+update queue, is in progress at a time.
+
+Table-update queue
+~~~~~~~~~~~~~~~~~~
+
+You change tables under traffic by queuing commands. The queue holds table
+writes and barriers, and the control block carries them out in order on the
+same table bus as the window, while every owner keeps serving its lookups. A
+command is queued in two steps:
+
+#. For a write, fill ``TBL_ID``, ``TBL_ADDR`` and ``TBL_DATA0`` to
+   ``TBL_DATA15`` as for a window write.
+#. Write ``SEQ_PUSH`` with ``OP`` 0 for the write or 1 for a barrier. The
+   command takes a copy of the window registers, so you can stage the next one
+   at once.
+
+A swap of the general filter's banks is a queued write to table 47
+(``TBL_GFILTER_SWAP``), and it is ordered like any other write. An insert or
+delete is queued as its new words, a barrier where freed words must not be
+reused before every lookup that may still read them has finished, and the
+single pointer write that switches to the new answer. The owners' rules for
+that pointer write are in their own sections.
+
+The queue holds seven commands, the one being carried out included.
+``SEQ_STATUS.COUNT`` gives the number held and ``SEQ_STATUS.FULL`` is set at
+seven. A push to a full queue is refused with SLVERR, changes nothing and sets
+``SEQ_STATUS.OVERFLOW``, which stays set until you write one to it. A push with
+``OP`` 2 or 3 is refused with SLVERR as well. The queue is empty after reset,
+and commands pushed before initialization is done wait until ``run`` rises.
+
+The queue carries out one command at a time. A write is presented to its owner
+and is complete when the owner answers it. An owner grants the table bus at
+least one slot in every eight cycles, so a write completes within about twelve
+cycles even under full lookup load, faster than you can stage a word through
+AXI4-Lite.
+
+Barriers
+~~~~~~~~
+
+A barrier waits until every write queued ahead of it has been answered, then
+pulses ``tbl_barrier_req`` to every owner that is built, in the same cycle,
+and completes once every one of them has answered with ``tbl_barrier_done``.
+An owner answers once every lookup that it had accepted up to the request has
+finished, so a completed barrier means that no lookup still in flight can
+read a word that a write ahead of the barrier replaced. No command behind the
+barrier starts before it completes. Completion adds one to ``SEQ_BARRIERS``
+and sets ``IRQ_STATUS.TBL_DONE``. ``SEQ_STATUS.BARRIER`` is set while a
+barrier waits for its owners.
+
+The control block sends a barrier only after every owner has answered the
+previous one, so an owner never holds two. Route lookup answers within 220
+cycles (the bound on a lookup), and the queue manager within seven.
+
+Order of window accesses and queued commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window access, read or write, is carried out after every command that was
+in the queue when you wrote ``TBL_CMD``, and before every command pushed after
+that. A window read therefore returns what the queued writes ahead of it left
+in the table. While a window access waits, ``TBL_STATUS.BUSY`` is set and the
+window registers refuse writes, but you can still push commands, which take
+the staged values.
+
+Errors and halts
+~~~~~~~~~~~~~~~~
+
+A queued write that its owner answers with ``err``, or whose identifier has no
+owner in the build, halts the queue. ``SEQ_STATUS.HALTED`` is set,
+``SEQ_ERR`` holds the table identifier and address of the failed command and
+whether it had no owner, and ``IRQ_STATUS.TBL_DONE`` is set. The failed
+command is removed, and the commands behind it stay queued and wait, because
+they may depend on it. Pushes are still taken. Writing ``SEQ_CTRL.RESUME``
+restarts the queue with the next command, and writing ``SEQ_CTRL.FLUSH``
+discards every queued command and restarts the queue. Both clear
+``SEQ_ERR.VALID`` and have no effect while the queue is not halted. A window
+access waiting behind a halted queue waits until you resume or flush it.
+
+Reset
+~~~~~
+
+A reset empties the queue, abandons the command in progress and any barrier
+waiting for its owners, and clears ``SEQ_BARRIERS``. The owners are reset
+with the control block. A write that had reached its owner may or may not have
+taken effect, so after a reset you must rewrite the tables from scratch, as
+initialization clears them anyway.
 
 Unit ports
 ~~~~~~~~~~
@@ -168,22 +270,177 @@ Port                   Direction  Meaning
 ``tbl_req``            out        Shared request to the owners
 ``tbl_rsp_valid``      in         One bit per table owner
 ``tbl_rsp``            in         One response per table owner
+``tbl_barrier_req``    out        One bit per table owner, pulsed together for a barrier
+``tbl_barrier_done``   in         One bit per table owner, one pulse per barrier request
 =====================  =========  ==================================================
 
 The parameter ``TBL_OWNERS`` has one bit per ``TBL_OWN_*`` index and is set
-for each owner that the top level connects.
+for each owner that the top level connects. Barrier requests go only to those
+owners, and a barrier waits only for their answers. The top level ties the
+``tbl_barrier_done`` bits of owners that are not built to zero. Connecting an
+owner means setting its bit in ``TBL_OWNERS`` and connecting its two barrier
+ports to bit ``TBL_OWN_*`` of ``tbl_barrier_req`` and ``tbl_barrier_done``.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-=====================================================  =============================================
-Meeting                                                Outcome
-=====================================================  =============================================
-Interrupt event and the clear of its bit               The bit stays set
-RAM error and ``ECC_CLEAR`` of its counts              The counts restart at one
-RAM error and the clear of ``ECC_FIRST``               The new error is latched
-Errors from several RAMs in one cycle                  Each is counted, the lowest identifier is latched first
-AXI4-Lite read and write waiting together              They alternate, starting with the write after reset
-Window register write while ``BUSY``                   Refused with SLVERR, no effect
-Table command before initialization is done            Waits with ``BUSY`` set
-=====================================================  =============================================
+============================================  ====================================================================================================
+Meeting                                       Outcome
+============================================  ====================================================================================================
+Interrupt event and the clear of its bit      The bit stays set
+RAM error and ``ECC_CLEAR`` of its counts     The counts restart at one
+RAM error and the clear of ``ECC_FIRST``      The new error is latched
+Errors from several RAMs in one cycle         Each is counted, the lowest identifier is latched first
+AXI4-Lite read and write waiting together     They alternate, starting with the write after reset
+Window register write while ``BUSY``          Refused with SLVERR, no effect
+Table command before initialization is done   Waits with ``BUSY`` set
+Window access and queued commands             The window access goes after the commands queued before ``TBL_CMD`` and before those pushed after it
+Push to a full queue                          Refused with SLVERR, ``OVERFLOW`` set, no effect
+Push while a window access waits              Taken, with the staged window registers
+Barrier and a lookup accepted in its cycle    The barrier waits for that lookup too
+Owner error on a queued write                 The queue halts until ``RESUME`` or ``FLUSH``
+``RESUME`` or ``FLUSH`` while the queue runs  No effect
+============================================  ====================================================================================================
+
+Statistics
+~~~~~~~~~~
+
+The statistics engine (``mzp_stats``) keeps 2,048 counter pairs, each a 64-bit
+packet count and a 64-bit byte count. The pairs are spread over four banks of
+512 words, each bank a two-port RAM wrapper with SECDED (RAM identifiers 60 to
+63 from ``RAMID_STATS_BASE``, bank ``n`` at 60 + ``n``). Bits 10:9 of a
+counter index select the bank and bits 8:0 the word.
+
+Updates arrive on ``upd_valid`` and ``upd`` (``mzp_stat_upd_t``), one per source
+and cycle, with no ready. An update adds ``bytes`` to the byte count and, when
+``count`` is set, one to the packet count. A unit's ``mzp_stat_evt_t`` always
+counts one packet, and ``mzp_stat_from_evt`` of the package ``mzp_stats_pkg``
+converts it. Each source has a queue of eight updates. Every bank takes one
+update per cycle, from its sources in round robin.
+
+Each bank updates a counter pair in a read-modify-write pipeline: the word is
+read in the first cycle, the corrected word is registered in the third, the
+sum is formed in the fourth and written in the fifth. Because the sum of an
+update is written before its successors read, and the last three writes are
+kept beside the pipeline, an update takes the newest of those writes to its
+address instead of the RAM word. Updates to one counter in consecutive cycles
+are all counted. A counter read with an uncorrectable error restarts from
+zero, and the RAM reports the error to the collector.
+
+Counter map
+^^^^^^^^^^^
+
+The port taps (``mzp_stats_tap``) derive the updates from the handshakes at the
+block's ports, so that no unit has to report them.
+
+==============  =====  ========================  ==========================================================
+Index           Bank   Counter                   Counted at
+==============  =====  ========================  ==========================================================
+0x000 + ``i``   0      Line receive, interface   Every accepted ``line_rx`` beat adds its ``tkeep`` bytes, and the last beat one packet
+0x200 + ``i``   1      Line transmit, interface  Every packet on ``line_tx``, with its datagram bytes, at the last beat
+0x300           1      Processor receive         Every packet on ``proc_rx``, IH included, at the last beat
+0x301           1      Processor transmit        Every packet on ``proc_tx``, IH included, at the last beat
+0x400 + ``p``   2      Fabric receive, source    Every cell on ``fab_rx`` from source port ``p`` (``src``), control cells included, as one packet of 64 bytes
+0x600 + ``p``   3      Fabric transmit, dest.    Every cell on ``fab_tx`` to port ``p`` (``dst``), control cells included, as one packet of 64 bytes
+==============  =====  ========================  ==========================================================
+
+Cells and packets are counted as the port carries them, also when the block
+later drops them. A byte count of one packet stops at 65,535. The other indices
+below 0x800 are free for the units' own counters. An update with an index of
+0x800 or more is not counted and adds one to ``STAT_BAD_INDEX``.
+
+These counters still live in the units and are candidates for the engine: the
+reassembly drops by reason (``DROP_*`` and ``FAB_OVERFLOW``), the queue
+manager's discards (``DROP_*_COUNT``, ``PUSHOUT_COUNT``, ``DESC_ERR_COUNT``,
+``LINK_ERR_COUNT``), the resolution unit's drops (``DROP_NOROUTE_COUNT``,
+``DROP_ROUTE_COUNT``, ``DROP_EXCEPTION_COUNT``, ``DROP_CMD_COUNT``) and the
+lookup counts of route lookup. Receive-side counters would take free words of
+bank 2 and transmit-side ones free words of bank 3.
+
+Rates
+^^^^^
+
+A bank sustains one update in every cycle, so the engine takes four updates
+per cycle when they are spread over the banks. The line receive tap and each
+fabric tap own a bank and never exceed one update per cycle. Bank 1 takes the
+line transmit tap, at most one packet in three cycles because the line
+scheduler decides once in three cycles, and both processor taps, at most one
+packet in five cycles each because a packet is at least a 16-byte IH and a
+20-byte header in 64-bit beats. Bank 1 therefore sees at most 0.74 updates per
+cycle. A source queue only fills when a bank is offered more than one update
+per cycle for a while, and an update that finds its queue full is lost and
+counted in ``STAT_LOST``.
+
+A counter read takes one cycle of its bank ahead of the updates. At the
+target traffic each bank has spare cycles (line receive of 65-byte packets at
+10 Gb/s is 0.72 beats per cycle, and the fabric at 2:1 speedup at most 0.49
+cells per cycle), and the queue of eight absorbs the reads of a burst.
+
+``make test T=ctrl_stats_burst`` offered the port taps' largest rates (about
+2.2 updates per cycle over the four banks) for 20,000 cycles and then bursts of
+one counter from all six sources at once, and lost no update.
+
+Reading counters
+^^^^^^^^^^^^^^^^
+
+A counter pair is read whole through the registers of the block at 0xC000:
+
+#. Write the index to ``STAT_READ.INDEX``, with ``CLEAR`` set to clear the pair
+   in the same step.
+#. Poll ``STAT_STATUS`` until ``BUSY`` is clear. A read takes at most six
+   cycles, so it is done before your next access in practice.
+#. Read ``STAT_PACKETS_LO``, ``STAT_PACKETS_HI``, ``STAT_BYTES_LO`` and
+   ``STAT_BYTES_HI``.
+
+The read travels the bank's read-modify-write pipeline like an update, so the
+four registers hold one snapshot of both counts, with every update before it
+and none after it. A read with ``CLEAR`` writes zero in the same pipeline step,
+so no update is lost between the read and the clear. ``STAT_STATUS.ERR`` is set
+when the index is 0x800 or more, and the registers then keep their values, or
+when the pair was uncorrectable, in which case they read zero. A write to
+``STAT_READ`` while ``BUSY`` is set is refused with SLVERR.
+
+Ports
+^^^^^
+
+Beside the common signals, ``mzp_stats`` has ``upd_valid`` and ``upd``, one
+entry per source (``NUM_SRC``, six at the top for the taps). It raises no
+interrupt event. ``mzp_stats_tap`` takes the handshake signals of the line,
+fabric and processor ports and drives one update per tap (``TAP_*`` of the
+package).
+
+Statistics requests that meet
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+================================================  ==========================================================
+Meeting                                           Outcome
+================================================  ==========================================================
+Updates of one counter in consecutive cycles      Each is counted
+Updates of one counter from several sources       Each is counted, one per cycle in round robin
+Counter read and an update of the same pair       The read sees every update ahead of it in the bank's order
+Read with ``CLEAR`` and an update behind it       The update counts from zero
+Update to a full source queue                     Lost and counted in ``STAT_LOST``
+``STAT_READ`` write while ``BUSY``                Refused with SLVERR, no effect
+================================================  ==========================================================
+
+Tests
+~~~~~
+
+The control bench (``dv/ctrl``) checks the window, the update queue, the
+collector, the scrub ticks and the statistics engine against models written
+from this section. Route lookup and the queue manager test their barrier
+ports in their own benches (``route_barrier``, ``qm_barrier``).
+
+=======================  =====================================================================================================
+Test                     What it checks
+=======================  =====================================================================================================
+``ctrl_seq``             Queued writes, swaps and barriers with owners of random latency, window reads in between, in order
+``ctrl_seq_err``         Owner errors and absent owners halt the queue, ``SEQ_ERR``, ``RESUME`` and ``FLUSH``
+``ctrl_seq_full``        Seven commands fill the queue, a push is refused and sets ``OVERFLOW``
+``ctrl_seq_reset``       Reset with commands queued and a barrier open, a read in the first cycle after reset
+``ctrl_scrub_cover``     Flipped words at both ends and the middle of a 65,536-word RAM found by scrub within 4,194,320 cycles
+``ctrl_stats_burst``     Port-rate load and same-counter bursts from every source against a model, nothing lost
+``ctrl_stats_atomic``    Snapshots while a byte count passes 2^32 are whole, read-and-clear loses no update
+``ctrl_stats_overload``  Every update is either counted or in ``STAT_LOST``, and bad indices are counted
+``ctrl_stats_reset``     Reset under updates, a read in the first cycle after it, counters zero again
+=======================  =====================================================================================================

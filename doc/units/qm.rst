@@ -65,6 +65,8 @@ Port                   Direction  Payload                 Rule
 ``line_evt_*``         out        ``mzp_qevent_t``        valid/ready, events of flow, best-effort and processor queues
 ``fab_evt_*``          out        ``mzp_qevent_t``        valid/ready, events of VOQs
 ``rel_*``              out        ``mzp_release_t``       valid/ready, to the buffer manager as source ``REL_QM``
+``tbl_barrier_req``    in         pulse                   Starts a barrier (see `Queue configuration table`_)
+``tbl_barrier_done``   out        pulse                   Every enqueue slot accepted up to the request has finished
 =====================  =========  ======================  =======================================================
 
 Every input ready is low until ``run`` is high and the unit's RAMs are
@@ -226,6 +228,16 @@ Bits        Field         Access  Meaning
 Every field is zero after initialization. An access with another table
 identifier or an address past the last queue completes with ``err``.
 
+A table access takes the enqueue slot, so every arrival sees either the old or
+the new configuration, and a table access is answered within six cycles of
+its acceptance. The queue manager answers a barrier on ``tbl_barrier_req``
+with ``tbl_barrier_done`` once every enqueue slot, arrival or table access,
+accepted up to and in the cycle of the request has finished its six cycles.
+With nothing in flight the answer comes in the next cycle, and it never comes
+later than seven cycles after the request. A second request before the answer
+is merged into the first. ``make test T=qm_barrier`` measured seven cycles at
+most under traffic.
+
 Throughput
 ~~~~~~~~~~
 
@@ -279,6 +291,7 @@ errors        Correctable and uncorrectable errors in descriptor and link words 
 heldevents    Ten interfaces at the push-out limit take one arrival each in ten cycles while line events are held, then push-out on every arrival while events and releases are held
 sustained     One enqueue and one dequeue per cycle, measured
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
+barrier       Barriers on the idle unit and between table reads under traffic, answered after every earlier table access and within seven cycles
 ============  =================================================================
 
 Each test runs at the SMALL build in both simulators, on seeds 1 and 2

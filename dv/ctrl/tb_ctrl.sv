@@ -7,9 +7,9 @@ module tb_ctrl;
 
   localparam int unsigned NUM_INIT_UNITS = 2;
   localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS =
-      (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_EXACT) | (1 << TBL_OWN_SCHED);
+      (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_EXACT) | (1 << TBL_OWN_GFILTER) | (1 << TBL_OWN_SCHED);
   localparam logic [3:0] UNIT_BLOCK = CSR_BLK_ROUTE;
-  localparam int unsigned SCRUB_DEFAULT = 1024;
+  localparam int unsigned SCRUB_DEFAULT = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -37,6 +37,8 @@ module tb_ctrl;
   mzp_tbl_req_t tbl_req;
   logic [NUM_TBL_OWN-1:0] tbl_rsp_valid = '0;
   mzp_tbl_rsp_t [NUM_TBL_OWN-1:0] tbl_rsp = '0;
+  logic [NUM_TBL_OWN-1:0] tbl_barrier_req;
+  logic [NUM_TBL_OWN-1:0] tbl_barrier_done = '0;
   logic other_done = 1'b0;
 
   assign unit_init_done = {other_done, init_done};
@@ -46,40 +48,42 @@ module tb_ctrl;
       .NUM_INIT_UNITS(NUM_INIT_UNITS),
       .TBL_OWNERS    (TBL_OWNERS)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .run           (run),
-      .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err),
-      .init_done     (init_done),
-      .csr_req       (csr_req),
-      .csr_rsp       (csr_rsp),
-      .unit_init_done(unit_init_done),
-      .unit_csr_rsp  (unit_csr_rsp),
-      .unit_irq_evt  (unit_irq_evt),
-      .irq           (irq),
-      .csr_awaddr    (axil.awaddr),
-      .csr_awvalid   (axil.awvalid),
-      .csr_awready   (axil.awready),
-      .csr_wdata     (axil.wdata),
-      .csr_wstrb     (axil.wstrb),
-      .csr_wvalid    (axil.wvalid),
-      .csr_wready    (axil.wready),
-      .csr_bresp     (axil.bresp),
-      .csr_bvalid    (axil.bvalid),
-      .csr_bready    (axil.bready),
-      .csr_araddr    (axil.araddr),
-      .csr_arvalid   (axil.arvalid),
-      .csr_arready   (axil.arready),
-      .csr_rdata     (axil.rdata),
-      .csr_rresp     (axil.rresp),
-      .csr_rvalid    (axil.rvalid),
-      .csr_rready    (axil.rready),
-      .tbl_req_valid (tbl_req_valid),
-      .tbl_req_ready (tbl_req_ready),
-      .tbl_req       (tbl_req),
-      .tbl_rsp_valid (tbl_rsp_valid),
-      .tbl_rsp       (tbl_rsp)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (ram_err),
+      .init_done       (init_done),
+      .csr_req         (csr_req),
+      .csr_rsp         (csr_rsp),
+      .unit_init_done  (unit_init_done),
+      .unit_csr_rsp    (unit_csr_rsp),
+      .unit_irq_evt    (unit_irq_evt),
+      .irq             (irq),
+      .csr_awaddr      (axil.awaddr),
+      .csr_awvalid     (axil.awvalid),
+      .csr_awready     (axil.awready),
+      .csr_wdata       (axil.wdata),
+      .csr_wstrb       (axil.wstrb),
+      .csr_wvalid      (axil.wvalid),
+      .csr_wready      (axil.wready),
+      .csr_bresp       (axil.bresp),
+      .csr_bvalid      (axil.bvalid),
+      .csr_bready      (axil.bready),
+      .csr_araddr      (axil.araddr),
+      .csr_arvalid     (axil.arvalid),
+      .csr_arready     (axil.arready),
+      .csr_rdata       (axil.rdata),
+      .csr_rresp       (axil.rresp),
+      .csr_rvalid      (axil.rvalid),
+      .csr_rready      (axil.rready),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .tbl_barrier_req (tbl_barrier_req),
+      .tbl_barrier_done(tbl_barrier_done)
   );
 
   axil_master master;
@@ -102,6 +106,7 @@ module tb_ctrl;
     cycle <= cycle + 1;
     all_done_q <= &unit_init_done;
     bus_valid_q <= csr_req.valid;
+    if (!rst_n) run_seen <= 0;
     if (rst_n) begin
       if (ram_ctl.init_start) init_starts <= init_starts + 1;
       if (ram_ctl.scrub_tick) begin
@@ -152,44 +157,134 @@ module tb_ctrl;
     end
   end
 
-  // Table owner model
+  // Table owner model: one access at a time, driven between the clock edges and reset with the DUT
+  typedef struct {
+    int index;
+    mzp_tbl_req_t req;
+    bit err;
+    longint unsigned cycle;
+  } owner_access_t;
+
+  typedef enum {
+    OWNER_IDLE,
+    OWNER_READY,
+    OWNER_RSP
+  } owner_state_e;
+
   int unsigned owner_ready_delay = 0;
   int unsigned owner_rsp_delay = 1;
   bit owner_err = 0;
+  bit owner_random = 0;
+  int unsigned owner_err_pct = 0;
   logic [TBL_DATA_W-1:0] owner_rdata = '0;
   mzp_tbl_req_t owner_seen;
   int owner_seen_index = -1;
   int unsigned owner_requests = 0;
-  bit owner_busy = 0;
+  owner_access_t owner_log[$];
+  owner_state_e owner_state = OWNER_IDLE;
+  int owner_index = 0;
+  int unsigned owner_wait = 0;
+  bit owner_this_err = 0;
 
-  always @(posedge clk) begin
-    if (rst_n && |tbl_req_valid && !owner_busy) begin
-      owner_busy <= 1;
-      fork
-        begin
-          automatic int index = -1;
-          for (int i = 0; i < NUM_TBL_OWN; i++) if (tbl_req_valid[i]) index = i;
-          repeat (owner_ready_delay) begin
-            @(posedge clk);
-            check(tbl_req_valid[index], "table request held until ready");
+  // Barrier owner models, each answering after a random delay
+  int unsigned barrier_max_delay = 1;
+  int unsigned barrier_reqs[NUM_TBL_OWN];
+  int unsigned barrier_dones[NUM_TBL_OWN];
+  int unsigned barrier_wait[NUM_TBL_OWN];
+  bit barrier_open[NUM_TBL_OWN];
+
+  function automatic bit barrier_outstanding();
+    for (int i = 0; i < NUM_TBL_OWN; i++) if (barrier_open[i]) return 1;
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    tbl_req_ready <= '0;
+    if (!rst_n) begin
+      owner_state <= OWNER_IDLE;
+      tbl_rsp_valid <= '0;
+      tbl_rsp <= '0;
+    end else begin
+      case (owner_state)
+        OWNER_IDLE: begin
+          tbl_rsp_valid <= '0;
+          tbl_rsp <= '0;
+          if (|tbl_req_valid) begin
+            for (int i = 0; i < NUM_TBL_OWN; i++) if (tbl_req_valid[i]) owner_index = i;
+            check(!barrier_outstanding(), "no table request while a barrier is open");
+            if (owner_random) begin
+              owner_wait = $urandom_range(0, 4);
+              owner_rsp_delay = $urandom_range(1, 12);
+              owner_this_err = ($urandom_range(0, 99) < owner_err_pct);
+            end else begin
+              owner_wait = owner_ready_delay;
+              owner_this_err = owner_err;
+            end
+            owner_state <= OWNER_READY;
+            if (owner_wait == 0) begin
+              tbl_req_ready[owner_index] <= 1'b1;
+              owner_state <= OWNER_RSP;
+            end
           end
-          @(negedge clk);
-          tbl_req_ready[index] = 1'b1;
-          owner_seen = tbl_req;
-          owner_seen_index = index;
-          @(negedge clk);
-          tbl_req_ready[index] = 1'b0;
-          owner_requests++;
-          repeat (owner_rsp_delay - 1) @(negedge clk);
-          tbl_rsp_valid[index] = 1'b1;
-          tbl_rsp[index].err   = owner_err;
-          tbl_rsp[index].rdata = owner_rdata;
-          @(negedge clk);
-          tbl_rsp_valid[index] = 1'b0;
-          tbl_rsp[index] = '0;
-          owner_busy = 0;
         end
-      join_none
+
+        // Check the request is held, then take it
+        OWNER_READY: begin
+          check(tbl_req_valid[owner_index], "table request held until ready");
+          owner_wait = owner_wait - 1;
+          if (owner_wait == 0) begin
+            tbl_req_ready[owner_index] <= 1'b1;
+            owner_state <= OWNER_RSP;
+          end
+        end
+
+        OWNER_RSP: begin
+          if (owner_wait == 0) begin
+            owner_seen = tbl_req;
+            owner_seen_index = owner_index;
+            owner_requests++;
+            owner_log.push_back('{owner_index, tbl_req, owner_this_err, cycle});
+            owner_wait = owner_rsp_delay;
+          end
+          owner_wait = owner_wait - 1;
+          if (owner_wait == 0) begin
+            tbl_rsp_valid[owner_index] <= 1'b1;
+            tbl_rsp[owner_index].err <= owner_this_err;
+            tbl_rsp[owner_index].rdata <= owner_rdata;
+            owner_state <= OWNER_IDLE;
+          end
+        end
+
+        default: owner_state <= OWNER_IDLE;
+      endcase
+    end
+  end
+
+  always @(negedge clk) begin
+    tbl_barrier_done <= '0;
+    if (rst_n && |tbl_barrier_req) owner_log.push_back('{-1, '0, 0, cycle});
+    for (int i = 0; i < NUM_TBL_OWN; i++) begin
+      if (!rst_n) begin
+        barrier_open[i] = 0;
+      end else begin
+        if (tbl_barrier_req[i]) begin
+          check(TBL_OWNERS[i], $sformatf("barrier request to owner %0d, which is not built", i));
+          check(owner_state == OWNER_IDLE && !(|tbl_rsp_valid),
+                "barrier only after the last write was answered");
+          check(!barrier_open[i], "one barrier at a time per owner");
+          barrier_reqs[i]++;
+          barrier_open[i] = 1;
+          barrier_wait[i] = $urandom_range(1, barrier_max_delay);
+        end
+        if (barrier_open[i]) begin
+          barrier_wait[i]--;
+          if (barrier_wait[i] == 0) begin
+            tbl_barrier_done[i] <= 1'b1;
+            barrier_dones[i]++;
+            barrier_open[i] = 0;
+          end
+        end
+      end
     end
   end
 
@@ -580,6 +675,312 @@ module tb_ctrl;
     $display("scrub: injection checked");
   endtask
 
+  // Sequencer model: commands and window accesses in the order the owners must see them
+  typedef enum {
+    ITEM_WRITE,
+    ITEM_BARRIER,
+    ITEM_WINDOW
+  } seq_kind_e;
+
+  typedef struct {
+    seq_kind_e kind;
+    logic [5:0] id;
+    logic [19:0] addr;
+    logic [TBL_DATA_W-1:0] data;
+    bit we;
+  } seq_item_t;
+
+  seq_item_t seq_expected[$];
+  logic [31:0] stage_data[16];
+  int unsigned seq_barriers = 0;
+
+  function automatic bit built(logic [5:0] id);
+    return TBL_OWNERS[owner_of(id)];
+  endfunction
+
+  function automatic logic [5:0] random_present_id();
+    logic [5:0] id;
+    do id = 6'($urandom); while (!built(id));
+    if ($urandom_range(0, 5) == 0) id = TBL_GFILTER_SWAP;
+    return id;
+  endfunction
+
+  function automatic logic [TBL_DATA_W-1:0] staged();
+    logic [TBL_DATA_W-1:0] word;
+    for (int w = 0; w < 16; w++) word[32*w+:32] = stage_data[w];
+    return word;
+  endfunction
+
+  // Fill the window registers for the next command
+  task automatic stage(logic [5:0] id, logic [19:0] addr);
+    int unsigned words = $urandom_range(0, 16);
+    master.expect_write(TBL_ID, 32'(id));
+    master.expect_write(TBL_ADDR, 32'(addr));
+    for (int n = 0; n < words; n++) begin
+      automatic int w = $urandom_range(0, 15);
+      stage_data[w] = $urandom;
+      master.expect_write(TBL_DATA + 16'(4 * w), stage_data[w]);
+    end
+  endtask
+
+  // Push a command, waiting for room when the queue is full
+  task automatic push(logic [31:0] op, logic [5:0] id, logic [19:0] addr);
+    logic [1:0] resp;
+    logic [31:0] status;
+    int unsigned tries = 0;
+    forever begin
+      master.write(SEQ_PUSH, op, resp);
+      if (resp == RESP_OKAY) break;
+      master.read_value(SEQ_STATUS, status);
+      check(status & SEQ_OVERFLOW, "a refused push sets OVERFLOW");
+      master.expect_write(SEQ_STATUS, SEQ_OVERFLOW);
+      check(++tries < 200, "queue makes room");
+    end
+    seq_expected.push_back('{op == SEQ_OP_BARRIER ? ITEM_BARRIER : ITEM_WRITE, id, addr, staged(),
+                           1'b1});
+    if (op == SEQ_OP_BARRIER) seq_barriers++;
+  endtask
+
+  task automatic wait_queue_empty();
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      master.read_value(SEQ_STATUS, status);
+      check(++polls < 2000, "queue drains");
+    end while ((status & SEQ_COUNT_MASK) != 0 || (status & SEQ_HALTED));
+  endtask
+
+  // Compare what the owners saw with the model, in order
+  task automatic compare_log(string what);
+    check(owner_log.size() == seq_expected.size(), $sformatf(
+          "%s: owners saw %0d accesses and barriers, expected %0d",
+          what,
+          owner_log.size(),
+          seq_expected.size()
+          ));
+    foreach (seq_expected[n]) begin
+      automatic seq_item_t item = seq_expected[n];
+      automatic owner_access_t seen = owner_log[n];
+      if (item.kind == ITEM_BARRIER) begin
+        check(seen.index == -1, $sformatf("%s: item %0d is a barrier", what, n));
+      end else begin
+        check(seen.index == owner_of(item.id), $sformatf(
+              "%s: item %0d went to owner %0d, expected %0d", what, n, seen.index, owner_of(item.id)
+              ));
+        check(seen.req.table_id == item.id && seen.req.addr == item.addr && seen.req.we == item.we,
+              $sformatf("%s: item %0d fields", what, n));
+        if (item.we) begin
+          check(seen.req.wdata == item.data, $sformatf("%s: item %0d data", what, n));
+        end
+      end
+    end
+    $display("%s: %0d accesses and barriers in order", what, seq_expected.size());
+  endtask
+
+  // Queued writes, barriers and swaps under owners of random latency, with window reads between
+  task automatic test_seq();
+    logic [31:0] data;
+    int unsigned windows = 0;
+    wait_run();
+    owner_random = 1;
+    barrier_max_delay = 60;
+    for (int w = 0; w < 16; w++) stage_data[w] = '0;
+    master.expect_write(IRQ_STATUS, 32'hFFFF);
+    for (int n = 0; n < 150; n++) begin
+      automatic logic [ 5:0] id = random_present_id();
+      automatic logic [19:0] addr = 20'($urandom);
+      if ($urandom_range(0, 9) == 0) begin
+        logic [31:0] status;
+        for (int w = 0; w < 16; w++) owner_rdata[32*w+:32] = $urandom;
+        master.expect_write(TBL_ID, 32'(id));
+        master.expect_write(TBL_ADDR, 32'(addr));
+        master.expect_write(TBL_CMD, 32'h0);
+        seq_expected.push_back('{ITEM_WINDOW, id, addr, '0, 1'b0});
+        wait_table(status);
+        check(status == 0, "window read behind queued commands succeeds");
+        for (int w = 0; w < 16; w++) stage_data[w] = owner_rdata[32*w+:32];
+        windows++;
+      end else if ($urandom_range(0, 4) == 0) begin
+        push(SEQ_OP_BARRIER, '0, '0);
+      end else begin
+        stage(id, addr);
+        push(SEQ_OP_WRITE, id, addr);
+      end
+    end
+    wait_queue_empty();
+    compare_log("seq");
+    master.expect_read(SEQ_BARRIERS, seq_barriers);
+    for (int i = 0; i < NUM_TBL_OWN; i++) begin
+      check(barrier_reqs[i] == (TBL_OWNERS[i] ? seq_barriers : 0), $sformatf(
+            "owner %0d saw %0d barriers, expected %0d", i, barrier_reqs[i], seq_barriers));
+      check(barrier_dones[i] == barrier_reqs[i], "every barrier answered");
+    end
+    master.read_value(IRQ_STATUS, data);
+    check(data[IRQ_TBL_DONE], "TBL_DONE after barriers");
+    master.expect_read(SEQ_STATUS, 32'h0);
+    $display("seq: %0d barriers and %0d window reads checked", seq_barriers, windows);
+  endtask
+
+  // Owner errors and absent owners halt the queue until RESUME or FLUSH
+  task automatic test_seq_err();
+    logic [31:0] status;
+    int unsigned halts = 0;
+    int unsigned flushes = 0;
+    int unsigned executed;
+    wait_run();
+    owner_random = 1;
+    owner_err_pct = 12;
+    barrier_max_delay = 20;
+    for (int w = 0; w < 16; w++) stage_data[w] = '0;
+    for (int n = 0; n < 160; n++) begin
+      automatic logic [ 5:0] id = ($urandom_range(0, 9) == 0) ? 6'($urandom) : random_present_id();
+      automatic logic [19:0] addr = 20'($urandom);
+      if ($urandom_range(0, 5) == 0) begin
+        push(SEQ_OP_BARRIER, '0, '0);
+      end else begin
+        stage(id, addr);
+        push(SEQ_OP_WRITE, id, addr);
+      end
+      master.read_value(SEQ_STATUS, status);
+      if (status & SEQ_HALTED) begin
+        logic [31:0] err;
+        halts++;
+
+        // Find the command that failed, the first executed one past the log
+        executed = 0;
+        foreach (owner_log[k]) executed++;
+        master.read_value(SEQ_ERR, err);
+        check(err[31], "SEQ_ERR valid while halted");
+        if (err[30]) begin
+          // No owner: the command never reached the bus and is the next one in the model
+          check(!built(seq_expected[executed].id) && seq_expected[executed].kind == ITEM_WRITE,
+                "halt without an owner names an absent table");
+          check(err[25:20] == seq_expected[executed].id && err[19:0] == seq_expected[executed].addr,
+                "SEQ_ERR names the command without an owner");
+          seq_expected.delete(executed);
+        end else begin
+          check(owner_log[executed-1].err, "halt follows an owner error");
+          check(
+              err[25:20] == owner_log[executed-1].req.table_id &&
+                err[19:0] == owner_log[executed-1].req.addr,
+              "SEQ_ERR names the failed write");
+        end
+        check((status & SEQ_COUNT_MASK) == 32'(seq_expected.size() - executed), $sformatf(
+              "halted queue holds %0d, model %0d",
+              status & SEQ_COUNT_MASK,
+              seq_expected.size() - executed
+              ));
+        if ($urandom_range(0, 2) == 0) begin
+          master.expect_write(SEQ_CTRL, SEQ_FLUSH);
+          while (seq_expected.size() > executed) begin
+            if (seq_expected[$].kind == ITEM_BARRIER) seq_barriers--;
+            void'(seq_expected.pop_back());
+          end
+          flushes++;
+        end else begin
+          master.expect_write(SEQ_CTRL, SEQ_RESUME);
+        end
+        master.read_value(SEQ_ERR, err);
+        check(!err[31], "SEQ_ERR cleared by RESUME or FLUSH");
+      end
+    end
+    owner_err_pct = 0;
+    do begin
+      master.read_value(SEQ_STATUS, status);
+      if (status & SEQ_HALTED) begin
+        master.expect_write(SEQ_CTRL, SEQ_FLUSH);
+        halts++;
+      end
+    end while (status != 0);
+    executed = owner_log.size();
+    while (seq_expected.size() > executed) void'(seq_expected.pop_back());
+    compare_log("seq_err");
+    check(halts > 5 && flushes > 0, $sformatf("%0d halts, %0d flushes", halts, flushes));
+    $display("seq_err: %0d halts, %0d flushes", halts, flushes);
+  endtask
+
+  // A full queue refuses the push and sets OVERFLOW
+  task automatic test_seq_full();
+    logic [31:0] status;
+    wait_run();
+    owner_ready_delay = 400;
+    for (int w = 0; w < 16; w++) stage_data[w] = $urandom;
+    for (int w = 0; w < 16; w++) master.expect_write(TBL_DATA + 16'(4 * w), stage_data[w]);
+    for (int n = 0; n < SEQ_DEPTH; n++) begin
+      master.expect_write(TBL_ID, 32'(TBL_ROUTE_BANK0));
+      master.expect_write(TBL_ADDR, 32'(n));
+      master.expect_write(SEQ_PUSH, SEQ_OP_WRITE);
+      seq_expected.push_back('{ITEM_WRITE, TBL_ROUTE_BANK0, 20'(n), staged(), 1'b1});
+    end
+    master.expect_read(SEQ_STATUS, SEQ_FULL | SEQ_DEPTH);
+    master.expect_write(SEQ_PUSH, SEQ_OP_BARRIER, RESP_SLVERR);
+    master.expect_write(SEQ_PUSH, 32'h3, RESP_SLVERR);
+    master.expect_read(SEQ_STATUS, SEQ_OVERFLOW | SEQ_FULL | SEQ_DEPTH);
+    master.expect_write(SEQ_STATUS, SEQ_OVERFLOW);
+    master.expect_read(SEQ_STATUS, SEQ_FULL | SEQ_DEPTH);
+    owner_ready_delay = 1;
+    wait_queue_empty();
+    master.expect_write(SEQ_PUSH, 32'h2, RESP_SLVERR);
+    master.expect_read(SEQ_STATUS, 32'h0);
+    compare_log("seq_full");
+  endtask
+
+  // Reset with commands queued and a barrier open, then an access in the first cycle after it
+  task automatic test_seq_reset();
+    logic [31:0] status;
+    for (int pass = 0; pass < 3; pass++) begin
+      wait_run();
+      owner_random = 1;
+      barrier_max_delay = 200;
+      owner_log.delete();
+      seq_expected.delete();
+      for (int w = 0; w < 16; w++) stage_data[w] = '0;
+      for (int n = 0; n < 5; n++) begin
+        stage(random_present_id(), 20'($urandom));
+        push(pass == 1 && n == 0 ? SEQ_OP_BARRIER : SEQ_OP_WRITE, random_present_id(), '0);
+      end
+      master.read_value(SEQ_STATUS, status);
+      check((status & SEQ_COUNT_MASK) != 0, "commands queued before the reset");
+      wait_cycles($urandom_range(0, 30));
+
+      // Reset, and present a status read that is taken in the first cycle after it
+      @(negedge clk);
+      rst_n = 1'b0;
+      other_done = 1'b0;
+      master.idle();
+      axil.araddr  = SEQ_STATUS;
+      axil.arvalid = 1'b1;
+      axil.rready  = 1'b1;
+      wait_cycles(3);
+      @(negedge clk);
+      rst_n = 1'b1;
+      #1;
+      check(axil.arready, "status read taken in the first cycle after reset");
+      @(negedge clk);
+      axil.arvalid = 1'b0;
+      while (!axil.rvalid) @(negedge clk);
+      check(axil.rresp == RESP_OKAY && axil.rdata == 0, $sformatf(
+            "queue empty after reset, status 0x%08h", axil.rdata));
+      @(negedge clk);
+      axil.rready = 1'b0;
+
+      // Queue a command before initialization ends; it waits and then runs alone
+      owner_log.delete();
+      seq_expected.delete();
+      for (int w = 0; w < 16; w++) stage_data[w] = '0;
+      stage(TBL_ROUTE_RESULT, 20'(pass));
+      push(SEQ_OP_WRITE, TBL_ROUTE_RESULT, 20'(pass));
+      push(SEQ_OP_BARRIER, '0, '0);
+      master.expect_read(SEQ_STATUS, 32'h2);
+      check(!run && owner_log.size() == 0, "no command before initialization ends");
+      @(negedge clk);
+      other_done = 1'b1;
+      wait_queue_empty();
+      compare_log($sformatf("seq_reset pass %0d", pass));
+      master.expect_read(SEQ_BARRIERS, 32'h1);
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tbl";
@@ -606,6 +1007,22 @@ module tb_ctrl;
       "scrub": begin
         other_done = 1'b1;
         test_scrub();
+      end
+      "seq": begin
+        other_done = 1'b1;
+        test_seq();
+      end
+      "seq_err": begin
+        other_done = 1'b1;
+        test_seq_err();
+      end
+      "seq_full": begin
+        other_done = 1'b1;
+        test_seq_full();
+      end
+      "seq_reset": begin
+        other_done = 1'b1;
+        test_seq_reset();
       end
       default: check(0, {"unknown test ", test_name});
     endcase

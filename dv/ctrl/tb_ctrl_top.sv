@@ -388,8 +388,9 @@ module tb_ctrl_top;
     check_all("after reset");
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < CTRL_REG_COUNT; i++) begin
-        // A command write would start a table access
-        if (CTRL_REG_OFFSET[i] == TBL_CMD) continue;
+        // A command write would start a table access, and a push or a queue control would queue
+        // or restart table writes
+        if (CTRL_REG_OFFSET[i] inside {TBL_CMD, SEQ_PUSH, SEQ_CTRL}) continue;
         data = $urandom;
         // Keep GO clear, because an injection now reaches the units' RAMs and the scrub reports it
         if (CTRL_REG_OFFSET[i] == INJ_CTRL) data &= ~INJ_GO;

@@ -1,5 +1,5 @@
 CTRL_TOP_FILES := rtl/mzp_pkg.f rtl/mzp_top.f rtl/mzp_sim_macros.f dv/ctrl/tb_ctrl_top.f
-CTRL_UNIT_FILES := rtl/mzp_pkg.f rtl/mzp_ctrl.f dv/ctrl/tb_ctrl.f
+CTRL_UNIT_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_ctrl.f dv/ctrl/tb_ctrl.f
 
 TESTS += ctrl_top_regs
 ctrl_top_regs_TOP      := tb_ctrl_top
@@ -51,3 +51,61 @@ ctrl_scrub_TOP      := tb_ctrl
 ctrl_scrub_FILES    := $(CTRL_UNIT_FILES)
 ctrl_scrub_PLUSARGS := +test=scrub
 ctrl_scrub_SEEDS    := 1
+
+TESTS += ctrl_seq
+ctrl_seq_TOP      := tb_ctrl
+ctrl_seq_FILES    := $(CTRL_UNIT_FILES)
+ctrl_seq_PLUSARGS := +test=seq
+ctrl_seq_SEEDS    := 1 2 3
+
+TESTS += ctrl_seq_err
+ctrl_seq_err_TOP      := tb_ctrl
+ctrl_seq_err_FILES    := $(CTRL_UNIT_FILES)
+ctrl_seq_err_PLUSARGS := +test=seq_err
+ctrl_seq_err_SEEDS    := 1 2 3
+
+TESTS += ctrl_seq_full
+ctrl_seq_full_TOP      := tb_ctrl
+ctrl_seq_full_FILES    := $(CTRL_UNIT_FILES)
+ctrl_seq_full_PLUSARGS := +test=seq_full
+ctrl_seq_full_SEEDS    := 1
+
+TESTS += ctrl_seq_reset
+ctrl_seq_reset_TOP      := tb_ctrl
+ctrl_seq_reset_FILES    := $(CTRL_UNIT_FILES)
+ctrl_seq_reset_PLUSARGS := +test=seq_reset
+ctrl_seq_reset_SEEDS    := 1 2
+
+STATS_UNIT_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_stats.f dv/ctrl/tb_stats.f
+
+TESTS += ctrl_stats_burst
+ctrl_stats_burst_TOP      := tb_stats
+ctrl_stats_burst_FILES    := $(STATS_UNIT_FILES)
+ctrl_stats_burst_PLUSARGS := +test=burst
+ctrl_stats_burst_SEEDS    := 1 2
+
+TESTS += ctrl_stats_atomic
+ctrl_stats_atomic_TOP      := tb_stats
+ctrl_stats_atomic_FILES    := $(STATS_UNIT_FILES)
+ctrl_stats_atomic_PLUSARGS := +test=atomic
+ctrl_stats_atomic_SEEDS    := 1
+
+TESTS += ctrl_stats_overload
+ctrl_stats_overload_TOP      := tb_stats
+ctrl_stats_overload_FILES    := $(STATS_UNIT_FILES)
+ctrl_stats_overload_PLUSARGS := +test=overload
+ctrl_stats_overload_SEEDS    := 1 2
+
+TESTS += ctrl_stats_reset
+ctrl_stats_reset_TOP      := tb_stats
+ctrl_stats_reset_FILES    := $(STATS_UNIT_FILES)
+ctrl_stats_reset_PLUSARGS := +test=reset
+ctrl_stats_reset_SEEDS    := 1 2
+ctrl_stats_reset_DUT      := mzp_stats
+
+TESTS += ctrl_scrub_cover
+ctrl_scrub_cover_TOP      := tb_scrub
+ctrl_scrub_cover_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_ctrl.f dv/ctrl/tb_scrub.f
+ctrl_scrub_cover_PLUSARGS := +test=scrub_cover
+ctrl_scrub_cover_SEEDS    := 1
+ctrl_scrub_cover_TIMEOUT  := 900

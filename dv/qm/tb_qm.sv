@@ -28,6 +28,8 @@ module tb_qm #(
   mzp_tbl_req_t tbl_req = '0;
   logic tbl_rsp_valid;
   mzp_tbl_rsp_t tbl_rsp;
+  logic tbl_barrier_req = 1'b0;
+  logic tbl_barrier_done;
   mzp_buf_status_t buf_status;
   logic enq_valid = 1'b0;
   logic enq_ready;
@@ -47,43 +49,45 @@ module tb_qm #(
   mzp_qm #(
       .CFG(CFG)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .run           (run),
-      .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err),
-      .init_done     (init_done),
-      .csr_req       (csr_req),
-      .csr_rsp       (csr_rsp),
-      .irq_evt       (irq_evt),
-      .tbl_req_valid (tbl_req_valid),
-      .tbl_req_ready (tbl_req_ready),
-      .tbl_req       (tbl_req),
-      .tbl_rsp_valid (tbl_rsp_valid),
-      .tbl_rsp       (tbl_rsp),
-      .buf_status    (buf_status),
-      .enq_valid     (enq_valid),
-      .enq_ready     (enq_ready),
-      .enq           (enq),
-      .line_deq_valid(line_deq_valid),
-      .line_deq_ready(line_deq_ready),
-      .line_deq      (line_deq),
-      .line_rsp_valid(line_rsp_valid),
-      .line_rsp      (line_rsp),
-      .line_evt_valid(line_evt_valid),
-      .line_evt_ready(line_evt_ready),
-      .line_evt      (line_evt),
-      .fab_deq_valid (fab_deq_valid),
-      .fab_deq_ready (fab_deq_ready),
-      .fab_deq       (fab_deq),
-      .fab_rsp_valid (fab_rsp_valid),
-      .fab_rsp       (fab_rsp),
-      .fab_evt_valid (fab_evt_valid),
-      .fab_evt_ready (fab_evt_ready),
-      .fab_evt       (fab_evt),
-      .rel_valid     (rel_valid),
-      .rel_ready     (rel_ready),
-      .rel           (rel)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (ram_err),
+      .init_done       (init_done),
+      .csr_req         (csr_req),
+      .csr_rsp         (csr_rsp),
+      .irq_evt         (irq_evt),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .tbl_barrier_req (tbl_barrier_req),
+      .tbl_barrier_done(tbl_barrier_done),
+      .buf_status      (buf_status),
+      .enq_valid       (enq_valid),
+      .enq_ready       (enq_ready),
+      .enq             (enq),
+      .line_deq_valid  (line_deq_valid),
+      .line_deq_ready  (line_deq_ready),
+      .line_deq        (line_deq),
+      .line_rsp_valid  (line_rsp_valid),
+      .line_rsp        (line_rsp),
+      .line_evt_valid  (line_evt_valid),
+      .line_evt_ready  (line_evt_ready),
+      .line_evt        (line_evt),
+      .fab_deq_valid   (fab_deq_valid),
+      .fab_deq_ready   (fab_deq_ready),
+      .fab_deq         (fab_deq),
+      .fab_rsp_valid   (fab_rsp_valid),
+      .fab_rsp         (fab_rsp),
+      .fab_evt_valid   (fab_evt_valid),
+      .fab_evt_ready   (fab_evt_ready),
+      .fab_evt         (fab_evt),
+      .rel_valid       (rel_valid),
+      .rel_ready       (rel_ready),
+      .rel             (rel)
   );
 
   always #5 clk = ~clk;
@@ -944,6 +948,97 @@ module tb_qm #(
              enq_stalls);
   endtask
 
+  // Barriers on an idle unit, then between table accesses under traffic
+  localparam int BARRIER_LIMIT = 7;
+  longint barrier_cycle = 0;
+  longint tbl_open_accepts[$];
+  longint barrier_requested[$];
+  int barrier_answers = 0;
+  longint barrier_longest = 0;
+
+  // Every table access accepted up to a barrier's request is answered by the barrier's answer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_open_accepts.delete();
+      barrier_requested.delete();
+    end else begin
+      barrier_cycle <= barrier_cycle + 1;
+      if (tbl_req_valid && tbl_req_ready) tbl_open_accepts.push_back(barrier_cycle);
+      if (tbl_rsp_valid && tbl_open_accepts.size() != 0) void'(tbl_open_accepts.pop_front());
+      if (tbl_barrier_req) barrier_requested.push_back(barrier_cycle);
+      if (tbl_barrier_done) begin
+        barrier_answers++;
+        if (barrier_requested.size() == 0) begin
+          fail("barrier answer without a request");
+        end else begin
+          if (tbl_open_accepts.size() != 0 && tbl_open_accepts[0] <= barrier_requested[0]) begin
+            fail($sformatf(
+                 "barrier answered with the table access of cycle %0d still open",
+                 tbl_open_accepts[0]
+                 ));
+          end
+          if (barrier_cycle - barrier_requested[0] > BARRIER_LIMIT) begin
+            fail($sformatf(
+                 "barrier answered %0d cycles after its request",
+                 barrier_cycle - barrier_requested[0]
+                 ));
+          end
+          if (barrier_cycle - barrier_requested[0] > barrier_longest) begin
+            barrier_longest = barrier_cycle - barrier_requested[0];
+          end
+          checks++;
+          void'(barrier_requested.pop_front());
+        end
+      end
+    end
+  end
+
+  task automatic barrier_pulse();
+    @(negedge clk);
+    tbl_barrier_req = 1'b1;
+    @(negedge clk);
+    tbl_barrier_req = 1'b0;
+  endtask
+
+  task automatic test_barrier();
+    int requests;
+    mixed_sets(4);
+    hold();
+    for (int n = 0; n < 4; n++) begin
+      barrier_pulse();
+      if (!tbl_barrier_done) fail("a barrier on an idle unit is not answered in the next cycle");
+    end
+    $display("barrier: four barriers on the idle unit answered in the next cycle");
+
+    set_rates(90, 50, 50);
+    requests = 4;
+    for (int n = 0; n < 150; n++) begin
+      automatic int q = $urandom_range(0, model.num_q - 1);
+      fork
+        tbl_access(1'b0, q, '0);
+        begin
+          repeat ($urandom_range(0, 6)) @(negedge clk);
+          barrier_pulse();
+        end
+      join
+      requests++;
+      // The sequencer sends a barrier only once the last one is answered
+      while (barrier_requested.size() != 0) @(negedge clk);
+      repeat ($urandom_range(0, 8)) @(negedge clk);
+      if ($urandom_range(0, 3) == 0) begin
+        barrier_pulse();
+        requests++;
+        while (barrier_requested.size() != 0) @(negedge clk);
+      end
+    end
+    repeat (BARRIER_LIMIT + 2) @(negedge clk);
+    if (barrier_answers != requests) begin
+      fail($sformatf("%0d barriers answered, %0d requested", barrier_answers, requests));
+    end
+    $display("barrier: %0d barriers between table reads under traffic, longest wait %0d cycles",
+             requests, barrier_longest);
+  endtask
+
   task automatic test_reset();
     mixed_sets(4);
     set_rates(80, 50, 50);
@@ -975,6 +1070,7 @@ module tb_qm #(
       "sustained": test_sustained();
       "reset": test_reset();
       "heldevents": test_heldevents();
+      "barrier": test_barrier();
       default: fail({"unknown test ", test_name});
     endcase
     drain();

@@ -54,3 +54,9 @@ qm_heldevents_TOP      := tb_qm
 qm_heldevents_FILES    := $(QM_FILES)
 qm_heldevents_PLUSARGS := +test=heldevents
 qm_heldevents_SEEDS    := 1 2
+
+TESTS += qm_barrier
+qm_barrier_TOP      := tb_qm
+qm_barrier_FILES    := $(QM_FILES)
+qm_barrier_PLUSARGS := +test=barrier
+qm_barrier_SEEDS    := 1 2

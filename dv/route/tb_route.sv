@@ -42,28 +42,28 @@ module tb_route;
   mzp_route #(
       .CFG(CFG)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .ram_ctl      (ram_ctl),
-      .ram_err      (ram_err),
-      .init_done    (init_done),
-      .csr_req      (csr_req),
-      .csr_rsp      (csr_rsp),
-      .irq_evt      (irq_evt),
-      .tbl_req_valid(tbl_req_valid),
-      .tbl_req_ready(tbl_req_ready),
-      .tbl_req      (tbl_req),
-      .tbl_rsp_valid(tbl_rsp_valid),
-      .tbl_rsp      (tbl_rsp),
-      .drain_req    (drain_req),
-      .drain_done   (drain_done),
-      .req_valid    (req_valid),
-      .req_ready    (req_ready),
-      .req          (req),
-      .rsp_valid    (rsp_valid),
-      .rsp_ready    (rsp_ready),
-      .rsp          (rsp)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (ram_err),
+      .init_done       (init_done),
+      .csr_req         (csr_req),
+      .csr_rsp         (csr_rsp),
+      .irq_evt         (irq_evt),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .tbl_barrier_req (drain_req),
+      .tbl_barrier_done(drain_done),
+      .req_valid       (req_valid),
+      .req_ready       (req_ready),
+      .req             (req),
+      .rsp_valid       (rsp_valid),
+      .rsp_ready       (rsp_ready),
+      .rsp             (rsp)
   );
 
   typedef struct {
@@ -115,6 +115,10 @@ module tb_route;
   longint tbl_rsp_cycle;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Barrier answers seen at the port
+  int barrier_answers = 0;
+  always @(posedge clk) if (drain_done) barrier_answers <= barrier_answers + 1;
 
   task automatic fail(string reason);
     $display("FAIL route_%s: %s", test_name, reason);
@@ -1051,6 +1055,71 @@ module tb_route;
     check_counters();
   endtask
 
+  // Barriers on an idle unit, then at random points of a lookup stream with gaps
+  task automatic test_barrier();
+    int requests;
+    longint request_cycle;
+    longint wait_cycles_max;
+    bit stream_done;
+    random_table(1500, 400);
+    load_table();
+    wait_idle();
+    requests = barrier_answers;
+    for (int n = 0; n < 4; n++) begin
+      @(posedge clk);
+      drain_req <= 1'b1;
+      @(posedge clk);
+      drain_req <= 1'b0;
+      @(negedge clk);
+      check(drain_done, "a barrier on an idle unit is answered in the next cycle");
+    end
+    @(posedge clk);
+    @(negedge clk);
+    check(barrier_answers == requests + 4, "one answer per idle barrier");
+    $display("[%0d] four barriers on the idle unit answered in the next cycle", cycle);
+
+    requests = 0;
+    wait_cycles_max = 0;
+    stream_done = 1'b0;
+    fork
+      begin
+        random_lookups(2500, 20, 50);
+        stream_done = 1'b1;
+      end
+      while (!stream_done) begin
+        int answers_before;
+        repeat ($urandom_range(5, 120)) @(posedge clk);
+        answers_before = barrier_answers;
+        drain_req <= 1'b1;
+        @(negedge clk);
+        request_cycle = cycle;
+        @(posedge clk);
+        drain_req <= 1'b0;
+        requests++;
+        for (int i = 0;; i++) begin
+          if (i > LATENCY_LIMIT) fail($sformatf("barrier not answered %0d cycles after it", i));
+          @(negedge clk);
+          if (drain_done) break;
+          @(posedge clk);
+        end
+        if (cycle - request_cycle > wait_cycles_max) wait_cycles_max = cycle - request_cycle;
+        @(posedge clk);
+        // The answer may still wait in the result read and the output buffer
+        repeat (DRAIN_TO_ANSWER) @(posedge clk);
+        @(negedge clk);
+        foreach (tag_busy[t]) begin
+          check(!tag_busy[t] || accept_cycle[t] > request_cycle, $sformatf(
+                "tag %0d accepted before barrier %0d is unanswered after its answer", t, requests));
+        end
+        check(barrier_answers == answers_before + 1, "one answer per barrier");
+      end
+    join
+    check(requests > 10, $sformatf("only %0d barriers under traffic", requests));
+    $display("[%0d] %0d barriers under traffic, longest wait %0d cycles (limit %0d)", cycle,
+             requests, wait_cycles_max, LATENCY_LIMIT);
+    check_counters();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1081,6 +1150,7 @@ module tb_route;
       "update": test_update();
       "reset": test_reset();
       "window": test_window();
+      "barrier": test_barrier();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_idle();

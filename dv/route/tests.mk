@@ -64,3 +64,10 @@ route_window_FILES    := $(ROUTE_FILES)
 route_window_PLUSARGS := +test=window
 route_window_SEEDS    := 1 2
 route_window_DUT      := mzp_route
+
+TESTS += route_barrier
+route_barrier_TOP      := tb_route
+route_barrier_FILES    := $(ROUTE_FILES)
+route_barrier_PLUSARGS := +test=barrier
+route_barrier_SEEDS    := 1 2
+route_barrier_DUT      := mzp_route

@@ -50,7 +50,9 @@ module mzp_ctrl #(
     input  logic     [mzp_pkg::NUM_TBL_OWN-1:0] tbl_req_ready,
     output tbl_req_t                            tbl_req,
     input  logic     [mzp_pkg::NUM_TBL_OWN-1:0] tbl_rsp_valid,
-    input  tbl_rsp_t [mzp_pkg::NUM_TBL_OWN-1:0] tbl_rsp
+    input  tbl_rsp_t [mzp_pkg::NUM_TBL_OWN-1:0] tbl_rsp,
+    output logic     [mzp_pkg::NUM_TBL_OWN-1:0] tbl_barrier_req,
+    input  logic     [mzp_pkg::NUM_TBL_OWN-1:0] tbl_barrier_done
 );
 
   import mzp_pkg::*;
@@ -183,19 +185,21 @@ module mzp_ctrl #(
       .tbl_rsp_t(tbl_rsp_t),
       .OWNERS   (TBL_OWNERS)
   ) u_tbl (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .csr_req      (own_req),
-      .csr_hit      (tbl_hit),
-      .csr_err      (tbl_err),
-      .csr_rdata    (tbl_rdata),
-      .tbl_req_valid(tbl_req_valid),
-      .tbl_req_ready(tbl_req_ready),
-      .tbl_req      (tbl_req),
-      .tbl_rsp_valid(tbl_rsp_valid),
-      .tbl_rsp      (tbl_rsp),
-      .done_evt     (tbl_evt)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .csr_req         (own_req),
+      .csr_hit         (tbl_hit),
+      .csr_err         (tbl_err),
+      .csr_rdata       (tbl_rdata),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .tbl_barrier_req (tbl_barrier_req),
+      .tbl_barrier_done(tbl_barrier_done),
+      .done_evt        (tbl_evt)
   );
 
   // Answer for the block one cycle after the request

@@ -49,7 +49,7 @@ module mzp_ctrl_regs #(
   localparam logic [31:0] ID_VALUE = 32'h4D5A_5050;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
   localparam logic [7:0] VERSION_MINOR = 8'd0;
-  localparam logic [PERIOD_W-1:0] SCRUB_PERIOD_RESET = 24'd1024;
+  localparam logic [PERIOD_W-1:0] SCRUB_PERIOD_RESET = 24'd64;
   localparam logic [9:0] BUILD_IFS = 10'(CFG.num_if);
   localparam logic [5:0] BUILD_PORTS = 6'(CFG.num_fab_ports);
   localparam logic [7:0] BUILD_FLOWS = 8'(CFG.num_flows >> 8);

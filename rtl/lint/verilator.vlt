@@ -12,7 +12,9 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'*"
 // The encoder and decoder replicate the data word once per check bit, which passes the default limit for the 1,174-bit commit records
 lint_off -rule WIDTHCONCAT -file "*rtl/lib/mzp_secded_*.sv"
 
-// Control cells and the route drain have no consumer until the rate exchange and the table-update sequencer are built
+// Control cells have no consumer until the rate exchange is built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*ctrl_cell_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*fab_ctrl_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*route_drain_done*"
+
+// The statistics taps read only the port fields of the cell headers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ctrl/mzp_stats_tap.sv" -match "*_hdr*"

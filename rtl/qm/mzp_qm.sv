@@ -26,6 +26,8 @@ module mzp_qm #(
     input  mzp_pkg::mzp_tbl_req_t tbl_req,
     output logic                  tbl_rsp_valid,
     output mzp_pkg::mzp_tbl_rsp_t tbl_rsp,
+    input  logic                  tbl_barrier_req,
+    output logic                  tbl_barrier_done,
 
     // Buffer status for admission
     input mzp_pkg::mzp_buf_status_t buf_status,
@@ -71,6 +73,9 @@ module mzp_qm #(
   localparam int unsigned FLOW_BASE = CFG.num_fab_ports * 8;
   localparam int unsigned BE_BASE = FLOW_BASE + CFG.num_flows;
   localparam int unsigned PROC_BASE = BE_BASE + CFG.num_if * 4;
+
+  // An enqueue slot, arrival or table access, has finished six cycles after it was accepted
+  localparam int unsigned SLOT_STAGES = 6;
 
   // Output FIFOs
   localparam int unsigned LINE_EVT_DEPTH = 32;
@@ -160,6 +165,9 @@ module mzp_qm #(
   logic [2:0] tbl_wait;
   logic tbl_turn;
   logic tbl_go;
+  logic [SLOT_STAGES-2:0] slot_stage;
+  logic [SLOT_STAGES-1:0] barrier_wait;
+  logic [SLOT_STAGES-1:0] barrier_left;
   logic line_go;
   logic fab_go;
 
@@ -234,6 +242,22 @@ module mzp_qm #(
       if (fab_go) line_first <= 1'b1;
       if (tbl_go || !tbl_req_valid) tbl_wait <= '0;
       else if (enq_valid && enq_ready && (tbl_wait != 3'd7)) tbl_wait <= tbl_wait + 1'b1;
+    end
+  end
+
+  // Answer a barrier once every enqueue slot accepted up to its request has finished
+  assign barrier_left = tbl_barrier_req ? {slot_stage, slot_e_valid} :
+      {barrier_wait[SLOT_STAGES-2:0], 1'b0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_stage       <= '0;
+      barrier_wait     <= '0;
+      tbl_barrier_done <= 1'b0;
+    end else begin
+      slot_stage       <= {slot_stage[SLOT_STAGES-3:0], slot_e_valid};
+      barrier_wait     <= barrier_left;
+      tbl_barrier_done <= (tbl_barrier_req || barrier_wait != '0) && barrier_left == '0;
     end
   end
 
@@ -490,6 +514,8 @@ module mzp_qm #(
   a_ready_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> !enq_ready && !line_deq_ready && !fab_deq_ready && !tbl_req_ready);
+  a_table_answered_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_go |-> ##[1:SLOT_STAGES] tbl_rsp_valid);
   a_one_dequeue :
   assert property (@(posedge clk) disable iff (!rst_n) !(line_go && fab_go));
 

@@ -27,9 +27,9 @@ module mzp_route #(
     output logic     tbl_rsp_valid,
     output tbl_rsp_t tbl_rsp,
 
-    // Drain for the table-update sequencer
-    input  logic drain_req,
-    output logic drain_done,
+    // Barrier of the table-update sequencer
+    input  logic tbl_barrier_req,
+    output logic tbl_barrier_done,
 
     // Lookups
     input  logic req_valid,
@@ -241,10 +241,10 @@ module mzp_route #(
   logic [NODE_W-1:0] window_rdata;
   logic window_uncorr;
 
-  // Drain
-  logic drain_pending;
-  logic [WALKS-1:0] drain_mask;
-  logic [WALKS-1:0] drain_left;
+  // Barrier
+  logic barrier_pending;
+  logic [WALKS-1:0] barrier_mask;
+  logic [WALKS-1:0] barrier_left;
 
   assign init_done = root_init_done4 && root_init_done6 && result_init_done && ring_init_done;
 
@@ -698,25 +698,26 @@ module mzp_route #(
     if (window_rd_code_q) window_rsp.rdata = TBL_DATA_W'(window_rdata);
   end
 
-  // Track the walks that started before a drain request
-  assign drain_left = drain_req ? ((busy_q | alloc) & ~release_walk) : (drain_mask & ~release_walk);
+  // Track the walks that started before a barrier request
+  assign barrier_left = tbl_barrier_req ? ((busy_q | alloc) & ~release_walk) :
+      (barrier_mask & ~release_walk);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_pending <= 1'b0;
-      drain_mask    <= '0;
-      drain_done    <= 1'b0;
+      barrier_pending  <= 1'b0;
+      barrier_mask     <= '0;
+      tbl_barrier_done <= 1'b0;
     end else begin
-      drain_done <= 1'b0;
-      if (drain_req || drain_pending) begin
-        if (drain_left == '0) begin
-          drain_pending <= 1'b0;
-          drain_done    <= 1'b1;
+      tbl_barrier_done <= 1'b0;
+      if (tbl_barrier_req || barrier_pending) begin
+        if (barrier_left == '0) begin
+          barrier_pending  <= 1'b0;
+          tbl_barrier_done <= 1'b1;
         end else begin
-          drain_pending <= 1'b1;
+          barrier_pending <= 1'b1;
         end
       end
-      drain_mask <= drain_left;
+      barrier_mask <= barrier_left;
     end
   end
 
@@ -793,7 +794,7 @@ module mzp_route #(
       !(result_corr && result_uncorr));
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {req_valid, rsp_ready, tbl_req_valid, drain_req}
+      {req_valid, rsp_ready, tbl_req_valid, tbl_barrier_req}
   ));
 
 endmodule

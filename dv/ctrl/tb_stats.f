@@ -1,0 +1,1 @@
+dv/ctrl/tb_stats.sv

@@ -1,0 +1,4 @@
+rtl/ctrl/mzp_stats_pkg.sv
+rtl/ctrl/mzp_stats_bank.sv
+rtl/ctrl/mzp_stats_tap.sv
+rtl/ctrl/mzp_stats.sv
