@@ -91,7 +91,7 @@ such a RAM within 65,536 x 64 = 4,194,304 cycles of ``run`` rising (52.4 ms at
 that the RAM has at least one cycle free of functional reads in every scrub
 period. A RAM that is read in every cycle is not scrubbed, and its ticks are
 merged until it has a free cycle. ``make test T=ctrl_scrub_cover`` measured the
-last word of a 65,536-word RAM reached 4,194,311 cycles after ``run`` rose.
+last word of a 65,536-word RAM reached 4,194,309 cycles after ``run`` rose.
 At the SMALL build the deepest RAM has 4,096 words, and a pass takes 262,144
 cycles.
 
@@ -139,17 +139,17 @@ command clears ``ERR``.
 
 The identifier selects the owner by range:
 
-============  ==========================  ===========================
-Identifiers   Owner                       Owner index (``TBL_OWN_*``)
-============  ==========================  ===========================
-0 to 15       Route lookup                ``TBL_OWN_ROUTE``
-16 to 23      Queue manager               ``TBL_OWN_QM``
-24 to 31      Exact match                 ``TBL_OWN_EXACT``
-32 to 47      General filter              ``TBL_OWN_GFILTER``
-48 to 55      Resolution and replication  ``TBL_OWN_RESOLVE``
-56 to 59      Line scheduler              ``TBL_OWN_SCHED``
-60 to 63      Fabric scheduler            ``TBL_OWN_FABSCHED``
-============  ==========================  ===========================
+============  ============================  =====================================
+Identifiers   Owner        Owner index (``TBL_OWN_*``)
+=========================  =====================================
+0 to 15       Route looku  p                ``TBL_OWN_ROUTE``
+16 to 23      Queue manag  er               ``TBL_OWN_QM``
+24 to 31      Exact match  ``TBL_OWN_EXACT``
+32 to 47      General fil  ter              ``TBL_OWN_GFILTER``
+48 to 55      Resolution   and replication  ``TBL_OWN_RESOLVE``
+56 to 59      Line schedu  ler              ``TBL_OWN_SCHED``
+60 to 63      Fabric sche  duler            ``TBL_OWN_FABSCHED``
+=========================  =====================================
 
 An access to a range whose owner is not built completes with ``ERR`` in the
 cycle after initialization is done, or in the cycle after the command if it
@@ -428,7 +428,9 @@ Tests
 
 The control bench (``dv/ctrl``) checks the window, the update queue, the
 collector, the scrub ticks and the statistics engine against models written
-from this section. Route lookup and the queue manager test their barrier
+from this section. The statistics tests and ``ctrl_scrub_cover`` run in both
+simulators, and the two top-level tests in the simulator only, like the other
+top-level tests of the bench. Route lookup and the queue manager test their barrier
 ports in their own benches (``route_barrier``, ``qm_barrier``).
 
 =======================  =====================================================================================================
@@ -443,4 +445,6 @@ Test                     What it checks
 ``ctrl_stats_atomic``    Snapshots while a byte count passes 2^32 are whole, read-and-clear loses no update
 ``ctrl_stats_overload``  Every update is either counted or in ``STAT_LOST``, and bad indices are counted
 ``ctrl_stats_reset``     Reset under updates, a read in the first cycle after it, counters zero again
+``ctrl_top_seq``         At the top level, 40 route and queue words and ten barriers through the queue, read back through the window, and a halt on an owner that is not built
+``ctrl_stats_top``       At the top level with the verification environment, every tap counter against the traffic counted at the ports in unicast and processor traffic
 =======================  =====================================================================================================

@@ -576,6 +576,109 @@ module tb_ctrl_top;
     end
   endtask
 
+  // Route and queue words queued through the update queue with barriers, then read back
+  task automatic test_seq();
+    typedef struct {
+      logic [5:0]  id;
+      logic [19:0] addr;
+      logic [63:0] data;
+      logic [63:0] mask;
+    } word_t;
+    word_t words[$];
+    logic [31:0] status;
+    logic [31:0] data;
+    int unsigned barriers = 0;
+    int unsigned polls;
+    wait_init();
+    master.expect_write(IRQ_STATUS, 32'hFFFF);
+    for (int w = 2; w < 16; w++) master.expect_write(TBL_DATA + 16'(4 * w), 32'h0);
+
+    // Stage and queue every word, with a barrier after every fourth
+    for (int n = 0; n < 40; n++) begin
+      word_t word;
+      case (n % 4)
+        0:
+        word = '{
+            TBL_ROUTE_ROOT4 + 6'(n % 8 / 4),
+            20'($urandom_range(0, 4095)),
+            '0,
+            64'h3_FFFF_FFFF
+        };
+        1:
+        word = '{
+            TBL_ROUTE_BANK0 + 6'($urandom_range(0, 5)),
+            20'($urandom_range(0, CFG.route_node_words - 1)),
+            '0,
+            '1
+        };
+        2:
+        word = '{
+            TBL_ROUTE_RESULT,
+            20'($urandom_range(0, CFG.route_node_words - 1)),
+            '0,
+            64'h7_FFFF_FFFF
+        };
+        default: word = '{TBL_QM_QCFG, 20'($urandom_range(0, 1000)), '0, 64'h0701_FFFF};
+      endcase
+      word.data = {$urandom, $urandom} & word.mask;
+      foreach (words[k]) if (words[k].id == word.id && words[k].addr == word.addr) words.delete(k);
+      words.push_back(word);
+      master.expect_write(TBL_ID, 32'(word.id));
+      master.expect_write(TBL_ADDR, 32'(word.addr));
+      master.expect_write(TBL_DATA, word.data[31:0]);
+      master.expect_write(TBL_DATA + 16'h4, word.data[63:32]);
+      master.expect_write(SEQ_PUSH, SEQ_OP_WRITE);
+      if (n % 4 == 3) begin
+        master.expect_write(SEQ_PUSH, SEQ_OP_BARRIER);
+        barriers++;
+      end
+    end
+    polls = 0;
+    do begin
+      master.read_value(SEQ_STATUS, status);
+      check(++polls < 500, "update queue drains");
+    end while (status != 0);
+    master.expect_read(SEQ_BARRIERS, 32'(barriers));
+    master.read_value(IRQ_STATUS, data);
+    check(data[IRQ_TBL_DONE], "TBL_DONE after the barriers");
+    $display("seq: %0d words and %0d barriers carried out", 40, barriers);
+
+    // Read every word back through the window
+    foreach (words[k]) begin
+      master.expect_write(TBL_ID, 32'(words[k].id));
+      master.expect_write(TBL_ADDR, 32'(words[k].addr));
+      master.expect_write(TBL_CMD, 32'h0);
+      wait_table(status);
+      check(status == 0, $sformatf(
+            "read of table %0d word %0d ends with 0x%0h", words[k].id, words[k].addr, status));
+      master.expect_read(TBL_DATA, words[k].data[31:0]);
+      master.read_value(TBL_DATA + 16'h4, data);
+      check(data == words[k].data[63:32], $sformatf(
+            "table %0d word %0d bits 63:32 read 0x%08h, wrote 0x%08h",
+            words[k].id,
+            words[k].addr,
+            data,
+            words[k].data[63:32]
+            ));
+    end
+    $display("seq: %0d words read back through the window", words.size());
+
+    // A write to a table whose owner is not built halts the queue
+    master.expect_write(TBL_ID, 32'(TBL_EXACT_BASE));
+    master.expect_write(TBL_ADDR, 32'h5);
+    master.expect_write(SEQ_PUSH, SEQ_OP_WRITE);
+    master.expect_write(SEQ_PUSH, SEQ_OP_BARRIER);
+    master.expect_read(SEQ_STATUS, SEQ_HALTED | 32'h1);
+    master.expect_read(SEQ_ERR, 32'hC000_0000 | (32'(TBL_EXACT_BASE) << 20) | 32'h5);
+    master.expect_write(SEQ_CTRL, SEQ_RESUME);
+    polls = 0;
+    do begin
+      master.read_value(SEQ_STATUS, status);
+      check(++polls < 100, "barrier after the resume completes");
+    end while (status != 0);
+    master.expect_read(SEQ_BARRIERS, 32'(barriers + 1));
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
@@ -589,6 +692,7 @@ module tb_ctrl_top;
       "regs":  test_regs();
       "irq":   test_irq();
       "reset": test_reset();
+      "seq":   test_seq();
       default: check(0, {"unknown test ", test_name});
     endcase
 

@@ -241,6 +241,7 @@ module tb_stats;
       offer(valid, u);
     end
     idle(1);
+    $display("burst: %0d updates in 20000 cycles, %0.2f per cycle", sent, real'(sent) / 20000.0);
     csr_read(STAT_LOST, value);
     check(value == 0, $sformatf("%0d updates lost under the port load", value));
     compare_all("burst port load");

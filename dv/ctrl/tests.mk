@@ -109,3 +109,17 @@ ctrl_scrub_cover_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rt
 ctrl_scrub_cover_PLUSARGS := +test=scrub_cover
 ctrl_scrub_cover_SEEDS    := 1
 ctrl_scrub_cover_TIMEOUT  := 900
+
+TESTS += ctrl_top_seq
+ctrl_top_seq_TOP      := tb_ctrl_top
+ctrl_top_seq_FILES    := $(CTRL_TOP_FILES)
+ctrl_top_seq_PLUSARGS := +test=seq
+ctrl_top_seq_SEEDS    := 1 2
+ctrl_top_seq_SIMULATORS := sim
+
+TESTS += ctrl_stats_top
+ctrl_stats_top_TOP      := tb_stats_top
+ctrl_stats_top_FILES    := rtl/mzp_pkg.f rtl/mzp_top.f rtl/mzp_sim_macros.f dv/ctrl/tb_stats_top.f
+ctrl_stats_top_PLUSARGS := +test=ctrl_stats
+ctrl_stats_top_SEEDS    := 1 2
+ctrl_stats_top_SIMULATORS := sim
