@@ -139,17 +139,17 @@ command clears ``ERR``.
 
 The identifier selects the owner by range:
 
-============  ============================  =====================================
-Identifiers   Owner        Owner index (``TBL_OWN_*``)
-=========================  =====================================
-0 to 15       Route looku  p                ``TBL_OWN_ROUTE``
-16 to 23      Queue manag  er               ``TBL_OWN_QM``
-24 to 31      Exact match  ``TBL_OWN_EXACT``
-32 to 47      General fil  ter              ``TBL_OWN_GFILTER``
-48 to 55      Resolution   and replication  ``TBL_OWN_RESOLVE``
-56 to 59      Line schedu  ler              ``TBL_OWN_SCHED``
-60 to 63      Fabric sche  duler            ``TBL_OWN_FABSCHED``
-=========================  =====================================
+============  ==========================  ===========================
+Identifiers   Owner                       Owner index (``TBL_OWN_*``)
+============  ==========================  ===========================
+0 to 15       Route lookup                ``TBL_OWN_ROUTE``
+16 to 23      Queue manager               ``TBL_OWN_QM``
+24 to 31      Exact match                 ``TBL_OWN_EXACT``
+32 to 47      General filter              ``TBL_OWN_GFILTER``
+48 to 55      Resolution and replication  ``TBL_OWN_RESOLVE``
+56 to 59      Line scheduler              ``TBL_OWN_SCHED``
+60 to 63      Fabric scheduler            ``TBL_OWN_FABSCHED``
+============  ==========================  ===========================
 
 An access to a range whose owner is not built completes with ``ERR`` in the
 cycle after initialization is done, or in the cycle after the command if it
@@ -433,9 +433,9 @@ simulators, and the two top-level tests in the simulator only, like the other
 top-level tests of the bench. Route lookup and the queue manager test their barrier
 ports in their own benches (``route_barrier``, ``qm_barrier``).
 
-=======================  =====================================================================================================
+=======================  =====================================================================================================================================================
 Test                     What it checks
-=======================  =====================================================================================================
+=======================  =====================================================================================================================================================
 ``ctrl_seq``             Queued writes, swaps and barriers with owners of random latency, window reads in between, in order
 ``ctrl_seq_err``         Owner errors and absent owners halt the queue, ``SEQ_ERR``, ``RESUME`` and ``FLUSH``
 ``ctrl_seq_full``        Seven commands fill the queue, a push is refused and sets ``OVERFLOW``
@@ -447,4 +447,4 @@ Test                     What it checks
 ``ctrl_stats_reset``     Reset under updates, a read in the first cycle after it, counters zero again
 ``ctrl_top_seq``         At the top level, 40 route and queue words and ten barriers through the queue, read back through the window, and a halt on an owner that is not built
 ``ctrl_stats_top``       At the top level with the verification environment, every tap counter against the traffic counted at the ports in unicast and processor traffic
-=======================  =====================================================================================================
+=======================  =====================================================================================================================================================
