@@ -57,6 +57,7 @@ module mzp_stats_bank #(
   op_t stage[READ_LATENCY+1];
   pair_t ram_q;
   logic uncorr_q;
+  logic [HISTORY-1:0] forward_q;
   write_t history[HISTORY];
 
   logic rvalid;
@@ -64,6 +65,7 @@ module mzp_stats_bank #(
   logic rerr_corr;
   logic rerr_uncorr;
   op_t add_op;
+  logic [HISTORY-1:0] forward_next;
   pair_t old_value;
   pair_t new_value;
 
@@ -93,8 +95,9 @@ module mzp_stats_bank #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s <= READ_LATENCY; s++) stage[s] <= '0;
-      ram_q    <= '0;
-      uncorr_q <= 1'b0;
+      ram_q     <= '0;
+      uncorr_q  <= 1'b0;
+      forward_q <= '0;
     end else begin
       stage[0] <= '{
           valid: upd_valid,
@@ -105,18 +108,28 @@ module mzp_stats_bank #(
           clear: upd_clear
       };
       for (int s = 1; s <= READ_LATENCY; s++) stage[s] <= stage[s-1];
-      ram_q    <= rdata;
-      uncorr_q <= rvalid && rerr_uncorr;
+      ram_q     <= rdata;
+      uncorr_q  <= rvalid && rerr_uncorr;
+      forward_q <= forward_next;
     end
   end
 
   assign add_op = stage[READ_LATENCY];
 
+  // Match the writes that the read misses one cycle ahead, because the sum of the operation in
+  // front feeds the next sum in the following cycle and leaves no time for the compare
+  always_comb begin
+    forward_next[0] = add_op.valid && add_op.addr == stage[READ_LATENCY-1].addr;
+    for (int h = 1; h < HISTORY; h++) begin
+      forward_next[h] = history[h-1].valid && history[h-1].addr == stage[READ_LATENCY-1].addr;
+    end
+  end
+
   // Take the newest of the writes that the read missed. An uncorrectable counter restarts at zero.
   always_comb begin
     old_value = uncorr_q ? '0 : ram_q;
     for (int h = HISTORY - 1; h >= 0; h--) begin
-      if (history[h].valid && history[h].addr == add_op.addr) old_value = history[h].value;
+      if (forward_q[h]) old_value = history[h].value;
     end
   end
 
@@ -128,13 +141,6 @@ module mzp_stats_bank #(
       new_value.bytes   = old_value.bytes + COUNTER_W'(add_op.bytes);
     end
   end
-
-  // Writes that the read of addr missed
-  function automatic logic [HISTORY-1:0] forwarded(logic [AW-1:0] addr);
-    logic [HISTORY-1:0] hit;
-    for (int h = 0; h < HISTORY; h++) hit[h] = history[h].valid && history[h].addr == addr;
-    return hit;
-  endfunction
 
   // Write the sum and keep it for the operations behind
   always_ff @(posedge clk or negedge rst_n) begin
@@ -151,7 +157,7 @@ module mzp_stats_bank #(
       if (add_op.valid && add_op.read) begin
         read_packets <= old_value.packets;
         read_bytes   <= old_value.bytes;
-        read_err     <= uncorr_q && !(|forwarded(add_op.addr));
+        read_err     <= uncorr_q && !(|forward_q);
       end
     end
   end
@@ -163,6 +169,9 @@ module mzp_stats_bank #(
   assert property (@(posedge clk) disable iff (!rst_n) stage[READ_LATENCY-1].valid |-> rvalid);
   a_no_access_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> init_done);
+  a_forward_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      add_op.valid |-> forward_q[0] == (history[0].valid && history[0].addr == add_op.addr));
   a_write_follows_op :
   assert property (@(posedge clk) disable iff (!rst_n)
       add_op.valid |=> history[0].valid && history[0].addr == $past(
