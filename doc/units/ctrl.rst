@@ -423,6 +423,22 @@ Update to a full source queue                     Lost and counted in ``STAT_LOS
 ``STAT_READ`` write while ``BUSY``                Refused with SLVERR, no effect
 ================================================  ==========================================================
 
+Synthesis
+~~~~~~~~~
+
+Both units meet the 12.5 ns clock at the slow corner by the synthesis
+estimate of the layout, at the default build. Synthesis trades spare time for
+area, so the slack it leaves is small by design.
+
+==============================================  ======  =========  ======================================================
+Run                                             Cells   Slack      Latest path
+==============================================  ======  =========  ======================================================
+``SYNTH_THREADS=2 make synth-unit-ctrl``        39,678  0.40 ns    Register bus address to the write enable of the update queue
+``SYNTH_THREADS=2 make synth-unit-stats``       38,116  0.07 ns    Forwarded counter through the 64-bit add back to the last write
+==============================================  ======  =========  ======================================================
+
+Layout of the control block was not run for these changes.
+
 Tests
 ~~~~~
 
@@ -445,6 +461,7 @@ Test                     What it checks
 ``ctrl_stats_atomic``    Snapshots while a byte count passes 2^32 are whole, read-and-clear loses no update
 ``ctrl_stats_overload``  Every update is either counted or in ``STAT_LOST``, and bad indices are counted
 ``ctrl_stats_reset``     Reset under updates, a read in the first cycle after it, counters zero again
+``ctrl_stats_ecc``       Corrected counters count on, uncorrectable ones read zero with ``ERR`` and restart
 ``ctrl_top_seq``         At the top level, 40 route and queue words and ten barriers through the queue, read back through the window, and a halt on an owner that is not built
 ``ctrl_stats_top``       At the top level with the verification environment, every tap counter against the traffic counted at the ports in unicast and processor traffic
 =======================  =====================================================================================================================================================

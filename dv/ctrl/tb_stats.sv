@@ -367,6 +367,62 @@ module tb_stats;
     $display("overload: %0d counted, %0d lost, %0d outside the map", counted, lost, bad);
   endtask
 
+  // Flip codeword bits of a counter pair and read it
+  task automatic inject(int unsigned bank, int unsigned word, int unsigned bit0, bit two);
+    @(negedge clk);
+    ram_ctl.inj_valid = 1'b1;
+    ram_ctl.inj_ram   = 8'(RAMID_STATS_BASE + bank);
+    ram_ctl.inj_addr  = 24'(word);
+    ram_ctl.inj_bit0  = 10'(bit0);
+    ram_ctl.inj_bit1  = 10'(bit0 + 1);
+    ram_ctl.inj_two   = two;
+    @(negedge clk);
+    ram_ctl.inj_valid = 1'b0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  // A corrected counter reads and counts on, an uncorrectable one reads zero with ERR and restarts
+  task automatic test_ecc();
+    longint unsigned packets;
+    longint unsigned bytes;
+    bit err;
+    int unsigned reports_before;
+    for (int n = 0; n < 8; n++) begin
+      automatic int unsigned bank = n % STAT_BANKS;
+      automatic int unsigned word = $urandom_range(0, STAT_BANK_WORDS - 1);
+      automatic int unsigned index = bank * STAT_BANK_WORDS + word;
+      automatic bit two = (n >= 4);
+      mzp_stat_upd_t u[NUM_SRC];
+      for (int s = 0; s < NUM_SRC; s++) u[s] = '0;
+      u[0] = '{index: STAT_INDEX_W'(index), count: 1'b1, bytes: 16'(100 + n)};
+      offer(6'b000001, u);
+      idle(20);
+      reports_before = ram_errors;
+      inject(bank, word, $urandom_range(0, 130), two);
+      counter_read(index, 1'b0, packets, bytes, err);
+      check(ram_errors == reports_before + 1, "the flipped word is reported once");
+      if (two) begin
+        check(err && packets == 0 && bytes == 0, $sformatf(
+              "uncorrectable pair 0x%03h reads zero with ERR, got %0d %0d err %0d",
+              index,
+              packets,
+              bytes,
+              err
+              ));
+        model_packets[index] = 0;
+        model_bytes[index]   = 0;
+      end else begin
+        check(!err && packets == model_packets[index] && bytes == model_bytes[index], $sformatf(
+              "corrected pair 0x%03h reads %0d %0d", index, packets, bytes));
+      end
+      u[0].bytes = 16'(7 * n + 1);
+      offer(6'b000001, u);
+    end
+    ram_errors = 0;
+    compare_all("ecc");
+    check(ram_errors == 0, "counters rewritten after the errors read clean");
+  endtask
+
   // Reset under traffic, a read in the first cycle after it, and counters back at zero
   task automatic test_reset();
     logic [31:0] value;
@@ -418,9 +474,10 @@ module tb_stats;
       "atomic": test_atomic();
       "overload": test_overload();
       "reset": test_reset();
+      "ecc": test_ecc();
       default: fail({"unknown test ", test_name});
     endcase
-    check(ram_errors == 0, "no RAM error reported");
+    check(ram_errors == 0 || test_name == "ecc", "no RAM error reported");
     $display("tb_stats: %0d checks", checks);
     $display("PASS ctrl_stats_%s", test_name);
     $finish;

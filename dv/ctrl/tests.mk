@@ -123,3 +123,9 @@ ctrl_stats_top_FILES    := rtl/mzp_pkg.f rtl/mzp_top.f rtl/mzp_sim_macros.f dv/c
 ctrl_stats_top_PLUSARGS := +test=ctrl_stats
 ctrl_stats_top_SEEDS    := 1 2
 ctrl_stats_top_SIMULATORS := sim
+
+TESTS += ctrl_stats_ecc
+ctrl_stats_ecc_TOP      := tb_stats
+ctrl_stats_ecc_FILES    := $(STATS_UNIT_FILES)
+ctrl_stats_ecc_PLUSARGS := +test=ecc
+ctrl_stats_ecc_SEEDS    := 1 2
