@@ -460,7 +460,14 @@ module mzp_top #(
   assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
   assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
   assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
-  assign tbl_barrier_done[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
+
+  // Tie off the barrier answers of the owners left out of TBL_OWNERS. An owner joins by its bit
+  // there and its two barrier ports, and a port connected without the bit drives twice.
+  for (genvar o = 0; o < NUM_TBL_OWN; o++) begin : g_barrier_tie
+    if (!TBL_OWNERS[o]) begin : g_unbuilt
+      assign tbl_barrier_done[o] = 1'b0;
+    end
+  end
 
   // Reassembly
   mzp_reasm #(

@@ -956,43 +956,6 @@ module tb_qm #(
   int barrier_answers = 0;
   longint barrier_longest = 0;
 
-  // Every table access accepted up to a barrier's request is answered by the barrier's answer
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tbl_open_accepts.delete();
-      barrier_requested.delete();
-    end else begin
-      barrier_cycle <= barrier_cycle + 1;
-      if (tbl_req_valid && tbl_req_ready) tbl_open_accepts.push_back(barrier_cycle);
-      if (tbl_rsp_valid && tbl_open_accepts.size() != 0) void'(tbl_open_accepts.pop_front());
-      if (tbl_barrier_req) barrier_requested.push_back(barrier_cycle);
-      if (tbl_barrier_done) begin
-        barrier_answers++;
-        if (barrier_requested.size() == 0) begin
-          fail("barrier answer without a request");
-        end else begin
-          if (tbl_open_accepts.size() != 0 && tbl_open_accepts[0] <= barrier_requested[0]) begin
-            fail($sformatf(
-                 "barrier answered with the table access of cycle %0d still open",
-                 tbl_open_accepts[0]
-                 ));
-          end
-          if (barrier_cycle - barrier_requested[0] > BARRIER_LIMIT) begin
-            fail($sformatf(
-                 "barrier answered %0d cycles after its request",
-                 barrier_cycle - barrier_requested[0]
-                 ));
-          end
-          if (barrier_cycle - barrier_requested[0] > barrier_longest) begin
-            barrier_longest = barrier_cycle - barrier_requested[0];
-          end
-          checks++;
-          void'(barrier_requested.pop_front());
-        end
-      end
-    end
-  end
-
   task automatic barrier_pulse();
     @(negedge clk);
     tbl_barrier_req = 1'b1;
@@ -1096,6 +1059,44 @@ module tb_qm #(
     #(1000 * 1000 * 50);
     $display("FAIL qm_%s: timeout", test_name);
     $fatal(1, "timeout");
+  end
+
+  // Check every barrier answer against the table accesses accepted up to its request. The block
+  // comes after the other processes, so that their random streams stay as they were.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_open_accepts.delete();
+      barrier_requested.delete();
+    end else begin
+      barrier_cycle <= barrier_cycle + 1;
+      if (tbl_req_valid && tbl_req_ready) tbl_open_accepts.push_back(barrier_cycle);
+      if (tbl_rsp_valid && tbl_open_accepts.size() != 0) void'(tbl_open_accepts.pop_front());
+      if (tbl_barrier_req) barrier_requested.push_back(barrier_cycle);
+      if (tbl_barrier_done) begin
+        barrier_answers++;
+        if (barrier_requested.size() == 0) begin
+          fail("barrier answer without a request");
+        end else begin
+          if (tbl_open_accepts.size() != 0 && tbl_open_accepts[0] <= barrier_requested[0]) begin
+            fail($sformatf(
+                 "barrier answered with the table access of cycle %0d still open",
+                 tbl_open_accepts[0]
+                 ));
+          end
+          if (barrier_cycle - barrier_requested[0] > BARRIER_LIMIT) begin
+            fail($sformatf(
+                 "barrier answered %0d cycles after its request",
+                 barrier_cycle - barrier_requested[0]
+                 ));
+          end
+          if (barrier_cycle - barrier_requested[0] > barrier_longest) begin
+            barrier_longest = barrier_cycle - barrier_requested[0];
+          end
+          checks++;
+          void'(barrier_requested.pop_front());
+        end
+      end
+    end
   end
 
 endmodule

@@ -118,7 +118,6 @@ module tb_route;
 
   // Barrier answers seen at the port
   int barrier_answers = 0;
-  always @(posedge clk) if (drain_done) barrier_answers <= barrier_answers + 1;
 
   task automatic fail(string reason);
     $display("FAIL route_%s: %s", test_name, reason);
@@ -1166,5 +1165,9 @@ module tb_route;
     #400ms;
     fail("time limit");
   end
+
+  // Count the barrier answers. The block comes after the other processes, so that their random
+  // streams stay as they were.
+  always @(posedge clk) if (drain_done) barrier_answers <= barrier_answers + 1;
 
 endmodule
