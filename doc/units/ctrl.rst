@@ -191,10 +191,11 @@ seven. A push to a full queue is refused with SLVERR, changes nothing and sets
 and commands pushed before initialization is done wait until ``run`` rises.
 
 The queue carries out one command at a time. A write is presented to its owner
-and is complete when the owner answers it. An owner grants the table bus at
-least one slot in every eight cycles, so a write completes within about twelve
-cycles even under full lookup load, faster than you can stage a word through
-AXI4-Lite.
+in the cycle after the previous command ends and is complete when the owner
+answers it. An owner grants the table bus at least one slot in every eight
+cycles, so by route lookup's own bounds (eight cycles to the access, three to
+the answer) a queued route write takes at most 13 cycles under full lookup
+load. That is less than staging one word through AXI4-Lite takes.
 
 Barriers
 ~~~~~~~~
