@@ -274,8 +274,12 @@ module mzp_stats #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_sw));
   a_pop_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) (src_pop & ~src_valid) == '0);
-  a_one_bank_per_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(bank_valid) <= NUM_SRC);
+  a_one_pop_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      src_pop
+  ) == $countones(
+      bank_valid
+  ));
   a_read_completes :
   assert property (@(posedge clk) disable iff (!rst_n) |bank_sw |-> ##[1:6] (|bank_read_valid));
   a_no_update_in_init :
