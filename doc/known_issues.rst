@@ -133,6 +133,6 @@ Weaknesses
        (M16 and M26, reasons in the table).
    * - Repeated logic and long files
      - The time-out scans of reassembly's line and fabric contexts, and parts of output
-       segmentation's line and processor streams, are written twice rather than shared. Three
-       files are past about 600 lines of logic and are to be split: ``mzp_reasm_fab.sv`` (884),
-       ``mzp_reasm_line.sv`` (770) and ``mzp_route.sv`` (706).
+       segmentation's line and processor streams, are written twice rather than shared. Two
+       files are past about 600 lines of logic and are to be split: ``mzp_reasm_fab.sv`` (884)
+       and ``mzp_reasm_line.sv`` (770).

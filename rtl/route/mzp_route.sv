@@ -113,22 +113,6 @@ module mzp_route #(
   } root_data_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [WALK_W-1:0] id;
-    logic              hit;
-    logic              err;
-  } result_walk_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [WALK_W-1:0] id;
-    logic              hit;
-    logic              err;
-    logic              uncorr;
-    result_t           result;
-  } result_data_t;
-
-  typedef struct packed {
     logic                  valid;
     logic                  we;
     target_e               target;
@@ -143,7 +127,6 @@ module mzp_route #(
   logic [WALKS-1:0] release_walk;
   logic [WALK_W-1:0] free_id;
   logic free_any;
-  logic [WALKS-1:0][TAG_W-1:0] tag_table;
   logic accept;
   logic req_ready_base;
 
@@ -195,33 +178,14 @@ module mzp_route #(
   logic [NUM_BANKS-1:0] node_corr;
   logic [4:0] occupied;
 
-  // Walks waiting for the result memory
-  logic [WALKS-1:0] pend_valid;
-  logic [WALKS-1:0] pend_hit;
-  logic [WALKS-1:0] pend_err;
-  logic [WALKS-1:0][PTR_W-1:0] pend_best;
-  logic [WALK_W-1:0] rr_ptr;
-  logic [WALK_W-1:0] pick_id;
-  logic pick_any;
-  logic pick_go;
-  logic pick_bad;
-  logic result_room;
-  logic result_rd;
-  logic [RESULT_AW-1:0] result_addr;
-  result_walk_t result_q;
-  result_walk_t result_code_q;
-  result_data_t result_data_q;
+  // Result stage
+  logic pick_waiting;
   result_t result_rdata;
-  logic result_rvalid;
-  logic result_corr;
-  logic result_corr_walk;
   logic result_uncorr;
-
-  // Response buffer
-  rsp_t rsp_in;
-  logic rsp_push;
-  logic rsp_in_ready;
-  logic [$clog2(RSP_DEPTH+1)-1:0] rsp_count;
+  logic result_corr_walk;
+  logic lookup_done;
+  logic lookup_hit;
+  logic lookup_err;
 
   // Window
   window_t window_q;
@@ -268,10 +232,6 @@ module mzp_route #(
       (window_q.target == TGT_ROOT4 || window_q.target == TGT_ROOT6));
   assign accept = req_valid && req_ready;
   assign alloc = accept ? (WALKS'(1) << free_id) : '0;
-
-  always_ff @(posedge clk) begin
-    if (accept) tag_table[free_id] <= req.tag;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,140 +393,51 @@ module mzp_route #(
       .occupied        (occupied)
   );
 
-  // Park finished walks by slot until the result memory takes them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_valid <= '0;
-      pend_hit   <= '0;
-      pend_err   <= '0;
-      pend_best  <= '0;
-    end else begin
-      if (pick_go) pend_valid[pick_id] <= 1'b0;
-      if (root_leave) begin
-        pend_valid[root_data_q.id] <= 1'b1;
-        pend_hit[root_data_q.id]   <= root_word.result_valid && !root_uncorr && !root_bad;
-        pend_err[root_data_q.id]   <= root_uncorr || root_bad;
-        pend_best[root_data_q.id]  <= root_word.result;
-      end
-      for (int unsigned s = 0; s < NUM_BANKS; s++) begin
-        if (leave_valid[s]) begin
-          pend_valid[leave_id[s]] <= 1'b1;
-          pend_hit[leave_id[s]]   <= leave_hit[s] && !leave_err[s];
-          pend_err[leave_id[s]]   <= leave_err[s];
-          pend_best[leave_id[s]]  <= leave_best[s];
-        end
-      end
-    end
-  end
-
-  // Pick parked walks round robin
-  always_comb begin
-    pick_any = 1'b0;
-    pick_id  = '0;
-    for (int i = 2 * WALKS - 1; i >= 0; i--) begin
-      if (pend_valid[i%WALKS] && (i >= int'(rr_ptr))) begin
-        pick_any = 1'b1;
-        pick_id  = WALK_W'(i % WALKS);
-      end
-    end
-  end
-
-  assign result_room = (32'(rsp_count) + 32'(result_q.valid) + 32'(result_code_q.valid) +
-      32'(result_data_q.valid)) < RSP_DEPTH;
-  assign pick_go = pick_any && result_room && !window_grant_result;
-  assign result_addr = window_grant_result ? RESULT_AW'(window_q.addr) :
-      RESULT_AW'(pend_best[pick_id]);
-  assign pick_bad = pend_hit[pick_id] && (32'(pend_best[pick_id]) >= RESULT_WORDS);
-  assign result_rd = (pick_go && pend_hit[pick_id] && !pend_err[pick_id] && !pick_bad) ||
-      window_grant_result;
-
-  mzp_ram_sp #(
-      .DATA_W  (RESULT_W),
-      .DEPTH   (RESULT_WORDS),
-      .RAM_ID  (RAM_ID_BASE + RAM_RESULT),
-      .READ_REG(1'b1)
+  // Park finished walks and read their results
+  mzp_route_result #(
+      .CFG      (CFG),
+      .rsp_t    (rsp_t),
+      .result_t (result_t),
+      .RAM_ID   (RAM_ID_BASE + RAM_RESULT),
+      .WALKS    (WALKS),
+      .WALK_W   (WALK_W),
+      .PTR_W    (PTR_W),
+      .NUM_BANKS(NUM_BANKS),
+      .RSP_DEPTH(RSP_DEPTH)
   ) u_result (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (result_rd),
-      .we         (window_grant_result && window_q.we),
-      .addr       (result_addr),
-      .wdata      (window_q.wdata[RESULT_W-1:0]),
-      .rvalid     (result_rvalid),
-      .rdata      (result_rdata),
-      .rerr_corr  (result_corr),
-      .rerr_uncorr(result_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[RAM_RESULT]),
-      .init_done  (result_init_done)
-  );
-
-  // Follow the result read through the macro and the codeword register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_q      <= '0;
-      result_code_q <= '0;
-      rr_ptr        <= '0;
-    end else begin
-      result_q.valid <= pick_go;
-      if (pick_go) begin
-        result_q.id  <= pick_id;
-        result_q.hit <= pend_hit[pick_id] && !pend_err[pick_id] && !pick_bad;
-        result_q.err <= pend_err[pick_id] || pick_bad;
-        rr_ptr       <= (32'(pick_id) == WALKS - 1) ? '0 : pick_id + 1'b1;
-      end
-      result_code_q.valid <= result_q.valid;
-      if (result_q.valid) begin
-        result_code_q.id  <= result_q.id;
-        result_code_q.hit <= result_q.hit;
-        result_code_q.err <= result_q.err;
-      end
-    end
-  end
-
-  // Register the decoded result word before it is used
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_data_q <= '0;
-    end else begin
-      result_data_q.valid <= result_code_q.valid;
-      if (result_code_q.valid) begin
-        result_data_q.id     <= result_code_q.id;
-        result_data_q.hit    <= result_code_q.hit;
-        result_data_q.err    <= result_code_q.err;
-        result_data_q.uncorr <= result_code_q.hit && result_uncorr;
-        result_data_q.result <= result_rdata;
-      end
-    end
-  end
-
-  assign result_corr_walk = result_code_q.valid && result_code_q.hit && result_corr;
-
-  // Form the response and free the walk slot
-  always_comb begin
-    rsp_in = '0;
-    rsp_in.tag = tag_table[result_data_q.id];
-    rsp_in.err = result_data_q.err || (result_data_q.hit && result_data_q.uncorr);
-    rsp_in.hit = result_data_q.hit && !result_data_q.uncorr;
-    if (result_data_q.hit && !result_data_q.uncorr) rsp_in.result = result_data_q.result;
-  end
-
-  assign rsp_push = result_data_q.valid;
-  assign release_walk = result_data_q.valid ? (WALKS'(1) << result_data_q.id) : '0;
-
-  mzp_fifo #(
-      .T    (rsp_t),
-      .DEPTH(RSP_DEPTH)
-  ) u_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rsp_push),
-      .in_ready (rsp_in_ready),
-      .in_data  (rsp_in),
-      .out_valid(rsp_valid),
-      .out_ready(rsp_ready),
-      .out_data (rsp),
-      .count    (rsp_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ram_ctl     (ram_ctl),
+      .ram_err     (ram_err[RAM_RESULT]),
+      .init_done   (result_init_done),
+      .alloc_valid (accept),
+      .alloc_id    (free_id),
+      .alloc_tag   (req.tag),
+      .root_leave  (root_leave),
+      .root_id     (root_data_q.id),
+      .root_hit    (root_word.result_valid && !root_uncorr && !root_bad),
+      .root_err    (root_uncorr || root_bad),
+      .root_best   (root_word.result),
+      .leave_valid (leave_valid),
+      .leave_id    (leave_id),
+      .leave_hit   (leave_hit),
+      .leave_best  (leave_best),
+      .leave_err   (leave_err),
+      .pick_waiting(pick_waiting),
+      .win_grant   (window_grant_result),
+      .win_we      (window_q.we),
+      .win_addr    (RESULT_AW'(window_q.addr)),
+      .win_wdata   (window_q.wdata[RESULT_W-1:0]),
+      .ram_rdata   (result_rdata),
+      .ram_uncorr  (result_uncorr),
+      .release_walk(release_walk),
+      .lookup_done (lookup_done),
+      .lookup_hit  (lookup_hit),
+      .lookup_err  (lookup_err),
+      .corrected   (result_corr_walk),
+      .rsp_valid   (rsp_valid),
+      .rsp_ready   (rsp_ready),
+      .rsp         (rsp)
   );
 
   // Decode a window access
@@ -611,7 +482,7 @@ module mzp_route #(
           window_grant = window_grant_root6;
         end
         TGT_RESULT: begin
-          window_grant_result = window_force || !(pick_any && result_room);
+          window_grant_result = window_force || !pick_waiting;
           window_grant = window_grant_result;
         end
         TGT_NONE: window_grant = 1'b1;
@@ -729,9 +600,9 @@ module mzp_route #(
       .rst_n      (rst_n),
       .csr_req    (csr_req),
       .csr_rsp    (csr_rsp),
-      .lookup_done(rsp_push),
-      .lookup_hit (rsp_in.hit),
-      .lookup_err (rsp_in.err),
+      .lookup_done(lookup_done),
+      .lookup_hit (lookup_hit),
+      .lookup_err (lookup_err),
       .corrections(4'($countones({node_corr, root_corr, result_corr_walk}))),
       .walks      (5'($countones(busy_q))),
       .init_done  (init_done)
@@ -742,7 +613,7 @@ module mzp_route #(
       irq_evt <= '0;
     end else begin
       irq_evt <= '0;
-      irq_evt[IRQ_ROUTE_ERR] <= rsp_push && rsp_in.err;
+      irq_evt[IRQ_ROUTE_ERR] <= lookup_done && lookup_err;
     end
   end
 
@@ -761,8 +632,6 @@ module mzp_route #(
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !req_ready);
   a_entry_space :
   assert property (@(posedge clk) disable iff (!rst_n) entry_push |-> entry_in_ready);
-  a_rsp_space :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> rsp_in_ready);
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) (alloc & busy_q) == '0);
   a_release_busy :
@@ -773,25 +642,18 @@ module mzp_route #(
   assert property (@(posedge clk) disable iff (!rst_n)
       window_q.valid && window_q.target >= TGT_BANK0 && window_q.target <= TGT_BANK5 |->
       ##[0:5] window_grant);
-  a_root_leave_unparked :
-  assert property (@(posedge clk) disable iff (!rst_n) root_leave |-> !pend_valid[root_data_q.id]);
   for (genvar s = 0; s < NUM_BANKS; s++) begin : g_assert_leave
-    a_leave_unparked :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        leave_valid[s] |-> !pend_valid[leave_id[s]] && busy_q[leave_id[s]]);
+    a_leave_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) leave_valid[s] |-> busy_q[leave_id[s]]);
   end
   a_root_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
       root_code_q.valid |-> (root_code_q.v6 ? root_rvalid6 : root_rvalid4));
-  a_result_read_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_code_q.valid && result_code_q.hit |-> result_rvalid);
   a_ring_walks_busy :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(occupied) <= $countones(busy_q));
   a_one_error_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(root_corr4 && root_uncorr4) && !(root_corr6 && root_uncorr6) &&
-      !(result_corr && result_uncorr));
+      !(root_corr4 && root_uncorr4) && !(root_corr6 && root_uncorr6));
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {req_valid, rsp_ready, tbl_req_valid, tbl_barrier_req}
