@@ -1,0 +1,7 @@
+// General filter testbench at 64 rules
+
+module tb_gfilter_rules64;
+
+  tb_gfilter #(.RULES(64)) u_bench ();
+
+endmodule
