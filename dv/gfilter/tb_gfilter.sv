@@ -145,6 +145,7 @@ module tb_gfilter #(
   longint oldest_new_seq;
   int seen_old;
   int seen_new;
+  int telling;
   longint latency_limit;
   int slowest_answer;
 
@@ -186,6 +187,12 @@ module tb_gfilter #(
     if (!expected.excl_hit && (rsp.excl_rule != '0 || rsp.excl_action != '0)) return 1'b0;
     if (!expected.mon_hit && (rsp.mon_rule != '0 || rsp.mon_action != '0)) return 1'b0;
     return 1'b1;
+  endfunction
+
+  function automatic bit same_result(gf_result_t a, gf_result_t b);
+    return a.excl_hit == b.excl_hit && a.mon_hit == b.mon_hit &&
+        (!a.excl_hit || (a.excl_rule == b.excl_rule && a.excl_action == b.excl_action)) &&
+        (!a.mon_hit || (a.mon_rule == b.mon_rule && a.mon_action == b.mon_action));
   endfunction
 
   function automatic string describe_key(gf_key_t key);
@@ -561,6 +568,8 @@ module tb_gfilter #(
         item.new_result = bank_model[1-active].lookup(keys[i]);
       end
       if (damage_on) item.expect_err = reads_word(keys[i], damage, active);
+      if (!swap_open && !same_result(item.old_result, bank_model[1-active].lookup(keys[i])))
+        telling++;
       item.seq = seq_count++;
       pending[next_tag] = item;
       tag_busy[next_tag] = 1'b1;
@@ -655,11 +664,13 @@ module tb_gfilter #(
       random_rules(sizes[s], rules);
       install(rules);
       backpressure_pct = (s % 2) ? 30 : 0;
+      latency_limit = (backpressure_pct == 0) ? ANSWER_LATENCY : 0;
       $display("[%0d] %0d rules, lookups with gaps%s", cycle, rules.size(),
                backpressure_pct > 0 ? " and backpressure" : "");
       random_lookups(1500, 20);
       random_lookups(1500, 0);
       wait_idle();
+      latency_limit = 0;
       check_window_reads(40);
     end
     check(seen_excl > 0 && seen_mon > 0, "no exclusive or no monitor hits seen");
@@ -768,10 +779,9 @@ module tb_gfilter #(
             "an old answer (lookup %0d) after a new one (lookup %0d)", newest_old_seq,
             oldest_new_seq));
     end
-    check(seen_old > 0 && seen_new > 0, $sformatf(
-          "lookups during swaps saw %0d old-only and %0d new-only answers", seen_old, seen_new));
-    $display("[%0d] lookups in flight at the swaps: %0d old and %0d new answers", cycle, seen_old,
-             seen_new);
+    check(telling > 1000, $sformatf("only %0d answers told the two banks apart", telling));
+    $display("[%0d] %0d answers told the banks apart, %0d old and %0d new answers during swaps",
+             cycle, telling, seen_old, seen_new);
     check_counters();
   endtask
 
@@ -1100,6 +1110,7 @@ module tb_gfilter #(
     seq_count = 0;
     seen_old = 0;
     seen_new = 0;
+    telling = 0;
     latency_limit = 0;
     slowest_answer = 0;
     tbl_done = 0;

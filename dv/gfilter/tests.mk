@@ -1,7 +1,7 @@
 # General filter bench
 
-GFILTER_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_gfilter.f \
-  dv/gfilter/tb_gfilter.f
+GFILTER_RTL := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_gfilter.f
+GFILTER_FILES := $(GFILTER_RTL) dv/gfilter/tb_gfilter.f
 
 TESTS += gfilter_random
 gfilter_random_TOP      := tb_gfilter
@@ -47,14 +47,14 @@ gfilter_reset_DUT      := mzp_gfilter
 
 TESTS += gfilter_rules64
 gfilter_rules64_TOP      := tb_gfilter_rules64
-gfilter_rules64_FILES    := $(GFILTER_FILES) dv/gfilter/tb_gfilter_rules64.sv
+gfilter_rules64_FILES    := $(GFILTER_RTL) dv/gfilter/tb_gfilter_rules64.f
 gfilter_rules64_PLUSARGS := +test=random
 gfilter_rules64_SEEDS    := 1
 gfilter_rules64_DUT      := mzp_gfilter
 
 TESTS += gfilter_rules512
 gfilter_rules512_TOP      := tb_gfilter_rules512
-gfilter_rules512_FILES    := $(GFILTER_FILES) dv/gfilter/tb_gfilter_rules512.sv
+gfilter_rules512_FILES    := $(GFILTER_RTL) dv/gfilter/tb_gfilter_rules512.f
 gfilter_rules512_PLUSARGS := +test=random
 gfilter_rules512_SEEDS    := 1
 gfilter_rules512_DUT      := mzp_gfilter

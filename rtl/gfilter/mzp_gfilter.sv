@@ -60,7 +60,7 @@ module mzp_gfilter #(
   // Room for every lookup in flight, so that the pipeline never waits for the output
   localparam int unsigned RSP_DEPTH = PUSH + 2;
   localparam int unsigned OUTSTANDING_W = $clog2(RSP_DEPTH + 1);
-  localparam int unsigned BARRIER_W = $clog2(ACTION_START + 2);
+  localparam int unsigned BARRIER_W = $clog2(2 * ACTION_START + 4);
 
   // Maps of the six fields: four ranges, protocol and input
   localparam int unsigned NUM_MAPS = NUM_RANGE_FIELDS + 2;
@@ -88,7 +88,6 @@ module mzp_gfilter #(
 
   // Central pipeline, indexed by cycles since acceptance
   logic [PUSH:1] valid_pipe;
-  logic [PUSH:1] window_pipe;
   logic [PUSH:1] bank_pipe;
   logic [PUSH:2][TAG_W-1:0] tag_pipe;
 
@@ -174,7 +173,8 @@ module mzp_gfilter #(
 
   // Window
   logic win_force;
-  logic win_insert;
+  logic win_grant;
+  logic win_target_busy;
   win_target_t win_target;
   logic [MEM_WORD_W-1:0] win_word;
   logic win_we;
@@ -211,7 +211,7 @@ module mzp_gfilter #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_bank <= 1'b0;
-    end else if (win_insert && win_we && win_target.kind == WIN_SWAP) begin
+    end else if (win_grant && win_we && win_target.kind == WIN_SWAP) begin
       active_bank <= !active_bank;
     end
   end
@@ -225,13 +225,11 @@ module mzp_gfilter #(
   // Advance the central pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_pipe  <= '0;
-      window_pipe <= '0;
-      bank_pipe   <= '0;
+      valid_pipe <= '0;
+      bank_pipe  <= '0;
     end else begin
-      valid_pipe  <= {valid_pipe[PUSH-1:1], accept};
-      window_pipe <= {window_pipe[PUSH-1:1], win_insert};
-      bank_pipe   <= {bank_pipe[PUSH-1:1], active_bank};
+      valid_pipe <= {valid_pipe[PUSH-1:1], accept};
+      bank_pipe  <= {bank_pipe[PUSH-1:1], active_bank};
     end
   end
 
@@ -269,13 +267,12 @@ module mzp_gfilter #(
         .ram_err   (field_err[f][LEVELS:1]),
         .init_done (search_init_done[f]),
         .in_valid  (valid_pipe[SEARCH_START]),
-        .in_window (window_pipe[SEARCH_START]),
         .in_bank   (bank_pipe[SEARCH_START]),
         .in_key    (field_key[f][KEY_W-1:0]),
         .out_valid (search_valid),
         .out_index (search_index),
         .out_err   (search_err),
-        .win_select(win_target.kind == WIN_MEM && 32'(win_target.field) == f &&
+        .win_grant (win_grant && win_target.kind == WIN_MEM && 32'(win_target.field) == f &&
                     32'(win_target.mem) >= MEM_LEVEL0),
         .win_level ($clog2(LEVELS)'(win_target.mem - MEM_NUM_W'(MEM_LEVEL0))),
         .win_we    (win_we),
@@ -353,7 +350,7 @@ module mzp_gfilter #(
         .rd_addr   (AW'(map_address(m, bank_pipe[MAP_START], map_row[m]))),
         .rdata     (map_data[m]),
         .uncorr    (map_uncorr[m]),
-        .win_grant (window_pipe[MAP_START] && win_target.kind == WIN_MEM &&
+        .win_grant (win_grant && win_target.kind == WIN_MEM &&
                     32'(win_target.field) == WIN_FIELD && 32'(win_target.mem) == MEM_NUM),
         .win_we    (win_we),
         .win_addr  (AW'(map_address(m, win_bank, win_word))),
@@ -380,7 +377,7 @@ module mzp_gfilter #(
       .rd_addr   (bank_pipe[MAP_START]),
       .rdata     (mask_data),
       .uncorr    (mask_uncorr),
-      .win_grant (window_pipe[MAP_START] && win_target.kind == WIN_MEM &&
+      .win_grant (win_grant && win_target.kind == WIN_MEM &&
                   32'(win_target.field) == FIELD_ACTION && 32'(win_target.mem) == MEM_MASK),
       .win_we    (win_we),
       .win_addr  (win_bank),
@@ -475,7 +472,7 @@ module mzp_gfilter #(
       .rd_addr   ({bank_pipe[ACTION_START], excl_rule}),
       .rdata     (excl_data),
       .uncorr    (excl_uncorr),
-      .win_grant (window_pipe[ACTION_START] && win_target.kind == WIN_MEM &&
+      .win_grant (win_grant && win_target.kind == WIN_MEM &&
                   32'(win_target.field) == FIELD_ACTION && 32'(win_target.mem) == MEM_ACTION_EXCL),
       .win_we    (win_we),
       .win_addr  ({win_bank, RULE_INDEX_W'(win_word)}),
@@ -502,7 +499,7 @@ module mzp_gfilter #(
       .rd_addr   ({bank_pipe[ACTION_START], mon_rule}),
       .rdata     (mon_data),
       .uncorr    (mon_uncorr),
-      .win_grant (window_pipe[ACTION_START] && win_we && win_target.kind == WIN_MEM &&
+      .win_grant (win_grant && win_we && win_target.kind == WIN_MEM &&
                   32'(win_target.field) == FIELD_ACTION && 32'(win_target.mem) == MEM_ACTION_EXCL),
       .win_we    (1'b1),
       .win_addr  ({win_bank, RULE_INDEX_W'(win_word)}),
@@ -569,7 +566,26 @@ module mzp_gfilter #(
       .count    (rsp_count)
   );
 
-  // Window accesses travel in slots of their own
+  // Find whether a lookup reads the window's memory in this cycle
+  always_comb begin
+    win_target_busy = 1'b0;
+    if (32'(win_target.field) < NUM_RANGE_FIELDS) begin
+      if (32'(win_target.mem) == MEM_MAP) win_target_busy = valid_pipe[MAP_START];
+      for (int unsigned l = 0; l < LEVELS; l++) begin
+        if (32'(win_target.mem) == MEM_LEVEL0 + l) begin
+          win_target_busy = valid_pipe[level_start((win_target.field < 3'd2) ? ADDR_KEY_W :
+              PORT_KEY_W, l)];
+        end
+      end
+    end else if (32'(win_target.field) == FIELD_ACTION &&
+                 32'(win_target.mem) != MEM_MASK) begin
+      win_target_busy = valid_pipe[ACTION_START];
+    end else begin
+      win_target_busy = valid_pipe[MAP_START];
+    end
+  end
+
+  // Merge the window read data
   always_comb begin
     win_rvalid = |search_rvalid || |map_win_rvalid || mask_win_rvalid || action_win_rvalid;
     win_uncorr = |search_uncorr || |map_win_uncorr || mask_win_uncorr || action_win_uncorr;
@@ -593,9 +609,9 @@ module mzp_gfilter #(
       .tbl_rsp_valid (tbl_rsp_valid),
       .tbl_rsp       (tbl_rsp),
       .lookup_waiting(req_valid && base_ready),
+      .target_busy   (win_target_busy),
       .force_slot    (win_force),
-      .insert        (win_insert),
-      .slot_exit     (window_pipe[PUSH]),
+      .grant         (win_grant),
       .active_bank   (active_bank),
       .target        (win_target),
       .word          (win_word),
@@ -699,8 +715,9 @@ module mzp_gfilter #(
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !req_ready);
   a_rsp_space :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> rsp_in_ready);
-  a_slot_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) !(accept && win_insert));
+  a_swap_between_lookups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(accept && win_grant && win_target.kind == WIN_SWAP));
   a_outstanding_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= RSP_DEPTH);
   a_outstanding_covers :
@@ -714,7 +731,7 @@ module mzp_gfilter #(
   assert property (@(posedge clk) disable iff (!rst_n) !marker[ACTION_START] || complete[ACTION_START]);
   a_barrier_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(barrier_pending) + ACTION_START + 1 < (1 << BARRIER_W) || !tbl_barrier_req);
+      32'(barrier_pending) + 32'($countones(complete)) < (1 << BARRIER_W));
   a_map_reads_return :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_pipe[MAP_START] |-> ##MAP_TO_AND valid_pipe[AND_CYCLE]);

@@ -20,7 +20,6 @@ module mzp_gfilter_level #(
 
     // Lookup entering the level
     input logic               in_valid,
-    input logic               in_window,
     input logic               in_bank,
     input logic [  KEY_W-1:0] in_key,
     input logic [INDEX_W-1:0] in_index,
@@ -28,14 +27,13 @@ module mzp_gfilter_level #(
 
     // Lookup leaving the level, decided from the registered word
     output logic               out_valid,
-    output logic               out_window,
     output logic               out_bank,
     output logic [  KEY_W-1:0] out_key,
     output logic [INDEX_W-1:0] out_index,
     output logic               out_err,
 
-    // Window access to this level, carried out when its slot passes
-    input  logic              win_select,
+    // Window access to this level, in a cycle without a lookup read
+    input  logic              win_grant,
     input  logic              win_we,
     input  logic              win_bank,
     input  logic [   LOG-1:0] win_word,
@@ -54,7 +52,6 @@ module mzp_gfilter_level #(
 
   typedef struct packed {
     logic valid;
-    logic window;
     logic bank;
     logic read;
     logic err;
@@ -109,7 +106,7 @@ module mzp_gfilter_level #(
       .rd_addr   (rd_addr),
       .rdata     (rdata),
       .uncorr    (uncorr),
-      .win_grant (win_select && in_window),
+      .win_grant (win_grant),
       .win_we    (win_we),
       .win_addr  (win_addr),
       .win_wdata (win_wdata),
@@ -121,7 +118,6 @@ module mzp_gfilter_level #(
   // Follow the lookup through the read
   always_comb begin
     in_carry.valid = in_valid;
-    in_carry.window = in_window;
     in_carry.bank = in_bank;
     in_carry.read = read;
     in_carry.err = in_err;
@@ -163,7 +159,6 @@ module mzp_gfilter_level #(
   assign passed = data_carry_q.read && bound_valid && (bound <= data_key_q);
 
   assign out_valid = data_carry_q.valid;
-  assign out_window = data_carry_q.window;
   assign out_bank = data_carry_q.bank;
   assign out_key = data_key_q;
   assign out_err = data_carry_q.err;
@@ -184,7 +179,7 @@ module mzp_gfilter_level #(
   a_level0_start :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && LEVEL == 0 |-> in_index == '0);
   a_lookup_or_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !(in_valid && in_window));
+  assert property (@(posedge clk) disable iff (!rst_n) !(in_valid && win_grant));
   a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> 32'(out_index) <= NUM_BOUNDS);

@@ -15,9 +15,8 @@ module mzp_gfilter_search #(
     output mzp_pkg::mzp_ram_err_t [LEVELS-1:0]   ram_err,
     output logic                                 init_done,
 
-    // Lookup or window slot at the first level
+    // Lookup entering the first level
     input logic             in_valid,
-    input logic             in_window,
     input logic             in_bank,
     input logic [KEY_W-1:0] in_key,
 
@@ -26,8 +25,8 @@ module mzp_gfilter_search #(
     output logic [INDEX_W-1:0] out_index,
     output logic               out_err,
 
-    // Window access to one level of this field
-    input  logic                      win_select,
+    // Window access to one level of this field, in a cycle in which that level reads nothing
+    input  logic                      win_grant,
     input  logic [$clog2(LEVELS)-1:0] win_level,
     input  logic                      win_we,
     input  logic                      win_bank,
@@ -39,7 +38,6 @@ module mzp_gfilter_search #(
 );
 
   logic [LEVELS:0] valid;
-  logic [LEVELS:0] window;
   logic [LEVELS:0] bank;
   logic [LEVELS:0][KEY_W-1:0] key;
   logic [LEVELS:0][INDEX_W-1:0] index;
@@ -49,11 +47,9 @@ module mzp_gfilter_search #(
   logic [LEVELS-1:0][WORD_W-1:0] level_rdata;
   logic [LEVELS-1:0] level_uncorr;
   logic [KEY_W-1:0] unused_last_key;
-  logic unused_last_window;
   logic unused_last_bank;
 
   assign valid[0]  = in_valid;
-  assign window[0] = in_window;
   assign bank[0]   = in_bank;
   assign key[0]    = in_key;
   assign index[0]  = '0;
@@ -73,18 +69,16 @@ module mzp_gfilter_search #(
         .ram_err   (ram_err[l]),
         .init_done (level_init_done[l]),
         .in_valid  (valid[l]),
-        .in_window (window[l]),
         .in_bank   (bank[l]),
         .in_key    (key[l]),
         .in_index  (index[l]),
         .in_err    (err[l]),
         .out_valid (valid[l+1]),
-        .out_window(window[l+1]),
         .out_bank  (bank[l+1]),
         .out_key   (key[l+1]),
         .out_index (index[l+1]),
         .out_err   (err[l+1]),
-        .win_select(win_select && (32'(win_level) == l)),
+        .win_grant (win_grant && (32'(win_level) == l)),
         .win_we    (win_we),
         .win_bank  (win_bank),
         .win_word  (win_word),
@@ -97,7 +91,6 @@ module mzp_gfilter_search #(
 
   assign init_done = &level_init_done;
   assign unused_last_key = key[LEVELS];
-  assign unused_last_window = window[LEVELS];
   assign unused_last_bank = bank[LEVELS];
 
   // Register the interval number

@@ -16,20 +16,20 @@ module mzp_gfilter_window #(
     output logic     tbl_rsp_valid,
     output tbl_rsp_t tbl_rsp,
 
-    // Slot arbitration with the lookups
+    // Arbitration with the lookups
     input  logic lookup_waiting,
+    input  logic target_busy,
     output logic force_slot,
-    output logic insert,
-    input  logic slot_exit,
+    output logic grant,
     input  logic active_bank,
 
-    // Access held for the memories while its slot travels
+    // Access held for its memory
     output mzp_gfilter_pkg::win_target_t                               target,
     output logic                         [mzp_gfilter_pkg::MEM_WORD_W-1:0] word,
     output logic                                                       we,
     output logic                         [                  DATA_W-1:0] wdata,
 
-    // Window read data, from whichever memory the slot read
+    // Window read data, from whichever memory was read
     input logic              rd_valid,
     input logic [DATA_W-1:0] rd_data,
     input logic              rd_uncorr
@@ -45,7 +45,8 @@ module mzp_gfilter_window #(
 
   typedef struct packed {
     logic valid;
-    logic inserted;
+    logic granted;
+    logic forced;
     logic [2:0] wait_count;
     logic we;
     win_target_t target;
@@ -59,8 +60,8 @@ module mzp_gfilter_window #(
   logic in_range;
   logic [LOG:0] position;
   int unsigned zeros;
-  logic [DATA_W-1:0] data_q;
-  logic uncorr_q;
+  logic read_answer;
+  logic answer;
 
   assign offset = tbl_req.table_id - TBL_GFILTER_BASE;
   assign in_range = (tbl_req.table_id >= TBL_GFILTER_BASE) &&
@@ -121,22 +122,38 @@ module mzp_gfilter_window #(
 
   assign tbl_req_ready = init_done && !window_q.valid;
 
-  // Take a lookup slot when no lookup wants it, or after seven cycles of waiting
-  assign force_slot = window_q.valid && !window_q.inserted &&
+  // Carry out the access in a cycle in which its memory serves no lookup. After seven cycles
+  // of waiting, leave one lookup slot empty, which reaches the memory as an idle cycle. A swap
+  // takes an input cycle without a lookup.
+  assign force_slot = window_q.valid && !window_q.granted && !window_q.forced &&
       (window_q.wait_count == 3'(WAIT_LIMIT));
-  assign insert = window_q.valid && !window_q.inserted && (force_slot || !lookup_waiting);
+
+  always_comb begin
+    grant = 1'b0;
+    if (window_q.valid && !window_q.granted) begin
+      case (window_q.target.kind)
+        WIN_MEM: grant = !target_busy;
+        WIN_SWAP: grant = force_slot || !lookup_waiting;
+        default: grant = 1'b1;
+      endcase
+    end
+  end
+
+  assign read_answer = rd_valid && window_q.valid && window_q.granted;
+  assign answer = (grant && (window_q.we || window_q.target.kind != WIN_MEM)) || read_answer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= '0;
     end else if (tbl_req_valid && tbl_req_ready) begin
       window_q <= window_in;
-    end else if (slot_exit) begin
+    end else if (answer) begin
       window_q.valid <= 1'b0;
-    end else if (insert) begin
-      window_q.inserted <= 1'b1;
-    end else if (window_q.valid && !window_q.inserted) begin
-      window_q.wait_count <= window_q.wait_count + 1'b1;
+    end else if (grant) begin
+      window_q.granted <= 1'b1;
+    end else if (window_q.valid && !window_q.granted) begin
+      if (force_slot) window_q.forced <= 1'b1;
+      if (!window_q.forced) window_q.wait_count <= window_q.wait_count + 1'b1;
     end
   end
 
@@ -145,34 +162,20 @@ module mzp_gfilter_window #(
   assign we = window_q.we;
   assign wdata = window_q.wdata;
 
-  // Keep the read data until the slot leaves the pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_q   <= '0;
-      uncorr_q <= 1'b0;
-    end else if (tbl_req_valid && tbl_req_ready) begin
-      data_q   <= '0;
-      uncorr_q <= 1'b0;
-    end else if (rd_valid) begin
-      data_q   <= rd_data;
-      uncorr_q <= rd_uncorr;
-    end
-  end
-
-  // Answer as the slot leaves
+  // Answer a write in the next cycle, and a read once its word is back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_rsp_valid <= 1'b0;
       tbl_rsp       <= '0;
     end else begin
-      tbl_rsp_valid <= slot_exit;
+      tbl_rsp_valid <= answer;
       tbl_rsp       <= '0;
-      if (slot_exit) begin
-        tbl_rsp.err <= (window_q.target.kind == WIN_NONE) ||
-            (!window_q.we && window_q.target.kind == WIN_MEM && (rd_valid ? rd_uncorr : uncorr_q));
-        if (!window_q.we && window_q.target.kind == WIN_MEM) begin
-          tbl_rsp.rdata <= TBL_DATA_W'(rd_valid ? rd_data : data_q);
-        end else if (!window_q.we && window_q.target.kind == WIN_SWAP) begin
+      if (read_answer) begin
+        tbl_rsp.err   <= rd_uncorr;
+        tbl_rsp.rdata <= TBL_DATA_W'(rd_data);
+      end else if (answer) begin
+        tbl_rsp.err <= (window_q.target.kind == WIN_NONE);
+        if (!window_q.we && window_q.target.kind == WIN_SWAP) begin
           tbl_rsp.rdata <= TBL_DATA_W'(active_bank);
         end
       end
@@ -180,13 +183,14 @@ module mzp_gfilter_window #(
   end
 
   // Assertions
-  a_insert_once :
-  assert property (@(posedge clk) disable iff (!rst_n) insert |=> window_q.inserted);
-  a_exit_after_insert :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_exit |-> window_q.inserted);
-  a_insert_bound :
+  a_grant_once :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |=> !grant);
+  a_read_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> window_q.granted);
+  a_grant_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_q.valid && !window_q.inserted |-> ##[0:7] insert);
+      window_q.valid && !window_q.granted |-> ##[0:8+mzp_gfilter_pkg::action_start(NUM_BOUNDS)]
+      grant);
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       tbl_req_valid && !tbl_req_ready |=> tbl_req_valid && $stable(

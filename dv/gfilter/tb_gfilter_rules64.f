@@ -1,0 +1,3 @@
+dv/gfilter/gfilter_tb_pkg.sv
+dv/gfilter/tb_gfilter.sv
+dv/gfilter/tb_gfilter_rules64.sv
