@@ -508,6 +508,8 @@ The sections below give each unit's own rules, registers and measured figures.
 
 .. include:: units/route.rst
 
+.. include:: units/gfilter.rst
+
 .. include:: units/resolve.rst
 
 .. include:: units/qm.rst
