@@ -37,6 +37,7 @@ module tb_gfilter #(
   localparam int WINDOW_ENTRY_LIMIT = 8;
   localparam int WINDOW_LIMIT = WINDOW_ENTRY_LIMIT + ANSWER_LATENCY;
   localparam int BARRIER_TO_ANSWER = ANSWER_LATENCY - LAST_READ + 1;
+  localparam int RSP_DEPTH = ANSWER_LATENCY + 1;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -157,6 +158,10 @@ module tb_gfilter #(
   int barrier_answers;
   longint barrier_answer_cycle;
   err_report_t reports[$];
+  int monitor_outstanding;
+  longint window_presented;
+  bit window_took_cycle;
+  int taken_cycles;
 
   // Word with two flipped bits, whose readers must answer with an error
   bit damage_on;
@@ -276,6 +281,24 @@ module tb_gfilter #(
     end
   end
 
+  // A window access may leave one lookup cycle empty, and only after waiting seven cycles
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      monitor_outstanding = 0;
+    end else begin
+      if (run && init_done && req_valid && !req_ready && monitor_outstanding < RSP_DEPTH) begin
+        check(window_presented >= 0 && cycle - window_presented >= WINDOW_ENTRY_LIMIT &&
+              !window_took_cycle, $sformatf(
+              "lookup refused with room for it, window access presented %0d cycles earlier",
+              cycle - window_presented));
+        window_took_cycle = 1'b1;
+        taken_cycles++;
+      end
+      if (req_valid && req_ready) monitor_outstanding++;
+      if (rsp_valid && rsp_ready) monitor_outstanding--;
+    end
+  end
+
   always @(posedge clk) begin
     rsp_ready <= ($urandom_range(0, 99) >= backpressure_pct);
   end
@@ -345,6 +368,8 @@ module tb_gfilter #(
     target = tbl_done + 1;
     @(negedge clk);
     presented = cycle;
+    window_presented = cycle;
+    window_took_cycle = 1'b0;
     while (!tbl_req_ready) begin
       @(posedge clk);
       @(negedge clk);
@@ -355,6 +380,7 @@ module tb_gfilter #(
       if (i > 4 * WINDOW_LIMIT) fail($sformatf("window access to table %0d unanswered", table_id));
       @(posedge clk);
     end
+    window_presented = -1;
     rdata = tbl_last.rdata;
     err = tbl_last.err;
     latency = int'(tbl_rsp_cycle - presented);
@@ -668,12 +694,29 @@ module tb_gfilter #(
       $display("[%0d] %0d rules, lookups with gaps%s", cycle, rules.size(),
                backpressure_pct > 0 ? " and backpressure" : "");
       random_lookups(1500, 20);
-      random_lookups(1500, 0);
+      if (s % 2) begin
+        // Read the shadow bank back while lookups stream
+        fork
+          random_lookups(1500, 0);
+          check_window_reads(40);
+        join
+      end else begin
+        random_lookups(1500, 0);
+        wait_idle();
+        check_window_reads(40);
+      end
       wait_idle();
       latency_limit = 0;
-      check_window_reads(40);
     end
     check(seen_excl > 0 && seen_mon > 0, "no exclusive or no monitor hits seen");
+
+    // Damage words of the last rule set that lookups read
+    for (int trial = 0; trial < 4; trial++) begin
+      gf_key_t key;
+      word_t word;
+      pick_word($urandom_range(0, 7), $urandom_range(0, 1), key, word);
+      damage_word(key, word, trial);
+    end
     check_counters();
   endtask
 
@@ -905,130 +948,137 @@ module tb_gfilter #(
     return (key.egress ? INPUT_SOURCE_ROWS : 0) + source;
   endfunction
 
+  // Pick a key with hits and one word of kind 0 to 7 that its lookup reads: a map row or a
+  // boundary of a range field, the protocol or input row, an action or the mask
+  task automatic pick_word(int kind, bit boundary, output gf_key_t key, output word_t word);
+    gf_result_t result;
+    int positions[$];
+    bit [127:0] value;
+    do begin
+      key = random_key(current_rules);
+      result = bank_model[active].lookup(key);
+    end while (!(result.excl_hit && result.mon_hit) && $urandom_range(0, 19) != 0);
+    word.field = (kind < 4) ? kind : (kind < 6) ? 4 : 5;
+    case (kind)
+      0, 1, 2, 3: begin
+        value = (kind == 0) ? key.src_addr : (kind == 1) ? key.dst_addr :
+            (kind == 2) ? 128'(key.src_port) : 128'(key.dst_port);
+        if (!boundary) begin
+          word.name = $sformatf("field %0d map row", kind);
+          word.mem = 0;
+          word.addr = active * MAP_ROWS + builder.interval(kind, value);
+          word.data_w = RULES;
+        end else begin
+          int index;
+          int pick;
+          builder.search_path(kind, value, positions);
+          pick = positions[$urandom_range(0, positions.size() - 1)];
+          bound_location(NUM_BOUNDS, pick, word.mem, index);
+          word.addr = active * ((word.mem <= 2) ? 1 : (1 << (word.mem - 2))) + index;
+          word.name = $sformatf("field %0d boundary %0d (level %0d)", kind, pick, word.mem - 1);
+          word.data_w = (kind < 2) ? 129 : 17;
+        end
+      end
+      4: begin
+        word.name = "protocol row";
+        word.mem = 0;
+        word.addr = active * PROTO_ROWS + int'({key.v6, key.proto});
+        word.data_w = RULES;
+      end
+      5: begin
+        word.name = "input row";
+        word.mem = 1;
+        word.addr = active * INPUT_ROWS + input_row(key);
+        word.data_w = RULES;
+      end
+      6: begin
+        word.name = result.excl_hit ? "exclusive action" : "exclusive mask";
+        word.mem = result.excl_hit ? 0 : 2;
+        word.addr = result.excl_hit ? active * RULES + result.excl_rule : active;
+        word.data_w = result.excl_hit ? ACTION_W : RULES;
+      end
+      default: begin
+        word.name = result.mon_hit ? "monitor action" : "exclusive mask";
+        word.mem = result.mon_hit ? 1 : 2;
+        word.addr = result.mon_hit ? active * RULES + result.mon_rule : active;
+        word.data_w = result.mon_hit ? ACTION_W : RULES;
+      end
+    endcase
+    check(reads_word(key, word, active), $sformatf("bench: key does not read its %s", word.name));
+  endtask
+
+  // Flip one bit of the word, then two, and check the answers of lookups that read it
+  task automatic damage_word(gf_key_t key, word_t word, int trial);
+    gf_key_t keys[$];
+    int bit0;
+    int bit1;
+    int reads;
+    int errors_before;
+    bit0 = $urandom_range(0, word.data_w - 1);
+    bit1 = (bit0 + $urandom_range(1, word.data_w - 1)) % word.data_w;
+
+    // One bit: corrected, reported, and invisible to the answers
+    reports.delete();
+    inject(word.field, word.mem, word.addr, bit0, 0, 1'b0);
+    keys.delete();
+    for (int i = 0; i < 30; i++) begin
+      keys.push_back(key);
+      keys.push_back(random_key(current_rules));
+    end
+    errors_before = seen_err;
+    stream(keys, 0);
+    wait_idle();
+    wait_cycles(4);
+    check(seen_err == errors_before, $sformatf("%s: a corrected word gave an error answer",
+                                                word.name));
+    check(reports.size() > 0, $sformatf("%s: no error report", word.name));
+    foreach (reports[r]) begin
+      check(reports[r].ram == word.field && reports[r].addr == word.mem * 4096 + word.addr &&
+            !reports[r].uncorr, $sformatf(
+            "%s: report from RAM %0d word %h uncorr %0b, expected RAM %0d word %h",
+            word.name, reports[r].ram, reports[r].addr, reports[r].uncorr, word.field,
+            word.mem * 4096 + word.addr));
+    end
+    inject(word.field, word.mem, word.addr, bit0, 0, 1'b0);
+
+    // Two bits: every lookup that reads the word answers with an error, the others are untouched
+    reports.delete();
+    inject(word.field, word.mem, word.addr, bit0, bit1, 1'b1);
+    keys.delete();
+    for (int i = 0; i < 30; i++) begin
+      keys.push_back(key);
+      keys.push_back(random_key(current_rules));
+    end
+    reads = 0;
+    errors_before = seen_err;
+    foreach (keys[i]) begin
+      if (reads_word(keys[i], word, active)) reads++;
+    end
+    damage = word;
+    damage_on = 1'b1;
+    stream(keys, 0);
+    wait_idle();
+    damage_on = 1'b0;
+    wait_cycles(4);
+    check(seen_err - errors_before == reads, $sformatf(
+          "%s: %0d error answers, %0d lookups read the word", word.name,
+          seen_err - errors_before, reads));
+    check(reports.size() > 0 && reports[0].uncorr && reports[0].ram == word.field &&
+          reports[0].addr == word.mem * 4096 + word.addr, $sformatf(
+          "%s: uncorrectable error not reported", word.name));
+    inject(word.field, word.mem, word.addr, bit0, bit1, 1'b1);
+    $display("[%0d] trial %0d: %s, %0d of 60 lookups read it", cycle, trial, word.name, reads);
+  endtask
+
   task automatic test_ecc();
     gf_rule rules[$];
-    word_t words[$];
-    gf_result_t result;
     random_rules(RULES < 40 ? RULES : 40, rules);
     install(rules);
     for (int trial = 0; trial < 16; trial++) begin
       gf_key_t key;
       word_t word;
-      gf_key_t keys[$];
-      int bit0;
-      int bit1;
-      int reads;
-      int field;
-      int positions[$];
-      bit [127:0] value;
-      int errors_before;
-
-      // Pick a key with hits and one word that its lookup reads
-      do begin
-        key = random_key(current_rules);
-        result = bank_model[active].lookup(key);
-      end while (!(result.excl_hit && result.mon_hit) && $urandom_range(0, 19) != 0);
-      field = trial % 8;
-      word.field = (field < 4) ? field : (field < 6) ? 4 : 5;
-      case (field)
-        0, 1, 2, 3: begin
-          value = (field == 0) ? key.src_addr : (field == 1) ? key.dst_addr :
-              (field == 2) ? 128'(key.src_port) : 128'(key.dst_port);
-          if (trial < 8) begin
-            word.name = $sformatf("field %0d map row", field);
-            word.mem = 0;
-            word.addr = active * MAP_ROWS + builder.interval(field, value);
-            word.data_w = RULES;
-          end else begin
-            int index;
-            int pick;
-            builder.search_path(field, value, positions);
-            pick = positions[$urandom_range(0, positions.size() - 1)];
-            bound_location(NUM_BOUNDS, pick, word.mem, index);
-            word.addr = active * ((word.mem <= 2) ? 1 : (1 << (word.mem - 2))) + index;
-            word.name = $sformatf("field %0d boundary %0d (level %0d)", field, pick, word.mem - 1);
-            word.data_w = (field < 2) ? 129 : 17;
-          end
-        end
-        4: begin
-          word.name = "protocol row";
-          word.mem = 0;
-          word.addr = active * PROTO_ROWS + int'({key.v6, key.proto});
-          word.data_w = RULES;
-        end
-        5: begin
-          word.name = "input row";
-          word.mem = 1;
-          word.addr = active * INPUT_ROWS + input_row(key);
-          word.data_w = RULES;
-        end
-        6: begin
-          word.name = result.excl_hit ? "exclusive action" : "exclusive mask";
-          word.mem = result.excl_hit ? 0 : 2;
-          word.addr = result.excl_hit ? active * RULES + result.excl_rule : active;
-          word.data_w = result.excl_hit ? ACTION_W : RULES;
-        end
-        default: begin
-          word.name = result.mon_hit ? "monitor action" : "exclusive mask";
-          word.mem = result.mon_hit ? 1 : 2;
-          word.addr = result.mon_hit ? active * RULES + result.mon_rule : active;
-          word.data_w = result.mon_hit ? ACTION_W : RULES;
-        end
-      endcase
-      check(reads_word(key, word, active), $sformatf("bench: key does not read its %s", word.name));
-      bit0 = $urandom_range(0, word.data_w - 1);
-      bit1 = (bit0 + $urandom_range(1, word.data_w - 1)) % word.data_w;
-
-      // One bit: corrected, reported, and invisible to the answers
-      reports.delete();
-      inject(word.field, word.mem, word.addr, bit0, 0, 1'b0);
-      keys.delete();
-      for (int i = 0; i < 30; i++) begin
-        keys.push_back(key);
-        keys.push_back(random_key(current_rules));
-      end
-      errors_before = seen_err;
-      stream(keys, 0);
-      wait_idle();
-      wait_cycles(4);
-      check(seen_err == errors_before, $sformatf("%s: a corrected word gave an error answer", word.name));
-      check(reports.size() > 0, $sformatf("%s: no error report", word.name));
-      foreach (reports[r]) begin
-        check(reports[r].ram == word.field && reports[r].addr == word.mem * 4096 + word.addr &&
-              !reports[r].uncorr, $sformatf(
-              "%s: report from RAM %0d word %h uncorr %0b, expected RAM %0d word %h",
-              word.name, reports[r].ram, reports[r].addr, reports[r].uncorr, word.field,
-              word.mem * 4096 + word.addr));
-      end
-      inject(word.field, word.mem, word.addr, bit0, 0, 1'b0);
-
-      // Two bits: every lookup that reads the word answers with an error, the others are untouched
-      reports.delete();
-      inject(word.field, word.mem, word.addr, bit0, bit1, 1'b1);
-      keys.delete();
-      for (int i = 0; i < 30; i++) begin
-        keys.push_back(key);
-        keys.push_back(random_key(current_rules));
-      end
-      reads = 0;
-      errors_before = seen_err;
-      foreach (keys[i]) begin
-        if (reads_word(keys[i], word, active)) reads++;
-      end
-      damage = word;
-      damage_on = 1'b1;
-      stream(keys, 0);
-      wait_idle();
-      damage_on = 1'b0;
-      wait_cycles(4);
-      check(seen_err - errors_before == reads, $sformatf(
-            "%s: %0d error answers, %0d lookups read the word", word.name, seen_err - errors_before,
-            reads));
-      check(reports.size() > 0 && reports[0].uncorr && reports[0].ram == word.field &&
-            reports[0].addr == word.mem * 4096 + word.addr, $sformatf(
-            "%s: uncorrectable error not reported", word.name));
-      inject(word.field, word.mem, word.addr, bit0, bit1, 1'b1);
-      $display("[%0d] trial %0d: %s, %0d of 60 lookups read it", cycle, trial, word.name, reads);
+      pick_word(trial % 8, trial >= 8, key, word);
+      damage_word(key, word, trial);
     end
     check_counters();
   endtask
@@ -1107,6 +1157,9 @@ module tb_gfilter #(
     stream_stop = 1'b0;
     swap_open = 1'b0;
     damage_on = 1'b0;
+    window_presented = -1;
+    window_took_cycle = 1'b0;
+    taken_cycles = 0;
     seq_count = 0;
     seen_old = 0;
     seen_new = 0;
