@@ -207,7 +207,7 @@ module mzp_gfilter #(
     end
   end
 
-  // Swap banks between lookups, in the slot of the swap write
+  // Swap banks in a cycle in which no lookup is accepted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_bank <= 1'b0;
