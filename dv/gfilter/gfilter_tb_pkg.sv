@@ -163,9 +163,13 @@ package gfilter_tb_pkg;
           src_port_hi,
           dst_port_lo,
           dst_port_hi,
-          proto_any ? "any" : $sformatf("%0d", proto),
+          proto_any ? "any" : $sformatf(
+              "%0d", proto
+          ),
           in_kind.name(),
-          in_any ? "" : $sformatf(" %0d", in_value),
+          in_any ? "" : $sformatf(
+              " %0d", in_value
+          ),
           direction.name(),
           excl ? "exclusive" : "monitor"
       );
@@ -181,8 +185,10 @@ package gfilter_tb_pkg;
       bit [127:0] addr;
       int len;
       addr = random128();
-      if ($urandom_range(0, 1)) addr = seeds[$urandom_range(0, seeds.size() - 1)] ^ (addr >> 40);
-      case ($urandom_range(0, 3))
+      if ($urandom_range(0, 1)) addr = seeds[$urandom_range(0, seeds.size()-1)] ^ (addr >> 40);
+      case ($urandom_range(
+          0, 3
+      ))
         0: len = 0;
         1: len = rule.v6 ? 128 : 32;
         default: len = $urandom_range(1, rule.v6 ? 128 : 32);
@@ -199,7 +205,9 @@ package gfilter_tb_pkg;
     for (int f = 0; f < 2; f++) begin
       bit [15:0] lo;
       bit [15:0] hi;
-      case ($urandom_range(0, 4))
+      case ($urandom_range(
+          0, 4
+      ))
         0: begin
           lo = 0;
           hi = 16'hFFFF;
@@ -231,7 +239,8 @@ package gfilter_tb_pkg;
       end
     end
     rule.proto_any = ($urandom_range(0, 2) == 0);
-    rule.proto = ($urandom_range(0, 3) == 0) ? 8'($urandom) : 8'(($urandom_range(0, 2) == 0) ? 1 : ($urandom_range(0, 1) ? 6 : 17));
+    rule.proto = ($urandom_range(0, 3) == 0) ? 8'($urandom) :
+        8'(($urandom_range(0, 2) == 0) ? 1 : ($urandom_range(0, 1) ? 6 : 17));
     rule.in_kind = input_kind_e'($urandom_range(0, 3));
     rule.in_any = $urandom_range(0, 1);
     rule.in_value = 8'($urandom_range(0, 7));
@@ -319,7 +328,7 @@ package gfilter_tb_pkg;
           bit [127:0] value;
           bit [511:0] row;
           value = (i == 0) ? '0 : bounds[f][i-1];
-          row = '0;
+          row   = '0;
           foreach (rules[r]) begin
             bit [127:0] lo;
             bit [127:0] hi;
@@ -350,8 +359,12 @@ package gfilter_tb_pkg;
         src = (source < 256) ? SRC_LINE : (source < 288) ? SRC_FABRIC : (source == 288) ? SRC_PROC : 2'd3;
         bits = '0;
         foreach (rules[r]) begin
-          if (rules[r].direction_matches(egress) &&
-              rules[r].input_matches(src, 5'(source - 256), 8'(source))) bits[r] = 1'b1;
+          if (rules[r].direction_matches(
+                  egress
+              ) && rules[r].input_matches(
+                  src, 5'(source - 256), 8'(source)
+              ))
+            bits[r] = 1'b1;
         end
         set(TBL_INPUT, row, bits);
       end
@@ -376,12 +389,13 @@ package gfilter_tb_pkg;
         do begin
           if (!old_image.exists(key) || old_image[key] != image[key])
             writes.push_back('{key / 65536, key % 65536, image[key]});
-        end while (image.next(key));
+        end while (image.next(
+            key
+        ));
       end
       if (old_image.first(key)) begin
-        do begin
-          if (!image.exists(key)) writes.push_back('{key / 65536, key % 65536, '0});
-        end while (old_image.next(key));
+        do begin if (!image.exists(key)) writes.push_back('{key / 65536, key % 65536, '0});
+            end while (old_image.next(key));
       end
     endfunction
 

@@ -186,9 +186,11 @@ module tb_gfilter #(
     if (rsp.err) return 1'b0;
     if (rsp.excl_hit != expected.excl_hit || rsp.mon_hit != expected.mon_hit) return 1'b0;
     if (expected.excl_hit && (int'(rsp.excl_rule) != expected.excl_rule ||
-                              ACTION_W'(rsp.excl_action) != expected.excl_action)) return 1'b0;
+                              ACTION_W'(rsp.excl_action) != expected.excl_action))
+      return 1'b0;
     if (expected.mon_hit && (int'(rsp.mon_rule) != expected.mon_rule ||
-                             ACTION_W'(rsp.mon_action) != expected.mon_action)) return 1'b0;
+                             ACTION_W'(rsp.mon_action) != expected.mon_action))
+      return 1'b0;
     if (!expected.excl_hit && (rsp.excl_rule != '0 || rsp.excl_action != '0)) return 1'b0;
     if (!expected.mon_hit && (rsp.mon_rule != '0 || rsp.mon_action != '0)) return 1'b0;
     return 1'b1;
@@ -201,14 +203,31 @@ module tb_gfilter #(
   endfunction
 
   function automatic string describe_key(gf_key_t key);
-    return $sformatf("v6 %0b src %h dst %h proto %0d ports %0d %0d egress %0b src %0d port %0d if %0d",
-                     key.v6, key.src_addr, key.dst_addr, key.proto, key.src_port, key.dst_port,
-                     key.egress, key.src, key.in_port, key.in_if);
+    return $sformatf(
+        "v6 %0b src %h dst %h proto %0d ports %0d %0d egress %0b src %0d port %0d if %0d",
+        key.v6,
+        key.src_addr,
+        key.dst_addr,
+        key.proto,
+        key.src_port,
+        key.dst_port,
+        key.egress,
+        key.src,
+        key.in_port,
+        key.in_if
+    );
   endfunction
 
   function automatic string show(gf_result_t r);
-    return $sformatf("excl %0b rule %0d action %h, mon %0b rule %0d action %h", r.excl_hit,
-                     r.excl_rule, r.excl_action, r.mon_hit, r.mon_rule, r.mon_action);
+    return $sformatf(
+        "excl %0b rule %0d action %h, mon %0b rule %0d action %h",
+        r.excl_hit,
+        r.excl_rule,
+        r.excl_action,
+        r.mon_hit,
+        r.mon_rule,
+        r.mon_action
+    );
   endfunction
 
   // Check every response against the reference answers, between clock edges
@@ -220,22 +239,43 @@ module tb_gfilter #(
       if (!tag_busy[rsp.tag]) begin
         check(1'b0, $sformatf("response with idle tag %0d", rsp.tag));
       end else begin
-        item = pending[rsp.tag];
+        item   = pending[rsp.tag];
         ok_old = result_equal(item.old_result);
         ok_new = item.either && result_equal(item.new_result);
         if (item.expect_err) begin
-          check(rsp.err && !rsp.excl_hit && !rsp.mon_hit && rsp.excl_action == '0 &&
-                rsp.mon_action == '0, $sformatf(
-                "tag %0d: error answer expected, got err %0b excl %0b mon %0b", rsp.tag, rsp.err,
-                rsp.excl_hit, rsp.mon_hit));
+          check(
+              rsp.err && !rsp.excl_hit && !rsp.mon_hit && rsp.excl_action == '0 &&
+                rsp.mon_action == '0,
+              $sformatf(
+              "tag %0d: error answer expected, got err %0b excl %0b mon %0b",
+              rsp.tag,
+              rsp.err,
+              rsp.excl_hit,
+              rsp.mon_hit
+              ));
         end else if (item.maybe_err && rsp.err) begin
           check(!rsp.excl_hit && !rsp.mon_hit, "error answer with a hit");
         end else begin
           check(ok_old || ok_new, $sformatf(
                 "tag %0d key %s: got err %0b excl %0b rule %0d action %h mon %0b rule %0d action %h, expected %s%s",
-                rsp.tag, describe_key(item.key), rsp.err, rsp.excl_hit, rsp.excl_rule, rsp.excl_action,
-                rsp.mon_hit, rsp.mon_rule, rsp.mon_action, show(item.old_result),
-                item.either ? {" or ", show(item.new_result)} : ""));
+                rsp.tag,
+                describe_key(
+                    item.key
+                ),
+                rsp.err,
+                rsp.excl_hit,
+                rsp.excl_rule,
+                rsp.excl_action,
+                rsp.mon_hit,
+                rsp.mon_rule,
+                rsp.mon_action,
+                show(
+                    item.old_result
+                ),
+                item.either ? {" or ", show(
+                    item.new_result
+                )} : ""
+                ));
           if (item.either && ok_old && !ok_new) begin
             seen_old++;
             if (item.seq > newest_old_seq) newest_old_seq = item.seq;
@@ -252,8 +292,11 @@ module tb_gfilter #(
           slowest_answer = int'(cycle - accept_cycle[rsp.tag]);
         if (latency_limit > 0) begin
           check(cycle - accept_cycle[rsp.tag] <= latency_limit, $sformatf(
-                "tag %0d answered %0d cycles after acceptance, limit %0d", rsp.tag,
-                cycle - accept_cycle[rsp.tag], latency_limit));
+                "tag %0d answered %0d cycles after acceptance, limit %0d",
+                rsp.tag,
+                cycle - accept_cycle[rsp.tag],
+                latency_limit
+                ));
         end
         tag_busy[rsp.tag] = 1'b0;
         outstanding--;
@@ -287,10 +330,13 @@ module tb_gfilter #(
       monitor_outstanding = 0;
     end else begin
       if (run && init_done && req_valid && !req_ready && monitor_outstanding < RSP_DEPTH) begin
-        check(window_presented >= 0 && cycle - window_presented >= WINDOW_ENTRY_LIMIT &&
-              !window_took_cycle, $sformatf(
-              "lookup refused with room for it, window access presented %0d cycles earlier",
-              cycle - window_presented));
+        check(
+            window_presented >= 0 && cycle - window_presented >= WINDOW_ENTRY_LIMIT &&
+              !window_took_cycle,
+            $sformatf(
+            "lookup refused with room for it, window access presented %0d cycles earlier",
+            cycle - window_presented
+            ));
         window_took_cycle = 1'b1;
         taken_cycles++;
       end
@@ -356,8 +402,7 @@ module tb_gfilter #(
 
   // One window access, answered before the next
   task automatic window_access(bit we, int table_id, int addr, bit [511:0] data,
-                               output bit [511:0] rdata, output bit err,
-                               output int latency);
+                               output bit [511:0] rdata, output bit err, output int latency);
     longint presented;
     int target;
     tbl_req_valid <= 1'b1;
@@ -476,7 +521,9 @@ module tb_gfilter #(
 
   // Pick a value of a range near its ends, inside it, or anywhere
   function automatic bit [127:0] value_near(bit [127:0] lo, bit [127:0] hi, bit [127:0] top);
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: return lo;
       1: return hi;
       2: return (lo == 0) ? lo : lo - 1;
@@ -505,12 +552,12 @@ module tb_gfilter #(
       gf_rule rule;
       bit [127:0] lo;
       bit [127:0] hi;
-      rule = rules[$urandom_range(0, rules.size() - 1)];
+      rule = rules[$urandom_range(0, rules.size()-1)];
       if ($urandom_range(0, 9) != 0) key.v6 = rule.v6;
       for (int f = 0; f < NUM_RANGE_FIELDS; f++) begin
         bit [127:0] value;
         rule.range_of(f, lo, hi);
-        if ($urandom_range(0, 4) == 0) rule = rules[$urandom_range(0, rules.size() - 1)];
+        if ($urandom_range(0, 4) == 0) rule = rules[$urandom_range(0, rules.size()-1)];
         rule.range_of(f, lo, hi);
         value = value_near(lo, hi, (f < 2) ? '1 : 128'(16'hFFFF));
         case (f)
@@ -559,7 +606,9 @@ module tb_gfilter #(
     foreach (keys[i]) begin
       lookup_t item;
       if (stream_stop) break;
-      while ($urandom_range(0, 99) < gap_pct) begin
+      while ($urandom_range(
+          0, 99
+      ) < gap_pct) begin
         req_valid <= 1'b0;
         @(posedge clk);
       end
@@ -648,18 +697,24 @@ module tb_gfilter #(
     int checked;
     bit [511:0] data;
     bit err;
-    shadow = 1 - active;
+    shadow  = 1 - active;
     checked = 0;
     if (bank_image[shadow].first(key)) begin
       do begin
         if ($urandom_range(0, bank_image[shadow].size() - 1) < count) begin
           window_read(key / 65536, key % 65536, data, err);
           check(!err && data == bank_image[shadow][key], $sformatf(
-                "table %0d word %0d reads %h, wrote %h", key / 65536, key % 65536, data,
-                bank_image[shadow][key]));
+                "table %0d word %0d reads %h, wrote %h",
+                key / 65536,
+                key % 65536,
+                data,
+                bank_image[shadow][key]
+                ));
           checked++;
         end
-      end while (bank_image[shadow].next(key));
+      end while (bank_image[shadow].next(
+          key
+      ));
     end
     window_read(TBL_BOUNDS, NUM_BOUNDS, data, err);
     check(err, "boundary past the end not refused");
@@ -713,7 +768,7 @@ module tb_gfilter #(
     // Damage words of the last rule set that lookups read
     for (int trial = 0; trial < 4; trial++) begin
       gf_key_t key;
-      word_t word;
+      word_t   word;
       pick_word($urandom_range(0, 7), $urandom_range(0, 1), key, word);
       damage_word(key, word, trial);
     end
@@ -730,7 +785,7 @@ module tb_gfilter #(
     accesses = 0;
     for (int i = 0; i < count; i++) keys.push_back(random_key(current_rules));
     first = accepted_at.size();
-    stop = 1'b0;
+    stop  = 1'b0;
     fork
       begin
         stream(keys, 0);
@@ -761,8 +816,9 @@ module tb_gfilter #(
     backpressure_pct = 0;
     latency_limit = ANSWER_LATENCY;
     measure(3000, 1'b0, rate, window_slowest);
-    $display("[%0d] %0d rules: %0.3f cycles per lookup, window idle (limit 1.0), answered within %0d cycles",
-             cycle, RULES, rate, slowest_answer);
+    $display(
+        "[%0d] %0d rules: %0.3f cycles per lookup, window idle (limit 1.0), answered within %0d cycles",
+        cycle, RULES, rate, slowest_answer);
     check(rate <= 1.0, $sformatf("%0.3f cycles per lookup with the window idle", rate));
     check(slowest_answer == ANSWER_LATENCY, $sformatf(
           "answers within %0d cycles, specified %0d", slowest_answer, ANSWER_LATENCY));
@@ -818,9 +874,10 @@ module tb_gfilter #(
       join
       stream_stop = 1'b0;
       wait_idle();
-      check(newest_old_seq < oldest_new_seq, $sformatf(
-            "an old answer (lookup %0d) after a new one (lookup %0d)", newest_old_seq,
-            oldest_new_seq));
+      check(
+          newest_old_seq < oldest_new_seq, $sformatf(
+          "an old answer (lookup %0d) after a new one (lookup %0d)", newest_old_seq, oldest_new_seq
+          ));
     end
     check(telling > 1000, $sformatf("only %0d answers told the two banks apart", telling));
     $display("[%0d] %0d answers told the banks apart, %0d old and %0d new answers during swaps",
@@ -874,7 +931,9 @@ module tb_gfilter #(
             foreach (tag_busy[t]) begin
               check(!tag_busy[t] || accept_cycle[t] > requested, $sformatf(
                     "tag %0d, accepted %0d cycles before the barrier, unanswered after it",
-                    t, requested - accept_cycle[t]));
+                    t,
+                    requested - accept_cycle[t]
+                    ));
             end
           end
           stop = 1'b1;
@@ -957,7 +1016,9 @@ module tb_gfilter #(
     do begin
       key = random_key(current_rules);
       result = bank_model[active].lookup(key);
-    end while (!(result.excl_hit && result.mon_hit) && $urandom_range(0, 19) != 0);
+    end while (!(result.excl_hit && result.mon_hit) && $urandom_range(
+        0, 19
+    ) != 0);
     word.field = (kind < 4) ? kind : (kind < 6) ? 4 : 5;
     case (kind)
       0, 1, 2, 3: begin
@@ -972,10 +1033,10 @@ module tb_gfilter #(
           int index;
           int pick;
           builder.search_path(kind, value, positions);
-          pick = positions[$urandom_range(0, positions.size() - 1)];
+          pick = positions[$urandom_range(0, positions.size()-1)];
           bound_location(NUM_BOUNDS, pick, word.mem, index);
-          word.addr = active * ((word.mem <= 2) ? 1 : (1 << (word.mem - 2))) + index;
-          word.name = $sformatf("field %0d boundary %0d (level %0d)", kind, pick, word.mem - 1);
+          word.addr   = active * ((word.mem <= 2) ? 1 : (1 << (word.mem - 2))) + index;
+          word.name   = $sformatf("field %0d boundary %0d (level %0d)", kind, pick, word.mem - 1);
           word.data_w = (kind < 2) ? 129 : 17;
         end
       end
@@ -1029,15 +1090,22 @@ module tb_gfilter #(
     stream(keys, 0);
     wait_idle();
     wait_cycles(4);
-    check(seen_err == errors_before, $sformatf("%s: a corrected word gave an error answer",
-                                                word.name));
+    check(seen_err == errors_before, $sformatf(
+          "%s: a corrected word gave an error answer", word.name));
     check(reports.size() > 0, $sformatf("%s: no error report", word.name));
     foreach (reports[r]) begin
-      check(reports[r].ram == word.field && reports[r].addr == word.mem * 4096 + word.addr &&
-            !reports[r].uncorr, $sformatf(
-            "%s: report from RAM %0d word %h uncorr %0b, expected RAM %0d word %h",
-            word.name, reports[r].ram, reports[r].addr, reports[r].uncorr, word.field,
-            word.mem * 4096 + word.addr));
+      check(
+          reports[r].ram == word.field && reports[r].addr == word.mem * 4096 + word.addr &&
+            !reports[r].uncorr,
+          $sformatf(
+          "%s: report from RAM %0d word %h uncorr %0b, expected RAM %0d word %h",
+          word.name,
+          reports[r].ram,
+          reports[r].addr,
+          reports[r].uncorr,
+          word.field,
+          word.mem * 4096 + word.addr
+          ));
     end
     inject(word.field, word.mem, word.addr, bit0, 0, 1'b0);
 
@@ -1061,11 +1129,15 @@ module tb_gfilter #(
     damage_on = 1'b0;
     wait_cycles(4);
     check(seen_err - errors_before == reads, $sformatf(
-          "%s: %0d error answers, %0d lookups read the word", word.name,
-          seen_err - errors_before, reads));
-    check(reports.size() > 0 && reports[0].uncorr && reports[0].ram == word.field &&
-          reports[0].addr == word.mem * 4096 + word.addr, $sformatf(
-          "%s: uncorrectable error not reported", word.name));
+          "%s: %0d error answers, %0d lookups read the word",
+          word.name,
+          seen_err - errors_before,
+          reads
+          ));
+    check(
+        reports.size() > 0 && reports[0].uncorr && reports[0].ram == word.field &&
+          reports[0].addr == word.mem * 4096 + word.addr,
+        $sformatf("%s: uncorrectable error not reported", word.name));
     inject(word.field, word.mem, word.addr, bit0, bit1, 1'b1);
     $display("[%0d] trial %0d: %s, %0d of 60 lookups read it", cycle, trial, word.name, reads);
   endtask
@@ -1076,7 +1148,7 @@ module tb_gfilter #(
     install(rules);
     for (int trial = 0; trial < 16; trial++) begin
       gf_key_t key;
-      word_t word;
+      word_t   word;
       pick_word(trial % 8, trial >= 8, key, word);
       damage_word(key, word, trial);
     end

@@ -261,26 +261,26 @@ module mzp_gfilter #(
         .NUM_BOUNDS(NUM_BOUNDS),
         .RAM_ID    (RAM_ID_BASE + f)
     ) u_search (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .ram_ctl   (ram_ctl),
-        .ram_err   (field_err[f][LEVELS:1]),
-        .init_done (search_init_done[f]),
-        .in_valid  (valid_pipe[SEARCH_START]),
-        .in_bank   (bank_pipe[SEARCH_START]),
-        .in_key    (field_key[f][KEY_W-1:0]),
-        .out_valid (search_valid),
-        .out_index (search_index),
-        .out_err   (search_err),
+        .clk(clk),
+        .rst_n(rst_n),
+        .ram_ctl(ram_ctl),
+        .ram_err(field_err[f][LEVELS:1]),
+        .init_done(search_init_done[f]),
+        .in_valid(valid_pipe[SEARCH_START]),
+        .in_bank(bank_pipe[SEARCH_START]),
+        .in_key(field_key[f][KEY_W-1:0]),
+        .out_valid(search_valid),
+        .out_index(search_index),
+        .out_err(search_err),
         .win_grant (win_grant && win_target.kind == WIN_MEM && 32'(win_target.field) == f &&
                     32'(win_target.mem) >= MEM_LEVEL0),
-        .win_level ($clog2(LEVELS)'(win_target.mem - MEM_NUM_W'(MEM_LEVEL0))),
-        .win_we    (win_we),
-        .win_bank  (win_bank),
-        .win_word  (level_word),
-        .win_wdata (win_wdata[KEY_W:0]),
+        .win_level($clog2(LEVELS)'(win_target.mem - MEM_NUM_W'(MEM_LEVEL0))),
+        .win_we(win_we),
+        .win_bank(win_bank),
+        .win_word(level_word),
+        .win_wdata(win_wdata[KEY_W:0]),
         .win_rvalid(search_rvalid[f]),
-        .win_rdata (level_rdata),
+        .win_rdata(level_rdata),
         .win_uncorr(search_uncorr[f])
     );
 
@@ -341,22 +341,22 @@ module mzp_gfilter #(
         .MEM_NUM (MEM_NUM),
         .READ_REG(1'b1)
     ) u_map (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .ctl       (ram_ctl),
-        .err       (map_err[m]),
-        .init_done (map_init_done[m]),
-        .rd        (valid_pipe[MAP_START]),
-        .rd_addr   (AW'(map_address(m, bank_pipe[MAP_START], map_row[m]))),
-        .rdata     (map_data[m]),
-        .uncorr    (map_uncorr[m]),
+        .clk(clk),
+        .rst_n(rst_n),
+        .ctl(ram_ctl),
+        .err(map_err[m]),
+        .init_done(map_init_done[m]),
+        .rd(valid_pipe[MAP_START]),
+        .rd_addr(AW'(map_address(m, bank_pipe[MAP_START], map_row[m]))),
+        .rdata(map_data[m]),
+        .uncorr(map_uncorr[m]),
         .win_grant (win_grant && win_target.kind == WIN_MEM &&
                     32'(win_target.field) == WIN_FIELD && 32'(win_target.mem) == MEM_NUM),
-        .win_we    (win_we),
-        .win_addr  (AW'(map_address(m, win_bank, win_word))),
-        .win_wdata (win_wdata[NUM_RULES-1:0]),
+        .win_we(win_we),
+        .win_addr(AW'(map_address(m, win_bank, win_word))),
+        .win_wdata(win_wdata[NUM_RULES-1:0]),
         .win_rvalid(map_win_rvalid[m]),
-        .win_rdata (map_win_rdata[m]),
+        .win_rdata(map_win_rdata[m]),
         .win_uncorr(map_win_uncorr[m])
     );
   end
@@ -368,22 +368,22 @@ module mzp_gfilter #(
       .MEM_NUM (MEM_MASK),
       .READ_REG(1'b1)
   ) u_mask (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ctl       (ram_ctl),
-      .err       (mask_err),
-      .init_done (mask_init_done),
-      .rd        (valid_pipe[MAP_START]),
-      .rd_addr   (bank_pipe[MAP_START]),
-      .rdata     (mask_data),
-      .uncorr    (mask_uncorr),
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ram_ctl),
+      .err(mask_err),
+      .init_done(mask_init_done),
+      .rd(valid_pipe[MAP_START]),
+      .rd_addr(bank_pipe[MAP_START]),
+      .rdata(mask_data),
+      .uncorr(mask_uncorr),
       .win_grant (win_grant && win_target.kind == WIN_MEM &&
                   32'(win_target.field) == FIELD_ACTION && 32'(win_target.mem) == MEM_MASK),
-      .win_we    (win_we),
-      .win_addr  (win_bank),
-      .win_wdata (win_wdata[NUM_RULES-1:0]),
+      .win_we(win_we),
+      .win_addr(win_bank),
+      .win_wdata(win_wdata[NUM_RULES-1:0]),
       .win_rvalid(mask_win_rvalid),
-      .win_rdata (mask_win_rdata),
+      .win_rdata(mask_win_rdata),
       .win_uncorr(mask_win_uncorr)
   );
 
@@ -463,22 +463,22 @@ module mzp_gfilter #(
       .MEM_NUM (MEM_ACTION_EXCL),
       .READ_REG(1'b1)
   ) u_excl_action (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ctl       (ram_ctl),
-      .err       (action_err[0]),
-      .init_done (action_init_done[0]),
-      .rd        (excl_read),
-      .rd_addr   ({bank_pipe[ACTION_START], excl_rule}),
-      .rdata     (excl_data),
-      .uncorr    (excl_uncorr),
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ram_ctl),
+      .err(action_err[0]),
+      .init_done(action_init_done[0]),
+      .rd(excl_read),
+      .rd_addr({bank_pipe[ACTION_START], excl_rule}),
+      .rdata(excl_data),
+      .uncorr(excl_uncorr),
       .win_grant (win_grant && win_target.kind == WIN_MEM &&
                   32'(win_target.field) == FIELD_ACTION && 32'(win_target.mem) == MEM_ACTION_EXCL),
-      .win_we    (win_we),
-      .win_addr  ({win_bank, RULE_INDEX_W'(win_word)}),
-      .win_wdata (win_wdata[ACTION_W-1:0]),
+      .win_we(win_we),
+      .win_addr({win_bank, RULE_INDEX_W'(win_word)}),
+      .win_wdata(win_wdata[ACTION_W-1:0]),
       .win_rvalid(action_win_rvalid),
-      .win_rdata (action_win_rdata),
+      .win_rdata(action_win_rdata),
       .win_uncorr(action_win_uncorr)
   );
 
@@ -490,22 +490,22 @@ module mzp_gfilter #(
       .MEM_NUM (MEM_ACTION_MON),
       .READ_REG(1'b1)
   ) u_mon_action (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ctl       (ram_ctl),
-      .err       (action_err[1]),
-      .init_done (action_init_done[1]),
-      .rd        (mon_read),
-      .rd_addr   ({bank_pipe[ACTION_START], mon_rule}),
-      .rdata     (mon_data),
-      .uncorr    (mon_uncorr),
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ram_ctl),
+      .err(action_err[1]),
+      .init_done(action_init_done[1]),
+      .rd(mon_read),
+      .rd_addr({bank_pipe[ACTION_START], mon_rule}),
+      .rdata(mon_data),
+      .uncorr(mon_uncorr),
       .win_grant (win_grant && win_we && win_target.kind == WIN_MEM &&
                   32'(win_target.field) == FIELD_ACTION && 32'(win_target.mem) == MEM_ACTION_EXCL),
-      .win_we    (1'b1),
-      .win_addr  ({win_bank, RULE_INDEX_W'(win_word)}),
-      .win_wdata (win_wdata[ACTION_W-1:0]),
+      .win_we(1'b1),
+      .win_addr({win_bank, RULE_INDEX_W'(win_word)}),
+      .win_wdata(win_wdata[ACTION_W-1:0]),
       .win_rvalid(unused_mon_win_rvalid),
-      .win_rdata (unused_mon_win_rdata),
+      .win_rdata(unused_mon_win_rdata),
       .win_uncorr(unused_mon_win_uncorr)
   );
 
@@ -573,12 +573,11 @@ module mzp_gfilter #(
       if (32'(win_target.mem) == MEM_MAP) win_target_busy = valid_pipe[MAP_START];
       for (int unsigned l = 0; l < LEVELS; l++) begin
         if (32'(win_target.mem) == MEM_LEVEL0 + l) begin
-          win_target_busy = valid_pipe[level_start((win_target.field < 3'd2) ? ADDR_KEY_W :
-              PORT_KEY_W, l)];
+          win_target_busy =
+              valid_pipe[level_start((win_target.field<3'd2)?ADDR_KEY_W : PORT_KEY_W, l)];
         end
       end
-    end else if (32'(win_target.field) == FIELD_ACTION &&
-                 32'(win_target.mem) != MEM_MASK) begin
+    end else if (32'(win_target.field) == FIELD_ACTION && 32'(win_target.mem) != MEM_MASK) begin
       win_target_busy = valid_pipe[ACTION_START];
     end else begin
       win_target_busy = valid_pipe[MAP_START];
@@ -593,7 +592,8 @@ module mzp_gfilter #(
     for (int unsigned f = 0; f < NUM_RANGE_FIELDS; f++) begin
       win_rdata = win_rdata | WIN_DATA_W'(search_rdata[f]);
     end
-    for (int unsigned m = 0; m < NUM_MAPS; m++) win_rdata = win_rdata | WIN_DATA_W'(map_win_rdata[m]);
+    for (int unsigned m = 0; m < NUM_MAPS; m++)
+    win_rdata = win_rdata | WIN_DATA_W'(map_win_rdata[m]);
   end
 
   mzp_gfilter_window #(
@@ -671,8 +671,9 @@ module mzp_gfilter #(
       barrier_pending <= '0;
     end else begin
       marker[ACTION_START:1] <= marker[ACTION_START-1:0] & ~complete[ACTION_START-1:0];
-      barrier_pending <= barrier_pending + BARRIER_W'($countones(complete)) -
-          BARRIER_W'(barrier_pending != '0);
+      barrier_pending <= barrier_pending + BARRIER_W'($countones(
+          complete
+      )) - BARRIER_W'(barrier_pending != '0);
     end
   end
 
@@ -721,8 +722,7 @@ module mzp_gfilter #(
   a_outstanding_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= RSP_DEPTH);
   a_outstanding_covers :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(rsp_count) <= 32'(outstanding));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rsp_count) <= 32'(outstanding));
   for (genvar f = 0; f < NUM_RANGE_FIELDS; f++) begin : g_assert_align
     a_fields_aligned :
     assert property (@(posedge clk) disable iff (!rst_n) row_valid[f] == valid_pipe[MAP_START]);
@@ -730,8 +730,9 @@ module mzp_gfilter #(
   a_barrier_drained :
   assert property (@(posedge clk) disable iff (!rst_n) !marker[ACTION_START] || complete[ACTION_START]);
   a_barrier_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(barrier_pending) + 32'($countones(complete)) < (1 << BARRIER_W));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(barrier_pending) + 32'($countones(
+      complete
+  )) < (1 << BARRIER_W));
   a_map_reads_return :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_pipe[MAP_START] |-> ##MAP_TO_AND valid_pipe[AND_CYCLE]);

@@ -30,6 +30,14 @@ module mzp_gfilter_delay #(
       end
 
       assign out_data = stage_q[DELAY-1];
+
+      // Assertions
+      a_first_stage :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) |-> stage_q[0] == $past(
+          in_data
+      ));
     end
   endgenerate
 

@@ -1,13 +1,13 @@
 // Error report merge for one RAM identifier
 
 module mzp_gfilter_err_merge #(
-    parameter int unsigned SOURCES = 4,
+    parameter  int unsigned SOURCES  = 4,
     localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  mzp_pkg::mzp_ram_err_t [SOURCES-1:0]  in_err,
-    output mzp_pkg::mzp_ram_err_t                out_err
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  mzp_pkg::mzp_ram_err_t [SOURCES-1:0] in_err,
+    output mzp_pkg::mzp_ram_err_t               out_err
 );
 
   import mzp_pkg::*;

@@ -118,9 +118,9 @@ module mzp_gfilter_level #(
   // Follow the lookup through the read
   always_comb begin
     in_carry.valid = in_valid;
-    in_carry.bank = in_bank;
-    in_carry.read = read;
-    in_carry.err = in_err;
+    in_carry.bank  = in_bank;
+    in_carry.read  = read;
+    in_carry.err   = in_err;
     in_carry.index = in_index;
   end
 
@@ -181,7 +181,6 @@ module mzp_gfilter_level #(
   a_lookup_or_window :
   assert property (@(posedge clk) disable iff (!rst_n) !(in_valid && win_grant));
   a_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> 32'(out_index) <= NUM_BOUNDS);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> 32'(out_index) <= NUM_BOUNDS);
 
 endmodule

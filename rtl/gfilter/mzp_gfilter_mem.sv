@@ -8,11 +8,11 @@ module mzp_gfilter_mem #(
     parameter bit READ_REG = 1'b0,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  mzp_pkg::mzp_ram_ctl_t              ctl,
-    output mzp_pkg::mzp_ram_err_t              err,
-    output logic                               init_done,
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t ctl,
+    output mzp_pkg::mzp_ram_err_t err,
+    output logic                  init_done,
 
     // Lookup reads, answered READ_REG + 1 cycles later
     input  logic              rd,

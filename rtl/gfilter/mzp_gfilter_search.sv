@@ -9,11 +9,11 @@ module mzp_gfilter_search #(
     localparam int unsigned LEVELS = LOG + 1,
     localparam int unsigned WORD_W = KEY_W + 1
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  mzp_pkg::mzp_ram_ctl_t                ram_ctl,
-    output mzp_pkg::mzp_ram_err_t [LEVELS-1:0]   ram_err,
-    output logic                                 init_done,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t              ram_ctl,
+    output mzp_pkg::mzp_ram_err_t [LEVELS-1:0] ram_err,
+    output logic                               init_done,
 
     // Lookup entering the first level
     input logic             in_valid,
@@ -49,11 +49,11 @@ module mzp_gfilter_search #(
   logic [KEY_W-1:0] unused_last_key;
   logic unused_last_bank;
 
-  assign valid[0]  = in_valid;
-  assign bank[0]   = in_bank;
-  assign key[0]    = in_key;
-  assign index[0]  = '0;
-  assign err[0]    = 1'b0;
+  assign valid[0] = in_valid;
+  assign bank[0]  = in_bank;
+  assign key[0]   = in_key;
+  assign index[0] = '0;
+  assign err[0]   = 1'b0;
 
   // Chain the levels, each deciding one bit of the interval number
   for (genvar l = 0; l < LEVELS; l++) begin : g_level

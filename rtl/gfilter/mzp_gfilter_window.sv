@@ -24,10 +24,10 @@ module mzp_gfilter_window #(
     input  logic active_bank,
 
     // Access held for its memory
-    output mzp_gfilter_pkg::win_target_t                               target,
+    output mzp_gfilter_pkg::win_target_t                                   target,
     output logic                         [mzp_gfilter_pkg::MEM_WORD_W-1:0] word,
-    output logic                                                       we,
-    output logic                         [                  DATA_W-1:0] wdata,
+    output logic                                                           we,
+    output logic                         [                     DATA_W-1:0] wdata,
 
     // Window read data, from whichever memory was read
     input logic              rd_valid,
@@ -101,10 +101,10 @@ module mzp_gfilter_window #(
         end
       end else if (32'(offset) == TBL_OFS_PROTO && 32'(tbl_req.addr) < PROTO_ROWS) begin
         window_in.target = '{kind: WIN_MEM, field: 3'(FIELD_DIRECT), mem: MEM_NUM_W'(MEM_PROTO)};
-        window_in.word = MEM_WORD_W'(tbl_req.addr);
+        window_in.word   = MEM_WORD_W'(tbl_req.addr);
       end else if (32'(offset) == TBL_OFS_INPUT && 32'(tbl_req.addr) < INPUT_ROWS) begin
         window_in.target = '{kind: WIN_MEM, field: 3'(FIELD_DIRECT), mem: MEM_NUM_W'(MEM_INPUT)};
-        window_in.word = MEM_WORD_W'(tbl_req.addr);
+        window_in.word   = MEM_WORD_W'(tbl_req.addr);
       end else if (32'(offset) == TBL_OFS_ACTION && 32'(tbl_req.addr) < NUM_RULES) begin
         window_in.target = '{
             kind: WIN_MEM,
@@ -132,9 +132,9 @@ module mzp_gfilter_window #(
     grant = 1'b0;
     if (window_q.valid && !window_q.granted) begin
       case (window_q.target.kind)
-        WIN_MEM: grant = !target_busy;
+        WIN_MEM:  grant = !target_busy;
         WIN_SWAP: grant = force_slot || !lookup_waiting;
-        default: grant = 1'b1;
+        default:  grant = 1'b1;
       endcase
     end
   end
@@ -189,8 +189,9 @@ module mzp_gfilter_window #(
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> window_q.granted);
   a_grant_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      window_q.valid && !window_q.granted |-> ##[0:8+mzp_gfilter_pkg::action_start(NUM_BOUNDS)]
-      grant);
+      window_q.valid && !window_q.granted |-> ##[0:8+mzp_gfilter_pkg::action_start(
+      NUM_BOUNDS
+  )] grant);
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       tbl_req_valid && !tbl_req_ready |=> tbl_req_valid && $stable(
