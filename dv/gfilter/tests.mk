@@ -1,5 +1,11 @@
 # General filter bench
 
+# Verilator's data-flow graph optimizer loses the error reports of some boundary levels in this
+# bench, which the simulator and an unoptimized Verilator build both deliver, so it is turned off
+tb_gfilter_VERILATOR_FLAGS := -fno-dfg
+tb_gfilter_rules64_VERILATOR_FLAGS := -fno-dfg
+tb_gfilter_rules512_VERILATOR_FLAGS := -fno-dfg
+
 GFILTER_RTL := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_gfilter.f
 GFILTER_FILES := $(GFILTER_RTL) dv/gfilter/tb_gfilter.f
 
