@@ -135,8 +135,8 @@ Identifier     Table                       Words           Data bits
 =============  ==========================  ==============  =========================================
 
 Identifiers 44 to 46, and words past the end of a table, are answered with
-``err`` and change nothing. A read of identifier 47 answers the active bank
-in bit 0.
+``err`` and change nothing. A write to identifier 47 swaps the banks whatever
+its address and data, and a read of it answers the active bank in bit 0.
 
 In every map, bit ``r`` belongs to rule ``r``. Row ``{v6, protocol}`` of the
 protocol map sets the bit of every rule of that IP version whose protocol is
