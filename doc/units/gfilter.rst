@@ -295,6 +295,12 @@ Window writes of a full rule set, no lookups           8 cycles      3.0 cycles
 The window writes were timed over the 4,017 writes that load the rule set,
 including the testbench's own cycle between an answer and the next write.
 
+Synthesis of the unit alone at the default build (``make synth-unit-gfilter``)
+meets 80 MHz at the slow corner with 0.80 ns to spare, by its estimate of the
+layout. The latest path is the 128-bit compare of the last destination
+address level. The unit holds 211 SRAM macros and 61,821 flops in 19.7 mm²
+of cells and macros. Layout was not run.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
