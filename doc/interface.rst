@@ -520,6 +520,8 @@ The sections below give each unit's own rules, registers and measured figures.
 
 .. include:: units/exact.rst
 
+.. include:: units/gfilter.rst
+
 .. include:: units/resolve.rst
 
 .. include:: units/qm.rst
