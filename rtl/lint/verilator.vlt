@@ -16,3 +16,7 @@ lint_off -rule WIDTHCONCAT -file "*rtl/lib/mzp_secded_*.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*ctrl_cell_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*fab_ctrl_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*route_drain_done*"
+
+// The copy stage takes the whole packet record, whose group number and list block only the list reader uses
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resolve/mzp_resolve_copy.sv" -match "*'pkt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resolve/mzp_resolve_copy.sv" -match "*'plan'*"

@@ -2,7 +2,7 @@
 
 module mzp_resolve_parse #(
     parameter type hdr_rec_t = mzp_pkg::mzp_hdr_rec_t,
-    parameter type rec_t = mzp_resolve_pkg::mzp_resolve_rec_t,
+    parameter type rec_t = mzp_resolve_pkg::mzp_resolve_parsed_t,
     parameter int unsigned TAG_BITS = mzp_pkg::TAG_W
 ) (
     input  logic                    clk,
@@ -262,6 +262,13 @@ module mzp_resolve_parse #(
     end else begin
       p0 <= p0_next;
       if (in_valid) addr_q <= addr_in;
+
+      // Carry the addresses and input fields with the record
+      p0.rec.key.v6 <= p0_next.v6;
+      p0.rec.key.src_addr <= p0_next.v6 ? addr_in[255:128] : {addr_in[223:192], 96'h0};
+      p0.rec.key.dst_addr <= p0_next.v6 ? addr_in[127:0] : {addr_in[191:160], 96'h0};
+      p0.rec.in_if <= in_rec.ih.in_if;
+      p0.rec.in_port <= in_rec.ih.in_port;
     end
   end
 
@@ -367,10 +374,7 @@ module mzp_resolve_parse #(
   end
 
   // Finish the hash over protocol and ports
-  // Only the low bits of the CRC form the hash
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] crc_final;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign crc_final = crc_tail(fin_crc, {fin_proto, fin_ports});
 
@@ -384,6 +388,10 @@ module mzp_resolve_parse #(
       out_tag <= fin_tag;
       out_rec <= fin_rec;
       out_rec.flow_hash <= crc_final[HASH_W-1:0];
+      out_rec.crc <= crc_final;
+      out_rec.key.proto <= fin_proto;
+      out_rec.key.src_l4 <= fin_ports[31:16];
+      out_rec.key.dst_l4 <= fin_ports[15:0];
     end
   end
 

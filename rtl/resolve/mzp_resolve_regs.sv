@@ -9,6 +9,7 @@ module mzp_resolve_regs #(
     output mzp_pkg::mzp_csr_rsp_t                                          csr_rsp,
     input  logic                                                           init_done,
     input  logic                  [                       LIVE_W-1:0]      live_count,
+    input  logic                                                           copy_active,
     input  logic                  [mzp_resolve_pkg::NUM_OUTCOMES-1:0]      outcome,
     output logic                  [                             63:0][2:0] class_map,
     output logic                                                           noroute_to_proc,
@@ -43,6 +44,7 @@ module mzp_resolve_regs #(
     decoded   = 1'b1;
     if (offset == REG_STATUS) begin
       read_data[0] = init_done;
+      read_data[1] = copy_active;
       read_data[15:8] = 8'(live_count);
     end else if (offset == REG_NOROUTE_ACTION) begin
       read_data[0] = noroute_to_proc;
@@ -91,7 +93,7 @@ module mzp_resolve_regs #(
     end
   end
 
-  // Count every outcome
+  // Count every outcome; the credit event and a packet's outcome may come in one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counters <= '0;
@@ -104,7 +106,7 @@ module mzp_resolve_regs #(
 
   // Assertions
   a_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(outcome[NUM_OUTCOMES-2:0]));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(outcome & PACKET_OUTCOMES));
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(csr_req.valid));
 

@@ -1,0 +1,279 @@
+// Copy counts and copies
+
+module mzp_resolve_copy #(
+    parameter type count_wr_t = mzp_pkg::mzp_count_wr_t,
+    parameter type enq_t = mzp_pkg::mzp_enq_t,
+    parameter type release_t = mzp_pkg::mzp_release_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic exception_to_proc,
+
+    // Packets whose copy lists have been read
+    input  logic                              pkt_valid,
+    output logic                              pkt_ready,
+    input  mzp_resolve_pkg::mzp_resolve_pkt_t pkt,
+    input  logic                              copy_valid,
+    output logic                              copy_ready,
+    input  mzp_pkg::mzp_mc_copy_t             copy,
+
+    output logic      count_wr_valid,
+    input  logic      count_wr_ready,
+    output count_wr_t count_wr,
+    output logic      enq_valid,
+    input  logic      enq_ready,
+    output enq_t      enq,
+    output logic      rel_valid,
+    input  logic      rel_ready,
+    output release_t  rel,
+
+    // One packet's outcome in every cycle that finishes one
+    output logic [mzp_resolve_pkg::NUM_OUTCOMES-1:0] outcome,
+    output logic                                     finish_a,
+    output logic                                     finish_a_epoch,
+    output logic                                     finish_b,
+    output logic                                     finish_b_epoch,
+    output logic                                     busy
+);
+
+  import mzp_pkg::*;
+  import mzp_resolve_pkg::*;
+
+  localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned JOB_CW = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned ENQ_DEPTH = 4;
+  localparam int unsigned ENQ_CW = $clog2(ENQ_DEPTH + 1);
+  localparam int unsigned REL_DEPTH = 4;
+  localparam int unsigned REL_CW = $clog2(REL_DEPTH + 1);
+
+  mzp_resolve_plan_t plan;
+  logic exc;
+  logic [COUNT_W-1:0] list_count;
+  logic [COUNT_W-1:0] main_copies;
+  logic mon;
+  logic mon_skip;
+  logic [COUNT_W-1:0] total;
+  logic need_job;
+  logic need_rel;
+  logic [JOB_CW-1:0] job_count;
+  logic [REL_CW-1:0] rel_count;
+  logic job_room;
+  logic rel_room;
+  logic take;
+  mzp_resolve_job_t job_in;
+  mzp_desc_t exc_desc;
+
+  assign plan = pkt.plan;
+
+  // Count every copy; an unreadable group or list turns the packet into an exception
+  assign exc = !plan.lost && (pkt.group_bad || pkt.list_bad);
+  assign list_count = (plan.mcast && !pkt.group_bad) ? pkt.count : '0;
+
+  always_comb begin
+    if (plan.lost) main_copies = '0;
+    else if (exc) main_copies = COUNT_W'(exception_to_proc);
+    else if (plan.uni) main_copies = COUNT_W'(1);
+    else if (plan.mcast) main_copies = pkt.count;
+    else main_copies = '0;
+  end
+
+  assign mon = !plan.lost && !exc && plan.mon && (32'(main_copies) < MAX_COPIES);
+  assign mon_skip = !plan.lost && !exc && plan.mon && (32'(main_copies) >= MAX_COPIES);
+  assign total = main_copies + COUNT_W'(mon);
+  assign need_job = (total != '0) || (list_count != '0);
+  assign need_rel = !plan.lost && (total == '0);
+
+  assign job_room = job_count < JOB_CW'(JOB_DEPTH);
+  assign rel_room = rel_count < REL_CW'(REL_DEPTH);
+
+  // Write the count, then hand the packet to the copy stage
+  assign count_wr_valid = pkt_valid && (total != '0) && job_room;
+  assign count_wr = '{count: total, head: plan.desc.head};
+  assign take = (total != '0) ? (count_wr_valid && count_wr_ready) :
+      (pkt_valid && (!need_job || job_room) && (!need_rel || rel_room));
+  assign pkt_ready = take;
+
+  always_comb begin
+    exc_desc = plan.desc;
+    exc_desc.flow_id = '0;
+    exc_desc.out_port = plan.exc_port;
+    exc_desc.out_if = plan.exc_if;
+    exc_desc.cls = plan.exc_cls;
+    exc_desc.flags = '{cpu: 1'b1, exc: 1'b1, default: 1'b0};
+
+    job_in = '0;
+    job_in.list_count = list_count;
+    job_in.list_enq = !exc;
+    job_in.uni = exc ? exception_to_proc : plan.uni;
+    job_in.qid = exc ? '{kind: QK_PROC, index: '0} : plan.qid;
+    job_in.desc = exc ? exc_desc : plan.desc;
+    job_in.mon = mon;
+    job_in.mon_qid = plan.mon_qid;
+    job_in.mon_port = plan.mon_port;
+    job_in.mon_if = plan.mon_if;
+    job_in.mon_cls = plan.mon_cls;
+    job_in.reader = pkt.reader;
+    job_in.epoch = pkt.epoch;
+  end
+
+  // Count the outcome once per packet
+  always_comb begin
+    outcome = '0;
+    if (take) begin
+      outcome = plan.outcome;
+      if (exc) begin
+        outcome[OUT_MCAST] = 1'b0;
+        outcome[OUT_PROC_EXC] = exception_to_proc;
+        outcome[OUT_DROP_EXC] = !exception_to_proc;
+        outcome[OUT_GROUP_ERR] = pkt.group_bad;
+        outcome[OUT_LIST_ERR] = pkt.list_bad;
+      end
+      outcome[OUT_MON] = mon;
+      outcome[OUT_MON_SKIP] = mon_skip;
+    end
+  end
+
+  assign finish_a = take && pkt.reader && !need_job;
+  assign finish_a_epoch = pkt.epoch;
+
+  // Releases of packets without copies
+  logic rel_ready_in;
+  release_t rel_in;
+
+  assign rel_in = '{direct: 1'b1, nchunks: plan.desc.nchunks, head: plan.desc.head};
+
+  mzp_fifo #(
+      .T    (release_t),
+      .DEPTH(REL_DEPTH)
+  ) u_rel_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take && need_rel),
+      .in_ready (rel_ready_in),
+      .in_data  (rel_in),
+      .out_valid(rel_valid),
+      .out_ready(rel_ready),
+      .out_data (rel),
+      .count    (rel_count)
+  );
+
+  // Packets whose count write was taken
+  logic job_ready_in;
+  logic job_valid;
+  logic job_pop;
+  mzp_resolve_job_t job;
+
+  mzp_fifo #(
+      .T    (mzp_resolve_job_t),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take && need_job),
+      .in_ready (job_ready_in),
+      .in_data  (job_in),
+      .out_valid(job_valid),
+      .out_ready(job_pop),
+      .out_data (job),
+      .count    (job_count)
+  );
+
+  // Hand over one copy per cycle: the list, then the unicast or exception copy, then the monitor
+  logic [COUNT_W-1:0] step;
+  logic [COUNT_W-1:0] job_len;
+  logic at_list;
+  logic at_uni;
+  logic last_step;
+  logic push;
+  logic advance;
+  logic [ENQ_CW-1:0] enq_count;
+  logic enq_room;
+  logic enq_ready_in;
+  enq_t enq_in;
+
+  assign job_len = job.list_count + COUNT_W'(job.uni) + COUNT_W'(job.mon);
+  assign at_list = step < job.list_count;
+  assign at_uni = !at_list && job.uni && (step == job.list_count);
+  assign last_step = (step == job_len - 1'b1);
+  assign enq_room = enq_count < ENQ_CW'(ENQ_DEPTH);
+  assign push = job_valid && enq_room && (!at_list || job.list_enq);
+  assign advance = job_valid && (enq_room || (at_list && !job.list_enq));
+  assign copy_ready = advance && at_list;
+  assign job_pop = advance && last_step;
+
+  always_comb begin
+    enq_in = '0;
+    enq_in.desc = job.desc;
+    if (at_list) begin
+      enq_in.qid = mzp_qid_t'(copy.qid);
+      enq_in.desc.out_if = copy.out_if;
+      if (enq_in.qid.kind == QK_VOQ) begin
+        enq_in.desc.out_port = PORT_W'(enq_in.qid.index >> CLASS_W);
+        enq_in.desc.cls = CLASS_W'(enq_in.qid.index);
+      end
+      enq_in.desc.flags = '{mc: 1'b1, cpu: (enq_in.qid.kind == QK_PROC), default: 1'b0};
+    end else if (at_uni) begin
+      enq_in.qid = job.qid;
+    end else begin
+      enq_in.qid = job.mon_qid;
+      enq_in.desc.out_port = job.mon_port;
+      enq_in.desc.out_if = job.mon_if;
+      enq_in.desc.cls = job.mon_cls;
+      enq_in.desc.flags = '{mon: 1'b1, cpu: (job.mon_qid.kind == QK_PROC), default: 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= '0;
+    end else if (job_pop) begin
+      step <= '0;
+    end else if (advance) begin
+      step <= step + 1'b1;
+    end
+  end
+
+  assign finish_b = job_pop && job.reader;
+  assign finish_b_epoch = job.epoch;
+
+  mzp_fifo #(
+      .T    (enq_t),
+      .DEPTH(ENQ_DEPTH)
+  ) u_enq_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (enq_ready_in),
+      .in_data  (enq_in),
+      .out_valid(enq_valid),
+      .out_ready(enq_ready),
+      .out_data (enq),
+      .count    (enq_count)
+  );
+
+  assign busy = pkt_valid || job_valid || enq_valid || rel_valid;
+
+  // Assertions
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((take && need_rel) -> rel_ready_in) && ((take && need_job) -> job_ready_in) &&
+      (push -> enq_ready_in));
+  a_copy_present :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && at_list |-> copy_valid)
+  else $error("mzp_resolve_copy: list copy missing");
+  a_job_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> (job_len != '0) && (32'(job_len) <= MAX_COPIES + 1));
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_wr_valid |-> (32'(count_wr.count) <= MAX_COPIES));
+  a_count_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_wr_valid && !count_wr_ready |=> count_wr_valid && $stable(
+      count_wr
+  ));
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({pkt_valid, copy_valid, count_wr_ready, enq_ready, rel_ready}));
+
+endmodule
