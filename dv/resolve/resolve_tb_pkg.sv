@@ -25,8 +25,36 @@ package resolve_tb_pkg;
     R_DROP_CMD,
     R_REC_ERR,
     R_CREDIT,
+    R_QUEUE_ACT,
+    R_PROC_ACT,
+    R_DROP_ACT,
+    R_MCAST,
+    R_MON,
+    R_MON_SKIP,
+    R_GROUP_ERR,
+    R_LIST_ERR,
     R_COUNT
   } result_e;
+
+  // Exact match answer as the bench's flow dictionary gave it
+  typedef struct {
+    bit hit;
+    bit err;
+    int flow_id;
+    mzp_action_t action;
+  } exact_answer_t;
+
+  // Filter answer as the bench's rule scan gave it
+  typedef struct {
+    bit err;
+    bit excl_hit;
+    int excl_rule;
+    mzp_action_t excl;
+    bit mon_hit;
+    int mon_rule;
+    mzp_action_t mon;
+  } filter_answer_t;
+
 
   // Route answer as the bench's lookup model gave it
   typedef struct {
@@ -45,6 +73,20 @@ package resolve_tb_pkg;
     int short_pct;
     int long_chain_pct;
   } mix_t;
+
+  // What resolution must do with one packet
+  class prediction;
+    int count;
+    mzp_enq_t enqs[$];
+    bit freed;
+    bit credit;
+    result_e result;
+    bit mon;
+    bit mon_skip;
+    bit group_err;
+    bit list_err;
+    int version;
+  endclass
 
   // CRC-32 by byte table, polynomial 0x04C11DB7, no reflection
   class flow_crc;
@@ -79,6 +121,7 @@ package resolve_tb_pkg;
     mzp_src_e src;
     mzp_cmd_e cmd;
     int in_if;
+    int in_port;
     int out_port;
     int out_if;
     int cls;
@@ -99,13 +142,34 @@ package resolve_tb_pkg;
     int dscp;
     bit [11:0] hash;
 
-    // Route answer, once the lookup model gave one
+    bit [31:0] crc;
+    mzp_flow_key_t key;
+
+    // Answers, once the engine models gave them
     bit answered;
     route_answer_t route;
+    bit exact_answered;
+    exact_answer_t exact;
+    bit filter_answered;
+    filter_answer_t filter;
     int tag;
 
-    // Reorder record made uncorrectable by the bench
+    // Reorder record or answer word made uncorrectable by the bench
     bit record_lost;
+    bit answer_lost;
+
+    // Group versions this packet may still have seen, narrowed by what it sent
+    prediction cands[$];
+    int enq_index;
+
+    function bit classified();
+      return (kind() == KIND_INGRESS) || (kind() == KIND_EGRESS);
+    endfunction
+
+    function bit all_answered();
+      return (answered || (kind() != KIND_INGRESS)) &&
+          ((exact_answered && filter_answered) || !classified());
+    endfunction
 
     function kind_e kind();
       if (src == SRC_LINE) return KIND_INGRESS;
@@ -126,6 +190,7 @@ package resolve_tb_pkg;
       rec.ih.src = src;
       rec.ih.cmd = cmd;
       rec.ih.in_if = IF_W'(in_if);
+      rec.ih.in_port = PORT_W'(in_port);
       rec.ih.out_port = PORT_W'(out_port);
       rec.ih.out_if = IF_W'(out_if);
       rec.ih.cls = CLASS_W'(cls);
@@ -219,6 +284,101 @@ package resolve_tb_pkg;
     endfunction
   endclass
 
+  // One version of a multicast group: its count, block and the copies it held
+  class group_version;
+    int count;
+    int block;
+    mzp_mc_copy_t copies[$];
+  endclass
+
+  // Every version a group has had since the bench last settled it
+  class mc_group;
+    group_version versions[$];
+    int seen;
+  endclass
+
+  // Exact match flows, by direction and key
+  class exact_table;
+    typedef struct {
+      int flow_id;
+      mzp_action_t action;
+    } entry_t;
+    entry_t flows[string];
+
+    static function string name(bit egress, mzp_flow_key_t key);
+      return $sformatf("%0d:%h", egress, key);
+    endfunction
+
+    function void add(bit egress, mzp_flow_key_t key, int flow_id, mzp_action_t action);
+      flows[name(egress, key)] = '{flow_id: flow_id, action: action};
+    endfunction
+
+    function exact_answer_t lookup(bit egress, mzp_flow_key_t key);
+      exact_answer_t answer;
+      string index;
+      answer = '{hit: 0, err: 0, flow_id: 0, action: '0};
+      index  = name(egress, key);
+      if (flows.exists(index)) begin
+        answer.hit = 1;
+        answer.flow_id = flows[index].flow_id;
+        answer.action = flows[index].action;
+      end
+      return answer;
+    endfunction
+  endclass
+
+  // Filter rules, matched by a linear scan in rule order
+  class filter_table;
+    typedef struct {
+      bit exclusive;
+      bit v6;
+      int length;
+      bit [127:0] prefix;
+      int proto;
+      int port_lo;
+      int port_hi;
+      int direction;
+      mzp_action_t action;
+    } rule_t;
+    rule_t rules[$];
+
+    function filter_answer_t lookup(bit egress, mzp_flow_key_t key);
+      filter_answer_t answer;
+      bit match;
+      answer = '{err: 0, excl_hit: 0, excl_rule: 0, excl: '0, mon_hit: 0, mon_rule: 0, mon: '0};
+      foreach (rules[i]) begin
+        match = (rules[i].v6 == key.v6) &&
+            ((key.src_addr & route_table::mask(rules[i].length)) == rules[i].prefix) &&
+            ((rules[i].proto < 0) || (rules[i].proto == int'(key.proto))) &&
+            (int'(key.dst_l4) >= rules[i].port_lo) && (int'(key.dst_l4) <= rules[i].port_hi) &&
+            ((rules[i].direction < 0) || (rules[i].direction == int'(egress)));
+        if (match && rules[i].exclusive && !answer.excl_hit) begin
+          answer.excl_hit = 1;
+          answer.excl_rule = i;
+          answer.excl = rules[i].action;
+        end
+        if (match && !rules[i].exclusive && !answer.mon_hit) begin
+          answer.mon_hit = 1;
+          answer.mon_rule = i;
+          answer.mon = rules[i].action;
+        end
+      end
+      return answer;
+    endfunction
+
+    // A source address inside a random rule's prefix
+    function bit [127:0] pick_source(bit v6, bit [127:0] addr);
+      int index;
+      for (int tries = 0; tries < 20 && rules.size() > 0; tries++) begin
+        index = $urandom_range(rules.size() - 1);
+        if (rules[index].v6 == v6) begin
+          return (addr & ~route_table::mask(rules[index].length)) | rules[index].prefix;
+        end
+      end
+      return addr;
+    endfunction
+  endclass
+
   // Builds packets and predicts what resolution does with them
   class resolve_model;
     int num_if;
@@ -227,14 +387,25 @@ package resolve_tb_pkg;
     bit noroute_to_proc;
     bit exception_to_proc;
     route_table routes;
+    exact_table flows;
+    filter_table filters;
+    int num_groups;
+    mc_group groups[int];
+    int active_groups[$];
+    bit group_bad[int];
+    bit list_bad[int];
+    int next_flow;
     int serial;
     int next_head;
     longint counts[R_COUNT];
 
-    function new(int num_if, int num_ports);
+    function new(int num_if, int num_ports, int num_groups);
       this.num_if = num_if;
       this.num_ports = num_ports;
+      this.num_groups = num_groups;
       routes = new();
+      flows = new();
+      filters = new();
       foreach (class_map[n]) class_map[n] = 3'(n >> 3);
       clear_counts();
     endfunction
@@ -298,7 +469,16 @@ package resolve_tb_pkg;
       key.push_back(8'(p.sport));
       key.push_back(8'(p.dport >> 8));
       key.push_back(8'(p.dport));
-      p.hash = flow_crc::compute(key) & 12'hFFF;
+      p.crc = flow_crc::compute(key);
+      p.hash = p.crc[11:0];
+      p.key = '{
+          src_addr: p.src_addr,
+          dst_addr: p.dst_addr,
+          proto: 8'(p.proto),
+          src_l4: 16'(p.sport),
+          dst_l4: 16'(p.dport),
+          v6: p.v6
+      };
     endfunction
 
     // IPv6 extension header chain, written into the bytes from offset 40
@@ -366,6 +546,7 @@ package resolve_tb_pkg;
       p.cmd = (p.src == SRC_PROC) ?
           mzp_cmd_e'($urandom_range(3)) : (p.src == SRC_FABRIC) ? CMD_EGRESS : CMD_INGRESS;
       p.in_if = (p.src == SRC_FABRIC) ? 0 : $urandom_range(num_if - 1);
+      p.in_port = (p.src == SRC_FABRIC) ? $urandom_range(num_ports - 1) : 0;
       p.out_port = 0;
       p.out_if = 0;
       p.cls = 0;
@@ -449,81 +630,344 @@ package resolve_tb_pkg;
       parse(p);
     endfunction
 
-    // What resolution must do with a packet
-    function void predict(packet p, output bit enq_valid, output mzp_enq_t enq, output bit drop,
-                          output bit credit, output result_e result);
-      bit hit;
-      bit exc;
-      int cls_now;
-      enq_valid = 0;
-      drop = 0;
-      enq = '0;
-      enq.desc.head = CHUNK_W'(p.head);
-      enq.desc.len = LEN_W'(p.len);
-      enq.desc.nchunks = NCHUNK_W'(p.nchunks);
-      enq.desc.flow_hash = p.hash;
-      enq.desc.out_port = PORT_W'(p.out_port);
-      enq.desc.out_if = IF_W'(p.out_if);
-      enq.desc.cls = CLASS_W'(p.cls);
-      enq.qid.kind = QK_PROC;
-      enq.qid.index = '0;
-      credit = (p.src == SRC_PROC) && (p.credit_count != 0);
-      if (p.record_lost) begin
-        credit = 0;
-        result = R_REC_ERR;
+    // Destination fields that a queue implies
+    static function mzp_desc_t place(mzp_desc_t desc, mzp_qid_t qid);
+      mzp_desc_t placed;
+      placed = desc;
+      if (qid.kind == QK_VOQ) begin
+        placed.out_port = PORT_W'(qid.index / 8);
+        placed.cls = CLASS_W'(qid.index % 8);
+      end else if (qid.kind == QK_BE) begin
+        placed.out_if = IF_W'(qid.index / 4);
+      end
+      placed.flags.cpu = (qid.kind == QK_PROC);
+      return placed;
+    endfunction
+
+    static function mzp_qid_t action_queue(mzp_action_t action);
+      mzp_qid_t qid;
+      if (action.kind == ACT_PROC) begin
+        qid.kind  = QK_PROC;
+        qid.index = QIDX_W'(action.arg % 64);
+      end else begin
+        qid.kind  = mzp_qkind_e'(action.arg >> 14);
+        qid.index = QIDX_W'(action.arg % 16384);
+      end
+      return qid;
+    endfunction
+
+    // Every prediction the group's versions allow, the oldest first
+    function void predict_all(packet p);
+      int group;
+      int first;
+      p.cands.delete();
+      p.enq_index = 0;
+      group = mcast_group(p);
+      if (group < 0) begin
+        p.cands.push_back(predict(p, null, 0));
         return;
       end
-      case (p.kind())
-        KIND_INGRESS: begin
-          exc = p.route.err;
-          hit = p.route.hit && !exc;
-          cls_now = (hit && p.route.result.cls_valid) ? p.route.result.cls : class_map[p.dscp];
-          enq.desc.cls = CLASS_W'(cls_now);
-          if (hit) begin
-            enq.desc.out_port = p.route.result.out_port;
-            enq.desc.out_if   = p.route.result.out_if;
-          end
-          if (exc) begin
-            enq_valid = exception_to_proc;
-            result = exception_to_proc ? R_PROC_EXC : R_DROP_EXC;
-            enq.desc.flags.exc = 1;
-          end else if (!hit) begin
-            enq_valid = noroute_to_proc;
-            result = noroute_to_proc ? R_PROC_NOROUTE : R_DROP_NOROUTE;
-          end else if (p.route.result.action == RT_FORWARD) begin
-            enq_valid = 1;
-            enq.qid.kind = QK_VOQ;
-            enq.qid.index = QIDX_W'(p.route.result.out_port * 8 + cls_now);
-            result = R_VOQ;
-          end else if (p.route.result.action == RT_PROC) begin
-            enq_valid = 1;
-            result = R_PROC_ROUTE;
-          end else begin
-            result = R_DROP_ROUTE;
+      if (!groups.exists(group)) add_group(group);
+      first = groups[group].seen;
+      for (int v = first; v < groups[group].versions.size(); v++) begin
+        p.cands.push_back(predict(p, groups[group].versions[v], v));
+      end
+    endfunction
+
+    // A group that was never written is empty, as every group is after reset
+    function void add_group(int group);
+      group_version empty;
+      empty = new();
+      groups[group] = new();
+      groups[group].versions.push_back(empty);
+    endfunction
+
+    // The group a packet replicates to, or -1
+    function int mcast_group(packet p);
+      prediction pr;
+      pr = predict(p, null, -1);
+      if (pr.result != R_MCAST) return -1;
+      return int'(chosen_action(p).arg % 1024);
+    endfunction
+
+    function mzp_action_t chosen_action(packet p);
+      bit exact_hit;
+      bit excl_hit;
+      exact_hit = p.classified() && p.exact.hit;
+      excl_hit  = p.classified() && p.filter.excl_hit;
+      if (exact_hit && (!excl_hit || (p.exact.action.prio >= p.filter.excl.prio))) begin
+        return p.exact.action;
+      end
+      return p.filter.excl;
+    endfunction
+
+    // What resolution must do with a packet that sees one version of its group
+    function prediction predict(packet p, group_version gv, int version);
+      prediction pr;
+      mzp_desc_t base;
+      mzp_desc_t desc;
+      mzp_enq_t main[$];
+      mzp_enq_t item;
+      mzp_action_t action;
+      mzp_qid_t qid;
+      bit ingress;
+      bit egress;
+      bit exact_hit;
+      bit excl_hit;
+      bit use_exact;
+      bit acted;
+      bit exception;
+      bit mem_exception;
+      bit route_hit;
+      bit mon;
+      int default_cls;
+      int forward_cls;
+      int cls_now;
+      int group;
+      pr = new();
+      pr.version = version;
+      pr.credit = (p.src == SRC_PROC) && (p.credit_count != 0);
+      if (p.record_lost) begin
+        pr.credit = 0;
+        pr.result = R_REC_ERR;
+        return pr;
+      end
+      ingress = (p.kind() == KIND_INGRESS);
+      egress = (p.kind() == KIND_EGRESS);
+      exact_hit = p.classified() && p.exact.hit;
+      excl_hit = p.classified() && p.filter.excl_hit;
+      use_exact = exact_hit && (!excl_hit || (p.exact.action.prio >= p.filter.excl.prio));
+      acted = exact_hit || excl_hit;
+      action = chosen_action(p);
+      exception = (ingress && p.route.err) || p.answer_lost ||
+          (p.classified() && (p.exact.err || p.filter.err)) ||
+          (acted && (action.kind == ACT_MCAST) && ((action.arg % 1024) >= num_groups));
+      route_hit = ingress && p.route.hit && !exception;
+      default_cls = ingress ? class_map[p.dscp] : p.cls;
+      forward_cls = (route_hit && p.route.result.cls_valid) ? p.route.result.cls : default_cls;
+      cls_now = (acted && action.cls_valid && !exception) ? action.cls : forward_cls;
+
+      base = '0;
+      base.head = CHUNK_W'(p.head);
+      base.len = LEN_W'(p.len);
+      base.nchunks = NCHUNK_W'(p.nchunks);
+      base.flow_hash = p.hash;
+      base.flow_id = (exact_hit && !exception) ? FLOW_W'(p.exact.flow_id) : '0;
+      base.out_port = route_hit ? p.route.result.out_port : PORT_W'(p.out_port);
+      base.out_if = route_hit ? p.route.result.out_if : IF_W'(p.out_if);
+      base.cls = CLASS_W'(cls_now);
+
+      // Check the group's words before any copy is planned
+      mem_exception = 0;
+      if (!exception && acted && (action.kind == ACT_MCAST) && (gv != null)) begin
+        group = int'(action.arg % 1024);
+        if (group_bad.exists(group)) begin
+          mem_exception = 1;
+          pr.group_err = 1;
+        end else begin
+          for (int k = 0; k < gv.count; k++) begin
+            if (list_bad.exists(gv.block * 16 + k)) begin
+              mem_exception = 1;
+              pr.list_err = 1;
+            end
           end
         end
-        KIND_EGRESS: begin
-          enq_valid = 1;
-          enq.qid.kind = QK_BE;
-          enq.qid.index = QIDX_W'(p.out_if * 4 + (p.hash % 4));
-          result = R_BE;
+      end
+
+      if (exception || mem_exception) begin
+        pr.result = exception_to_proc ? R_PROC_EXC : R_DROP_EXC;
+        if (exception_to_proc) begin
+          desc = base;
+          desc.flow_id = '0;
+          desc.out_port = PORT_W'(p.out_port);
+          desc.out_if = IF_W'(p.out_if);
+          desc.cls = CLASS_W'(default_cls);
+          desc.flags = '0;
+          desc.flags.exc = 1;
+          desc.flags.cpu = 1;
+          item.qid = '{kind: QK_PROC, index: '0};
+          item.desc = desc;
+          main.push_back(item);
         end
-        KIND_DIRECT: begin
-          enq_valid = 1;
-          enq.qid = p.qid;
-          result = R_DIRECT;
-          if (p.qid.kind == QK_VOQ) begin
-            enq.desc.out_port = PORT_W'(p.qid.index / 8);
-            enq.desc.cls = CLASS_W'(p.qid.index % 8);
-          end else if (p.qid.kind == QK_BE) begin
-            enq.desc.out_if = IF_W'(p.qid.index / 4);
+      end else if (acted && (action.kind == ACT_QUEUE || action.kind == ACT_PROC)) begin
+        qid = action_queue(action);
+        desc = place(base, qid);
+        desc.flags.rsv = use_exact && (qid.kind == QK_FLOW) && (qid.index == QIDX_W'(p.exact.flow_id));
+        item.qid = qid;
+        item.desc = desc;
+        main.push_back(item);
+        pr.result = (action.kind == ACT_QUEUE) ? R_QUEUE_ACT : R_PROC_ACT;
+      end else if (acted && (action.kind == ACT_MCAST)) begin
+        pr.result = R_MCAST;
+        if (gv != null) begin
+          for (int k = 0; k < gv.count; k++) begin
+            desc = base;
+            item.qid = mzp_qid_t'(gv.copies[k].qid);
+            desc.out_if = gv.copies[k].out_if;
+            if (item.qid.kind == QK_VOQ) begin
+              desc.out_port = PORT_W'(item.qid.index / 8);
+              desc.cls = CLASS_W'(item.qid.index % 8);
+            end
+            desc.flags = '0;
+            desc.flags.mc = 1;
+            desc.flags.cpu = (item.qid.kind == QK_PROC);
+            item.desc = desc;
+            main.push_back(item);
           end
         end
-        default: result = R_DROP_CMD;
-      endcase
-      drop = !enq_valid;
-      if (!enq_valid) enq = '0;
-      else enq.desc.flags.cpu = (enq.qid.kind == QK_PROC);
+      end else if (acted && (action.kind != ACT_FORWARD)) begin
+        pr.result = R_DROP_ACT;
+      end else if (ingress) begin
+        if (!route_hit) begin
+          pr.result = noroute_to_proc ? R_PROC_NOROUTE : R_DROP_NOROUTE;
+          if (noroute_to_proc) begin
+            item.qid = '{kind: QK_PROC, index: '0};
+            item.desc = base;
+            item.desc.flags.cpu = 1;
+            main.push_back(item);
+          end
+        end else if (p.route.result.action == RT_FORWARD) begin
+          item.qid = '{kind: QK_VOQ, index: QIDX_W'(p.route.result.out_port * 8 + cls_now)};
+          item.desc = base;
+          main.push_back(item);
+          pr.result = R_VOQ;
+        end else if (p.route.result.action == RT_PROC) begin
+          item.qid = '{kind: QK_PROC, index: '0};
+          item.desc = base;
+          item.desc.flags.cpu = 1;
+          main.push_back(item);
+          pr.result = R_PROC_ROUTE;
+        end else begin
+          pr.result = R_DROP_ROUTE;
+        end
+      end else if (egress) begin
+        item.qid = '{kind: QK_BE, index: QIDX_W'(p.out_if * 4 + (p.hash % 4))};
+        item.desc = base;
+        main.push_back(item);
+        pr.result = R_BE;
+      end else if (p.kind() == KIND_DIRECT) begin
+        item.qid = p.qid;
+        item.desc = place(base, p.qid);
+        main.push_back(item);
+        pr.result = R_DIRECT;
+      end else begin
+        pr.result = R_DROP_CMD;
+      end
+
+      // Monitor copy, last and only while the packet has room for it
+      mon = p.classified() && !exception && !mem_exception && p.filter.mon_hit &&
+          ((p.filter.mon.kind == ACT_QUEUE) || (p.filter.mon.kind == ACT_PROC));
+      foreach (main[i]) pr.enqs.push_back(main[i]);
+      if (mon && (main.size() < MAX_COPIES)) begin
+        qid = action_queue(p.filter.mon);
+        desc = base;
+        if (p.filter.mon.cls_valid) desc.cls = p.filter.mon.cls;
+        desc = place(desc, qid);
+        desc.flags = '0;
+        desc.flags.mon = 1;
+        desc.flags.cpu = (qid.kind == QK_PROC);
+        item.qid = qid;
+        item.desc = desc;
+        pr.enqs.push_back(item);
+        pr.mon = 1;
+      end
+      pr.mon_skip = mon && (main.size() >= MAX_COPIES);
+      pr.count = pr.enqs.size();
+      pr.freed = (pr.count == 0);
+      return pr;
+    endfunction
+
+    // Add a packet's outcome to the expected counters
+    function void count(prediction pr);
+      counts[pr.result]++;
+      if (pr.credit) counts[R_CREDIT]++;
+      if (pr.mon) counts[R_MON]++;
+      if (pr.mon_skip) counts[R_MON_SKIP]++;
+      if (pr.group_err) counts[R_GROUP_ERR]++;
+      if (pr.list_err) counts[R_LIST_ERR]++;
+    endfunction
+
+    // A random classification action
+    function mzp_action_t random_action(int forward_pct, int queue_pct, int proc_pct, int drop_pct,
+                                        int prio_max, int flow_id);
+      mzp_action_t action;
+      int pick;
+      action = '0;
+      action.prio = PRIO_W'($urandom_range(prio_max));
+      action.cls_valid = $urandom_range(1);
+      action.cls = CLASS_W'($urandom);
+      pick = $urandom_range(99);
+      if (pick < forward_pct) begin
+        action.kind = ACT_FORWARD;
+        action.arg = 16'($urandom);
+      end else if (pick < forward_pct + queue_pct) begin
+        action.kind = ACT_QUEUE;
+        case ($urandom_range(3))
+          0: action.arg = {2'(QK_VOQ), 14'($urandom_range(num_ports * 8 - 1))};
+          1: action.arg = {2'(QK_FLOW), 14'((flow_id >= 0) ? flow_id : $urandom_range(4095))};
+          2: action.arg = {2'(QK_BE), 14'($urandom_range(num_if * 4 - 1))};
+          default: action.arg = {2'(QK_PROC), 14'($urandom_range(63))};
+        endcase
+      end else if (pick < forward_pct + queue_pct + proc_pct) begin
+        action.kind = ACT_PROC;
+        action.arg  = 16'($urandom);
+      end else if (pick < forward_pct + queue_pct + proc_pct + drop_pct) begin
+        action.kind = ($urandom_range(3) == 0) ? mzp_act_kind_e'(3'($urandom_range(7, 5))) : ACT_DROP;
+        action.arg  = 16'($urandom);
+      end else begin
+        action.kind = ACT_MCAST;
+        action.arg = 16'(mc_pick());
+      end
+      return action;
+    endfunction
+
+    // A group of the active set, or now and then one past the table
+    function int mc_pick();
+      if ((num_groups < 1024) && ($urandom_range(49) == 0)) return $urandom_range(1023, num_groups);
+      if (active_groups.size() == 0) return $urandom_range(num_groups - 1);
+      return active_groups[$urandom_range(active_groups.size() - 1)];
+    endfunction
+
+    // Point the source into the filter rules often enough to match
+    function void aim_filter(packet p, int match_pct);
+      bit [127:0] addr;
+      if ($urandom_range(99) >= match_pct) return;
+      addr = filters.pick_source(p.v6, p.src_addr);
+      if (!p.v6) addr[95:0] = '0;
+      for (int i = 0; i < (p.v6 ? 16 : 4); i++) begin
+        p.bytes[(p.v6?8 : 12)+i] = addr[127-8*i-:8];
+      end
+      parse(p);
+    endfunction
+
+    // Give the packet's flow an exact match entry
+    function void add_flow(packet p, mzp_action_t action, int flow_id);
+      flows.add(p.kind() == KIND_EGRESS, p.key, flow_id, action);
+    endfunction
+
+    // Random filter rules over source prefixes, protocols and port ranges
+    function void fill_filters(int count, int mon_pct, int forward_pct, int queue_pct,
+                               int proc_pct, int drop_pct, int prio_max);
+      filter_table::rule_t rule;
+      filters.rules.delete();
+      for (int i = 0; i < count; i++) begin
+        rule.exclusive = ($urandom_range(99) >= mon_pct);
+        rule.v6 = $urandom_range(1);
+        rule.length = rule.v6 ? $urandom_range(64, 4) : $urandom_range(24, 2);
+        rule.prefix = {$urandom, $urandom, $urandom, $urandom} & route_table::mask(rule.length);
+        if (!rule.v6) rule.prefix[95:0] = '0;
+        rule.proto = ($urandom_range(3) == 0) ? (($urandom_range(1) == 0) ? 6 : 17) : -1;
+        rule.port_lo = ($urandom_range(3) == 0) ? $urandom_range(40000) : 0;
+        rule.port_hi = ($urandom_range(3) == 0) ? $urandom_range(65535, rule.port_lo) : 65535;
+        rule.direction = ($urandom_range(3) == 0) ? $urandom_range(1) : -1;
+        if (rule.exclusive) begin
+          rule.action = random_action(forward_pct, queue_pct, proc_pct, drop_pct, prio_max, -1);
+        end else begin
+          rule.action = random_action(0, 50, 50, 0, prio_max, -1);
+          if ($urandom_range(9) == 0) rule.action.kind = ACT_DROP;
+        end
+        filters.rules.push_back(rule);
+      end
     endfunction
   endclass
 

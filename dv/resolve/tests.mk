@@ -57,3 +57,53 @@ resolve_ecc_TOP      := tb_resolve
 resolve_ecc_FILES    := $(RESOLVE_FILES)
 resolve_ecc_PLUSARGS := +test=ecc
 resolve_ecc_SEEDS    := 1 2
+
+TESTS += resolve_classify
+resolve_classify_TOP      := tb_resolve
+resolve_classify_FILES    := $(RESOLVE_FILES)
+resolve_classify_PLUSARGS := +test=classify
+resolve_classify_SEEDS    := 1 2
+resolve_classify_DUT      := mzp_resolve
+
+TESTS += resolve_monitor
+resolve_monitor_TOP      := tb_resolve
+resolve_monitor_FILES    := $(RESOLVE_FILES)
+resolve_monitor_PLUSARGS := +test=monitor
+resolve_monitor_SEEDS    := 1 2
+
+TESTS += resolve_mcast
+resolve_mcast_TOP      := tb_resolve
+resolve_mcast_FILES    := $(RESOLVE_FILES)
+resolve_mcast_PLUSARGS := +test=mcast
+resolve_mcast_SEEDS    := 1 2
+
+TESTS += resolve_swap
+resolve_swap_TOP      := tb_resolve
+resolve_swap_FILES    := $(RESOLVE_FILES)
+resolve_swap_PLUSARGS := +test=swap
+resolve_swap_SEEDS    := 1 2
+
+TESTS += resolve_copyrate
+resolve_copyrate_TOP      := tb_resolve
+resolve_copyrate_FILES    := $(RESOLVE_FILES)
+resolve_copyrate_PLUSARGS := +test=copyrate
+resolve_copyrate_SEEDS    := 1
+
+TESTS += resolve_mcecc
+resolve_mcecc_TOP      := tb_resolve
+resolve_mcecc_FILES    := $(RESOLVE_FILES)
+resolve_mcecc_PLUSARGS := +test=mcecc
+resolve_mcecc_SEEDS    := 1 2
+
+TESTS += resolve_window
+resolve_window_TOP      := tb_resolve
+resolve_window_FILES    := $(RESOLVE_FILES)
+resolve_window_PLUSARGS := +test=window
+resolve_window_SEEDS    := 1 2
+
+TESTS += resolve_reset_mcast
+resolve_reset_mcast_TOP      := tb_resolve
+resolve_reset_mcast_FILES    := $(RESOLVE_FILES)
+resolve_reset_mcast_PLUSARGS := +test=reset_mcast
+resolve_reset_mcast_SEEDS    := 1 2
+resolve_reset_mcast_DUT      := mzp_resolve

@@ -121,8 +121,8 @@ module mzp_resolve_mcast #(
     if ((tbl_req.table_id == TBL_GROUPS) && (32'(tbl_req.addr) < NUM_GROUPS)) begin
       window_in.target = TGT_GROUP;
       window_in.wdata = COPY_W'(window_group);
-      window_bad = tbl_req.we && ((32'(window_group.count) > MAX_COPIES) ||
-          (32'(window_group.block) >= NUM_BLOCKS));
+      window_bad = tbl_req.we && ((32'(tbl_req.wdata[16+:COUNT_W]) > MAX_COPIES) ||
+          (32'(tbl_req.wdata[15:0]) >= NUM_BLOCKS));
     end else if ((tbl_req.table_id == TBL_LISTS) &&
                  (32'(tbl_req.addr) < LIST_DEPTH)) begin
       window_in.target = TGT_LIST;
