@@ -4,6 +4,8 @@
 -f rtl/mzp_bufmgr.f
 -f rtl/mzp_memport.f
 -f rtl/mzp_route.f
+-f rtl/mzp_exact.f
+-f rtl/mzp_gfilter.f
 -f rtl/mzp_resolve.f
 -f rtl/mzp_qm.f
 -f rtl/mzp_linesched.f

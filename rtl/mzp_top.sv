@@ -152,17 +152,22 @@ module mzp_top #(
   localparam int unsigned INIT_LINESCHED = 7;
   localparam int unsigned INIT_FABSCHED = 8;
   localparam int unsigned INIT_OSEG = 9;
-  localparam int unsigned NUM_INIT_UNITS = 10;
+  localparam int unsigned INIT_EXACT = 10;
+  localparam int unsigned INIT_GFILTER = 11;
+  localparam int unsigned NUM_INIT_UNITS = 12;
 
   // Table owners built so far
-  localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_QM);
+  localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_QM) |
+      (1 << TBL_OWN_EXACT) | (1 << TBL_OWN_GFILTER) | (1 << TBL_OWN_RESOLVE);
 
   // RAMs per unit
   localparam int unsigned REASM_RAMS = 8;
   localparam int unsigned BUFMGR_RAMS = 5;
   localparam int unsigned MEMPORT_RAMS = 2;
   localparam int unsigned ROUTE_RAMS = 9;
-  localparam int unsigned RESOLVE_RAMS = 2;
+  localparam int unsigned EXACT_RAMS = 6;
+  localparam int unsigned GFILTER_RAMS = 6;
+  localparam int unsigned RESOLVE_RAMS = 4;
   localparam int unsigned QM_RAMS = 6;
   localparam int unsigned LINESCHED_RAMS = 1;
   localparam int unsigned FABSCHED_RAMS = 1;
@@ -193,6 +198,8 @@ module mzp_top #(
   mzp_csr_rsp_t bufmgr_csr_rsp;
   mzp_csr_rsp_t memport_csr_rsp;
   mzp_csr_rsp_t route_csr_rsp;
+  mzp_csr_rsp_t exact_csr_rsp;
+  mzp_csr_rsp_t gfilter_csr_rsp;
   mzp_csr_rsp_t resolve_csr_rsp;
   mzp_csr_rsp_t qm_csr_rsp;
   mzp_csr_rsp_t linesched_csr_rsp;
@@ -202,6 +209,8 @@ module mzp_top #(
   logic [NUM_IRQ-1:0] bufmgr_irq_evt;
   logic [NUM_IRQ-1:0] memport_irq_evt;
   logic [NUM_IRQ-1:0] route_irq_evt;
+  logic [NUM_IRQ-1:0] exact_irq_evt;
+  logic [NUM_IRQ-1:0] gfilter_irq_evt;
   logic [NUM_IRQ-1:0] resolve_irq_evt;
   logic [NUM_IRQ-1:0] qm_irq_evt;
   logic [NUM_IRQ-1:0] linesched_irq_evt;
@@ -213,6 +222,8 @@ module mzp_top #(
   mzp_ram_err_t bufmgr_ram_err[BUFMGR_RAMS];
   mzp_ram_err_t memport_ram_err[MEMPORT_RAMS];
   mzp_ram_err_t [ROUTE_RAMS-1:0] route_ram_err;
+  mzp_ram_err_t [EXACT_RAMS-1:0] exact_ram_err;
+  mzp_ram_err_t [GFILTER_RAMS-1:0] gfilter_ram_err;
   mzp_ram_err_t [RESOLVE_RAMS-1:0] resolve_ram_err;
   mzp_ram_err_t [QM_RAMS-1:0] qm_ram_err;
   mzp_ram_err_t [LINESCHED_RAMS-1:0] linesched_ram_err;
@@ -278,6 +289,18 @@ module mzp_top #(
   logic route_rsp_valid;
   logic route_rsp_ready;
   mzp_route_rsp_t route_rsp;
+  logic exact_req_valid;
+  logic exact_req_ready;
+  mzp_exact_req_t exact_req;
+  logic exact_rsp_valid;
+  logic exact_rsp_ready;
+  mzp_exact_rsp_t exact_rsp;
+  logic gf_req_valid;
+  logic gf_req_ready;
+  mzp_gf_req_t gf_req;
+  logic gf_rsp_valid;
+  logic gf_rsp_ready;
+  mzp_gf_rsp_t gf_rsp;
   logic enq_valid;
   logic enq_ready;
   mzp_enq_t enq;
@@ -323,6 +346,11 @@ module mzp_top #(
   logic [CELL_DATA_W-1:0] ctrl_cell_data;
   logic fab_ctrl_ready;
   logic route_drain_done;
+
+  // Barriers of the classification tables, whose control side is not built yet
+  logic exact_barrier_done;
+  logic gfilter_barrier_done;
+  logic resolve_barrier_done;
 
   // Reset
   mzp_rst_sync u_rst_sync (
@@ -375,10 +403,11 @@ module mzp_top #(
 
   // Gather the units' responses and events
   assign unit_csr_rsp = ctrl_csr_rsp | reasm_csr_rsp | bufmgr_csr_rsp | memport_csr_rsp |
-      route_csr_rsp | resolve_csr_rsp | qm_csr_rsp | linesched_csr_rsp | fabsched_csr_rsp |
-      oseg_csr_rsp;
+      route_csr_rsp | exact_csr_rsp | gfilter_csr_rsp | resolve_csr_rsp | qm_csr_rsp |
+      linesched_csr_rsp | fabsched_csr_rsp | oseg_csr_rsp;
   assign unit_irq_evt = reasm_irq_evt | bufmgr_irq_evt | memport_irq_evt | route_irq_evt |
-      resolve_irq_evt | qm_irq_evt | linesched_irq_evt | fabsched_irq_evt | oseg_irq_evt;
+      exact_irq_evt | gfilter_irq_evt | resolve_irq_evt | qm_irq_evt | linesched_irq_evt |
+      fabsched_irq_evt | oseg_irq_evt;
 
   always_comb begin
     ram_err = '0;
@@ -386,6 +415,8 @@ module mzp_top #(
     for (int i = 0; i < BUFMGR_RAMS; i++) ram_err[RAMID_BUFMGR_BASE+i] = bufmgr_ram_err[i];
     for (int i = 0; i < MEMPORT_RAMS; i++) ram_err[RAMID_MEMPORT_BASE+i] = memport_ram_err[i];
     for (int i = 0; i < ROUTE_RAMS; i++) ram_err[RAMID_ROUTE_BASE+i] = route_ram_err[i];
+    for (int i = 0; i < EXACT_RAMS; i++) ram_err[RAMID_EXACT_BASE+i] = exact_ram_err[i];
+    for (int i = 0; i < GFILTER_RAMS; i++) ram_err[RAMID_GFILTER_BASE+i] = gfilter_ram_err[i];
     for (int i = 0; i < RESOLVE_RAMS; i++) ram_err[RAMID_RESOLVE_BASE+i] = resolve_ram_err[i];
     for (int i = 0; i < QM_RAMS; i++) ram_err[RAMID_QM_BASE+i] = qm_ram_err[i];
     for (int i = 0; i < LINESCHED_RAMS; i++) begin
@@ -398,9 +429,9 @@ module mzp_top #(
   end
 
   // Answer the table owners that are not built yet
-  assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
-  assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
-  assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
+  assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_RESOLVE+1] = '0;
+  assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_RESOLVE+1] = '0;
+  assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_RESOLVE+1] = '0;
 
   // Reassembly
   mzp_reasm #(
@@ -611,6 +642,13 @@ module mzp_top #(
       .csr_req          (csr_req),
       .csr_rsp          (resolve_csr_rsp),
       .irq_evt          (resolve_irq_evt),
+      .tbl_req_valid    (tbl_req_valid[TBL_OWN_RESOLVE]),
+      .tbl_req_ready    (tbl_req_ready[TBL_OWN_RESOLVE]),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (tbl_rsp_valid[TBL_OWN_RESOLVE]),
+      .tbl_rsp          (tbl_rsp[TBL_OWN_RESOLVE]),
+      .tbl_barrier_req  (1'b0),
+      .tbl_barrier_done (resolve_barrier_done),
       .hdr_rec_valid    (hdr_rec_valid),
       .hdr_rec_ready    (hdr_rec_ready),
       .hdr_rec          (hdr_rec),
@@ -620,6 +658,18 @@ module mzp_top #(
       .route_rsp_valid  (route_rsp_valid),
       .route_rsp_ready  (route_rsp_ready),
       .route_rsp        (route_rsp),
+      .exact_req_valid  (exact_req_valid),
+      .exact_req_ready  (exact_req_ready),
+      .exact_req        (exact_req),
+      .exact_rsp_valid  (exact_rsp_valid),
+      .exact_rsp_ready  (exact_rsp_ready),
+      .exact_rsp        (exact_rsp),
+      .gf_req_valid     (gf_req_valid),
+      .gf_req_ready     (gf_req_ready),
+      .gf_req           (gf_req),
+      .gf_rsp_valid     (gf_rsp_valid),
+      .gf_rsp_ready     (gf_rsp_ready),
+      .gf_rsp           (gf_rsp),
       .count_wr_valid   (count_wr_valid),
       .count_wr_ready   (count_wr_ready),
       .count_wr         (count_wr),
@@ -661,6 +711,62 @@ module mzp_top #(
       .rsp_valid    (route_rsp_valid),
       .rsp_ready    (route_rsp_ready),
       .rsp          (route_rsp)
+  );
+
+  // Exact match
+  mzp_exact #(
+      .CFG(CFG)
+  ) u_exact (
+      .clk             (clk),
+      .rst_n           (sys_rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (exact_ram_err),
+      .init_done       (unit_init_done[INIT_EXACT]),
+      .csr_req         (csr_req),
+      .csr_rsp         (exact_csr_rsp),
+      .irq_evt         (exact_irq_evt),
+      .tbl_req_valid   (tbl_req_valid[TBL_OWN_EXACT]),
+      .tbl_req_ready   (tbl_req_ready[TBL_OWN_EXACT]),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid[TBL_OWN_EXACT]),
+      .tbl_rsp         (tbl_rsp[TBL_OWN_EXACT]),
+      .tbl_barrier_req (1'b0),
+      .tbl_barrier_done(exact_barrier_done),
+      .req_valid       (exact_req_valid),
+      .req_ready       (exact_req_ready),
+      .req             (exact_req),
+      .rsp_valid       (exact_rsp_valid),
+      .rsp_ready       (exact_rsp_ready),
+      .rsp             (exact_rsp)
+  );
+
+  // General filter
+  mzp_gfilter #(
+      .CFG(CFG)
+  ) u_gfilter (
+      .clk             (clk),
+      .rst_n           (sys_rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (gfilter_ram_err),
+      .init_done       (unit_init_done[INIT_GFILTER]),
+      .csr_req         (csr_req),
+      .csr_rsp         (gfilter_csr_rsp),
+      .irq_evt         (gfilter_irq_evt),
+      .tbl_req_valid   (tbl_req_valid[TBL_OWN_GFILTER]),
+      .tbl_req_ready   (tbl_req_ready[TBL_OWN_GFILTER]),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid[TBL_OWN_GFILTER]),
+      .tbl_rsp         (tbl_rsp[TBL_OWN_GFILTER]),
+      .tbl_barrier_req (1'b0),
+      .tbl_barrier_done(gfilter_barrier_done),
+      .req_valid       (gf_req_valid),
+      .req_ready       (gf_req_ready),
+      .req             (gf_req),
+      .rsp_valid       (gf_rsp_valid),
+      .rsp_ready       (gf_rsp_ready),
+      .rsp             (gf_rsp)
   );
 
   // Queue manager
