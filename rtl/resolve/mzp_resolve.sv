@@ -103,7 +103,7 @@ module mzp_resolve #(
   localparam int unsigned CLS_CW = $clog2(CLS_DEPTH + 1);
   localparam int unsigned PARSE_CW = 5;
   localparam int unsigned PLAN_DEPTH = 8;
-  localparam int unsigned PLAN_CW = $clog2(PLAN_DEPTH + 2);
+  localparam int unsigned PLAN_CW = $clog2(PLAN_DEPTH + 3);
   localparam int unsigned CRD_DEPTH = 8;
   localparam int unsigned CRD_CW = $clog2(CRD_DEPTH + 1);
   localparam int unsigned RAM_REC = 0;

@@ -8,7 +8,7 @@ module mzp_resolve_mcast #(
     parameter int unsigned LIST_RAM_ID = 41,
     parameter int unsigned PLAN_DEPTH = 8,
     parameter int unsigned COPY_DEPTH = 32,
-    localparam int unsigned PLAN_CW = $clog2(PLAN_DEPTH + 2)
+    localparam int unsigned PLAN_CW = $clog2(PLAN_DEPTH + 3)
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -185,8 +185,6 @@ module mzp_resolve_mcast #(
   logic [GROUP_W-1:0] group_rdata;
   logic group_uncorr;
   mzp_resolve_group_t group_word;
-  mzp_resolve_group_t group_window_q;
-  logic group_window_uncorr_q;
 
   assign group_rd = plan_valid && plan.mcast;
   assign group_grant = window_q.valid && (window_q.target == TGT_GROUP) && !group_rd;
@@ -195,9 +193,10 @@ module mzp_resolve_mcast #(
       (window_q.wait_count >= WAIT_W'(HOLD_WAIT));
 
   mzp_ram_sp #(
-      .DATA_W(GROUP_W),
-      .DEPTH (NUM_GROUPS),
-      .RAM_ID(GROUP_RAM_ID)
+      .DATA_W  (GROUP_W),
+      .DEPTH   (NUM_GROUPS),
+      .RAM_ID  (GROUP_RAM_ID),
+      .READ_REG(1'b1)
   ) u_group_ram (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -249,42 +248,48 @@ module mzp_resolve_mcast #(
     end
   end
 
-  // Take the group word one cycle after the read
+  // Take the group word two cycles after the read
   logic m4_valid;
   mzp_resolve_plan_t m4_plan;
   logic m4_reader;
   logic m4_epoch;
-  mzp_resolve_pkt_t m4_pkt;
+  logic m5_valid;
+  mzp_resolve_plan_t m5_plan;
+  logic m5_reader;
+  logic m5_epoch;
+  mzp_resolve_pkt_t m5_pkt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m4_valid             <= 1'b0;
-      m4_plan              <= '0;
-      m4_reader            <= 1'b0;
-      m4_epoch             <= 1'b0;
-      group_window_q       <= '0;
-      group_window_uncorr_q <= 1'b0;
+      m4_valid  <= 1'b0;
+      m4_plan   <= '0;
+      m4_reader <= 1'b0;
+      m4_epoch  <= 1'b0;
+      m5_valid  <= 1'b0;
+      m5_plan   <= '0;
+      m5_reader <= 1'b0;
+      m5_epoch  <= 1'b0;
     end else begin
-      m4_valid             <= plan_valid;
-      m4_plan              <= plan;
-      m4_reader            <= group_rd;
-      m4_epoch             <= epoch;
-      if (answer_group[0]) begin
-        group_window_q        <= group_word;
-        group_window_uncorr_q <= group_uncorr;
-      end
+      m4_valid  <= plan_valid;
+      m4_plan   <= plan;
+      m4_reader <= group_rd;
+      m4_epoch  <= epoch;
+      m5_valid  <= m4_valid;
+      m5_plan   <= m4_plan;
+      m5_reader <= m4_reader;
+      m5_epoch  <= m4_epoch;
     end
   end
 
   always_comb begin
-    m4_pkt = '0;
-    m4_pkt.plan = m4_plan;
-    m4_pkt.reader = m4_reader;
-    m4_pkt.epoch = m4_epoch;
-    if (m4_reader) begin
-      m4_pkt.group_bad = group_uncorr;
-      m4_pkt.count = group_word.count;
-      m4_pkt.block = group_word.block;
+    m5_pkt = '0;
+    m5_pkt.plan = m5_plan;
+    m5_pkt.reader = m5_reader;
+    m5_pkt.epoch = m5_epoch;
+    if (m5_reader) begin
+      m5_pkt.group_bad = group_uncorr;
+      m5_pkt.count = group_word.count;
+      m5_pkt.block = group_word.block;
     end
   end
 
@@ -301,16 +306,16 @@ module mzp_resolve_mcast #(
   ) u_plan_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (m4_valid),
+      .in_valid (m5_valid),
       .in_ready (plan_fifo_ready),
-      .in_data  (m4_pkt),
+      .in_data  (m5_pkt),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
       .count    (plan_fifo_count)
   );
 
-  assign plan_count = PLAN_CW'(plan_fifo_count) + PLAN_CW'(m4_valid);
+  assign plan_count = PLAN_CW'(plan_fifo_count) + PLAN_CW'(m4_valid) + PLAN_CW'(m5_valid);
 
   // Read each copy of the head packet's list, one word per cycle
   logic [COUNT_W-1:0] reads_needed;
@@ -460,17 +465,17 @@ module mzp_resolve_mcast #(
       window_rdata  = TBL_DATA_W'(list_rdata);
       window_uncorr = list_uncorr;
     end else if (answer_group[LIST_LAT-1]) begin
-      window_rdata[BLOCK_W-1:0] = group_window_q.block;
-      window_rdata[16+:COUNT_W] = group_window_q.count;
-      window_uncorr = group_window_uncorr_q;
+      window_rdata[BLOCK_W-1:0] = group_word.block;
+      window_rdata[16+:COUNT_W] = group_word.count;
+      window_uncorr = group_uncorr;
     end
   end
 
-  assign busy = m4_valid || head_valid || (pipe_valid != '0) || pkt_valid || copy_valid;
+  assign busy = m4_valid || m5_valid || head_valid || (pipe_valid != '0) || pkt_valid || copy_valid;
 
   // Assertions
   a_plan_room :
-  assert property (@(posedge clk) disable iff (!rst_n) m4_valid |-> plan_fifo_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) m5_valid |-> plan_fifo_ready)
   else $error("mzp_resolve_mcast: plan FIFO overflow");
   a_pkt_room :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_valid[LIST_LAT-1] |-> pkt_fifo_ready);
@@ -480,10 +485,11 @@ module mzp_resolve_mcast #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (arrive || answer_list[LIST_LAT-1]) |-> list_rvalid);
   a_group_data :
-  assert property (@(posedge clk) disable iff (!rst_n) (m4_reader || answer_group[0]) |-> group_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m5_reader || answer_group[LIST_LAT-1]) |-> group_rvalid);
   a_group_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m4_reader && !group_uncorr |-> (32'(group_word.count) <= MAX_COPIES));
+      m5_reader && !group_uncorr |-> (32'(group_word.count) <= MAX_COPIES));
   a_window_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(group_grant && list_grant));
   a_group_served :
