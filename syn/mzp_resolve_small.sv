@@ -4,7 +4,7 @@ module mzp_resolve_small
   import mzp_pkg::*;
 #(
     localparam mzp_cfg_t CFG = mzp_cfg_preset(MZP_BUILD_SMALL),
-    localparam int unsigned NUM_RAMS = 2
+    localparam int unsigned NUM_RAMS = 4
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -15,6 +15,15 @@ module mzp_resolve_small
     input  mzp_csr_req_t                csr_req,
     output mzp_csr_rsp_t                csr_rsp,
     output logic         [ NUM_IRQ-1:0] irq_evt,
+
+    // Multicast table window
+    input  logic         tbl_req_valid,
+    output logic         tbl_req_ready,
+    input  mzp_tbl_req_t tbl_req,
+    output logic         tbl_rsp_valid,
+    output mzp_tbl_rsp_t tbl_rsp,
+    input  logic         tbl_barrier_req,
+    output logic         tbl_barrier_done,
 
     // Header records from reassembly
     input  logic         hdr_rec_valid,
@@ -28,6 +37,22 @@ module mzp_resolve_small
     input  logic           route_rsp_valid,
     output logic           route_rsp_ready,
     input  mzp_route_rsp_t route_rsp,
+
+    // Exact match
+    output logic           exact_req_valid,
+    input  logic           exact_req_ready,
+    output mzp_exact_req_t exact_req,
+    input  logic           exact_rsp_valid,
+    output logic           exact_rsp_ready,
+    input  mzp_exact_rsp_t exact_rsp,
+
+    // General filter
+    output logic        gf_req_valid,
+    input  logic        gf_req_ready,
+    output mzp_gf_req_t gf_req,
+    input  logic        gf_rsp_valid,
+    output logic        gf_rsp_ready,
+    input  mzp_gf_rsp_t gf_rsp,
 
     // Copy counts to the buffer manager
     output logic          count_wr_valid,
@@ -72,6 +97,13 @@ module mzp_resolve_small
       .csr_req          (csr_req),
       .csr_rsp          (csr_rsp),
       .irq_evt          (irq_evt),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req_ready    (tbl_req_ready),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (tbl_rsp_valid),
+      .tbl_rsp          (tbl_rsp),
+      .tbl_barrier_req  (tbl_barrier_req),
+      .tbl_barrier_done (tbl_barrier_done),
       .hdr_rec_valid    (hdr_rec_valid),
       .hdr_rec_ready    (hdr_rec_ready),
       .hdr_rec          (hdr_rec),
@@ -81,6 +113,18 @@ module mzp_resolve_small
       .route_rsp_valid  (route_rsp_valid),
       .route_rsp_ready  (route_rsp_ready),
       .route_rsp        (route_rsp),
+      .exact_req_valid  (exact_req_valid),
+      .exact_req_ready  (exact_req_ready),
+      .exact_req        (exact_req),
+      .exact_rsp_valid  (exact_rsp_valid),
+      .exact_rsp_ready  (exact_rsp_ready),
+      .exact_rsp        (exact_rsp),
+      .gf_req_valid     (gf_req_valid),
+      .gf_req_ready     (gf_req_ready),
+      .gf_req           (gf_req),
+      .gf_rsp_valid     (gf_rsp_valid),
+      .gf_rsp_ready     (gf_rsp_ready),
+      .gf_rsp           (gf_rsp),
       .count_wr_valid   (count_wr_valid),
       .count_wr_ready   (count_wr_ready),
       .count_wr         (count_wr),
