@@ -285,8 +285,8 @@ event with ``credit_queue`` and ``credit_count``, whatever its ``cmd``. Line and
 fabric packets never send credit events. ``CREDIT_COUNT`` counts the events.
 
 ``NOROUTE_ACTION``, ``EXCEPTION_ACTION`` and ``CLASS_MAP`` are read when the
-packet is retired or, for an uncorrectable group or list word, when its copies
-are counted. Change them only while no packet is in flight
+packet is retired or, for an uncorrectable group or list word, when its list
+has been read. Change them only while no packet is in flight
 (``STATUS.LIVE_TAGS`` and ``STATUS.COPY_BUSY`` are zero) if every packet must
 see the new values.
 

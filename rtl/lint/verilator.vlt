@@ -17,9 +17,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*ctrl_cell_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*fab_ctrl_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*route_drain_done*"
 
-// The copy stage takes the whole packet record, whose group number and list block only the list reader uses
-lint_off -rule UNUSEDSIGNAL -file "*rtl/resolve/mzp_resolve_copy.sv" -match "*'pkt'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/resolve/mzp_resolve_copy.sv" -match "*'plan'*"
+// Counting takes the whole packet record, whose group number and list block only the list reader uses
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resolve/mzp_resolve_pkg.sv" -match "*'pkt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resolve/mzp_resolve_pkg.sv" -match "*'plan'*"
 
 // The classification tables' barriers have no consumer until the control block takes them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*_barrier_done*"

@@ -657,7 +657,7 @@ module mzp_resolve #(
   // Group lookup, copy lists and the table window
   logic pkt_valid;
   logic pkt_ready;
-  mzp_resolve_pkt_t pkt;
+  mzp_resolve_count_t pkt;
   logic copy_valid;
   logic copy_ready;
   mzp_mc_copy_t copy;
@@ -678,6 +678,7 @@ module mzp_resolve #(
       .clk             (clk),
       .rst_n           (rst_n),
       .ram_ctl         (ram_ctl),
+      .exception_to_proc(exception_to_proc),
       .group_err       (ram_err[RAM_GROUP]),
       .list_err        (ram_err[RAM_LIST]),
       .init_done       (mcast_init_done),
@@ -716,7 +717,6 @@ module mzp_resolve #(
   ) u_copy (
       .clk              (clk),
       .rst_n            (rst_n),
-      .exception_to_proc(exception_to_proc),
       .pkt_valid        (pkt_valid),
       .pkt_ready        (pkt_ready),
       .pkt              (pkt),
@@ -761,11 +761,19 @@ module mzp_resolve #(
   assign proc_credit_queue = credit_out.pq;
   assign proc_credit_count = credit_out.count;
 
-  // Registers and outcome counters
+  // Register the outcomes ahead of the counters' adders
   logic [NUM_OUTCOMES-1:0] outcome;
   logic copy_active;
 
-  assign outcome = copy_outcome | (NUM_OUTCOMES'(m3_credit) << OUT_CREDIT);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome <= '0;
+    end else begin
+      outcome <= copy_outcome | (NUM_OUTCOMES'(m3_credit) << OUT_CREDIT);
+    end
+  end
+
+  // Registers and outcome counters
   assign copy_active = m1_valid || m2_valid || m3_valid || mcast_busy || copy_busy;
 
   mzp_resolve_regs #(

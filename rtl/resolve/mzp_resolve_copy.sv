@@ -7,12 +7,11 @@ module mzp_resolve_copy #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic exception_to_proc,
 
     // Packets whose copy lists have been read
-    input  logic                              pkt_valid,
-    output logic                              pkt_ready,
-    input  mzp_resolve_pkg::mzp_resolve_pkt_t pkt,
+    input  logic                                pkt_valid,
+    output logic                                pkt_ready,
+    input  mzp_resolve_pkg::mzp_resolve_count_t pkt,
     input  logic                              copy_valid,
     output logic                              copy_ready,
     input  mzp_pkg::mzp_mc_copy_t             copy,
@@ -46,101 +45,31 @@ module mzp_resolve_copy #(
   localparam int unsigned REL_DEPTH = 4;
   localparam int unsigned REL_CW = $clog2(REL_DEPTH + 1);
 
-  mzp_resolve_plan_t plan;
-  logic exc;
-  logic [COUNT_W-1:0] list_count;
-  logic [COUNT_W-1:0] main_copies;
-  logic mon;
-  logic mon_skip;
-  logic [COUNT_W-1:0] total;
-  logic need_job;
-  logic need_rel;
   logic [JOB_CW-1:0] job_count;
   logic [REL_CW-1:0] rel_count;
   logic job_room;
   logic rel_room;
   logic take;
-  mzp_resolve_job_t job_in;
-  mzp_desc_t exc_desc;
-
-  assign plan = pkt.plan;
-
-  // Count every copy; an unreadable group or list turns the packet into an exception
-  assign exc = !plan.lost && (pkt.group_bad || pkt.list_bad);
-  assign list_count = (plan.mcast && !pkt.group_bad) ? pkt.count : '0;
-
-  always_comb begin
-    if (plan.lost) main_copies = '0;
-    else if (exc) main_copies = COUNT_W'(exception_to_proc);
-    else if (plan.uni) main_copies = COUNT_W'(1);
-    else if (plan.mcast) main_copies = pkt.count;
-    else main_copies = '0;
-  end
-
-  assign mon = !plan.lost && !exc && plan.mon && (32'(main_copies) < MAX_COPIES);
-  assign mon_skip = !plan.lost && !exc && plan.mon && (32'(main_copies) >= MAX_COPIES);
-  assign total = main_copies + COUNT_W'(mon);
-  assign need_job = (total != '0) || (list_count != '0);
-  assign need_rel = !plan.lost && (total == '0);
 
   assign job_room = job_count < JOB_CW'(JOB_DEPTH);
   assign rel_room = rel_count < REL_CW'(REL_DEPTH);
 
   // Write the count, then hand the packet to the copy stage
-  assign count_wr_valid = pkt_valid && (total != '0) && job_room;
-  assign count_wr = '{count: total, head: plan.desc.head};
-  assign take = (total != '0) ? (count_wr_valid && count_wr_ready) :
-      (pkt_valid && (!need_job || job_room) && (!need_rel || rel_room));
+  assign count_wr_valid = pkt_valid && (pkt.total != '0) && job_room;
+  assign count_wr = '{count: pkt.total, head: pkt.job.desc.head};
+  assign take = (pkt.total != '0) ? (count_wr_valid && count_wr_ready) :
+      (pkt_valid && (!pkt.need_job || job_room) && (!pkt.need_rel || rel_room));
   assign pkt_ready = take;
 
-  always_comb begin
-    exc_desc = plan.desc;
-    exc_desc.flow_id = '0;
-    exc_desc.out_port = plan.exc_port;
-    exc_desc.out_if = plan.exc_if;
-    exc_desc.cls = plan.exc_cls;
-    exc_desc.flags = '{cpu: 1'b1, exc: 1'b1, default: 1'b0};
-
-    job_in = '0;
-    job_in.list_count = list_count;
-    job_in.list_enq = !exc;
-    job_in.uni = exc ? exception_to_proc : plan.uni;
-    job_in.qid = exc ? '{kind: QK_PROC, index: '0} : plan.qid;
-    job_in.desc = exc ? exc_desc : plan.desc;
-    job_in.mon = mon;
-    job_in.mon_qid = plan.mon_qid;
-    job_in.mon_port = plan.mon_port;
-    job_in.mon_if = plan.mon_if;
-    job_in.mon_cls = plan.mon_cls;
-    job_in.reader = pkt.reader;
-    job_in.epoch = pkt.epoch;
-  end
-
-  // Count the outcome once per packet
-  always_comb begin
-    outcome = '0;
-    if (take) begin
-      outcome = plan.outcome;
-      if (exc) begin
-        outcome[OUT_MCAST] = 1'b0;
-        outcome[OUT_PROC_EXC] = exception_to_proc;
-        outcome[OUT_DROP_EXC] = !exception_to_proc;
-        outcome[OUT_GROUP_ERR] = pkt.group_bad;
-        outcome[OUT_LIST_ERR] = pkt.list_bad;
-      end
-      outcome[OUT_MON] = mon;
-      outcome[OUT_MON_SKIP] = mon_skip;
-    end
-  end
-
-  assign finish_a = take && pkt.reader && !need_job;
-  assign finish_a_epoch = pkt.epoch;
+  assign outcome = take ? pkt.outcome : '0;
+  assign finish_a = take && pkt.job.reader && !pkt.need_job;
+  assign finish_a_epoch = pkt.job.epoch;
 
   // Releases of packets without copies
   logic rel_ready_in;
   release_t rel_in;
 
-  assign rel_in = '{direct: 1'b1, nchunks: plan.desc.nchunks, head: plan.desc.head};
+  assign rel_in = '{direct: 1'b1, nchunks: pkt.job.desc.nchunks, head: pkt.job.desc.head};
 
   mzp_fifo #(
       .T    (release_t),
@@ -148,7 +77,7 @@ module mzp_resolve_copy #(
   ) u_rel_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (take && need_rel),
+      .in_valid (take && pkt.need_rel),
       .in_ready (rel_ready_in),
       .in_data  (rel_in),
       .out_valid(rel_valid),
@@ -169,9 +98,9 @@ module mzp_resolve_copy #(
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (take && need_job),
+      .in_valid (take && pkt.need_job),
       .in_ready (job_ready_in),
-      .in_data  (job_in),
+      .in_data  (pkt.job),
       .out_valid(job_valid),
       .out_ready(job_pop),
       .out_data (job),
@@ -256,7 +185,7 @@ module mzp_resolve_copy #(
   // Assertions
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((take && need_rel) -> rel_ready_in) && ((take && need_job) -> job_ready_in) &&
+      ((take && pkt.need_rel) -> rel_ready_in) && ((take && pkt.need_job) -> job_ready_in) &&
       (push -> enq_ready_in));
   a_copy_present :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && at_list |-> copy_valid)

@@ -67,7 +67,7 @@ module mzp_resolve_decide #(
   assign action = use_exact ? exact.action : filter.excl_action;
   assign group_ok = 32'(action.arg[MCG_W-1:0]) < NUM_GROUPS;
 
-  // The chosen action's priority has done its work in the choice
+  // Only the choice reads the priorities
   logic unused_prio;
 
   assign unused_prio = ^action.prio;

@@ -13,6 +13,7 @@ module mzp_resolve_mcast #(
     input  logic                  clk,
     input  logic                  rst_n,
     input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
+    input  logic                  exception_to_proc,
     output mzp_pkg::mzp_ram_err_t group_err,
     output mzp_pkg::mzp_ram_err_t list_err,
     output logic                  init_done,
@@ -35,7 +36,7 @@ module mzp_resolve_mcast #(
     // Packets whose copy lists have been read
     output logic                               pkt_valid,
     input  logic                               pkt_ready,
-    output mzp_resolve_pkg::mzp_resolve_pkt_t  pkt,
+    output mzp_resolve_pkg::mzp_resolve_count_t pkt,
     output logic                               copy_valid,
     input  logic                               copy_ready,
     output mzp_pkg::mzp_mc_copy_t              copy,
@@ -95,7 +96,7 @@ module mzp_resolve_mcast #(
   assign init_done = group_init_done && list_init_done;
   assign unused_corr = group_corr ^ list_corr;
 
-  // Window access: decode, hold and answer
+  // Decode and hold a window access
   window_t window_q;
   window_t window_in;
   logic window_bad;
@@ -189,6 +190,8 @@ module mzp_resolve_mcast #(
   assign group_rd = plan_valid && plan.mcast;
   assign group_grant = window_q.valid && (window_q.target == TGT_GROUP) && !group_rd;
   assign group_req = group_rd || group_grant;
+  // Hold the merge from the fourth cycle of waiting, so that the gap it leaves reaches the
+  // group read by the eighth
   assign merge_hold = window_q.valid && (window_q.target == TGT_GROUP) &&
       (window_q.wait_count >= WAIT_W'(HOLD_WAIT));
 
@@ -215,7 +218,7 @@ module mzp_resolve_mcast #(
 
   assign group_word = group_rdata;
 
-  // Barriers: count the packets that read the group table in two epochs
+  // Count the packets that read the group table, in two epochs for the barriers
   logic epoch;
   logic [1:0][INFLIGHT_W-1:0] inflight;
   logic barrier_active;
@@ -409,6 +412,7 @@ module mzp_resolve_mcast #(
   logic pkt_fifo_ready;
   logic copy_fifo_ready;
   mzp_resolve_pkt_t pipe_out;
+  mzp_resolve_count_t counted;
 
   assign arrive = pipe_read[LIST_LAT-1];
 
@@ -416,6 +420,9 @@ module mzp_resolve_mcast #(
     pipe_out = pipe_pkt[LIST_LAT-1];
     pipe_out.list_bad = bad_seen || (arrive && list_uncorr);
   end
+
+  // Count the copies here, where the inputs come from registers, and not behind the FIFO
+  assign counted = count_packet(pipe_out, exception_to_proc);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,14 +450,14 @@ module mzp_resolve_mcast #(
   );
 
   mzp_fifo #(
-      .T    (mzp_resolve_pkt_t),
+      .T    (mzp_resolve_count_t),
       .DEPTH(PKT_DEPTH)
   ) u_pkt_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (pipe_valid[LIST_LAT-1]),
       .in_ready (pkt_fifo_ready),
-      .in_data  (pipe_out),
+      .in_data  (counted),
       .out_valid(pkt_valid),
       .out_ready(pkt_ready),
       .out_data (pkt),

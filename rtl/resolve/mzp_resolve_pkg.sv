@@ -167,6 +167,74 @@ package mzp_resolve_pkg;
     logic epoch;
   } mzp_resolve_job_t;
 
+  // A packet's count, copies and release, worked out before it waits for the count write
+  typedef struct packed {
+    logic [NUM_OUTCOMES-1:0] outcome;
+    logic [COUNT_W-1:0] total;
+    logic need_job;
+    logic need_rel;
+    mzp_resolve_job_t job;
+  } mzp_resolve_count_t;
+
+  // Count the copies, or the exception copy of a packet whose list could not be read
+  function automatic mzp_resolve_count_t count_packet(mzp_resolve_pkt_t pkt,
+                                                      logic exception_to_proc);
+    mzp_resolve_count_t result;
+    mzp_resolve_plan_t plan;
+    mzp_desc_t exc_desc;
+    logic exc;
+    logic mon;
+    logic [COUNT_W-1:0] list_count;
+    logic [COUNT_W-1:0] main_copies;
+
+    plan = pkt.plan;
+    exc = !plan.lost && (pkt.group_bad || pkt.list_bad);
+    list_count = (plan.mcast && !pkt.group_bad) ? pkt.count : '0;
+    if (plan.lost) main_copies = '0;
+    else if (exc) main_copies = COUNT_W'(exception_to_proc);
+    else if (plan.uni) main_copies = COUNT_W'(1);
+    else if (plan.mcast) main_copies = pkt.count;
+    else main_copies = '0;
+    mon = !plan.lost && !exc && plan.mon && (32'(main_copies) < MAX_COPIES);
+
+    result = '0;
+    result.total = main_copies + COUNT_W'(mon);
+    result.need_job = (result.total != '0) || (list_count != '0);
+    result.need_rel = !plan.lost && (result.total == '0);
+
+    exc_desc = plan.desc;
+    exc_desc.flow_id = '0;
+    exc_desc.out_port = plan.exc_port;
+    exc_desc.out_if = plan.exc_if;
+    exc_desc.cls = plan.exc_cls;
+    exc_desc.flags = '{cpu: 1'b1, exc: 1'b1, default: 1'b0};
+
+    result.job.list_count = list_count;
+    result.job.list_enq = !exc;
+    result.job.uni = exc ? exception_to_proc : plan.uni;
+    result.job.qid = exc ? '{kind: QK_PROC, index: '0} : plan.qid;
+    result.job.desc = exc ? exc_desc : plan.desc;
+    result.job.mon = mon;
+    result.job.mon_qid = plan.mon_qid;
+    result.job.mon_port = plan.mon_port;
+    result.job.mon_if = plan.mon_if;
+    result.job.mon_cls = plan.mon_cls;
+    result.job.reader = pkt.reader;
+    result.job.epoch = pkt.epoch;
+
+    result.outcome = plan.outcome;
+    if (exc) begin
+      result.outcome[OUT_MCAST] = 1'b0;
+      result.outcome[OUT_PROC_EXC] = exception_to_proc;
+      result.outcome[OUT_DROP_EXC] = !exception_to_proc;
+      result.outcome[OUT_GROUP_ERR] = pkt.group_bad;
+      result.outcome[OUT_LIST_ERR] = pkt.list_bad;
+    end
+    result.outcome[OUT_MON] = mon;
+    result.outcome[OUT_MON_SKIP] = !plan.lost && !exc && plan.mon && !mon;
+    return result;
+  endfunction
+
   // Packets that take the route lookup
   function automatic logic is_ingress(mzp_src_e src, mzp_cmd_e cmd);
     return (src == SRC_LINE) || ((src != SRC_FABRIC) && (cmd == CMD_INGRESS));
