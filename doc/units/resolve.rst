@@ -19,14 +19,14 @@ fields wait in the reorder table at the tag's address, and each answer that
 the packet needs has its own present bit. The merge retires the oldest live
 tag once its parsed record and every answer it requested are present.
 
-======================  ===========  ===========  ===========
-Packet kind             Route        Exact match  Filter
-======================  ===========  ===========  ===========
-Ingress                 asked        asked        asked
-Egress                  not asked    asked        asked
-Direct (``cmd`` 2)      not asked    not asked    not asked
-Credit only (``cmd`` 3) not asked    not asked    not asked
-======================  ===========  ===========  ===========
+=========================  ===========  ===========  ===========
+Packet kind                Route        Exact match  Filter
+=========================  ===========  ===========  ===========
+Ingress                    asked        asked        asked
+Egress                     not asked    asked        asked
+Direct (``cmd`` 2)         not asked    not asked    not asked
+Credit only (``cmd`` 3)    not asked    not asked    not asked
+=========================  ===========  ===========  ===========
 
 Ports
 ~~~~~
@@ -340,14 +340,17 @@ cycle. Every classified packet needs both classifier answers, so the input
 slows only when an answer comes back more than about 100 cycles after its
 request.
 
-=======================================================  ====================================  ==============================
-Measurement                                              Result                                Make target
-=======================================================  ====================================  ==============================
-Records accepted and copies enqueued, unicast traffic    1.000 and 0.999 per cycle             ``make test T=resolve_sustained``
-Copies enqueued from 16-copy groups                      1.000 per cycle                       ``make test T=resolve_copyrate``
-Every packet monitored, offered at 0.49 per cycle        0.487 packets and 0.973 copies per    ``make test T=resolve_copyrate``
-                                                         cycle, input never held
-=======================================================  ====================================  ==============================
+=======================================================  =========================================  =================================
+Measurement                                              Result                                     Make target
+=======================================================  =========================================  =================================
+Records accepted and copies enqueued, unicast traffic    1.000 and 0.999 per cycle                  ``make test T=resolve_sustained``
+Copies enqueued from 16-copy groups                      1.000 per cycle                            ``make test T=resolve_copyrate``
+Every packet monitored, offered at 0.49 per cycle        0.484 to 0.493 packets and 0.968 to        ``make test T=resolve_copyrate``
+                                                         0.983 copies per cycle, input never held
+=======================================================  =========================================  =================================
+
+The monitored figures are those of the two simulators, whose random streams
+differ, and both match the rate that the bench offered.
 
 A record is parsed and hashed in ten cycles. The route request leaves from a
 four-entry queue in the cycle after dispatch at the earliest, and the
