@@ -42,7 +42,7 @@ module mzp_exact #(
   assign tbl_req_ready = 1'b1;
   assign unused = ^{ram_ctl, csr_req, tbl_req, req, CFG.num_flows};
 
-  // Answer every window access with an error and every barrier in the next cycle
+  // Answer every window access as an empty table would, and every barrier in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_rsp_valid    <= 1'b0;
@@ -50,7 +50,7 @@ module mzp_exact #(
       tbl_barrier_done <= 1'b0;
     end else begin
       tbl_rsp_valid    <= tbl_req_valid;
-      tbl_rsp          <= '{err: 1'b1, rdata: '0};
+      tbl_rsp          <= '0;
       tbl_barrier_done <= tbl_barrier_req;
     end
   end
