@@ -88,7 +88,7 @@ Identifier  RAMs                                                 Size
 +0          Reorder records                                      128 x 100 bits
 +1          Route, exact match and filter answers                128 x 37, 43 and 57 bits
 +2          Multicast group table                                ``num_mc_groups`` x 16 bits
-+3          Copy lists                                           ``2 * num_mc_groups * 16`` x 24 bits
++3          Copy lists, one block to a word                      ``2 * num_mc_groups`` x 384 bits
 ==========  ===================================================  ============================
 
 The three answer RAMs share identifier +1. An injection command flips the
@@ -227,7 +227,9 @@ The group table holds ``CFG.num_mc_groups`` words (1,024 at the default
 build). The copy lists are ``2 * CFG.num_mc_groups`` blocks of 16 copies, each
 copy a ``mzp_mc_copy_t`` of a queue (bits 15:0) and an output interface (bits
 23:16). A group word gives the number of copies (0 to 16) and the block that
-holds them in its first entries. The group's copies are made in list order.
+holds them in its first entries. A block is one word of the list memory, so
+its macros are 2,048 words deep at the default build and initialization takes
+no longer than for the other units. The group's copies are made in list order.
 For each copy the descriptor's ``out_if`` is the copy's, and a VOQ copy also
 takes ``out_port`` and ``cls`` from its index. A group with no copies sends
 nothing except a monitor copy.
@@ -238,7 +240,7 @@ Both tables sit on the table window:
 Identifier        Words         Data
 ================  ============  =======================================================================
 48 (groups)       Group number  Bits 15:0 block, bits 20:16 count
-49 (lists)        Block x 16    Bits 23:0 one copy; word ``block * 16 + k`` is copy ``k``
+49 (lists)        Block number  Copy ``k`` of the block in bits ``24k + 23 : 24k``, for ``k`` from 0 to 15
 ================  ============  =======================================================================
 
 A window write of a count above 16 or a block at or past the last block is
@@ -255,7 +257,7 @@ you reuse the old block, pulse ``tbl_barrier_req`` and wait for
 ``tbl_barrier_done``. The barrier is answered once every packet that read the
 group table before or in the cycle of the request has formed all of its
 copies or queued its release. Its copies may still wait in the unit's output
-queue, but none of them reads a list word again. With nothing in flight the
+queue, but none of them reads its list block again. With nothing in flight the
 barrier is answered in the next cycle. Requests are answered in
 order, and up to seven may wait.
 
@@ -285,7 +287,7 @@ event with ``credit_queue`` and ``credit_count``, whatever its ``cmd``. Line and
 fabric packets never send credit events. ``CREDIT_COUNT`` counts the events.
 
 ``NOROUTE_ACTION``, ``EXCEPTION_ACTION`` and ``CLASS_MAP`` are read when the
-packet is retired or, for an uncorrectable group or list word, when its list
+packet is retired or, for an uncorrectable group word or list block, when its list
 has been read. Change them only while no packet is in flight
 (``STATUS.LIVE_TAGS`` and ``STATUS.COPY_BUSY`` are zero) if every packet must
 see the new values.
@@ -296,8 +298,8 @@ Errors
 Every RAM carries SECDED. A corrected word is invisible apart from its report
 on ``ram_err``. An uncorrectable answer word turns the packet into an
 exception, exactly as an answer with ``err`` does. An uncorrectable group word,
-or an uncorrectable word among the copies that the group word names, also
-turns the packet into an exception. No copy of it has been counted or handed
+or an uncorrectable list block in a group with copies, also turns the packet
+into an exception. No copy of it has been counted or handed
 over at that point, because every copy of a list is read before the count is
 written. Such packets are counted in ``GROUP_ERR_COUNT`` or
 ``LIST_ERR_COUNT`` as well as in the exception counters. The word stays bad
@@ -356,9 +358,10 @@ A record is parsed and hashed in ten cycles. The route request leaves from a
 four-entry queue in the cycle after dispatch at the earliest, and the
 classifier requests in the cycle after parsing. A packet whose answers are
 all present is retired, read from the answer RAMs and resolved, and its group
-word is read three cycles after retirement. Its copy list is read at one word per cycle
-and lands two cycles later. The count write can then be accepted in the next
-cycle, and the first copy is presented one cycle after that.
+word is read three cycles after retirement. Its list block is read once for
+each copy, one copy per cycle, and each read lands two cycles later. The count
+write can be accepted in the cycle after the last copy has landed, and the
+first copy is presented one cycle after that.
 
 Verification
 ~~~~~~~~~~~~
@@ -392,7 +395,7 @@ monitor       Monitor copies beside every outcome, and beside full 16-copy group
 mcast         Groups of 1 to 16 copies with back-pressure on every output
 swap          Lists replaced under traffic, each freed block reused after its barrier
 copyrate      One copy per cycle from 16-copy groups, and a monitored header path at 0.49 per cycle
-mcecc         Uncorrectable group and list words, a corrected group word, and the rewrite
+mcecc         Uncorrectable group words and list blocks, a corrected group word, and the rewrite
 window        Window reads and refused writes, a barrier with nothing in flight, queued barriers
 reset_mcast   Reset with multicast and monitor copies in flight
 ============  ==================================================================================

@@ -765,11 +765,9 @@ package resolve_tb_pkg;
           mem_exception = 1;
           pr.group_err = 1;
         end else begin
-          for (int k = 0; k < gv.count; k++) begin
-            if (list_bad.exists(gv.block * 16 + k)) begin
-              mem_exception = 1;
-              pr.list_err = 1;
-            end
+          if ((gv.count > 0) && list_bad.exists(gv.block)) begin
+            mem_exception = 1;
+            pr.list_err = 1;
           end
         end
       end

@@ -670,6 +670,7 @@ module tb_resolve;
     for (int i = 0; !init_done; i++) begin
       if (i > 40000) fail("initialization does not finish");
       @(posedge clk);
+      if (init_done) $display("[%0d] initialization took %0d cycles", cycle, i + 1);
     end
     wait_cycles(2);
     check(!hdr_rec_ready, "header input ready before run");
@@ -742,12 +743,15 @@ module tb_resolve;
     check(!err, $sformatf("window write %0d/%0d answered with an error", table_id, addr));
   endtask
 
-  // Write a copy list into a block
+  // Write a copy list into a block, which is one window word
   task automatic write_list(int block, mzp_mc_copy_t copies[$]);
-    foreach (copies[k]) begin
-      tbl_write(TBL_RESOLVE_BASE + 1, block * 16 + k, TBL_DATA_W'(copies[k]));
-      list_words[block*16+k] = copies[k];
+    bit [TBL_DATA_W-1:0] word;
+    word = '0;
+    for (int k = 0; k < 16; k++) begin
+      list_words[block*16+k] = (k < copies.size()) ? copies[k] : '0;
+      word[24*k+:24] = list_words[block*16+k];
     end
+    tbl_write(TBL_RESOLVE_BASE + 1, block, word);
   endtask
 
   // Point a group at a block; packets in flight may see the old or the new version
@@ -1365,7 +1369,6 @@ module tb_resolve;
     int bad_group;
     int bad_list_group;
     int good_group;
-    int k;
     int addr;
     mzp_mc_copy_t copies[$];
     group_version latest;
@@ -1382,9 +1385,8 @@ module tb_resolve;
                round, bad_group, bad_list_group);
       inject(2, bad_group, 1, 16);
       model.group_bad[bad_group] = 1;
-      k = $urandom_range(model.groups[bad_list_group].versions[$].count - 1);
-      addr = model.groups[bad_list_group].versions[$].block * 16 + k;
-      inject(3, addr, 1, 24);
+      addr = model.groups[bad_list_group].versions[$].block;
+      inject(3, addr, 1, 16 * 24);
       model.list_bad[addr] = 1;
       inject(2, good_group, 0, 16);
       phase("multicast over bad words", 400, mix, 80, 0, 100, 0, 0, 0, 0, 15);
@@ -1396,7 +1398,7 @@ module tb_resolve;
       model.list_bad.delete();
       latest = model.groups[bad_list_group].versions[$];
       copies = latest.copies;
-      write_list(addr / 16, copies);
+      write_list(addr, copies);
       latest = model.groups[bad_group].versions[$];
       write_group(bad_group, latest.count, latest.block);
       settle_groups();
@@ -1407,6 +1409,7 @@ module tb_resolve;
   // Window accesses, refused accesses and barriers
   task automatic test_window();
     bit [TBL_DATA_W-1:0] data;
+    bit [TBL_DATA_W-1:0] expected;
     bit err;
     int latency;
     int done_count;
@@ -1421,9 +1424,11 @@ module tb_resolve;
             $sformatf("group %0d reads %h", model.active_groups[i], data[31:0]));
     end
     foreach (list_words[a]) begin
-      tbl_access(0, TBL_RESOLVE_BASE + 1, a, '0, data, err);
-      check(!err && (data == TBL_DATA_W'(list_words[a])), $sformatf("list word %0d reads %h", a,
-                                                                    data[31:0]));
+      if (a % 16 != 0) continue;
+      expected = '0;
+      for (int k = 0; k < 16; k++) expected[24*k+:24] = list_words[a+k];
+      tbl_access(0, TBL_RESOLVE_BASE + 1, a / 16, '0, data, err);
+      check(!err && (data == expected), $sformatf("list block %0d reads %h", a / 16, data));
     end
 
     $display("[%0d] window: refused accesses", cycle);
@@ -1433,7 +1438,7 @@ module tb_resolve;
     check(err, "block past the end accepted");
     tbl_access(1, TBL_RESOLVE_BASE, CFG.num_mc_groups, '0, data, err);
     check(err, "group past the end accepted");
-    tbl_access(0, TBL_RESOLVE_BASE + 1, NUM_BLOCKS * 16, '0, data, err);
+    tbl_access(0, TBL_RESOLVE_BASE + 1, NUM_BLOCKS, '0, data, err);
     check(err, "list word past the end accepted");
     tbl_access(0, TBL_RESOLVE_BASE + 2, 0, '0, data, err);
     check(err, "unused table identifier accepted");

@@ -55,10 +55,11 @@ module mzp_resolve_mcast #(
 
   localparam int unsigned NUM_BLOCKS = 2 * NUM_GROUPS;
   localparam int unsigned GROUP_AW = $clog2(NUM_GROUPS);
-  localparam int unsigned LIST_DEPTH = NUM_BLOCKS * MAX_COPIES;
+  localparam int unsigned LIST_DEPTH = NUM_BLOCKS;
   localparam int unsigned LIST_AW = $clog2(LIST_DEPTH);
   localparam int unsigned GROUP_W = $bits(mzp_resolve_group_t);
   localparam int unsigned COPY_W = $bits(mzp_mc_copy_t);
+  localparam int unsigned LIST_W = MAX_COPIES * COPY_W;
   localparam int unsigned LIST_LAT = 2;
   localparam int unsigned PKT_DEPTH = 4;
   localparam int unsigned PKT_CW = $clog2(PKT_DEPTH + 1);
@@ -83,7 +84,7 @@ module mzp_resolve_mcast #(
     logic we;
     target_e target;
     logic [LIST_AW-1:0] addr;
-    logic [COPY_W-1:0] wdata;
+    logic [LIST_W-1:0] wdata;
     logic [WAIT_W-1:0] wait_count;
   } window_t;
 
@@ -121,13 +122,13 @@ module mzp_resolve_mcast #(
     };
     if ((tbl_req.table_id == TBL_GROUPS) && (32'(tbl_req.addr) < NUM_GROUPS)) begin
       window_in.target = TGT_GROUP;
-      window_in.wdata = COPY_W'(window_group);
+      window_in.wdata = LIST_W'(window_group);
       window_bad = tbl_req.we && ((32'(tbl_req.wdata[16+:COUNT_W]) > MAX_COPIES) ||
           (32'(tbl_req.wdata[15:0]) >= NUM_BLOCKS));
     end else if ((tbl_req.table_id == TBL_LISTS) &&
                  (32'(tbl_req.addr) < LIST_DEPTH)) begin
       window_in.target = TGT_LIST;
-      window_in.wdata = tbl_req.wdata[COPY_W-1:0];
+      window_in.wdata = tbl_req.wdata[LIST_W-1:0];
     end
     if (window_bad) window_in.target = TGT_NONE;
   end
@@ -324,6 +325,7 @@ module mzp_resolve_mcast #(
   logic [COUNT_W-1:0] reads_needed;
   logic [COUNT_W-1:0] read_index;
   logic [LIST_LAT-1:0] pipe_read;
+  logic [LIST_LAT-1:0][COPY_SEL_W-1:0] pipe_sel;
   logic [LIST_LAT-1:0] pipe_valid;
   mzp_resolve_pkt_t [LIST_LAT-1:0] pipe_pkt;
   logic [PKT_CW-1:0] pkt_fifo_count;
@@ -365,6 +367,7 @@ module mzp_resolve_mcast #(
       read_index <= '0;
       pipe_valid <= '0;
       pipe_read  <= '0;
+      pipe_sel   <= '0;
       pipe_pkt   <= '0;
     end else begin
       if (step) begin
@@ -374,19 +377,23 @@ module mzp_resolve_mcast #(
       end
       pipe_valid <= {pipe_valid[LIST_LAT-2:0], step};
       pipe_read  <= {pipe_read[LIST_LAT-2:0], do_read};
+      pipe_sel   <= {pipe_sel[LIST_LAT-2:0], read_index[COPY_SEL_W-1:0]};
       pipe_pkt   <= {pipe_pkt[LIST_LAT-2:0], head};
     end
   end
 
   logic list_req;
   logic list_rvalid;
-  logic [COPY_W-1:0] list_rdata;
+  logic [LIST_W-1:0] list_rdata;
+  mzp_mc_copy_t list_copy;
   logic list_uncorr;
 
   assign list_req = do_read || list_grant;
 
+  // A block is one word, which keeps the macros as shallow as the other units' and so
+  // initialization no longer. Each copy reads the whole word again and keeps its own entry.
   mzp_ram_sp #(
-      .DATA_W  (COPY_W),
+      .DATA_W  (LIST_W),
       .DEPTH   (LIST_DEPTH),
       .RAM_ID  (LIST_RAM_ID),
       .READ_REG(1'b1)
@@ -395,7 +402,7 @@ module mzp_resolve_mcast #(
       .rst_n      (rst_n),
       .req        (list_req),
       .we         (list_grant && window_q.we),
-      .addr       (do_read ? LIST_AW'({head.block, read_index[COPY_SEL_W-1:0]}) : window_q.addr),
+      .addr       (do_read ? LIST_AW'(head.block) : window_q.addr),
       .wdata      (window_q.wdata),
       .rvalid     (list_rvalid),
       .rdata      (list_rdata),
@@ -415,6 +422,7 @@ module mzp_resolve_mcast #(
   mzp_resolve_count_t counted;
 
   assign arrive = pipe_read[LIST_LAT-1];
+  assign list_copy = list_rdata[COPY_W*pipe_sel[LIST_LAT-1]+:COPY_W];
 
   always_comb begin
     pipe_out = pipe_pkt[LIST_LAT-1];
@@ -442,7 +450,7 @@ module mzp_resolve_mcast #(
       .rst_n    (rst_n),
       .in_valid (arrive),
       .in_ready (copy_fifo_ready),
-      .in_data  (list_rdata),
+      .in_data  (list_copy),
       .out_valid(copy_valid),
       .out_ready(copy_ready),
       .out_data (copy),
