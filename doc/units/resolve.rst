@@ -358,10 +358,10 @@ A record is parsed and hashed in ten cycles. The route request leaves from a
 four-entry queue in the cycle after dispatch at the earliest, and the
 classifier requests in the cycle after parsing. A packet whose answers are
 all present is retired, read from the answer RAMs and resolved, and its group
-word is read three cycles after retirement. Its list block is read once for
-each copy, one copy per cycle, and each read lands two cycles later. The count
-write can be accepted in the cycle after the last copy has landed, and the
-first copy is presented one cycle after that.
+word is read three cycles after retirement. Its list block is read once and
+lands two cycles after the group word. The count write can then be accepted
+in the next cycle, and the first copy is presented one cycle after that. The
+copies follow from the stored block, one per cycle.
 
 Verification
 ~~~~~~~~~~~~

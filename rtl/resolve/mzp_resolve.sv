@@ -658,9 +658,9 @@ module mzp_resolve #(
   logic pkt_valid;
   logic pkt_ready;
   mzp_resolve_count_t pkt;
-  logic copy_valid;
-  logic copy_ready;
-  mzp_mc_copy_t copy;
+  logic block_valid;
+  logic block_ready;
+  logic [MAX_COPIES*$bits(mzp_mc_copy_t)-1:0] block;
   logic finish_a;
   logic finish_a_epoch;
   logic finish_b;
@@ -696,9 +696,9 @@ module mzp_resolve #(
       .pkt_valid       (pkt_valid),
       .pkt_ready       (pkt_ready),
       .pkt             (pkt),
-      .copy_valid      (copy_valid),
-      .copy_ready      (copy_ready),
-      .copy            (copy),
+      .block_valid     (block_valid),
+      .block_ready     (block_ready),
+      .block           (block),
       .finish_a        (finish_a),
       .finish_a_epoch  (finish_a_epoch),
       .finish_b        (finish_b),
@@ -720,9 +720,9 @@ module mzp_resolve #(
       .pkt_valid        (pkt_valid),
       .pkt_ready        (pkt_ready),
       .pkt              (pkt),
-      .copy_valid       (copy_valid),
-      .copy_ready       (copy_ready),
-      .copy             (copy),
+      .block_valid      (block_valid),
+      .block_ready      (block_ready),
+      .block            (block),
       .count_wr_valid   (count_wr_valid),
       .count_wr_ready   (count_wr_ready),
       .count_wr         (count_wr),

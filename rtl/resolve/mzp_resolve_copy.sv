@@ -12,9 +12,9 @@ module mzp_resolve_copy #(
     input  logic                                pkt_valid,
     output logic                                pkt_ready,
     input  mzp_resolve_pkg::mzp_resolve_count_t pkt,
-    input  logic                              copy_valid,
-    output logic                              copy_ready,
-    input  mzp_pkg::mzp_mc_copy_t             copy,
+    input  logic                                                           block_valid,
+    output logic                                                           block_ready,
+    input  logic  [mzp_pkg::MAX_COPIES*$bits(mzp_pkg::mzp_mc_copy_t)-1:0] block,
 
     output logic      count_wr_valid,
     input  logic      count_wr_ready,
@@ -44,6 +44,7 @@ module mzp_resolve_copy #(
   localparam int unsigned ENQ_CW = $clog2(ENQ_DEPTH + 1);
   localparam int unsigned REL_DEPTH = 4;
   localparam int unsigned REL_CW = $clog2(REL_DEPTH + 1);
+  localparam int unsigned COPY_W = $bits(mzp_mc_copy_t);
 
   logic [JOB_CW-1:0] job_count;
   logic [REL_CW-1:0] rel_count;
@@ -109,6 +110,7 @@ module mzp_resolve_copy #(
 
   // Hand over one copy per cycle: the list, then the unicast or exception copy, then the monitor
   logic [COUNT_W-1:0] step;
+  mzp_mc_copy_t copy;
   logic [COUNT_W-1:0] job_len;
   logic at_list;
   logic at_uni;
@@ -127,7 +129,8 @@ module mzp_resolve_copy #(
   assign enq_room = enq_count < ENQ_CW'(ENQ_DEPTH);
   assign push = job_valid && enq_room && (!at_list || job.list_enq);
   assign advance = job_valid && (enq_room || (at_list && !job.list_enq));
-  assign copy_ready = advance && at_list;
+  assign block_ready = advance && at_list && (step == job.list_count - 1'b1);
+  assign copy = block[COPY_W*step[COPY_SEL_W-1:0]+:COPY_W];
   assign job_pop = advance && last_step;
 
   always_comb begin
@@ -188,8 +191,8 @@ module mzp_resolve_copy #(
       ((take && pkt.need_rel) -> rel_ready_in) && ((take && pkt.need_job) -> job_ready_in) &&
       (push -> enq_ready_in));
   a_copy_present :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid && at_list |-> copy_valid)
-  else $error("mzp_resolve_copy: list copy missing");
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && at_list |-> block_valid)
+  else $error("mzp_resolve_copy: list block missing");
   a_job_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid |-> (job_len != '0) && (32'(job_len) <= MAX_COPIES + 1));
@@ -203,6 +206,6 @@ module mzp_resolve_copy #(
   ));
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({pkt_valid, copy_valid, count_wr_ready, enq_ready, rel_ready}));
+      !$isunknown({pkt_valid, block_valid, count_wr_ready, enq_ready, rel_ready}));
 
 endmodule

@@ -7,7 +7,7 @@ module mzp_resolve_mcast #(
     parameter int unsigned GROUP_RAM_ID = 40,
     parameter int unsigned LIST_RAM_ID = 41,
     parameter int unsigned PLAN_DEPTH = 8,
-    parameter int unsigned COPY_DEPTH = 32,
+    parameter int unsigned BLOCK_DEPTH = 8,
     localparam int unsigned PLAN_CW = $clog2(PLAN_DEPTH + 3)
 ) (
     input  logic                  clk,
@@ -37,9 +37,9 @@ module mzp_resolve_mcast #(
     output logic                               pkt_valid,
     input  logic                               pkt_ready,
     output mzp_resolve_pkg::mzp_resolve_count_t pkt,
-    output logic                               copy_valid,
-    input  logic                               copy_ready,
-    output mzp_pkg::mzp_mc_copy_t              copy,
+    output logic                                            block_valid,
+    input  logic                                            block_ready,
+    output logic [mzp_pkg::MAX_COPIES*$bits(mzp_pkg::mzp_mc_copy_t)-1:0] block,
 
     // Packets that finished their copies
     input logic finish_a,
@@ -63,7 +63,7 @@ module mzp_resolve_mcast #(
   localparam int unsigned LIST_LAT = 2;
   localparam int unsigned PKT_DEPTH = 4;
   localparam int unsigned PKT_CW = $clog2(PKT_DEPTH + 1);
-  localparam int unsigned COPY_CW = $clog2(COPY_DEPTH + 1);
+  localparam int unsigned BLOCK_CW = $clog2(BLOCK_DEPTH + 1);
   localparam int unsigned FIFO_CW = $clog2(PLAN_DEPTH + 1);
   localparam int unsigned WAIT_W = 3;
   localparam int unsigned HOLD_WAIT = 4;
@@ -321,27 +321,23 @@ module mzp_resolve_mcast #(
 
   assign plan_count = PLAN_CW'(plan_fifo_count) + PLAN_CW'(m4_valid) + PLAN_CW'(m5_valid);
 
-  // Read each copy of the head packet's list, one word per cycle
-  logic [COUNT_W-1:0] reads_needed;
-  logic [COUNT_W-1:0] read_index;
+  // Read the head packet's list block once, whatever its number of copies
+  logic needs_read;
   logic [LIST_LAT-1:0] pipe_read;
-  logic [LIST_LAT-1:0][COPY_SEL_W-1:0] pipe_sel;
   logic [LIST_LAT-1:0] pipe_valid;
   mzp_resolve_pkt_t [LIST_LAT-1:0] pipe_pkt;
   logic [PKT_CW-1:0] pkt_fifo_count;
-  logic [COPY_CW-1:0] copy_fifo_count;
+  logic [BLOCK_CW-1:0] block_fifo_count;
   logic [2:0] pipe_used;
   logic [2:0] reads_in_flight;
   logic pkt_room;
-  logic copy_room;
+  logic block_room;
   logic want_read;
   logic do_read;
-  logic last_read;
   logic step;
   logic list_force;
 
-  assign reads_needed = (head.plan.mcast && !head.group_bad) ? head.count : '0;
-  assign last_read = (read_index == reads_needed - 1'b1);
+  assign needs_read = head.plan.mcast && !head.group_bad && (head.count != '0);
 
   always_comb begin
     pipe_used = '0;
@@ -353,31 +349,23 @@ module mzp_resolve_mcast #(
   end
 
   assign pkt_room = 32'(pkt_fifo_count) + 32'(pipe_used) < PKT_DEPTH;
-  assign copy_room = 32'(copy_fifo_count) + 32'(reads_in_flight) < COPY_DEPTH;
+  assign block_room = 32'(block_fifo_count) + 32'(reads_in_flight) < BLOCK_DEPTH;
   assign list_force = window_q.valid && (window_q.target == TGT_LIST) &&
       (window_q.wait_count == WAIT_W'(FORCE_WAIT));
-  assign want_read = head_valid && (reads_needed != '0) && pkt_room && copy_room;
+  assign want_read = head_valid && needs_read && pkt_room && block_room;
   assign list_grant = window_q.valid && (window_q.target == TGT_LIST) && (!want_read || list_force);
   assign do_read = want_read && !list_grant;
-  assign step = head_valid && pkt_room && ((reads_needed == '0) || (do_read && last_read));
+  assign step = head_valid && pkt_room && (!needs_read || do_read);
   assign head_pop = step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_index <= '0;
       pipe_valid <= '0;
       pipe_read  <= '0;
-      pipe_sel   <= '0;
       pipe_pkt   <= '0;
     end else begin
-      if (step) begin
-        read_index <= '0;
-      end else if (do_read) begin
-        read_index <= read_index + 1'b1;
-      end
       pipe_valid <= {pipe_valid[LIST_LAT-2:0], step};
       pipe_read  <= {pipe_read[LIST_LAT-2:0], do_read};
-      pipe_sel   <= {pipe_sel[LIST_LAT-2:0], read_index[COPY_SEL_W-1:0]};
       pipe_pkt   <= {pipe_pkt[LIST_LAT-2:0], head};
     end
   end
@@ -385,13 +373,12 @@ module mzp_resolve_mcast #(
   logic list_req;
   logic list_rvalid;
   logic [LIST_W-1:0] list_rdata;
-  mzp_mc_copy_t list_copy;
   logic list_uncorr;
 
   assign list_req = do_read || list_grant;
 
   // A block is one word, which keeps the macros as shallow as the other units' and so
-  // initialization no longer. Each copy reads the whole word again and keeps its own entry.
+  // initialization no longer, and each packet reads its block once
   mzp_ram_sp #(
       .DATA_W  (LIST_W),
       .DEPTH   (LIST_DEPTH),
@@ -413,48 +400,36 @@ module mzp_resolve_mcast #(
       .init_done  (list_init_done)
   );
 
-  // Collect the copies, and whether any word of the packet was uncorrectable
+  // The block of a packet lands in the cycle that the packet leaves the pipe
   logic arrive;
-  logic bad_seen;
   logic pkt_fifo_ready;
-  logic copy_fifo_ready;
+  logic block_fifo_ready;
   mzp_resolve_pkt_t pipe_out;
   mzp_resolve_count_t counted;
 
   assign arrive = pipe_read[LIST_LAT-1];
-  assign list_copy = list_rdata[COPY_W*pipe_sel[LIST_LAT-1]+:COPY_W];
 
   always_comb begin
     pipe_out = pipe_pkt[LIST_LAT-1];
-    pipe_out.list_bad = bad_seen || (arrive && list_uncorr);
+    pipe_out.list_bad = arrive && list_uncorr;
   end
 
   // Count the copies here, where the inputs come from registers, and not behind the FIFO
   assign counted = count_packet(pipe_out, exception_to_proc);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bad_seen <= 1'b0;
-    end else if (pipe_valid[LIST_LAT-1]) begin
-      bad_seen <= 1'b0;
-    end else if (arrive) begin
-      bad_seen <= bad_seen || list_uncorr;
-    end
-  end
-
   mzp_fifo #(
-      .T    (mzp_mc_copy_t),
-      .DEPTH(COPY_DEPTH)
-  ) u_copy_fifo (
+      .T    (logic [LIST_W-1:0]),
+      .DEPTH(BLOCK_DEPTH)
+  ) u_block_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (arrive),
-      .in_ready (copy_fifo_ready),
-      .in_data  (list_copy),
-      .out_valid(copy_valid),
-      .out_ready(copy_ready),
-      .out_data (copy),
-      .count    (copy_fifo_count)
+      .in_ready (block_fifo_ready),
+      .in_data  (list_rdata),
+      .out_valid(block_valid),
+      .out_ready(block_ready),
+      .out_data (block),
+      .count    (block_fifo_count)
   );
 
   mzp_fifo #(
@@ -486,7 +461,7 @@ module mzp_resolve_mcast #(
     end
   end
 
-  assign busy = m4_valid || m5_valid || head_valid || (pipe_valid != '0) || pkt_valid || copy_valid;
+  assign busy = m4_valid || m5_valid || head_valid || (pipe_valid != '0) || pkt_valid || block_valid;
 
   // Assertions
   a_plan_room :
@@ -494,8 +469,10 @@ module mzp_resolve_mcast #(
   else $error("mzp_resolve_mcast: plan FIFO overflow");
   a_pkt_room :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_valid[LIST_LAT-1] |-> pkt_fifo_ready);
-  a_copy_room :
-  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> copy_fifo_ready);
+  a_block_room :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> block_fifo_ready);
+  a_block_with_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> pipe_valid[LIST_LAT-1]);
   a_list_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       (arrive || answer_list[LIST_LAT-1]) |-> list_rvalid);
@@ -523,6 +500,6 @@ module mzp_resolve_mcast #(
   assert property (@(posedge clk) disable iff (!rst_n) window_take |-> !window_busy);
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({tbl_req_valid, tbl_barrier_req, plan_valid, pkt_ready, copy_ready}));
+      !$isunknown({tbl_req_valid, tbl_barrier_req, plan_valid, pkt_ready, block_ready}));
 
 endmodule
