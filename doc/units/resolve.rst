@@ -358,10 +358,11 @@ A record is parsed and hashed in ten cycles. The route request leaves from a
 four-entry queue in the cycle after dispatch at the earliest, and the
 classifier requests in the cycle after parsing. A packet whose answers are
 all present is retired, read from the answer RAMs and resolved, and its group
-word is read three cycles after retirement. Its list block is read once and
-lands two cycles after the group word. The count write can then be accepted
-in the next cycle, and the first copy is presented one cycle after that. The
-copies follow from the stored block, one per cycle.
+word is read three cycles after retirement and arrives two cycles later. The
+list block is read once, in the cycle after that at the earliest, and also
+arrives two cycles after its read. The count write can then be accepted in the
+next cycle, and the first copy is presented one cycle after that. The copies
+follow from the stored block, one per cycle.
 
 Verification
 ~~~~~~~~~~~~
