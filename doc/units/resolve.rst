@@ -347,8 +347,8 @@ Measurement                                              Result                 
 =======================================================  =========================================  =================================
 Records accepted and copies enqueued, unicast traffic    1.000 and 0.999 per cycle                  ``make test T=resolve_sustained``
 Copies enqueued from 16-copy groups                      1.000 per cycle                            ``make test T=resolve_copyrate``
-Every packet monitored, offered at 0.49 per cycle        0.484 to 0.493 packets and 0.968 to        ``make test T=resolve_copyrate``
-                                                         0.983 copies per cycle, input never held
+Every packet monitored, offered at 0.49 per cycle        0.482 to 0.491 packets and 0.964 to        ``make test T=resolve_copyrate``
+                                                         0.981 copies per cycle, input never held
 =======================================================  =========================================  =================================
 
 The monitored figures are those of the two simulators, whose random streams
