@@ -345,7 +345,15 @@ package resolve_tb_pkg;
     function filter_answer_t lookup(bit egress, mzp_flow_key_t key);
       filter_answer_t answer;
       bit match;
-      answer = '{err: 0, excl_hit: 0, excl_rule: 0, excl: '0, mon_hit: 0, mon_rule: 0, mon: '0};
+      answer = '{
+          err: 0,
+          excl_hit: 0,
+          excl_rule: 0,
+          excl: '0,
+          mon_hit: 0,
+          mon_rule: 0,
+          mon: '0
+      };
       foreach (rules[i]) begin
         match = (rules[i].v6 == key.v6) &&
             ((key.src_addr & route_table::mask(rules[i].length)) == rules[i].prefix) &&
@@ -763,11 +771,11 @@ package resolve_tb_pkg;
         group = int'(action.arg % 1024);
         if (group_bad.exists(group)) begin
           mem_exception = 1;
-          pr.group_err = 1;
+          pr.group_err  = 1;
         end else begin
           if ((gv.count > 0) && list_bad.exists(gv.block)) begin
             mem_exception = 1;
-            pr.list_err = 1;
+            pr.list_err   = 1;
           end
         end
       end
@@ -825,7 +833,7 @@ package resolve_tb_pkg;
             main.push_back(item);
           end
         end else if (p.route.result.action == RT_FORWARD) begin
-          item.qid = '{kind: QK_VOQ, index: QIDX_W'(p.route.result.out_port * 8 + cls_now)};
+          item.qid  = '{kind: QK_VOQ, index: QIDX_W'(p.route.result.out_port * 8 + cls_now)};
           item.desc = base;
           main.push_back(item);
           pr.result = R_VOQ;
@@ -839,12 +847,12 @@ package resolve_tb_pkg;
           pr.result = R_DROP_ROUTE;
         end
       end else if (egress) begin
-        item.qid = '{kind: QK_BE, index: QIDX_W'(p.out_if * 4 + (p.hash % 4))};
+        item.qid  = '{kind: QK_BE, index: QIDX_W'(p.out_if * 4 + (p.hash % 4))};
         item.desc = base;
         main.push_back(item);
         pr.result = R_BE;
       end else if (p.kind() == KIND_DIRECT) begin
-        item.qid = p.qid;
+        item.qid  = p.qid;
         item.desc = place(base, p.qid);
         main.push_back(item);
         pr.result = R_DIRECT;
@@ -857,7 +865,7 @@ package resolve_tb_pkg;
           ((p.filter.mon.kind == ACT_QUEUE) || (p.filter.mon.kind == ACT_PROC));
       foreach (main[i]) pr.enqs.push_back(main[i]);
       if (mon && (main.size() < MAX_COPIES)) begin
-        qid = action_queue(p.filter.mon);
+        qid  = action_queue(p.filter.mon);
         desc = base;
         if (p.filter.mon.cls_valid) desc.cls = p.filter.mon.cls;
         desc = place(desc, qid);
@@ -897,10 +905,12 @@ package resolve_tb_pkg;
       pick = $urandom_range(99);
       if (pick < forward_pct) begin
         action.kind = ACT_FORWARD;
-        action.arg = 16'($urandom);
+        action.arg  = 16'($urandom);
       end else if (pick < forward_pct + queue_pct) begin
         action.kind = ACT_QUEUE;
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: action.arg = {2'(QK_VOQ), 14'($urandom_range(num_ports * 8 - 1))};
           1: action.arg = {2'(QK_FLOW), 14'((flow_id >= 0) ? flow_id : $urandom_range(4095))};
           2: action.arg = {2'(QK_BE), 14'($urandom_range(num_if * 4 - 1))};
@@ -910,11 +920,12 @@ package resolve_tb_pkg;
         action.kind = ACT_PROC;
         action.arg  = 16'($urandom);
       end else if (pick < forward_pct + queue_pct + proc_pct + drop_pct) begin
-        action.kind = ($urandom_range(3) == 0) ? mzp_act_kind_e'(3'($urandom_range(7, 5))) : ACT_DROP;
-        action.arg  = 16'($urandom);
+        action.kind = ($urandom_range(3) == 0) ? mzp_act_kind_e'(3'($urandom_range(7, 5))) :
+            ACT_DROP;
+        action.arg = 16'($urandom);
       end else begin
         action.kind = ACT_MCAST;
-        action.arg = 16'(mc_pick());
+        action.arg  = 16'(mc_pick());
       end
       return action;
     endfunction
@@ -923,7 +934,7 @@ package resolve_tb_pkg;
     function int mc_pick();
       if ((num_groups < 1024) && ($urandom_range(49) == 0)) return $urandom_range(1023, num_groups);
       if (active_groups.size() == 0) return $urandom_range(num_groups - 1);
-      return active_groups[$urandom_range(active_groups.size() - 1)];
+      return active_groups[$urandom_range(active_groups.size()-1)];
     endfunction
 
     // Point the source into the filter rules often enough to match
@@ -944,8 +955,8 @@ package resolve_tb_pkg;
     endfunction
 
     // Random filter rules over source prefixes, protocols and port ranges
-    function void fill_filters(int count, int mon_pct, int forward_pct, int queue_pct,
-                               int proc_pct, int drop_pct, int prio_max);
+    function void fill_filters(int count, int mon_pct, int forward_pct, int queue_pct, int proc_pct,
+                               int drop_pct, int prio_max);
       filter_table::rule_t rule;
       filters.rules.delete();
       for (int i = 0; i < count; i++) begin

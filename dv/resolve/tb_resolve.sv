@@ -266,8 +266,8 @@ module tb_resolve;
     prediction kept[$];
     foreach (p.cands[i]) if (p.cands[i].count == value) kept.push_back(p.cands[i]);
     if (kept.size() == 0) begin
-      check(0, $sformatf("count write of packet %0d is %0d, expected %0d", p.serial, value,
-                         p.cands[0].count));
+      check(0, $sformatf(
+            "count write of packet %0d is %0d, expected %0d", p.serial, value, p.cands[0].count));
       return;
     end
     p.cands = kept;
@@ -285,8 +285,12 @@ module tb_resolve;
             "packet %0d copy %0d enqueued as %s, expected %s",
             p.serial,
             p.enq_index,
-            show_enq(value),
-            (p.enq_index < p.cands[0].enqs.size()) ? show_enq(p.cands[0].enqs[p.enq_index]) : "none"
+            show_enq(
+                value
+            ),
+            (p.enq_index < p.cands[0].enqs.size()) ? show_enq(
+                p.cands[0].enqs[p.enq_index]
+            ) : "none"
             ));
       return;
     end
@@ -305,7 +309,8 @@ module tb_resolve;
           group,
           model.groups[group].seen
           ));
-    if (p.cands[0].version > model.groups[group].seen) model.groups[group].seen = p.cands[0].version;
+    if (p.cands[0].version > model.groups[group].seen)
+      model.groups[group].seen = p.cands[0].version;
   endfunction
 
   function automatic bit chance(int pct);
@@ -391,10 +396,17 @@ module tb_resolve;
           check(0, "exact match request with no classified packet outstanding");
         end else begin
           p = exact_wait.pop_front();
-          check((exact_req.key == p.key) && (exact_req.crc == p.crc) &&
+          check(
+              (exact_req.key == p.key) && (exact_req.crc == p.crc) &&
                 (exact_req.egress == (p.kind() == KIND_EGRESS)) && (exact_req.len == LEN_W'(p.len)),
-                $sformatf("exact match request of packet %0d has key %h crc %h, expected %h crc %h",
-                          p.serial, exact_req.key, exact_req.crc, p.key, p.crc));
+              $sformatf(
+              "exact match request of packet %0d has key %h crc %h, expected %h crc %h",
+              p.serial,
+              exact_req.key,
+              exact_req.crc,
+              p.key,
+              p.crc
+              ));
           check((p.tag < 0) || (p.tag == int'(exact_req.tag)), "exact match tag differs");
           p.tag = int'(exact_req.tag);
           exact_answer = model.flows.lookup(p.kind() == KIND_EGRESS, p.key);
@@ -419,17 +431,25 @@ module tb_resolve;
           check(0, "filter request with no classified packet outstanding");
         end else begin
           p = filter_wait.pop_front();
-          check((gf_req.key == p.key) && (gf_req.egress == (p.kind() == KIND_EGRESS)) &&
+          check(
+              (gf_req.key == p.key) && (gf_req.egress == (p.kind() == KIND_EGRESS)) &&
                 (gf_req.src == p.src) && (gf_req.in_if == IF_W'(p.in_if)) &&
                 (gf_req.in_port == PORT_W'(p.in_port)),
-                $sformatf("filter request of packet %0d has key %h, expected %h", p.serial,
-                          gf_req.key, p.key));
+              $sformatf(
+              "filter request of packet %0d has key %h, expected %h", p.serial, gf_req.key, p.key));
           check((p.tag < 0) || (p.tag == int'(gf_req.tag)), "filter tag differs");
           p.tag = int'(gf_req.tag);
           filter_answer = model.filters.lookup(p.kind() == KIND_EGRESS, p.key);
           if (chance(engine_err_pct)) begin
-            filter_answer = '{err: 1, excl_hit: 0, excl_rule: 0, excl: '0, mon_hit: 0,
-                              mon_rule: 0, mon: '0};
+            filter_answer = '{
+                err: 1,
+                excl_hit: 0,
+                excl_rule: 0,
+                excl: '0,
+                mon_hit: 0,
+                mon_rule: 0,
+                mon: '0
+            };
           end
           p.filter = filter_answer;
           p.filter_answered = 1;
@@ -472,8 +492,11 @@ module tb_resolve;
         p = next_with(count_expect, PORT_COUNT, "count write");
         if (p != null) begin
           check(count_wr.head == CHUNK_W'(p.head), $sformatf(
-                "count write of head %0d, expected packet %0d head %0d", count_wr.head, p.serial,
-                p.head));
+                "count write of head %0d, expected packet %0d head %0d",
+                count_wr.head,
+                p.serial,
+                p.head
+                ));
           narrow_count(p, int'(count_wr.count));
         end
         if (!count_heads.exists(int'(count_wr.head))) count_heads[int'(count_wr.head)] = 0;
@@ -774,7 +797,9 @@ module tb_resolve;
   function automatic mzp_mc_copy_t random_copy();
     mzp_mc_copy_t copy;
     mzp_qid_t qid;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: qid = '{kind: QK_VOQ, index: QIDX_W'($urandom_range(CFG.num_fab_ports * 8 - 1))};
       1: qid = '{kind: QK_FLOW, index: QIDX_W'($urandom_range(CFG.num_flows - 1))};
       2: qid = '{kind: QK_BE, index: QIDX_W'($urandom_range(CFG.num_if * 4 - 1))};
@@ -858,8 +883,8 @@ module tb_resolve;
       end
     end
     if ((enq_current != null) && (enq_current.enq_index < enq_current.cands[0].enqs.size())) begin
-      check(0, $sformatf("packet %0d sent %0d of its copies", enq_current.serial,
-                         enq_current.enq_index));
+      check(0, $sformatf(
+            "packet %0d sent %0d of its copies", enq_current.serial, enq_current.enq_index));
     end
     flush_expect(enq_expect, PORT_ENQ, "enqueue");
     flush_expect(count_expect, PORT_COUNT, "count write");
@@ -887,8 +912,8 @@ module tb_resolve;
 
   // Make packets, aim them at routes and filter rules, and give some flows an exact entry
   task automatic offer(int count, mix_t mix, int hit_pct, int filter_pct = 0, int flow_pct = 0,
-                       int fwd_pct = 40, int queue_pct = 20, int proc_pct = 10,
-                       int drop_pct = 10, int prio_max = 15);
+                       int fwd_pct = 40, int queue_pct = 20, int proc_pct = 10, int drop_pct = 10,
+                       int prio_max = 15);
     packet p;
     mzp_action_t action;
     int flow_id;
@@ -898,7 +923,7 @@ module tb_resolve;
       if (p.classified()) model.aim_filter(p, filter_pct);
       if (p.classified() && chance(flow_pct)) begin
         flow_id = $urandom_range(CFG.num_flows - 1);
-        action = model.random_action(fwd_pct, queue_pct, proc_pct, drop_pct, prio_max, flow_id);
+        action  = model.random_action(fwd_pct, queue_pct, proc_pct, drop_pct, prio_max, flow_id);
         model.add_flow(p, action, flow_id);
       end
       to_send.push_back(p);
@@ -1211,8 +1236,8 @@ module tb_resolve;
     setup_groups(6, 1, 16);
     for (int a = 0; a < 4; a++) begin
       set_actions(a[0], a[1]);
-      phase($sformatf("priorities and ties, no-route %0d, exception %0d", a[0], a[1]), 600, mix,
-            70, 60, 50, 30, 25, 15, 10, 3);
+      phase($sformatf("priorities and ties, no-route %0d, exception %0d", a[0], a[1]), 600, mix, 70,
+            60, 50, 30, 25, 15, 10, 3);
     end
   endtask
 
@@ -1228,16 +1253,25 @@ module tb_resolve;
     setup_groups(4, 14, 16);
     for (int a = 0; a < 2; a++) begin
       set_actions(1, a[0]);
-      phase($sformatf("monitor copies, exception %0d", a[0]), 800, mix, 70, 80, 40, 30, 20, 10,
-            20, 15);
+      phase($sformatf("monitor copies, exception %0d", a[0]), 800, mix, 70, 80, 40, 30, 20, 10, 20,
+            15);
     end
 
     // Full 16-copy groups leave no room for the monitor copy
     setup_groups(3, 15, 16);
     model.filters.rules.delete();
     for (int v = 0; v < 2; v++) begin
-      rule = '{exclusive: 0, v6: v[0], length: 0, prefix: '0, proto: -1, port_lo: 0,
-               port_hi: 65535, direction: -1, action: '0};
+      rule = '{
+          exclusive: 0,
+          v6: v[0],
+          length: 0,
+          prefix: '0,
+          proto: -1,
+          port_lo: 0,
+          port_hi: 65535,
+          direction: -1,
+          action: '0
+      };
       rule.action.kind = ACT_QUEUE;
       rule.action.arg = {2'(QK_PROC), 14'(9 + v)};
       model.filters.rules.push_back(rule);
@@ -1257,8 +1291,8 @@ module tb_resolve;
     setup_groups(12, 1, 16);
     for (int a = 0; a < 2; a++) begin
       set_actions(1, a[0]);
-      phase($sformatf("multicast up to 16 copies, exception %0d", a[0]), 700, mix, 80, 20, 100,
-            0, 0, 0, 0, 15);
+      phase($sformatf("multicast up to 16 copies, exception %0d", a[0]), 700, mix, 80, 20, 100, 0,
+            0, 0, 0, 15);
     end
   endtask
 
@@ -1281,7 +1315,7 @@ module tb_resolve;
     offer(3000, mix, 80, 0, 100, 0, 0, 0, 0, 15);
     rounds = 0;
     while (to_send.size() > 200) begin
-      group = model.active_groups[$urandom_range(model.active_groups.size() - 1)];
+      group = model.active_groups[$urandom_range(model.active_groups.size()-1)];
       block = spare[group];
       spare[group] = model.groups[group].versions[$].block;
       copies.delete();
@@ -1337,8 +1371,17 @@ module tb_resolve;
     // A monitor rule that every packet matches, and no exclusive rule
     model.filters.rules.delete();
     for (int v = 0; v < 2; v++) begin
-      rule = '{exclusive: 0, v6: v[0], length: 0, prefix: '0, proto: -1, port_lo: 0,
-               port_hi: 65535, direction: -1, action: '0};
+      rule = '{
+          exclusive: 0,
+          v6: v[0],
+          length: 0,
+          prefix: '0,
+          proto: -1,
+          port_lo: 0,
+          port_hi: 65535,
+          direction: -1,
+          action: '0
+      };
       rule.action.kind = ACT_PROC;
       rule.action.arg = 16'(5 + v);
       model.filters.rules.push_back(rule);
@@ -1419,9 +1462,10 @@ module tb_resolve;
     $display("[%0d] window: reading back every written word", cycle);
     foreach (model.active_groups[i]) begin
       tbl_access(0, TBL_RESOLVE_BASE, model.active_groups[i], '0, data, err);
-      check(!err && (data == TBL_DATA_W'((model.groups[model.active_groups[i]].versions[$].count << 16) |
+      check(
+          !err && (data == TBL_DATA_W'((model.groups[model.active_groups[i]].versions[$].count << 16) |
                                          model.groups[model.active_groups[i]].versions[$].block)),
-            $sformatf("group %0d reads %h", model.active_groups[i], data[31:0]));
+          $sformatf("group %0d reads %h", model.active_groups[i], data[31:0]));
     end
     foreach (list_words[a]) begin
       if (a % 16 != 0) continue;

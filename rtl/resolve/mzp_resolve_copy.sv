@@ -9,12 +9,12 @@ module mzp_resolve_copy #(
     input logic rst_n,
 
     // Packets whose copy lists have been read
-    input  logic                                pkt_valid,
-    output logic                                pkt_ready,
-    input  mzp_resolve_pkg::mzp_resolve_count_t pkt,
-    input  logic                                                           block_valid,
-    output logic                                                           block_ready,
-    input  logic  [mzp_pkg::MAX_COPIES*$bits(mzp_pkg::mzp_mc_copy_t)-1:0] block,
+    input logic pkt_valid,
+    output logic pkt_ready,
+    input mzp_resolve_pkg::mzp_resolve_count_t pkt,
+    input logic block_valid,
+    output logic block_ready,
+    input logic [mzp_pkg::MAX_COPIES*$bits(mzp_pkg::mzp_mc_copy_t)-1:0] block,
 
     output logic      count_wr_valid,
     input  logic      count_wr_ready,
@@ -205,7 +205,8 @@ module mzp_resolve_copy #(
       count_wr
   ));
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({pkt_valid, block_valid, count_wr_ready, enq_ready, rel_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pkt_valid, block_valid, count_wr_ready, enq_ready, rel_ready}
+  ));
 
 endmodule

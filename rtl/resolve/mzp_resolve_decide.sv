@@ -3,27 +3,27 @@
 module mzp_resolve_decide #(
     parameter int unsigned NUM_GROUPS = 1024
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  in_valid,
-    input  mzp_resolve_pkg::mzp_resolve_rec_t                     rec,
-    input  logic                                                  rec_bad,
-    input  logic                                                  want_route,
-    input  mzp_resolve_pkg::mzp_resolve_route_t                   route,
-    input  logic                                                  route_bad,
-    input  logic                                                  want_cls,
-    input  mzp_resolve_pkg::mzp_resolve_exact_t                   exact,
-    input  logic                                                  exact_bad,
-    input  mzp_resolve_pkg::mzp_resolve_filter_t                  filter,
-    input  logic                                                  filter_bad,
-    input  logic                                  [63:0][2:0] class_map,
-    input  logic                                                  noroute_to_proc,
-    input  logic                                                  exception_to_proc,
-    output logic                                                  out_valid,
-    output mzp_resolve_pkg::mzp_resolve_plan_t                    out_plan,
-    output logic                                                  credit_valid,
-    output logic                                  [mzp_pkg::PQ_W-1:0] credit_queue,
-    output logic                                  [          3:0] credit_count
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          in_valid,
+    input  mzp_resolve_pkg::mzp_resolve_rec_t                             rec,
+    input  logic                                                          rec_bad,
+    input  logic                                                          want_route,
+    input  mzp_resolve_pkg::mzp_resolve_route_t                           route,
+    input  logic                                                          route_bad,
+    input  logic                                                          want_cls,
+    input  mzp_resolve_pkg::mzp_resolve_exact_t                           exact,
+    input  logic                                                          exact_bad,
+    input  mzp_resolve_pkg::mzp_resolve_filter_t                          filter,
+    input  logic                                                          filter_bad,
+    input  logic                                 [             63:0][2:0] class_map,
+    input  logic                                                          noroute_to_proc,
+    input  logic                                                          exception_to_proc,
+    output logic                                                          out_valid,
+    output mzp_resolve_pkg::mzp_resolve_plan_t                            out_plan,
+    output logic                                                          credit_valid,
+    output logic                                 [mzp_pkg::PQ_W-1:0]      credit_queue,
+    output logic                                 [              3:0]      credit_count
 );
 
   import mzp_pkg::*;
@@ -93,7 +93,8 @@ module mzp_resolve_decide #(
     base.cls = cls;
   end
 
-  assign action_qid = (action.kind == ACT_PROC) ? '{kind: QK_PROC, index: QIDX_W'(action.arg[PQ_W-1:0])} :
+  assign action_qid = (action.kind == ACT_PROC) ?
+      '{kind: QK_PROC, index: QIDX_W'(action.arg[PQ_W-1:0])} :
       '{kind: mzp_qkind_e'(action.arg[15:14]), index: action.arg[QIDX_W-1:0]};
 
   // Monitor copy of the best non-exclusive filter
@@ -101,7 +102,10 @@ module mzp_resolve_decide #(
       ((filter.mon_action.kind == ACT_QUEUE) || (filter.mon_action.kind == ACT_PROC));
   assign mon_qid = (filter.mon_action.kind == ACT_PROC) ?
       '{kind: QK_PROC, index: QIDX_W'(filter.mon_action.arg[PQ_W-1:0])} :
-      '{kind: mzp_qkind_e'(filter.mon_action.arg[15:14]), index: filter.mon_action.arg[QIDX_W-1:0]};
+      '{
+          kind: mzp_qkind_e'(filter.mon_action.arg[15:14]),
+          index: filter.mon_action.arg[QIDX_W-1:0]
+      };
 
   always_comb begin
     mon_desc = base;
@@ -209,8 +213,9 @@ module mzp_resolve_decide #(
 
   // Assertions
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> $onehot(plan.outcome & PACKET_OUTCOMES));
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> $onehot(
+      plan.outcome & PACKET_OUTCOMES
+  ));
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !(plan.uni && plan.mcast));
   a_known :

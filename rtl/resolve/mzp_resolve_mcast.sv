@@ -28,17 +28,17 @@ module mzp_resolve_mcast #(
     output logic     tbl_barrier_done,
 
     // Plans from the merge, and the merge held for a group window access
-    input  logic                                       plan_valid,
-    input  mzp_resolve_pkg::mzp_resolve_plan_t         plan,
-    output logic                                       merge_hold,
-    output logic                         [PLAN_CW-1:0] plan_count,
+    input  logic                                             plan_valid,
+    input  mzp_resolve_pkg::mzp_resolve_plan_t               plan,
+    output logic                                             merge_hold,
+    output logic                               [PLAN_CW-1:0] plan_count,
 
     // Packets whose copy lists have been read
-    output logic                               pkt_valid,
-    input  logic                               pkt_ready,
+    output logic pkt_valid,
+    input logic pkt_ready,
     output mzp_resolve_pkg::mzp_resolve_count_t pkt,
-    output logic                                            block_valid,
-    input  logic                                            block_ready,
+    output logic block_valid,
+    input logic block_ready,
     output logic [mzp_pkg::MAX_COPIES*$bits(mzp_pkg::mzp_mc_copy_t)-1:0] block,
 
     // Packets that finished their copies
@@ -94,7 +94,7 @@ module mzp_resolve_mcast #(
   logic list_corr;
   logic unused_corr;
 
-  assign init_done = group_init_done && list_init_done;
+  assign init_done   = group_init_done && list_init_done;
   assign unused_corr = group_corr ^ list_corr;
 
   // Decode and hold a window access
@@ -116,25 +116,21 @@ module mzp_resolve_mcast #(
     window_in.target = TGT_NONE;
     window_in.addr = LIST_AW'(tbl_req.addr);
     window_bad = 1'b0;
-    window_group = '{
-        count: tbl_req.wdata[16+:COUNT_W],
-        block: tbl_req.wdata[BLOCK_W-1:0]
-    };
+    window_group = '{count: tbl_req.wdata[16+:COUNT_W], block: tbl_req.wdata[BLOCK_W-1:0]};
     if ((tbl_req.table_id == TBL_GROUPS) && (32'(tbl_req.addr) < NUM_GROUPS)) begin
       window_in.target = TGT_GROUP;
       window_in.wdata = LIST_W'(window_group);
       window_bad = tbl_req.we && ((32'(tbl_req.wdata[16+:COUNT_W]) > MAX_COPIES) ||
           (32'(tbl_req.wdata[15:0]) >= NUM_BLOCKS));
-    end else if ((tbl_req.table_id == TBL_LISTS) &&
-                 (32'(tbl_req.addr) < LIST_DEPTH)) begin
+    end else if ((tbl_req.table_id == TBL_LISTS) && (32'(tbl_req.addr) < LIST_DEPTH)) begin
       window_in.target = TGT_LIST;
-      window_in.wdata = tbl_req.wdata[LIST_W-1:0];
+      window_in.wdata  = tbl_req.wdata[LIST_W-1:0];
     end
     if (window_bad) window_in.target = TGT_NONE;
   end
 
   assign tbl_req_ready = init_done && !window_busy;
-  assign window_take = tbl_req_valid && tbl_req_ready;
+  assign window_take   = tbl_req_valid && tbl_req_ready;
 
   // Answer when the list data of an access would be back
   logic [LIST_LAT-1:0] answer_pipe;
@@ -163,8 +159,8 @@ module mzp_resolve_mcast #(
       end
 
       answer_pipe <= {
-        answer_pipe[LIST_LAT-2:0], group_grant || list_grant ||
-            (window_q.valid && window_q.target == TGT_NONE)
+        answer_pipe[LIST_LAT-2:0],
+        group_grant || list_grant || (window_q.valid && window_q.target == TGT_NONE)
       };
       answer_group <= {answer_group[LIST_LAT-2:0], group_grant && !window_q.we};
       answer_list <= {answer_list[LIST_LAT-2:0], list_grant && !window_q.we};
@@ -494,12 +490,12 @@ module mzp_resolve_mcast #(
       (finish_a -> (inflight[finish_a_epoch] != '0)) &&
       (finish_b -> (inflight[finish_b_epoch] != '0)));
   a_barrier_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tbl_barrier_req |-> (barrier_queued != '1));
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_barrier_req |-> (barrier_queued != '1));
   a_tbl_rsp_stable :
   assert property (@(posedge clk) disable iff (!rst_n) window_take |-> !window_busy);
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({tbl_req_valid, tbl_barrier_req, plan_valid, pkt_ready, block_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {tbl_req_valid, tbl_barrier_req, plan_valid, pkt_ready, block_ready}
+  ));
 
 endmodule
