@@ -92,8 +92,9 @@ Identifier  RAMs                                                 Size
 ==========  ===================================================  ============================
 
 The three answer RAMs share identifier +1. An injection command flips the
-addressed word in all three, and their reports are merged into one entry, the
-route's first. ``irq_evt`` is always zero.
+addressed word in all three. Their reports are merged into one entry, and when
+two report in one cycle the route answer's report is kept, then the exact
+match's. ``irq_evt`` is always zero.
 
 Parsing
 ~~~~~~~
@@ -256,9 +257,9 @@ free block and then write the group word with the new block and count. Before
 you reuse the old block, pulse ``tbl_barrier_req`` and wait for
 ``tbl_barrier_done``. The barrier is answered once every packet that read the
 group table before or in the cycle of the request has formed all of its
-copies or queued its release. Its copies may still wait in the unit's output
-queue, but none of them reads its list block again. With nothing in flight the
-barrier is answered in the next cycle. Requests are answered in
+copies or queued its release. Their copies may still wait in the unit's
+output queue, but none of them reads a list block again. With nothing in
+flight the barrier is answered in the next cycle. Requests are answered in
 order, and up to seven may wait.
 
 Copies and counts
@@ -287,8 +288,8 @@ event with ``credit_queue`` and ``credit_count``, whatever its ``cmd``. Line and
 fabric packets never send credit events. ``CREDIT_COUNT`` counts the events.
 
 ``NOROUTE_ACTION``, ``EXCEPTION_ACTION`` and ``CLASS_MAP`` are read when the
-packet is retired or, for an uncorrectable group word or list block, when its list
-has been read. Change them only while no packet is in flight
+packet is retired or, for an uncorrectable group word or list block, when its
+list block has been read. Change them only while no packet is in flight
 (``STATUS.LIVE_TAGS`` and ``STATUS.COPY_BUSY`` are zero) if every packet must
 see the new values.
 
@@ -299,11 +300,10 @@ Every RAM carries SECDED. A corrected word is invisible apart from its report
 on ``ram_err``. An uncorrectable answer word turns the packet into an
 exception, exactly as an answer with ``err`` does. An uncorrectable group word,
 or an uncorrectable list block in a group with copies, also turns the packet
-into an exception. No copy of it has been counted or handed
-over at that point, because every copy of a list is read before the count is
-written. Such packets are counted in ``GROUP_ERR_COUNT`` or
-``LIST_ERR_COUNT`` as well as in the exception counters. The word stays bad
-until the window rewrites it.
+into an exception. No copy of it has been counted or handed over at that
+point, because the list block is read before the count is written. Such
+packets are counted in ``GROUP_ERR_COUNT`` or ``LIST_ERR_COUNT`` as well as in
+the exception counters. The word stays bad until the window rewrites it.
 
 An uncorrectable reorder record loses the packet: nothing is enqueued or
 released and no credit event is sent, because no field of the record can be
