@@ -18,3 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*fab_ctrl_ready*"
 
 // The statistics taps read only the port fields of the cell headers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ctrl/mzp_stats_tap.sv" -match "*_hdr*"
+
+// Counting takes the whole packet record, whose group number and list block only the list reader uses
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resolve/mzp_resolve_pkg.sv" -match "*'pkt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/resolve/mzp_resolve_pkg.sv" -match "*'plan'*"
