@@ -162,6 +162,7 @@ class mzp_reg_model;
     set_reset("ctrl", "BUILD", "PORTS", cfg.num_fab_ports);
     set_reset("ctrl", "BUILD", "FLOWS", cfg.num_flows / 256);
     set_reset("ctrl", "BUILD", "RULES", cfg.num_rules / 16);
+    set_reset("gfilter", "RULE_COUNT", "COUNT", cfg.num_rules);
     set_reset("bufmgr", "FILL_LOW", "entries", cfg.free_cache_depth / 4);
     set_reset("bufmgr", "SPILL_HIGH", "entries", cfg.free_cache_depth * 3 / 4);
     set_reset("bufmgr", "FREE0", "chunks", cfg.num_chunks / 2);

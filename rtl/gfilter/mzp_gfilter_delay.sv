@@ -32,10 +32,11 @@ module mzp_gfilter_delay #(
       assign out_data = stage_q[DELAY-1];
 
       // Assertions
+      // Compare case-equal, because the data of an idle cycle may be unknown
       a_first_stage :
       assert property (@(posedge clk) disable iff (!rst_n) $past(
           rst_n
-      ) |-> stage_q[0] == $past(
+      ) |-> stage_q[0] === $past(
           in_data
       ));
     end
