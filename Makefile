@@ -10,9 +10,16 @@ include $(sort $(wildcard dv/*/tests.mk))
 .PHONY: ci lint test elab model mutants regs synth pnr clean FORCE
 .DEFAULT_GOAL := ci
 
-# Run every CI check, and fail if any of them failed
+# Run every CI check in one pool of jobs, so that no stage waits for the tail of the one before,
+# then summarize the tests and run the mutants, and fail if any check failed
 ci:
-	@$(MAKE) --no-print-directory -k lint test elab mutants
+	@start=$$(date +%s); status=0; \
+	echo "ci: lint, $(words $(CI_TEST_RESULTS)) test runs and elaboration on $(NPROC) cores"; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) $(CI_POOL) || status=1; \
+	dv/run_tests.sh summary $(CI_TEST_RESULTS) || status=1; \
+	$(MAKE) --no-print-directory -j$(NPROC) mutants || status=1; \
+	echo "ci: $$(( $$(date +%s) - start )) s on $(NPROC) cores"; \
+	exit $$status
 
 # Sources by list, where a plain source stands in for a list not yet written
 PKG_LIST := $(or $(wildcard rtl/mzp_pkg.f),rtl/mzp_pkg.sv)
@@ -81,7 +88,11 @@ test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 test_simulators = $(filter $(SIMULATORS),$(or $($(1)_SIMULATORS),sim verilator))
 test_results = $(foreach seed,$($(1)_SEEDS),\
   $(foreach simulator,$(call test_simulators,$(1)),build/test/$(1)/$(simulator)/$(seed)/result))
-TEST_RESULTS := $(foreach name,$(TEST_NAMES),$(call test_results,$(name)))
+# Start the long runs first: the Verilator builds, then the tests of the largest benches
+LONG_TOPS ?= tb_top_default tb_top tb_reasm_default tb_qm_default tb_bufmgr_full tb_oseg
+long_first = $(foreach top,$(LONG_TOPS),$(foreach name,$(1),$(if $(filter $(top),$($(name)_TOP)),$(name)))) \
+  $(foreach name,$(1),$(if $(filter $($(name)_TOP),$(LONG_TOPS)),,$(name)))
+TEST_RESULTS := $(foreach name,$(call long_first,$(TEST_NAMES)),$(call test_results,$(name)))
 
 test:
 	@if [ -z "$(TEST_NAMES)" ]; then echo "test: no tests registered"; exit 1; fi
@@ -89,13 +100,16 @@ test:
 	  if [[ " $(TESTS) " != *" $$name "* ]]; then echo "test: $$name is not registered"; exit 1; fi; \
 	done
 	@echo "test: $(words $(TEST_RESULTS)) runs of $(words $(TEST_NAMES)) tests on $(NPROC) cores"
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_RESULTS) || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_BINS) $(TEST_RESULTS) || true
 	@dv/run_tests.sh summary $(TEST_RESULTS)
 
 # Build each testbench top once in Verilator (with TOP_VERILATOR_FLAGS where a top sets them), then
 # run every test and seed in folders of their own
 test_bin = build/test/verilator/$($(1)_TOP)/V$($(1)_TOP)
 TEST_TOPS := $(sort $(foreach name,$(TESTS),$($(name)_TOP)))
+verilator_tops = $(sort $(foreach name,$(1),$(if $(filter verilator,$(call test_simulators,$(name))),$($(name)_TOP))))
+order_tops = $(foreach top,$(LONG_TOPS),$(filter $(top),$(1))) $(filter-out $(LONG_TOPS),$(1))
+TEST_BINS := $(foreach top,$(call order_tops,$(call verilator_tops,$(TEST_NAMES))),build/test/verilator/$(top)/V$(top))
 first_test_of = $(firstword $(foreach name,$(TESTS),$(if $(filter $(1),$($(name)_TOP)),$(name))))
 
 define bin_rules
@@ -127,6 +141,13 @@ ELAB_RUNS := $(filter $(addprefix %@,$(ELAB_BUILDS)),$(DESIGN_RUNS))
 
 elab:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix elab-,$(ELAB_RUNS))
+
+# Everything of CI but the mutants, longest first. Test runs record their verdicts and never fail
+# the pool, and the summary judges them.
+CI_TEST_RESULTS := $(foreach name,$(call long_first,$(TESTS)),$(call test_results,$(name)))
+CI_TEST_BINS := $(foreach top,$(call order_tops,$(call verilator_tops,$(TESTS))),build/test/verilator/$(top)/V$(top))
+CI_POOL := $(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) \
+  $(addprefix lint-verilator-,$(DESIGN_RUNS)) $(addprefix lint-slang-,$(DESIGN_RUNS)) $(CI_TEST_RESULTS)
 
 elab-%: FORCE
 	@$(call elab_cmd,$(call run_top,$*),$(DESIGN_LISTS),$(call run_params,$*),$(MACRO_LIST),build/elab/$*.log)

@@ -52,6 +52,7 @@ package mzp_pkt_pkg;
     int unsigned cut_beat;
     bit cut;
     string kind;
+    longint unsigned done_cycle;
 
     // Prediction, filled in by the reference model
     int unsigned out_port;
@@ -466,6 +467,7 @@ package mzp_pkt_pkg;
 
       // A cut packet stops after its cut beat, without tlast
       if (offset[held_if] >= pkt.size() || (pkt.cut && beat_index[held_if] > pkt.cut_beat)) begin
+        pkt.done_cycle = cycle;
         sent_packets++;
         sent_bytes += pkt.size();
         active.delete(held_if);

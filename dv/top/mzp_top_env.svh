@@ -2,6 +2,7 @@
 
 typedef class mzp_top_errors;
 typedef class mzp_top_review;
+typedef class mzp_top_full;
 
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
 typedef mzp_axis_sink#(LINE_DATA_W, IF_W) line_sink_t;
@@ -13,10 +14,12 @@ localparam logic [1:0] RESP_ERR = 2'b10;
 localparam int unsigned SYNC_EDGES = 2;
 localparam int unsigned OWN_PORT = 0;
 localparam int unsigned NUM_FLOWS = 48;
+localparam int unsigned POOL_CHUNKS = 16;
 
 class mzp_top_env;
   mzp_cfg_t cfg;
   virtual mzp_top_ctl_if ctl;
+  virtual mzp_top_backdoor_if backdoor;
   mzp_reg_model regs;
   mzp_axil_master axil;
   line_source_t line_in;
@@ -40,6 +43,11 @@ class mzp_top_env;
   bytes_t templates[string];
   mzp_packet flow_base[string];
   mzp_ih_t flow_ih[string];
+  int unsigned flow_count;
+  bit spread_flows;
+  int unsigned routes_to[2][int unsigned][$];
+  int unsigned leaks_expected;
+  bit route_backdoor;
 
   function new(mzp_cfg_t cfg, virtual mzp_top_ctl_if ctl, virtual mzp_axil_if axil_vif,
                line_source_t::vif_t line_rx, line_sink_t::vif_t line_tx,
@@ -53,6 +61,10 @@ class mzp_top_env;
     next_id = 1;
     cycle = 0;
     watchdog = 200000;
+    flow_count = NUM_FLOWS;
+    spread_flows = 1'b0;
+    leaks_expected = 0;
+    route_backdoor = 1'b0;
     sb = new();
     line_adapter = new(sb);
     proc_adapter = new(sb);
@@ -608,6 +620,9 @@ class mzp_top_env;
     route_t route;
     mzp_route_result_t result;
     model.routes.delete();
+    model.routes_changed();
+    routes_to[0].delete();
+    routes_to[1].delete();
     for (int i = 0; i < count; i++) begin
       bit v6;
       v6 = (i % 3 == 2);
@@ -679,6 +694,251 @@ class mzp_top_env;
     note($sformatf("wrote %0d route table words for %0d prefixes", words, model.routes.size()));
   endtask
 
+  // Read one table word through the window
+  task table_read(int unsigned id, int unsigned addr, output logic [63:0] data,
+                  output logic [31:0] status);
+    int unsigned polls;
+    write(regs.find("ctrl", "TBL_ID"), id);
+    write(regs.find("ctrl", "TBL_ADDR"), addr);
+    write(regs.find("ctrl", "TBL_CMD"), 0);
+    polls = 0;
+    do read(regs.find("ctrl", "TBL_STATUS"), status); while (status[0] && ++polls < 200);
+    read(regs.find("ctrl", "TBL_DATA0"), data[31:0]);
+    read(regs.find("ctrl", "TBL_DATA1"), data[63:32]);
+  endtask
+
+  // Stream the route images into the RAM wrappers, every RAM in parallel, one word per cycle
+  task load_routes_backdoor(int unsigned samples = 64);
+    int unsigned ids[9];
+    int unsigned addrs[9][$];
+    logic [63:0] words[9][$];
+    int unsigned cycles;
+    int unsigned total;
+    int unsigned mismatches;
+    builder.build(model.routes);
+    foreach (builder.root[0][e]) begin
+      addrs[0].push_back(e);
+      words[0].push_back(64'(builder.root[0][e]));
+    end
+    foreach (builder.root[1][e]) begin
+      addrs[1].push_back(e);
+      words[1].push_back(64'(builder.root[1][e]));
+    end
+    for (int b = 0; b < 6; b++) begin
+      foreach (builder.bank[b][a]) begin
+        addrs[2+b].push_back(a);
+        words[2+b].push_back(builder.bank[b][a]);
+      end
+    end
+    foreach (builder.result_mem[a]) begin
+      addrs[8].push_back(a);
+      words[8].push_back(64'(builder.result_mem[a]));
+    end
+    total = 0;
+    foreach (addrs[r]) begin
+      total += addrs[r].size();
+      checks++;
+      if (r >= 2 && addrs[r].size() > 0 && addrs[r][$] >= cfg.route_node_words) begin
+        fail($sformatf("route image of RAM %0d reaches word %0d of %0d", r, addrs[r][$],
+                       cfg.route_node_words));
+      end
+    end
+    note($sformatf("route images: %0d words for %0d prefixes, largest bank %0d words", total,
+                   model.routes.size(), max_bank_words()));
+
+    // Force the write ports of one RAM after another
+    cycles = 0;
+    for (int r = 0; r < 9; r++) begin
+      if (addrs[r].size() == 0) continue;
+      @(posedge ctl.clk);
+      #1;
+      backdoor.active[r] = 1'b1;
+      foreach (addrs[r][i]) begin
+        backdoor.valid[r] = 1'b1;
+        backdoor.addr[r]  = addrs[r][i];
+        backdoor.data[r]  = words[r][i];
+        @(posedge ctl.clk);
+        #1;
+        cycles++;
+      end
+      backdoor.valid[r] = 1'b0;
+      @(posedge ctl.clk);
+      #1;
+      backdoor.active[r] = 1'b0;
+    end
+    note($sformatf("wrote the route images through the backdoor in %0d cycles", cycles));
+
+    // Read a sample back through the window, which decodes and corrects
+    ids = '{TBL_ROUTE_ROOT4, TBL_ROUTE_ROOT6, TBL_ROUTE_BANK0, TBL_ROUTE_BANK0 + 1,
+            TBL_ROUTE_BANK0 + 2, TBL_ROUTE_BANK0 + 3, TBL_ROUTE_BANK0 + 4, TBL_ROUTE_BANK0 + 5,
+            TBL_ROUTE_RESULT};
+    mismatches = 0;
+    for (int i = 0; i < samples; i++) begin
+      int unsigned r;
+      int unsigned k;
+      logic [63:0] data;
+      logic [31:0] status;
+      r = i % 9;
+      if (addrs[r].size() == 0) continue;
+      k = $urandom_range(addrs[r].size() - 1, 0);
+      table_read(ids[r], addrs[r][k], data, status);
+      checks++;
+      if (status != 0 || data != words[r][k]) begin
+        if (mismatches++ < 5) begin
+          int unsigned found_at;
+          found_at = '1;
+          foreach (words[q]) foreach (words[q][j]) if (words[q][j] == data) begin
+            found_at = addrs[q][j];
+            note($sformatf("  that word was written to RAM %0d word %0d", q, found_at));
+          end
+          fail($sformatf("table %0d word %0d reads 0x%016x status %0d, written 0x%016x%s", ids[r],
+                         addrs[r][k], data, status, words[r][k],
+                         found_at == '1 ? "" : $sformatf(", the word written to %0d", found_at)));
+        end
+      end
+    end
+    note($sformatf("read back %0d sampled words, %0d mismatches", samples, mismatches));
+  endtask
+
+  function int unsigned max_bank_words();
+    int unsigned most;
+    most = builder.result_next;
+    foreach (builder.bank_next[b]) if (builder.bank_next[b] > most) most = builder.bank_next[b];
+    return most;
+  endfunction
+
+  // Full route tables: distinct IPv4 and IPv6 prefixes over every port and interface. With
+  // host_share percent of the IPv6 prefixes at /128 and the rest from /16 to /127.
+  function void make_full_routes(int unsigned count4, int unsigned count6, int unsigned host_share);
+    route_t route;
+    mzp_route_result_t result;
+    bit taken[logic [135:0]];
+    int unsigned made;
+    model.routes.delete();
+    model.routes_changed();
+    routes_to[0].delete();
+    routes_to[1].delete();
+    made = 0;
+    while (made < count4 + count6) begin
+      bit v6;
+      int unsigned pick;
+      v6 = made >= count4;
+      route.v6 = v6;
+      pick = $urandom_range(99, 0);
+      if (!v6) begin
+        if (pick < 5) route.len = $urandom_range(12, 8);
+        else if (pick < 45) route.len = 24;
+        else if (pick < 70) route.len = 32;
+        else route.len = $urandom_range(31, 13);
+      end else begin
+        if (pick < host_share) route.len = 128;
+        else if (pick < host_share + (100 - host_share) / 2) route.len = 48 + 16 * $urandom_range(1, 0);
+        else route.len = $urandom_range(127, 16);
+      end
+      route.addr = {$urandom, $urandom, $urandom, $urandom};
+      if (v6) route.addr[127:125] = 3'b001;
+      route.addr &= builder.prefix_mask(route.len);
+      if (taken.exists({route.v6, route.len[6:0], route.addr})) continue;
+      taken[{route.v6, route.len[6:0], route.addr}] = 1'b1;
+      result = '0;
+      result.out_port = PORT_W'(made % cfg.num_fab_ports);
+      result.out_if = IF_W'((made / cfg.num_fab_ports) % cfg.num_if);
+      result.cls_valid = ($urandom_range(3, 0) == 0);
+      result.cls = CLASS_W'($urandom_range(7, 0));
+      result.action = RT_FORWARD;
+      route.result = 35'(result);
+      model.routes.push_back(route);
+      made++;
+    end
+
+    // Default routes of both families
+    route.len = 0;
+    route.addr = '0;
+    result = '0;
+    result.out_port = PORT_W'(cfg.num_fab_ports - 1);
+    result.action = RT_FORWARD;
+    route.result = 35'(result);
+    route.v6 = 1'b0;
+    model.routes.push_front(route);
+    route.v6 = 1'b1;
+    model.routes.push_front(route);
+  endfunction
+
+  // Chunk conservation through the buffer manager's registers, and the descriptors of the queue
+  // manager, once the block has come to rest
+  task check_chunks(string what, bit check_leaks = 1'b1, int unsigned held = 0,
+                    int unsigned held_desc = 0);
+    logic [31:0] free0, free1, cached0, cached1, ring0, ring1, chained, leaked;
+    logic [31:0] free_desc, queued_desc, leaked_desc;
+    int unsigned polls;
+    if (!has("bufmgr")) return;
+    polls = 0;
+    do begin
+      repeat (50) @(posedge ctl.clk);
+      read(regs.find("bufmgr", "CHAINED"), chained);
+      read(regs.find("bufmgr", "LEAKED"), leaked);
+    end while (chained > POOL_CHUNKS + held && ++polls < 200);
+    read(regs.find("bufmgr", "FREE0"), free0);
+    read(regs.find("bufmgr", "FREE1"), free1);
+    read(regs.find("bufmgr", "CACHED0"), cached0);
+    read(regs.find("bufmgr", "CACHED1"), cached1);
+    read(regs.find("bufmgr", "RING0"), ring0);
+    read(regs.find("bufmgr", "RING1"), ring1);
+    read(regs.find("bufmgr", "CHAINED"), chained);
+    read(regs.find("bufmgr", "LEAKED"), leaked);
+    note($sformatf({"%s: chunks free %0d + %0d (cached %0d + %0d, ring %0d + %0d), chained %0d, ",
+                    "leaked %0d"}, what, free0, free1, cached0, cached1, ring0, ring1, chained,
+                   leaked));
+    checks += 6;
+    if (free0 + free1 + chained + leaked != cfg.num_chunks) begin
+      fail($sformatf("%s: free, chained and leaked chunks add up to %0d, not %0d", what,
+                     free0 + free1 + chained + leaked, cfg.num_chunks));
+    end
+    if (cached0 + ring0 > free0 || cached1 + ring1 > free1) begin
+      fail($sformatf("%s: cached and ring chunks exceed the free count of a channel", what));
+    end
+    if (chained > POOL_CHUNKS + held || chained < held) begin
+      fail($sformatf("%s: %0d chunks still chained at rest, the pools hold at most %0d and %0d are lost in queues",
+                     what, chained, POOL_CHUNKS, held));
+    end
+    if (check_leaks && leaked != leaks_expected) begin
+      fail($sformatf("%s: %0d chunks leaked, expected %0d", what, leaked, leaks_expected));
+    end
+    if (has("qm")) begin
+      read(regs.find("qm", "FREE_DESC"), free_desc);
+      read(regs.find("qm", "QUEUED_DESC"), queued_desc);
+      read(regs.find("qm", "LEAKED_DESC"), leaked_desc);
+      checks += 2;
+      if (queued_desc != 0) fail($sformatf("%s: %0d descriptors still queued at rest", what,
+                                           queued_desc));
+      checks++;
+      if (leaked_desc != held_desc) begin
+        fail($sformatf("%s: %0d descriptors leaked, expected %0d", what, leaked_desc, held_desc));
+      end
+      if (free_desc + queued_desc + leaked_desc != cfg.num_desc) begin
+        fail($sformatf("%s: free, queued and leaked descriptors add up to %0d, not %0d", what,
+                       free_desc + queued_desc + leaked_desc, cfg.num_desc));
+      end
+    end
+  endtask
+
+  // Throughput and latency of a run
+  function void report_rates(string what);
+    real rate;
+    rate = rate_of(line_in.sent_bytes, line_in.first_cycle, line_in.last_cycle);
+    note($sformatf("%s: line input %.2f Gb/s over %0d packets", what, rate, line_in.sent_packets));
+    rate = rate_of(fabric.sent_bytes, fabric.first_send, fabric.last_send);
+    note($sformatf("%s: fabric input %.2f Gb/s over %0d cells", what, rate, fabric.cells_sent));
+    foreach (sb.out_bytes[dest]) begin
+      rate = rate_of(sb.out_bytes[dest], sb.out_first[dest], sb.out_last[dest]);
+      note($sformatf("%s: %s output %.2f Gb/s of datagrams", what, sb.dest_name(dest), rate));
+    end
+    if (sb.latency_count > 0) begin
+      note($sformatf("%s: latency line in to fabric out %0d min, %0d mean, %0d max cycles", what,
+                     sb.latency_min, sb.latency_sum / sb.latency_count, sb.latency_max));
+    end
+  endfunction
+
   // Software set-up of the unicast path
   task configure();
     wait_init();
@@ -703,7 +963,10 @@ class mzp_top_env;
       end
       write_reg("resolve", "NOROUTE_ACTION", model.noroute_to_proc);
     end
-    if (has("route")) load_routes();
+    if (has("route")) begin
+      if (route_backdoor) load_routes_backdoor();
+      else load_routes();
+    end
   endtask
 
   // First packet of a flow, which later packets of the flow copy
@@ -737,11 +1000,16 @@ class mzp_top_env;
       int unsigned size;
       int unsigned flow;
       size = sizes[i%sizes.size()];
-      flow = $urandom_range(NUM_FLOWS - 1, 0);
+      flow = $urandom_range(flow_count - 1, 0);
       name = $sformatf("in%0d.%0d", flow, size < 100);
       if (!flow_base.exists(name)) begin
-        pkt = flow_packet(name, size >= 100, $urandom_range(cfg.num_if - 1, 0));
-        route_destination(flow_base[name]);
+        if (spread_flows) begin
+          pkt = flow_packet(name, size >= 100, flow % cfg.num_if);
+          route_destination_to(flow_base[name], flow % cfg.num_fab_ports);
+        end else begin
+          pkt = flow_packet(name, size >= 100, $urandom_range(cfg.num_if - 1, 0));
+          route_destination(flow_base[name]);
+        end
       end
       pkt = flow_packet(name, size >= 100, 0);
       size_packet(pkt, size);
@@ -759,6 +1027,29 @@ class mzp_top_env;
     foreach (model.routes[i]) if (model.routes[i].v6 == (pkt.version() == 6)) picks.push_back(i);
     if (picks.size() == 0) return;
     pick = picks[$urandom_range(picks.size()-1, 0)];
+    dst  = {$urandom, $urandom, $urandom, $urandom};
+    dst  = (dst & ~builder.prefix_mask(model.routes[pick].len)) | model.routes[pick].addr;
+    set_destination(pkt, dst);
+  endfunction
+
+  // Send a packet under a random route of its own family toward one port, or any port if none
+  function void route_destination_to(mzp_packet pkt, int unsigned port);
+    int unsigned fam;
+    int unsigned pick;
+    logic [127:0] dst;
+    fam = pkt.version() == 6;
+    if (routes_to[fam].size() == 0) begin
+      foreach (model.routes[i]) begin
+        mzp_route_result_t result;
+        result = mzp_route_result_t'(model.routes[i].result);
+        if (model.routes[i].len != 0) routes_to[model.routes[i].v6][result.out_port].push_back(i);
+      end
+    end
+    if (!routes_to[fam].exists(port) || routes_to[fam][port].size() == 0) begin
+      route_destination(pkt);
+      return;
+    end
+    pick = routes_to[fam][port][$urandom_range(routes_to[fam][port].size()-1, 0)];
     dst  = {$urandom, $urandom, $urandom, $urandom};
     dst  = (dst & ~builder.prefix_mask(model.routes[pick].len)) | model.routes[pick].addr;
     set_destination(pkt, dst);
@@ -818,7 +1109,7 @@ class mzp_top_env;
       int unsigned size;
       int unsigned flow;
       size = sizes[i%sizes.size()];
-      flow = $urandom_range(NUM_FLOWS - 1, 0);
+      flow = $urandom_range(flow_count - 1, 0);
       name = $sformatf("out%0d.%0d", flow, size < 100);
       pkt  = flow_packet(name, size >= 100, 0);
       size_packet(pkt, size);
@@ -829,7 +1120,7 @@ class mzp_top_env;
         ih.in_port = PORT_W'($urandom_range(cfg.num_fab_ports - 1, 1));
         ih.in_if = IF_W'($urandom_range(255, 0));
         ih.out_port = PORT_W'(model.port_id);
-        ih.out_if = IF_W'($urandom_range(cfg.num_if - 1, 0));
+        ih.out_if = IF_W'(spread_flows ? flow % cfg.num_if : $urandom_range(cfg.num_if - 1, 0));
         ih.cls = CLASS_W'($urandom_range(7, 0));
         ih.flow_hash = HASH_W'($urandom);
         flow_ih[name] = ih;
@@ -1198,6 +1489,8 @@ class mzp_top_env;
            "line output sent %0d beats, fabric output %0d cells", line_out.beats, fabric.cells_seen
            ));
     end
+    report_rates({"unicast ", mode});
+    check_chunks({"unicast ", mode}, mode != "errors");
     check_pcap();
   endtask
 
@@ -1264,6 +1557,10 @@ class mzp_top_env;
           mzp_top_errors error_tests;
           error_tests = new(this);
           error_tests.run(test.substr(7, test.len() - 1));
+        end else if (test.len() > 5 && test.substr(0, 4) == "full_") begin
+          mzp_top_full full_tests;
+          full_tests = new(this);
+          full_tests.run(test.substr(5, test.len() - 1));
         end else if (test.len() > 7 && test.substr(0, 6) == "review_") begin
           mzp_top_review review_tests;
           review_tests = new(this);

@@ -13,5 +13,6 @@ package mzp_top_env_pkg;
   `include "mzp_top_env.svh"
   `include "mzp_top_errors.svh"
   `include "mzp_top_review.svh"
+  `include "mzp_top_default.svh"
 
 endpackage

@@ -260,9 +260,20 @@ class mzp_ref_model;
     corrected_reads = 0;
   endfunction
 
+  // Answers already found, keyed by family and address, because flows repeat their destinations
+  logic [35:0] answers[logic [128:0]];
+
+  function void routes_changed();
+    answers.delete();
+  endfunction
+
   // Linear longest-prefix match
   function bit lookup(logic [127:0] addr, bit v6, output logic [34:0] result);
     int best;
+    if (answers.exists({v6, addr})) begin
+      result = answers[{v6, addr}][34:0];
+      return answers[{v6, addr}][35];
+    end
     best   = -1;
     result = '0;
     foreach (routes[i]) begin
@@ -272,6 +283,7 @@ class mzp_ref_model;
       end
     end
     if (best >= 0) result = routes[best].result;
+    answers[{v6, addr}] = {best >= 0, result};
     return best >= 0;
   endfunction
 

@@ -7,21 +7,34 @@ class mzp_top_sb extends mzp_fab_sink;
   int unsigned protocols[string];
   int unsigned errors;
   int unsigned lost;
+  int unsigned lost_chunks;
   int unsigned bad_packets;
   bit allow_bad;
   bit allow_loss;
   int unsigned allowed_losses;
   longint unsigned last_progress;
+  longint unsigned out_bytes[dest_e];
+  longint unsigned out_first[dest_e];
+  longint unsigned out_last[dest_e];
+  longint unsigned latency_sum;
+  longint unsigned latency_count;
+  longint unsigned latency_min;
+  longint unsigned latency_max;
   mzp_pcap_writer pcap;
 
   function new();
     errors = 0;
     lost = 0;
+    lost_chunks = 0;
     bad_packets = 0;
     allow_bad = 1'b0;
     allow_loss = 1'b0;
     allowed_losses = 0;
     last_progress = 0;
+    latency_sum = 0;
+    latency_count = 0;
+    latency_min = 0;
+    latency_max = 0;
     pcap = null;
   endfunction
 
@@ -90,12 +103,28 @@ class mzp_top_sb extends mzp_fab_sink;
     where = $sformatf("%s port %0d", dest_name(dest), port);
     last_progress = cycle;
     seen[dest] = seen.exists(dest) ? seen[dest] + 1 : 1;
+    if (!out_first.exists(dest)) begin
+      out_first[dest] = cycle;
+      out_bytes[dest] = 0;
+    end
+    out_last[dest] = cycle;
+    out_bytes[dest] += pkt.size();
     if (!expected.exists(id)) begin
       error($sformatf("unexpected packet on %s (stamp %0d, %0d bytes)", where, id, pkt.size()));
       return;
     end
     exp = expected[id];
     pkt.id = id;
+
+    // Latency from the last beat on the line input to the departure
+    if (exp.pkt.done_cycle != 0 && cycle > exp.pkt.done_cycle) begin
+      longint unsigned latency;
+      latency = cycle - exp.pkt.done_cycle;
+      if (latency_count == 0 || latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      latency_sum += latency;
+      latency_count++;
+    end
     if (exp.dest != dest || exp.port != port) begin
       error($sformatf(
             "%s left on %s, expected %s port %0d",
@@ -133,8 +162,13 @@ class mzp_top_sb extends mzp_fab_sink;
               ));
       end
       while (flows[exp.flow].size() > 0 && flows[exp.flow][0] != id) begin
+        int unsigned skipped;
+        skipped = flows[exp.flow].pop_front();
         lost++;
-        expected.delete(flows[exp.flow].pop_front());
+        if (expected.exists(skipped)) begin
+          lost_chunks += (expected[skipped].pkt.size() + IH_BYTES + 255) / 256;
+        end
+        expected.delete(skipped);
       end
     end
     if (flows[exp.flow].size() > 0) void'(flows[exp.flow].pop_front());

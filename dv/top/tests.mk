@@ -108,3 +108,20 @@ $(foreach top,$(TOP_BUILD_TOPS),$(eval $(call top_build_test,$(top))))
 $(foreach name,$(TOP_ERROR_TESTS),$(eval $(call top_named_test,errors,$(name),1 2)))
 $(foreach name,$(TOP_REVIEW_TESTS),$(eval $(call top_named_test,review,$(name),1)))
 endif
+
+# Default build with full route tables, each Verilator run sharing the one build of tb_top_default
+TOP_FULL_TESTS := line_64 line_65 line_129 line_1500 line_9216 line_mixed line_v6 line_window \
+  contexts qm_errors credits parked live_tags
+
+define top_full_test
+TESTS += top_full_$(1)
+top_full_$(1)_TOP      := tb_top_default
+top_full_$(1)_FILES    := $$(TB_TOP_FILES)
+top_full_$(1)_PLUSARGS := +test=full_$(1)
+top_full_$(1)_SEEDS    := 1
+top_full_$(1)_TIMEOUT  := 1800
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
+$(foreach name,$(TOP_FULL_TESTS),$(eval $(call top_full_test,$(name))))
+endif

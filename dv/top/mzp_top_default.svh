@@ -1,0 +1,429 @@
+// Tests of the default build with full tables
+
+class mzp_top_full extends mzp_top_case;
+  localparam int unsigned FULL_V4 = 16384;
+  localparam int unsigned FULL_V6 = 4096;
+  localparam int unsigned SPREAD_FLOWS = 512;
+  localparam int unsigned WINDOW_ROUTES = 128;
+
+  int unsigned ports_used[int unsigned];
+  int unsigned ifs_used[int unsigned];
+
+  function new(mzp_top_env env);
+    super.new(env);
+  endfunction
+
+  task run(string name);
+    if (!env.unicast_path_built() || !env.has("linesched")) begin
+      env.fail("the unicast and processor paths are not built in the top");
+      return;
+    end
+    if (name.len() > 5 && name.substr(0, 4) == "line_") line_rate(name.substr(5, name.len() - 1));
+    else if (name == "contexts") contexts();
+    else if (name == "qm_errors") qm_errors();
+    else if (name == "credits") credits();
+    else if (name == "parked") parked();
+    else if (name == "live_tags") live_tags();
+    else env.fail($sformatf("unknown default-build test %s", name));
+  endtask
+
+  function real gbps_to_bytes(real gbps);
+    return gbps * 1.0e9 / 8.0 / 80.0e6;
+  endfunction
+
+  // Full tables through the backdoor, or a short table through the window
+  task full_setup(bit through_window, int unsigned host_share = 25);
+    sb.pcap = new("line_tx.pcap");
+    env.spread_flows = 1'b1;
+    env.flow_count = SPREAD_FLOWS;
+    if (through_window) begin
+      env.make_routes(WINDOW_ROUTES, 1'b1);
+      for (int p = 0; p < env.cfg.num_fab_ports; p++) begin
+        route_t route;
+        mzp_route_result_t result;
+        route.v6 = p % 2;
+        route.len = route.v6 ? 64 : 24;
+        route.addr = {8'd11 + 8'(p), 120'h0} & env.builder.prefix_mask(route.len);
+        if (route.v6) route.addr[127:120] = 8'h30 + 8'(p);
+        result = '0;
+        result.out_port = PORT_W'(p);
+        result.out_if = IF_W'(p);
+        result.action = RT_FORWARD;
+        route.result = 35'(result);
+        model.routes.push_back(route);
+        route.v6 = !route.v6;
+        route.len = route.v6 ? 64 : 24;
+        route.addr = {8'd11 + 8'(p), 120'h0} & env.builder.prefix_mask(route.len);
+        if (route.v6) route.addr[127:120] = 8'h30 + 8'(p);
+        model.routes.push_back(route);
+      end
+      env.route_backdoor = 1'b0;
+    end else begin
+      env.make_full_routes(FULL_V4, FULL_V6, host_share);
+      env.route_backdoor = 1'b1;
+    end
+    env.configure();
+  endtask
+
+  // Note the ports and interfaces that the predictions use
+  function void tally();
+    foreach (sb.expected[id]) begin
+      mzp_expect exp;
+      exp = sb.expected[id];
+      if (exp.dest == DEST_FABRIC) ports_used[exp.port] = 1;
+      if (exp.pkt.in_if < env.cfg.num_if && exp.dest == DEST_FABRIC) ifs_used[exp.pkt.in_if] = 1;
+    end
+  endfunction
+
+  // Line rate both ways, against the model, with full tables
+  task line_rate(string mode);
+    int unsigned sizes[$];
+    int unsigned count;
+    int unsigned mean;
+    real rate;
+    if (mode == "64") sizes = '{64};
+    else if (mode == "65") sizes = '{65};
+    else if (mode == "129") sizes = '{129};
+    else if (mode == "1500") sizes = '{1500};
+    else if (mode == "9216") sizes = '{9216};
+    else if (mode == "v6") sizes = '{100, 129, 300, 1500, 9216};
+    else if (mode == "mixed" || mode == "window") sizes = '{64, 65, 129, 576, 1500, 9216};
+    else begin
+      env.fail($sformatf("unknown line-rate mode %s", mode));
+      return;
+    end
+    full_setup(mode == "window");
+    env.line_in.max_active = 16;
+
+    // Enough packets to cover every interface and about 12,000 cycles of line rate
+    mean = 0;
+    foreach (sizes[i]) mean += sizes[i];
+    mean /= sizes.size();
+    count = 12000 * 15 / mean;
+    if (count < 300) count = 300;
+    if (mode == "window") count = 600;
+    env.watchdog = env.cycle + 2000000;
+    env.fabric.bytes_per_cycle = gbps_to_bytes(10.0);
+    env.note($sformatf("offering %0d packets each way at 10 Gb/s, %0d prefixes loaded", count,
+                       model.routes.size()));
+    if (mode == "v6") begin
+      int unsigned v6_sizes[$];
+      v6_sizes = sizes;
+      ingress_v6(count, v6_sizes);
+    end else begin
+      env.ingress_traffic(count, sizes, 10.0, 0);
+    end
+    tally();
+    env.egress_traffic(count, sizes);
+    env.note($sformatf("line traffic uses %0d interfaces and %0d destinations", ifs_used.num(),
+                       ports_used.num()));
+    env.checks += 2;
+    if (mode != "window" && ports_used.num() != env.cfg.num_fab_ports) begin
+      env.fail($sformatf("traffic reaches %0d destinations, not %0d", ports_used.num(),
+                         env.cfg.num_fab_ports));
+    end
+    if (ifs_used.num() != env.cfg.num_if) begin
+      env.fail($sformatf("traffic uses %0d interfaces, not %0d", ifs_used.num(), env.cfg.num_if));
+    end
+    settle({"line rate ", mode});
+    env.report_rates({"line rate ", mode});
+    rate = env.rate_of(env.line_in.sent_bytes, env.line_in.first_cycle, env.line_in.last_cycle);
+    env.checks++;
+    if (rate < 9.8) env.fail($sformatf("line input ran at %.2f Gb/s, offered 10", rate));
+    rate = env.rate_of(env.fabric.sent_bytes, env.fabric.first_send, env.fabric.last_send);
+    env.checks++;
+    if (rate < 9.8) env.fail($sformatf("fabric input ran at %.2f Gb/s, offered 10", rate));
+
+    // Both outputs are backlogged while the inputs run, so each must keep up with its input
+    rate = env.rate_of(sb.out_bytes[DEST_LINE], sb.out_first[DEST_LINE], sb.out_last[DEST_LINE]);
+    env.checks++;
+    if (rate < 9.8) env.fail($sformatf("line output ran at %.2f Gb/s, offered 10", rate));
+    rate = env.rate_of(sb.out_bytes[DEST_FABRIC], sb.out_first[DEST_FABRIC],
+                       sb.out_last[DEST_FABRIC]);
+    env.checks++;
+    if (rate < 9.8) env.fail($sformatf("fabric output ran at %.2f Gb/s, offered 10", rate));
+    check_counters();
+    env.check_chunks({"line rate ", mode});
+    env.check_pcap();
+  endtask
+
+  // A packet of one of the class's own flows, each flow routed once toward its port
+  mzp_packet bases[string];
+
+  function mzp_packet flow_line_packet(int unsigned flow, int unsigned size, int unsigned family,
+                                       int unsigned port);
+    string name;
+    mzp_packet pkt;
+    name = $sformatf("%0d.%0d.%0d", family, flow, port);
+    if (!bases.exists(name)) begin
+      bases[name] = env.make_packet(
+          family == 6 ? ($urandom_range(1, 0) ? "udp6" : "tcp6") :
+                        ($urandom_range(1, 0) ? "udp4" : "tcp4"), 128, flow % env.cfg.num_if);
+      env.route_destination_to(bases[name], port);
+    end
+    pkt = bases[name].copy();
+    pkt.kind = {bases[name].kind, " flow ", name};
+    env.size_packet(pkt, size);
+    return pkt;
+  endfunction
+
+  // IPv6 only on the line input, every packet at least 100 bytes
+  task ingress_v6(int unsigned count, int unsigned sizes[$]);
+    env.line_in.bytes_per_cycle = gbps_to_bytes(10.0);
+    for (int i = 0; i < count; i++) begin
+      int unsigned flow;
+      flow = $urandom_range(SPREAD_FLOWS - 1, 0);
+      send_line(flow_line_packet(flow, sizes[i % sizes.size()], 6, flow % env.cfg.num_fab_ports));
+    end
+  endtask
+
+  // All line contexts open at once, one packet cut short among them
+  task contexts();
+    mzp_packet pkt;
+    int unsigned cut_if;
+    int unsigned peak;
+    int unsigned open_now;
+    longint unsigned start;
+    full_setup(1'b1);
+    env.write_reg("reasm", "TIMEOUT", 8000);
+    model.count_drop("timeout");
+    cut_if = $urandom_range(env.cfg.num_if - 1, 0);
+    env.line_in.max_active = env.cfg.num_if;
+    env.line_in.interleave_pct = 100;
+    env.line_in.bytes_per_cycle = 0.0;
+    env.watchdog = env.cycle + 600000;
+    env.note($sformatf("one 1,500-byte packet on each of %0d interfaces, interface %0d cut",
+                       env.cfg.num_if, cut_if));
+    for (int i = 0; i < env.cfg.num_if; i++) begin
+      pkt = line_packet(1500, i);
+      if (i == cut_if) begin
+        pkt.cut = 1'b1;
+        pkt.cut_beat = $urandom_range(30, 10);
+        env.line_in.send(pkt);
+      end else begin
+        send_line(pkt);
+      end
+    end
+
+    // Count the packets that are open, between their first and last beat
+    peak = 0;
+    start = env.cycle;
+    while (!env.line_in.idle() && env.cycle < start + 100000) begin
+      @(posedge env.ctl.clk);
+      open_now = 0;
+      foreach (env.line_in.beat_index[key]) if (env.line_in.beat_index[key] > 0) open_now++;
+      if (open_now > peak) peak = open_now;
+    end
+    env.note($sformatf("at most %0d line packets were open at once", peak));
+    env.checks++;
+    if (peak < env.cfg.num_if) begin
+      env.fail($sformatf("only %0d line contexts were open at once", peak));
+    end
+
+    // Wait out the time-out, then use the cut interface again
+    wait_cycles(20000);
+    expect_reg("reasm", "DROP_TIMEOUT", 1);
+    for (int j = 0; j < 4; j++) send_line(line_packet(300 + 200 * j, cut_if));
+    settle("contexts");
+    check_counters();
+    env.check_chunks("contexts");
+    env.check_pcap();
+  endtask
+
+  // Correctable, then uncorrectable errors in descriptor and link words of queued packets
+  task qm_errors();
+    int unsigned sizes[$] = '{64, 129, 300, 576};
+    logic [31:0] value;
+    logic [31:0] desc_err;
+    logic [31:0] link_err;
+    logic [31:0] leak_desc;
+    logic [31:0] leak_chunks;
+    logic [31:0] leaked_desc;
+    logic [31:0] free_desc;
+    int unsigned lost_chunks;
+    int unsigned lost_packets;
+    int unsigned lost_before;
+    full_setup(1'b1);
+    env.flow_count = 8;
+    env.watchdog = env.cycle + 1500000;
+
+    // Correctable errors while queues are held and then drained
+    env.note("phase 1: correctable errors in descriptor and link words under traffic");
+    hold_outputs(1'b1);
+    env.ingress_traffic(400, sizes, 10.0, 0);
+    env.egress_traffic(400, sizes);
+    wait_cycles(6000);
+    for (int i = 0; i < 24; i++) inject_qm(i % 2, $urandom_range(799, 0), 1'b0);
+    hold_outputs(1'b0);
+    settle("correctable");
+    expect_reg("qm", "DESC_ERR_COUNT", 0);
+    expect_reg("qm", "LINK_ERR_COUNT", 0);
+    for (int r = 0; r < 2; r++) begin
+      env.read(env.regs.find("ctrl", $sformatf("ECC_COUNT%0d", RAMID_QM_BASE + r)), value);
+      env.checks++;
+      if (value[31:16] != 0) env.fail($sformatf("ECC_COUNT%0d shows uncorrectable errors", r));
+      env.note($sformatf("ECC_COUNT%0d: %0d corrected", RAMID_QM_BASE + r, value[15:0]));
+    end
+    env.check_chunks("correctable");
+
+    // Uncorrectable errors, which lose packets that the scoreboard then excuses
+    env.note("phase 2: uncorrectable errors in descriptor and link words under traffic");
+    sb.allow_loss = 1'b1;
+    lost_before = sb.lost;
+    hold_outputs(1'b1);
+    env.ingress_traffic(400, sizes, 10.0, 0);
+    env.egress_traffic(400, sizes);
+    wait_cycles(6000);
+    for (int i = 0; i < 40; i++) inject_qm(i % 2, $urandom_range(1599, 0), 1'b1);
+    hold_outputs(1'b0);
+    env.drain(6000);
+    lost_packets = sb.lost - lost_before + sb.outstanding();
+    lost_chunks = 0;
+    foreach (sb.expected[id]) lost_chunks += (sb.expected[id].pkt.size() + IH_BYTES + 255) / 256;
+    lost_chunks += sb.lost_chunks;
+    env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_err);
+    env.read(env.regs.find("qm", "LINK_ERR_COUNT"), link_err);
+    env.read(env.regs.find("qm", "LEAK_DESC_COUNT"), leak_desc);
+    env.read(env.regs.find("qm", "LEAK_CHUNK_COUNT"), leak_chunks);
+    env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
+    env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
+    env.note($sformatf({"%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, LINK_ERR_COUNT %0d, ",
+                        "LEAK_DESC_COUNT %0d, LEAK_CHUNK_COUNT %0d"}, lost_packets, lost_chunks,
+                       desc_err, link_err, leak_desc, leak_chunks));
+    env.checks += 4;
+    if (desc_err + link_err == 0) env.fail("no injected uncorrectable error reached a packet");
+    if (desc_err + leak_desc != lost_packets) begin
+      env.fail($sformatf("%0d packets lost, but the queue manager counts %0d", lost_packets,
+                         desc_err + leak_desc));
+    end
+    if (leak_chunks != lost_chunks) begin
+      env.fail($sformatf("lost packets held %0d chunks, LEAK_CHUNK_COUNT is %0d", lost_chunks,
+                         leak_chunks));
+    end
+    if (leaked_desc != leak_desc || free_desc + leaked_desc != env.cfg.num_desc) begin
+      env.fail($sformatf("LEAKED_DESC %0d, FREE_DESC %0d against LEAK_DESC_COUNT %0d",
+                         leaked_desc, free_desc, leak_desc));
+    end
+    sb.expected.delete();
+    sb.flows.delete();
+
+    // Chunks of the lost packets stay chained, and every other chunk returns
+    env.check_chunks("uncorrectable", 1'b1, leak_chunks, leak_desc);
+    expect_irq(IRQ_QM_ERR, "QM_ERR");
+    env.check_pcap();
+  endtask
+
+  // Hold the line output and every fabric destination's credits, or let them go
+  task hold_outputs(bit hold);
+    env.line_out.ready_pct = hold ? 0 : 100;
+    for (int d = 0; d < env.cfg.num_fab_ports; d++) env.fabric.credit_pct[d] = hold ? 0 : 100;
+  endtask
+
+  // One or two flipped bits in a descriptor (0) or link (1) word
+  task inject_qm(int unsigned which, int unsigned addr, bit two);
+    env.write_reg("ctrl", "INJ_ADDR", addr);
+    env.write_reg("ctrl", "INJ_BIT", (32'd7 << 16) | 32'(1 + $urandom_range(20, 0)));
+    env.write_reg("ctrl", "INJ_CTRL", (32'h1 << 31) | (32'(two) << 8) | (RAMID_QM_BASE + which));
+  endtask
+
+  // 65-byte packets at 10 Gb/s to one destination with a given number of credits
+  task credits();
+    int unsigned sizes[$] = '{65};
+    int unsigned count;
+    int unsigned credits;
+    int unsigned delay;
+    int unsigned port;
+    real rate;
+    if (!$value$plusargs("credits=%d", credits)) credits = 16;
+    if (!$value$plusargs("credit_delay=%d", delay)) delay = 25;
+    port = 5;
+    env.fabric.init_credits = credits;
+    env.fabric.credit_delay = delay;
+    full_setup(1'b1);
+    count = 3000;
+    env.watchdog = env.cycle + 1000000;
+    env.line_in.bytes_per_cycle = gbps_to_bytes(10.0);
+    env.note($sformatf("%0d credits per destination returned after %0d cycles, all to port %0d",
+                       credits, delay, port));
+    for (int i = 0; i < count; i++) send_line(flow_line_packet(i % 64, 65, 4, port));
+    settle("credits");
+    env.report_rates("credits");
+    rate = env.rate_of(sb.out_bytes[DEST_FABRIC], sb.out_first[DEST_FABRIC],
+                       sb.out_last[DEST_FABRIC]);
+    env.note($sformatf("fabric output %.2f Gb/s of 65-byte packets with %0d credits", rate,
+                       credits));
+    env.checks += 2;
+    if (rate < 9.8) env.fail($sformatf("fabric output %.2f Gb/s with %0d credits", rate, credits));
+    rate = env.rate_of(env.line_in.sent_bytes, env.line_in.first_cycle, env.line_in.last_cycle);
+    if (rate < 9.8) env.fail($sformatf("line input held to %.2f Gb/s", rate));
+    env.check_chunks("credits");
+  endtask
+
+  // Most destinations short of credit at once while the line output runs at 10 Gb/s
+  task parked();
+    int unsigned sizes[$] = '{65, 129, 576, 1500};
+    longint unsigned reads_before;
+    longint unsigned fills_before;
+    longint unsigned needed;
+    longint unsigned reads;
+    logic [31:0] fills;
+    real rate;
+    full_setup(1'b1);
+    env.fabric.init_credits = 4;
+    env.fabric.credit_delay = 60;
+    for (int d = 0; d < env.cfg.num_fab_ports; d++) env.fabric.credit_pct[d] = (d < 12) ? 3 : 100;
+    env.watchdog = env.cycle + 2000000;
+    reads_before = env.mem[0].rd_beats + env.mem[1].rd_beats;
+    env.read(env.regs.find("bufmgr", "FILLS"), fills);
+    fills_before = fills;
+    env.note("12 of 16 destinations get 3 percent of their credits, line output at 10 Gb/s");
+    env.ingress_traffic(1500, sizes, 10.0, 0);
+    env.egress_traffic(2500, sizes);
+    needed = 0;
+    foreach (sb.expected[id]) begin
+      needed += (sb.expected[id].pkt.size() + IH_BYTES + 63) / 64;
+    end
+    settle("parked");
+    env.report_rates("parked");
+    reads = env.mem[0].rd_beats + env.mem[1].rd_beats - reads_before;
+    env.read(env.regs.find("bufmgr", "FILLS"), fills);
+    reads -= (fills - fills_before);
+    env.note($sformatf("DRAM read beats %0d for packets, %0d needed, %0d (%.1f%%) read again",
+                       reads, needed, reads - needed,
+                       100.0 * real'(reads - needed) / real'(needed)));
+    rate = env.rate_of(sb.out_bytes[DEST_LINE], sb.out_first[DEST_LINE], sb.out_last[DEST_LINE]);
+    env.note($sformatf("line output %.2f Gb/s while destinations parked", rate));
+    env.checks += 2;
+    if (reads < needed) env.fail($sformatf("only %0d read beats for %0d needed", reads, needed));
+    if (rate < 9.8) env.fail($sformatf("line output fell to %.2f Gb/s", rate));
+    env.check_chunks("parked");
+  endtask
+
+  // Peak of the resolution unit's live tags under IPv6 host routes at line rate
+  task live_tags();
+    int unsigned sizes[$] = '{100};
+    int unsigned peak;
+    int unsigned samples;
+    real rate;
+    logic [31:0] status;
+    full_setup(1'b0, 90);
+    env.watchdog = env.cycle + 1000000;
+    ingress_v6(2500, sizes);
+    peak = 0;
+    samples = 0;
+    while (!env.line_in.idle()) begin
+      env.read(env.regs.find("resolve", "STATUS"), status);
+      samples++;
+      if (status[15:8] > peak) peak = status[15:8];
+    end
+    env.note($sformatf("resolution live tags peaked at %0d of 128 over %0d reads", peak, samples));
+    settle("live tags");
+    env.report_rates("live tags");
+    rate = env.rate_of(env.line_in.sent_bytes, env.line_in.first_cycle, env.line_in.last_cycle);
+    env.checks += 2;
+    if (rate < 9.8) env.fail($sformatf("line input ran at %.2f Gb/s with IPv6 host routes", rate));
+    if (peak >= 128) env.fail("every resolution tag was live");
+    check_counters();
+    env.check_chunks("live tags");
+  endtask
+endclass
