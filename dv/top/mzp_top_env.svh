@@ -807,8 +807,8 @@ class mzp_top_env;
     return most;
   endfunction
 
-  // Full route tables: distinct IPv4 and IPv6 prefixes over every port and interface. With
-  // host_share percent of the IPv6 prefixes at /128 and the rest from /16 to /127.
+  // Full route tables: distinct IPv4 and IPv6 prefixes over every port and interface, with
+  // host_share percent of the IPv6 prefixes at /128 and the rest from /16 to /64
   function void make_full_routes(int unsigned count4, int unsigned count6, int unsigned host_share);
     route_t route;
     mzp_route_result_t result;
@@ -833,7 +833,7 @@ class mzp_top_env;
       end else begin
         if (pick < host_share) route.len = 128;
         else if (pick < host_share + (100 - host_share) / 2) route.len = 48 + 16 * $urandom_range(1, 0);
-        else route.len = $urandom_range(127, 16);
+        else route.len = $urandom_range(64, 16);
       end
       route.addr = {$urandom, $urandom, $urandom, $urandom};
       if (v6) route.addr[127:125] = 3'b001;

@@ -30,7 +30,6 @@ top_regs_default_TOP      := tb_top_default
 top_regs_default_FILES    := $(TB_TOP_FILES)
 top_regs_default_PLUSARGS := +test=regs
 top_regs_default_SEEDS    := 1
-top_regs_default_SIMULATORS := sim
 
 TESTS += top_init
 top_init_TOP      := tb_top

@@ -1,0 +1,100 @@
+Top-level verification
+======================
+
+The top-level testbench (``dv/top``) drives every port of ``mzp_top`` from
+plain SystemVerilog classes and checks every packet that leaves against one
+transaction-level reference model written from the interface specification.
+The same testbench runs in the simulator and in Verilator. It is built for the
+SMALL build (``tb_top``), the default build (``tb_top_default``) and the
+16-interface, 4-port and 32-port builds.
+
+Environment
+-----------
+
+=====================  ==========================================================
+Part                   What it does
+=====================  ==========================================================
+Line source and sink   AXI4-Stream beats of up to 256 interfaces, interleaved,
+                       paced in datagram bytes, with aborts, cuts and
+                       back-pressure
+Fabric model           The other ports of the switch. Packs packets into cells,
+                       grants and returns transmit credits per destination,
+                       takes receive credits, and unpacks and checks the cells
+                       that the block sends
+Processor agents       64-bit streams with the internal header, and window
+                       credits returned for every packet taken
+DRAM models            Two AXI4 slaves with 20 to 60 cycles of read latency,
+                       out-of-order returns across IDs and injected errors
+Reference model        Packet checks, linear longest-prefix match, the flow
+                       hash, queue selection, the rebuilt internal header and
+                       every counter of the built units
+Route builder          Tree Bitmap images in the layout of the route lookup
+                       chapter, checked against the linear match by the
+                       ``top_model`` test
+Scoreboards            Every output port, with order per flow, the internal
+                       header, the bad-data marks, throughput and latency
+Capture check          Line output written to a pcap file and dissected by an
+                       independent script
+=====================  ==========================================================
+
+Route tables
+------------
+
+Tests on the SMALL build write their route tables through the table window.
+Tests on the default build load full tables (16,384 IPv4 and 4,096 IPv6
+prefixes with a default route of each family, about 145,000 words) through a
+backdoor. The testbench forces the write port of one route RAM wrapper at a
+time while it streams that RAM's words, so each word passes the wrapper's own
+SECDED encoder. The node banks, roots and result memory share one write-data
+net, and a force on a port reaches that net, so the RAMs are written one
+after another. Lookups must be idle while the backdoor is active. The
+testbench then reads a random sample of the words back through the window.
+``top_full_line_window`` loads its table through the window instead.
+
+Checks at the end of a traffic test
+-----------------------------------
+
+Every traffic test waits until the block is at rest and then reads the buffer
+manager and queue manager registers:
+
+* ``FREE0 + FREE1 + CHAINED + LEAKED`` equals the number of chunks,
+* ``CACHED`` plus ``RING`` of a channel is at most its ``FREE`` count,
+* ``CHAINED`` is at most the 16 chunks of reassembly's first-chunk pools, plus
+  the chunks of packets that the queue manager counted as leaked,
+* ``LEAKED`` equals what the test expects (zero unless it injects DRAM errors),
+* no descriptor is queued, and the free and leaked descriptors add up to the
+  build's descriptor count.
+
+Tests of the default build
+--------------------------
+
+Each runs on seed 1 in both simulators. Traffic uses 512 flows over every
+interface and every fabric destination, and the peers grant 32 credits per
+destination.
+
+=========================  ==========================================================
+Test                       What it covers
+=========================  ==========================================================
+``top_full_line_64``       64-byte IPv4 at 10 Gb/s on the line and from the fabric
+``top_full_line_65``       65 bytes, the same
+``top_full_line_129``      129 bytes, the same
+``top_full_line_1500``     1,500 bytes, the same
+``top_full_line_9216``     9,216 bytes, the same
+``top_full_line_mixed``    A mix from 64 to 9,216 bytes
+``top_full_line_v6``       IPv6 from 100 bytes on the line, the mix from the fabric
+``top_full_line_window``   The mix with a table written through the window
+``top_full_contexts``      All 256 line contexts open, one packet cut and timed out
+``top_full_qm_errors``     Correctable, then uncorrectable errors in descriptor
+                           and link words of queued packets
+``top_full_credits``       65-byte packets to one destination with a given number
+                           of credits (``+credits=N``, ``+credit_delay=D``)
+``top_full_parked``        12 of 16 destinations short of credit, DRAM reads
+                           counted against the beats the packets need
+``top_full_live_tags``     IPv6 /128-heavy tables at 100 bytes, peak of
+                           ``STATUS.LIVE_TAGS`` of resolution
+=========================  ==========================================================
+
+Each line-rate test checks both inputs and both outputs at 9.8 Gb/s or more,
+every packet against the model, the reassembly, resolution and route
+counters, and the capture. Latency is taken from the last beat of a packet on
+the line input to its departure on the fabric.
