@@ -144,7 +144,6 @@ class mzp_top_full extends mzp_top_case;
     keeps_up(DEST_LINE, env.fabric.last_send, "line output");
     keeps_up(DEST_FABRIC, env.line_in.last_cycle, "fabric output");
     check_counters();
-    env.check_chunks({"line rate ", mode});
     env.check_pcap();
   endtask
 
@@ -245,7 +244,6 @@ class mzp_top_full extends mzp_top_case;
     for (int j = 0; j < 4; j++) send_line(line_packet(300 + 200 * j, cut_if));
     settle("contexts");
     check_counters();
-    env.check_chunks("contexts");
     env.check_pcap();
   endtask
 
@@ -287,7 +285,6 @@ class mzp_top_full extends mzp_top_case;
       if (value[31:16] != 0) env.fail($sformatf("ECC_COUNT%0d shows uncorrectable errors", r));
       env.note($sformatf("ECC_COUNT%0d: %0d corrected", RAMID_QM_BASE + r, value[15:0]));
     end
-    env.check_chunks("correctable");
 
     // Uncorrectable errors, which lose packets that the scoreboard then excuses
     env.note("phase 2: uncorrectable errors in descriptor and link words under traffic");
@@ -399,44 +396,59 @@ class mzp_top_full extends mzp_top_case;
     if (rate < 9.75) env.fail($sformatf("fabric output %.2f Gb/s with %0d credits", rate, credits));
     rate = env.rate_of(env.line_in.sent_bytes, env.line_in.first_cycle, env.line_in.last_cycle);
     if (rate < 9.8) env.fail($sformatf("line input held to %.2f Gb/s", rate));
-    env.check_chunks("credits");
   endtask
 
-  // Most destinations short of credit at once while the line output runs at 10 Gb/s
+  // Most destinations short of credit at once while the line output runs at 10 Gb/s, after a
+  // phase with plenty of credit for the baseline of the read count
   task parked();
+    credits_per_port = 48;
+    full_setup(1'b1);
+    env.fabric.credit_delay = 25;
+    env.fabric.bytes_per_cycle = gbps_to_bytes(10.0);
+    env.watchdog = env.cycle + 3000000;
+    parked_phase("plenty of credit", 0);
+    parked_phase("12 of 16 destinations without credit for 10,000 cycles", 10000);
+    env.check_chunks("parked");
+  endtask
+
+  task parked_phase(string what, int unsigned starve_cycles);
     int unsigned sizes[$] = '{65, 129, 576, 1500};
     longint unsigned reads_before;
-    longint unsigned fills_before;
     longint unsigned needed;
     longint unsigned reads;
     logic [31:0] fills;
-    credits_per_port = 4;
-    full_setup(1'b1);
-    env.fabric.credit_delay = 60;
-    for (int d = 0; d < env.cfg.num_fab_ports; d++) env.fabric.credit_pct[d] = (d < 12) ? 3 : 100;
-    env.watchdog = env.cycle + 2000000;
+    logic [31:0] fills_before;
+    sb.out_bytes.delete();
+    sb.out_first.delete();
+    sb.out_last.delete();
     reads_before = env.mem[0].rd_beats + env.mem[1].rd_beats;
-    env.read(env.regs.find("bufmgr", "FILLS"), fills);
-    fills_before = fills;
-    env.note("12 of 16 destinations get 3 percent of their credits, line output at 10 Gb/s");
-    env.ingress_traffic(1500, sizes, 10.0, 0);
-    env.egress_traffic(2500, sizes);
-    needed = 0;
-    foreach (sb.expected[id]) begin
-      needed += (sb.expected[id].pkt.size() + IH_BYTES + 63) / 64;
+    env.read(env.regs.find("bufmgr", "FILLS"), fills_before);
+    env.note($sformatf("%s: 48 credits per destination returned after 25 cycles", what));
+    if (starve_cycles > 0) begin
+      fork
+        begin
+          for (int d = 0; d < 12; d++) env.fabric.credit_pct[d] = 0;
+          wait_cycles(starve_cycles);
+          for (int d = 0; d < 12; d++) env.fabric.credit_pct[d] = 100;
+        end
+      join_none
     end
-    settle("parked");
-    env.report_rates("parked");
+    env.ingress_traffic(600, sizes, 10.0, 0);
+    env.egress_traffic(900, sizes);
+    needed = 0;
+    foreach (sb.expected[id]) needed += (sb.expected[id].pkt.size() + IH_BYTES + 63) / 64;
+    quiet(400000);
+    sb.final_check();
+    env.report_rates(what);
     reads = env.mem[0].rd_beats + env.mem[1].rd_beats - reads_before;
     env.read(env.regs.find("bufmgr", "FILLS"), fills);
-    reads -= (fills - fills_before);
-    env.note($sformatf("DRAM read beats %0d for packets, %0d needed, %0d (%.1f%%) read again",
-                       reads, needed, reads - needed,
-                       100.0 * real'(reads - needed) / real'(needed)));
+    reads -= fills - fills_before;
+    env.note($sformatf("%s: %0d DRAM read beats for packets, %0d needed, %0d read again (%.1f%%)",
+                       what, reads, needed, reads > needed ? reads - needed : 0,
+                       100.0 * (real'(reads) - real'(needed)) / real'(needed)));
     env.checks++;
     if (reads < needed) env.fail($sformatf("only %0d read beats for %0d needed", reads, needed));
-    keeps_up(DEST_LINE, env.fabric.last_send, "line output while destinations park");
-    env.check_chunks("parked");
+    keeps_up(DEST_LINE, env.fabric.last_send, {"line output, ", what});
   endtask
 
   // Peak of the resolution unit's live tags under IPv6 host routes at line rate
@@ -448,7 +460,11 @@ class mzp_top_full extends mzp_top_case;
     logic [31:0] status;
     full_setup(1'b0, 90);
     env.watchdog = env.cycle + 1000000;
+
+    // Packets from the fabric share the header path and retire in order behind the lookups
+    env.fabric.bytes_per_cycle = gbps_to_bytes(10.0);
     ingress_v6(2500, sizes);
+    env.egress_traffic(3900, '{64});
     peak = 0;
     samples = 0;
     while (!env.line_in.idle()) begin
@@ -456,7 +472,8 @@ class mzp_top_full extends mzp_top_case;
       samples++;
       if (status[15:8] > peak) peak = status[15:8];
     end
-    env.note($sformatf("resolution live tags peaked at %0d of 128 over %0d reads", peak, samples));
+    env.note($sformatf("resolution live tags peaked at %0d of 128 over %0d reads, IPv6 /128-heavy tables, 100-byte packets on the line and 64-byte packets from the fabric",
+                       peak, samples));
     settle("live tags");
     env.report_rates("live tags");
     rate = env.rate_of(env.line_in.sent_bytes, env.line_in.first_cycle, env.line_in.last_cycle);
@@ -464,6 +481,5 @@ class mzp_top_full extends mzp_top_case;
     if (rate < 9.8) env.fail($sformatf("line input ran at %.2f Gb/s with IPv6 host routes", rate));
     if (peak >= 128) env.fail("every resolution tag was live");
     check_counters();
-    env.check_chunks("live tags");
   endtask
 endclass

@@ -1412,11 +1412,12 @@ class mzp_top_env;
     else if (mode == "v6") sizes = sizes6;
     else if (short_run) sizes = '{64, 65, 129, 300, 576, 1500};
 
-    // Size each run to about 10,000 cycles of line rate per direction
+    // Size each run to about 10,000 cycles of line rate per direction, or 4,000 for the runs of one
+    // size, whose rates the default build's tests measure with full tables over longer runs
     mean = 0;
     foreach (sizes[i]) mean += sizes[i];
     mean /= sizes.size();
-    count = 10000 * 15 / mean;
+    count = ((sizes.size() == 1) ? 4000 : 10000) * 15 / mean;
     if (count < 20) count = 20;
     watchdog = cycle + 400000;
     sb.pcap  = new("line_tx.pcap");

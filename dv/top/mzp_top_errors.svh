@@ -486,6 +486,7 @@ class mzp_top_case;
              proc,
              sb.bad_packets
              ));
+    env.check_chunks(what);
   endtask
 endclass
 
