@@ -98,3 +98,67 @@ Each line-rate test checks both inputs and both outputs at 9.8 Gb/s or more,
 every packet against the model, the reassembly, resolution and route
 counters, and the capture. Latency is taken from the last beat of a packet on
 the line input to its departure on the fabric.
+
+Results
+-------
+
+Measured in the simulator on seed 1 at the default build, with 32 credits per
+destination returned 4 cycles after each cell unless the test says otherwise.
+Rates are datagram bytes. An output counts as keeping up when it runs at
+9.8 Gb/s or more over its departures, or when its last packet leaves within
+1,000 cycles of the last input. Latency runs from the last beat on the line
+input to the departure on the fabric.
+
+==============================  =========  =========  ==========  ===========  ====================  ========
+Test                            Line in    Fabric in  Line out    Fabric out   Latency (cycles)      Verdict
+                                (Gb/s)     (Gb/s)     (Gb/s)      (Gb/s)       min, mean, max
+==============================  =========  =========  ==========  ===========  ====================  ========
+``top_full_line_64``            10.00      10.00      7.01        8.75         119, 1,347, 2,987     fails
+``top_full_line_65``            10.00      10.00      7.13        8.73         124, 1,355, 3,530     fails
+``top_full_line_129``           10.00      10.00      8.56        9.94         125, 189, 231         fails
+``top_full_line_1500``          10.02      9.99       10.04       10.04        138, 168, 244         passes
+``top_full_line_9216``          10.02      9.99       10.05       10.03        299, 432, 468         passes
+``top_full_line_mixed``         10.01      9.99       9.88        10.00        100, 189, 512         passes
+``top_full_line_v6``            10.00      9.98       9.90        10.00        121, 200, 505         passes
+``top_full_line_window``        10.04      10.00      9.96        10.02        98, 182, 514          passes
+==============================  =========  =========  ==========  ===========  ====================  ========
+
+At 64, 65 and 129 bytes the line output falls short with egress traffic spread
+over all 256 interfaces. The same 64-byte traffic over the 16 interfaces of the
+SMALL build leaves at 9.85 Gb/s (``make test T=top_unicast_64``). The fabric
+output falls short at 64 and 65 bytes spread over 128 VOQs.
+
+Fabric credits for 65-byte packets to one destination, each credit returned
+25 cycles after its cell (``make test T=top_full_credits``, ``+credits=N``):
+
+=======  ===================  ==============================================
+Credits  Fabric out (Gb/s)    Last packet after the last input (cycles)
+=======  ===================  ==============================================
+16       5.22                 backlog grows for the whole run
+32       8.63                 backlog grows for the whole run
+40       9.51                 770
+44       9.74                 466
+48       9.79                 under 630
+=======  ===================  ==============================================
+
+The registered test runs at 48 credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Figure
+     - Measured
+     - Measured by
+   * - DRAM read beats read again while 12 of 16 destinations have no credit for 10,000 cycles,
+       48 credits per destination otherwise
+     - 81 of 14,625 (0.6 percent), none with plenty of credit. Line output 10.06 Gb/s and line
+       input 10.14 Gb/s meanwhile
+     - ``make test T=top_full_parked``
+   * - Peak of ``STATUS.LIVE_TAGS`` of resolution, IPv6 /128-heavy tables, 100-byte IPv6 on the
+       line and 64-byte packets from the fabric at 10 Gb/s each
+     - 48 of 128 in 4,000 reads
+     - ``make test T=top_full_live_tags``
+   * - All 256 line contexts open, one packet cut
+     - 256 open at once, one time-out, no chunk leaked
+     - ``make test T=top_full_contexts``

@@ -106,7 +106,7 @@ class mzp_top_full extends mzp_top_case;
     foreach (sizes[i]) mean += sizes[i];
     mean /= sizes.size();
     count = 12000 * 15 / mean;
-    if (count < 300) count = 300;
+    if (count < env.cfg.num_if) count = env.cfg.num_if;
     if (mode == "window") count = 600;
     env.watchdog = env.cycle + 2000000;
     env.fabric.bytes_per_cycle = gbps_to_bytes(10.0);
@@ -131,6 +131,7 @@ class mzp_top_full extends mzp_top_case;
     if (ifs_used.num() != env.cfg.num_if) begin
       env.fail($sformatf("traffic uses %0d interfaces, not %0d", ifs_used.num(), env.cfg.num_if));
     end
+    quiet(count * mean / 15 + 40000);
     settle({"line rate ", mode});
     env.report_rates({"line rate ", mode});
     rate = env.rate_of(env.line_in.sent_bytes, env.line_in.first_cycle, env.line_in.last_cycle);
@@ -190,7 +191,7 @@ class mzp_top_full extends mzp_top_case;
     env.line_in.bytes_per_cycle = gbps_to_bytes(10.0);
     for (int i = 0; i < count; i++) begin
       int unsigned flow;
-      flow = $urandom_range(SPREAD_FLOWS - 1, 0);
+      flow = i % SPREAD_FLOWS;
       send_line(flow_line_packet(flow, sizes[i % sizes.size()], 6, flow % env.cfg.num_fab_ports));
     end
   endtask
@@ -418,9 +419,19 @@ class mzp_top_full extends mzp_top_case;
     longint unsigned reads;
     logic [31:0] fills;
     logic [31:0] fills_before;
+    real rate;
     sb.out_bytes.delete();
     sb.out_first.delete();
     sb.out_last.delete();
+    sb.latency_count = 0;
+    sb.latency_sum = 0;
+    sb.latency_max = 0;
+    env.line_in.first_cycle = 0;
+    env.line_in.sent_bytes = 0;
+    env.line_in.sent_packets = 0;
+    env.fabric.first_send = 0;
+    env.fabric.sent_bytes = 0;
+    env.fabric.cells_sent = 0;
     reads_before = env.mem[0].rd_beats + env.mem[1].rd_beats;
     env.read(env.regs.find("bufmgr", "FILLS"), fills_before);
     env.note($sformatf("%s: 48 credits per destination returned after 25 cycles", what));
@@ -449,6 +460,9 @@ class mzp_top_full extends mzp_top_case;
     env.checks++;
     if (reads < needed) env.fail($sformatf("only %0d read beats for %0d needed", reads, needed));
     keeps_up(DEST_LINE, env.fabric.last_send, {"line output, ", what});
+    rate = env.rate_of(env.line_in.sent_bytes, env.line_in.first_cycle, env.line_in.last_cycle);
+    env.checks++;
+    if (rate < 9.8) env.fail($sformatf("%s: line input held to %.2f Gb/s", what, rate));
   endtask
 
   // Peak of the resolution unit's live tags under IPv6 host routes at line rate

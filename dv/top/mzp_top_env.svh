@@ -1000,7 +1000,7 @@ class mzp_top_env;
       int unsigned size;
       int unsigned flow;
       size = sizes[i%sizes.size()];
-      flow = $urandom_range(flow_count - 1, 0);
+      flow = spread_flows ? i % flow_count : $urandom_range(flow_count - 1, 0);
       name = $sformatf("in%0d.%0d", flow, size < 100);
       if (!flow_base.exists(name)) begin
         if (spread_flows) begin
