@@ -102,26 +102,28 @@ the line input to its departure on the fabric.
 Results
 -------
 
-Measured in the simulator on seed 1 at the default build, with 32 credits per
-destination returned 4 cycles after each cell unless the test says otherwise.
-Rates are datagram bytes. An output counts as keeping up when it runs at
-9.8 Gb/s or more over its departures, or when its last packet leaves within
-1,000 cycles of the last input. Latency runs from the last beat on the line
-input to the departure on the fabric.
+Measured on seed 1 at the default build, with 32 credits per destination
+returned 4 cycles after each cell unless the test says otherwise. Rates are
+datagram bytes. An output counts as keeping up when it runs at 9.8 Gb/s or
+more over its departures, or when its last packet leaves within 1,000 cycles
+of the last input. Latency runs from the last beat on the line input to the
+departure on the fabric. Each figure is from the simulator, with Verilator's
+in parentheses where it differs. Both inputs ran at 9.98 to 10.04 Gb/s in
+every run.
 
-==============================  =========  =========  ==========  ===========  ====================  ========
-Test                            Line in    Fabric in  Line out    Fabric out   Latency (cycles)      Verdict
-                                (Gb/s)     (Gb/s)     (Gb/s)      (Gb/s)       min, mean, max
-==============================  =========  =========  ==========  ===========  ====================  ========
-``top_full_line_64``            10.00      10.00      7.01        8.75         119, 1,347, 2,987     fails
-``top_full_line_65``            10.00      10.00      7.13        8.73         124, 1,355, 3,530     fails
-``top_full_line_129``           10.00      10.00      8.56        9.94         125, 189, 231         fails
-``top_full_line_1500``          10.02      9.99       10.04       10.04        138, 168, 244         passes
-``top_full_line_9216``          10.02      9.99       10.05       10.03        299, 432, 468         passes
-``top_full_line_mixed``         10.01      9.99       9.88        10.00        100, 189, 512         passes
-``top_full_line_v6``            10.00      9.98       9.90        10.00        121, 200, 505         passes
-``top_full_line_window``        10.04      10.00      9.96        10.02        98, 182, 514          passes
-==============================  =========  =========  ==========  ===========  ====================  ========
+==============================  ============  ============  ===========================  ========
+Test                            Line out      Fabric out    Latency (cycles)             Verdict
+                                (Gb/s)        (Gb/s)        min, mean, max
+==============================  ============  ============  ===========================  ========
+``top_full_line_64``            7.01 (7.05)   8.75 (8.55)   119, 1,347, 2,987            fails
+``top_full_line_65``            7.13          8.73          124, 1,355, 3,530            fails
+``top_full_line_129``           8.56          9.94          125, 189, 231                fails
+``top_full_line_1500``          10.04         10.04         138, 168, 244                passes
+``top_full_line_9216``          10.05         10.03         299, 432, 468                passes
+``top_full_line_mixed``         9.88 (9.89)   10.00 (9.99)  100, 189, 512                passes
+``top_full_line_v6``            9.90 (9.92)   10.00         121, 200, 505                passes
+``top_full_line_window``        9.96 (9.97)   10.02 (10.00) 98, 182, 514                 passes
+==============================  ============  ============  ===========================  ========
 
 At 64, 65 and 129 bytes the line output falls short with egress traffic spread
 over all 256 interfaces. The same 64-byte traffic over the 16 interfaces of the
@@ -152,12 +154,12 @@ The registered test runs at 48 credits.
      - Measured by
    * - DRAM read beats read again while 12 of 16 destinations have no credit for 10,000 cycles,
        48 credits per destination otherwise
-     - 81 of 14,625 (0.6 percent), none with plenty of credit. Line output 10.06 Gb/s and line
-       input 10.14 Gb/s meanwhile
+     - 81 of 14,625 (0.6 percent), 86 in Verilator, none with plenty of credit. Line output
+       10.06 Gb/s and line input 10.14 Gb/s meanwhile
      - ``make test T=top_full_parked``
    * - Peak of ``STATUS.LIVE_TAGS`` of resolution, IPv6 /128-heavy tables, 100-byte IPv6 on the
        line and 64-byte packets from the fabric at 10 Gb/s each
-     - 48 of 128 in 4,000 reads
+     - 48 of 128 in 4,000 reads (47 in Verilator)
      - ``make test T=top_full_live_tags``
    * - All 256 line contexts open, one packet cut
      - 256 open at once, one time-out, no chunk leaked
