@@ -111,19 +111,19 @@ departure on the fabric. Each figure is from the simulator, with Verilator's
 in parentheses where it differs. Both inputs ran at 9.98 to 10.04 Gb/s in
 every run.
 
-==============================  ============  ============  ===========================  ========
-Test                            Line out      Fabric out    Latency (cycles)             Verdict
-                                (Gb/s)        (Gb/s)        min, mean, max
-==============================  ============  ============  ===========================  ========
-``top_full_line_64``            7.01 (7.05)   8.75 (8.55)   119, 1,347, 2,987            fails
-``top_full_line_65``            7.13          8.73          124, 1,355, 3,530            fails
-``top_full_line_129``           8.56          9.94          125, 189, 231                fails
-``top_full_line_1500``          10.04         10.04         138, 168, 244                passes
-``top_full_line_9216``          10.05         10.03         299, 432, 468                passes
-``top_full_line_mixed``         9.88 (9.89)   10.00 (9.99)  100, 189, 512                passes
-``top_full_line_v6``            9.90 (9.92)   10.00         121, 200, 505                passes
-``top_full_line_window``        9.96 (9.97)   10.02 (10.00) 98, 182, 514                 passes
-==============================  ============  ============  ===========================  ========
+==============================  ============  ==============  ===========================  ========
+Test                            Line out      Fabric out      Latency (cycles)             Verdict
+                                (Gb/s)        (Gb/s)          min, mean, max
+==============================  ============  ==============  ===========================  ========
+``top_full_line_64``            7.01 (7.05)   8.75 (8.55)     119, 1,347, 2,987            fails
+``top_full_line_65``            7.13          8.73            124, 1,355, 3,530            fails
+``top_full_line_129``           8.56          9.94            125, 189, 231                fails
+``top_full_line_1500``          10.04         10.04           138, 168, 244                passes
+``top_full_line_9216``          10.05         10.03           299, 432, 468                passes
+``top_full_line_mixed``         9.88 (9.89)   10.00 (9.99)    100, 189, 512                passes
+``top_full_line_v6``            9.90 (9.92)   10.00           121, 200, 505                passes
+``top_full_line_window``        9.96 (9.97)   10.02 (10.00)   98, 182, 514                 passes
+==============================  ============  ==============  ===========================  ========
 
 At 64, 65 and 129 bytes the line output falls short with egress traffic spread
 over all 256 interfaces. The same 64-byte traffic over the 16 interfaces of the
