@@ -155,7 +155,8 @@ module mzp_top #(
   localparam int unsigned NUM_INIT_UNITS = 10;
 
   // Table owners built so far
-  localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_QM);
+  localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_QM) |
+      (1 << TBL_OWN_SCHED);
 
   // RAMs per unit
   localparam int unsigned REASM_RAMS = 8;
@@ -164,7 +165,7 @@ module mzp_top #(
   localparam int unsigned ROUTE_RAMS = 9;
   localparam int unsigned RESOLVE_RAMS = 2;
   localparam int unsigned QM_RAMS = 6;
-  localparam int unsigned LINESCHED_RAMS = 1;
+  localparam int unsigned LINESCHED_RAMS = 6;
   localparam int unsigned FABSCHED_RAMS = 1;
   localparam int unsigned OSEG_RAMS = 4;
 
@@ -323,6 +324,7 @@ module mzp_top #(
   logic [CELL_DATA_W-1:0] ctrl_cell_data;
   logic fab_ctrl_ready;
   logic route_drain_done;
+  logic linesched_barrier_done;
 
   // Reset
   mzp_rst_sync u_rst_sync (
@@ -398,9 +400,12 @@ module mzp_top #(
   end
 
   // Answer the table owners that are not built yet
-  assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
-  assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
-  assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_QM+1] = '0;
+  assign tbl_req_ready[TBL_OWN_SCHED-1:TBL_OWN_QM+1] = '0;
+  assign tbl_rsp_valid[TBL_OWN_SCHED-1:TBL_OWN_QM+1] = '0;
+  assign tbl_rsp[TBL_OWN_SCHED-1:TBL_OWN_QM+1] = '0;
+  assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
+  assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
+  assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
 
   // Reassembly
   mzp_reasm #(
@@ -719,6 +724,13 @@ module mzp_top #(
       .csr_req          (csr_req),
       .csr_rsp          (linesched_csr_rsp),
       .irq_evt          (linesched_irq_evt),
+      .tbl_req_valid    (tbl_req_valid[TBL_OWN_SCHED]),
+      .tbl_req_ready    (tbl_req_ready[TBL_OWN_SCHED]),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (tbl_rsp_valid[TBL_OWN_SCHED]),
+      .tbl_rsp          (tbl_rsp[TBL_OWN_SCHED]),
+      .tbl_barrier_req  (1'b0),
+      .tbl_barrier_done (linesched_barrier_done),
       .evt_valid        (line_evt_valid),
       .evt_ready        (line_evt_ready),
       .evt              (line_evt),

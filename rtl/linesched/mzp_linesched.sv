@@ -6,8 +6,10 @@ module mzp_linesched #(
     parameter type deq_rsp_t = mzp_pkg::mzp_deq_rsp_t,
     parameter type qevent_t = mzp_pkg::mzp_qevent_t,
     parameter type seg_cmd_t = mzp_pkg::mzp_seg_cmd_t,
+    parameter type tbl_req_t = mzp_pkg::mzp_tbl_req_t,
+    parameter type tbl_rsp_t = mzp_pkg::mzp_tbl_rsp_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_LINESCHED_BASE,
-    localparam int unsigned NUM_RAMS = 1
+    localparam int unsigned NUM_RAMS = 6
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -18,6 +20,15 @@ module mzp_linesched #(
     input  mzp_pkg::mzp_csr_req_t                        csr_req,
     output mzp_pkg::mzp_csr_rsp_t                        csr_rsp,
     output logic                  [mzp_pkg::NUM_IRQ-1:0] irq_evt,
+
+    // Table window
+    input  logic     tbl_req_valid,
+    output logic     tbl_req_ready,
+    input  tbl_req_t tbl_req,
+    output logic     tbl_rsp_valid,
+    output tbl_rsp_t tbl_rsp,
+    input  logic     tbl_barrier_req,
+    output logic     tbl_barrier_done,
 
     // Queue events from the queue manager
     input  logic    evt_valid,
@@ -47,26 +58,33 @@ module mzp_linesched #(
 );
 
   import mzp_pkg::*;
+  import mzp_linesched_pkg::*;
 
   localparam int unsigned NUM_IF = CFG.num_if;
+  localparam int unsigned NUM_FLOWS = CFG.num_flows;
+  localparam int unsigned NUM_CL = NUM_FLOWS + NUM_IF;
+  localparam int unsigned CL_W = $clog2(NUM_CL);
   localparam int unsigned NUM_BEQ = NUM_IF * 4;
   localparam int unsigned NUM_PQ = CFG.num_proc_queues;
   localparam int unsigned IF_IDX_W = (NUM_IF > 1) ? $clog2(NUM_IF) : 1;
   localparam int unsigned PQ_IDX_W = (NUM_PQ > 1) ? $clog2(NUM_PQ) : 1;
   localparam int unsigned BEQ_IDX_W = $clog2(NUM_BEQ);
 
-  // Requests in flight and command FIFO depths per stream
+  // Requests in flight and FIFO depths
   localparam int unsigned LINE_DEPTH = 3;
   localparam int unsigned PROC_DEPTH = 2;
   localparam int unsigned MAX_INFLIGHT = (LINE_DEPTH > PROC_DEPTH) ? LINE_DEPTH : PROC_DEPTH;
   localparam int unsigned INFLIGHT_W = $clog2(MAX_INFLIGHT + 1);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned CMD_DEPTH = 8;
+  localparam int unsigned CMD_CW = $clog2(CMD_DEPTH + 1);
+  localparam int unsigned CMD_PW = $clog2(CMD_DEPTH);
+  localparam int unsigned DEBT_W = 16;
 
-  localparam int unsigned QUANTUM_W = 16;
   localparam int unsigned CARRY_W = 16;
   localparam int unsigned DEFICIT_W = 19;
-  localparam logic [QUANTUM_W-1:0] QUANTUM_DEFAULT = 16'd9216;
+  localparam int unsigned WINDOW_W = 8;
   localparam logic signed [DEFICIT_W-1:0] MAX_OVERDRAFT = DEFICIT_W'(LINE_DEPTH * MAX_PKT_BYTES);
 
   // Picker latency plus one, so that a pick sees the pointer of the last turn
@@ -81,21 +99,49 @@ module mzp_linesched #(
   localparam logic [11:0] REG_PROC_CREDITS = 12'h014;
   localparam logic [11:0] REG_CREDIT_EVENTS = 12'h018;
   localparam logic [11:0] REG_FLOW_EVENTS = 12'h01C;
-  localparam logic [11:0] REG_QUANTUM = 12'h400;
+  localparam logic [11:0] REG_EXCESS_CREDITS = 12'h020;
+  localparam logic [11:0] REG_PROC_CREDIT = 12'h024;
+  localparam logic [11:0] REG_FLOW_PKTS = 12'h028;
+  localparam logic [11:0] REG_PROC_WINDOW = 12'h800;
+  localparam logic [11:0] REG_PROC_OUTSTANDING = 12'hC00;
+
+  localparam int unsigned RAM_IFPAR = 4;
+  localparam int unsigned RAM_SHAPER = 5;
 
   typedef enum logic [1:0] {
     TURN_PICK,
+    TURN_LOAD,
     TURN_SERVE
   } turn_state_e;
 
+  // Calendar command, queued from responses and events
+  typedef struct packed {
+    cal_op_e op;
+    logic [IF_IDX_W-1:0] iface;
+    logic [CL_W-1:0] client;
+    logic [FTAG_W-1:0] tag;
+    logic [LEN_W-1:0] len;
+  } cal_cmd_t;
+
+  // A line dequeue in flight
+  typedef struct packed {
+    logic be;
+    logic [CL_W-1:0] client;
+    logic [FTAG_W-1:0] tag;
+    logic [INVW_W-1:0] inv_weight;
+  } slot_t;
+
   // Queue state
   logic [NUM_BEQ-1:0] be_active;
+  logic [NUM_IF-1:0] be_in_cal;
   logic [NUM_PQ-1:0] proc_active;
   logic [NUM_PQ-1:0] proc_busy;
-  logic [NUM_IF-1:0] backlogged;
+  logic [NUM_IF-1:0] cal_nonempty;
+  logic [NUM_IF-1:0] eligible;
+  logic [NUM_IF-1:0] ready_if;
+  logic [NUM_IF-1:0][SHIFT_W-1:0] shift;
 
   // Interface state
-  logic [NUM_IF-1:0][QUANTUM_W-1:0] quantum;
   logic [NUM_IF-1:0][CARRY_W-1:0] carry;
   logic [NUM_IF-1:0][1:0] queue_ptr;
 
@@ -103,6 +149,7 @@ module mzp_linesched #(
   turn_state_e turn_state;
   logic [IF_IDX_W-1:0] cur_if;
   logic signed [DEFICIT_W-1:0] deficit;
+  logic [OVERHEAD_W-1:0] overhead;
   logic [1:0] settle;
   logic [IF_IDX_W-1:0] if_ptr;
   logic if_pick_valid;
@@ -117,10 +164,58 @@ module mzp_linesched #(
   logic [INFLIGHT_W-1:0] proc_inflight_now;
   logic signed [DEFICIT_W-1:0] deficit_now;
 
-  // Processor queue selection
+  // Pops and the dequeue they become
+  logic pop_busy;
+  logic pop_go;
+  logic held_valid;
+  mzp_qid_t held_qid;
+  slot_t held_slot;
+  logic cal_pop_valid;
+  logic cal_pop_found;
+  logic [CL_W-1:0] cal_pop_client;
+  logic [FTAG_W-1:0] cal_pop_tag;
+  logic [INVW_W-1:0] cal_pop_inv_weight;
+  logic [FTAG_W-1:0] deq_tag;
+  logic pop_be;
+  logic pop_be_idle;
+  logic [NUM_IF-1:0][DEBT_W-1:0] be_debt;
+  logic [DEBT_W-1:0] be_debt_now;
+  logic [DEBT_W+INVW_W-1:0] pop_charge;
+
+  // Calendar commands
+  logic push_pop;
+  cal_cmd_t cmd_pop;
+  logic push_other;
+  cal_cmd_t cmd_other;
+  cal_cmd_t [CMD_DEPTH-1:0] cmdq_mem;
+  logic [CMD_PW-1:0] cmdq_rd;
+  logic [CMD_PW-1:0] cmdq_wr;
+  logic [CMD_CW-1:0] cmdq_pushes;
+  logic cmdq_out_valid;
+  logic cmdq_out_ready;
+  cal_cmd_t cmdq_out;
+  logic [CMD_CW-1:0] cmdq_count;
+  logic cal_cmd_valid;
+  logic cal_cmd_ready;
+  cal_cmd_t cal_cmd;
+
+  // In-flight slots
+  logic slot_out_valid;
+  slot_t slot_out;
+  logic [2:0] slot_count;
+  logic slot_in_ready;
+
+  // Processor queue selection and windows
   logic [PQ_IDX_W-1:0] proc_ptr;
   logic proc_pick_valid;
   logic [PQ_IDX_W-1:0] proc_pick;
+  logic [NUM_PQ-1:0][WINDOW_W-1:0] window;
+  logic [NUM_PQ-1:0][WINDOW_W-1:0] outstanding;
+  logic [NUM_PQ-1:0] open_window;
+  logic credit_go;
+  logic [PQ_IDX_W-1:0] credit_queue;
+  logic [WINDOW_W-1:0] credit_count;
+  logic csr_credit;
 
   // Dequeue issue
   logic line_want;
@@ -129,10 +224,11 @@ module mzp_linesched #(
   logic proc_issue;
   logic deq_free;
   logic prefer_proc;
-  logic [QIDX_W-1:0] line_qindex;
 
   // Responses
+  logic rsp_line;
   logic rsp_be;
+  logic rsp_flow;
   logic rsp_proc;
   logic rsp_good;
   seg_cmd_t rsp_cmd;
@@ -140,7 +236,46 @@ module mzp_linesched #(
   logic proc_fifo_in_ready;
   logic [FIFO_CW-1:0] line_fifo_count;
   logic [FIFO_CW-1:0] proc_fifo_count;
+  logic [3:0] be_after;
+  logic [LEN_W+INVW_W-1:0] rsp_charge;
   logic evt_go;
+  logic [IF_IDX_W-1:0] evt_be_if;
+
+  // Table window
+  logic tbl_flow;
+  logic tbl_iface;
+  logic tbl_shaper;
+  logic tbl_go;
+  logic tbl_rd_q;
+  logic tbl_bad_q;
+  logic [1:0] tbl_kind_q;
+  logic flow_par_rd_ready;
+  logic flow_par_rd_valid;
+  logic [31:0] flow_par_rd_data;
+  logic flow_par_rd_uncorr;
+  logic shaper_rd_ready;
+  logic shaper_rd_valid;
+  shaper_par_t shaper_rd_data;
+  logic shaper_rd_uncorr;
+  logic ifpar_rd;
+  logic ifpar_rd_busy;
+  logic [IF_IDX_W-1:0] ifpar_rd_addr;
+  iface_par_t ifpar_rdata;
+  logic ifpar_uncorr;
+  iface_par_t ifpar_wdata;
+  logic barrier_pending;
+  logic [2:0] ram_init;
+  logic unused_rvalid;
+  logic unused_corr;
+
+  // Register access
+  logic csr_hit;
+  logic [11:0] csr_offset;
+  logic csr_window;
+  logic csr_outstanding;
+  logic [PQ_IDX_W-1:0] csr_queue;
+  logic [31:0] csr_rdata;
+  logic csr_decoded;
 
   // Counters
   logic [31:0] line_pkts;
@@ -151,62 +286,61 @@ module mzp_linesched #(
   logic [31:0] proc_credits;
   logic [31:0] credit_events;
   logic [31:0] flow_events;
+  logic [31:0] excess_credits;
+  logic [31:0] flow_pkts;
 
-  // Inputs kept for the shapers, SCFQ and the processor window
-  logic unused;
-  assign unused = ^{ram_ctl, evt.head_len, evt.head_nchunks, rsp.next_len, rsp.next_nchunks,
-                    proc_credit_queue, RAM_ID_BASE};
-
-  // No RAMs yet
-  assign init_done = 1'b1;
-  assign ram_err = '0;
+  assign init_done = &ram_init;
   assign irq_evt = '0;
 
   // Hold every input until run
-  assign evt_ready = run;
-  assign proc_credit_ready = run;
+  assign proc_credit_ready = run && !csr_credit;
   assign evt_go = evt_valid && evt_ready;
+  assign ready_if = cal_nonempty & eligible;
 
-  always_comb begin
-    for (int i = 0; i < NUM_IF; i++) backlogged[i] = |be_active[i*4+:4];
-  end
-
-  // Pick the next backlogged interface
+  // Pick the next interface that has a client and tokens
   mzp_rr_pick #(
       .N(NUM_IF)
   ) u_if_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .req       (backlogged),
+      .req       (ready_if),
       .mask      ({NUM_IF{1'b1}}),
       .ptr       (if_ptr),
       .pick_valid(if_pick_valid),
       .pick      (if_pick)
   );
 
-  // Pick the next processor queue with a packet and no request in flight
+  // Pick the next processor queue with a packet, no request in flight and an open window
+  always_comb begin
+    for (int q = 0; q < NUM_PQ; q++) begin
+      open_window[q] = (window[q] == '0) || (outstanding[q] < window[q]);
+    end
+  end
+
   mzp_rr_pick #(
       .N(NUM_PQ)
   ) u_proc_pick (
       .clk       (clk),
       .rst_n     (rst_n),
       .req       (proc_active),
-      .mask      (~proc_busy),
+      .mask      (~proc_busy & open_window),
       .ptr       (proc_ptr),
       .pick_valid(proc_pick_valid),
       .pick      (proc_pick)
   );
 
-  // Start a turn on a picked interface that is still backlogged
+  // Start a turn on a picked interface that is still ready
   assign turn_start = (turn_state == TURN_PICK) && (settle == '0) && run && if_pick_valid &&
-      backlogged[if_pick];
+      ready_if[if_pick] && !ifpar_rd_busy;
   assign cur_active = be_active[cur_if*4+:4];
 
-  // End the turn once its deficit is spent or its queues are empty and nothing is in flight
-  assign turn_end = (turn_state == TURN_SERVE) && (line_inflight == '0) &&
-      ((deficit <= 0) || (cur_active == '0));
+  // End the turn once its deficit or tokens are spent or its calendar is empty, with nothing
+  // left in flight or waiting to go back into the calendar
+  assign turn_end = (turn_state == TURN_SERVE) && (line_inflight == '0) && !pop_busy &&
+      !cmdq_out_valid && cal_cmd_ready &&
+      ((deficit <= 0) || !cal_nonempty[cur_if] || !eligible[cur_if]);
 
-  // Serve the interface's four queues in turn
+  // Serve the interface's four best-effort queues in turn
   always_comb begin
     logic [1:0] candidate;
     cur_queue = queue_ptr[cur_if];
@@ -217,32 +351,49 @@ module mzp_linesched #(
   end
 
   // Count a response of this cycle as done, so that its slot is reused at once
-  assign line_inflight_now = line_inflight - INFLIGHT_W'(rsp_be);
+  assign line_inflight_now = line_inflight - INFLIGHT_W'(rsp_line);
   assign proc_inflight_now = proc_inflight - INFLIGHT_W'(rsp_proc);
-  assign deficit_now = deficit - ((rsp_be && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
+  assign deficit_now = deficit - ((rsp_line && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
+
+  // Pop the next client while the turn has credit and a slot is free
+  assign pop_go = (turn_state == TURN_SERVE) && run && !pop_busy && !cmdq_out_valid &&
+      (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
+      (32'(line_inflight_now) < LINE_DEPTH) &&
+      (32'(line_fifo_count) + 32'(line_inflight) < FIFO_DEPTH) &&
+      (32'(cmdq_count) + 32'(line_inflight) + 2 <= CMD_DEPTH);
+
+  // Queued commands go before pops, so that a served client is back before the next pick
+  always_comb begin
+    cal_cmd_valid = cmdq_out_valid || pop_go;
+    cal_cmd = cmdq_out;
+    if (!cmdq_out_valid) begin
+      cal_cmd = '0;
+      cal_cmd.op = CAL_POP;
+      cal_cmd.iface = cur_if;
+    end
+  end
+  assign cmdq_out_ready = cal_cmd_ready;
 
   // Decide which stream issues a dequeue this cycle
   assign deq_free = !deq_valid || deq_ready;
-  assign line_want = (turn_state == TURN_SERVE) && run && (deficit_now > 0) && (cur_active != '0) &&
-      (32'(line_inflight_now) < LINE_DEPTH) &&
-      (32'(line_fifo_count) + 32'(line_inflight) < FIFO_DEPTH);
+  assign line_want = held_valid;
   assign proc_want = run && proc_pick_valid && proc_active[proc_pick] && !proc_busy[proc_pick] &&
-      (32'(proc_inflight_now) < PROC_DEPTH) &&
+      open_window[proc_pick] && (32'(proc_inflight_now) < PROC_DEPTH) &&
       (32'(proc_fifo_count) + 32'(proc_inflight) < FIFO_DEPTH);
   assign line_issue = deq_free && line_want && !(proc_want && prefer_proc);
   assign proc_issue = deq_free && proc_want && !line_issue;
-  assign line_qindex = QIDX_W'(cur_if) * QIDX_W'(4) + QIDX_W'(cur_queue);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deq_valid <= 1'b0;
       deq <= '0;
+      deq_tag <= '0;
       prefer_proc <= 1'b0;
     end else begin
       if (line_issue) begin
         deq_valid <= 1'b1;
-        deq.qid.kind <= QK_BE;
-        deq.qid.index <= line_qindex;
+        deq.qid <= held_qid;
+        deq_tag <= held_slot.tag;
         prefer_proc <= 1'b1;
       end else if (proc_issue) begin
         deq_valid <= 1'b1;
@@ -255,8 +406,75 @@ module mzp_linesched #(
     end
   end
 
+  // Turn a popped client into the dequeue of its queue
+  assign pop_be = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) >= NUM_FLOWS);
+  assign pop_be_idle = pop_be && (be_after == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_busy <= 1'b0;
+      held_valid <= 1'b0;
+      held_qid <= '0;
+      held_slot <= '0;
+    end else begin
+      if (pop_go && cal_cmd_ready) pop_busy <= 1'b1;
+      if (cal_pop_valid && (!cal_pop_found || pop_be_idle)) pop_busy <= 1'b0;
+      if (line_issue) begin
+        held_valid <= 1'b0;
+        pop_busy   <= 1'b0;
+      end
+      if (cal_pop_valid && cal_pop_found && !pop_be_idle) begin
+        held_valid <= 1'b1;
+        held_slot.client <= cal_pop_client;
+        held_slot.tag <= cal_pop_tag;
+        held_slot.inv_weight <= cal_pop_inv_weight;
+        if (!pop_be) begin
+          held_slot.be <= 1'b0;
+          held_qid.kind <= QK_FLOW;
+          held_qid.index <= QIDX_W'(cal_pop_client);
+        end else begin
+          held_slot.be <= 1'b1;
+          held_qid.kind <= QK_BE;
+          held_qid.index <= QIDX_W'(cur_if) * QIDX_W'(4) + QIDX_W'(cur_queue);
+        end
+      end
+    end
+  end
+
+  // Charge the best-effort aggregate with what it sent since its last pop
+  assign be_debt_now = be_debt[cur_if] + ((rsp_be && rsp_good) ? DEBT_W'(rsp.desc.len) : '0);
+  assign pop_charge = (DEBT_W + INVW_W)'(be_debt_now) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_IF; i++) be_debt[i] <= '0;
+    end else if (pop_be) begin
+      be_debt[cur_if] <= '0;
+    end else if (rsp_be && rsp_good) begin
+      be_debt[cur_if] <= be_debt_now;
+    end
+  end
+
+  // Remember each line dequeue until its response
+  mzp_fifo #(
+      .T    (slot_t),
+      .DEPTH(4)
+  ) u_slots (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (line_issue),
+      .in_ready (slot_in_ready),
+      .in_data  (held_slot),
+      .out_valid(slot_out_valid),
+      .out_ready(rsp_line),
+      .out_data (slot_out),
+      .count    (slot_count)
+  );
+
   // Sort responses by queue kind
-  assign rsp_be   = rsp_valid && (rsp.qid.kind == QK_BE);
+  assign rsp_be = rsp_valid && (rsp.qid.kind == QK_BE);
+  assign rsp_flow = rsp_valid && (rsp.qid.kind == QK_FLOW);
+  assign rsp_line = rsp_be || rsp_flow;
   assign rsp_proc = rsp_valid && (rsp.qid.kind == QK_PROC);
   assign rsp_good = rsp_valid && !rsp.err;
   always_comb begin
@@ -265,12 +483,254 @@ module mzp_linesched #(
     rsp_cmd.qid = rsp.qid;
   end
 
+  // Best-effort queues of the interface once this response is applied
+  always_comb begin
+    be_after = cur_active;
+    if (rsp_be) be_after[rsp.qid.index[1:0]] = rsp.next_valid;
+  end
+
+  // The next tag of a flow takes its new head's length
+  assign rsp_charge = (LEN_W + INVW_W)'(rsp.next_len) * (LEN_W + INVW_W)'(slot_out.inv_weight);
+
+  // Put the aggregate back at once, or retire it when its queues ran dry
+  always_comb begin
+    push_pop = pop_be;
+    cmd_pop = '0;
+    cmd_pop.op = pop_be_idle ? CAL_RETIRE : CAL_REINSERT;
+    cmd_pop.iface = cur_if;
+    cmd_pop.client = cal_pop_client;
+    cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
+  end
+
+  // Queue the calendar work of a response or an event, after that of a pop
+  always_comb begin
+    push_other = 1'b0;
+    cmd_other = '0;
+    cmd_other.iface = cur_if;
+    cmd_other.client = slot_out.client;
+    cmd_other.tag = slot_out.tag;
+    if (rsp_flow) begin
+      push_other = 1'b1;
+      cmd_other.op = (rsp_good && rsp.next_valid) ? CAL_REINSERT : CAL_RETIRE;
+      if (cmd_other.op == CAL_REINSERT) cmd_other.tag = slot_out.tag + FTAG_W'(rsp_charge);
+    end else if (rsp_be) begin
+      // A response can find the aggregate retired by a pop that saw no packet
+      push_other = (be_after != '0) && !be_in_cal[cur_if] && !pop_be;
+      cmd_other.op = CAL_ACTIVATE;
+      cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(cur_if);
+    end else if (evt_go && evt.qid.kind == QK_FLOW && evt.nonempty &&
+                 32'(evt.qid.index) < NUM_FLOWS) begin
+      push_other = 1'b1;
+      cmd_other.op = CAL_ACTIVATE;
+      cmd_other.client = CL_W'(evt.qid.index);
+      cmd_other.len = evt.head_len;
+    end else if (evt_go && evt.qid.kind == QK_BE && evt.nonempty && 32'(evt.qid.index) < NUM_BEQ &&
+                 !be_in_cal[evt_be_if]) begin
+      push_other = 1'b1;
+      cmd_other.op = CAL_ACTIVATE;
+      cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(evt_be_if);
+    end
+  end
+  assign evt_be_if = IF_IDX_W'(evt.qid.index >> 2);
+
+  // Events wait for a cycle without a response or pop, and for room behind the slots in flight
+  assign evt_ready = run && !rsp_valid && !cal_pop_valid &&
+      (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 2 <= CMD_DEPTH);
+
+  // Command queue with two write ports
+  assign cmdq_out_valid = (cmdq_count != '0);
+  assign cmdq_out = cmdq_mem[cmdq_rd];
+  assign cmdq_pushes = CMD_CW'(push_pop) + CMD_CW'(push_other);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmdq_rd <= '0;
+      cmdq_wr <= '0;
+      cmdq_count <= '0;
+      for (int i = 0; i < CMD_DEPTH; i++) cmdq_mem[i] <= '0;
+    end else begin
+      if (push_pop) cmdq_mem[cmdq_wr] <= cmd_pop;
+      if (push_other) cmdq_mem[cmdq_wr+CMD_PW'(push_pop)] <= cmd_other;
+      cmdq_wr <= cmdq_wr + CMD_PW'(cmdq_pushes);
+      if (cmdq_out_valid && cmdq_out_ready) cmdq_rd <= cmdq_rd + 1'b1;
+      cmdq_count <= cmdq_count + cmdq_pushes - CMD_CW'(cmdq_out_valid && cmdq_out_ready);
+    end
+  end
+
+  mzp_linesched_cal #(
+      .CFG        (CFG),
+      .RAM_ID_BASE(RAM_ID_BASE)
+  ) u_cal (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err[3:0]),
+      .init_done     (ram_init[0]),
+      .shift         (shift),
+      .nonempty      (cal_nonempty),
+      .cmd_valid     (cal_cmd_valid),
+      .cmd_ready     (cal_cmd_ready),
+      .cmd_op        (cal_cmd.op),
+      .cmd_iface     (cal_cmd.iface),
+      .cmd_client    (cal_cmd.client),
+      .cmd_tag       (cal_cmd.tag),
+      .cmd_len       (cal_cmd.len),
+      .pop_valid     (cal_pop_valid),
+      .pop_found     (cal_pop_found),
+      .pop_client    (cal_pop_client),
+      .pop_tag       (cal_pop_tag),
+      .pop_inv_weight(cal_pop_inv_weight),
+      .par_wr_en     (tbl_go && tbl_req.we && tbl_flow),
+      .par_wr_addr   (CL_W'(tbl_req.addr)),
+      .par_wr_data   (tbl_req.wdata[31:0]),
+      .par_rd_en     (tbl_req_valid && !tbl_req.we && tbl_flow),
+      .par_rd_ready  (flow_par_rd_ready),
+      .par_rd_addr   (CL_W'(tbl_req.addr)),
+      .par_rd_valid  (flow_par_rd_valid),
+      .par_rd_data   (flow_par_rd_data),
+      .par_rd_uncorr (flow_par_rd_uncorr)
+  );
+
+  // Shapers, charged with every packet of the line and its framing overhead
+  mzp_linesched_shaper #(
+      .CFG   (CFG),
+      .RAM_ID(RAM_ID_BASE + RAM_SHAPER)
+  ) u_shaper (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (ram_err[RAM_SHAPER]),
+      .init_done    (ram_init[2]),
+      .charge_valid (rsp_line && rsp_good),
+      .charge_iface (cur_if),
+      .charge_bytes (rsp.desc.len + LEN_W'(overhead)),
+      .eligible     (eligible),
+      .par_wr_en    (tbl_go && tbl_req.we && tbl_shaper),
+      .par_wr_addr  (IF_IDX_W'(tbl_req.addr)),
+      .par_wr_data  (shaper_par_t'(tbl_req.wdata[$bits(shaper_par_t)-1:0])),
+      .par_rd_en    (tbl_req_valid && !tbl_req.we && tbl_shaper),
+      .par_rd_ready (shaper_rd_ready),
+      .par_rd_addr  (IF_IDX_W'(tbl_req.addr)),
+      .par_rd_valid (shaper_rd_valid),
+      .par_rd_data  (shaper_rd_data),
+      .par_rd_uncorr(shaper_rd_uncorr)
+  );
+
+  // Interface parameters, read at the start of each turn
+  assign ifpar_rd_busy = tbl_req_valid && !tbl_req.we && tbl_iface;
+  assign ifpar_rd = turn_start || (tbl_go && !tbl_req.we && tbl_iface);
+  assign ifpar_rd_addr = turn_start ? if_pick : IF_IDX_W'(tbl_req.addr);
+  always_comb begin
+    ifpar_wdata = '0;
+    ifpar_wdata.quantum_x = tbl_req.wdata[15:0] ^ QUANTUM_DEFAULT;
+    ifpar_wdata.overhead = tbl_req.wdata[23:16];
+    ifpar_wdata.shift = tbl_req.wdata[28:24];
+  end
+
+  mzp_ram_tp #(
+      .DATA_W($bits(iface_par_t)),
+      .DEPTH (NUM_IF),
+      .RAM_ID(RAM_ID_BASE + RAM_IFPAR)
+  ) u_ifpar (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (tbl_go && tbl_req.we && tbl_iface),
+      .wr_addr    (IF_IDX_W'(tbl_req.addr)),
+      .wr_data    (ifpar_wdata),
+      .rd_en      (ifpar_rd),
+      .rd_addr    (ifpar_rd_addr),
+      .rvalid     (unused_rvalid),
+      .rdata      (ifpar_rdata),
+      .rerr_corr  (unused_corr),
+      .rerr_uncorr(ifpar_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err[RAM_IFPAR]),
+      .init_done  (ram_init[1])
+  );
+
+  // Keep the bucket width of every interface beside the calendar
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shift <= '0;
+    else if (tbl_go && tbl_req.we && tbl_iface) shift[IF_IDX_W'(tbl_req.addr)] <= ifpar_wdata.shift;
+  end
+
+  // Decode the table window
+  assign tbl_flow = (tbl_req.table_id == TBL_FLOW) && (32'(tbl_req.addr) < NUM_CL);
+  assign tbl_iface = (tbl_req.table_id == TBL_IFACE) && (32'(tbl_req.addr) < NUM_IF);
+  assign tbl_shaper = (tbl_req.table_id == TBL_SHAPER) && (32'(tbl_req.addr) < NUM_IF);
+
+  always_comb begin
+    tbl_req_ready = 1'b0;
+    if (run) begin
+      if (tbl_req.we || !(tbl_flow || tbl_iface || tbl_shaper)) tbl_req_ready = 1'b1;
+      else if (tbl_flow) tbl_req_ready = flow_par_rd_ready;
+      else if (tbl_shaper) tbl_req_ready = shaper_rd_ready;
+      else tbl_req_ready = 1'b1;
+    end
+  end
+  assign tbl_go = tbl_req_valid && tbl_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp_valid <= 1'b0;
+      tbl_rd_q <= 1'b0;
+      tbl_bad_q <= 1'b0;
+      tbl_kind_q <= '0;
+    end else begin
+      tbl_rsp_valid <= tbl_go;
+      tbl_rd_q <= tbl_go && !tbl_req.we;
+      tbl_bad_q <= tbl_go && !(tbl_flow || tbl_iface || tbl_shaper);
+      tbl_kind_q <= tbl_flow ? 2'd0 : (tbl_iface ? 2'd1 : 2'd2);
+    end
+  end
+
+  always_comb begin
+    tbl_rsp = '0;
+    tbl_rsp.err = tbl_bad_q;
+    if (tbl_rd_q && !tbl_bad_q) begin
+      case (tbl_kind_q)
+        2'd0: begin
+          tbl_rsp.rdata[31:0] = flow_par_rd_data;
+          tbl_rsp.err = flow_par_rd_uncorr;
+        end
+        2'd1: begin
+          tbl_rsp.rdata[15:0] = ifpar_rdata.quantum_x ^ QUANTUM_DEFAULT;
+          tbl_rsp.rdata[23:16] = ifpar_rdata.overhead;
+          tbl_rsp.rdata[28:24] = ifpar_rdata.shift;
+          tbl_rsp.err = ifpar_uncorr;
+        end
+        default: begin
+          tbl_rsp.rdata[$bits(shaper_par_t)-1:0] = shaper_rd_data;
+          tbl_rsp.err = shaper_rd_uncorr;
+        end
+      endcase
+    end
+  end
+
+  // Answer a barrier once the calendar command in progress has finished
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      barrier_pending  <= 1'b0;
+      tbl_barrier_done <= 1'b0;
+    end else begin
+      tbl_barrier_done <= 1'b0;
+      if ((tbl_barrier_req || barrier_pending) && cal_cmd_ready) begin
+        tbl_barrier_done <= 1'b1;
+        barrier_pending  <= 1'b0;
+      end else if (tbl_barrier_req) begin
+        barrier_pending <= 1'b1;
+      end
+    end
+  end
+
   // Track the turn, its deficit and the requests in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_state <= TURN_PICK;
       cur_if <= '0;
       deficit <= '0;
+      overhead <= '0;
       settle <= '0;
       if_ptr <= IF_IDX_W'(NUM_IF - 1);
       line_inflight <= '0;
@@ -282,20 +742,25 @@ module mzp_linesched #(
       if (settle != '0) settle <= settle - 1'b1;
 
       if (turn_start) begin
-        turn_state <= TURN_SERVE;
+        turn_state <= TURN_LOAD;
         cur_if <= if_pick;
-        deficit <= DEFICIT_W'(quantum[if_pick]) - DEFICIT_W'(carry[if_pick]);
+      end else if (turn_state == TURN_LOAD) begin
+        turn_state <= TURN_SERVE;
+        deficit <= DEFICIT_W'(ifpar_rdata.quantum_x ^ QUANTUM_DEFAULT) - DEFICIT_W'(carry[cur_if]);
+        overhead <= ifpar_rdata.overhead;
       end else if (turn_end) begin
         // Keep an overdraft for the next round, and forget unused credit
         turn_state <= TURN_PICK;
         carry[cur_if] <= (deficit < 0) ? CARRY_W'(-deficit) : '0;
         if_ptr <= cur_if;
         settle <= PICK_SETTLE;
-      end else if (rsp_be && rsp_good) begin
-        deficit <= deficit - DEFICIT_W'(rsp.desc.len);
+      end else if (rsp_line && rsp_good) begin
+        deficit <= deficit_now;
       end
 
-      if (line_issue) queue_ptr[cur_if] <= cur_queue + 2'd1;
+      if (cal_pop_valid && cal_pop_found && 32'(cal_pop_client) >= NUM_FLOWS) begin
+        queue_ptr[cur_if] <= cur_queue + 2'd1;
+      end
       if (proc_issue) proc_ptr <= proc_pick;
 
       line_inflight <= line_inflight_now + INFLIGHT_W'(line_issue);
@@ -306,24 +771,57 @@ module mzp_linesched #(
   // Learn queue state from events, then from the newer responses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      be_active   <= '0;
+      be_active <= '0;
+      be_in_cal <= '0;
       proc_active <= '0;
-      proc_busy   <= '0;
+      proc_busy <= '0;
     end else begin
       if (evt_go && evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ) begin
         be_active[evt.qid.index[BEQ_IDX_W-1:0]] <= evt.nonempty;
+        if (evt.nonempty) be_in_cal[evt_be_if] <= 1'b1;
       end
       if (evt_go && evt.qid.kind == QK_PROC && 32'(evt.qid.index) < NUM_PQ) begin
         proc_active[evt.qid.index[PQ_IDX_W-1:0]] <= evt.nonempty;
       end
       if (rsp_be && 32'(rsp.qid.index) < NUM_BEQ) begin
         be_active[rsp.qid.index[BEQ_IDX_W-1:0]] <= rsp.next_valid;
+        if (push_other) be_in_cal[cur_if] <= 1'b1;
       end
+      if (pop_be_idle) be_in_cal[cur_if] <= 1'b0;
       if (rsp_proc && 32'(rsp.qid.index) < NUM_PQ) begin
         proc_active[rsp.qid.index[PQ_IDX_W-1:0]] <= rsp.next_valid;
         proc_busy[rsp.qid.index[PQ_IDX_W-1:0]]   <= 1'b0;
       end
       if (proc_issue) proc_busy[proc_pick] <= 1'b1;
+    end
+  end
+
+  // Count packets out against each processor window and take credits back
+  assign csr_credit = csr_hit && csr_req.we && (csr_offset == REG_PROC_CREDIT);
+  assign credit_go = csr_credit || (proc_credit_valid && proc_credit_ready);
+  assign credit_queue = csr_credit ? PQ_IDX_W'(csr_req.wdata[13:8]) : PQ_IDX_W'(proc_credit_queue);
+  assign credit_count = csr_credit ? csr_req.wdata[7:0] : WINDOW_W'(proc_credit_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      excess_credits <= '0;
+    end else begin
+      for (int q = 0; q < NUM_PQ; q++) begin
+        logic [WINDOW_W:0] count;
+        count = {1'b0, outstanding[q]};
+        if (proc_issue && 32'(proc_pick) == q && outstanding[q] != '1) count = count + 1'b1;
+        if (rsp_proc && !rsp_good && 32'(rsp.qid.index) == q && count != '0) count = count - 1'b1;
+        if (credit_go && 32'(credit_queue) == q) begin
+          if ({1'b0, credit_count} > count) begin
+            excess_credits <= excess_credits + 32'({1'b0, credit_count} - count);
+            count = '0;
+          end else begin
+            count = count - {1'b0, credit_count};
+          end
+        end
+        outstanding[q] <= WINDOW_W'(count);
+      end
     end
   end
 
@@ -334,7 +832,7 @@ module mzp_linesched #(
   ) u_line_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rsp_be && rsp_good),
+      .in_valid (rsp_line && rsp_good),
       .in_ready (line_fifo_in_ready),
       .in_data  (rsp_cmd),
       .out_valid(line_cmd_valid),
@@ -369,11 +867,13 @@ module mzp_linesched #(
       proc_credits <= '0;
       credit_events <= '0;
       flow_events <= '0;
+      flow_pkts <= '0;
     end else begin
-      if (rsp_be && rsp_good) begin
+      if (rsp_line && rsp_good) begin
         line_pkts  <= line_pkts + 1'b1;
         line_bytes <= line_bytes + 32'(rsp.desc.len);
       end
+      if (rsp_flow && rsp_good) flow_pkts <= flow_pkts + 1'b1;
       if (rsp_proc && rsp_good) proc_pkts <= proc_pkts + 1'b1;
       if (rsp_valid && rsp.err) empty_deqs <= empty_deqs + 1'b1;
       if (turn_start) turns <= turns + 1'b1;
@@ -386,18 +886,13 @@ module mzp_linesched #(
   end
 
   // Register access
-  logic csr_hit;
-  logic [11:0] csr_offset;
-  logic csr_quantum;
-  logic [IF_IDX_W-1:0] csr_if;
-  logic [31:0] csr_rdata;
-  logic csr_decoded;
-
   assign csr_hit = csr_req.valid && (csr_req.addr[15:12] == CSR_BLK_LINESCHED);
   assign csr_offset = csr_req.addr[11:0];
-  assign csr_quantum = (csr_offset >= REG_QUANTUM) && (32'(csr_offset - REG_QUANTUM) < NUM_IF * 4) &&
-      (csr_offset[1:0] == 2'b00);
-  assign csr_if = IF_IDX_W'((csr_offset - REG_QUANTUM) >> 2);
+  assign csr_window = (csr_offset >= REG_PROC_WINDOW) &&
+      (32'(csr_offset - REG_PROC_WINDOW) < NUM_PQ * 4) && (csr_offset[1:0] == 2'b00);
+  assign csr_outstanding = (csr_offset >= REG_PROC_OUTSTANDING) &&
+      (32'(csr_offset - REG_PROC_OUTSTANDING) < NUM_PQ * 4) && (csr_offset[1:0] == 2'b00);
+  assign csr_queue = PQ_IDX_W'(csr_offset[11:2]);
 
   always_comb begin
     csr_decoded = 1'b1;
@@ -411,8 +906,12 @@ module mzp_linesched #(
       REG_PROC_CREDITS: csr_rdata = proc_credits;
       REG_CREDIT_EVENTS: csr_rdata = credit_events;
       REG_FLOW_EVENTS: csr_rdata = flow_events;
+      REG_EXCESS_CREDITS: csr_rdata = excess_credits;
+      REG_PROC_CREDIT: csr_rdata = '0;
+      REG_FLOW_PKTS: csr_rdata = flow_pkts;
       default: begin
-        if (csr_quantum) csr_rdata = 32'(quantum[csr_if]);
+        if (csr_window) csr_rdata = 32'(window[csr_queue]);
+        else if (csr_outstanding) csr_rdata = 32'(outstanding[csr_queue]);
         else csr_decoded = 1'b0;
       end
     endcase
@@ -421,14 +920,20 @@ module mzp_linesched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_rsp <= '0;
-      quantum <= {NUM_IF{QUANTUM_DEFAULT}};
+      window  <= '0;
     end else begin
       csr_rsp.ack   <= csr_hit;
       csr_rsp.err   <= csr_hit && !csr_decoded;
       csr_rsp.rdata <= (csr_hit && !csr_req.we) ? csr_rdata : '0;
-      if (csr_hit && csr_req.we && csr_quantum) quantum[csr_if] <= csr_req.wdata[QUANTUM_W-1:0];
+      if (csr_hit && csr_req.we && csr_window) window[csr_queue] <= csr_req.wdata[WINDOW_W-1:0];
     end
   end
+
+  // Inputs not used at every size
+  logic unused;
+  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, unused_rvalid, unused_corr, slot_count,
+                    slot_in_ready, tbl_req.addr, tbl_req.wdata, deq_tag,
+                    slot_out_valid};
 
   // Assertions
   a_deq_stable :
@@ -447,21 +952,36 @@ module mzp_linesched #(
       proc_cmd
   ));
   a_line_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_be && rsp_good |-> line_fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_line && rsp_good |-> line_fifo_in_ready);
   a_proc_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_proc && rsp_good |-> proc_fifo_in_ready);
+  a_cmdq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cmdq_count) + 32'(cmdq_pushes) <= CMD_DEPTH);
+  a_tbl_read_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_rd_q && !tbl_bad_q |-> (tbl_kind_q != 2'd0 || flow_par_rd_valid) &&
+      (tbl_kind_q != 2'd2 || shaper_rd_valid));
+  a_slot_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_line |-> slot_out.be == rsp_be);
+  a_slot_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_line |-> slot_out_valid);
+  a_slot_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_issue |-> slot_in_ready);
   a_rsp_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_be || rsp_proc);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_line || rsp_proc);
   a_line_inflight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_be && line_inflight == '0));
+      32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_line && line_inflight == '0));
   a_proc_inflight :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(proc_inflight_now) + 32'(proc_issue) <= PROC_DEPTH && !(rsp_proc && proc_inflight == '0));
   a_overdraft :
   assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
+  a_window_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      proc_issue |-> window[proc_pick] == '0 || outstanding[proc_pick] < window[proc_pick]);
   a_hold_until_run :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !run |-> !evt_ready && !proc_credit_ready && !deq_valid);
+      !run |-> !evt_ready && !proc_credit_ready && !deq_valid && !tbl_req_ready);
 
 endmodule

@@ -16,3 +16,4 @@ lint_off -rule WIDTHCONCAT -file "*rtl/lib/mzp_secded_*.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*ctrl_cell_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*fab_ctrl_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*route_drain_done*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mzp_top.sv" -match "*linesched_barrier_done*"

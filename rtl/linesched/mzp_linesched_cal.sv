@@ -1,0 +1,582 @@
+// Line scheduler finish-tag calendar
+
+module mzp_linesched_cal #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_LINESCHED_BASE,
+    localparam int unsigned NUM_IF = CFG.num_if,
+    localparam int unsigned NUM_CL = CFG.num_flows + CFG.num_if,
+    localparam int unsigned CL_W = $clog2(NUM_CL),
+    localparam int unsigned IF_IDX_W = (NUM_IF > 1) ? $clog2(NUM_IF) : 1,
+    localparam int unsigned NUM_RAMS = 4
+) (
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t                                 ram_ctl,
+    output mzp_pkg::mzp_ram_err_t   [               NUM_RAMS-1:0] ram_err,
+    output logic                                                  init_done,
+    input  logic                    [NUM_IF-1:0][mzp_linesched_pkg::SHIFT_W-1:0] shift,
+    output logic                    [                 NUM_IF-1:0] nonempty,
+
+    // Commands, one at a time
+    input  logic                                      cmd_valid,
+    output logic                                      cmd_ready,
+    input  mzp_linesched_pkg::cal_op_e                cmd_op,
+    input  logic                      [ IF_IDX_W-1:0] cmd_iface,
+    input  logic                      [     CL_W-1:0] cmd_client,
+    input  logic [mzp_linesched_pkg::FTAG_W-1:0] cmd_tag,
+    input  logic [mzp_pkg::LEN_W-1:0] cmd_len,
+
+    // Result of a pop
+    output logic                                  pop_valid,
+    output logic                                  pop_found,
+    output logic [                      CL_W-1:0] pop_client,
+    output logic [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
+    output logic [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
+
+    // Flow parameter table
+    input  logic            par_wr_en,
+    input  logic [CL_W-1:0] par_wr_addr,
+    input  logic [    31:0] par_wr_data,
+    input  logic            par_rd_en,
+    output logic            par_rd_ready,
+    input  logic [CL_W-1:0] par_rd_addr,
+    output logic            par_rd_valid,
+    output logic [    31:0] par_rd_data,
+    output logic            par_rd_uncorr
+);
+
+  import mzp_pkg::*;
+  import mzp_linesched_pkg::*;
+
+  localparam int unsigned NUM_BUCKETS = NUM_IF * LEVELS * BUCKETS;
+  localparam int unsigned BKT_W = $clog2(NUM_BUCKETS);
+  localparam int unsigned COUNT_W = CL_W + 1;
+
+  localparam int unsigned RAM_PAR = 0;
+  localparam int unsigned RAM_FLOW = 1;
+  localparam int unsigned RAM_HEAD = 2;
+  localparam int unsigned RAM_IFACE = 3;
+
+  typedef struct packed {
+    logic [IF_W-1:0] iface;
+    logic [INVW_W-1:0] inv_weight;
+  } flow_par_t;
+
+  typedef struct packed {
+    logic in_cal;
+    logic linked;
+    logic [CL_W-1:0] next;
+    logic [FTAG_W-1:0] tag;
+  } flow_state_t;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    logic [BNUM_W-1:0] cursor;
+    logic [FTAG_W-1:0] vtime;
+    logic [LEVELS-1:0][BUCKETS-1:0] occ;
+  } iface_state_t;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_LOAD,
+    S_ACT_FLOW,
+    S_ACT_TAG,
+    S_PLACE,
+    S_LINK,
+    S_PICK,
+    S_POP_HEAD,
+    S_POP_FLOW,
+    S_MOVE_HEAD,
+    S_MOVE_FLOW,
+    S_MOVE_LINK
+  } cal_state_e;
+
+  cal_state_e state;
+  cal_op_e op_q;
+  logic [IF_IDX_W-1:0] iface_q;
+  logic [CL_W-1:0] client_q;
+  logic [FTAG_W-1:0] tag_q;
+  logic [LEN_W-1:0] len_q;
+  logic [INVW_W-1:0] inv_weight_q;
+  cal_slot_t slot_q;
+  logic [CL_W-1:0] move_next_q;
+  logic move_more_q;
+
+  // Cached word of the last interface, always written through
+  iface_state_t is_q;
+  iface_state_t is_d;
+  logic is_we;
+  logic [IF_IDX_W-1:0] is_if_q;
+  logic is_hit_q;
+
+  // RAM ports
+  logic flow_rd;
+  logic [CL_W-1:0] flow_rd_addr;
+  logic flow_wr;
+  logic [CL_W-1:0] flow_wr_addr;
+  flow_state_t flow_wdata;
+  flow_state_t flow_rdata;
+  logic head_rd;
+  logic [BKT_W-1:0] head_rd_addr;
+  logic head_wr;
+  logic [BKT_W-1:0] head_wr_addr;
+  logic [CL_W-1:0] head_wdata;
+  logic [CL_W-1:0] head_rdata;
+  logic is_rd;
+  iface_state_t is_rdata;
+  logic eng_par_rd;
+  logic [CL_W-1:0] eng_par_addr;
+  logic par_rd;
+  logic par_rd_q;
+  flow_par_t par_rdata;
+  logic par_uncorr;
+  logic [NUM_RAMS-1:0] ram_init;
+  logic [NUM_RAMS-1:0] unused_rvalid;
+  logic [NUM_RAMS-1:0] unused_corr;
+  logic [NUM_RAMS-1:1] unused_uncorr;
+
+  // Placement and search
+  logic [BNUM_W-1:0] place_bnum;
+  cal_slot_t place_slot;
+  logic place_busy;
+  logic [DIGIT_W-1:0] first0;
+  logic [DIGIT_W-1:0] first1;
+  logic [DIGIT_W-1:0] first2;
+  logic [BUCKETS-1:0] occ2_rot;
+  logic [IF_IDX_W-1:0] act_iface;
+  logic [LEN_W+INVW_W-1:0] act_charge;
+  logic [FTAG_W-1:0] act_tag;
+
+  function automatic logic [BKT_W-1:0] bucket_addr(logic [IF_IDX_W-1:0] iface, cal_slot_t slot);
+    return BKT_W'(iface) * BKT_W'(LEVELS * BUCKETS) + BKT_W'(slot.level) * BKT_W'(BUCKETS) +
+        BKT_W'(slot.bucket);
+  endfunction
+
+  assign cmd_ready = (state == S_IDLE) && (&ram_init);
+  assign init_done = &ram_init;
+
+  // Place the tag being inserted or moved
+  always_comb begin
+    logic [FTAG_W-1:0] tag;
+    tag = (state == S_MOVE_FLOW) ? flow_rdata.tag : tag_q;
+    place_bnum = BNUM_W'(tag >> shift[iface_q]);
+    place_slot = cal_place(place_bnum, is_q.cursor);
+    place_busy = is_q.occ[place_slot.level][place_slot.bucket];
+  end
+
+  // Find the first bucket of each level
+  always_comb begin
+    logic [DIGIT_W-1:0] start;
+    start = is_q.cursor[BNUM_W-1:2*DIGIT_W] + 1'b1;
+    occ2_rot = (is_q.occ[2] >> start) | (is_q.occ[2] << (DIGIT_W'(BUCKETS - 1) - start + 1'b1));
+    first0 = first_bucket(is_q.occ[0]);
+    first1 = first_bucket(is_q.occ[1]);
+    first2 = first_bucket(occ2_rot) + start;
+  end
+
+  // Start a flow that became backlogged at max(F, V) plus its head
+  assign act_charge = (LEN_W + INVW_W)'(len_q) * (LEN_W + INVW_W)'(inv_weight_q);
+  assign act_tag = tag_q + FTAG_W'(act_charge);
+
+  // Best-effort aggregates belong to their own interface whatever the table says
+  assign act_iface = (32'(client_q) >= CFG.num_flows) ? IF_IDX_W'(32'(client_q) - CFG.num_flows) :
+      par_rdata.iface[IF_IDX_W-1:0];
+
+  // Sequence each command
+  always_comb begin
+    is_d = is_q;
+    is_we = 1'b0;
+    flow_rd = 1'b0;
+    flow_rd_addr = client_q;
+    flow_wr = 1'b0;
+    flow_wr_addr = client_q;
+    flow_wdata = '0;
+    head_rd = 1'b0;
+    head_rd_addr = '0;
+    head_wr = 1'b0;
+    head_wr_addr = '0;
+    head_wdata = client_q;
+    is_rd = 1'b0;
+    eng_par_rd = 1'b0;
+    eng_par_addr = client_q;
+    case (state)
+      S_IDLE: begin
+        if (cmd_valid && cmd_ready) begin
+          if (cmd_op == CAL_ACTIVATE) begin
+            flow_rd = 1'b1;
+            flow_rd_addr = cmd_client;
+            eng_par_rd = 1'b1;
+            eng_par_addr = cmd_client;
+          end else if (cmd_op == CAL_RETIRE) begin
+            flow_wr = 1'b1;
+            flow_wr_addr = cmd_client;
+            flow_wdata.tag = cmd_tag;
+          end else if (!(is_hit_q && is_if_q == cmd_iface)) begin
+            is_rd = 1'b1;
+          end
+        end
+      end
+      S_ACT_FLOW: begin
+        if (!flow_rdata.in_cal && !(is_hit_q && is_if_q == act_iface)) begin
+          is_rd = 1'b1;
+        end
+      end
+      S_PLACE: begin
+        if (place_busy) begin
+          head_rd = 1'b1;
+          head_rd_addr = bucket_addr(iface_q, place_slot);
+        end else begin
+          head_wr = 1'b1;
+          head_wr_addr = bucket_addr(iface_q, place_slot);
+          flow_wr = 1'b1;
+          flow_wdata.tag = tag_q;
+          flow_wdata.in_cal = 1'b1;
+          is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
+          is_d.count = is_q.count + 1'b1;
+          is_we = 1'b1;
+        end
+      end
+      S_LINK: begin
+        head_wr = 1'b1;
+        head_wr_addr = bucket_addr(iface_q, slot_q);
+        flow_wr = 1'b1;
+        flow_wdata.tag = tag_q;
+        flow_wdata.in_cal = 1'b1;
+        flow_wdata.linked = 1'b1;
+        flow_wdata.next = head_rdata;
+        is_d.count = is_q.count + 1'b1;
+        is_we = 1'b1;
+      end
+      S_PICK: begin
+        if (is_q.occ[0] != '0) begin
+          head_rd = 1'b1;
+          head_rd_addr = bucket_addr(iface_q, '{level: 2'd0, bucket: first0});
+        end else if (is_q.occ[1] != '0) begin
+          // Open the next span of level 1 and move its flows down
+          head_rd = 1'b1;
+          head_rd_addr = bucket_addr(iface_q, '{level: 2'd1, bucket: first1});
+          is_d.cursor = {is_q.cursor[BNUM_W-1:2*DIGIT_W], first1, DIGIT_W'(0)};
+          is_d.occ[1][first1] = 1'b0;
+          is_we = 1'b1;
+        end else if (is_q.occ[2] != '0) begin
+          head_rd = 1'b1;
+          head_rd_addr = bucket_addr(iface_q, '{level: 2'd2, bucket: first2});
+          is_d.cursor = {first2, DIGIT_W'(0), DIGIT_W'(0)};
+          is_d.occ[2][first2] = 1'b0;
+          is_we = 1'b1;
+        end
+      end
+      S_POP_HEAD: begin
+        flow_rd = 1'b1;
+        flow_rd_addr = head_rdata;
+        eng_par_rd = 1'b1;
+        eng_par_addr = head_rdata;
+      end
+      S_POP_FLOW: begin
+        if (flow_rdata.linked) begin
+          head_wr = 1'b1;
+          head_wr_addr = bucket_addr(iface_q, slot_q);
+          head_wdata = flow_rdata.next;
+        end else begin
+          is_d.occ[0][slot_q.bucket] = 1'b0;
+        end
+        is_d.vtime = flow_rdata.tag;
+        is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
+        is_d.count = is_q.count - 1'b1;
+        is_we = 1'b1;
+      end
+      S_MOVE_HEAD: begin
+        flow_rd = 1'b1;
+        flow_rd_addr = head_rdata;
+      end
+      S_MOVE_FLOW: begin
+        if (place_busy) begin
+          head_rd = 1'b1;
+          head_rd_addr = bucket_addr(iface_q, place_slot);
+        end else begin
+          head_wr = 1'b1;
+          head_wr_addr = bucket_addr(iface_q, place_slot);
+          flow_wr = 1'b1;
+          flow_wdata.tag = flow_rdata.tag;
+          flow_wdata.in_cal = 1'b1;
+          is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
+          is_we = 1'b1;
+          if (flow_rdata.linked) begin
+            flow_rd = 1'b1;
+            flow_rd_addr = flow_rdata.next;
+          end
+        end
+      end
+      S_MOVE_LINK: begin
+        head_wr = 1'b1;
+        head_wr_addr = bucket_addr(iface_q, slot_q);
+        flow_wr = 1'b1;
+        flow_wdata.tag = tag_q;
+        flow_wdata.in_cal = 1'b1;
+        flow_wdata.linked = 1'b1;
+        flow_wdata.next = head_rdata;
+        if (move_more_q) begin
+          flow_rd = 1'b1;
+          flow_rd_addr = move_next_q;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Advance the command
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      op_q <= CAL_POP;
+      iface_q <= '0;
+      client_q <= '0;
+      tag_q <= '0;
+      len_q <= '0;
+      inv_weight_q <= '0;
+      slot_q <= '0;
+      move_next_q <= '0;
+      move_more_q <= 1'b0;
+      is_q <= '0;
+      is_if_q <= '0;
+      is_hit_q <= 1'b0;
+      pop_valid <= 1'b0;
+      pop_found <= 1'b0;
+      pop_client <= '0;
+      pop_tag <= '0;
+      pop_inv_weight <= '0;
+    end else begin
+      pop_valid <= 1'b0;
+      if (is_we) is_q <= is_d;
+      case (state)
+        S_IDLE: begin
+          if (cmd_valid && cmd_ready) begin
+            op_q <= cmd_op;
+            iface_q <= cmd_iface;
+            client_q <= cmd_client;
+            tag_q <= cmd_tag;
+            len_q <= cmd_len;
+            if (cmd_op == CAL_ACTIVATE) begin
+              state <= S_ACT_FLOW;
+            end else if (cmd_op == CAL_RETIRE) begin
+              state <= S_IDLE;
+            end else if (is_hit_q && is_if_q == cmd_iface) begin
+              state <= (cmd_op == CAL_POP) ? S_PICK : S_PLACE;
+            end else begin
+              state <= S_LOAD;
+              is_if_q <= cmd_iface;
+              is_hit_q <= 1'b1;
+            end
+          end
+        end
+        S_LOAD: begin
+          is_q <= is_rdata;
+          if (op_q == CAL_ACTIVATE && $signed(tag_q - is_rdata.vtime) < 0) tag_q <= is_rdata.vtime;
+          if (op_q == CAL_POP) state <= S_PICK;
+          else if (op_q == CAL_ACTIVATE) state <= S_ACT_TAG;
+          else state <= S_PLACE;
+        end
+        S_ACT_FLOW: begin
+          // A flow already in the calendar or in flight keeps its place
+          if (flow_rdata.in_cal) begin
+            state <= S_IDLE;
+          end else begin
+            iface_q <= act_iface;
+            inv_weight_q <= par_rdata.inv_weight;
+            if (is_hit_q && is_if_q == act_iface) begin
+              tag_q <= ($signed(flow_rdata.tag - is_q.vtime) < 0) ? is_q.vtime : flow_rdata.tag;
+              state <= S_ACT_TAG;
+            end else begin
+              tag_q <= flow_rdata.tag;
+              is_if_q <= act_iface;
+              is_hit_q <= 1'b1;
+              state <= S_LOAD;
+            end
+          end
+        end
+        S_ACT_TAG: begin
+          tag_q <= act_tag;
+          state <= S_PLACE;
+        end
+        S_PLACE: begin
+          slot_q <= place_slot;
+          state  <= place_busy ? S_LINK : S_IDLE;
+        end
+        S_LINK: state <= S_IDLE;
+        S_PICK: begin
+          if (is_q.occ[0] != '0) begin
+            slot_q <= '{level: 2'd0, bucket: first0};
+            state  <= S_POP_HEAD;
+          end else if (is_q.occ[1] != '0 || is_q.occ[2] != '0) begin
+            state <= S_MOVE_HEAD;
+          end else begin
+            pop_valid <= 1'b1;
+            pop_found <= 1'b0;
+            state <= S_IDLE;
+          end
+        end
+        S_POP_HEAD: begin
+          client_q <= head_rdata;
+          state <= S_POP_FLOW;
+        end
+        S_POP_FLOW: begin
+          pop_valid <= 1'b1;
+          pop_found <= 1'b1;
+          pop_client <= client_q;
+          pop_tag <= flow_rdata.tag;
+          pop_inv_weight <= par_rdata.inv_weight;
+          state <= S_IDLE;
+        end
+        S_MOVE_HEAD: begin
+          client_q <= head_rdata;
+          state <= S_MOVE_FLOW;
+        end
+        S_MOVE_FLOW: begin
+          slot_q <= place_slot;
+          tag_q <= flow_rdata.tag;
+          move_next_q <= flow_rdata.next;
+          move_more_q <= flow_rdata.linked;
+          if (place_busy) state <= S_MOVE_LINK;
+          else if (flow_rdata.linked) client_q <= flow_rdata.next;
+          else state <= S_PICK;
+        end
+        S_MOVE_LINK: begin
+          if (move_more_q) begin
+            client_q <= move_next_q;
+            state <= S_MOVE_FLOW;
+          end else begin
+            state <= S_PICK;
+          end
+        end
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Keep the nonempty map of every interface beside its RAM word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonempty <= '0;
+    end else if (is_we) begin
+      nonempty[is_if_q] <= (is_d.count != '0);
+    end
+  end
+
+  // Flow parameters, shared with the table window
+  assign par_rd = eng_par_rd || (par_rd_en && par_rd_ready);
+  assign par_rd_ready = !eng_par_rd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) par_rd_q <= 1'b0;
+    else par_rd_q <= par_rd_en && par_rd_ready;
+  end
+  assign par_rd_valid  = par_rd_q;
+  assign par_rd_data   = par_rdata;
+  assign par_rd_uncorr = par_uncorr;
+
+  mzp_ram_tp #(
+      .DATA_W($bits(flow_par_t)),
+      .DEPTH (NUM_CL),
+      .RAM_ID(RAM_ID_BASE + RAM_PAR)
+  ) u_par (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (par_wr_en),
+      .wr_addr    (par_wr_addr),
+      .wr_data    (par_wr_data),
+      .rd_en      (par_rd),
+      .rd_addr    (eng_par_rd ? eng_par_addr : par_rd_addr),
+      .rvalid     (unused_rvalid[RAM_PAR]),
+      .rdata      (par_rdata),
+      .rerr_corr  (unused_corr[RAM_PAR]),
+      .rerr_uncorr(par_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err[RAM_PAR]),
+      .init_done  (ram_init[RAM_PAR])
+  );
+
+  mzp_ram_tp #(
+      .DATA_W($bits(flow_state_t)),
+      .DEPTH (NUM_CL),
+      .RAM_ID(RAM_ID_BASE + RAM_FLOW)
+  ) u_flow (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (flow_wr),
+      .wr_addr    (flow_wr_addr),
+      .wr_data    (flow_wdata),
+      .rd_en      (flow_rd),
+      .rd_addr    (flow_rd_addr),
+      .rvalid     (unused_rvalid[RAM_FLOW]),
+      .rdata      (flow_rdata),
+      .rerr_corr  (unused_corr[RAM_FLOW]),
+      .rerr_uncorr(unused_uncorr[RAM_FLOW]),
+      .ctl        (ram_ctl),
+      .err        (ram_err[RAM_FLOW]),
+      .init_done  (ram_init[RAM_FLOW])
+  );
+
+  mzp_ram_tp #(
+      .DATA_W(CL_W),
+      .DEPTH (NUM_BUCKETS),
+      .RAM_ID(RAM_ID_BASE + RAM_HEAD)
+  ) u_head (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (head_wr),
+      .wr_addr    (head_wr_addr),
+      .wr_data    (head_wdata),
+      .rd_en      (head_rd),
+      .rd_addr    (head_rd_addr),
+      .rvalid     (unused_rvalid[RAM_HEAD]),
+      .rdata      (head_rdata),
+      .rerr_corr  (unused_corr[RAM_HEAD]),
+      .rerr_uncorr(unused_uncorr[RAM_HEAD]),
+      .ctl        (ram_ctl),
+      .err        (ram_err[RAM_HEAD]),
+      .init_done  (ram_init[RAM_HEAD])
+  );
+
+  mzp_ram_tp #(
+      .DATA_W($bits(iface_state_t)),
+      .DEPTH (NUM_IF),
+      .RAM_ID(RAM_ID_BASE + RAM_IFACE)
+  ) u_iface (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (is_we),
+      .wr_addr    (is_if_q),
+      .wr_data    (is_d),
+      .rd_en      (is_rd),
+      .rd_addr    ((state == S_ACT_FLOW) ? act_iface : cmd_iface),
+      .rvalid     (unused_rvalid[RAM_IFACE]),
+      .rdata      (is_rdata),
+      .rerr_corr  (unused_corr[RAM_IFACE]),
+      .rerr_uncorr(unused_uncorr[RAM_IFACE]),
+      .ctl        (ram_ctl),
+      .err        (ram_err[RAM_IFACE]),
+      .init_done  (ram_init[RAM_IFACE])
+  );
+
+  // Uncorrectable words are reported through ram_err, and the calendar of that interface is
+  // undefined until the next reset
+  logic unused;
+  assign unused = ^{unused_rvalid, unused_corr, unused_uncorr, par_rdata.iface, op_q};
+
+  // Assertions
+  a_cmd_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> state == S_IDLE);
+  a_flow_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_ACT_FLOW && !flow_rdata.in_cal && 32'(client_q) < CFG.num_flows |->
+      32'(par_rdata.iface) < NUM_IF);
+  a_count_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_we |-> 32'(is_d.count) <= NUM_CL);
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_POP_FLOW |-> is_q.count != '0);
+  a_is_write_cached :
+  assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
+
+endmodule

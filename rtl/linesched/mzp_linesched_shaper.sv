@@ -1,0 +1,149 @@
+// Line scheduler interface shapers
+
+module mzp_linesched_shaper #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned RAM_ID = mzp_pkg::RAMID_LINESCHED_BASE,
+    localparam int unsigned NUM_IF = CFG.num_if,
+    localparam int unsigned IF_IDX_W = (NUM_IF > 1) ? $clog2(NUM_IF) : 1
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  run,
+    input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
+    output mzp_pkg::mzp_ram_err_t ram_err,
+    output logic                  init_done,
+
+    // Packets charged to an interface, in bytes with the framing overhead
+    input logic                      charge_valid,
+    input logic [      IF_IDX_W-1:0] charge_iface,
+    input logic [mzp_pkg::LEN_W-1:0] charge_bytes,
+
+    output logic [NUM_IF-1:0] eligible,
+
+    // Shaper table
+    input  logic                                  par_wr_en,
+    input  logic                 [IF_IDX_W-1:0]   par_wr_addr,
+    input  mzp_linesched_pkg::shaper_par_t        par_wr_data,
+    input  logic                                  par_rd_en,
+    output logic                                  par_rd_ready,
+    input  logic                 [IF_IDX_W-1:0]   par_rd_addr,
+    output logic                                  par_rd_valid,
+    output mzp_linesched_pkg::shaper_par_t        par_rd_data,
+    output logic                                  par_rd_uncorr
+);
+
+  import mzp_pkg::*;
+  import mzp_linesched_pkg::*;
+
+  // Every interface is refreshed once per round, which leaves half the read slots to the window
+  localparam int unsigned ROUND = 2 * NUM_IF;
+  localparam int unsigned ROUND_W = $clog2(ROUND);
+  localparam int unsigned INC_W = RATE_W + ROUND_W - (RATE_FRAC - TOKEN_FRAC);
+
+  localparam logic signed [TOKEN_W-1:0] TOKEN_ZERO = '0;
+
+  logic signed [NUM_IF-1:0][TOKEN_W-1:0] tokens;
+  logic [NUM_IF-1:0] shaper_on;
+  logic [ROUND_W-1:0] phase;
+  logic [IF_IDX_W:0] refresh_ptr;
+  logic refresh_rd;
+  logic refresh_q;
+  logic [IF_IDX_W-1:0] refresh_if_q;
+  logic table_rd;
+  logic table_rd_q;
+  shaper_par_t rdata;
+  logic [INC_W-1:0] increment;
+  logic signed [TOKEN_W:0] refilled;
+  logic signed [TOKEN_W:0] cap;
+  logic unused_rvalid;
+  logic unused_corr;
+  logic rd_uncorr;
+
+  // Give window reads the port, the refresh has twice the slots it needs
+  assign table_rd = par_rd_en && run;
+  assign par_rd_ready = run;
+  assign refresh_rd = run && !table_rd && (32'(refresh_ptr) < NUM_IF);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+      refresh_ptr <= '0;
+      refresh_q <= 1'b0;
+      refresh_if_q <= '0;
+      table_rd_q <= 1'b0;
+    end else begin
+      refresh_q <= refresh_rd;
+      refresh_if_q <= refresh_ptr[IF_IDX_W-1:0];
+      table_rd_q <= table_rd;
+      if (run) phase <= phase + 1'b1;
+      if (run && phase == '1) refresh_ptr <= '0;
+      else if (refresh_rd) refresh_ptr <= refresh_ptr + 1'b1;
+    end
+  end
+
+  assign par_rd_valid  = table_rd_q;
+  assign par_rd_data   = rdata;
+  assign par_rd_uncorr = table_rd_q && rd_uncorr;
+
+  // Add one round of rate, capped at the burst
+  assign increment = INC_W'({rdata.rate, ROUND_W'(0)} >> (RATE_FRAC - TOKEN_FRAC));
+  assign refilled = (TOKEN_W + 1)'(tokens[refresh_if_q]) + (TOKEN_W + 1)'($signed({1'b0, increment}));
+  assign cap = $signed({2'b00, rdata.burst, TOKEN_FRAC'(0)});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_IF; i++) tokens[i] <= TOKEN_ZERO;
+    end else begin
+      for (int i = 0; i < NUM_IF; i++) begin
+        logic signed [TOKEN_W-1:0] next;
+        next = tokens[i];
+        if (refresh_q && 32'(refresh_if_q) == i) begin
+          if (!rdata.enable) next = TOKEN_ZERO;
+          else if (refilled > cap) next = TOKEN_W'(cap);
+          else next = TOKEN_W'(refilled);
+        end
+        if (charge_valid && 32'(charge_iface) == i && shaper_on[i]) begin
+          next = next - $signed(TOKEN_W'({charge_bytes, TOKEN_FRAC'(0)}));
+        end
+        tokens[i] <= next;
+      end
+    end
+  end
+
+  // Follow the enable bit of every table write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shaper_on <= '0;
+    else if (par_wr_en) shaper_on[par_wr_addr] <= par_wr_data.enable;
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_IF; i++) eligible[i] = !shaper_on[i] || !tokens[i][TOKEN_W-1];
+  end
+
+  mzp_ram_tp #(
+      .DATA_W($bits(shaper_par_t)),
+      .DEPTH (NUM_IF),
+      .RAM_ID(RAM_ID)
+  ) u_par (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (par_wr_en),
+      .wr_addr    (par_wr_addr),
+      .wr_data    (par_wr_data),
+      .rd_en      (table_rd || refresh_rd),
+      .rd_addr    (table_rd ? par_rd_addr : refresh_ptr[IF_IDX_W-1:0]),
+      .rvalid     (unused_rvalid),
+      .rdata      (rdata),
+      .rerr_corr  (unused_corr),
+      .rerr_uncorr(rd_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err),
+      .init_done  (init_done)
+  );
+
+  // Assertions
+  a_refresh_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && phase == '1 |-> 32'(refresh_ptr) == NUM_IF);
+
+endmodule
