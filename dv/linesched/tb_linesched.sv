@@ -9,6 +9,7 @@ module tb_linesched;
   localparam int NUM_IF = CFG.num_if;
   localparam int NUM_BEQ = NUM_IF * 4;
   localparam int NUM_PQ = CFG.num_proc_queues;
+  localparam int NUM_FLOWS = CFG.num_flows;
   localparam int MAX_PKT = 9216;
   localparam int SPEC_DEPTH = 3;
 
@@ -20,12 +21,35 @@ module tb_linesched;
   // The queue manager answers a dequeue five cycles after accepting it
   localparam int QM_RSP_CYCLES = 5;
 
+  // Table identifiers and the specification's tag arithmetic
+  localparam logic [5:0] TBL_FLOW = 6'd56;
+  localparam logic [5:0] TBL_IFACE = 6'd57;
+  localparam logic [5:0] TBL_SHAPER = 6'd58;
+  localparam int FTAG_BITS = 40;
+  localparam real RATE_ONE = 268435456.0;
+  localparam int INFLIGHT_PASS = 2;
+
+  // Departures that a backlogged interface may send at once before its shaper runs negative
+  localparam int SETTLE_PKTS = 4;
+
+  // Register offsets
+  localparam logic [11:0] R_LINE_PKTS = 12'h000;
+  localparam logic [11:0] R_LINE_BYTES = 12'h004;
+  localparam logic [11:0] R_PROC_PKTS = 12'h008;
+  localparam logic [11:0] R_PROC_CREDITS = 12'h014;
+  localparam logic [11:0] R_CREDIT_EVENTS = 12'h018;
+  localparam logic [11:0] R_EXCESS_CREDITS = 12'h020;
+  localparam logic [11:0] R_PROC_CREDIT = 12'h024;
+  localparam logic [11:0] R_FLOW_PKTS = 12'h028;
+  localparam logic [11:0] R_PROC_WINDOW = 12'h800;
+  localparam logic [11:0] R_PROC_OUTSTANDING = 12'hC00;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic run = 1'b0;
   logic run_next = 1'b0;
   mzp_ram_ctl_t ram_ctl;
-  mzp_ram_err_t [0:0] ram_err;
+  mzp_ram_err_t [5:0] ram_err;
   logic init_done;
   mzp_csr_req_t csr_req;
   mzp_csr_rsp_t csr_rsp;
@@ -48,6 +72,13 @@ module tb_linesched;
   logic proc_credit_ready;
   logic [PQ_W-1:0] proc_credit_queue;
   logic [3:0] proc_credit_count;
+  logic tbl_req_valid;
+  logic tbl_req_ready;
+  mzp_tbl_req_t tbl_req;
+  logic tbl_rsp_valid;
+  mzp_tbl_rsp_t tbl_rsp;
+  logic tbl_barrier_req;
+  logic tbl_barrier_done;
 
   always #5 clk = ~clk;
 
@@ -63,6 +94,13 @@ module tb_linesched;
       .csr_req          (csr_req),
       .csr_rsp          (csr_rsp),
       .irq_evt          (irq_evt),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req_ready    (tbl_req_ready),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (tbl_rsp_valid),
+      .tbl_rsp          (tbl_rsp),
+      .tbl_barrier_req  (tbl_barrier_req),
+      .tbl_barrier_done (tbl_barrier_done),
       .evt_valid        (evt_valid),
       .evt_ready        (evt_ready),
       .evt              (evt),
@@ -96,11 +134,17 @@ module tb_linesched;
     longint t;
     mzp_qevent_t e;
   } timed_evt_t;
+  typedef struct {
+    int queue;
+    int count;
+  } credit_t;
 
   pkt_t be_q[NUM_BEQ][$];
   pkt_t proc_q[NUM_PQ][$];
+  pkt_t flow_q[NUM_FLOWS][$];
   timed_rsp_t rsp_sched[$];
   timed_evt_t evt_sched[$];
+  credit_t credit_script[$];
   int unsigned exp_line[$];
   int unsigned exp_proc[$];
   longint cyc;
@@ -123,6 +167,7 @@ module tb_linesched;
   // Results
   longint line_cmds;
   longint proc_cmds;
+  longint flow_cmds;
   longint line_bytes_model;
   int unsigned credits_sent;
   int unsigned credit_events_sent;
@@ -133,6 +178,42 @@ module tb_linesched;
   bit check_turns;
   longint max_turn_dev;
   longint turn_bytes;
+
+  // Flows: interface, weight and a fixed sequence of packet lengths
+  int flow_if[NUM_FLOWS];
+  longint flow_invw[NUM_FLOWS];
+  int flow_len_lo[NUM_FLOWS];
+  int flow_len_hi[NUM_FLOWS];
+  int flow_alt[NUM_FLOWS];
+  int unsigned flow_lens[NUM_FLOWS][$];
+  int flow_next_seq[NUM_FLOWS];
+  int flow_deq_seq[NUM_FLOWS];
+  bit flow_keep[NUM_FLOWS];
+  longint flow_bytes[NUM_FLOWS];
+  longint flow_pkts[NUM_FLOWS];
+
+  // Exact SCFQ on one checked interface, tags as plain integers
+  bit tag_check;
+  int chk_if;
+  int chk_flows[$];
+  longint exact_tags[NUM_FLOWS][$];
+  int bx_ptr[NUM_FLOWS];
+  longint bx_bytes[NUM_FLOWS];
+  longint chk_hw_bytes;
+  longint bucket_width;
+  int len_max;
+  longint tags_checked;
+  longint departures_checked;
+  longint worst_margin;
+
+  // Departure log for the accuracy script
+  int log_fd;
+  longint if_first_t[NUM_IF];
+  longint if_last_t[NUM_IF];
+  longint if_bytes[NUM_IF];
+  longint if_start_t[NUM_IF];
+  int if_count[NUM_IF];
+  int overhead_of[NUM_IF];
 
   function automatic void fail(string msg);
     failures++;
@@ -175,14 +256,95 @@ module tb_linesched;
     proc_q[q].push_back(p);
   endfunction
 
+  // Length of packet k of a flow, drawn once so that the model can look ahead
+  function automatic int unsigned flow_len(int f, int k);
+    while (flow_lens[f].size() <= k) begin
+      int unsigned len;
+      if (flow_alt[f] != 0) len = (flow_lens[f].size() % 2 == 0) ? MAX_PKT : 64;
+      else len = pick_len(flow_len_lo[f], flow_len_hi[f]);
+      flow_lens[f].push_back(len);
+    end
+    return flow_lens[f][k];
+  endfunction
+
+  // Exact finish tag of packet k of a saturated flow that started at V = 0
+  function automatic longint exact_tag(int f, int k);
+    while (exact_tags[f].size() <= k) begin
+      int n;
+      longint prev;
+      n = exact_tags[f].size();
+      prev = (n == 0) ? 0 : exact_tags[f][n-1];
+      exact_tags[f].push_back(prev + longint'(flow_len(f, n)) * flow_invw[f]);
+    end
+    return exact_tags[f][k];
+  endfunction
+
+  function automatic void arrive_flow(int f, longint slot);
+    pkt_t p;
+    p.id = next_id++;
+    p.len = flow_len(f, flow_next_seq[f]);
+    flow_next_seq[f]++;
+    if (flow_q[f].size() == 0) push_event(QK_FLOW, f, 1'b1, p.len, slot);
+    flow_q[f].push_back(p);
+  endfunction
+
+  // Bytes that exact SCFQ serves on the checked interface up to and including tag x
+  function automatic longint exact_bytes(longint x);
+    longint total;
+    total = 0;
+    foreach (chk_flows[n]) begin
+      int f;
+      f = chk_flows[n];
+      while (exact_tag(f, bx_ptr[f]) <= x) begin
+        bx_bytes[f] += flow_len(f, bx_ptr[f]);
+        bx_ptr[f]++;
+      end
+      while (bx_ptr[f] > 0 && exact_tags[f][bx_ptr[f]-1] > x) begin
+        bx_ptr[f]--;
+        bx_bytes[f] -= flow_len(f, bx_ptr[f]);
+      end
+      total += bx_bytes[f];
+    end
+    return total;
+  endfunction
+
+  // Check the tag and the position of a reserved dequeue against exact SCFQ
+  function automatic void check_flow_dequeue(int f, int unsigned len);
+    longint want;
+    longint bound;
+    logic [FTAG_BITS-1:0] got;
+    int k;
+    k = flow_deq_seq[f];
+    flow_deq_seq[f]++;
+    if (!tag_check) return;
+    want = exact_tag(f, k);
+    got  = dut.deq_tag;
+    tags_checked++;
+    if (got != FTAG_BITS'(want)) begin
+      fail($sformatf("flow %0d packet %0d of %0d bytes has tag %0d, exact SCFQ gives %0d", f, k,
+                     len, got, want));
+    end
+    if (flow_if[f] != chk_if) return;
+    chk_hw_bytes += len;
+    bound = exact_bytes(want + bucket_width) + INFLIGHT_PASS * len_max;
+    departures_checked++;
+    if (bound - chk_hw_bytes < worst_margin) worst_margin = bound - chk_hw_bytes;
+    if (chk_hw_bytes > bound) begin
+      fail($sformatf("flow %0d packet %0d leaves after %0d bytes, exact SCFQ plus the bound allows %0d",
+                     f, k, chk_hw_bytes, bound));
+    end
+  endfunction
+
   // Carry out one dequeue slot and schedule its response
   function automatic void dequeue(mzp_qid_t qid, longint slot);
     timed_rsp_t tr;
     pkt_t p;
     bit found;
+    int out_if;
     tr.rsp = '0;
     tr.rsp.qid = qid;
     found = 1'b0;
+    out_if = 0;
     if (qid.kind == QK_BE && int'(qid.index) < NUM_BEQ && be_q[qid.index].size() > 0) begin
       p = be_q[qid.index].pop_front();
       found = 1'b1;
@@ -190,6 +352,20 @@ module tb_linesched;
       if (tr.rsp.next_valid) tr.rsp.next_len = LEN_W'(be_q[qid.index][0].len);
       exp_line.push_back(p.id);
       line_bytes_model += p.len;
+      out_if = int'(qid.index) / 4;
+    end else if (qid.kind == QK_FLOW && int'(qid.index) < NUM_FLOWS &&
+                 flow_q[qid.index].size() > 0) begin
+      p = flow_q[qid.index].pop_front();
+      found = 1'b1;
+      check_flow_dequeue(int'(qid.index), p.len);
+      if (keep_backlog && flow_keep[qid.index]) begin
+        while (flow_q[qid.index].size() < keep_depth) arrive_flow(int'(qid.index), slot);
+      end
+      tr.rsp.next_valid = flow_q[qid.index].size() > 0;
+      if (tr.rsp.next_valid) tr.rsp.next_len = LEN_W'(flow_q[qid.index][0].len);
+      exp_line.push_back(p.id);
+      line_bytes_model += p.len;
+      out_if = flow_if[qid.index];
     end else if (qid.kind == QK_PROC && int'(qid.index) < NUM_PQ &&
                  proc_q[qid.index].size() > 0) begin
       p = proc_q[qid.index].pop_front();
@@ -197,14 +373,14 @@ module tb_linesched;
       tr.rsp.next_valid = proc_q[qid.index].size() > 0;
       if (tr.rsp.next_valid) tr.rsp.next_len = LEN_W'(proc_q[qid.index][0].len);
       exp_proc.push_back(p.id);
-    end else if (qid.kind != QK_BE && qid.kind != QK_PROC) begin
+    end else if (qid.kind == QK_VOQ) begin
       fail($sformatf("dequeue of queue kind %0d", qid.kind));
     end
     if (found) begin
       tr.rsp.desc.len = LEN_W'(p.len);
       tr.rsp.desc.head = CHUNK_W'(p.id);
       tr.rsp.desc.flow_id = FLOW_W'(p.id >> CHUNK_W);
-      tr.rsp.desc.out_if = (qid.kind == QK_BE) ? IF_W'(qid.index >> 2) : '0;
+      tr.rsp.desc.out_if = IF_W'(out_if);
     end else begin
       tr.rsp.err = 1'b1;
     end
@@ -236,11 +412,28 @@ module tb_linesched;
       return;
     end
     want = exp_line.pop_front();
-    if (cmd_id(c) != want || c.resume || c.qid.kind != QK_BE) begin
+    if (cmd_id(c) != want || c.resume || !(c.qid.kind inside {QK_BE, QK_FLOW})) begin
       fail($sformatf("line command id %0d, expected %0d", cmd_id(c), want));
     end
     line_cmds++;
-    i = int'(c.qid.index) / 4;
+    i = int'(c.desc.out_if);
+    if (c.qid.kind == QK_FLOW) begin
+      flow_cmds++;
+      flow_bytes[c.qid.index] += c.desc.len;
+      flow_pkts[c.qid.index]++;
+    end
+    if_count[i]++;
+    if (if_start_t[i] < 0) if_start_t[i] = cyc;
+    if (if_count[i] == SETTLE_PKTS) begin
+      if_first_t[i] = cyc;
+      if_bytes[i] = 0;
+    end else begin
+      if_bytes[i] += c.desc.len + overhead_of[i];
+    end
+    if_last_t[i] = cyc;
+    if (log_fd != 0) begin
+      $fdisplay(log_fd, "%0d,%0d,%0d,%0d,%0d", cyc, i, c.qid.kind, c.qid.index, c.desc.len);
+    end
     if (check_turns && last_if >= 0 && i != last_if) close_turn(last_if);
     if (i != last_if) turn_bytes = 0;
     served[i] += c.desc.len;
@@ -287,6 +480,8 @@ module tb_linesched;
   int small_len_lo;
   int small_len_hi;
   int proc_pct;
+  int flow_pct;
+  int flow_span;
 
   function automatic void arrivals(longint slot);
     if (!arrivals_on) return;
@@ -295,6 +490,9 @@ module tb_linesched;
     end
     if ($urandom_range(99, 0) < proc_pct) begin
       arrive_proc($urandom_range(NUM_PQ - 1, 0), pick_len(64, 1500), slot);
+    end
+    if (flow_span > 0 && $urandom_range(99, 0) < flow_pct) begin
+      arrive_flow($urandom_range(flow_span - 1, 0), slot);
     end
   endfunction
 
@@ -343,10 +541,17 @@ module tb_linesched;
     proc_cmd_ready = $urandom_range(99, 0) < proc_ready_pct;
     if (credit_taken) proc_credit_valid = 1'b0;
     credit_taken = 1'b0;
-    if (!proc_credit_valid && credit_left > 0 && $urandom_range(9, 0) == 0) begin
+    if (!proc_credit_valid && credit_script.size() > 0) begin
+      credit_t c;
+      c = credit_script.pop_front();
+      proc_credit_valid = 1'b1;
+      proc_credit_queue = PQ_W'(c.queue);
+      proc_credit_count = 4'(c.count);
+    end else if (!proc_credit_valid && credit_left > 0 && $urandom_range(9, 0) == 0) begin
       proc_credit_valid = 1'b1;
       proc_credit_queue = PQ_W'($urandom_range(NUM_PQ - 1, 0));
       proc_credit_count = 4'($urandom_range(15, 1));
+      credit_left--;
     end
     #1;
 
@@ -355,7 +560,6 @@ module tb_linesched;
     if (proc_credit_valid && proc_credit_ready) begin
       credits_sent += proc_credit_count;
       credit_events_sent++;
-      credit_left--;
       credit_taken = 1'b1;
     end
     if (line_cmd_valid && line_cmd_ready) take_line_cmd(line_cmd);
@@ -403,6 +607,69 @@ module tb_linesched;
     end
   endtask
 
+  // Table window access, held until ready, answered at least one cycle later
+  task automatic tbl_access(bit we, logic [5:0] id, int unsigned addr, logic [63:0] wdata,
+                            output logic [63:0] rdata, output logic err);
+    int waited;
+    cycle_models();
+    tbl_req_valid = 1'b1;
+    tbl_req = '0;
+    tbl_req.we = we;
+    tbl_req.table_id = id;
+    tbl_req.addr = TBL_ADDR_W'(addr);
+    tbl_req.wdata = TBL_DATA_W'(wdata);
+    waited = 0;
+    do begin
+      cycle_models();
+      waited++;
+    end while (!tbl_req_ready && waited < 8);
+    if (waited >= 8) fail($sformatf("table %0d address %0d not taken in eight cycles", id, addr));
+    tbl_req_valid = 1'b0;
+    waited = 0;
+    while (!tbl_rsp_valid && waited < 16) begin
+      cycle_models();
+      waited++;
+    end
+    if (!tbl_rsp_valid) fail($sformatf("no table response for table %0d", id));
+    rdata = tbl_rsp.rdata[63:0];
+    err   = tbl_rsp.err;
+  endtask
+
+  task automatic tbl_write(logic [5:0] id, int unsigned addr, logic [63:0] wdata);
+    logic [63:0] rdata;
+    logic err;
+    tbl_access(1'b1, id, addr, wdata, rdata, err);
+    if (err) fail($sformatf("table %0d write at %0d failed", id, addr));
+  endtask
+
+  task automatic tbl_expect(logic [5:0] id, int unsigned addr, logic [63:0] want, string name);
+    logic [63:0] rdata;
+    logic err;
+    tbl_access(1'b0, id, addr, '0, rdata, err);
+    if (err || rdata !== want) begin
+      fail($sformatf("%s reads 0x%016h, expected 0x%016h", name, rdata, want));
+    end
+  endtask
+
+  task automatic set_iface(int i, int quantum, int overhead, int shift);
+    quanta[i] = quantum;
+    overhead_of[i] = overhead;
+    tbl_write(TBL_IFACE, i, 64'(quantum) | (64'(overhead) << 16) | (64'(shift) << 24));
+  endtask
+
+  // Rate in bits per second, burst in bytes
+  task automatic set_shaper(int i, real bps, int burst);
+    longint rate;
+    rate = longint'(bps / 8.0 / 80.0e6 * RATE_ONE);
+    tbl_write(TBL_SHAPER, i, (64'(burst) << 33) | (64'(rate) << 1) | 64'd1);
+  endtask
+
+  task automatic set_flow(int f, int i, longint invw);
+    flow_if[f]   = i;
+    flow_invw[f] = invw;
+    tbl_write(TBL_FLOW, f, (64'(i) << 24) | 64'(invw));
+  endtask
+
   task automatic run_cycles(int n);
     repeat (n) cycle_models();
   endtask
@@ -412,6 +679,7 @@ module tb_linesched;
     n = 0;
     for (int q = 0; q < NUM_BEQ; q++) n += be_q[q].size();
     for (int q = 0; q < NUM_PQ; q++) n += proc_q[q].size();
+    for (int q = 0; q < NUM_FLOWS; q++) n += flow_q[q].size();
     return n;
   endfunction
 
@@ -429,14 +697,16 @@ module tb_linesched;
       cycle_models();
       waited++;
       busy = rsp_sched.size() > 0 || evt_sched.size() > 0 || exp_line.size() > 0 ||
-          exp_proc.size() > 0 || credit_left > 0;
-      for (int q = 0; q < NUM_BEQ; q++) if (be_q[q].size() > 0) busy = 1'b1;
-      for (int q = 0; q < NUM_PQ; q++) if (proc_q[q].size() > 0) busy = 1'b1;
+          exp_proc.size() > 0 || credit_left > 0 || credit_script.size() > 0;
+      if (!busy) busy = queued() > 0;
     end while (busy && waited < limit);
     if (busy) begin
       fail($sformatf("queues not drained after %0d cycles, %0d packets queued", limit, queued()));
       for (int q = 0; q < NUM_BEQ; q++) begin
         if (be_q[q].size() > 0) $display("  queue %0d holds %0d packets", q, be_q[q].size());
+      end
+      for (int q = 0; q < NUM_FLOWS; q++) begin
+        if (flow_q[q].size() > 0) $display("  flow %0d holds %0d packets", q, flow_q[q].size());
       end
     end
     run_cycles(50);
@@ -445,19 +715,40 @@ module tb_linesched;
   task automatic reset_models();
     for (int q = 0; q < NUM_BEQ; q++) be_q[q].delete();
     for (int q = 0; q < NUM_PQ; q++) proc_q[q].delete();
+    for (int q = 0; q < NUM_FLOWS; q++) begin
+      flow_q[q].delete();
+      flow_lens[q].delete();
+      exact_tags[q].delete();
+      flow_if[q] = 0;
+      flow_invw[q] = 0;
+      flow_len_lo[q] = 64;
+      flow_len_hi[q] = 1500;
+      flow_alt[q] = 0;
+      flow_next_seq[q] = 0;
+      flow_deq_seq[q] = 0;
+      flow_keep[q] = 1'b0;
+      flow_bytes[q] = 0;
+      flow_pkts[q] = 0;
+      bx_ptr[q] = 0;
+      bx_bytes[q] = 0;
+    end
     rsp_sched.delete();
     evt_sched.delete();
+    credit_script.delete();
     exp_line.delete();
     exp_proc.delete();
+    chk_flows.delete();
     evt_held = 1'b0;
     evt_valid = 1'b0;
     rsp_valid = 1'b0;
     proc_credit_valid = 1'b0;
+    tbl_req_valid = 1'b0;
     credit_taken = 1'b0;
     credit_left = 0;
     last_rsp_t = cyc;
     line_cmds = 0;
     proc_cmds = 0;
+    flow_cmds = 0;
     line_bytes_model = 0;
     credits_sent = 0;
     credit_events_sent = 0;
@@ -466,9 +757,41 @@ module tb_linesched;
       turns[i] = 0;
       quanta[i] = QUANTUM_RESET;
       backlog_len[i] = 0;
+      if_first_t[i] = -1;
+      if_last_t[i] = -1;
+      if_bytes[i] = 0;
+      if_start_t[i] = -1;
+      if_count[i] = 0;
+      overhead_of[i] = 0;
     end
     last_if = -1;
     max_turn_dev = 0;
+    tag_check = 1'b0;
+    chk_if = -1;
+    chk_hw_bytes = 0;
+    tags_checked = 0;
+    departures_checked = 0;
+    worst_margin = 64'h7fff_ffff_ffff_ffff;
+    flow_span = 0;
+    flow_pct = 0;
+  endtask
+
+  // Initialize the RAMs and let the unit run
+  task automatic init_rams();
+    int waited;
+    cycle_models();
+    ram_ctl.init_start = 1'b1;
+    cycle_models();
+    ram_ctl.init_start = 1'b0;
+    waited = 0;
+    while (!init_done && waited < 200000) begin
+      cycle_models();
+      waited++;
+    end
+    if (!init_done) fail("RAM initialization did not finish");
+    $display("start: RAMs initialized in %0d cycles", waited);
+    run_next = 1'b1;
+    run_cycles(2);
   endtask
 
   task automatic start(int cycles_in_reset);
@@ -478,20 +801,33 @@ module tb_linesched;
     reset_models();
     repeat (cycles_in_reset) @(negedge clk);
     rst_n = 1'b1;
+    init_rams();
   endtask
 
   task automatic counters_match();
-    csr_expect(12'h000, 32'(line_cmds), "LINE_PKTS");
-    csr_expect(12'h004, 32'(line_bytes_model), "LINE_BYTES");
-    csr_expect(12'h008, 32'(proc_cmds), "PROC_PKTS");
-    csr_expect(12'h014, credits_sent, "PROC_CREDITS");
-    csr_expect(12'h018, credit_events_sent, "CREDIT_EVENTS");
+    csr_expect(R_LINE_PKTS, 32'(line_cmds), "LINE_PKTS");
+    csr_expect(R_LINE_BYTES, 32'(line_bytes_model), "LINE_BYTES");
+    csr_expect(R_PROC_PKTS, 32'(proc_cmds), "PROC_PKTS");
+    csr_expect(R_PROC_CREDITS, credits_sent, "PROC_CREDITS");
+    csr_expect(R_CREDIT_EVENTS, credit_events_sent, "CREDIT_EVENTS");
+    csr_expect(R_FLOW_PKTS, 32'(flow_cmds), "FLOW_PKTS");
+  endtask
+
+  // Run the accuracy script on the departure log
+  task automatic run_script(string args);
+    int status;
+    string cmd;
+    cmd = $sformatf("python3 dv/linesched/accuracy.py %s", args);
+    $display("script: %s", cmd);
+    status = $system(cmd);
+    if (status != 0) fail($sformatf("accuracy script failed with status %0d", status));
   endtask
 
   // Tests
 
   task automatic test_random();
     logic [31:0] rdata;
+    logic [63:0] rdata64;
     logic err;
     arrival_pct = 20;
     proc_pct = 8;
@@ -504,15 +840,26 @@ module tb_linesched;
     drop_pct = 2;
     rsp_extra = 3;
     credit_left = 40;
+    flow_span = 64;
+    flow_pct = 10;
     for (int i = 0; i < if_span; i++) begin
-      quanta[i] = $urandom_range(20000, 512);
-      csr_write(12'h400 + 12'(i * 4), 32'(quanta[i]));
+      set_iface(i, $urandom_range(20000, 512), 0, $urandom_range(12, 0));
     end
-    csr_expect(12'h400 + 12'(3 * 4), 32'(quanta[3]), "QUANTUM3");
-    csr_expect(12'h400 + 12'((NUM_IF - 1) * 4), QUANTUM_RESET, "QUANTUM last");
+    for (int f = 0; f < flow_span; f++) begin
+      set_flow(f, $urandom_range(if_span - 1, 0), $urandom_range(20000, 1));
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = 2000;
+    end
+    tbl_expect(TBL_IFACE, 3, 64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(dut.shift[3]) << 24),
+               "interface 3");
+    tbl_expect(TBL_IFACE, NUM_IF - 1, 64'(QUANTUM_RESET), "last interface");
+    tbl_expect(TBL_FLOW, 5, (64'(flow_if[5]) << 24) | 64'(flow_invw[5]), "flow 5");
+    tbl_access(1'b0, TBL_FLOW, NUM_FLOWS + NUM_IF, '0, rdata64, err);
+    if (!err) fail("flow table read past its end answered without error");
+    tbl_access(1'b0, 6'd59, 0, '0, rdata64, err);
+    if (!err) fail("read of table 59 answered without error");
     csr_access(1'b0, 12'h300, '0, rdata, err);
     if (!err) fail("undecoded register answered without error");
-    run_next = 1'b1;
     arrivals_on = 1'b1;
     for (int k = 0; k < 10; k++) begin
       run_cycles(2000);
@@ -533,14 +880,12 @@ module tb_linesched;
     rsp_extra = 1;
     keep_depth = 4;
     for (int i = 0; i < 32; i++) begin
-      quanta[i] = $urandom_range(65535, SPEC_DEPTH * MAX_PKT + 1);
-      csr_write(12'h400 + 12'(i * 4), 32'(quanta[i]));
+      set_iface(i, $urandom_range(65535, SPEC_DEPTH * MAX_PKT + 1), 0, 0);
       backlog_len[i] = -1;
     end
     check_turns  = 1'b1;
     keep_backlog = 1'b1;
     refill(cyc);
-    run_next = 1'b1;
     for (int k = 0; k < 8; k++) begin
       run_cycles(2500);
       $display("share: %0d cycles, %0d packets, interface 0 had %0d turns", cyc, line_cmds,
@@ -576,7 +921,6 @@ module tb_linesched;
     keep_backlog = 1'b1;
     check_turns = 1'b0;
     refill(cyc);
-    run_next = 1'b1;
 
     // Skip the first turn of the small interface, then measure over twenty of its turns
     while (!(last_if >= 0 && last_if != SMALL && served[SMALL] > 0)) cycle_models();
@@ -638,7 +982,6 @@ module tb_linesched;
     backlog_len[5] = 64;
     keep_backlog = 1'b1;
     refill(cyc);
-    run_next = 1'b1;
     run_cycles(200);
     first_cyc  = cyc;
     first_cmds = line_cmds;
@@ -663,8 +1006,8 @@ module tb_linesched;
     proc_ready_pct = 70;
     drop_pct = 1;
     rsp_extra = 2;
-    csr_write(12'h400, 32'd100);
-    run_next = 1'b1;
+    set_iface(0, 100, 0, 0);
+    csr_write(R_PROC_WINDOW, 32'd2);
     arrivals_on = 1'b1;
     run_cycles(3000);
     $display("reset: %0d packets before the reset", line_cmds);
@@ -677,22 +1020,280 @@ module tb_linesched;
     rst_n = 1'b1;
     csr_req.valid = 1'b1;
     csr_req.we = 1'b0;
-    csr_req.addr = BLK | 16'h400;
+    csr_req.addr = BLK | 16'(R_PROC_WINDOW);
     @(negedge clk);
     csr_req = '0;
-    if (!csr_rsp.ack || csr_rsp.rdata != QUANTUM_RESET) begin
-      fail($sformatf("QUANTUM0 after reset read 0x%08h", csr_rsp.rdata));
+    if (!csr_rsp.ack || csr_rsp.rdata != 0) begin
+      fail($sformatf("PROC_WINDOW0 after reset read 0x%08h", csr_rsp.rdata));
     end
     if (deq_valid || line_cmd_valid || proc_cmd_valid || evt_ready) begin
       fail("outputs active after reset before run");
     end
     csr_expect(12'h000, 32'd0, "LINE_PKTS after reset");
-    run_next = 1'b1;
+    init_rams();
+    tbl_expect(TBL_IFACE, 0, 64'(QUANTUM_RESET), "interface 0 after reset");
     arrivals_on = 1'b1;
     run_cycles(3000);
     drain(20000);
     counters_match();
     $display("reset: %0d packets after the reset", line_cmds);
+  endtask
+
+  // Hold an interface with a zero quantum until every activation is in, so that all its flows
+  // start at V = 0 as the exact model does
+  task automatic settle_events();
+    int waited;
+    waited = 0;
+    while ((evt_sched.size() > 0 || evt_valid) && waited < 200000) begin
+      cycle_models();
+      waited++;
+    end
+    run_cycles(200);
+  endtask
+
+  // 64 reserved flows, spread 1,000:1, on one interface shaped to 2.5 Gb/s
+  task automatic test_reserved(bit busy);
+    localparam int FLOWS = 64;
+    localparam longint WINDOW = 200000;
+    localparam longint WARMUP = 100000;
+    longint bytes0[FLOWS];
+    localparam real LINK_BPS = 2.5e9;
+    real link;
+    real weight_sum;
+    real expected;
+    real allowed;
+    real worst_rel;
+    real err_bytes;
+    longint start_t;
+    int fd;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    chk_if = 7;
+    len_max = 1500;
+    bucket_width = 64'd1 << 17;
+    link = LINK_BPS / 8.0 / 80.0e6;
+    set_iface(chk_if, 0, 0, 17);
+    set_shaper(chk_if, LINK_BPS, 16000);
+    weight_sum = 0.0;
+    for (int f = 0; f < FLOWS; f++) begin
+      set_flow(f, chk_if, longint'(8388.608 * (1000.0 ** (real'(f) / 63.0)) + 0.5));
+      weight_sum += 1.0 / real'(flow_invw[f]);
+      flow_keep[f] = 1'b1;
+      chk_flows.push_back(f);
+    end
+    if (busy) begin
+      for (int i = 0; i < 16; i++) begin
+        if (i != chk_if) backlog_len[i] = -1;
+      end
+    end
+    log_fd = $fopen("linesched_departures.csv", "w");
+    fd = $fopen("linesched_flows.csv", "w");
+    $fdisplay(fd, "flow,iface,inv_weight,rate");
+    for (int f = 0; f < FLOWS; f++) begin
+      $fdisplay(fd, "%0d,%0d,%0d,%.9f", f, chk_if, flow_invw[f],
+                link * (1.0 / real'(flow_invw[f])) / weight_sum);
+    end
+    $fclose(fd);
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    for (int f = 0; f < FLOWS; f++) begin
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    refill(cyc);
+    settle_events();
+    set_iface(chk_if, 9216, 0, 17);
+
+    // Measure over a window that starts once the interface has run for WARMUP cycles
+    while (if_start_t[chk_if] < 0) cycle_models();
+    while (cyc < if_start_t[chk_if] + WARMUP) cycle_models();
+    start_t = cyc;
+    for (int f = 0; f < FLOWS; f++) bytes0[f] = flow_bytes[f];
+    $display("reserved: warm-up done, %0d reserved packets so far", flow_cmds);
+    for (int k = 0; k < 10; k++) begin
+      while (cyc < start_t + WINDOW * (k + 1) / 10) cycle_models();
+      $display("reserved: %0d cycles, %0d reserved packets, %0d tags and %0d departures checked",
+               cyc - start_t, flow_cmds, tags_checked, departures_checked);
+    end
+    worst_rel = 0.0;
+    for (int f = 0; f < FLOWS; f++) begin
+      expected = link * (1.0 / real'(flow_invw[f])) / weight_sum * real'(WINDOW);
+      allowed = (0.005 * expected > real'(len_max)) ? 0.005 * expected : real'(len_max);
+      err_bytes = real'(flow_bytes[f] - bytes0[f]) - expected;
+      if (err_bytes < 0.0) err_bytes = -err_bytes;
+      if (err_bytes / allowed > worst_rel) worst_rel = err_bytes / allowed;
+      if (f % 9 == 0 || err_bytes > allowed) begin
+        $display("reserved: flow %2d sent %0d bytes, reservation %.1f, off by %.1f (allowed %.1f)",
+                 f, flow_bytes[f] - bytes0[f], expected, err_bytes, allowed);
+      end
+      if (err_bytes > allowed) fail($sformatf("flow %0d missed its reservation", f));
+    end
+    $display("reserved: largest error %.3f of the allowed error", worst_rel);
+    $display("reserved: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
+    if (departures_checked < 1000) fail("too few reserved departures to judge");
+    $fclose(log_fd);
+    log_fd = 0;
+    run_script($sformatf("reserved --start %0d --window %0d --link %.9f --max-packet %0d",
+                         start_t, WINDOW, link, len_max));
+  endtask
+
+  // Interface shapers from 1 Mb/s to 10 Gb/s
+  task automatic test_shaper();
+    localparam int SHAPED = 6;
+    localparam int OVERHEAD = 20;
+    localparam longint LENGTH = 1000000;
+    real bps[SHAPED];
+    real rate;
+    real span;
+    real got;
+    real allowed;
+    int fd;
+    bps = '{1.0e6, 1.0e7, 1.0e8, 1.0e9, 2.5e9, 1.0e10};
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    fd = $fopen("linesched_shapers.csv", "w");
+    $fdisplay(fd, "iface,rate,overhead,max_packet");
+    for (int i = 0; i < SHAPED; i++) begin
+      set_iface(i, 9216, OVERHEAD, 0);
+      set_shaper(i, bps[i], 16000);
+      backlog_len[i] = (i < 2) ? 64 : 1500;
+      $fdisplay(fd, "%0d,%.9f,%0d,%0d", i, bps[i] / 8.0 / 80.0e6, OVERHEAD, backlog_len[i]);
+    end
+    $fclose(fd);
+    log_fd = $fopen("linesched_departures.csv", "w");
+    keep_backlog = 1'b1;
+    refill(cyc);
+    for (int k = 0; k < 10; k++) begin
+      run_cycles(LENGTH / 10);
+      $display("shaper: %0d cycles, %0d packets", cyc, line_cmds);
+    end
+    for (int i = 0; i < SHAPED; i++) begin
+      rate = bps[i] / 8.0 / 80.0e6;
+      span = real'(if_last_t[i] - if_first_t[i]);
+      got = real'(if_bytes[i]);
+      allowed = 0.0005 * rate * span + real'(backlog_len[i] + OVERHEAD);
+      $display("shaper: interface %0d at %.0f b/s sent %.0f bytes in %.0f cycles, %.0f expected, error %.4f%%",
+               i, bps[i], got, span, rate * span, 100.0 * (got - rate * span) / (rate * span));
+      if (got - rate * span > allowed || rate * span - got > allowed) begin
+        fail($sformatf("shaper of interface %0d off its rate", i));
+      end
+    end
+    $fclose(log_fd);
+    log_fd = 0;
+    run_script("shaper");
+  endtask
+
+  // A flow alternating 9,216 and 64-byte packets among three others, every tag checked
+  task automatic test_alternating();
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    chk_if = 3;
+    len_max = MAX_PKT;
+    bucket_width = 64'd1 << 8;
+    set_iface(chk_if, 0, 0, 8);
+    set_flow(10, chk_if, 1000);
+    set_flow(11, chk_if, 1000);
+    set_flow(12, chk_if, 3000);
+    set_flow(13, chk_if, 500);
+    flow_alt[10] = 1;
+    for (int f = 10; f < 14; f++) begin
+      flow_keep[f] = 1'b1;
+      chk_flows.push_back(f);
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    settle_events();
+    set_iface(chk_if, 9216, 0, 8);
+    for (int k = 0; k < 5; k++) begin
+      run_cycles(6000);
+      $display("alternating: %0d packets of the alternating flow, %0d tags checked", flow_pkts[10],
+               tags_checked);
+    end
+    if (flow_pkts[10] < 100) fail("too few packets of the alternating flow");
+    $display("alternating: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
+  endtask
+
+  // Processor window held, reopened by credit events and by the register, excess counted
+  task automatic test_window();
+    localparam int Q = 5;
+    localparam int FREE_Q = 9;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    csr_write(R_PROC_WINDOW + 12'(4 * Q), 32'd3);
+    csr_expect(R_PROC_WINDOW + 12'(4 * Q), 32'd3, "PROC_WINDOW5");
+    for (int n = 0; n < 20; n++) arrive_proc(Q, 64 + n, cyc);
+    for (int n = 0; n < 10; n++) arrive_proc(FREE_Q, 100, cyc);
+    run_cycles(300);
+    $display("window: %0d processor packets with the window at 3", proc_cmds);
+    if (proc_cmds != 13) fail($sformatf("%0d processor packets, expected 3 plus 10", proc_cmds));
+    csr_expect(R_PROC_OUTSTANDING + 12'(4 * Q), 32'd3, "PROC_OUTSTANDING5");
+    credit_script.push_back('{queue: Q, count: 2});
+    run_cycles(300);
+    if (proc_cmds != 15) fail($sformatf("%0d processor packets after two credits", proc_cmds));
+    csr_write(R_PROC_CREDIT, (32'(Q) << 8) | 32'd1);
+    run_cycles(300);
+    if (proc_cmds != 16) fail($sformatf("%0d processor packets after a register credit", proc_cmds));
+    csr_expect(R_EXCESS_CREDITS, 32'd0, "EXCESS_CREDITS before excess");
+    credit_script.push_back('{queue: Q, count: 10});
+    run_cycles(300);
+    if (proc_cmds != 19) fail($sformatf("%0d processor packets after ten credits", proc_cmds));
+    csr_expect(R_EXCESS_CREDITS, 32'd7, "EXCESS_CREDITS");
+    csr_expect(R_PROC_OUTSTANDING + 12'(4 * Q), 32'd3, "PROC_OUTSTANDING5 after excess");
+    $display("window: %0d processor packets, 7 excess credits counted", proc_cmds);
+    csr_write(R_PROC_WINDOW + 12'(4 * Q), 32'd0);
+    drain(20000);
+    if (proc_cmds != 30) fail($sformatf("%0d processor packets at the end, expected 30", proc_cmds));
+    counters_match();
+  endtask
+
+  // Every interface, flow and best-effort queue backlogged with 64-byte packets
+  task automatic test_decision();
+    localparam int LENGTH = 20000;
+    longint first_cyc;
+    longint first_cmds;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 2;
+    for (int f = 0; f < NUM_FLOWS; f++) begin
+      set_flow(f, f % NUM_IF, $urandom_range(10000, 100));
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = 64;
+      flow_keep[f]   = 1'b1;
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+      if (f % 1024 == 1023) $display("decision: %0d flows set up", f + 1);
+    end
+    for (int i = 0; i < NUM_IF; i++) backlog_len[i] = 64;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    first_cyc  = cyc;
+    first_cmds = line_cmds;
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("decision: %0d cycles, %0d packets", cyc - first_cyc, line_cmds - first_cmds);
+    end
+    per = real'(cyc - first_cyc) / real'(line_cmds - first_cmds);
+    $display("decision: every queue in use, 64-byte packets, %.2f cycles per decision", per);
+    if (per > 4.1) fail($sformatf("%.2f cycles per decision, more than 4.1", per));
   endtask
 
   initial begin
@@ -714,6 +1315,10 @@ module tb_linesched;
     arrivals_on = 1'b0;
     keep_backlog = 1'b0;
     check_turns = 1'b0;
+    log_fd = 0;
+    tbl_req_valid = 1'b0;
+    tbl_req = '0;
+    tbl_barrier_req = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -725,6 +1330,12 @@ module tb_linesched;
       "mixed":  test_mixed();
       "rate":   test_rate();
       "reset":  test_reset();
+      "reserved": test_reserved(1'b0);
+      "reserved_busy": test_reserved(1'b1);
+      "shaper": test_shaper();
+      "alternating": test_alternating();
+      "window": test_window();
+      "decision": test_decision();
       default:  fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin

@@ -1,4 +1,4 @@
-LINESCHED_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_linesched.f dv/linesched/tb_linesched.f
+LINESCHED_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_linesched.f dv/linesched/tb_linesched.f
 
 TESTS += linesched_random
 linesched_random_TOP      := tb_linesched
@@ -30,3 +30,43 @@ linesched_reset_TOP      := tb_linesched
 linesched_reset_FILES    := $(LINESCHED_FILES)
 linesched_reset_PLUSARGS := +test=reset
 linesched_reset_SEEDS    := 1 2
+
+TESTS += linesched_reserved
+linesched_reserved_TOP      := tb_linesched
+linesched_reserved_FILES    := $(LINESCHED_FILES)
+linesched_reserved_PLUSARGS := +test=reserved
+linesched_reserved_SEEDS    := 1
+linesched_reserved_TIMEOUT  := 1200
+
+TESTS += linesched_reserved_busy
+linesched_reserved_busy_TOP      := tb_linesched
+linesched_reserved_busy_FILES    := $(LINESCHED_FILES)
+linesched_reserved_busy_PLUSARGS := +test=reserved_busy
+linesched_reserved_busy_SEEDS    := 1
+linesched_reserved_busy_TIMEOUT  := 1200
+
+TESTS += linesched_shaper
+linesched_shaper_TOP      := tb_linesched
+linesched_shaper_FILES    := $(LINESCHED_FILES)
+linesched_shaper_PLUSARGS := +test=shaper
+linesched_shaper_SEEDS    := 1
+linesched_shaper_TIMEOUT  := 1800
+
+TESTS += linesched_alternating
+linesched_alternating_TOP      := tb_linesched
+linesched_alternating_FILES    := $(LINESCHED_FILES)
+linesched_alternating_PLUSARGS := +test=alternating
+linesched_alternating_SEEDS    := 1
+
+TESTS += linesched_window
+linesched_window_TOP      := tb_linesched
+linesched_window_FILES    := $(LINESCHED_FILES)
+linesched_window_PLUSARGS := +test=window
+linesched_window_SEEDS    := 1
+
+TESTS += linesched_decision
+linesched_decision_TOP      := tb_linesched
+linesched_decision_FILES    := $(LINESCHED_FILES)
+linesched_decision_PLUSARGS := +test=decision
+linesched_decision_SEEDS    := 1
+linesched_decision_TIMEOUT  := 900

@@ -81,6 +81,10 @@ module mzp_linesched #(
   localparam int unsigned CMD_CW = $clog2(CMD_DEPTH + 1);
   localparam int unsigned CMD_PW = $clog2(CMD_DEPTH);
   localparam int unsigned DEBT_W = 16;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned HELD_DEPTH = 2;
+  localparam int unsigned SLOT_PW = 2;
+  localparam int unsigned MIN_LEN_SHIFT = 6;
 
   localparam int unsigned CARRY_W = 16;
   localparam int unsigned DEFICIT_W = 19;
@@ -125,11 +129,18 @@ module mzp_linesched #(
 
   // A line dequeue in flight
   typedef struct packed {
+    logic [FTAG_W-1:0] floor;
     logic be;
     logic [CL_W-1:0] client;
     logic [FTAG_W-1:0] tag;
     logic [INVW_W-1:0] inv_weight;
   } slot_t;
+
+  // A popped client waiting for the dequeue port
+  typedef struct packed {
+    mzp_qid_t qid;
+    slot_t slot;
+  } held_t;
 
   // Queue state
   logic [NUM_BEQ-1:0] be_active;
@@ -170,6 +181,13 @@ module mzp_linesched #(
   logic held_valid;
   mzp_qid_t held_qid;
   slot_t held_slot;
+  held_t held_in;
+  held_t held_out;
+  logic held_push;
+  logic held_in_ready;
+  logic [1:0] held_count;
+  logic pop_result;
+  logic [2:0] pending;
   logic cal_pop_valid;
   logic cal_pop_found;
   logic [CL_W-1:0] cal_pop_client;
@@ -202,8 +220,14 @@ module mzp_linesched #(
   // In-flight slots
   logic slot_out_valid;
   slot_t slot_out;
-  logic [2:0] slot_count;
-  logic slot_in_ready;
+  slot_t [SLOTS-1:0] slots;
+  logic [SLOTS-1:0] slot_used;
+  logic [SLOT_PW-1:0] slot_rd;
+  logic [SLOT_PW-1:0] slot_wr;
+  logic floor_valid;
+  logic [FTAG_W-1:0] floor_tag;
+  logic pop_wait;
+  logic rsp_since_pop;
 
   // Processor queue selection and windows
   logic [PQ_IDX_W-1:0] proc_ptr;
@@ -336,7 +360,8 @@ module mzp_linesched #(
 
   // End the turn once its deficit or tokens are spent or its calendar is empty, with nothing
   // left in flight or waiting to go back into the calendar
-  assign turn_end = (turn_state == TURN_SERVE) && (line_inflight == '0) && !pop_busy &&
+  assign turn_end = (turn_state == TURN_SERVE) && (line_inflight == '0) && !pop_busy && !held_valid &&
+      !cal_pop_valid &&
       !cmdq_out_valid && cal_cmd_ready &&
       ((deficit <= 0) || !cal_nonempty[cur_if] || !eligible[cur_if]);
 
@@ -356,11 +381,16 @@ module mzp_linesched #(
   assign deficit_now = deficit - ((rsp_line && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
 
   // Pop the next client while the turn has credit and a slot is free
-  assign pop_go = (turn_state == TURN_SERVE) && run && !pop_busy && !cmdq_out_valid &&
-      (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
-      (32'(line_inflight_now) < LINE_DEPTH) &&
-      (32'(line_fifo_count) + 32'(line_inflight) < FIFO_DEPTH) &&
-      (32'(cmdq_count) + 32'(line_inflight) + 2 <= CMD_DEPTH);
+  // Count the dequeues that are in flight, waiting, or coming out of the calendar now; the next pop
+  // may start in the cycle that the last one returns
+  assign pop_result = cal_pop_valid && cal_pop_found && !pop_be_idle;
+  assign pending = 3'(line_inflight_now) + 3'(held_count) - 3'(line_issue) + 3'(pop_result);
+  assign pop_go = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
+      !cmdq_out_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
+      (32'(pending) < LINE_DEPTH) &&
+      (32'(held_count) - 32'(line_issue) + 32'(pop_result) < HELD_DEPTH) &&
+      (32'(line_fifo_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) < FIFO_DEPTH) &&
+      (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 2 <= CMD_DEPTH);
 
   // Queued commands go before pops, so that a served client is back before the next pick
   always_comb begin
@@ -413,33 +443,54 @@ module mzp_linesched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_busy <= 1'b0;
-      held_valid <= 1'b0;
-      held_qid <= '0;
-      held_slot <= '0;
+      pop_wait <= 1'b0;
+      rsp_since_pop <= 1'b0;
     end else begin
+      if (cal_pop_valid) pop_busy <= 1'b0;
       if (pop_go && cal_cmd_ready) pop_busy <= 1'b1;
-      if (cal_pop_valid && (!cal_pop_found || pop_be_idle)) pop_busy <= 1'b0;
-      if (line_issue) begin
-        held_valid <= 1'b0;
-        pop_busy   <= 1'b0;
-      end
-      if (cal_pop_valid && cal_pop_found && !pop_be_idle) begin
-        held_valid <= 1'b1;
-        held_slot.client <= cal_pop_client;
-        held_slot.tag <= cal_pop_tag;
-        held_slot.inv_weight <= cal_pop_inv_weight;
-        if (!pop_be) begin
-          held_slot.be <= 1'b0;
-          held_qid.kind <= QK_FLOW;
-          held_qid.index <= QIDX_W'(cal_pop_client);
-        end else begin
-          held_slot.be <= 1'b1;
-          held_qid.kind <= QK_BE;
-          held_qid.index <= QIDX_W'(cur_if) * QIDX_W'(4) + QIDX_W'(cur_queue);
-        end
-      end
+
+      // Try again after a response, once a pop found nothing it may serve; a response that came
+      // while the pop ran may already have lifted the floor
+      if (pop_go && cal_cmd_ready) rsp_since_pop <= rsp_line;
+      else if (rsp_line) rsp_since_pop <= 1'b1;
+      if (cal_pop_valid && !cal_pop_found && !rsp_since_pop && !rsp_line) pop_wait <= 1'b1;
+      else if (rsp_line || turn_state != TURN_SERVE) pop_wait <= 1'b0;
     end
   end
+
+  always_comb begin
+    held_push = pop_result;
+    held_in = '0;
+    held_in.slot.client = cal_pop_client;
+    held_in.slot.tag = cal_pop_tag;
+    held_in.slot.inv_weight = cal_pop_inv_weight;
+    held_in.slot.floor = cal_pop_tag + FTAG_W'({cal_pop_inv_weight, MIN_LEN_SHIFT'(0)});
+    if (!pop_be) begin
+      held_in.qid.kind = QK_FLOW;
+      held_in.qid.index = QIDX_W'(cal_pop_client);
+    end else begin
+      held_in.slot.be = 1'b1;
+      held_in.qid.kind = QK_BE;
+      held_in.qid.index = QIDX_W'(cur_if) * QIDX_W'(4) + QIDX_W'(cur_queue);
+    end
+  end
+
+  mzp_fifo #(
+      .T    (held_t),
+      .DEPTH(HELD_DEPTH)
+  ) u_held (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (held_push),
+      .in_ready (held_in_ready),
+      .in_data  (held_in),
+      .out_valid(held_valid),
+      .out_ready(line_issue),
+      .out_data (held_out),
+      .count    (held_count)
+  );
+  assign held_qid  = held_out.qid;
+  assign held_slot = held_out.slot;
 
   // Charge the best-effort aggregate with what it sent since its last pop
   assign be_debt_now = be_debt[cur_if] + ((rsp_be && rsp_good) ? DEBT_W'(rsp.desc.len) : '0);
@@ -456,20 +507,50 @@ module mzp_linesched #(
   end
 
   // Remember each line dequeue until its response
-  mzp_fifo #(
-      .T    (slot_t),
-      .DEPTH(4)
-  ) u_slots (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (line_issue),
-      .in_ready (slot_in_ready),
-      .in_data  (held_slot),
-      .out_valid(slot_out_valid),
-      .out_ready(rsp_line),
-      .out_data (slot_out),
-      .count    (slot_count)
-  );
+  assign slot_out = slots[slot_rd];
+  assign slot_out_valid = slot_used[slot_rd];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots <= '0;
+      slot_used <= '0;
+      slot_rd <= '0;
+      slot_wr <= '0;
+    end else begin
+      if (line_issue) begin
+        slots[slot_wr] <= held_slot;
+        slot_used[slot_wr] <= 1'b1;
+        slot_wr <= slot_wr + 1'b1;
+      end
+      if (rsp_line) begin
+        slot_used[slot_rd] <= 1'b0;
+        slot_rd <= slot_rd + 1'b1;
+      end
+    end
+  end
+
+  // A flow in flight will come back no earlier than one minimum packet after its tag, so no
+  // client behind that may be popped before it returns
+  always_comb begin
+    floor_valid = 1'b0;
+    floor_tag = '0;
+    if (held_valid && !held_slot.be) begin
+      floor_valid = 1'b1;
+      floor_tag = held_slot.floor;
+    end
+    if (held_push && !held_in.slot.be &&
+        (!floor_valid || $signed(held_in.slot.floor - floor_tag) < 0)) begin
+      floor_valid = 1'b1;
+      floor_tag = held_in.slot.floor;
+    end
+    for (int n = 0; n < SLOTS; n++) begin
+      if (slot_used[n] && !slots[n].be &&
+          (!floor_valid || $signed(slots[n].floor - floor_tag) < 0)) begin
+        floor_valid = 1'b1;
+        floor_tag = slots[n].floor;
+      end
+    end
+  end
 
   // Sort responses by queue kind
   assign rsp_be = rsp_valid && (rsp.qid.kind == QK_BE);
@@ -580,6 +661,8 @@ module mzp_linesched #(
       .pop_client    (cal_pop_client),
       .pop_tag       (cal_pop_tag),
       .pop_inv_weight(cal_pop_inv_weight),
+      .floor_valid   (floor_valid),
+      .floor_tag     (floor_tag),
       .par_wr_en     (tbl_go && tbl_req.we && tbl_flow),
       .par_wr_addr   (CL_W'(tbl_req.addr)),
       .par_wr_data   (tbl_req.wdata[31:0]),
@@ -931,9 +1014,8 @@ module mzp_linesched #(
 
   // Inputs not used at every size
   logic unused;
-  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, unused_rvalid, unused_corr, slot_count,
-                    slot_in_ready, tbl_req.addr, tbl_req.wdata, deq_tag,
-                    slot_out_valid};
+  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, unused_rvalid, unused_corr, tbl_req.addr,
+                    tbl_req.wdata, deq_tag, slot_out.floor};
 
   // Assertions
   a_deq_stable :
@@ -961,12 +1043,16 @@ module mzp_linesched #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tbl_rd_q && !tbl_bad_q |-> (tbl_kind_q != 2'd0 || flow_par_rd_valid) &&
       (tbl_kind_q != 2'd2 || shaper_rd_valid));
+  a_held_room :
+  assert property (@(posedge clk) disable iff (!rst_n) held_push |-> held_in_ready);
+  a_held_single :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count == 2'd2 |-> !held_push);
   a_slot_kind :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_line |-> slot_out.be == rsp_be);
   a_slot_known :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_line |-> slot_out_valid);
   a_slot_room :
-  assert property (@(posedge clk) disable iff (!rst_n) line_issue |-> slot_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) line_issue |-> !slot_used[slot_wr]);
   a_rsp_kind :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_line || rsp_proc);
   a_line_inflight :

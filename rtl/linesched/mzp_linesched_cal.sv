@@ -33,6 +33,10 @@ module mzp_linesched_cal #(
     output logic [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
     output logic [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
 
+    // Lowest tag that a flow in flight can come back with
+    input logic                                   floor_valid,
+    input logic [mzp_linesched_pkg::FTAG_W-1:0] floor_tag,
+
     // Flow parameter table
     input  logic            par_wr_en,
     input  logic [CL_W-1:0] par_wr_addr,
@@ -92,6 +96,12 @@ module mzp_linesched_cal #(
   } cal_state_e;
 
   cal_state_e state;
+  cal_state_e step;
+  logic accept;
+  logic accept_hit;
+  logic [IF_IDX_W-1:0] cur_iface;
+  logic [CL_W-1:0] cur_client;
+  logic [FTAG_W-1:0] cur_tag;
   cal_op_e op_q;
   logic [IF_IDX_W-1:0] iface_q;
   logic [CL_W-1:0] client_q;
@@ -146,6 +156,9 @@ module mzp_linesched_cal #(
   logic [IF_IDX_W-1:0] act_iface;
   logic [LEN_W+INVW_W-1:0] act_charge;
   logic [FTAG_W-1:0] act_tag;
+  logic [BNUM_W-1:0] floor_bnum;
+  logic [BNUM_W-1:0] first_bnum;
+  logic held_back;
 
   function automatic logic [BKT_W-1:0] bucket_addr(logic [IF_IDX_W-1:0] iface, cal_slot_t slot);
     return BKT_W'(iface) * BKT_W'(LEVELS * BUCKETS) + BKT_W'(slot.level) * BKT_W'(BUCKETS) +
@@ -155,11 +168,25 @@ module mzp_linesched_cal #(
   assign cmd_ready = (state == S_IDLE) && (&ram_init);
   assign init_done = &ram_init;
 
+  // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
+  assign accept = cmd_valid && cmd_ready;
+  assign accept_hit = accept && is_hit_q && (is_if_q == cmd_iface) &&
+      (cmd_op == CAL_POP || cmd_op == CAL_REINSERT);
+  always_comb begin
+    step = state;
+    if (accept_hit) step = (cmd_op == CAL_POP) ? S_PICK : S_PLACE;
+  end
+  assign cur_iface  = (state == S_IDLE) ? cmd_iface : iface_q;
+  assign cur_client = (state == S_IDLE) ? cmd_client : client_q;
+
   // Place the tag being inserted or moved
   always_comb begin
     logic [FTAG_W-1:0] tag;
-    tag = (state == S_MOVE_FLOW) ? flow_rdata.tag : tag_q;
-    place_bnum = BNUM_W'(tag >> shift[iface_q]);
+    if (state == S_IDLE) tag = cmd_tag;
+    else if (state == S_MOVE_FLOW) tag = flow_rdata.tag;
+    else tag = tag_q;
+    cur_tag = tag;
+    place_bnum = BNUM_W'(tag >> shift[cur_iface]);
     place_slot = cal_place(place_bnum, is_q.cursor);
     place_busy = is_q.occ[place_slot.level][place_slot.bucket];
   end
@@ -173,6 +200,11 @@ module mzp_linesched_cal #(
     first1 = first_bucket(is_q.occ[1]);
     first2 = first_bucket(occ2_rot) + start;
   end
+
+  // Hold back a pop whose bucket lies past the floor of the flows in flight
+  assign floor_bnum = BNUM_W'(floor_tag >> shift[cur_iface]);
+  assign first_bnum = {is_q.cursor[BNUM_W-1:DIGIT_W], first0};
+  assign held_back = floor_valid && $signed(floor_bnum - first_bnum) < 0;
 
   // Start a flow that became backlogged at max(F, V) plus its head
   assign act_charge = (LEN_W + INVW_W)'(len_q) * (LEN_W + INVW_W)'(inv_weight_q);
@@ -199,9 +231,9 @@ module mzp_linesched_cal #(
     is_rd = 1'b0;
     eng_par_rd = 1'b0;
     eng_par_addr = client_q;
-    case (state)
+    case (step)
       S_IDLE: begin
-        if (cmd_valid && cmd_ready) begin
+        if (accept) begin
           if (cmd_op == CAL_ACTIVATE) begin
             flow_rd = 1'b1;
             flow_rd_addr = cmd_client;
@@ -224,12 +256,14 @@ module mzp_linesched_cal #(
       S_PLACE: begin
         if (place_busy) begin
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(iface_q, place_slot);
+          head_rd_addr = bucket_addr(cur_iface, place_slot);
         end else begin
           head_wr = 1'b1;
-          head_wr_addr = bucket_addr(iface_q, place_slot);
+          head_wr_addr = bucket_addr(cur_iface, place_slot);
+          head_wdata = cur_client;
           flow_wr = 1'b1;
-          flow_wdata.tag = tag_q;
+          flow_wr_addr = cur_client;
+          flow_wdata.tag = cur_tag;
           flow_wdata.in_cal = 1'b1;
           is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
           is_d.count = is_q.count + 1'b1;
@@ -249,18 +283,18 @@ module mzp_linesched_cal #(
       end
       S_PICK: begin
         if (is_q.occ[0] != '0) begin
-          head_rd = 1'b1;
-          head_rd_addr = bucket_addr(iface_q, '{level: 2'd0, bucket: first0});
+          head_rd = !held_back;
+          head_rd_addr = bucket_addr(cur_iface, '{level: 2'd0, bucket: first0});
         end else if (is_q.occ[1] != '0) begin
           // Open the next span of level 1 and move its flows down
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(iface_q, '{level: 2'd1, bucket: first1});
+          head_rd_addr = bucket_addr(cur_iface, '{level: 2'd1, bucket: first1});
           is_d.cursor = {is_q.cursor[BNUM_W-1:2*DIGIT_W], first1, DIGIT_W'(0)};
           is_d.occ[1][first1] = 1'b0;
           is_we = 1'b1;
         end else if (is_q.occ[2] != '0) begin
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(iface_q, '{level: 2'd2, bucket: first2});
+          head_rd_addr = bucket_addr(cur_iface, '{level: 2'd2, bucket: first2});
           is_d.cursor = {first2, DIGIT_W'(0), DIGIT_W'(0)};
           is_d.occ[2][first2] = 1'b0;
           is_we = 1'b1;
@@ -348,20 +382,20 @@ module mzp_linesched_cal #(
     end else begin
       pop_valid <= 1'b0;
       if (is_we) is_q <= is_d;
-      case (state)
+      if (accept) begin
+        op_q <= cmd_op;
+        iface_q <= cmd_iface;
+        client_q <= cmd_client;
+        tag_q <= cmd_tag;
+        len_q <= cmd_len;
+      end
+      case (step)
         S_IDLE: begin
-          if (cmd_valid && cmd_ready) begin
-            op_q <= cmd_op;
-            iface_q <= cmd_iface;
-            client_q <= cmd_client;
-            tag_q <= cmd_tag;
-            len_q <= cmd_len;
+          if (accept) begin
             if (cmd_op == CAL_ACTIVATE) begin
               state <= S_ACT_FLOW;
             end else if (cmd_op == CAL_RETIRE) begin
               state <= S_IDLE;
-            end else if (is_hit_q && is_if_q == cmd_iface) begin
-              state <= (cmd_op == CAL_POP) ? S_PICK : S_PLACE;
             end else begin
               state <= S_LOAD;
               is_if_q <= cmd_iface;
@@ -404,7 +438,11 @@ module mzp_linesched_cal #(
         end
         S_LINK: state <= S_IDLE;
         S_PICK: begin
-          if (is_q.occ[0] != '0) begin
+          if (is_q.occ[0] != '0 && held_back) begin
+            pop_valid <= 1'b1;
+            pop_found <= 1'b0;
+            state <= S_IDLE;
+          end else if (is_q.occ[0] != '0) begin
             slot_q <= '{level: 2'd0, bucket: first0};
             state  <= S_POP_HEAD;
           end else if (is_q.occ[1] != '0 || is_q.occ[2] != '0) begin

@@ -87,7 +87,7 @@ module mzp_linesched_shaper #(
 
   // Add one round of rate, capped at the burst
   assign increment = INC_W'({rdata.rate, ROUND_W'(0)} >> (RATE_FRAC - TOKEN_FRAC));
-  assign refilled = (TOKEN_W + 1)'(tokens[refresh_if_q]) + (TOKEN_W + 1)'($signed({1'b0, increment}));
+  assign refilled = (TOKEN_W + 1)'($signed(tokens[refresh_if_q])) + (TOKEN_W + 1)'($signed({1'b0, increment}));
   assign cap = $signed({2'b00, rdata.burst, TOKEN_FRAC'(0)});
 
   always_ff @(posedge clk or negedge rst_n) begin
