@@ -2,78 +2,204 @@ Line scheduler
 --------------
 
 The line scheduler (``mzp_linesched``) picks the packets that leave on the
-line and processor ports. It learns which best-effort and processor queues
-hold packets from the queue manager's line events, dequeues through the line
-dequeue port of the queue manager, and hands each returned descriptor to
-output segmentation. This release serves the four best-effort queues of each
-interface and the processor queues. The interface shapers, SCFQ over the
-reserved flows and the processor window are not built yet.
+line and processor ports. It learns which queues hold packets from the queue
+manager's line events, dequeues through the line dequeue port of the queue
+manager, and hands each returned descriptor to output segmentation.
+
+On the line, interfaces take turns by deficit round robin, and an interface
+whose token-bucket shaper has gone negative is skipped. Inside an interface,
+self-clocked fair queueing (SCFQ) serves its reserved flows and its
+best-effort aggregate, which is one SCFQ client that serves the interface's
+four best-effort queues in turn. Clients are sorted by finish tag in a
+calendar of buckets, an approximate radix sort whose only error is bounded
+below. The processor port serves its queues round robin, each held to an
+outstanding-packet window.
 
 Interface selection
 ~~~~~~~~~~~~~~~~~~~
 
-Interfaces are served by deficit round robin in bytes, in the form in which
-the deficit may go negative (surplus round robin). The scheduler visits the
-backlogged interfaces in increasing order, wrapping after the last. An
-interface is backlogged while any of its four best-effort queues is believed
-to hold a packet. When a turn starts, the interface's deficit is its quantum
-less the overdraft it carried from its last turn. While the deficit is above
-zero the scheduler dequeues from the interface, and each returned packet
-takes its length (``desc.len`` of the response) off the deficit. The turn ends
-once every response has returned and the deficit is zero or below, or the
-interface has no packet left. A negative deficit is carried to the next turn
-as an overdraft, and a positive deficit is dropped.
+The scheduler visits the interfaces that have a client in their calendar and
+a shaper that is not negative, in increasing order, wrapping after the last.
+When a turn starts, the interface's deficit is its quantum less the overdraft
+it carried from its last turn. While the deficit is above zero, the shaper is
+not negative and the calendar holds a client, the scheduler pops the client
+with the lowest finish tag and dequeues its next packet. Each returned packet
+takes its length (``desc.len``) off the deficit. The turn ends once every
+response has returned and the deficit is spent, the shaper is negative or the
+calendar is empty. A negative deficit is carried to the next turn as an
+overdraft, and a positive deficit is dropped.
 
-Up to three dequeues of the current interface can be in flight, because the
-length of a packet is only known from its response. The second and third
-dequeues are sent before the lengths of the earlier ones are charged, so a
-turn can overshoot its deficit by at most three packets. For an interface
-that stays backlogged, the bytes served after ``k`` turns therefore lie in
+Up to three dequeues of the current interface can be in flight, so a turn can
+overshoot its deficit by at most three packets. For an interface that stays
+backlogged, the bytes served after ``k`` turns lie in
 ``[k * Q, k * Q + 3 * 9216)``, where ``Q`` is its quantum, as long as ``Q`` is
-larger than the largest overdraft (27,648 bytes). With a smaller quantum,
-some turns serve nothing while the overdraft is paid off, and the long-run
-share still follows the quanta.
+larger than the largest overdraft (27,648 bytes). Set the quanta in proportion
+to the shaper rates, so that a round gives each interface its rate. The
+default quantum is one maximum packet (9,216 bytes), and a quantum of 0 keeps
+an interface from being served.
 
-Software sets the quanta in proportion to the interface rates. The default
-quantum of 9,216 bytes is one maximum packet, so that with every quantum at
-its default a round of 256 backlogged interfaces is at most 256 x 4 x 9,216
-bytes (about 9.4 MB, 7.5 ms at 10 Gb/s). A quantum of 0 keeps an interface
-from being served. Note that each turn costs about five cycles of selection
-even when it serves nothing, so quanta far below the packet sizes lower the
-decision rate.
+Shapers
+~~~~~~~
 
-Inside an interface the four best-effort queues are served in turn: each
-dequeue goes to the next queue after the last one served that is believed to
-hold a packet. Several dequeues in flight may be for the same queue. If the
-queue turns out to be empty, the response has ``err`` set and nothing is
-sent.
+Each interface has a token bucket in bytes with 20 fractional bits. Tokens
+are added in turn, one interface per cycle, so that every interface is
+refreshed once in each round of ``2 * CFG.num_if`` cycles (512 at the default
+build). The other half of the read slots go to the table window. A refresh
+adds ``rate * 2 * CFG.num_if`` and caps the bucket at the burst limit. Every
+packet sent on the line is charged with its length plus the interface's
+framing overhead. A reserved flow's packet is charged when it is popped, with
+the head length that its tag was made from, and is given back if its dequeue
+returns ``err``. A best-effort packet is charged when its dequeue response
+returns, because its length is not known before. An interface with negative
+tokens is not served, and a shaper that is off never holds an interface back.
+
+The burst limit must be at least one round's worth of tokens plus one maximum
+packet, or the cap throws tokens away and the interface runs below its rate.
+At 10 Gb/s and the default build that is 8,000 plus 9,216 bytes.
+
+The long-run rate is exact to the resolution of the rate field (2^-28 bytes
+per cycle). Reserved traffic stays within one packet of the rate times the
+elapsed time. Best-effort traffic can send up to three packets at once when
+the bucket crosses zero, because the charges of the dequeues in flight have
+not landed yet, so it can run up to three packets ahead.
+
+Fair queueing
+~~~~~~~~~~~~~
+
+Every reserved flow (one reserved-flow queue in the queue manager) belongs to
+one interface, which its flow parameter word names. The finish tag of a
+flow's head packet is ``max(F, V) + L * inv_weight`` when the flow becomes
+backlogged (from an event, with ``L`` its ``head_len``) and
+``F + L * inv_weight`` when it stays backlogged (with ``L`` the ``next_len``
+of the dequeue response). ``F`` is the tag of the flow's last packet and
+``V`` is the tag of the packet last popped on the interface. ``inv_weight``
+is a per-flow parameter, so no division is needed. Choose ``inv_weight``
+inversely proportional to the flow's reservation, below 2^24. Tags are 40
+bits wide and compared modulo 2^40.
+
+The best-effort aggregate of an interface is charged after it sends. It
+enters the calendar at ``max(F, V)`` and goes back into it as soon as it is
+popped, with the bytes of its packets whose responses have returned times its
+own ``inv_weight``. Its share of the interface therefore follows its weight,
+and it can have up to three dequeues in flight. Its parameter word is at flow
+address ``CFG.num_flows + i`` for interface ``i``, and its interface field is
+ignored.
+
+A popped flow is out of the calendar until its response returns with the
+length of its new head. It cannot come back with a tag below its old tag plus
+one minimum packet (64 bytes) times its ``inv_weight``. No client whose
+bucket lies past that floor is popped while the flow is out, so the in-flight
+dequeues never let a client overtake a flow with a lower tag.
+
+Calendar
+~~~~~~~~
+
+Each interface has a calendar of three levels of 64 buckets. A tag falls into
+bucket number ``b = (T >> s) mod 2^18``, where ``s`` is the interface's
+bucket width shift (0 to 22), so one bucket spans ``w = 2^s`` tag units. Level
+0 holds the 64 bucket numbers that share the upper 12 bits of the cursor,
+level 1 the rest of the current span of 4,096, and level 2 everything
+further ahead, by the upper 6 bits. The cursor is the bucket last popped. A
+client sits in exactly one bucket, as a list that is popped and pushed at its
+head. A tag behind the cursor goes into the cursor's bucket.
+
+A pop takes the head of the lowest occupied level-0 bucket. When level 0 is
+empty, the lowest occupied level-1 bucket (or the next level-2 bucket after
+the cursor, wrapping) becomes the cursor's span, and its clients are moved
+down one per cycle before the pop goes on. Moves therefore always finish
+before any bucket they feed is served.
+
+All clients of an interface must stay within 2^17 buckets of the cursor, so
+choose ``s`` with ``9216 * max(inv_weight) < 2^(17 + s)``, or with the
+largest packet that the interface carries in place of 9,216. A larger ``s``
+widens the bound below. Change ``s`` only while the interface has no
+backlog.
+
+Jitter bound
+~~~~~~~~~~~~
+
+The calendar pops clients in order of bucket number and in any order inside
+a bucket. Every packet popped before a reserved packet ``p`` with finish tag
+``T`` therefore has a tag below ``T + w``, except for the packets of at most
+two other clients that were popped while ``p``'s own previous packet was in
+flight. With ``B(X)`` the bytes of the interface's packets whose exact SCFQ
+tags are at most ``X``, the bytes that the interface sends up to and
+including ``p`` are at most
+
+``B(T + w) + 2 * L_max``
+
+where ``L_max`` is the largest packet on the interface. At the interface's
+rate ``R`` (bytes per cycle), ``p`` leaves no later than exact SCFQ lets the
+last packet with a tag of at most ``T + w`` leave, plus ``2 * L_max / R``.
+With ``N`` clients whose ``1/inv_weight`` add up to ``S``, this is at most
+``(w * S + (N + 2) * L_max) / R`` after the exact SCFQ departure of ``p``.
+In the reserved-flow test (``w = 2^17``, 64 flows, 1,500-byte packets,
+2.5 Gb/s) the bound is 25,400 cycles (318 us).
+
+Processor port
+~~~~~~~~~~~~~~
 
 The processor queues are served round robin, one dequeue in flight per queue
-and at most two in all. The dequeue port alternates between the line and
-processor streams when both have a dequeue to send.
+and at most two in all. Each queue counts the packets sent and not yet
+credited (``PROC_OUTSTANDING``). A queue whose count has reached its window
+(``PROC_WINDOW``) is not served, and a window of 0 turns the limit off. The
+count is lowered by the credit events from resolution (``proc_credit_*``) and
+by writes to ``PROC_CREDIT``. Credits beyond the count set it to zero and are
+added to ``EXCESS_CREDITS``. A dequeue response with ``err`` set gives its
+packet back. The dequeue port alternates between the line and processor
+streams when both have a dequeue to send.
 
 Queue state
 ~~~~~~~~~~~
 
-The scheduler keeps one bit per best-effort and processor queue. An event
-sets it to ``nonempty``. A dequeue response sets it to ``next_valid``, also a
-response with ``err`` set. When an event and a response arrive in the same
-cycle, the response is applied last, because the queue manager presents every
-event after the response of the same or an earlier slot. Events of
-reserved-flow queues are accepted and counted in ``FLOW_EVENTS``, and their
-queues are not served yet. The head lengths in events and responses are not
-used in this release.
+The scheduler keeps one bit per best-effort and processor queue, set by
+events and by ``next_valid`` of dequeue responses, and applied in that order
+when both arrive in one cycle. A reserved flow's state is kept with its tag
+in the calendar's RAMs. An event that empties a flow's queue (a flushed
+queue) leaves the flow in the calendar, and its next dequeue returns ``err``
+and retires it. A response with ``err`` set produces no command and retires
+a flow. A best-effort aggregate that is popped when none of its queues holds
+a packet leaves the calendar, and an event or response that finds a packet
+brings it back.
+
+Tables
+~~~~~~
+
+The scheduler owns table identifiers 56 to 59 (``TBL_OWN_SCHED``). Words are
+written and read through the table window, which gets one access in every
+two cycles at most. An access to identifier 59, or past the end of a table,
+completes with ``err``.
+
+==========  =========================  ========================================================================
+Identifier  Address                    Word
+==========  =========================  ========================================================================
+56          Flow, 0 to ``CFG.num_flows - 1``, then one best-effort aggregate per interface  Bits 23:0 ``inv_weight``, bits 31:24 interface
+57          Interface                  Bits 15:0 quantum in bytes (reset 9,216), bits 23:16 framing overhead in bytes, bits 28:24 bucket width shift ``s``
+58          Interface                  Bit 0 shaper on, bits 32:1 rate in bytes per cycle with 28 fractional bits, bits 48:33 burst limit in bytes
+==========  =========================  ========================================================================
+
+Every field reads back as written, and every field is zero after reset
+except the quantum. A parameter write takes effect for the next tag, turn or
+refresh that reads it. A barrier (``tbl_barrier_req``) is answered once the
+calendar command in progress has finished, or in the next cycle when there is
+none.
 
 Ports
 ~~~~~
 
-Besides the common signals, the unit has these ports. ``ram_err`` has one
-entry, which is always zero, and ``init_done`` is always high, because the
-unit has no RAMs yet.
+Besides the common signals and the table window, the unit has these ports.
+``ram_err`` has six entries from ``RAM_ID_BASE``: flow parameters (+0), flow
+state (+1), bucket heads (+2), interface calendars (+3), interface parameters
+(+4) and shaper parameters (+5). An uncorrectable word in the flow state,
+bucket heads or interface calendars is reported through ``ram_err`` only, and
+the calendar of that interface is undefined until the next reset. A table
+read of an uncorrectable parameter word completes with ``err``.
 
 =======================  =========  ======================  =======================================================
 Port                     Direction  Payload                 Rule
 =======================  =========  ======================  =======================================================
+``tbl_barrier_req``      in         pulse                   Barrier request of the table-update sequencer
+``tbl_barrier_done``     out        pulse                   Barrier answered, in request order
 ``evt_*``                in         ``mzp_qevent_t``        valid/ready, from the queue manager's ``line_evt``
 ``deq_*``                out        ``mzp_deq_req_t``       valid/ready, to the queue manager's ``line_deq``
 ``rsp_valid``, ``rsp``   in         ``mzp_deq_rsp_t``       From ``line_rsp``, in request order, no ready
@@ -82,48 +208,20 @@ Port                     Direction  Payload                 Rule
 ``proc_credit_*``        in         queue (6), count (4)    valid/ready, window credits from resolution
 =======================  =========  ======================  =======================================================
 
-Every input ready is low and no dequeue is sent while ``run`` is low. A
-command carries the response's ``desc`` and ``qid``, with ``resume`` and
-``burst_last`` clear, and commands of each stream keep the order of their
-responses. A response with ``err`` set produces no command. Each stream has a
-four-entry command FIFO, and a dequeue is only sent while the FIFO has room
-for every response in flight, so the responses, which have no ready, are
-never lost. Responses may come any number of cycles after their request, in
-request order.
-
-Throughput
-~~~~~~~~~~
-
-A response is charged and its slot reused in the cycle it arrives. The queue
-manager answers five cycles after it accepts a dequeue, so each of the three
-slots sends a dequeue every six cycles, which is one decision every 2.0 cycles
-on one queue against the target of at most three. Every turn adds about ten
-cycles, in which the dequeues still in flight return and the next interface
-is picked. The unit testbench measured 2.07 cycles per decision on one
-backlogged queue of 64-byte packets at the default quantum (about 144 packets
-a turn), 2.01 with the largest quantum, and 2.07 with two such interfaces
-taking turns.
+Every input ready is low and no dequeue is sent while ``run`` is low. Events
+are taken only in cycles without a dequeue response. A command carries the
+response's ``desc`` and ``qid``, with ``resume`` and ``burst_last`` clear,
+and commands of each stream keep the order of their responses. Each stream
+has a four-entry command FIFO, and a dequeue is only sent while the FIFO has
+room for every response in flight, so the responses, which have no ready, are
+never lost.
 
 Registers
 ~~~~~~~~~
 
-=================  ======  ======  =============================================================================
-Register           Offset  Access  Meaning
-=================  ======  ======  =============================================================================
-``LINE_PKTS``      0x000   RO      Packets sent to the line stream
-``LINE_BYTES``     0x004   RO      Bytes of those packets (datagram lengths)
-``PROC_PKTS``      0x008   RO      Packets sent to the processor stream
-``EMPTY_DEQS``     0x00C   RO      Dequeue responses with ``err`` set
-``TURNS``          0x010   RO      Interface turns started
-``PROC_CREDITS``   0x014   RO      Sum of the credit counts received from resolution
-``CREDIT_EVENTS``  0x018   RO      Credit events received
-``FLOW_EVENTS``    0x01C   RO      Events of reserved-flow queues
-``QUANTUM[i]``     0x400   RW      Quantum of interface ``i`` in bytes (bits 15:0) at 0x400 + 4 * i, reset 9,216
-=================  ======  ======  =============================================================================
-
-Counters are 32 bits and wrap. A register access is answered one cycle after
-the request, and an offset that no register decodes completes with ``err``.
-Writes to read-only registers are ignored.
+The registers are listed in the register reference. Counters are 32 bits and
+wrap. A register access is answered one cycle after the request, and an
+offset that no register decodes completes with ``err``.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -131,39 +229,77 @@ Requests that meet
 =====================================================  ==============================================================
 Meeting                                                Outcome
 =====================================================  ==============================================================
-An event and a response for one queue in one cycle     The response decides the queue's state.
-A quantum write during the interface's turn            The new quantum applies from the next turn.
+An event and a response for one queue in one cycle     The event waits a cycle, and the response decides first.
+A table write and a calendar command                   The command sees the old or the new word.
+A table read and a parameter lookup                    The lookup goes first and the read takes the next cycle.
+A credit event and a ``PROC_CREDIT`` write             The write is taken and the event waits a cycle.
+A credit and a dequeue of one processor queue          Both change the count in the same cycle.
 Line and processor dequeues in one cycle               They alternate, one per cycle.
 =====================================================  ==============================================================
+
+Throughput
+~~~~~~~~~~
+
+The calendar carries out one command at a time. A pop on the interface of the
+last command takes three cycles, and a return to the calendar one or two.
+The queue manager answers five cycles after it accepts a dequeue. Measured in
+the unit testbench (``make test T=linesched_decision`` and
+``T=linesched_rate``):
+
+==========================================================  ====================
+Traffic                                                     Cycles per decision
+==========================================================  ====================
+Every interface, flow and best-effort queue backlogged,     6.09
+64-byte packets, ``inv_weight`` from 100 to 10,000
+One best-effort queue of 64-byte packets                    5.08
+==========================================================  ====================
+
+Both miss their targets (4.1 and 3.0). With weights far apart, most pops
+behind a flow in flight wait for its response, so the flows of one interface
+are served about one at a time.
 
 Verification
 ~~~~~~~~~~~~
 
 The testbench in ``dv/linesched`` holds a model of the queue manager and of
-output segmentation. The queue manager model keeps queues of random packets
-and makes push-out drops. It answers a dequeue exactly five cycles after
-accepting it, as the queue manager does, and in the ``random``, ``share`` and
-``reset`` tests up to three cycles later. It presents the events of a slot
-no earlier than one cycle after the responses of that slot. The output
-segmentation model applies random backpressure. Every command is checked
-against the packet that the model dequeued, so every packet leaves exactly
-once and in queue order, and every queue must drain at the end. The DRR bound is checked
-from the command stream alone.
+output segmentation, as before, with reserved-flow queues added. Every
+command is checked against the packet that the model dequeued, so every
+packet leaves exactly once and in queue order, and every queue must drain at
+the end. The DRR bound is checked from the command stream alone.
 
-============  =================================================================
-Test          What it covers
-============  =================================================================
-random        Random quanta, arrivals, push-outs, processor queues, credits and backpressure, counters
-share         32 backlogged interfaces with random quanta, the bytes after every turn within the bound above
-mixed         250 interfaces of 9,216-byte packets beside one of 64-byte packets, all at the default quantum
-rate          Cycles per decision on one queue of 64-byte packets
-reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
-============  =================================================================
+For reserved flows the testbench keeps an exact SCFQ model with plain integer
+tags. It checks the tag of every reserved dequeue (read from the unit's
+``deq_tag``) against the model, and every reserved departure against the
+bound above, computing ``B(X)`` from the model's tags of every packet on the
+interface. It also checks each flow's bytes against its GPS share and each
+shaped interface's bytes against its rate. The script
+``dv/linesched/accuracy.py`` (NumPy) reads the departure log that the test
+writes, and checks the rate errors and every departure against its GPS time
+plus the SCFQ and calendar bound on its own.
 
-The mixed test allows every interface to differ from 1/251 of the bytes by
-two overdrafts (55,296 bytes). The small interface received 0.00398 of the
-bytes over twenty runs of its commands, which is about 143 of its packets per
-72,000 line cycles, and every large interface received exactly its share.
-With its quantum at one maximum packet, a large interface sends three packets
-in one turn and nothing in the next two, while it pays off the overdraft.
-Every test runs at the default build in both simulators.
+==============  ==========================================================================================
+Test            What it covers
+==============  ==========================================================================================
+random          Random quanta, shifts, weights, arrivals to best-effort, flow and processor queues, push-outs, credits and backpressure, table reads and errors, counters
+share           32 backlogged interfaces with random quanta, the bytes after every turn within the bound above
+mixed           250 interfaces of 9,216-byte packets beside one of 64-byte packets, all at the default quantum
+rate            Cycles per decision on one best-effort queue of 64-byte packets, at most 3.0
+reset           Reset in mid-traffic, a register read in the first cycle after reset, initialization, restart
+reserved        64 flows with reservations spread geometrically 1,000:1 on a 2.5 Gb/s interface, every tag and departure checked, each flow's bytes over 200,000 cycles
+reserved_busy   The same with 15 other interfaces backlogged
+shaper          Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles
+alternating     A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
+window          A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
+decision        Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
+==============  ==========================================================================================
+
+The ``rate`` test was written for the scheduler without SCFQ and is kept with
+its bound. The ``random`` and ``reset`` tests were changed only where the
+specification changed: quanta are now table words, and the register read in
+the first cycle after reset reads ``PROC_WINDOW0``. Every test runs at the
+default build.
+
+The reserved-flow window starts 100,000 cycles after the interface starts
+sending, so that it measures the interface in steady state. The shaper error
+is measured from a shaper's fourth packet, after the packets that leave at
+once before its bucket first goes negative.

@@ -281,7 +281,7 @@ module tb_linesched;
 
   function automatic void arrive_flow(int f, longint slot);
     pkt_t p;
-    p.id = next_id++;
+    p.id  = next_id++;
     p.len = flow_len(f, flow_next_seq[f]);
     flow_next_seq[f]++;
     if (flow_q[f].size() == 0) push_event(QK_FLOW, f, 1'b1, p.len, slot);
@@ -295,7 +295,9 @@ module tb_linesched;
     foreach (chk_flows[n]) begin
       int f;
       f = chk_flows[n];
-      while (exact_tag(f, bx_ptr[f]) <= x) begin
+      while (exact_tag(
+          f, bx_ptr[f]
+      ) <= x) begin
         bx_bytes[f] += flow_len(f, bx_ptr[f]);
         bx_ptr[f]++;
       end
@@ -321,8 +323,10 @@ module tb_linesched;
     got  = dut.deq_tag;
     tags_checked++;
     if (got != FTAG_BITS'(want)) begin
-      fail($sformatf("flow %0d packet %0d of %0d bytes has tag %0d, exact SCFQ gives %0d", f, k,
-                     len, got, want));
+      fail(
+          $sformatf(
+          "flow %0d packet %0d of %0d bytes has tag %0d, exact SCFQ gives %0d", f, k, len, got, want
+          ));
     end
     if (flow_if[f] != chk_if) return;
     chk_hw_bytes += len;
@@ -330,8 +334,13 @@ module tb_linesched;
     departures_checked++;
     if (bound - chk_hw_bytes < worst_margin) worst_margin = bound - chk_hw_bytes;
     if (chk_hw_bytes > bound) begin
-      fail($sformatf("flow %0d packet %0d leaves after %0d bytes, exact SCFQ plus the bound allows %0d",
-                     f, k, chk_hw_bytes, bound));
+      fail($sformatf(
+           "flow %0d packet %0d leaves after %0d bytes, exact SCFQ plus the bound allows %0d",
+           f,
+           k,
+           chk_hw_bytes,
+           bound
+           ));
     end
   endfunction
 
@@ -426,7 +435,7 @@ module tb_linesched;
     if (if_start_t[i] < 0) if_start_t[i] = cyc;
     if (if_count[i] == SETTLE_PKTS) begin
       if_first_t[i] = cyc;
-      if_bytes[i] = 0;
+      if_bytes[i]   = 0;
     end else begin
       if_bytes[i] += c.desc.len + overhead_of[i];
     end
@@ -516,7 +525,7 @@ module tb_linesched;
   bit credit_taken;
   int credit_left;
 
-  task automatic cycle_models();
+  task automatic model_step();
     @(negedge clk);
     cyc++;
     run = run_next;
@@ -568,6 +577,15 @@ module tb_linesched;
     else if (drop_cycle) pushout(cyc);
     arrivals(cyc);
     refill(cyc);
+  endtask
+
+  // Step the models in one process of their own, so that the simulator builds the step once
+  initial forever model_step();
+
+  // Wait until the models have finished the next cycle
+  task automatic cycle_models();
+    @(negedge clk);
+    #2;
   endtask
 
   // Register access
@@ -850,7 +868,8 @@ module tb_linesched;
       flow_len_lo[f] = 64;
       flow_len_hi[f] = 2000;
     end
-    tbl_expect(TBL_IFACE, 3, 64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(dut.shift[3]) << 24),
+    tbl_expect(TBL_IFACE, 3,
+               64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(dut.shift[3]) << 24),
                "interface 3");
     tbl_expect(TBL_IFACE, NUM_IF - 1, 64'(QUANTUM_RESET), "last interface");
     tbl_expect(TBL_FLOW, 5, (64'(flow_if[5]) << 24) | 64'(flow_invw[5]), "flow 5");
@@ -1039,6 +1058,28 @@ module tb_linesched;
     $display("reset: %0d packets after the reset", line_cmds);
   endtask
 
+  // Tag at which exact SCFQ on the checked interface has served at least the given bytes
+  function automatic longint exact_tag_at(longint bytes);
+    longint low;
+    longint high;
+    low  = 0;
+    high = 1;
+    foreach (chk_flows[n]) begin
+      int f;
+      f = chk_flows[n];
+      if (exact_tags[f].size() > 0 && exact_tags[f][exact_tags[f].size()-1] > high) begin
+        high = exact_tags[f][exact_tags[f].size()-1];
+      end
+    end
+    while (high - low > 1) begin
+      longint mid;
+      mid = low + (high - low) / 2;
+      if (exact_bytes(mid) >= bytes) high = mid;
+      else low = mid;
+    end
+    return high;
+  endfunction
+
   // Hold an interface with a zero quantum until every activation is in, so that all its flows
   // start at V = 0 as the exact model does
   task automatic settle_events();
@@ -1118,10 +1159,17 @@ module tb_linesched;
       $display("reserved: %0d cycles, %0d reserved packets, %0d tags and %0d departures checked",
                cyc - start_t, flow_cmds, tags_checked, departures_checked);
     end
+    begin
+      longint total;
+      total = 0;
+      for (int f = 0; f < FLOWS; f++) total += flow_bytes[f] - bytes0[f];
+      $display("reserved: the interface sent %0d bytes in the window, %.0f at its rate", total,
+               link * real'(WINDOW));
+    end
     worst_rel = 0.0;
     for (int f = 0; f < FLOWS; f++) begin
-      expected = link * (1.0 / real'(flow_invw[f])) / weight_sum * real'(WINDOW);
-      allowed = (0.005 * expected > real'(len_max)) ? 0.005 * expected : real'(len_max);
+      expected  = link * (1.0 / real'(flow_invw[f])) / weight_sum * real'(WINDOW);
+      allowed   = (0.005 * expected > real'(len_max)) ? 0.005 * expected : real'(len_max);
       err_bytes = real'(flow_bytes[f] - bytes0[f]) - expected;
       if (err_bytes < 0.0) err_bytes = -err_bytes;
       if (err_bytes / allowed > worst_rel) worst_rel = err_bytes / allowed;
@@ -1132,20 +1180,56 @@ module tb_linesched;
       if (err_bytes > allowed) fail($sformatf("flow %0d missed its reservation", f));
     end
     $display("reserved: largest error %.3f of the allowed error", worst_rel);
+
+    // Put the same window on exact SCFQ at the interface rate, for comparison
+    begin
+      longint at_start[FLOWS];
+      real exact_worst;
+      int exact_flow;
+      void'(exact_bytes(exact_tag_at(longint'(link * real'(start_t - if_start_t[chk_if])))));
+      for (int f = 0; f < FLOWS; f++) at_start[f] = bx_bytes[f];
+      void'(exact_bytes(
+          exact_tag_at(longint'(link * real'(start_t + WINDOW - if_start_t[chk_if])))
+      ));
+      exact_worst = 0.0;
+      exact_flow  = 0;
+      for (int f = 0; f < FLOWS; f++) begin
+        expected  = link * (1.0 / real'(flow_invw[f])) / weight_sum * real'(WINDOW);
+        allowed   = (0.005 * expected > real'(len_max)) ? 0.005 * expected : real'(len_max);
+        err_bytes = real'(bx_bytes[f] - at_start[f]) - expected;
+        if (err_bytes < 0.0) err_bytes = -err_bytes;
+        if (err_bytes / allowed > exact_worst) begin
+          exact_worst = err_bytes / allowed;
+          exact_flow  = f;
+        end
+      end
+      $display(
+          "reserved: exact SCFQ at the same rate over the same window reaches %.3f of the allowed error (flow %0d)",
+          exact_worst, exact_flow);
+      $display("reserved: exact SCFQ gives flow 0 %0d bytes in the window",
+               bx_bytes[0] - at_start[0]);
+    end
     $display("reserved: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
     if (departures_checked < 1000) fail("too few reserved departures to judge");
     $fclose(log_fd);
     log_fd = 0;
-    run_script($sformatf("reserved --start %0d --window %0d --link %.9f --max-packet %0d",
-                         start_t, WINDOW, link, len_max));
+    run_script($sformatf(
+               "reserved --start %0d --window %0d --link %.9f --max-packet %0d",
+               start_t,
+               WINDOW,
+               link,
+               len_max
+               ));
   endtask
 
-  // Interface shapers from 1 Mb/s to 10 Gb/s
+  // Interface shapers from 1 Mb/s to 10 Gb/s, on best-effort traffic and on one reserved flow
   task automatic test_shaper();
-    localparam int SHAPED = 6;
+    localparam int RATES = 6;
+    localparam int SHAPED = 2 * RATES;
     localparam int OVERHEAD = 20;
     localparam longint LENGTH = 1000000;
-    real bps[SHAPED];
+    real bps[RATES];
+    int len_of[SHAPED];
     real rate;
     real span;
     real got;
@@ -1161,10 +1245,19 @@ module tb_linesched;
     fd = $fopen("linesched_shapers.csv", "w");
     $fdisplay(fd, "iface,rate,overhead,max_packet");
     for (int i = 0; i < SHAPED; i++) begin
+      len_of[i] = (i % RATES < 2) ? 64 : 1500;
       set_iface(i, 9216, OVERHEAD, 0);
-      set_shaper(i, bps[i], 16000);
-      backlog_len[i] = (i < 2) ? 64 : 1500;
-      $fdisplay(fd, "%0d,%.9f,%0d,%0d", i, bps[i] / 8.0 / 80.0e6, OVERHEAD, backlog_len[i]);
+      set_shaper(i, bps[i%RATES], 16000);
+      if (i < RATES) begin
+        backlog_len[i] = len_of[i];
+      end else begin
+        set_flow(i, i, 1000);
+        flow_len_lo[i] = len_of[i];
+        flow_len_hi[i] = len_of[i];
+        flow_keep[i]   = 1'b1;
+        while (flow_q[i].size() < keep_depth) arrive_flow(i, cyc);
+      end
+      $fdisplay(fd, "%0d,%.9f,%0d,%0d", i, bps[i%RATES] / 8.0 / 80.0e6, OVERHEAD, len_of[i]);
     end
     $fclose(fd);
     log_fd = $fopen("linesched_departures.csv", "w");
@@ -1175,12 +1268,14 @@ module tb_linesched;
       $display("shaper: %0d cycles, %0d packets", cyc, line_cmds);
     end
     for (int i = 0; i < SHAPED; i++) begin
-      rate = bps[i] / 8.0 / 80.0e6;
+      rate = bps[i%RATES] / 8.0 / 80.0e6;
       span = real'(if_last_t[i] - if_first_t[i]);
       got = real'(if_bytes[i]);
-      allowed = 0.0005 * rate * span + real'(backlog_len[i] + OVERHEAD);
-      $display("shaper: interface %0d at %.0f b/s sent %.0f bytes in %.0f cycles, %.0f expected, error %.4f%%",
-               i, bps[i], got, span, rate * span, 100.0 * (got - rate * span) / (rate * span));
+      allowed = 0.0005 * rate * span + real'(len_of[i] + OVERHEAD);
+      $display(
+          "shaper: interface %0d (%s) at %.0f b/s sent %.0f bytes in %.0f cycles, %.0f expected, error %.4f%%",
+          i, (i < RATES) ? "best effort" : "reserved flow", bps[i%RATES], got, span, rate * span,
+          100.0 * (got - rate * span) / (rate * span));
       if (got - rate * span > allowed || rate * span - got > allowed) begin
         fail($sformatf("shaper of interface %0d off its rate", i));
       end
@@ -1247,7 +1342,8 @@ module tb_linesched;
     if (proc_cmds != 15) fail($sformatf("%0d processor packets after two credits", proc_cmds));
     csr_write(R_PROC_CREDIT, (32'(Q) << 8) | 32'd1);
     run_cycles(300);
-    if (proc_cmds != 16) fail($sformatf("%0d processor packets after a register credit", proc_cmds));
+    if (proc_cmds != 16)
+      fail($sformatf("%0d processor packets after a register credit", proc_cmds));
     csr_expect(R_EXCESS_CREDITS, 32'd0, "EXCESS_CREDITS before excess");
     credit_script.push_back('{queue: Q, count: 10});
     run_cycles(300);
@@ -1257,7 +1353,8 @@ module tb_linesched;
     $display("window: %0d processor packets, 7 excess credits counted", proc_cmds);
     csr_write(R_PROC_WINDOW + 12'(4 * Q), 32'd0);
     drain(20000);
-    if (proc_cmds != 30) fail($sformatf("%0d processor packets at the end, expected 30", proc_cmds));
+    if (proc_cmds != 30)
+      fail($sformatf("%0d processor packets at the end, expected 30", proc_cmds));
     counters_match();
   endtask
 
@@ -1326,17 +1423,17 @@ module tb_linesched;
     start(5);
     case (test)
       "random": test_random();
-      "share":  test_share();
-      "mixed":  test_mixed();
-      "rate":   test_rate();
-      "reset":  test_reset();
+      "share": test_share();
+      "mixed": test_mixed();
+      "rate": test_rate();
+      "reset": test_reset();
       "reserved": test_reserved(1'b0);
       "reserved_busy": test_reserved(1'b1);
       "shaper": test_shaper();
       "alternating": test_alternating();
       "window": test_window();
       "decision": test_decision();
-      default:  fail($sformatf("unknown test %s", test));
+      default: fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin
       $display("PASS linesched_%s", test);

@@ -129,6 +129,7 @@ module mzp_linesched #(
 
   // A line dequeue in flight
   typedef struct packed {
+    logic [LEN_W-1:0] len;
     logic [FTAG_W-1:0] floor;
     logic be;
     logic [CL_W-1:0] client;
@@ -193,6 +194,9 @@ module mzp_linesched #(
   logic [CL_W-1:0] cal_pop_client;
   logic [FTAG_W-1:0] cal_pop_tag;
   logic [INVW_W-1:0] cal_pop_inv_weight;
+  logic [LEN_W-1:0] cal_pop_len;
+  logic charge_valid;
+  logic [LEN_W:0] charge_bytes;
   logic [FTAG_W-1:0] deq_tag;
   logic pop_be;
   logic pop_be_idle;
@@ -464,13 +468,14 @@ module mzp_linesched #(
     held_in.slot.client = cal_pop_client;
     held_in.slot.tag = cal_pop_tag;
     held_in.slot.inv_weight = cal_pop_inv_weight;
+    held_in.slot.len = cal_pop_len;
     held_in.slot.floor = cal_pop_tag + FTAG_W'({cal_pop_inv_weight, MIN_LEN_SHIFT'(0)});
     if (!pop_be) begin
-      held_in.qid.kind = QK_FLOW;
+      held_in.qid.kind  = QK_FLOW;
       held_in.qid.index = QIDX_W'(cal_pop_client);
     end else begin
-      held_in.slot.be = 1'b1;
-      held_in.qid.kind = QK_BE;
+      held_in.slot.be   = 1'b1;
+      held_in.qid.kind  = QK_BE;
       held_in.qid.index = QIDX_W'(cur_if) * QIDX_W'(4) + QIDX_W'(cur_queue);
     end
   end
@@ -489,7 +494,7 @@ module mzp_linesched #(
       .out_data (held_out),
       .count    (held_count)
   );
-  assign held_qid  = held_out.qid;
+  assign held_qid = held_out.qid;
   assign held_slot = held_out.slot;
 
   // Charge the best-effort aggregate with what it sent since its last pop
@@ -533,27 +538,29 @@ module mzp_linesched #(
   // client behind that may be popped before it returns
   always_comb begin
     floor_valid = 1'b0;
-    floor_tag = '0;
+    floor_tag   = '0;
     if (held_valid && !held_slot.be) begin
       floor_valid = 1'b1;
-      floor_tag = held_slot.floor;
+      floor_tag   = held_slot.floor;
     end
-    if (held_push && !held_in.slot.be &&
-        (!floor_valid || $signed(held_in.slot.floor - floor_tag) < 0)) begin
+    if (held_push && !held_in.slot.be && (!floor_valid || $signed(
+            held_in.slot.floor - floor_tag
+        ) < 0)) begin
       floor_valid = 1'b1;
-      floor_tag = held_in.slot.floor;
+      floor_tag   = held_in.slot.floor;
     end
     for (int n = 0; n < SLOTS; n++) begin
-      if (slot_used[n] && !slots[n].be &&
-          (!floor_valid || $signed(slots[n].floor - floor_tag) < 0)) begin
+      if (slot_used[n] && !slots[n].be && (!floor_valid || $signed(
+              slots[n].floor - floor_tag
+          ) < 0)) begin
         floor_valid = 1'b1;
-        floor_tag = slots[n].floor;
+        floor_tag   = slots[n].floor;
       end
     end
   end
 
   // Sort responses by queue kind
-  assign rsp_be = rsp_valid && (rsp.qid.kind == QK_BE);
+  assign rsp_be   = rsp_valid && (rsp.qid.kind == QK_BE);
   assign rsp_flow = rsp_valid && (rsp.qid.kind == QK_FLOW);
   assign rsp_line = rsp_be || rsp_flow;
   assign rsp_proc = rsp_valid && (rsp.qid.kind == QK_PROC);
@@ -593,6 +600,7 @@ module mzp_linesched #(
     if (rsp_flow) begin
       push_other = 1'b1;
       cmd_other.op = (rsp_good && rsp.next_valid) ? CAL_REINSERT : CAL_RETIRE;
+      cmd_other.len = rsp.next_len;
       if (cmd_other.op == CAL_REINSERT) cmd_other.tag = slot_out.tag + FTAG_W'(rsp_charge);
     end else if (rsp_be) begin
       // A response can find the aggregate retired by a pop that saw no packet
@@ -661,6 +669,7 @@ module mzp_linesched #(
       .pop_client    (cal_pop_client),
       .pop_tag       (cal_pop_tag),
       .pop_inv_weight(cal_pop_inv_weight),
+      .pop_len       (cal_pop_len),
       .floor_valid   (floor_valid),
       .floor_tag     (floor_tag),
       .par_wr_en     (tbl_go && tbl_req.we && tbl_flow),
@@ -674,6 +683,17 @@ module mzp_linesched #(
       .par_rd_uncorr (flow_par_rd_uncorr)
   );
 
+  // Charge a flow's packet when it is popped, with the head length its tag was made from, and a
+  // best-effort packet when its response returns; both belong to the current interface
+  always_comb begin
+    charge_bytes = '0;
+    if (pop_result && !pop_be) charge_bytes = charge_bytes + (LEN_W + 1)'(cal_pop_len);
+    if (rsp_be && rsp_good) charge_bytes = charge_bytes + (LEN_W + 1)'(rsp.desc.len);
+    if (pop_result && !pop_be) charge_bytes = charge_bytes + (LEN_W + 1)'(overhead);
+    if (rsp_be && rsp_good) charge_bytes = charge_bytes + (LEN_W + 1)'(overhead);
+    charge_valid = (pop_result && !pop_be) || (rsp_be && rsp_good);
+  end
+
   // Shapers, charged with every packet of the line and its framing overhead
   mzp_linesched_shaper #(
       .CFG   (CFG),
@@ -685,9 +705,11 @@ module mzp_linesched #(
       .ram_ctl      (ram_ctl),
       .ram_err      (ram_err[RAM_SHAPER]),
       .init_done    (ram_init[2]),
-      .charge_valid (rsp_line && rsp_good),
+      .charge_valid (charge_valid),
       .charge_iface (cur_if),
-      .charge_bytes (rsp.desc.len + LEN_W'(overhead)),
+      .charge_bytes (charge_bytes),
+      .refund_valid (rsp_flow && !rsp_good),
+      .refund_bytes ((LEN_W + 1)'(slot_out.len) + (LEN_W + 1)'(overhead)),
       .eligible     (eligible),
       .par_wr_en    (tbl_go && tbl_req.we && tbl_shaper),
       .par_wr_addr  (IF_IDX_W'(tbl_req.addr)),
@@ -739,8 +761,8 @@ module mzp_linesched #(
   end
 
   // Decode the table window
-  assign tbl_flow = (tbl_req.table_id == TBL_FLOW) && (32'(tbl_req.addr) < NUM_CL);
-  assign tbl_iface = (tbl_req.table_id == TBL_IFACE) && (32'(tbl_req.addr) < NUM_IF);
+  assign tbl_flow   = (tbl_req.table_id == TBL_FLOW) && (32'(tbl_req.addr) < NUM_CL);
+  assign tbl_iface  = (tbl_req.table_id == TBL_IFACE) && (32'(tbl_req.addr) < NUM_IF);
   assign tbl_shaper = (tbl_req.table_id == TBL_SHAPER) && (32'(tbl_req.addr) < NUM_IF);
 
   always_comb begin
@@ -854,10 +876,10 @@ module mzp_linesched #(
   // Learn queue state from events, then from the newer responses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      be_active <= '0;
-      be_in_cal <= '0;
+      be_active   <= '0;
+      be_in_cal   <= '0;
       proc_active <= '0;
-      proc_busy <= '0;
+      proc_busy   <= '0;
     end else begin
       if (evt_go && evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ) begin
         be_active[evt.qid.index[BEQ_IDX_W-1:0]] <= evt.nonempty;

@@ -9,32 +9,33 @@ module mzp_linesched_cal #(
     localparam int unsigned IF_IDX_W = (NUM_IF > 1) ? $clog2(NUM_IF) : 1,
     localparam int unsigned NUM_RAMS = 4
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  mzp_pkg::mzp_ram_ctl_t                                 ram_ctl,
-    output mzp_pkg::mzp_ram_err_t   [               NUM_RAMS-1:0] ram_err,
-    output logic                                                  init_done,
-    input  logic                    [NUM_IF-1:0][mzp_linesched_pkg::SHIFT_W-1:0] shift,
-    output logic                    [                 NUM_IF-1:0] nonempty,
+    input  logic                                                                 clk,
+    input  logic                                                                 rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t                                                ram_ctl,
+    output mzp_pkg::mzp_ram_err_t [NUM_RAMS-1:0]                                 ram_err,
+    output logic                                                                 init_done,
+    input  logic                  [  NUM_IF-1:0][mzp_linesched_pkg::SHIFT_W-1:0] shift,
+    output logic                  [  NUM_IF-1:0]                                 nonempty,
 
     // Commands, one at a time
-    input  logic                                      cmd_valid,
-    output logic                                      cmd_ready,
-    input  mzp_linesched_pkg::cal_op_e                cmd_op,
-    input  logic                      [ IF_IDX_W-1:0] cmd_iface,
-    input  logic                      [     CL_W-1:0] cmd_client,
-    input  logic [mzp_linesched_pkg::FTAG_W-1:0] cmd_tag,
-    input  logic [mzp_pkg::LEN_W-1:0] cmd_len,
+    input  logic                                                       cmd_valid,
+    output logic                                                       cmd_ready,
+    input  mzp_linesched_pkg::cal_op_e                                 cmd_op,
+    input  logic                       [                 IF_IDX_W-1:0] cmd_iface,
+    input  logic                       [                     CL_W-1:0] cmd_client,
+    input  logic                       [mzp_linesched_pkg::FTAG_W-1:0] cmd_tag,
+    input  logic                       [           mzp_pkg::LEN_W-1:0] cmd_len,
 
     // Result of a pop
-    output logic                                  pop_valid,
-    output logic                                  pop_found,
-    output logic [                      CL_W-1:0] pop_client,
+    output logic                                 pop_valid,
+    output logic                                 pop_found,
+    output logic [                     CL_W-1:0] pop_client,
     output logic [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
     output logic [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
+    output logic [           mzp_pkg::LEN_W-1:0] pop_len,
 
     // Lowest tag that a flow in flight can come back with
-    input logic                                   floor_valid,
+    input logic                                 floor_valid,
     input logic [mzp_linesched_pkg::FTAG_W-1:0] floor_tag,
 
     // Flow parameter table
@@ -62,11 +63,12 @@ module mzp_linesched_cal #(
   localparam int unsigned RAM_IFACE = 3;
 
   typedef struct packed {
-    logic [IF_W-1:0] iface;
+    logic [IF_W-1:0]   iface;
     logic [INVW_W-1:0] inv_weight;
   } flow_par_t;
 
   typedef struct packed {
+    logic [LEN_W-1:0] len;
     logic in_cal;
     logic linked;
     logic [CL_W-1:0] next;
@@ -264,6 +266,7 @@ module mzp_linesched_cal #(
           flow_wr = 1'b1;
           flow_wr_addr = cur_client;
           flow_wdata.tag = cur_tag;
+          flow_wdata.len = (state == S_IDLE) ? cmd_len : len_q;
           flow_wdata.in_cal = 1'b1;
           is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
           is_d.count = is_q.count + 1'b1;
@@ -275,6 +278,7 @@ module mzp_linesched_cal #(
         head_wr_addr = bucket_addr(iface_q, slot_q);
         flow_wr = 1'b1;
         flow_wdata.tag = tag_q;
+        flow_wdata.len = len_q;
         flow_wdata.in_cal = 1'b1;
         flow_wdata.linked = 1'b1;
         flow_wdata.next = head_rdata;
@@ -332,6 +336,7 @@ module mzp_linesched_cal #(
           head_wr_addr = bucket_addr(iface_q, place_slot);
           flow_wr = 1'b1;
           flow_wdata.tag = flow_rdata.tag;
+          flow_wdata.len = flow_rdata.len;
           flow_wdata.in_cal = 1'b1;
           is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
           is_we = 1'b1;
@@ -346,6 +351,7 @@ module mzp_linesched_cal #(
         head_wr_addr = bucket_addr(iface_q, slot_q);
         flow_wr = 1'b1;
         flow_wdata.tag = tag_q;
+        flow_wdata.len = len_q;
         flow_wdata.in_cal = 1'b1;
         flow_wdata.linked = 1'b1;
         flow_wdata.next = head_rdata;
@@ -379,6 +385,7 @@ module mzp_linesched_cal #(
       pop_client <= '0;
       pop_tag <= '0;
       pop_inv_weight <= '0;
+      pop_len <= '0;
     end else begin
       pop_valid <= 1'b0;
       if (is_we) is_q <= is_d;
@@ -436,7 +443,7 @@ module mzp_linesched_cal #(
           slot_q <= place_slot;
           state  <= place_busy ? S_LINK : S_IDLE;
         end
-        S_LINK: state <= S_IDLE;
+        S_LINK:  state <= S_IDLE;
         S_PICK: begin
           if (is_q.occ[0] != '0 && held_back) begin
             pop_valid <= 1'b1;
@@ -463,6 +470,7 @@ module mzp_linesched_cal #(
           pop_client <= client_q;
           pop_tag <= flow_rdata.tag;
           pop_inv_weight <= par_rdata.inv_weight;
+          pop_len <= flow_rdata.len;
           state <= S_IDLE;
         end
         S_MOVE_HEAD: begin
@@ -472,6 +480,7 @@ module mzp_linesched_cal #(
         S_MOVE_FLOW: begin
           slot_q <= place_slot;
           tag_q <= flow_rdata.tag;
+          len_q <= flow_rdata.len;
           move_next_q <= flow_rdata.next;
           move_more_q <= flow_rdata.linked;
           if (place_busy) state <= S_MOVE_LINK;
@@ -609,11 +618,9 @@ module mzp_linesched_cal #(
       state == S_ACT_FLOW && !flow_rdata.in_cal && 32'(client_q) < CFG.num_flows |->
       32'(par_rdata.iface) < NUM_IF);
   a_count_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      is_we |-> 32'(is_d.count) <= NUM_CL);
+  assert property (@(posedge clk) disable iff (!rst_n) is_we |-> 32'(is_d.count) <= NUM_CL);
   a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == S_POP_FLOW |-> is_q.count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) state == S_POP_FLOW |-> is_q.count != '0);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 

@@ -66,7 +66,7 @@ package mzp_linesched_pkg;
     ahead = bnum - cursor;
 
     // A tag behind the cursor goes to the bucket being served
-    pos = ahead[BNUM_W-1] ? cursor : bnum;
+    pos   = ahead[BNUM_W-1] ? cursor : bnum;
     if (pos[BNUM_W-1:DIGIT_W] == cursor[BNUM_W-1:DIGIT_W]) begin
       slot.level  = 2'd0;
       slot.bucket = pos[DIGIT_W-1:0];

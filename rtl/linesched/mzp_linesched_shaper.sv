@@ -14,22 +14,26 @@ module mzp_linesched_shaper #(
     output logic                  init_done,
 
     // Packets charged to an interface, in bytes with the framing overhead
-    input logic                      charge_valid,
-    input logic [      IF_IDX_W-1:0] charge_iface,
-    input logic [mzp_pkg::LEN_W-1:0] charge_bytes,
+    input logic                    charge_valid,
+    input logic [    IF_IDX_W-1:0] charge_iface,
+    input logic [mzp_pkg::LEN_W:0] charge_bytes,
+
+    // A charged packet that was not sent, on the interface of the charge
+    input logic                    refund_valid,
+    input logic [mzp_pkg::LEN_W:0] refund_bytes,
 
     output logic [NUM_IF-1:0] eligible,
 
     // Shaper table
-    input  logic                                  par_wr_en,
-    input  logic                 [IF_IDX_W-1:0]   par_wr_addr,
-    input  mzp_linesched_pkg::shaper_par_t        par_wr_data,
-    input  logic                                  par_rd_en,
-    output logic                                  par_rd_ready,
-    input  logic                 [IF_IDX_W-1:0]   par_rd_addr,
-    output logic                                  par_rd_valid,
-    output mzp_linesched_pkg::shaper_par_t        par_rd_data,
-    output logic                                  par_rd_uncorr
+    input  logic                                          par_wr_en,
+    input  logic                           [IF_IDX_W-1:0] par_wr_addr,
+    input  mzp_linesched_pkg::shaper_par_t                par_wr_data,
+    input  logic                                          par_rd_en,
+    output logic                                          par_rd_ready,
+    input  logic                           [IF_IDX_W-1:0] par_rd_addr,
+    output logic                                          par_rd_valid,
+    output mzp_linesched_pkg::shaper_par_t                par_rd_data,
+    output logic                                          par_rd_uncorr
 );
 
   import mzp_pkg::*;
@@ -55,6 +59,8 @@ module mzp_linesched_shaper #(
   logic [INC_W-1:0] increment;
   logic signed [TOKEN_W:0] refilled;
   logic signed [TOKEN_W:0] cap;
+  logic signed [TOKEN_W-1:0] refresh_next;
+  logic signed [TOKEN_W-1:0] charged_next;
   logic unused_rvalid;
   logic unused_corr;
   logic rd_uncorr;
@@ -81,31 +87,40 @@ module mzp_linesched_shaper #(
     end
   end
 
-  assign par_rd_valid  = table_rd_q;
-  assign par_rd_data   = rdata;
+  assign par_rd_valid = table_rd_q;
+  assign par_rd_data = rdata;
   assign par_rd_uncorr = table_rd_q && rd_uncorr;
 
   // Add one round of rate, capped at the burst
   assign increment = INC_W'({rdata.rate, ROUND_W'(0)} >> (RATE_FRAC - TOKEN_FRAC));
-  assign refilled = (TOKEN_W + 1)'($signed(tokens[refresh_if_q])) + (TOKEN_W + 1)'($signed({1'b0, increment}));
+  assign refilled = (TOKEN_W + 1)'($signed(
+      tokens[refresh_if_q]
+  )) + (TOKEN_W + 1)'($signed(
+      {1'b0, increment}
+  ));
   assign cap = $signed({2'b00, rdata.burst, TOKEN_FRAC'(0)});
+
+  // Refresh one bucket and charge another, or both on one bucket
+  always_comb begin
+    logic signed [TOKEN_W-1:0] change;
+    refresh_next = tokens[refresh_if_q];
+    if (!rdata.enable) refresh_next = TOKEN_ZERO;
+    else if (refilled > cap) refresh_next = TOKEN_W'(cap);
+    else refresh_next = TOKEN_W'(refilled);
+    change = '0;
+    if (charge_valid) change = change - $signed(TOKEN_W'({charge_bytes, TOKEN_FRAC'(0)}));
+    if (refund_valid) change = change + $signed(TOKEN_W'({refund_bytes, TOKEN_FRAC'(0)}));
+    if (refresh_q && refresh_if_q == charge_iface) charged_next = refresh_next + change;
+    else charged_next = $signed(tokens[charge_iface]) + change;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_IF; i++) tokens[i] <= TOKEN_ZERO;
     end else begin
-      for (int i = 0; i < NUM_IF; i++) begin
-        logic signed [TOKEN_W-1:0] next;
-        next = tokens[i];
-        if (refresh_q && 32'(refresh_if_q) == i) begin
-          if (!rdata.enable) next = TOKEN_ZERO;
-          else if (refilled > cap) next = TOKEN_W'(cap);
-          else next = TOKEN_W'(refilled);
-        end
-        if (charge_valid && 32'(charge_iface) == i && shaper_on[i]) begin
-          next = next - $signed(TOKEN_W'({charge_bytes, TOKEN_FRAC'(0)}));
-        end
-        tokens[i] <= next;
+      if (refresh_q) tokens[refresh_if_q] <= refresh_next;
+      if ((charge_valid || refund_valid) && shaper_on[charge_iface]) begin
+        tokens[charge_iface] <= charged_next;
       end
     end
   end
