@@ -303,3 +303,39 @@ The reserved-flow window starts 100,000 cycles after the interface starts
 sending, so that it measures the interface in steady state. The shaper error
 is measured from a shaper's fourth packet, after the packets that leave at
 once before its bucket first goes negative.
+
+Results
+~~~~~~~
+
+Every test below was run with ``make test T=<test> SIMULATORS=sim`` (the
+simulator) and ``SIMULATORS=verilator`` at the default build, on the seeds of
+``dv/linesched/tests.mk``. The two simulators draw different random packets,
+so their figures differ.
+
+==============  ==========  ==========  ===========================================================================
+Test            Simulator   Verilator   Figure
+==============  ==========  ==========  ===========================================================================
+random          pass        pass
+share           pass        pass
+mixed           pass        pass        Small interface 0.00398 of the bytes
+rate            fail        fail        5.08 cycles per decision, bound 3.0
+reset           pass        pass
+reserved        pass        pass        Largest flow error 0.64 (0.84 in Verilator) of the allowed error; exact SCFQ reaches 0.75 (1.05) over the same window
+reserved_busy   pass        pass        Largest flow error 0.70 (0.96) of the allowed error
+shaper          fail        fail        Reserved flows within 0.030% at every rate; best effort +13.3% at 1 Mb/s, +2.0% at 100 Mb/s, +0.18% at 1 Gb/s, +0.028% at 10 Gb/s
+alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 6,550 bytes
+window          pass        pass
+decision        fail        fail        6.09 cycles per decision, bound 4.1
+==============  ==========  ==========  ===========================================================================
+
+The reserved-flow target (within 0.5% or one maximum packet of each
+reservation over 200,000 cycles) is met, measured by
+``make test T=linesched_reserved`` and ``T=linesched_reserved_busy``. The
+eight fastest flows came within 1.2% (2.7% with other interfaces backlogged)
+of their reservations, where one maximum packet is about 1.8% of the fastest
+flow's bytes. The shaper target (0.05% plus one packet) is met for reserved
+traffic and missed for best-effort traffic, measured by
+``make test T=linesched_shaper``. The top-level tests ``top_unicast_64``,
+``top_unicast_mixed``, ``top_unicast_proc`` and ``top_unicast_backpressure``
+pass in the simulator. The other top-level tests and the other builds were
+not run for this unit.

@@ -124,6 +124,7 @@ module mzp_linesched #(
     logic [IF_IDX_W-1:0] iface;
     logic [CL_W-1:0] client;
     logic [FTAG_W-1:0] tag;
+    logic [BNUM_W-1:0] bnum;
     logic [LEN_W-1:0] len;
   } cal_cmd_t;
 
@@ -136,6 +137,23 @@ module mzp_linesched #(
     logic [FTAG_W-1:0] tag;
     logic [INVW_W-1:0] inv_weight;
   } slot_t;
+
+  // Lower bound of the next tag of a flow in flight
+  typedef struct packed {
+    logic valid;
+    logic [FTAG_W-1:0] tag;
+  } floor_t;
+
+  // Calendar work of a line response
+  typedef struct packed {
+    logic flow;
+    logic reinsert;
+    logic [IF_IDX_W-1:0] iface;
+    logic [CL_W-1:0] client;
+    logic [FTAG_W-1:0] tag;
+    logic [INVW_W-1:0] inv_weight;
+    logic [LEN_W-1:0] len;
+  } rsp_work_t;
 
   // A popped client waiting for the dequeue port
   typedef struct packed {
@@ -197,6 +215,7 @@ module mzp_linesched #(
   logic [LEN_W-1:0] cal_pop_len;
   logic charge_valid;
   logic [LEN_W:0] charge_bytes;
+  // Finish tag of the line dequeue on the port, which only the unit testbench reads
   logic [FTAG_W-1:0] deq_tag;
   logic pop_be;
   logic pop_be_idle;
@@ -230,6 +249,8 @@ module mzp_linesched #(
   logic [SLOT_PW-1:0] slot_wr;
   logic floor_valid;
   logic [FTAG_W-1:0] floor_tag;
+  logic floor_next_valid;
+  logic [FTAG_W-1:0] floor_next;
   logic pop_wait;
   logic rsp_since_pop;
 
@@ -244,6 +265,10 @@ module mzp_linesched #(
   logic [PQ_IDX_W-1:0] credit_queue;
   logic [WINDOW_W-1:0] credit_count;
   logic csr_credit;
+  logic [WINDOW_W:0] credit_base;
+  logic proc_back;
+  logic [PQ_IDX_W-1:0] proc_back_queue;
+  logic [WINDOW_W:0] credit_excess;
 
   // Dequeue issue
   logic line_want;
@@ -266,6 +291,9 @@ module mzp_linesched #(
   logic [FIFO_CW-1:0] proc_fifo_count;
   logic [3:0] be_after;
   logic [LEN_W+INVW_W-1:0] rsp_charge;
+  logic be_activate_now;
+  logic rq_valid;
+  rsp_work_t rq;
   logic evt_go;
   logic [IF_IDX_W-1:0] evt_be_if;
 
@@ -275,6 +303,11 @@ module mzp_linesched #(
   logic tbl_shaper;
   logic tbl_go;
   logic tbl_rd_q;
+  logic tbl_held_valid;
+  tbl_req_t tbl_held;
+  logic tbl_port_free;
+  logic tbl_done_q;
+  tbl_rsp_t tbl_answer;
   logic tbl_bad_q;
   logic [1:0] tbl_kind_q;
   logic flow_par_rd_ready;
@@ -366,7 +399,7 @@ module mzp_linesched #(
   // left in flight or waiting to go back into the calendar
   assign turn_end = (turn_state == TURN_SERVE) && (line_inflight == '0) && !pop_busy && !held_valid &&
       !cal_pop_valid &&
-      !cmdq_out_valid && cal_cmd_ready &&
+      !cmdq_out_valid && !rq_valid && cal_cmd_ready &&
       ((deficit <= 0) || !cal_nonempty[cur_if] || !eligible[cur_if]);
 
   // Serve the interface's four best-effort queues in turn
@@ -385,16 +418,16 @@ module mzp_linesched #(
   assign deficit_now = deficit - ((rsp_line && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
 
   // Pop the next client while the turn has credit and a slot is free
-  // Count the dequeues that are in flight, waiting, or coming out of the calendar now; the next pop
-  // may start in the cycle that the last one returns
+  // Count the dequeues in flight and those waiting for the dequeue port
   assign pop_result = cal_pop_valid && cal_pop_found && !pop_be_idle;
   assign pending = 3'(line_inflight_now) + 3'(held_count) - 3'(line_issue) + 3'(pop_result);
   assign pop_go = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
-      !cmdq_out_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
+      !cmdq_out_valid && !rq_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
       (32'(pending) < LINE_DEPTH) &&
       (32'(held_count) - 32'(line_issue) + 32'(pop_result) < HELD_DEPTH) &&
       (32'(line_fifo_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) < FIFO_DEPTH) &&
-      (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 2 <= CMD_DEPTH);
+      (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 32'(rq_valid) + 2 <=
+       CMD_DEPTH);
 
   // Queued commands go before pops, so that a served client is back before the next pick
   always_comb begin
@@ -535,27 +568,39 @@ module mzp_linesched #(
   end
 
   // A flow in flight will come back no earlier than one minimum packet after its tag, so no
-  // client behind that may be popped before it returns
+  // client behind that may be popped before it returns. The floor is registered from the
+  // entries that will be in flight or waiting in the next cycle.
+  // Take the lowest floor by a tree of comparisons
+  function automatic floor_t lower(floor_t a, floor_t b);
+    if (!a.valid) return b;
+    if (!b.valid) return a;
+    return ($signed(a.tag - b.tag) < 0) ? a : b;
+  endfunction
+
   always_comb begin
-    floor_valid = 1'b0;
-    floor_tag   = '0;
-    if (held_valid && !held_slot.be) begin
-      floor_valid = 1'b1;
-      floor_tag   = held_slot.floor;
-    end
-    if (held_push && !held_in.slot.be && (!floor_valid || $signed(
-            held_in.slot.floor - floor_tag
-        ) < 0)) begin
-      floor_valid = 1'b1;
-      floor_tag   = held_in.slot.floor;
-    end
+    floor_t entry[SLOTS+2];
+    floor_t low;
+    entry[0].valid = held_valid && !held_slot.be;
+    entry[0].tag   = held_slot.floor;
+    entry[1].valid = held_push && !held_in.slot.be;
+    entry[1].tag   = held_in.slot.floor;
     for (int n = 0; n < SLOTS; n++) begin
-      if (slot_used[n] && !slots[n].be && (!floor_valid || $signed(
-              slots[n].floor - floor_tag
-          ) < 0)) begin
-        floor_valid = 1'b1;
-        floor_tag   = slots[n].floor;
-      end
+      entry[n+2].valid = slot_used[n] && !slots[n].be && !(rsp_line && SLOT_PW'(n) == slot_rd);
+      entry[n+2].tag   = slots[n].floor;
+    end
+    low = lower(lower(lower(entry[0], entry[1]), lower(entry[2], entry[3])),
+                lower(entry[4], entry[5]));
+    floor_next_valid = low.valid;
+    floor_next = low.tag;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_valid <= 1'b0;
+      floor_tag   <= '0;
+    end else begin
+      floor_valid <= floor_next_valid;
+      floor_tag   <= floor_next;
     end
   end
 
@@ -577,8 +622,28 @@ module mzp_linesched #(
     if (rsp_be) be_after[rsp.qid.index[1:0]] = rsp.next_valid;
   end
 
+  // Keep the calendar work of a response for the next cycle, which takes the product off the
+  // response's path
+  assign be_activate_now = rsp_be && (be_after != '0) && !be_in_cal[cur_if] && !pop_be;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_valid <= 1'b0;
+      rq <= '0;
+    end else begin
+      rq_valid <= rsp_flow || be_activate_now;
+      rq.flow <= rsp_flow;
+      rq.reinsert <= rsp_good && rsp.next_valid;
+      rq.iface <= cur_if;
+      rq.client <= rsp_flow ? slot_out.client : CL_W'(NUM_FLOWS) + CL_W'(cur_if);
+      rq.tag <= slot_out.tag;
+      rq.inv_weight <= slot_out.inv_weight;
+      rq.len <= rsp.next_len;
+    end
+  end
+
   // The next tag of a flow takes its new head's length
-  assign rsp_charge = (LEN_W + INVW_W)'(rsp.next_len) * (LEN_W + INVW_W)'(slot_out.inv_weight);
+  assign rsp_charge = (LEN_W + INVW_W)'(rq.len) * (LEN_W + INVW_W)'(rq.inv_weight);
 
   // Put the aggregate back at once, or retire it when its queues ran dry
   always_comb begin
@@ -588,25 +653,26 @@ module mzp_linesched #(
     cmd_pop.iface = cur_if;
     cmd_pop.client = cal_pop_client;
     cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
+    cmd_pop.bnum = BNUM_W'(cmd_pop.tag >> shift[cur_if]);
   end
 
   // Queue the calendar work of a response or an event, after that of a pop
   always_comb begin
     push_other = 1'b0;
     cmd_other = '0;
-    cmd_other.iface = cur_if;
-    cmd_other.client = slot_out.client;
-    cmd_other.tag = slot_out.tag;
-    if (rsp_flow) begin
+    cmd_other.iface = rq.iface;
+    cmd_other.client = rq.client;
+    cmd_other.tag = rq.tag;
+    if (rq_valid && rq.flow) begin
       push_other = 1'b1;
-      cmd_other.op = (rsp_good && rsp.next_valid) ? CAL_REINSERT : CAL_RETIRE;
-      cmd_other.len = rsp.next_len;
-      if (cmd_other.op == CAL_REINSERT) cmd_other.tag = slot_out.tag + FTAG_W'(rsp_charge);
-    end else if (rsp_be) begin
+      cmd_other.op = rq.reinsert ? CAL_REINSERT : CAL_RETIRE;
+      cmd_other.len = rq.len;
+      if (rq.reinsert) cmd_other.tag = rq.tag + FTAG_W'(rsp_charge);
+      cmd_other.bnum = BNUM_W'(cmd_other.tag >> shift[rq.iface]);
+    end else if (rq_valid) begin
       // A response can find the aggregate retired by a pop that saw no packet
-      push_other = (be_after != '0) && !be_in_cal[cur_if] && !pop_be;
+      push_other   = 1'b1;
       cmd_other.op = CAL_ACTIVATE;
-      cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(cur_if);
     end else if (evt_go && evt.qid.kind == QK_FLOW && evt.nonempty &&
                  32'(evt.qid.index) < NUM_FLOWS) begin
       push_other = 1'b1;
@@ -623,7 +689,7 @@ module mzp_linesched #(
   assign evt_be_if = IF_IDX_W'(evt.qid.index >> 2);
 
   // Events wait for a cycle without a response or pop, and for room behind the slots in flight
-  assign evt_ready = run && !rsp_valid && !cal_pop_valid &&
+  assign evt_ready = run && !rsp_valid && !rq_valid && !cal_pop_valid &&
       (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 2 <= CMD_DEPTH);
 
   // Command queue with two write ports
@@ -664,6 +730,7 @@ module mzp_linesched #(
       .cmd_client    (cal_cmd.client),
       .cmd_tag       (cal_cmd.tag),
       .cmd_len       (cal_cmd.len),
+      .cmd_bnum      (cal_cmd.bnum),
       .pop_valid     (cal_pop_valid),
       .pop_found     (cal_pop_found),
       .pop_client    (cal_pop_client),
@@ -672,12 +739,12 @@ module mzp_linesched #(
       .pop_len       (cal_pop_len),
       .floor_valid   (floor_valid),
       .floor_tag     (floor_tag),
-      .par_wr_en     (tbl_go && tbl_req.we && tbl_flow),
-      .par_wr_addr   (CL_W'(tbl_req.addr)),
-      .par_wr_data   (tbl_req.wdata[31:0]),
-      .par_rd_en     (tbl_req_valid && !tbl_req.we && tbl_flow),
+      .par_wr_en     (tbl_go && tbl_held.we && tbl_flow),
+      .par_wr_addr   (CL_W'(tbl_held.addr)),
+      .par_wr_data   (tbl_held.wdata[31:0]),
+      .par_rd_en     (tbl_held_valid && !tbl_held.we && tbl_flow),
       .par_rd_ready  (flow_par_rd_ready),
-      .par_rd_addr   (CL_W'(tbl_req.addr)),
+      .par_rd_addr   (CL_W'(tbl_held.addr)),
       .par_rd_valid  (flow_par_rd_valid),
       .par_rd_data   (flow_par_rd_data),
       .par_rd_uncorr (flow_par_rd_uncorr)
@@ -711,26 +778,26 @@ module mzp_linesched #(
       .refund_valid (rsp_flow && !rsp_good),
       .refund_bytes ((LEN_W + 1)'(slot_out.len) + (LEN_W + 1)'(overhead)),
       .eligible     (eligible),
-      .par_wr_en    (tbl_go && tbl_req.we && tbl_shaper),
-      .par_wr_addr  (IF_IDX_W'(tbl_req.addr)),
-      .par_wr_data  (shaper_par_t'(tbl_req.wdata[$bits(shaper_par_t)-1:0])),
-      .par_rd_en    (tbl_req_valid && !tbl_req.we && tbl_shaper),
+      .par_wr_en    (tbl_go && tbl_held.we && tbl_shaper),
+      .par_wr_addr  (IF_IDX_W'(tbl_held.addr)),
+      .par_wr_data  (shaper_par_t'(tbl_held.wdata[$bits(shaper_par_t)-1:0])),
+      .par_rd_en    (tbl_held_valid && !tbl_held.we && tbl_shaper),
       .par_rd_ready (shaper_rd_ready),
-      .par_rd_addr  (IF_IDX_W'(tbl_req.addr)),
+      .par_rd_addr  (IF_IDX_W'(tbl_held.addr)),
       .par_rd_valid (shaper_rd_valid),
       .par_rd_data  (shaper_rd_data),
       .par_rd_uncorr(shaper_rd_uncorr)
   );
 
   // Interface parameters, read at the start of each turn
-  assign ifpar_rd_busy = tbl_req_valid && !tbl_req.we && tbl_iface;
-  assign ifpar_rd = turn_start || (tbl_go && !tbl_req.we && tbl_iface);
-  assign ifpar_rd_addr = turn_start ? if_pick : IF_IDX_W'(tbl_req.addr);
+  assign ifpar_rd_busy = tbl_held_valid && !tbl_held.we && tbl_iface;
+  assign ifpar_rd = turn_start || (tbl_go && !tbl_held.we && tbl_iface);
+  assign ifpar_rd_addr = turn_start ? if_pick : IF_IDX_W'(tbl_held.addr);
   always_comb begin
     ifpar_wdata = '0;
-    ifpar_wdata.quantum_x = tbl_req.wdata[15:0] ^ QUANTUM_DEFAULT;
-    ifpar_wdata.overhead = tbl_req.wdata[23:16];
-    ifpar_wdata.shift = tbl_req.wdata[28:24];
+    ifpar_wdata.quantum_x = tbl_held.wdata[15:0] ^ QUANTUM_DEFAULT;
+    ifpar_wdata.overhead = tbl_held.wdata[23:16];
+    ifpar_wdata.shift = tbl_held.wdata[28:24];
   end
 
   mzp_ram_tp #(
@@ -740,8 +807,8 @@ module mzp_linesched #(
   ) u_ifpar (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_en      (tbl_go && tbl_req.we && tbl_iface),
-      .wr_addr    (IF_IDX_W'(tbl_req.addr)),
+      .wr_en      (tbl_go && tbl_held.we && tbl_iface),
+      .wr_addr    (IF_IDX_W'(tbl_held.addr)),
       .wr_data    (ifpar_wdata),
       .rd_en      (ifpar_rd),
       .rd_addr    (ifpar_rd_addr),
@@ -757,57 +824,75 @@ module mzp_linesched #(
   // Keep the bucket width of every interface beside the calendar
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) shift <= '0;
-    else if (tbl_go && tbl_req.we && tbl_iface) shift[IF_IDX_W'(tbl_req.addr)] <= ifpar_wdata.shift;
+    else if (tbl_go && tbl_held.we && tbl_iface)
+      shift[IF_IDX_W'(tbl_held.addr)] <= ifpar_wdata.shift;
   end
 
   // Decode the table window
-  assign tbl_flow   = (tbl_req.table_id == TBL_FLOW) && (32'(tbl_req.addr) < NUM_CL);
-  assign tbl_iface  = (tbl_req.table_id == TBL_IFACE) && (32'(tbl_req.addr) < NUM_IF);
-  assign tbl_shaper = (tbl_req.table_id == TBL_SHAPER) && (32'(tbl_req.addr) < NUM_IF);
+  assign tbl_flow = (tbl_held.table_id == TBL_FLOW) && (32'(tbl_held.addr) < NUM_CL);
+  assign tbl_iface = (tbl_held.table_id == TBL_IFACE) && (32'(tbl_held.addr) < NUM_IF);
+  assign tbl_shaper = (tbl_held.table_id == TBL_SHAPER) && (32'(tbl_held.addr) < NUM_IF);
 
-  always_comb begin
-    tbl_req_ready = 1'b0;
-    if (run) begin
-      if (tbl_req.we || !(tbl_flow || tbl_iface || tbl_shaper)) tbl_req_ready = 1'b1;
-      else if (tbl_flow) tbl_req_ready = flow_par_rd_ready;
-      else if (tbl_shaper) tbl_req_ready = shaper_rd_ready;
-      else tbl_req_ready = 1'b1;
-    end
-  end
-  assign tbl_go = tbl_req_valid && tbl_req_ready;
+  // Take a window access into a register before it reaches the RAMs
+  assign tbl_req_ready = run && !tbl_held_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_rsp_valid <= 1'b0;
+      tbl_held_valid <= 1'b0;
+      tbl_held <= '0;
+    end else if (tbl_req_valid && tbl_req_ready) begin
+      tbl_held_valid <= 1'b1;
+      tbl_held <= tbl_req;
+    end else if (tbl_go) begin
+      tbl_held_valid <= 1'b0;
+    end
+  end
+
+  // Carry out the access once its RAM port is free
+  always_comb begin
+    tbl_port_free = 1'b1;
+    if (!tbl_held.we && tbl_flow) tbl_port_free = flow_par_rd_ready;
+    else if (!tbl_held.we && tbl_shaper) tbl_port_free = shaper_rd_ready;
+  end
+  assign tbl_go = tbl_held_valid && tbl_port_free;
+
+  // Register the answer once more, so that no RAM output reaches the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tbl_rd_q <= 1'b0;
+      tbl_done_q <= 1'b0;
       tbl_bad_q <= 1'b0;
       tbl_kind_q <= '0;
+      tbl_rsp_valid <= 1'b0;
+      tbl_rsp <= '0;
     end else begin
-      tbl_rsp_valid <= tbl_go;
-      tbl_rd_q <= tbl_go && !tbl_req.we;
+      tbl_done_q <= tbl_go;
+      tbl_rd_q <= tbl_go && !tbl_held.we;
       tbl_bad_q <= tbl_go && !(tbl_flow || tbl_iface || tbl_shaper);
       tbl_kind_q <= tbl_flow ? 2'd0 : (tbl_iface ? 2'd1 : 2'd2);
+      tbl_rsp_valid <= tbl_done_q;
+      tbl_rsp <= tbl_answer;
     end
   end
 
   always_comb begin
-    tbl_rsp = '0;
-    tbl_rsp.err = tbl_bad_q;
+    tbl_answer = '0;
+    tbl_answer.err = tbl_bad_q;
     if (tbl_rd_q && !tbl_bad_q) begin
       case (tbl_kind_q)
         2'd0: begin
-          tbl_rsp.rdata[31:0] = flow_par_rd_data;
-          tbl_rsp.err = flow_par_rd_uncorr;
+          tbl_answer.rdata[31:0] = flow_par_rd_data;
+          tbl_answer.err = flow_par_rd_uncorr;
         end
         2'd1: begin
-          tbl_rsp.rdata[15:0] = ifpar_rdata.quantum_x ^ QUANTUM_DEFAULT;
-          tbl_rsp.rdata[23:16] = ifpar_rdata.overhead;
-          tbl_rsp.rdata[28:24] = ifpar_rdata.shift;
-          tbl_rsp.err = ifpar_uncorr;
+          tbl_answer.rdata[15:0] = ifpar_rdata.quantum_x ^ QUANTUM_DEFAULT;
+          tbl_answer.rdata[23:16] = ifpar_rdata.overhead;
+          tbl_answer.rdata[28:24] = ifpar_rdata.shift;
+          tbl_answer.err = ifpar_uncorr;
         end
         default: begin
-          tbl_rsp.rdata[$bits(shaper_par_t)-1:0] = shaper_rd_data;
-          tbl_rsp.err = shaper_rd_uncorr;
+          tbl_answer.rdata[$bits(shaper_par_t)-1:0] = shaper_rd_data;
+          tbl_answer.err = shaper_rd_uncorr;
         end
       endcase
     end
@@ -890,7 +975,7 @@ module mzp_linesched #(
       end
       if (rsp_be && 32'(rsp.qid.index) < NUM_BEQ) begin
         be_active[rsp.qid.index[BEQ_IDX_W-1:0]] <= rsp.next_valid;
-        if (push_other) be_in_cal[cur_if] <= 1'b1;
+        if (be_activate_now) be_in_cal[cur_if] <= 1'b1;
       end
       if (pop_be_idle) be_in_cal[cur_if] <= 1'b0;
       if (rsp_proc && 32'(rsp.qid.index) < NUM_PQ) begin
@@ -901,11 +986,34 @@ module mzp_linesched #(
     end
   end
 
-  // Count packets out against each processor window and take credits back
+  // Count packets out against each processor window and take credits back, one cycle after a
+  // credit event or a PROC_CREDIT write
   assign csr_credit = csr_hit && csr_req.we && (csr_offset == REG_PROC_CREDIT);
-  assign credit_go = csr_credit || (proc_credit_valid && proc_credit_ready);
-  assign credit_queue = csr_credit ? PQ_IDX_W'(csr_req.wdata[13:8]) : PQ_IDX_W'(proc_credit_queue);
-  assign credit_count = csr_credit ? csr_req.wdata[7:0] : WINDOW_W'(proc_credit_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proc_back <= 1'b0;
+      proc_back_queue <= '0;
+      credit_go <= 1'b0;
+      credit_queue <= '0;
+      credit_count <= '0;
+    end else begin
+      proc_back <= rsp_proc && !rsp_good;
+      proc_back_queue <= rsp.qid.index[PQ_IDX_W-1:0];
+      credit_go <= csr_credit || (proc_credit_valid && proc_credit_ready);
+      credit_queue <= csr_credit ? PQ_IDX_W'(csr_req.wdata[13:8]) : PQ_IDX_W'(proc_credit_queue);
+      credit_count <= csr_credit ? csr_req.wdata[7:0] : WINDOW_W'(proc_credit_count);
+    end
+  end
+
+  // Count of the credited queue once this cycle's dequeue and returned packet are applied
+  always_comb begin
+    credit_base = {1'b0, outstanding[credit_queue]};
+    if (proc_back && proc_back_queue == credit_queue && outstanding[credit_queue] != '0) begin
+      credit_base = credit_base - 1'b1;
+    end
+    credit_excess = ({1'b0, credit_count} > credit_base) ? {1'b0, credit_count} - credit_base : '0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -915,18 +1023,18 @@ module mzp_linesched #(
       for (int q = 0; q < NUM_PQ; q++) begin
         logic [WINDOW_W:0] count;
         count = {1'b0, outstanding[q]};
-        if (proc_issue && 32'(proc_pick) == q && outstanding[q] != '1) count = count + 1'b1;
-        if (rsp_proc && !rsp_good && 32'(rsp.qid.index) == q && count != '0) count = count - 1'b1;
+        if (proc_back && 32'(proc_back_queue) == q && outstanding[q] != '0) begin
+          count = count - 1'b1;
+        end
         if (credit_go && 32'(credit_queue) == q) begin
-          if ({1'b0, credit_count} > count) begin
-            excess_credits <= excess_credits + 32'({1'b0, credit_count} - count);
-            count = '0;
-          end else begin
-            count = count - {1'b0, credit_count};
-          end
+          count = (credit_excess != '0) ? '0 : count - {1'b0, credit_count};
+        end
+        if (proc_issue && 32'(proc_pick) == q && count != {1'b0, {WINDOW_W{1'b1}}}) begin
+          count = count + 1'b1;
         end
         outstanding[q] <= WINDOW_W'(count);
       end
+      if (credit_go) excess_credits <= excess_credits + 32'(credit_excess);
     end
   end
 
@@ -1036,8 +1144,8 @@ module mzp_linesched #(
 
   // Inputs not used at every size
   logic unused;
-  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, unused_rvalid, unused_corr, tbl_req.addr,
-                    tbl_req.wdata, deq_tag, slot_out.floor};
+  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, unused_rvalid, unused_corr, tbl_held.addr,
+                    tbl_held.wdata, deq_tag, slot_out.floor};
 
   // Assertions
   a_deq_stable :

@@ -25,6 +25,7 @@ module mzp_linesched_cal #(
     input  logic                       [                     CL_W-1:0] cmd_client,
     input  logic                       [mzp_linesched_pkg::FTAG_W-1:0] cmd_tag,
     input  logic                       [           mzp_pkg::LEN_W-1:0] cmd_len,
+    input  logic                       [mzp_linesched_pkg::BNUM_W-1:0] cmd_bnum,
 
     // Result of a pop
     output logic                                 pop_valid,
@@ -86,14 +87,18 @@ module mzp_linesched_cal #(
     S_IDLE,
     S_LOAD,
     S_ACT_FLOW,
+    S_ACT_IS,
     S_ACT_TAG,
     S_PLACE,
     S_LINK,
     S_PICK,
     S_POP_HEAD,
+    S_POP_READ,
     S_POP_FLOW,
     S_MOVE_HEAD,
+    S_MOVE_READ,
     S_MOVE_FLOW,
+    S_MOVE_PLACE,
     S_MOVE_LINK
   } cal_state_e;
 
@@ -118,6 +123,8 @@ module mzp_linesched_cal #(
   iface_state_t is_q;
   iface_state_t is_d;
   logic is_we;
+  logic is_wb;
+  logic [IF_IDX_W-1:0] is_wb_addr;
   logic [IF_IDX_W-1:0] is_if_q;
   logic is_hit_q;
 
@@ -167,7 +174,8 @@ module mzp_linesched_cal #(
         BKT_W'(slot.bucket);
   endfunction
 
-  assign cmd_ready = (state == S_IDLE) && (&ram_init);
+  // An activation waits while the table window reads the flow parameters
+  assign cmd_ready = (state == S_IDLE) && (&ram_init) && !(cmd_op == CAL_ACTIVATE && par_rd_en);
   assign init_done = &ram_init;
 
   // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
@@ -185,10 +193,12 @@ module mzp_linesched_cal #(
   always_comb begin
     logic [FTAG_W-1:0] tag;
     if (state == S_IDLE) tag = cmd_tag;
-    else if (state == S_MOVE_FLOW) tag = flow_rdata.tag;
     else tag = tag_q;
     cur_tag = tag;
-    place_bnum = BNUM_W'(tag >> shift[cur_iface]);
+
+    // A command brings its bucket number, so that no shift is on the path of its first step
+    if (state == S_IDLE) place_bnum = cmd_bnum;
+    else place_bnum = BNUM_W'(tag_q >> shift[iface_q]);
     place_slot = cal_place(place_bnum, is_q.cursor);
     place_busy = is_q.occ[place_slot.level][place_slot.bucket];
   end
@@ -210,7 +220,7 @@ module mzp_linesched_cal #(
 
   // Start a flow that became backlogged at max(F, V) plus its head
   assign act_charge = (LEN_W + INVW_W)'(len_q) * (LEN_W + INVW_W)'(inv_weight_q);
-  assign act_tag = tag_q + FTAG_W'(act_charge);
+  assign act_tag = (($signed(tag_q - is_q.vtime) < 0) ? is_q.vtime : tag_q) + FTAG_W'(act_charge);
 
   // Best-effort aggregates belong to their own interface whatever the table says
   assign act_iface = (32'(client_q) >= CFG.num_flows) ? IF_IDX_W'(32'(client_q) - CFG.num_flows) :
@@ -250,10 +260,8 @@ module mzp_linesched_cal #(
           end
         end
       end
-      S_ACT_FLOW: begin
-        if (!flow_rdata.in_cal && !(is_hit_q && is_if_q == act_iface)) begin
-          is_rd = 1'b1;
-        end
+      S_ACT_IS: begin
+        if (!(is_hit_q && is_if_q == iface_q)) is_rd = 1'b1;
       end
       S_PLACE: begin
         if (place_busy) begin
@@ -304,30 +312,29 @@ module mzp_linesched_cal #(
           is_we = 1'b1;
         end
       end
-      S_POP_HEAD: begin
+      S_POP_READ: begin
         flow_rd = 1'b1;
-        flow_rd_addr = head_rdata;
+        flow_rd_addr = client_q;
         eng_par_rd = 1'b1;
-        eng_par_addr = head_rdata;
+        eng_par_addr = client_q;
       end
       S_POP_FLOW: begin
-        if (flow_rdata.linked) begin
-          head_wr = 1'b1;
-          head_wr_addr = bucket_addr(iface_q, slot_q);
-          head_wdata = flow_rdata.next;
-        end else begin
-          is_d.occ[0][slot_q.bucket] = 1'b0;
-        end
+        // Write the head back whether or not another client follows, because a head word of an
+        // empty bucket is never read, and the enable then stays off the RAM's output
+        head_wr = 1'b1;
+        head_wr_addr = bucket_addr(iface_q, slot_q);
+        head_wdata = flow_rdata.next;
+        if (!flow_rdata.linked) is_d.occ[0][slot_q.bucket] = 1'b0;
         is_d.vtime = flow_rdata.tag;
         is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
         is_d.count = is_q.count - 1'b1;
         is_we = 1'b1;
       end
-      S_MOVE_HEAD: begin
+      S_MOVE_READ: begin
         flow_rd = 1'b1;
-        flow_rd_addr = head_rdata;
+        flow_rd_addr = client_q;
       end
-      S_MOVE_FLOW: begin
+      S_MOVE_PLACE: begin
         if (place_busy) begin
           head_rd = 1'b1;
           head_rd_addr = bucket_addr(iface_q, place_slot);
@@ -335,14 +342,14 @@ module mzp_linesched_cal #(
           head_wr = 1'b1;
           head_wr_addr = bucket_addr(iface_q, place_slot);
           flow_wr = 1'b1;
-          flow_wdata.tag = flow_rdata.tag;
-          flow_wdata.len = flow_rdata.len;
+          flow_wdata.tag = tag_q;
+          flow_wdata.len = len_q;
           flow_wdata.in_cal = 1'b1;
           is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
           is_we = 1'b1;
-          if (flow_rdata.linked) begin
+          if (move_more_q) begin
             flow_rd = 1'b1;
-            flow_rd_addr = flow_rdata.next;
+            flow_rd_addr = move_next_q;
           end
         end
       end
@@ -378,6 +385,8 @@ module mzp_linesched_cal #(
       move_next_q <= '0;
       move_more_q <= 1'b0;
       is_q <= '0;
+      is_wb <= 1'b0;
+      is_wb_addr <= '0;
       is_if_q <= '0;
       is_hit_q <= 1'b0;
       pop_valid <= 1'b0;
@@ -389,6 +398,8 @@ module mzp_linesched_cal #(
     end else begin
       pop_valid <= 1'b0;
       if (is_we) is_q <= is_d;
+      is_wb <= is_we;
+      is_wb_addr <= is_if_q;
       if (accept) begin
         op_q <= cmd_op;
         iface_q <= cmd_iface;
@@ -412,7 +423,6 @@ module mzp_linesched_cal #(
         end
         S_LOAD: begin
           is_q <= is_rdata;
-          if (op_q == CAL_ACTIVATE && $signed(tag_q - is_rdata.vtime) < 0) tag_q <= is_rdata.vtime;
           if (op_q == CAL_POP) state <= S_PICK;
           else if (op_q == CAL_ACTIVATE) state <= S_ACT_TAG;
           else state <= S_PLACE;
@@ -424,15 +434,17 @@ module mzp_linesched_cal #(
           end else begin
             iface_q <= act_iface;
             inv_weight_q <= par_rdata.inv_weight;
-            if (is_hit_q && is_if_q == act_iface) begin
-              tag_q <= ($signed(flow_rdata.tag - is_q.vtime) < 0) ? is_q.vtime : flow_rdata.tag;
-              state <= S_ACT_TAG;
-            end else begin
-              tag_q <= flow_rdata.tag;
-              is_if_q <= act_iface;
-              is_hit_q <= 1'b1;
-              state <= S_LOAD;
-            end
+            tag_q <= flow_rdata.tag;
+            state <= S_ACT_IS;
+          end
+        end
+        S_ACT_IS: begin
+          if (is_hit_q && is_if_q == iface_q) begin
+            state <= S_ACT_TAG;
+          end else begin
+            is_if_q <= iface_q;
+            is_hit_q <= 1'b1;
+            state <= S_LOAD;
           end
         end
         S_ACT_TAG: begin
@@ -443,7 +455,7 @@ module mzp_linesched_cal #(
           slot_q <= place_slot;
           state  <= place_busy ? S_LINK : S_IDLE;
         end
-        S_LINK:  state <= S_IDLE;
+        S_LINK: state <= S_IDLE;
         S_PICK: begin
           if (is_q.occ[0] != '0 && held_back) begin
             pop_valid <= 1'b1;
@@ -460,10 +472,13 @@ module mzp_linesched_cal #(
             state <= S_IDLE;
           end
         end
+        // Register the head before it addresses the flow RAMs, which keeps one RAM's output off
+        // the next RAM's address in the same cycle
         S_POP_HEAD: begin
           client_q <= head_rdata;
-          state <= S_POP_FLOW;
+          state <= S_POP_READ;
         end
+        S_POP_READ: state <= S_POP_FLOW;
         S_POP_FLOW: begin
           pop_valid <= 1'b1;
           pop_found <= 1'b1;
@@ -475,17 +490,23 @@ module mzp_linesched_cal #(
         end
         S_MOVE_HEAD: begin
           client_q <= head_rdata;
-          state <= S_MOVE_FLOW;
+          state <= S_MOVE_READ;
         end
+        S_MOVE_READ: state <= S_MOVE_FLOW;
         S_MOVE_FLOW: begin
-          slot_q <= place_slot;
           tag_q <= flow_rdata.tag;
           len_q <= flow_rdata.len;
           move_next_q <= flow_rdata.next;
           move_more_q <= flow_rdata.linked;
+          state <= S_MOVE_PLACE;
+        end
+        S_MOVE_PLACE: begin
+          slot_q <= place_slot;
           if (place_busy) state <= S_MOVE_LINK;
-          else if (flow_rdata.linked) client_q <= flow_rdata.next;
-          else state <= S_PICK;
+          else if (move_more_q) begin
+            client_q <= move_next_q;
+            state <= S_MOVE_FLOW;
+          end else state <= S_PICK;
         end
         S_MOVE_LINK: begin
           if (move_more_q) begin
@@ -511,7 +532,7 @@ module mzp_linesched_cal #(
 
   // Flow parameters, shared with the table window
   assign par_rd = eng_par_rd || (par_rd_en && par_rd_ready);
-  assign par_rd_ready = !eng_par_rd;
+  assign par_rd_ready = (state != S_POP_READ);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) par_rd_q <= 1'b0;
@@ -591,11 +612,11 @@ module mzp_linesched_cal #(
   ) u_iface (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_en      (is_we),
-      .wr_addr    (is_if_q),
-      .wr_data    (is_d),
+      .wr_en      (is_wb),
+      .wr_addr    (is_wb_addr),
+      .wr_data    (is_q),
       .rd_en      (is_rd),
-      .rd_addr    ((state == S_ACT_FLOW) ? act_iface : cmd_iface),
+      .rd_addr    ((state == S_ACT_IS) ? iface_q : cmd_iface),
       .rvalid     (unused_rvalid[RAM_IFACE]),
       .rdata      (is_rdata),
       .rerr_corr  (unused_corr[RAM_IFACE]),
@@ -613,10 +634,15 @@ module mzp_linesched_cal #(
   // Assertions
   a_cmd_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> state == S_IDLE);
+  a_par_port_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(eng_par_rd && par_rd_en && par_rd_ready));
   a_flow_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == S_ACT_FLOW && !flow_rdata.in_cal && 32'(client_q) < CFG.num_flows |->
       32'(par_rdata.iface) < NUM_IF);
+  a_bnum_given :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_ready && cmd_op == CAL_REINSERT |-> cmd_bnum == BNUM_W'(cmd_tag >> shift[cmd_iface]));
   a_count_bounds :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> 32'(is_d.count) <= NUM_CL);
   a_pop_nonempty :

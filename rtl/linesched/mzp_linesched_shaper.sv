@@ -52,6 +52,9 @@ module mzp_linesched_shaper #(
   logic [IF_IDX_W:0] refresh_ptr;
   logic refresh_rd;
   logic refresh_q;
+  logic apply_q;
+  logic [IF_IDX_W-1:0] apply_if_q;
+  shaper_par_t apply_par_q;
   logic [IF_IDX_W-1:0] refresh_if_q;
   logic table_rd;
   logic table_rd_q;
@@ -76,10 +79,16 @@ module mzp_linesched_shaper #(
       refresh_ptr <= '0;
       refresh_q <= 1'b0;
       refresh_if_q <= '0;
+      apply_q <= 1'b0;
+      apply_if_q <= '0;
+      apply_par_q <= '0;
       table_rd_q <= 1'b0;
     end else begin
       refresh_q <= refresh_rd;
       refresh_if_q <= refresh_ptr[IF_IDX_W-1:0];
+      apply_q <= refresh_q;
+      apply_if_q <= refresh_if_q;
+      if (refresh_q) apply_par_q <= rdata;
       table_rd_q <= table_rd;
       if (run) phase <= phase + 1'b1;
       if (run && phase == '1) refresh_ptr <= '0;
@@ -92,25 +101,26 @@ module mzp_linesched_shaper #(
   assign par_rd_uncorr = table_rd_q && rd_uncorr;
 
   // Add one round of rate, capped at the burst
-  assign increment = INC_W'({rdata.rate, ROUND_W'(0)} >> (RATE_FRAC - TOKEN_FRAC));
+  // Register the word read for the refresh before it is added
+  assign increment = INC_W'({apply_par_q.rate, ROUND_W'(0)} >> (RATE_FRAC - TOKEN_FRAC));
   assign refilled = (TOKEN_W + 1)'($signed(
-      tokens[refresh_if_q]
+      tokens[apply_if_q]
   )) + (TOKEN_W + 1)'($signed(
       {1'b0, increment}
   ));
-  assign cap = $signed({2'b00, rdata.burst, TOKEN_FRAC'(0)});
+  assign cap = $signed({2'b00, apply_par_q.burst, TOKEN_FRAC'(0)});
 
   // Refresh one bucket and charge another, or both on one bucket
   always_comb begin
     logic signed [TOKEN_W-1:0] change;
-    refresh_next = tokens[refresh_if_q];
-    if (!rdata.enable) refresh_next = TOKEN_ZERO;
+    refresh_next = tokens[apply_if_q];
+    if (!apply_par_q.enable) refresh_next = TOKEN_ZERO;
     else if (refilled > cap) refresh_next = TOKEN_W'(cap);
     else refresh_next = TOKEN_W'(refilled);
     change = '0;
     if (charge_valid) change = change - $signed(TOKEN_W'({charge_bytes, TOKEN_FRAC'(0)}));
     if (refund_valid) change = change + $signed(TOKEN_W'({refund_bytes, TOKEN_FRAC'(0)}));
-    if (refresh_q && refresh_if_q == charge_iface) charged_next = refresh_next + change;
+    if (apply_q && apply_if_q == charge_iface) charged_next = refresh_next + change;
     else charged_next = $signed(tokens[charge_iface]) + change;
   end
 
@@ -118,7 +128,7 @@ module mzp_linesched_shaper #(
     if (!rst_n) begin
       for (int i = 0; i < NUM_IF; i++) tokens[i] <= TOKEN_ZERO;
     end else begin
-      if (refresh_q) tokens[refresh_if_q] <= refresh_next;
+      if (apply_q) tokens[apply_if_q] <= refresh_next;
       if ((charge_valid || refund_valid) && shaper_on[charge_iface]) begin
         tokens[charge_iface] <= charged_next;
       end
