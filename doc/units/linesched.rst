@@ -59,9 +59,10 @@ At 10 Gb/s and the default build that is 8,000 plus 9,216 bytes.
 
 The long-run rate is exact to the resolution of the rate field (2^-28 bytes
 per cycle). Reserved traffic stays within one packet of the rate times the
-elapsed time. Best-effort traffic can send up to three packets at once when
-the bucket crosses zero, because the charges of the dequeues in flight have
-not landed yet, so it can run up to three packets ahead.
+elapsed time. Best-effort traffic can run up to three packets ahead when the
+queue manager holds dequeues back, because the charges of the dequeues in
+flight have not landed when the bucket crosses zero. Without back-pressure a
+best-effort charge lands before the interface's next pop.
 
 Fair queueing
 ~~~~~~~~~~~~~
@@ -143,8 +144,8 @@ The processor queues are served round robin, one dequeue in flight per queue
 and at most two in all. Each queue counts the packets sent and not yet
 credited (``PROC_OUTSTANDING``). A queue whose count has reached its window
 (``PROC_WINDOW``) is not served, and a window of 0 turns the limit off. The
-count is lowered by the credit events from resolution (``proc_credit_*``) and
-by writes to ``PROC_CREDIT``. Credits beyond the count set it to zero and are
+count is lowered, one cycle after they arrive, by the credit events from
+resolution (``proc_credit_*``) and by writes to ``PROC_CREDIT``. Credits beyond the count set it to zero and are
 added to ``EXCESS_CREDITS``. A dequeue response with ``err`` set gives its
 packet back. The dequeue port alternates between the line and processor
 streams when both have a dequeue to send.
@@ -166,17 +167,19 @@ Tables
 ~~~~~~
 
 The scheduler owns table identifiers 56 to 59 (``TBL_OWN_SCHED``). Words are
-written and read through the table window, which gets one access in every
-two cycles at most. An access to identifier 59, or past the end of a table,
-completes with ``err``.
+written and read through the table window. An access is taken into a
+register in the cycle after the one before it was answered, and is answered
+two cycles after it reaches its RAM, which a flow-parameter read can wait one
+cycle for. An access to identifier 59, or past the end of a table, completes
+with ``err``.
 
-==========  =========================  ========================================================================
-Identifier  Address                    Word
-==========  =========================  ========================================================================
+==========  ==============================================================================  ========================================================================
+Identifier  Address                                                                         Word
+==========  ==============================================================================  ========================================================================
 56          Flow, 0 to ``CFG.num_flows - 1``, then one best-effort aggregate per interface  Bits 23:0 ``inv_weight``, bits 31:24 interface
-57          Interface                  Bits 15:0 quantum in bytes (reset 9,216), bits 23:16 framing overhead in bytes, bits 28:24 bucket width shift ``s``
-58          Interface                  Bit 0 shaper on, bits 32:1 rate in bytes per cycle with 28 fractional bits, bits 48:33 burst limit in bytes
-==========  =========================  ========================================================================
+57          Interface                                                                       Bits 15:0 quantum in bytes (reset 9,216), bits 23:16 framing overhead in bytes, bits 28:24 bucket width shift ``s``
+58          Interface                                                                       Bit 0 shaper on, bits 32:1 rate in bytes per cycle with 28 fractional bits, bits 48:33 burst limit in bytes
+==========  ==============================================================================  ========================================================================
 
 Every field reads back as written, and every field is zero after reset
 except the quantum. A parameter write takes effect for the next tag, turn or
@@ -229,11 +232,11 @@ Requests that meet
 =====================================================  ==============================================================
 Meeting                                                Outcome
 =====================================================  ==============================================================
-An event and a response for one queue in one cycle     The event waits a cycle, and the response decides first.
+An event and a response for one queue in one cycle     The event waits until the response's work is queued, so the response decides first.
 A table write and a calendar command                   The command sees the old or the new word.
 A table read and a parameter lookup                    The lookup goes first and the read takes the next cycle.
 A credit event and a ``PROC_CREDIT`` write             The write is taken and the event waits a cycle.
-A credit and a dequeue of one processor queue          Both change the count in the same cycle.
+A credit and a dequeue of one processor queue          The credit is applied first, then the dequeue is counted.
 Line and processor dequeues in one cycle               They alternate, one per cycle.
 =====================================================  ==============================================================
 
@@ -241,22 +244,30 @@ Throughput
 ~~~~~~~~~~
 
 The calendar carries out one command at a time. A pop on the interface of the
-last command takes three cycles, and a return to the calendar one or two.
-The queue manager answers five cycles after it accepts a dequeue. Measured in
-the unit testbench (``make test T=linesched_decision`` and
-``T=linesched_rate``):
+last command takes four cycles, and a return to the calendar one or two. The
+head of a bucket is registered before it addresses the flow RAMs, which costs
+one cycle of each pop and keeps the unit at 80 MHz. The queue manager answers
+five cycles after it accepts a dequeue. Measured in the unit testbench
+(``make test T=linesched_decision`` and ``T=linesched_rate``):
 
-==========================================================  ====================
-Traffic                                                     Cycles per decision
-==========================================================  ====================
-Every interface, flow and best-effort queue backlogged,     6.09
-64-byte packets, ``inv_weight`` from 100 to 10,000
-One best-effort queue of 64-byte packets                    5.08
-==========================================================  ====================
+=====================================================================================================  ===================
+Traffic                                                                                                Cycles per decision
+=====================================================================================================  ===================
+Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  7.09
+One best-effort queue of 64-byte packets                                                               6.07
+=====================================================================================================  ===================
 
 Both miss their targets (4.1 and 3.0). With weights far apart, most pops
 behind a flow in flight wait for its response, so the flows of one interface
-are served about one at a time.
+are served about one at a time, and each pop and return to the calendar is
+serial.
+
+Synthesis of the unit alone at the default build
+(``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
+slow corner with 0.13 ns to spare, by the synthesis estimate of the layout.
+The latest path runs from a bucket-head macro through the SECDED decoder and
+encoder into the flow-state macro. The unit has 178,213 cells, 28,587 of them
+registers, of which 9,472 hold the shaper tokens.
 
 Verification
 ~~~~~~~~~~~~
@@ -313,29 +324,30 @@ simulator) and ``SIMULATORS=verilator`` at the default build, on the seeds of
 so their figures differ.
 
 ==============  ==========  ==========  ===========================================================================
-Test            Simulator   Verilator   Figure
+Test            Simulator   Verilator   Figure (simulator)
 ==============  ==========  ==========  ===========================================================================
 random          pass        pass
 share           pass        pass
 mixed           pass        pass        Small interface 0.00398 of the bytes
-rate            fail        fail        5.08 cycles per decision, bound 3.0
+rate            fail        fail        6.07 cycles per decision, bound 3.0
 reset           pass        pass
-reserved        pass        pass        Largest flow error 0.64 (0.84 in Verilator) of the allowed error; exact SCFQ reaches 0.75 (1.05) over the same window
-reserved_busy   pass        pass        Largest flow error 0.70 (0.96) of the allowed error
-shaper          fail        fail        Reserved flows within 0.030% at every rate; best effort +13.3% at 1 Mb/s, +2.0% at 100 Mb/s, +0.18% at 1 Gb/s, +0.028% at 10 Gb/s
-alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 6,550 bytes
+reserved        pass        pass        Largest flow error 0.76 of the allowed error (0.83 in Verilator), exact SCFQ reaches 0.78 over the same window
+reserved_busy   pass        pass        Largest flow error 0.70 of the allowed error (0.83 in Verilator), exact SCFQ reaches 0.66
+shaper          pass        pass        Largest error 0.030% of the rate, within 4,611 bytes at 10 Gb/s
+alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 4,141 bytes
 window          pass        pass
-decision        fail        fail        6.09 cycles per decision, bound 4.1
+decision        fail        fail        7.09 cycles per decision, bound 4.1
 ==============  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each
 reservation over 200,000 cycles) is met, measured by
 ``make test T=linesched_reserved`` and ``T=linesched_reserved_busy``. The
-eight fastest flows came within 1.2% (2.7% with other interfaces backlogged)
+eight fastest flows came within 1.6% (2.2% with other interfaces backlogged)
 of their reservations, where one maximum packet is about 1.8% of the fastest
-flow's bytes. The shaper target (0.05% plus one packet) is met for reserved
-traffic and missed for best-effort traffic, measured by
-``make test T=linesched_shaper``. The top-level tests ``top_unicast_64``,
+flow's bytes. The shaper target (0.05% plus one packet) is met at every rate
+for best-effort and reserved traffic, measured by
+``make test T=linesched_shaper``, with the largest error 0.030% of the rate.
+The top-level tests ``top_unicast_64``,
 ``top_unicast_mixed``, ``top_unicast_proc`` and ``top_unicast_backpressure``
 pass in the simulator. The other top-level tests and the other builds were
 not run for this unit.

@@ -417,10 +417,11 @@ module mzp_linesched #(
   assign proc_inflight_now = proc_inflight - INFLIGHT_W'(rsp_proc);
   assign deficit_now = deficit - ((rsp_line && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
 
-  // Pop the next client while the turn has credit and a slot is free
   // Count the dequeues in flight and those waiting for the dequeue port
   assign pop_result = cal_pop_valid && cal_pop_found && !pop_be_idle;
   assign pending = 3'(line_inflight_now) + 3'(held_count) - 3'(line_issue) + 3'(pop_result);
+
+  // Pop the next client while the turn has credit and a slot is free
   assign pop_go = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
       !cmdq_out_valid && !rq_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
       (32'(pending) < LINE_DEPTH) &&
@@ -567,16 +568,16 @@ module mzp_linesched #(
     end
   end
 
-  // A flow in flight will come back no earlier than one minimum packet after its tag, so no
-  // client behind that may be popped before it returns. The floor is registered from the
-  // entries that will be in flight or waiting in the next cycle.
-  // Take the lowest floor by a tree of comparisons
+  // Lower of two floors
   function automatic floor_t lower(floor_t a, floor_t b);
     if (!a.valid) return b;
     if (!b.valid) return a;
     return ($signed(a.tag - b.tag) < 0) ? a : b;
   endfunction
 
+  // A flow in flight will come back no earlier than one minimum packet after its tag, so no
+  // client behind that may be popped before it returns. The floor is registered from the
+  // entries that will be in flight or waiting in the next cycle, by a tree of comparisons.
   always_comb begin
     floor_t entry[SLOTS+2];
     floor_t low;
@@ -1006,7 +1007,7 @@ module mzp_linesched #(
     end
   end
 
-  // Count of the credited queue once this cycle's dequeue and returned packet are applied
+  // Count of the credited queue once a returned packet is given back
   always_comb begin
     credit_base = {1'b0, outstanding[credit_queue]};
     if (proc_back && proc_back_queue == credit_queue && outstanding[credit_queue] != '0) begin
@@ -1142,7 +1143,7 @@ module mzp_linesched #(
     end
   end
 
-  // Inputs not used at every size
+  // Signals that no logic here reads
   logic unused;
   assign unused = ^{evt.head_nchunks, rsp.next_nchunks, unused_rvalid, unused_corr, tbl_held.addr,
                     tbl_held.wdata, deq_tag, slot_out.floor};
