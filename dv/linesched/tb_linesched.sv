@@ -688,6 +688,24 @@ module tb_linesched;
     tbl_write(TBL_FLOW, f, (64'(i) << 24) | 64'(invw));
   endtask
 
+  // Send a barrier and count the cycles until it is answered
+  task automatic barrier(string when);
+    int waited;
+    cycle_models();
+    tbl_barrier_req = 1'b1;
+    cycle_models();
+    tbl_barrier_req = 1'b0;
+    waited = 0;
+    while (!tbl_barrier_done && waited < 64) begin
+      cycle_models();
+      waited++;
+    end
+    if (!tbl_barrier_done) fail($sformatf("barrier %s not answered in 64 cycles", when));
+    else $display("random: barrier %s answered after %0d cycles", when, waited);
+    cycle_models();
+    if (tbl_barrier_done) fail($sformatf("barrier %s answered twice", when));
+  endtask
+
   task automatic run_cycles(int n);
     repeat (n) cycle_models();
   endtask
@@ -880,10 +898,12 @@ module tb_linesched;
     csr_access(1'b0, 12'h300, '0, rdata, err);
     if (!err) fail("undecoded register answered without error");
     arrivals_on = 1'b1;
+    barrier("while idle");
     for (int k = 0; k < 10; k++) begin
       run_cycles(2000);
       $display("random: %0d cycles, %0d line and %0d processor packets, %0d queued", cyc,
                line_cmds, proc_cmds, queued());
+      if (k == 4) barrier("under traffic");
     end
     drain(100000);
     counters_match();

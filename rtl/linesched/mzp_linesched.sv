@@ -164,8 +164,6 @@ module mzp_linesched #(
   // Queue state
   logic [NUM_BEQ-1:0] be_active;
   logic [NUM_IF-1:0] be_in_cal;
-  logic [NUM_PQ-1:0] proc_active;
-  logic [NUM_PQ-1:0] proc_busy;
   logic [NUM_IF-1:0] cal_nonempty;
   logic [NUM_IF-1:0] eligible;
   logic [NUM_IF-1:0] ready_if;
@@ -189,9 +187,7 @@ module mzp_linesched #(
   logic turn_end;
   logic [1:0] cur_queue;
   logic [INFLIGHT_W-1:0] line_inflight;
-  logic [INFLIGHT_W-1:0] proc_inflight;
   logic [INFLIGHT_W-1:0] line_inflight_now;
-  logic [INFLIGHT_W-1:0] proc_inflight_now;
   logic signed [DEFICIT_W-1:0] deficit_now;
 
   // Pops and the dequeue they become
@@ -254,21 +250,11 @@ module mzp_linesched #(
   logic pop_wait;
   logic rsp_since_pop;
 
-  // Processor queue selection and windows
-  logic [PQ_IDX_W-1:0] proc_ptr;
-  logic proc_pick_valid;
+  // Processor port
+  logic [WINDOW_W-1:0] window_rdata;
+  logic [WINDOW_W-1:0] outstanding_rdata;
   logic [PQ_IDX_W-1:0] proc_pick;
-  logic [NUM_PQ-1:0][WINDOW_W-1:0] window;
-  logic [NUM_PQ-1:0][WINDOW_W-1:0] outstanding;
-  logic [NUM_PQ-1:0] open_window;
-  logic credit_go;
-  logic [PQ_IDX_W-1:0] credit_queue;
-  logic [WINDOW_W-1:0] credit_count;
   logic csr_credit;
-  logic [WINDOW_W:0] credit_base;
-  logic proc_back;
-  logic [PQ_IDX_W-1:0] proc_back_queue;
-  logic [WINDOW_W:0] credit_excess;
 
   // Dequeue issue
   logic line_want;
@@ -286,9 +272,7 @@ module mzp_linesched #(
   logic rsp_good;
   seg_cmd_t rsp_cmd;
   logic line_fifo_in_ready;
-  logic proc_fifo_in_ready;
   logic [FIFO_CW-1:0] line_fifo_count;
-  logic [FIFO_CW-1:0] proc_fifo_count;
   logic [3:0] be_after;
   logic [LEN_W+INVW_W-1:0] rsp_charge;
   logic be_activate_now;
@@ -354,7 +338,6 @@ module mzp_linesched #(
   assign irq_evt = '0;
 
   // Hold every input until run
-  assign proc_credit_ready = run && !csr_credit;
   assign evt_go = evt_valid && evt_ready;
   assign ready_if = cal_nonempty & eligible;
 
@@ -369,25 +352,6 @@ module mzp_linesched #(
       .ptr       (if_ptr),
       .pick_valid(if_pick_valid),
       .pick      (if_pick)
-  );
-
-  // Pick the next processor queue with a packet, no request in flight and an open window
-  always_comb begin
-    for (int q = 0; q < NUM_PQ; q++) begin
-      open_window[q] = (window[q] == '0) || (outstanding[q] < window[q]);
-    end
-  end
-
-  mzp_rr_pick #(
-      .N(NUM_PQ)
-  ) u_proc_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (proc_active),
-      .mask      (~proc_busy & open_window),
-      .ptr       (proc_ptr),
-      .pick_valid(proc_pick_valid),
-      .pick      (proc_pick)
   );
 
   // Start a turn on a picked interface that is still ready
@@ -414,7 +378,6 @@ module mzp_linesched #(
 
   // Count a response of this cycle as done, so that its slot is reused at once
   assign line_inflight_now = line_inflight - INFLIGHT_W'(rsp_line);
-  assign proc_inflight_now = proc_inflight - INFLIGHT_W'(rsp_proc);
   assign deficit_now = deficit - ((rsp_line && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
 
   // Count the dequeues in flight and those waiting for the dequeue port
@@ -445,9 +408,6 @@ module mzp_linesched #(
   // Decide which stream issues a dequeue this cycle
   assign deq_free = !deq_valid || deq_ready;
   assign line_want = held_valid;
-  assign proc_want = run && proc_pick_valid && proc_active[proc_pick] && !proc_busy[proc_pick] &&
-      open_window[proc_pick] && (32'(proc_inflight_now) < PROC_DEPTH) &&
-      (32'(proc_fifo_count) + 32'(proc_inflight) < FIFO_DEPTH);
   assign line_issue = deq_free && line_want && !(proc_want && prefer_proc);
   assign proc_issue = deq_free && proc_want && !line_issue;
 
@@ -925,8 +885,6 @@ module mzp_linesched #(
       settle <= '0;
       if_ptr <= IF_IDX_W'(NUM_IF - 1);
       line_inflight <= '0;
-      proc_inflight <= '0;
-      proc_ptr <= PQ_IDX_W'(NUM_PQ - 1);
       carry <= '0;
       queue_ptr <= '0;
     end else begin
@@ -952,92 +910,68 @@ module mzp_linesched #(
       if (cal_pop_valid && cal_pop_found && 32'(cal_pop_client) >= NUM_FLOWS) begin
         queue_ptr[cur_if] <= cur_queue + 2'd1;
       end
-      if (proc_issue) proc_ptr <= proc_pick;
 
       line_inflight <= line_inflight_now + INFLIGHT_W'(line_issue);
-      proc_inflight <= proc_inflight_now + INFLIGHT_W'(proc_issue);
     end
   end
 
   // Learn queue state from events, then from the newer responses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      be_active   <= '0;
-      be_in_cal   <= '0;
-      proc_active <= '0;
-      proc_busy   <= '0;
+      be_active <= '0;
+      be_in_cal <= '0;
     end else begin
       if (evt_go && evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ) begin
         be_active[evt.qid.index[BEQ_IDX_W-1:0]] <= evt.nonempty;
         if (evt.nonempty) be_in_cal[evt_be_if] <= 1'b1;
-      end
-      if (evt_go && evt.qid.kind == QK_PROC && 32'(evt.qid.index) < NUM_PQ) begin
-        proc_active[evt.qid.index[PQ_IDX_W-1:0]] <= evt.nonempty;
       end
       if (rsp_be && 32'(rsp.qid.index) < NUM_BEQ) begin
         be_active[rsp.qid.index[BEQ_IDX_W-1:0]] <= rsp.next_valid;
         if (be_activate_now) be_in_cal[cur_if] <= 1'b1;
       end
       if (pop_be_idle) be_in_cal[cur_if] <= 1'b0;
-      if (rsp_proc && 32'(rsp.qid.index) < NUM_PQ) begin
-        proc_active[rsp.qid.index[PQ_IDX_W-1:0]] <= rsp.next_valid;
-        proc_busy[rsp.qid.index[PQ_IDX_W-1:0]]   <= 1'b0;
-      end
-      if (proc_issue) proc_busy[proc_pick] <= 1'b1;
     end
   end
 
-  // Count packets out against each processor window and take credits back, one cycle after a
-  // credit event or a PROC_CREDIT write
+  // Processor port with its windows
   assign csr_credit = csr_hit && csr_req.we && (csr_offset == REG_PROC_CREDIT);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      proc_back <= 1'b0;
-      proc_back_queue <= '0;
-      credit_go <= 1'b0;
-      credit_queue <= '0;
-      credit_count <= '0;
-    end else begin
-      proc_back <= rsp_proc && !rsp_good;
-      proc_back_queue <= rsp.qid.index[PQ_IDX_W-1:0];
-      credit_go <= csr_credit || (proc_credit_valid && proc_credit_ready);
-      credit_queue <= csr_credit ? PQ_IDX_W'(csr_req.wdata[13:8]) : PQ_IDX_W'(proc_credit_queue);
-      credit_count <= csr_credit ? csr_req.wdata[7:0] : WINDOW_W'(proc_credit_count);
-    end
-  end
-
-  // Count of the credited queue once a returned packet is given back
-  always_comb begin
-    credit_base = {1'b0, outstanding[credit_queue]};
-    if (proc_back && proc_back_queue == credit_queue && outstanding[credit_queue] != '0) begin
-      credit_base = credit_base - 1'b1;
-    end
-    credit_excess = ({1'b0, credit_count} > credit_base) ? {1'b0, credit_count} - credit_base : '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-      excess_credits <= '0;
-    end else begin
-      for (int q = 0; q < NUM_PQ; q++) begin
-        logic [WINDOW_W:0] count;
-        count = {1'b0, outstanding[q]};
-        if (proc_back && 32'(proc_back_queue) == q && outstanding[q] != '0) begin
-          count = count - 1'b1;
-        end
-        if (credit_go && 32'(credit_queue) == q) begin
-          count = (credit_excess != '0) ? '0 : count - {1'b0, credit_count};
-        end
-        if (proc_issue && 32'(proc_pick) == q && count != {1'b0, {WINDOW_W{1'b1}}}) begin
-          count = count + 1'b1;
-        end
-        outstanding[q] <= WINDOW_W'(count);
-      end
-      if (credit_go) excess_credits <= excess_credits + 32'(credit_excess);
-    end
-  end
+  mzp_linesched_proc #(
+      .CFG      (CFG),
+      .deq_rsp_t(deq_rsp_t),
+      .qevent_t (qevent_t),
+      .seg_cmd_t(seg_cmd_t)
+  ) u_proc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run              (run),
+      .evt_go           (evt_go),
+      .evt              (evt),
+      .rsp_valid        (rsp_valid),
+      .rsp              (rsp),
+      .proc_want        (proc_want),
+      .proc_pick        (proc_pick),
+      .proc_issue       (proc_issue),
+      .proc_credit_valid(proc_credit_valid),
+      .proc_credit_ready(proc_credit_ready),
+      .proc_credit_queue(proc_credit_queue),
+      .proc_credit_count(proc_credit_count),
+      .csr_credit       (csr_credit),
+      .csr_credit_queue (csr_req.wdata[13:8]),
+      .csr_credit_count (csr_req.wdata[7:0]),
+      .window_wr        (csr_hit && csr_req.we && csr_window),
+      .window_queue     (csr_queue),
+      .window_wdata     (csr_req.wdata[WINDOW_W-1:0]),
+      .window_rdata     (window_rdata),
+      .outstanding_rdata(outstanding_rdata),
+      .proc_cmd_valid   (proc_cmd_valid),
+      .proc_cmd_ready   (proc_cmd_ready),
+      .proc_cmd         (proc_cmd),
+      .proc_pkts        (proc_pkts),
+      .proc_credits     (proc_credits),
+      .credit_events    (credit_events),
+      .excess_credits   (excess_credits)
+  );
 
   // Command FIFOs toward output segmentation
   mzp_fifo #(
@@ -1055,31 +989,14 @@ module mzp_linesched #(
       .count    (line_fifo_count)
   );
 
-  mzp_fifo #(
-      .T    (seg_cmd_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_proc_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rsp_proc && rsp_good),
-      .in_ready (proc_fifo_in_ready),
-      .in_data  (rsp_cmd),
-      .out_valid(proc_cmd_valid),
-      .out_ready(proc_cmd_ready),
-      .out_data (proc_cmd),
-      .count    (proc_fifo_count)
-  );
 
   // Count packets, turns and events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_pkts <= '0;
       line_bytes <= '0;
-      proc_pkts <= '0;
       empty_deqs <= '0;
       turns <= '0;
-      proc_credits <= '0;
-      credit_events <= '0;
       flow_events <= '0;
       flow_pkts <= '0;
     end else begin
@@ -1088,13 +1005,8 @@ module mzp_linesched #(
         line_bytes <= line_bytes + 32'(rsp.desc.len);
       end
       if (rsp_flow && rsp_good) flow_pkts <= flow_pkts + 1'b1;
-      if (rsp_proc && rsp_good) proc_pkts <= proc_pkts + 1'b1;
       if (rsp_valid && rsp.err) empty_deqs <= empty_deqs + 1'b1;
       if (turn_start) turns <= turns + 1'b1;
-      if (proc_credit_valid && proc_credit_ready) begin
-        proc_credits  <= proc_credits + 32'(proc_credit_count);
-        credit_events <= credit_events + 1'b1;
-      end
       if (evt_go && evt.qid.kind == QK_FLOW) flow_events <= flow_events + 1'b1;
     end
   end
@@ -1124,8 +1036,8 @@ module mzp_linesched #(
       REG_PROC_CREDIT: csr_rdata = '0;
       REG_FLOW_PKTS: csr_rdata = flow_pkts;
       default: begin
-        if (csr_window) csr_rdata = 32'(window[csr_queue]);
-        else if (csr_outstanding) csr_rdata = 32'(outstanding[csr_queue]);
+        if (csr_window) csr_rdata = 32'(window_rdata);
+        else if (csr_outstanding) csr_rdata = 32'(outstanding_rdata);
         else csr_decoded = 1'b0;
       end
     endcase
@@ -1134,12 +1046,10 @@ module mzp_linesched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_rsp <= '0;
-      window  <= '0;
     end else begin
       csr_rsp.ack   <= csr_hit;
       csr_rsp.err   <= csr_hit && !csr_decoded;
       csr_rsp.rdata <= (csr_hit && !csr_req.we) ? csr_rdata : '0;
-      if (csr_hit && csr_req.we && csr_window) window[csr_queue] <= csr_req.wdata[WINDOW_W-1:0];
     end
   end
 
@@ -1159,15 +1069,8 @@ module mzp_linesched #(
       line_cmd_valid && !line_cmd_ready |=> line_cmd_valid && $stable(
       line_cmd
   ));
-  a_proc_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      proc_cmd_valid && !proc_cmd_ready |=> proc_cmd_valid && $stable(
-      proc_cmd
-  ));
   a_line_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_line && rsp_good |-> line_fifo_in_ready);
-  a_proc_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_proc && rsp_good |-> proc_fifo_in_ready);
   a_cmdq_room :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(cmdq_count) + 32'(cmdq_pushes) <= CMD_DEPTH);
   a_tbl_read_timing :
@@ -1189,14 +1092,8 @@ module mzp_linesched #(
   a_line_inflight :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_line && line_inflight == '0));
-  a_proc_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(proc_inflight_now) + 32'(proc_issue) <= PROC_DEPTH && !(rsp_proc && proc_inflight == '0));
   a_overdraft :
   assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
-  a_window_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      proc_issue |-> window[proc_pick] == '0 || outstanding[proc_pick] < window[proc_pick]);
   a_hold_until_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> !evt_ready && !proc_credit_ready && !deq_valid && !tbl_req_ready);
