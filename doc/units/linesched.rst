@@ -291,7 +291,7 @@ plus the SCFQ and calendar bound on its own.
 ==============  ==========================================================================================
 Test            What it covers
 ==============  ==========================================================================================
-random          Random quanta, shifts, weights, arrivals to best-effort, flow and processor queues, push-outs, credits and backpressure, table reads and errors, counters
+random          Random quanta, shifts, weights, arrivals to best-effort, flow and processor queues, push-outs, credits and backpressure, table reads and errors, barriers while idle and under traffic, counters
 share           32 backlogged interfaces with random quanta, the bytes after every turn within the bound above
 mixed           250 interfaces of 9,216-byte packets beside one of 64-byte packets, all at the default quantum
 rate            Cycles per decision on one best-effort queue of 64-byte packets, at most 3.0
