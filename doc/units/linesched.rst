@@ -90,7 +90,10 @@ A popped flow is out of the calendar until its response returns with the
 length of its new head. It cannot come back with a tag below its old tag plus
 one minimum packet (64 bytes) times its ``inv_weight``. No client whose
 bucket lies past that floor is popped while the flow is out, so the in-flight
-dequeues never let a client overtake a flow with a lower tag.
+dequeues never let a client overtake a flow with a lower tag. A pop that had
+to load the interface's calendar word or open new buckets gives up when a
+response came in meanwhile, and is tried again once that flow is back in the
+calendar.
 
 Calendar
 ~~~~~~~~
@@ -264,9 +267,9 @@ serial.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.13 ns to spare, by the synthesis estimate of the layout.
+slow corner with 0.07 ns to spare, by the synthesis estimate of the layout.
 The latest path runs from a bucket-head macro through the SECDED decoder and
-encoder into the flow-state macro. The unit has 178,213 cells, 28,587 of them
+encoder into the flow-state macro. The unit has 178,361 cells, 28,587 of them
 registers, of which 9,472 hold the shaper tokens.
 
 Verification
@@ -331,10 +334,10 @@ share           pass        pass
 mixed           pass        pass        Small interface 0.00398 of the bytes
 rate            fail        fail        6.07 cycles per decision, bound 3.0
 reset           pass        pass
-reserved        pass        pass        Largest flow error 0.76 of the allowed error (0.83 in Verilator), exact SCFQ reaches 0.78 over the same window
-reserved_busy   pass        pass        Largest flow error 0.70 of the allowed error (0.83 in Verilator), exact SCFQ reaches 0.66
+reserved        pass        pass        Largest flow error 0.63 of the allowed error (0.78 in Verilator), exact SCFQ reaches 0.63 over the same window
+reserved_busy   pass        pass        Largest flow error 0.87 of the allowed error (0.70 in Verilator), exact SCFQ reaches 0.80
 shaper          pass        pass        Largest error 0.030% of the rate, within 4,611 bytes at 10 Gb/s
-alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 4,141 bytes
+alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
 window          pass        pass
 decision        fail        fail        7.09 cycles per decision, bound 4.1
 ==============  ==========  ==========  ===========================================================================
@@ -342,7 +345,7 @@ decision        fail        fail        7.09 cycles per decision, bound 4.1
 The reserved-flow target (within 0.5% or one maximum packet of each
 reservation over 200,000 cycles) is met, measured by
 ``make test T=linesched_reserved`` and ``T=linesched_reserved_busy``. The
-eight fastest flows came within 1.6% (2.2% with other interfaces backlogged)
+eight fastest flows came within 1.4% (2.0% with other interfaces backlogged)
 of their reservations, where one maximum packet is about 1.8% of the fastest
 flow's bytes. The shaper target (0.05% plus one packet) is met at every rate
 for best-effort and reserved traffic, measured by

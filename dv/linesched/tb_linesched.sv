@@ -1332,7 +1332,7 @@ module tb_linesched;
     settle_events();
     set_iface(chk_if, 9216, 0, 8);
     for (int k = 0; k < 5; k++) begin
-      run_cycles(6000);
+      run_cycles(8000);
       $display("alternating: %0d packets of the alternating flow, %0d tags checked", flow_pkts[10],
                tags_checked);
     end

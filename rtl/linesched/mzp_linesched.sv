@@ -698,6 +698,7 @@ module mzp_linesched #(
       .pop_tag       (cal_pop_tag),
       .pop_inv_weight(cal_pop_inv_weight),
       .pop_len       (cal_pop_len),
+      .hold_pick     (rsp_since_pop || rsp_line),
       .floor_valid   (floor_valid),
       .floor_tag     (floor_tag),
       .par_wr_en     (tbl_go && tbl_held.we && tbl_flow),

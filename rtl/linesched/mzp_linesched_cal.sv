@@ -35,6 +35,9 @@ module mzp_linesched_cal #(
     output logic [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
     output logic [           mzp_pkg::LEN_W-1:0] pop_len,
 
+    // A flow came back while this pop ran, and waits to be placed again
+    input logic hold_pick,
+
     // Lowest tag that a flow in flight can come back with
     input logic                                 floor_valid,
     input logic [mzp_linesched_pkg::FTAG_W-1:0] floor_tag,
@@ -216,7 +219,9 @@ module mzp_linesched_cal #(
   // Hold back a pop whose bucket lies past the floor of the flows in flight
   assign floor_bnum = BNUM_W'(floor_tag >> shift[cur_iface]);
   assign first_bnum = {is_q.cursor[BNUM_W-1:DIGIT_W], first0};
-  assign held_back = floor_valid && $signed(floor_bnum - first_bnum) < 0;
+  assign held_back = (floor_valid && $signed(
+      floor_bnum - first_bnum
+  ) < 0) || (state == S_PICK && hold_pick);
 
   // Start a flow that became backlogged at max(F, V) plus its head
   assign act_charge = (LEN_W + INVW_W)'(len_q) * (LEN_W + INVW_W)'(inv_weight_q);
