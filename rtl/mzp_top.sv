@@ -159,7 +159,7 @@ module mzp_top #(
 
   // Table owners built so far
   localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_QM) |
-      (1 << TBL_OWN_EXACT) | (1 << TBL_OWN_GFILTER) | (1 << TBL_OWN_RESOLVE);
+      (1 << TBL_OWN_EXACT) | (1 << TBL_OWN_GFILTER) | (1 << TBL_OWN_RESOLVE) | (1 << TBL_OWN_SCHED);
 
   // RAMs per unit
   localparam int unsigned REASM_RAMS = 8;
@@ -170,7 +170,7 @@ module mzp_top #(
   localparam int unsigned GFILTER_RAMS = 6;
   localparam int unsigned RESOLVE_RAMS = 4;
   localparam int unsigned QM_RAMS = 6;
-  localparam int unsigned LINESCHED_RAMS = 1;
+  localparam int unsigned LINESCHED_RAMS = 6;
   localparam int unsigned FABSCHED_RAMS = 1;
   localparam int unsigned OSEG_RAMS = 4;
   localparam int unsigned STATS_RAMS = mzp_stats_pkg::STAT_BANKS;
@@ -482,9 +482,9 @@ module mzp_top #(
   end
 
   // Answer the table owners that are not built yet
-  assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_RESOLVE+1] = '0;
-  assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_RESOLVE+1] = '0;
-  assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_RESOLVE+1] = '0;
+  assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
+  assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
+  assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
 
   // Tie off the barrier answers of the owners left out of TBL_OWNERS. An owner joins by its bit
   // there and its two barrier ports, and a port connected without the bit drives twice.
@@ -888,6 +888,13 @@ module mzp_top #(
       .csr_req          (csr_req),
       .csr_rsp          (linesched_csr_rsp),
       .irq_evt          (linesched_irq_evt),
+      .tbl_req_valid    (tbl_req_valid[TBL_OWN_SCHED]),
+      .tbl_req_ready    (tbl_req_ready[TBL_OWN_SCHED]),
+      .tbl_req          (tbl_req),
+      .tbl_rsp_valid    (tbl_rsp_valid[TBL_OWN_SCHED]),
+      .tbl_rsp          (tbl_rsp[TBL_OWN_SCHED]),
+      .tbl_barrier_req  (tbl_barrier_req[TBL_OWN_SCHED]),
+      .tbl_barrier_done (tbl_barrier_done[TBL_OWN_SCHED]),
       .evt_valid        (line_evt_valid),
       .evt_ready        (line_evt_ready),
       .evt              (line_evt),
