@@ -1482,10 +1482,25 @@ module tb_reasm #(
     end
   endtask
 
+  // Inject into the processor context between its packets. Each beat rewrites the context word
+  // two cycles after reading it, so a flip only shows while the input pauses.
+  task automatic ecc_proc_pauses(int count);
+    byte d[$];
+    for (int i = 0; i < count; i++) begin
+      inject(RAM_STATE_PROC, 0, 1'b0);
+      repeat (20) @(posedge clk);
+      make_ipv4(d, rand_len(40, 200), next_id);
+      void'(proc_packet(d, d.size()));
+      while (proc_q.size() > 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
   // Single-bit errors are corrected and change nothing
   task automatic test_ecc_corr();
     ecc_traffic(300);
     ecc_inject_under_traffic(1'b0);
+    ecc_proc_pauses(4);
     drain();
     $display("[%0t] %0d single-bit injections, corrected reads per RAM %p", $time, injections,
              ecc_corr);
@@ -1548,8 +1563,10 @@ module tb_reasm #(
     pkts[id].reason = R_ECC;
     expect_pkt(id);
     drain();
-    if (ecc_uncorr[RAM_STATE_FAB] != 1)
-      fail($sformatf("%0d unreadable fabric state reads, expected 1", ecc_uncorr[RAM_STATE_FAB]));
+    // A cell of the same stream may read the word again before the rewrite lands
+    if (ecc_uncorr[RAM_STATE_FAB] < 1 || ecc_uncorr[RAM_STATE_FAB] > 2)
+      fail($sformatf("%0d unreadable fabric state reads, expected 1 or 2",
+                     ecc_uncorr[RAM_STATE_FAB]));
   endtask
 
   // Every record read with an error is one ECC drop

@@ -143,6 +143,10 @@ module mzp_reasm_fab #(
   logic stall;
   logic s1_done;
 
+  logic s0_valid;
+  logic s0_tmo;
+  logic [AW-1:0] s0_ctx;
+  mzp_cell_hdr_t s0_hdr;
   logic s1_valid;
   logic s1_tmo;
   logic [AW-1:0] s1_ctx;
@@ -159,6 +163,10 @@ module mzp_reasm_fab #(
       rx_wr_ptr <= '0;
       rx_issue_ptr <= '0;
       rx_commit_ptr <= '0;
+      s0_valid <= 1'b0;
+      s0_tmo <= 1'b0;
+      s0_ctx <= '0;
+      s0_hdr <= '0;
       s1_valid <= 1'b0;
       s1_tmo <= 1'b0;
       s1_ctx <= '0;
@@ -171,10 +179,14 @@ module mzp_reasm_fab #(
       end else if (issue_cell) begin
         rx_issue_ptr <= rx_issue_ptr + 1'b1;
       end
-      s1_valid <= issue && !stall;
-      s1_tmo   <= issue_tmo;
-      s1_ctx   <= issue_ctx;
-      s1_hdr   <= issue_hdr;
+      s0_valid <= issue && !stall;
+      s0_tmo   <= issue_tmo;
+      s0_ctx   <= issue_ctx;
+      s0_hdr   <= issue_hdr;
+      s1_valid <= s0_valid && !stall;
+      s1_tmo   <= s0_tmo;
+      s1_ctx   <= s0_ctx;
+      s1_hdr   <= s0_hdr;
     end
   end
 
@@ -194,7 +206,8 @@ module mzp_reasm_fab #(
   mzp_ram_tp #(
       .DATA_W(CELL_DATA_W),
       .DEPTH (DEPTH),
-      .RAM_ID(RAM_ID_FIFO)
+      .RAM_ID  (RAM_ID_FIFO),
+      .READ_REG(1'b1)
   ) u_cells (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -218,6 +231,8 @@ module mzp_reasm_fab #(
   logic st_wr;
   state_t st_wdata;
   logic st_rvalid;
+  state_t st_ram;
+  logic st_ram_uncorr;
   state_t st_rdata;
   logic st_uncorr;
   logic unused_st_corr;
@@ -243,12 +258,16 @@ module mzp_reasm_fab #(
 
   logic [NUM_STG-1:0] stg_wr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_ram;
+  logic [NUM_STG-1:0] stg_ram_uncorr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
   logic [NUM_STG-1:0] stg_rvalid;
   logic [NUM_STG-1:0] stg_uncorr;
 
   logic [NUM_HDR-1:0] hdr_wr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_ram;
+  logic [NUM_HDR-1:0] hdr_ram_uncorr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
   logic [NUM_HDR-1:0] hdr_rvalid;
   logic [NUM_HDR-1:0] hdr_uncorr;
@@ -259,7 +278,8 @@ module mzp_reasm_fab #(
   mzp_ram_tp #(
       .DATA_W(STATE_W),
       .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_STATE)
+      .RAM_ID  (RAM_ID_STATE),
+      .READ_REG(1'b1)
   ) u_state (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -269,9 +289,9 @@ module mzp_reasm_fab #(
       .rd_en      (issue),
       .rd_addr    (issue_ctx),
       .rvalid     (st_rvalid),
-      .rdata      (st_rdata),
+      .rdata      (st_ram),
       .rerr_corr  (unused_st_corr),
-      .rerr_uncorr(st_uncorr),
+      .rerr_uncorr(st_ram_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[0]),
       .init_done  (st_init_done)
@@ -280,7 +300,8 @@ module mzp_reasm_fab #(
   mzp_ram_tp #(
       .DATA_W(SLOT_W),
       .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
+      .RAM_ID  (RAM_ID_AUX),
+      .READ_REG(1'b1)
   ) u_slot (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -324,7 +345,8 @@ module mzp_reasm_fab #(
     mzp_ram_tp #(
         .DATA_W(SLOT_BITS),
         .DEPTH (NUM_CTX),
-        .RAM_ID(RAM_ID_AUX)
+        .RAM_ID  (RAM_ID_AUX),
+        .READ_REG(1'b1)
     ) u_stg (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -334,9 +356,9 @@ module mzp_reasm_fab #(
         .rd_en      (issue),
         .rd_addr    (issue_ctx),
         .rvalid     (stg_rvalid[b]),
-        .rdata      (stg_rdata[b]),
+        .rdata      (stg_ram[b]),
         .rerr_corr  (unused_corr),
-        .rerr_uncorr(stg_uncorr[b]),
+        .rerr_uncorr(stg_ram_uncorr[b]),
         .ctl        (ram_ctl),
         .err        (aux_err[2+b]),
         .init_done  (aux_init_done[2+b])
@@ -348,7 +370,8 @@ module mzp_reasm_fab #(
     mzp_ram_tp #(
         .DATA_W(SLOT_BITS),
         .DEPTH (NUM_CTX),
-        .RAM_ID(RAM_ID_AUX)
+        .RAM_ID  (RAM_ID_AUX),
+        .READ_REG(1'b1)
     ) u_hdr (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -358,9 +381,9 @@ module mzp_reasm_fab #(
         .rd_en      (issue),
         .rd_addr    (issue_ctx),
         .rvalid     (hdr_rvalid[b]),
-        .rdata      (hdr_rdata[b]),
+        .rdata      (hdr_ram[b]),
         .rerr_corr  (unused_corr),
-        .rerr_uncorr(hdr_uncorr[b]),
+        .rerr_uncorr(hdr_ram_uncorr[b]),
         .ctl        (ram_ctl),
         .err        (aux_err[2+NUM_STG+b]),
         .init_done  (aux_init_done[2+NUM_STG+b])
@@ -368,6 +391,57 @@ module mzp_reasm_fab #(
   end
 
   assign init_done = st_init_done && fifo_init_done && (&aux_init_done);
+
+  // ---------------------------------------------------------------------------
+  // Forwarding of the previous cycle's context writes
+
+  // The context RAMs answer two cycles after the read, and the wrapper forwards only a write of
+  // the read cycle itself. The write of the cycle in between is kept here and replaces the words
+  // it wrote when the next operation is on the same context.
+  logic fwd_st_wr;
+  logic [AW-1:0] fwd_ctx;
+  state_t fwd_st;
+  logic [NUM_STG-1:0] fwd_stg_wr;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] fwd_stg;
+  logic [NUM_HDR-1:0] fwd_hdr_wr;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] fwd_hdr;
+  logic fwd_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_st_wr  <= 1'b0;
+      fwd_stg_wr <= '0;
+      fwd_hdr_wr <= '0;
+      fwd_ctx    <= '0;
+    end else begin
+      fwd_st_wr  <= st_wr;
+      fwd_stg_wr <= stg_wr;
+      fwd_hdr_wr <= hdr_wr;
+      fwd_ctx    <= s1_ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fwd_st  <= st_wdata;
+    fwd_stg <= stg_wdata;
+    fwd_hdr <= hdr_wdata;
+  end
+
+  // Take the newest word of each RAM
+  assign fwd_hit = s1_valid && (fwd_ctx == s1_ctx);
+  assign st_rdata = (fwd_hit && fwd_st_wr) ? fwd_st : st_ram;
+  assign st_uncorr = !(fwd_hit && fwd_st_wr) && st_ram_uncorr;
+
+  always_comb begin
+    for (int b = 0; b < NUM_STG; b++) begin
+      stg_rdata[b]  = (fwd_hit && fwd_stg_wr[b]) ? fwd_stg[b] : stg_ram[b];
+      stg_uncorr[b] = !(fwd_hit && fwd_stg_wr[b]) && stg_ram_uncorr[b];
+    end
+    for (int b = 0; b < NUM_HDR; b++) begin
+      hdr_rdata[b]  = (fwd_hit && fwd_hdr_wr[b]) ? fwd_hdr[b] : hdr_ram[b];
+      hdr_uncorr[b] = !(fwd_hit && fwd_hdr_wr[b]) && hdr_ram_uncorr[b];
+    end
+  end
 
   // Report the first auxiliary RAM with an error
   always_comb begin
@@ -393,7 +467,7 @@ module mzp_reasm_fab #(
       scan_ctx_q <= scan_ctx;
       if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
       if (issue_tmo && !stall) tmo_inflight <= 1'b1;
-      if (s1_valid && s1_tmo) tmo_inflight <= 1'b0;
+      if ((s1_valid && s1_tmo) || (s0_valid && s0_tmo && stall)) tmo_inflight <= 1'b0;
       if (s1_done && s1_tmo) begin
         tmo_pending <= 1'b0;
       end else if (!tmo_pending && shadow_rvalid && (shadow_uncorr || (shadow_rdata.active &&

@@ -129,6 +129,10 @@ module mzp_reasm_line #(
   logic stall;
   logic s1_done;
 
+  logic s0_valid;
+  logic s0_tmo;
+  logic [AW-1:0] s0_ctx;
+  mzp_reasm_beat_t s0_beat;
   logic s1_valid;
   logic s1_tmo;
   logic [AW-1:0] s1_ctx;
@@ -145,6 +149,9 @@ module mzp_reasm_line #(
       in_wr_ptr <= '0;
       in_issue_ptr <= '0;
       in_commit_ptr <= '0;
+      s0_valid <= 1'b0;
+      s0_tmo <= 1'b0;
+      s0_ctx <= '0;
       s1_valid <= 1'b0;
       s1_tmo <= 1'b0;
       s1_ctx <= '0;
@@ -156,14 +163,18 @@ module mzp_reasm_line #(
       end else if (issue_beat) begin
         in_issue_ptr <= in_issue_ptr + 1'b1;
       end
-      s1_valid <= issue && !stall;
-      s1_tmo   <= issue_tmo;
-      s1_ctx   <= issue_ctx;
+      s0_valid <= issue && !stall;
+      s0_tmo   <= issue_tmo;
+      s0_ctx   <= issue_ctx;
+      s1_valid <= s0_valid && !stall;
+      s1_tmo   <= s0_tmo;
+      s1_ctx   <= s0_ctx;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_beat <= in_mem[in_issue_ptr[IPW-1:0]];
+    s0_beat <= in_mem[in_issue_ptr[IPW-1:0]];
+    s1_beat <= s0_beat;
   end
 
   // ---------------------------------------------------------------------------
@@ -172,6 +183,8 @@ module mzp_reasm_line #(
   logic st_wr;
   state_t st_wdata;
   logic st_rvalid;
+  state_t st_ram;
+  logic st_ram_uncorr;
   state_t st_rdata;
   logic st_uncorr;
   logic unused_st_corr;
@@ -195,12 +208,16 @@ module mzp_reasm_line #(
 
   logic [NUM_STG-1:0] stg_wr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_ram;
+  logic [NUM_STG-1:0] stg_ram_uncorr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
   logic [NUM_STG-1:0] stg_rvalid;
   logic [NUM_STG-1:0] stg_uncorr;
 
   logic [NUM_HDR-1:0] hdr_wr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_now;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_ram;
+  logic [NUM_HDR-1:0] hdr_ram_uncorr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
   logic [NUM_HDR-1:0] hdr_rvalid;
   logic [NUM_HDR-1:0] hdr_uncorr;
@@ -211,7 +228,8 @@ module mzp_reasm_line #(
   mzp_ram_tp #(
       .DATA_W(STATE_W),
       .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_STATE)
+      .RAM_ID  (RAM_ID_STATE),
+      .READ_REG(1'b1)
   ) u_state (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -221,9 +239,9 @@ module mzp_reasm_line #(
       .rd_en      (issue),
       .rd_addr    (issue_ctx),
       .rvalid     (st_rvalid),
-      .rdata      (st_rdata),
+      .rdata      (st_ram),
       .rerr_corr  (unused_st_corr),
-      .rerr_uncorr(st_uncorr),
+      .rerr_uncorr(st_ram_uncorr),
       .ctl        (ram_ctl),
       .err        (st_err),
       .init_done  (st_init_done)
@@ -232,7 +250,8 @@ module mzp_reasm_line #(
   mzp_ram_tp #(
       .DATA_W(SLOT_W),
       .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
+      .RAM_ID  (RAM_ID_AUX),
+      .READ_REG(1'b1)
   ) u_slot (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -279,7 +298,8 @@ module mzp_reasm_line #(
     mzp_ram_tp #(
         .DATA_W(SLOT_BITS),
         .DEPTH (NUM_CTX),
-        .RAM_ID(RAM_ID_AUX)
+        .RAM_ID  (RAM_ID_AUX),
+        .READ_REG(1'b1)
     ) u_stg (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -289,9 +309,9 @@ module mzp_reasm_line #(
         .rd_en      (issue),
         .rd_addr    (issue_ctx),
         .rvalid     (stg_rvalid[b]),
-        .rdata      (stg_rdata[b]),
+        .rdata      (stg_ram[b]),
         .rerr_corr  (unused_corr),
-        .rerr_uncorr(stg_uncorr[b]),
+        .rerr_uncorr(stg_ram_uncorr[b]),
         .ctl        (ram_ctl),
         .err        (aux_err[3+b]),
         .init_done  (aux_init_done[3+b])
@@ -300,9 +320,9 @@ module mzp_reasm_line #(
 
   for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
     if (b == 0 && !HAS_IH) begin : g_none
-      assign hdr_rdata[b] = '0;
+      assign hdr_ram[b] = '0;
       assign hdr_rvalid[b] = 1'b1;
-      assign hdr_uncorr[b] = 1'b0;
+      assign hdr_ram_uncorr[b] = 1'b0;
       assign aux_err[3+NUM_STG+b] = '0;
       assign aux_init_done[3+NUM_STG+b] = 1'b1;
 
@@ -313,7 +333,8 @@ module mzp_reasm_line #(
       mzp_ram_tp #(
           .DATA_W(SLOT_BITS),
           .DEPTH (NUM_CTX),
-          .RAM_ID(RAM_ID_AUX)
+          .RAM_ID  (RAM_ID_AUX),
+          .READ_REG(1'b1)
       ) u_hdr (
           .clk        (clk),
           .rst_n      (rst_n),
@@ -323,9 +344,9 @@ module mzp_reasm_line #(
           .rd_en      (issue),
           .rd_addr    (issue_ctx),
           .rvalid     (hdr_rvalid[b]),
-          .rdata      (hdr_rdata[b]),
+          .rdata      (hdr_ram[b]),
           .rerr_corr  (unused_corr),
-          .rerr_uncorr(hdr_uncorr[b]),
+          .rerr_uncorr(hdr_ram_uncorr[b]),
           .ctl        (ram_ctl),
           .err        (aux_err[3+NUM_STG+b]),
           .init_done  (aux_init_done[3+NUM_STG+b])
@@ -334,6 +355,57 @@ module mzp_reasm_line #(
   end
 
   assign init_done  = st_init_done && (&aux_init_done);
+
+  // ---------------------------------------------------------------------------
+  // Forwarding of the previous cycle's context writes
+
+  // The context RAMs answer two cycles after the read, and the wrapper forwards only a write of
+  // the read cycle itself. The write of the cycle in between is kept here and replaces the words
+  // it wrote when the next beat is on the same context.
+  logic fwd_st_wr;
+  logic [AW-1:0] fwd_ctx;
+  state_t fwd_st;
+  logic [NUM_STG-1:0] fwd_stg_wr;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] fwd_stg;
+  logic [NUM_HDR-1:0] fwd_hdr_wr;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] fwd_hdr;
+  logic fwd_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_st_wr  <= 1'b0;
+      fwd_stg_wr <= '0;
+      fwd_hdr_wr <= '0;
+      fwd_ctx    <= '0;
+    end else begin
+      fwd_st_wr  <= st_wr;
+      fwd_stg_wr <= stg_wr;
+      fwd_hdr_wr <= hdr_wr;
+      fwd_ctx    <= s1_ctx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fwd_st  <= st_wdata;
+    fwd_stg <= stg_wdata;
+    fwd_hdr <= hdr_now;
+  end
+
+  // Take the newest word of each RAM
+  assign fwd_hit = s1_valid && (fwd_ctx == s1_ctx);
+  assign st_rdata = (fwd_hit && fwd_st_wr) ? fwd_st : st_ram;
+  assign st_uncorr = !(fwd_hit && fwd_st_wr) && st_ram_uncorr;
+
+  always_comb begin
+    for (int b = 0; b < NUM_STG; b++) begin
+      stg_rdata[b]  = (fwd_hit && fwd_stg_wr[b]) ? fwd_stg[b] : stg_ram[b];
+      stg_uncorr[b] = !(fwd_hit && fwd_stg_wr[b]) && stg_ram_uncorr[b];
+    end
+    for (int b = 0; b < NUM_HDR; b++) begin
+      hdr_rdata[b]  = (fwd_hit && fwd_hdr_wr[b]) ? fwd_hdr[b] : hdr_ram[b];
+      hdr_uncorr[b] = !(fwd_hit && fwd_hdr_wr[b]) && hdr_ram_uncorr[b];
+    end
+  end
   assign ram_err[0] = st_err;
 
   // Report the first auxiliary RAM with an error
@@ -360,7 +432,7 @@ module mzp_reasm_line #(
       scan_ctx_q <= scan_ctx;
       if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
       if (issue_tmo && !stall) tmo_inflight <= 1'b1;
-      if (s1_valid && s1_tmo) tmo_inflight <= 1'b0;
+      if ((s1_valid && s1_tmo) || (s0_valid && s0_tmo && stall)) tmo_inflight <= 1'b0;
       if (s1_done && s1_tmo) begin
         tmo_pending <= 1'b0;
       end else if (!tmo_pending && shadow_rvalid && (shadow_uncorr || (shadow_rdata.active &&
