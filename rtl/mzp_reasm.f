@@ -1,6 +1,8 @@
 rtl/reasm/mzp_reasm_pkg.sv
 rtl/reasm/mzp_reasm_fifo2.sv
 rtl/reasm/mzp_reasm_finq.sv
+rtl/reasm/mzp_reasm_scan.sv
+rtl/reasm/mzp_reasm_ctxram.sv
 rtl/reasm/mzp_reasm_line.sv
 rtl/reasm/mzp_reasm_fab.sv
 rtl/reasm/mzp_reasm_pgear.sv

@@ -693,6 +693,7 @@ module tb_reasm #(
   cell_t fab_q[$];
   cell_t ctrl_sent[$];
   int fab_credits = 0;
+  int fab_cells_sent = 0;
   int credits_seen = 0;
   int ctrl_seen = 0;
 
@@ -824,6 +825,7 @@ module tb_reasm #(
       cell_t c;
       c = fab_q.pop_front();
       fab_credits--;
+      fab_cells_sent++;
       fab_rx_valid <= 1'b1;
       fab_rx_hdr   <= c.hdr;
       fab_rx_data  <= c.data;
@@ -1335,6 +1337,79 @@ module tb_reasm #(
     end
   endtask
 
+  // Processor packets cut before their first 32 datagram bytes are counted as time-outs
+  task automatic test_proc_cut_short();
+    int proc_cut_beats[4] = '{1, 2, 4, 5};
+    byte d[$];
+    int timeout = 2000;
+    csr_write(REG_TIMEOUT, 32'(timeout));
+    foreach (proc_cut_beats[i]) begin
+      make_ipv4(d, 300, next_id);
+      void'(proc_packet(d, 300, -1, proc_cut_beats[i]));
+      $display("[%0t] processor packet cut after %0d beats", $time, proc_cut_beats[i]);
+      drain(3 * timeout);
+      for (int k = 0; k < 3; k++) begin
+        int len = rand_len(40, 600);
+        make_ipv4(d, len, next_id);
+        void'(proc_packet(d, len));
+      end
+      drain();
+      $display("[%0t] three processor packets sent after the time-out", $time);
+    end
+  endtask
+
+  // Sustained cells from every stream with prompt models
+  task automatic test_cell_rate();
+    byte d[$];
+    int sent_before, target;
+    longint t0, t1;
+    mem_lat_min   = 2;
+    mem_lat_max   = 6;
+    alloc_lat_max = 3;
+    fab_send_pct  = 100;
+    for (int i = 0; i < 600; i++) begin
+      int sizes[4] = '{65, 129, 1500, 64};
+      make_ipv4(d, sizes[i%4], next_id);
+      void'(fab_packet(i % NUM_PORTS, (i / NUM_PORTS) % 8, d));
+    end
+    foreach (streams[k]) stream_close(k);
+
+    // Interleave the streams cell by cell
+    begin
+      int keys[$];
+      int pos[int];
+      int left = 0;
+      foreach (streams[k]) begin
+        keys.push_back(k);
+        pos[k] = 0;
+        left += streams[k].cells.size();
+      end
+      while (left > 0) begin
+        foreach (keys[i]) begin
+          int k = keys[i];
+          if (pos[k] < streams[k].cells.size()) begin
+            fab_deliver(streams[k].cells[pos[k]]);
+            pos[k]++;
+            left--;
+          end
+        end
+      end
+      foreach (streams[k]) streams[k].cells.delete();
+    end
+
+    // Measure once the first credits are spent
+    target = fab_q.size() - 100;
+    while (fab_credits > 0) @(posedge clk);
+    sent_before = fab_cells_sent;
+    t0 = cycle;
+    while (fab_cells_sent - sent_before < target && fab_q.size() > 0) @(posedge clk);
+    t1 = cycle;
+    $display("[%0t] %0d cells in %0d cycles", $time, fab_cells_sent - sent_before, t1 - t0);
+    if (fab_cells_sent - sent_before < target) fail("cells ran out before the measurement ended");
+    if ((t1 - t0) > (fab_cells_sent - sent_before) + 20) fail("cells not taken one per cycle");
+    drain();
+  endtask
+
   // Sustained line beats with prompt models
   task automatic test_line_rate();
     int beats_before, stalls_before;
@@ -1588,6 +1663,8 @@ module tb_reasm #(
       "proc": proc_basic(1'b1);
       "proc_timeout": test_proc_timeout();
       "line_rate": test_line_rate();
+      "proc_cut_short": test_proc_cut_short();
+      "cell_rate": test_cell_rate();
       "random": test_random();
       "ecc_corr": test_ecc_corr();
       "ecc_uncorr": test_ecc_uncorr();

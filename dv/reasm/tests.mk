@@ -20,6 +20,24 @@ reasm_line_rate_FILES    := $(REASM_FILES)
 reasm_line_rate_PLUSARGS := +test=line_rate
 reasm_line_rate_SEEDS    := 1 2
 
+TESTS += reasm_proc_cut_short
+reasm_proc_cut_short_TOP      := tb_reasm
+reasm_proc_cut_short_FILES    := $(REASM_FILES)
+reasm_proc_cut_short_PLUSARGS := +test=proc_cut_short
+reasm_proc_cut_short_SEEDS    := 1 2
+
+TESTS += reasm_cell_rate
+reasm_cell_rate_TOP      := tb_reasm
+reasm_cell_rate_FILES    := $(REASM_FILES)
+reasm_cell_rate_PLUSARGS := +test=cell_rate
+reasm_cell_rate_SEEDS    := 1 2
+
+TESTS += reasm_cell_rate_default
+reasm_cell_rate_default_TOP      := tb_reasm_default
+reasm_cell_rate_default_FILES    := $(REASM_FILES)
+reasm_cell_rate_default_PLUSARGS := +test=cell_rate
+reasm_cell_rate_default_SEEDS    := 1
+
 TESTS += reasm_random
 reasm_random_TOP      := tb_reasm
 reasm_random_FILES    := $(REASM_FILES)

@@ -90,6 +90,7 @@ module mzp_reasm #(
   logic [TS_W-1:0] timeout;
   logic [NUM_PATHS-1:0] path_init_done;
   logic commit_init_done;
+  logic scan_init_done;
 
   // Free-running arrival clock
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,12 +145,61 @@ module mzp_reasm #(
     end
     line_beat.last = line_rx_tlast;
     line_beat.aborted = line_rx_tuser;
+    line_beat.cut = 1'b0;
     line_beat.ctx = CTX_W'(line_rx_tid);
     line_beat.ih = '0;
   end
 
-  // Line interfaces recover from a time-out inside their own contexts
-  logic unused_line_timed_out;
+  localparam int unsigned LINE_AW = $clog2(CFG.num_if);
+  localparam int unsigned FAB_AW = $clog2(CFG.num_fab_ports * 8);
+
+  logic line_tmo_valid;
+  logic [LINE_AW-1:0] line_tmo_ctx;
+  logic line_tmo_done;
+  logic line_shadow_wr;
+  logic [LINE_AW-1:0] line_shadow_ctx;
+  mzp_reasm_shadow_t line_shadow;
+  logic fab_tmo_valid;
+  logic [FAB_AW-1:0] fab_tmo_ctx;
+  logic fab_tmo_done;
+  logic fab_shadow_wr;
+  logic [FAB_AW-1:0] fab_shadow_ctx;
+  mzp_reasm_shadow_t fab_shadow;
+  mzp_reasm_shadow_t proc_shadow;
+  logic proc_tmo;
+  logic [TS_W-1:0] proc_tmo_seen;
+  mzp_ram_err_t scan_ram_err[2];
+
+  mzp_reasm_scan #(
+      .NUM_LINE   (CFG.num_if),
+      .NUM_FAB    (CFG.num_fab_ports * 8),
+      .RAM_ID_LINE(RAM_ID_BASE + 1),
+      .RAM_ID_FAB (RAM_ID_BASE + 3)
+  ) u_scan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .now            (now),
+      .timeout        (timeout),
+      .line_shadow_wr (line_shadow_wr),
+      .line_shadow_ctx(line_shadow_ctx),
+      .line_shadow    (line_shadow),
+      .fab_shadow_wr  (fab_shadow_wr),
+      .fab_shadow_ctx (fab_shadow_ctx),
+      .fab_shadow     (fab_shadow),
+      .proc_shadow    (proc_shadow),
+      .line_tmo_valid (line_tmo_valid),
+      .line_tmo_ctx   (line_tmo_ctx),
+      .line_tmo_done  (line_tmo_done),
+      .fab_tmo_valid  (fab_tmo_valid),
+      .fab_tmo_ctx    (fab_tmo_ctx),
+      .fab_tmo_done   (fab_tmo_done),
+      .proc_tmo       (proc_tmo),
+      .proc_tmo_seen  (proc_tmo_seen),
+      .ram_ctl        (ram_ctl),
+      .ram_err        (scan_ram_err),
+      .init_done      (scan_init_done)
+  );
 
   mzp_reasm_line #(
       .PATH        (PATH_LINE),
@@ -190,7 +240,12 @@ module mzp_reasm #(
       .err_tag       (err_tag),
       .drop_valid    (drop_valid[0]),
       .drop_reason   (drop_reason[0]),
-      .timed_out     (unused_line_timed_out),
+      .tmo_valid     (line_tmo_valid),
+      .tmo_ctx       (line_tmo_ctx),
+      .tmo_done      (line_tmo_done),
+      .shadow_wr     (line_shadow_wr),
+      .shadow_ctx    (line_shadow_ctx),
+      .shadow        (line_shadow),
       .ram_ctl       (ram_ctl),
       .ram_err       (line_ram_err),
       .init_done     (path_init_done[PATH_LINE])
@@ -236,6 +291,12 @@ module mzp_reasm #(
       .rel            (prel[PATH_FAB]),
       .err_valid      (err_valid),
       .err_tag        (err_tag),
+      .tmo_valid      (fab_tmo_valid),
+      .tmo_ctx        (fab_tmo_ctx),
+      .tmo_done       (fab_tmo_done),
+      .shadow_wr      (fab_shadow_wr),
+      .shadow_ctx     (fab_shadow_ctx),
+      .shadow         (fab_shadow),
       .drop_valid     (fab_drop_valid),
       .drop_reason    (fab_drop_reason),
       .ram_ctl        (ram_ctl),
@@ -246,15 +307,19 @@ module mzp_reasm #(
   logic pgear_valid;
   logic pgear_ready;
   mzp_reasm_beat_t pgear_beat;
-  logic proc_timed_out;
+  logic unused_proc_tmo_done;
+  logic unused_proc_shadow_wr;
+  logic [0:0] unused_proc_shadow_ctx;
+  mzp_reasm_shadow_t unused_proc_shadow;
 
   mzp_reasm_pgear u_pgear (
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
       .now           (now),
-      .timeout       (timeout),
-      .ctx_timed_out (proc_timed_out),
+      .shadow        (proc_shadow),
+      .tmo           (proc_tmo),
+      .tmo_seen      (proc_tmo_seen),
       .proc_rx_tvalid(proc_rx_tvalid),
       .proc_rx_tready(proc_rx_tready),
       .proc_rx_tdata (proc_rx_tdata),
@@ -304,7 +369,12 @@ module mzp_reasm #(
       .err_tag       (err_tag),
       .drop_valid    (drop_valid[1]),
       .drop_reason   (drop_reason[1]),
-      .timed_out     (proc_timed_out),
+      .tmo_valid     (1'b0),
+      .tmo_ctx       (1'b0),
+      .tmo_done      (unused_proc_tmo_done),
+      .shadow_wr     (unused_proc_shadow_wr),
+      .shadow_ctx    (unused_proc_shadow_ctx),
+      .shadow        (unused_proc_shadow),
       .ram_ctl       (ram_ctl),
       .ram_err       (proc_ram_err),
       .init_done     (path_init_done[PATH_PROC])
@@ -361,14 +431,15 @@ module mzp_reasm #(
   assign drop_reason[4] = commit_drop_reason[0];
   assign drop_reason[5] = commit_drop_reason[1];
 
+  // The shadow words of the scan report with their path's auxiliary RAMs
   assign ram_err[0] = line_ram_err[0];
-  assign ram_err[1] = line_ram_err[1];
+  assign ram_err[1] = line_ram_err[1].valid ? line_ram_err[1] : scan_ram_err[0];
   assign ram_err[2] = fab_ram_err[0];
-  assign ram_err[3] = fab_ram_err[1];
+  assign ram_err[3] = fab_ram_err[1].valid ? fab_ram_err[1] : scan_ram_err[1];
   assign ram_err[4] = fab_ram_err[2];
   assign ram_err[5] = proc_ram_err[0];
   assign ram_err[6] = proc_ram_err[1];
-  assign init_done = (&path_init_done) && commit_init_done;
+  assign init_done = (&path_init_done) && commit_init_done && scan_init_done;
 
   // ---------------------------------------------------------------------------
   // Chunk allocation: context requests first, then pool refills

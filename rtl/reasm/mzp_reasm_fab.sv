@@ -56,6 +56,14 @@ module mzp_reasm_fab #(
     input logic                          [1:0] err_valid,
     input mzp_reasm_pkg::mzp_reasm_tag_t       err_tag  [2],
 
+    // Time-out checks from the scan, and context activity for it
+    input  logic                                    tmo_valid,
+    input  logic                           [AW-1:0] tmo_ctx,
+    output logic                                    tmo_done,
+    output logic                                    shadow_wr,
+    output logic                           [AW-1:0] shadow_ctx,
+    output mzp_reasm_pkg::mzp_reasm_shadow_t        shadow,
+
     // Drop events, the open packet and a packet starting in the cell
     output logic                             [1:0] drop_valid,
     output mzp_reasm_pkg::mzp_reasm_reason_e       drop_reason[2],
@@ -76,7 +84,6 @@ module mzp_reasm_fab #(
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
-  localparam int unsigned NUM_AUX = 2 + NUM_STG + NUM_HDR;
   localparam int unsigned POS_W = 15;
 
   typedef struct packed {
@@ -95,14 +102,7 @@ module mzp_reasm_fab #(
     logic [TS_W-1:0] last_seen;
   } state_t;
 
-  typedef struct packed {
-    logic active;
-    logic [TS_W-1:0] last_seen;
-  } shadow_t;
 
-  localparam int unsigned STATE_W = $bits(state_t);
-  localparam int unsigned SLOT_W = $bits(mzp_reasm_slot_t);
-  localparam int unsigned SHADOW_W = $bits(shadow_t);
 
   // ---------------------------------------------------------------------------
   // Receive FIFO, headers in flops and payloads in RAM, drained with replay
@@ -115,9 +115,12 @@ module mzp_reasm_fab #(
   logic rx_push;
   logic [7:0] credits_owed;
   logic run_q;
+  logic fifo_ram_rvalid;
+  logic [CELL_DATA_W-1:0] fifo_ram;
+  logic unused_fifo_corr;
+  logic fifo_ram_uncorr;
   logic fifo_rvalid;
   logic [CELL_DATA_W-1:0] fifo_rdata;
-  logic unused_fifo_corr;
   logic fifo_uncorr;
   logic fifo_init_done;
 
@@ -132,9 +135,7 @@ module mzp_reasm_fab #(
   // ---------------------------------------------------------------------------
   // Issue stage
 
-  logic tmo_pending;
   logic tmo_inflight;
-  logic [AW-1:0] tmo_ctx;
   logic issue_tmo;
   logic issue_cell;
   logic issue;
@@ -153,7 +154,7 @@ module mzp_reasm_fab #(
   mzp_cell_hdr_t s1_hdr;
 
   assign issue_hdr = cell_hdr_mem[rx_issue_ptr[FPW-1:0]];
-  assign issue_tmo = run && tmo_pending && !tmo_inflight;
+  assign issue_tmo = run && tmo_valid && !tmo_inflight;
   assign issue_cell = run && !issue_tmo && (rx_issue_ptr != rx_wr_ptr);
   assign issue = issue_tmo || issue_cell;
   assign issue_ctx = issue_tmo ? tmo_ctx : AW'({issue_hdr.src, issue_hdr.cls});
@@ -206,8 +207,7 @@ module mzp_reasm_fab #(
   mzp_ram_tp #(
       .DATA_W(CELL_DATA_W),
       .DEPTH (DEPTH),
-      .RAM_ID  (RAM_ID_FIFO),
-      .READ_REG(1'b1)
+      .RAM_ID(RAM_ID_FIFO)
   ) u_cells (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -216,269 +216,105 @@ module mzp_reasm_fab #(
       .wr_data    (fab_rx_data),
       .rd_en      (issue_cell),
       .rd_addr    (rx_issue_ptr[FPW-1:0]),
-      .rvalid     (fifo_rvalid),
-      .rdata      (fifo_rdata),
+      .rvalid     (fifo_ram_rvalid),
+      .rdata      (fifo_ram),
       .rerr_corr  (unused_fifo_corr),
-      .rerr_uncorr(fifo_uncorr),
+      .rerr_uncorr(fifo_ram_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[2]),
       .init_done  (fifo_init_done)
   );
+
+  // Register the payload for the cell stage, in step with the context words
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_rvalid <= 1'b0;
+      fifo_uncorr <= 1'b0;
+    end else begin
+      fifo_rvalid <= fifo_ram_rvalid;
+      fifo_uncorr <= fifo_ram_uncorr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fifo_rdata <= fifo_ram;
+  end
 
   // ---------------------------------------------------------------------------
   // Context RAMs
 
   logic st_wr;
   state_t st_wdata;
-  logic st_rvalid;
-  state_t st_ram;
-  logic st_ram_uncorr;
+  logic ctx_rvalid;
   state_t st_rdata;
   logic st_uncorr;
-  logic unused_st_corr;
-  logic st_init_done;
-
-  logic slot_rvalid;
   mzp_reasm_slot_t slot_rdata;
   logic slot_uncorr;
-  logic unused_slot_corr;
-
-  logic shadow_wr;
-  shadow_t shadow_wdata;
-  logic shadow_wr_q;
-  logic [AW-1:0] shadow_ctx_q;
-  shadow_t shadow_wdata_q;
-  logic scan_rd;
-  logic [AW-1:0] scan_ctx;
-  logic [AW-1:0] scan_ctx_q;
-  logic shadow_rvalid;
-  shadow_t shadow_rdata;
-  logic shadow_uncorr;
-  logic unused_shadow_corr;
-
   logic [NUM_STG-1:0] stg_wr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
-  logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_ram;
-  logic [NUM_STG-1:0] stg_ram_uncorr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
-  logic [NUM_STG-1:0] stg_rvalid;
   logic [NUM_STG-1:0] stg_uncorr;
-
   logic [NUM_HDR-1:0] hdr_wr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_ram;
-  logic [NUM_HDR-1:0] hdr_ram_uncorr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
-  logic [NUM_HDR-1:0] hdr_rvalid;
   logic [NUM_HDR-1:0] hdr_uncorr;
+  logic shadow_wr_now;
+  mzp_reasm_shadow_t shadow_now;
+  logic ctx_init_done;
 
-  logic [NUM_AUX-1:0] aux_init_done;
-  mzp_ram_err_t aux_err[NUM_AUX];
-
-  mzp_ram_tp #(
-      .DATA_W(STATE_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID  (RAM_ID_STATE),
-      .READ_REG(1'b1)
-  ) u_state (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (st_wr),
-      .wr_addr    (s1_ctx),
-      .wr_data    (st_wdata),
-      .rd_en      (issue),
-      .rd_addr    (issue_ctx),
-      .rvalid     (st_rvalid),
-      .rdata      (st_ram),
-      .rerr_corr  (unused_st_corr),
-      .rerr_uncorr(st_ram_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[0]),
-      .init_done  (st_init_done)
+  mzp_reasm_ctxram #(
+      .state_t     (state_t),
+      .NUM_CTX     (NUM_CTX),
+      .NUM_STG     (NUM_STG),
+      .NUM_HDR     (NUM_HDR),
+      .HAS_BANK0   (1'b1),
+      .RAM_ID_STATE(RAM_ID_STATE),
+      .RAM_ID_AUX  (RAM_ID_AUX)
+  ) u_ctx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (issue),
+      .rd_ctx      (issue_ctx),
+      .wr_ctx_valid(s1_valid),
+      .wr_ctx      (s1_ctx),
+      .st_wr       (st_wr),
+      .st_wdata    (st_wdata),
+      .stg_wr      (stg_wr),
+      .stg_wdata   (stg_wdata),
+      .hdr_wr      (hdr_wr),
+      .hdr_wdata   (hdr_wdata),
+      .slot_wr     (slot_wr),
+      .slot_wr_ctx (slot_wr_ctx),
+      .slot_wr_data(slot_wr_data),
+      .rvalid      (ctx_rvalid),
+      .st          (st_rdata),
+      .st_uncorr   (st_uncorr),
+      .slot        (slot_rdata),
+      .slot_uncorr (slot_uncorr),
+      .stg         (stg_rdata),
+      .stg_uncorr  (stg_uncorr),
+      .hdr         (hdr_rdata),
+      .hdr_uncorr  (hdr_uncorr),
+      .ram_ctl     (ram_ctl),
+      .ram_err     (ram_err[0:1]),
+      .init_done   (ctx_init_done)
   );
 
-  mzp_ram_tp #(
-      .DATA_W(SLOT_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID  (RAM_ID_AUX),
-      .READ_REG(1'b1)
-  ) u_slot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (slot_wr),
-      .wr_addr    (AW'(slot_wr_ctx)),
-      .wr_data    (slot_wr_data),
-      .rd_en      (issue),
-      .rd_addr    (issue_ctx),
-      .rvalid     (slot_rvalid),
-      .rdata      (slot_rdata),
-      .rerr_corr  (unused_slot_corr),
-      .rerr_uncorr(slot_uncorr),
-      .ctl        (ram_ctl),
-      .err        (aux_err[0]),
-      .init_done  (aux_init_done[0])
-  );
-
-  mzp_ram_tp #(
-      .DATA_W(SHADOW_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
-  ) u_shadow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (shadow_wr_q),
-      .wr_addr    (shadow_ctx_q),
-      .wr_data    (shadow_wdata_q),
-      .rd_en      (scan_rd),
-      .rd_addr    (scan_ctx),
-      .rvalid     (shadow_rvalid),
-      .rdata      (shadow_rdata),
-      .rerr_corr  (unused_shadow_corr),
-      .rerr_uncorr(shadow_uncorr),
-      .ctl        (ram_ctl),
-      .err        (aux_err[1]),
-      .init_done  (aux_init_done[1])
-  );
-
-  for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
-    logic unused_corr;
-    mzp_ram_tp #(
-        .DATA_W(SLOT_BITS),
-        .DEPTH (NUM_CTX),
-        .RAM_ID  (RAM_ID_AUX),
-        .READ_REG(1'b1)
-    ) u_stg (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .wr_en      (stg_wr[b]),
-        .wr_addr    (s1_ctx),
-        .wr_data    (stg_wdata[b]),
-        .rd_en      (issue),
-        .rd_addr    (issue_ctx),
-        .rvalid     (stg_rvalid[b]),
-        .rdata      (stg_ram[b]),
-        .rerr_corr  (unused_corr),
-        .rerr_uncorr(stg_ram_uncorr[b]),
-        .ctl        (ram_ctl),
-        .err        (aux_err[2+b]),
-        .init_done  (aux_init_done[2+b])
-    );
-  end
-
-  for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
-    logic unused_corr;
-    mzp_ram_tp #(
-        .DATA_W(SLOT_BITS),
-        .DEPTH (NUM_CTX),
-        .RAM_ID  (RAM_ID_AUX),
-        .READ_REG(1'b1)
-    ) u_hdr (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .wr_en      (hdr_wr[b]),
-        .wr_addr    (s1_ctx),
-        .wr_data    (hdr_wdata[b]),
-        .rd_en      (issue),
-        .rd_addr    (issue_ctx),
-        .rvalid     (hdr_rvalid[b]),
-        .rdata      (hdr_ram[b]),
-        .rerr_corr  (unused_corr),
-        .rerr_uncorr(hdr_ram_uncorr[b]),
-        .ctl        (ram_ctl),
-        .err        (aux_err[2+NUM_STG+b]),
-        .init_done  (aux_init_done[2+NUM_STG+b])
-    );
-  end
-
-  assign init_done = st_init_done && fifo_init_done && (&aux_init_done);
+  assign init_done = ctx_init_done && fifo_init_done;
 
   // ---------------------------------------------------------------------------
-  // Forwarding of the previous cycle's context writes
-
-  // The context RAMs answer two cycles after the read, and the wrapper forwards only a write of
-  // the read cycle itself. The write of the cycle in between is kept here and replaces the words
-  // it wrote when the next operation is on the same context.
-  logic fwd_st_wr;
-  logic [AW-1:0] fwd_ctx;
-  state_t fwd_st;
-  logic [NUM_STG-1:0] fwd_stg_wr;
-  logic [NUM_STG-1:0][SLOT_BITS-1:0] fwd_stg;
-  logic [NUM_HDR-1:0] fwd_hdr_wr;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] fwd_hdr;
-  logic fwd_hit;
+  // Time-out checks
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_st_wr  <= 1'b0;
-      fwd_stg_wr <= '0;
-      fwd_hdr_wr <= '0;
-      fwd_ctx    <= '0;
-    end else begin
-      fwd_st_wr  <= st_wr;
-      fwd_stg_wr <= stg_wr;
-      fwd_hdr_wr <= hdr_wr;
-      fwd_ctx    <= s1_ctx;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fwd_st  <= st_wdata;
-    fwd_stg <= stg_wdata;
-    fwd_hdr <= hdr_wdata;
-  end
-
-  // Take the newest word of each RAM
-  assign fwd_hit = s1_valid && (fwd_ctx == s1_ctx);
-  assign st_rdata = (fwd_hit && fwd_st_wr) ? fwd_st : st_ram;
-  assign st_uncorr = !(fwd_hit && fwd_st_wr) && st_ram_uncorr;
-
-  always_comb begin
-    for (int b = 0; b < NUM_STG; b++) begin
-      stg_rdata[b]  = (fwd_hit && fwd_stg_wr[b]) ? fwd_stg[b] : stg_ram[b];
-      stg_uncorr[b] = !(fwd_hit && fwd_stg_wr[b]) && stg_ram_uncorr[b];
-    end
-    for (int b = 0; b < NUM_HDR; b++) begin
-      hdr_rdata[b]  = (fwd_hit && fwd_hdr_wr[b]) ? fwd_hdr[b] : hdr_ram[b];
-      hdr_uncorr[b] = !(fwd_hit && fwd_hdr_wr[b]) && hdr_ram_uncorr[b];
-    end
-  end
-
-  // Report the first auxiliary RAM with an error
-  always_comb begin
-    ram_err[1] = '0;
-    for (int i = NUM_AUX - 1; i >= 0; i--) begin
-      if (aux_err[i].valid) ram_err[1] = aux_err[i];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Time-out scan
-
-  // An unreadable shadow word sends its context to the time-out check, which decides from the
-  // state word, so a stalled context is never missed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_ctx <= '0;
-      scan_ctx_q <= '0;
-      tmo_pending <= 1'b0;
       tmo_inflight <= 1'b0;
-      tmo_ctx <= '0;
     end else begin
-      scan_ctx_q <= scan_ctx;
-      if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
       if (issue_tmo && !stall) tmo_inflight <= 1'b1;
       if ((s1_valid && s1_tmo) || (s0_valid && s0_tmo && stall)) tmo_inflight <= 1'b0;
-      if (s1_done && s1_tmo) begin
-        tmo_pending <= 1'b0;
-      end else if (!tmo_pending && shadow_rvalid && (shadow_uncorr || (shadow_rdata.active &&
-                   ((now - shadow_rdata.last_seen) >= timeout)))) begin
-        tmo_pending <= 1'b1;
-        tmo_ctx <= scan_ctx_q;
-      end
     end
   end
 
-  assign scan_rd = run;
+  assign tmo_done = s1_done && s1_tmo;
 
   // ---------------------------------------------------------------------------
   // Output queues
@@ -850,7 +686,7 @@ module mzp_reasm_fab #(
   always_comb begin
     st_next = st;
     st_wr = 1'b0;
-    shadow_wr = 1'b0;
+    shadow_wr_now = 1'b0;
     wr_push0 = 1'b0;
     wr_push1 = 1'b0;
     fin_push0 = 1'b0;
@@ -883,13 +719,13 @@ module mzp_reasm_fab #(
       st_wr = 1'b1;
       st_next = '0;
       st_next.exp_seq = s1_tmo ? '0 : s1_hdr.seq + 1'b1;
-      shadow_wr = 1'b1;
+      shadow_wr_now = 1'b1;
       drop_valid[0] = 1'b1;
       drop_reason[0] = DROP_ECC;
     end else if (s1_done && s1_tmo) begin
       if (tmo_expired) begin
         st_wr = 1'b1;
-        shadow_wr = 1'b1;
+        shadow_wr_now = 1'b1;
         st_next.open = 1'b0;
         st_next.req = 1'b0;
         if (st.req && slot_ready) st_next.toggle = !st.toggle;
@@ -898,7 +734,7 @@ module mzp_reasm_fab #(
       end
     end else if (s1_done) begin
       st_wr = 1'b1;
-      shadow_wr = 1'b1;
+      shadow_wr_now = 1'b1;
       st_next.exp_seq = s1_hdr.seq + 1'b1;
       st_next.last_seen = now;
 
@@ -1008,21 +844,18 @@ module mzp_reasm_fab #(
   end
 
   assign st_wdata = st_next;
-  assign shadow_wdata = '{active: st_next.open, last_seen: now};
+  assign shadow_now = '{active: st_next.open, last_seen: now};
 
-  // Delay the shadow write by a cycle
-  // The state RAM output is too late to reach the shadow RAM in the same cycle. A scan that reads
-  // the old word meanwhile only raises a time-out check, which the state word then decides, or
-  // misses the context until its next turn.
+  // Register the activity for the scan
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_wr_q <= 1'b0;
-      shadow_ctx_q <= '0;
-      shadow_wdata_q <= '0;
+      shadow_wr  <= 1'b0;
+      shadow_ctx <= '0;
+      shadow     <= '0;
     end else begin
-      shadow_wr_q <= shadow_wr;
-      shadow_ctx_q <= s1_ctx;
-      shadow_wdata_q <= shadow_wdata;
+      shadow_wr  <= shadow_wr_now;
+      shadow_ctx <= s1_ctx;
+      shadow     <= shadow_now;
     end
   end
 
@@ -1079,11 +912,8 @@ module mzp_reasm_fab #(
   a_no_overflow_before_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !fab_rx_credit);
   a_ctx_read_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> st_rvalid && slot_rvalid && (&stg_rvalid) && (&hdr_rvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> ctx_rvalid);
   a_cell_read_back :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid && !s1_tmo |-> fifo_rvalid);
-  a_slot_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_wr |-> 32'(slot_wr_ctx) < NUM_CTX);
 
 endmodule

@@ -53,7 +53,14 @@ module mzp_reasm_line #(
     // Drop events
     output logic                             drop_valid,
     output mzp_reasm_pkg::mzp_reasm_reason_e drop_reason,
-    output logic                             timed_out,
+
+    // Time-out checks from the scan, and context activity for it
+    input  logic                               tmo_valid,
+    input  logic                      [AW-1:0] tmo_ctx,
+    output logic                               tmo_done,
+    output logic                               shadow_wr,
+    output logic                      [AW-1:0] shadow_ctx,
+    output mzp_reasm_pkg::mzp_reasm_shadow_t   shadow,
 
     input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
     output mzp_pkg::mzp_ram_err_t ram_err  [2],
@@ -72,7 +79,6 @@ module mzp_reasm_line #(
   localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WCW = $clog2(WR_DEPTH + 1);
   localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
-  localparam int unsigned NUM_AUX = 3 + NUM_STG + NUM_HDR;
 
   typedef struct packed {
     logic open;
@@ -89,14 +95,6 @@ module mzp_reasm_line #(
     logic [TS_W-1:0] last_seen;
   } state_t;
 
-  typedef struct packed {
-    logic active;
-    logic [TS_W-1:0] last_seen;
-  } shadow_t;
-
-  localparam int unsigned STATE_W = $bits(state_t);
-  localparam int unsigned SLOT_W = $bits(mzp_reasm_slot_t);
-  localparam int unsigned SHADOW_W = $bits(shadow_t);
 
   // ---------------------------------------------------------------------------
   // Input FIFO with replay
@@ -119,9 +117,7 @@ module mzp_reasm_line #(
   // ---------------------------------------------------------------------------
   // Issue stage
 
-  logic tmo_pending;
   logic tmo_inflight;
-  logic [AW-1:0] tmo_ctx;
   logic issue_tmo;
   logic issue_beat;
   logic issue;
@@ -138,7 +134,7 @@ module mzp_reasm_line #(
   logic [AW-1:0] s1_ctx;
   mzp_reasm_beat_t s1_beat;
 
-  assign issue_tmo = run && tmo_pending && !tmo_inflight;
+  assign issue_tmo = run && tmo_valid && !tmo_inflight;
   assign issue_beat = run && !issue_tmo && (in_issue_ptr != in_wr_ptr);
   assign issue = issue_tmo || issue_beat;
   assign issue_ctx = issue_tmo ? tmo_ctx : AW'(in_mem[in_issue_ptr[IPW-1:0]].ctx);
@@ -182,268 +178,73 @@ module mzp_reasm_line #(
 
   logic st_wr;
   state_t st_wdata;
-  logic st_rvalid;
-  state_t st_ram;
-  logic st_ram_uncorr;
+  logic ctx_rvalid;
   state_t st_rdata;
   logic st_uncorr;
-  logic unused_st_corr;
-  logic st_init_done;
-  mzp_ram_err_t st_err;
-
-  logic slot_rvalid;
   mzp_reasm_slot_t slot_rdata;
   logic slot_uncorr;
-  logic unused_slot_corr;
-
-  logic shadow_wr;
-  shadow_t shadow_wdata;
-  logic scan_rd;
-  logic [AW-1:0] scan_ctx;
-  logic [AW-1:0] scan_ctx_q;
-  logic shadow_rvalid;
-  shadow_t shadow_rdata;
-  logic shadow_uncorr;
-  logic unused_shadow_corr;
-
   logic [NUM_STG-1:0] stg_wr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
-  logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_ram;
-  logic [NUM_STG-1:0] stg_ram_uncorr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
-  logic [NUM_STG-1:0] stg_rvalid;
   logic [NUM_STG-1:0] stg_uncorr;
-
   logic [NUM_HDR-1:0] hdr_wr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_now;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_ram;
-  logic [NUM_HDR-1:0] hdr_ram_uncorr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
-  logic [NUM_HDR-1:0] hdr_rvalid;
   logic [NUM_HDR-1:0] hdr_uncorr;
+  logic shadow_wr_now;
+  mzp_reasm_shadow_t shadow_now;
 
-  logic [NUM_AUX-1:0] aux_init_done;
-  mzp_ram_err_t aux_err[NUM_AUX];
-
-  mzp_ram_tp #(
-      .DATA_W(STATE_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID  (RAM_ID_STATE),
-      .READ_REG(1'b1)
-  ) u_state (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (st_wr),
-      .wr_addr    (s1_ctx),
-      .wr_data    (st_wdata),
-      .rd_en      (issue),
-      .rd_addr    (issue_ctx),
-      .rvalid     (st_rvalid),
-      .rdata      (st_ram),
-      .rerr_corr  (unused_st_corr),
-      .rerr_uncorr(st_ram_uncorr),
-      .ctl        (ram_ctl),
-      .err        (st_err),
-      .init_done  (st_init_done)
+  mzp_reasm_ctxram #(
+      .state_t     (state_t),
+      .NUM_CTX     (NUM_CTX),
+      .NUM_STG     (NUM_STG),
+      .NUM_HDR     (NUM_HDR),
+      .HAS_BANK0   (HAS_IH),
+      .RAM_ID_STATE(RAM_ID_STATE),
+      .RAM_ID_AUX  (RAM_ID_AUX)
+  ) u_ctx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (issue),
+      .rd_ctx      (issue_ctx),
+      .wr_ctx_valid(s1_valid),
+      .wr_ctx      (s1_ctx),
+      .st_wr       (st_wr),
+      .st_wdata    (st_wdata),
+      .stg_wr      (stg_wr),
+      .stg_wdata   (stg_wdata),
+      .hdr_wr      (hdr_wr),
+      .hdr_wdata   (hdr_now),
+      .slot_wr     (slot_wr),
+      .slot_wr_ctx (slot_wr_ctx),
+      .slot_wr_data(slot_wr_data),
+      .rvalid      (ctx_rvalid),
+      .st          (st_rdata),
+      .st_uncorr   (st_uncorr),
+      .slot        (slot_rdata),
+      .slot_uncorr (slot_uncorr),
+      .stg         (stg_rdata),
+      .stg_uncorr  (stg_uncorr),
+      .hdr         (hdr_rdata),
+      .hdr_uncorr  (hdr_uncorr),
+      .ram_ctl     (ram_ctl),
+      .ram_err     (ram_err),
+      .init_done   (init_done)
   );
-
-  mzp_ram_tp #(
-      .DATA_W(SLOT_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID  (RAM_ID_AUX),
-      .READ_REG(1'b1)
-  ) u_slot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (slot_wr),
-      .wr_addr    (AW'(slot_wr_ctx)),
-      .wr_data    (slot_wr_data),
-      .rd_en      (issue),
-      .rd_addr    (issue_ctx),
-      .rvalid     (slot_rvalid),
-      .rdata      (slot_rdata),
-      .rerr_corr  (unused_slot_corr),
-      .rerr_uncorr(slot_uncorr),
-      .ctl        (ram_ctl),
-      .err        (aux_err[0]),
-      .init_done  (aux_init_done[0])
-  );
-
-  mzp_ram_tp #(
-      .DATA_W(SHADOW_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
-  ) u_shadow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (shadow_wr),
-      .wr_addr    (s1_ctx),
-      .wr_data    (shadow_wdata),
-      .rd_en      (scan_rd),
-      .rd_addr    (scan_ctx),
-      .rvalid     (shadow_rvalid),
-      .rdata      (shadow_rdata),
-      .rerr_corr  (unused_shadow_corr),
-      .rerr_uncorr(shadow_uncorr),
-      .ctl        (ram_ctl),
-      .err        (aux_err[1]),
-      .init_done  (aux_init_done[1])
-  );
-
-  assign aux_err[2] = '0;
-  assign aux_init_done[2] = 1'b1;
-
-  for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
-    logic unused_corr;
-    mzp_ram_tp #(
-        .DATA_W(SLOT_BITS),
-        .DEPTH (NUM_CTX),
-        .RAM_ID  (RAM_ID_AUX),
-        .READ_REG(1'b1)
-    ) u_stg (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .wr_en      (stg_wr[b]),
-        .wr_addr    (s1_ctx),
-        .wr_data    (stg_wdata[b]),
-        .rd_en      (issue),
-        .rd_addr    (issue_ctx),
-        .rvalid     (stg_rvalid[b]),
-        .rdata      (stg_ram[b]),
-        .rerr_corr  (unused_corr),
-        .rerr_uncorr(stg_ram_uncorr[b]),
-        .ctl        (ram_ctl),
-        .err        (aux_err[3+b]),
-        .init_done  (aux_init_done[3+b])
-    );
-  end
-
-  for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
-    if (b == 0 && !HAS_IH) begin : g_none
-      assign hdr_ram[b] = '0;
-      assign hdr_rvalid[b] = 1'b1;
-      assign hdr_ram_uncorr[b] = 1'b0;
-      assign aux_err[3+NUM_STG+b] = '0;
-      assign aux_init_done[3+NUM_STG+b] = 1'b1;
-
-      a_no_ih_write :
-      assert property (@(posedge clk) disable iff (!rst_n) !hdr_wr[b]);
-    end else begin : g_bank
-      logic unused_corr;
-      mzp_ram_tp #(
-          .DATA_W(SLOT_BITS),
-          .DEPTH (NUM_CTX),
-          .RAM_ID  (RAM_ID_AUX),
-          .READ_REG(1'b1)
-      ) u_hdr (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .wr_en      (hdr_wr[b]),
-          .wr_addr    (s1_ctx),
-          .wr_data    (hdr_now[b]),
-          .rd_en      (issue),
-          .rd_addr    (issue_ctx),
-          .rvalid     (hdr_rvalid[b]),
-          .rdata      (hdr_ram[b]),
-          .rerr_corr  (unused_corr),
-          .rerr_uncorr(hdr_ram_uncorr[b]),
-          .ctl        (ram_ctl),
-          .err        (aux_err[3+NUM_STG+b]),
-          .init_done  (aux_init_done[3+NUM_STG+b])
-      );
-    end
-  end
-
-  assign init_done  = st_init_done && (&aux_init_done);
 
   // ---------------------------------------------------------------------------
-  // Forwarding of the previous cycle's context writes
-
-  // The context RAMs answer two cycles after the read, and the wrapper forwards only a write of
-  // the read cycle itself. The write of the cycle in between is kept here and replaces the words
-  // it wrote when the next beat is on the same context.
-  logic fwd_st_wr;
-  logic [AW-1:0] fwd_ctx;
-  state_t fwd_st;
-  logic [NUM_STG-1:0] fwd_stg_wr;
-  logic [NUM_STG-1:0][SLOT_BITS-1:0] fwd_stg;
-  logic [NUM_HDR-1:0] fwd_hdr_wr;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] fwd_hdr;
-  logic fwd_hit;
+  // Time-out checks
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_st_wr  <= 1'b0;
-      fwd_stg_wr <= '0;
-      fwd_hdr_wr <= '0;
-      fwd_ctx    <= '0;
-    end else begin
-      fwd_st_wr  <= st_wr;
-      fwd_stg_wr <= stg_wr;
-      fwd_hdr_wr <= hdr_wr;
-      fwd_ctx    <= s1_ctx;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fwd_st  <= st_wdata;
-    fwd_stg <= stg_wdata;
-    fwd_hdr <= hdr_now;
-  end
-
-  // Take the newest word of each RAM
-  assign fwd_hit = s1_valid && (fwd_ctx == s1_ctx);
-  assign st_rdata = (fwd_hit && fwd_st_wr) ? fwd_st : st_ram;
-  assign st_uncorr = !(fwd_hit && fwd_st_wr) && st_ram_uncorr;
-
-  always_comb begin
-    for (int b = 0; b < NUM_STG; b++) begin
-      stg_rdata[b]  = (fwd_hit && fwd_stg_wr[b]) ? fwd_stg[b] : stg_ram[b];
-      stg_uncorr[b] = !(fwd_hit && fwd_stg_wr[b]) && stg_ram_uncorr[b];
-    end
-    for (int b = 0; b < NUM_HDR; b++) begin
-      hdr_rdata[b]  = (fwd_hit && fwd_hdr_wr[b]) ? fwd_hdr[b] : hdr_ram[b];
-      hdr_uncorr[b] = !(fwd_hit && fwd_hdr_wr[b]) && hdr_ram_uncorr[b];
-    end
-  end
-  assign ram_err[0] = st_err;
-
-  // Report the first auxiliary RAM with an error
-  always_comb begin
-    ram_err[1] = '0;
-    for (int i = NUM_AUX - 1; i >= 0; i--) begin
-      if (aux_err[i].valid) ram_err[1] = aux_err[i];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Time-out scan
-
-  // An unreadable shadow word sends its context to the time-out check, which decides from the
-  // state word, so a stalled context is never missed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_ctx <= '0;
-      scan_ctx_q <= '0;
-      tmo_pending <= 1'b0;
       tmo_inflight <= 1'b0;
-      tmo_ctx <= '0;
     end else begin
-      scan_ctx_q <= scan_ctx;
-      if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
       if (issue_tmo && !stall) tmo_inflight <= 1'b1;
       if ((s1_valid && s1_tmo) || (s0_valid && s0_tmo && stall)) tmo_inflight <= 1'b0;
-      if (s1_done && s1_tmo) begin
-        tmo_pending <= 1'b0;
-      end else if (!tmo_pending && shadow_rvalid && (shadow_uncorr || (shadow_rdata.active &&
-                   ((now - shadow_rdata.last_seen) >= timeout)))) begin
-        tmo_pending <= 1'b1;
-        tmo_ctx <= scan_ctx_q;
-      end
     end
   end
 
-  assign scan_rd = run;
+  assign tmo_done = s1_done && s1_tmo;
 
   // ---------------------------------------------------------------------------
   // Output queues
@@ -686,7 +487,8 @@ module mzp_reasm_line #(
   always_comb begin
     reason = DROP_NONE;
     if (!s1_tmo && (st.open || starting)) begin
-      if (beat.aborted) reason = DROP_ABORT;
+      if (beat.cut) reason = DROP_TIMEOUT;
+      else if (beat.aborted) reason = DROP_ABORT;
       else if (starting && hdr_bad) reason = DROP_HDR;
       else if (dlen_new > (DLEN_W + 1)'(MAX_PKT_BYTES)) reason = DROP_OVERLEN;
       else if (17'(dlen_new) > 17'(exp_len)) reason = DROP_MISMATCH;
@@ -705,7 +507,7 @@ module mzp_reasm_line #(
       NCHUNK_W'(!starting && st.req && slot_ready && slot_rdata.ok);
   assign nchunks_after = st.nchunks + NCHUNK_W'(need_slot);
 
-  assign need_pool = starting && !(beat.aborted || hdr_bad);
+  assign need_pool = starting && !(beat.cut || beat.aborted || hdr_bad);
   // Only the writes this beat makes must fit
   assign wr_need = (!s1_tmo && (st.open || starting)) ? WCW'(want_wr0) + WCW'(want_wr1) : '0;
   assign out_space_ok = (wr_space >= wr_need) && (fin_space != '0) && (rel_space != '0) &&
@@ -723,7 +525,6 @@ module mzp_reasm_line #(
     if (s1_valid && st_uncorr && !out_space_ok) stall = 1'b1;
   end
   assign s1_done  = s1_valid && !stall;
-  assign timed_out = s1_done && s1_tmo && st_wr;
   assign done_pkt = !s1_tmo && (st.open || starting) && beat.last && !drop;
 
   // Header bytes with this beat merged in
@@ -802,7 +603,7 @@ module mzp_reasm_line #(
     pool_pop = 1'b0;
     stg_wr = '0;
     hdr_wr = '0;
-    shadow_wr = 1'b0;
+    shadow_wr_now = 1'b0;
     drop_valid = 1'b0;
     drop_reason = reason;
     rel_data = '{head: st.head, nchunks: rel_nchunks, mark: wr_pushed};
@@ -811,11 +612,14 @@ module mzp_reasm_line #(
     for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
 
     if (s1_done && st_uncorr) begin
-      // An unreadable state word is dropped and its chain left as leaked
+      // An unreadable state word is dropped and its chain left as leaked. A time-out check that
+      // finds one cannot tell whether a packet is still arriving, so the context discards up to
+      // the next last beat, or until it times out again.
       st_wr = 1'b1;
       st_next = '0;
-      st_next.discard = !s1_tmo && !beat.last;
-      shadow_wr = 1'b1;
+      st_next.discard = s1_tmo || !beat.last;
+      st_next.last_seen = now;
+      shadow_wr_now = 1'b1;
       drop_valid = 1'b1;
       drop_reason = DROP_ECC;
     end else if (s1_done && s1_tmo) begin
@@ -825,7 +629,7 @@ module mzp_reasm_line #(
         st_next.discard = 1'b0;
         st_next.req = 1'b0;
         if (st.req && slot_ready) st_next.toggle = !st.toggle;
-        shadow_wr = 1'b1;
+        shadow_wr_now = 1'b1;
         if (st.open) begin
           drop_valid = 1'b1;
           rel_push   = (rel_nchunks != '0);
@@ -833,7 +637,7 @@ module mzp_reasm_line #(
       end
     end else if (s1_done) begin
       st_wr = 1'b1;
-      shadow_wr = 1'b1;
+      shadow_wr_now = 1'b1;
       st_next.last_seen = now;
       if (st.discard) begin
         st_next.discard = !beat.last;
@@ -913,7 +717,20 @@ module mzp_reasm_line #(
 
   assign fin_mark = wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1);
   assign st_wdata = st_next;
-  assign shadow_wdata = '{active: st_next.open || st_next.discard, last_seen: now};
+  assign shadow_now = '{active: st_next.open || st_next.discard, last_seen: now};
+
+  // Register the activity for the scan
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr  <= 1'b0;
+      shadow_ctx <= '0;
+      shadow     <= '0;
+    end else begin
+      shadow_wr  <= shadow_wr_now;
+      shadow_ctx <= s1_ctx;
+      shadow     <= shadow_now;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Write-error flags of open packets, newest generation kept
@@ -950,13 +767,10 @@ module mzp_reasm_line #(
   // Assertions
 
   a_ctx_read_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> st_rvalid && slot_rvalid && (&stg_rvalid) && (&hdr_rvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> ctx_rvalid);
   a_beat_ctx :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_valid && !s1_tmo |-> AW'(beat.ctx) == s1_ctx);
-  a_slot_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_wr |-> 32'(slot_wr_ctx) < NUM_CTX);
 
   a_in_ready_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !in_ready);

@@ -5,8 +5,11 @@ module mzp_reasm_pgear (
     input logic rst_n,
     input logic run,
     input logic [mzp_pkg::TS_W-1:0] now,
-    input logic [mzp_pkg::TS_W-1:0] timeout,
-    input logic ctx_timed_out,
+
+    // Activity for the time-out scan, and its verdict
+    output mzp_reasm_pkg::mzp_reasm_shadow_t shadow,
+    input  logic                             tmo,
+    input  logic [        mzp_pkg::TS_W-1:0] tmo_seen,
 
     input  logic                            proc_rx_tvalid,
     output logic                            proc_rx_tready,
@@ -41,34 +44,32 @@ module mzp_reasm_pgear (
   logic [3:0] beat_bytes;
   logic emit;
   logic mid_packet;
-  logic sent;
   logic [TS_W-1:0] last_take;
-  logic idle_expired;
-  logic ctx_closed;
-  logic flush;
+  logic cut_pending;
+  logic cut;
 
-  // Restart after a time-out
-  // A packet cut before its first line beat left is forgotten here on its own idle time. Once a
-  // line beat has left, the context owns the time-out, and the next packet is held back until
-  // the context reports it, so that its beats can never join the old packet.
+  // Cut a stalled packet
+  // The scan judged the packet from a copy of its last take a few cycles old. A beat taken since
+  // then makes the verdict stale, so it is ignored. Once cut, the gathered bytes leave as a last
+  // beat marked cut, which the context drops and counts as a time-out whether or not the packet
+  // had reached it, and the next beat starts a new IH.
   assign mid_packet = (phase != PH_IH0);
-  assign flush = mid_packet && (sent ? ctx_closed : idle_expired);
+  assign cut = cut_pending && (!out_valid || out_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_take <= '0;
-      idle_expired <= 1'b0;
-      ctx_closed <= 1'b0;
+      cut_pending <= 1'b0;
     end else begin
       if (take) last_take <= now;
-      idle_expired <= !take && ((now - last_take) >= timeout);
-      if (flush || !mid_packet) ctx_closed <= 1'b0;
-      else if (ctx_timed_out && sent) ctx_closed <= 1'b1;
+      if (cut) cut_pending <= 1'b0;
+      else if (tmo && mid_packet && !take && (tmo_seen == last_take)) cut_pending <= 1'b1;
     end
   end
 
-  assign proc_rx_tready = run && (!out_valid || out_ready) &&
-      !(mid_packet && (idle_expired || ctx_closed));
+  assign shadow = '{active: mid_packet, last_seen: last_take};
+
+  assign proc_rx_tready = run && (!out_valid || out_ready) && !cut_pending;
   assign take = proc_rx_tvalid && proc_rx_tready;
 
   // Count the valid bytes of one beat
@@ -87,20 +88,18 @@ module mzp_reasm_pgear (
       acc_bytes <= '0;
       acc_abort <= 1'b0;
       out_valid <= 1'b0;
-      sent <= 1'b0;
     end else begin
       if (out_valid && out_ready) out_valid <= 1'b0;
-      if (flush) begin
+      if (cut) begin
+        out_valid <= 1'b1;
         phase <= PH_IH0;
         acc_beats <= '0;
         acc_bytes <= '0;
         acc_abort <= 1'b0;
-        sent <= 1'b0;
       end
       if (take) begin
         if (emit) begin
           out_valid <= 1'b1;
-          sent <= !proc_rx_tlast;
           acc_beats <= '0;
           acc_bytes <= '0;
           acc_abort <= 1'b0;
@@ -124,6 +123,15 @@ module mzp_reasm_pgear (
 
   // Collect the IH and the datagram bytes
   always_ff @(posedge clk) begin
+    if (cut) begin
+      out_beat.data <= acc;
+      out_beat.nbytes <= acc_bytes;
+      out_beat.aborted <= acc_abort;
+      out_beat.cut <= 1'b1;
+      out_beat.last <= 1'b1;
+      out_beat.ctx <= '0;
+      out_beat.ih <= ih;
+    end
     if (take) begin
       if (phase == PH_IH0) ih[PROC_DATA_W-1:0] <= proc_rx_tdata;
       if (phase == PH_IH1) ih[2*PROC_DATA_W-1:PROC_DATA_W] <= proc_rx_tdata;
@@ -133,6 +141,7 @@ module mzp_reasm_pgear (
         out_beat.nbytes <= acc_bytes;
         out_beat.aborted <= acc_abort || proc_rx_tuser;
         out_beat.last <= proc_rx_tlast;
+        out_beat.cut <= 1'b0;
         out_beat.ctx <= '0;
         out_beat.ih <= ih;
         if (phase == PH_DATA) begin
@@ -151,8 +160,10 @@ module mzp_reasm_pgear (
       out_valid && !out_ready |=> out_valid && $stable(
       out_beat
   ));
-  a_no_take_on_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !take);
+  a_no_take_on_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_pending |-> !take);
+  a_cut_mid_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> mid_packet);
   a_ready_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !proc_rx_tready);
 

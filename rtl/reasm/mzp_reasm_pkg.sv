@@ -49,9 +49,16 @@ package mzp_reasm_pkg;
     logic [NBYTES_W-1:0] nbytes;
     logic last;
     logic aborted;
+    logic cut;
     logic [CTX_W-1:0] ctx;
     logic [IH_BYTES*8-1:0] ih;
   } mzp_reasm_beat_t;
+
+  // Last activity of a context, for the time-out scan
+  typedef struct packed {
+    logic active;
+    logic [TS_W-1:0] last_seen;
+  } mzp_reasm_shadow_t;
 
   typedef struct packed {
     mzp_chunk_wr_t  wr;
