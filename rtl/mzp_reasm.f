@@ -1,5 +1,6 @@
 rtl/reasm/mzp_reasm_pkg.sv
 rtl/reasm/mzp_reasm_fifo2.sv
+rtl/reasm/mzp_reasm_wrq.sv
 rtl/reasm/mzp_reasm_finq.sv
 rtl/reasm/mzp_reasm_scan.sv
 rtl/reasm/mzp_reasm_ctxram.sv

@@ -12,7 +12,7 @@ module tb_reasm #(
   localparam int FIFO_CELLS = CFG.fab_rx_fifo_cells;
   localparam int NUM_CHUNKS = CFG.num_chunks;
   localparam int NUM_RAMS = 8;
-  localparam int POOL_SLACK = 16;
+  localparam int POOL_SLACK = 20;
 
   // Drop reasons as numbered in the register map
   localparam int R_OK = 0;
@@ -1358,8 +1358,9 @@ module tb_reasm #(
     end
   endtask
 
-  // Sustained cells from every stream with prompt models
-  task automatic test_cell_rate();
+  // Sustained cells from every stream with prompt models, in a mix of short and long packets
+  // or in long packets only
+  task automatic test_cell_rate(bit long_only);
     byte d[$];
     int sent_before, target;
     longint t0, t1;
@@ -1367,9 +1368,10 @@ module tb_reasm #(
     mem_lat_max   = 6;
     alloc_lat_max = 3;
     fab_send_pct  = 100;
-    for (int i = 0; i < 600; i++) begin
+    for (int i = 0; i < (long_only ? 200 : 600); i++) begin
       int sizes[4] = '{65, 129, 1500, 64};
-      make_ipv4(d, sizes[i%4], next_id);
+      int long_sizes[4] = '{1500, 9216, 1024, 1500};
+      make_ipv4(d, long_only ? long_sizes[i%4] : sizes[i%4], next_id);
       void'(fab_packet(i % NUM_PORTS, (i / NUM_PORTS) % 8, d));
     end
     foreach (streams[k]) stream_close(k);
@@ -1664,7 +1666,8 @@ module tb_reasm #(
       "proc_timeout": test_proc_timeout();
       "line_rate": test_line_rate();
       "proc_cut_short": test_proc_cut_short();
-      "cell_rate": test_cell_rate();
+      "cell_rate": test_cell_rate(1'b0);
+      "cell_rate_long": test_cell_rate(1'b1);
       "random": test_random();
       "ecc_corr": test_ecc_corr();
       "ecc_uncorr": test_ecc_uncorr();

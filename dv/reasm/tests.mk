@@ -32,6 +32,12 @@ reasm_cell_rate_FILES    := $(REASM_FILES)
 reasm_cell_rate_PLUSARGS := +test=cell_rate
 reasm_cell_rate_SEEDS    := 1 2
 
+TESTS += reasm_cell_rate_long
+reasm_cell_rate_long_TOP      := tb_reasm
+reasm_cell_rate_long_FILES    := $(REASM_FILES)
+reasm_cell_rate_long_PLUSARGS := +test=cell_rate_long
+reasm_cell_rate_long_SEEDS    := 1
+
 TESTS += reasm_cell_rate_default
 reasm_cell_rate_default_TOP      := tb_reasm_default
 reasm_cell_rate_default_FILES    := $(REASM_FILES)

@@ -113,6 +113,9 @@ module mzp_reasm #(
   logic path_wr_valid[NUM_PATHS];
   logic path_wr_ready[NUM_PATHS];
   mzp_reasm_wr_t path_wr[NUM_PATHS];
+  logic path_wr_valid1[NUM_PATHS];
+  logic path_wr_ready1[NUM_PATHS];
+  mzp_reasm_wr_t path_wr1[NUM_PATHS];
   logic fin_valid[NUM_PATHS];
   logic fin_ready[NUM_PATHS];
   mzp_reasm_fin_t fin[NUM_PATHS];
@@ -206,6 +209,8 @@ module mzp_reasm #(
       .NUM_CTX     (CFG.num_if),
       .HAS_IH      (1'b0),
       .POOL_DEPTH  (8),
+      .WR_DEPTH    (10),
+      .FIN_DEPTH   (6),
       .RAM_ID_STATE(RAM_ID_BASE + 0),
       .RAM_ID_AUX  (RAM_ID_BASE + 1)
   ) u_line (
@@ -230,6 +235,9 @@ module mzp_reasm #(
       .wr_valid      (path_wr_valid[PATH_LINE]),
       .wr_ready      (path_wr_ready[PATH_LINE]),
       .wr            (path_wr[PATH_LINE]),
+      .wr_valid1     (path_wr_valid1[PATH_LINE]),
+      .wr_ready1     (path_wr_ready1[PATH_LINE]),
+      .wr1           (path_wr1[PATH_LINE]),
       .fin_valid     (fin_valid[PATH_LINE]),
       .fin_ready     (fin_ready[PATH_LINE]),
       .fin           (fin[PATH_LINE]),
@@ -253,6 +261,7 @@ module mzp_reasm #(
 
   mzp_reasm_fab #(
       .CFG         (CFG),
+      .POOL_DEPTH  (8),
       .RAM_ID_STATE(RAM_ID_BASE + 2),
       .RAM_ID_AUX  (RAM_ID_BASE + 3),
       .RAM_ID_FIFO (RAM_ID_BASE + 4)
@@ -283,6 +292,9 @@ module mzp_reasm #(
       .wr_valid       (path_wr_valid[PATH_FAB]),
       .wr_ready       (path_wr_ready[PATH_FAB]),
       .wr             (path_wr[PATH_FAB]),
+      .wr_valid1      (path_wr_valid1[PATH_FAB]),
+      .wr_ready1      (path_wr_ready1[PATH_FAB]),
+      .wr1            (path_wr1[PATH_FAB]),
       .fin_valid      (fin_valid[PATH_FAB]),
       .fin_ready      (fin_ready[PATH_FAB]),
       .fin            (fin[PATH_FAB]),
@@ -335,6 +347,8 @@ module mzp_reasm #(
       .PATH        (PATH_PROC),
       .NUM_CTX     (1),
       .HAS_IH      (1'b1),
+      .WR_DEPTH    (2),
+      .FIN_DEPTH   (2),
       .RAM_ID_STATE(RAM_ID_BASE + 5),
       .RAM_ID_AUX  (RAM_ID_BASE + 6)
   ) u_proc (
@@ -359,6 +373,9 @@ module mzp_reasm #(
       .wr_valid      (path_wr_valid[PATH_PROC]),
       .wr_ready      (path_wr_ready[PATH_PROC]),
       .wr            (path_wr[PATH_PROC]),
+      .wr_valid1     (path_wr_valid1[PATH_PROC]),
+      .wr_ready1     (path_wr_ready1[PATH_PROC]),
+      .wr1           (path_wr1[PATH_PROC]),
       .fin_valid     (fin_valid[PATH_PROC]),
       .fin_ready     (fin_ready[PATH_PROC]),
       .fin           (fin[PATH_PROC]),
@@ -406,6 +423,9 @@ module mzp_reasm #(
       .path_wr_valid (path_wr_valid),
       .path_wr_ready (path_wr_ready),
       .path_wr       (path_wr),
+      .path_wr_valid1(path_wr_valid1),
+      .path_wr_ready1(path_wr_ready1),
+      .path_wr1      (path_wr1),
       .chunk_wr_valid(chunk_wr_valid),
       .chunk_wr_ready(chunk_wr_ready),
       .chunk_wr      (chunk_wr),

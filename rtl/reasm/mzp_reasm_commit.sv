@@ -20,6 +20,9 @@ module mzp_reasm_commit #(
     input  logic                         path_wr_valid[mzp_reasm_pkg::NUM_PATHS],
     output logic                         path_wr_ready[mzp_reasm_pkg::NUM_PATHS],
     input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr      [mzp_reasm_pkg::NUM_PATHS],
+    input  logic                         path_wr_valid1[mzp_reasm_pkg::NUM_PATHS],
+    output logic                         path_wr_ready1[mzp_reasm_pkg::NUM_PATHS],
+    input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr1      [mzp_reasm_pkg::NUM_PATHS],
 
     // Memory port, one write stream per channel
     output logic      chunk_wr_valid[2],
@@ -88,18 +91,16 @@ module mzp_reasm_commit #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Finish stage 1: pick a path and sum the IPv4 header
+  // Finish stage 0: pick a path
 
   logic [1:0] fin_rr;
   logic [1:0] fin_pick;
   logic fin_any;
-  logic f1_valid;
-  logic f1_take;
-  logic f1_advance;
-  mzp_reasm_fin_t f1;
-  logic [3:0][18:0] f1_sum;
+  logic f0_valid;
+  logic f0_take;
+  logic f0_advance;
+  mzp_reasm_fin_t f0;
   mzp_reasm_fin_t fin_sel;
-  logic [3:0][18:0] sum_now;
 
   always_comb begin
     fin_any  = 1'b0;
@@ -114,59 +115,94 @@ module mzp_reasm_commit #(
     end
   end
 
-  assign f1_take = fin_any && (!f1_valid || f1_advance);
+  assign f0_take = fin_any && (!f0_valid || f0_advance);
   assign fin_sel = fin[fin_pick];
 
   always_comb begin
-    for (int i = 0; i < NUM_PATHS; i++) fin_ready[i] = f1_take && (fin_pick == 2'(i));
+    for (int i = 0; i < NUM_PATHS; i++) fin_ready[i] = f0_take && (fin_pick == 2'(i));
   end
 
-  // Add the header words the IHL covers, in four groups
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f0_valid <= 1'b0;
+      fin_rr   <= '0;
+    end else begin
+      if (f0_take) begin
+        f0_valid <= 1'b1;
+        fin_rr   <= (fin_pick == 2'(NUM_PATHS - 1)) ? '0 : fin_pick + 1'b1;
+      end else if (f0_advance) begin
+        f0_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f0_take) begin
+      f0 <= fin_sel;
+      f0.failed <= fin_sel.failed || err_hit(fin_sel.tag, err_valid, err_tag);
+    end else if (f0_valid && err_hit(f0.tag, err_valid, err_tag)) begin
+      f0.failed <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Finish stage 1: check the IPv4 header
+
+  logic f1_valid;
+  logic f1_take;
+  logic f1_advance;
+  mzp_reasm_fin_t f1;
+  logic f1_hdr_fail;
+  logic [20:0] sum_now;
+  logic [16:0] fold1;
+  logic [15:0] fold2;
+  logic hdr_fail_now;
+
+  assign f1_take = f0_advance;
+  assign f0_advance = f0_valid && (!f1_valid || f1_advance);
+
+  // Add the header words the IHL covers and fold the carries
   always_comb begin
     logic [5:0] words;
-    words = 6'({fin_sel.hdr[3:0], 1'b0});
-    for (int g = 0; g < 4; g++) begin
-      sum_now[g] = '0;
-      for (int w = 0; w < 8; w++) begin
-        if (6'(g * 8 + w) < words) begin
-          sum_now[g] = sum_now[g] + 19'({fin_sel.hdr[8*(2*(g*8+w))+:8],
-                                         fin_sel.hdr[8*(2*(g*8+w)+1)+:8]});
-        end
-      end
+    words = 6'({f0.hdr[3:0], 1'b0});
+    sum_now = '0;
+    for (int w = 0; w < 30; w++) begin
+      if (6'(w) < words) sum_now = sum_now + 21'({f0.hdr[8*(2*w)+:8], f0.hdr[8*(2*w+1)+:8]});
+    end
+  end
+
+  assign fold1 = 17'(sum_now[15:0]) + 17'(sum_now[20:16]);
+  assign fold2 = fold1[15:0] + 16'(fold1[16]);
+
+  always_comb begin
+    hdr_fail_now = 1'b0;
+    if ((32'(f0.tag.path) == PATH_LINE) && (f0.hdr[7:4] == 4'd4)) begin
+      hdr_fail_now = (fold2 != 16'hFFFF) || (DLEN_W'({f0.hdr[3:0], 2'b00}) > f0.len);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f1_valid <= 1'b0;
-      fin_rr   <= '0;
     end else begin
-      if (f1_take) begin
-        f1_valid <= 1'b1;
-        fin_rr   <= (fin_pick == 2'(NUM_PATHS - 1)) ? '0 : fin_pick + 1'b1;
-      end else if (f1_advance) begin
-        f1_valid <= 1'b0;
-      end
+      if (f1_take) f1_valid <= 1'b1;
+      else if (f1_advance) f1_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (f1_take) begin
-      f1 <= fin_sel;
-      f1.failed <= fin_sel.failed || err_hit(fin_sel.tag, err_valid, err_tag);
-      f1_sum <= sum_now;
+      f1 <= f0;
+      f1.failed <= f0.failed || err_hit(f0.tag, err_valid, err_tag);
+      f1_hdr_fail <= hdr_fail_now;
     end else if (f1_valid && err_hit(f1.tag, err_valid, err_tag)) begin
       f1.failed <= 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Finish stage 2: check the header, then commit or drop
+  // Finish stage 2: commit or drop
 
-  logic [20:0] sum_all;
-  logic [16:0] fold1;
-  logic [15:0] fold2;
-  logic hdr_fail;
   logic f1_failed_now;
   logic [SW:0] cq_wr;
   logic [SW:0] cq_rd;
@@ -180,22 +216,11 @@ module mzp_reasm_commit #(
   fin_wr_t fwq_in;
   logic [6:0] beat0_bytes;
 
-  assign sum_all = 21'(f1_sum[0]) + 21'(f1_sum[1]) + 21'(f1_sum[2]) + 21'(f1_sum[3]);
-  assign fold1   = 17'(sum_all[15:0]) + 17'(sum_all[20:16]);
-  assign fold2   = fold1[15:0] + 16'(fold1[16]);
-
-  always_comb begin
-    hdr_fail = 1'b0;
-    if ((32'(f1.tag.path) == PATH_LINE) && (f1.hdr[7:4] == 4'd4)) begin
-      hdr_fail = (fold2 != 16'hFFFF) || (DLEN_W'({f1.hdr[3:0], 2'b00}) > f1.len);
-    end
-  end
-
   assign f1_failed_now = f1.failed || err_hit(f1.tag, err_valid, err_tag);
   assign cq_full = (cq_wr - cq_rd) == (SW + 1)'(DEPTH);
   assign f1_advance = f1_valid && !cq_full && fwq_space_ok && crel_space_ok;
-  assign f2_drop = f1_advance && hdr_fail;
-  assign f2_commit = f1_advance && !hdr_fail;
+  assign f2_drop = f1_advance && f1_hdr_fail;
+  assign f2_commit = f1_advance && !f1_hdr_fail;
 
   // Beat 0 carries the IH and the first 48 datagram bytes
   assign beat0_bytes = (f1.len >= DLEN_W'(MEM_STRB_W - IH_BYTES)) ? 7'(MEM_STRB_W) :
@@ -267,6 +292,9 @@ module mzp_reasm_commit #(
   chunk_wr_t out_wr[2];
   wtag_t out_tag[2];
   logic [1:0] load;
+  logic [1:0] ch_free;
+  logic [1:0] second;
+  logic [1:0][1:0] second_src;
   logic [1:0] issued;
   logic [MARK_W-1:0] issued_count[2];
   logic [MARK_W-1:0] done_count[2];
@@ -293,7 +321,8 @@ module mzp_reasm_commit #(
     s = '0;
     for (int c = 0; c < 2; c++) begin
       load[c] = 1'b0;
-      if ((!out_valid[c] || chunk_wr_ready[c]) && (32'(tag_count[c]) + 2 <= TAG_DEPTH)) begin
+      ch_free[c] = (!out_valid[c] || chunk_wr_ready[c]) && (32'(tag_count[c]) + 2 <= TAG_DEPTH);
+      if (ch_free[c]) begin
         for (int i = NUM_SRC - 1; i >= 0; i--) begin
           s = 2'(rr[c] + 2'(i));
           if (src_valid[s] && (src_wr[s].wr.chunk[0] == 1'(c))) begin
@@ -307,8 +336,27 @@ module mzp_reasm_commit #(
     src_grant = grant[0] | grant[1];
   end
 
+  // Let a path's second write take the channel its head left free
   always_comb begin
-    for (int s = 0; s < NUM_PATHS; s++) path_wr_ready[s] = src_grant[s];
+    second = '0;
+    second_src = '0;
+    for (int c = 0; c < 2; c++) begin
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (ch_free[c] && !load[c] && grant[1-c][p] && path_wr_valid1[p] &&
+            (path_wr1[p].wr.chunk[0] == 1'(c))) begin
+          second[c] = 1'b1;
+          second_src[c] = 2'(p);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_PATHS; s++) begin
+      path_wr_ready[s]  = src_grant[s];
+      path_wr_ready1[s] = (second[0] && (second_src[0] == 2'(s))) ||
+          (second[1] && (second_src[1] == 2'(s)));
+    end
   end
   assign fwq_ready = src_grant[SRC_FIN];
 
@@ -335,6 +383,9 @@ module mzp_reasm_commit #(
               slot: src_slot[pick],
               tag: src_wr[pick].tag
           };
+        end else if (second[c]) begin
+          out_valid[c] <= 1'b1;
+          out_tag[c] <= '{fin: 1'b0, slot: '0, tag: path_wr1[second_src[c]].tag};
         end else if (chunk_wr_ready[c]) begin
           out_valid[c] <= 1'b0;
         end
@@ -345,6 +396,7 @@ module mzp_reasm_commit #(
 
     always_ff @(posedge clk) begin
       if (load[c]) out_wr[c] <= src_wr[pick].wr;
+      else if (second[c]) out_wr[c] <= path_wr1[second_src[c]].wr;
     end
 
     assign issued[c] = out_valid[c] && chunk_wr_ready[c];
@@ -587,5 +639,9 @@ module mzp_reasm_commit #(
   assert property (@(posedge clk) disable iff (!rst_n) !(head_drop && ecc_drop));
   a_one_channel :
   assert property (@(posedge clk) disable iff (!rst_n) !(|(grant[0] & grant[1])));
+  a_second_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(second[0] && second[1]));
+  a_second_free :
+  assert property (@(posedge clk) disable iff (!rst_n) second[0] |-> !load[0]);
 
 endmodule

@@ -45,6 +45,9 @@ module mzp_reasm_fab #(
     output logic                          wr_valid,
     input  logic                          wr_ready,
     output mzp_reasm_pkg::mzp_reasm_wr_t  wr,
+    output logic                          wr_valid1,
+    input  logic                          wr_ready1,
+    output mzp_reasm_pkg::mzp_reasm_wr_t  wr1,
     output logic                          fin_valid,
     input  logic                          fin_ready,
     output mzp_reasm_pkg::mzp_reasm_fin_t fin,
@@ -359,20 +362,22 @@ module mzp_reasm_fab #(
   logic [MARK_W-1:0] wr_pushed;
   logic [MARK_W-1:0] wr_popped;
 
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_wr_t),
+  mzp_reasm_wrq #(
       .DEPTH(FIFO_DEPTH)
   ) u_wrq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (wr_push0),
-      .data0    (wr_data0),
-      .push1    (wr_push1),
-      .data1    (wr_data1),
-      .out_valid(wr_valid),
-      .out_ready(wr_ready),
-      .out_data (wr),
-      .space    (wr_space)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push0     (wr_push0),
+      .data0     (wr_data0),
+      .push1     (wr_push1),
+      .data1     (wr_data1),
+      .out_valid (wr_valid),
+      .out_ready (wr_ready),
+      .out_data  (wr),
+      .out_valid1(wr_valid1),
+      .out_ready1(wr_ready1),
+      .out_data1 (wr1),
+      .space     (wr_space)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -381,7 +386,7 @@ module mzp_reasm_fab #(
       wr_popped <= '0;
     end else begin
       wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
-      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready);
+      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready) + MARK_W'(wr_valid1 && wr_ready1);
     end
   end
 
@@ -530,6 +535,9 @@ module mzp_reasm_fab #(
   logic data_uncorr;
   logic tmo_expired;
   logic out_space_ok;
+  logic [FCW-1:0] wr_need;
+  logic [FCW-1:0] fin_need;
+  logic areq_need;
   mzp_reasm_reason_e old_reason;
 
   assign st = st_rdata;
@@ -666,8 +674,12 @@ module mzp_reasm_fab #(
   assign new_werr = (err_valid[0] && (err_tag[0] == new_tag)) ||
       (err_valid[1] && (err_tag[1] == new_tag));
 
-  assign out_space_ok = (wr_space >= FCW'(2)) && (fin_space >= FCW'(2)) &&
-      (rel_space != '0) && (areq_space != '0);
+  // Only the writes and finished packets that this cell can make must fit
+  assign wr_need = old_open ? FCW'(want_wr0) + FCW'(want_wr1) : '0;
+  assign fin_need = FCW'(old_open && old_ends) + FCW'(new_sop);
+  assign areq_need = (old_open && need_slot) || new_sop;
+  assign out_space_ok = (wr_space >= wr_need) && (fin_space >= fin_need) &&
+      (rel_space != '0) && ((areq_space != '0) || !areq_need);
 
   // Stall and replay when something the cell needs is not there yet
   always_comb begin

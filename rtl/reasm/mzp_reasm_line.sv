@@ -6,6 +6,8 @@ module mzp_reasm_line #(
     parameter bit HAS_IH = 1'b0,
     parameter int unsigned IN_DEPTH = 4,
     parameter int unsigned POOL_DEPTH = 4,
+    parameter int unsigned WR_DEPTH = 8,
+    parameter int unsigned FIN_DEPTH = 8,
     parameter int unsigned RAM_ID_STATE = 0,
     parameter int unsigned RAM_ID_AUX = 1,
     localparam int unsigned AW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
@@ -39,6 +41,9 @@ module mzp_reasm_line #(
     output logic                          wr_valid,
     input  logic                          wr_ready,
     output mzp_reasm_pkg::mzp_reasm_wr_t  wr,
+    output logic                          wr_valid1,
+    input  logic                          wr_ready1,
+    output mzp_reasm_pkg::mzp_reasm_wr_t  wr1,
     output logic                          fin_valid,
     input  logic                          fin_ready,
     output mzp_reasm_pkg::mzp_reasm_fin_t fin,
@@ -75,9 +80,9 @@ module mzp_reasm_line #(
   localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
   localparam int unsigned IPW = $clog2(IN_DEPTH);
   localparam int unsigned FIFO_DEPTH = 4;
-  localparam int unsigned WR_DEPTH = 8;
   localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WCW = $clog2(WR_DEPTH + 1);
+  localparam int unsigned NCW = $clog2(FIN_DEPTH + 1);
   localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
 
   typedef struct packed {
@@ -290,20 +295,22 @@ module mzp_reasm_line #(
   logic [MARK_W-1:0] wr_pushed;
   logic [MARK_W-1:0] wr_popped;
 
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_wr_t),
+  mzp_reasm_wrq #(
       .DEPTH(WR_DEPTH)
   ) u_wrq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (wr_push0),
-      .data0    (wr_data0),
-      .push1    (wr_push1),
-      .data1    (wr_data1),
-      .out_valid(wr_valid),
-      .out_ready(wr_ready),
-      .out_data (wr),
-      .space    (wr_space)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push0     (wr_push0),
+      .data0     (wr_data0),
+      .push1     (wr_push1),
+      .data1     (wr_data1),
+      .out_valid (wr_valid),
+      .out_ready (wr_ready),
+      .out_data  (wr),
+      .out_valid1(wr_valid1),
+      .out_ready1(wr_ready1),
+      .out_data1 (wr1),
+      .space     (wr_space)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,7 +319,7 @@ module mzp_reasm_line #(
       wr_popped <= '0;
     end else begin
       wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
-      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready);
+      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready) + MARK_W'(wr_valid1 && wr_ready1);
     end
   end
 
@@ -321,10 +328,10 @@ module mzp_reasm_line #(
   logic [MARK_W-1:0] fin_mark;
   logic [MARK_W-1:0] fin_head_mark;
   logic fin_head_valid;
-  logic [WCW-1:0] fin_space;
+  logic [NCW-1:0] fin_space;
 
   mzp_reasm_finq #(
-      .DEPTH(WR_DEPTH)
+      .DEPTH(FIN_DEPTH)
   ) u_finq (
       .clk      (clk),
       .rst_n    (rst_n),
