@@ -1,6 +1,10 @@
 rtl/reasm/mzp_reasm_pkg.sv
 rtl/reasm/mzp_reasm_fifo2.sv
 rtl/reasm/mzp_reasm_wrq.sv
+rtl/reasm/mzp_reasm_outq.sv
+rtl/reasm/mzp_reasm_cellq.sv
+rtl/reasm/mzp_reasm_werr.sv
+rtl/reasm/mzp_reasm_fab_place.sv
 rtl/reasm/mzp_reasm_finq.sv
 rtl/reasm/mzp_reasm_scan.sv
 rtl/reasm/mzp_reasm_ctxram.sv

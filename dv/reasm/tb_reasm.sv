@@ -1552,7 +1552,7 @@ module tb_reasm #(
         if (aim) addr = int'(dut.u_commit.cq_wr[$clog2(CFG.commit_depth)-1:0]) - 1;
         aim = !aim;
       end
-      if (r == RAM_CELLS && aim) addr = int'(dut.u_fab.rx_wr_ptr[$clog2(FIFO_CELLS)-1:0]) - 1;
+      if (r == RAM_CELLS && aim) addr = int'(dut.u_fab.u_cellq.wr_ptr[$clog2(FIFO_CELLS)-1:0]) - 1;
       if (addr < 0) addr += ram_words(r);
       inject(r, addr, two);
       r = (r + 1) % NUM_RAMS;

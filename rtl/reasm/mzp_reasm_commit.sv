@@ -101,6 +101,8 @@ module mzp_reasm_commit #(
   logic f0_advance;
   mzp_reasm_fin_t f0;
   mzp_reasm_fin_t fin_sel;
+  logic [3:0][18:0] path_sum[NUM_PATHS];
+  logic [3:0][18:0] f0_sum;
 
   always_comb begin
     fin_any  = 1'b0;
@@ -111,6 +113,23 @@ module mzp_reasm_commit #(
       if (fin_valid[p]) begin
         fin_any  = 1'b1;
         fin_pick = p;
+      end
+    end
+  end
+
+  // Add the header words the IHL covers, in four groups, for each path ahead of the pick
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      logic [5:0] words;
+      words = 6'({fin[p].hdr[3:0], 1'b0});
+      for (int g = 0; g < 4; g++) begin
+        path_sum[p][g] = '0;
+        for (int w = 0; w < 8; w++) begin
+          if (6'(g * 8 + w) < words) begin
+            path_sum[p][g] = path_sum[p][g] + 19'({fin[p].hdr[8*(2*(g*8+w))+:8],
+                                                   fin[p].hdr[8*(2*(g*8+w)+1)+:8]});
+          end
+        end
       end
     end
   end
@@ -139,6 +158,7 @@ module mzp_reasm_commit #(
   always_ff @(posedge clk) begin
     if (f0_take) begin
       f0 <= fin_sel;
+      f0_sum <= path_sum[fin_pick];
       f0.failed <= fin_sel.failed || err_hit(fin_sel.tag, err_valid, err_tag);
     end else if (f0_valid && err_hit(f0.tag, err_valid, err_tag)) begin
       f0.failed <= 1'b1;
@@ -153,7 +173,7 @@ module mzp_reasm_commit #(
   logic f1_advance;
   mzp_reasm_fin_t f1;
   logic f1_hdr_fail;
-  logic [20:0] sum_now;
+  logic [20:0] sum_all;
   logic [16:0] fold1;
   logic [15:0] fold2;
   logic hdr_fail_now;
@@ -161,17 +181,9 @@ module mzp_reasm_commit #(
   assign f1_take = f0_advance;
   assign f0_advance = f0_valid && (!f1_valid || f1_advance);
 
-  // Add the header words the IHL covers and fold the carries
-  always_comb begin
-    logic [5:0] words;
-    words = 6'({f0.hdr[3:0], 1'b0});
-    sum_now = '0;
-    for (int w = 0; w < 30; w++) begin
-      if (6'(w) < words) sum_now = sum_now + 21'({f0.hdr[8*(2*w)+:8], f0.hdr[8*(2*w+1)+:8]});
-    end
-  end
-
-  assign fold1 = 17'(sum_now[15:0]) + 17'(sum_now[20:16]);
+  // Fold the carries of the four group sums
+  assign sum_all = 21'(f0_sum[0]) + 21'(f0_sum[1]) + 21'(f0_sum[2]) + 21'(f0_sum[3]);
+  assign fold1 = 17'(sum_all[15:0]) + 17'(sum_all[20:16]);
   assign fold2 = fold1[15:0] + 16'(fold1[16]);
 
   always_comb begin

@@ -79,14 +79,11 @@ module mzp_reasm_fab #(
   import mzp_pkg::*;
   import mzp_reasm_pkg::*;
 
-  localparam int unsigned DEPTH = CFG.fab_rx_fifo_cells;
-  localparam int unsigned FPW = $clog2(DEPTH);
   localparam int unsigned NUM_STG = 3;
   localparam int unsigned NUM_HDR = 9;
   localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
   localparam int unsigned POS_W = 15;
 
   typedef struct packed {
@@ -108,44 +105,21 @@ module mzp_reasm_fab #(
 
 
   // ---------------------------------------------------------------------------
-  // Receive FIFO, headers in flops and payloads in RAM, drained with replay
-
-  mzp_cell_hdr_t cell_hdr_mem[DEPTH];
-  logic [FPW:0] rx_wr_ptr;
-  logic [FPW:0] rx_issue_ptr;
-  logic [FPW:0] rx_commit_ptr;
-  logic [FPW:0] rx_count;
-  logic rx_push;
-  logic [7:0] credits_owed;
-  logic run_q;
-  logic fifo_ram_rvalid;
-  logic [CELL_DATA_W-1:0] fifo_ram;
-  logic unused_fifo_corr;
-  logic fifo_ram_uncorr;
-  logic fifo_rvalid;
-  logic [CELL_DATA_W-1:0] fifo_rdata;
-  logic fifo_uncorr;
-  logic fifo_init_done;
-
-  assign rx_count = rx_wr_ptr - rx_commit_ptr;
-  assign rx_push  = fab_rx_valid && run && (rx_count < (FPW + 1)'(DEPTH));
-  assign overflow = fab_rx_valid && !rx_push;
-
-  always_ff @(posedge clk) begin
-    if (rx_push) cell_hdr_mem[rx_wr_ptr[FPW-1:0]] <= fab_rx_hdr;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Issue stage
+  // Receive FIFO and issue stage
 
   logic tmo_inflight;
   logic issue_tmo;
   logic issue_cell;
+  logic cell_avail;
   logic issue;
   logic [AW-1:0] issue_ctx;
   mzp_cell_hdr_t issue_hdr;
   logic stall;
   logic s1_done;
+  logic fifo_rvalid;
+  logic [CELL_DATA_W-1:0] fifo_rdata;
+  logic fifo_uncorr;
+  logic fifo_init_done;
 
   logic s0_valid;
   logic s0_tmo;
@@ -156,17 +130,39 @@ module mzp_reasm_fab #(
   logic [AW-1:0] s1_ctx;
   mzp_cell_hdr_t s1_hdr;
 
-  assign issue_hdr = cell_hdr_mem[rx_issue_ptr[FPW-1:0]];
+  mzp_reasm_cellq #(
+      .DEPTH (CFG.fab_rx_fifo_cells),
+      .RAM_ID(RAM_ID_FIFO)
+  ) u_cellq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .fab_rx_valid (fab_rx_valid),
+      .fab_rx_hdr   (fab_rx_hdr),
+      .fab_rx_data  (fab_rx_data),
+      .fab_rx_credit(fab_rx_credit),
+      .overflow     (overflow),
+      .issue_avail  (cell_avail),
+      .issue        (issue_cell),
+      .issue_hdr    (issue_hdr),
+      .rewind       (stall),
+      .done         (s1_done && !s1_tmo),
+      .rvalid       (fifo_rvalid),
+      .rdata        (fifo_rdata),
+      .uncorr       (fifo_uncorr),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (ram_err[2]),
+      .init_done    (fifo_init_done)
+  );
+
   assign issue_tmo = run && tmo_valid && !tmo_inflight;
-  assign issue_cell = run && !issue_tmo && (rx_issue_ptr != rx_wr_ptr);
+  assign issue_cell = run && !issue_tmo && cell_avail;
   assign issue = issue_tmo || issue_cell;
   assign issue_ctx = issue_tmo ? tmo_ctx : AW'({issue_hdr.src, issue_hdr.cls});
 
+  // Replay from the oldest cell not done after a stall
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_wr_ptr <= '0;
-      rx_issue_ptr <= '0;
-      rx_commit_ptr <= '0;
       s0_valid <= 1'b0;
       s0_tmo <= 1'b0;
       s0_ctx <= '0;
@@ -176,13 +172,6 @@ module mzp_reasm_fab #(
       s1_ctx <= '0;
       s1_hdr <= '0;
     end else begin
-      if (rx_push) rx_wr_ptr <= rx_wr_ptr + 1'b1;
-      if (s1_done && !s1_tmo) rx_commit_ptr <= rx_commit_ptr + 1'b1;
-      if (stall) begin
-        rx_issue_ptr <= rx_commit_ptr;
-      end else if (issue_cell) begin
-        rx_issue_ptr <= rx_issue_ptr + 1'b1;
-      end
       s0_valid <= issue && !stall;
       s0_tmo   <= issue_tmo;
       s0_ctx   <= issue_ctx;
@@ -192,55 +181,6 @@ module mzp_reasm_fab #(
       s1_ctx   <= s0_ctx;
       s1_hdr   <= s0_hdr;
     end
-  end
-
-  // Return the FIFO depth once running, then one credit per drained cell
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= 1'b0;
-      credits_owed <= '0;
-    end else begin
-      run_q <= run;
-      credits_owed <= credits_owed + 8'(s1_done && !s1_tmo) - 8'(fab_rx_credit) +
-          ((run && !run_q) ? 8'(DEPTH) : 8'd0);
-    end
-  end
-  assign fab_rx_credit = run_q && (credits_owed != '0);
-
-  mzp_ram_tp #(
-      .DATA_W(CELL_DATA_W),
-      .DEPTH (DEPTH),
-      .RAM_ID(RAM_ID_FIFO)
-  ) u_cells (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (rx_push),
-      .wr_addr    (rx_wr_ptr[FPW-1:0]),
-      .wr_data    (fab_rx_data),
-      .rd_en      (issue_cell),
-      .rd_addr    (rx_issue_ptr[FPW-1:0]),
-      .rvalid     (fifo_ram_rvalid),
-      .rdata      (fifo_ram),
-      .rerr_corr  (unused_fifo_corr),
-      .rerr_uncorr(fifo_ram_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[2]),
-      .init_done  (fifo_init_done)
-  );
-
-  // Register the payload for the cell stage, in step with the context words
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fifo_rvalid <= 1'b0;
-      fifo_uncorr <= 1'b0;
-    end else begin
-      fifo_rvalid <= fifo_ram_rvalid;
-      fifo_uncorr <= fifo_ram_uncorr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fifo_rdata <= fifo_ram;
   end
 
   // ---------------------------------------------------------------------------
@@ -325,155 +265,83 @@ module mzp_reasm_fab #(
   logic pool_pop;
   logic pool_out_valid;
   mzp_alloc_rsp_t pool_head;
-  logic [PCW-1:0] pool_space;
-  logic [PCW-1:0] pool_inflight;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_alloc_rsp_t),
-      .DEPTH(POOL_DEPTH)
-  ) u_pool (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (pool_rsp_valid),
-      .data0    (pool_rsp),
-      .push1    (1'b0),
-      .data1    (pool_rsp),
-      .out_valid(pool_out_valid),
-      .out_ready(pool_pop),
-      .out_data (pool_head),
-      .space    (pool_space)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_inflight <= '0;
-    end else begin
-      pool_inflight <= pool_inflight + PCW'(pool_req_sent) - PCW'(pool_rsp_valid);
-    end
-  end
-
-  assign pool_want = run && (pool_inflight < pool_space);
-
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
   mzp_reasm_wr_t wr_data1;
   logic [FCW-1:0] wr_space;
   logic [MARK_W-1:0] wr_pushed;
-  logic [MARK_W-1:0] wr_popped;
-
-  mzp_reasm_wrq #(
-      .DEPTH(FIFO_DEPTH)
-  ) u_wrq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push0     (wr_push0),
-      .data0     (wr_data0),
-      .push1     (wr_push1),
-      .data1     (wr_data1),
-      .out_valid (wr_valid),
-      .out_ready (wr_ready),
-      .out_data  (wr),
-      .out_valid1(wr_valid1),
-      .out_ready1(wr_ready1),
-      .out_data1 (wr1),
-      .space     (wr_space)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_pushed <= '0;
-      wr_popped <= '0;
-    end else begin
-      wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
-      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready) + MARK_W'(wr_valid1 && wr_ready1);
-    end
-  end
-
   logic fin_push0;
   logic fin_push1;
   mzp_reasm_fin_t fin_data0;
   mzp_reasm_fin_t fin_data1;
   logic [MARK_W-1:0] fin_mark0;
   logic [MARK_W-1:0] fin_mark1;
-  logic [MARK_W-1:0] fin_head_mark;
-  logic fin_head_valid;
   logic [FCW-1:0] fin_space;
-
-  mzp_reasm_finq #(
-      .DEPTH(FIFO_DEPTH)
-  ) u_finq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (fin_push0),
-      .data0    (fin_data0),
-      .mark0    (fin_mark0),
-      .push1    (fin_push1),
-      .data1    (fin_data1),
-      .mark1    (fin_mark1),
-      .out_valid(fin_head_valid),
-      .out_ready(fin_ready && fin_valid),
-      .out_data (fin),
-      .out_mark (fin_head_mark),
-      .space    (fin_space),
-      .err_valid(err_valid),
-      .err_tag  (err_tag)
-  );
-
-  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin_head_mark);
-
   logic rel_push;
   mzp_reasm_rel_t rel_data;
-  logic rel_head_valid;
-  mzp_reasm_rel_t rel_head;
   logic [FCW-1:0] rel_space;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_rel_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_relq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (rel_push),
-      .data0    (rel_data),
-      .push1    (1'b0),
-      .data1    (rel_data),
-      .out_valid(rel_head_valid),
-      .out_ready(rel_ready && rel_valid),
-      .out_data (rel_head),
-      .space    (rel_space)
-  );
-
-  assign rel_valid = rel_head_valid && mark_reached(wr_popped, rel_head.mark);
-  assign rel.direct = 1'b1;
-  assign rel.nchunks = rel_head.nchunks;
-  assign rel.head = rel_head.head;
-
   logic areq_push;
   mzp_reasm_areq_t areq_data;
   logic [FCW-1:0] areq_space;
 
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_areq_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_areq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (areq_push),
-      .data0    (areq_data),
-      .push1    (1'b0),
-      .data1    (areq_data),
-      .out_valid(areq_valid),
-      .out_ready(areq_ready),
-      .out_data (areq),
-      .space    (areq_space)
+  mzp_reasm_outq #(
+      .POOL_DEPTH(POOL_DEPTH),
+      .WR_DEPTH  (FIFO_DEPTH),
+      .FIN_DEPTH (FIFO_DEPTH),
+      .REQ_DEPTH (FIFO_DEPTH)
+  ) u_outq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .pool_want     (pool_want),
+      .pool_req_sent (pool_req_sent),
+      .pool_rsp_valid(pool_rsp_valid),
+      .pool_rsp      (pool_rsp),
+      .pool_pop      (pool_pop),
+      .pool_out_valid(pool_out_valid),
+      .pool_head     (pool_head),
+      .wr_push0      (wr_push0),
+      .wr_data0      (wr_data0),
+      .wr_push1      (wr_push1),
+      .wr_data1      (wr_data1),
+      .wr_space      (wr_space),
+      .wr_pushed     (wr_pushed),
+      .wr_valid      (wr_valid),
+      .wr_ready      (wr_ready),
+      .wr            (wr),
+      .wr_valid1     (wr_valid1),
+      .wr_ready1     (wr_ready1),
+      .wr1           (wr1),
+      .fin_push0     (fin_push0),
+      .fin_data0     (fin_data0),
+      .fin_mark0     (fin_mark0),
+      .fin_push1     (fin_push1),
+      .fin_data1     (fin_data1),
+      .fin_mark1     (fin_mark1),
+      .fin_space     (fin_space),
+      .fin_valid     (fin_valid),
+      .fin_ready     (fin_ready),
+      .fin           (fin),
+      .err_valid     (err_valid),
+      .err_tag       (err_tag),
+      .rel_push      (rel_push),
+      .rel_data      (rel_data),
+      .rel_space     (rel_space),
+      .rel_valid     (rel_valid),
+      .rel_ready     (rel_ready),
+      .rel           (rel),
+      .areq_push     (areq_push),
+      .areq_data     (areq_data),
+      .areq_space    (areq_space),
+      .areq_valid    (areq_valid),
+      .areq_ready    (areq_ready),
+      .areq          (areq)
   );
 
   // ---------------------------------------------------------------------------
   // Cell stage
 
-  logic [NUM_CTX-1:0] werr_valid;
-  logic [GEN_W-1:0] werr_gen[NUM_CTX];
 
   state_t st;
   state_t st_next;
@@ -489,7 +357,7 @@ module mzp_reasm_fab #(
   logic old_drop;
   logic old_ok;
   logic [7:0] cell_index;
-  logic [7:0] beat_a;
+  logic [1:0] beat_a;
   logic [1:0] beat_b;
   logic want_wr0;
   logic want_wr1;
@@ -501,7 +369,6 @@ module mzp_reasm_fab #(
   logic [NCHUNK_W-1:0] rel_nchunks;
   logic [POS_W-1:0] old_bytes_here;
   logic [POS_W-1:0] pos_new;
-  logic [6:0] stage_bytes;
   logic [MEM_DATA_W-1:0] data0;
   logic [MEM_STRB_W-1:0] strb0;
   logic [MEM_DATA_W-1:0] data1;
@@ -510,7 +377,7 @@ module mzp_reasm_fab #(
   mzp_chunk_t chunk1;
   logic old_want_areq;
   logic [NUM_HDR-1:0][9:0] hdr_cell_slot;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] old_hdr_now;
+  logic [IH_BYTES*8-1:0] old_ih;
   logic [HDR_BYTES*8-1:0] old_hdr;
   logic [GEN_W-1:0] old_gen;
   mzp_reasm_tag_t old_tag;
@@ -530,7 +397,6 @@ module mzp_reasm_fab #(
   logic [GEN_W-1:0] new_gen;
   mzp_reasm_tag_t new_tag;
   logic new_werr;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] new_hdr_now;
   logic [HDR_BYTES*8-1:0] new_hdr;
   logic data_uncorr;
   logic tmo_expired;
@@ -572,40 +438,37 @@ module mzp_reasm_fab #(
   assign old_drop = (old_reason != DROP_NONE);
   assign old_ok   = old_open && !old_drop;
 
-  // With a start slot s, DRAM beat m-1 closes in slots 0 to s-1 of cell m
-  always_comb begin
-    stage_bytes = 7'(CELL_BYTES) - 7'({st.start_slot, 4'h0});
-    if (st.start_slot == 2'd0) begin
-      beat_a = cell_index;
-      beat_b = cell_index[1:0];
-      want_wr0 = (cell_index != '0);
-      want_wr1 = 1'b0;
-      data0 = cd;
-      strb0 = old_ends ? first_bytes(7'(old_rem)) : '1;
-      data1 = cd;
-      strb1 = '0;
-    end else begin
-      beat_a = cell_index - 8'd1;
-      beat_b = cell_index[1:0];
-      want_wr0 = (beat_a != '0);
-      want_wr1 = old_ends && (old_rem > POS_W'({st.start_slot, 4'h0}));
-      data0 = '0;
-      for (int i = 0; i < NUM_STG; i++) begin
-        if (2'(i) < 2'(4 - st.start_slot)) data0[i*SLOT_BITS+:SLOT_BITS] = stg_rdata[i];
-      end
-      for (int i = 0; i < 4; i++) begin
-        if (2'(i) < st.start_slot) begin
-          data0[(i+4-32'(st.start_slot))*SLOT_BITS+:SLOT_BITS] = cd[i*SLOT_BITS+:SLOT_BITS];
-        end
-      end
-      strb0 = (old_ends && (old_rem < POS_W'({st.start_slot, 4'h0}))) ?
-          first_bytes(stage_bytes + 7'(old_rem)) : '1;
-      data1 = cd >> ({st.start_slot, 4'h0} * 8);
-      strb1 = first_bytes(7'(old_rem) - 7'({st.start_slot, 4'h0}));
-    end
-  end
 
-  assign new_chunk0 = want_wr0 && (beat_a[1:0] == 2'd0);
+  mzp_reasm_fab_place #(
+      .NUM_STG(NUM_STG),
+      .NUM_HDR(NUM_HDR),
+      .POS_W  (POS_W)
+  ) u_place (
+      .start_slot   (st.start_slot),
+      .plen         (st.plen),
+      .cell_index   (cell_index),
+      .old_rem      (old_rem),
+      .old_ends     (old_ends),
+      .cd           (cd),
+      .stg          (stg_rdata),
+      .hdr          (hdr_rdata),
+      .new_slot     (ns),
+      .new_plen     (new_plen),
+      .beat_a       (beat_a),
+      .beat_b       (beat_b),
+      .want_wr0     (want_wr0),
+      .want_wr1     (want_wr1),
+      .data0        (data0),
+      .strb0        (strb0),
+      .data1        (data1),
+      .strb1        (strb1),
+      .hdr_cell_slot(hdr_cell_slot),
+      .old_ih       (old_ih),
+      .old_hdr      (old_hdr),
+      .new_hdr      (new_hdr)
+  );
+
+  assign new_chunk0 = want_wr0 && (beat_a == 2'd0);
   assign new_chunk1 = want_wr1 && (beat_b == 2'd0);
   assign need_slot = old_open && (new_chunk0 || new_chunk1);
   assign slot_ready = st.req && (slot_rdata.toggle != st.toggle);
@@ -616,26 +479,6 @@ module mzp_reasm_fab #(
   assign old_want_areq = old_ok && need_slot &&
       (32'(st.plen) > (32'(nchunks_after) << 8)) && (32'(nchunks_after) < MAX_CHUNKS);
 
-  // Place each header bank against the slots of this cell
-  always_comb begin
-    for (int b = 0; b < NUM_HDR; b++) begin
-      hdr_cell_slot[b] = 10'(b) + 10'(st.start_slot) - 10'({cell_index, 2'b00});
-    end
-  end
-
-  // Header bytes of the open packet with this cell merged in
-  always_comb begin
-    old_hdr_now = hdr_rdata;
-    for (int b = 0; b < NUM_HDR; b++) begin
-      if (hdr_cell_slot[b] < 10'd4) old_hdr_now[b] = cd[hdr_cell_slot[b][1:0]*SLOT_BITS+:SLOT_BITS];
-    end
-    for (int i = 0; i < HDR_BYTES; i++) begin
-      old_hdr[8*i+:8] = (POS_W'(i + IH_BYTES) < st.plen) ? old_hdr_now[1+i/16][8*(i%16)+:8] : 8'h00;
-    end
-  end
-
-  assign old_werr = (werr_valid[s1_ctx] && (werr_gen[s1_ctx] == old_gen)) ||
-      (err_valid[0] && (err_tag[0] == old_tag)) || (err_valid[1] && (err_tag[1] == old_tag));
 
   // A packet starting in this cell
   assign new_sop = !s1_tmo && s1_hdr.sop;
@@ -661,15 +504,6 @@ module mzp_reasm_fab #(
   assign need_pool = new_sop && !s1_hdr.err && (32'(new_ih.len) <= MAX_PKT_BYTES);
   assign new_want_areq = new_ok && (32'(new_plen) > CHUNK_BYTES);
 
-  always_comb begin
-    new_hdr_now = '0;
-    for (int b = 0; b < 4; b++) begin
-      if (2'(b) <= 2'(3 - ns)) new_hdr_now[b] = cd[(32'(ns)+b)*SLOT_BITS+:SLOT_BITS];
-    end
-    for (int i = 0; i < HDR_BYTES; i++) begin
-      new_hdr[8*i+:8] = (POS_W'(i + IH_BYTES) < new_plen) ? new_hdr_now[1+i/16][8*(i%16)+:8] : 8'h00;
-    end
-  end
 
   assign new_werr = (err_valid[0] && (err_tag[0] == new_tag)) ||
       (err_valid[1] && (err_tag[1] == new_tag));
@@ -720,7 +554,7 @@ module mzp_reasm_fab #(
     fin_mark1 = '0;
     for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
     for (int b = 0; b < NUM_HDR; b++) hdr_wdata[b] = '0;
-    wr_data0 = '{wr: '{data: data0, strb: strb0, beat: beat_a[1:0], chunk: chunk0}, tag: old_tag};
+    wr_data0 = '{wr: '{data: data0, strb: strb0, beat: beat_a, chunk: chunk0}, tag: old_tag};
     wr_data1 = '{wr: '{data: data1, strb: strb1, beat: beat_b, chunk: chunk1}, tag: old_tag};
 
     if (s1_done && !s1_tmo && is_ctrl) begin
@@ -779,7 +613,7 @@ module mzp_reasm_fab #(
           fin_mark0 = wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1);
           fin_data0 = '{
               hdr: old_hdr,
-              ih_in: old_hdr_now[0],
+              ih_in: old_ih,
               tag: old_tag,
               in_port: PORT_W'(s1_hdr.src),
               len: DLEN_W'(st.plen - POS_W'(IH_BYTES)),
@@ -885,33 +719,24 @@ module mzp_reasm_fab #(
   end
 
   // Write-error flags of open packets, newest generation kept
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      werr_valid <= '0;
-      for (int i = 0; i < NUM_CTX; i++) werr_gen[i] <= '0;
-    end else begin
-      if (s1_done && !s1_tmo && werr_valid[s1_ctx] && (werr_gen[s1_ctx] != st_next.gen)) begin
-        werr_valid[s1_ctx] <= 1'b0;
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (err_valid[c] && (32'(err_tag[c].path) == PATH_FAB) &&
-            (32'(err_tag[c].ctx) < NUM_CTX)) begin
-          logic [GEN_W-1:0] diff;
-          diff = err_tag[c].gen - werr_gen[AW'(err_tag[c].ctx)];
-          if (!werr_valid[AW'(err_tag[c].ctx)] || (diff != '0 && !diff[GEN_W-1])) begin
-            werr_valid[AW'(err_tag[c].ctx)] <= 1'b1;
-            werr_gen[AW'(err_tag[c].ctx)]   <= err_tag[c].gen;
-          end
-        end
-      end
-    end
-  end
+  mzp_reasm_werr #(
+      .PATH   (PATH_FAB),
+      .NUM_CTX(NUM_CTX)
+  ) u_werr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .err_valid  (err_valid),
+      .err_tag    (err_tag),
+      .check_valid(s1_done && !s1_tmo),
+      .check_ctx  (s1_ctx),
+      .check_gen  (old_gen),
+      .next_gen   (st_next.gen),
+      .hit        (old_werr)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
 
-  a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits_owed) <= DEPTH);
   a_ctx_range :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> 32'(s1_ctx) < NUM_CTX);
   a_one_start_per_cell :
@@ -919,10 +744,6 @@ module mzp_reasm_fab #(
   a_no_slot_left_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_done && !s1_tmo && old_ok && old_ends |-> !st.req || need_slot);
-  a_pool_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_out_valid);
-  a_no_overflow_before_run :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !fab_rx_credit);
   a_ctx_read_back :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> ctx_rvalid);
   a_cell_read_back :

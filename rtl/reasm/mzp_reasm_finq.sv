@@ -48,6 +48,8 @@ module mzp_reasm_finq #(
   logic [CW-1:0] count;
   logic [1:0] pushes;
   logic pop;
+  logic free0;
+  logic free1;
 
   function automatic logic [PW-1:0] step(logic [PW-1:0] ptr);
     return (ptr == PW'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -78,6 +80,10 @@ module mzp_reasm_finq #(
   assign out_mark = mark_mem[rd_ptr];
 
   // Store entry slices
+  // Free entries are written every cycle and a push only moves the pointer. The push comes late
+  // in the cycle and would otherwise gate the enable of every bit of the entry.
+  assign free0 = 32'(count) < DEPTH;
+  assign free1 = 32'(count) + 1 < DEPTH;
   assign body_wr0 = data0;
   assign body_wr1 = data1;
 
@@ -88,8 +94,8 @@ module mzp_reasm_finq #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (push0) mem[wr_ptr] <= body_wr0[LOW+:WIDTH];
-      if (push1) mem[push0?wr_ptr_next : wr_ptr] <= body_wr1[LOW+:WIDTH];
+      if (free0) mem[wr_ptr] <= push0 ? body_wr0[LOW+:WIDTH] : body_wr1[LOW+:WIDTH];
+      if (free1) mem[wr_ptr_next] <= body_wr1[LOW+:WIDTH];
     end
 
     assign body_rd[LOW+:WIDTH] = mem[rd_ptr];
@@ -97,13 +103,13 @@ module mzp_reasm_finq #(
 
   // Store tags and marks
   always_ff @(posedge clk) begin
-    if (push0) begin
-      tag_mem[wr_ptr]  <= data0.tag;
-      mark_mem[wr_ptr] <= mark0;
+    if (free0) begin
+      tag_mem[wr_ptr]  <= push0 ? data0.tag : data1.tag;
+      mark_mem[wr_ptr] <= push0 ? mark0 : mark1;
     end
-    if (push1) begin
-      tag_mem[push0?wr_ptr_next : wr_ptr]  <= data1.tag;
-      mark_mem[push0?wr_ptr_next : wr_ptr] <= mark1;
+    if (free1) begin
+      tag_mem[wr_ptr_next]  <= data1.tag;
+      mark_mem[wr_ptr_next] <= mark1;
     end
   end
 

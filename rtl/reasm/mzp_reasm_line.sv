@@ -83,7 +83,6 @@ module mzp_reasm_line #(
   localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WCW = $clog2(WR_DEPTH + 1);
   localparam int unsigned NCW = $clog2(FIN_DEPTH + 1);
-  localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
 
   typedef struct packed {
     logic open;
@@ -257,155 +256,80 @@ module mzp_reasm_line #(
   logic pool_pop;
   logic pool_out_valid;
   mzp_alloc_rsp_t pool_head;
-  logic [PCW-1:0] pool_space;
-  logic [PCW-1:0] pool_inflight;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_alloc_rsp_t),
-      .DEPTH(POOL_DEPTH)
-  ) u_pool (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (pool_rsp_valid),
-      .data0    (pool_rsp),
-      .push1    (1'b0),
-      .data1    (pool_rsp),
-      .out_valid(pool_out_valid),
-      .out_ready(pool_pop),
-      .out_data (pool_head),
-      .space    (pool_space)
-  );
-
-  // Keep the pool topped up
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_inflight <= '0;
-    end else begin
-      pool_inflight <= pool_inflight + PCW'(pool_req_sent) - PCW'(pool_rsp_valid);
-    end
-  end
-
-  assign pool_want = run && (pool_inflight < pool_space);
-
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
   mzp_reasm_wr_t wr_data1;
   logic [WCW-1:0] wr_space;
   logic [MARK_W-1:0] wr_pushed;
-  logic [MARK_W-1:0] wr_popped;
-
-  mzp_reasm_wrq #(
-      .DEPTH(WR_DEPTH)
-  ) u_wrq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push0     (wr_push0),
-      .data0     (wr_data0),
-      .push1     (wr_push1),
-      .data1     (wr_data1),
-      .out_valid (wr_valid),
-      .out_ready (wr_ready),
-      .out_data  (wr),
-      .out_valid1(wr_valid1),
-      .out_ready1(wr_ready1),
-      .out_data1 (wr1),
-      .space     (wr_space)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_pushed <= '0;
-      wr_popped <= '0;
-    end else begin
-      wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
-      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready) + MARK_W'(wr_valid1 && wr_ready1);
-    end
-  end
-
   logic fin_push;
   mzp_reasm_fin_t fin_data;
   logic [MARK_W-1:0] fin_mark;
-  logic [MARK_W-1:0] fin_head_mark;
-  logic fin_head_valid;
   logic [NCW-1:0] fin_space;
-
-  mzp_reasm_finq #(
-      .DEPTH(FIN_DEPTH)
-  ) u_finq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (fin_push),
-      .data0    (fin_data),
-      .mark0    (fin_mark),
-      .push1    (1'b0),
-      .data1    (fin_data),
-      .mark1    (fin_mark),
-      .out_valid(fin_head_valid),
-      .out_ready(fin_ready && fin_valid),
-      .out_data (fin),
-      .out_mark (fin_head_mark),
-      .space    (fin_space),
-      .err_valid(err_valid),
-      .err_tag  (err_tag)
-  );
-
-  // A finished packet waits until all its chunk writes have left the queue
-  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin_head_mark);
-
   logic rel_push;
   mzp_reasm_rel_t rel_data;
-  logic rel_head_valid;
-  mzp_reasm_rel_t rel_head;
   logic [FCW-1:0] rel_space;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_rel_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_relq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (rel_push),
-      .data0    (rel_data),
-      .push1    (1'b0),
-      .data1    (rel_data),
-      .out_valid(rel_head_valid),
-      .out_ready(rel_ready && rel_valid),
-      .out_data (rel_head),
-      .space    (rel_space)
-  );
-
-  // A dropped chain is released only after its queued writes have gone out
-  assign rel_valid = rel_head_valid && mark_reached(wr_popped, rel_head.mark);
-  assign rel.direct = 1'b1;
-  assign rel.nchunks = rel_head.nchunks;
-  assign rel.head = rel_head.head;
-
   logic areq_push;
   mzp_reasm_areq_t areq_data;
   logic [FCW-1:0] areq_space;
 
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_areq_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_areq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (areq_push),
-      .data0    (areq_data),
-      .push1    (1'b0),
-      .data1    (areq_data),
-      .out_valid(areq_valid),
-      .out_ready(areq_ready),
-      .out_data (areq),
-      .space    (areq_space)
+  mzp_reasm_outq #(
+      .POOL_DEPTH(POOL_DEPTH),
+      .WR_DEPTH  (WR_DEPTH),
+      .FIN_DEPTH (FIN_DEPTH),
+      .REQ_DEPTH (FIFO_DEPTH)
+  ) u_outq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .pool_want     (pool_want),
+      .pool_req_sent (pool_req_sent),
+      .pool_rsp_valid(pool_rsp_valid),
+      .pool_rsp      (pool_rsp),
+      .pool_pop      (pool_pop),
+      .pool_out_valid(pool_out_valid),
+      .pool_head     (pool_head),
+      .wr_push0      (wr_push0),
+      .wr_data0      (wr_data0),
+      .wr_push1      (wr_push1),
+      .wr_data1      (wr_data1),
+      .wr_space      (wr_space),
+      .wr_pushed     (wr_pushed),
+      .wr_valid      (wr_valid),
+      .wr_ready      (wr_ready),
+      .wr            (wr),
+      .wr_valid1     (wr_valid1),
+      .wr_ready1     (wr_ready1),
+      .wr1           (wr1),
+      .fin_push0     (fin_push),
+      .fin_data0     (fin_data),
+      .fin_mark0     (fin_mark),
+      .fin_push1     (1'b0),
+      .fin_data1     (fin_data),
+      .fin_mark1     (fin_mark),
+      .fin_space     (fin_space),
+      .fin_valid     (fin_valid),
+      .fin_ready     (fin_ready),
+      .fin           (fin),
+      .err_valid     (err_valid),
+      .err_tag       (err_tag),
+      .rel_push      (rel_push),
+      .rel_data      (rel_data),
+      .rel_space     (rel_space),
+      .rel_valid     (rel_valid),
+      .rel_ready     (rel_ready),
+      .rel           (rel),
+      .areq_push     (areq_push),
+      .areq_data     (areq_data),
+      .areq_space    (areq_space),
+      .areq_valid    (areq_valid),
+      .areq_ready    (areq_ready),
+      .areq          (areq)
   );
 
   // ---------------------------------------------------------------------------
   // Context stage
 
-  logic [NUM_CTX-1:0] werr_valid;
-  logic [GEN_W-1:0] werr_gen[NUM_CTX];
 
   state_t st;
   state_t st_next;
@@ -552,8 +476,6 @@ module mzp_reasm_line #(
     end
   end
 
-  assign werr_hit = (werr_valid[s1_ctx] && (werr_gen[s1_ctx] == gen_cur)) ||
-      (err_valid[0] && (err_tag[0] == tag_cur)) || (err_valid[1] && (err_tag[1] == tag_cur));
 
   // Assemble the chunk writes
   assign chunk0 = new_chunk0 ? slot_rdata.chunk : st.cur;
@@ -742,27 +664,20 @@ module mzp_reasm_line #(
   // ---------------------------------------------------------------------------
   // Write-error flags of open packets, newest generation kept
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      werr_valid <= '0;
-      for (int i = 0; i < NUM_CTX; i++) werr_gen[i] <= '0;
-    end else begin
-      // Forget flags of older packets of a context that moves on
-      if (s1_done && !s1_tmo && werr_valid[s1_ctx] && (werr_gen[s1_ctx] != gen_cur)) begin
-        werr_valid[s1_ctx] <= 1'b0;
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (err_valid[c] && (32'(err_tag[c].path) == PATH) && (32'(err_tag[c].ctx) < NUM_CTX)) begin
-          logic [GEN_W-1:0] diff;
-          diff = err_tag[c].gen - werr_gen[AW'(err_tag[c].ctx)];
-          if (!werr_valid[AW'(err_tag[c].ctx)] || (diff != '0 && !diff[GEN_W-1])) begin
-            werr_valid[AW'(err_tag[c].ctx)] <= 1'b1;
-            werr_gen[AW'(err_tag[c].ctx)]   <= err_tag[c].gen;
-          end
-        end
-      end
-    end
-  end
+  mzp_reasm_werr #(
+      .PATH   (PATH),
+      .NUM_CTX(NUM_CTX)
+  ) u_werr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .err_valid  (err_valid),
+      .err_tag    (err_tag),
+      .check_valid(s1_done && !s1_tmo),
+      .check_ctx  (s1_ctx),
+      .check_gen  (gen_cur),
+      .next_gen   (gen_cur),
+      .hit        (werr_hit)
+  );
 
   // Ignore context bits above the build's count
   if (AW < CTX_W) begin : g_ctx_high
@@ -787,11 +702,6 @@ module mzp_reasm_line #(
   a_no_slot_left_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_done && !st_uncorr && done_pkt |-> !st_next.req);
-  a_pool_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_out_valid);
-  a_pool_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pool_rsp_valid |-> pool_inflight <= pool_space);
   a_chain_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_done && st_wr |-> 32'(st_next.nchunks) <= MAX_CHUNKS);

@@ -47,6 +47,8 @@ module mzp_reasm_pgear (
   logic [TS_W-1:0] last_take;
   logic cut_pending;
   logic cut;
+  logic load;
+  logic load_emit;
 
   // Cut a stalled packet
   // The scan judged the packet from a copy of its last take a few cycles old. A beat taken since
@@ -69,8 +71,10 @@ module mzp_reasm_pgear (
 
   assign shadow = '{active: mid_packet, last_seen: last_take};
 
+  // Load the data registers without waiting for run, which arrives late from its port
+  assign load = proc_rx_tvalid && (!out_valid || out_ready) && !cut_pending;
   assign proc_rx_tready = run && (!out_valid || out_ready) && !cut_pending;
-  assign take = proc_rx_tvalid && proc_rx_tready;
+  assign take = load && run;
 
   // Count the valid bytes of one beat
   always_comb begin
@@ -121,6 +125,9 @@ module mzp_reasm_pgear (
     end
   end
 
+  assign load_emit = load && (proc_rx_tlast ||
+      ((phase == PH_DATA) && (acc_beats == 2'(GROUP - 1))));
+
   // Collect the IH and the datagram bytes
   always_ff @(posedge clk) begin
     if (cut) begin
@@ -132,11 +139,11 @@ module mzp_reasm_pgear (
       out_beat.ctx <= '0;
       out_beat.ih <= ih;
     end
-    if (take) begin
+    if (load) begin
       if (phase == PH_IH0) ih[PROC_DATA_W-1:0] <= proc_rx_tdata;
       if (phase == PH_IH1) ih[2*PROC_DATA_W-1:PROC_DATA_W] <= proc_rx_tdata;
       if (phase == PH_DATA) acc[acc_beats*PROC_DATA_W+:PROC_DATA_W] <= proc_rx_tdata;
-      if (emit) begin
+      if (load_emit) begin
         out_beat.data <= acc;
         out_beat.nbytes <= acc_bytes;
         out_beat.aborted <= acc_abort || proc_rx_tuser;
