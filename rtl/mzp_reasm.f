@@ -11,5 +11,6 @@ rtl/reasm/mzp_reasm_ctxram.sv
 rtl/reasm/mzp_reasm_line.sv
 rtl/reasm/mzp_reasm_fab.sv
 rtl/reasm/mzp_reasm_pgear.sv
+rtl/reasm/mzp_reasm_alloc.sv
 rtl/reasm/mzp_reasm_commit.sv
 rtl/reasm/mzp_reasm.sv

@@ -1033,8 +1033,8 @@ module tb_reasm #(
     if (!leak_ok && spare > POOL_SLACK)
       fail($sformatf("%0d unlinked chunks left, more than the pools hold", spare));
     if (leak_ok && (spare + leaked > POOL_SLACK + state_uncorr_reads * MAX_CHAIN))
-      fail($sformatf("%0d chunks leaked after %0d unreadable state words", leaked,
-                     state_uncorr_reads));
+      fail($sformatf(
+           "%0d chunks leaked after %0d unreadable state words", leaked, state_uncorr_reads));
     $display("[%0t] chunks: %0d allocated, %0d released, %0d in pools, %0d leaked", $time,
              alloc_count, released_chunks, spare, leaked);
   endfunction
@@ -1063,8 +1063,12 @@ module tb_reasm #(
     end
     // An unreadable state word may also count a context that held no packet
     if (ecc_lossy && (got[R_ECC] < lost || got[R_ECC] > lost + state_uncorr_reads)) begin
-      fail($sformatf("%0d packets lost, %0d ECC drops counted after %0d unreadable state words",
-                     lost, got[R_ECC], state_uncorr_reads));
+      fail($sformatf(
+           "%0d packets lost, %0d ECC drops counted after %0d unreadable state words",
+           lost,
+           got[R_ECC],
+           state_uncorr_reads
+           ));
     end
     if (!ecc_lossy && got[R_NOBUF] + got[R_WRERR] != lost) begin
       fail($sformatf(
@@ -1076,8 +1080,11 @@ module tb_reasm #(
            ));
     end
     if (got[R_ECC] < ecc_uncorr[RAM_RECORDS])
-      fail($sformatf("%0d commit records read with errors, only %0d ECC drops", ecc_uncorr[
-                     RAM_RECORDS], got[R_ECC]));
+      fail($sformatf(
+           "%0d commit records read with errors, only %0d ECC drops",
+           ecc_uncorr[RAM_RECORDS],
+           got[R_ECC]
+           ));
     if (!injected && lost != 0) fail($sformatf("%0d packets lost without injected errors", lost));
     csr_read(REG_COMMITTED, value);
     if (int'(value) != committed)
@@ -1509,16 +1516,18 @@ module tb_reasm #(
     @(posedge clk);
     ram_ctl.inj_valid <= 1'b0;
     injections++;
-    if (verbose) $display("[%0t] inject RAM %0d word %0d bits %0d/%0d two %0d", $time, r, addr,
-                          bit0, bit1, two);
+    if (verbose)
+      $display(
+          "[%0t] inject RAM %0d word %0d bits %0d/%0d two %0d", $time, r, addr, bit0, bit1, two
+      );
   endtask
 
   // Mixed traffic on all three inputs with prompt, error-free models
   task automatic ecc_traffic(int count);
     byte d[$];
-    mem_lat_max = 40;
+    mem_lat_max   = 40;
     line_idle_pct = 40;
-    fab_send_pct = 30;
+    fab_send_pct  = 30;
     mem_ready_pct = 60;
     for (int i = 0; i < count; i++) begin
       int len = rand_len(64, 1500);
@@ -1593,7 +1602,7 @@ module tb_reasm #(
   task automatic test_ecc_uncorr();
     int reads;
     ecc_lossy = 1'b1;
-    injected = 1'b1;
+    injected  = 1'b1;
     ecc_traffic(300);
     ecc_inject_under_traffic(1'b1);
     drain();
@@ -1602,8 +1611,8 @@ module tb_reasm #(
     leak_ok = (state_uncorr_reads > 0);
     reads = 0;
     foreach (ecc_uncorr[r]) reads += ecc_uncorr[r];
-    $display("[%0t] %0d double-bit injections, uncorrectable reads per RAM %p", $time,
-             injections, ecc_uncorr);
+    $display("[%0t] %0d double-bit injections, uncorrectable reads per RAM %p", $time, injections,
+             ecc_uncorr);
     if (ecc_uncorr[RAM_RECORDS] == 0) fail("no commit record was read with an error");
     if (reads == 0) fail("no uncorrectable read, the injections missed");
   endtask
@@ -1642,8 +1651,8 @@ module tb_reasm #(
     drain();
     // A cell of the same stream may read the word again before the rewrite lands
     if (ecc_uncorr[RAM_STATE_FAB] < 1 || ecc_uncorr[RAM_STATE_FAB] > 2)
-      fail($sformatf("%0d unreadable fabric state reads, expected 1 or 2",
-                     ecc_uncorr[RAM_STATE_FAB]));
+      fail($sformatf("%0d unreadable fabric state reads, expected 1 or 2", ecc_uncorr[RAM_STATE_FAB]
+           ));
   endtask
 
   // Every record read with an error is one ECC drop

@@ -73,9 +73,6 @@ module mzp_reasm #(
   import mzp_pkg::*;
   import mzp_reasm_pkg::*;
 
-  localparam int unsigned NUM_SRC_ALLOC = 2 * NUM_PATHS;
-  localparam int unsigned TRACK_DEPTH = 16;
-  localparam int unsigned TRACK_CW = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned NUM_DROP_EV = 6;
   localparam logic [23:0] TIMEOUT_RESET = 24'h010000;
 
@@ -462,120 +459,30 @@ module mzp_reasm #(
   assign init_done = (&path_init_done) && commit_init_done && scan_init_done;
 
   // ---------------------------------------------------------------------------
-  // Chunk allocation: context requests first, then pool refills
+  // Chunk allocation
 
-  typedef struct packed {
-    logic pool;
-    logic [PATH_W-1:0] path;
-    logic [CTX_W-1:0] ctx;
-    logic toggle;
-  } track_t;
-
-  logic [NUM_SRC_ALLOC-1:0] alloc_src_valid;
-  logic [2:0] alloc_rr;
-  logic [2:0] alloc_pick;
-  logic alloc_any;
-  logic alloc_load;
-  logic track_in_ready;
-  logic track_out_valid;
-  track_t track_in;
-  track_t track_head;
-  logic [TRACK_CW-1:0] track_count;
-  alloc_req_t alloc_req_q;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PATHS; p++) begin
-      alloc_src_valid[p] = areq_valid[p];
-      alloc_src_valid[NUM_PATHS+p] = pool_want[p];
-    end
-  end
-
-  always_comb begin
-    alloc_any  = 1'b0;
-    alloc_pick = alloc_rr;
-    for (int i = NUM_SRC_ALLOC - 1; i >= 0; i--) begin
-      logic [2:0] s;
-      s = 3'((32'(alloc_rr) + 32'(i)) % NUM_SRC_ALLOC);
-      if (alloc_src_valid[s]) begin
-        alloc_any  = 1'b1;
-        alloc_pick = s;
-      end
-    end
-  end
-
-  assign alloc_load = alloc_any && (!alloc_req_valid || alloc_req_ready) &&
-      (32'(track_count) + 2 <= TRACK_DEPTH);
-
-  always_comb begin
-    for (int p = 0; p < NUM_PATHS; p++) begin
-      areq_ready[p] = alloc_load && (alloc_pick == 3'(p));
-      pool_req_sent[p] = alloc_load && (alloc_pick == 3'(NUM_PATHS + p));
-    end
-    if (32'(alloc_pick) < NUM_PATHS) begin
-      track_in = '{
-          pool: 1'b0,
-          path: PATH_W'(alloc_pick),
-          ctx: areq[alloc_pick[1:0]].ctx,
-          toggle: areq[alloc_pick[1:0]].toggle
-      };
-    end else begin
-      track_in = '{
-          pool: 1'b1,
-          path: PATH_W'(alloc_pick - 3'(NUM_PATHS)),
-          ctx: '0,
-          toggle: 1'b0
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_req_valid <= 1'b0;
-      alloc_rr <= '0;
-    end else begin
-      if (alloc_load) begin
-        alloc_req_valid <= 1'b1;
-        alloc_rr <= (alloc_pick == 3'(NUM_SRC_ALLOC - 1)) ? '0 : alloc_pick + 1'b1;
-      end else if (alloc_req_ready) begin
-        alloc_req_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc_load) begin
-      alloc_req_q.first <= !(32'(alloc_pick) < NUM_PATHS);
-      alloc_req_q.prev  <= (32'(alloc_pick) < NUM_PATHS) ? areq[alloc_pick[1:0]].prev : '0;
-    end
-  end
-  assign alloc_req = alloc_req_q;
-
-  // Answers come back in request order
-  mzp_fifo #(
-      .T    (track_t),
-      .DEPTH(TRACK_DEPTH)
-  ) u_track (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (alloc_load),
-      .in_ready (track_in_ready),
-      .in_data  (track_in),
-      .out_valid(track_out_valid),
-      .out_ready(alloc_rsp_valid),
-      .out_data (track_head),
-      .count    (track_count)
+  mzp_reasm_alloc #(
+      .alloc_req_t(alloc_req_t),
+      .alloc_rsp_t(alloc_rsp_t)
+  ) u_alloc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .areq_valid     (areq_valid),
+      .areq_ready     (areq_ready),
+      .areq           (areq),
+      .pool_want      (pool_want),
+      .pool_req_sent  (pool_req_sent),
+      .pool_rsp_valid (pool_rsp_valid),
+      .pool_rsp       (pool_rsp),
+      .slot_wr        (slot_wr),
+      .slot_wr_ctx    (slot_wr_ctx),
+      .slot_wr_data   (slot_wr_data),
+      .alloc_req_valid(alloc_req_valid),
+      .alloc_req_ready(alloc_req_ready),
+      .alloc_req      (alloc_req),
+      .alloc_rsp_valid(alloc_rsp_valid),
+      .alloc_rsp      (alloc_rsp)
   );
-
-  assign pool_rsp = '{ok: alloc_rsp.ok, chunk: alloc_rsp.chunk};
-  assign slot_wr_ctx = track_head.ctx;
-  assign slot_wr_data = '{toggle: track_head.toggle, ok: alloc_rsp.ok, chunk: alloc_rsp.chunk};
-
-  always_comb begin
-    for (int p = 0; p < NUM_PATHS; p++) begin
-      pool_rsp_valid[p] = alloc_rsp_valid && track_head.pool && (track_head.path == PATH_W'(p));
-      slot_wr[p] = alloc_rsp_valid && !track_head.pool && (track_head.path == PATH_W'(p));
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Releases
@@ -714,16 +621,6 @@ module mzp_reasm #(
   // ---------------------------------------------------------------------------
   // Assertions
 
-  a_track_room :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_load |-> track_in_ready);
-  a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_rsp_valid |-> track_out_valid)
-  else $error("allocation response without a request");
-  a_alloc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_req_valid && !alloc_req_ready |=> alloc_req_valid && $stable(
-      alloc_req
-  ));
   a_rel_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid && !rel_ready |=> rel_valid && $stable(

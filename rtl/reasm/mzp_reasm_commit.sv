@@ -17,9 +17,9 @@ module mzp_reasm_commit #(
     input  mzp_reasm_pkg::mzp_reasm_fin_t fin      [mzp_reasm_pkg::NUM_PATHS],
 
     // Chunk writes of each path
-    input  logic                         path_wr_valid[mzp_reasm_pkg::NUM_PATHS],
-    output logic                         path_wr_ready[mzp_reasm_pkg::NUM_PATHS],
-    input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr      [mzp_reasm_pkg::NUM_PATHS],
+    input  logic                         path_wr_valid [mzp_reasm_pkg::NUM_PATHS],
+    output logic                         path_wr_ready [mzp_reasm_pkg::NUM_PATHS],
+    input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr       [mzp_reasm_pkg::NUM_PATHS],
     input  logic                         path_wr_valid1[mzp_reasm_pkg::NUM_PATHS],
     output logic                         path_wr_ready1[mzp_reasm_pkg::NUM_PATHS],
     input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr1      [mzp_reasm_pkg::NUM_PATHS],
@@ -101,8 +101,6 @@ module mzp_reasm_commit #(
   logic f0_advance;
   mzp_reasm_fin_t f0;
   mzp_reasm_fin_t fin_sel;
-  logic [3:0][18:0] path_sum[NUM_PATHS];
-  logic [3:0][18:0] f0_sum;
 
   always_comb begin
     fin_any  = 1'b0;
@@ -113,23 +111,6 @@ module mzp_reasm_commit #(
       if (fin_valid[p]) begin
         fin_any  = 1'b1;
         fin_pick = p;
-      end
-    end
-  end
-
-  // Add the header words the IHL covers, in four groups, for each path ahead of the pick
-  always_comb begin
-    for (int p = 0; p < NUM_PATHS; p++) begin
-      logic [5:0] words;
-      words = 6'({fin[p].hdr[3:0], 1'b0});
-      for (int g = 0; g < 4; g++) begin
-        path_sum[p][g] = '0;
-        for (int w = 0; w < 8; w++) begin
-          if (6'(g * 8 + w) < words) begin
-            path_sum[p][g] = path_sum[p][g] + 19'({fin[p].hdr[8*(2*(g*8+w))+:8],
-                                                   fin[p].hdr[8*(2*(g*8+w)+1)+:8]});
-          end
-        end
       end
     end
   end
@@ -158,7 +139,6 @@ module mzp_reasm_commit #(
   always_ff @(posedge clk) begin
     if (f0_take) begin
       f0 <= fin_sel;
-      f0_sum <= path_sum[fin_pick];
       f0.failed <= fin_sel.failed || err_hit(fin_sel.tag, err_valid, err_tag);
     end else if (f0_valid && err_hit(f0.tag, err_valid, err_tag)) begin
       f0.failed <= 1'b1;
@@ -172,26 +152,33 @@ module mzp_reasm_commit #(
   logic f1_take;
   logic f1_advance;
   mzp_reasm_fin_t f1;
+  logic [3:0][18:0] sum_now;
+  logic len_bad_now;
+  logic [3:0][18:0] f1_sum;
+  logic f1_len_bad;
   logic f1_hdr_fail;
   logic [20:0] sum_all;
   logic [16:0] fold1;
   logic [15:0] fold2;
-  logic hdr_fail_now;
 
   assign f1_take = f0_advance;
   assign f0_advance = f0_valid && (!f1_valid || f1_advance);
 
-  // Fold the carries of the four group sums
-  assign sum_all = 21'(f0_sum[0]) + 21'(f0_sum[1]) + 21'(f0_sum[2]) + 21'(f0_sum[3]);
-  assign fold1 = 17'(sum_all[15:0]) + 17'(sum_all[20:16]);
-  assign fold2 = fold1[15:0] + 16'(fold1[16]);
-
+  // Add the header words the IHL covers, in four groups
   always_comb begin
-    hdr_fail_now = 1'b0;
-    if ((32'(f0.tag.path) == PATH_LINE) && (f0.hdr[7:4] == 4'd4)) begin
-      hdr_fail_now = (fold2 != 16'hFFFF) || (DLEN_W'({f0.hdr[3:0], 2'b00}) > f0.len);
+    logic [5:0] words;
+    words = 6'({f0.hdr[3:0], 1'b0});
+    for (int g = 0; g < 4; g++) begin
+      sum_now[g] = '0;
+      for (int w = 0; w < 8; w++) begin
+        if (6'(g * 8 + w) < words) begin
+          sum_now[g] = sum_now[g] + 19'({f0.hdr[8*(2*(g*8+w))+:8], f0.hdr[8*(2*(g*8+w)+1)+:8]});
+        end
+      end
     end
   end
+
+  assign len_bad_now = (DLEN_W'({f0.hdr[3:0], 2'b00}) > f0.len);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,7 +193,8 @@ module mzp_reasm_commit #(
     if (f1_take) begin
       f1 <= f0;
       f1.failed <= f0.failed || err_hit(f0.tag, err_valid, err_tag);
-      f1_hdr_fail <= hdr_fail_now;
+      f1_sum <= sum_now;
+      f1_len_bad <= len_bad_now;
     end else if (f1_valid && err_hit(f1.tag, err_valid, err_tag)) begin
       f1.failed <= 1'b1;
     end
@@ -227,6 +215,13 @@ module mzp_reasm_commit #(
   logic [DEPTH-1:0] meta_valid;
   fin_wr_t fwq_in;
   logic [6:0] beat0_bytes;
+
+  // Fold the group sums and check the IPv4 header of a line packet
+  assign sum_all = 21'(f1_sum[0]) + 21'(f1_sum[1]) + 21'(f1_sum[2]) + 21'(f1_sum[3]);
+  assign fold1 = 17'(sum_all[15:0]) + 17'(sum_all[20:16]);
+  assign fold2 = fold1[15:0] + 16'(fold1[16]);
+  assign f1_hdr_fail = (32'(f1.tag.path) == PATH_LINE) && (f1.hdr[7:4] == 4'd4) &&
+      ((fold2 != 16'hFFFF) || f1_len_bad);
 
   assign f1_failed_now = f1.failed || err_hit(f1.tag, err_valid, err_tag);
   assign cq_full = (cq_wr - cq_rd) == (SW + 1)'(DEPTH);
@@ -365,7 +360,7 @@ module mzp_reasm_commit #(
 
   always_comb begin
     for (int s = 0; s < NUM_PATHS; s++) begin
-      path_wr_ready[s]  = src_grant[s];
+      path_wr_ready[s] = src_grant[s];
       path_wr_ready1[s] = (second[0] && (second_src[0] == 2'(s))) ||
           (second[1] && (second_src[1] == 2'(s)));
     end
@@ -397,7 +392,7 @@ module mzp_reasm_commit #(
           };
         end else if (second[c]) begin
           out_valid[c] <= 1'b1;
-          out_tag[c] <= '{fin: 1'b0, slot: '0, tag: path_wr1[second_src[c]].tag};
+          out_tag[c]   <= '{fin: 1'b0, slot: '0, tag: path_wr1[second_src[c]].tag};
         end else if (chunk_wr_ready[c]) begin
           out_valid[c] <= 1'b0;
         end
@@ -475,7 +470,9 @@ module mzp_reasm_commit #(
   mzp_chunk_t rd_head;
   mzp_nchunk_t rd_nchunks;
 
-  assign rec_wr = f2_commit;
+  // Write the free slot whenever a packet waits, so that the check does not gate the RAM's
+  // write enable. A dropped packet leaves the slot free for the next one.
+  assign rec_wr = f1_valid && !cq_full;
   assign rec_wdata = '{hdr: f1.hdr, ih: ih_out, head: f1.head, nchunks: f1.nchunks};
 
   mzp_ram_tp #(
@@ -522,7 +519,8 @@ module mzp_reasm_commit #(
   // Drop a record read with an uncorrectable error and release its chain from the flop copy
   assign ecc_drop = rec_rvalid && rec_uncorr;
   assign crel_in0 = '{direct: 1'b1, nchunks: f1.nchunks, head: f1.head};
-  assign crel_in1 = ecc_drop ? '{direct: 1'b1, nchunks: rd_nchunks, head: rd_head} :
+  assign crel_in1 = ecc_drop ?
+      '{direct: 1'b1, nchunks: rd_nchunks, head: rd_head} :
       '{direct: 1'b1, nchunks: meta[head_slot].nchunks, head: meta[head_slot].head};
   assign crel_space_ok = (crel_space >= 3'd2);
   assign crel_space_ok_head = (crel_space >= 3'd2);

@@ -20,13 +20,13 @@ module mzp_reasm_ctxram #(
 
     // Writes of the context stage
     input logic                                wr_ctx_valid,
-    input logic          [         AW-1:0]     wr_ctx,
+    input logic   [     AW-1:0]                wr_ctx,
     input logic                                st_wr,
     input state_t                              st_wdata,
-    input logic          [    NUM_STG-1:0]     stg_wr,
-    input logic          [    NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata,
-    input logic          [    NUM_HDR-1:0]     hdr_wr,
-    input logic          [    NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata,
+    input logic   [NUM_STG-1:0]                stg_wr,
+    input logic   [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata,
+    input logic   [NUM_HDR-1:0]                hdr_wr,
+    input logic   [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata,
 
     // Allocated chunks
     input logic                                                      slot_wr,
@@ -34,11 +34,11 @@ module mzp_reasm_ctxram #(
     input mzp_reasm_pkg::mzp_reasm_slot_t                            slot_wr_data,
 
     // Words of the context stage, two cycles after the read
-    output logic                                           rvalid,
-    output state_t                                         st,
-    output logic                                           st_uncorr,
-    output mzp_reasm_pkg::mzp_reasm_slot_t                 slot,
-    output logic                                           slot_uncorr,
+    output logic                                                        rvalid,
+    output state_t                                                      st,
+    output logic                                                        st_uncorr,
+    output mzp_reasm_pkg::mzp_reasm_slot_t                              slot,
+    output logic                                                        slot_uncorr,
     output logic                           [NUM_STG-1:0][SLOT_BITS-1:0] stg,
     output logic                           [NUM_STG-1:0]                stg_uncorr,
     output logic                           [NUM_HDR-1:0][SLOT_BITS-1:0] hdr,

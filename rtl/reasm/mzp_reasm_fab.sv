@@ -60,12 +60,12 @@ module mzp_reasm_fab #(
     input mzp_reasm_pkg::mzp_reasm_tag_t       err_tag  [2],
 
     // Time-out checks from the scan, and context activity for it
-    input  logic                                    tmo_valid,
-    input  logic                           [AW-1:0] tmo_ctx,
-    output logic                                    tmo_done,
-    output logic                                    shadow_wr,
-    output logic                           [AW-1:0] shadow_ctx,
-    output mzp_reasm_pkg::mzp_reasm_shadow_t        shadow,
+    input  logic                                      tmo_valid,
+    input  logic                             [AW-1:0] tmo_ctx,
+    output logic                                      tmo_done,
+    output logic                                      shadow_wr,
+    output logic                             [AW-1:0] shadow_ctx,
+    output mzp_reasm_pkg::mzp_reasm_shadow_t          shadow,
 
     // Drop events, the open packet and a packet starting in the cell
     output logic                             [1:0] drop_valid,
@@ -107,81 +107,57 @@ module mzp_reasm_fab #(
   // ---------------------------------------------------------------------------
   // Receive FIFO and issue stage
 
-  logic tmo_inflight;
-  logic issue_tmo;
-  logic issue_cell;
-  logic cell_avail;
   logic issue;
   logic [AW-1:0] issue_ctx;
-  mzp_cell_hdr_t issue_hdr;
+  logic ctrl_take;
   logic stall;
   logic s1_done;
-  logic fifo_rvalid;
-  logic [CELL_DATA_W-1:0] fifo_rdata;
-  logic fifo_uncorr;
-  logic fifo_init_done;
-
-  logic s0_valid;
-  logic s0_tmo;
-  logic [AW-1:0] s0_ctx;
-  mzp_cell_hdr_t s0_hdr;
   logic s1_valid;
   logic s1_tmo;
   logic [AW-1:0] s1_ctx;
   mzp_cell_hdr_t s1_hdr;
+  logic [CELL_DATA_W-1:0] fifo_rdata;
+  logic fifo_uncorr;
+  logic fifo_init_done;
 
   mzp_reasm_cellq #(
-      .DEPTH (CFG.fab_rx_fifo_cells),
-      .RAM_ID(RAM_ID_FIFO)
+      .DEPTH  (CFG.fab_rx_fifo_cells),
+      .NUM_CTX(NUM_CTX),
+      .RAM_ID (RAM_ID_FIFO)
   ) u_cellq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .fab_rx_valid (fab_rx_valid),
-      .fab_rx_hdr   (fab_rx_hdr),
-      .fab_rx_data  (fab_rx_data),
-      .fab_rx_credit(fab_rx_credit),
-      .overflow     (overflow),
-      .issue_avail  (cell_avail),
-      .issue        (issue_cell),
-      .issue_hdr    (issue_hdr),
-      .rewind       (stall),
-      .done         (s1_done && !s1_tmo),
-      .rvalid       (fifo_rvalid),
-      .rdata        (fifo_rdata),
-      .uncorr       (fifo_uncorr),
-      .ram_ctl      (ram_ctl),
-      .ram_err      (ram_err[2]),
-      .init_done    (fifo_init_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .fab_rx_valid   (fab_rx_valid),
+      .fab_rx_hdr     (fab_rx_hdr),
+      .fab_rx_data    (fab_rx_data),
+      .fab_rx_credit  (fab_rx_credit),
+      .overflow       (overflow),
+      .tmo_valid      (tmo_valid),
+      .tmo_ctx        (tmo_ctx),
+      .tmo_done       (tmo_done),
+      .issue          (issue),
+      .issue_ctx      (issue_ctx),
+      .s1_valid       (s1_valid),
+      .s1_tmo         (s1_tmo),
+      .s1_ctx         (s1_ctx),
+      .s1_hdr         (s1_hdr),
+      .stall          (stall),
+      .s1_done        (s1_done),
+      .ctrl_take      (ctrl_take),
+      .ctrl_cell_valid(ctrl_cell_valid),
+      .ctrl_cell_hdr  (ctrl_cell_hdr),
+      .ctrl_cell_data (ctrl_cell_data),
+      .rdata          (fifo_rdata),
+      .uncorr         (fifo_uncorr),
+      .ram_ctl        (ram_ctl),
+      .ram_err        (ram_err[2]),
+      .init_done      (fifo_init_done)
   );
 
-  assign issue_tmo = run && tmo_valid && !tmo_inflight;
-  assign issue_cell = run && !issue_tmo && cell_avail;
-  assign issue = issue_tmo || issue_cell;
-  assign issue_ctx = issue_tmo ? tmo_ctx : AW'({issue_hdr.src, issue_hdr.cls});
-
-  // Replay from the oldest cell not done after a stall
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s0_valid <= 1'b0;
-      s0_tmo <= 1'b0;
-      s0_ctx <= '0;
-      s0_hdr <= '0;
-      s1_valid <= 1'b0;
-      s1_tmo <= 1'b0;
-      s1_ctx <= '0;
-      s1_hdr <= '0;
-    end else begin
-      s0_valid <= issue && !stall;
-      s0_tmo   <= issue_tmo;
-      s0_ctx   <= issue_ctx;
-      s0_hdr   <= issue_hdr;
-      s1_valid <= s0_valid && !stall;
-      s1_tmo   <= s0_tmo;
-      s1_ctx   <= s0_ctx;
-      s1_hdr   <= s0_hdr;
-    end
-  end
+  // The cell stage reads only the fields of a data cell
+  logic unused_hdr_fields;
+  assign unused_hdr_fields = ^s1_hdr;
 
   // ---------------------------------------------------------------------------
   // Context RAMs
@@ -201,8 +177,6 @@ module mzp_reasm_fab #(
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
   logic [NUM_HDR-1:0] hdr_uncorr;
-  logic shadow_wr_now;
-  mzp_reasm_shadow_t shadow_now;
   logic ctx_init_done;
 
   mzp_reasm_ctxram #(
@@ -244,20 +218,6 @@ module mzp_reasm_fab #(
   );
 
   assign init_done = ctx_init_done && fifo_init_done;
-
-  // ---------------------------------------------------------------------------
-  // Time-out checks
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tmo_inflight <= 1'b0;
-    end else begin
-      if (issue_tmo && !stall) tmo_inflight <= 1'b1;
-      if ((s1_valid && s1_tmo) || (s0_valid && s0_tmo && stall)) tmo_inflight <= 1'b0;
-    end
-  end
-
-  assign tmo_done = s1_done && s1_tmo;
 
   // ---------------------------------------------------------------------------
   // Output queues
@@ -347,7 +307,6 @@ module mzp_reasm_fab #(
   state_t st_next;
   logic [CELL_DATA_W-1:0] cd;
   logic is_ctrl;
-  logic ctrl_take;
   logic port_ok;
   logic gap;
   logic old_open;
@@ -532,7 +491,7 @@ module mzp_reasm_fab #(
   always_comb begin
     st_next = st;
     st_wr = 1'b0;
-    shadow_wr_now = 1'b0;
+    shadow_wr = 1'b0;
     wr_push0 = 1'b0;
     wr_push1 = 1'b0;
     fin_push0 = 1'b0;
@@ -565,13 +524,13 @@ module mzp_reasm_fab #(
       st_wr = 1'b1;
       st_next = '0;
       st_next.exp_seq = s1_tmo ? '0 : s1_hdr.seq + 1'b1;
-      shadow_wr_now = 1'b1;
+      shadow_wr = 1'b1;
       drop_valid[0] = 1'b1;
       drop_reason[0] = DROP_ECC;
     end else if (s1_done && s1_tmo) begin
       if (tmo_expired) begin
         st_wr = 1'b1;
-        shadow_wr_now = 1'b1;
+        shadow_wr = 1'b1;
         st_next.open = 1'b0;
         st_next.req = 1'b0;
         if (st.req && slot_ready) st_next.toggle = !st.toggle;
@@ -580,7 +539,7 @@ module mzp_reasm_fab #(
       end
     end else if (s1_done) begin
       st_wr = 1'b1;
-      shadow_wr_now = 1'b1;
+      shadow_wr = 1'b1;
       st_next.exp_seq = s1_hdr.seq + 1'b1;
       st_next.last_seen = now;
 
@@ -690,33 +649,10 @@ module mzp_reasm_fab #(
   end
 
   assign st_wdata = st_next;
-  assign shadow_now = '{active: st_next.open, last_seen: now};
+  assign shadow = '{active: st_next.open, last_seen: now};
 
-  // Register the activity for the scan
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_wr  <= 1'b0;
-      shadow_ctx <= '0;
-      shadow     <= '0;
-    end else begin
-      shadow_wr  <= shadow_wr_now;
-      shadow_ctx <= s1_ctx;
-      shadow     <= shadow_now;
-    end
-  end
+  assign shadow_ctx = s1_ctx;
 
-  // Register the control cell output
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ctrl_cell_valid <= 1'b0;
-    else ctrl_cell_valid <= ctrl_take;
-  end
-
-  always_ff @(posedge clk) begin
-    if (ctrl_take) begin
-      ctrl_cell_hdr  <= s1_hdr;
-      ctrl_cell_data <= fifo_rdata;
-    end
-  end
 
   // Write-error flags of open packets, newest generation kept
   mzp_reasm_werr #(
@@ -737,8 +673,6 @@ module mzp_reasm_fab #(
   // ---------------------------------------------------------------------------
   // Assertions
 
-  a_ctx_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> 32'(s1_ctx) < NUM_CTX);
   a_one_start_per_cell :
   assert property (@(posedge clk) disable iff (!rst_n) s1_done && old_ok && !old_ends |-> !new_sop);
   a_no_slot_left_at_end :
@@ -746,7 +680,5 @@ module mzp_reasm_fab #(
       s1_done && !s1_tmo && old_ok && old_ends |-> !st.req || need_slot);
   a_ctx_read_back :
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> ctx_rvalid);
-  a_cell_read_back :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && !s1_tmo |-> fifo_rvalid);
 
 endmodule

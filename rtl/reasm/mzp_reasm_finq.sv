@@ -4,21 +4,21 @@ module mzp_reasm_finq #(
     parameter int unsigned DEPTH = 4,
     localparam int unsigned CW = $clog2(DEPTH + 1)
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   push0,
-    input  mzp_reasm_pkg::mzp_reasm_fin_t          data0,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      push0,
+    input  mzp_reasm_pkg::mzp_reasm_fin_t                             data0,
     input  logic                          [mzp_reasm_pkg::MARK_W-1:0] mark0,
-    input  logic                                   push1,
-    input  mzp_reasm_pkg::mzp_reasm_fin_t          data1,
+    input  logic                                                      push1,
+    input  mzp_reasm_pkg::mzp_reasm_fin_t                             data1,
     input  logic                          [mzp_reasm_pkg::MARK_W-1:0] mark1,
-    output logic                                   out_valid,
-    input  logic                                   out_ready,
-    output mzp_reasm_pkg::mzp_reasm_fin_t          out_data,
+    output logic                                                      out_valid,
+    input  logic                                                      out_ready,
+    output mzp_reasm_pkg::mzp_reasm_fin_t                             out_data,
     output logic                          [mzp_reasm_pkg::MARK_W-1:0] out_mark,
-    output logic                          [CW-1:0] space,
-    input  logic                          [   1:0] err_valid,
-    input  mzp_reasm_pkg::mzp_reasm_tag_t          err_tag  [2]
+    output logic                          [                   CW-1:0] space,
+    input  logic                          [                      1:0] err_valid,
+    input  mzp_reasm_pkg::mzp_reasm_tag_t                             err_tag  [2]
 );
 
   import mzp_reasm_pkg::*;
@@ -118,8 +118,8 @@ module mzp_reasm_finq #(
     if (!rst_n) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
-      count  <= '0;
-      used   <= '0;
+      count <= '0;
+      used <= '0;
       failed <= '0;
       late_push <= '0;
       late_index <= '{default: '0};

@@ -60,12 +60,12 @@ module mzp_reasm_line #(
     output mzp_reasm_pkg::mzp_reasm_reason_e drop_reason,
 
     // Time-out checks from the scan, and context activity for it
-    input  logic                               tmo_valid,
-    input  logic                      [AW-1:0] tmo_ctx,
-    output logic                               tmo_done,
-    output logic                               shadow_wr,
-    output logic                      [AW-1:0] shadow_ctx,
-    output mzp_reasm_pkg::mzp_reasm_shadow_t   shadow,
+    input  logic                                      tmo_valid,
+    input  logic                             [AW-1:0] tmo_ctx,
+    output logic                                      tmo_done,
+    output logic                                      shadow_wr,
+    output logic                             [AW-1:0] shadow_ctx,
+    output mzp_reasm_pkg::mzp_reasm_shadow_t          shadow,
 
     input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
     output mzp_pkg::mzp_ram_err_t ram_err  [2],
@@ -195,8 +195,6 @@ module mzp_reasm_line #(
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_now;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
   logic [NUM_HDR-1:0] hdr_uncorr;
-  logic shadow_wr_now;
-  mzp_reasm_shadow_t shadow_now;
 
   mzp_reasm_ctxram #(
       .state_t     (state_t),
@@ -532,7 +530,7 @@ module mzp_reasm_line #(
     pool_pop = 1'b0;
     stg_wr = '0;
     hdr_wr = '0;
-    shadow_wr_now = 1'b0;
+    shadow_wr = 1'b0;
     drop_valid = 1'b0;
     drop_reason = reason;
     rel_data = '{head: st.head, nchunks: rel_nchunks, mark: wr_pushed};
@@ -548,7 +546,7 @@ module mzp_reasm_line #(
       st_next = '0;
       st_next.discard = s1_tmo || !beat.last;
       st_next.last_seen = now;
-      shadow_wr_now = 1'b1;
+      shadow_wr = 1'b1;
       drop_valid = 1'b1;
       drop_reason = DROP_ECC;
     end else if (s1_done && s1_tmo) begin
@@ -558,7 +556,7 @@ module mzp_reasm_line #(
         st_next.discard = 1'b0;
         st_next.req = 1'b0;
         if (st.req && slot_ready) st_next.toggle = !st.toggle;
-        shadow_wr_now = 1'b1;
+        shadow_wr = 1'b1;
         if (st.open) begin
           drop_valid = 1'b1;
           rel_push   = (rel_nchunks != '0);
@@ -566,7 +564,7 @@ module mzp_reasm_line #(
       end
     end else if (s1_done) begin
       st_wr = 1'b1;
-      shadow_wr_now = 1'b1;
+      shadow_wr = 1'b1;
       st_next.last_seen = now;
       if (st.discard) begin
         st_next.discard = !beat.last;
@@ -646,20 +644,9 @@ module mzp_reasm_line #(
 
   assign fin_mark = wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1);
   assign st_wdata = st_next;
-  assign shadow_now = '{active: st_next.open || st_next.discard, last_seen: now};
+  assign shadow = '{active: st_next.open || st_next.discard, last_seen: now};
 
-  // Register the activity for the scan
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_wr  <= 1'b0;
-      shadow_ctx <= '0;
-      shadow     <= '0;
-    end else begin
-      shadow_wr  <= shadow_wr_now;
-      shadow_ctx <= s1_ctx;
-      shadow     <= shadow_now;
-    end
-  end
+  assign shadow_ctx = s1_ctx;
 
   // ---------------------------------------------------------------------------
   // Write-error flags of open packets, newest generation kept

@@ -7,9 +7,9 @@ module mzp_reasm_pgear (
     input logic [mzp_pkg::TS_W-1:0] now,
 
     // Activity for the time-out scan, and its verdict
-    output mzp_reasm_pkg::mzp_reasm_shadow_t shadow,
-    input  logic                             tmo,
-    input  logic [        mzp_pkg::TS_W-1:0] tmo_seen,
+    output mzp_reasm_pkg::mzp_reasm_shadow_t                     shadow,
+    input  logic                                                 tmo,
+    input  logic                             [mzp_pkg::TS_W-1:0] tmo_seen,
 
     input  logic                            proc_rx_tvalid,
     output logic                            proc_rx_tready,
@@ -60,7 +60,7 @@ module mzp_reasm_pgear (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_take <= '0;
+      last_take   <= '0;
       cut_pending <= 1'b0;
     end else begin
       if (take) last_take <= now;

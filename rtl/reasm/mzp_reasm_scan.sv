@@ -15,24 +15,24 @@ module mzp_reasm_scan #(
     input logic [mzp_pkg::TS_W-1:0] timeout,
 
     // Activity of the line and fabric contexts
-    input logic                                line_shadow_wr,
-    input logic                  [LINE_AW-1:0] line_shadow_ctx,
-    input mzp_reasm_pkg::mzp_reasm_shadow_t    line_shadow,
-    input logic                                fab_shadow_wr,
-    input logic                  [ FAB_AW-1:0] fab_shadow_ctx,
-    input mzp_reasm_pkg::mzp_reasm_shadow_t    fab_shadow,
+    input logic                                           line_shadow_wr,
+    input logic                             [LINE_AW-1:0] line_shadow_ctx,
+    input mzp_reasm_pkg::mzp_reasm_shadow_t               line_shadow,
+    input logic                                           fab_shadow_wr,
+    input logic                             [ FAB_AW-1:0] fab_shadow_ctx,
+    input mzp_reasm_pkg::mzp_reasm_shadow_t               fab_shadow,
 
     // Activity of the processor gearbox
     input mzp_reasm_pkg::mzp_reasm_shadow_t proc_shadow,
 
     // Time-out checks, one pending per path
-    output logic               line_tmo_valid,
-    output logic [LINE_AW-1:0] line_tmo_ctx,
-    input  logic               line_tmo_done,
-    output logic               fab_tmo_valid,
-    output logic [ FAB_AW-1:0] fab_tmo_ctx,
-    input  logic               fab_tmo_done,
-    output logic               proc_tmo,
+    output logic                     line_tmo_valid,
+    output logic [      LINE_AW-1:0] line_tmo_ctx,
+    input  logic                     line_tmo_done,
+    output logic                     fab_tmo_valid,
+    output logic [       FAB_AW-1:0] fab_tmo_ctx,
+    input  logic                     fab_tmo_done,
+    output logic                     proc_tmo,
     output logic [mzp_pkg::TS_W-1:0] proc_tmo_seen,
 
     input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
@@ -81,6 +81,35 @@ module mzp_reasm_scan #(
   logic seen_uncorr;
   logic expired;
 
+  logic line_wr_q;
+  logic [LINE_AW-1:0] line_wr_ctx_q;
+  mzp_reasm_shadow_t line_wr_q_data;
+  logic fab_wr_q;
+  logic [FAB_AW-1:0] fab_wr_ctx_q;
+  mzp_reasm_shadow_t fab_wr_q_data;
+
+  // Register the activity of the paths
+  // The context stage decides the activity late in its cycle, so the shadow word is written a
+  // cycle later. A scan that reads the old word meanwhile only raises a time-out check, which
+  // the state word then decides, or misses the context until its next turn.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_wr_q <= 1'b0;
+      line_wr_ctx_q <= '0;
+      line_wr_q_data <= '0;
+      fab_wr_q <= 1'b0;
+      fab_wr_ctx_q <= '0;
+      fab_wr_q_data <= '0;
+    end else begin
+      line_wr_q <= line_shadow_wr;
+      line_wr_ctx_q <= line_shadow_ctx;
+      line_wr_q_data <= line_shadow;
+      fab_wr_q <= fab_shadow_wr;
+      fab_wr_ctx_q <= fab_shadow_ctx;
+      fab_wr_q_data <= fab_shadow;
+    end
+  end
+
   // Walk the line contexts, the fabric contexts and the processor in turn
   always_comb begin
     if (32'(index) < NUM_LINE) owner = OWNER_LINE;
@@ -124,9 +153,9 @@ module mzp_reasm_scan #(
   ) u_line (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_en      (line_shadow_wr),
-      .wr_addr    (line_shadow_ctx),
-      .wr_data    (line_shadow),
+      .wr_en      (line_wr_q),
+      .wr_addr    (line_wr_ctx_q),
+      .wr_data    (line_wr_q_data),
       .rd_en      (line_rd),
       .rd_addr    (line_rd_ctx),
       .rvalid     (line_rvalid),
@@ -146,9 +175,9 @@ module mzp_reasm_scan #(
   ) u_fab (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_en      (fab_shadow_wr),
-      .wr_addr    (fab_shadow_ctx),
-      .wr_data    (fab_shadow),
+      .wr_en      (fab_wr_q),
+      .wr_addr    (fab_wr_ctx_q),
+      .wr_data    (fab_wr_q_data),
       .rd_en      (fab_rd),
       .rd_addr    (fab_rd_ctx),
       .rvalid     (fab_rvalid),
@@ -194,13 +223,13 @@ module mzp_reasm_scan #(
         line_tmo_valid <= 1'b0;
       end else if (!line_tmo_valid && expired && (look_owner[1] == OWNER_LINE)) begin
         line_tmo_valid <= 1'b1;
-        line_tmo_ctx <= look_line_ctx[1];
+        line_tmo_ctx   <= look_line_ctx[1];
       end
       if (fab_tmo_done) begin
         fab_tmo_valid <= 1'b0;
       end else if (!fab_tmo_valid && expired && (look_owner[1] == OWNER_FAB)) begin
         fab_tmo_valid <= 1'b1;
-        fab_tmo_ctx <= look_fab_ctx[1];
+        fab_tmo_ctx   <= look_fab_ctx[1];
       end
       proc_tmo <= expired && (look_owner[1] == OWNER_PROC);
       proc_tmo_seen <= look_proc[1].last_seen;

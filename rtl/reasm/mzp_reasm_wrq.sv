@@ -4,19 +4,19 @@ module mzp_reasm_wrq #(
     parameter int unsigned DEPTH = 8,
     localparam int unsigned CW = $clog2(DEPTH + 1)
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   push0,
-    input  mzp_reasm_pkg::mzp_reasm_wr_t           data0,
-    input  logic                                   push1,
-    input  mzp_reasm_pkg::mzp_reasm_wr_t           data1,
-    output logic                                   out_valid,
-    input  logic                                   out_ready,
-    output mzp_reasm_pkg::mzp_reasm_wr_t           out_data,
-    output logic                                   out_valid1,
-    input  logic                                   out_ready1,
-    output mzp_reasm_pkg::mzp_reasm_wr_t           out_data1,
-    output logic                          [CW-1:0] space
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  push0,
+    input  mzp_reasm_pkg::mzp_reasm_wr_t          data0,
+    input  logic                                  push1,
+    input  mzp_reasm_pkg::mzp_reasm_wr_t          data1,
+    output logic                                  out_valid,
+    input  logic                                  out_ready,
+    output mzp_reasm_pkg::mzp_reasm_wr_t          out_data,
+    output logic                                  out_valid1,
+    input  logic                                  out_ready1,
+    output mzp_reasm_pkg::mzp_reasm_wr_t          out_data1,
+    output logic                         [CW-1:0] space
 );
 
   import mzp_reasm_pkg::*;
@@ -102,7 +102,8 @@ module mzp_reasm_wrq #(
       out_data
   ));
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({push0, push1, out_ready, out_ready1}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {push0, push1, out_ready, out_ready1}
+  ));
 
 endmodule
