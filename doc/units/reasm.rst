@@ -18,6 +18,26 @@ Fabric            ``num_fab_ports`` x 8        Cells, through a 32-cell receive 
 Processor         1                            8-byte beats, gathered to 32 bytes
 ================  ===========================  ======================================
 
+Modules
+~~~~~~~
+
+=========================  ===================================================================
+Module                     Contents
+=========================  ===================================================================
+``mzp_reasm``              The paths, the time-out scan, commit, release arbiter and registers
+``mzp_reasm_line``         Context engine for line-format beats, used by the line and processor
+``mzp_reasm_pgear``        Processor gearbox, 8-byte beats to 32-byte beats
+``mzp_reasm_fab``          Context engine for cells
+``mzp_reasm_cellq``        Fabric receive FIFO, credits, issue stage and control-cell output
+``mzp_reasm_fab_place``    Placement of a cell's bytes in DRAM beats and header banks
+``mzp_reasm_ctxram``       Context state, allocation slot, staging and header banks of a path
+``mzp_reasm_outq``         Write, finish, release and request queues and the first-chunk pool
+``mzp_reasm_werr``         Write-error flags of open packets
+``mzp_reasm_scan``         Time-out scan and the shadow words it reads
+``mzp_reasm_alloc``        Chunk allocation port and its answer tracking
+``mzp_reasm_commit``       Header check, beat-0 writes, channel arbiters and the commit queue
+=========================  ===================================================================
+
 Ports
 ~~~~~
 
@@ -78,7 +98,7 @@ Chunk allocation
 ~~~~~~~~~~~~~~~~
 
 Each path keeps a pool of first chunks, requested with ``first`` = 1 ahead of
-need (eight for the line, four for the fabric and the processor). A packet takes
+need (eight for the line and the fabric, four for the processor). A packet takes
 its head from the pool when it starts. A context requests its next chunk, with
 ``prev`` set to its current chunk, when it first writes into that chunk (for the
 head, when DRAM beat 1 is written) and the length the packet claims needs
@@ -86,7 +106,7 @@ another one (the IPv4 total length or IPv6
 payload length for the line, ``len`` of the IH for the fabric and the
 processor). A context has at most one request outstanding. No chunk is linked
 beyond the claimed length, so a normal packet never holds a spare chunk. At
-quiescence up to 16 first chunks wait unlinked in the pools.
+quiescence up to 20 first chunks wait unlinked in the pools.
 
 Requests leave in the order they are granted, context requests and pool
 refills in round robin. An answer with ``ok`` low for a first chunk drops the
@@ -131,20 +151,27 @@ apply to line packets only. Fabric and processor packets are checked against
 as over-length when it starts.
 
 A context whose packet is open and has seen no beat for ``TIMEOUT`` cycles is
-dropped (time-out). A background scan reads one context of each path per
-cycle, so each context is visited every ``num_if`` (line) or
-``num_fab_ports`` x 8 (fabric) cycles. ``TIMEOUT`` must be at least four times
-that. A context that is discarding the rest of a dropped packet is also closed
-by the time-out, without being counted again. After a time-out the next beat
-of that interface starts a new packet.
+dropped (time-out). One background scan serves every context of the three
+paths. It visits the line contexts, then the fabric contexts, then the
+processor, one per cycle, so each is visited every ``num_if`` +
+``num_fab_ports`` x 8 + 1 cycles (385 at the default build). ``TIMEOUT`` must
+be at least four times that. A context that is discarding the rest of a
+dropped packet is also closed by the time-out, without being counted again.
+After a time-out the next beat of that interface starts a new packet.
 
-On the processor interface the 8-byte beats are gathered before they reach the
-context. When the context times out, the gathered bytes of the cut packet are
-discarded as well, and ``proc_rx_tready`` stays low from the end of the idle
-period until the context has closed, so that the next beat is taken as the
-first beat of a new IH. A packet cut before its first 32 datagram bytes never
-reaches the context. It is discarded after ``TIMEOUT`` idle cycles and is not
-counted.
+On the processor interface the 8-byte beats are gathered into 32-byte beats
+before they reach the context, and the scan watches the gathered packet rather
+than the context. When a packet has been idle for ``TIMEOUT`` cycles, the
+gathered bytes are passed to the context as a last beat marked cut, and
+``proc_rx_tready`` is low until that beat has left. The context drops the
+packet and counts it as a time-out, also when the cut came before the first 32
+datagram bytes and the context had not yet seen the packet. The next beat is
+taken as the first beat of a new IH.
+
+A time-out check that reads an unreadable state word counts the drop under
+reason 10, as every such read does, and then discards the interface's beats up
+to the next last beat, or until the context times out again, because a packet
+may still be arriving.
 
 Fabric receive
 ~~~~~~~~~~~~~~
@@ -199,7 +226,7 @@ base + 2          Fabric context state
 base + 3          Fabric allocation slots, time-out shadow, staging, header buffers
 base + 4          Fabric receive FIFO payloads
 base + 5          Processor context state
-base + 6          Processor slot, shadow, staging and header buffer
+base + 6          Processor slot, staging and header buffer
 base + 7          Commit queue records
 ================  ===========================================================
 
@@ -236,8 +263,32 @@ Throughput
 
 The line path accepts one beat per cycle with interleaved interfaces, and the
 fabric path one cell per cycle, both at once. A cell may end one packet and
-start the next. Each path writes up to two DRAM beats per cycle into its queue,
-and the two channels take one beat each per cycle. A beat waits, and the path
-replays it two cycles later, only when it needs a chunk that has not yet
-arrived or a queue is full. The testbench measures one line beat per cycle
-with no backpressure for 4,000 beats of 64- to 1,500-byte packets.
+start the next. Each path writes up to two DRAM beats per cycle into its queue.
+The two channels take one beat each per cycle, and a path's second queued beat
+may leave in the same cycle as its first when the two go to different
+channels.
+
+Each path reads the context words of a beat or cell two cycles before it
+updates them, because the SRAM macros answer late in the cycle. The decoded
+words are registered, and a write of the cycle in between is forwarded into
+that register, so back-to-back beats of one context see each other's updates.
+A beat waits, and the path replays it three cycles later, only when it needs a
+chunk that has not yet arrived or a queue is full.
+
+The testbench measures both rates with prompt memory and allocation models.
+
+========================================  ==================================  ============================
+Test                                      Traffic                             Result
+========================================  ==================================  ============================
+``reasm_line_rate_default``               4,000 beats of 64- to 1,500-byte    4,000 beats in 4,001 cycles,
+                                          packets on 256 interfaces           no backpressure
+``reasm_cell_rate_default``               4,243 cells of 64- to 1,500-byte    4,243 cells in 4,594 cycles
+                                          packets on 128 streams in step
+``reasm_cell_rate_long``                  10,316 cells of 1,024- to           10,316 cells in 10,418 cycles
+                                          9,216-byte packets on 32 streams
+========================================  ==================================  ============================
+
+The cell-rate tests require one cell per cycle and fail. When every stream
+starts its packets in the same round, the chunk requests of all streams meet
+on the single allocation port, and the short packets' writes fill the fabric's
+four-entry finish and write queues, so each stall costs a three-cycle replay.

@@ -545,6 +545,10 @@ module mzp_reasm #(
   logic [31:0] drop_count[NUM_REASONS];
   logic [31:0] committed_count;
   logic [31:0] overflow_count;
+  logic [NUM_DROP_EV-1:0] drop_valid_q;
+  mzp_reasm_reason_e drop_reason_q[NUM_DROP_EV];
+  logic commit_event_q;
+  logic overflow_q;
   logic csr_hit;
   logic [11:0] csr_offset;
   logic [CSR_DATA_W-1:0] csr_rdata;
@@ -552,6 +556,21 @@ module mzp_reasm #(
 
   assign csr_hit = csr_req.valid && (csr_req.addr[15:12] == CSR_BLK_REASM);
   assign csr_offset = csr_req.addr[11:0];
+
+  // Register the events before counting, because some come late from the RAM decoders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_q <= '0;
+      drop_reason_q <= '{default: DROP_NONE};
+      commit_event_q <= 1'b0;
+      overflow_q <= 1'b0;
+    end else begin
+      drop_valid_q <= drop_valid;
+      drop_reason_q <= drop_reason;
+      commit_event_q <= commit_event;
+      overflow_q <= fab_overflow;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -563,12 +582,12 @@ module mzp_reasm #(
         logic [2:0] inc;
         inc = '0;
         for (int e = 0; e < NUM_DROP_EV; e++) begin
-          inc = inc + 3'(drop_valid[e] && (drop_reason[e] == mzp_reasm_reason_e'(r)));
+          inc = inc + 3'(drop_valid_q[e] && (drop_reason_q[e] == mzp_reasm_reason_e'(r)));
         end
         drop_count[r] <= drop_count[r] + 32'(inc);
       end
-      committed_count <= committed_count + 32'(commit_event);
-      overflow_count  <= overflow_count + 32'(fab_overflow);
+      committed_count <= committed_count + 32'(commit_event_q);
+      overflow_count  <= overflow_count + 32'(overflow_q);
     end
   end
 

@@ -74,6 +74,8 @@ module mzp_reasm_outq #(
   logic [PCW-1:0] pool_space;
   logic [PCW-1:0] pool_inflight;
   logic [MARK_W-1:0] wr_popped;
+  logic [MARK_W-1:0] wr_popped_1;
+  logic [MARK_W-1:0] wr_popped_2;
   logic [MARK_W-1:0] fin_head_mark;
   logic fin_head_valid;
   logic rel_head_valid;
@@ -104,7 +106,11 @@ module mzp_reasm_outq #(
     end
   end
 
-  assign pool_want = run && (pool_inflight < pool_space);
+  assign pool_want   = run && (pool_inflight < pool_space);
+
+  // Add ahead of the grants, which come late from the channel arbiters
+  assign wr_popped_1 = wr_popped + 1'b1;
+  assign wr_popped_2 = wr_popped + MARK_W'(2);
 
   // Queue the chunk writes and count them in and out
   mzp_reasm_wrq #(
@@ -131,7 +137,8 @@ module mzp_reasm_outq #(
       wr_popped <= '0;
     end else begin
       wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
-      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready) + MARK_W'(wr_valid1 && wr_ready1);
+      if (wr_valid1 && wr_ready1) wr_popped <= wr_popped_2;
+      else if (wr_valid && wr_ready) wr_popped <= wr_popped_1;
     end
   end
 
