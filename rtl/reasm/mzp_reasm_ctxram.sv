@@ -58,6 +58,15 @@ module mzp_reasm_ctxram #(
 
   logic [AW-1:0] rd_ctx_q;
   logic fwd;
+  logic fwd_old;
+
+  logic [AW-1:0] wq_ctx;
+  logic wq_st_wr;
+  state_t wq_st;
+  logic [NUM_STG-1:0] wq_stg_wr;
+  logic [NUM_STG-1:0][SLOT_BITS-1:0] wq_stg;
+  logic [NUM_HDR-1:0] wq_hdr_wr;
+  logic [NUM_HDR-1:0][SLOT_BITS-1:0] wq_hdr;
 
   logic st_rvalid;
   state_t st_ram;
@@ -80,6 +89,30 @@ module mzp_reasm_ctxram #(
   logic [NUM_AUX-1:0] aux_init_done;
   mzp_ram_err_t aux_err[NUM_AUX];
 
+  // Register the writes of the context stage
+  // The context stage decides its writes late in the cycle, too late for the macros' write
+  // enables, so the RAMs are written a cycle later. Both writes that a read can miss, the one of
+  // the context stage and the registered one, are forwarded below.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_ctx <= '0;
+      wq_st_wr <= 1'b0;
+      wq_stg_wr <= '0;
+      wq_hdr_wr <= '0;
+    end else begin
+      wq_ctx <= wr_ctx;
+      wq_st_wr <= st_wr;
+      wq_stg_wr <= stg_wr;
+      wq_hdr_wr <= hdr_wr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wq_st  <= st_wdata;
+    wq_stg <= stg_wdata;
+    wq_hdr <= hdr_wdata;
+  end
+
   // Remember whose words are on the RAM outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_ctx_q <= '0;
@@ -93,9 +126,9 @@ module mzp_reasm_ctxram #(
   ) u_state (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_en      (st_wr),
-      .wr_addr    (wr_ctx),
-      .wr_data    (st_wdata),
+      .wr_en      (wq_st_wr),
+      .wr_addr    (wq_ctx),
+      .wr_data    (wq_st),
       .rd_en      (rd_en),
       .rd_addr    (rd_ctx),
       .rvalid     (st_rvalid),
@@ -137,9 +170,9 @@ module mzp_reasm_ctxram #(
     ) u_stg (
         .clk        (clk),
         .rst_n      (rst_n),
-        .wr_en      (stg_wr[b]),
-        .wr_addr    (wr_ctx),
-        .wr_data    (stg_wdata[b]),
+        .wr_en      (wq_stg_wr[b]),
+        .wr_addr    (wq_ctx),
+        .wr_data    (wq_stg[b]),
         .rd_en      (rd_en),
         .rd_addr    (rd_ctx),
         .rvalid     (stg_rvalid[b]),
@@ -171,9 +204,9 @@ module mzp_reasm_ctxram #(
       ) u_hdr (
           .clk        (clk),
           .rst_n      (rst_n),
-          .wr_en      (hdr_wr[b]),
-          .wr_addr    (wr_ctx),
-          .wr_data    (hdr_wdata[b]),
+          .wr_en      (wq_hdr_wr[b]),
+          .wr_addr    (wq_ctx),
+          .wr_data    (wq_hdr[b]),
           .rd_en      (rd_en),
           .rd_addr    (rd_ctx),
           .rvalid     (hdr_rvalid[b]),
@@ -197,12 +230,13 @@ module mzp_reasm_ctxram #(
     end
   end
 
-  // Register the words, with the context stage's write of this cycle forwarded
+  // Register the words, with the two newest writes forwarded
   // The macros' read data arrives late in the cycle, so the decoded words are registered and the
   // context stage works on them a cycle later. The RAM itself forwards a write of the read
-  // cycle. A write in the cycle after the read is merged here, so the context stage always sees
-  // the newest word.
+  // cycle. The registered write and the context stage's write of the cycle after the read are
+  // merged here, the newer first, so the context stage always sees the newest word.
   assign fwd = wr_ctx_valid && (wr_ctx == rd_ctx_q);
+  assign fwd_old = (wq_ctx == rd_ctx_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,18 +247,26 @@ module mzp_reasm_ctxram #(
       hdr_uncorr <= '0;
     end else begin
       rvalid <= st_rvalid && slot_rvalid && (&stg_rvalid) && (&hdr_rvalid);
-      st_uncorr <= st_ram_uncorr && !(fwd && st_wr);
+      st_uncorr <= st_ram_uncorr && !(fwd && st_wr) && !(fwd_old && wq_st_wr);
       slot_uncorr <= slot_ram_uncorr && !(slot_wr && (AW'(slot_wr_ctx) == rd_ctx_q));
-      for (int b = 0; b < NUM_STG; b++) stg_uncorr[b] <= stg_ram_uncorr[b] && !(fwd && stg_wr[b]);
-      for (int b = 0; b < NUM_HDR; b++) hdr_uncorr[b] <= hdr_ram_uncorr[b] && !(fwd && hdr_wr[b]);
+      for (int b = 0; b < NUM_STG; b++) begin
+        stg_uncorr[b] <= stg_ram_uncorr[b] && !(fwd && stg_wr[b]) && !(fwd_old && wq_stg_wr[b]);
+      end
+      for (int b = 0; b < NUM_HDR; b++) begin
+        hdr_uncorr[b] <= hdr_ram_uncorr[b] && !(fwd && hdr_wr[b]) && !(fwd_old && wq_hdr_wr[b]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    st   <= (fwd && st_wr) ? st_wdata : st_ram;
+    st   <= (fwd && st_wr) ? st_wdata : (fwd_old && wq_st_wr) ? wq_st : st_ram;
     slot <= (slot_wr && (AW'(slot_wr_ctx) == rd_ctx_q)) ? slot_wr_data : slot_ram;
-    for (int b = 0; b < NUM_STG; b++) stg[b] <= (fwd && stg_wr[b]) ? stg_wdata[b] : stg_ram[b];
-    for (int b = 0; b < NUM_HDR; b++) hdr[b] <= (fwd && hdr_wr[b]) ? hdr_wdata[b] : hdr_ram[b];
+    for (int b = 0; b < NUM_STG; b++) begin
+      stg[b] <= (fwd && stg_wr[b]) ? stg_wdata[b] : (fwd_old && wq_stg_wr[b]) ? wq_stg[b] : stg_ram[b];
+    end
+    for (int b = 0; b < NUM_HDR; b++) begin
+      hdr[b] <= (fwd && hdr_wr[b]) ? hdr_wdata[b] : (fwd_old && wq_hdr_wr[b]) ? wq_hdr[b] : hdr_ram[b];
+    end
   end
 
   // Assertions
