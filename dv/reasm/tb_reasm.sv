@@ -1649,9 +1649,9 @@ module tb_reasm #(
     pkts[id].reason = R_ECC;
     expect_pkt(id);
     drain();
-    // A cell of the same stream may read the word again before the rewrite lands
-    if (ecc_uncorr[RAM_STATE_FAB] < 1 || ecc_uncorr[RAM_STATE_FAB] > 2)
-      fail($sformatf("%0d unreadable fabric state reads, expected 1 or 2", ecc_uncorr[RAM_STATE_FAB]
+    // The next two cells of the stream may read the word again before its rewrite lands
+    if (ecc_uncorr[RAM_STATE_FAB] < 1 || ecc_uncorr[RAM_STATE_FAB] > 3)
+      fail($sformatf("%0d unreadable fabric state reads, expected 1 to 3", ecc_uncorr[RAM_STATE_FAB]
            ));
   endtask
 
