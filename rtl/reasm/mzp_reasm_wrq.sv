@@ -39,6 +39,8 @@ module mzp_reasm_wrq #(
   logic [PW-1:0] rd_ptr;
   logic [PW-1:0] rd_ptr_next;
   logic [1:0] pops;
+  logic free0;
+  logic free1;
   logic [1:0] pushes;
 
   function automatic logic [PW-1:0] step(logic [PW-1:0] ptr);
@@ -56,6 +58,10 @@ module mzp_reasm_wrq #(
   assign rd_ptr_next = step(rd_ptr);
 
   // Store one or two entries
+  // Free entries are written every cycle and a push only moves the pointer, so that a late push
+  // does not gate the enable of every bit of an entry.
+  assign free0 = 32'(count) < DEPTH;
+  assign free1 = 32'(count) + 1 < DEPTH;
   assign wr_data0 = data0;
   assign wr_data1 = data1;
 
@@ -66,8 +72,8 @@ module mzp_reasm_wrq #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (push0) mem[wr_ptr] <= wr_data0[LOW+:WIDTH];
-      if (push1) mem[push0?wr_ptr_next : wr_ptr] <= wr_data1[LOW+:WIDTH];
+      if (free0) mem[wr_ptr] <= push0 ? wr_data0[LOW+:WIDTH] : wr_data1[LOW+:WIDTH];
+      if (free1) mem[wr_ptr_next] <= wr_data1[LOW+:WIDTH];
     end
 
     assign rd_data0[LOW+:WIDTH] = mem[rd_ptr];
