@@ -269,11 +269,14 @@ may leave in the same cycle as its first when the two go to different
 channels.
 
 Each path reads the context words of a beat or cell two cycles before it
-updates them, because the SRAM macros answer late in the cycle. The decoded
-words are registered, and a write of the cycle in between is forwarded into
-that register, so back-to-back beats of one context see each other's updates.
-A beat waits, and the path replays it three cycles later, only when it needs a
-chunk that has not yet arrived or a queue is full.
+updates them, because the SRAM macros answer late in the cycle, and writes the
+updated words a cycle after it has decided them. The decoded words are
+registered, and the two writes that the read cannot see are forwarded into
+that register, the newer first, so back-to-back beats of one context see each
+other's updates. A word read with an uncorrectable error can therefore be read,
+and reported on ``ram_err``, up to three times before it is rewritten, but it
+is counted as one drop. A beat waits, and the path replays it three cycles
+later, only when it needs a chunk that has not yet arrived or a queue is full.
 
 The testbench measures both rates with prompt memory and allocation models.
 
