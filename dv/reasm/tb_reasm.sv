@@ -12,7 +12,7 @@ module tb_reasm #(
   localparam int FIFO_CELLS = CFG.fab_rx_fifo_cells;
   localparam int NUM_CHUNKS = CFG.num_chunks;
   localparam int NUM_RAMS = 8;
-  localparam int POOL_SLACK = 16;
+  localparam int POOL_SLACK = 20;
 
   // Drop reasons as numbered in the register map
   localparam int R_OK = 0;
@@ -693,6 +693,7 @@ module tb_reasm #(
   cell_t fab_q[$];
   cell_t ctrl_sent[$];
   int fab_credits = 0;
+  int fab_cells_sent = 0;
   int credits_seen = 0;
   int ctrl_seen = 0;
 
@@ -824,6 +825,7 @@ module tb_reasm #(
       cell_t c;
       c = fab_q.pop_front();
       fab_credits--;
+      fab_cells_sent++;
       fab_rx_valid <= 1'b1;
       fab_rx_hdr   <= c.hdr;
       fab_rx_data  <= c.data;
@@ -1031,8 +1033,8 @@ module tb_reasm #(
     if (!leak_ok && spare > POOL_SLACK)
       fail($sformatf("%0d unlinked chunks left, more than the pools hold", spare));
     if (leak_ok && (spare + leaked > POOL_SLACK + state_uncorr_reads * MAX_CHAIN))
-      fail($sformatf("%0d chunks leaked after %0d unreadable state words", leaked,
-                     state_uncorr_reads));
+      fail($sformatf(
+           "%0d chunks leaked after %0d unreadable state words", leaked, state_uncorr_reads));
     $display("[%0t] chunks: %0d allocated, %0d released, %0d in pools, %0d leaked", $time,
              alloc_count, released_chunks, spare, leaked);
   endfunction
@@ -1061,8 +1063,12 @@ module tb_reasm #(
     end
     // An unreadable state word may also count a context that held no packet
     if (ecc_lossy && (got[R_ECC] < lost || got[R_ECC] > lost + state_uncorr_reads)) begin
-      fail($sformatf("%0d packets lost, %0d ECC drops counted after %0d unreadable state words",
-                     lost, got[R_ECC], state_uncorr_reads));
+      fail($sformatf(
+           "%0d packets lost, %0d ECC drops counted after %0d unreadable state words",
+           lost,
+           got[R_ECC],
+           state_uncorr_reads
+           ));
     end
     if (!ecc_lossy && got[R_NOBUF] + got[R_WRERR] != lost) begin
       fail($sformatf(
@@ -1074,8 +1080,11 @@ module tb_reasm #(
            ));
     end
     if (got[R_ECC] < ecc_uncorr[RAM_RECORDS])
-      fail($sformatf("%0d commit records read with errors, only %0d ECC drops", ecc_uncorr[
-                     RAM_RECORDS], got[R_ECC]));
+      fail($sformatf(
+           "%0d commit records read with errors, only %0d ECC drops",
+           ecc_uncorr[RAM_RECORDS],
+           got[R_ECC]
+           ));
     if (!injected && lost != 0) fail($sformatf("%0d packets lost without injected errors", lost));
     csr_read(REG_COMMITTED, value);
     if (int'(value) != committed)
@@ -1335,6 +1344,81 @@ module tb_reasm #(
     end
   endtask
 
+  // Processor packets cut before their first 32 datagram bytes are counted as time-outs
+  task automatic test_proc_cut_short();
+    int proc_cut_beats[4] = '{1, 2, 4, 5};
+    byte d[$];
+    int timeout = 2000;
+    csr_write(REG_TIMEOUT, 32'(timeout));
+    foreach (proc_cut_beats[i]) begin
+      make_ipv4(d, 300, next_id);
+      void'(proc_packet(d, 300, -1, proc_cut_beats[i]));
+      $display("[%0t] processor packet cut after %0d beats", $time, proc_cut_beats[i]);
+      drain(3 * timeout);
+      for (int k = 0; k < 3; k++) begin
+        int len = rand_len(40, 600);
+        make_ipv4(d, len, next_id);
+        void'(proc_packet(d, len));
+      end
+      drain();
+      $display("[%0t] three processor packets sent after the time-out", $time);
+    end
+  endtask
+
+  // Sustained cells from every stream with prompt models, in a mix of short and long packets
+  // or in long packets only
+  task automatic test_cell_rate(bit long_only);
+    byte d[$];
+    int sent_before, target;
+    longint t0, t1;
+    mem_lat_min   = 2;
+    mem_lat_max   = 6;
+    alloc_lat_max = 3;
+    fab_send_pct  = 100;
+    for (int i = 0; i < (long_only ? 200 : 600); i++) begin
+      int sizes[4] = '{65, 129, 1500, 64};
+      int long_sizes[4] = '{1500, 9216, 1024, 1500};
+      make_ipv4(d, long_only ? long_sizes[i%4] : sizes[i%4], next_id);
+      void'(fab_packet(i % NUM_PORTS, (i / NUM_PORTS) % 8, d));
+    end
+    foreach (streams[k]) stream_close(k);
+
+    // Interleave the streams cell by cell
+    begin
+      int keys[$];
+      int pos[int];
+      int left = 0;
+      foreach (streams[k]) begin
+        keys.push_back(k);
+        pos[k] = 0;
+        left += streams[k].cells.size();
+      end
+      while (left > 0) begin
+        foreach (keys[i]) begin
+          int k = keys[i];
+          if (pos[k] < streams[k].cells.size()) begin
+            fab_deliver(streams[k].cells[pos[k]]);
+            pos[k]++;
+            left--;
+          end
+        end
+      end
+      foreach (streams[k]) streams[k].cells.delete();
+    end
+
+    // Measure once the first credits are spent
+    target = fab_q.size() - 100;
+    while (fab_credits > 0) @(posedge clk);
+    sent_before = fab_cells_sent;
+    t0 = cycle;
+    while (fab_cells_sent - sent_before < target && fab_q.size() > 0) @(posedge clk);
+    t1 = cycle;
+    $display("[%0t] %0d cells in %0d cycles", $time, fab_cells_sent - sent_before, t1 - t0);
+    if (fab_cells_sent - sent_before < target) fail("cells ran out before the measurement ended");
+    if ((t1 - t0) > (fab_cells_sent - sent_before) + 20) fail("cells not taken one per cycle");
+    drain();
+  endtask
+
   // Sustained line beats with prompt models
   task automatic test_line_rate();
     int beats_before, stalls_before;
@@ -1432,16 +1516,18 @@ module tb_reasm #(
     @(posedge clk);
     ram_ctl.inj_valid <= 1'b0;
     injections++;
-    if (verbose) $display("[%0t] inject RAM %0d word %0d bits %0d/%0d two %0d", $time, r, addr,
-                          bit0, bit1, two);
+    if (verbose)
+      $display(
+          "[%0t] inject RAM %0d word %0d bits %0d/%0d two %0d", $time, r, addr, bit0, bit1, two
+      );
   endtask
 
   // Mixed traffic on all three inputs with prompt, error-free models
   task automatic ecc_traffic(int count);
     byte d[$];
-    mem_lat_max = 40;
+    mem_lat_max   = 40;
     line_idle_pct = 40;
-    fab_send_pct = 30;
+    fab_send_pct  = 30;
     mem_ready_pct = 60;
     for (int i = 0; i < count; i++) begin
       int len = rand_len(64, 1500);
@@ -1475,10 +1561,24 @@ module tb_reasm #(
         if (aim) addr = int'(dut.u_commit.cq_wr[$clog2(CFG.commit_depth)-1:0]) - 1;
         aim = !aim;
       end
-      if (r == RAM_CELLS && aim) addr = int'(dut.u_fab.rx_wr_ptr[$clog2(FIFO_CELLS)-1:0]) - 1;
+      if (r == RAM_CELLS && aim) addr = int'(dut.u_fab.u_cellq.wr_ptr[$clog2(FIFO_CELLS)-1:0]) - 1;
       if (addr < 0) addr += ram_words(r);
       inject(r, addr, two);
       r = (r + 1) % NUM_RAMS;
+    end
+  endtask
+
+  // Inject into the processor context between its packets. Each beat rewrites the context word
+  // two cycles after reading it, so a flip only shows while the input pauses.
+  task automatic ecc_proc_pauses(int count);
+    byte d[$];
+    for (int i = 0; i < count; i++) begin
+      inject(RAM_STATE_PROC, 0, 1'b0);
+      repeat (20) @(posedge clk);
+      make_ipv4(d, rand_len(40, 200), next_id);
+      void'(proc_packet(d, d.size()));
+      while (proc_q.size() > 0) @(posedge clk);
+      repeat (20) @(posedge clk);
     end
   endtask
 
@@ -1486,6 +1586,7 @@ module tb_reasm #(
   task automatic test_ecc_corr();
     ecc_traffic(300);
     ecc_inject_under_traffic(1'b0);
+    ecc_proc_pauses(4);
     drain();
     $display("[%0t] %0d single-bit injections, corrected reads per RAM %p", $time, injections,
              ecc_corr);
@@ -1501,7 +1602,7 @@ module tb_reasm #(
   task automatic test_ecc_uncorr();
     int reads;
     ecc_lossy = 1'b1;
-    injected = 1'b1;
+    injected  = 1'b1;
     ecc_traffic(300);
     ecc_inject_under_traffic(1'b1);
     drain();
@@ -1510,8 +1611,8 @@ module tb_reasm #(
     leak_ok = (state_uncorr_reads > 0);
     reads = 0;
     foreach (ecc_uncorr[r]) reads += ecc_uncorr[r];
-    $display("[%0t] %0d double-bit injections, uncorrectable reads per RAM %p", $time,
-             injections, ecc_uncorr);
+    $display("[%0t] %0d double-bit injections, uncorrectable reads per RAM %p", $time, injections,
+             ecc_uncorr);
     if (ecc_uncorr[RAM_RECORDS] == 0) fail("no commit record was read with an error");
     if (reads == 0) fail("no uncorrectable read, the injections missed");
   endtask
@@ -1548,8 +1649,10 @@ module tb_reasm #(
     pkts[id].reason = R_ECC;
     expect_pkt(id);
     drain();
-    if (ecc_uncorr[RAM_STATE_FAB] != 1)
-      fail($sformatf("%0d unreadable fabric state reads, expected 1", ecc_uncorr[RAM_STATE_FAB]));
+    // The next two cells of the stream may read the word again before its rewrite lands
+    if (ecc_uncorr[RAM_STATE_FAB] < 1 || ecc_uncorr[RAM_STATE_FAB] > 3)
+      fail($sformatf("%0d unreadable fabric state reads, expected 1 to 3", ecc_uncorr[RAM_STATE_FAB]
+           ));
   endtask
 
   // Every record read with an error is one ECC drop
@@ -1571,6 +1674,9 @@ module tb_reasm #(
       "proc": proc_basic(1'b1);
       "proc_timeout": test_proc_timeout();
       "line_rate": test_line_rate();
+      "proc_cut_short": test_proc_cut_short();
+      "cell_rate": test_cell_rate(1'b0);
+      "cell_rate_long": test_cell_rate(1'b1);
       "random": test_random();
       "ecc_corr": test_ecc_corr();
       "ecc_uncorr": test_ecc_uncorr();

@@ -73,9 +73,6 @@ module mzp_reasm #(
   import mzp_pkg::*;
   import mzp_reasm_pkg::*;
 
-  localparam int unsigned NUM_SRC_ALLOC = 2 * NUM_PATHS;
-  localparam int unsigned TRACK_DEPTH = 16;
-  localparam int unsigned TRACK_CW = $clog2(TRACK_DEPTH + 1);
   localparam int unsigned NUM_DROP_EV = 6;
   localparam logic [23:0] TIMEOUT_RESET = 24'h010000;
 
@@ -90,6 +87,7 @@ module mzp_reasm #(
   logic [TS_W-1:0] timeout;
   logic [NUM_PATHS-1:0] path_init_done;
   logic commit_init_done;
+  logic scan_init_done;
 
   // Free-running arrival clock
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,6 +110,9 @@ module mzp_reasm #(
   logic path_wr_valid[NUM_PATHS];
   logic path_wr_ready[NUM_PATHS];
   mzp_reasm_wr_t path_wr[NUM_PATHS];
+  logic path_wr_valid1[NUM_PATHS];
+  logic path_wr_ready1[NUM_PATHS];
+  mzp_reasm_wr_t path_wr1[NUM_PATHS];
   logic fin_valid[NUM_PATHS];
   logic fin_ready[NUM_PATHS];
   mzp_reasm_fin_t fin[NUM_PATHS];
@@ -144,18 +145,69 @@ module mzp_reasm #(
     end
     line_beat.last = line_rx_tlast;
     line_beat.aborted = line_rx_tuser;
+    line_beat.cut = 1'b0;
     line_beat.ctx = CTX_W'(line_rx_tid);
     line_beat.ih = '0;
   end
 
-  // Line interfaces recover from a time-out inside their own contexts
-  logic unused_line_timed_out;
+  localparam int unsigned LINE_AW = $clog2(CFG.num_if);
+  localparam int unsigned FAB_AW = $clog2(CFG.num_fab_ports * 8);
+
+  logic line_tmo_valid;
+  logic [LINE_AW-1:0] line_tmo_ctx;
+  logic line_tmo_done;
+  logic line_shadow_wr;
+  logic [LINE_AW-1:0] line_shadow_ctx;
+  mzp_reasm_shadow_t line_shadow;
+  logic fab_tmo_valid;
+  logic [FAB_AW-1:0] fab_tmo_ctx;
+  logic fab_tmo_done;
+  logic fab_shadow_wr;
+  logic [FAB_AW-1:0] fab_shadow_ctx;
+  mzp_reasm_shadow_t fab_shadow;
+  mzp_reasm_shadow_t proc_shadow;
+  logic proc_tmo;
+  logic [TS_W-1:0] proc_tmo_seen;
+  mzp_ram_err_t scan_ram_err[2];
+
+  mzp_reasm_scan #(
+      .NUM_LINE   (CFG.num_if),
+      .NUM_FAB    (CFG.num_fab_ports * 8),
+      .RAM_ID_LINE(RAM_ID_BASE + 1),
+      .RAM_ID_FAB (RAM_ID_BASE + 3)
+  ) u_scan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .now            (now),
+      .timeout        (timeout),
+      .line_shadow_wr (line_shadow_wr),
+      .line_shadow_ctx(line_shadow_ctx),
+      .line_shadow    (line_shadow),
+      .fab_shadow_wr  (fab_shadow_wr),
+      .fab_shadow_ctx (fab_shadow_ctx),
+      .fab_shadow     (fab_shadow),
+      .proc_shadow    (proc_shadow),
+      .line_tmo_valid (line_tmo_valid),
+      .line_tmo_ctx   (line_tmo_ctx),
+      .line_tmo_done  (line_tmo_done),
+      .fab_tmo_valid  (fab_tmo_valid),
+      .fab_tmo_ctx    (fab_tmo_ctx),
+      .fab_tmo_done   (fab_tmo_done),
+      .proc_tmo       (proc_tmo),
+      .proc_tmo_seen  (proc_tmo_seen),
+      .ram_ctl        (ram_ctl),
+      .ram_err        (scan_ram_err),
+      .init_done      (scan_init_done)
+  );
 
   mzp_reasm_line #(
       .PATH        (PATH_LINE),
       .NUM_CTX     (CFG.num_if),
       .HAS_IH      (1'b0),
       .POOL_DEPTH  (8),
+      .WR_DEPTH    (10),
+      .FIN_DEPTH   (6),
       .RAM_ID_STATE(RAM_ID_BASE + 0),
       .RAM_ID_AUX  (RAM_ID_BASE + 1)
   ) u_line (
@@ -180,6 +232,9 @@ module mzp_reasm #(
       .wr_valid      (path_wr_valid[PATH_LINE]),
       .wr_ready      (path_wr_ready[PATH_LINE]),
       .wr            (path_wr[PATH_LINE]),
+      .wr_valid1     (path_wr_valid1[PATH_LINE]),
+      .wr_ready1     (path_wr_ready1[PATH_LINE]),
+      .wr1           (path_wr1[PATH_LINE]),
       .fin_valid     (fin_valid[PATH_LINE]),
       .fin_ready     (fin_ready[PATH_LINE]),
       .fin           (fin[PATH_LINE]),
@@ -190,7 +245,12 @@ module mzp_reasm #(
       .err_tag       (err_tag),
       .drop_valid    (drop_valid[0]),
       .drop_reason   (drop_reason[0]),
-      .timed_out     (unused_line_timed_out),
+      .tmo_valid     (line_tmo_valid),
+      .tmo_ctx       (line_tmo_ctx),
+      .tmo_done      (line_tmo_done),
+      .shadow_wr     (line_shadow_wr),
+      .shadow_ctx    (line_shadow_ctx),
+      .shadow        (line_shadow),
       .ram_ctl       (ram_ctl),
       .ram_err       (line_ram_err),
       .init_done     (path_init_done[PATH_LINE])
@@ -198,6 +258,7 @@ module mzp_reasm #(
 
   mzp_reasm_fab #(
       .CFG         (CFG),
+      .POOL_DEPTH  (8),
       .RAM_ID_STATE(RAM_ID_BASE + 2),
       .RAM_ID_AUX  (RAM_ID_BASE + 3),
       .RAM_ID_FIFO (RAM_ID_BASE + 4)
@@ -228,6 +289,9 @@ module mzp_reasm #(
       .wr_valid       (path_wr_valid[PATH_FAB]),
       .wr_ready       (path_wr_ready[PATH_FAB]),
       .wr             (path_wr[PATH_FAB]),
+      .wr_valid1      (path_wr_valid1[PATH_FAB]),
+      .wr_ready1      (path_wr_ready1[PATH_FAB]),
+      .wr1            (path_wr1[PATH_FAB]),
       .fin_valid      (fin_valid[PATH_FAB]),
       .fin_ready      (fin_ready[PATH_FAB]),
       .fin            (fin[PATH_FAB]),
@@ -236,6 +300,12 @@ module mzp_reasm #(
       .rel            (prel[PATH_FAB]),
       .err_valid      (err_valid),
       .err_tag        (err_tag),
+      .tmo_valid      (fab_tmo_valid),
+      .tmo_ctx        (fab_tmo_ctx),
+      .tmo_done       (fab_tmo_done),
+      .shadow_wr      (fab_shadow_wr),
+      .shadow_ctx     (fab_shadow_ctx),
+      .shadow         (fab_shadow),
       .drop_valid     (fab_drop_valid),
       .drop_reason    (fab_drop_reason),
       .ram_ctl        (ram_ctl),
@@ -246,15 +316,19 @@ module mzp_reasm #(
   logic pgear_valid;
   logic pgear_ready;
   mzp_reasm_beat_t pgear_beat;
-  logic proc_timed_out;
+  logic unused_proc_tmo_done;
+  logic unused_proc_shadow_wr;
+  logic [0:0] unused_proc_shadow_ctx;
+  mzp_reasm_shadow_t unused_proc_shadow;
 
   mzp_reasm_pgear u_pgear (
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
       .now           (now),
-      .timeout       (timeout),
-      .ctx_timed_out (proc_timed_out),
+      .shadow        (proc_shadow),
+      .tmo           (proc_tmo),
+      .tmo_seen      (proc_tmo_seen),
       .proc_rx_tvalid(proc_rx_tvalid),
       .proc_rx_tready(proc_rx_tready),
       .proc_rx_tdata (proc_rx_tdata),
@@ -270,6 +344,8 @@ module mzp_reasm #(
       .PATH        (PATH_PROC),
       .NUM_CTX     (1),
       .HAS_IH      (1'b1),
+      .WR_DEPTH    (2),
+      .FIN_DEPTH   (2),
       .RAM_ID_STATE(RAM_ID_BASE + 5),
       .RAM_ID_AUX  (RAM_ID_BASE + 6)
   ) u_proc (
@@ -294,6 +370,9 @@ module mzp_reasm #(
       .wr_valid      (path_wr_valid[PATH_PROC]),
       .wr_ready      (path_wr_ready[PATH_PROC]),
       .wr            (path_wr[PATH_PROC]),
+      .wr_valid1     (path_wr_valid1[PATH_PROC]),
+      .wr_ready1     (path_wr_ready1[PATH_PROC]),
+      .wr1           (path_wr1[PATH_PROC]),
       .fin_valid     (fin_valid[PATH_PROC]),
       .fin_ready     (fin_ready[PATH_PROC]),
       .fin           (fin[PATH_PROC]),
@@ -304,7 +383,12 @@ module mzp_reasm #(
       .err_tag       (err_tag),
       .drop_valid    (drop_valid[1]),
       .drop_reason   (drop_reason[1]),
-      .timed_out     (proc_timed_out),
+      .tmo_valid     (1'b0),
+      .tmo_ctx       (1'b0),
+      .tmo_done      (unused_proc_tmo_done),
+      .shadow_wr     (unused_proc_shadow_wr),
+      .shadow_ctx    (unused_proc_shadow_ctx),
+      .shadow        (unused_proc_shadow),
       .ram_ctl       (ram_ctl),
       .ram_err       (proc_ram_err),
       .init_done     (path_init_done[PATH_PROC])
@@ -336,6 +420,9 @@ module mzp_reasm #(
       .path_wr_valid (path_wr_valid),
       .path_wr_ready (path_wr_ready),
       .path_wr       (path_wr),
+      .path_wr_valid1(path_wr_valid1),
+      .path_wr_ready1(path_wr_ready1),
+      .path_wr1      (path_wr1),
       .chunk_wr_valid(chunk_wr_valid),
       .chunk_wr_ready(chunk_wr_ready),
       .chunk_wr      (chunk_wr),
@@ -361,130 +448,41 @@ module mzp_reasm #(
   assign drop_reason[4] = commit_drop_reason[0];
   assign drop_reason[5] = commit_drop_reason[1];
 
+  // The shadow words of the scan report with their path's auxiliary RAMs
   assign ram_err[0] = line_ram_err[0];
-  assign ram_err[1] = line_ram_err[1];
+  assign ram_err[1] = line_ram_err[1].valid ? line_ram_err[1] : scan_ram_err[0];
   assign ram_err[2] = fab_ram_err[0];
-  assign ram_err[3] = fab_ram_err[1];
+  assign ram_err[3] = fab_ram_err[1].valid ? fab_ram_err[1] : scan_ram_err[1];
   assign ram_err[4] = fab_ram_err[2];
   assign ram_err[5] = proc_ram_err[0];
   assign ram_err[6] = proc_ram_err[1];
-  assign init_done = (&path_init_done) && commit_init_done;
+  assign init_done = (&path_init_done) && commit_init_done && scan_init_done;
 
   // ---------------------------------------------------------------------------
-  // Chunk allocation: context requests first, then pool refills
+  // Chunk allocation
 
-  typedef struct packed {
-    logic pool;
-    logic [PATH_W-1:0] path;
-    logic [CTX_W-1:0] ctx;
-    logic toggle;
-  } track_t;
-
-  logic [NUM_SRC_ALLOC-1:0] alloc_src_valid;
-  logic [2:0] alloc_rr;
-  logic [2:0] alloc_pick;
-  logic alloc_any;
-  logic alloc_load;
-  logic track_in_ready;
-  logic track_out_valid;
-  track_t track_in;
-  track_t track_head;
-  logic [TRACK_CW-1:0] track_count;
-  alloc_req_t alloc_req_q;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PATHS; p++) begin
-      alloc_src_valid[p] = areq_valid[p];
-      alloc_src_valid[NUM_PATHS+p] = pool_want[p];
-    end
-  end
-
-  always_comb begin
-    alloc_any  = 1'b0;
-    alloc_pick = alloc_rr;
-    for (int i = NUM_SRC_ALLOC - 1; i >= 0; i--) begin
-      logic [2:0] s;
-      s = 3'((32'(alloc_rr) + 32'(i)) % NUM_SRC_ALLOC);
-      if (alloc_src_valid[s]) begin
-        alloc_any  = 1'b1;
-        alloc_pick = s;
-      end
-    end
-  end
-
-  assign alloc_load = alloc_any && (!alloc_req_valid || alloc_req_ready) &&
-      (32'(track_count) + 2 <= TRACK_DEPTH);
-
-  always_comb begin
-    for (int p = 0; p < NUM_PATHS; p++) begin
-      areq_ready[p] = alloc_load && (alloc_pick == 3'(p));
-      pool_req_sent[p] = alloc_load && (alloc_pick == 3'(NUM_PATHS + p));
-    end
-    if (32'(alloc_pick) < NUM_PATHS) begin
-      track_in = '{
-          pool: 1'b0,
-          path: PATH_W'(alloc_pick),
-          ctx: areq[alloc_pick[1:0]].ctx,
-          toggle: areq[alloc_pick[1:0]].toggle
-      };
-    end else begin
-      track_in = '{
-          pool: 1'b1,
-          path: PATH_W'(alloc_pick - 3'(NUM_PATHS)),
-          ctx: '0,
-          toggle: 1'b0
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_req_valid <= 1'b0;
-      alloc_rr <= '0;
-    end else begin
-      if (alloc_load) begin
-        alloc_req_valid <= 1'b1;
-        alloc_rr <= (alloc_pick == 3'(NUM_SRC_ALLOC - 1)) ? '0 : alloc_pick + 1'b1;
-      end else if (alloc_req_ready) begin
-        alloc_req_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc_load) begin
-      alloc_req_q.first <= !(32'(alloc_pick) < NUM_PATHS);
-      alloc_req_q.prev  <= (32'(alloc_pick) < NUM_PATHS) ? areq[alloc_pick[1:0]].prev : '0;
-    end
-  end
-  assign alloc_req = alloc_req_q;
-
-  // Answers come back in request order
-  mzp_fifo #(
-      .T    (track_t),
-      .DEPTH(TRACK_DEPTH)
-  ) u_track (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (alloc_load),
-      .in_ready (track_in_ready),
-      .in_data  (track_in),
-      .out_valid(track_out_valid),
-      .out_ready(alloc_rsp_valid),
-      .out_data (track_head),
-      .count    (track_count)
+  mzp_reasm_alloc #(
+      .alloc_req_t(alloc_req_t),
+      .alloc_rsp_t(alloc_rsp_t)
+  ) u_alloc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .areq_valid     (areq_valid),
+      .areq_ready     (areq_ready),
+      .areq           (areq),
+      .pool_want      (pool_want),
+      .pool_req_sent  (pool_req_sent),
+      .pool_rsp_valid (pool_rsp_valid),
+      .pool_rsp       (pool_rsp),
+      .slot_wr        (slot_wr),
+      .slot_wr_ctx    (slot_wr_ctx),
+      .slot_wr_data   (slot_wr_data),
+      .alloc_req_valid(alloc_req_valid),
+      .alloc_req_ready(alloc_req_ready),
+      .alloc_req      (alloc_req),
+      .alloc_rsp_valid(alloc_rsp_valid),
+      .alloc_rsp      (alloc_rsp)
   );
-
-  assign pool_rsp = '{ok: alloc_rsp.ok, chunk: alloc_rsp.chunk};
-  assign slot_wr_ctx = track_head.ctx;
-  assign slot_wr_data = '{toggle: track_head.toggle, ok: alloc_rsp.ok, chunk: alloc_rsp.chunk};
-
-  always_comb begin
-    for (int p = 0; p < NUM_PATHS; p++) begin
-      pool_rsp_valid[p] = alloc_rsp_valid && track_head.pool && (track_head.path == PATH_W'(p));
-      slot_wr[p] = alloc_rsp_valid && !track_head.pool && (track_head.path == PATH_W'(p));
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Releases
@@ -547,6 +545,10 @@ module mzp_reasm #(
   logic [31:0] drop_count[NUM_REASONS];
   logic [31:0] committed_count;
   logic [31:0] overflow_count;
+  logic [NUM_DROP_EV-1:0] drop_valid_q;
+  mzp_reasm_reason_e drop_reason_q[NUM_DROP_EV];
+  logic commit_event_q;
+  logic overflow_q;
   logic csr_hit;
   logic [11:0] csr_offset;
   logic [CSR_DATA_W-1:0] csr_rdata;
@@ -554,6 +556,21 @@ module mzp_reasm #(
 
   assign csr_hit = csr_req.valid && (csr_req.addr[15:12] == CSR_BLK_REASM);
   assign csr_offset = csr_req.addr[11:0];
+
+  // Register the events before counting, because some come late from the RAM decoders
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_q <= '0;
+      drop_reason_q <= '{default: DROP_NONE};
+      commit_event_q <= 1'b0;
+      overflow_q <= 1'b0;
+    end else begin
+      drop_valid_q <= drop_valid;
+      drop_reason_q <= drop_reason;
+      commit_event_q <= commit_event;
+      overflow_q <= fab_overflow;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,12 +582,12 @@ module mzp_reasm #(
         logic [2:0] inc;
         inc = '0;
         for (int e = 0; e < NUM_DROP_EV; e++) begin
-          inc = inc + 3'(drop_valid[e] && (drop_reason[e] == mzp_reasm_reason_e'(r)));
+          inc = inc + 3'(drop_valid_q[e] && (drop_reason_q[e] == mzp_reasm_reason_e'(r)));
         end
         drop_count[r] <= drop_count[r] + 32'(inc);
       end
-      committed_count <= committed_count + 32'(commit_event);
-      overflow_count  <= overflow_count + 32'(fab_overflow);
+      committed_count <= committed_count + 32'(commit_event_q);
+      overflow_count  <= overflow_count + 32'(overflow_q);
     end
   end
 
@@ -623,16 +640,6 @@ module mzp_reasm #(
   // ---------------------------------------------------------------------------
   // Assertions
 
-  a_track_room :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_load |-> track_in_ready);
-  a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_rsp_valid |-> track_out_valid)
-  else $error("allocation response without a request");
-  a_alloc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_req_valid && !alloc_req_ready |=> alloc_req_valid && $stable(
-      alloc_req
-  ));
   a_rel_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid && !rel_ready |=> rel_valid && $stable(

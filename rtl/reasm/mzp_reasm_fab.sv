@@ -45,6 +45,9 @@ module mzp_reasm_fab #(
     output logic                          wr_valid,
     input  logic                          wr_ready,
     output mzp_reasm_pkg::mzp_reasm_wr_t  wr,
+    output logic                          wr_valid1,
+    input  logic                          wr_ready1,
+    output mzp_reasm_pkg::mzp_reasm_wr_t  wr1,
     output logic                          fin_valid,
     input  logic                          fin_ready,
     output mzp_reasm_pkg::mzp_reasm_fin_t fin,
@@ -55,6 +58,14 @@ module mzp_reasm_fab #(
     // Failed writes
     input logic                          [1:0] err_valid,
     input mzp_reasm_pkg::mzp_reasm_tag_t       err_tag  [2],
+
+    // Time-out checks from the scan, and context activity for it
+    input  logic                                      tmo_valid,
+    input  logic                             [AW-1:0] tmo_ctx,
+    output logic                                      tmo_done,
+    output logic                                      shadow_wr,
+    output logic                             [AW-1:0] shadow_ctx,
+    output mzp_reasm_pkg::mzp_reasm_shadow_t          shadow,
 
     // Drop events, the open packet and a packet starting in the cell
     output logic                             [1:0] drop_valid,
@@ -68,15 +79,11 @@ module mzp_reasm_fab #(
   import mzp_pkg::*;
   import mzp_reasm_pkg::*;
 
-  localparam int unsigned DEPTH = CFG.fab_rx_fifo_cells;
-  localparam int unsigned FPW = $clog2(DEPTH);
   localparam int unsigned NUM_STG = 3;
   localparam int unsigned NUM_HDR = 9;
   localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
-  localparam int unsigned NUM_AUX = 2 + NUM_STG + NUM_HDR;
   localparam int unsigned POS_W = 15;
 
   typedef struct packed {
@@ -95,316 +102,122 @@ module mzp_reasm_fab #(
     logic [TS_W-1:0] last_seen;
   } state_t;
 
-  typedef struct packed {
-    logic active;
-    logic [TS_W-1:0] last_seen;
-  } shadow_t;
 
-  localparam int unsigned STATE_W = $bits(state_t);
-  localparam int unsigned SLOT_W = $bits(mzp_reasm_slot_t);
-  localparam int unsigned SHADOW_W = $bits(shadow_t);
 
   // ---------------------------------------------------------------------------
-  // Receive FIFO, headers in flops and payloads in RAM, drained with replay
+  // Receive FIFO and issue stage
 
-  mzp_cell_hdr_t cell_hdr_mem[DEPTH];
-  logic [FPW:0] rx_wr_ptr;
-  logic [FPW:0] rx_issue_ptr;
-  logic [FPW:0] rx_commit_ptr;
-  logic [FPW:0] rx_count;
-  logic rx_push;
-  logic [7:0] credits_owed;
-  logic run_q;
-  logic fifo_rvalid;
-  logic [CELL_DATA_W-1:0] fifo_rdata;
-  logic unused_fifo_corr;
-  logic fifo_uncorr;
-  logic fifo_init_done;
-
-  assign rx_count = rx_wr_ptr - rx_commit_ptr;
-  assign rx_push  = fab_rx_valid && run && (rx_count < (FPW + 1)'(DEPTH));
-  assign overflow = fab_rx_valid && !rx_push;
-
-  always_ff @(posedge clk) begin
-    if (rx_push) cell_hdr_mem[rx_wr_ptr[FPW-1:0]] <= fab_rx_hdr;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Issue stage
-
-  logic tmo_pending;
-  logic tmo_inflight;
-  logic [AW-1:0] tmo_ctx;
-  logic issue_tmo;
-  logic issue_cell;
   logic issue;
   logic [AW-1:0] issue_ctx;
-  mzp_cell_hdr_t issue_hdr;
+  logic ctrl_take;
   logic stall;
   logic s1_done;
-
   logic s1_valid;
   logic s1_tmo;
   logic [AW-1:0] s1_ctx;
   mzp_cell_hdr_t s1_hdr;
+  logic [CELL_DATA_W-1:0] fifo_rdata;
+  logic fifo_uncorr;
+  logic fifo_init_done;
 
-  assign issue_hdr = cell_hdr_mem[rx_issue_ptr[FPW-1:0]];
-  assign issue_tmo = run && tmo_pending && !tmo_inflight;
-  assign issue_cell = run && !issue_tmo && (rx_issue_ptr != rx_wr_ptr);
-  assign issue = issue_tmo || issue_cell;
-  assign issue_ctx = issue_tmo ? tmo_ctx : AW'({issue_hdr.src, issue_hdr.cls});
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_wr_ptr <= '0;
-      rx_issue_ptr <= '0;
-      rx_commit_ptr <= '0;
-      s1_valid <= 1'b0;
-      s1_tmo <= 1'b0;
-      s1_ctx <= '0;
-      s1_hdr <= '0;
-    end else begin
-      if (rx_push) rx_wr_ptr <= rx_wr_ptr + 1'b1;
-      if (s1_done && !s1_tmo) rx_commit_ptr <= rx_commit_ptr + 1'b1;
-      if (stall) begin
-        rx_issue_ptr <= rx_commit_ptr;
-      end else if (issue_cell) begin
-        rx_issue_ptr <= rx_issue_ptr + 1'b1;
-      end
-      s1_valid <= issue && !stall;
-      s1_tmo   <= issue_tmo;
-      s1_ctx   <= issue_ctx;
-      s1_hdr   <= issue_hdr;
-    end
-  end
-
-  // Return the FIFO depth once running, then one credit per drained cell
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= 1'b0;
-      credits_owed <= '0;
-    end else begin
-      run_q <= run;
-      credits_owed <= credits_owed + 8'(s1_done && !s1_tmo) - 8'(fab_rx_credit) +
-          ((run && !run_q) ? 8'(DEPTH) : 8'd0);
-    end
-  end
-  assign fab_rx_credit = run_q && (credits_owed != '0);
-
-  mzp_ram_tp #(
-      .DATA_W(CELL_DATA_W),
-      .DEPTH (DEPTH),
-      .RAM_ID(RAM_ID_FIFO)
-  ) u_cells (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (rx_push),
-      .wr_addr    (rx_wr_ptr[FPW-1:0]),
-      .wr_data    (fab_rx_data),
-      .rd_en      (issue_cell),
-      .rd_addr    (rx_issue_ptr[FPW-1:0]),
-      .rvalid     (fifo_rvalid),
-      .rdata      (fifo_rdata),
-      .rerr_corr  (unused_fifo_corr),
-      .rerr_uncorr(fifo_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[2]),
-      .init_done  (fifo_init_done)
+  mzp_reasm_cellq #(
+      .DEPTH  (CFG.fab_rx_fifo_cells),
+      .NUM_CTX(NUM_CTX),
+      .RAM_ID (RAM_ID_FIFO)
+  ) u_cellq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .fab_rx_valid   (fab_rx_valid),
+      .fab_rx_hdr     (fab_rx_hdr),
+      .fab_rx_data    (fab_rx_data),
+      .fab_rx_credit  (fab_rx_credit),
+      .overflow       (overflow),
+      .tmo_valid      (tmo_valid),
+      .tmo_ctx        (tmo_ctx),
+      .tmo_done       (tmo_done),
+      .issue          (issue),
+      .issue_ctx      (issue_ctx),
+      .s1_valid       (s1_valid),
+      .s1_tmo         (s1_tmo),
+      .s1_ctx         (s1_ctx),
+      .s1_hdr         (s1_hdr),
+      .stall          (stall),
+      .s1_done        (s1_done),
+      .ctrl_take      (ctrl_take),
+      .ctrl_cell_valid(ctrl_cell_valid),
+      .ctrl_cell_hdr  (ctrl_cell_hdr),
+      .ctrl_cell_data (ctrl_cell_data),
+      .rdata          (fifo_rdata),
+      .uncorr         (fifo_uncorr),
+      .ram_ctl        (ram_ctl),
+      .ram_err        (ram_err[2]),
+      .init_done      (fifo_init_done)
   );
+
+  // The cell stage reads only the fields of a data cell
+  logic unused_hdr_fields;
+  assign unused_hdr_fields = ^s1_hdr;
 
   // ---------------------------------------------------------------------------
   // Context RAMs
 
   logic st_wr;
   state_t st_wdata;
-  logic st_rvalid;
+  logic ctx_rvalid;
   state_t st_rdata;
   logic st_uncorr;
-  logic unused_st_corr;
-  logic st_init_done;
-
-  logic slot_rvalid;
   mzp_reasm_slot_t slot_rdata;
   logic slot_uncorr;
-  logic unused_slot_corr;
-
-  logic shadow_wr;
-  shadow_t shadow_wdata;
-  logic shadow_wr_q;
-  logic [AW-1:0] shadow_ctx_q;
-  shadow_t shadow_wdata_q;
-  logic scan_rd;
-  logic [AW-1:0] scan_ctx;
-  logic [AW-1:0] scan_ctx_q;
-  logic shadow_rvalid;
-  shadow_t shadow_rdata;
-  logic shadow_uncorr;
-  logic unused_shadow_corr;
-
   logic [NUM_STG-1:0] stg_wr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
-  logic [NUM_STG-1:0] stg_rvalid;
   logic [NUM_STG-1:0] stg_uncorr;
-
   logic [NUM_HDR-1:0] hdr_wr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_wdata;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
-  logic [NUM_HDR-1:0] hdr_rvalid;
   logic [NUM_HDR-1:0] hdr_uncorr;
+  logic ctx_init_done;
 
-  logic [NUM_AUX-1:0] aux_init_done;
-  mzp_ram_err_t aux_err[NUM_AUX];
-
-  mzp_ram_tp #(
-      .DATA_W(STATE_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_STATE)
-  ) u_state (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (st_wr),
-      .wr_addr    (s1_ctx),
-      .wr_data    (st_wdata),
-      .rd_en      (issue),
-      .rd_addr    (issue_ctx),
-      .rvalid     (st_rvalid),
-      .rdata      (st_rdata),
-      .rerr_corr  (unused_st_corr),
-      .rerr_uncorr(st_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[0]),
-      .init_done  (st_init_done)
+  mzp_reasm_ctxram #(
+      .state_t     (state_t),
+      .NUM_CTX     (NUM_CTX),
+      .NUM_STG     (NUM_STG),
+      .NUM_HDR     (NUM_HDR),
+      .HAS_BANK0   (1'b1),
+      .RAM_ID_STATE(RAM_ID_STATE),
+      .RAM_ID_AUX  (RAM_ID_AUX)
+  ) u_ctx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (issue),
+      .rd_ctx      (issue_ctx),
+      .wr_ctx_valid(s1_valid),
+      .wr_ctx      (s1_ctx),
+      .st_wr       (st_wr),
+      .st_wdata    (st_wdata),
+      .stg_wr      (stg_wr),
+      .stg_wdata   (stg_wdata),
+      .hdr_wr      (hdr_wr),
+      .hdr_wdata   (hdr_wdata),
+      .slot_wr     (slot_wr),
+      .slot_wr_ctx (slot_wr_ctx),
+      .slot_wr_data(slot_wr_data),
+      .rvalid      (ctx_rvalid),
+      .st          (st_rdata),
+      .st_uncorr   (st_uncorr),
+      .slot        (slot_rdata),
+      .slot_uncorr (slot_uncorr),
+      .stg         (stg_rdata),
+      .stg_uncorr  (stg_uncorr),
+      .hdr         (hdr_rdata),
+      .hdr_uncorr  (hdr_uncorr),
+      .ram_ctl     (ram_ctl),
+      .ram_err     (ram_err[0:1]),
+      .init_done   (ctx_init_done)
   );
 
-  mzp_ram_tp #(
-      .DATA_W(SLOT_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
-  ) u_slot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (slot_wr),
-      .wr_addr    (AW'(slot_wr_ctx)),
-      .wr_data    (slot_wr_data),
-      .rd_en      (issue),
-      .rd_addr    (issue_ctx),
-      .rvalid     (slot_rvalid),
-      .rdata      (slot_rdata),
-      .rerr_corr  (unused_slot_corr),
-      .rerr_uncorr(slot_uncorr),
-      .ctl        (ram_ctl),
-      .err        (aux_err[0]),
-      .init_done  (aux_init_done[0])
-  );
-
-  mzp_ram_tp #(
-      .DATA_W(SHADOW_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
-  ) u_shadow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (shadow_wr_q),
-      .wr_addr    (shadow_ctx_q),
-      .wr_data    (shadow_wdata_q),
-      .rd_en      (scan_rd),
-      .rd_addr    (scan_ctx),
-      .rvalid     (shadow_rvalid),
-      .rdata      (shadow_rdata),
-      .rerr_corr  (unused_shadow_corr),
-      .rerr_uncorr(shadow_uncorr),
-      .ctl        (ram_ctl),
-      .err        (aux_err[1]),
-      .init_done  (aux_init_done[1])
-  );
-
-  for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
-    logic unused_corr;
-    mzp_ram_tp #(
-        .DATA_W(SLOT_BITS),
-        .DEPTH (NUM_CTX),
-        .RAM_ID(RAM_ID_AUX)
-    ) u_stg (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .wr_en      (stg_wr[b]),
-        .wr_addr    (s1_ctx),
-        .wr_data    (stg_wdata[b]),
-        .rd_en      (issue),
-        .rd_addr    (issue_ctx),
-        .rvalid     (stg_rvalid[b]),
-        .rdata      (stg_rdata[b]),
-        .rerr_corr  (unused_corr),
-        .rerr_uncorr(stg_uncorr[b]),
-        .ctl        (ram_ctl),
-        .err        (aux_err[2+b]),
-        .init_done  (aux_init_done[2+b])
-    );
-  end
-
-  for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
-    logic unused_corr;
-    mzp_ram_tp #(
-        .DATA_W(SLOT_BITS),
-        .DEPTH (NUM_CTX),
-        .RAM_ID(RAM_ID_AUX)
-    ) u_hdr (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .wr_en      (hdr_wr[b]),
-        .wr_addr    (s1_ctx),
-        .wr_data    (hdr_wdata[b]),
-        .rd_en      (issue),
-        .rd_addr    (issue_ctx),
-        .rvalid     (hdr_rvalid[b]),
-        .rdata      (hdr_rdata[b]),
-        .rerr_corr  (unused_corr),
-        .rerr_uncorr(hdr_uncorr[b]),
-        .ctl        (ram_ctl),
-        .err        (aux_err[2+NUM_STG+b]),
-        .init_done  (aux_init_done[2+NUM_STG+b])
-    );
-  end
-
-  assign init_done = st_init_done && fifo_init_done && (&aux_init_done);
-
-  // Report the first auxiliary RAM with an error
-  always_comb begin
-    ram_err[1] = '0;
-    for (int i = NUM_AUX - 1; i >= 0; i--) begin
-      if (aux_err[i].valid) ram_err[1] = aux_err[i];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Time-out scan
-
-  // An unreadable shadow word sends its context to the time-out check, which decides from the
-  // state word, so a stalled context is never missed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_ctx <= '0;
-      scan_ctx_q <= '0;
-      tmo_pending <= 1'b0;
-      tmo_inflight <= 1'b0;
-      tmo_ctx <= '0;
-    end else begin
-      scan_ctx_q <= scan_ctx;
-      if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
-      if (issue_tmo && !stall) tmo_inflight <= 1'b1;
-      if (s1_valid && s1_tmo) tmo_inflight <= 1'b0;
-      if (s1_done && s1_tmo) begin
-        tmo_pending <= 1'b0;
-      end else if (!tmo_pending && shadow_rvalid && (shadow_uncorr || (shadow_rdata.active &&
-                   ((now - shadow_rdata.last_seen) >= timeout)))) begin
-        tmo_pending <= 1'b1;
-        tmo_ctx <= scan_ctx_q;
-      end
-    end
-  end
-
-  assign scan_rd = run;
+  assign init_done = ctx_init_done && fifo_init_done;
 
   // ---------------------------------------------------------------------------
   // Output queues
@@ -412,159 +225,88 @@ module mzp_reasm_fab #(
   logic pool_pop;
   logic pool_out_valid;
   mzp_alloc_rsp_t pool_head;
-  logic [PCW-1:0] pool_space;
-  logic [PCW-1:0] pool_inflight;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_alloc_rsp_t),
-      .DEPTH(POOL_DEPTH)
-  ) u_pool (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (pool_rsp_valid),
-      .data0    (pool_rsp),
-      .push1    (1'b0),
-      .data1    (pool_rsp),
-      .out_valid(pool_out_valid),
-      .out_ready(pool_pop),
-      .out_data (pool_head),
-      .space    (pool_space)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_inflight <= '0;
-    end else begin
-      pool_inflight <= pool_inflight + PCW'(pool_req_sent) - PCW'(pool_rsp_valid);
-    end
-  end
-
-  assign pool_want = run && (pool_inflight < pool_space);
-
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
   mzp_reasm_wr_t wr_data1;
   logic [FCW-1:0] wr_space;
   logic [MARK_W-1:0] wr_pushed;
-  logic [MARK_W-1:0] wr_popped;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_wr_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_wrq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (wr_push0),
-      .data0    (wr_data0),
-      .push1    (wr_push1),
-      .data1    (wr_data1),
-      .out_valid(wr_valid),
-      .out_ready(wr_ready),
-      .out_data (wr),
-      .space    (wr_space)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_pushed <= '0;
-      wr_popped <= '0;
-    end else begin
-      wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
-      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready);
-    end
-  end
-
   logic fin_push0;
   logic fin_push1;
   mzp_reasm_fin_t fin_data0;
   mzp_reasm_fin_t fin_data1;
   logic [MARK_W-1:0] fin_mark0;
   logic [MARK_W-1:0] fin_mark1;
-  logic [MARK_W-1:0] fin_head_mark;
-  logic fin_head_valid;
   logic [FCW-1:0] fin_space;
-
-  mzp_reasm_finq #(
-      .DEPTH(FIFO_DEPTH)
-  ) u_finq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (fin_push0),
-      .data0    (fin_data0),
-      .mark0    (fin_mark0),
-      .push1    (fin_push1),
-      .data1    (fin_data1),
-      .mark1    (fin_mark1),
-      .out_valid(fin_head_valid),
-      .out_ready(fin_ready && fin_valid),
-      .out_data (fin),
-      .out_mark (fin_head_mark),
-      .space    (fin_space),
-      .err_valid(err_valid),
-      .err_tag  (err_tag)
-  );
-
-  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin_head_mark);
-
   logic rel_push;
   mzp_reasm_rel_t rel_data;
-  logic rel_head_valid;
-  mzp_reasm_rel_t rel_head;
   logic [FCW-1:0] rel_space;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_rel_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_relq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (rel_push),
-      .data0    (rel_data),
-      .push1    (1'b0),
-      .data1    (rel_data),
-      .out_valid(rel_head_valid),
-      .out_ready(rel_ready && rel_valid),
-      .out_data (rel_head),
-      .space    (rel_space)
-  );
-
-  assign rel_valid = rel_head_valid && mark_reached(wr_popped, rel_head.mark);
-  assign rel.direct = 1'b1;
-  assign rel.nchunks = rel_head.nchunks;
-  assign rel.head = rel_head.head;
-
   logic areq_push;
   mzp_reasm_areq_t areq_data;
   logic [FCW-1:0] areq_space;
 
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_areq_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_areq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (areq_push),
-      .data0    (areq_data),
-      .push1    (1'b0),
-      .data1    (areq_data),
-      .out_valid(areq_valid),
-      .out_ready(areq_ready),
-      .out_data (areq),
-      .space    (areq_space)
+  mzp_reasm_outq #(
+      .POOL_DEPTH(POOL_DEPTH),
+      .WR_DEPTH  (FIFO_DEPTH),
+      .FIN_DEPTH (FIFO_DEPTH),
+      .REQ_DEPTH (FIFO_DEPTH)
+  ) u_outq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .pool_want     (pool_want),
+      .pool_req_sent (pool_req_sent),
+      .pool_rsp_valid(pool_rsp_valid),
+      .pool_rsp      (pool_rsp),
+      .pool_pop      (pool_pop),
+      .pool_out_valid(pool_out_valid),
+      .pool_head     (pool_head),
+      .wr_push0      (wr_push0),
+      .wr_data0      (wr_data0),
+      .wr_push1      (wr_push1),
+      .wr_data1      (wr_data1),
+      .wr_space      (wr_space),
+      .wr_pushed     (wr_pushed),
+      .wr_valid      (wr_valid),
+      .wr_ready      (wr_ready),
+      .wr            (wr),
+      .wr_valid1     (wr_valid1),
+      .wr_ready1     (wr_ready1),
+      .wr1           (wr1),
+      .fin_push0     (fin_push0),
+      .fin_data0     (fin_data0),
+      .fin_mark0     (fin_mark0),
+      .fin_push1     (fin_push1),
+      .fin_data1     (fin_data1),
+      .fin_mark1     (fin_mark1),
+      .fin_space     (fin_space),
+      .fin_valid     (fin_valid),
+      .fin_ready     (fin_ready),
+      .fin           (fin),
+      .err_valid     (err_valid),
+      .err_tag       (err_tag),
+      .rel_push      (rel_push),
+      .rel_data      (rel_data),
+      .rel_space     (rel_space),
+      .rel_valid     (rel_valid),
+      .rel_ready     (rel_ready),
+      .rel           (rel),
+      .areq_push     (areq_push),
+      .areq_data     (areq_data),
+      .areq_space    (areq_space),
+      .areq_valid    (areq_valid),
+      .areq_ready    (areq_ready),
+      .areq          (areq)
   );
 
   // ---------------------------------------------------------------------------
   // Cell stage
 
-  logic [NUM_CTX-1:0] werr_valid;
-  logic [GEN_W-1:0] werr_gen[NUM_CTX];
 
   state_t st;
   state_t st_next;
   logic [CELL_DATA_W-1:0] cd;
   logic is_ctrl;
-  logic ctrl_take;
   logic port_ok;
   logic gap;
   logic old_open;
@@ -574,7 +316,7 @@ module mzp_reasm_fab #(
   logic old_drop;
   logic old_ok;
   logic [7:0] cell_index;
-  logic [7:0] beat_a;
+  logic [1:0] beat_a;
   logic [1:0] beat_b;
   logic want_wr0;
   logic want_wr1;
@@ -586,7 +328,6 @@ module mzp_reasm_fab #(
   logic [NCHUNK_W-1:0] rel_nchunks;
   logic [POS_W-1:0] old_bytes_here;
   logic [POS_W-1:0] pos_new;
-  logic [6:0] stage_bytes;
   logic [MEM_DATA_W-1:0] data0;
   logic [MEM_STRB_W-1:0] strb0;
   logic [MEM_DATA_W-1:0] data1;
@@ -595,7 +336,7 @@ module mzp_reasm_fab #(
   mzp_chunk_t chunk1;
   logic old_want_areq;
   logic [NUM_HDR-1:0][9:0] hdr_cell_slot;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] old_hdr_now;
+  logic [IH_BYTES*8-1:0] old_ih;
   logic [HDR_BYTES*8-1:0] old_hdr;
   logic [GEN_W-1:0] old_gen;
   mzp_reasm_tag_t old_tag;
@@ -615,11 +356,13 @@ module mzp_reasm_fab #(
   logic [GEN_W-1:0] new_gen;
   mzp_reasm_tag_t new_tag;
   logic new_werr;
-  logic [NUM_HDR-1:0][SLOT_BITS-1:0] new_hdr_now;
   logic [HDR_BYTES*8-1:0] new_hdr;
   logic data_uncorr;
   logic tmo_expired;
   logic out_space_ok;
+  logic [FCW-1:0] wr_need;
+  logic [FCW-1:0] fin_need;
+  logic areq_need;
   mzp_reasm_reason_e old_reason;
 
   assign st = st_rdata;
@@ -654,40 +397,37 @@ module mzp_reasm_fab #(
   assign old_drop = (old_reason != DROP_NONE);
   assign old_ok   = old_open && !old_drop;
 
-  // With a start slot s, DRAM beat m-1 closes in slots 0 to s-1 of cell m
-  always_comb begin
-    stage_bytes = 7'(CELL_BYTES) - 7'({st.start_slot, 4'h0});
-    if (st.start_slot == 2'd0) begin
-      beat_a = cell_index;
-      beat_b = cell_index[1:0];
-      want_wr0 = (cell_index != '0);
-      want_wr1 = 1'b0;
-      data0 = cd;
-      strb0 = old_ends ? first_bytes(7'(old_rem)) : '1;
-      data1 = cd;
-      strb1 = '0;
-    end else begin
-      beat_a = cell_index - 8'd1;
-      beat_b = cell_index[1:0];
-      want_wr0 = (beat_a != '0);
-      want_wr1 = old_ends && (old_rem > POS_W'({st.start_slot, 4'h0}));
-      data0 = '0;
-      for (int i = 0; i < NUM_STG; i++) begin
-        if (2'(i) < 2'(4 - st.start_slot)) data0[i*SLOT_BITS+:SLOT_BITS] = stg_rdata[i];
-      end
-      for (int i = 0; i < 4; i++) begin
-        if (2'(i) < st.start_slot) begin
-          data0[(i+4-32'(st.start_slot))*SLOT_BITS+:SLOT_BITS] = cd[i*SLOT_BITS+:SLOT_BITS];
-        end
-      end
-      strb0 = (old_ends && (old_rem < POS_W'({st.start_slot, 4'h0}))) ?
-          first_bytes(stage_bytes + 7'(old_rem)) : '1;
-      data1 = cd >> ({st.start_slot, 4'h0} * 8);
-      strb1 = first_bytes(7'(old_rem) - 7'({st.start_slot, 4'h0}));
-    end
-  end
 
-  assign new_chunk0 = want_wr0 && (beat_a[1:0] == 2'd0);
+  mzp_reasm_fab_place #(
+      .NUM_STG(NUM_STG),
+      .NUM_HDR(NUM_HDR),
+      .POS_W  (POS_W)
+  ) u_place (
+      .start_slot   (st.start_slot),
+      .plen         (st.plen),
+      .cell_index   (cell_index),
+      .old_rem      (old_rem),
+      .old_ends     (old_ends),
+      .cd           (cd),
+      .stg          (stg_rdata),
+      .hdr          (hdr_rdata),
+      .new_slot     (ns),
+      .new_plen     (new_plen),
+      .beat_a       (beat_a),
+      .beat_b       (beat_b),
+      .want_wr0     (want_wr0),
+      .want_wr1     (want_wr1),
+      .data0        (data0),
+      .strb0        (strb0),
+      .data1        (data1),
+      .strb1        (strb1),
+      .hdr_cell_slot(hdr_cell_slot),
+      .old_ih       (old_ih),
+      .old_hdr      (old_hdr),
+      .new_hdr      (new_hdr)
+  );
+
+  assign new_chunk0 = want_wr0 && (beat_a == 2'd0);
   assign new_chunk1 = want_wr1 && (beat_b == 2'd0);
   assign need_slot = old_open && (new_chunk0 || new_chunk1);
   assign slot_ready = st.req && (slot_rdata.toggle != st.toggle);
@@ -698,26 +438,6 @@ module mzp_reasm_fab #(
   assign old_want_areq = old_ok && need_slot &&
       (32'(st.plen) > (32'(nchunks_after) << 8)) && (32'(nchunks_after) < MAX_CHUNKS);
 
-  // Place each header bank against the slots of this cell
-  always_comb begin
-    for (int b = 0; b < NUM_HDR; b++) begin
-      hdr_cell_slot[b] = 10'(b) + 10'(st.start_slot) - 10'({cell_index, 2'b00});
-    end
-  end
-
-  // Header bytes of the open packet with this cell merged in
-  always_comb begin
-    old_hdr_now = hdr_rdata;
-    for (int b = 0; b < NUM_HDR; b++) begin
-      if (hdr_cell_slot[b] < 10'd4) old_hdr_now[b] = cd[hdr_cell_slot[b][1:0]*SLOT_BITS+:SLOT_BITS];
-    end
-    for (int i = 0; i < HDR_BYTES; i++) begin
-      old_hdr[8*i+:8] = (POS_W'(i + IH_BYTES) < st.plen) ? old_hdr_now[1+i/16][8*(i%16)+:8] : 8'h00;
-    end
-  end
-
-  assign old_werr = (werr_valid[s1_ctx] && (werr_gen[s1_ctx] == old_gen)) ||
-      (err_valid[0] && (err_tag[0] == old_tag)) || (err_valid[1] && (err_tag[1] == old_tag));
 
   // A packet starting in this cell
   assign new_sop = !s1_tmo && s1_hdr.sop;
@@ -743,21 +463,16 @@ module mzp_reasm_fab #(
   assign need_pool = new_sop && !s1_hdr.err && (32'(new_ih.len) <= MAX_PKT_BYTES);
   assign new_want_areq = new_ok && (32'(new_plen) > CHUNK_BYTES);
 
-  always_comb begin
-    new_hdr_now = '0;
-    for (int b = 0; b < 4; b++) begin
-      if (2'(b) <= 2'(3 - ns)) new_hdr_now[b] = cd[(32'(ns)+b)*SLOT_BITS+:SLOT_BITS];
-    end
-    for (int i = 0; i < HDR_BYTES; i++) begin
-      new_hdr[8*i+:8] = (POS_W'(i + IH_BYTES) < new_plen) ? new_hdr_now[1+i/16][8*(i%16)+:8] : 8'h00;
-    end
-  end
 
   assign new_werr = (err_valid[0] && (err_tag[0] == new_tag)) ||
       (err_valid[1] && (err_tag[1] == new_tag));
 
-  assign out_space_ok = (wr_space >= FCW'(2)) && (fin_space >= FCW'(2)) &&
-      (rel_space != '0) && (areq_space != '0);
+  // Only the writes and finished packets that this cell can make must fit
+  assign wr_need = old_open ? FCW'(want_wr0) + FCW'(want_wr1) : '0;
+  assign fin_need = FCW'(old_open && old_ends) + FCW'(new_sop);
+  assign areq_need = (old_open && need_slot) || new_sop;
+  assign out_space_ok = (wr_space >= wr_need) && (fin_space >= fin_need) &&
+      (rel_space != '0) && ((areq_space != '0) || !areq_need);
 
   // Stall and replay when something the cell needs is not there yet
   always_comb begin
@@ -798,7 +513,7 @@ module mzp_reasm_fab #(
     fin_mark1 = '0;
     for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
     for (int b = 0; b < NUM_HDR; b++) hdr_wdata[b] = '0;
-    wr_data0 = '{wr: '{data: data0, strb: strb0, beat: beat_a[1:0], chunk: chunk0}, tag: old_tag};
+    wr_data0 = '{wr: '{data: data0, strb: strb0, beat: beat_a, chunk: chunk0}, tag: old_tag};
     wr_data1 = '{wr: '{data: data1, strb: strb1, beat: beat_b, chunk: chunk1}, tag: old_tag};
 
     if (s1_done && !s1_tmo && is_ctrl) begin
@@ -857,7 +572,7 @@ module mzp_reasm_fab #(
           fin_mark0 = wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1);
           fin_data0 = '{
               hdr: old_hdr,
-              ih_in: old_hdr_now[0],
+              ih_in: old_ih,
               tag: old_tag,
               in_port: PORT_W'(s1_hdr.src),
               len: DLEN_W'(st.plen - POS_W'(IH_BYTES)),
@@ -934,82 +649,36 @@ module mzp_reasm_fab #(
   end
 
   assign st_wdata = st_next;
-  assign shadow_wdata = '{active: st_next.open, last_seen: now};
+  assign shadow = '{active: st_next.open, last_seen: now};
 
-  // Delay the shadow write by a cycle
-  // The state RAM output is too late to reach the shadow RAM in the same cycle. A scan that reads
-  // the old word meanwhile only raises a time-out check, which the state word then decides, or
-  // misses the context until its next turn.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_wr_q <= 1'b0;
-      shadow_ctx_q <= '0;
-      shadow_wdata_q <= '0;
-    end else begin
-      shadow_wr_q <= shadow_wr;
-      shadow_ctx_q <= s1_ctx;
-      shadow_wdata_q <= shadow_wdata;
-    end
-  end
+  assign shadow_ctx = s1_ctx;
 
-  // Register the control cell output
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ctrl_cell_valid <= 1'b0;
-    else ctrl_cell_valid <= ctrl_take;
-  end
-
-  always_ff @(posedge clk) begin
-    if (ctrl_take) begin
-      ctrl_cell_hdr  <= s1_hdr;
-      ctrl_cell_data <= fifo_rdata;
-    end
-  end
 
   // Write-error flags of open packets, newest generation kept
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      werr_valid <= '0;
-      for (int i = 0; i < NUM_CTX; i++) werr_gen[i] <= '0;
-    end else begin
-      if (s1_done && !s1_tmo && werr_valid[s1_ctx] && (werr_gen[s1_ctx] != st_next.gen)) begin
-        werr_valid[s1_ctx] <= 1'b0;
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (err_valid[c] && (32'(err_tag[c].path) == PATH_FAB) &&
-            (32'(err_tag[c].ctx) < NUM_CTX)) begin
-          logic [GEN_W-1:0] diff;
-          diff = err_tag[c].gen - werr_gen[AW'(err_tag[c].ctx)];
-          if (!werr_valid[AW'(err_tag[c].ctx)] || (diff != '0 && !diff[GEN_W-1])) begin
-            werr_valid[AW'(err_tag[c].ctx)] <= 1'b1;
-            werr_gen[AW'(err_tag[c].ctx)]   <= err_tag[c].gen;
-          end
-        end
-      end
-    end
-  end
+  mzp_reasm_werr #(
+      .PATH   (PATH_FAB),
+      .NUM_CTX(NUM_CTX)
+  ) u_werr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .err_valid  (err_valid),
+      .err_tag    (err_tag),
+      .check_valid(s1_done && !s1_tmo),
+      .check_ctx  (s1_ctx),
+      .check_gen  (old_gen),
+      .next_gen   (st_next.gen),
+      .hit        (old_werr)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
 
-  a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits_owed) <= DEPTH);
-  a_ctx_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> 32'(s1_ctx) < NUM_CTX);
   a_one_start_per_cell :
   assert property (@(posedge clk) disable iff (!rst_n) s1_done && old_ok && !old_ends |-> !new_sop);
   a_no_slot_left_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_done && !s1_tmo && old_ok && old_ends |-> !st.req || need_slot);
-  a_pool_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_out_valid);
-  a_no_overflow_before_run :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !fab_rx_credit);
   a_ctx_read_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> st_rvalid && slot_rvalid && (&stg_rvalid) && (&hdr_rvalid));
-  a_cell_read_back :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && !s1_tmo |-> fifo_rvalid);
-  a_slot_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_wr |-> 32'(slot_wr_ctx) < NUM_CTX);
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> ctx_rvalid);
 
 endmodule

@@ -6,6 +6,8 @@ module mzp_reasm_line #(
     parameter bit HAS_IH = 1'b0,
     parameter int unsigned IN_DEPTH = 4,
     parameter int unsigned POOL_DEPTH = 4,
+    parameter int unsigned WR_DEPTH = 8,
+    parameter int unsigned FIN_DEPTH = 8,
     parameter int unsigned RAM_ID_STATE = 0,
     parameter int unsigned RAM_ID_AUX = 1,
     localparam int unsigned AW = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
@@ -39,6 +41,9 @@ module mzp_reasm_line #(
     output logic                          wr_valid,
     input  logic                          wr_ready,
     output mzp_reasm_pkg::mzp_reasm_wr_t  wr,
+    output logic                          wr_valid1,
+    input  logic                          wr_ready1,
+    output mzp_reasm_pkg::mzp_reasm_wr_t  wr1,
     output logic                          fin_valid,
     input  logic                          fin_ready,
     output mzp_reasm_pkg::mzp_reasm_fin_t fin,
@@ -53,7 +58,14 @@ module mzp_reasm_line #(
     // Drop events
     output logic                             drop_valid,
     output mzp_reasm_pkg::mzp_reasm_reason_e drop_reason,
-    output logic                             timed_out,
+
+    // Time-out checks from the scan, and context activity for it
+    input  logic                                      tmo_valid,
+    input  logic                             [AW-1:0] tmo_ctx,
+    output logic                                      tmo_done,
+    output logic                                      shadow_wr,
+    output logic                             [AW-1:0] shadow_ctx,
+    output mzp_reasm_pkg::mzp_reasm_shadow_t          shadow,
 
     input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
     output mzp_pkg::mzp_ram_err_t ram_err  [2],
@@ -68,11 +80,9 @@ module mzp_reasm_line #(
   localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
   localparam int unsigned IPW = $clog2(IN_DEPTH);
   localparam int unsigned FIFO_DEPTH = 4;
-  localparam int unsigned WR_DEPTH = 8;
   localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WCW = $clog2(WR_DEPTH + 1);
-  localparam int unsigned PCW = $clog2(POOL_DEPTH + 1);
-  localparam int unsigned NUM_AUX = 3 + NUM_STG + NUM_HDR;
+  localparam int unsigned NCW = $clog2(FIN_DEPTH + 1);
 
   typedef struct packed {
     logic open;
@@ -89,14 +99,6 @@ module mzp_reasm_line #(
     logic [TS_W-1:0] last_seen;
   } state_t;
 
-  typedef struct packed {
-    logic active;
-    logic [TS_W-1:0] last_seen;
-  } shadow_t;
-
-  localparam int unsigned STATE_W = $bits(state_t);
-  localparam int unsigned SLOT_W = $bits(mzp_reasm_slot_t);
-  localparam int unsigned SHADOW_W = $bits(shadow_t);
 
   // ---------------------------------------------------------------------------
   // Input FIFO with replay
@@ -119,9 +121,7 @@ module mzp_reasm_line #(
   // ---------------------------------------------------------------------------
   // Issue stage
 
-  logic tmo_pending;
   logic tmo_inflight;
-  logic [AW-1:0] tmo_ctx;
   logic issue_tmo;
   logic issue_beat;
   logic issue;
@@ -129,12 +129,16 @@ module mzp_reasm_line #(
   logic stall;
   logic s1_done;
 
+  logic s0_valid;
+  logic s0_tmo;
+  logic [AW-1:0] s0_ctx;
+  mzp_reasm_beat_t s0_beat;
   logic s1_valid;
   logic s1_tmo;
   logic [AW-1:0] s1_ctx;
   mzp_reasm_beat_t s1_beat;
 
-  assign issue_tmo = run && tmo_pending && !tmo_inflight;
+  assign issue_tmo = run && tmo_valid && !tmo_inflight;
   assign issue_beat = run && !issue_tmo && (in_issue_ptr != in_wr_ptr);
   assign issue = issue_tmo || issue_beat;
   assign issue_ctx = issue_tmo ? tmo_ctx : AW'(in_mem[in_issue_ptr[IPW-1:0]].ctx);
@@ -145,6 +149,9 @@ module mzp_reasm_line #(
       in_wr_ptr <= '0;
       in_issue_ptr <= '0;
       in_commit_ptr <= '0;
+      s0_valid <= 1'b0;
+      s0_tmo <= 1'b0;
+      s0_ctx <= '0;
       s1_valid <= 1'b0;
       s1_tmo <= 1'b0;
       s1_ctx <= '0;
@@ -156,14 +163,18 @@ module mzp_reasm_line #(
       end else if (issue_beat) begin
         in_issue_ptr <= in_issue_ptr + 1'b1;
       end
-      s1_valid <= issue && !stall;
-      s1_tmo   <= issue_tmo;
-      s1_ctx   <= issue_ctx;
+      s0_valid <= issue && !stall;
+      s0_tmo   <= issue_tmo;
+      s0_ctx   <= issue_ctx;
+      s1_valid <= s0_valid && !stall;
+      s1_tmo   <= s0_tmo;
+      s1_ctx   <= s0_ctx;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_beat <= in_mem[in_issue_ptr[IPW-1:0]];
+    s0_beat <= in_mem[in_issue_ptr[IPW-1:0]];
+    s1_beat <= s0_beat;
   end
 
   // ---------------------------------------------------------------------------
@@ -171,207 +182,71 @@ module mzp_reasm_line #(
 
   logic st_wr;
   state_t st_wdata;
-  logic st_rvalid;
+  logic ctx_rvalid;
   state_t st_rdata;
   logic st_uncorr;
-  logic unused_st_corr;
-  logic st_init_done;
-  mzp_ram_err_t st_err;
-
-  logic slot_rvalid;
   mzp_reasm_slot_t slot_rdata;
   logic slot_uncorr;
-  logic unused_slot_corr;
-
-  logic shadow_wr;
-  shadow_t shadow_wdata;
-  logic scan_rd;
-  logic [AW-1:0] scan_ctx;
-  logic [AW-1:0] scan_ctx_q;
-  logic shadow_rvalid;
-  shadow_t shadow_rdata;
-  logic shadow_uncorr;
-  logic unused_shadow_corr;
-
   logic [NUM_STG-1:0] stg_wr;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_wdata;
   logic [NUM_STG-1:0][SLOT_BITS-1:0] stg_rdata;
-  logic [NUM_STG-1:0] stg_rvalid;
   logic [NUM_STG-1:0] stg_uncorr;
-
   logic [NUM_HDR-1:0] hdr_wr;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_now;
   logic [NUM_HDR-1:0][SLOT_BITS-1:0] hdr_rdata;
-  logic [NUM_HDR-1:0] hdr_rvalid;
   logic [NUM_HDR-1:0] hdr_uncorr;
 
-  logic [NUM_AUX-1:0] aux_init_done;
-  mzp_ram_err_t aux_err[NUM_AUX];
-
-  mzp_ram_tp #(
-      .DATA_W(STATE_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_STATE)
-  ) u_state (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (st_wr),
-      .wr_addr    (s1_ctx),
-      .wr_data    (st_wdata),
-      .rd_en      (issue),
-      .rd_addr    (issue_ctx),
-      .rvalid     (st_rvalid),
-      .rdata      (st_rdata),
-      .rerr_corr  (unused_st_corr),
-      .rerr_uncorr(st_uncorr),
-      .ctl        (ram_ctl),
-      .err        (st_err),
-      .init_done  (st_init_done)
+  mzp_reasm_ctxram #(
+      .state_t     (state_t),
+      .NUM_CTX     (NUM_CTX),
+      .NUM_STG     (NUM_STG),
+      .NUM_HDR     (NUM_HDR),
+      .HAS_BANK0   (HAS_IH),
+      .RAM_ID_STATE(RAM_ID_STATE),
+      .RAM_ID_AUX  (RAM_ID_AUX)
+  ) u_ctx (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_en       (issue),
+      .rd_ctx      (issue_ctx),
+      .wr_ctx_valid(s1_valid),
+      .wr_ctx      (s1_ctx),
+      .st_wr       (st_wr),
+      .st_wdata    (st_wdata),
+      .stg_wr      (stg_wr),
+      .stg_wdata   (stg_wdata),
+      .hdr_wr      (hdr_wr),
+      .hdr_wdata   (hdr_now),
+      .slot_wr     (slot_wr),
+      .slot_wr_ctx (slot_wr_ctx),
+      .slot_wr_data(slot_wr_data),
+      .rvalid      (ctx_rvalid),
+      .st          (st_rdata),
+      .st_uncorr   (st_uncorr),
+      .slot        (slot_rdata),
+      .slot_uncorr (slot_uncorr),
+      .stg         (stg_rdata),
+      .stg_uncorr  (stg_uncorr),
+      .hdr         (hdr_rdata),
+      .hdr_uncorr  (hdr_uncorr),
+      .ram_ctl     (ram_ctl),
+      .ram_err     (ram_err),
+      .init_done   (init_done)
   );
-
-  mzp_ram_tp #(
-      .DATA_W(SLOT_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
-  ) u_slot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (slot_wr),
-      .wr_addr    (AW'(slot_wr_ctx)),
-      .wr_data    (slot_wr_data),
-      .rd_en      (issue),
-      .rd_addr    (issue_ctx),
-      .rvalid     (slot_rvalid),
-      .rdata      (slot_rdata),
-      .rerr_corr  (unused_slot_corr),
-      .rerr_uncorr(slot_uncorr),
-      .ctl        (ram_ctl),
-      .err        (aux_err[0]),
-      .init_done  (aux_init_done[0])
-  );
-
-  mzp_ram_tp #(
-      .DATA_W(SHADOW_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
-  ) u_shadow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (shadow_wr),
-      .wr_addr    (s1_ctx),
-      .wr_data    (shadow_wdata),
-      .rd_en      (scan_rd),
-      .rd_addr    (scan_ctx),
-      .rvalid     (shadow_rvalid),
-      .rdata      (shadow_rdata),
-      .rerr_corr  (unused_shadow_corr),
-      .rerr_uncorr(shadow_uncorr),
-      .ctl        (ram_ctl),
-      .err        (aux_err[1]),
-      .init_done  (aux_init_done[1])
-  );
-
-  assign aux_err[2] = '0;
-  assign aux_init_done[2] = 1'b1;
-
-  for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
-    logic unused_corr;
-    mzp_ram_tp #(
-        .DATA_W(SLOT_BITS),
-        .DEPTH (NUM_CTX),
-        .RAM_ID(RAM_ID_AUX)
-    ) u_stg (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .wr_en      (stg_wr[b]),
-        .wr_addr    (s1_ctx),
-        .wr_data    (stg_wdata[b]),
-        .rd_en      (issue),
-        .rd_addr    (issue_ctx),
-        .rvalid     (stg_rvalid[b]),
-        .rdata      (stg_rdata[b]),
-        .rerr_corr  (unused_corr),
-        .rerr_uncorr(stg_uncorr[b]),
-        .ctl        (ram_ctl),
-        .err        (aux_err[3+b]),
-        .init_done  (aux_init_done[3+b])
-    );
-  end
-
-  for (genvar b = 0; b < NUM_HDR; b++) begin : g_hdr
-    if (b == 0 && !HAS_IH) begin : g_none
-      assign hdr_rdata[b] = '0;
-      assign hdr_rvalid[b] = 1'b1;
-      assign hdr_uncorr[b] = 1'b0;
-      assign aux_err[3+NUM_STG+b] = '0;
-      assign aux_init_done[3+NUM_STG+b] = 1'b1;
-
-      a_no_ih_write :
-      assert property (@(posedge clk) disable iff (!rst_n) !hdr_wr[b]);
-    end else begin : g_bank
-      logic unused_corr;
-      mzp_ram_tp #(
-          .DATA_W(SLOT_BITS),
-          .DEPTH (NUM_CTX),
-          .RAM_ID(RAM_ID_AUX)
-      ) u_hdr (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .wr_en      (hdr_wr[b]),
-          .wr_addr    (s1_ctx),
-          .wr_data    (hdr_now[b]),
-          .rd_en      (issue),
-          .rd_addr    (issue_ctx),
-          .rvalid     (hdr_rvalid[b]),
-          .rdata      (hdr_rdata[b]),
-          .rerr_corr  (unused_corr),
-          .rerr_uncorr(hdr_uncorr[b]),
-          .ctl        (ram_ctl),
-          .err        (aux_err[3+NUM_STG+b]),
-          .init_done  (aux_init_done[3+NUM_STG+b])
-      );
-    end
-  end
-
-  assign init_done  = st_init_done && (&aux_init_done);
-  assign ram_err[0] = st_err;
-
-  // Report the first auxiliary RAM with an error
-  always_comb begin
-    ram_err[1] = '0;
-    for (int i = NUM_AUX - 1; i >= 0; i--) begin
-      if (aux_err[i].valid) ram_err[1] = aux_err[i];
-    end
-  end
 
   // ---------------------------------------------------------------------------
-  // Time-out scan
+  // Time-out checks
 
-  // An unreadable shadow word sends its context to the time-out check, which decides from the
-  // state word, so a stalled context is never missed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_ctx <= '0;
-      scan_ctx_q <= '0;
-      tmo_pending <= 1'b0;
       tmo_inflight <= 1'b0;
-      tmo_ctx <= '0;
     end else begin
-      scan_ctx_q <= scan_ctx;
-      if (scan_rd) scan_ctx <= (scan_ctx == AW'(NUM_CTX - 1)) ? '0 : scan_ctx + 1'b1;
       if (issue_tmo && !stall) tmo_inflight <= 1'b1;
-      if (s1_valid && s1_tmo) tmo_inflight <= 1'b0;
-      if (s1_done && s1_tmo) begin
-        tmo_pending <= 1'b0;
-      end else if (!tmo_pending && shadow_rvalid && (shadow_uncorr || (shadow_rdata.active &&
-                   ((now - shadow_rdata.last_seen) >= timeout)))) begin
-        tmo_pending <= 1'b1;
-        tmo_ctx <= scan_ctx_q;
-      end
+      if ((s1_valid && s1_tmo) || (s0_valid && s0_tmo && stall)) tmo_inflight <= 1'b0;
     end
   end
 
-  assign scan_rd = run;
+  assign tmo_done = s1_done && s1_tmo;
 
   // ---------------------------------------------------------------------------
   // Output queues
@@ -379,153 +254,80 @@ module mzp_reasm_line #(
   logic pool_pop;
   logic pool_out_valid;
   mzp_alloc_rsp_t pool_head;
-  logic [PCW-1:0] pool_space;
-  logic [PCW-1:0] pool_inflight;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_alloc_rsp_t),
-      .DEPTH(POOL_DEPTH)
-  ) u_pool (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (pool_rsp_valid),
-      .data0    (pool_rsp),
-      .push1    (1'b0),
-      .data1    (pool_rsp),
-      .out_valid(pool_out_valid),
-      .out_ready(pool_pop),
-      .out_data (pool_head),
-      .space    (pool_space)
-  );
-
-  // Keep the pool topped up
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_inflight <= '0;
-    end else begin
-      pool_inflight <= pool_inflight + PCW'(pool_req_sent) - PCW'(pool_rsp_valid);
-    end
-  end
-
-  assign pool_want = run && (pool_inflight < pool_space);
-
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
   mzp_reasm_wr_t wr_data1;
   logic [WCW-1:0] wr_space;
   logic [MARK_W-1:0] wr_pushed;
-  logic [MARK_W-1:0] wr_popped;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_wr_t),
-      .DEPTH(WR_DEPTH)
-  ) u_wrq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (wr_push0),
-      .data0    (wr_data0),
-      .push1    (wr_push1),
-      .data1    (wr_data1),
-      .out_valid(wr_valid),
-      .out_ready(wr_ready),
-      .out_data (wr),
-      .space    (wr_space)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_pushed <= '0;
-      wr_popped <= '0;
-    end else begin
-      wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
-      wr_popped <= wr_popped + MARK_W'(wr_valid && wr_ready);
-    end
-  end
-
   logic fin_push;
   mzp_reasm_fin_t fin_data;
   logic [MARK_W-1:0] fin_mark;
-  logic [MARK_W-1:0] fin_head_mark;
-  logic fin_head_valid;
-  logic [WCW-1:0] fin_space;
-
-  mzp_reasm_finq #(
-      .DEPTH(WR_DEPTH)
-  ) u_finq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (fin_push),
-      .data0    (fin_data),
-      .mark0    (fin_mark),
-      .push1    (1'b0),
-      .data1    (fin_data),
-      .mark1    (fin_mark),
-      .out_valid(fin_head_valid),
-      .out_ready(fin_ready && fin_valid),
-      .out_data (fin),
-      .out_mark (fin_head_mark),
-      .space    (fin_space),
-      .err_valid(err_valid),
-      .err_tag  (err_tag)
-  );
-
-  // A finished packet waits until all its chunk writes have left the queue
-  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin_head_mark);
-
+  logic [NCW-1:0] fin_space;
   logic rel_push;
   mzp_reasm_rel_t rel_data;
-  logic rel_head_valid;
-  mzp_reasm_rel_t rel_head;
   logic [FCW-1:0] rel_space;
-
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_rel_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_relq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (rel_push),
-      .data0    (rel_data),
-      .push1    (1'b0),
-      .data1    (rel_data),
-      .out_valid(rel_head_valid),
-      .out_ready(rel_ready && rel_valid),
-      .out_data (rel_head),
-      .space    (rel_space)
-  );
-
-  // A dropped chain is released only after its queued writes have gone out
-  assign rel_valid = rel_head_valid && mark_reached(wr_popped, rel_head.mark);
-  assign rel.direct = 1'b1;
-  assign rel.nchunks = rel_head.nchunks;
-  assign rel.head = rel_head.head;
-
   logic areq_push;
   mzp_reasm_areq_t areq_data;
   logic [FCW-1:0] areq_space;
 
-  mzp_reasm_fifo2 #(
-      .T    (mzp_reasm_areq_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_areq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (areq_push),
-      .data0    (areq_data),
-      .push1    (1'b0),
-      .data1    (areq_data),
-      .out_valid(areq_valid),
-      .out_ready(areq_ready),
-      .out_data (areq),
-      .space    (areq_space)
+  mzp_reasm_outq #(
+      .POOL_DEPTH(POOL_DEPTH),
+      .WR_DEPTH  (WR_DEPTH),
+      .FIN_DEPTH (FIN_DEPTH),
+      .REQ_DEPTH (FIFO_DEPTH)
+  ) u_outq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .pool_want     (pool_want),
+      .pool_req_sent (pool_req_sent),
+      .pool_rsp_valid(pool_rsp_valid),
+      .pool_rsp      (pool_rsp),
+      .pool_pop      (pool_pop),
+      .pool_out_valid(pool_out_valid),
+      .pool_head     (pool_head),
+      .wr_push0      (wr_push0),
+      .wr_data0      (wr_data0),
+      .wr_push1      (wr_push1),
+      .wr_data1      (wr_data1),
+      .wr_space      (wr_space),
+      .wr_pushed     (wr_pushed),
+      .wr_valid      (wr_valid),
+      .wr_ready      (wr_ready),
+      .wr            (wr),
+      .wr_valid1     (wr_valid1),
+      .wr_ready1     (wr_ready1),
+      .wr1           (wr1),
+      .fin_push0     (fin_push),
+      .fin_data0     (fin_data),
+      .fin_mark0     (fin_mark),
+      .fin_push1     (1'b0),
+      .fin_data1     (fin_data),
+      .fin_mark1     (fin_mark),
+      .fin_space     (fin_space),
+      .fin_valid     (fin_valid),
+      .fin_ready     (fin_ready),
+      .fin           (fin),
+      .err_valid     (err_valid),
+      .err_tag       (err_tag),
+      .rel_push      (rel_push),
+      .rel_data      (rel_data),
+      .rel_space     (rel_space),
+      .rel_valid     (rel_valid),
+      .rel_ready     (rel_ready),
+      .rel           (rel),
+      .areq_push     (areq_push),
+      .areq_data     (areq_data),
+      .areq_space    (areq_space),
+      .areq_valid    (areq_valid),
+      .areq_ready    (areq_ready),
+      .areq          (areq)
   );
 
   // ---------------------------------------------------------------------------
   // Context stage
 
-  logic [NUM_CTX-1:0] werr_valid;
-  logic [GEN_W-1:0] werr_gen[NUM_CTX];
 
   state_t st;
   state_t st_next;
@@ -614,7 +416,8 @@ module mzp_reasm_line #(
   always_comb begin
     reason = DROP_NONE;
     if (!s1_tmo && (st.open || starting)) begin
-      if (beat.aborted) reason = DROP_ABORT;
+      if (beat.cut) reason = DROP_TIMEOUT;
+      else if (beat.aborted) reason = DROP_ABORT;
       else if (starting && hdr_bad) reason = DROP_HDR;
       else if (dlen_new > (DLEN_W + 1)'(MAX_PKT_BYTES)) reason = DROP_OVERLEN;
       else if (17'(dlen_new) > 17'(exp_len)) reason = DROP_MISMATCH;
@@ -633,7 +436,7 @@ module mzp_reasm_line #(
       NCHUNK_W'(!starting && st.req && slot_ready && slot_rdata.ok);
   assign nchunks_after = st.nchunks + NCHUNK_W'(need_slot);
 
-  assign need_pool = starting && !(beat.aborted || hdr_bad);
+  assign need_pool = starting && !(beat.cut || beat.aborted || hdr_bad);
   // Only the writes this beat makes must fit
   assign wr_need = (!s1_tmo && (st.open || starting)) ? WCW'(want_wr0) + WCW'(want_wr1) : '0;
   assign out_space_ok = (wr_space >= wr_need) && (fin_space != '0) && (rel_space != '0) &&
@@ -651,7 +454,6 @@ module mzp_reasm_line #(
     if (s1_valid && st_uncorr && !out_space_ok) stall = 1'b1;
   end
   assign s1_done  = s1_valid && !stall;
-  assign timed_out = s1_done && s1_tmo && st_wr;
   assign done_pkt = !s1_tmo && (st.open || starting) && beat.last && !drop;
 
   // Header bytes with this beat merged in
@@ -672,8 +474,6 @@ module mzp_reasm_line #(
     end
   end
 
-  assign werr_hit = (werr_valid[s1_ctx] && (werr_gen[s1_ctx] == gen_cur)) ||
-      (err_valid[0] && (err_tag[0] == tag_cur)) || (err_valid[1] && (err_tag[1] == tag_cur));
 
   // Assemble the chunk writes
   assign chunk0 = new_chunk0 ? slot_rdata.chunk : st.cur;
@@ -739,10 +539,13 @@ module mzp_reasm_line #(
     for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
 
     if (s1_done && st_uncorr) begin
-      // An unreadable state word is dropped and its chain left as leaked
+      // An unreadable state word is dropped and its chain left as leaked. A time-out check that
+      // finds one cannot tell whether a packet is still arriving, so the context discards up to
+      // the next last beat, or until it times out again.
       st_wr = 1'b1;
       st_next = '0;
-      st_next.discard = !s1_tmo && !beat.last;
+      st_next.discard = s1_tmo || !beat.last;
+      st_next.last_seen = now;
       shadow_wr = 1'b1;
       drop_valid = 1'b1;
       drop_reason = DROP_ECC;
@@ -841,32 +644,27 @@ module mzp_reasm_line #(
 
   assign fin_mark = wr_pushed + MARK_W'(want_wr0) + MARK_W'(want_wr1);
   assign st_wdata = st_next;
-  assign shadow_wdata = '{active: st_next.open || st_next.discard, last_seen: now};
+  assign shadow = '{active: st_next.open || st_next.discard, last_seen: now};
+
+  assign shadow_ctx = s1_ctx;
 
   // ---------------------------------------------------------------------------
   // Write-error flags of open packets, newest generation kept
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      werr_valid <= '0;
-      for (int i = 0; i < NUM_CTX; i++) werr_gen[i] <= '0;
-    end else begin
-      // Forget flags of older packets of a context that moves on
-      if (s1_done && !s1_tmo && werr_valid[s1_ctx] && (werr_gen[s1_ctx] != gen_cur)) begin
-        werr_valid[s1_ctx] <= 1'b0;
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (err_valid[c] && (32'(err_tag[c].path) == PATH) && (32'(err_tag[c].ctx) < NUM_CTX)) begin
-          logic [GEN_W-1:0] diff;
-          diff = err_tag[c].gen - werr_gen[AW'(err_tag[c].ctx)];
-          if (!werr_valid[AW'(err_tag[c].ctx)] || (diff != '0 && !diff[GEN_W-1])) begin
-            werr_valid[AW'(err_tag[c].ctx)] <= 1'b1;
-            werr_gen[AW'(err_tag[c].ctx)]   <= err_tag[c].gen;
-          end
-        end
-      end
-    end
-  end
+  mzp_reasm_werr #(
+      .PATH   (PATH),
+      .NUM_CTX(NUM_CTX)
+  ) u_werr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .err_valid  (err_valid),
+      .err_tag    (err_tag),
+      .check_valid(s1_done && !s1_tmo),
+      .check_ctx  (s1_ctx),
+      .check_gen  (gen_cur),
+      .next_gen   (gen_cur),
+      .hit        (werr_hit)
+  );
 
   // Ignore context bits above the build's count
   if (AW < CTX_W) begin : g_ctx_high
@@ -878,13 +676,10 @@ module mzp_reasm_line #(
   // Assertions
 
   a_ctx_read_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> st_rvalid && slot_rvalid && (&stg_rvalid) && (&hdr_rvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> ctx_rvalid);
   a_beat_ctx :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_valid && !s1_tmo |-> AW'(beat.ctx) == s1_ctx);
-  a_slot_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_wr |-> 32'(slot_wr_ctx) < NUM_CTX);
 
   a_in_ready_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !in_ready);
@@ -894,11 +689,6 @@ module mzp_reasm_line #(
   a_no_slot_left_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_done && !st_uncorr && done_pkt |-> !st_next.req);
-  a_pool_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_pop |-> pool_out_valid);
-  a_pool_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pool_rsp_valid |-> pool_inflight <= pool_space);
   a_chain_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_done && st_wr |-> 32'(st_next.nchunks) <= MAX_CHUNKS);
