@@ -317,11 +317,14 @@ module mzp_top #(
   logic [NUM_PORTS-1:0] dst_credit_ok;
   logic [NUM_VOQ-1:0] voq_parked;
 
-  // Control cells, whose consumer and producer are not built yet
+  // Control cells of the rate exchange
   logic ctrl_cell_valid;
   logic [CELL_HDR_W-1:0] ctrl_cell_hdr;
   logic [CELL_DATA_W-1:0] ctrl_cell_data;
+  logic fab_ctrl_valid;
   logic fab_ctrl_ready;
+  logic [CELL_HDR_W-1:0] fab_ctrl_hdr;
+  logic [CELL_DATA_W-1:0] fab_ctrl_data;
   logic route_drain_done;
 
   // Reset
@@ -764,10 +767,20 @@ module mzp_top #(
       .cmd_ready    (fab_cmd_ready),
       .cmd          (fab_cmd),
       .dst_credit_ok(dst_credit_ok),
-      .voq_parked   (voq_parked)
+      .voq_parked   (voq_parked),
+      .backlog_valid(1'b0),
+      .backlog_voq  ('0),
+      .backlog_bytes('0),
+      .ctrl_rx_valid(ctrl_cell_valid),
+      .ctrl_rx_hdr  (ctrl_cell_hdr),
+      .ctrl_rx_data (ctrl_cell_data),
+      .ctrl_tx_valid(fab_ctrl_valid),
+      .ctrl_tx_ready(fab_ctrl_ready),
+      .ctrl_tx_hdr  (fab_ctrl_hdr),
+      .ctrl_tx_data (fab_ctrl_data)
   );
 
-  // Output segmentation; control cells have no producer yet
+  // Output segmentation
   mzp_oseg #(
       .CFG(CFG)
   ) u_oseg (
@@ -791,10 +804,10 @@ module mzp_top #(
       .fab_cmd            (fab_cmd),
       .dst_credit_ok      (dst_credit_ok),
       .voq_parked         (voq_parked),
-      .fab_ctrl_valid     (1'b0),
+      .fab_ctrl_valid     (fab_ctrl_valid),
       .fab_ctrl_ready     (fab_ctrl_ready),
-      .fab_ctrl_hdr       ('0),
-      .fab_ctrl_data      ('0),
+      .fab_ctrl_hdr       (fab_ctrl_hdr),
+      .fab_ctrl_data      (fab_ctrl_data),
       .link_rd_valid      (link_rd_valid),
       .link_rd_ready      (link_rd_ready),
       .link_rd            (link_rd),

@@ -36,3 +36,47 @@ fabsched_hold_TOP      := tb_fabsched
 fabsched_hold_FILES    := $(FABSCHED_FILES)
 fabsched_hold_PLUSARGS := +test=hold
 fabsched_hold_SEEDS    := 1 2
+
+XCHG_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_fabsched.f dv/fabsched/tb_fabsched_xchg.f
+
+TESTS += fabsched_alloc251
+fabsched_alloc251_TOP      := tb_fabsched_xchg
+fabsched_alloc251_FILES    := $(XCHG_FILES)
+fabsched_alloc251_PLUSARGS := +test=alloc251
+fabsched_alloc251_SEEDS    := 1
+
+TESTS += fabsched_alloc
+fabsched_alloc_TOP      := tb_fabsched_xchg
+fabsched_alloc_FILES    := $(XCHG_FILES)
+fabsched_alloc_PLUSARGS := +test=alloc
+fabsched_alloc_SEEDS    := 1 2
+
+TESTS += fabsched_alloc32
+fabsched_alloc32_TOP      := tb_fabsched_xchg32
+fabsched_alloc32_FILES    := $(XCHG_FILES)
+fabsched_alloc32_PLUSARGS := +test=alloc
+fabsched_alloc32_SEEDS    := 1
+
+TESTS += fabsched_alloc251_32
+fabsched_alloc251_32_TOP      := tb_fabsched_xchg32
+fabsched_alloc251_32_FILES    := $(XCHG_FILES)
+fabsched_alloc251_32_PLUSARGS := +test=alloc251
+fabsched_alloc251_32_SEEDS    := 1
+
+TESTS += fabsched_lost
+fabsched_lost_TOP      := tb_fabsched_xchg
+fabsched_lost_FILES    := $(XCHG_FILES)
+fabsched_lost_PLUSARGS := +test=lost
+fabsched_lost_SEEDS    := 1 2
+
+TESTS += fabsched_silent
+fabsched_silent_TOP      := tb_fabsched_xchg
+fabsched_silent_FILES    := $(XCHG_FILES)
+fabsched_silent_PLUSARGS := +test=silent
+fabsched_silent_SEEDS    := 1
+
+TESTS += fabsched_pace
+fabsched_pace_TOP      := tb_fabsched_xchg
+fabsched_pace_FILES    := $(XCHG_FILES)
+fabsched_pace_PLUSARGS := +test=pace
+fabsched_pace_SEEDS    := 1

@@ -203,7 +203,17 @@ module tb_oseg;
       .cmd_ready    (fab_cmd_ready && use_sched),
       .cmd          (sched_cmd),
       .dst_credit_ok(dst_credit_ok),
-      .voq_parked   (voq_parked)
+      .voq_parked   (voq_parked),
+      .backlog_valid(1'b0),
+      .backlog_voq  ('0),
+      .backlog_bytes('0),
+      .ctrl_rx_valid(1'b0),
+      .ctrl_rx_hdr  ('0),
+      .ctrl_rx_data ('0),
+      .ctrl_tx_valid(),
+      .ctrl_tx_ready(1'b0),
+      .ctrl_tx_hdr  (),
+      .ctrl_tx_data ()
   );
 
   mzp_oseg #(

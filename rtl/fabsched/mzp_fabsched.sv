@@ -9,7 +9,8 @@ module mzp_fabsched #(
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_BASE,
     localparam int unsigned NUM_RAMS = 1,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
-    localparam int unsigned NUM_VOQ = CFG.num_fab_ports * 8
+    localparam int unsigned NUM_VOQ = CFG.num_fab_ports * 8,
+    localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ)
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -38,12 +39,25 @@ module mzp_fabsched #(
     input  logic                     cmd_ready,
     output seg_cmd_t                 cmd,
     input  logic     [NUM_PORTS-1:0] dst_credit_ok,
-    input  logic     [  NUM_VOQ-1:0] voq_parked
+    input  logic     [  NUM_VOQ-1:0] voq_parked,
+
+    // Byte backlog of each VOQ after a change
+    input logic                                             backlog_valid,
+    input logic [                           VOQ_IDX_W-1:0]  backlog_voq,
+    input logic [mzp_fabsched_pkg::FAB_BACKLOG_W-1:0]       backlog_bytes,
+
+    // Control cells from reassembly and to output segmentation
+    input  logic                           ctrl_rx_valid,
+    input  logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_rx_hdr,
+    input  logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_rx_data,
+    output logic                           ctrl_tx_valid,
+    input  logic                           ctrl_tx_ready,
+    output logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_tx_hdr,
+    output logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_tx_data
 );
 
   import mzp_pkg::*;
 
-  localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned MAX_INFLIGHT = 3;
@@ -69,6 +83,22 @@ module mzp_fabsched #(
   localparam logic [11:0] REG_BYTES = 12'h018;
   localparam logic [11:0] REG_RESUMES = 12'h01C;
   localparam logic [11:0] REG_EMPTY_DEQS = 12'h020;
+  localparam logic [11:0] REG_XCHG_CTRL = 12'h024;
+  localparam logic [11:0] REG_PORT_ID = 12'h028;
+  localparam logic [11:0] REG_CAPACITY = 12'h02C;
+  localparam logic [11:0] REG_PACE_BURST = 12'h030;
+  localparam logic [11:0] REG_PERIOD = 12'h034;
+  localparam logic [11:0] REG_CTRL_SENT = 12'h038;
+  localparam logic [11:0] REG_CTRL_LOST = 12'h03C;
+  localparam logic [11:0] REG_CTRL_RCVD = 12'h040;
+  localparam logic [11:0] REG_RELEASES = 12'h044;
+  localparam logic [11:0] REG_FALLBACKS = 12'h048;
+  localparam logic [11:0] REG_ALLOC_CYCLES = 12'h04C;
+  localparam logic [1:0] WIN_RESERVED = 2'd1;
+  localparam logic [1:0] WIN_APPLIED = 2'd2;
+  localparam logic [1:0] WIN_ALLOCATED = 2'd3;
+  localparam logic [15:0] CAPACITY_DEFAULT = 16'd32000;
+  localparam logic [7:0] PACE_BURST_DEFAULT = 8'd4;
 
   typedef enum logic {
     BURST_PICK,
@@ -186,8 +216,84 @@ module mzp_fabsched #(
   assign evt_ready = run;
   assign evt_go = evt_valid && evt_ready;
 
-  // Pacing is not built yet, so every VOQ may be served
-  assign pace_ok = '1;
+  // Rate exchange and pacing
+  localparam int unsigned RATE_W = mzp_fabsched_pkg::FAB_RATE_W;
+  localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W;
+
+  logic xchg_enable;
+  logic pace_enable;
+  logic [PORT_W-1:0] port_id;
+  logic [RATE_W-1:0] capacity;
+  logic [7:0] pace_burst;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] reserved;
+  logic [NUM_VOQ-1:0][BACKLOG_W-1:0] backlog;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] applied;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] allocated;
+  logic [mzp_fabsched_pkg::FAB_PERIOD_W-1:0] period;
+  logic [mzp_fabsched_pkg::FAB_PERIOD_W-1:0] released_num;
+  logic released_valid;
+  logic ctrl_sent_pulse;
+  logic ctrl_lost_pulse;
+  logic ctrl_rcvd_pulse;
+  logic release_pulse;
+  logic fallback_pulse;
+  logic [8:0] alloc_cycles;
+  logic [31:0] ctrl_sent;
+  logic [31:0] ctrl_lost;
+  logic [31:0] ctrl_rcvd;
+  logic [31:0] releases;
+  logic [31:0] fallbacks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) backlog <= '0;
+    else if (backlog_valid) backlog[backlog_voq] <= backlog_bytes;
+  end
+
+  mzp_fabsched_xchg #(
+      .CFG(CFG)
+  ) u_xchg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .enable        (xchg_enable),
+      .port_id       (port_id),
+      .capacity      (capacity),
+      .own_reserved  (reserved),
+      .own_backlog   (backlog),
+      .ctrl_valid    (ctrl_tx_valid),
+      .ctrl_ready    (ctrl_tx_ready),
+      .ctrl_hdr      (ctrl_tx_hdr),
+      .ctrl_data     (ctrl_tx_data),
+      .dst_credit_ok (dst_credit_ok),
+      .rx_valid      (ctrl_rx_valid),
+      .rx_hdr        (ctrl_rx_hdr),
+      .rx_data       (ctrl_rx_data),
+      .applied       (applied),
+      .period        (period),
+      .released_num  (released_num),
+      .released_valid(released_valid),
+      .set_rate      (allocated),
+      .sent_pulse    (ctrl_sent_pulse),
+      .lost_pulse    (ctrl_lost_pulse),
+      .rcvd_pulse    (ctrl_rcvd_pulse),
+      .release_pulse (release_pulse),
+      .fallback_pulse(fallback_pulse),
+      .alloc_cycles  (alloc_cycles)
+  );
+
+  mzp_fabsched_pace #(
+      .CFG(CFG)
+  ) u_pace (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (pace_enable),
+      .burst_cells (pace_burst),
+      .applied     (applied),
+      .charge_valid(rsp_valid && !rsp.err),
+      .charge_voq  (VOQ_IDX_W'(rsp.qid.index)),
+      .charge_len  (rsp.desc.len),
+      .pace_ok     (pace_ok)
+  );
 
   always_comb begin
     for (int v = 0; v < NUM_VOQ; v++) voq_credit[v] = dst_credit_ok[v/8];
@@ -536,20 +642,75 @@ module mzp_fabsched #(
       REG_BYTES: csr_rdata = bytes_sent;
       REG_RESUMES: csr_rdata = resumes;
       REG_EMPTY_DEQS: csr_rdata = empty_deqs;
+      REG_XCHG_CTRL: csr_rdata = 32'({pace_enable, xchg_enable});
+      REG_PORT_ID: csr_rdata = 32'(port_id);
+      REG_CAPACITY: csr_rdata = 32'(capacity);
+      REG_PACE_BURST: csr_rdata = 32'(pace_burst);
+      REG_PERIOD: csr_rdata = 32'({released_valid, released_num, period});
+      REG_CTRL_SENT: csr_rdata = ctrl_sent;
+      REG_CTRL_LOST: csr_rdata = ctrl_lost;
+      REG_CTRL_RCVD: csr_rdata = ctrl_rcvd;
+      REG_RELEASES: csr_rdata = releases;
+      REG_FALLBACKS: csr_rdata = fallbacks;
+      REG_ALLOC_CYCLES: csr_rdata = 32'(alloc_cycles);
       default: csr_decoded = 1'b0;
     endcase
+
+    // Windows of one word per VOQ
+    if (csr_req.addr[11:10] != 2'd0) begin
+      csr_decoded = 32'(csr_req.addr[9:2]) < NUM_VOQ;
+      case (csr_req.addr[11:10])
+        WIN_RESERVED: csr_rdata = 32'(reserved[VOQ_IDX_W'(csr_req.addr[9:2])]);
+        WIN_APPLIED: csr_rdata = 32'(applied[VOQ_IDX_W'(csr_req.addr[9:2])]);
+        WIN_ALLOCATED: csr_rdata = 32'(allocated[VOQ_IDX_W'(csr_req.addr[9:2])]);
+        default: csr_rdata = '0;
+      endcase
+    end
+  end
+
+  // Event counters of the exchange
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_sent <= '0;
+      ctrl_lost <= '0;
+      ctrl_rcvd <= '0;
+      releases  <= '0;
+      fallbacks <= '0;
+    end else begin
+      ctrl_sent <= ctrl_sent + 32'(ctrl_sent_pulse);
+      ctrl_lost <= ctrl_lost + 32'(ctrl_lost_pulse);
+      ctrl_rcvd <= ctrl_rcvd + 32'(ctrl_rcvd_pulse);
+      releases  <= releases + 32'(release_pulse);
+      fallbacks <= fallbacks + 32'(fallback_pulse);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_rsp <= '0;
       burst_bytes <= BURST_DEFAULT;
+      xchg_enable <= 1'b0;
+      pace_enable <= 1'b0;
+      port_id <= '0;
+      capacity <= CAPACITY_DEFAULT;
+      pace_burst <= PACE_BURST_DEFAULT;
+      reserved <= '0;
     end else begin
       csr_rsp.ack   <= csr_hit;
       csr_rsp.err   <= csr_hit && !csr_decoded;
       csr_rsp.rdata <= (csr_hit && !csr_req.we) ? csr_rdata : '0;
-      if (csr_hit && csr_req.we && csr_req.addr[11:0] == REG_BURST_BYTES) begin
-        burst_bytes <= csr_req.wdata[15:0];
+      if (csr_hit && csr_req.we) begin
+        case (csr_req.addr[11:0])
+          REG_BURST_BYTES: burst_bytes <= csr_req.wdata[15:0];
+          REG_XCHG_CTRL: {pace_enable, xchg_enable} <= csr_req.wdata[1:0];
+          REG_PORT_ID: port_id <= csr_req.wdata[PORT_W-1:0];
+          REG_CAPACITY: capacity <= csr_req.wdata[RATE_W-1:0];
+          REG_PACE_BURST: pace_burst <= csr_req.wdata[7:0];
+          default: ;
+        endcase
+        if (csr_req.addr[11:10] == WIN_RESERVED && 32'(csr_req.addr[9:2]) < NUM_VOQ) begin
+          reserved[VOQ_IDX_W'(csr_req.addr[9:2])] <= csr_req.wdata[RATE_W-1:0];
+        end
       end
     end
   end

@@ -1,0 +1,1 @@
+dv/fabsched/tb_fabsched_xchg.sv

@@ -1,0 +1,719 @@
+// Rate exchange and allocator testbench
+
+module tb_fabsched_xchg_core #(
+    parameter int unsigned PORTS = 16
+);
+  import mzp_pkg::*;
+  import mzp_fabsched_pkg::*;
+
+  localparam mzp_cfg_t CFG = '{
+      num_if: MZP_CFG_DEFAULT.num_if,
+      num_fab_ports: PORTS,
+      num_classes: MZP_CFG_DEFAULT.num_classes,
+      num_flows: MZP_CFG_DEFAULT.num_flows,
+      num_rules: MZP_CFG_DEFAULT.num_rules,
+      num_chunks: MZP_CFG_DEFAULT.num_chunks,
+      num_desc: MZP_CFG_DEFAULT.num_desc,
+      route_node_words: MZP_CFG_DEFAULT.route_node_words,
+      route_root_bits: MZP_CFG_DEFAULT.route_root_bits,
+      num_mc_groups: MZP_CFG_DEFAULT.num_mc_groups,
+      num_proc_queues: MZP_CFG_DEFAULT.num_proc_queues,
+      free_cache_depth: MZP_CFG_DEFAULT.free_cache_depth,
+      rob_beats: MZP_CFG_DEFAULT.rob_beats,
+      rd_outstanding: MZP_CFG_DEFAULT.rd_outstanding,
+      commit_depth: MZP_CFG_DEFAULT.commit_depth,
+      reorder_depth: MZP_CFG_DEFAULT.reorder_depth,
+      fab_rx_fifo_cells: MZP_CFG_DEFAULT.fab_rx_fifo_cells
+  };
+  localparam int unsigned NV = PORTS * 8;
+  localparam int unsigned SELF = 0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic enable;
+  logic [15:0] capacity;
+  logic [NV-1:0][15:0] own_reserved;
+  logic [NV-1:0][23:0] own_backlog;
+  logic ctrl_valid;
+  logic ctrl_ready;
+  logic [CELL_HDR_W-1:0] ctrl_hdr;
+  logic [CELL_DATA_W-1:0] ctrl_data;
+  logic [PORTS-1:0] dst_credit_ok;
+  logic rx_valid;
+  logic [CELL_HDR_W-1:0] rx_hdr;
+  logic [CELL_DATA_W-1:0] rx_data;
+  logic [NV-1:0][15:0] applied;
+  logic [7:0] period;
+  logic [7:0] released_num;
+  logic released_valid;
+  logic [NV-1:0][15:0] set_rate;
+  logic sent_pulse;
+  logic lost_pulse;
+  logic rcvd_pulse;
+  logic release_pulse;
+  logic fallback_pulse;
+  logic [8:0] alloc_cycles;
+
+  mzp_fabsched_xchg #(
+      .CFG(CFG)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (1'b1),
+      .enable        (enable),
+      .port_id       (PORT_W'(SELF)),
+      .capacity      (capacity),
+      .own_reserved  (own_reserved),
+      .own_backlog   (own_backlog),
+      .ctrl_valid    (ctrl_valid),
+      .ctrl_ready    (ctrl_ready),
+      .ctrl_hdr      (ctrl_hdr),
+      .ctrl_data     (ctrl_data),
+      .dst_credit_ok (dst_credit_ok),
+      .rx_valid      (rx_valid),
+      .rx_hdr        (rx_hdr),
+      .rx_data       (rx_data),
+      .applied       (applied),
+      .period        (period),
+      .released_num  (released_num),
+      .released_valid(released_valid),
+      .set_rate      (set_rate),
+      .sent_pulse    (sent_pulse),
+      .lost_pulse    (lost_pulse),
+      .rcvd_pulse    (rcvd_pulse),
+      .release_pulse (release_pulse),
+      .fallback_pulse(fallback_pulse),
+      .alloc_cycles  (alloc_cycles)
+  );
+
+  // Pacer under test in the pace case
+  logic pace_enable;
+  logic charge_valid;
+  logic [$clog2(NV)-1:0] charge_voq;
+  logic [LEN_W-1:0] charge_len;
+  logic [NV-1:0] pace_ok;
+  logic [NV-1:0][15:0] pace_rate;
+
+  mzp_fabsched_pace #(
+      .CFG(CFG)
+  ) pacer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (pace_enable),
+      .burst_cells (8'd4),
+      .applied     (pace_rate),
+      .charge_valid(charge_valid),
+      .charge_voq  (charge_voq),
+      .charge_len  (charge_len),
+      .pace_ok     (pace_ok)
+  );
+
+  // Control cell fields, as the specification lays them out
+  typedef struct {
+    int unsigned period;
+    int unsigned set;
+    int unsigned released;
+    int unsigned echo;
+    bit rates_valid;
+    bit released_valid;
+    bit echo_valid;
+    bit oversub;
+    int unsigned backlog[8];
+    int unsigned reserved[8];
+    int unsigned rate[8];
+  } cell_t;
+
+  function automatic logic [CELL_DATA_W-1:0] pack(cell_t c);
+    logic [CELL_DATA_W-1:0] d = '0;
+    d[7:0] = 8'(c.period);
+    d[15:8] = 8'(c.set);
+    d[23:16] = 8'(c.released);
+    d[31:24] = 8'(c.echo);
+    d[32] = c.rates_valid;
+    d[33] = c.released_valid;
+    d[34] = c.echo_valid;
+    d[35] = c.oversub;
+    for (int k = 0; k < 8; k++) begin
+      d[64+24*k+:24] = 24'(c.backlog[k]);
+      d[256+16*k+:16] = 16'(c.reserved[k]);
+      d[384+16*k+:16] = 16'(c.rate[k]);
+    end
+    return d;
+  endfunction
+
+  function automatic cell_t unpack(logic [CELL_DATA_W-1:0] d);
+    cell_t c;
+    c.period = d[7:0];
+    c.set = d[15:8];
+    c.released = d[23:16];
+    c.echo = d[31:24];
+    c.rates_valid = d[32];
+    c.released_valid = d[33];
+    c.echo_valid = d[34];
+    c.oversub = d[35];
+    for (int k = 0; k < 8; k++) begin
+      c.backlog[k] = d[64+24*k+:24];
+      c.reserved[k] = d[256+16*k+:16];
+      c.rate[k] = d[384+16*k+:16];
+    end
+    return c;
+  endfunction
+
+  // Counters seen at the ports
+  struct {
+    int unsigned releases;
+    int unsigned lost;
+    int unsigned fallbacks;
+    bit last_valid[PORTS];
+  } u_count;
+
+  initial begin
+    u_count.releases = 0;
+    u_count.lost = 0;
+    u_count.fallbacks = 0;
+    for (int j = 0; j < PORTS; j++) u_count.last_valid[j] = 0;
+  end
+
+  int errors = 0;
+  string test;
+  int seed = 1;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("FAIL: %s", msg);
+  endtask
+
+  // Peers as inputs of this output: their reports and the rates they apply
+  int unsigned p_reserved[PORTS][8];
+  int unsigned p_backlog[PORTS][8];
+  int unsigned p_app[PORTS][8];
+  int unsigned d_reserved[PORTS][8];
+  int unsigned d_backlog[PORTS][8];
+  int unsigned p_base[PORTS][8];
+  int unsigned p_new[PORTS];
+  bit p_newok[PORTS];
+  bit p_fall[PORTS];
+  int p_sil[PORTS];
+  bit p_silent[PORTS];
+  bit p_reset_pending[PORTS];
+
+  // Peers as outputs toward this input: the sets they send and what the block must apply
+  int unsigned q_rate[PORTS][8];
+  int unsigned q_set[PORTS];
+  bit q_released[PORTS];
+  bit q_valid[PORTS];
+  bit q_oversub[PORTS];
+  int unsigned x_app[PORTS][8];
+  int unsigned x_base[PORTS][8];
+  int x_sil[PORTS];
+  bit x_fall[PORTS];
+  int unsigned echo_seen[PORTS];
+  bit echo_seen_ok[PORTS];
+
+  // Loss settings
+  int drop_to_peer_pct = 0;
+  int drop_from_peer_pct = 0;
+  int max_sum = 0;
+
+  // Cells to deliver: into the block, one per cycle, and to the peers after a delay
+  typedef struct {
+    int unsigned src;
+    logic [CELL_DATA_W-1:0] data;
+  } rx_item_t;
+  rx_item_t rx_queue[$];
+
+  typedef struct {
+    longint due;
+    int unsigned dst;
+    cell_t payload;
+  } tx_item_t;
+  tx_item_t tx_queue[$];
+  longint now = 0;
+
+  always @(posedge clk) now <= now + 1;
+
+  // Drive received cells
+  always @(posedge clk) begin
+    if (rx_queue.size() != 0 && rst_n) begin
+      rx_item_t item;
+      mzp_cell_hdr_t h;
+      item = rx_queue.pop_front();
+      for (int k = 0; k < 8; k++) begin
+        d_backlog[item.src][k] = item.data[64+24*k+:24];
+        d_reserved[item.src][k] = item.data[256+16*k+:16];
+      end
+      h = '0;
+      h.ctype = CELL_CTRL;
+      h.dst = PORT_W'(SELF);
+      h.src = PORT_W'(item.src);
+      rx_valid <= 1'b1;
+      rx_hdr <= CELL_HDR_W'(h);
+      rx_data <= item.data;
+    end else begin
+      rx_valid <= 1'b0;
+    end
+  end
+
+  // A peer applies a set from this output by the rules of the specification
+  function automatic void peer_take(int unsigned j, cell_t c);
+    p_sil[j] = 0;
+    if (!c.rates_valid) begin
+      p_fall[j] = 1;
+      p_newok[j] = 0;
+      for (int k = 0; k < 8; k++) p_app[j][k] = p_base[j][k];
+    end else begin
+      p_fall[j] = 0;
+      p_new[j] = c.set;
+      p_newok[j] = 1;
+      for (int k = 0; k < 8; k++) begin
+        p_base[j][k] = c.oversub ? c.rate[k] : (p_reserved[j][k] < c.rate[k] ?
+                                                p_reserved[j][k] : c.rate[k]);
+        if (c.released_valid && c.released == c.set) p_app[j][k] = c.rate[k];
+        else if (c.rate[k] < p_app[j][k]) p_app[j][k] = c.rate[k];
+      end
+    end
+  endfunction
+
+  // Take the block's cells and deliver them later, or lose them
+  always @(posedge clk) begin
+    if (rst_n && ctrl_valid && ctrl_ready) begin
+      mzp_cell_hdr_t h;
+      tx_item_t item;
+      h = mzp_cell_hdr_t'(ctrl_hdr);
+      if (h.ctype != CELL_CTRL) fail("control cell without the control type");
+      if (h.src != PORT_W'(SELF)) fail("control cell with a wrong source");
+      if (32'(h.dst) >= PORTS || h.dst == PORT_W'(SELF)) fail("control cell to a wrong port");
+      item.dst = h.dst;
+      item.payload = unpack(ctrl_data);
+      item.due = now + 20 + $urandom_range(0, 200);
+      if ($urandom_range(0, 99) >= drop_to_peer_pct && !p_silent[item.dst]) tx_queue.push_back(item);
+    end
+    while (tx_queue.size() != 0 && tx_queue[0].due <= now) begin
+      tx_item_t item;
+      item = tx_queue.pop_front();
+      if (!p_silent[item.dst]) peer_take(item.dst, item.payload);
+    end
+  end
+
+  // Check the sum of the rates that every input applies toward this output
+  always @(posedge clk) begin
+    if (rst_n && enable) begin
+      int sum;
+      sum = 0;
+      for (int k = 0; k < 8; k++) sum += applied[SELF*8+k];
+      for (int j = 0; j < PORTS; j++) begin
+        if (j != SELF) for (int k = 0; k < 8; k++) sum += p_app[j][k];
+      end
+      if (sum > max_sum) max_sum = sum;
+      if (sum > capacity && errors < 10) begin
+        fail($sformatf("applied rates sum to %0d past capacity %0d at cycle %0d", sum, capacity, now));
+      end
+    end
+  end
+
+  // One period of every peer: its report, and its own set for this block
+  task automatic peer_period(int unsigned j);
+    cell_t c;
+    c = '{default: 0};
+    if (p_sil[j] < 4) begin
+      p_sil[j]++;
+      if (p_sil[j] == 4) begin
+        p_fall[j] = 1;
+        p_newok[j] = 0;
+        for (int k = 0; k < 8; k++) p_app[j][k] = p_base[j][k];
+      end
+    end
+    if (p_silent[j]) return;
+    c.period = period;
+    c.echo = p_new[j];
+    c.echo_valid = p_newok[j] && !p_fall[j];
+    for (int k = 0; k < 8; k++) begin
+      c.backlog[k] = p_backlog[j][k];
+      c.reserved[k] = p_reserved[j][k];
+    end
+
+    // The peer's own set toward this block, with a random release
+    q_set[j] = (q_set[j] + 1) % 256;
+    for (int k = 0; k < 8; k++) q_rate[j][k] = $urandom_range(0, 4000);
+    q_released[j] = $urandom_range(0, 2) != 0;
+    q_oversub[j] = $urandom_range(0, 3) == 0;
+    c.set = q_set[j];
+    c.released = q_released[j] ? q_set[j] : (q_set[j] + 255) % 256;
+    c.released_valid = 1;
+    c.rates_valid = q_valid[j];
+    c.oversub = q_oversub[j];
+    for (int k = 0; k < 8; k++) c.rate[k] = q_rate[j][k];
+
+    if ($urandom_range(0, 99) < drop_from_peer_pct) return;
+
+    // What the block must apply from this cell
+    x_sil[j] = 0;
+    if (!c.rates_valid) begin
+      x_fall[j] = 1;
+      for (int k = 0; k < 8; k++) x_app[j][k] = x_base[j][k];
+    end else begin
+      x_fall[j] = 0;
+      for (int k = 0; k < 8; k++) begin
+        x_base[j][k] = c.oversub ? c.rate[k] :
+            (own_reserved[j*8+k] < c.rate[k] ? own_reserved[j*8+k] : c.rate[k]);
+        if (q_released[j]) x_app[j][k] = c.rate[k];
+        else if (c.rate[k] < x_app[j][k]) x_app[j][k] = c.rate[k];
+      end
+    end
+    rx_queue.push_back('{src: j, data: pack(c)});
+  endtask
+
+  // Period bookkeeping of the block's side as an input
+  task automatic block_boundary();
+    for (int j = 0; j < PORTS; j++) begin
+      if (j == SELF) continue;
+      if (x_sil[j] < 4) begin
+        x_sil[j]++;
+        if (x_sil[j] == 4) begin
+          x_fall[j] = 1;
+          for (int k = 0; k < 8; k++) x_app[j][k] = x_base[j][k];
+        end
+      end
+    end
+  endtask
+
+  task automatic check_input_side();
+    for (int j = 0; j < PORTS; j++) begin
+      if (j == SELF) continue;
+      for (int k = 0; k < 8; k++) begin
+        if (applied[j*8+k] != 16'(x_app[j][k]) && errors < 10) begin
+          fail($sformatf("applied rate toward port %0d class %0d is %0d, expected %0d", j, k,
+                         applied[j*8+k], x_app[j][k]));
+        end
+      end
+    end
+  endtask
+
+  // Reports of the NumPy check: one line per set with capacity, then reservation, backlog, rate
+  int dump;
+  int unsigned snap_r[NV];
+  int unsigned snap_b[NV];
+  bit snap_ok = 0;
+  int unsigned snap_cap;
+  int sets_checked = 0;
+
+  task automatic take_snapshot();
+    for (int j = 0; j < PORTS; j++) begin
+      for (int k = 0; k < 8; k++) begin
+        snap_r[j*8+k] = (j == SELF) ? own_reserved[j*8+k] : d_reserved[j][k];
+        snap_b[j*8+k] = (j == SELF) ? own_backlog[j*8+k] : d_backlog[j][k];
+      end
+    end
+    snap_cap = capacity;
+    snap_ok = 1;
+  endtask
+
+  task automatic dump_set();
+    int sum;
+    sum = 0;
+    $fwrite(dump, "%0d", snap_cap);
+    for (int v = 0; v < NV; v++) begin
+      $fwrite(dump, " %0d %0d %0d", snap_r[v], snap_b[v], set_rate[v]);
+      sum += set_rate[v];
+    end
+    $fwrite(dump, "\n");
+    if (sum > snap_cap) fail($sformatf("set sums to %0d past capacity %0d", sum, snap_cap));
+    sets_checked++;
+  endtask
+
+  // Random reports for the next period
+  task automatic new_reports(int unsigned reserve_max, int unsigned backlog_max);
+    for (int j = 0; j < PORTS; j++) begin
+      for (int k = 0; k < 8; k++) begin
+        int unsigned r;
+        int unsigned b;
+        r = $urandom_range(0, reserve_max);
+        b = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, backlog_max);
+        if (j == SELF) begin
+          own_reserved[j*8+k] = 16'(r);
+          own_backlog[j*8+k] = 24'(b);
+        end else begin
+          p_reserved[j][k] = r;
+          p_backlog[j][k] = b;
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_boundary();
+    logic [7:0] p;
+    p = period;
+    while (period == p) @(posedge clk);
+  endtask
+
+  // Run periods; each peer reports at its own phase, a set is checked one period after its snapshot
+  task automatic run_periods(int n, bit random_reports, int unsigned reserve_max,
+                             int unsigned backlog_max, bit dump_sets);
+    for (int i = 0; i < n; i++) begin
+      wait_boundary();
+      @(posedge clk);
+      #1;
+      if (dump_sets && snap_ok) dump_set();
+      take_snapshot();
+      block_boundary();
+      if (random_reports) new_reports(reserve_max, backlog_max);
+      repeat (20) @(posedge clk);
+      for (int j = 0; j < PORTS; j++) begin
+        if (j != SELF) peer_period(j);
+        @(posedge clk);
+      end
+      repeat (150) @(posedge clk);
+      #1;
+      if (test != "alloc" && test != "alloc251") check_input_side();
+    end
+  endtask
+
+  task automatic setup(int unsigned cap);
+    enable = 0;
+    capacity = 16'(cap);
+    own_reserved = '0;
+    own_backlog = '0;
+    ctrl_ready = 1;
+    dst_credit_ok = '1;
+    pace_enable = 0;
+    charge_valid = 0;
+    charge_voq = '0;
+    charge_len = '0;
+    pace_rate = '0;
+    for (int j = 0; j < PORTS; j++) begin
+      p_new[j] = 0;
+      p_newok[j] = 0;
+      p_fall[j] = 0;
+      p_sil[j] = 0;
+      p_silent[j] = 0;
+      q_set[j] = 0;
+      q_valid[j] = 1;
+      x_sil[j] = 0;
+      x_fall[j] = 0;
+      for (int k = 0; k < 8; k++) begin
+        p_reserved[j][k] = 0;
+        p_backlog[j][k] = 0;
+        d_reserved[j][k] = 0;
+        d_backlog[j][k] = 0;
+        p_app[j][k] = 0;
+        p_base[j][k] = 0;
+        x_app[j][k] = 0;
+        x_base[j][k] = 0;
+      end
+    end
+    rst_n = 0;
+    repeat (5) @(posedge clk);
+    rst_n = 1;
+    repeat (5) @(posedge clk);
+    enable = 1;
+  endtask
+
+  task automatic run_numpy(string file);
+    int rc;
+    $fclose(dump);
+    $display("checking %0d sets against the double-precision rates", sets_checked);
+    rc = $system($sformatf("python3 dv/fabsched/fabric_rates.py %s", file));
+    if (rc != 0) fail("rates differ from the double-precision computation, see the lines above");
+  endtask
+
+  // Greedy sender under the pacer, charging packets of random size
+  task automatic run_pace();
+    int unsigned bytes[NV];
+    longint cycles;
+    pace_enable = 1;
+    for (int v = 0; v < NV; v++) begin
+      pace_rate[v] = 16'((v % 4 == 0) ? $urandom_range(100, 2000) : 0);
+      bytes[v] = 0;
+    end
+    repeat (2000) @(posedge clk);
+    cycles = 200000;
+    for (longint c = 0; c < cycles; c++) begin
+      int pick;
+      pick = -1;
+      for (int i = 0; i < NV; i++) begin
+        int v;
+        v = (c + i) % NV;
+        if (pace_ok[v] && pace_rate[v] != 0) begin
+          pick = v;
+          break;
+        end
+      end
+      if (pick >= 0) begin
+        int len;
+        len = $urandom_range(64, 1500);
+        charge_valid <= 1;
+        charge_voq <= $clog2(NV)'(pick);
+        charge_len <= LEN_W'(len);
+        bytes[pick] += len + 16;
+      end else begin
+        charge_valid <= 0;
+      end
+      @(posedge clk);
+      charge_valid <= 0;
+      repeat (3) @(posedge clk);
+      c += 3;
+    end
+    for (int v = 0; v < NV; v++) begin
+      real want;
+      real got;
+      if (pace_rate[v] == 0) continue;
+      want = real'(pace_rate[v]) / 65536.0 * cycles;
+      got = real'(bytes[v]) / 64.0;
+      if (got > want + 4 + 1516.0 / 64 * 2 || got < want - 4 - 1516.0 / 64 * 2) begin
+        fail($sformatf("VOQ %0d sent %.1f cells against %.1f at rate %0d", v, got, want, pace_rate[v]));
+      end
+    end
+    $display("paced %0d VOQs over %0d cycles", NV / 4, cycles);
+  endtask
+
+  initial begin
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    rx_valid = 0;
+    rx_hdr = '0;
+    rx_data = '0;
+    $display("test %s at %0d ports, seed %0d", test, PORTS, seed);
+
+    case (test)
+      // Oversubscribed reservations of 251 each: every rate must be 250
+      "alloc251": begin
+        string file;
+        file = $sformatf("alloc251_%0d.txt", PORTS);
+        dump = $fopen(file, "w");
+        setup(32000);
+        for (int j = 0; j < PORTS; j++) begin
+          for (int k = 0; k < 8; k++) begin
+            if (j == SELF) own_reserved[j*8+k] = 251;
+            else p_reserved[j][k] = 251;
+            if (j == SELF) own_backlog[j*8+k] = 24'($urandom_range(0, 100000));
+            else p_backlog[j][k] = $urandom_range(0, 100000);
+          end
+        end
+        run_periods(6, 0, 0, 0, 1);
+        for (int v = 0; v < NV; v++) begin
+          if (set_rate[v] != 250 && errors < 10) fail($sformatf("VOQ %0d got %0d, not 250", v, set_rate[v]));
+        end
+        $display("allocation took %0d cycles of 256 at %0d ports", alloc_cycles, PORTS);
+        run_numpy(file);
+      end
+
+      // Random reports and capacities against the double-precision rates, and the pass time
+      "alloc": begin
+        string file;
+        file = $sformatf("alloc_%0d_%0d.txt", PORTS, seed);
+        dump = $fopen(file, "w");
+        setup(32000);
+        run_periods(10, 1, 500, 1 << 20, 1);
+        capacity = 16'($urandom_range(8000, 60000));
+        run_periods(10, 1, 2000, (1 << 24) - 1, 1);
+        capacity = 16'(32000);
+        run_periods(10, 1, 60, 5000, 1);
+        $display("allocation took %0d cycles of 256 at %0d ports", alloc_cycles, PORTS);
+        if (alloc_cycles > 256) fail("allocation pass longer than the period");
+        run_numpy(file);
+      end
+
+      // Lost, late and replaced cells with rates moving between inputs
+      "lost": begin
+        setup(32000);
+        drop_to_peer_pct = 30;
+        drop_from_peer_pct = 30;
+        for (int round = 0; round < 12; round++) begin
+          new_reports(300, 1 << 16);
+          dst_credit_ok = '1;
+          if (round % 3 == 2) begin
+            // Hold credit to some ports so that their cells are replaced
+            for (int j = 0; j < PORTS; j++) dst_credit_ok[j] = $urandom_range(0, 2) != 0;
+          end
+          run_periods(3, 0, 0, 0, 0);
+        end
+        dst_credit_ok = '1;
+        drop_to_peer_pct = 0;
+        drop_from_peer_pct = 0;
+        begin
+          int released_before;
+          released_before = int'(u_count.releases);
+          run_periods(6, 0, 0, 0, 0);
+          if (int'(u_count.releases) == released_before) fail("no set released once cells flowed again");
+        end
+        $display("highest applied sum %0d of %0d, %0d sets released, %0d cells replaced",
+                 max_sum, capacity, u_count.releases, u_count.lost);
+        if (u_count.lost == 0) fail("no control cell was replaced");
+      end
+
+      // A silent input, counted at base after eight periods, then back after a reset
+      "silent": begin
+        int released_before;
+        setup(32000);
+        new_reports(300, 1 << 16);
+        run_periods(6, 0, 0, 0, 0);
+        p_silent[3] = 1;
+        q_valid[5] = 0;
+        run_periods(5, 0, 0, 0, 0);
+        if (u_count.last_valid[3]) fail("cells to a silent input still carry valid rates");
+        run_periods(5, 0, 0, 0, 0);
+        released_before = int'(u_count.releases);
+        run_periods(4, 0, 0, 0, 0);
+        if (int'(u_count.releases) == released_before) fail("no set released without the silent input");
+        // The input returns from reset: nothing applied and no echo
+        p_silent[3] = 0;
+        p_sil[3] = 0;
+        p_newok[3] = 0;
+        p_fall[3] = 0;
+        for (int k = 0; k < 8; k++) p_app[3][k] = 0;
+        q_valid[5] = 1;
+        drop_to_peer_pct = 40;
+        run_periods(6, 0, 0, 0, 0);
+        drop_to_peer_pct = 0;
+        released_before = int'(u_count.releases);
+        run_periods(6, 0, 0, 0, 0);
+        if (int'(u_count.releases) == released_before) fail("no set released after the input returned");
+        if (!u_count.last_valid[3]) fail("cells to the returned input are still invalid");
+        $display("highest applied sum %0d of %0d, %0d fallbacks", max_sum, capacity,
+                 u_count.fallbacks);
+      end
+
+      "pace": begin
+        setup(32000);
+        enable = 0;
+        run_pace();
+      end
+
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (errors == 0) $display("PASS");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      u_count.releases <= 0;
+      u_count.lost <= 0;
+      u_count.fallbacks <= 0;
+    end else begin
+      if (release_pulse) u_count.releases <= u_count.releases + 1;
+      if (lost_pulse) u_count.lost <= u_count.lost + 1;
+      if (fallback_pulse) u_count.fallbacks <= u_count.fallbacks + 1;
+      if (ctrl_valid && ctrl_ready) u_count.last_valid[ctrl_hdr[5:1]] <= ctrl_data[32];
+    end
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL: time-out");
+    $finish;
+  end
+
+endmodule
+
+module tb_fabsched_xchg;
+  tb_fabsched_xchg_core #(.PORTS(16)) core ();
+endmodule
+
+module tb_fabsched_xchg32;
+  tb_fabsched_xchg_core #(.PORTS(32)) core ();
+endmodule

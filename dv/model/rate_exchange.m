@@ -1,0 +1,390 @@
+-- Fabric rate exchange between two inputs and one output
+
+const
+  NIN: 2;
+  CAP: 4;        -- output capacity
+  BASE: 1;       -- base rate of every input
+  UNKNOWN: 4;    -- bound on an input that the output knows nothing about
+  NPER: 8;       -- period and set numbers wrap here
+  HIST: 4;       -- sets the output keeps for the release rule
+  FALL: 2;       -- silent periods before fallback (four in the design)
+  COUNTED: 4;    -- silent periods before the output counts an input at base (eight)
+
+type
+  in_t: 0..NIN-1;
+  rate_t: 0..CAP;
+  per_t: 0..NPER-1;
+  age_t: 0..HIST;
+  dist_t: 0..NPER-1;
+  osil_t: 0..COUNTED;
+  isil_t: 0..FALL;
+  slot_t: 0..1;
+  count_t: 0..2;
+
+  down_t: record
+    per: per_t;
+    rate: rate_t;
+    released: boolean;   -- the set is released (the cell's released number equals its set)
+    valid: boolean;
+    late: boolean;
+  end;
+
+  up_t: record
+    echo: per_t;
+    echook: boolean;
+    late: boolean;
+  end;
+
+  down_ch_t: record
+    count: count_t;
+    cell: array [slot_t] of down_t;
+  end;
+
+  up_ch_t: record
+    count: count_t;
+    cell: array [slot_t] of up_t;
+  end;
+
+var
+  -- Output
+  o_up: boolean;
+  o_per: per_t;
+  o_age: age_t;
+  o_sent: array [0..HIST-1] of array [in_t] of rate_t;  -- zero where the cell was invalid
+  o_released: boolean;  -- the newest set is released
+  o_hi: array [in_t] of rate_t;
+  o_sil: array [in_t] of osil_t;
+  o_sync: array [in_t] of boolean;
+
+  -- Inputs
+  i_up: array [in_t] of boolean;
+  i_app: array [in_t] of rate_t;
+  i_new: array [in_t] of per_t;
+  i_newok: array [in_t] of boolean;
+  i_fall: array [in_t] of boolean;
+  i_sil: array [in_t] of isil_t;
+
+  -- Channels, in order, the second cell still waiting for credit at its sender
+  down: array [in_t] of down_ch_t;
+  up: array [in_t] of up_ch_t;
+
+function dist(a: per_t; b: per_t): dist_t;
+begin
+  return (a + NPER - b) % NPER;
+end;
+
+function maxrate(a: rate_t; b: rate_t): rate_t;
+begin
+  if a > b then return a; else return b; endif;
+end;
+
+function minrate(a: rate_t; b: rate_t): rate_t;
+begin
+  if a < b then return a; else return b; endif;
+end;
+
+-- Highest rate of input i over the kept sets from e to the newest
+function hist_max(i: in_t; e: per_t): rate_t;
+var m: rate_t; p: per_t;
+begin
+  m := 0;
+  p := e;
+  for k: 0..HIST-1 do
+    if dist(o_per, e) >= k then
+      m := maxrate(m, o_sent[(e + k) % NPER % HIST][i]);
+    endif;
+  endfor;
+  return m;
+end;
+
+procedure down_pop(i: in_t);
+begin
+  if down[i].count = 2 then
+    down[i].cell[0] := down[i].cell[1];
+  endif;
+  undefine down[i].cell[down[i].count - 1];
+  down[i].count := down[i].count - 1;
+end;
+
+procedure up_pop(i: in_t);
+begin
+  if up[i].count = 2 then
+    up[i].cell[0] := up[i].cell[1];
+  endif;
+  undefine up[i].cell[up[i].count - 1];
+  up[i].count := up[i].count - 1;
+end;
+
+procedure down_push(i: in_t; c: down_t);
+begin
+  -- A cell still waiting at the sender is replaced by the next period's
+  if down[i].count = 2 then
+    down[i].cell[1] := c;
+  else
+    down[i].cell[down[i].count] := c;
+    down[i].count := down[i].count + 1;
+  endif;
+end;
+
+procedure up_push(i: in_t; c: up_t);
+begin
+  if up[i].count = 2 then
+    up[i].cell[1] := c;
+  else
+    up[i].cell[up[i].count] := c;
+    up[i].count := up[i].count + 1;
+  endif;
+end;
+
+procedure output_reset();
+begin
+  -- Sets sent before the reset can still be in flight, so the kept sets start unknown
+  o_per := 0;
+  o_age := HIST;
+  for k: 0..HIST-1 do
+    for i: in_t do
+      o_sent[k][i] := UNKNOWN;
+    endfor;
+  endfor;
+  o_released := false;
+  for i: in_t do
+    o_hi[i] := UNKNOWN;
+    o_sil[i] := 0;
+    o_sync[i] := false;
+  endfor;
+end;
+
+procedure input_reset(i: in_t);
+begin
+  i_app[i] := 0;
+  undefine i_new[i];
+  i_newok[i] := false;
+  i_fall[i] := false;
+  i_sil[i] := 0;
+end;
+
+startstate
+begin
+  o_up := true;
+  output_reset();
+  for i: in_t do
+    i_up[i] := true;
+    input_reset(i);
+    down[i].count := 0;
+    undefine down[i].cell;
+    up[i].count := 0;
+    undefine up[i].cell;
+  endfor;
+end;
+
+-- One period: the output computes and sends one of three sets, every input reports
+ruleset set: 0..2 do
+  rule "period"
+    (set = 0 | o_up) &
+    forall i: in_t do
+      (down[i].count = 0 | !down[i].cell[0].late) & (up[i].count = 0 | !up[i].cell[0].late)
+    endforall
+  ==>
+  var c: down_t; u: up_t; rates: array [in_t] of rate_t; ok: boolean;
+  begin
+    switch set
+      case 0: rates[0] := 3; rates[1] := 1;
+      case 1: rates[0] := 1; rates[1] := 3;
+      else rates[0] := 2; rates[1] := 2;
+    endswitch;
+
+    -- Age the cells in flight
+    for i: in_t do
+      for s: slot_t do
+        if s < down[i].count then down[i].cell[s].late := true; endif;
+        if s < up[i].count then up[i].cell[s].late := true; endif;
+      endfor;
+    endfor;
+
+    if o_up then
+      -- Count silent periods
+      for i: in_t do
+        if o_sil[i] < COUNTED then o_sil[i] := o_sil[i] + 1; endif;
+        if o_sil[i] = COUNTED then
+          o_hi[i] := BASE;
+          o_sync[i] := false;
+        endif;
+      endfor;
+
+      -- New set, an input counted at base gets its base rate
+      for i: in_t do
+        if o_sil[i] = COUNTED then rates[i] := BASE; endif;
+      endfor;
+      o_per := (o_per + 1) % NPER;
+      if o_age < HIST then o_age := o_age + 1; endif;
+      for i: in_t do
+        o_hi[i] := maxrate(o_hi[i], rates[i]);
+      endfor;
+
+      -- Release
+      ok := true;
+      for i: in_t do
+        if o_hi[i] > rates[i] then ok := false; endif;
+      endfor;
+      o_released := ok;
+
+      -- Send
+      for i: in_t do
+        if o_sync[i] & o_sil[i] < FALL then
+          o_sent[o_per % HIST][i] := rates[i];
+        else
+          o_sent[o_per % HIST][i] := 0;
+        endif;
+        if i_up[i] then
+          c.per := o_per;
+          c.rate := rates[i];
+          c.released := ok;
+          c.valid := o_sync[i] & o_sil[i] < FALL;
+          c.late := false;
+          down_push(i, c);
+        endif;
+      endfor;
+    endif;
+
+    for i: in_t do
+      if i_up[i] then
+        -- Count silent periods
+        if i_sil[i] < FALL then i_sil[i] := i_sil[i] + 1; endif;
+        if i_sil[i] = FALL & !i_fall[i] then
+          i_fall[i] := true;
+          i_app[i] := BASE;
+          i_newok[i] := false;
+          undefine i_new[i];
+        endif;
+
+        -- Report
+        if o_up then
+          u.echook := i_newok[i] & !i_fall[i];
+          if u.echook then u.echo := i_new[i]; else undefine u.echo; endif;
+          u.late := false;
+          up_push(i, u);
+        endif;
+      endif;
+    endfor;
+  end;
+endruleset;
+
+-- An input takes the oldest cell from the output
+ruleset i: in_t do
+  rule "input receives"
+    down[i].count > 0
+  ==>
+  var c: down_t;
+  begin
+    c := down[i].cell[0];
+    down_pop(i);
+    i_sil[i] := 0;
+    if !c.valid then
+      i_fall[i] := true;
+      i_app[i] := BASE;
+      i_newok[i] := false;
+      undefine i_new[i];
+    else
+      i_fall[i] := false;
+      i_app[i] := minrate(i_app[i], c.rate);
+      i_new[i] := c.per;
+      i_newok[i] := true;
+      if c.released then
+        i_app[i] := c.rate;
+      endif;
+    endif;
+  end;
+endruleset;
+
+-- The output takes the oldest report of an input
+ruleset i: in_t do
+  rule "output receives"
+    up[i].count > 0
+  ==>
+  var u: up_t;
+  begin
+    u := up[i].cell[0];
+    up_pop(i);
+    o_sil[i] := 0;
+    if !u.echook then
+      -- Sets sent after the report can still reach the input
+      o_hi[i] := BASE;
+      for k: 0..HIST-1 do
+        if k < o_age then
+          o_hi[i] := maxrate(o_hi[i], o_sent[(o_per + NPER - k) % NPER % HIST][i]);
+        endif;
+      endfor;
+      o_sync[i] := true;
+    elsif o_sync[i] & dist(o_per, u.echo) < o_age then
+      o_hi[i] := hist_max(i, u.echo);
+    endif;
+  end;
+endruleset;
+
+-- Cells are lost in the fabric
+ruleset i: in_t do
+  rule "cell to input lost"
+    down[i].count > 0
+  ==>
+  begin
+    down_pop(i);
+  end;
+
+  rule "report lost"
+    up[i].count > 0
+  ==>
+  begin
+    up_pop(i);
+  end;
+endruleset;
+
+-- Input 1 is reset and later returns, input 0 stays up
+ruleset i: in_t do
+  rule "input goes down"
+    i = 1 & i_up[i]
+  ==>
+  begin
+    i_up[i] := false;
+    input_reset(i);
+    down[i].count := 0;
+    undefine down[i].cell;
+  end;
+
+  rule "input returns"
+    !i_up[i]
+  ==>
+  begin
+    i_up[i] := true;
+  end;
+endruleset;
+
+rule "output goes down"
+  o_up
+==>
+begin
+  o_up := false;
+  output_reset();
+  for i: in_t do
+    up[i].count := 0;
+    undefine up[i].cell;
+  endfor;
+end;
+
+rule "output returns"
+  !o_up
+==>
+begin
+  o_up := true;
+end;
+
+invariant "applied rates never sum past capacity"
+  i_app[0] + i_app[1] <= CAP;
+
+invariant "an input in fallback applies its base rate"
+  forall i: in_t do i_fall[i] -> i_app[i] = BASE endforall;
+
+invariant "an input counted at base is released without its echo"
+  forall i: in_t do o_up & o_sil[i] = COUNTED -> o_hi[i] <= BASE endforall;
+
+liveness "the newest set can be released"
+  o_up & o_released;

@@ -1,0 +1,30 @@
+// Fabric scheduler definitions
+
+package mzp_fabsched_pkg;
+
+  localparam int unsigned FAB_CLASSES = 8;
+  localparam int unsigned FAB_RATE_W = 16;
+  localparam int unsigned FAB_BACKLOG_W = 24;
+  localparam int unsigned FAB_PERIOD_W = 8;
+
+  // Silent periods before fallback, and before an output counts an input at its base rate
+  localparam int unsigned FAB_FALLBACK_PERIODS = 4;
+  localparam int unsigned FAB_COUNTED_PERIODS = 8;
+
+  // Rate sets an output keeps for the release rule
+  localparam int unsigned FAB_HISTORY = 4;
+
+  // Control cell payload
+  localparam int unsigned CC_PERIOD = 0;
+  localparam int unsigned CC_SET = 8;
+  localparam int unsigned CC_RELEASED = 16;
+  localparam int unsigned CC_ECHO = 24;
+  localparam int unsigned CC_RATES_VALID = 32;
+  localparam int unsigned CC_RELEASED_VALID = 33;
+  localparam int unsigned CC_ECHO_VALID = 34;
+  localparam int unsigned CC_OVERSUB = 35;
+  localparam int unsigned CC_BACKLOG = 64;
+  localparam int unsigned CC_RESERVED = 256;
+  localparam int unsigned CC_RATE = 384;
+
+endpackage

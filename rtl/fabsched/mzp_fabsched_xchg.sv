@@ -1,0 +1,544 @@
+// Fabric rate exchange
+
+module mzp_fabsched_xchg #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
+    localparam int unsigned NUM_CLASSES = mzp_fabsched_pkg::FAB_CLASSES,
+    localparam int unsigned NUM_VOQ = NUM_PORTS * NUM_CLASSES,
+    localparam int unsigned NUM_MUL = (NUM_PORTS > 16) ? 2 : 1,
+    localparam int unsigned RATE_W = mzp_fabsched_pkg::FAB_RATE_W,
+    localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W,
+    localparam int unsigned PERIOD_W = mzp_fabsched_pkg::FAB_PERIOD_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+
+    // Settings
+    input logic                                     enable,
+    input logic [      mzp_pkg::PORT_W-1:0]         port_id,
+    input logic [               RATE_W-1:0]         capacity,
+    input logic [NUM_VOQ-1:0][    RATE_W-1:0]       own_reserved,
+    input logic [NUM_VOQ-1:0][ BACKLOG_W-1:0]       own_backlog,
+
+    // Control cells to output segmentation
+    output logic                                    ctrl_valid,
+    input  logic                                    ctrl_ready,
+    output logic [  mzp_pkg::CELL_HDR_W-1:0]        ctrl_hdr,
+    output logic [ mzp_pkg::CELL_DATA_W-1:0]        ctrl_data,
+    input  logic [            NUM_PORTS-1:0]        dst_credit_ok,
+
+    // Control cells from reassembly
+    input logic                                     rx_valid,
+    input logic [  mzp_pkg::CELL_HDR_W-1:0]         rx_hdr,
+    input logic [ mzp_pkg::CELL_DATA_W-1:0]         rx_data,
+
+    // Rates applied by this port as an input
+    output logic [NUM_VOQ-1:0][    RATE_W-1:0]      applied,
+
+    // Status
+    output logic [             PERIOD_W-1:0]        period,
+    output logic [             PERIOD_W-1:0]        released_num,
+    output logic                                    released_valid,
+    output logic [NUM_VOQ-1:0][    RATE_W-1:0]      set_rate,
+    output logic                                    sent_pulse,
+    output logic                                    lost_pulse,
+    output logic                                    rcvd_pulse,
+    output logic                                    release_pulse,
+    output logic                                    fallback_pulse,
+    output logic [                      8:0]        alloc_cycles
+);
+
+  import mzp_pkg::*;
+  import mzp_fabsched_pkg::*;
+
+  localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
+  localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned HIST_W = $clog2(FAB_HISTORY);
+  localparam logic [RATE_W-1:0] UNKNOWN = '1;
+  localparam int unsigned RX_DEPTH = 2;
+
+  typedef struct packed {
+    logic [PERIOD_W-1:0] period;
+    logic [PERIOD_W-1:0] set;
+    logic [PERIOD_W-1:0] released;
+    logic [PERIOD_W-1:0] echo;
+    logic rates_valid;
+    logic released_valid;
+    logic echo_valid;
+    logic oversub;
+    logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog;
+    logic [NUM_CLASSES-1:0][RATE_W-1:0] reserved;
+    logic [NUM_CLASSES-1:0][RATE_W-1:0] rate;
+  } cc_t;
+
+  // Unpack and pack a payload
+  function automatic cc_t cc_unpack(logic [CELL_DATA_W-1:0] data);
+    cc_t cc;
+    cc.period = data[CC_PERIOD+:PERIOD_W];
+    cc.set = data[CC_SET+:PERIOD_W];
+    cc.released = data[CC_RELEASED+:PERIOD_W];
+    cc.echo = data[CC_ECHO+:PERIOD_W];
+    cc.rates_valid = data[CC_RATES_VALID];
+    cc.released_valid = data[CC_RELEASED_VALID];
+    cc.echo_valid = data[CC_ECHO_VALID];
+    cc.oversub = data[CC_OVERSUB];
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      cc.backlog[k] = data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W];
+      cc.reserved[k] = data[CC_RESERVED+k*RATE_W+:RATE_W];
+      cc.rate[k] = data[CC_RATE+k*RATE_W+:RATE_W];
+    end
+    return cc;
+  endfunction
+
+  function automatic logic [CELL_DATA_W-1:0] cc_pack(cc_t cc);
+    logic [CELL_DATA_W-1:0] data;
+    data = '0;
+    data[CC_PERIOD+:PERIOD_W] = cc.period;
+    data[CC_SET+:PERIOD_W] = cc.set;
+    data[CC_RELEASED+:PERIOD_W] = cc.released;
+    data[CC_ECHO+:PERIOD_W] = cc.echo;
+    data[CC_RATES_VALID] = cc.rates_valid;
+    data[CC_RELEASED_VALID] = cc.released_valid;
+    data[CC_ECHO_VALID] = cc.echo_valid;
+    data[CC_OVERSUB] = cc.oversub;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W] = cc.backlog[k];
+      data[CC_RESERVED+k*RATE_W+:RATE_W] = cc.reserved[k];
+      data[CC_RATE+k*RATE_W+:RATE_W] = cc.rate[k];
+    end
+    return data;
+  endfunction
+
+  function automatic logic [RATE_W-1:0] rate_max(logic [RATE_W-1:0] a, logic [RATE_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic logic [RATE_W-1:0] rate_min(logic [RATE_W-1:0] a, logic [RATE_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Period counter
+  logic [7:0] cycle;
+  logic boundary;
+  logic alloc_start;
+
+  assign boundary = run && enable && (cycle == 8'hFF);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= '0;
+      period <= '0;
+      alloc_start <= 1'b0;
+    end else begin
+      alloc_start <= boundary;
+      if (run && enable) cycle <= cycle + 1'b1;
+      if (boundary) period <= period + 1'b1;
+    end
+  end
+
+  // Output side: reports, snapshot, rate sets and the release rule
+  logic [NUM_VOQ-1:0][RATE_W-1:0] rep_reserved;
+  logic [NUM_VOQ-1:0][BACKLOG_W-1:0] rep_backlog;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] snap_reserved;
+  logic [NUM_VOQ-1:0][BACKLOG_W-1:0] snap_backlog;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] next_rate;
+  logic [FAB_HISTORY-1:0][NUM_VOQ-1:0][RATE_W-1:0] sent;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] high;
+  logic [NUM_PORTS-1:0][3:0] out_silent;
+  logic [NUM_PORTS-1:0] synced;
+  logic [NUM_PORTS-1:0] rates_valid_to;
+  logic [PERIOD_W-1:0] set_num;
+  logic set_valid;
+  logic set_oversub;
+  logic next_valid;
+  logic next_oversub;
+
+  // Input side
+  logic [NUM_VOQ-1:0][RATE_W-1:0] base;
+  logic [NUM_PORTS-1:0][2:0] in_silent;
+  logic [NUM_PORTS-1:0] fallback;
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] echo_num;
+  logic [NUM_PORTS-1:0] echo_ok;
+
+  // Allocator
+  logic [NUM_MUL-1:0] rate_we;
+  logic [NUM_MUL-1:0][VOQ_IDX_W-1:0] rate_voq;
+  logic [NUM_MUL-1:0][RATE_W-1:0] rate_value;
+  logic alloc_done;
+  logic alloc_oversub;
+  logic alloc_busy;
+
+  mzp_fabsched_alloc #(
+      .CFG(CFG)
+  ) u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (alloc_start),
+      .capacity     (capacity),
+      .snap_reserved(snap_reserved),
+      .snap_backlog (snap_backlog),
+      .rate_we      (rate_we),
+      .rate_voq     (rate_voq),
+      .rate         (rate_value),
+      .done         (alloc_done),
+      .oversub      (alloc_oversub),
+      .busy         (alloc_busy)
+  );
+
+  // Count the cycles of each pass
+  logic [8:0] alloc_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_count  <= '0;
+      alloc_cycles <= '0;
+    end else if (alloc_start) begin
+      alloc_count <= 9'd1;
+    end else if (alloc_busy) begin
+      alloc_count <= alloc_count + 1'b1;
+      if (alloc_done) alloc_cycles <= alloc_count + 1'b1;
+    end
+  end
+
+  // Received cells wait here while the boundary updates every table
+  logic [RX_DEPTH-1:0][CELL_HDR_W+CELL_DATA_W-1:0] rx_fifo;
+  logic [1:0] rx_count;
+  logic rx_take;
+  mzp_cell_hdr_t rx_head_hdr;
+  cc_t rx_cc;
+  logic [PORT_IDX_W-1:0] rx_src;
+  logic rx_use;
+
+  // The sender's period number and the data-cell fields are not used
+  logic rx_unused;
+  assign rx_unused = ^{rx_head_hdr, rx_cc.period};
+
+  assign rx_take = (rx_count != '0) && !boundary;
+  assign rx_head_hdr = mzp_cell_hdr_t'(rx_fifo[0][CELL_HDR_W+CELL_DATA_W-1:CELL_DATA_W]);
+  assign rx_cc = cc_unpack(rx_fifo[0][CELL_DATA_W-1:0]);
+  assign rx_src = PORT_IDX_W'(rx_head_hdr.src);
+  assign rx_use = rx_take && enable && (32'(rx_head_hdr.src) < NUM_PORTS) &&
+      (rx_head_hdr.src != port_id);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_fifo  <= '0;
+      rx_count <= '0;
+    end else begin
+      if (rx_take) begin
+        rx_fifo[0] <= rx_fifo[1];
+        if (rx_valid) begin
+          if (rx_count == 2'd1) rx_fifo[0] <= {rx_hdr, rx_data};
+          else rx_fifo[1] <= {rx_hdr, rx_data};
+        end else begin
+          rx_count <= rx_count - 1'b1;
+        end
+      end else if (rx_valid) begin
+        rx_fifo[rx_count[0]] <= {rx_hdr, rx_data};
+        rx_count <= rx_count + 1'b1;
+      end
+    end
+  end
+
+  // Highest rate over the kept sets from the echoed one to the newest
+  logic [PERIOD_W-1:0] echo_age;
+  logic echo_kept;
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] echo_high;
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] none_high;
+
+  assign echo_age  = set_num - rx_cc.echo;
+  assign echo_kept = set_valid && (echo_age < PERIOD_W'(FAB_HISTORY));
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      echo_high[k] = '0;
+      none_high[k] = set_rate[rx_src*NUM_CLASSES+k];
+      for (int h = 0; h < FAB_HISTORY; h++) begin
+        if (PERIOD_W'(h) <= echo_age) begin
+          echo_high[k] = rate_max(echo_high[k],
+                                  sent[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k]);
+        end
+        none_high[k] = rate_max(none_high[k], sent[h][rx_src*NUM_CLASSES+k]);
+      end
+    end
+  end
+
+  // Boundary values
+  logic [NUM_PORTS-1:0][3:0] out_silent_next;
+  logic [NUM_PORTS-1:0] synced_next;
+  logic [NUM_PORTS-1:0] valid_next;
+  logic release_now;
+  logic [HIST_W-1:0] new_slot;
+
+  assign new_slot = HIST_W'(period + 1'b1);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      out_silent_next[p] = (out_silent[p] < 4'(FAB_COUNTED_PERIODS)) ? out_silent[p] + 1'b1 :
+          out_silent[p];
+      synced_next[p] = synced[p] && (out_silent_next[p] < 4'(FAB_COUNTED_PERIODS));
+      valid_next[p] = synced_next[p] && (out_silent_next[p] < 4'(FAB_FALLBACK_PERIODS));
+    end
+    release_now = next_valid;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if ((PORT_W'(v / NUM_CLASSES) != port_id) &&
+          (out_silent_next[v/NUM_CLASSES] < 4'(FAB_COUNTED_PERIODS)) &&
+          (high[v] > next_rate[v])) begin
+        release_now = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_reserved <= '0;
+      rep_backlog <= '0;
+      snap_reserved <= '0;
+      snap_backlog <= '0;
+      next_rate <= '0;
+      next_valid <= 1'b0;
+      next_oversub <= 1'b0;
+      set_rate <= '0;
+      set_num <= '0;
+      set_valid <= 1'b0;
+      set_oversub <= 1'b0;
+      released_num <= '0;
+      released_valid <= 1'b0;
+      sent <= {FAB_HISTORY * NUM_VOQ{UNKNOWN}};
+      high <= {NUM_VOQ{UNKNOWN}};
+      out_silent <= '0;
+      synced <= '0;
+      rates_valid_to <= '0;
+      base <= '0;
+      applied <= '0;
+      in_silent <= '0;
+      fallback <= '0;
+      echo_num <= '0;
+      echo_ok <= '0;
+      release_pulse <= 1'b0;
+      fallback_pulse <= 1'b0;
+    end else begin
+      release_pulse  <= 1'b0;
+      fallback_pulse <= 1'b0;
+
+      // Take the allocator's rates
+      for (int l = 0; l < NUM_MUL; l++) begin
+        if (rate_we[l]) next_rate[rate_voq[l]] <= rate_value[l];
+      end
+      if (alloc_done) begin
+        next_valid   <= 1'b1;
+        next_oversub <= alloc_oversub;
+      end
+
+      if (boundary) begin
+        // Snapshot for the next pass, this port's own VOQs to itself included
+        for (int v = 0; v < NUM_VOQ; v++) begin
+          if (PORT_W'(v / NUM_CLASSES) == port_id) begin
+            snap_reserved[v] <= own_reserved[v];
+            snap_backlog[v]  <= own_backlog[v];
+          end else begin
+            snap_reserved[v] <= rep_reserved[v];
+            snap_backlog[v] <= (out_silent_next[v/NUM_CLASSES] < 4'(FAB_COUNTED_PERIODS)) ?
+                rep_backlog[v] : '0;
+          end
+        end
+
+        // Silence of every input toward this output
+        out_silent <= out_silent_next;
+        synced <= synced_next;
+        rates_valid_to <= valid_next & {NUM_PORTS{next_valid}};
+
+        // Newest set and the release rule
+        if (next_valid) begin
+          next_valid <= 1'b0;
+          set_rate <= next_rate;
+          set_num <= period + 1'b1;
+          set_valid <= 1'b1;
+          set_oversub <= next_oversub;
+          for (int v = 0; v < NUM_VOQ; v++) begin
+            sent[new_slot][v] <= valid_next[v/NUM_CLASSES] ? next_rate[v] : '0;
+            high[v] <= (out_silent_next[v/NUM_CLASSES] < 4'(FAB_COUNTED_PERIODS)) ?
+                rate_max(high[v], next_rate[v]) : next_rate[v];
+          end
+          if (release_now) begin
+            released_num <= period + 1'b1;
+            released_valid <= 1'b1;
+            release_pulse <= 1'b1;
+          end
+        end
+
+        // Silence of every output toward this input, and this port's own VOQs
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (PORT_W'(p) == port_id) begin
+            if (next_valid) begin
+              for (int k = 0; k < NUM_CLASSES; k++) begin
+                applied[p*NUM_CLASSES+k] <= release_now ? next_rate[p*NUM_CLASSES+k] :
+                    rate_min(applied[p*NUM_CLASSES+k], next_rate[p*NUM_CLASSES+k]);
+                base[p*NUM_CLASSES+k] <= next_rate[p*NUM_CLASSES+k];
+              end
+            end
+          end else if (in_silent[p] < 3'(FAB_FALLBACK_PERIODS)) begin
+            in_silent[p] <= in_silent[p] + 1'b1;
+            if (in_silent[p] == 3'(FAB_FALLBACK_PERIODS - 1)) begin
+              fallback[p] <= 1'b1;
+              echo_ok[p] <= 1'b0;
+              fallback_pulse <= 1'b1;
+              for (int k = 0; k < NUM_CLASSES; k++) begin
+                applied[p*NUM_CLASSES+k] <= base[p*NUM_CLASSES+k];
+              end
+            end
+          end
+        end
+      end
+
+      // A received cell: the report of its sender as an input, and its rates as an output
+      if (rx_use) begin
+        out_silent[rx_src] <= '0;
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          rep_reserved[rx_src*NUM_CLASSES+k] <= rx_cc.reserved[k];
+          rep_backlog[rx_src*NUM_CLASSES+k]  <= rx_cc.backlog[k];
+        end
+        if (!rx_cc.echo_valid) begin
+          synced[rx_src] <= 1'b1;
+          for (int k = 0; k < NUM_CLASSES; k++) high[rx_src*NUM_CLASSES+k] <= none_high[k];
+        end else if (synced[rx_src] && echo_kept) begin
+          for (int k = 0; k < NUM_CLASSES; k++) high[rx_src*NUM_CLASSES+k] <= echo_high[k];
+        end
+
+        in_silent[rx_src] <= '0;
+        if (!rx_cc.rates_valid) begin
+          if (!fallback[rx_src]) fallback_pulse <= 1'b1;
+          fallback[rx_src] <= 1'b1;
+          echo_ok[rx_src]  <= 1'b0;
+          for (int k = 0; k < NUM_CLASSES; k++) begin
+            applied[rx_src*NUM_CLASSES+k] <= base[rx_src*NUM_CLASSES+k];
+          end
+        end else begin
+          fallback[rx_src] <= 1'b0;
+          echo_ok[rx_src]  <= 1'b1;
+          echo_num[rx_src] <= rx_cc.set;
+          for (int k = 0; k < NUM_CLASSES; k++) begin
+            base[rx_src*NUM_CLASSES+k] <= rx_cc.oversub ? rx_cc.rate[k] :
+                rate_min(own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+            applied[rx_src*NUM_CLASSES+k] <=
+                (rx_cc.released_valid && rx_cc.released == rx_cc.set) ? rx_cc.rate[k] :
+                rate_min(applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+          end
+        end
+      end
+    end
+  end
+
+  assign rcvd_pulse = rx_use;
+
+  // Transmit: one cell per period to every other port, each waiting for credit on its own
+  logic [NUM_PORTS-1:0] pending;
+  logic [NUM_PORTS-1:0] send_req;
+  logic [PORT_IDX_W-1:0] send_ptr;
+  logic send_pick_valid;
+  logic [PORT_IDX_W-1:0] send_pick;
+  logic load;
+  cc_t tx_cc;
+  mzp_cell_hdr_t tx_hdr;
+
+  assign send_req = pending & dst_credit_ok;
+
+  mzp_rr_pick #(
+      .N(NUM_PORTS)
+  ) u_send_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (send_req),
+      .mask      (send_req),
+      .ptr       (send_ptr),
+      .pick_valid(send_pick_valid),
+      .pick      (send_pick)
+  );
+
+  assign load = run && send_pick_valid && send_req[send_pick] && (!ctrl_valid || ctrl_ready);
+
+  // Build the cell for the picked destination
+  always_comb begin
+    tx_cc = '0;
+    tx_cc.period = period;
+    tx_cc.set = set_num;
+    tx_cc.released = released_num;
+    tx_cc.echo = echo_num[send_pick];
+    tx_cc.rates_valid = rates_valid_to[send_pick] && set_valid;
+    tx_cc.released_valid = released_valid;
+    tx_cc.echo_valid = echo_ok[send_pick];
+    tx_cc.oversub = set_oversub;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      tx_cc.backlog[k] = own_backlog[send_pick*NUM_CLASSES+k];
+      tx_cc.reserved[k] = own_reserved[send_pick*NUM_CLASSES+k];
+      tx_cc.rate[k] = set_rate[send_pick*NUM_CLASSES+k];
+    end
+    tx_hdr = '0;
+    tx_hdr.ctype = CELL_CTRL;
+    tx_hdr.dst = PORT_W'(send_pick);
+    tx_hdr.src = port_id;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+      send_ptr <= '0;
+      ctrl_valid <= 1'b0;
+      ctrl_hdr <= '0;
+      ctrl_data <= '0;
+      lost_pulse <= 1'b0;
+    end else begin
+      lost_pulse <= 1'b0;
+      if (ctrl_valid && ctrl_ready) ctrl_valid <= 1'b0;
+      if (load) begin
+        ctrl_valid <= 1'b1;
+        ctrl_hdr <= CELL_HDR_W'(tx_hdr);
+        ctrl_data <= cc_pack(tx_cc);
+        send_ptr <= (32'(send_pick) == NUM_PORTS - 1) ? '0 : send_pick + 1'b1;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (load && PORT_IDX_W'(p) == send_pick) pending[p] <= 1'b0;
+        if (boundary && PORT_W'(p) != port_id) begin
+          pending[p] <= 1'b1;
+          if (pending[p] && !(load && PORT_IDX_W'(p) == send_pick)) lost_pulse <= 1'b1;
+        end
+      end
+      if (!enable) pending <= '0;
+    end
+  end
+
+  assign sent_pulse = ctrl_valid && ctrl_ready;
+
+  // Assertions
+  a_ctrl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_valid && !ctrl_ready |=> ctrl_valid && $stable(
+      {ctrl_hdr, ctrl_data}
+  ));
+  a_rx_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_count < 2'(RX_DEPTH) || rx_take);
+  a_alloc_in_period :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary |-> !alloc_busy);
+  a_no_self_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> ctrl_hdr[5:1] != port_id);
+
+  // Every released set fits the capacity it was computed for
+  logic [RATE_W+VOQ_IDX_W-1:0] set_total;
+  logic [RATE_W-1:0] next_capacity;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_capacity <= '0;
+    else if (alloc_start) next_capacity <= capacity;
+  end
+
+  always_comb begin
+    set_total = '0;
+    for (int v = 0; v < NUM_VOQ; v++) set_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
+  end
+
+  a_release_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary && next_valid && release_now |-> set_total <= (RATE_W + VOQ_IDX_W)'(next_capacity));
+
+endmodule
