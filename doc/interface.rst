@@ -294,33 +294,114 @@ full is a protocol error: it is dropped and counted.
 Rate exchange
 ~~~~~~~~~~~~~
 
-The fabric scheduler and its rate allocator are not built yet. These rules
-bind their design. Every 256 cycles each port sends one control cell to every
-other port, ahead of data and under the same credits. The cell carries the
-period number, the sender's backlog and reserved rate toward the receiver for
-each class, the newest rate set from the receiver that the sender applies, and
-the rates that the sender, as an output, allocated to the receiver's VOQs
-toward it, with the newest set it has released.
+Every port paces each of its VOQs at a rate that the VOQ's destination port
+allocates. Rates are in units of 2^-16 cells per cycle, and an output port's
+capacity ``C`` is the ``CAPACITY`` register of its fabric scheduler. The
+ports exchange backlog reports and rate sets in control cells. Every 256
+cycles (one period) each port sends one control cell to every other port,
+ahead of data and under the same credits. A port numbers its periods modulo
+256, and a rate set is numbered by the period in whose cells it is first
+sent. The exchange runs while ``XCHG_CTRL`` bit 0 of the fabric scheduler is
+set, and ``PORT_ID`` of the fabric scheduler must then equal ``PORT_ID`` of
+output segmentation.
 
-* An input applies a lower rate as soon as its cell arrives, and a higher rate
-  only once the output has released that set.
-* For each input, the output tracks the highest rate that the input may still
-  apply, over every set sent since the input's last echo. A set is released
-  only when, for every input, that highest rate is no larger than the input's
-  rate in the set. A set in which no rate fell is therefore not released while
-  an input that missed earlier sets still holds a higher rate.
-* An output that has had no report from an input for four periods marks its
-  rates to that input invalid, which starts the input's fallback. Four periods
-  later it counts that input at its base rate with no backlog, and releases
-  sets without its echo.
-* An input that has had no report from an output for four periods falls back
-  to the last base rate (its reservation share) that it received from that
-  output.
-* Allocated rates never sum past the output's capacity.
-* A control cell waits for credit on its own and never holds back the control
-  cells to other destinations. A control cell that has not been sent by the
-  time the next period's cell to the same destination is ready is replaced by
-  it and counted as lost.
+A control cell has ``ctype`` 1, ``dst`` and ``src`` set and every other
+header field zero. It does not count in any sequence. Its payload is laid out
+as follows, with class ``k`` from 0 to 7.
+
+=================  =====  ==================  ===============================================================
+Bits               Width  Field               Meaning
+=================  =====  ==================  ===============================================================
+7:0                8      ``period``          Period number of the sender
+15:8               8      ``set``             Number of the rate set in ``rate``
+23:16              8      ``released``        Newest set that the sender, as an output, has released
+31:24              8      ``echo``            Newest set from the receiver that the sender applies
+32                 1      ``rates_valid``     ``rate`` may be applied; clear while the receiver is silent
+33                 1      ``released_valid``  ``released`` names a set
+34                 1      ``echo_valid``      ``echo`` names a set; clear in fallback and after reset
+35                 1      ``oversub``         The reservations toward the sender sum past its capacity
+63:36              28     reserved            Zero
+64+24k+23:64+24k   24     ``backlog[k]``      Sender's backlog toward the receiver in class ``k``, in bytes
+256+16k+15:256+16k 16     ``reserved[k]``     Sender's reserved rate toward the receiver in class ``k``
+384+16k+15:384+16k 16     ``rate[k]``         Rate of the receiver's VOQ toward the sender in class ``k``
+=================  =====  ==================  ===============================================================
+
+Allocation
+^^^^^^^^^^
+
+At each period boundary an output takes a snapshot of the newest report of
+every input (its own VOQs toward itself included, without a cell) and
+computes a set from it during the following period, for every source and
+class. Let ``R`` be a reservation, ``B`` a backlog and the sums run over all
+VOQs toward the output.
+
+* If ``sum(R) <= C``, each rate is ``R + floor(E * B / sum(B))`` with the
+  exact integer excess ``E = C - sum(R)``. With no backlog at all, each rate
+  is ``R``.
+* If ``sum(R) > C``, each rate is ``floor(R * C / sum(R))``.
+
+The rates of one set therefore never sum past ``C``. Each rate is within
+2^-12 of ``C`` of the same formula in double precision, and in the
+oversubscribed case and whenever ``sum(B)`` is below 2^24 it equals the exact
+floor. The set is sent in the cells of the period after the one in which it
+was computed. The base rate of an input is its rate with no backlog: ``R``
+when ``oversub`` is clear, and the rate itself when it is set.
+
+Applying and releasing sets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Cells between two ports arrive in order, so a receiver takes every cell as
+the newest.
+
+* An input applies a lower rate as soon as its cell arrives, and takes the
+  whole set only when the cell has ``released_valid`` set and ``released``
+  equal to ``set``. It echoes the set in its next cells.
+* For each input and class, the output keeps the highest rate that the input
+  may still apply. A new set raises it to the set's rate. An echo of a set
+  lowers it to the highest rate sent to that input from the echoed set to the
+  newest one, if the echoed set is among the last four. A report without an
+  echo sets it to the highest rate sent to that input over the last four sets
+  and the newest set, because sets sent after the report can still reach the
+  input.
+* A new set is released when, for every input that is not counted at its
+  base rate (below), that highest rate is no larger than the input's rate in
+  the set. The release is carried by the cells of the period in which the set
+  is first sent.
+* An output that has had no report from an input for four periods clears
+  ``rates_valid`` in its cells to that input. After eight periods it counts
+  the input at its base rate with no backlog, leaves it out of the release
+  rule, and needs a report without an echo before it sends valid rates to it
+  again.
+* An input that has had no cell from an output for four periods, or gets one
+  with ``rates_valid`` clear, falls back to the last base rate that it
+  received from that output and sends no echo until it gets a valid set.
+* After a reset an input applies nothing until it gets a valid set, and an
+  output treats the last four sets as unknown, sends ``rates_valid`` clear
+  until it has a report without an echo from the input, and keeps the period
+  counter from zero.
+* A control cell waits for credit on its own and never holds back the cells
+  to other destinations that hold credit. A cell that has not been sent when
+  the next period's cell to the same destination is due is replaced by it and
+  counted in ``CTRL_LOST``. A waiting cell is built when it is sent, so it
+  carries the newest state.
+
+Model check
+^^^^^^^^^^^
+
+The Murphi model of the exchange (two inputs, one output, three rate sets,
+cells lost, one period late or replaced, a reset of the output) found three
+faults in the rules as first written, which the rules above correct.
+
+=========================================================================  ==================================================================
+Failing case                                                               Rule that fixes it
+=========================================================================  ==================================================================
+A report without an echo, sent before a released set reached the input,    A report without an echo counts the highest rate of the last four
+arrived after it, and the output counted the input at its base rate.       sets sent to the input (``fabsched_silent``).
+An output reset and came back within a period. A released set sent         An output treats the sets before its reset as unknown for four
+before the reset reached an input late and was applied beside a new set.   periods (``fabsched_silent``).
+After an output reset, inputs were counted at base four periods early.     Silence counts from zero after a reset, and valid rates wait for a
+                                                                           report without an echo.
+=========================================================================  ==================================================================
 
 Error handling
 --------------

@@ -5,19 +5,19 @@ The fabric scheduler (``mzp_fabsched``) picks the VOQs whose packets go into
 the fabric. It learns which VOQs hold packets from the queue manager's fabric
 events, dequeues through the fabric dequeue port of the queue manager, and
 sends each descriptor to the fabric stream of output segmentation, one VOQ
-burst at a time. Pacing, the report exchange and the rate allocator are not
-built yet.
+burst at a time. It paces every VOQ at the rate that the VOQ's destination
+allocated, exchanges control cells with the other ports, and, as an output,
+allocates the rates of every VOQ in the switch that points to this port.
 
 VOQ selection
 ~~~~~~~~~~~~~
 
 A VOQ is eligible when it is believed to hold a packet, its destination has
-credit (``dst_credit_ok[voq / 8]``), it is not parked (``voq_parked``) and it
-has no held packets (see Parked VOQs).
+credit (``dst_credit_ok[voq / 8]``), it is not parked (``voq_parked``), it
+has no held packets (see Parked VOQs) and its pacer has tokens.
 The scheduler picks the next eligible VOQ after the one it served last,
-wrapping after the last VOQ, and serves it for one burst. The selector also
-takes an eligibility mask, which a pacer will drive. In this release every
-bit of the mask is set.
+wrapping after the last VOQ, and serves it for one burst. A burst stops at
+the next response once the VOQ's pacer has run out of tokens.
 
 A burst has a budget of ``BURST_BYTES``. Its first packet is always sent,
 whatever its length. Every response of the burst tells whether the VOQ's
@@ -132,6 +132,84 @@ The scheduler keeps one bit per VOQ. An event sets it to ``nonempty``, and a
 dequeue response sets it to ``next_valid``. When both arrive in one cycle,
 the response is applied last. The head lengths in events are not used.
 
+Pacing
+~~~~~~
+
+Each VOQ has a token bucket in units of 2^-16 cells. The buckets are
+refreshed in turn, one per cycle, so each bucket gets ``NUM_VOQ`` times its
+applied rate once every ``NUM_VOQ`` cycles, and is capped at ``PACE_BURST``
+cells. Every dequeued packet takes ``(len + 16) / 64`` cells from its bucket
+when its response arrives, with the fraction kept. A VOQ has tokens while its
+bucket is above zero, so one packet can take it below zero and the VOQ waits
+until the refreshes have paid that back. Pacing applies while ``XCHG_CTRL``
+bit 1 is set. With the bit clear, every VOQ has tokens.
+
+Rate exchange
+~~~~~~~~~~~~~
+
+The rules, the control cell's layout and the allocation formulas are those of
+the Rate exchange section of the interface specification. Once ``XCHG_CTRL``
+bit 0 is set, a period counter runs, and at the end of every 256 cycles the
+unit does all of the following in one cycle:
+
+* takes the set that the allocator finished as the newest set, keeps the
+  rates sent to each input for the last four sets, raises each input's
+  highest rate and releases the set when the release rule allows,
+* counts the silent periods of every input and output, and applies fallback,
+* takes the snapshot of the reports for the next allocation, with this
+  port's own reservations and backlogs toward itself, and with no backlog for
+  inputs counted at base,
+* marks one control cell due for every other port, and counts the cells that
+  are still due as lost.
+
+This port's own VOQs toward itself need no cells. They apply a released set
+at once and otherwise the lower of the old and new rate, and they never hold
+back a release.
+
+Due cells are sent round robin among destinations whose credit counter is
+above zero, one at a time on ``ctrl_tx``. Each cell is built when it is
+loaded, from the newest state. Received cells go through a queue of two,
+which the unit drains one per cycle except in the boundary cycle. A cell
+whose source is this port or outside the build is ignored.
+
+The tables of reports, snapshots, sets, sent rates, highest rates, applied
+and base rates are flip-flops. Their sizes at the default build are 18 kbit
+on the output side and 6 kbit on the input side.
+
+Rate allocator
+~~~~~~~~~~~~~~
+
+The allocator (``mzp_fabsched_alloc``) starts in the cycle after a boundary
+and runs in four steps.
+
+#. It sums the reservations and backlogs of one source (eight classes) per
+   cycle.
+#. It chooses the case. For the excess share it forms the factor
+   ``floor(E * 2^(m+25) / sum(B))``, where ``m`` is the position of the
+   leading one of ``sum(B)``, and for the oversubscribed case
+   ``floor(C * 2^41 / sum(R))``. Both factors are below 2^41.
+#. The divider retires two quotient bits per cycle, in 21 cycles.
+#. Every VOQ takes one product of its backlog (or reservation) and the
+   factor, in a pipeline of four stages that splits the 41-bit factor in two
+   halves. The product is shifted right and added to the reservation. At 16
+   ports and below there is one multiplier, and at 32 ports two.
+
+The factor used is the quotient plus one. A share that is not an integer
+lies at least ``1 / sum`` below the next integer, and the added unit moves a
+product by less than that, so each product is the exact floor. When
+``sum(B)`` reaches 2^24 that margin is gone, and the excess share uses the
+quotient as it is, which still never rounds up.
+
+The unit testbench measured a whole pass, from the boundary to the last
+rate:
+
+=========  ==================  ===========
+Ports      Cycles of the 256   Test
+=========  ==================  ===========
+16         172                 ``fabsched_alloc``
+32         188                 ``fabsched_alloc32``
+=========  ==================  ===========
+
 Ports
 ~~~~~
 
@@ -148,6 +226,9 @@ Port                     Direction  Payload                 Rule
 ``cmd_*``                out        ``mzp_seg_cmd_t``       valid/ready, to the fabric stream (``fab_cmd``)
 ``dst_credit_ok``        in         one bit per port        From output segmentation
 ``voq_parked``           in         one bit per VOQ         From output segmentation
+``backlog_*``            in         VOQ and 24-bit bytes    Byte backlog of a VOQ after a change, valid only
+``ctrl_rx_*``            in         header and payload      Control cells from reassembly, one cycle each, no ready
+``ctrl_tx_*``            out        header and payload      valid/ready, to output segmentation's ``fab_ctrl``
 =======================  =========  ======================  =======================================================
 
 Every input ready is low and no dequeue is sent while ``run`` is low. A
@@ -189,9 +270,25 @@ Register          Offset  Access  Meaning
 ``BYTES``         0x018   RO      Bytes of those packets (datagram lengths)
 ``RESUMES``       0x01C   RO      Resume commands accepted by output segmentation, closes included
 ``EMPTY_DEQS``    0x020   RO      Dequeue responses with ``err`` set, speculative ones included
+``XCHG_CTRL``     0x024   RW      Bit 0 runs the rate exchange, bit 1 paces the VOQs, reset 0
+``PORT_ID``       0x028   RW      Number of this port (bits 4:0), reset 0
+``CAPACITY``      0x02C   RW      Output capacity ``C`` in 2^-16 cells per cycle (bits 15:0), reset 32,000
+``PACE_BURST``    0x030   RW      Token bucket depth in cells (bits 7:0), reset 4
+``PERIOD``        0x034   RO      Period (7:0), newest released set (15:8), a set was released (16)
+``CTRL_SENT``     0x038   RO      Control cells taken by output segmentation
+``CTRL_LOST``     0x03C   RO      Control cells replaced before they were sent
+``CTRL_RCVD``     0x040   RO      Control cells received from other ports of the build
+``RELEASES``      0x044   RO      Rate sets released
+``FALLBACKS``     0x048   RO      Events in which this port fell back on one or more outputs
+``ALLOC_CYCLES``  0x04C   RO      Cycles of the last allocation pass
+``RESERVED[v]``   0x400   RW      Reserved rate of VOQ ``v`` at ``0x400 + 4v`` (bits 15:0), reset 0
+``APPLIED[v]``    0x800   RO      Rate applied to VOQ ``v`` at ``0x800 + 4v``
+``ALLOCATED[v]``  0xC00   RO      Rate of the newest set for source VOQ ``v`` at ``0xC00 + 4v``
 ================  ======  ======  ==================================================
 
-Counters are 32 bits and wrap. A register access is answered one cycle after
+Counters are 32 bits and wrap. In the windows, ``v`` is ``port * 8 + class``,
+and an index past the build's VOQs completes with ``err``. A pass uses the
+``CAPACITY`` are taken at each boundary. A register access is answered one cycle after
 the request, and an offset that no register decodes completes with ``err``.
 A new ``BURST_BYTES`` applies from the next burst.
 
@@ -266,5 +363,27 @@ oseg_schedspec      Packets of VOQs (3,0) and (3,1) park while a third speculati
 oseg_schedclose     Bursts of two packets whose second dequeue flushes the queue, the last with nothing after it. Its cell must be closed.
 oseg_schedpark      The traffic of the park test with three credits per port, through the scheduler
 ==================  ============================================================
+
+A second testbench (``tb_fabsched_xchg``, and ``tb_fabsched_xchg32`` at 32
+ports) drives the exchange and the allocator as port 0 and plays every other
+port from the specification: reports with their echoes, sets of their own
+with random releases, inputs that apply sets by the rules, cells delivered 20
+to 220 cycles late or lost, and credit held back so that cells are replaced.
+It checks every cycle that the rates applied toward port 0 by all inputs sum
+to at most ``CAPACITY``, checks port 0's applied rates against its own
+prediction before every boundary, and writes every set with its snapshot to a
+file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
+rate within 2^-12 of ``C`` and no set past ``C``.
+
+================  =================================================================
+Test              What it covers
+================  =================================================================
+alloc251          128 reservations of 251 with ``C`` of 32,000, every rate exactly 250 (and 256 of them at 125 in ``alloc251_32``)
+alloc             30 sets of random reports and capacities, undersubscribed and oversubscribed, at 16 ports and at 32 (``alloc32``), with the pass time
+lost              30% of the cells lost each way while backlogs move between inputs, replaced cells, then a release once cells flow
+silent            An input that goes silent, is counted at base after eight periods, and returns with no echo under 40% loss
+outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
+pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
+================  =================================================================
 
 Every test runs at the default build in both simulators.

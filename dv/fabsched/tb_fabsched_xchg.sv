@@ -299,7 +299,7 @@ module tb_fabsched_xchg_core #(
 
   // Check the sum of the rates that every input applies toward this output
   always @(posedge clk) begin
-    if (rst_n && enable) begin
+    if (enable) begin
       int sum;
       sum = 0;
       for (int k = 0; k < 8; k++) sum += applied[SELF*8+k];
@@ -578,7 +578,7 @@ module tb_fabsched_xchg_core #(
     $display("test %s at %0d ports, seed %0d", test, PORTS, seed);
 
     case (test)
-      // Oversubscribed reservations of 251 each: every rate must be 250
+      // Oversubscribed reservations of 251 each: every rate must be 32,000 over the VOQ count
       "alloc251": begin
         string file;
         file = $sformatf("alloc251_%0d.txt", PORTS);
@@ -594,7 +594,9 @@ module tb_fabsched_xchg_core #(
         end
         run_periods(6, 0, 0, 0, 1);
         for (int v = 0; v < NV; v++) begin
-          if (set_rate[v] != 250 && errors < 10) fail($sformatf("VOQ %0d got %0d, not 250", v, set_rate[v]));
+          if (set_rate[v] != 16'(32000 / NV) && errors < 10) begin
+            fail($sformatf("VOQ %0d got %0d, not %0d", v, set_rate[v], 32000 / NV));
+          end
         end
         $display("allocation took %0d cycles of 256 at %0d ports", alloc_cycles, PORTS);
         run_numpy(file);
@@ -674,6 +676,37 @@ module tb_fabsched_xchg_core #(
         if (!u_count.last_valid[3]) fail("cells to the returned input are still invalid");
         $display("highest applied sum %0d of %0d, %0d fallbacks", max_sum, capacity,
                  u_count.fallbacks);
+      end
+
+      // The block resets while its cells are in flight; peers keep running
+      "outreset": begin
+        int released_before;
+        setup(32000);
+        new_reports(300, 1 << 16);
+        run_periods(8, 0, 0, 0, 0);
+        for (int round = 0; round < 3; round++) begin
+          new_reports(300, 1 << 16);
+          run_periods(2, 0, 0, 0, 0);
+          repeat ($urandom_range(0, 255)) @(posedge clk);
+          rst_n = 0;
+          rx_queue.delete();
+          repeat ($urandom_range(1, 300)) @(posedge clk);
+          rst_n = 1;
+          snap_ok = 0;
+          for (int j = 0; j < PORTS; j++) begin
+            x_sil[j] = 0;
+            x_fall[j] = 0;
+            for (int k = 0; k < 8; k++) begin
+              x_app[j][k] = 0;
+              x_base[j][k] = 0;
+            end
+          end
+          run_periods(3, 0, 0, 0, 0);
+        end
+        released_before = int'(u_count.releases);
+        run_periods(8, 0, 0, 0, 0);
+        if (int'(u_count.releases) == released_before) fail("no set released after the resets");
+        $display("highest applied sum %0d of %0d after three resets", max_sum, capacity);
       end
 
       "pace": begin

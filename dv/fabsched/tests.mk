@@ -80,3 +80,9 @@ fabsched_pace_TOP      := tb_fabsched_xchg
 fabsched_pace_FILES    := $(XCHG_FILES)
 fabsched_pace_PLUSARGS := +test=pace
 fabsched_pace_SEEDS    := 1
+
+TESTS += fabsched_outreset
+fabsched_outreset_TOP      := tb_fabsched_xchg
+fabsched_outreset_FILES    := $(XCHG_FILES)
+fabsched_outreset_PLUSARGS := +test=outreset
+fabsched_outreset_SEEDS    := 1 2

@@ -26,13 +26,11 @@ type
     rate: rate_t;
     released: boolean;   -- the set is released (the cell's released number equals its set)
     valid: boolean;
-    late: boolean;
   end;
 
   up_t: record
     echo: per_t;
     echook: boolean;
-    late: boolean;
   end;
 
   down_ch_t: record
@@ -117,22 +115,51 @@ end;
 
 procedure down_push(i: in_t; c: down_t);
 begin
-  -- A cell still waiting at the sender is replaced by the next period's
-  if down[i].count = 2 then
-    down[i].cell[1] := c;
-  else
-    down[i].cell[down[i].count] := c;
-    down[i].count := down[i].count + 1;
-  endif;
+  down[i].cell[down[i].count] := c;
+  down[i].count := down[i].count + 1;
 end;
 
 procedure up_push(i: in_t; c: up_t);
 begin
-  if up[i].count = 2 then
-    up[i].cell[1] := c;
+  up[i].cell[up[i].count] := c;
+  up[i].count := up[i].count + 1;
+end;
+
+-- An input takes a cell from the output
+procedure input_take(i: in_t; c: down_t);
+begin
+  i_sil[i] := 0;
+  if !c.valid then
+    i_fall[i] := true;
+    i_app[i] := BASE;
+    i_newok[i] := false;
+    undefine i_new[i];
   else
-    up[i].cell[up[i].count] := c;
-    up[i].count := up[i].count + 1;
+    i_fall[i] := false;
+    i_app[i] := minrate(i_app[i], c.rate);
+    i_new[i] := c.per;
+    i_newok[i] := true;
+    if c.released then
+      i_app[i] := c.rate;
+    endif;
+  endif;
+end;
+
+-- The output takes a report of an input
+procedure output_take(i: in_t; u: up_t);
+begin
+  o_sil[i] := 0;
+  if !u.echook then
+    -- Sets sent after the report can still reach the input
+    o_hi[i] := BASE;
+    for k: 0..HIST-1 do
+      if k < o_age then
+        o_hi[i] := maxrate(o_hi[i], o_sent[(o_per + NPER - k) % NPER % HIST][i]);
+      endif;
+    endfor;
+    o_sync[i] := true;
+  elsif o_sync[i] & dist(o_per, u.echo) < o_age then
+    o_hi[i] := hist_max(i, u.echo);
   endif;
 end;
 
@@ -181,9 +208,7 @@ end;
 ruleset set: 0..2 do
   rule "period"
     (set = 0 | o_up) &
-    forall i: in_t do
-      (down[i].count = 0 | !down[i].cell[0].late) & (up[i].count = 0 | !up[i].cell[0].late)
-    endforall
+    down[1].count < 2 & up[1].count < 2
   ==>
   var c: down_t; u: up_t; rates: array [in_t] of rate_t; ok: boolean;
   begin
@@ -192,14 +217,6 @@ ruleset set: 0..2 do
       case 1: rates[0] := 1; rates[1] := 3;
       else rates[0] := 2; rates[1] := 2;
     endswitch;
-
-    -- Age the cells in flight
-    for i: in_t do
-      for s: slot_t do
-        if s < down[i].count then down[i].cell[s].late := true; endif;
-        if s < up[i].count then up[i].cell[s].late := true; endif;
-      endfor;
-    endfor;
 
     if o_up then
       -- Count silent periods
@@ -240,8 +257,11 @@ ruleset set: 0..2 do
           c.rate := rates[i];
           c.released := ok;
           c.valid := o_sync[i] & o_sil[i] < FALL;
-          c.late := false;
-          down_push(i, c);
+          if i = 0 then
+            input_take(0, c);
+          else
+            down_push(i, c);
+          endif;
         endif;
       endfor;
     endif;
@@ -261,82 +281,53 @@ ruleset set: 0..2 do
         if o_up then
           u.echook := i_newok[i] & !i_fall[i];
           if u.echook then u.echo := i_new[i]; else undefine u.echo; endif;
-          u.late := false;
-          up_push(i, u);
+          if i = 0 then
+            output_take(0, u);
+          else
+            up_push(i, u);
+          endif;
         endif;
       endif;
     endfor;
   end;
 endruleset;
 
--- An input takes the oldest cell from the output
-ruleset i: in_t do
-  rule "input receives"
-    down[i].count > 0
-  ==>
-  var c: down_t;
-  begin
-    c := down[i].cell[0];
-    down_pop(i);
-    i_sil[i] := 0;
-    if !c.valid then
-      i_fall[i] := true;
-      i_app[i] := BASE;
-      i_newok[i] := false;
-      undefine i_new[i];
-    else
-      i_fall[i] := false;
-      i_app[i] := minrate(i_app[i], c.rate);
-      i_new[i] := c.per;
-      i_newok[i] := true;
-      if c.released then
-        i_app[i] := c.rate;
-      endif;
-    endif;
-  end;
-endruleset;
+-- Input 1 takes the oldest cell from the output
+rule "input receives"
+  down[1].count > 0
+==>
+var c: down_t;
+begin
+  c := down[1].cell[0];
+  down_pop(1);
+  input_take(1, c);
+end;
 
--- The output takes the oldest report of an input
-ruleset i: in_t do
-  rule "output receives"
-    up[i].count > 0
-  ==>
-  var u: up_t;
-  begin
-    u := up[i].cell[0];
-    up_pop(i);
-    o_sil[i] := 0;
-    if !u.echook then
-      -- Sets sent after the report can still reach the input
-      o_hi[i] := BASE;
-      for k: 0..HIST-1 do
-        if k < o_age then
-          o_hi[i] := maxrate(o_hi[i], o_sent[(o_per + NPER - k) % NPER % HIST][i]);
-        endif;
-      endfor;
-      o_sync[i] := true;
-    elsif o_sync[i] & dist(o_per, u.echo) < o_age then
-      o_hi[i] := hist_max(i, u.echo);
-    endif;
-  end;
-endruleset;
+-- The output takes the oldest report of input 1
+rule "output receives"
+  up[1].count > 0
+==>
+var u: up_t;
+begin
+  u := up[1].cell[0];
+  up_pop(1);
+  output_take(1, u);
+end;
 
--- Cells are lost in the fabric
-ruleset i: in_t do
-  rule "cell to input lost"
-    down[i].count > 0
-  ==>
-  begin
-    down_pop(i);
-  end;
+-- Cells of input 1 are lost in the fabric
+rule "cell to input lost"
+  down[1].count > 0
+==>
+begin
+  down_pop(1);
+end;
 
-  rule "report lost"
-    up[i].count > 0
-  ==>
-  begin
-    up_pop(i);
-  end;
-endruleset;
+rule "report lost"
+  up[1].count > 0
+==>
+begin
+  up_pop(1);
+end;
 
 -- Input 1 is reset and later returns, input 0 stays up
 ruleset i: in_t do
