@@ -309,22 +309,22 @@ A control cell has ``ctype`` 1, ``dst`` and ``src`` set and every other
 header field zero. It does not count in any sequence. Its payload is laid out
 as follows, with class ``k`` from 0 to 7.
 
-=================  =====  ==================  ===============================================================
-Bits               Width  Field               Meaning
-=================  =====  ==================  ===============================================================
-7:0                8      ``period``          Period number of the sender
-15:8               8      ``set``             Number of the rate set in ``rate``
-23:16              8      ``released``        Newest set that the sender, as an output, has released
-31:24              8      ``echo``            Newest set from the receiver that the sender applies
-32                 1      ``rates_valid``     ``rate`` may be applied; clear while the receiver is silent
-33                 1      ``released_valid``  ``released`` names a set
-34                 1      ``echo_valid``      ``echo`` names a set; clear in fallback and after reset
-35                 1      ``oversub``         The reservations toward the sender sum past its capacity
-63:36              28     reserved            Zero
-64+24k+23:64+24k   24     ``backlog[k]``      Sender's backlog toward the receiver in class ``k``, in bytes
-256+16k+15:256+16k 16     ``reserved[k]``     Sender's reserved rate toward the receiver in class ``k``
-384+16k+15:384+16k 16     ``rate[k]``         Rate of the receiver's VOQ toward the sender in class ``k``
-=================  =====  ==================  ===============================================================
+===================  =====  ==================  ===============================================================
+Bits                 Width  Field               Meaning
+===================  =====  ==================  ===============================================================
+7:0                  8      ``period``          Period number of the sender
+15:8                 8      ``set``             Number of the rate set in ``rate``
+23:16                8      ``released``        Newest set that the sender, as an output, has released
+31:24                8      ``echo``            Newest set from the receiver that the sender applies
+32                   1      ``rates_valid``     ``rate`` may be applied (clear while the receiver is silent)
+33                   1      ``released_valid``  ``released`` names a set
+34                   1      ``echo_valid``      ``echo`` names a set (clear in fallback and after reset)
+35                   1      ``oversub``         The reservations toward the sender sum past its capacity
+63:36                28     reserved            Zero
+64+24k+23:64+24k     24     ``backlog[k]``      Sender's backlog toward the receiver in class ``k``, in bytes
+256+16k+15:256+16k   16     ``reserved[k]``     Sender's reserved rate toward the receiver in class ``k``
+384+16k+15:384+16k   16     ``rate[k]``         Rate of the receiver's VOQ toward the sender in class ``k``
+===================  =====  ==================  ===============================================================
 
 Allocation
 ^^^^^^^^^^
@@ -392,16 +392,24 @@ The Murphi model of the exchange (two inputs, one output, three rate sets,
 cells lost, one period late or replaced, a reset of the output) found three
 faults in the rules as first written, which the rules above correct.
 
-=========================================================================  ==================================================================
-Failing case                                                               Rule that fixes it
-=========================================================================  ==================================================================
-A report without an echo, sent before a released set reached the input,    A report without an echo counts the highest rate of the last four
-arrived after it, and the output counted the input at its base rate.       sets sent to the input (``fabsched_silent``).
-An output reset and came back within a period. A released set sent         An output treats the sets before its reset as unknown for four
-before the reset reached an input late and was applied beside a new set.   periods (``fabsched_silent``).
-After an output reset, inputs were counted at base four periods early.     Silence counts from zero after a reset, and valid rates wait for a
-                                                                           report without an echo.
-=========================================================================  ==================================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Failing case
+     - Rule that fixes it
+   * - A report without an echo, sent before a released set reached the
+       input, arrived after it, and the output counted the input at its base
+       rate while another input rose.
+     - A report without an echo counts the highest rate of the last four sets
+       sent to the input (``fabsched_silent``).
+   * - An output reset and came back within a period. A released set sent
+       before the reset reached an input late and was applied beside a new
+       set.
+     - An output treats the sets before its reset as unknown for four periods
+       (``fabsched_outreset``).
+   * - After an output reset, inputs were counted at base four periods early.
+     - Silence counts from zero after a reset, and valid rates wait for a
+       report without an echo (``fabsched_outreset``).
 
 Error handling
 --------------

@@ -305,6 +305,9 @@ A speculative packet does not fit the budget            It is sent as a burst of
 The queue gets a packet after ``next_valid`` was clear  A speculative dequeue still in flight returns it, and it is sent as a burst of one packet.
 A burst ends with an ``err`` response                   A speculative packet in flight closes the cell. Otherwise a close follows once the FIFO is empty.
 A close and a resume are both due                       The resume goes first and closes the cell, and no close is sent.
+A control cell arrives in a boundary cycle                It waits one cycle in the receive queue and is applied after the boundary.
+A cell to a port is still due at the next boundary      It is replaced by the new one and counted in ``CTRL_LOST``. A cell already offered on ``ctrl_tx`` stays until taken.
+A dequeue response charges the VOQ that is refreshed    The refresh and the charge are applied together, and the cap applies after both.
 ======================================================  ==============================================================
 
 Verification

@@ -37,6 +37,10 @@ fabsched_hold_FILES    := $(FABSCHED_FILES)
 fabsched_hold_PLUSARGS := +test=hold
 fabsched_hold_SEEDS    := 1 2
 
+# The flip-flop tables make a large model, which builds in time only without optimization
+tb_fabsched_xchg_VERILATOR_FLAGS := -CFLAGS -O0
+tb_fabsched_xchg32_VERILATOR_FLAGS := -CFLAGS -O0
+
 XCHG_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_fabsched.f dv/fabsched/tb_fabsched_xchg.f
 
 TESTS += fabsched_alloc251
