@@ -168,7 +168,13 @@ back a release.
 
 Due cells are sent round robin among destinations whose credit counter is
 above zero, one at a time on ``ctrl_tx``. Each cell is built when it is
-loaded, from the newest state. Received cells go through a queue of two,
+loaded, from the newest state. A cell stays on ``ctrl_tx`` until output
+segmentation takes it. Output segmentation takes it only when its
+destination holds a credit that no planned cell needs, so while speculative
+packets hold every credit of that destination, the cells to other
+destinations wait behind it. Output segmentation does not yet keep the last
+credit of a destination for control cells, which the specification's rule
+needs. Received cells go through a queue of two,
 which the unit drains one per cycle except in the boundary cycle. A cell
 whose source is this port or outside the build is ignored.
 
