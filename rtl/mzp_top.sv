@@ -315,6 +315,7 @@ module mzp_top #(
   logic fab_cmd_ready;
   mzp_seg_cmd_t fab_cmd;
   logic [NUM_PORTS-1:0] dst_credit_ok;
+  logic [NUM_PORTS-1:0] ctrl_credit_ok;
   logic [NUM_VOQ-1:0] voq_parked;
 
   // Control cells of the rate exchange
@@ -768,6 +769,7 @@ module mzp_top #(
       .cmd          (fab_cmd),
       .dst_credit_ok(dst_credit_ok),
       .voq_parked   (voq_parked),
+      .ctrl_credit_ok(ctrl_credit_ok),
       .backlog_valid(1'b0),
       .backlog_voq  ('0),
       .backlog_bytes('0),
@@ -803,6 +805,7 @@ module mzp_top #(
       .fab_cmd_ready      (fab_cmd_ready),
       .fab_cmd            (fab_cmd),
       .dst_credit_ok      (dst_credit_ok),
+      .ctrl_credit_ok     (ctrl_credit_ok),
       .voq_parked         (voq_parked),
       .fab_ctrl_valid     (fab_ctrl_valid),
       .fab_ctrl_ready     (fab_ctrl_ready),

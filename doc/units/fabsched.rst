@@ -166,15 +166,15 @@ This port's own VOQs toward itself need no cells. They apply a released set
 at once and otherwise the lower of the old and new rate, and they never hold
 back a release.
 
-Due cells are sent round robin among destinations whose credit counter is
-above zero, one at a time on ``ctrl_tx``. Each cell is built when it is
-loaded, from the newest state. A cell stays on ``ctrl_tx`` until output
-segmentation takes it. Output segmentation takes it only when its
-destination holds a credit that no planned cell needs, so while speculative
-packets hold every credit of that destination, the cells to other
-destinations wait behind it. Output segmentation does not yet keep the last
-credit of a destination for control cells, which the specification's rule
-needs. Received cells go through a queue of two,
+Due cells are sent round robin among destinations that hold a credit that
+no planned cell needs (``ctrl_credit_ok`` from output segmentation), one at a
+time on ``ctrl_tx``. Each cell is built when it is loaded, from the newest
+state. A cell stays on ``ctrl_tx`` until output segmentation takes it, which
+is in the same cycle unless a packet for the same destination is planned in
+that cycle and takes the free credit. The cells to other destinations then
+wait behind it. Output segmentation does not keep the last credit of a
+destination for control cells, so a destination whose credits are all needed
+by planned cells gets its control cell only once a credit is returned. Received cells go through a queue of two,
 which the unit drains one per cycle except in the boundary cycle. A cell
 whose source is this port or outside the build is ignored.
 
@@ -233,6 +233,7 @@ Port                     Direction  Payload                 Rule
 ``dst_credit_ok``        in         one bit per port        From output segmentation
 ``voq_parked``           in         one bit per VOQ         From output segmentation
 ``backlog_*``            in         VOQ and 24-bit bytes    Byte backlog of a VOQ after a change, valid only
+``ctrl_credit_ok``       in         one bit per port        From output segmentation, a credit that no planned cell needs
 ``ctrl_rx_*``            in         header and payload      Control cells from reassembly, one cycle each, no ready
 ``ctrl_tx_*``            out        header and payload      valid/ready, to output segmentation's ``fab_ctrl``
 =======================  =========  ======================  =======================================================

@@ -23,6 +23,7 @@ Port                       Direction  Payload                Use
 ``proc_cmd``               in         ``mzp_seg_cmd_t``      Packets for the processor port
 ``fab_cmd``                in         ``mzp_seg_cmd_t``      Packets and resumes for the fabric, from the fabric scheduler
 ``dst_credit_ok``          out        one bit per port       The destination's transmit credit counter is above zero
+``ctrl_credit_ok``         out        one bit per port       The destination holds a credit that no planned cell needs
 ``voq_parked``             out        one bit per VOQ        The VOQ holds a parked packet
 ``fab_ctrl``               in         64-bit header, data    Control cells of the fabric scheduler
 ``link_rd``                out        ``mzp_link_rd_t``      Link reads to the buffer manager
@@ -219,7 +220,10 @@ destination is being planned in that cycle. A control cell therefore waits
 while planned cells need every credit of its destination, which is usually
 the case while a speculative packet is in flight. Taking a credit that a
 covered cell needs could park a covered packet, and more packets would then
-be left behind the park than the stream can keep.
+be left behind the park than the stream can keep. ``ctrl_credit_ok[d]`` is high
+while a control cell to ``d`` would be taken, unless a packet for ``d`` is
+planned in the same cycle, so the fabric scheduler offers a cell only to a
+destination that can take it.
 
 Releases
 ~~~~~~~~

@@ -64,6 +64,7 @@ module tb_fabsched;
       .cmd          (cmd),
       .dst_credit_ok(dst_credit_ok),
       .voq_parked   (voq_parked),
+      .ctrl_credit_ok(dst_credit_ok),
       .backlog_valid(1'b0),
       .backlog_voq  ('0),
       .backlog_bytes('0),

@@ -119,6 +119,7 @@ module tb_oseg;
   logic fab_cmd_ready;
   mzp_seg_cmd_t fab_cmd;
   logic [NUM_PORTS-1:0] dst_credit_ok;
+  logic [NUM_PORTS-1:0] ctrl_credit_ok;
   logic [NUM_VOQ-1:0] voq_parked;
   logic fab_ctrl_valid;
   logic fab_ctrl_ready;
@@ -204,6 +205,7 @@ module tb_oseg;
       .cmd          (sched_cmd),
       .dst_credit_ok(dst_credit_ok),
       .voq_parked   (voq_parked),
+      .ctrl_credit_ok(ctrl_credit_ok),
       .backlog_valid(1'b0),
       .backlog_voq  ('0),
       .backlog_bytes('0),
@@ -238,6 +240,7 @@ module tb_oseg;
       .fab_cmd_ready      (fab_cmd_ready),
       .fab_cmd            (fab_cmd),
       .dst_credit_ok      (dst_credit_ok),
+      .ctrl_credit_ok     (ctrl_credit_ok),
       .voq_parked         (voq_parked),
       .fab_ctrl_valid     (fab_ctrl_valid),
       .fab_ctrl_ready     (fab_ctrl_ready),

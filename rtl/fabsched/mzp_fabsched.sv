@@ -46,7 +46,9 @@ module mzp_fabsched #(
     input logic [                           VOQ_IDX_W-1:0]  backlog_voq,
     input logic [mzp_fabsched_pkg::FAB_BACKLOG_W-1:0]       backlog_bytes,
 
-    // Control cells from reassembly and to output segmentation
+    // Control cells from reassembly and to output segmentation, which takes one when its
+    // destination has a credit that no planned cell needs (ctrl_credit_ok)
+    input  logic [NUM_PORTS-1:0]           ctrl_credit_ok,
     input  logic                           ctrl_rx_valid,
     input  logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_rx_hdr,
     input  logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_rx_data,
@@ -264,7 +266,7 @@ module mzp_fabsched #(
       .ctrl_ready    (ctrl_tx_ready),
       .ctrl_hdr      (ctrl_tx_hdr),
       .ctrl_data     (ctrl_tx_data),
-      .dst_credit_ok (dst_credit_ok),
+      .dst_credit_ok (ctrl_credit_ok),
       .rx_valid      (ctrl_rx_valid),
       .rx_hdr        (ctrl_rx_hdr),
       .rx_data       (ctrl_rx_data),

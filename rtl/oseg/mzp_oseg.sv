@@ -47,6 +47,7 @@ module mzp_oseg #(
 
     // Fabric state for the fabric scheduler
     output logic [NUM_PORTS-1:0] dst_credit_ok,
+    output logic [NUM_PORTS-1:0] ctrl_credit_ok,
     output logic [  NUM_VOQ-1:0] voq_parked,
 
     // Control cells from the fabric scheduler
@@ -349,6 +350,7 @@ module mzp_oseg #(
       .credit_valid   (fab_tx_credit_valid),
       .credit_dst     (fab_tx_credit_dst),
       .dst_credit_ok  (dst_credit_ok),
+      .ctrl_credit_ok (ctrl_credit_ok),
       .plan_valid     (plan_valid),
       .plan_dst       (plan_dst),
       .plan_voq       (plan_voq),

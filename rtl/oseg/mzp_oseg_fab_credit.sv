@@ -17,6 +17,7 @@ module mzp_oseg_fab_credit #(
     input  logic                 credit_valid,
     input  logic [   PORT_W-1:0] credit_dst,
     output logic [NUM_PORTS-1:0] dst_credit_ok,
+    output logic [NUM_PORTS-1:0] ctrl_credit_ok,
 
     // Cells planned for one destination
     input logic              plan_valid,
@@ -179,7 +180,8 @@ module mzp_oseg_fab_credit #(
   end
 
   for (genvar d = 0; d < NUM_PORTS; d++) begin : g_credit_ok
-    assign dst_credit_ok[d] = (credit_q[d] != '0);
+    assign dst_credit_ok[d]  = (credit_q[d] != '0);
+    assign ctrl_credit_ok[d] = ($signed(avail_q[d]) > 0);
   end
 
   // Track the speculative packets of each destination
