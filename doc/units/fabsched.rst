@@ -265,6 +265,16 @@ Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  3.46 to 3
 Bursts of different VOQs do not overlap, so each burst costs a few cycles of
 turnaround, which these figures include.
 
+Synthesis
+~~~~~~~~~
+
+``make synth-unit-fabsched`` (the unit alone at the default build, slow
+corner, layout estimate) gave 249,610 cells, 41,620 of them flip-flops, and
+met the 12.5 ns clock with 0.02 ns to spare. The latest path is the first
+multiplier stage of the allocator, from the factor register to a partial
+product. The run was made before ``ctrl_credit_ok`` was added, which changes
+only the choice of destination for a control cell.
+
 Registers
 ~~~~~~~~~
 
