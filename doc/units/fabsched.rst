@@ -298,16 +298,17 @@ Register          Offset  Access  Meaning
 ``RELEASES``      0x044   RO      Rate sets released
 ``FALLBACKS``     0x048   RO      Events in which this port fell back on one or more outputs
 ``ALLOC_CYCLES``  0x04C   RO      Cycles of the last allocation pass
-``RESERVED[v]``   0x400   RW      Reserved rate of VOQ ``v`` at ``0x400 + 4v`` (bits 15:0), reset 0
+``RES_INDEX``     0x050   RW      VOQ ``v`` whose reservation ``RES_RATE`` reaches (bits 7:0), reset 0
+``RES_RATE``      0x054   RW      Reserved rate of VOQ ``RES_INDEX`` (bits 15:0), reset 0
 ``APPLIED[v]``    0x800   RO      Rate applied to VOQ ``v`` at ``0x800 + 4v``
 ``ALLOCATED[v]``  0xC00   RO      Rate of the newest set for source VOQ ``v`` at ``0xC00 + 4v``
 ================  ======  ======  ==================================================
 
-Counters are 32 bits and wrap. In the windows, ``v`` is ``port * 8 + class``,
-and an index past the build's VOQs completes with ``err``. A pass uses the
-``CAPACITY`` are taken at each boundary. A register access is answered one cycle after
-the request, and an offset that no register decodes completes with ``err``.
-A new ``BURST_BYTES`` applies from the next burst.
+Counters are 32 bits and wrap. A VOQ ``v`` is ``port * 8 + class``. A VOQ
+past the build's reads zero in the windows and in ``RES_RATE``, and a write
+of its reservation is ignored. A pass uses the ``CAPACITY`` of the cycle in
+which it starts. Clearing ``XCHG_CTRL`` bit 0 restarts the period counter
+and drops the due control cells.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -96,7 +96,8 @@ module mzp_fabsched #(
   localparam logic [11:0] REG_RELEASES = 12'h044;
   localparam logic [11:0] REG_FALLBACKS = 12'h048;
   localparam logic [11:0] REG_ALLOC_CYCLES = 12'h04C;
-  localparam logic [1:0] WIN_RESERVED = 2'd1;
+  localparam logic [11:0] REG_RES_INDEX = 12'h050;
+  localparam logic [11:0] REG_RES_RATE = 12'h054;
   localparam logic [1:0] WIN_APPLIED = 2'd2;
   localparam logic [1:0] WIN_ALLOCATED = 2'd3;
   localparam logic [15:0] CAPACITY_DEFAULT = 16'd32000;
@@ -245,6 +246,10 @@ module mzp_fabsched #(
   logic [31:0] ctrl_rcvd;
   logic [31:0] releases;
   logic [31:0] fallbacks;
+  logic [7:0] res_index;
+  logic res_in_build;
+
+  assign res_in_build = 32'(res_index) < NUM_VOQ;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) backlog <= '0;
@@ -655,18 +660,20 @@ module mzp_fabsched #(
       REG_RELEASES: csr_rdata = releases;
       REG_FALLBACKS: csr_rdata = fallbacks;
       REG_ALLOC_CYCLES: csr_rdata = 32'(alloc_cycles);
+      REG_RES_INDEX: csr_rdata = 32'(res_index);
+      REG_RES_RATE: csr_rdata = res_in_build ? 32'(reserved[VOQ_IDX_W'(res_index)]) : '0;
       default: csr_decoded = 1'b0;
     endcase
 
-    // Windows of one word per VOQ
-    if (csr_req.addr[11:10] != 2'd0) begin
-      csr_decoded = 32'(csr_req.addr[9:2]) < NUM_VOQ;
-      case (csr_req.addr[11:10])
-        WIN_RESERVED: csr_rdata = 32'(reserved[VOQ_IDX_W'(csr_req.addr[9:2])]);
-        WIN_APPLIED: csr_rdata = 32'(applied[VOQ_IDX_W'(csr_req.addr[9:2])]);
-        WIN_ALLOCATED: csr_rdata = 32'(allocated[VOQ_IDX_W'(csr_req.addr[9:2])]);
-        default: csr_rdata = '0;
-      endcase
+    // Windows of one word per VOQ, reading zero past the build's VOQs
+    if (csr_req.addr[11:10] == WIN_APPLIED || csr_req.addr[11:10] == WIN_ALLOCATED) begin
+      csr_decoded = 1'b1;
+      csr_rdata   = '0;
+      if (32'(csr_req.addr[9:2]) < NUM_VOQ) begin
+        csr_rdata = (csr_req.addr[11:10] == WIN_APPLIED) ?
+            32'(applied[VOQ_IDX_W'(csr_req.addr[9:2])]) :
+            32'(allocated[VOQ_IDX_W'(csr_req.addr[9:2])]);
+      end
     end
   end
 
@@ -697,6 +704,7 @@ module mzp_fabsched #(
       capacity <= CAPACITY_DEFAULT;
       pace_burst <= PACE_BURST_DEFAULT;
       reserved <= '0;
+      res_index <= '0;
     end else begin
       csr_rsp.ack   <= csr_hit;
       csr_rsp.err   <= csr_hit && !csr_decoded;
@@ -710,8 +718,9 @@ module mzp_fabsched #(
           REG_PACE_BURST: pace_burst <= csr_req.wdata[7:0];
           default: ;
         endcase
-        if (csr_req.addr[11:10] == WIN_RESERVED && 32'(csr_req.addr[9:2]) < NUM_VOQ) begin
-          reserved[VOQ_IDX_W'(csr_req.addr[9:2])] <= csr_req.wdata[RATE_W-1:0];
+        if (csr_req.addr[11:0] == REG_RES_INDEX) res_index <= csr_req.wdata[7:0];
+        if (csr_req.addr[11:0] == REG_RES_RATE && res_in_build) begin
+          reserved[VOQ_IDX_W'(res_index)] <= csr_req.wdata[RATE_W-1:0];
         end
       end
     end

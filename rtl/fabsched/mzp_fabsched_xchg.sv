@@ -132,7 +132,9 @@ module mzp_fabsched_xchg #(
       alloc_start <= 1'b0;
     end else begin
       alloc_start <= boundary;
-      if (run && enable) cycle <= cycle + 1'b1;
+      // Restart the period whenever the exchange is stopped
+      if (!enable) cycle <= '0;
+      else if (run) cycle <= cycle + 1'b1;
       if (boundary) period <= period + 1'b1;
     end
   end
@@ -456,7 +458,8 @@ module mzp_fabsched_xchg #(
       .pick      (send_pick)
   );
 
-  assign load = run && send_pick_valid && send_req[send_pick] && (!ctrl_valid || ctrl_ready);
+  assign load = run && enable && send_pick_valid && send_req[send_pick] &&
+      (!ctrl_valid || ctrl_ready);
 
   // Build the cell for the picked destination
   always_comb begin
