@@ -42,18 +42,18 @@ module mzp_fabsched #(
     input  logic     [  NUM_VOQ-1:0] voq_parked,
 
     // Byte backlog of each VOQ after a change
-    input logic                                             backlog_valid,
-    input logic [                           VOQ_IDX_W-1:0]  backlog_voq,
-    input logic [mzp_fabsched_pkg::FAB_BACKLOG_W-1:0]       backlog_bytes,
+    input logic                                       backlog_valid,
+    input logic [                      VOQ_IDX_W-1:0] backlog_voq,
+    input logic [mzp_fabsched_pkg::FAB_BACKLOG_W-1:0] backlog_bytes,
 
     // Control cells from reassembly and to output segmentation, which takes one when its
     // destination has a credit that no planned cell needs (ctrl_credit_ok)
-    input  logic [NUM_PORTS-1:0]           ctrl_credit_ok,
-    input  logic                           ctrl_rx_valid,
+    input  logic [           NUM_PORTS-1:0] ctrl_credit_ok,
+    input  logic                            ctrl_rx_valid,
     input  logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_rx_hdr,
     input  logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_rx_data,
-    output logic                           ctrl_tx_valid,
-    input  logic                           ctrl_tx_ready,
+    output logic                            ctrl_tx_valid,
+    input  logic                            ctrl_tx_ready,
     output logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_tx_hdr,
     output logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_tx_data
 );

@@ -13,17 +13,17 @@ module mzp_fabsched_alloc #(
     input logic clk,
     input logic rst_n,
 
-    input logic                                   start,
-    input logic [RATE_W-1:0]                      capacity,
-    input logic [NUM_VOQ-1:0][   RATE_W-1:0]      snap_reserved,
-    input logic [NUM_VOQ-1:0][BACKLOG_W-1:0]      snap_backlog,
+    input logic                              start,
+    input logic [ RATE_W-1:0]                capacity,
+    input logic [NUM_VOQ-1:0][   RATE_W-1:0] snap_reserved,
+    input logic [NUM_VOQ-1:0][BACKLOG_W-1:0] snap_backlog,
 
-    output logic [NUM_MUL-1:0]                    rate_we,
-    output logic [NUM_MUL-1:0][VOQ_IDX_W-1:0]     rate_voq,
-    output logic [NUM_MUL-1:0][   RATE_W-1:0]     rate,
-    output logic                                  done,
-    output logic                                  oversub,
-    output logic                                  busy
+    output logic [NUM_MUL-1:0]                rate_we,
+    output logic [NUM_MUL-1:0][VOQ_IDX_W-1:0] rate_voq,
+    output logic [NUM_MUL-1:0][   RATE_W-1:0] rate,
+    output logic                              done,
+    output logic                              oversub,
+    output logic                              busy
 );
 
   localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -92,7 +92,7 @@ module mzp_fabsched_alloc #(
     port_backlog  = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       port_reserved += RSUM_W'(snap_reserved[sum_port*NUM_CLASSES+c]);
-      port_backlog  += BSUM_W'(snap_backlog[sum_port*NUM_CLASSES+c]);
+      port_backlog += BSUM_W'(snap_backlog[sum_port*NUM_CLASSES+c]);
     end
   end
 
@@ -211,12 +211,12 @@ module mzp_fabsched_alloc #(
   logic [SCALE_W-1:0] pass_scale;
   logic [FACTOR_W-1:0] pass_factor;
 
-  assign issue_valid = state == ALLOC_PASS;
+  assign issue_valid  = state == ALLOC_PASS;
   // The quotient plus one makes every product the exact floor, because a share below an integer
   // misses it by at least one over the divisor, more than the added unit can cover. With a
   // backlog sum of 2^24 or more that margin is gone, and the quotient is used as it is.
   assign factor_first = no_share ? '0 : quotient[FACTOR_W-1:0] + FACTOR_W'(exact);
-  assign pass_factor = (issue == '0) ? factor_first : factor;
+  assign pass_factor  = (issue == '0) ? factor_first : factor;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pass_scale <= '0;
@@ -264,16 +264,16 @@ module mzp_fabsched_alloc #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         s2_valid <= 1'b0;
-        s2_voq <= '0;
-        s2_low <= '0;
-        s2_high <= '0;
-        s2_base <= '0;
+        s2_voq   <= '0;
+        s2_low   <= '0;
+        s2_high  <= '0;
+        s2_base  <= '0;
       end else begin
         s2_valid <= s1_valid;
-        s2_voq <= s1_voq;
-        s2_low <= s1_operand * s1_factor[SPLIT-1:0];
-        s2_high <= s1_operand * s1_factor[FACTOR_W-1:SPLIT];
-        s2_base <= s1_base;
+        s2_voq   <= s1_voq;
+        s2_low   <= s1_operand * s1_factor[SPLIT-1:0];
+        s2_high  <= s1_operand * s1_factor[FACTOR_W-1:SPLIT];
+        s2_base  <= s1_base;
       end
     end
 
@@ -307,8 +307,7 @@ module mzp_fabsched_alloc #(
     end
 
     a_share_fits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        s3_valid |-> (shifted >> RATE_W) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> (shifted >> RATE_W) == '0);
   end
 
   // Assertions
@@ -326,8 +325,7 @@ module mzp_fabsched_alloc #(
   end
 
   a_set_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done |=> set_sum <= RSUM_W'(pass_capacity));
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> set_sum <= RSUM_W'(pass_capacity));
   a_factor_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ALLOC_PASS && !no_share |-> !quotient[QUOT_BITS-1]);

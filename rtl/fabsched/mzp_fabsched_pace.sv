@@ -9,16 +9,16 @@ module mzp_fabsched_pace #(
     input logic clk,
     input logic rst_n,
 
-    input logic                              enable,
-    input logic [                       7:0] burst_cells,
-    input logic [NUM_VOQ-1:0][   RATE_W-1:0] applied,
+    input logic                           enable,
+    input logic [        7:0]             burst_cells,
+    input logic [NUM_VOQ-1:0][RATE_W-1:0] applied,
 
     // Cells of each dequeued packet
-    input logic                              charge_valid,
-    input logic [             VOQ_IDX_W-1:0] charge_voq,
-    input logic [      mzp_pkg::LEN_W-1:0]   charge_len,
+    input logic                      charge_valid,
+    input logic [     VOQ_IDX_W-1:0] charge_voq,
+    input logic [mzp_pkg::LEN_W-1:0] charge_len,
 
-    output logic [NUM_VOQ-1:0]               pace_ok
+    output logic [NUM_VOQ-1:0] pace_ok
 );
 
   // Tokens in 2^-16 cells, signed so that a packet can take a VOQ below zero
@@ -34,10 +34,10 @@ module mzp_fabsched_pace #(
   logic signed [TOKEN_W-1:0] charge;
   logic signed [TOKEN_W-1:0] filled;
 
-  assign limit = TOKEN_W'({burst_cells, FRAC_W'(0)});
+  assign limit  = TOKEN_W'({burst_cells, FRAC_W'(0)});
 
   // Refresh one VOQ per cycle with a whole round of its rate
-  assign grant = TOKEN_W'(applied[refresh_voq]) <<< VOQ_IDX_W;
+  assign grant  = TOKEN_W'(applied[refresh_voq]) <<< VOQ_IDX_W;
 
   // Charge the packet's bytes on the fabric, its IH included, at 64 bytes per cell
   assign charge = TOKEN_W'(32'(charge_len) + IH_BYTES) <<< CELL_SHIFT;

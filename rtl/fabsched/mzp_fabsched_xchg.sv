@@ -15,38 +15,38 @@ module mzp_fabsched_xchg #(
     input logic run,
 
     // Settings
-    input logic                                     enable,
-    input logic [      mzp_pkg::PORT_W-1:0]         port_id,
-    input logic [               RATE_W-1:0]         capacity,
-    input logic [NUM_VOQ-1:0][    RATE_W-1:0]       own_reserved,
-    input logic [NUM_VOQ-1:0][ BACKLOG_W-1:0]       own_backlog,
+    input logic                                      enable,
+    input logic [mzp_pkg::PORT_W-1:0]                port_id,
+    input logic [         RATE_W-1:0]                capacity,
+    input logic [        NUM_VOQ-1:0][   RATE_W-1:0] own_reserved,
+    input logic [        NUM_VOQ-1:0][BACKLOG_W-1:0] own_backlog,
 
     // Control cells to output segmentation
-    output logic                                    ctrl_valid,
-    input  logic                                    ctrl_ready,
-    output logic [  mzp_pkg::CELL_HDR_W-1:0]        ctrl_hdr,
-    output logic [ mzp_pkg::CELL_DATA_W-1:0]        ctrl_data,
-    input  logic [            NUM_PORTS-1:0]        dst_credit_ok,
+    output logic                            ctrl_valid,
+    input  logic                            ctrl_ready,
+    output logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_hdr,
+    output logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_data,
+    input  logic [           NUM_PORTS-1:0] dst_credit_ok,
 
     // Control cells from reassembly
-    input logic                                     rx_valid,
-    input logic [  mzp_pkg::CELL_HDR_W-1:0]         rx_hdr,
-    input logic [ mzp_pkg::CELL_DATA_W-1:0]         rx_data,
+    input logic                            rx_valid,
+    input logic [ mzp_pkg::CELL_HDR_W-1:0] rx_hdr,
+    input logic [mzp_pkg::CELL_DATA_W-1:0] rx_data,
 
     // Rates applied by this port as an input
-    output logic [NUM_VOQ-1:0][    RATE_W-1:0]      applied,
+    output logic [NUM_VOQ-1:0][RATE_W-1:0] applied,
 
     // Status
-    output logic [             PERIOD_W-1:0]        period,
-    output logic [             PERIOD_W-1:0]        released_num,
-    output logic                                    released_valid,
-    output logic [NUM_VOQ-1:0][    RATE_W-1:0]      set_rate,
-    output logic                                    sent_pulse,
-    output logic                                    lost_pulse,
-    output logic                                    rcvd_pulse,
-    output logic                                    release_pulse,
-    output logic                                    fallback_pulse,
-    output logic [                      8:0]        alloc_cycles
+    output logic [PERIOD_W-1:0]             period,
+    output logic [PERIOD_W-1:0]             released_num,
+    output logic                            released_valid,
+    output logic [ NUM_VOQ-1:0][RATE_W-1:0] set_rate,
+    output logic                            sent_pulse,
+    output logic                            lost_pulse,
+    output logic                            rcvd_pulse,
+    output logic                            release_pulse,
+    output logic                            fallback_pulse,
+    output logic [         8:0]             alloc_cycles
 );
 
   import mzp_pkg::*;
@@ -258,8 +258,8 @@ module mzp_fabsched_xchg #(
       none_high[k] = set_rate[rx_src*NUM_CLASSES+k];
       for (int h = 0; h < FAB_HISTORY; h++) begin
         if (PERIOD_W'(h) <= echo_age) begin
-          echo_high[k] = rate_max(echo_high[k],
-                                  sent[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k]);
+          echo_high[k] =
+              rate_max(echo_high[k], sent[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k]);
         end
         none_high[k] = rate_max(none_high[k], sent[h][rx_src*NUM_CLASSES+k]);
       end
@@ -360,13 +360,14 @@ module mzp_fabsched_xchg #(
           set_oversub <= next_oversub;
           for (int v = 0; v < NUM_VOQ; v++) begin
             sent[new_slot][v] <= valid_next[v/NUM_CLASSES] ? next_rate[v] : '0;
-            high[v] <= (out_silent_next[v/NUM_CLASSES] < 4'(FAB_COUNTED_PERIODS)) ?
-                rate_max(high[v], next_rate[v]) : next_rate[v];
+            high[v] <= (out_silent_next[v/NUM_CLASSES] < 4'(FAB_COUNTED_PERIODS)) ? rate_max(
+                high[v], next_rate[v]
+            ) : next_rate[v];
           end
           if (release_now) begin
-            released_num <= period + 1'b1;
+            released_num   <= period + 1'b1;
             released_valid <= 1'b1;
-            release_pulse <= 1'b1;
+            release_pulse  <= 1'b1;
           end
         end
 
@@ -375,8 +376,9 @@ module mzp_fabsched_xchg #(
           if (PORT_W'(p) == port_id) begin
             if (next_valid) begin
               for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= release_now ? next_rate[p*NUM_CLASSES+k] :
-                    rate_min(applied[p*NUM_CLASSES+k], next_rate[p*NUM_CLASSES+k]);
+                applied[p*NUM_CLASSES+k] <= release_now ? next_rate[p*NUM_CLASSES+k] : rate_min(
+                    applied[p*NUM_CLASSES+k], next_rate[p*NUM_CLASSES+k]
+                );
                 base[p*NUM_CLASSES+k] <= next_rate[p*NUM_CLASSES+k];
               end
             end
@@ -421,11 +423,14 @@ module mzp_fabsched_xchg #(
           echo_ok[rx_src]  <= 1'b1;
           echo_num[rx_src] <= rx_cc.set;
           for (int k = 0; k < NUM_CLASSES; k++) begin
-            base[rx_src*NUM_CLASSES+k] <= rx_cc.oversub ? rx_cc.rate[k] :
-                rate_min(own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+            base[rx_src*NUM_CLASSES+k] <= rx_cc.oversub ? rx_cc.rate[k] : rate_min(
+                own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]
+            );
             applied[rx_src*NUM_CLASSES+k] <=
                 (rx_cc.released_valid && rx_cc.released == rx_cc.set) ? rx_cc.rate[k] :
-                rate_min(applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+                rate_min(
+                applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]
+            );
           end
         end
       end
@@ -496,9 +501,9 @@ module mzp_fabsched_xchg #(
       if (ctrl_valid && ctrl_ready) ctrl_valid <= 1'b0;
       if (load) begin
         ctrl_valid <= 1'b1;
-        ctrl_hdr <= CELL_HDR_W'(tx_hdr);
-        ctrl_data <= cc_pack(tx_cc);
-        send_ptr <= (32'(send_pick) == NUM_PORTS - 1) ? '0 : send_pick + 1'b1;
+        ctrl_hdr   <= CELL_HDR_W'(tx_hdr);
+        ctrl_data  <= cc_pack(tx_cc);
+        send_ptr   <= (32'(send_pick) == NUM_PORTS - 1) ? '0 : send_pick + 1'b1;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (load && PORT_IDX_W'(p) == send_pick) pending[p] <= 1'b0;
