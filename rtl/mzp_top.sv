@@ -349,13 +349,17 @@ module mzp_top #(
   logic fab_cmd_ready;
   mzp_seg_cmd_t fab_cmd;
   logic [NUM_PORTS-1:0] dst_credit_ok;
+  logic [NUM_PORTS-1:0] ctrl_credit_ok;
   logic [NUM_VOQ-1:0] voq_parked;
 
-  // Control cells, whose consumer and producer are not built yet
+  // Control cells of the rate exchange
   logic ctrl_cell_valid;
   logic [CELL_HDR_W-1:0] ctrl_cell_hdr;
   logic [CELL_DATA_W-1:0] ctrl_cell_data;
+  logic fab_ctrl_valid;
   logic fab_ctrl_ready;
+  logic [CELL_HDR_W-1:0] fab_ctrl_hdr;
+  logic [CELL_DATA_W-1:0] fab_ctrl_data;
 
   // Reset
   mzp_rst_sync u_rst_sync (
@@ -919,31 +923,42 @@ module mzp_top #(
   mzp_fabsched #(
       .CFG(CFG)
   ) u_fabsched (
-      .clk          (clk),
-      .rst_n        (sys_rst_n),
-      .run          (run),
-      .ram_ctl      (ram_ctl),
-      .ram_err      (fabsched_ram_err),
-      .init_done    (unit_init_done[INIT_FABSCHED]),
-      .csr_req      (csr_req),
-      .csr_rsp      (fabsched_csr_rsp),
-      .irq_evt      (fabsched_irq_evt),
-      .evt_valid    (fab_evt_valid),
-      .evt_ready    (fab_evt_ready),
-      .evt          (fab_evt),
-      .deq_valid    (fab_deq_valid),
-      .deq_ready    (fab_deq_ready),
-      .deq          (fab_deq),
-      .rsp_valid    (fab_rsp_valid),
-      .rsp          (fab_rsp),
-      .cmd_valid    (fab_cmd_valid),
-      .cmd_ready    (fab_cmd_ready),
-      .cmd          (fab_cmd),
-      .dst_credit_ok(dst_credit_ok),
-      .voq_parked   (voq_parked)
+      .clk           (clk),
+      .rst_n         (sys_rst_n),
+      .run           (run),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (fabsched_ram_err),
+      .init_done     (unit_init_done[INIT_FABSCHED]),
+      .csr_req       (csr_req),
+      .csr_rsp       (fabsched_csr_rsp),
+      .irq_evt       (fabsched_irq_evt),
+      .evt_valid     (fab_evt_valid),
+      .evt_ready     (fab_evt_ready),
+      .evt           (fab_evt),
+      .deq_valid     (fab_deq_valid),
+      .deq_ready     (fab_deq_ready),
+      .deq           (fab_deq),
+      .rsp_valid     (fab_rsp_valid),
+      .rsp           (fab_rsp),
+      .cmd_valid     (fab_cmd_valid),
+      .cmd_ready     (fab_cmd_ready),
+      .cmd           (fab_cmd),
+      .dst_credit_ok (dst_credit_ok),
+      .voq_parked    (voq_parked),
+      .ctrl_credit_ok(ctrl_credit_ok),
+      .backlog_valid (1'b0),
+      .backlog_voq   ('0),
+      .backlog_bytes ('0),
+      .ctrl_rx_valid (ctrl_cell_valid),
+      .ctrl_rx_hdr   (ctrl_cell_hdr),
+      .ctrl_rx_data  (ctrl_cell_data),
+      .ctrl_tx_valid (fab_ctrl_valid),
+      .ctrl_tx_ready (fab_ctrl_ready),
+      .ctrl_tx_hdr   (fab_ctrl_hdr),
+      .ctrl_tx_data  (fab_ctrl_data)
   );
 
-  // Output segmentation; control cells have no producer yet
+  // Output segmentation
   mzp_oseg #(
       .CFG(CFG)
   ) u_oseg (
@@ -966,11 +981,12 @@ module mzp_top #(
       .fab_cmd_ready      (fab_cmd_ready),
       .fab_cmd            (fab_cmd),
       .dst_credit_ok      (dst_credit_ok),
+      .ctrl_credit_ok     (ctrl_credit_ok),
       .voq_parked         (voq_parked),
-      .fab_ctrl_valid     (1'b0),
+      .fab_ctrl_valid     (fab_ctrl_valid),
       .fab_ctrl_ready     (fab_ctrl_ready),
-      .fab_ctrl_hdr       ('0),
-      .fab_ctrl_data      ('0),
+      .fab_ctrl_hdr       (fab_ctrl_hdr),
+      .fab_ctrl_data      (fab_ctrl_data),
       .link_rd_valid      (link_rd_valid),
       .link_rd_ready      (link_rd_ready),
       .link_rd            (link_rd),

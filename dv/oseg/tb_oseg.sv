@@ -119,6 +119,7 @@ module tb_oseg;
   logic fab_cmd_ready;
   mzp_seg_cmd_t fab_cmd;
   logic [NUM_PORTS-1:0] dst_credit_ok;
+  logic [NUM_PORTS-1:0] ctrl_credit_ok;
   logic [NUM_VOQ-1:0] voq_parked;
   logic fab_ctrl_valid;
   logic fab_ctrl_ready;
@@ -182,28 +183,39 @@ module tb_oseg;
   mzp_fabsched #(
       .CFG(CFG)
   ) u_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run && use_sched),
-      .ram_ctl      (ram_ctl),
-      .ram_err      (sched_ram_err),
-      .init_done    (sched_init_done),
-      .csr_req      (csr_req),
-      .csr_rsp      (sched_csr_rsp),
-      .irq_evt      (sched_irq_evt),
-      .evt_valid    (sched_evt_valid),
-      .evt_ready    (sched_evt_ready),
-      .evt          (sched_evt),
-      .deq_valid    (sched_deq_valid),
-      .deq_ready    (sched_deq_ready),
-      .deq          (sched_deq),
-      .rsp_valid    (sched_rsp_valid),
-      .rsp          (sched_rsp),
-      .cmd_valid    (sched_cmd_valid),
-      .cmd_ready    (fab_cmd_ready && use_sched),
-      .cmd          (sched_cmd),
-      .dst_credit_ok(dst_credit_ok),
-      .voq_parked   (voq_parked)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run && use_sched),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (sched_ram_err),
+      .init_done     (sched_init_done),
+      .csr_req       (csr_req),
+      .csr_rsp       (sched_csr_rsp),
+      .irq_evt       (sched_irq_evt),
+      .evt_valid     (sched_evt_valid),
+      .evt_ready     (sched_evt_ready),
+      .evt           (sched_evt),
+      .deq_valid     (sched_deq_valid),
+      .deq_ready     (sched_deq_ready),
+      .deq           (sched_deq),
+      .rsp_valid     (sched_rsp_valid),
+      .rsp           (sched_rsp),
+      .cmd_valid     (sched_cmd_valid),
+      .cmd_ready     (fab_cmd_ready && use_sched),
+      .cmd           (sched_cmd),
+      .dst_credit_ok (dst_credit_ok),
+      .voq_parked    (voq_parked),
+      .ctrl_credit_ok(ctrl_credit_ok),
+      .backlog_valid (1'b0),
+      .backlog_voq   ('0),
+      .backlog_bytes ('0),
+      .ctrl_rx_valid (1'b0),
+      .ctrl_rx_hdr   ('0),
+      .ctrl_rx_data  ('0),
+      .ctrl_tx_valid (),
+      .ctrl_tx_ready (1'b0),
+      .ctrl_tx_hdr   (),
+      .ctrl_tx_data  ()
   );
 
   mzp_oseg #(
@@ -228,6 +240,7 @@ module tb_oseg;
       .fab_cmd_ready      (fab_cmd_ready),
       .fab_cmd            (fab_cmd),
       .dst_credit_ok      (dst_credit_ok),
+      .ctrl_credit_ok     (ctrl_credit_ok),
       .voq_parked         (voq_parked),
       .fab_ctrl_valid     (fab_ctrl_valid),
       .fab_ctrl_ready     (fab_ctrl_ready),
