@@ -76,10 +76,12 @@ module mzp_ram_maint #(
 
   inj_state_e inj_state;
   logic [AW-1:0] inj_addr;
+  logic [9:0] inj_bit0;
+  logic [9:0] inj_bit1;
+  logic inj_two;
   logic [CODE_W-1:0] inj_mask;
   logic [CODE_W-1:0] inj_code;
   logic inj_arm;
-  logic [CODE_W-1:0] inj_arm_mask;
 
   logic func_rd_on_wb;
   logic func_rd_on_inj;
@@ -142,10 +144,11 @@ module mzp_ram_maint #(
   assign inj_arm = init_done && inj_valid_q && (inj_ram_q == 8'(RAM_ID)) &&
       (inj_addr_q < 24'(DEPTH));
 
-  // Decode the flipped bits, and flip nothing for an index past the codeword
+  // Decode the flipped bits from the held indexes, and flip nothing for an index past the
+  // codeword. Holding the indexes rather than the mask saves a codeword of flops per RAM.
   always_comb begin
     for (int unsigned b = 0; b < CODE_W; b++) begin
-      inj_arm_mask[b] = (32'(inj_bit0_q) == b) || (inj_two_q && (32'(inj_bit1_q) == b));
+      inj_mask[b] = (32'(inj_bit0) == b) || (inj_two && (32'(inj_bit1) == b));
     end
   end
 
@@ -277,13 +280,17 @@ module mzp_ram_maint #(
     if (!rst_n) begin
       inj_state <= INJ_IDLE;
       inj_addr  <= '0;
-      inj_mask  <= '0;
+      inj_bit0  <= '0;
+      inj_bit1  <= '0;
+      inj_two   <= 1'b0;
     end else if (ctl.init_start || init_active) begin
       inj_state <= INJ_IDLE;
     end else if (inj_arm) begin
       inj_state <= INJ_READ;
       inj_addr  <= AW'(inj_addr_q);
-      inj_mask  <= inj_arm_mask;
+      inj_bit0  <= inj_bit0_q;
+      inj_bit1  <= inj_bit1_q;
+      inj_two   <= inj_two_q;
     end else begin
       case (inj_state)
         INJ_READ: begin
