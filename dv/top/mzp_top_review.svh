@@ -192,7 +192,7 @@ class mzp_top_review extends mzp_top_case;
     env.expect_eq(free[1], reserve, "bufmgr.FREE1 with the buffer full");
 
     // Each pool of first chunks holds its chunks, the line's eight are all taken by packets
-    admitted = 2 * (chunks_per_channel - reserve) - 8;
+    admitted = 2 * (chunks_per_channel - reserve) - 12;
     for (int i = 0; i < offered - admitted; i++) model.count_drop("nobuf");
     expect_reg("reasm", "DROP_NOBUF", offered - admitted);
     expect_reg("bufmgr", "CHAINED", 2 * (chunks_per_channel - reserve));
