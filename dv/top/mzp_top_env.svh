@@ -2,6 +2,7 @@
 
 typedef class mzp_top_errors;
 typedef class mzp_top_review;
+typedef class mzp_top_class;
 
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
 typedef mzp_axis_sink#(LINE_DATA_W, IF_W) line_sink_t;
@@ -1268,6 +1269,10 @@ class mzp_top_env;
           mzp_top_review review_tests;
           review_tests = new(this);
           review_tests.run(test.substr(7, test.len() - 1));
+        end else if (test.len() > 6 && test.substr(0, 5) == "class_") begin
+          mzp_top_class class_tests;
+          class_tests = new(this);
+          class_tests.run(test.substr(6, test.len() - 1));
         end else if (test.len() > 8 && test.substr(0, 7) == "unicast_") begin
           if (!unicast_path_built() && !$test$plusargs("force")) begin
             fail("the unicast path is not built in the top");

@@ -13,5 +13,8 @@ package mzp_top_env_pkg;
   `include "mzp_top_env.svh"
   `include "mzp_top_errors.svh"
   `include "mzp_top_review.svh"
+  `include "mzp_top_class_model.svh"
+  `include "mzp_top_class_tables.svh"
+  `include "mzp_top_class.svh"
 
 endpackage

@@ -13,3 +13,7 @@ dv/top/tb_top_if16.sv
 dv/top/tb_top_ports4.sv
 dv/top/tb_top_ports32.sv
 dv/top/tb_agents.sv
+dv/top/tb_top_flows1k.sv
+dv/top/tb_top_flows16k.sv
+dv/top/tb_top_rules64.sv
+dv/top/tb_top_rules512.sv

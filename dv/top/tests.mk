@@ -108,3 +108,33 @@ $(foreach top,$(TOP_BUILD_TOPS),$(eval $(call top_build_test,$(top))))
 $(foreach name,$(TOP_ERROR_TESTS),$(eval $(call top_named_test,errors,$(name),1 2)))
 $(foreach name,$(TOP_REVIEW_TESTS),$(eval $(call top_named_test,review,$(name),1)))
 endif
+
+# Classification and replication against the model, on the small build and on the builds with
+# other flow and rule counts. The other builds run in the simulator only, because each is a
+# Verilator build of the whole design of its own.
+TOP_CLASS_TESTS := mixed mcast discard16 counters updates ecc header_rate
+TOP_CLASS_BUILDS := flows1k flows16k rules64 rules512
+
+define top_class_test
+TESTS += top_class_$(1)
+top_class_$(1)_TOP      := tb_top
+top_class_$(1)_FILES    := $$(TB_TOP_FILES)
+top_class_$(1)_PLUSARGS := +test=class_$(1)
+top_class_$(1)_SEEDS    := 1
+top_class_$(1)_TIMEOUT  := 1800
+endef
+
+define top_class_build_test
+TESTS += top_class_$(1)
+top_class_$(1)_TOP      := tb_top_$(1)
+top_class_$(1)_FILES    := $$(TB_TOP_FILES)
+top_class_$(1)_PLUSARGS := +test=class_build
+top_class_$(1)_SEEDS    := 1
+top_class_$(1)_TIMEOUT  := 1800
+top_class_$(1)_SIMULATORS := sim
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS) exact gfilter),)
+$(foreach name,$(TOP_CLASS_TESTS),$(eval $(call top_class_test,$(name))))
+$(foreach build,$(TOP_CLASS_BUILDS),$(eval $(call top_class_build_test,$(build))))
+endif
