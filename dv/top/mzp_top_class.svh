@@ -9,6 +9,7 @@ class mzp_class_sb extends mzp_fab_sink;
   int unsigned copies_seen;
   int unsigned copies_expected;
   int unsigned optional_lost;
+  int unsigned optional_seen;
   int unsigned errors;
   string first_error;
   longint unsigned last_progress;
@@ -19,6 +20,7 @@ class mzp_class_sb extends mzp_fab_sink;
     copies_seen = 0;
     copies_expected = 0;
     optional_lost = 0;
+    optional_seen = 0;
     last_progress = 0;
   endfunction
 
@@ -36,22 +38,34 @@ class mzp_class_sb extends mzp_fab_sink;
     if (exp.copies.size() == 0 && !exp.has_alternative) return;
     expected[exp.pkt.id] = exp;
     copies_expected += exp.copies.size();
-    if (!exp.has_alternative) foreach (exp.copies[i]) order[exp.copies[i].order].push_back(exp.pkt.id);
+    if (exp.has_alternative) return;
+    foreach (exp.copies[i]) begin
+      if (exp.copies[i].dest != DEST_DROP && !exp.copies[i].optional) begin
+        order[exp.copies[i].order].push_back(exp.pkt.id);
+      end
+    end
   endfunction
 
   function int unsigned outstanding();
     int unsigned total;
     total = 0;
-    foreach (expected[id]) total += expected[id].copies.size();
+    foreach (expected[id]) begin
+      if (expected[id].has_alternative && expected[id].alternative.size() == 0) continue;
+      foreach (expected[id].copies[i]) begin
+        if (expected[id].copies[i].dest != DEST_DROP && !expected[id].copies[i].optional) total++;
+      end
+    end
     return total;
   endfunction
 
   // Pick the copy that this departure is, from the packet's current answer or its alternative
   function int find_copy(mzp_class_copy copies[$], dest_e dest, int unsigned port, bit has_ih,
-                         mzp_ih_t ih);
+                         mzp_ih_t ih, bit strict = 1'b0);
     foreach (copies[i]) begin
       if (copies[i].dest != dest || copies[i].port != port) continue;
       if (has_ih && (ih.qkind != copies[i].kind || ih.qindex != copies[i].qindex)) continue;
+      if (strict && has_ih && (ih.flags != copies[i].flags || ih.flow_id != copies[i].flow_id ||
+                               (copies[i].check_cls && ih.cls != copies[i].cls))) continue;
       return i;
     end
     return -1;
@@ -73,15 +87,21 @@ class mzp_class_sb extends mzp_fab_sink;
       return;
     end
     exp  = expected[id];
-    pick = find_copy(exp.copies, dest, port, has_ih, ih);
-    if (pick < 0 && exp.has_alternative) begin
-      pick = find_copy(exp.alternative, dest, port, has_ih, ih);
-      if (pick >= 0) begin
+    pick = find_copy(exp.copies, dest, port, has_ih, ih, exp.has_alternative);
+    if (exp.has_alternative) begin
+      int other;
+      other = find_copy(exp.alternative, dest, port, has_ih, ih, 1'b1);
+      if (pick >= 0 && other >= 0) begin
+        exp.alternative.delete(other);
+      end else if (other >= 0) begin
         exp.copies = exp.alternative;
         exp.outcome = exp.alternative_outcome;
+        exp.has_alternative = 1'b0;
+        pick = other;
+      end else begin
+        exp.has_alternative = 1'b0;
       end
     end
-    exp.has_alternative = 1'b0;
     if (pick < 0) begin
       error($sformatf("%s (%s) left on %0d port %0d queue %0d.%0d, not one of its %0d copies",
                       exp.pkt.describe(), exp.outcome, dest, port, ih.qkind, ih.qindex,
@@ -90,6 +110,7 @@ class mzp_class_sb extends mzp_fab_sink;
     end
     copy = exp.copies[pick];
     exp.copies.delete(pick);
+    if (copy.optional) optional_seen++;
     if (exp.copies.size() == 0) expected.delete(id);
     if (pkt.data != exp.pkt.data) error($sformatf("%s left with different bytes", exp.pkt.describe()));
     if (bad) error($sformatf("%s left marked bad", exp.pkt.describe()));
@@ -133,8 +154,9 @@ class mzp_class_sb extends mzp_fab_sink;
     shown   = 0;
     missing = 0;
     foreach (expected[id]) begin
+      if (expected[id].has_alternative && expected[id].alternative.size() == 0) continue;
       foreach (expected[id].copies[i]) begin
-        if (expected[id].copies[i].dest == DEST_DROP) begin
+        if (expected[id].copies[i].dest == DEST_DROP || expected[id].copies[i].optional) begin
           optional_lost++;
           continue;
         end
@@ -512,11 +534,10 @@ class mzp_top_class extends mzp_top_case;
                        real'(tables.write_cycles) / real'(tables.writes)));
   endtask
 
-  // One packet of a flow at a size, predicted and offered
-  function void send_flow(class_traffic_flow_t flow, int unsigned size);
+  // One packet of a flow at a size, and what the classifiers see of it
+  function mzp_packet flow_packet_of(class_traffic_flow_t flow, int unsigned size,
+                                     output class_input_t in);
     mzp_packet pkt;
-    class_input_t in;
-    mzp_class_expect exp;
     if (flow.base.version() == 6 && size < 100) size = 100;
     pkt = flow.base.copy();
     pkt.resize(size, $urandom);
@@ -531,12 +552,33 @@ class mzp_top_class extends mzp_top_case;
     in.ih_cls = flow.cls;
     in.origin = flow.egress ? $sformatf("fabric%0d.%0d", flow.in_port, flow.cls) :
         $sformatf("if%0d", flow.in_if);
+    return pkt;
+  endfunction
+
+  function void offer(class_traffic_flow_t flow, mzp_packet pkt);
+    if (flow.egress) begin
+      env.fabric.send(flow.in_port, flow.cls,
+                      fabric_ih(flow.in_port, flow.cls, flow.out_if, pkt.size()), pkt);
+    end else env.line_in.send(pkt);
+  endfunction
+
+  // One packet of a flow at a size, predicted and offered
+  function mzp_class_expect send_flow(class_traffic_flow_t flow, int unsigned size,
+                                      bit discard_last = 1'b0);
+    mzp_packet pkt;
+    class_input_t in;
+    mzp_class_expect exp;
+    pkt = flow_packet_of(flow, size, in);
     exp = cmodel.predict(pkt, in);
-    foreach (exp.copies[i]) if (exp.copies[i].qindex == blocked_voq) exp.copies[i].dest = DEST_DROP;
+    if (discard_last && exp.copies.size() > 0) exp.copies[$].dest = DEST_DROP;
+    foreach (exp.copies[i]) begin
+      if (exp.copies[i].kind == QK_VOQ && exp.copies[i].qindex == blocked_voq) begin
+        exp.copies[i].optional = 1'b1;
+      end
+    end
     csb.add(exp);
-    if (flow.egress) env.fabric.send(flow.in_port, flow.cls, fabric_ih(flow.in_port, flow.cls,
-                                                                      flow.out_if, pkt.size()), pkt);
-    else env.line_in.send(pkt);
+    offer(flow, pkt);
+    return exp;
   endfunction
 
   function int unsigned random_size(int unsigned sizes[$]);
@@ -552,8 +594,8 @@ class mzp_top_class extends mzp_top_case;
       else ingress.push_back(pool[i]);
     end
     for (int i = 0; i < count; i++) begin
-      send_flow(ingress[$urandom_range(ingress.size()-1, 0)], random_size(sizes));
-      send_flow(egress[$urandom_range(egress.size()-1, 0)], random_size(sizes));
+      void'(send_flow(ingress[$urandom_range(ingress.size()-1, 0)], random_size(sizes)));
+      void'(send_flow(egress[$urandom_range(egress.size()-1, 0)], random_size(sizes)));
     end
   endfunction
 
@@ -562,7 +604,7 @@ class mzp_top_class extends mzp_top_case;
     longint unsigned start;
     start = env.cycle;
     if (env.watchdog < env.cycle + limit + 20000) env.watchdog = env.cycle + limit + 20000;
-    while (!(csb.outstanding() == csb.optional_lost && env.line_in.idle() && env.fabric.idle() &&
+    while (!(csb.outstanding() == 0 && env.line_in.idle() && env.fabric.idle() &&
              env.fabric.quiet())) begin
       @(posedge env.ctl.clk);
       if ((env.cycle - start) % 20000 == 0) begin
@@ -655,33 +697,582 @@ class mzp_top_class extends mzp_top_case;
   // Multicast groups up to 16 copies and monitor copies
   task mcast();
     int unsigned sizes[$] = '{64, 129, 576, 1500};
+    class_traffic_flow_t full_group[$];
+    mzp_action_t action;
+    longint unsigned start;
+    longint unsigned copies;
     mcast_pct = 8;
     setup(256, 64);
+
+    // Monitored flows sent to the 16-copy group, whose monitor copy is left out
+    foreach (pool[i]) begin
+      class_input_t in;
+      in.egress = pool[i].egress;
+      in.src = pool[i].egress ? SRC_FABRIC : SRC_LINE;
+      in.in_port = pool[i].in_port;
+      in.in_if = pool[i].in_if;
+      if (pool[i].in_table && !pool[i].egress && full_group.size() < 2 &&
+          cmodel.monitored(cmodel.key_of(pool[i].base), in)) begin
+        full_group.push_back(pool[i]);
+      end
+    end
+    action = '0;
+    action.prio = '1;
+    action.kind = ACT_MCAST;
+    action.arg = 16'd0;
+    foreach (full_group[i]) set_flow_action(full_group[i], action);
+    env.note($sformatf("%0d monitored flows sent to the 16-copy group", full_group.size()));
+
     env.note("offering multicast and monitored traffic at line rate");
     traffic(1500, sizes);
+    foreach (full_group[i]) for (int k = 0; k < 10; k++) void'(send_flow(full_group[i], 129));
+    start  = env.line_in.first_cycle;
+    copies = csb.copies_expected;
     finish_traffic("multicast");
+    env.note($sformatf("%0d copies of %0d packets, %.3f copies per cycle from the first input to the last departure",
+                       copies, 2 * 1500 + 10 * full_group.size(), real'(copies) /
+                       real'(csb.last_progress - start)));
     report_rates("multicast");
     check_class_counters();
     check_rest();
   endtask
 
+  // Table flows of one direction, for tests that pick their own
+  function void table_flows_of(bit egress, ref class_traffic_flow_t picked[$]);
+    foreach (pool[i]) if (pool[i].in_table && pool[i].egress == egress) picked.push_back(pool[i]);
+  endfunction
+
+  // Give a table flow a new action in the model and in its entry
+  task set_flow_action(class_traffic_flow_t flow, mzp_action_t action);
+    int unsigned bucket;
+    int next;
+    bucket = cmodel.bucket_of(flow.base);
+    cmodel.flows[flow.id].action = action;
+    next = -1;
+    foreach (cmodel.chains[bucket][i]) begin
+      if (cmodel.chains[bucket][i] == flow.id && i + 1 < cmodel.chains[bucket].size()) begin
+        next = cmodel.chains[bucket][i+1];
+      end
+    end
+    tables.window_write(TBL_EXACT_ENTRY, flow.id, tables.entry_word(flow.id, next));
+  endtask
+
+  function int unsigned flat_queue(mzp_qkind_e kind, int unsigned index);
+    case (kind)
+      QK_VOQ: return index;
+      QK_FLOW: return env.cfg.num_fab_ports * 8 + index;
+      QK_BE: return env.cfg.num_fab_ports * 8 + env.cfg.num_flows + index;
+      default: return env.cfg.num_fab_ports * 8 + env.cfg.num_flows + env.cfg.num_if * 4 + index;
+    endcase
+  endfunction
+
+  task read_reg(string unit, string name, output logic [31:0] value);
+    env.read(env.regs.find(unit, name), value);
+  endtask
+
+  // A 16-copy packet whose last copy goes to a VOQ held at its packet limit
   task discard16();
-    env.fail("not written");
+    class_traffic_flow_t ingress[$];
+    class_traffic_flow_t plug_flow;
+    class_traffic_flow_t mc_flow;
+    mzp_action_t action;
+    table_word_t word;
+    logic [31:0] drops_before;
+    logic [31:0] drops_after;
+    bit err;
+    int unsigned port;
+    int unsigned sizes[$] = '{64, 129, 576, 1500};
+    int unsigned count;
+    int unsigned polls;
+    max_copies = 15;
+    setup(256, 8);
+    port = env.cfg.num_fab_ports - 1;
+    blocked_voq = port * 8;
+
+    // Group 0 has 16 copies; make its last one the held VOQ
+    cmodel.lists[0][15].qid = {2'(QK_VOQ), 14'(blocked_voq)};
+    tables.write_list(cmodel.group_block[0], cmodel.lists[0]);
+    table_flows_of(1'b0, ingress);
+    plug_flow = ingress[0];
+    mc_flow = ingress[1];
+    action = '0;
+    action.prio = '1;
+    action.kind = ACT_QUEUE;
+    action.arg = {2'(QK_VOQ), 14'(blocked_voq)};
+    set_flow_action(plug_flow, action);
+    action.kind = ACT_MCAST;
+    action.arg = 16'd0;
+    set_flow_action(mc_flow, action);
+    tables.window_write(TBL_QM_QCFG, flat_queue(QK_VOQ, blocked_voq), 1);
+
+    // Hold the port's credits and plug its VOQ until one packet waits in it
+    env.fabric.credit_pct[port] = 0;
+    polls = 0;
+    do begin
+      void'(send_flow(plug_flow, 1500));
+      wait_cycles(600);
+      tables.window_read(TBL_QM_QCFG, flat_queue(QK_VOQ, blocked_voq), word, err);
+    end while (word[48:32] == 0 && ++polls < 40);
+    env.checks++;
+    if (word[48:32] != 1) begin
+      env.fail($sformatf("the held VOQ holds %0d packets, expected 1", word[48:32]));
+    end
+    env.note($sformatf("VOQ %0d held with %0d packet after %0d plugs", blocked_voq, word[48:32],
+                       polls + 1));
+
+    // Multicast packets at line rate beside other traffic, each losing its last copy
+    read_reg("qm", "DROP_QLIMIT_COUNT", drops_before);
+    count = 40;
+    for (int i = 0; i < count; i++) begin
+      mzp_class_expect exp;
+      exp = send_flow(mc_flow, random_size(sizes), 1'b1);
+      env.checks++;
+      if (exp.copies.size() != 16 || exp.copies[15].qindex != blocked_voq) begin
+        env.fail($sformatf("the model gave %0d copies for the 16-copy group", exp.copies.size()));
+      end
+    end
+    traffic(200, sizes);
+    while (!(env.line_in.idle() && env.fabric.idle())) @(posedge env.ctl.clk);
+    wait_cycles(3000);
+    read_reg("qm", "DROP_QLIMIT_COUNT", drops_after);
+    env.expect_eq(drops_after - drops_before, count, "discards at the packet limit of the held VOQ");
+    env.note($sformatf("%0d last copies discarded at the packet limit", drops_after - drops_before));
+
+    // Release the port, then every chain must be back exactly once
+    env.fabric.credit_pct[port] = 100;
+    finish_traffic("discard");
+    env.checks++;
+    if (csb.optional_lost < count) begin
+      env.fail($sformatf("%0d copies left out, expected at least %0d", csb.optional_lost, count));
+    end
+    check_class_counters();
+    check_rest();
   endtask
 
+  // Back-to-back hits on one flow, its counters read through the window under traffic
   task counters();
-    env.fail("not written");
+    class_traffic_flow_t ingress[$];
+    class_traffic_flow_t egress[$];
+    class_traffic_flow_t hot;
+    mzp_action_t action;
+    table_word_t word;
+    bit err;
+    longint unsigned last_packets;
+    int unsigned sizes[$] = '{64, 65, 129};
+    setup(512, 0);
+    table_flows_of(1'b0, ingress);
+    table_flows_of(1'b1, egress);
+    hot = ingress[0];
+    action = '0;
+    action.prio = '1;
+    action.kind = ACT_DROP;
+    set_flow_action(hot, action);
+    env.note($sformatf("offering 3000 packets of flow %0d back to back, beside fabric traffic",
+                       hot.id));
+    for (int i = 0; i < 3000; i++) begin
+      void'(send_flow(hot, random_size(sizes)));
+      if (i % 4 == 0) void'(send_flow(egress[$urandom_range(egress.size()-1, 0)], 129));
+    end
+
+    // Counter reads under traffic never go back and stay whole
+    last_packets = 0;
+    while (!env.line_in.idle()) begin
+      wait_cycles(500);
+      tables.window_read(TBL_EXACT_COUNTER, hot.id, word, err);
+      env.checks++;
+      if (word[63:0] < last_packets || word[127:64] < 64 * word[63:0] ||
+          word[127:64] > 129 * word[63:0]) begin
+        env.fail($sformatf("counter read under traffic: %0d packets, %0d bytes after %0d packets",
+                           word[63:0], word[127:64], last_packets));
+      end
+      last_packets = word[63:0];
+    end
+    finish_traffic("counters");
+
+    // Every flow's counters against the model
+    foreach (cmodel.flows[id]) begin
+      if (id != hot.id && cmodel.flow_packets[id] == 0 && $urandom_range(7, 0) != 0) continue;
+      tables.window_read(TBL_EXACT_COUNTER, id, word, err);
+      env.checks++;
+      if (word[63:0] != cmodel.flow_packets[id] || word[127:64] != cmodel.flow_bytes[id]) begin
+        env.fail($sformatf("flow %0d counters %0d packets %0d bytes, expected %0d and %0d", id,
+                           word[63:0], word[127:64], cmodel.flow_packets[id],
+                           cmodel.flow_bytes[id]));
+      end
+    end
+    env.note($sformatf("flow %0d counted %0d packets and %0d bytes", hot.id,
+                       cmodel.flow_packets[hot.id], cmodel.flow_bytes[hot.id]));
+    check_class_counters();
+    check_rest();
   endtask
 
-  task updates();
-    env.fail("not written");
+  task inject(int unsigned ram, int unsigned addr);
+    env.write(env.regs.find("ctrl", "INJ_ADDR"), addr);
+    env.write(env.regs.find("ctrl", "INJ_BIT"), (1 << 16) | 3);
+    env.write(env.regs.find("ctrl", "INJ_CTRL"), (1 << 31) | (1 << 8) | ram);
   endtask
 
+  task expect_uncorrectable(int unsigned ram, string what);
+    logic [31:0] value;
+    env.read(env.regs.find("ctrl", $sformatf("ECC_COUNT%0d", ram)), value);
+    env.checks++;
+    if (value[31:16] == 0) env.fail($sformatf("no uncorrectable error counted for %s", what));
+    else env.note($sformatf("%0d uncorrectable reads counted for %s", value[31:16], what));
+  endtask
+
+  // Uncorrectable words in a flow entry, a copy list and the filter's exclusive mask
   task ecc();
-    env.fail("not written");
+    class_traffic_flow_t ingress[$];
+    class_traffic_flow_t egress[$];
+    class_traffic_flow_t victim;
+    class_traffic_flow_t mc_flow;
+    class_traffic_flow_t others[$];
+    mzp_action_t action;
+    int unsigned bucket;
+    int unsigned sizes[$] = '{64, 129, 576};
+    mcast_pct = 0;
+    setup(256, 8);
+    env.write_reg("resolve", "EXCEPTION_ACTION", 1);
+    model.exception_to_proc = 1'b1;
+    table_flows_of(1'b0, ingress);
+    table_flows_of(1'b1, egress);
+    victim = ingress[0];
+    mc_flow = ingress[ingress.size()-1];
+    action = '0;
+    action.prio = '1;
+    action.kind = ACT_MCAST;
+    action.arg = 16'd2;
+    set_flow_action(mc_flow, action);
+    bucket = cmodel.bucket_of(victim.base);
+
+    // Traffic of the untouched flows runs through the injections
+    foreach (pool[i]) begin
+      if (cmodel.bucket_of(pool[i].base) == bucket || pool[i].id == mc_flow.id) continue;
+      if (pool[i].in_table && cmodel.flows[pool[i].id].action.kind == ACT_MCAST) continue;
+      others.push_back(pool[i]);
+    end
+    for (int i = 0; i < 1200; i++) void'(send_flow(others[$urandom_range(others.size()-1, 0)],
+                                                   random_size(sizes)));
+    wait_cycles(2000);
+    env.note($sformatf("injecting into flow entry %0d and the list block of group 2", victim.id));
+    inject(RAMID_EXACT_BASE + 1 + victim.id % 4, victim.id / 4);
+    inject(RAMID_RESOLVE_BASE + 3, cmodel.group_block[2]);
+    cmodel.bad_entry[victim.id] = 1'b1;
+    cmodel.bad_block[cmodel.group_block[2]] = 1'b1;
+    wait_cycles(50);
+    for (int i = 0; i < 40; i++) begin
+      foreach (pool[j]) begin
+        if (pool[j].in_table && cmodel.bucket_of(pool[j].base) == bucket) begin
+          void'(send_flow(pool[j], random_size(sizes)));
+        end
+      end
+      void'(send_flow(mc_flow, random_size(sizes)));
+    end
+    finish_traffic("entry and list errors");
+    expect_uncorrectable(RAMID_EXACT_BASE + 1 + victim.id % 4, "the flow entry bank");
+    expect_uncorrectable(RAMID_RESOLVE_BASE + 3, "the copy lists");
+
+    // Rewrite both words, then the same flows go through again
+    set_flow_action(victim, cmodel.flows[victim.id].action);
+    tables.write_list(cmodel.group_block[2], cmodel.lists[2]);
+    cmodel.bad_entry.delete();
+    cmodel.bad_block.delete();
+    for (int i = 0; i < 20; i++) begin
+      void'(send_flow(victim, random_size(sizes)));
+      void'(send_flow(mc_flow, random_size(sizes)));
+    end
+    finish_traffic("after the rewrite");
+
+    // The exclusive mask of the active bank fails every lookup until a swap
+    env.note($sformatf("injecting into the exclusive mask of bank %0d", tables.active_bank));
+    inject(RAMID_GFILTER_BASE + 5, (2 << 12) | tables.active_bank);
+    cmodel.bad_filter_all = 1'b1;
+    wait_cycles(50);
+    for (int i = 0; i < 100; i++) begin
+      void'(send_flow(ingress[$urandom_range(ingress.size()-1, 0)], 129));
+      void'(send_flow(egress[$urandom_range(egress.size()-1, 0)], 129));
+    end
+    finish_traffic("filter mask error");
+    expect_uncorrectable(RAMID_GFILTER_BASE + 5, "the filter's action and mask memories");
+    tables.load_filter();
+    cmodel.bad_filter_all = 1'b0;
+    traffic(300, sizes);
+    finish_traffic("after the swap");
+    check_class_counters();
+    check_rest();
   endtask
 
+  // The header-rate review case with a monitor filter on one packet in twenty
   task header_rate();
-    env.fail("not written");
+    class_traffic_flow_t ingress[$];
+    class_traffic_flow_t egress[$];
+    class_traffic_flow_t watched[$];
+    class_traffic_flow_t plain[$];
+    longint unsigned window_start;
+    longint unsigned window_end;
+    int unsigned seen_start;
+    int unsigned seen_end;
+    int unsigned count;
+    int unsigned copies;
+    real offered;
+    real carried;
+    env.fabric.init_credits = env.cfg.fab_rx_fifo_cells;
+    mcast_pct = 0;
+    setup(env.cfg.num_flows, 0);
+
+    // Split the 64-byte flows by whether a monitor rule copies them
+    foreach (pool[i]) begin
+      class_input_t in;
+      if (pool[i].base.version() != 4) continue;
+      in.egress = pool[i].egress;
+      in.src = pool[i].egress ? SRC_FABRIC : SRC_LINE;
+      in.in_port = pool[i].in_port;
+      in.in_if = pool[i].in_if;
+      if (cmodel.monitored(cmodel.key_of(pool[i].base), in)) watched.push_back(pool[i]);
+      else plain.push_back(pool[i]);
+    end
+    env.note($sformatf("%0d IPv4 flows with a monitor copy, %0d without", watched.size(),
+                       plain.size()));
+    env.checks++;
+    if (watched.size() == 0) begin
+      env.fail("no flow meets a monitor rule");
+      return;
+    end
+    foreach (plain[i]) begin
+      if (plain[i].egress) egress.push_back(plain[i]);
+      else ingress.push_back(plain[i]);
+    end
+    count = 2000;
+    copies = 0;
+    env.note($sformatf("offering %0d packets of 64 bytes each way at %.1f Gb/s", count, LINE_GBPS));
+    for (int i = 0; i < count; i++) begin
+      class_traffic_flow_t flow;
+      mzp_class_expect exp;
+      flow = (i % 10 == 0) ? watched[$urandom_range(watched.size()-1, 0)] :
+          ingress[$urandom_range(ingress.size()-1, 0)];
+      exp = send_flow(flow, 64);
+      copies += exp.copies.size();
+      exp = send_flow(egress[$urandom_range(egress.size()-1, 0)], 64);
+      copies += exp.copies.size();
+    end
+
+    // Departures over the steady part of the run
+    wait_cycles(count * 4096 / 1000 / 4);
+    window_start = env.cycle;
+    seen_start = csb.copies_seen;
+    while (!(env.line_in.idle() && env.fabric.idle())) @(posedge env.ctl.clk);
+    window_end = env.cycle;
+    seen_end = csb.copies_seen;
+    offered = real'(2 * count) / real'(env.line_in.last_cycle - env.line_in.first_cycle);
+    carried = real'(seen_end - seen_start) / real'(window_end - window_start);
+    env.note($sformatf(
+             "%.3f packets per cycle offered, %0d copies predicted (%.3f per packet), %.3f copies per cycle left over cycles %0d to %0d",
+             offered, copies, real'(copies) / real'(2 * count), carried, window_start, window_end));
+    finish_traffic("header rate", 60000);
+    report_rates("header rate");
+    check_class_counters();
+    check_rest();
+  endtask
+
+  function string signature(mzp_class_expect exp);
+    string text;
+    text = exp.outcome;
+    foreach (exp.copies[i]) begin
+      text = {text, $sformatf(" %0d.%0d.%0d.%0d.%0d.%0d", exp.copies[i].dest, exp.copies[i].port,
+                              exp.copies[i].qindex, exp.copies[i].flags, exp.copies[i].cls,
+                              exp.copies[i].flow_id)};
+    end
+    return text;
+  endfunction
+
+  // Lookups of every classifier and every copy of resolution finished, which is what a
+  // barrier waits for
+  task barrier(string what);
+    logic [31:0] value;
+    int unsigned polls;
+    bit busy;
+    polls = 0;
+    do begin
+      busy = 1'b0;
+      read_reg("resolve", "STATUS", value);
+      busy |= (value[15:8] != 0) || value[1];
+      read_reg("exact", "STATUS", value);
+      busy |= (value[5:1] != 0);
+      read_reg("gfilter", "STATUS", value);
+      busy |= (value[6:1] != 0);
+    end while (busy && ++polls < 2000);
+    env.checks++;
+    if (busy) env.fail($sformatf("%s: lookups still in flight after %0d polls", what, polls));
+  endtask
+
+  // One update under a burst of traffic: every packet of the burst may see the old or the new
+  // answer, and the one write that switches them falls inside the burst
+  task update_step(int unsigned step, ref int unsigned free_ids[$], ref int unsigned free_blocks[$]);
+    class_traffic_flow_t burst_flows[$];
+    class_traffic_flow_t focus;
+    mzp_packet packets[$];
+    class_input_t inputs[$];
+    mzp_class_expect old_answer[$];
+    mzp_class_expect after[$];
+    int unsigned switch_id;
+    int unsigned switch_addr;
+    table_word_t switch_word;
+    int unsigned released_id;
+    int unsigned released_block;
+    int unsigned kind;
+    int unsigned bucket;
+    int unsigned sizes[$] = '{64, 129, 576};
+    int unsigned changed;
+    string what;
+    kind = step % 4;
+    released_id = '1;
+    released_block = '1;
+
+    // Pick the subject of the update
+    if (kind == 0) begin
+      int unsigned candidates[$];
+      foreach (pool[i]) if (!pool[i].in_table) candidates.push_back(i);
+      focus = pool[candidates[$urandom_range(candidates.size()-1, 0)]];
+    end else if (kind == 1) begin
+      int unsigned candidates[$];
+      foreach (pool[i]) if (pool[i].in_table) candidates.push_back(i);
+      focus = pool[candidates[$urandom_range(candidates.size()-1, 0)]];
+    end else begin
+      focus = pool[$urandom_range(pool.size()-1, 0)];
+    end
+    for (int i = 0; i < 200; i++) begin
+      burst_flows.push_back((i % 3 == 0) ? focus : pool[$urandom_range(pool.size()-1, 0)]);
+    end
+
+    // Old answers
+    foreach (burst_flows[i]) begin
+      class_input_t in;
+      packets.push_back(flow_packet_of(burst_flows[i], random_size(sizes), in));
+      inputs.push_back(in);
+      old_answer.push_back(cmodel.predict(packets[i], inputs[i]));
+    end
+
+    // Change the model, and write every word but the one that switches
+    bucket = cmodel.bucket_of(focus.base);
+    case (kind)
+      0: begin
+        int unsigned id;
+        int next;
+        id = free_ids.pop_front();
+        next = (cmodel.chains.exists(bucket) && cmodel.chains[bucket].size() > 0) ?
+            cmodel.chains[bucket][0] : -1;
+        cmodel.add_flow(id, cmodel.key_of(focus.base), focus.egress,
+                        random_action(focus.egress, 1'b0), bucket);
+        void'(cmodel.chains[bucket].pop_back());
+        cmodel.chains[bucket].push_front(id);
+        tables.window_write(TBL_EXACT_ENTRY, id, tables.entry_word(id, next));
+        foreach (pool[i]) if (pool[i].base == focus.base) begin
+          pool[i].in_table = 1'b1;
+          pool[i].id = id;
+        end
+        switch_id = TBL_EXACT_BUCKET;
+        switch_addr = bucket;
+        switch_word = tables.bucket_word(bucket);
+        what = $sformatf("insert of flow %0d at the head of bucket %0d", id, bucket);
+      end
+      1: begin
+        int position;
+        int unsigned id;
+        id = focus.id;
+        position = 0;
+        foreach (cmodel.chains[bucket][i]) if (cmodel.chains[bucket][i] == id) position = i;
+        cmodel.remove_flow(id, bucket);
+        if (position == 0) begin
+          switch_id = TBL_EXACT_BUCKET;
+          switch_addr = bucket;
+          switch_word = tables.bucket_word(bucket);
+        end else begin
+          int unsigned prev;
+          prev = cmodel.chains[bucket][position-1];
+          switch_id = TBL_EXACT_ENTRY;
+          switch_addr = prev;
+          switch_word = tables.entry_word(prev, (position < cmodel.chains[bucket].size()) ?
+                                          cmodel.chains[bucket][position] : -1);
+        end
+        foreach (pool[i]) if (pool[i].base == focus.base) pool[i].in_table = 1'b0;
+        released_id = id;
+        what = $sformatf("delete of flow %0d at position %0d of bucket %0d", id, position + 1,
+                         bucket);
+      end
+      2: begin
+        class_rule_t saved[$];
+        saved = cmodel.rules;
+        cmodel.rules.delete();
+        make_rules(env.cfg.num_rules);
+        for (int r = 0; r < saved.size(); r++) if ($urandom_range(3, 0) != 0) cmodel.rules[r] = saved[r];
+        tables.load_filter(1'b0);
+        switch_id = TBL_GFILTER_SWAP;
+        switch_addr = 0;
+        switch_word = '0;
+        what = "filter bank swap";
+      end
+      default: begin
+        int unsigned group;
+        int unsigned block;
+        mzp_mc_copy_t list[$];
+        group = random_group();
+        block = free_blocks.pop_front();
+        for (int k = 0; k < $urandom_range(16, 1); k++) begin
+          mzp_mc_copy_t copy;
+          copy.out_if = IF_W'(any_if());
+          copy.qid = {2'(QK_VOQ), 14'(other_port() * 8 + $urandom_range(7, 0))};
+          list.push_back(copy);
+        end
+        released_block = cmodel.group_block[group];
+        cmodel.lists[group] = list;
+        cmodel.group_block[group] = block;
+        tables.write_list(block, list);
+        switch_id = TBL_MC_GROUPS;
+        switch_addr = group;
+        switch_word = '0;
+        switch_word[15:0] = 16'(block);
+        switch_word[20:16] = 5'(list.size());
+        what = $sformatf("list swap of group %0d to block %0d", group, block);
+      end
+    endcase
+
+    // New answers, then the burst with the switching write inside it
+    changed = 0;
+    foreach (packets[i]) begin
+      mzp_class_expect exp;
+      exp = cmodel.predict(packets[i], inputs[i]);
+      if (signature(exp) != signature(old_answer[i])) begin
+        exp.alternative = old_answer[i].copies;
+        exp.alternative_outcome = old_answer[i].outcome;
+        exp.has_alternative = 1'b1;
+        changed++;
+      end
+      csb.add(exp);
+      offer(burst_flows[i], packets[i]);
+    end
+    env.note($sformatf("step %0d: %s, %0d of %0d packets may see either answer", step, what,
+                       changed, packets.size()));
+    wait_cycles($urandom_range(1500, 200));
+    if (switch_id == TBL_GFILTER_SWAP) tables.swap_banks();
+    else tables.window_write(switch_id, switch_addr, switch_word);
+
+    // Wait for the burst, then the barrier before anything freed is reused
+    while (!(env.line_in.idle() && env.fabric.idle())) @(posedge env.ctl.clk);
+    barrier(what);
+    if (released_id != '1) free_ids.push_back(released_id);
+    if (released_block != '1) free_blocks.push_back(released_block);
+  endtask
+
+  // Inserts, deletes, bank swaps and list swaps under traffic
+  task updates();
+    int unsigned free_ids[$];
+    int unsigned free_blocks[$];
+    mcast_pct = 8;
+    setup(env.cfg.num_flows / 2, 16);
+    for (int id = env.cfg.num_flows / 2; id < env.cfg.num_flows; id++) free_ids.push_back(id);
+    for (int b = next_block; b < 2 * env.cfg.num_mc_groups; b++) free_blocks.push_back(b);
+    for (int step = 0; step < 16; step++) update_step(step, free_ids, free_blocks);
+    finish_traffic("updates");
+    check_rest();
   endtask
 endclass

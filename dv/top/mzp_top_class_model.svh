@@ -61,6 +61,7 @@ class mzp_class_copy;
   int unsigned flow_id;
   int unsigned out_port;
   int unsigned out_if;
+  bit optional;
   string order;
 
   function string describe();
@@ -271,6 +272,15 @@ class mzp_class_model;
     if (mon >= 0) gf_mon++;
   endfunction
 
+  // Whether a packet meets a monitor rule with a copy, without counting the lookup
+  function bit monitored(mzp_flow_key_t key, class_input_t in);
+    foreach (rules[r]) begin
+      if (rules[r].exclusive || !rule_matches(rules[r], key, in)) continue;
+      return rules[r].action.kind == ACT_QUEUE || rules[r].action.kind == ACT_PROC;
+    end
+    return 1'b0;
+  endfunction
+
   // One copy for a queue
   function mzp_class_copy queue_copy(mzp_packet pkt, int unsigned kind, int unsigned index,
                                      int unsigned out_port, int unsigned out_if, int unsigned cls,
@@ -285,6 +295,7 @@ class mzp_class_model;
     copy.out_if = out_if;
     copy.cls = cls;
     copy.check_cls = 1'b1;
+    copy.optional = 1'b0;
     case (kind)
       QK_VOQ: begin
         copy.dest = DEST_FABRIC;
