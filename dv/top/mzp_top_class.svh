@@ -42,6 +42,7 @@ class mzp_class_sb extends mzp_fab_sink;
     foreach (exp.copies[i]) begin
       if (exp.copies[i].dest != DEST_DROP && !exp.copies[i].optional) begin
         order[exp.copies[i].order].push_back(exp.pkt.id);
+        exp.copies[i].ordered = 1'b1;
       end
     end
   endfunction
@@ -50,7 +51,8 @@ class mzp_class_sb extends mzp_fab_sink;
     int unsigned total;
     total = 0;
     foreach (expected[id]) begin
-      if (expected[id].has_alternative && expected[id].alternative.size() == 0) continue;
+      if (expected[id].has_alternative && (expected[id].alternative.size() == 0 ||
+                                           expected[id].copies.size() == 0)) continue;
       foreach (expected[id].copies[i]) begin
         if (expected[id].copies[i].dest != DEST_DROP && !expected[id].copies[i].optional) total++;
       end
@@ -111,13 +113,15 @@ class mzp_class_sb extends mzp_fab_sink;
     copy = exp.copies[pick];
     exp.copies.delete(pick);
     if (copy.optional) optional_seen++;
-    if (exp.copies.size() == 0) expected.delete(id);
+    if (exp.copies.size() == 0 && !(exp.has_alternative && exp.alternative.size() > 0)) begin
+      expected.delete(id);
+    end
     if (pkt.data != exp.pkt.data) error($sformatf("%s left with different bytes", exp.pkt.describe()));
     if (bad) error($sformatf("%s left marked bad", exp.pkt.describe()));
     if (has_ih) check_ih(exp, copy, ih);
 
     // Order within the flow and queue
-    if (order.exists(copy.order) && order[copy.order].size() > 0) begin
+    if (copy.ordered && order.exists(copy.order) && order[copy.order].size() > 0) begin
       if (order[copy.order][0] != id) begin
         error($sformatf("%s left out of order in %s (head is packet %0d)", exp.pkt.describe(),
                         copy.order, order[copy.order][0]));
@@ -154,7 +158,8 @@ class mzp_class_sb extends mzp_fab_sink;
     shown   = 0;
     missing = 0;
     foreach (expected[id]) begin
-      if (expected[id].has_alternative && expected[id].alternative.size() == 0) continue;
+      if (expected[id].has_alternative && (expected[id].alternative.size() == 0 ||
+                                           expected[id].copies.size() == 0)) continue;
       foreach (expected[id].copies[i]) begin
         if (expected[id].copies[i].dest == DEST_DROP || expected[id].copies[i].optional) begin
           optional_lost++;
@@ -230,6 +235,7 @@ class mzp_top_class extends mzp_top_case;
   int unsigned mcast_pct;
   int unsigned max_copies;
   int unsigned blocked_voq;
+  int unsigned held_copies;
   bit narrow_monitors;
 
   function new(mzp_top_env env);
@@ -241,6 +247,7 @@ class mzp_top_class extends mzp_top_case;
     mcast_pct = 0;
     max_copies = 16;
     blocked_voq = '1;
+    held_copies = 0;
     narrow_monitors = 1'b1;
   endfunction
 
@@ -250,6 +257,7 @@ class mzp_top_class extends mzp_top_case;
       env.fail("the classifiers and the unicast path are not built in the top");
       return;
     end
+    env.watchdog = env.cycle + 3000000;
     case (name)
       "mixed": mixed(env.cfg.num_flows, 3000, 1'b0);
       "mcast": mcast();
@@ -427,7 +435,18 @@ class mzp_top_class extends mzp_top_case;
     end
   endfunction
 
-  function void add_table_flow(class_traffic_flow_t flow, int unsigned id, int unsigned bucket);
+  // Spread a part-filled table over the whole identifier range, keeping neighbours in
+  // different banks
+  function int unsigned spread_id(int unsigned index);
+    int unsigned stride;
+    stride = env.cfg.num_flows / table_flows;
+    if (stride < 4) return index;
+    return index * stride + index % 4;
+  endfunction
+
+  function void add_table_flow(class_traffic_flow_t flow, int unsigned index, int unsigned bucket);
+    int unsigned id;
+    id = spread_id(index);
     flow.id = id;
     flow.in_table = 1'b1;
     cmodel.add_flow(id, cmodel.key_of(flow.base), flow.egress, random_action(flow.egress, 1'b0),
@@ -521,8 +540,8 @@ class mzp_top_class extends mzp_top_case;
     attach();
     env.proc_credits();
     if (groups > 0) make_groups(groups);
-    make_flows(flows);
     table_flows = flows;
+    make_flows(flows);
 
     // Flows that the table does not hold
     for (int i = 0; i < flows / 4 + 8; i++) pool.push_back(new_flow($urandom_range(1, 0), 128));
@@ -572,8 +591,10 @@ class mzp_top_class extends mzp_top_case;
     exp = cmodel.predict(pkt, in);
     if (discard_last && exp.copies.size() > 0) exp.copies[$].dest = DEST_DROP;
     foreach (exp.copies[i]) begin
-      if (exp.copies[i].kind == QK_VOQ && exp.copies[i].qindex == blocked_voq) begin
+      if (exp.copies[i].kind == QK_VOQ && exp.copies[i].qindex == blocked_voq &&
+          exp.copies[i].dest != DEST_DROP) begin
         exp.copies[i].optional = 1'b1;
+        held_copies++;
       end
     end
     csb.add(exp);
@@ -822,6 +843,7 @@ class mzp_top_class extends mzp_top_case;
 
     // Multicast packets at line rate beside other traffic, each losing its last copy
     read_reg("qm", "DROP_QLIMIT_COUNT", drops_before);
+    held_copies = 0;
     count = 40;
     for (int i = 0; i < count; i++) begin
       mzp_class_expect exp;
@@ -835,8 +857,10 @@ class mzp_top_class extends mzp_top_case;
     while (!(env.line_in.idle() && env.fabric.idle())) @(posedge env.ctl.clk);
     wait_cycles(3000);
     read_reg("qm", "DROP_QLIMIT_COUNT", drops_after);
-    env.expect_eq(drops_after - drops_before, count, "discards at the packet limit of the held VOQ");
-    env.note($sformatf("%0d last copies discarded at the packet limit", drops_after - drops_before));
+    env.expect_eq(drops_after - drops_before, count + held_copies,
+                  "discards at the packet limit of the held VOQ");
+    env.note($sformatf("%0d copies discarded at the packet limit, %0d of them last copies",
+                       drops_after - drops_before, count));
 
     // Release the port, then every chain must be back exactly once
     env.fabric.credit_pct[port] = 100;
@@ -1138,7 +1162,15 @@ class mzp_top_class extends mzp_top_case;
       foreach (pool[i]) if (pool[i].in_table) candidates.push_back(i);
       focus = pool[candidates[$urandom_range(candidates.size()-1, 0)]];
     end else begin
-      focus = pool[$urandom_range(pool.size()-1, 0)];
+      int unsigned candidates[$];
+      foreach (pool[i]) begin
+        if (kind == 3 && pool[i].in_table && cmodel.flows[pool[i].id].action.kind == ACT_MCAST &&
+            cmodel.lists.exists(cmodel.flows[pool[i].id].action.arg)) begin
+          candidates.push_back(i);
+        end
+      end
+      if (candidates.size() > 0) focus = pool[candidates[$urandom_range(candidates.size()-1, 0)]];
+      else focus = pool[$urandom_range(pool.size()-1, 0)];
     end
     for (int i = 0; i < 200; i++) begin
       burst_flows.push_back((i % 3 == 0) ? focus : pool[$urandom_range(pool.size()-1, 0)]);
@@ -1200,11 +1232,12 @@ class mzp_top_class extends mzp_top_case;
                          bucket);
       end
       2: begin
-        class_rule_t saved[$];
-        saved = cmodel.rules;
-        cmodel.rules.delete();
-        make_rules(env.cfg.num_rules);
-        for (int r = 0; r < saved.size(); r++) if ($urandom_range(3, 0) != 0) cmodel.rules[r] = saved[r];
+        for (int i = 0; i < 8; i++) begin
+          int unsigned r;
+          r = $urandom_range(cmodel.rules.size() - 1, 0);
+          if (i < 2) cmodel.rules[r].exclusive = !cmodel.rules[r].exclusive;
+          cmodel.rules[r].action = random_action(focus.egress, !cmodel.rules[r].exclusive);
+        end
         tables.load_filter(1'b0);
         switch_id = TBL_GFILTER_SWAP;
         switch_addr = 0;
@@ -1215,7 +1248,9 @@ class mzp_top_class extends mzp_top_case;
         int unsigned group;
         int unsigned block;
         mzp_mc_copy_t list[$];
-        group = random_group();
+        group = (focus.in_table && cmodel.flows[focus.id].action.kind == ACT_MCAST &&
+                 cmodel.lists.exists(cmodel.flows[focus.id].action.arg)) ?
+            cmodel.flows[focus.id].action.arg : random_group();
         block = free_blocks.pop_front();
         for (int k = 0; k < $urandom_range(16, 1); k++) begin
           mzp_mc_copy_t copy;

@@ -62,6 +62,7 @@ class mzp_class_copy;
   int unsigned out_port;
   int unsigned out_if;
   bit optional;
+  bit ordered;
   string order;
 
   function string describe();
@@ -296,6 +297,7 @@ class mzp_class_model;
     copy.cls = cls;
     copy.check_cls = 1'b1;
     copy.optional = 1'b0;
+    copy.ordered = 1'b0;
     case (kind)
       QK_VOQ: begin
         copy.dest = DEST_FABRIC;
