@@ -1028,23 +1028,25 @@ class mzp_top_class extends mzp_top_case;
 
   // The header-rate review case with a monitor filter on one packet in twenty
   task header_rate();
-    class_traffic_flow_t ingress[$];
-    class_traffic_flow_t egress[$];
-    class_traffic_flow_t watched[$];
-    class_traffic_flow_t plain[$];
+    class_traffic_flow_t plain[2][$];
+    class_traffic_flow_t watched[2][$];
+    longint unsigned first_in;
+    longint unsigned last_in;
     longint unsigned window_start;
     longint unsigned window_end;
     int unsigned seen_start;
     int unsigned seen_end;
     int unsigned count;
     int unsigned copies;
+    int unsigned monitored;
     real offered;
+    real offered_copies;
     real carried;
     env.fabric.init_credits = env.cfg.fab_rx_fifo_cells;
     mcast_pct = 0;
     setup(env.cfg.num_flows, 0);
 
-    // Split the 64-byte flows by whether a monitor rule copies them
+    // Split the IPv4 flows of each direction by whether a monitor rule copies them
     foreach (pool[i]) begin
       class_input_t in;
       if (pool[i].base.version() != 4) continue;
@@ -1052,32 +1054,33 @@ class mzp_top_class extends mzp_top_case;
       in.src = pool[i].egress ? SRC_FABRIC : SRC_LINE;
       in.in_port = pool[i].in_port;
       in.in_if = pool[i].in_if;
-      if (cmodel.monitored(cmodel.key_of(pool[i].base), in)) watched.push_back(pool[i]);
-      else plain.push_back(pool[i]);
+      if (cmodel.monitored(cmodel.key_of(pool[i].base), in)) watched[pool[i].egress].push_back(pool[i]);
+      else plain[pool[i].egress].push_back(pool[i]);
     end
-    env.note($sformatf("%0d IPv4 flows with a monitor copy, %0d without", watched.size(),
-                       plain.size()));
+    env.note($sformatf("monitored IPv4 flows: %0d ingress, %0d egress", watched[0].size(),
+                       watched[1].size()));
     env.checks++;
-    if (watched.size() == 0) begin
+    if (watched[0].size() + watched[1].size() == 0) begin
       env.fail("no flow meets a monitor rule");
       return;
     end
-    foreach (plain[i]) begin
-      if (plain[i].egress) egress.push_back(plain[i]);
-      else ingress.push_back(plain[i]);
-    end
+
+    // Every tenth packet of a direction with monitored flows is one of them
     count = 2000;
     copies = 0;
+    monitored = 0;
     env.note($sformatf("offering %0d packets of 64 bytes each way at %.1f Gb/s", count, LINE_GBPS));
     for (int i = 0; i < count; i++) begin
-      class_traffic_flow_t flow;
-      mzp_class_expect exp;
-      flow = (i % 10 == 0) ? watched[$urandom_range(watched.size()-1, 0)] :
-          ingress[$urandom_range(ingress.size()-1, 0)];
-      exp = send_flow(flow, 64);
-      copies += exp.copies.size();
-      exp = send_flow(egress[$urandom_range(egress.size()-1, 0)], 64);
-      copies += exp.copies.size();
+      for (int egress = 0; egress < 2; egress++) begin
+        class_traffic_flow_t flow;
+        mzp_class_expect exp;
+        if (i % 10 == 0 && watched[egress].size() > 0) begin
+          flow = watched[egress][$urandom_range(watched[egress].size()-1, 0)];
+          monitored++;
+        end else flow = plain[egress][$urandom_range(plain[egress].size()-1, 0)];
+        exp = send_flow(flow, 64);
+        copies += exp.copies.size();
+      end
     end
 
     // Departures over the steady part of the run
@@ -1087,12 +1090,25 @@ class mzp_top_class extends mzp_top_case;
     while (!(env.line_in.idle() && env.fabric.idle())) @(posedge env.ctl.clk);
     window_end = env.cycle;
     seen_end = csb.copies_seen;
-    offered = real'(2 * count) / real'(env.line_in.last_cycle - env.line_in.first_cycle);
+    first_in = (env.line_in.first_cycle < env.fabric.first_send) ? env.line_in.first_cycle :
+        env.fabric.first_send;
+    last_in = (env.line_in.last_cycle > env.fabric.last_send) ? env.line_in.last_cycle :
+        env.fabric.last_send;
+    finish_traffic("header rate", 60000);
+    offered = real'(2 * count) / real'(last_in - first_in);
+    offered_copies = real'(copies) / real'(last_in - first_in);
     carried = real'(seen_end - seen_start) / real'(window_end - window_start);
     env.note($sformatf(
-             "%.3f packets per cycle offered, %0d copies predicted (%.3f per packet), %.3f copies per cycle left over cycles %0d to %0d",
-             offered, copies, real'(copies) / real'(2 * count), carried, window_start, window_end));
-    finish_traffic("header rate", 60000);
+             "%.3f packets per cycle offered (%0d monitored), %.3f copies per cycle due and %.3f left over cycles %0d to %0d, the last one %0d cycles after the last input",
+             offered, monitored, offered_copies, carried, window_start, window_end,
+             csb.last_progress - last_in));
+    // The inputs run a little above 10 Gb/s, so the line output lags them; the bound on the
+    // last departure is that of the unicast review case
+    env.checks++;
+    if (csb.last_progress > last_in + 2000) begin
+      env.fail($sformatf("the last copy left %0d cycles after the last input",
+                         csb.last_progress - last_in));
+    end
     report_rates("header rate");
     check_class_counters();
     check_rest();
