@@ -340,15 +340,16 @@ class mzp_top_class extends mzp_top_case;
   function void make_groups(int unsigned count);
     for (int g = 0; g < count; g++) begin
       int unsigned copies;
+      mzp_mc_copy_t list[$];
       copies = (g == 0) ? 16 : (g == 1) ? 0 : $urandom_range(max_copies, 1);
-      cmodel.lists[g] = {};
       for (int k = 0; k < copies; k++) begin
         mzp_mc_copy_t copy;
         copy.out_if = IF_W'(any_if());
         if ($urandom_range(9, 0) == 0) copy.qid = {2'(QK_BE), 14'(copy.out_if * 4 + k % 4)};
         else copy.qid = {2'(QK_VOQ), 14'(other_port() * 8 + $urandom_range(7, 0))};
-        cmodel.lists[g].push_back(copy);
+        list.push_back(copy);
       end
+      cmodel.lists[g] = list;
       cmodel.group_block[g] = next_block++;
     end
   endfunction
@@ -1211,8 +1212,7 @@ class mzp_top_class extends mzp_top_case;
             cmodel.chains[bucket][0] : -1;
         cmodel.add_flow(id, cmodel.key_of(focus.base), focus.egress,
                         random_action(focus.egress, 1'b0), bucket);
-        void'(cmodel.chains[bucket].pop_back());
-        cmodel.chains[bucket].push_front(id);
+        cmodel.move_to_head(id, bucket);
         tables.window_write(TBL_EXACT_ENTRY, id, tables.entry_word(id, next));
         foreach (pool[i]) if (pool[i].base == focus.base) begin
           pool[i].in_table = 1'b1;

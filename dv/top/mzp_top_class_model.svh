@@ -177,6 +177,17 @@ class mzp_class_model;
     flow_bytes[id] = 0;
   endfunction
 
+  // Software links a new entry at the head of its chain
+  function void move_to_head(int unsigned id, int unsigned bucket);
+    foreach (chains[bucket][i]) begin
+      if (chains[bucket][i] == id) begin
+        chains[bucket].delete(i);
+        break;
+      end
+    end
+    chains[bucket].push_front(id);
+  endfunction
+
   function void remove_flow(int unsigned id, int unsigned bucket);
     foreach (chains[bucket][i]) begin
       if (chains[bucket][i] == id) begin
