@@ -748,9 +748,10 @@ class mzp_top_class extends mzp_top_case;
     env.note("offering multicast and monitored traffic at line rate");
     traffic(1500, sizes);
     foreach (full_group[i]) for (int k = 0; k < 10; k++) void'(send_flow(full_group[i], 129));
-    start  = env.line_in.first_cycle;
     copies = csb.copies_expected;
     finish_traffic("multicast");
+    start = (env.line_in.first_cycle < env.fabric.first_send) ? env.line_in.first_cycle :
+        env.fabric.first_send;
     env.note($sformatf("%0d copies of %0d packets, %.3f copies per cycle from the first input to the last departure",
                        copies, 2 * 1500 + 10 * full_group.size(), real'(copies) /
                        real'(csb.last_progress - start)));
