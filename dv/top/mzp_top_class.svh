@@ -1214,6 +1214,7 @@ class mzp_top_class extends mzp_top_case;
         cmodel.add_flow(id, cmodel.key_of(focus.base), focus.egress,
                         random_action(focus.egress, 1'b0), bucket);
         cmodel.move_to_head(id, bucket);
+        tables.window_write(TBL_EXACT_COUNTER, id, '0);
         tables.window_write(TBL_EXACT_ENTRY, id, tables.entry_word(id, next));
         foreach (pool[i]) if (pool[i].base == focus.base) begin
           pool[i].in_table = 1'b1;
@@ -1311,8 +1312,8 @@ class mzp_top_class extends mzp_top_case;
     // Wait for the burst, then the barrier before anything freed is reused
     while (!(env.line_in.idle() && env.fabric.idle())) @(posedge env.ctl.clk);
     barrier(what);
-    if (released_id != '1) free_ids.push_back(released_id);
-    if (released_block != '1) free_blocks.push_back(released_block);
+    if (released_id != '1) free_ids.push_front(released_id);
+    if (released_block != '1) free_blocks.push_front(released_block);
   endtask
 
   // Inserts, deletes, bank swaps and list swaps under traffic
