@@ -9,9 +9,7 @@ class mzp_class_sb extends mzp_fab_sink;
   int unsigned copies_seen;
   int unsigned copies_expected;
   int unsigned optional_lost;
-  int unsigned optional_seen;
   int unsigned errors;
-  string first_error;
   longint unsigned last_progress;
 
   function new(mzp_top_env env);
@@ -20,7 +18,6 @@ class mzp_class_sb extends mzp_fab_sink;
     copies_seen = 0;
     copies_expected = 0;
     optional_lost = 0;
-    optional_seen = 0;
     last_progress = 0;
   endfunction
 
@@ -112,7 +109,6 @@ class mzp_class_sb extends mzp_fab_sink;
     end
     copy = exp.copies[pick];
     exp.copies.delete(pick);
-    if (copy.optional) optional_seen++;
     if (exp.copies.size() == 0 && !(exp.has_alternative && exp.alternative.size() > 0)) begin
       expected.delete(id);
     end
@@ -259,14 +255,14 @@ class mzp_top_class extends mzp_top_case;
     end
     env.watchdog = env.cycle + 3000000;
     case (name)
-      "mixed": mixed(env.cfg.num_flows, 3000, 1'b0);
+      "mixed": mixed(env.cfg.num_flows, 3000);
       "mcast": mcast();
       "discard16": discard16();
       "counters": counters();
       "updates": updates();
       "ecc": ecc();
       "header_rate": header_rate();
-      "build": mixed(table_size(), 600, 1'b1);
+      "build": mixed(table_size(), 600);
       default: env.fail($sformatf("unknown classification test %s", name));
     endcase
   endtask
@@ -705,7 +701,7 @@ class mzp_top_class extends mzp_top_case;
   endfunction
 
   // Mixed traffic against full tables
-  task mixed(int unsigned flows, int unsigned count, bit short_run);
+  task mixed(int unsigned flows, int unsigned count);
     int unsigned sizes[$] = '{64, 65, 129, 300, 576, 1500};
     setup(flows, 0);
     env.note($sformatf("offering %0d packets each way at %.1f Gb/s", count, LINE_GBPS));
