@@ -219,6 +219,12 @@ module mzp_linesched #(
   logic [DEBT_W-1:0] be_debt_now;
   logic [DEBT_W+INVW_W-1:0] pop_charge;
 
+  // Dequeues of an aggregate that is alone in its calendar, without a pop
+  logic serve_ok;
+  logic be_repeat;
+  logic cal_alone;
+  logic [IF_IDX_W-1:0] cal_alone_iface;
+
   // Calendar commands
   logic push_pop;
   cal_cmd_t cmd_pop;
@@ -380,18 +386,27 @@ module mzp_linesched #(
   assign line_inflight_now = line_inflight - INFLIGHT_W'(rsp_line);
   assign deficit_now = deficit - ((rsp_line && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
 
-  // Count the dequeues in flight and those waiting for the dequeue port
+  // Count the dequeues in flight and those waiting for the dequeue port, where an issue only moves
+  // a dequeue from one to the other
   assign pop_result = cal_pop_valid && cal_pop_found && !pop_be_idle;
-  assign pending = 3'(line_inflight_now) + 3'(held_count) - 3'(line_issue) + 3'(pop_result);
+  assign pending = 3'(line_inflight_now) + 3'(held_count) + 3'(pop_result);
 
   // Pop the next client while the turn has credit and a slot is free
-  assign pop_go = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
+  assign serve_ok = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
       !cmdq_out_valid && !rq_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
       (32'(pending) < LINE_DEPTH) &&
       (32'(held_count) - 32'(line_issue) + 32'(pop_result) < HELD_DEPTH) &&
       (32'(line_fifo_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) < FIFO_DEPTH) &&
       (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 32'(rq_valid) + 2 <=
        CMD_DEPTH);
+  assign pop_go = serve_ok && !be_repeat;
+
+  // Send the aggregate again without a pop while it is the only client of the interface, no flow
+  // is in flight, and its uncharged bytes are below one maximum packet. A pop could return nothing
+  // else, and the bytes are charged at its next pop.
+  assign be_repeat = serve_ok && cal_alone && (cal_alone_iface == cur_if) && be_in_cal[cur_if] &&
+      !floor_valid && (be_after != '0) && (be_debt[cur_if] < DEBT_W'(MAX_PKT_BYTES)) &&
+      (32'(held_count) < HELD_DEPTH);
 
   // Queued commands go before pops, so that a served client is back before the next pick
   always_comb begin
@@ -457,14 +472,14 @@ module mzp_linesched #(
   end
 
   always_comb begin
-    held_push = pop_result;
+    held_push = pop_result || be_repeat;
     held_in = '0;
-    held_in.slot.client = cal_pop_client;
+    held_in.slot.client = be_repeat ? CL_W'(NUM_FLOWS) + CL_W'(cur_if) : cal_pop_client;
     held_in.slot.tag = cal_pop_tag;
     held_in.slot.inv_weight = cal_pop_inv_weight;
     held_in.slot.len = cal_pop_len;
     held_in.slot.floor = cal_pop_tag + FTAG_W'({cal_pop_inv_weight, MIN_LEN_SHIFT'(0)});
-    if (!pop_be) begin
+    if (!pop_be && !be_repeat) begin
       held_in.qid.kind  = QK_FLOW;
       held_in.qid.index = QIDX_W'(cal_pop_client);
     end else begin
@@ -698,6 +713,8 @@ module mzp_linesched #(
       .pop_tag       (cal_pop_tag),
       .pop_inv_weight(cal_pop_inv_weight),
       .pop_len       (cal_pop_len),
+      .alone         (cal_alone),
+      .alone_iface   (cal_alone_iface),
       .hold_pick     (rsp_since_pop || rsp_line),
       .floor_valid   (floor_valid),
       .floor_tag     (floor_tag),
@@ -908,7 +925,7 @@ module mzp_linesched #(
         deficit <= deficit_now;
       end
 
-      if (cal_pop_valid && cal_pop_found && 32'(cal_pop_client) >= NUM_FLOWS) begin
+      if ((cal_pop_valid && cal_pop_found && 32'(cal_pop_client) >= NUM_FLOWS) || be_repeat) begin
         queue_ptr[cur_if] <= cur_queue + 2'd1;
       end
 
@@ -1095,6 +1112,11 @@ module mzp_linesched #(
       32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_line && line_inflight == '0));
   a_overdraft :
   assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
+  a_repeat_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) be_repeat |-> !pop_go && !cal_pop_valid);
+  a_debt_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(be_debt[cur_if]) < (LINE_DEPTH + 2) * MAX_PKT_BYTES);
   a_hold_until_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> !evt_ready && !proc_credit_ready && !deq_valid && !tbl_req_ready);

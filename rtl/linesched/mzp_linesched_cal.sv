@@ -35,6 +35,10 @@ module mzp_linesched_cal #(
     output logic [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
     output logic [           mzp_pkg::LEN_W-1:0] pop_len,
 
+    // The cached interface holds one client and no command is under way
+    output logic                alone,
+    output logic [IF_IDX_W-1:0] alone_iface,
+
     // A flow came back while this pop ran, and waits to be placed again
     input logic hold_pick,
 
@@ -525,6 +529,10 @@ module mzp_linesched_cal #(
       endcase
     end
   end
+
+  // Tell whether the next pop of the cached interface can only return its one client
+  assign alone = (state == S_IDLE) && (&ram_init) && is_hit_q && (is_q.count == COUNT_W'(1));
+  assign alone_iface = is_if_q;
 
   // Keep the nonempty map of every interface beside its RAM word
   always_ff @(posedge clk or negedge rst_n) begin
