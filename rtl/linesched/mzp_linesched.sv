@@ -86,6 +86,10 @@ module mzp_linesched #(
   localparam int unsigned SLOT_PW = 2;
   localparam int unsigned MIN_LEN_SHIFT = 6;
 
+  // Bytes that an aggregate sent again can have uncharged: its debt, the response of the cycle
+  // and the packets in flight
+  localparam int unsigned LEAD_BYTES = (LINE_DEPTH + 2) * MAX_PKT_BYTES;
+
   localparam int unsigned CARRY_W = 16;
   localparam int unsigned DEFICIT_W = 19;
   localparam int unsigned WINDOW_W = 8;
@@ -224,6 +228,13 @@ module mzp_linesched #(
   logic be_repeat;
   logic cal_alone;
   logic [IF_IDX_W-1:0] cal_alone_iface;
+  logic cal_lead;
+  logic [IF_IDX_W-1:0] cal_lead_iface;
+  logic [CL_W-1:0] cal_lead_client;
+  logic be_lead;
+  logic [DEBT_W+INVW_W-1:0] lead_charge;
+  logic [FTAG_W-1:0] lead_room;
+  logic lead_fits;
 
   // Calendar commands
   logic push_pop;
@@ -404,9 +415,31 @@ module mzp_linesched #(
   // Send the aggregate again without a pop while it is the only client of the interface, no flow
   // is in flight, and its uncharged bytes are below one maximum packet. A pop could return nothing
   // else, and the bytes are charged at its next pop.
-  assign be_repeat = serve_ok && cal_alone && (cal_alone_iface == cur_if) && be_in_cal[cur_if] &&
-      !floor_valid && (be_after != '0) && (be_debt[cur_if] < DEBT_W'(MAX_PKT_BYTES)) &&
-      (32'(held_count) < HELD_DEPTH);
+  assign be_repeat = serve_ok && ((cal_alone && (cal_alone_iface == cur_if)) || be_lead) &&
+      be_in_cal[cur_if] && !floor_valid && (be_after != '0) &&
+      (be_debt[cur_if] < DEBT_W'(MAX_PKT_BYTES)) && (32'(held_count) < HELD_DEPTH);
+
+  // The aggregate also goes again while it heads the first bucket and its charged tag would not
+  // leave that bucket, because a pop would then return it too
+  assign be_lead = cal_lead && (cal_lead_iface == cur_if) &&
+      (32'(cal_lead_client) == NUM_FLOWS + 32'(cur_if)) && lead_fits;
+
+  // Check when the aggregate goes back that its largest uncharged bytes keep it in its bucket
+  assign lead_room = (FTAG_W'(1) << shift[cal_cmd.iface]) -
+      (cal_cmd.tag & ((FTAG_W'(1) << shift[cal_cmd.iface]) - 1'b1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_charge <= '0;
+      lead_fits   <= 1'b0;
+    end else begin
+      if (pop_be)
+        lead_charge <= (DEBT_W + INVW_W)'(LEAD_BYTES) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
+      if (cal_cmd_valid && cal_cmd_ready && cal_cmd.op == CAL_REINSERT) begin
+        lead_fits <= (DEBT_W + INVW_W)'(lead_room) > lead_charge;
+      end
+    end
+  end
 
   // Queued commands go before pops, so that a served client is back before the next pick
   always_comb begin
@@ -715,6 +748,9 @@ module mzp_linesched #(
       .pop_len       (cal_pop_len),
       .alone         (cal_alone),
       .alone_iface   (cal_alone_iface),
+      .lead          (cal_lead),
+      .lead_iface    (cal_lead_iface),
+      .lead_client   (cal_lead_client),
       .hold_pick     (rsp_since_pop || rsp_line),
       .floor_valid   (floor_valid),
       .floor_tag     (floor_tag),

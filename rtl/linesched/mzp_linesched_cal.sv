@@ -39,6 +39,11 @@ module mzp_linesched_cal #(
     output logic                alone,
     output logic [IF_IDX_W-1:0] alone_iface,
 
+    // The last command put its client at the head of the first bucket, so the next pop returns it
+    output logic                lead,
+    output logic [IF_IDX_W-1:0] lead_iface,
+    output logic [    CL_W-1:0] lead_client,
+
     // A flow came back while this pop ran, and waits to be placed again
     input logic hold_pick,
 
@@ -175,6 +180,7 @@ module mzp_linesched_cal #(
   logic [BNUM_W-1:0] floor_bnum;
   logic [BNUM_W-1:0] first_bnum;
   logic held_back;
+  logic [DIGIT_W-1:0] lead_bucket_q;
 
   function automatic logic [BKT_W-1:0] bucket_addr(logic [IF_IDX_W-1:0] iface, cal_slot_t slot);
     return BKT_W'(iface) * BKT_W'(LEVELS * BUCKETS) + BKT_W'(slot.level) * BKT_W'(BUCKETS) +
@@ -534,6 +540,25 @@ module mzp_linesched_cal #(
   assign alone = (state == S_IDLE) && (&ram_init) && is_hit_q && (is_q.count == COUNT_W'(1));
   assign alone_iface = is_if_q;
 
+  // Remember a reinsert that lands ahead of every other client of its interface
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead <= 1'b0;
+      lead_iface <= '0;
+      lead_client <= '0;
+      lead_bucket_q <= '0;
+    end else begin
+      if (accept) lead <= 1'b0;
+      if (step == S_PLACE) begin
+        lead <= (((state == S_IDLE) ? cmd_op : op_q) == CAL_REINSERT) && (place_slot.level == 2'd0) &&
+            ((is_q.occ[0] & ((BUCKETS'(1) << place_slot.bucket) - 1'b1)) == '0);
+        lead_iface <= cur_iface;
+        lead_client <= cur_client;
+        lead_bucket_q <= place_slot.bucket;
+      end
+    end
+  end
+
   // Keep the nonempty map of every interface beside its RAM word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -660,6 +685,10 @@ module mzp_linesched_cal #(
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> 32'(is_d.count) <= NUM_CL);
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) state == S_POP_FLOW |-> is_q.count != '0);
+  a_lead_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead && step == S_PICK && is_q.occ[0] != '0 && is_if_q == lead_iface |->
+      first0 == lead_bucket_q);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 
