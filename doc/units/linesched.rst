@@ -86,6 +86,19 @@ and it can have up to three dequeues in flight. Its parameter word is at flow
 address ``CFG.num_flows + i`` for interface ``i``, and its interface field is
 ignored.
 
+While no reserved flow of the interface is in flight and the aggregate has
+fewer than 9,216 bytes returned and not yet charged, the aggregate is sent
+again without a pop in two cases. The first is when it is the only client in
+the calendar. The second is when the reinsert after its last pop put it at
+the head of the first occupied bucket, and its tag plus the most bytes it can
+have uncharged (five maximum packets, 46,080 bytes, times its
+``inv_weight``) stays inside that bucket. In both cases a pop could return
+nothing else, so the order is that of the calendar. The bytes are charged at
+the next pop, which comes once the debt reaches 9,216 bytes or any other
+command reaches the calendar. Note that ``V`` is not advanced by these
+dequeues, so a flow that becomes backlogged meanwhile starts from the tag of
+the aggregate's last pop, which can only move the flow ahead.
+
 A popped flow is out of the calendar until its response returns with the
 length of its new head. It cannot come back with a tag below its old tag plus
 one minimum packet (64 bytes) times its ``inv_weight``. No client whose
@@ -126,7 +139,10 @@ The calendar pops clients in order of bucket number and in any order inside
 a bucket. Every packet popped before a reserved packet ``p`` with finish tag
 ``T`` therefore has a tag below ``T + w``, except for the packets of at most
 two other clients that were popped while ``p``'s own previous packet was in
-flight. With ``B(X)`` the bytes of the interface's packets whose exact SCFQ
+flight. An aggregate that is sent again without a pop while it heads the
+first bucket keeps the fully charged tags of those packets inside that
+bucket, so they fall below ``T + w`` like the tags of any other client there.
+With ``B(X)`` the bytes of the interface's packets whose exact SCFQ
 tags are at most ``X``, the bytes that the interface sends up to and
 including ``p`` are at most
 
@@ -250,26 +266,32 @@ The calendar carries out one command at a time. A pop on the interface of the
 last command takes four cycles, and a return to the calendar one or two. The
 head of a bucket is registered before it addresses the flow RAMs, which costs
 one cycle of each pop and keeps the unit at 80 MHz. The queue manager answers
-five cycles after it accepts a dequeue. Measured in the unit testbench
-(``make test T=linesched_decision`` and ``T=linesched_rate``):
+five cycles after it accepts a dequeue. A best-effort aggregate that is sent
+again without a pop takes no calendar command, so best-effort traffic is
+limited by the three dequeues in flight and the answer time of the queue
+manager. Measured in the unit testbench (``make test T=linesched_decision``
+and ``T=linesched_rate``):
 
 =====================================================================================================  ===================
 Traffic                                                                                                Cycles per decision
 =====================================================================================================  ===================
-Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  7.09
-One best-effort queue of 64-byte packets                                                               6.07
+Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.45
+One best-effort queue of 64-byte packets                                                               2.44
 =====================================================================================================  ===================
 
-Both miss their targets (4.1 and 3.0). With weights far apart, most pops
-behind a flow in flight wait for its response, so the flows of one interface
-are served about one at a time, and each pop and return to the calendar is
-serial.
+Both meet their targets (4.1 and 3.0). In the first test the aggregates keep
+the ``inv_weight`` of 0 that they have after reset, so they lead their
+calendars and every decision goes to best-effort queues. Reserved flows still
+take a pop and a return to the calendar for each packet, and a pop behind a
+flow in flight waits for that flow's response, so an interface that serves
+only reserved flows of weights far apart makes about one decision in six to
+seven cycles.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.07 ns to spare, by the synthesis estimate of the layout.
+slow corner with 0.04 ns to spare, by the synthesis estimate of the layout.
 The latest path runs from a bucket-head macro through the SECDED decoder and
-encoder into the flow-state macro. The unit has 178,361 cells, 28,587 of them
+encoder into the flow-state macro. The unit has 184,569 cells, 28,640 of them
 registers, of which 9,472 hold the shaper tokens.
 
 Verification
@@ -332,25 +354,24 @@ Test            Simulator   Verilator   Figure (simulator)
 random          pass        pass
 share           pass        pass
 mixed           pass        pass        Small interface 0.00398 of the bytes
-rate            fail        fail        6.07 cycles per decision, bound 3.0
+rate            pass        pass        2.44 cycles per decision, bound 3.0
 reset           pass        pass
 reserved        pass        pass        Largest flow error 0.63 of the allowed error (0.78 in Verilator), exact SCFQ reaches 0.63 over the same window
-reserved_busy   pass        pass        Largest flow error 0.87 of the allowed error (0.70 in Verilator), exact SCFQ reaches 0.80
-shaper          pass        pass        Largest error 0.030% of the rate, within 4,611 bytes at 10 Gb/s
+reserved_busy   pass        pass        Largest flow error 0.76 of the allowed error (0.82 in Verilator), exact SCFQ reaches 0.74
+shaper          pass        pass        Largest error 0.033% of the rate, within 4,779 bytes at 10 Gb/s
 alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
 window          pass        pass
-decision        fail        fail        7.09 cycles per decision, bound 4.1
+decision        pass        pass        2.45 cycles per decision, bound 4.1
 ==============  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each
 reservation over 200,000 cycles) is met, measured by
 ``make test T=linesched_reserved`` and ``T=linesched_reserved_busy``. The
-eight fastest flows came within 1.4% (2.0% with other interfaces backlogged)
+eight fastest flows came within 1.4% (1.8% with other interfaces backlogged)
 of their reservations, where one maximum packet is about 1.8% of the fastest
 flow's bytes. The shaper target (0.05% plus one packet) is met at every rate
 for best-effort and reserved traffic, measured by
-``make test T=linesched_shaper``, with the largest error 0.030% of the rate.
-The top-level tests ``top_unicast_64``,
-``top_unicast_mixed``, ``top_unicast_proc`` and ``top_unicast_backpressure``
-pass in the simulator. The other top-level tests and the other builds were
-not run for this unit.
+``make test T=linesched_shaper``, with the largest error 0.033% of the rate.
+The top-level testbench does not build at this revision in either simulator,
+because it forces ports of the route unit's result RAM that the unit no longer
+has, so the top-level tests were not run with the present scheduler.
