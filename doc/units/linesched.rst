@@ -281,11 +281,11 @@ One best-effort queue of 64-byte packets                                        
 
 Both meet their targets (4.1 and 3.0). In the first test the aggregates keep
 the ``inv_weight`` of 0 that they have after reset, so they lead their
-calendars and every decision goes to best-effort queues. Reserved flows still
-take a pop and a return to the calendar for each packet, and a pop behind a
-flow in flight waits for that flow's response, so an interface that serves
-only reserved flows of weights far apart makes about one decision in six to
-seven cycles.
+calendars and every decision goes to best-effort queues. Reserved flows, and
+aggregates that must share their interface by weight, still take a pop and a
+return to the calendar for each packet, and a pop behind a flow in flight
+waits for that flow's response. Such interfaces stay well below one decision
+in 4.1 cycles.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
