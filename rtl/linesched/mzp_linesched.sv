@@ -86,6 +86,10 @@ module mzp_linesched #(
   localparam int unsigned SLOT_PW = 2;
   localparam int unsigned MIN_LEN_SHIFT = 6;
 
+  // Bytes that an aggregate sent again can have uncharged: its debt, the response of the cycle
+  // and the packets in flight
+  localparam int unsigned LEAD_BYTES = (LINE_DEPTH + 2) * MAX_PKT_BYTES;
+
   localparam int unsigned CARRY_W = 16;
   localparam int unsigned DEFICIT_W = 19;
   localparam int unsigned WINDOW_W = 8;
@@ -218,6 +222,19 @@ module mzp_linesched #(
   logic [NUM_IF-1:0][DEBT_W-1:0] be_debt;
   logic [DEBT_W-1:0] be_debt_now;
   logic [DEBT_W+INVW_W-1:0] pop_charge;
+
+  // Dequeues of an aggregate that is alone in its calendar, without a pop
+  logic serve_ok;
+  logic be_repeat;
+  logic cal_alone;
+  logic [IF_IDX_W-1:0] cal_alone_iface;
+  logic cal_lead;
+  logic [IF_IDX_W-1:0] cal_lead_iface;
+  logic [CL_W-1:0] cal_lead_client;
+  logic be_lead;
+  logic [DEBT_W+INVW_W-1:0] lead_charge;
+  logic [FTAG_W-1:0] lead_room;
+  logic lead_fits;
 
   // Calendar commands
   logic push_pop;
@@ -380,18 +397,49 @@ module mzp_linesched #(
   assign line_inflight_now = line_inflight - INFLIGHT_W'(rsp_line);
   assign deficit_now = deficit - ((rsp_line && rsp_good) ? DEFICIT_W'(rsp.desc.len) : '0);
 
-  // Count the dequeues in flight and those waiting for the dequeue port
+  // Count the dequeues in flight and those waiting for the dequeue port, where an issue only moves
+  // a dequeue from one to the other
   assign pop_result = cal_pop_valid && cal_pop_found && !pop_be_idle;
-  assign pending = 3'(line_inflight_now) + 3'(held_count) - 3'(line_issue) + 3'(pop_result);
+  assign pending = 3'(line_inflight_now) + 3'(held_count) + 3'(pop_result);
 
   // Pop the next client while the turn has credit and a slot is free
-  assign pop_go = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
+  assign serve_ok = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
       !cmdq_out_valid && !rq_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
       (32'(pending) < LINE_DEPTH) &&
       (32'(held_count) - 32'(line_issue) + 32'(pop_result) < HELD_DEPTH) &&
       (32'(line_fifo_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) < FIFO_DEPTH) &&
       (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 32'(rq_valid) + 2 <=
        CMD_DEPTH);
+  assign pop_go = serve_ok && !be_repeat;
+
+  // Send the aggregate again without a pop while it is the only client of the interface, no flow
+  // is in flight, and its uncharged bytes are below one maximum packet. A pop could return nothing
+  // else, and the bytes are charged at its next pop.
+  assign be_repeat = serve_ok && ((cal_alone && (cal_alone_iface == cur_if)) || be_lead) &&
+      be_in_cal[cur_if] && !floor_valid && (be_after != '0) &&
+      (be_debt[cur_if] < DEBT_W'(MAX_PKT_BYTES)) && (32'(held_count) < HELD_DEPTH);
+
+  // The aggregate also goes again while it heads the first bucket and its charged tag would not
+  // leave that bucket, because a pop would then return it too
+  assign be_lead = cal_lead && (cal_lead_iface == cur_if) &&
+      (32'(cal_lead_client) == NUM_FLOWS + 32'(cur_if)) && lead_fits;
+
+  // Check when the aggregate goes back that its largest uncharged bytes keep it in its bucket
+  assign lead_room = (FTAG_W'(1) << shift[cal_cmd.iface]) -
+      (cal_cmd.tag & ((FTAG_W'(1) << shift[cal_cmd.iface]) - 1'b1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_charge <= '0;
+      lead_fits   <= 1'b0;
+    end else begin
+      if (pop_be)
+        lead_charge <= (DEBT_W + INVW_W)'(LEAD_BYTES) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
+      if (cal_cmd_valid && cal_cmd_ready && cal_cmd.op == CAL_REINSERT) begin
+        lead_fits <= (DEBT_W + INVW_W)'(lead_room) > lead_charge;
+      end
+    end
+  end
 
   // Queued commands go before pops, so that a served client is back before the next pick
   always_comb begin
@@ -457,14 +505,14 @@ module mzp_linesched #(
   end
 
   always_comb begin
-    held_push = pop_result;
+    held_push = pop_result || be_repeat;
     held_in = '0;
-    held_in.slot.client = cal_pop_client;
+    held_in.slot.client = be_repeat ? CL_W'(NUM_FLOWS) + CL_W'(cur_if) : cal_pop_client;
     held_in.slot.tag = cal_pop_tag;
     held_in.slot.inv_weight = cal_pop_inv_weight;
     held_in.slot.len = cal_pop_len;
     held_in.slot.floor = cal_pop_tag + FTAG_W'({cal_pop_inv_weight, MIN_LEN_SHIFT'(0)});
-    if (!pop_be) begin
+    if (!pop_be && !be_repeat) begin
       held_in.qid.kind  = QK_FLOW;
       held_in.qid.index = QIDX_W'(cal_pop_client);
     end else begin
@@ -698,6 +746,11 @@ module mzp_linesched #(
       .pop_tag       (cal_pop_tag),
       .pop_inv_weight(cal_pop_inv_weight),
       .pop_len       (cal_pop_len),
+      .alone         (cal_alone),
+      .alone_iface   (cal_alone_iface),
+      .lead          (cal_lead),
+      .lead_iface    (cal_lead_iface),
+      .lead_client   (cal_lead_client),
       .hold_pick     (rsp_since_pop || rsp_line),
       .floor_valid   (floor_valid),
       .floor_tag     (floor_tag),
@@ -908,7 +961,7 @@ module mzp_linesched #(
         deficit <= deficit_now;
       end
 
-      if (cal_pop_valid && cal_pop_found && 32'(cal_pop_client) >= NUM_FLOWS) begin
+      if ((cal_pop_valid && cal_pop_found && 32'(cal_pop_client) >= NUM_FLOWS) || be_repeat) begin
         queue_ptr[cur_if] <= cur_queue + 2'd1;
       end
 
@@ -1095,6 +1148,11 @@ module mzp_linesched #(
       32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_line && line_inflight == '0));
   a_overdraft :
   assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
+  a_repeat_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) be_repeat |-> !pop_go && !cal_pop_valid);
+  a_debt_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(be_debt[cur_if]) < (LINE_DEPTH + 2) * MAX_PKT_BYTES);
   a_hold_until_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> !evt_ready && !proc_credit_ready && !deq_valid && !tbl_req_ready);
