@@ -220,7 +220,6 @@ typedef struct {
 
 class mzp_top_class extends mzp_top_case;
   localparam real LINE_GBPS = 10.0;
-  localparam int unsigned REST_POOL_CHUNKS = 16;
 
   mzp_class_model cmodel;
   mzp_class_tables tables;
@@ -676,9 +675,9 @@ class mzp_top_class extends mzp_top_case;
     logic [31:0] free1;
     env.read(env.regs.find("bufmgr", "FREE0"), free0);
     env.read(env.regs.find("bufmgr", "FREE1"), free1);
-    env.expect_eq(free0 + free1, env.cfg.num_chunks - REST_POOL_CHUNKS,
+    env.expect_eq(free0 + free1, env.cfg.num_chunks - REASM_POOL_CHUNKS,
                   "free chunks of both channels at rest");
-    expect_reg("bufmgr", "CHAINED", REST_POOL_CHUNKS);
+    expect_reg("bufmgr", "CHAINED", REASM_POOL_CHUNKS);
     expect_reg("bufmgr", "LEAKED", 0);
     expect_reg("bufmgr", "UNDERFLOWS", 0);
     expect_reg("qm", "FREE_DESC", env.cfg.num_desc);

@@ -15,7 +15,6 @@ localparam logic [1:0] RESP_ERR = 2'b10;
 localparam int unsigned SYNC_EDGES = 2;
 localparam int unsigned OWN_PORT = 0;
 localparam int unsigned NUM_FLOWS = 48;
-localparam int unsigned POOL_CHUNKS = 20;
 
 class mzp_top_env;
   mzp_cfg_t cfg;
@@ -878,7 +877,7 @@ class mzp_top_env;
       repeat (50) @(posedge ctl.clk);
       read(regs.find("bufmgr", "CHAINED"), chained);
       read(regs.find("bufmgr", "LEAKED"), leaked);
-    end while (chained > POOL_CHUNKS + held && ++polls < 200);
+    end while (chained > REASM_POOL_CHUNKS + held && ++polls < 200);
     read(regs.find("bufmgr", "FREE0"), free0);
     read(regs.find("bufmgr", "FREE1"), free1);
     read(regs.find("bufmgr", "CACHED0"), cached0);
@@ -898,9 +897,9 @@ class mzp_top_env;
     if (cached0 + ring0 > free0 || cached1 + ring1 > free1) begin
       fail($sformatf("%s: cached and ring chunks exceed the free count of a channel", what));
     end
-    if (chained > POOL_CHUNKS + held || chained < held) begin
+    if (chained > REASM_POOL_CHUNKS + held || chained < held) begin
       fail($sformatf("%s: %0d chunks still chained at rest, the pools hold at most %0d and %0d are lost in queues",
-                     what, chained, POOL_CHUNKS, held));
+                     what, chained, REASM_POOL_CHUNKS, held));
     end
     if (check_leaks && leaked != leaks_expected) begin
       fail($sformatf("%s: %0d chunks leaked, expected %0d", what, leaked, leaks_expected));
