@@ -26,8 +26,8 @@ First review
        cycle, with one enqueue and one dequeue every cycle. Exact match has
        four entry banks and eight lookups in flight.
      - ``top_review_header_rate``: 64-byte packets at 10 Gb/s on the line and
-       from the fabric. The monitor filter is not built yet, so the test runs
-       without one.
+       from the fabric. ``top_class_header_rate``: the same with a monitor
+       filter. ``resolve_copyrate``: one copy per cycle from resolution.
    * - The SCFQ finish tag needs the length of a flow's new head packet, which
        no dequeue result carried, so a flow alternating 9,216 and 64-byte
        packets tagged every small packet too late.
@@ -35,8 +35,9 @@ First review
      - The queue manager's link word carries the length and chunk count of
        a later packet of the queue, the queue state holds the head's length,
        and scheduler events carry the new head's length.
-     - Not written yet: line scheduler bench and a reserved-flow test with
-       mixed sizes.
+     - ``linesched_alternating``: a flow alternating 9,216 and 64-byte
+       packets, every tag checked against exact SCFQ. No top-level
+       reserved-flow test is written yet.
    * - The processor received the IH as reassembly wrote it, without queue,
        flow or copy flags, so it could not replenish the window of the queue
        that sent a packet, and the queue stalled after one window.
@@ -44,7 +45,8 @@ First review
      - The processor stream rebuilds the IH from the descriptor, and the IH
        has credit fields for replenishment.
      - ``top_review_proc_ih`` checks every rebuilt IH and its credit events.
-       The processor window is not built yet, so no window is run.
+       ``linesched_window`` holds a queue at its window and replenishes it
+       at the line scheduler. No top-level window test is written yet.
    * - The rate allocator shared its rounding remainder as excess when
        reservations exceeded capacity. With C = 32,000 and 128 reservations
        of 251 every rate should be 250, but one VOQ got 377.
@@ -52,14 +54,15 @@ First review
      - Past capacity there is no excess and each rate is
        floor(R x C / sum(R)). Otherwise the excess is the exact integer
        C - sum(R). Reciprocals carry at least 40 bits.
-     - Not written yet: rate allocator test against the double-precision
-       computation.
+     - ``fabsched_alloc251`` (every rate 250) and ``fabsched_alloc``
+       against a double-precision computation.
    * - One multiplier and a one-bit-per-cycle divider needed about 300 cycles
        per period at 16 ports and 570 at 32, against 256.
      - Major
      - One product per VOQ per period from a snapshot, a divider that retires
        two bits per cycle, and multipliers sized from the port count.
-     - Not written yet: rate allocator test at 16 and 32 ports.
+     - ``fabsched_alloc`` and ``fabsched_alloc32``: a new rate set every
+       period, computed in 172 and 188 of the 256 cycles.
    * - A lost or late control cell let an input keep an old high rate while
        another took its new high rate, offering up to 1.83 C to one output.
      - Major
@@ -67,8 +70,8 @@ First review
        increases wait for the output to release the set, and a set is
        released only after every input whose rate fell has echoed it. The
        second review tightened this rule (below).
-     - Not written yet: Murphi model of the rate exchange and a top-level
-       test that drops control cells.
+     - The rate exchange's Murphi model (``make model``) and
+       ``fabsched_lost``. No top-level test drops control cells yet.
    * - A reset of one port while the fabric ran lost credits toward an idle
        destination for good, let the fabric count twice the receive FIFO's
        depth, and a half-written AXI burst misaligned later DRAM writes.
@@ -92,8 +95,8 @@ First review
      - Major
      - Length and chunk count sit in the separately protected link word, and
        the queue state keeps packet, byte and chunk totals.
-     - ``qm_errors``. The top-level test with errors in descriptor and link
-       memory under traffic is not written yet.
+     - ``qm_errors`` and ``top_full_qm_errors``, with errors in descriptor
+       and link memory under traffic at the default build.
    * - Strict channel alternation by packet put every packet of one interface
        on one channel, so a congested output could take a whole channel while
        admission still saw half the buffer free.
@@ -148,7 +151,8 @@ Second review
        its rates to that input invalid, which starts the input's fallback,
        and four periods later counts it at its base rate with no backlog and
        releases sets without its echo.
-     - Not built yet: the rate exchange's Murphi model and top-level test.
+     - The rate exchange's Murphi model (``make model``) and
+       ``fabsched_silent``.
    * - With rate sets 1 to 3 and lost cells to one input, a set whose rates
        did not fall was released at once, so another input rose while the
        silent input still applied its old high rate (1.6 C in all).
@@ -157,7 +161,8 @@ Second review
        highest rate the input may still apply over all sets since its last
        echo, and releases a set only when none of these exceeds that input's
        rate in the set.
-     - Not built yet: the rate exchange's Murphi model and top-level test.
+     - The rate exchange's Murphi model (``make model``) and
+       ``fabsched_lost``.
    * - A port reset in mid-packet restarts its sequence at 0. If the peer
        happened to expect 0, no gap was seen and the next packet was spliced
        onto the old one.
