@@ -273,3 +273,67 @@ has no credit.
        its own, and a cell still waiting when the next period's is ready is
        replaced and counted as lost.
      - Not built yet: the rate exchange.
+
+Review of the classification, scheduling and control units
+-----------------------------------------------------------
+
+The changes that came with exact match, the general filter, replication, the
+complete line scheduler, the rate exchange, the update queue and statistics,
+and the reworked reassembly were reviewed in the same way. The reviewer
+worked the cases from the specification and ran nothing. The faults below are
+open unless a fix is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - With pacing on and ``PACE_BURST`` at its reset value of 4 cells, a
+       VOQ is refreshed every 128 cycles at 16 ports but its bucket is
+       capped at 4 cells after the refresh. A VOQ allocated the whole output
+       (0.488 cells per cycle) then sends about 6 packets of 65 bytes per 128
+       cycles, a fifth of the line rate.
+     - Critical
+     - Not fixed yet. Cap the bucket before the refresh is added, or give
+       ``PACE_BURST`` a reset value of at least one refresh's worth at full
+       rate. Pacing is off after reset (``XCHG_CTRL``), so traffic with the
+       reset settings is not affected.
+     - Not written yet: a pacing test with one VOQ at the full capacity and
+       65-byte packets.
+   * - Pacing charges a packet ``(len + 16) / 64`` cells, but on the fabric a
+       packet takes whole 16-byte slots and a closed cell its padding, and
+       ``CAPACITY`` sets nothing aside for the control cells. Two inputs at
+       half the capacity each with 65-byte packets offer an output 0.637
+       cells per cycle against 0.488.
+     - Major
+     - Not fixed yet. Charge packets in slots and the padding of a closed
+       cell, and keep ``CAPACITY`` below the link rate less the control
+       cells.
+     - Not written yet: a top-level count of data cells per destination
+       against the applied rates.
+   * - An input counted at its base rate after a silence keeps applying that
+       base. If software then raises another input's reservation or lowers
+       ``CAPACITY`` so that the reservations pass the capacity, the other
+       input's new share is released beside the silent input's old base,
+       117% of capacity in the worked case.
+     - Major
+     - Not fixed yet. While an input is counted at base, take the last base
+       sent to it out of the capacity before allocating to the others.
+     - Not written yet: the silent-input case of the rate exchange bench and
+       model, with a reservation raised meanwhile.
+   * - The best-effort aggregate sent again without a calendar pop leaves the
+       virtual time behind. A flow that becomes backlogged meanwhile gets a
+       tag that is too small, and a reserved flow in the next bucket leaves
+       about 15,000 bytes later than the stated jitter bound allows.
+     - Major
+     - Not fixed yet. Advance the virtual time with each packet sent again,
+       or charge the aggregate before a new flow's tag is computed.
+     - Not written yet: a directed line scheduler test of this case.
+   * - The first-chunk pools of reassembly grew to 20 chunks, but the rest
+       check of the top-level tests still allowed 16.
+     - Minor
+     - The top-level environment takes the pool size from one constant (20).
+     - Every top-level traffic test's rest check.

@@ -59,7 +59,7 @@ manager and queue manager registers:
 
 * ``FREE0 + FREE1 + CHAINED + LEAKED`` equals the number of chunks,
 * ``CACHED`` plus ``RING`` of a channel is at most its ``FREE`` count,
-* ``CHAINED`` is at most the 16 chunks of reassembly's first-chunk pools, plus
+* ``CHAINED`` is at most the 20 chunks of reassembly's first-chunk pools, plus
   the chunks of packets that the queue manager counted as leaked,
 * ``LEAKED`` equals what the test expects (zero unless it injects DRAM errors),
 * no descriptor is queued, and the free and leaked descriptors add up to the
