@@ -100,6 +100,7 @@ top_$(1)_$(2)_TOP      := tb_top
 top_$(1)_$(2)_FILES    := $$(TB_TOP_FILES)
 top_$(1)_$(2)_PLUSARGS := +test=$(1)_$(2)
 top_$(1)_$(2)_SEEDS    := $(3)
+top_$(1)_$(2)_TIMEOUT  := 900
 endef
 
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
