@@ -332,6 +332,9 @@ module mzp_top #(
   logic fab_evt_valid;
   logic fab_evt_ready;
   mzp_qevent_t fab_evt;
+  logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0] voq_backlog_valid;
+  logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0][$clog2(NUM_VOQ)-1:0] voq_backlog_voq;
+  logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0][mzp_qm_pkg::QM_BACKLOG_W-1:0] voq_backlog_bytes;
   logic fab_deq_valid;
   logic fab_deq_ready;
   mzp_deq_req_t fab_deq;
@@ -874,6 +877,9 @@ module mzp_top #(
       .fab_evt_valid   (fab_evt_valid),
       .fab_evt_ready   (fab_evt_ready),
       .fab_evt         (fab_evt),
+      .backlog_valid   (voq_backlog_valid),
+      .backlog_voq     (voq_backlog_voq),
+      .backlog_bytes   (voq_backlog_bytes),
       .rel_valid       (rel_valid[REL_QM]),
       .rel_ready       (rel_ready[REL_QM]),
       .rel             (rel[REL_QM])
@@ -946,9 +952,9 @@ module mzp_top #(
       .dst_credit_ok (dst_credit_ok),
       .voq_parked    (voq_parked),
       .ctrl_credit_ok(ctrl_credit_ok),
-      .backlog_valid (1'b0),
-      .backlog_voq   ('0),
-      .backlog_bytes ('0),
+      .backlog_valid (voq_backlog_valid),
+      .backlog_voq   (voq_backlog_voq),
+      .backlog_bytes (voq_backlog_bytes),
       .ctrl_rx_valid (ctrl_cell_valid),
       .ctrl_rx_hdr   (ctrl_cell_hdr),
       .ctrl_rx_data  (ctrl_cell_data),

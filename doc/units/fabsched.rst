@@ -232,7 +232,7 @@ Port                     Direction  Payload                 Rule
 ``cmd_*``                out        ``mzp_seg_cmd_t``       valid/ready, to the fabric stream (``fab_cmd``)
 ``dst_credit_ok``        in         one bit per port        From output segmentation
 ``voq_parked``           in         one bit per VOQ         From output segmentation
-``backlog_*``            in         VOQ and 24-bit bytes    Byte backlog of a VOQ after a change, valid only
+``backlog_*``            in         VOQ and 24-bit bytes    Two lanes from the queue manager, valid only
 ``ctrl_credit_ok``       in         one bit per port        From output segmentation, a credit that no planned cell needs
 ``ctrl_rx_*``            in         header and payload      Control cells from reassembly, one cycle each, no ready
 ``ctrl_tx_*``            out        header and payload      valid/ready, to output segmentation's ``fab_ctrl``
@@ -367,6 +367,7 @@ reset         Reset in mid-traffic, a register read in the first cycle after res
 rate          One VOQ of 65-byte packets against one packet every 4.16 cycles, with every dequeue slot and with half of them
 close         Bursts whose last dequeue is answered with ``err``, each of which must be followed by a close
 hold          A VOQ parked without credit with its burst in flight, other VOQs served meanwhile, then resumed with its packets in order
+backlog       Random backlog writes on both lanes, a quarter of them with both lanes on one VOQ, against the table in lane order
 ============  =================================================================
 
 The output segmentation testbench also runs the scheduler in front of the

@@ -64,6 +64,7 @@ Port                   Direction  Payload                 Rule
 ``fab_rsp_*``          out        ``mzp_deq_rsp_t``       valid only, no ready, in request order
 ``line_evt_*``         out        ``mzp_qevent_t``        valid/ready, events of flow, best-effort and processor queues
 ``fab_evt_*``          out        ``mzp_qevent_t``        valid/ready, events of VOQs
+``backlog_*``          out        VOQ and 24-bit bytes    Two lanes, valid only (see `VOQ backlog`_)
 ``rel_*``              out        ``mzp_release_t``       valid/ready, to the buffer manager as source ``REL_QM``
 ``tbl_barrier_req``    in         pulse                   Starts a barrier (see `Queue configuration table`_)
 ``tbl_barrier_done``   out        pulse                   Every enqueue slot accepted up to the request has finished
@@ -120,6 +121,23 @@ keep the order of the slots that caused them, the dequeue's event ahead of the
 enqueue's within a slot. The events of a slot are presented no earlier than
 one cycle after that slot's dequeue response, so you never see a queue become
 non-empty before the response that emptied it.
+
+VOQ backlog
+~~~~~~~~~~~
+
+The unit reports the byte total of a VOQ (the sum of the datagram lengths it
+holds) whenever a slot changes it, for the fabric scheduler's rate exchange.
+Each report has a valid bit, the VOQ index (``out_port * 8 + cls``) and the
+total in 24 bits, held at 2^24 - 1 when the total is larger. There are two
+lanes, because one slot can change two VOQs. Lane 0 reports an admitted
+arrival and lane 1 a dequeue, and when both name one VOQ they carry the same
+total. A receiver that writes lane 0 and then lane 1 therefore holds every
+VOQ's total after the newest reported slot. The reports of a slot are
+presented six cycles after it was accepted, and have no ready.
+
+A flushed VOQ is reported as 0 in the slot that found the bad link word and
+in the slot after it, whose arrival and dequeue the flush also takes. A
+discarded arrival and a table access are not reported.
 
 Admission
 ~~~~~~~~~
@@ -278,7 +296,10 @@ chosen packet. Injections are made while requests are held for a few cycles.
 A bad link word is injected only into a packet with two packets behind it,
 because the link word of any other packet is not yet written. The testbench
 also follows the fill of the three output FIFOs, and a test fails if one of
-them holds more entries than it has.
+them holds more entries than it has. Every test checks each VOQ backlog
+report against a total that the model held for that VOQ in the last 16
+slots that changed it, and compares the last report of every VOQ with the
+model's total, held at 2^24 - 1, once the pipeline is empty.
 
 ============  =================================================================
 Test          What it covers
@@ -292,6 +313,7 @@ heldevents    Ten interfaces at the push-out limit take one arrival each in ten 
 sustained     One enqueue and one dequeue per cycle, measured
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
 barrier       Barriers on the idle unit and between table reads under traffic, answered after every earlier table access and within seven cycles
+backlog       VOQ byte backlogs under mixed traffic and one VOQ filled past 2^24 bytes with 9,216-byte packets, then partly emptied
 ============  =================================================================
 
 Each test runs at the SMALL build in both simulators, on seeds 1 and 2

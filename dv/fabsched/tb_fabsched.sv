@@ -4,6 +4,7 @@
 
 module tb_fabsched;
   import mzp_pkg::*;
+  import mzp_fabsched_pkg::*;
 
   localparam mzp_cfg_t CFG = MZP_CFG_DEFAULT;
   localparam int NUM_PORTS = CFG.num_fab_ports;
@@ -36,6 +37,9 @@ module tb_fabsched;
   mzp_seg_cmd_t cmd;
   logic [NUM_PORTS-1:0] dst_credit_ok;
   logic [NUM_VOQ-1:0] voq_parked;
+  logic [FAB_BACKLOG_LANES-1:0] backlog_valid;
+  logic [FAB_BACKLOG_LANES-1:0][$clog2(NUM_VOQ)-1:0] backlog_voq;
+  logic [FAB_BACKLOG_LANES-1:0][FAB_BACKLOG_W-1:0] backlog_bytes;
 
   always #5 clk = ~clk;
 
@@ -65,9 +69,9 @@ module tb_fabsched;
       .dst_credit_ok (dst_credit_ok),
       .voq_parked    (voq_parked),
       .ctrl_credit_ok(dst_credit_ok),
-      .backlog_valid (1'b0),
-      .backlog_voq   ('0),
-      .backlog_bytes ('0),
+      .backlog_valid (backlog_valid),
+      .backlog_voq   (backlog_voq),
+      .backlog_bytes (backlog_bytes),
       .ctrl_rx_valid (1'b0),
       .ctrl_rx_hdr   ('0),
       .ctrl_rx_data  ('0),
@@ -759,6 +763,40 @@ module tb_fabsched;
     $display("reset: %0d packets after the reset", pkts);
   endtask
 
+  // Write backlogs on both lanes, often to one VOQ, and follow the table the exchange reads
+  task automatic test_backlog();
+    logic [FAB_BACKLOG_W-1:0] expect_bytes[NUM_VOQ];
+    int same_voq;
+    int mismatches;
+    same_voq   = 0;
+    mismatches = 0;
+    foreach (expect_bytes[v]) expect_bytes[v] = '0;
+    for (int n = 0; n < 4000; n++) begin
+      @(negedge clk);
+      for (int lane = 0; lane < FAB_BACKLOG_LANES; lane++) begin
+        backlog_valid[lane] = ($urandom % 4) != 0;
+        backlog_voq[lane]   = $clog2(NUM_VOQ)'($urandom % NUM_VOQ);
+        backlog_bytes[lane] = ($urandom % 8 == 0) ? '1 : FAB_BACKLOG_W'($urandom);
+      end
+      if ($urandom % 4 == 0) backlog_voq[1] = backlog_voq[0];
+      if (&backlog_valid && backlog_voq[0] == backlog_voq[1]) same_voq++;
+      for (int lane = 0; lane < FAB_BACKLOG_LANES; lane++) begin
+        if (backlog_valid[lane]) expect_bytes[backlog_voq[lane]] = backlog_bytes[lane];
+      end
+      @(posedge clk);
+      #1;
+      for (int v = 0; v < NUM_VOQ; v++) begin
+        if (dut.backlog[v] != expect_bytes[v]) mismatches++;
+      end
+    end
+    @(negedge clk);
+    backlog_valid = '0;
+    $display("backlog: 4000 cycles of two lanes, %0d with both on one VOQ, %0d mismatches",
+             same_voq, mismatches);
+    if (same_voq < 100) fail("too few writes of both lanes to one VOQ");
+    if (mismatches != 0) fail("the backlog table differs from the writes in lane order");
+  endtask
+
   initial begin
     ram_ctl = '0;
     csr_req = '0;
@@ -770,6 +808,9 @@ module tb_fabsched;
     cmd_ready = 1'b0;
     dst_credit_ok = '0;
     voq_parked = '0;
+    backlog_valid = '0;
+    backlog_voq = '0;
+    backlog_bytes = '0;
     cyc = 0;
     next_id = 1;
     failures = 0;
@@ -785,12 +826,13 @@ module tb_fabsched;
     models_on = 1'b1;
     case (test)
       "random": test_random();
-      "burst":  test_burst();
-      "reset":  test_reset();
-      "rate":   test_rate();
-      "close":  test_close();
-      "hold":   test_hold();
-      default:  fail($sformatf("unknown test %s", test));
+      "burst": test_burst();
+      "reset": test_reset();
+      "rate": test_rate();
+      "close": test_close();
+      "hold": test_hold();
+      "backlog": test_backlog();
+      default: fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin
       $display("PASS fabsched_%s", test);

@@ -90,3 +90,9 @@ fabsched_outreset_TOP      := tb_fabsched_xchg
 fabsched_outreset_FILES    := $(XCHG_FILES)
 fabsched_outreset_PLUSARGS := +test=outreset
 fabsched_outreset_SEEDS    := 1 2
+
+TESTS += fabsched_backlog
+fabsched_backlog_TOP      := tb_fabsched
+fabsched_backlog_FILES    := $(FABSCHED_FILES)
+fabsched_backlog_PLUSARGS := +test=backlog
+fabsched_backlog_SEEDS    := 1

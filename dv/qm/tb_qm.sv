@@ -5,6 +5,7 @@ module tb_qm #(
 );
 
   import mzp_pkg::*;
+  import mzp_qm_pkg::*;
   import mzp_qm_model_pkg::*;
 
   localparam mzp_cfg_t CFG = mzp_cfg_preset(BUILD);
@@ -45,6 +46,11 @@ module tb_qm #(
   logic rel_valid;
   logic rel_ready = 1'b1;
   mzp_release_t rel;
+  localparam int VOQ_W = $clog2(CFG.num_fab_ports * 8);
+  localparam int BACKLOG_MAX = (1 << QM_BACKLOG_W) - 1;
+  logic [QM_BACKLOG_LANES-1:0] backlog_valid;
+  logic [QM_BACKLOG_LANES-1:0][VOQ_W-1:0] backlog_voq;
+  logic [QM_BACKLOG_LANES-1:0][QM_BACKLOG_W-1:0] backlog_bytes;
 
   mzp_qm #(
       .CFG(CFG)
@@ -85,6 +91,9 @@ module tb_qm #(
       .fab_evt_valid   (fab_evt_valid),
       .fab_evt_ready   (fab_evt_ready),
       .fab_evt         (fab_evt),
+      .backlog_valid   (backlog_valid),
+      .backlog_voq     (backlog_voq),
+      .backlog_bytes   (backlog_bytes),
       .rel_valid       (rel_valid),
       .rel_ready       (rel_ready),
       .rel             (rel)
@@ -218,7 +227,7 @@ module tb_qm #(
 
   // Monitor the slots and feed the model
   always @(posedge clk) begin
-    int d_kind, e_kind;
+    int d_kind, e_kind, flush_due;
     mzp_qid_t d_qid;
     bit chunk_ok;
     if (rst_n) begin
@@ -251,9 +260,14 @@ module tb_qm #(
       if (model.drop_at.exists(cycle)) drop_slots++;
       if (enq_valid && (line_deq_valid || fab_deq_valid)) busy_cycles++;
       if (enq_valid && !enq_ready) enq_stalls++;
-      chunk_ok = (chunk_free0 >= chunk_reserve0) && (chunk_free1 >= chunk_reserve1);
+      chunk_ok  = (chunk_free0 >= chunk_reserve0) && (chunk_free1 >= chunk_reserve1);
+      flush_due = model.flush_next;
       model.step(cycle, d_kind, d_qid, e_kind, enq, chunk_ok, tbl_req);
+      if (d_kind != SLOT_NONE) note_backlog(model.flat(d_qid));
+      if (e_kind == SLOT_ENQ) note_backlog(model.flat(enq.qid));
+      if (flush_due >= 0) note_backlog(flush_due);
       check_outputs();
+      check_backlog_reports();
     end
   end
 
@@ -276,6 +290,63 @@ module tb_qm #(
       if (int'(dut.rel_count) > rel_peak) rel_peak = int'(dut.rel_count);
     end
   end
+
+  // Byte backlogs as reported, and the model's recent totals of each VOQ
+  int backlog_seen[int];
+  int backlog_recent[int][$];
+  int backlog_reports = 0;
+
+  function automatic int saturated_bytes(int q);
+    int bytes = model.bytes_of(q);
+    return (bytes > BACKLOG_MAX) ? BACKLOG_MAX : bytes;
+  endfunction
+
+  // Keep the last totals of a VOQ that a slot changed, for reports still in the pipeline
+  function automatic void note_backlog(int q);
+    if (q >= model.flow_base) return;
+    backlog_recent[q].push_back(saturated_bytes(q));
+    if (backlog_recent[q].size() > 16) void'(backlog_recent[q].pop_front());
+  endfunction
+
+  // Check that every report is a total the model held in the last slots
+  task automatic check_backlog_reports();
+    int q;
+    int found;
+    for (int lane = 0; lane < QM_BACKLOG_LANES; lane++) begin
+      if (backlog_valid[lane]) begin
+        q = int'(backlog_voq[lane]);
+        backlog_seen[q] = int'(backlog_bytes[lane]);
+        backlog_reports++;
+        checks++;
+        found = 0;
+        if (backlog_recent.exists(q)) begin
+          for (int i = 0; i < backlog_recent[q].size(); i++) begin
+            if (backlog_recent[q][i] == backlog_seen[q]) found = 1;
+          end
+        end
+        if (!found)
+          fail($sformatf(
+               "VOQ %0d reported %0d bytes, which the model never held lately", q, backlog_seen[q]
+               ));
+      end
+    end
+  endtask
+
+  // Compare the last report of every VOQ with the model once the pipeline is empty
+  task automatic check_backlog_totals();
+    int seen;
+    int nonzero;
+    nonzero = 0;
+    for (int q = 0; q < model.flow_base; q++) begin
+      seen = backlog_seen.exists(q) ? backlog_seen[q] : 0;
+      checks++;
+      if (seen != 0) nonzero++;
+      if (seen != saturated_bytes(q))
+        fail($sformatf("VOQ %0d backlog reported %0d, expected %0d", q, seen, saturated_bytes(q)));
+    end
+    $display("tb_qm: VOQ backlogs match the model, %0d reports, %0d VOQs backlogged",
+             backlog_reports, nonzero);
+  endtask
 
   // Compare every output with the model
   task automatic check_outputs();
@@ -407,6 +478,9 @@ module tb_qm #(
   // Dequeue until the model holds nothing, then wait for the outputs
   task automatic drain();
     int guard;
+    hold();
+    repeat (8) @(negedge clk);
+    check_backlog_totals();
     set_rates(0, 100, 100);
     hit_rate = 100;
     evt_ready_rate = 100;
@@ -469,6 +543,7 @@ module tb_qm #(
     if (model.exp_rel.size() != 0) fail($sformatf("%0d releases missing", model.exp_rel.size()));
     if (model.exp_tbl.size() != 0) fail("table responses missing");
     if (model.errors != 0) fail("the model found slot errors");
+    check_backlog_totals();
     $display("tb_qm: FIFO peaks %0d line events, %0d fabric events, %0d releases", line_evt_peak,
              fab_evt_peak, rel_peak);
     if (line_evt_peak > LINE_EVT_ENTRIES || fab_evt_peak > FAB_EVT_ENTRIES ||
@@ -487,6 +562,8 @@ module tb_qm #(
     // Read the status in the first cycle after reset
     rst_n = 1'b1;
     model.reset();
+    backlog_seen.delete();
+    backlog_recent.delete();
     csr_req = '{valid: 1'b1, we: 1'b0, addr: {CSR_BLK_QM, 12'h000}, wdata: '0};
     @(negedge clk);
     csr_req = '0;
@@ -1002,6 +1079,42 @@ module tb_qm #(
              requests, barrier_longest);
   endtask
 
+  task automatic test_backlog();
+    mzp_enq_t arrival;
+    mzp_qid_t big;
+    int big_q;
+    mixed_sets(8);
+
+    // Back up the VOQs with only the fabric dequeuing, then compare at rest
+    $display("backlog: mixed traffic with the VOQs backing up");
+    set_rates(90, 20, 30);
+    run_cycles(3000);
+    hold();
+    check_backlog_totals();
+    $display("backlog: %0d VOQ reports so far", backlog_reports);
+
+    // Push one VOQ past the reported width with the largest packets, then take part of it out
+    drain();
+    big   = qid(QK_VOQ, 3);
+    big_q = model.flat(big);
+    fab_set.delete();
+    fab_set.push_back(big);
+    for (int i = 0; i < (BACKLOG_MAX / MAX_PKT_BYTES) + 8; i++) begin
+      arrival.qid  = big;
+      arrival.desc = sized_desc(MAX_PKT_BYTES);
+      enq_script.push_back(arrival);
+    end
+    wait_script();
+    hold();
+    $display("backlog: VOQ %0d holds %0d bytes", big_q, model.bytes_of(big_q));
+    if (model.bytes_of(big_q) <= BACKLOG_MAX) fail("the VOQ never passed the reported width");
+    check_backlog_totals();
+    set_rates(0, 0, 100);
+    while (model.bytes_of(big_q) > BACKLOG_MAX - 30000 && cycle < 400000) run_cycles(1);
+    hold();
+    check_backlog_totals();
+  endtask
+
   task automatic test_reset();
     mixed_sets(4);
     set_rates(80, 50, 50);
@@ -1034,6 +1147,7 @@ module tb_qm #(
       "reset": test_reset();
       "heldevents": test_heldevents();
       "barrier": test_barrier();
+      "backlog": test_backlog();
       default: fail({"unknown test ", test_name});
     endcase
     drain();

@@ -60,3 +60,9 @@ qm_barrier_TOP      := tb_qm
 qm_barrier_FILES    := $(QM_FILES)
 qm_barrier_PLUSARGS := +test=barrier
 qm_barrier_SEEDS    := 1 2
+
+TESTS += qm_backlog
+qm_backlog_TOP      := tb_qm
+qm_backlog_FILES    := $(QM_FILES)
+qm_backlog_PLUSARGS := +test=backlog
+qm_backlog_SEEDS    := 1 2

@@ -41,10 +41,10 @@ module mzp_fabsched #(
     input  logic     [NUM_PORTS-1:0] dst_credit_ok,
     input  logic     [  NUM_VOQ-1:0] voq_parked,
 
-    // Byte backlog of each VOQ after a change
-    input logic                                       backlog_valid,
-    input logic [                      VOQ_IDX_W-1:0] backlog_voq,
-    input logic [mzp_fabsched_pkg::FAB_BACKLOG_W-1:0] backlog_bytes,
+    // Byte backlog of a VOQ after a change, lane 1 newer than lane 0
+    input logic [mzp_fabsched_pkg::FAB_BACKLOG_LANES-1:0] backlog_valid,
+    input logic [mzp_fabsched_pkg::FAB_BACKLOG_LANES-1:0][VOQ_IDX_W-1:0] backlog_voq,
+    input logic [mzp_fabsched_pkg::FAB_BACKLOG_LANES-1:0][mzp_fabsched_pkg::FAB_BACKLOG_W-1:0] backlog_bytes,
 
     // Control cells from reassembly and to output segmentation, which takes one when its
     // destination has a credit that no planned cell needs (ctrl_credit_ok)
@@ -251,9 +251,15 @@ module mzp_fabsched #(
 
   assign res_in_build = 32'(res_index) < NUM_VOQ;
 
+  // Write the lanes in order, so the newer lane wins on one VOQ
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) backlog <= '0;
-    else if (backlog_valid) backlog[backlog_voq] <= backlog_bytes;
+    if (!rst_n) begin
+      backlog <= '0;
+    end else begin
+      for (int lane = 0; lane < mzp_fabsched_pkg::FAB_BACKLOG_LANES; lane++) begin
+        if (backlog_valid[lane]) backlog[backlog_voq[lane]] <= backlog_bytes[lane];
+      end
+    end
   end
 
   mzp_fabsched_xchg #(

@@ -5,6 +5,7 @@ package mzp_fabsched_pkg;
   localparam int unsigned FAB_CLASSES = 8;
   localparam int unsigned FAB_RATE_W = 16;
   localparam int unsigned FAB_BACKLOG_W = 24;
+  localparam int unsigned FAB_BACKLOG_LANES = 2;
   localparam int unsigned FAB_PERIOD_W = 8;
 
   // Silent periods before fallback, and before an output counts an input at its base rate

@@ -8,7 +8,8 @@ module mzp_qm #(
     parameter type qevent_t = mzp_pkg::mzp_qevent_t,
     parameter type release_t = mzp_pkg::mzp_release_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_QM_BASE,
-    localparam int unsigned NUM_RAMS = 6
+    localparam int unsigned NUM_RAMS = 6,
+    localparam int unsigned VOQ_W = $clog2(CFG.num_fab_ports * 8)
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -56,6 +57,11 @@ module mzp_qm #(
     output logic     fab_evt_valid,
     input  logic     fab_evt_ready,
     output qevent_t  fab_evt,
+
+    // Byte backlog of a VOQ after a change, lane 1 newer than lane 0
+    output logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0]                               backlog_valid,
+    output logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0][                   VOQ_W-1:0] backlog_voq,
+    output logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0][mzp_qm_pkg::QM_BACKLOG_W-1:0] backlog_bytes,
 
     // Releases of discarded and dropped packets
     output logic     rel_valid,
@@ -319,7 +325,10 @@ module mzp_qm #(
       .class_occ       (class_occ),
       .free_count      (free_count),
       .queued_count    (queued_count),
-      .leaked_count    (leaked_count)
+      .leaked_count    (leaked_count),
+      .backlog_valid   (backlog_valid),
+      .backlog_voq     (backlog_voq),
+      .backlog_bytes   (backlog_bytes)
   );
 
   // Responses go straight to their scheduler

@@ -45,6 +45,12 @@ module mzp_qm_deq
     output logic         [IFAW-1:0] cd_ifc,
     output mzp_qm_be_t              cd_be_base,
 
+    // Departure from a VOQ at C, with both byte totals after it
+    output logic                 cd_voq,
+    output logic [QM_BYTE_W-1:0] cd_in_total,
+    output logic [QM_BYTE_W-1:0] cd_out_total,
+    output logic                 cd_flushed,
+
     // Descriptor lost to a bad free-list word, counted with the leaks of a flush
     input logic free_leak,
 
@@ -201,6 +207,10 @@ module mzp_qm_deq
   assign cd_flush = c_d.valid && c_d_nonempty && c_d_three && !c_d_after_flush && link_uncorr;
   assign cd_deq_hit = bd_nonempty && (b_d.q == c_d.q);
   assign cd_enq_hit = be_enq && (be_q == c_d.q);
+  assign cd_voq = c_d.valid && c_d_nonempty && (c_d.qid.kind == QK_VOQ);
+  assign cd_in_total = cd_in_bytes;
+  assign cd_out_total = c_d_drec.bytes;
+  assign cd_flushed = cd_flush;
 
   // Count what the flush takes. The next slot's admission is decided late, so the sums are
   // formed for both outcomes and the admission only selects.

@@ -78,6 +78,10 @@ module mzp_qm_enq
     output logic        e_evt_fab,
     output mzp_qevent_t e_evt,
 
+    // Arrival into a VOQ at C, with the occupancy after it
+    output logic                 ce_voq,
+    output logic [QM_BYTE_W-1:0] ce_occ_bytes,
+
     // Releases of a dropped packet and of a discarded arrival, the drop first
     input  logic         cd_rel_drop,
     input  mzp_release_t cd_rel,
@@ -270,6 +274,8 @@ module mzp_qm_enq
   assign ce_link_wr = c_e.valid && c_e_admit && c_e_link;
   assign ce_link_addr = DAW'(c_e_tail_prev);
   assign ce_link = '{nch: c_e.desc.nchunks, len: c_e.desc.len, idx: c_e_idx};
+  assign ce_voq = c_e.valid && c_e_admit && (c_e.qid.kind == QK_VOQ);
+  assign ce_occ_bytes = c_e_occ_bytes + QM_BYTE_W'(c_e.desc.len);
 
   // Choose the queue to push out from
   logic [QM_CNT_W+1:0] ce_total;

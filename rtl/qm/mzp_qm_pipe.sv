@@ -12,7 +12,8 @@ module mzp_qm_pipe
     localparam int unsigned DAW = $clog2(CFG.num_desc),
     localparam int unsigned IFAW = $clog2(CFG.num_if),
     localparam int unsigned CNT_W = QM_CNT_W,
-    localparam int unsigned NUM_RAMS = 6
+    localparam int unsigned NUM_RAMS = 6,
+    localparam int unsigned VOQ_W = $clog2(CFG.num_fab_ports * 8)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -86,7 +87,12 @@ module mzp_qm_pipe
     output logic [      7:0][CNT_W-1:0] class_occ,
     output logic [CNT_W-1:0]            free_count,
     output logic [CNT_W-1:0]            queued_count,
-    output logic [CNT_W-1:0]            leaked_count
+    output logic [CNT_W-1:0]            leaked_count,
+
+    // Byte backlog of a VOQ after a change
+    output logic [QM_BACKLOG_LANES-1:0]                   backlog_valid,
+    output logic [QM_BACKLOG_LANES-1:0][       VOQ_W-1:0] backlog_voq,
+    output logic [QM_BACKLOG_LANES-1:0][QM_BACKLOG_W-1:0] backlog_bytes
 );
 
   localparam int unsigned FLOW_BASE = CFG.num_fab_ports * 8;
@@ -323,6 +329,14 @@ module mzp_qm_pipe
   logic [CNT_W-1:0] free_now;
   logic [7:0][CNT_W-1:0] class_now;
 
+  // VOQ changes at C
+  logic ce_voq;
+  logic [QM_BYTE_W-1:0] ce_occ_bytes;
+  logic cd_voq;
+  logic [QM_BYTE_W-1:0] cd_in_total;
+  logic [QM_BYTE_W-1:0] cd_out_total;
+  logic cd_flushed;
+
   mzp_qm_deq #(
       .dop_t(dop_t),
       .QAW  (QAW),
@@ -351,6 +365,10 @@ module mzp_qm_pipe
       .cd_be_fwd     (cd_be_fwd),
       .cd_ifc        (cd_ifc),
       .cd_be_base    (cd_be_base),
+      .cd_voq        (cd_voq),
+      .cd_in_total   (cd_in_total),
+      .cd_out_total  (cd_out_total),
+      .cd_flushed    (cd_flushed),
       .free_leak     (free_leak),
       .desc_rdata    (desc_rdata),
       .desc_uncorr   (desc_uncorr),
@@ -438,6 +456,8 @@ module mzp_qm_pipe
       .e_evt_valid    (e_evt_valid),
       .e_evt_fab      (e_evt_fab),
       .e_evt          (e_evt),
+      .ce_voq         (ce_voq),
+      .ce_occ_bytes   (ce_occ_bytes),
       .cd_rel_drop    (cd_rel_drop),
       .cd_rel         (cd_rel),
       .rel0_push      (rel0_push),
@@ -446,6 +466,26 @@ module mzp_qm_pipe
       .rel1           (rel1),
       .tbl_rsp_valid  (tbl_rsp_valid),
       .tbl_rsp        (tbl_rsp)
+  );
+
+  // Report VOQ byte backlogs
+  mzp_qm_backlog #(
+      .QAW  (QAW),
+      .VOQ_W(VOQ_W)
+  ) u_backlog (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ce_voq       (ce_voq),
+      .ce_q         (ce_q),
+      .ce_occ_bytes (ce_occ_bytes),
+      .cd_voq       (cd_voq),
+      .cd_q         (cd_q),
+      .cd_in_bytes  (cd_in_total),
+      .cd_out_bytes (cd_out_total),
+      .cd_flush     (cd_flushed),
+      .backlog_valid(backlog_valid),
+      .backlog_voq  (backlog_voq),
+      .backlog_bytes(backlog_bytes)
   );
 
   // Hand the descriptor over between the free list and the same slot

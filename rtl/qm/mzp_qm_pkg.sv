@@ -6,6 +6,8 @@ package mzp_qm_pkg;
 
   localparam int unsigned QM_CNT_W = 17;
   localparam int unsigned QM_BYTE_W = 30;
+  localparam int unsigned QM_BACKLOG_W = 24;
+  localparam int unsigned QM_BACKLOG_LANES = 2;
 
   // Sources of the dequeue slot
   localparam logic [1:0] SRC_LINE_DEQ = 2'd0;
