@@ -353,6 +353,7 @@ module mzp_top #(
   mzp_seg_cmd_t fab_cmd;
   logic [NUM_PORTS-1:0] dst_credit_ok;
   logic [NUM_PORTS-1:0] ctrl_credit_ok;
+  logic ctrl_keep;
   logic [NUM_VOQ-1:0] voq_parked;
 
   // Control cells of the rate exchange
@@ -951,6 +952,7 @@ module mzp_top #(
       .cmd           (fab_cmd),
       .dst_credit_ok (dst_credit_ok),
       .voq_parked    (voq_parked),
+      .ctrl_keep     (ctrl_keep),
       .ctrl_credit_ok(ctrl_credit_ok),
       .backlog_valid (voq_backlog_valid),
       .backlog_voq   (voq_backlog_voq),
@@ -988,6 +990,7 @@ module mzp_top #(
       .fab_cmd            (fab_cmd),
       .dst_credit_ok      (dst_credit_ok),
       .ctrl_credit_ok     (ctrl_credit_ok),
+      .ctrl_keep          (ctrl_keep),
       .voq_parked         (voq_parked),
       .fab_ctrl_valid     (fab_ctrl_valid),
       .fab_ctrl_ready     (fab_ctrl_ready),

@@ -166,15 +166,14 @@ This port's own VOQs toward itself need no cells. They apply a released set
 at once and otherwise the lower of the old and new rate, and they never hold
 back a release.
 
-Due cells are sent round robin among destinations that hold a credit that
-no planned cell needs (``ctrl_credit_ok`` from output segmentation), one at a
-time on ``ctrl_tx``. Each cell is built when it is loaded, from the newest
-state. A cell stays on ``ctrl_tx`` until output segmentation takes it, which
-is in the same cycle unless a packet for the same destination is planned in
-that cycle and takes the free credit. The cells to other destinations then
-wait behind it. Output segmentation does not keep the last credit of a
-destination for control cells, so a destination whose credits are all needed
-by planned cells gets its control cell only once a credit is returned. Received cells go through a queue of two,
+While the exchange runs, ``ctrl_keep`` is high and output segmentation keeps
+one credit of every destination for control cells, which data never takes.
+Due cells are sent round robin among destinations that hold their kept
+credit (``ctrl_credit_ok`` from output segmentation), one at a time on
+``ctrl_tx``. Each cell is built when it is loaded, from the newest state, and
+output segmentation takes it in the cycle it is offered, so a cell never holds
+back the cells to other destinations. A destination whose kept credit went to
+the previous control cell gets its next one once a credit is returned. Received cells go through a queue of two,
 which the unit drains one per cycle except in the boundary cycle. A cell
 whose source is this port or outside the build is ignored.
 
@@ -233,7 +232,8 @@ Port                     Direction  Payload                 Rule
 ``dst_credit_ok``        in         one bit per port        From output segmentation
 ``voq_parked``           in         one bit per VOQ         From output segmentation
 ``backlog_*``            in         VOQ and 24-bit bytes    Two lanes from the queue manager, valid only
-``ctrl_credit_ok``       in         one bit per port        From output segmentation, a credit that no planned cell needs
+``ctrl_keep``            out        one bit                 ``XCHG_CTRL`` bit 0, to output segmentation
+``ctrl_credit_ok``       in         one bit per port        From output segmentation, a control cell would be taken
 ``ctrl_rx_*``            in         header and payload      Control cells from reassembly, one cycle each, no ready
 ``ctrl_tx_*``            out        header and payload      valid/ready, to output segmentation's ``fab_ctrl``
 =======================  =========  ======================  =======================================================

@@ -22,8 +22,9 @@ Port                       Direction  Payload                Use
 ``line_cmd``               in         ``mzp_seg_cmd_t``      Packets for the line port, from the line scheduler
 ``proc_cmd``               in         ``mzp_seg_cmd_t``      Packets for the processor port
 ``fab_cmd``                in         ``mzp_seg_cmd_t``      Packets and resumes for the fabric, from the fabric scheduler
-``dst_credit_ok``          out        one bit per port       The destination's transmit credit counter is above zero
-``ctrl_credit_ok``         out        one bit per port       The destination holds a credit that no planned cell needs
+``dst_credit_ok``          out        one bit per port       The destination holds a credit that data may use
+``ctrl_credit_ok``         out        one bit per port       A control cell to the destination would be taken
+``ctrl_keep``              in         one bit                Keep one credit per destination for control cells
 ``voq_parked``             out        one bit per VOQ        The VOQ holds a parked packet
 ``fab_ctrl``               in         64-bit header, data    Control cells of the fabric scheduler
 ``link_rd``                out        ``mzp_link_rd_t``      Link reads to the buffer manager
@@ -213,17 +214,45 @@ included.
 Control cells
 ^^^^^^^^^^^^^
 
-A control cell on ``fab_ctrl`` is sent unchanged, ahead of data, when its
-destination has a credit that no planned cell needs. It takes one credit and
-does not count in any sequence. It waits while a packet for the same
-destination is being planned in that cycle. A control cell therefore waits
-while planned cells need every credit of its destination, which is usually
-the case while a speculative packet is in flight. Taking a credit that a
-covered cell needs could park a covered packet, and more packets would then
-be left behind the park than the stream can keep. ``ctrl_credit_ok[d]`` is high
-while a control cell to ``d`` would be taken, unless a packet for ``d`` is
-planned in the same cycle, so the fabric scheduler offers a cell only to a
-destination that can take it.
+A control cell on ``fab_ctrl`` is sent unchanged, ahead of data at the next
+cell boundary. It takes one credit and does not count in any sequence.
+
+While ``ctrl_keep`` is high (the fabric scheduler drives it from
+``XCHG_CTRL`` bit 0), one credit of every destination is kept for control
+cells. The first credit toward a destination that no planned cell needs is
+set aside, and data planning and the formatter see one credit less than the
+destination holds. A control cell takes the kept credit in the cycle it is
+offered, whatever is planned, speculative packets included. The next credit
+that the fabric returns, or the next one that no planned cell needs, is kept
+again. ``ctrl_credit_ok[d]`` is high while ``d`` has its kept credit, so a
+cell that the fabric scheduler offers is always taken at once and never holds
+back the cells to other destinations. ``dst_credit_ok[d]`` is high while
+``d`` holds a credit beyond the kept one. When ``ctrl_keep`` falls, the kept
+credits return to data.
+
+The rule costs data one credit per destination while the exchange runs. With
+``C`` initial credits toward a destination, at most ``C - 1`` data cells are
+in flight to it, so a destination whose credit loop is longer than ``C - 1``
+cells sees its data rate fall by a factor of ``(C - 1) / C``. A destination
+with a single credit gets no data while the exchange runs.
+
+While ``ctrl_keep`` is low, a control cell takes only a credit that no
+planned cell needs, and waits while a packet for the same destination is
+planned in that cycle. It therefore waits while planned cells need every
+credit of its destination, which is usually the case while a speculative
+packet is in flight. Taking a credit that a covered cell needs could park a
+covered packet, and more packets would then be left behind the park than the
+stream can keep. ``ctrl_credit_ok[d]`` is then high while the destination has
+such a credit.
+
+The ``ctrlkeep`` test of the unit testbench runs 300 fabric packets with
+three credits per port and ``ctrl_keep`` high. It holds back the credits of
+port 3 for 20,000 cycles and, once packets to port 3 have waited for 300
+cycles, offers a control cell to it. Port 3 must then hold exactly one
+credit, and the cell must be taken in the cycle it is offered. Throughout the
+run, a control cell must be taken at once while ``ctrl_credit_ok`` is high for
+its port, or while its port has had a credit back since its last control
+cell.
 
 Releases
 ~~~~~~~~
@@ -344,7 +373,7 @@ Requests that meet
 Meeting                                                     Outcome
 ==========================================================  ==========================================================
 A credit return and a cell opened on one destination        Both apply in the same cycle.
-A control cell and a packet planned for one destination     The packet is planned and the control cell waits a cycle.
+A control cell and a packet planned for one destination     With ``ctrl_keep`` both go ahead, otherwise the packet is planned and the control cell waits a cycle.
 A command for a VOQ in the first cycle it shows parked       Accepted and kept as the parked packet's follower.
 A resume for a VOQ that is not parked                       Closes the open cell, then accepted and ignored.
 A command while the stream resumes a VOQ                    Waits until the resumed packet and its followers are planned.

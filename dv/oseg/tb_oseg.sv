@@ -121,6 +121,7 @@ module tb_oseg;
   logic [NUM_PORTS-1:0] dst_credit_ok;
   logic [NUM_PORTS-1:0] ctrl_credit_ok;
   logic [NUM_VOQ-1:0] voq_parked;
+  logic ctrl_keep;
   logic fab_ctrl_valid;
   logic fab_ctrl_ready;
   logic [CELL_HDR_W-1:0] fab_ctrl_hdr;
@@ -205,6 +206,7 @@ module tb_oseg;
       .cmd           (sched_cmd),
       .dst_credit_ok (dst_credit_ok),
       .voq_parked    (voq_parked),
+      .ctrl_keep     (),
       .ctrl_credit_ok(ctrl_credit_ok),
       .backlog_valid (1'b0),
       .backlog_voq   ('0),
@@ -242,6 +244,7 @@ module tb_oseg;
       .dst_credit_ok      (dst_credit_ok),
       .ctrl_credit_ok     (ctrl_credit_ok),
       .voq_parked         (voq_parked),
+      .ctrl_keep          (ctrl_keep),
       .fab_ctrl_valid     (fab_ctrl_valid),
       .fab_ctrl_ready     (fab_ctrl_ready),
       .fab_ctrl_hdr       (fab_ctrl_hdr),
@@ -377,6 +380,13 @@ module tb_oseg;
   credit_t credit_held[$];
   int granted[NUM_PORTS];
   int sent[NUM_PORTS];
+
+  // Kept credits: a return since the last control cell to a port, and the probe of the stalled port
+  bit refilled[NUM_PORTS];
+  int keep_takes;
+  int keep_probe;
+  longint keep_probe_at;
+  longint waiting_since;
   int stall_from;
   int stall_until;
   int stall_other_cells;
@@ -892,6 +902,54 @@ module tb_oseg;
     end
   end
 
+  // Count the VOQs of the stalled port that hold packets
+  function automatic int stalled_waiting();
+    int waiting;
+    waiting = 0;
+    for (int c = 0; c < CFG.num_classes; c++) begin
+      int v;
+      v = stall_dst * CFG.num_classes + c;
+      if (fab_pending[v].size() != 0 || fab_cur[v] != null || voq_parked[v]) waiting++;
+    end
+    return waiting;
+  endfunction
+
+  // Check that the stalled port left its last credit while packets to it wait
+  function automatic void probe_stalled_port();
+    int held;
+    int waiting;
+    held = granted[stall_dst] - sent[stall_dst];
+    waiting = stalled_waiting();
+    $display("oseg_%s: port %0d holds %0d credits with %0d VOQs waiting, control cell offered",
+             test_name, stall_dst, held, waiting);
+    if (waiting == 0) fail("no packets wait for the stalled port");
+    if (held != 1)
+      fail($sformatf("the stalled port holds %0d credits instead of the kept one", held));
+  endfunction
+
+  // A control cell must go at once to a port that has had a credit back since its last one
+  always @(posedge clk) begin
+    if (started && ctrl_keep) begin
+      mzp_cell_hdr_t hdr;
+      hdr = mzp_cell_hdr_t'(fab_ctrl_hdr);
+      if (fab_ctrl_valid && !fab_ctrl_ready && refilled[hdr.dst])
+        fail($sformatf("control cell to port %0d waits although a credit is kept", hdr.dst));
+      if (fab_ctrl_valid && !fab_ctrl_ready && ctrl_credit_ok[hdr.dst])
+        fail($sformatf("control cell to port %0d waits with ctrl_credit_ok high", hdr.dst));
+      if (fab_ctrl_valid && fab_ctrl_ready) begin
+        refilled[hdr.dst] = 1'b0;
+        keep_takes++;
+        if (keep_probe == 1 && int'(hdr.dst) == stall_dst) begin
+          keep_probe = 2;
+          $display("oseg_%s: control cell to the stalled port taken after %0d cycles", test_name,
+                   cycle - keep_probe_at);
+          if (cycle - keep_probe_at > 2) fail("control cell to the stalled port was held");
+        end
+      end
+      if (fab_tx_credit_valid) refilled[fab_tx_credit_dst] = 1'b1;
+    end
+  end
+
   // Control cells from the fabric scheduler
   always @(posedge clk) begin
     if (started) begin
@@ -900,7 +958,21 @@ module tb_oseg;
         model_count[CNT_CTRL_CELLS]++;
       end
       if (!fab_ctrl_valid || fab_ctrl_ready) begin
-        if (started && !ctrl_stopped && $urandom_range(999) < ctrl_percent) begin
+        if (ctrl_keep && stall_dst >= 0 && stalled_waiting() == 0) waiting_since = cycle;
+        if (ctrl_keep && keep_probe == 0 && stall_dst >= 0 && cycle >= stall_from + 300 &&
+            cycle >= waiting_since + 300 && cycle < stall_until) begin
+          mzp_cell_hdr_t hdr;
+          hdr = '0;
+          hdr.ctype = CELL_CTRL;
+          hdr.dst = 5'(stall_dst);
+          hdr.src = 5'(PORT_ID);
+          probe_stalled_port();
+          fab_ctrl_hdr   <= hdr;
+          fab_ctrl_data  <= {CELL_DATA_W / 32{$urandom}};
+          fab_ctrl_valid <= 1'b1;
+          keep_probe = 1;
+          keep_probe_at = cycle;
+        end else if (started && !ctrl_stopped && $urandom_range(999) < ctrl_percent) begin
           mzp_cell_hdr_t hdr;
           logic [CELL_DATA_W-1:0] data;
           hdr = '0;
@@ -941,8 +1013,9 @@ module tb_oseg;
     if (started && credit_list.size() == 0) credits_granted <= 1'b1;
     if (started) begin
       for (int i = 0; i < credit_list.size(); i++) begin
-        if (credit_list[i].due <= cycle &&
-            (credit_percent >= 100 || $urandom_range(99) < credit_percent)) begin
+        if (credit_list[i].due <= cycle && (credit_percent >= 100 || $urandom_range(
+                99
+            ) < credit_percent)) begin
           if (int'(credit_list[i].dst) == stall_dst && cycle >= stall_from && cycle < stall_until &&
               !credit_list[i].preset)
             continue;
@@ -1298,6 +1371,7 @@ module tb_oseg;
     fab_target_x100 = 0;
     lost_target = 0;
     use_sched = 1'b0;
+    ctrl_keep = 1'b0;
     stall_init_credits = -1;
     drip_credits = 0;
     check_others = 1'b0;
@@ -1401,6 +1475,18 @@ module tb_oseg;
         lost_target = 6;
       end
       "random", "reset": init_credits = 16;
+      // One credit per port kept for control cells while a port is stalled
+      "ctrlkeep": begin
+        num_line = 0;
+        num_proc = 0;
+        num_fab = 300;
+        copy_percent = 0;
+        init_credits = 3;
+        stall_start_cmds = 20;
+        stall_cycles = 20000;
+        ctrl_percent = 20;
+        ctrl_keep = 1'b1;
+      end
       // The fabric scheduler in front of the fabric stream
       "schedpark": begin
         use_sched = 1'b1;
@@ -1466,6 +1552,11 @@ module tb_oseg;
     end
     run_traffic(1'b0);
     final_checks();
+    if (ctrl_keep) begin
+      $display("oseg_%s: %0d control cells under kept credits", test_name, keep_takes);
+      if (keep_probe != 2) fail("the stalled port was never probed with a control cell");
+      if (keep_takes < 20) fail("too few control cells under kept credits");
+    end
 
     if (errors == 0) $display("PASS oseg_%s", test_name);
     else begin
@@ -1585,7 +1676,12 @@ module tb_oseg;
     for (int d = 0; d < NUM_PORTS; d++) begin
       granted[d] = 0;
       sent[d] = 0;
+      refilled[d] = 1'b0;
     end
+    keep_takes = 0;
+    keep_probe = 0;
+    keep_probe_at = 0;
+    waiting_since = 0;
     stall_from = 1 << 30;
     stall_until = 1 << 30;
     stall_other_cells = 0;
@@ -1755,8 +1851,11 @@ module tb_oseg;
 
     // Stop offering control cells, so that none is taken while the counters are read
     ctrl_stopped = 1'b1;
-    for (int wait_cycles = 0; wait_cycles < 1000 && (fab_ctrl_valid || ctrl_exp.size() != 0);
-         wait_cycles++) begin
+    for (
+        int wait_cycles = 0;
+        wait_cycles < 1000 && (fab_ctrl_valid || ctrl_exp.size() != 0);
+        wait_cycles++
+    ) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);

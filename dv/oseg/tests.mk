@@ -116,3 +116,9 @@ oseg_parkdram_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/m
 oseg_parkdram_PLUSARGS := +test=parkdram
 oseg_parkdram_SEEDS    := 1 2 3
 oseg_parkdram_DUT      := mzp_oseg
+
+TESTS += oseg_ctrlkeep
+oseg_ctrlkeep_TOP      := tb_oseg
+oseg_ctrlkeep_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_fabsched.f rtl/mzp_oseg.f dv/oseg/tb_oseg.f
+oseg_ctrlkeep_PLUSARGS := +test=ctrlkeep
+oseg_ctrlkeep_SEEDS    := 1 2

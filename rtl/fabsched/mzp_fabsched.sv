@@ -46,8 +46,10 @@ module mzp_fabsched #(
     input logic [mzp_fabsched_pkg::FAB_BACKLOG_LANES-1:0][VOQ_IDX_W-1:0] backlog_voq,
     input logic [mzp_fabsched_pkg::FAB_BACKLOG_LANES-1:0][mzp_fabsched_pkg::FAB_BACKLOG_W-1:0] backlog_bytes,
 
-    // Control cells from reassembly and to output segmentation, which takes one when its
-    // destination has a credit that no planned cell needs (ctrl_credit_ok)
+    // Control cells from reassembly and to output segmentation, which keeps one credit per
+    // destination for them while the exchange runs (ctrl_keep) and takes one when
+    // ctrl_credit_ok is high
+    output logic                            ctrl_keep,
     input  logic [           NUM_PORTS-1:0] ctrl_credit_ok,
     input  logic                            ctrl_rx_valid,
     input  logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_rx_hdr,
@@ -224,6 +226,8 @@ module mzp_fabsched #(
   localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W;
 
   logic xchg_enable;
+
+  assign ctrl_keep = xchg_enable;
   logic pace_enable;
   logic [PORT_W-1:0] port_id;
   logic [RATE_W-1:0] capacity;

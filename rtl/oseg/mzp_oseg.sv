@@ -50,7 +50,9 @@ module mzp_oseg #(
     output logic [NUM_PORTS-1:0] ctrl_credit_ok,
     output logic [  NUM_VOQ-1:0] voq_parked,
 
-    // Control cells from the fabric scheduler
+    // Control cells from the fabric scheduler, with one credit per destination kept for them
+    // while ctrl_keep is high
+    input  logic                   ctrl_keep,
     input  logic                   fab_ctrl_valid,
     output logic                   fab_ctrl_ready,
     input  logic [ CELL_HDR_W-1:0] fab_ctrl_hdr,
@@ -381,11 +383,12 @@ module mzp_oseg #(
       .stop_valid        (reader_push_stop[RD_FABRIC]),
       .stop_done_valid   (fab_stop_done),
       .covered_done_valid(fab_covered_done),
-      .read_query_dst (PORT_W'(reader_voq[RD_FABRIC] >> CLASS_W)),
-      .read_query_ok  (fab_read_ok),
-      .ctrl_valid     (fab_ctrl_valid),
-      .ctrl_dst       (PORT_W'(fab_ctrl_hdr >> 1)),
-      .ctrl_take      (ctrl_take)
+      .read_query_dst    (PORT_W'(reader_voq[RD_FABRIC] >> CLASS_W)),
+      .read_query_ok     (fab_read_ok),
+      .ctrl_keep         (ctrl_keep),
+      .ctrl_valid        (fab_ctrl_valid),
+      .ctrl_dst          (PORT_W'(fab_ctrl_hdr >> 1)),
+      .ctrl_take         (ctrl_take)
   );
 
   assign fab_ctrl_ready = ctrl_take;
@@ -395,54 +398,54 @@ module mzp_oseg #(
       .RD_DATA_T(RD_DATA_T),
       .RELEASE_T(RELEASE_T)
   ) u_fab_cell (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .run            (run),
-      .port_id        (port_id),
-      .job_valid      (fab_job_valid),
-      .job_ready      (fab_job_ready),
-      .job            (fab_job),
-      .job_err        (fab_job_err),
-      .tag_valid      (chunk_rd_valid[RD_FABRIC] && chunk_rd_ready[RD_FABRIC]),
-      .tag_ready      (fab_tag_ready),
-      .tag_chunk      (chunk_rd[RD_FABRIC].chunk),
-      .tag_end        (reader_rd_end[RD_FABRIC]),
-      .tag_stopped    (reader_rd_stopped[RD_FABRIC]),
-      .rd_data_valid  (rd_data_valid[RD_FABRIC]),
-      .rd_data_ready  (rd_data_ready[RD_FABRIC]),
-      .rd_data        (rd_data[RD_FABRIC]),
-      .credit_ok      (dst_credit_ok),
-      .claim_valid    (claim_valid),
-      .claim_dst      (claim_dst),
-      .unclaimed_valid(unclaimed_valid),
-      .unclaimed_dst  (unclaimed_dst),
-      .unclaimed_cells(unclaimed_cells),
-      .spec_done_valid(spec_done_valid),
-      .spec_done_dst  (spec_done_dst),
-      .used_valid     (fab_used_valid),
-      .used_dst       (fab_used_dst),
-      .spec_whole_valid(fab_spec_whole),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .run               (run),
+      .port_id           (port_id),
+      .job_valid         (fab_job_valid),
+      .job_ready         (fab_job_ready),
+      .job               (fab_job),
+      .job_err           (fab_job_err),
+      .tag_valid         (chunk_rd_valid[RD_FABRIC] && chunk_rd_ready[RD_FABRIC]),
+      .tag_ready         (fab_tag_ready),
+      .tag_chunk         (chunk_rd[RD_FABRIC].chunk),
+      .tag_end           (reader_rd_end[RD_FABRIC]),
+      .tag_stopped       (reader_rd_stopped[RD_FABRIC]),
+      .rd_data_valid     (rd_data_valid[RD_FABRIC]),
+      .rd_data_ready     (rd_data_ready[RD_FABRIC]),
+      .rd_data           (rd_data[RD_FABRIC]),
+      .credit_ok         (dst_credit_ok),
+      .claim_valid       (claim_valid),
+      .claim_dst         (claim_dst),
+      .unclaimed_valid   (unclaimed_valid),
+      .unclaimed_dst     (unclaimed_dst),
+      .unclaimed_cells   (unclaimed_cells),
+      .spec_done_valid   (spec_done_valid),
+      .spec_done_dst     (spec_done_dst),
+      .used_valid        (fab_used_valid),
+      .used_dst          (fab_used_dst),
+      .spec_whole_valid  (fab_spec_whole),
       .covered_done_valid(fab_covered_done),
-      .stop_done_valid(fab_stop_done),
-      .park_valid     (fab_park_valid),
-      .park_voq       (fab_park_voq),
-      .park_word      (fab_park_word),
-      .stale_valid    (fab_stale_valid),
-      .stale_voq      (fab_stale_voq),
-      .stale_word     (fab_stale_word),
-      .ctrl_take      (ctrl_take),
-      .ctrl_hdr       (fab_ctrl_hdr),
-      .ctrl_data      (fab_ctrl_data),
-      .tx_valid       (fab_tx_valid),
-      .tx_hdr         (fab_tx_hdr),
-      .tx_data        (fab_tx_data),
-      .rel_valid      (rel_req_valid[RD_FABRIC]),
-      .rel_ready      (rel_req_grant[RD_FABRIC]),
-      .rel            (rel_req[RD_FABRIC]),
-      .evt_cell       (fab_evt_cell),
-      .evt_ctrl       (fab_evt_ctrl),
-      .evt_pkt        (fab_evt_pkt),
-      .evt_err        (fab_evt_err)
+      .stop_done_valid   (fab_stop_done),
+      .park_valid        (fab_park_valid),
+      .park_voq          (fab_park_voq),
+      .park_word         (fab_park_word),
+      .stale_valid       (fab_stale_valid),
+      .stale_voq         (fab_stale_voq),
+      .stale_word        (fab_stale_word),
+      .ctrl_take         (ctrl_take),
+      .ctrl_hdr          (fab_ctrl_hdr),
+      .ctrl_data         (fab_ctrl_data),
+      .tx_valid          (fab_tx_valid),
+      .tx_hdr            (fab_tx_hdr),
+      .tx_data           (fab_tx_data),
+      .rel_valid         (rel_req_valid[RD_FABRIC]),
+      .rel_ready         (rel_req_grant[RD_FABRIC]),
+      .rel               (rel_req[RD_FABRIC]),
+      .evt_cell          (fab_evt_cell),
+      .evt_ctrl          (fab_evt_ctrl),
+      .evt_pkt           (fab_evt_pkt),
+      .evt_err           (fab_evt_err)
   );
 
   // Chain walks, one per stream
@@ -451,40 +454,40 @@ module mzp_oseg #(
         .CHUNK_RD_T(CHUNK_RD_T),
         .NUM_VOQ   ((s == RD_FABRIC) ? NUM_VOQ : 1)
     ) u_reader (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .run           (run),
-        .job_valid     (rd_job_valid[s]),
-        .job_ready     (rd_job_ready[s]),
-        .job           (rd_job[s]),
-        .link_req_valid(link_req_valid[s]),
-        .link_req_grant(link_req_grant[s]),
-        .link_req_chunk(link_req_chunk[s]),
-        .link_rsp_valid(link_rsp_hit[s]),
-        .link_rsp_next (link_rsp.next),
-        .cut_valid     ((s == RD_FABRIC) && fab_park_valid),
-        .cut_voq       ((s == RD_FABRIC) ? fab_park_voq : '0),
-        .job_voq       (reader_voq[s]),
-        .job_credit_ok (reader_credit_ok[s]),
-        .push_valid    (reader_push_valid[s]),
-        .push_beats    (reader_push_beats[s]),
-        .push_stop     (reader_push_stop[s]),
-        .chunk_rd_valid(reader_rd_valid[s]),
-        .chunk_rd_ready(reader_rd_ready[s]),
-        .chunk_rd      (chunk_rd[s]),
-        .chunk_rd_end  (reader_rd_end[s]),
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .run             (run),
+        .job_valid       (rd_job_valid[s]),
+        .job_ready       (rd_job_ready[s]),
+        .job             (rd_job[s]),
+        .link_req_valid  (link_req_valid[s]),
+        .link_req_grant  (link_req_grant[s]),
+        .link_req_chunk  (link_req_chunk[s]),
+        .link_rsp_valid  (link_rsp_hit[s]),
+        .link_rsp_next   (link_rsp.next),
+        .cut_valid       ((s == RD_FABRIC) && fab_park_valid),
+        .cut_voq         ((s == RD_FABRIC) ? fab_park_voq : '0),
+        .job_voq         (reader_voq[s]),
+        .job_credit_ok   (reader_credit_ok[s]),
+        .push_valid      (reader_push_valid[s]),
+        .push_beats      (reader_push_beats[s]),
+        .push_stop       (reader_push_stop[s]),
+        .chunk_rd_valid  (reader_rd_valid[s]),
+        .chunk_rd_ready  (reader_rd_ready[s]),
+        .chunk_rd        (chunk_rd[s]),
+        .chunk_rd_end    (reader_rd_end[s]),
         .chunk_rd_stopped(reader_rd_stopped[s])
     );
 
     // Hold fabric reads while the formatter has no room for their chunk numbers
     if (s == RD_FABRIC) begin : g_tagged
       assign reader_credit_ok[s] = fab_read_ok;
-      assign chunk_rd_valid[s]  = reader_rd_valid[s] && fab_tag_ready;
-      assign reader_rd_ready[s] = chunk_rd_ready[s] && fab_tag_ready;
+      assign chunk_rd_valid[s]   = reader_rd_valid[s] && fab_tag_ready;
+      assign reader_rd_ready[s]  = chunk_rd_ready[s] && fab_tag_ready;
     end else begin : g_untagged
       assign reader_credit_ok[s] = 1'b1;
-      assign chunk_rd_valid[s]  = reader_rd_valid[s];
-      assign reader_rd_ready[s] = chunk_rd_ready[s];
+      assign chunk_rd_valid[s]   = reader_rd_valid[s];
+      assign reader_rd_ready[s]  = chunk_rd_ready[s];
     end
 
     always_comb begin

@@ -59,7 +59,8 @@ module mzp_oseg_fab_credit #(
     input  logic [PORT_W-1:0] read_query_dst,
     output logic              read_query_ok,
 
-    // Control cells
+    // Control cells, with one credit per destination kept for them while ctrl_keep is high
+    input  logic              ctrl_keep,
     input  logic              ctrl_valid,
     input  logic [PORT_W-1:0] ctrl_dst,
     output logic              ctrl_take
@@ -72,9 +73,13 @@ module mzp_oseg_fab_credit #(
   localparam int unsigned SHORT_AHEAD = 4;
   localparam int unsigned COVERED_W = 7;
 
-  // Credits held, and credits left once every planned cell has its own
+  // Credits held, and credits left once every planned cell and the kept credit have their own
   logic [NUM_PORTS-1:0][CREDIT_W-1:0] credit_q;
   logic [NUM_PORTS-1:0][AVAIL_W-1:0] avail_q;
+  logic [NUM_PORTS-1:0] kept_q;
+  logic keep;
+
+  assign keep = ctrl_keep;
 
   // Speculative packets in flight per destination, oldest first
   logic [NUM_PORTS-1:0] spec0_valid_q;
@@ -106,14 +111,15 @@ module mzp_oseg_fab_credit #(
   assign settled = !(spec0_valid_q[settle_index] && (spec0_voq_q[settle_index] == settle_voq)) &&
       !(spec1_valid_q[settle_index] && (spec1_voq_q[settle_index] == settle_voq));
 
-  // Control cells take only a credit that no planned cell needs
-  assign ctrl_take = run && ctrl_valid && ($signed(
+  // Control cells take the kept credit, or else only a credit that no planned cell needs
+  assign ctrl_take = run && ctrl_valid && (keep ? kept_q[PORT_AW'(ctrl_dst)] : (($signed(
       avail_q[PORT_AW'(ctrl_dst)]
-  ) > 0) && !(plan_valid && (plan_dst == ctrl_dst));
+  ) > 0) && !(plan_valid && (plan_dst == ctrl_dst))));
 
   // Let a destination that parked read ahead only a little more than the credits it holds
   assign read_query_index = PORT_AW'(read_query_dst);
-  assign want_stop = (credit_q[read_query_index] == '0) || (short_q[read_query_index] &&
+  assign want_stop = (credit_q[read_query_index] == CREDIT_W'(kept_q[read_query_index])) ||
+      (short_q[read_query_index] &&
       (32'(ahead_q[read_query_index]) >= 32'(credit_q[read_query_index]) + SHORT_AHEAD));
 
   // Stop only where no covered job can follow, because the stream keeps one dropped job per VOQ
@@ -152,14 +158,17 @@ module mzp_oseg_fab_credit #(
     end
   end
 
-  // Count credits per destination
+  // Count credits per destination. While the exchange runs, the first credit that no planned
+  // cell needs is set aside for control cells and left out of the count that data plans with.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= '0;
       avail_q  <= '0;
+      kept_q   <= '0;
     end else if (!run) begin
       credit_q <= '0;
       avail_q  <= '0;
+      kept_q   <= '0;
     end else begin
       for (int unsigned d = 0; d < NUM_PORTS; d++) begin
         logic returned;
@@ -167,21 +176,30 @@ module mzp_oseg_fab_credit #(
         logic control;
         logic planned;
         logic given_back;
+        logic emptied;
+        logic fill;
+        logic free;
         returned = credit_valid && (credit_dst == PORT_W'(d));
         claimed = claim_valid && (claim_dst == PORT_W'(d));
         control = ctrl_take && (ctrl_dst == PORT_W'(d));
         planned = plan_valid && (plan_dst == PORT_W'(d));
         given_back = unclaimed_valid && (unclaimed_dst == PORT_W'(d));
+        emptied = !kept_q[d] || (control && keep);
+        fill = keep && emptied && (returned || (($signed(avail_q[d]) > 0) && !planned));
+        free = !keep && kept_q[d];
         credit_q[d] <= credit_q[d] + CREDIT_W'(returned) - CREDIT_W'(claimed) - CREDIT_W'(control);
-        avail_q[d] <= avail_q[d] + AVAIL_W'(returned) - AVAIL_W'(control)
-            - (planned ? AVAIL_W'(plan_cells) : '0) + (given_back ? AVAIL_W'(unclaimed_cells) : '0);
+        avail_q[d] <= avail_q[d] + AVAIL_W'(returned) - AVAIL_W'(control && !keep)
+            - (planned ? AVAIL_W'(plan_cells) : '0) + (given_back ? AVAIL_W'(unclaimed_cells) : '0)
+            - AVAIL_W'(fill) + AVAIL_W'(free);
+        if (fill) kept_q[d] <= 1'b1;
+        else if (free || (control && keep)) kept_q[d] <= 1'b0;
       end
     end
   end
 
   for (genvar d = 0; d < NUM_PORTS; d++) begin : g_credit_ok
-    assign dst_credit_ok[d]  = (credit_q[d] != '0);
-    assign ctrl_credit_ok[d] = ($signed(avail_q[d]) > 0);
+    assign dst_credit_ok[d]  = (credit_q[d] > CREDIT_W'(kept_q[d]));
+    assign ctrl_credit_ok[d] = keep ? kept_q[d] : ($signed(avail_q[d]) > 0);
   end
 
   // Track the speculative packets of each destination
@@ -240,6 +258,12 @@ module mzp_oseg_fab_credit #(
   assert property (@(posedge clk) disable iff (!rst_n) credit_valid |-> 32'(credit_dst) < NUM_PORTS);
   a_ctrl_dst_range :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> 32'(ctrl_dst) < NUM_PORTS);
+  a_claim_leaves_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim_valid |-> credit_q[PORT_AW'(claim_dst)] > CREDIT_W'(kept_q[PORT_AW'(claim_dst)]));
+  a_kept_is_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_take && keep |-> credit_q[PORT_AW'(ctrl_dst)] != '0);
   a_claim_has_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       claim_valid |-> credit_q[PORT_AW'(claim_dst)] != '0);
