@@ -269,11 +269,10 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gave 249,421 cells, 41,654 of them flip-flops, and
-met the 12.5 ns clock with 0.001 ns to spare. The latest path runs from the
+corner, layout estimate) gave 250,701 cells, 41,654 of them flip-flops, and
+met the 12.5 ns clock with 0.05 ns to spare. The latest path runs from the
 receive queue through the highest rate over the echoed sets into the table
-of highest rates. An earlier run, before the register changes, ended in the
-first multiplier stage of the allocator with 0.02 ns to spare.
+of highest rates.
 
 Registers
 ~~~~~~~~~
