@@ -166,15 +166,14 @@ This port's own VOQs toward itself need no cells. They apply a released set
 at once and otherwise the lower of the old and new rate, and they never hold
 back a release.
 
-Due cells are sent round robin among destinations that hold a credit that
-no planned cell needs (``ctrl_credit_ok`` from output segmentation), one at a
-time on ``ctrl_tx``. Each cell is built when it is loaded, from the newest
-state. A cell stays on ``ctrl_tx`` until output segmentation takes it, which
-is in the same cycle unless a packet for the same destination is planned in
-that cycle and takes the free credit. The cells to other destinations then
-wait behind it. Output segmentation does not keep the last credit of a
-destination for control cells, so a destination whose credits are all needed
-by planned cells gets its control cell only once a credit is returned. Received cells go through a queue of two,
+While the exchange runs, ``ctrl_keep`` is high and output segmentation keeps
+one credit of every destination for control cells, which data never takes.
+Due cells are sent round robin among destinations that hold their kept
+credit (``ctrl_credit_ok`` from output segmentation), one at a time on
+``ctrl_tx``. Each cell is built when it is loaded, from the newest state, and
+output segmentation takes it in the cycle it is offered, so a cell never holds
+back the cells to other destinations. A destination whose kept credit went to
+the previous control cell gets its next one once a credit is returned. Received cells go through a queue of two,
 which the unit drains one per cycle except in the boundary cycle. A cell
 whose source is this port or outside the build is ignored.
 
@@ -232,8 +231,9 @@ Port                     Direction  Payload                 Rule
 ``cmd_*``                out        ``mzp_seg_cmd_t``       valid/ready, to the fabric stream (``fab_cmd``)
 ``dst_credit_ok``        in         one bit per port        From output segmentation
 ``voq_parked``           in         one bit per VOQ         From output segmentation
-``backlog_*``            in         VOQ and 24-bit bytes    Byte backlog of a VOQ after a change, valid only
-``ctrl_credit_ok``       in         one bit per port        From output segmentation, a credit that no planned cell needs
+``backlog_*``            in         VOQ and 24-bit bytes    Two lanes from the queue manager, valid only
+``ctrl_keep``            out        one bit                 ``XCHG_CTRL`` bit 0, to output segmentation
+``ctrl_credit_ok``       in         one bit per port        From output segmentation, a control cell would be taken
 ``ctrl_rx_*``            in         header and payload      Control cells from reassembly, one cycle each, no ready
 ``ctrl_tx_*``            out        header and payload      valid/ready, to output segmentation's ``fab_ctrl``
 =======================  =========  ======================  =======================================================
@@ -269,11 +269,10 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gave 249,421 cells, 41,654 of them flip-flops, and
-met the 12.5 ns clock with 0.001 ns to spare. The latest path runs from the
+corner, layout estimate) gave 250,701 cells, 41,654 of them flip-flops, and
+met the 12.5 ns clock with 0.05 ns to spare. The latest path runs from the
 receive queue through the highest rate over the echoed sets into the table
-of highest rates. An earlier run, before the register changes, ended in the
-first multiplier stage of the allocator with 0.02 ns to spare.
+of highest rates.
 
 Registers
 ~~~~~~~~~
@@ -367,6 +366,7 @@ reset         Reset in mid-traffic, a register read in the first cycle after res
 rate          One VOQ of 65-byte packets against one packet every 4.16 cycles, with every dequeue slot and with half of them
 close         Bursts whose last dequeue is answered with ``err``, each of which must be followed by a close
 hold          A VOQ parked without credit with its burst in flight, other VOQs served meanwhile, then resumed with its packets in order
+backlog       Random backlog writes on both lanes, a quarter of them with both lanes on one VOQ, against the table in lane order
 ============  =================================================================
 
 The output segmentation testbench also runs the scheduler in front of the

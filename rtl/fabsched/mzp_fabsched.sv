@@ -41,13 +41,15 @@ module mzp_fabsched #(
     input  logic     [NUM_PORTS-1:0] dst_credit_ok,
     input  logic     [  NUM_VOQ-1:0] voq_parked,
 
-    // Byte backlog of each VOQ after a change
-    input logic                                       backlog_valid,
-    input logic [                      VOQ_IDX_W-1:0] backlog_voq,
-    input logic [mzp_fabsched_pkg::FAB_BACKLOG_W-1:0] backlog_bytes,
+    // Byte backlog of a VOQ after a change, lane 1 newer than lane 0
+    input logic [mzp_fabsched_pkg::FAB_BACKLOG_LANES-1:0] backlog_valid,
+    input logic [mzp_fabsched_pkg::FAB_BACKLOG_LANES-1:0][VOQ_IDX_W-1:0] backlog_voq,
+    input logic [mzp_fabsched_pkg::FAB_BACKLOG_LANES-1:0][mzp_fabsched_pkg::FAB_BACKLOG_W-1:0] backlog_bytes,
 
-    // Control cells from reassembly and to output segmentation, which takes one when its
-    // destination has a credit that no planned cell needs (ctrl_credit_ok)
+    // Control cells from reassembly and to output segmentation, which keeps one credit per
+    // destination for them while the exchange runs (ctrl_keep) and takes one when
+    // ctrl_credit_ok is high
+    output logic                            ctrl_keep,
     input  logic [           NUM_PORTS-1:0] ctrl_credit_ok,
     input  logic                            ctrl_rx_valid,
     input  logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_rx_hdr,
@@ -224,6 +226,8 @@ module mzp_fabsched #(
   localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W;
 
   logic xchg_enable;
+
+  assign ctrl_keep = xchg_enable;
   logic pace_enable;
   logic [PORT_W-1:0] port_id;
   logic [RATE_W-1:0] capacity;
@@ -251,9 +255,15 @@ module mzp_fabsched #(
 
   assign res_in_build = 32'(res_index) < NUM_VOQ;
 
+  // Write the lanes in order, so the newer lane wins on one VOQ
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) backlog <= '0;
-    else if (backlog_valid) backlog[backlog_voq] <= backlog_bytes;
+    if (!rst_n) begin
+      backlog <= '0;
+    end else begin
+      for (int lane = 0; lane < mzp_fabsched_pkg::FAB_BACKLOG_LANES; lane++) begin
+        if (backlog_valid[lane]) backlog[backlog_voq[lane]] <= backlog_bytes[lane];
+      end
+    end
   end
 
   mzp_fabsched_xchg #(
