@@ -4,7 +4,8 @@ module mzp_qm_small
   import mzp_pkg::*;
 #(
     localparam mzp_cfg_t CFG = mzp_cfg_preset(MZP_BUILD_SMALL),
-    localparam int unsigned NUM_RAMS = 6
+    localparam int unsigned NUM_RAMS = 6,
+    localparam int unsigned VOQ_W = $clog2(CFG.num_fab_ports * 8)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -56,7 +57,12 @@ module mzp_qm_small
     // Releases of discarded and dropped packets
     output logic         rel_valid,
     input  logic         rel_ready,
-    output mzp_release_t rel
+    output mzp_release_t rel,
+
+    // Byte backlog of the VOQs
+    output logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0]                               backlog_valid,
+    output logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0][                   VOQ_W-1:0] backlog_voq,
+    output logic [mzp_qm_pkg::QM_BACKLOG_LANES-1:0][mzp_qm_pkg::QM_BACKLOG_W-1:0] backlog_bytes
 );
 
   logic unit_rst_n;
@@ -109,7 +115,10 @@ module mzp_qm_small
       .fab_evt         (fab_evt),
       .rel_valid       (rel_valid),
       .rel_ready       (rel_ready),
-      .rel             (rel)
+      .rel             (rel),
+      .backlog_valid   (backlog_valid),
+      .backlog_voq     (backlog_voq),
+      .backlog_bytes   (backlog_bytes)
   );
 
 endmodule
