@@ -1406,9 +1406,10 @@ module tb_reasm #(
       foreach (streams[k]) streams[k].cells.delete();
     end
 
-    // Measure once the first credits are spent
+    // Measure once the first FIFO's worth of credits is spent
     target = fab_q.size() - 100;
-    while (fab_credits > 0) @(posedge clk);
+    sent_before = fab_cells_sent;
+    while (fab_cells_sent - sent_before < FIFO_CELLS) @(posedge clk);
     sent_before = fab_cells_sent;
     t0 = cycle;
     while (fab_cells_sent - sent_before < target && fab_q.size() > 0) @(posedge clk);
