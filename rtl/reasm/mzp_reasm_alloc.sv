@@ -58,9 +58,15 @@ module mzp_reasm_alloc #(
   logic [TRACK_CW-1:0] track_count;
   alloc_req_t alloc_req_q;
 
+  // Refill the pools ahead of next-chunk requests
+  // A packet start waits for its pool at once, while a next chunk is asked for several cells
+  // before it is needed, so a burst of starts takes the port and the requests queue behind it.
   always_comb begin
+    logic pool_any;
+    pool_any = 1'b0;
+    for (int p = 0; p < NUM_PATHS; p++) pool_any |= pool_want[p];
     for (int p = 0; p < NUM_PATHS; p++) begin
-      alloc_src_valid[p] = areq_valid[p];
+      alloc_src_valid[p] = areq_valid[p] && !pool_any;
       alloc_src_valid[NUM_PATHS+p] = pool_want[p];
     end
   end

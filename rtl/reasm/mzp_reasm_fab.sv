@@ -82,8 +82,12 @@ module mzp_reasm_fab #(
   localparam int unsigned NUM_STG = 3;
   localparam int unsigned NUM_HDR = 9;
   localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
-  localparam int unsigned FIFO_DEPTH = 4;
-  localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned WR_DEPTH = 12;
+  localparam int unsigned FIN_DEPTH = 8;
+  localparam int unsigned REQ_DEPTH = 32;
+  localparam int unsigned WCW = $clog2(WR_DEPTH + 1);
+  localparam int unsigned NCW = $clog2(FIN_DEPTH + 1);
+  localparam int unsigned RCW = $clog2(REQ_DEPTH + 1);
   localparam int unsigned POS_W = 15;
 
   typedef struct packed {
@@ -229,7 +233,7 @@ module mzp_reasm_fab #(
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
   mzp_reasm_wr_t wr_data1;
-  logic [FCW-1:0] wr_space;
+  logic [WCW-1:0] wr_space;
   logic [MARK_W-1:0] wr_pushed;
   logic fin_push0;
   logic fin_push1;
@@ -237,19 +241,19 @@ module mzp_reasm_fab #(
   mzp_reasm_fin_t fin_data1;
   logic [MARK_W-1:0] fin_mark0;
   logic [MARK_W-1:0] fin_mark1;
-  logic [FCW-1:0] fin_space;
+  logic [NCW-1:0] fin_space;
   logic rel_push;
   mzp_reasm_rel_t rel_data;
-  logic [FCW-1:0] rel_space;
+  logic [RCW-1:0] rel_space;
   logic areq_push;
   mzp_reasm_areq_t areq_data;
-  logic [FCW-1:0] areq_space;
+  logic [RCW-1:0] areq_space;
 
   mzp_reasm_outq #(
       .POOL_DEPTH(POOL_DEPTH),
-      .WR_DEPTH  (FIFO_DEPTH),
-      .FIN_DEPTH (FIFO_DEPTH),
-      .REQ_DEPTH (FIFO_DEPTH)
+      .WR_DEPTH  (WR_DEPTH),
+      .FIN_DEPTH (FIN_DEPTH),
+      .REQ_DEPTH (REQ_DEPTH)
   ) u_outq (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -360,8 +364,8 @@ module mzp_reasm_fab #(
   logic data_uncorr;
   logic tmo_expired;
   logic out_space_ok;
-  logic [FCW-1:0] wr_need;
-  logic [FCW-1:0] fin_need;
+  logic [WCW-1:0] wr_need;
+  logic [NCW-1:0] fin_need;
   logic areq_need;
   mzp_reasm_reason_e old_reason;
 
@@ -468,8 +472,8 @@ module mzp_reasm_fab #(
       (err_valid[1] && (err_tag[1] == new_tag));
 
   // Only the writes and finished packets that this cell can make must fit
-  assign wr_need = old_open ? FCW'(want_wr0) + FCW'(want_wr1) : '0;
-  assign fin_need = FCW'(old_open && old_ends) + FCW'(new_sop);
+  assign wr_need = old_open ? WCW'(want_wr0) + WCW'(want_wr1) : '0;
+  assign fin_need = NCW'(old_open && old_ends) + NCW'(new_sop);
   assign areq_need = (old_open && need_slot) || new_sop;
   assign out_space_ok = (wr_space >= wr_need) && (fin_space >= fin_need) &&
       (rel_space != '0) && ((areq_space != '0) || !areq_need);
@@ -669,6 +673,7 @@ module mzp_reasm_fab #(
       .next_gen   (st_next.gen),
       .hit        (old_werr)
   );
+
 
   // ---------------------------------------------------------------------------
   // Assertions
