@@ -259,6 +259,10 @@ module mzp_reasm #(
   mzp_reasm_fab #(
       .CFG         (CFG),
       .POOL_DEPTH  (8),
+      .WR_DEPTH    (12),
+      .FIN_DEPTH   (8),
+      .REQ_DEPTH   (32),
+      .REL_DEPTH   (4),
       .RAM_ID_STATE(RAM_ID_BASE + 2),
       .RAM_ID_AUX  (RAM_ID_BASE + 3),
       .RAM_ID_FIFO (RAM_ID_BASE + 4)

@@ -3,6 +3,10 @@
 module mzp_reasm_fab #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
     parameter int unsigned POOL_DEPTH = 4,
+    parameter int unsigned WR_DEPTH = 4,
+    parameter int unsigned FIN_DEPTH = 4,
+    parameter int unsigned REQ_DEPTH = 4,
+    parameter int unsigned REL_DEPTH = 4,
     parameter int unsigned RAM_ID_STATE = 0,
     parameter int unsigned RAM_ID_AUX = 1,
     parameter int unsigned RAM_ID_FIFO = 2,
@@ -82,12 +86,10 @@ module mzp_reasm_fab #(
   localparam int unsigned NUM_STG = 3;
   localparam int unsigned NUM_HDR = 9;
   localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
-  localparam int unsigned WR_DEPTH = 12;
-  localparam int unsigned FIN_DEPTH = 8;
-  localparam int unsigned REQ_DEPTH = 32;
   localparam int unsigned WCW = $clog2(WR_DEPTH + 1);
   localparam int unsigned NCW = $clog2(FIN_DEPTH + 1);
   localparam int unsigned RCW = $clog2(REQ_DEPTH + 1);
+  localparam int unsigned LCW = $clog2(REL_DEPTH + 1);
   localparam int unsigned POS_W = 15;
 
   typedef struct packed {
@@ -244,7 +246,7 @@ module mzp_reasm_fab #(
   logic [NCW-1:0] fin_space;
   logic rel_push;
   mzp_reasm_rel_t rel_data;
-  logic [RCW-1:0] rel_space;
+  logic [LCW-1:0] rel_space;
   logic areq_push;
   mzp_reasm_areq_t areq_data;
   logic [RCW-1:0] areq_space;
@@ -253,7 +255,8 @@ module mzp_reasm_fab #(
       .POOL_DEPTH(POOL_DEPTH),
       .WR_DEPTH  (WR_DEPTH),
       .FIN_DEPTH (FIN_DEPTH),
-      .REQ_DEPTH (REQ_DEPTH)
+      .REQ_DEPTH (REQ_DEPTH),
+      .REL_DEPTH (REL_DEPTH)
   ) u_outq (
       .clk           (clk),
       .rst_n         (rst_n),

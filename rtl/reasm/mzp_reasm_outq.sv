@@ -5,10 +5,12 @@ module mzp_reasm_outq #(
     parameter int unsigned WR_DEPTH = 8,
     parameter int unsigned FIN_DEPTH = 8,
     parameter int unsigned REQ_DEPTH = 4,
+    parameter int unsigned REL_DEPTH = REQ_DEPTH,
     localparam int unsigned PCW = $clog2(POOL_DEPTH + 1),
     localparam int unsigned WCW = $clog2(WR_DEPTH + 1),
     localparam int unsigned NCW = $clog2(FIN_DEPTH + 1),
-    localparam int unsigned RCW = $clog2(REQ_DEPTH + 1)
+    localparam int unsigned RCW = $clog2(REQ_DEPTH + 1),
+    localparam int unsigned LCW = $clog2(REL_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,7 +56,7 @@ module mzp_reasm_outq #(
     // Dropped chains, each behind its writes
     input  logic                                    rel_push,
     input  mzp_reasm_pkg::mzp_reasm_rel_t           rel_data,
-    output logic                          [RCW-1:0] rel_space,
+    output logic                          [LCW-1:0] rel_space,
     output logic                                    rel_valid,
     input  logic                                    rel_ready,
     output mzp_pkg::mzp_release_t                   rel,
@@ -168,7 +170,7 @@ module mzp_reasm_outq #(
   // A dropped chain is released only after its queued writes have gone out
   mzp_reasm_fifo2 #(
       .T    (mzp_reasm_rel_t),
-      .DEPTH(REQ_DEPTH)
+      .DEPTH(REL_DEPTH)
   ) u_relq (
       .clk      (clk),
       .rst_n    (rst_n),
