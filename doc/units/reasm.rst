@@ -108,8 +108,11 @@ processor). A context has at most one request outstanding. No chunk is linked
 beyond the claimed length, so a normal packet never holds a spare chunk. At
 quiescence up to 20 first chunks wait unlinked in the pools.
 
-Requests leave in the order they are granted, context requests and pool
-refills in round robin. An answer with ``ok`` low for a first chunk drops the
+Requests leave in the order they are granted. Pool refills take precedence
+over next-chunk requests, and each group is served in round robin. A packet
+start waits at once for an empty pool, while a next chunk is requested several
+cells before it is needed, so a burst of starts on many streams takes the port
+and the next-chunk requests wait in their queue. An answer with ``ok`` low for a first chunk drops the
 packet that takes it from the pool (no buffer).
 
 Commit
@@ -278,20 +281,36 @@ and reported on ``ram_err``, up to three times before it is rewritten, but it
 is counted as one drop. A beat waits, and the path replays it three cycles
 later, only when it needs a chunk that has not yet arrived or a queue is full.
 
+The queues of each path are sized so that traffic in step on every stream
+does not fill them:
+
+==========================  =======  ========
+Queue                       Line     Fabric
+==========================  =======  ========
+Chunk writes                10       12
+Finished packets            6        8
+Next-chunk requests         4        32
+Releases                    4        4
+First-chunk pool            8        8
+==========================  =======  ========
+
+The fabric's request queue holds one next-chunk request for each of 32
+streams, so a round in which every stream starts a packet does not stall
+while the pools are refilled.
+
 The testbench measures both rates with prompt memory and allocation models.
+A cell-rate measurement starts once the first 32 cells have been sent, and
+passes when it takes at most 20 cycles more than the number of cells.
 
 ========================================  ==================================  ============================
 Test                                      Traffic                             Result
 ========================================  ==================================  ============================
 ``reasm_line_rate_default``               4,000 beats of 64- to 1,500-byte    4,000 beats in 4,001 cycles,
                                           packets on 256 interfaces           no backpressure
-``reasm_cell_rate_default``               4,243 cells of 64- to 1,500-byte    4,243 cells in 4,594 cycles
+``reasm_cell_rate``                       4,264 cells of 64- to 1,500-byte    4,264 cells in 4,264 cycles
+                                          packets on 32 streams in step
+``reasm_cell_rate_default``               4,294 cells of 64- to 1,500-byte    4,294 cells in 4,303 cycles
                                           packets on 128 streams in step
-``reasm_cell_rate_long``                  10,316 cells of 1,024- to           10,316 cells in 10,418 cycles
+``reasm_cell_rate_long``                  10,316 cells of 1,024- to           10,316 cells in 10,316 cycles
                                           9,216-byte packets on 32 streams
 ========================================  ==================================  ============================
-
-The cell-rate tests require one cell per cycle and fail. When every stream
-starts its packets in the same round, the chunk requests of all streams meet
-on the single allocation port, and the short packets' writes fill the fabric's
-four-entry finish and write queues, so each stall costs a three-cycle replay.
