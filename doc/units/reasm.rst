@@ -112,7 +112,10 @@ Requests leave in the order they are granted. Pool refills take precedence
 over next-chunk requests, and each group is served in round robin. A packet
 start waits at once for an empty pool, while a next chunk is requested several
 cells before it is needed, so a burst of starts on many streams takes the port
-and the next-chunk requests wait in their queue. An answer with ``ok`` low for a first chunk drops the
+and the next-chunk requests wait in their queue. Once the requests have waited
+32 cycles without a grant, they join the round robin with the pool refills
+again until one of them is granted, so a long run of packet starts cannot hold
+back a packet that needs its next chunk. An answer with ``ok`` low for a first chunk drops the
 packet that takes it from the pool (no buffer).
 
 Commit

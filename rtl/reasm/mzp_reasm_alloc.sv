@@ -37,6 +37,8 @@ module mzp_reasm_alloc #(
 
   localparam int unsigned NUM_SRC_ALLOC = 2 * NUM_PATHS;
   localparam int unsigned TRACK_CW = $clog2(TRACK_DEPTH + 1);
+  localparam int unsigned AREQ_WAIT_MAX = 32;
+  localparam int unsigned WAIT_W = $clog2(AREQ_WAIT_MAX + 1);
 
   // Owner of each outstanding request
   typedef struct packed {
@@ -57,19 +59,46 @@ module mzp_reasm_alloc #(
   track_t track_head;
   logic [TRACK_CW-1:0] track_count;
   alloc_req_t alloc_req_q;
+  logic [WAIT_W-1:0] areq_wait;
+  logic areq_any;
+  logic areq_granted;
+  logic areq_overdue;
 
   // Refill the pools ahead of next-chunk requests
   // A packet start waits for its pool at once, while a next chunk is asked for several cells
   // before it is needed, so a burst of starts takes the port and the requests queue behind it.
+  // Requests that have waited AREQ_WAIT_MAX cycles join the round robin again, so that a stream
+  // of starts cannot hold back a long packet for good.
   always_comb begin
     logic pool_any;
     pool_any = 1'b0;
     for (int p = 0; p < NUM_PATHS; p++) pool_any |= pool_want[p];
     for (int p = 0; p < NUM_PATHS; p++) begin
-      alloc_src_valid[p] = areq_valid[p] && !pool_any;
+      alloc_src_valid[p] = areq_valid[p] && (!pool_any || areq_overdue);
       alloc_src_valid[NUM_PATHS+p] = pool_want[p];
     end
   end
+
+  // Count the cycles that next-chunk requests wait without a grant
+  always_comb begin
+    areq_any = 1'b0;
+    areq_granted = 1'b0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      areq_any |= areq_valid[p];
+      areq_granted |= areq_ready[p];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      areq_wait <= '0;
+    end else if (areq_granted || !areq_any) begin
+      areq_wait <= '0;
+    end else if (!areq_overdue) begin
+      areq_wait <= areq_wait + 1'b1;
+    end
+  end
+  assign areq_overdue = (32'(areq_wait) >= AREQ_WAIT_MAX);
 
   always_comb begin
     alloc_any  = 1'b0;
