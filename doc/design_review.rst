@@ -297,12 +297,11 @@ open unless a fix is named.
        (0.488 cells per cycle) then sends about 6 packets of 65 bytes per 128
        cycles, a fifth of the line rate.
      - Critical
-     - Not fixed yet. Cap the bucket before the refresh is added, or give
-       ``PACE_BURST`` a reset value of at least one refresh's worth at full
-       rate. Pacing is off after reset (``XCHG_CTRL``), so traffic with the
-       reset settings is not affected.
-     - Not written yet: a pacing test with one VOQ at the full capacity and
-       65-byte packets.
+     - The tokens carried over are capped before the refresh is added, so a
+       VOQ always gets its whole rate.
+     - ``fabsched_pace_full``: one VOQ at the whole capacity and one at a
+       quarter, 65-byte packets, each within its rate and above 99% of it.
+       It sent 10% of the rate before the fix.
    * - Pacing charges a packet ``(len + 16) / 64`` cells, but on the fabric a
        packet takes whole 16-byte slots and a closed cell its padding, and
        ``CAPACITY`` sets nothing aside for the control cells. Two inputs at

@@ -137,8 +137,10 @@ Pacing
 
 Each VOQ has a token bucket in units of 2^-16 cells. The buckets are
 refreshed in turn, one per cycle, so each bucket gets ``NUM_VOQ`` times its
-applied rate once every ``NUM_VOQ`` cycles, and is capped at ``PACE_BURST``
-cells. Every dequeued packet takes ``(len + 16) / 64`` cells from its bucket
+applied rate once every ``NUM_VOQ`` cycles. The tokens carried over are capped
+at ``PACE_BURST`` cells before the refresh is added, so a VOQ whose round of
+rate is larger than the cap still gets its whole rate, and a bucket holds at
+most ``PACE_BURST`` cells plus one round. Every dequeued packet takes ``(len + 16) / 64`` cells from its bucket
 when its response arrives, with the fraction kept. A VOQ has tokens while its
 bucket is above zero, so one packet can take it below zero and the VOQ waits
 until the refreshes have paid that back. Pacing applies while ``XCHG_CTRL``
@@ -324,7 +326,7 @@ A burst ends with an ``err`` response                   A speculative packet in 
 A close and a resume are both due                       The resume goes first and closes the cell, and no close is sent.
 A control cell arrives in a boundary cycle                It waits one cycle in the receive queue and is applied after the boundary.
 A cell to a port is still due at the next boundary      It is replaced by the new one and counted in ``CTRL_LOST``. A cell already offered on ``ctrl_tx`` stays until taken.
-A dequeue response charges the VOQ that is refreshed    The refresh and the charge are applied together, and the cap applies after both.
+A dequeue response charges the VOQ that is refreshed    The refresh and the charge are applied together, and the cap applies to the carried tokens before both.
 ======================================================  ==============================================================
 
 Verification

@@ -568,6 +568,60 @@ module tb_fabsched_xchg_core #(
     $display("paced %0d VOQs over %0d cycles", NV / 4, cycles);
   endtask
 
+  // One VOQ at the whole capacity and one at a quarter, 65-byte packets, one packet a cycle at most
+  task automatic run_pace_full();
+    longint bytes[NV];
+    longint cycles;
+    int unsigned next;
+    pace_enable = 1;
+    for (int v = 0; v < NV; v++) begin
+      pace_rate[v] = '0;
+      bytes[v] = 0;
+    end
+    pace_rate[0] = 16'(32000);
+    pace_rate[5] = 16'(8000);
+    repeat (2000) @(posedge clk);
+    cycles = 200000;
+    next = 0;
+    for (longint c = 0; c < cycles; c++) begin
+      int pick;
+      pick = -1;
+      for (int i = 0; i < NV; i++) begin
+        int v;
+        v = (next + i) % NV;
+        if (pace_ok[v] && pace_rate[v] != 0) begin
+          pick = v;
+          break;
+        end
+      end
+      if (pick >= 0) begin
+        charge_valid <= 1;
+        charge_voq <= $clog2(NV)'(pick);
+        charge_len <= LEN_W'(65);
+        bytes[pick] += 65 + 16;
+        next = (pick + 1) % NV;
+      end else begin
+        charge_valid <= 0;
+      end
+      @(posedge clk);
+    end
+    charge_valid <= 0;
+    for (int v = 0; v < NV; v++) begin
+      real want;
+      real got;
+      real above;
+      if (pace_rate[v] == 0) continue;
+      want = real'(pace_rate[v]) / 65536.0 * cycles;
+      got = real'(bytes[v]) / 64.0;
+      // The bucket starts full with the burst and one round, and the window can hold one round more
+      above = 4 + 2 * real'(pace_rate[v]) * NV / 65536.0 + 2 * 81.0 / 64;
+      if (got < 0.99 * want || got > want + above) begin
+        fail($sformatf("VOQ %0d sent %.1f cells against %.1f at rate %0d", v, got, want, pace_rate[v]));
+      end
+      $display("VOQ %0d sent %.1f cells against %.1f at rate %0d", v, got, want, pace_rate[v]);
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("seed=%d", seed));
@@ -713,6 +767,12 @@ module tb_fabsched_xchg_core #(
         setup(32000);
         enable = 0;
         run_pace();
+      end
+
+      "pace_full": begin
+        setup(32000);
+        enable = 0;
+        run_pace_full();
       end
 
       default: fail($sformatf("unknown test %s", test));

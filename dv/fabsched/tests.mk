@@ -85,6 +85,12 @@ fabsched_pace_FILES    := $(XCHG_FILES)
 fabsched_pace_PLUSARGS := +test=pace
 fabsched_pace_SEEDS    := 1
 
+TESTS += fabsched_pace_full
+fabsched_pace_full_TOP      := tb_fabsched_xchg
+fabsched_pace_full_FILES    := $(XCHG_FILES)
+fabsched_pace_full_PLUSARGS := +test=pace_full
+fabsched_pace_full_SEEDS    := 1
+
 TESTS += fabsched_outreset
 fabsched_outreset_TOP      := tb_fabsched_xchg
 fabsched_outreset_FILES    := $(XCHG_FILES)

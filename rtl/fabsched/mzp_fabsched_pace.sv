@@ -32,6 +32,7 @@ module mzp_fabsched_pace #(
   logic signed [TOKEN_W-1:0] limit;
   logic signed [TOKEN_W-1:0] grant;
   logic signed [TOKEN_W-1:0] charge;
+  logic signed [TOKEN_W-1:0] carried;
   logic signed [TOKEN_W-1:0] filled;
 
   assign limit  = TOKEN_W'({burst_cells, FRAC_W'(0)});
@@ -42,10 +43,13 @@ module mzp_fabsched_pace #(
   // Charge the packet's bytes on the fabric, its IH included, at 64 bytes per cell
   assign charge = TOKEN_W'(32'(charge_len) + IH_BYTES) <<< CELL_SHIFT;
 
+  // Cap the tokens carried over before the refresh is added, so that a VOQ whose round of rate
+  // is larger than the burst limit still gets its whole rate
   always_comb begin
-    filled = tokens[refresh_voq] + grant;
+    carried = tokens[refresh_voq];
+    if (carried > limit) carried = limit;
+    filled = carried + grant;
     if (charge_valid && charge_voq == refresh_voq) filled = filled - charge;
-    if (filled > limit) filled = limit;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,6 +71,6 @@ module mzp_fabsched_pace #(
 
   // Assertions
   a_refresh_capped :
-  assert property (@(posedge clk) disable iff (!rst_n) filled <= limit);
+  assert property (@(posedge clk) disable iff (!rst_n) filled <= limit + grant);
 
 endmodule
