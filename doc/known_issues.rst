@@ -16,8 +16,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - None
-     - Every registered test passed in the last full run of ``make test``.
+   * - ``top_full_line_64``
+     - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
+       at 5.76 Gb/s and to the fabric at 8.59 Gb/s of the 10 offered. The line output fell from
+       7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
+       calendar pop and a reinsert. The fabric output is limited by one-packet bursts over many
+       VOQs.
+   * - ``top_full_line_65``
+     - The same at 65 bytes: line output 7.1 Gb/s and fabric output 8.7 Gb/s when last measured
+       before the SCFQ calendar went in.
+   * - ``top_full_line_129``
+     - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
+       measured before the SCFQ calendar went in.
 
 Missed targets
 --------------
@@ -28,26 +38,48 @@ Missed targets
 
    * - Target
      - Best figure and reason
-   * - 80 MHz at the slow corner, reassembly
-     - Misses by 1.88 ns (``make synth-unit-reasm``). The fabric context's state word is read
-       from a two-port macro, decoded, updated and written back in one cycle, and the macro's
-       output arrives about 5.4 ns after the edge. Moving the read to a registered output needs
-       one more stage in the fabric pipeline with forwarding of the two previous writes. The paths
-       from its RAMs to the unit's outputs and to the shadow RAM's address were fixed first.
+   * - No loss at 10 Gb/s, 64 to 129 bytes, default build
+     - See the three failing tests above (``make test T="top_full_line_64 top_full_line_65
+       top_full_line_129"``). Sizes from 1,500 bytes, the random mix and IPv6 from 100 bytes
+       meet it.
+   * - Line scheduler decisions with weighted reserved flows
+     - ``linesched_decision`` meets one decision per 4.1 cycles (2.45) only because its
+       best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
+       With aggregates weighted 100 to 10,000 and reserved flows served, a run with that change
+       to the bench gave 9.34 cycles per decision. A reserved flow needs a pop and a reinsert per
+       packet, and a pop behind a flow in flight waits for its dequeue response. The fix needs
+       the length of the packet behind the new head in the dequeue response and an overlapped
+       calendar.
    * - 80 MHz at the slow corner, whole block
-     - Not measured after the last changes. An earlier ``make synth`` missed by 1.57 ns, on a
-       reassembly path since fixed. Every other unit meets the clock alone at the default build
-       (``make synth-unit-<unit>``), with little to spare: memory port 0.004 ns, route lookup
-       0.05 ns, line scheduler 0.06 ns, queue manager 0.08 ns, fabric scheduler 0.12 ns, buffer
-       manager 0.19 ns, output segmentation 0.23 ns. Resolution and the control block were last
-       measured before the final changes to other units, at 0.92 ns and 1.19 ns.
+     - Missed by 0.09 ns by the layout estimate of ``make synth`` (1,664,504 cells), before
+       the last changes to the fabric scheduler, output segmentation, the queue manager and
+       reassembly. The latest path runs from the queue manager's descriptor macro through its
+       decoder into the release register of a dropped packet. Registering that release needs one
+       more release in flight in the queue manager's room accounting and keeps the release
+       order, which its bench checks. This is the first whole-block run after the units were
+       completed.
+   * - 80 MHz at the slow corner, unit margins
+     - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
+       with little to spare: reassembly 0.03 ns, line scheduler 0.04 ns, fabric scheduler
+       0.05 ns, statistics 0.07 ns, queue manager 0.09 ns, exact match 0.17 ns, resolution
+       0.27 ns, output segmentation 0.32 ns, control 0.40 ns, general filter 0.80 ns. The memory
+       port (0.004 ns), route lookup (0.05 ns) and the buffer manager (0.19 ns) were last
+       measured before their modules were split and before the RAM maintenance change.
+   * - Reassembly size
+     - 605,668 cells and 114,298 registers (``make synth-unit-reasm``), against 590,505 and
+       103,308 before its rework. Staging and header buffers are in SRAM macros. About 17% of
+       its gates are the RAM wrappers' maintenance registers, and about a quarter are flop queues
+       that carry 128-byte headers (finish queues) or DRAM beats (write queues), which were
+       deepened to reach one cell per cycle.
    * - CI in ten minutes
-     - The last two runs of ``.ci/run`` on 8 cores took 15.4 and 18.1 minutes: lint, 381 test runs, elaboration
-       of eight builds and 25 mutants.
+     - Not met. The default-build tests with full route tables, the classification tests and
+       their Verilator builds add about 600 test runs and 36 Verilator builds. The route table
+       backdoor writes the nine route RAMs one after another, about 117,000 cycles per
+       full-table test.
    * - Layout of every unit (``make pnr``)
-     - Only resolution was laid out after the last constraint changes, with no violation. Route
-       lookup, the queue manager and the control block were not run again. The queue manager's
-       die was sized for 82 macros and its reduced build now has 100.
+     - Not run after the units were completed. The reduced layout wrappers of route lookup,
+       the queue manager, resolution and the control block build, but the new units (exact
+       match, general filter, line and fabric schedulers, statistics) have no reduced wrapper.
 
 Features not built yet
 ----------------------
@@ -58,30 +90,21 @@ Features not built yet
 
    * - Feature
      - State
-   * - Exact match
-     - Not built. Resolution's merge has the slot for its result.
-   * - General filter
-     - Not built. Resolution's merge has the slot for its result. The header-rate test
-       (``top_review_header_rate``) runs without the monitor filter that its review finding names.
-   * - Multicast and monitor copies
-     - Not built. Every packet has one copy.
-   * - SCFQ over reserved flows, the calendar and the interface shapers
-     - Not built. The line scheduler serves best-effort queues by deficit round robin between
-       interfaces. The reserved-flow and shaper accuracy targets are not measured.
-   * - Processor window
-     - Not built. The processor port serves its queues round robin.
-   * - Rate allocator and rate exchange
-     - Not built. The rules that bind them are in the specification (Fabric flow control, Rate
-       exchange), including the second review's cases on a silent input, on the release of rate
-       sets and on control cells that wait for credit. The fabric-rate accuracy target is not
-       measured.
-   * - Table-update sequencer and statistics
-     - Not built. Tables are written through the indirect window.
+   * - Byte DRR inside an interface
+     - The four best-effort queues of an interface take one packet each in turn, not bytes by
+       deficit round robin. Quanta between interfaces follow the registers, not the shaper
+       rates.
+   * - Per-reason drop counters in the statistics engine
+     - The engine counts the port taps. Drops by reason, admission discards and push-outs stay
+       in 32-bit counters of their units.
+   * - Rate-exchange tables in RAM
+     - The fabric scheduler's exchange tables (about 24 kbit at 16 ports, 48 at 32) are
+       flip-flops, past the 4,096-bit limit above which arrays go into SRAM macros behind the
+       wrappers.
    * - Coverage and formal targets
-     - ``make coverage`` and ``make formal`` do not exist yet. They join CI once every unit runs at
-       the top level.
-   * - Mutants of exact match and the general filter
-     - Their share (five of the thirty) is drawn when the units land.
+     - ``make coverage`` and ``make formal`` do not exist yet.
+   * - Top-level tests of the processor window and reserved flows
+     - The window, SCFQ and the shapers are tested in the line scheduler's bench only.
 
 Weaknesses
 ----------
@@ -92,47 +115,56 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Open review findings
+     - The review of the classification, scheduling and control changes found three faults not
+       fixed yet (design review, last table): pacing charges packets by bytes rather than by
+       fabric slots and ``CAPACITY`` sets nothing aside for control cells, an input counted at
+       its base rate can overlap a newly released share when reservations change, and a
+       best-effort aggregate sent again without a calendar pop leaves the virtual time behind.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight
        to reach one IPv6 lookup per 6.0 cycles.
-   * - Processor packet cut within its first 32 bytes
-     - It never reaches its context, is discarded after ``TIMEOUT`` idle cycles and is not
-       counted as a drop.
-   * - Resolution's tags under slow lookups
-     - Route lookup answers within 220 cycles. At 0.49 packets per cycle that keeps about 108 of
-       resolution's 128 tags live, which leaves little margin. It is not measured at the top level.
-   * - Fabric output with 16 credits per destination
-     - A top-level run with the fabric model's 16 credits per destination carried 0.171 of
-       0.244 packets per cycle offered at 64 bytes. It was measured before credits were moved to
-       the opening of a cell and has not been measured since. The header-rate test grants 32.
+   * - Exact match holds sixteen lookups
+     - The plan names eight. A chain entry costs four cycles, so eight lookups give about 0.38
+       per cycle at chain position 4 against 0.5 needed. Sixteen give 0.665 (``exact_rate``).
+   * - General filter size
+     - 281,792 cells, 61,821 registers and 211 SRAM macros (``make synth-unit-gfilter``), mostly
+       the per-level boundary arrays of both banks.
+   * - Verilator optimizer and the general filter
+     - The filter's unit benches are built without Verilator's data-flow graph optimizer, which
+       loses boundary-level error reports. The top-level Verilator builds use the optimizer.
+   * - Error reports sharing an identifier
+     - In the general filter, a memory that reports again before its earlier report is passed on
+       replaces it, so the error collector can undercount when several memories of one field
+       report close together.
+   * - Scrub of RAMs read in every cycle
+     - Scrub takes free read cycles only, so a RAM read in every cycle (the general filter at one
+       lookup per cycle, for example) is not scrubbed meanwhile.
+   * - Barriers without a time limit
+     - An owner that never answers a barrier stops the update queue until reset.
+   * - Fabric credits per destination
+     - One destination at 10 Gb/s of 65-byte packets needs 48 credits returned within 25 cycles.
+       16 credits give 5.22 Gb/s and 32 give 8.63 Gb/s (``make test T=top_full_credits``).
    * - Parking under low credit
-     - A parked packet's data in flight is dropped and read again after the resume, about two to
-       four beats per cell sent (``oseg_park``, ``oseg_parkdram``).
-   * - Control cells and speculative packets
-     - A control cell takes only a credit that no planned cell needs, so under long packets to
-       one destination it waits until the speculative packets have drained. This needs a decision
-       when the rate exchange is designed.
+     - A parked packet's data in flight is read again after the resume. With 12 of 16
+       destinations without credit for 10,000 cycles, 0.6% of read beats were read again and the
+       line output held 10.06 Gb/s (``make test T=top_full_parked``).
+   * - Resolution's tags
+     - The peak was 48 of 128 live tags with /128-heavy IPv6 tables and line-rate 100-byte
+       packets (``make test T=top_full_live_tags``).
    * - Error mark of a parked beat
      - The rule for the beat in which a packet parks is in the specification but no test
        covers it.
-   * - Full route tables at the top level
-     - The top-level line-rate tests write small route tables through the window, and no test
-       loads full tables through a backdoor into the RAM wrappers. Full tables are tested in the
-       route lookup bench (``route_disjoint``, ``route_clustered``, ``route_rate``).
-   * - Queue manager errors at the top level
-     - Errors in descriptor and link memory are tested in the queue manager's bench only. The
-       top-level test under traffic is not written.
    * - Tests of the other builds in Verilator
-     - The top-level tests of the default, 16-interface, 4-port and 32-port builds and the
-       control block's top-level tests run in the simulator only, because each is a Verilator build
-       of the whole design of its own.
+     - The top-level tests of the 16-interface, 4-port, 32-port, flow and rule builds and the
+       control block's top-level tests run in the simulator only, because each is a Verilator
+       build of the whole design of its own. The default build runs in both.
    * - Mutant proofs
      - The equivalence proofs of the mutants hold at the default build only, and the Yosys
-       miter starts registers without a reset from zero in both copies. Two mutants are waived
-       (M16 and M26, reasons in the table).
+       miter starts registers without a reset from zero in both copies. One mutant is waived
+       (M26, reason in the table).
    * - Repeated logic and long files
-     - The time-out scans of reassembly's line and fabric contexts, and parts of output
-       segmentation's line and processor streams, are written twice rather than shared. Two
-       files are past about 600 lines of logic and are to be split: ``mzp_reasm_fab.sv`` (884)
-       and ``mzp_reasm_line.sv`` (770).
+     - Parts of output segmentation's line and processor streams are written twice rather than
+       shared. ``mzp_reasm_fab.sv`` (about 700 lines) and ``mzp_linesched.sv`` (about 1,100
+       lines with declarations) are past about 600 lines of logic and are to be split.
