@@ -13,13 +13,15 @@ clock.
  fabric in ┼─► reassembly ──► resolution ──► queue ──► line / fabric ─► output ──┼── fabric out
  proc in ──┘       │            │   ▲        manager    schedulers    segmentation └── proc out
                    │            ▼   │           │                         │   ▲
-                   │         route lookup       │                         │   │
+                   │         route lookup,      │                         │   │
+                   │         exact match,       │                         │   │
+                   │         general filter     │                         │   │
                    ▼                            ▼                         ▼   │
              buffer manager ◄──── releases ─────┴─────────────────────────┘   │
                    │                                                          │
                    └──────────► memory port ◄─────────────────────────────────┘
                                  │      │
-                             DRAM ch 0  DRAM ch 1         control: AXI4-Lite, interrupt
+                             DRAM ch 0  DRAM ch 1         control, statistics: AXI4-Lite, interrupt
 ```
 
 ## What works now
