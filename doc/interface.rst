@@ -280,7 +280,9 @@ Both directions use credits of one cell. On transmit, the block holds a credit
 counter per destination, which is zero while ``fab_link_up`` is low. The fabric
 returns credits on ``fab_tx_credit_valid``, at most one per cycle, and grants
 its initial credits toward every destination after ``fab_link_up`` rises. The
-block sends a cell only when its destination's counter is above zero. When a
+block sends a cell only when its destination's counter is above zero. To send
+10 Gb/s of 65-byte packets to one destination, the fabric must grant that
+destination 48 credits and return each within 25 cycles of its cell. When a
 destination runs out of credit in the middle of a packet, the block leaves that
 packet at a cell boundary, keeps its position per (destination, class) stream,
 and serves other destinations. The packet resumes when that stream is next

@@ -125,9 +125,12 @@ counter of ``d`` is above zero.
 
 A cell takes its credit when the formatter opens it, that is when the quad
 for its slot 0 is taken from the read data, one or two cycles before the cell
-is sent. The credit loop therefore holds only the fabric's own return time,
-and 32 credits keep one destination at a cell per cycle as long as the
-fabric returns each credit within about 25 cycles.
+is sent. The credit loop therefore holds only the fabric's own return time
+and the cells that the planner has taken credit for ahead of the formatter.
+At the top level, 10 Gb/s of 65-byte packets to one destination needs 48
+credits returned within 25 cycles of their cells, and 32 credits carry
+8.63 Gb/s (``make test T=top_full_credits``). While the rate exchange runs,
+one more credit per destination is kept for control cells.
 
 The planner does not wait for credits. Besides each counter it keeps the
 credits that are left once every planned but unopened cell of the
