@@ -253,7 +253,7 @@ module tb_top;
   `MZP_TB_FORCE_RAM(5, dut.u_route.u_ring.g_bank[3].u_bank)
   `MZP_TB_FORCE_RAM(6, dut.u_route.u_ring.g_bank[4].u_bank)
   `MZP_TB_FORCE_RAM(7, dut.u_route.u_ring.g_bank[5].u_bank)
-  `MZP_TB_FORCE_RAM(8, dut.u_route.u_result)
+  `MZP_TB_FORCE_RAM(8, dut.u_route.u_result.u_result)
   `undef MZP_TB_FORCE_RAM
 
   mzp_top_env env;
