@@ -8,11 +8,13 @@ package mzp_top_env_pkg;
 
   `include "mzp_top_regs.svh"
   `include "mzp_top_model.svh"
+  `include "mzp_top_exchange.svh"
   `include "mzp_top_fabric.svh"
   `include "mzp_top_sb.svh"
   `include "mzp_top_env.svh"
   `include "mzp_top_errors.svh"
   `include "mzp_top_review.svh"
   `include "mzp_top_default.svh"
+  `include "mzp_top_xchg.svh"
 
 endpackage

@@ -56,6 +56,10 @@ class mzp_fabric_model;
   int unsigned ctrl_cells;
   int unsigned errors;
   int unsigned cut_packets;
+  mzp_xchg_player xchg;
+  int unsigned ctrl_sent;
+  longint unsigned pace_bytes[int unsigned];
+  longint unsigned pace_from;
 
   bit link_seen;
   longint unsigned cycle;
@@ -86,6 +90,9 @@ class mzp_fabric_model;
     ctrl_cells = 0;
     errors = 0;
     cut_packets = 0;
+    xchg = null;
+    ctrl_sent = 0;
+    pace_from = 0;
     link_seen = 1'b0;
     cycle = 0;
     link_rises = 0;
@@ -269,7 +276,10 @@ class mzp_fabric_model;
   function void drive();
     int unsigned keys [$];
     int unsigned pick;
+    bit ctrl_now;
+    ctrl_now = 1'b0;
     drive_idle();
+    if (xchg != null) xchg.tick(cycle);
     if (!link_seen) return;
 
     // Refill the item queue from a random stream
@@ -282,7 +292,20 @@ class mzp_fabric_model;
       budget += bytes_per_cycle;
       if (budget > 4096.0) budget = 4096.0;
     end
-    if (cells.size() > 0 && rx_credits > 0 && $urandom_range(
+    // Send a due control cell ahead of data
+    if (xchg != null && rx_credits > 0) begin
+      mzp_cell_hdr_t ctrl_hdr;
+      logic [CELL_DATA_W-1:0] ctrl_data;
+      if (xchg.next_cell(ctrl_hdr, ctrl_data)) begin
+        vif.rx_valid <= 1'b1;
+        vif.rx_hdr <= ctrl_hdr;
+        vif.rx_data <= ctrl_data;
+        rx_credits--;
+        ctrl_sent++;
+        ctrl_now = 1'b1;
+      end
+    end
+    if (cells.size() > 0 && rx_credits > 0 && !ctrl_now && $urandom_range(
             99, 0
         ) < send_pct && (bytes_per_cycle == 0.0 || budget >= 0.0)) begin
       cell_t item;
@@ -335,6 +358,7 @@ class mzp_fabric_model;
     if (hdr.rsvd != '0) error($sformatf("item to port %0d with reserved bits set", dst));
     if (hdr.ctype == CELL_CTRL) begin
       ctrl_cells++;
+      check_ctrl(hdr, data);
       return;
     end
     if (int'(hdr.src) != own_port) begin
@@ -387,6 +411,26 @@ class mzp_fabric_model;
     end
   endfunction
 
+  // Check the layout of a control cell and hand it to the exchange
+  function void check_ctrl(mzp_cell_hdr_t hdr, logic [CELL_DATA_W-1:0] data);
+    if (xchg == null) begin
+      error($sformatf("control cell to port %0d while the exchange is off", hdr.dst));
+      return;
+    end
+    if (hdr.cls != 0 || hdr.seq != 0 || hdr.sop || hdr.sop_slot != 0 || hdr.err) begin
+      error($sformatf("control cell to port %0d with header fields set: 0x%016x", hdr.dst, hdr));
+    end
+    if (int'(hdr.src) != own_port) begin
+      error($sformatf("control cell with source %0d, own port is %0d", hdr.src, own_port));
+    end
+    if (int'(hdr.dst) == own_port || hdr.dst >= num_ports) begin
+      error($sformatf("control cell to port %0d", hdr.dst));
+      return;
+    end
+    if (data[63:36] != '0) error($sformatf("control cell to port %0d with reserved bits set", hdr.dst));
+    xchg.take(hdr, data);
+  endfunction
+
   function void take_slot(int unsigned key, int unsigned dst, mzp_cell_hdr_t hdr,
                           logic [127:0] slot_data);
     int unsigned have;
@@ -423,6 +467,8 @@ class mzp_fabric_model;
       streams[key].bytes.delete();
       streams[key].need = 0;
       sink.take_cell_packet(dst, ih, pkt, streams[key].bad, cycle);
+      if (!pace_bytes.exists(key)) pace_bytes[key] = 0;
+      if (cycle >= pace_from) pace_bytes[key] += ih.len + IH_BYTES;
     end
   endfunction
 endclass

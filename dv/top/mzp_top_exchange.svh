@@ -1,0 +1,514 @@
+// Rate exchange of the other switch ports
+
+localparam int unsigned XCHG_PERIOD = 256;
+localparam int unsigned XCHG_CLASSES = 8;
+localparam int unsigned XCHG_HISTORY = 5;
+
+typedef struct {
+  logic [CELL_DATA_W-1:0] data;
+  int unsigned src;
+  longint unsigned due;
+  bit lost;
+} xchg_cell_t;
+
+// Fields of a control cell payload
+typedef struct {
+  int unsigned period;
+  int unsigned set;
+  int unsigned released;
+  int unsigned echo;
+  bit rates_valid;
+  bit released_valid;
+  bit echo_valid;
+  bit oversub;
+  int unsigned backlog[XCHG_CLASSES];
+  int unsigned reserved[XCHG_CLASSES];
+  int unsigned rate[XCHG_CLASSES];
+} xchg_payload_t;
+
+// Change of a rate bound at a cycle
+typedef struct {
+  longint unsigned cycle;
+  int unsigned value;
+} xchg_step_t;
+
+class mzp_xchg_player;
+  int unsigned num_ports;
+  int unsigned own_port;
+  int unsigned capacity;
+  longint unsigned cycle;
+  bit running;
+  string errors[$];
+
+  // Losses and delays toward the block and from it
+  int unsigned loss_in_pct;
+  int unsigned loss_out_pct;
+  int unsigned delay_max;
+  int unsigned lost_in_row_max;
+  bit fixed_rates;
+  int unsigned fixed_rate[int unsigned];
+
+  // Reports that the other ports make as inputs toward the block
+  int unsigned report_reserved[int unsigned];
+  int unsigned report_backlog[int unsigned];
+
+  // Block's own reservations, for its base rates and its reports
+  int unsigned block_reserved[int unsigned];
+
+  // Virtual outputs: sets sent to the block and its highest possible rate per class
+  longint unsigned origin;
+  int unsigned period;
+  int unsigned set_rates[int unsigned][int unsigned][XCHG_CLASSES];
+  int unsigned set_order[int unsigned][$];
+  int unsigned newest_released[int unsigned];
+  bit any_released[int unsigned];
+  bit heard[int unsigned];
+  int unsigned highest[int unsigned][XCHG_CLASSES];
+  int unsigned lost_in_row[int unsigned];
+  int unsigned hold[int unsigned];
+  int unsigned current_rate[int unsigned];
+  int unsigned releases;
+  int unsigned block_set_heard[int unsigned];
+  bit block_set_known[int unsigned];
+  xchg_cell_t queue[$];
+  longint unsigned last_due[int unsigned];
+  int unsigned cells_in;
+  int unsigned cells_dropped_in;
+
+  // Block as an input: what the rules let it apply toward each other port
+  int unsigned allowed[int unsigned];
+  int unsigned base[int unsigned];
+  bit base_known[int unsigned];
+  longint unsigned last_delivery[int unsigned];
+  xchg_step_t allowed_steps[int unsigned][$];
+  xchg_step_t highest_steps[int unsigned][$];
+  int unsigned sets_delivered[int unsigned][$];
+
+  // Block as an output: its period phase and the sets it must compute
+  bit phase_known;
+  int unsigned phase;
+  int unsigned block_period;
+  longint unsigned block_period_cycle;
+  bit block_period_known;
+  int unsigned delivered_reserved[int unsigned];
+  int unsigned delivered_backlog[int unsigned];
+  int unsigned own_backlog[int unsigned];
+  int unsigned expected[int unsigned][int unsigned];
+  bit expected_valid[int unsigned];
+  bit snapshot_taken;
+  int unsigned cells_out;
+  int unsigned cells_dropped_out;
+  int unsigned rates_checked;
+  int unsigned sets_checked;
+  int unsigned sums_checked;
+  int unsigned echoes_checked;
+  int unsigned worst_sum;
+
+  function new(int unsigned num_ports, int unsigned own_port, int unsigned capacity);
+    this.num_ports = num_ports;
+    this.own_port = own_port;
+    this.capacity = capacity;
+    running = 1'b0;
+    loss_in_pct = 0;
+    loss_out_pct = 0;
+    delay_max = 0;
+    lost_in_row_max = 2;
+    fixed_rates = 1'b0;
+    period = 0;
+    phase_known = 1'b0;
+    block_period_known = 1'b0;
+    snapshot_taken = 1'b0;
+    cells_in = 0;
+    cells_dropped_in = 0;
+    cells_out = 0;
+    cells_dropped_out = 0;
+    rates_checked = 0;
+    sets_checked = 0;
+    sums_checked = 0;
+    echoes_checked = 0;
+    worst_sum = 0;
+    releases = 0;
+    for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
+      report_reserved[v] = 0;
+      report_backlog[v] = 0;
+      block_reserved[v] = 0;
+      delivered_reserved[v] = 0;
+      delivered_backlog[v] = 0;
+      own_backlog[v] = 0;
+      allowed[v] = 0;
+      base[v] = 0;
+      base_known[v] = 1'b0;
+    end
+    for (int p = 0; p < num_ports; p++) begin
+      any_released[p] = 1'b0;
+      newest_released[p] = 0;
+      heard[p] = 1'b0;
+      lost_in_row[p] = 0;
+      hold[p] = 0;
+      block_set_known[p] = 1'b0;
+      last_due[p] = 0;
+      last_delivery[p] = 0;
+      for (int k = 0; k < XCHG_CLASSES; k++) highest[p][k] = 0;
+    end
+  endfunction
+
+  function void error(string text);
+    errors.push_back($sformatf("[%0d] %s", cycle, text));
+  endfunction
+
+  // Start the other ports' periods
+  function void start(longint unsigned now);
+    running = 1'b1;
+    origin = now;
+    period = 0;
+    for (int p = 0; p < num_ports; p++) last_delivery[p] = now;
+  endfunction
+
+  // Unpack and pack the payload
+  function xchg_payload_t unpack(logic [CELL_DATA_W-1:0] data);
+    xchg_payload_t fields;
+    fields.period = data[7:0];
+    fields.set = data[15:8];
+    fields.released = data[23:16];
+    fields.echo = data[31:24];
+    fields.rates_valid = data[32];
+    fields.released_valid = data[33];
+    fields.echo_valid = data[34];
+    fields.oversub = data[35];
+    for (int k = 0; k < XCHG_CLASSES; k++) begin
+      fields.backlog[k] = data[64+24*k+:24];
+      fields.reserved[k] = data[256+16*k+:16];
+      fields.rate[k] = data[384+16*k+:16];
+    end
+    return fields;
+  endfunction
+
+  function logic [CELL_DATA_W-1:0] pack(xchg_payload_t fields);
+    logic [CELL_DATA_W-1:0] data;
+    data = '0;
+    data[7:0] = 8'(fields.period);
+    data[15:8] = 8'(fields.set);
+    data[23:16] = 8'(fields.released);
+    data[31:24] = 8'(fields.echo);
+    data[32] = fields.rates_valid;
+    data[33] = fields.released_valid;
+    data[34] = fields.echo_valid;
+    data[35] = fields.oversub;
+    for (int k = 0; k < XCHG_CLASSES; k++) begin
+      data[64+24*k+:24] = 24'(fields.backlog[k]);
+      data[256+16*k+:16] = 16'(fields.reserved[k]);
+      data[384+16*k+:16] = 16'(fields.rate[k]);
+    end
+    return data;
+  endfunction
+
+  // Allocation of one output from a snapshot, in exact integers
+  static function void allocate(int unsigned capacity, int unsigned reserved[int unsigned],
+                                int unsigned backlog[int unsigned], int unsigned count,
+                                ref int unsigned rates[int unsigned]);
+    longint unsigned sum_reserved;
+    longint unsigned sum_backlog;
+    longint unsigned excess;
+    sum_reserved = 0;
+    sum_backlog = 0;
+    for (int v = 0; v < count; v++) begin
+      sum_reserved += reserved[v];
+      sum_backlog += backlog[v];
+    end
+    for (int v = 0; v < count; v++) begin
+      if (sum_reserved > capacity) begin
+        rates[v] = int'(longint'(reserved[v]) * capacity / sum_reserved);
+      end else if (sum_backlog == 0) begin
+        rates[v] = reserved[v];
+      end else begin
+        excess = capacity - sum_reserved;
+        rates[v] = reserved[v] + int'(excess * backlog[v] / sum_backlog);
+      end
+    end
+  endfunction
+
+  // Highest value of a bound over a window of cycles
+  function int unsigned window_max(ref xchg_step_t steps[$], longint unsigned from);
+    int unsigned best;
+    best = 0;
+    for (int i = steps.size() - 1; i >= 0; i--) begin
+      if (steps[i].value > best) best = steps[i].value;
+      if (steps[i].cycle <= from) break;
+    end
+    return best;
+  endfunction
+
+  function void record(ref xchg_step_t steps[$], int unsigned value);
+    xchg_step_t step;
+    step.cycle = cycle;
+    step.value = value;
+    steps.push_back(step);
+    if (steps.size() > 64) void'(steps.pop_front());
+  endfunction
+
+  // Bound on what the block may apply toward VOQ v during a window
+  function int unsigned ceiling(int unsigned v, longint unsigned from);
+    int unsigned best;
+    best = window_max(allowed_steps[v], from);
+    if (base_known[v] && cycle - last_delivery[v/XCHG_CLASSES] > 3 * XCHG_PERIOD
+        && base[v] > best) best = base[v];
+    return best;
+  endfunction
+
+  function int unsigned output_bound(int unsigned v, longint unsigned from);
+    return window_max(highest_steps[v], from);
+  endfunction
+
+  // One cycle of the other ports
+  function void tick(longint unsigned now);
+    cycle = now;
+    if (!running) return;
+    if ((cycle - origin) % XCHG_PERIOD == 0) boundary();
+    if (phase_known && !snapshot_taken && offset() >= XCHG_PERIOD - 48) take_snapshot();
+    if (phase_known && offset() < XCHG_PERIOD - 48) snapshot_taken = 1'b0;
+  endfunction
+
+  // Position in the block's period, from the first cell seen after each of its boundaries
+  function int unsigned offset();
+    return int'((cycle + XCHG_PERIOD - phase) % XCHG_PERIOD);
+  endfunction
+
+  // New sets of the virtual outputs, with their release, and one cell each toward the block
+  function void boundary();
+    period = (period + 1) % 256;
+    for (int p = 0; p < num_ports; p++) begin
+      bit may_release;
+      xchg_payload_t fields;
+      xchg_cell_t item;
+      if (p == own_port) continue;
+
+      // Make and record the set. Rates hold for a few periods, so that sets can be released.
+      may_release = 1'b1;
+      if (hold[p] == 0) begin
+        hold[p] = $urandom_range(8, 1);
+        for (int k = 0; k < XCHG_CLASSES; k++) begin
+          int unsigned v;
+          v = p * XCHG_CLASSES + k;
+          if (fixed_rates) current_rate[v] = fixed_rate[v];
+          else if ($urandom_range(2, 0) == 0) current_rate[v] = block_reserved[v];
+          else current_rate[v] = block_reserved[v] + $urandom_range(3000, 0);
+        end
+      end
+      hold[p]--;
+      for (int k = 0; k < XCHG_CLASSES; k++) begin
+        int unsigned rate;
+        rate = current_rate[p*XCHG_CLASSES+k];
+        set_rates[p][period][k] = rate;
+        if (highest[p][k] > rate) may_release = 1'b0;
+      end
+      set_order[p].push_back(period);
+      if (set_order[p].size() > XCHG_HISTORY) begin
+        set_rates[p].delete(set_order[p][0]);
+        void'(set_order[p].pop_front());
+      end
+      for (int k = 0; k < XCHG_CLASSES; k++) begin
+        if (set_rates[p][period][k] > highest[p][k]) highest[p][k] = set_rates[p][period][k];
+        record(highest_steps[p*XCHG_CLASSES+k], highest[p][k]);
+      end
+      if (may_release) begin
+        releases++;
+        newest_released[p] = period;
+        any_released[p] = 1'b1;
+      end
+
+      // Build the cell
+      fields.period = period;
+      fields.set = period;
+      fields.released = newest_released[p];
+      fields.released_valid = any_released[p];
+      fields.rates_valid = heard[p];
+      fields.echo = 0;
+      fields.echo_valid = 1'b0;
+      fields.oversub = 1'b0;
+      for (int k = 0; k < XCHG_CLASSES; k++) begin
+        fields.backlog[k] = report_backlog[p*XCHG_CLASSES+k];
+        fields.reserved[k] = report_reserved[p*XCHG_CLASSES+k];
+        fields.rate[k] = set_rates[p][period][k];
+      end
+      if (block_set_known[p]) begin
+        fields.echo = block_set_heard[p];
+        fields.echo_valid = 1'b1;
+      end
+      item.data = pack(fields);
+      item.src = p;
+      item.due = cycle + $urandom_range(delay_max, 0);
+      if (item.due < last_due[p]) item.due = last_due[p];
+      last_due[p] = item.due;
+      item.lost = $urandom_range(99, 0) < loss_in_pct && lost_in_row[p] < lost_in_row_max;
+      lost_in_row[p] = item.lost ? lost_in_row[p] + 1 : 0;
+      queue.push_back(item);
+    end
+  endfunction
+
+  // Next cell toward the block, held away from the block's boundaries so that every snapshot is known
+  function bit next_cell(output mzp_cell_hdr_t hdr, output logic [CELL_DATA_W-1:0] data);
+    if (!running || queue.size() == 0) return 1'b0;
+    if (!phase_known || offset() < 24 || offset() >= XCHG_PERIOD - 64) return 1'b0;
+    for (int i = 0; i < queue.size(); i++) begin
+      xchg_cell_t item;
+      if (queue[i].due > cycle) continue;
+      item = queue[i];
+      queue.delete(i);
+      if (item.lost) begin
+        cells_dropped_in++;
+        return 1'b0;
+      end
+      hdr = '0;
+      hdr.ctype = CELL_CTRL;
+      hdr.dst = PORT_W'(own_port);
+      hdr.src = PORT_W'(item.src);
+      data = item.data;
+      deliver(item.src, unpack(item.data));
+      cells_in++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Follow the rules of an input for the block as a cell reaches it
+  function void deliver(int unsigned p, xchg_payload_t fields);
+    last_delivery[p] = cycle;
+    for (int k = 0; k < XCHG_CLASSES; k++) begin
+      int unsigned v;
+      v = p * XCHG_CLASSES + k;
+      delivered_reserved[v] = fields.reserved[k];
+      delivered_backlog[v] = fields.backlog[k];
+      if (!fields.rates_valid) begin
+        allowed[v] = base_known[v] ? base[v] : 0;
+      end else begin
+        base[v] = fields.oversub ? fields.rate[k] : block_reserved[v];
+        base_known[v] = 1'b1;
+        if (fields.released_valid && fields.released == fields.set) allowed[v] = fields.rate[k];
+        else if (fields.rate[k] < allowed[v]) allowed[v] = fields.rate[k];
+      end
+      record(allowed_steps[v], allowed[v]);
+    end
+    if (fields.rates_valid) begin
+      sets_delivered[p].push_back(fields.set);
+      if (sets_delivered[p].size() > 16) void'(sets_delivered[p].pop_front());
+    end
+  endfunction
+
+  // Snapshot of the reports as the block takes it at its next boundary
+  function void take_snapshot();
+    int unsigned reserved[int unsigned];
+    int unsigned backlog[int unsigned];
+    int unsigned rates[int unsigned];
+    int unsigned label;
+    snapshot_taken = 1'b1;
+    if (!block_period_known) return;
+    for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
+      if (v / XCHG_CLASSES == own_port) begin
+        reserved[v] = block_reserved[v];
+        backlog[v]  = own_backlog[v];
+      end else begin
+        reserved[v] = delivered_reserved[v];
+        backlog[v]  = delivered_backlog[v];
+      end
+    end
+    allocate(capacity, reserved, backlog, num_ports * XCHG_CLASSES, rates);
+
+    // The set computed after this boundary is first sent one period later
+    label = (block_period + 2 + int'((cycle - block_period_cycle) / XCHG_PERIOD)) % 256;
+    foreach (rates[v]) expected[label][v] = rates[v];
+    expected_valid[label] = 1'b1;
+    expected_valid.delete((label + 128) % 256);
+  endfunction
+
+  // Check a control cell from the block and play the receiving output
+  function void take(mzp_cell_hdr_t hdr, logic [CELL_DATA_W-1:0] data);
+    xchg_payload_t fields;
+    int unsigned p;
+    int unsigned sum;
+    p = hdr.dst;
+    fields = unpack(data);
+    cells_out++;
+
+    // Learn the block's period phase from the first cell of each period
+    if (!block_period_known || fields.period != block_period) begin
+      int unsigned candidate;
+      candidate = int'(cycle % XCHG_PERIOD);
+      if (!phase_known || ((candidate + XCHG_PERIOD - phase) % XCHG_PERIOD) >= XCHG_PERIOD - 64) begin
+        phase = candidate;
+      end
+      phase_known = 1'b1;
+      block_period = fields.period;
+
+      // A first cell that waited for credit still belongs to the period that began at the phase
+      block_period_cycle = cycle - (cycle + XCHG_PERIOD - phase) % XCHG_PERIOD;
+      block_period_known = 1'b1;
+    end
+
+    // Reports must carry the block's own reservations
+    for (int k = 0; k < XCHG_CLASSES; k++) begin
+      if (fields.reserved[k] != block_reserved[p*XCHG_CLASSES+k]) begin
+        error($sformatf("cell to port %0d reports reservation %0d in class %0d, programmed %0d",
+                        p, fields.reserved[k], k, block_reserved[p*XCHG_CLASSES+k]));
+      end
+    end
+
+    // Rates of the block's set toward the sender, against the model
+    if (fields.rates_valid && expected_valid.exists(fields.set)) begin
+      sets_checked++;
+      for (int k = 0; k < XCHG_CLASSES; k++) begin
+        int unsigned want;
+        want = expected[fields.set][p*XCHG_CLASSES+k];
+        rates_checked++;
+        if (fields.rate[k] != want) begin
+          error($sformatf("set %0d to port %0d class %0d: rate %0d, expected %0d", fields.set,
+                          p, k, fields.rate[k], want));
+        end
+      end
+    end
+    sum = 0;
+    for (int k = 0; k < XCHG_CLASSES; k++) sum += fields.rate[k];
+    if (sum > capacity) error($sformatf("cell to port %0d carries rates summing to %0d", p, sum));
+
+    // Echoes name a set that reached the block with valid rates
+    if (fields.echo_valid) begin
+      bit found;
+      found = 1'b0;
+      foreach (sets_delivered[p][i]) if (sets_delivered[p][i] == fields.echo) found = 1'b1;
+      echoes_checked++;
+      if (!found) error($sformatf("cell to port %0d echoes set %0d, never delivered", p, fields.echo));
+    end
+
+    // Lose some cells on their way to the other ports
+    if ($urandom_range(99, 0) < loss_out_pct) begin
+      cells_dropped_out++;
+      return;
+    end
+    heard[p] = 1'b1;
+    if (fields.rates_valid) begin
+      block_set_heard[p] = fields.set;
+      block_set_known[p] = 1'b1;
+    end
+    for (int k = 0; k < XCHG_CLASSES; k++) begin
+      int unsigned bound;
+      bound = 0;
+      if (fields.echo_valid && set_rates[p].exists(fields.echo)) begin
+        bit counting;
+        counting = 1'b0;
+        foreach (set_order[p][i]) begin
+          if (set_order[p][i] == fields.echo) counting = 1'b1;
+          if (counting && set_rates[p][set_order[p][i]][k] > bound) begin
+            bound = set_rates[p][set_order[p][i]][k];
+          end
+        end
+      end else if (!fields.echo_valid) begin
+        foreach (set_order[p][i]) begin
+          if (set_rates[p][set_order[p][i]][k] > bound) bound = set_rates[p][set_order[p][i]][k];
+        end
+      end else begin
+        bound = highest[p][k];
+      end
+      highest[p][k] = bound;
+      record(highest_steps[p*XCHG_CLASSES+k], bound);
+    end
+  endfunction
+endclass
