@@ -2,6 +2,7 @@
 
 typedef class mzp_top_errors;
 typedef class mzp_top_review;
+typedef class mzp_top_xchg;
 typedef class mzp_top_full;
 
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
@@ -1566,6 +1567,10 @@ class mzp_top_env;
           mzp_top_review review_tests;
           review_tests = new(this);
           review_tests.run(test.substr(7, test.len() - 1));
+        end else if (test.len() > 5 && test.substr(0, 4) == "xchg_") begin
+          mzp_top_xchg xchg_tests;
+          xchg_tests = new(this);
+          xchg_tests.run(test.substr(5, test.len() - 1));
         end else if (test.len() > 8 && test.substr(0, 7) == "unicast_") begin
           if (!unicast_path_built() && !$test$plusargs("force")) begin
             fail("the unicast path is not built in the top");

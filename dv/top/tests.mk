@@ -124,3 +124,22 @@ endef
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
 $(foreach name,$(TOP_FULL_TESTS),$(eval $(call top_full_test,$(name))))
 endif
+
+# Rate exchange with the other ports played by the fabric model, and pacing at applied rates
+define top_xchg_test
+TESTS += top_xchg_$(1)
+top_xchg_$(1)_TOP      := $(2)
+top_xchg_$(1)_FILES    := $$(TB_TOP_FILES)
+top_xchg_$(1)_PLUSARGS := +test=xchg_$(3)
+top_xchg_$(1)_SEEDS    := $(4)
+top_xchg_$(1)_TIMEOUT  := 1800
+top_xchg_$(1)_SIMULATORS := $(5)
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
+$(eval $(call top_xchg_test,rates,tb_top,rates,1 2,sim verilator))
+$(eval $(call top_xchg_test,pace,tb_top,pace,1,sim verilator))
+$(eval $(call top_xchg_test,pace_default,tb_top_default,pace,1,sim verilator))
+$(eval $(call top_xchg_test,pace_ports4,tb_top_ports4,pace,1,sim))
+$(eval $(call top_xchg_test,pace_ports32,tb_top_ports32,pace,1,sim))
+endif

@@ -1,0 +1,278 @@
+// Rate exchange and pacing tests of the top level
+
+class mzp_top_xchg extends mzp_top_case;
+  localparam real LINE_GBPS = 10.0;
+  localparam int unsigned FABSCHED_BASE = 32'hA000;
+  localparam int unsigned APPLIED_BASE = FABSCHED_BASE + 32'h800;
+  localparam int unsigned ALLOCATED_BASE = FABSCHED_BASE + 32'hC00;
+  localparam int unsigned PACE_BURST = 4;
+  localparam int unsigned APPLY_LATENCY = 48;
+
+  mzp_xchg_player player;
+  int unsigned capacity;
+  int unsigned num_voq;
+  int unsigned applied_reads;
+  int unsigned allocated_reads;
+  int unsigned applied_nonzero;
+  int unsigned applied_max;
+
+  function new(mzp_top_env env);
+    super.new(env);
+    num_voq = env.cfg.num_fab_ports * XCHG_CLASSES;
+    applied_reads = 0;
+    allocated_reads = 0;
+    applied_nonzero = 0;
+    applied_max = 0;
+  endfunction
+
+  task run(string name);
+    if (!env.unicast_path_built() || !env.has("fabsched")) begin
+      env.fail("the unicast path and the fabric scheduler are not built in the top");
+      return;
+    end
+    case (name)
+      "rates": rates();
+      "pace": pace();
+      default: env.fail($sformatf("unknown exchange test %s", name));
+    endcase
+  endtask
+
+  // Registers of the fabric scheduler
+  task write_fabsched(string reg_name, logic [31:0] value);
+    env.write_reg("fabsched", reg_name, value);
+  endtask
+
+  task read_fabsched(string reg_name, output logic [31:0] value);
+    env.read(env.regs.find("fabsched", reg_name), value);
+  endtask
+
+  // Program the port, the capacity and the block's own reservations, and start the other ports
+  task setup(int unsigned reserve_max, bit pacing);
+    int unsigned sum;
+    capacity = $urandom_range(32000, 20000);
+    player = new(env.cfg.num_fab_ports, OWN_PORT, capacity);
+    write_fabsched("PORT_ID", OWN_PORT);
+    write_fabsched("CAPACITY", capacity);
+    sum = 0;
+    for (int v = 0; v < num_voq; v++) begin
+      player.block_reserved[v] = $urandom_range(reserve_max, 0);
+      write_fabsched("RES_INDEX", v);
+      write_fabsched("RES_RATE", player.block_reserved[v]);
+    end
+    env.note($sformatf("capacity %0d, reservations up to %0d on %0d VOQs", capacity, reserve_max,
+                       num_voq));
+    env.fabric.xchg = player;
+    player.start(env.fabric.cycle);
+    write_fabsched("XCHG_CTRL", pacing ? 3 : 1);
+  endtask
+
+  // Reports of the other ports as inputs, undersubscribed or past the block's capacity
+  function void new_reports(bit oversubscribe);
+    int unsigned most;
+    most = oversubscribe ? capacity / num_voq * 2 : capacity / num_voq / 2;
+    for (int v = 0; v < num_voq; v++) begin
+      if (v / XCHG_CLASSES == OWN_PORT) continue;
+      player.report_reserved[v] = $urandom_range(most, 0);
+      player.report_backlog[v] = ($urandom_range(3, 0) == 0) ? 0 : $urandom_range(200000, 0);
+    end
+  endfunction
+
+  // Applied rates toward every other port, against the rules and the outputs' bounds
+  task check_applied();
+    for (int v = 0; v < num_voq; v++) begin
+      logic [31:0] value;
+      longint unsigned from;
+      int unsigned limit;
+      int unsigned bound;
+      if (v / XCHG_CLASSES == OWN_PORT) continue;
+      from = env.fabric.cycle;
+      env.read(APPLIED_BASE + 4 * v, value);
+      applied_reads++;
+      if (value[15:0] != 0) applied_nonzero++;
+      if (value[15:0] > applied_max) applied_max = value[15:0];
+      from = (from > APPLY_LATENCY) ? from - APPLY_LATENCY : 0;
+      limit = player.ceiling(v, from);
+      bound = player.output_bound(v, from);
+      env.checks++;
+      if (value[15:0] > limit) begin
+        env.fail($sformatf("APPLIED[%0d] reads %0d, the rules allow at most %0d", v, value[15:0],
+                           limit));
+      end
+      if (value[15:0] > bound) begin
+        env.fail($sformatf("APPLIED[%0d] reads %0d, port %0d still counts it at most %0d", v,
+                           value[15:0], v / XCHG_CLASSES, bound));
+      end
+    end
+  endtask
+
+  // Newest set of the block as an output, read within one period
+  task check_allocated();
+    logic [31:0] opening;
+    logic [31:0] closing;
+    int unsigned rates[int unsigned];
+    int unsigned sum;
+    int unsigned set;
+    logic [31:0] start;
+
+    // Start right after a boundary, so that the whole window fits in one period
+    read_fabsched("PERIOD", start);
+    do read_fabsched("PERIOD", opening); while (opening[7:0] == start[7:0]);
+    for (int v = 0; v < num_voq; v++) begin
+      logic [31:0] value;
+      env.read(ALLOCATED_BASE + 4 * v, value);
+      rates[v] = value[15:0];
+    end
+    read_fabsched("PERIOD", closing);
+    if (opening[7:0] != closing[7:0]) return;
+    allocated_reads++;
+    set = opening[7:0];
+    sum = 0;
+    foreach (rates[v]) sum += rates[v];
+    env.checks++;
+    if (sum > capacity) begin
+      env.fail($sformatf("ALLOCATED of set %0d sums to %0d past capacity %0d", set, sum, capacity));
+    end
+    if (sum > player.worst_sum) player.worst_sum = sum;
+    if (!player.expected_valid.exists(set)) return;
+    foreach (rates[v]) begin
+      env.checks++;
+      if (rates[v] != player.expected[set][v]) begin
+        env.fail($sformatf("ALLOCATED[%0d] of set %0d reads %0d, expected %0d", v, set, rates[v],
+                           player.expected[set][v]));
+      end
+    end
+    player.sums_checked++;
+  endtask
+
+  function void take_player_errors();
+    while (player.errors.size() > 0) env.fail(player.errors.pop_front());
+  endfunction
+
+  // Stop the exchange and let the queues drain unpaced
+  task stop();
+    write_fabsched("XCHG_CTRL", 0);
+    player.running = 1'b0;
+    env.drain();
+    take_player_errors();
+    sb.final_check();
+    env.checks += sb.seen.num();
+  endtask
+
+  // Exchange under traffic with cells lost and late both ways
+  task rates();
+    int unsigned count;
+    int unsigned sizes[$] = '{64, 65, 129, 576, 1500};
+    int unsigned steps;
+    logic [31:0] value;
+    prepare(48, LINE_GBPS);
+    setup(200, 1'b1);
+    player.loss_in_pct = 25;
+    player.loss_out_pct = 25;
+    player.delay_max = 200;
+    new_reports(1'b0);
+    count = 3000;
+    env.note($sformatf("offering %0d packets each way at %.1f Gb/s, 25%% of control cells lost",
+                       count, LINE_GBPS));
+    env.ingress_traffic(count, sizes, LINE_GBPS, 0);
+    env.egress_traffic(count, sizes);
+    env.watchdog = env.cycle + 600000;
+
+    // Check while reports change, and oversubscribe the block in the middle third
+    steps = 60;
+    for (int step = 0; step < steps; step++) begin
+      if (step % 4 == 0) new_reports(step >= steps / 3 && step < 2 * steps / 3);
+      check_applied();
+      check_allocated();
+      take_player_errors();
+      if (step % 10 == 0) begin
+        env.note($sformatf(
+                 "step %0d: %0d cells in (%0d lost), %0d out (%0d lost), %0d sets and %0d windows matched",
+                 step, player.cells_in, player.cells_dropped_in, player.cells_out,
+                 player.cells_dropped_out, player.sets_checked, player.sums_checked));
+      end
+    end
+    read_fabsched("RELEASES", value);
+    env.note($sformatf("block released %0d sets, the other ports %0d", value, player.releases));
+    env.checks += 4;
+    if (player.cells_out == 0) env.fail("the block sent no control cell");
+    if (player.sets_checked == 0) env.fail("no rate set from the block could be checked");
+    if (player.sums_checked == 0) env.fail("no ALLOCATED window could be checked");
+    if (player.echoes_checked == 0) env.fail("the block echoed no set");
+    env.note($sformatf("%0d APPLIED reads, %0d of them nonzero, highest %0d",
+                       applied_reads, applied_nonzero, applied_max));
+    env.note($sformatf("%0d ALLOCATED reads, largest set sum %0d of %0d",
+                       allocated_reads * num_voq, player.worst_sum, capacity));
+    env.checks++;
+    if (applied_nonzero == 0) env.fail("the block applied no rate");
+    stop();
+  endtask
+
+  // VOQs paced at fixed released rates while both inputs run at line rate
+  task pace();
+    int unsigned count;
+    int unsigned sizes[$] = '{129, 576, 1500};
+    int unsigned rate;
+    longint unsigned window_start;
+    longint unsigned window_end;
+    real expected_cells;
+    real carried_cells;
+    real total_expected;
+    real total_carried;
+    real worst;
+    env.flow_count = 6;
+    prepare(48, LINE_GBPS);
+
+    // Six flows share the line, each near 2.6 bytes per cycle, and every VOQ is paced below that
+    // at 1.2 bytes per cycle, so each VOQ that carries a flow backs up
+    rate = 1200;
+    setup(rate / 2, 1'b1);
+    for (int v = 0; v < num_voq; v++) player.fixed_rate[v] = rate;
+    player.fixed_rates = 1'b1;
+    env.note($sformatf("every VOQ paced at %0d, %.4f cells per cycle", rate, real'(rate) / 65536.0));
+
+    count = 6000;
+    env.ingress_traffic(count, sizes, LINE_GBPS, 0);
+    env.egress_traffic(count, sizes);
+    env.watchdog = env.cycle + 1500000;
+
+    // Measure once the first sets apply
+    wait_cycles(8 * XCHG_PERIOD);
+    check_applied();
+    env.fabric.pace_bytes.delete();
+    env.fabric.pace_from = env.fabric.cycle;
+    window_start = env.fabric.cycle;
+    wait_cycles(40000);
+    window_end = env.fabric.cycle;
+    check_applied();
+    take_player_errors();
+
+    total_expected = 0.0;
+    total_carried = 0.0;
+    worst = 0.0;
+    foreach (env.fabric.pace_bytes[key]) begin
+      carried_cells = real'(env.fabric.pace_bytes[key]) / 64.0;
+      expected_cells = real'(rate) * real'(window_end - window_start) / 65536.0;
+      total_expected += expected_cells;
+      total_carried += carried_cells;
+      if (carried_cells / expected_cells > worst) worst = carried_cells / expected_cells;
+      env.checks++;
+      if (carried_cells > expected_cells + PACE_BURST + 2.0 * (1500.0 + 16.0) / 64.0) begin
+        env.fail($sformatf("VOQ %0d.%0d carried %.1f cells, paced at %.1f", key / 8, key % 8,
+                           carried_cells, expected_cells));
+      end
+    end
+    env.note($sformatf(
+             "%0d VOQs carried %.1f cells against %.1f at their rates over %0d cycles, highest ratio %.3f",
+             env.fabric.pace_bytes.num(), total_carried, total_expected, window_end - window_start,
+             worst));
+    env.note($sformatf("%0d APPLIED reads, %0d of them nonzero, highest %0d", applied_reads,
+                       applied_nonzero, applied_max));
+    env.checks += 3;
+    if (applied_nonzero == 0) env.fail("the block applied no rate");
+    if (env.fabric.pace_bytes.num() == 0) env.fail("no packet left on the fabric while paced");
+    else if (total_carried < 0.9 * total_expected) begin
+      env.fail($sformatf("VOQs carried %.1f cells, paced at %.1f", total_carried, total_expected));
+    end
+    stop();
+  endtask
+endclass
