@@ -15,7 +15,7 @@ localparam logic [1:0] RESP_ERR = 2'b10;
 localparam int unsigned SYNC_EDGES = 2;
 localparam int unsigned OWN_PORT = 0;
 localparam int unsigned NUM_FLOWS = 48;
-localparam int unsigned POOL_CHUNKS = 16;
+localparam int unsigned POOL_CHUNKS = REASM_POOL_CHUNKS;
 
 class mzp_top_env;
   mzp_cfg_t cfg;

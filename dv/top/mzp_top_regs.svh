@@ -10,8 +10,8 @@ typedef struct {
   logic [31:0] reset;
 } reg_field_t;
 
-// First chunks that reassembly holds in its pools (eight line, four fabric, four processor)
-localparam int unsigned REASM_POOL_CHUNKS = 16;
+// First chunks that reassembly holds in its pools (eight line, eight fabric, four processor)
+localparam int unsigned REASM_POOL_CHUNKS = 20;
 
 class mzp_reg_model;
   reg_field_t fields[int unsigned][$];
