@@ -20,7 +20,9 @@ Line source and sink   AXI4-Stream beats of up to 256 interfaces, interleaved,
 Fabric model           The other ports of the switch. Packs packets into cells,
                        grants and returns transmit credits per destination,
                        takes receive credits, and unpacks and checks the cells
-                       that the block sends
+                       that the block sends. Control cells are checked field by
+                       field, and a test of the rate exchange can attach the
+                       other ports' side of it
 Processor agents       64-bit streams with the internal header, and window
                        credits returned for every packet taken
 DRAM models            Two AXI4 slaves with 20 to 60 cycles of read latency,
@@ -164,3 +166,43 @@ The registered test runs at 48 credits.
    * - All 256 line contexts open, one packet cut
      - 256 open at once, one time-out, no chunk leaked
      - ``make test T=top_full_contexts``
+
+Rate exchange
+-------------
+
+A test of the exchange programs ``PORT_ID``, ``CAPACITY`` and every
+reservation of the fabric scheduler, sets ``XCHG_CTRL``, and attaches the other
+ports to the fabric model. Each of them sends the block one control cell per
+period with its report (reservations and backlogs toward the block), a rate
+set of its own for the block's VOQs, the release of that set and the echo of
+the newest set it heard. A set is released when the highest rate that the
+block may still apply, kept by the rules of the interface specification, is no
+larger than the new rate. Cells to the block are lost at random (never more
+than two in a row) and delayed by up to 200 cycles, and are held back from the
+48 cycles around each of the block's boundaries, so that every snapshot the
+block takes is known. Cells from the block are lost at random before the
+other ports act on them.
+
+The fabric model predicts every set that the block allocates as an output
+with exact integer arithmetic and compares it with the rates in the block's
+control cells and with its ``ALLOCATED`` window, read within one period. It
+also predicts, for the block as an input, the highest rate that the rules let
+it apply toward each other port, and checks every read of ``APPLIED``
+against that and against the bound that the other port keeps.
+
+==========================  ==================================================
+Test                        What it covers
+==========================  ==================================================
+``top_xchg_rates``          Traffic both ways at 10 Gb/s to every other port,
+                            25 percent of the cells lost each way, reports that
+                            change every four periods and oversubscribe the
+                            block in the middle third, 60 checks of every
+                            ``APPLIED`` and ``ALLOCATED`` rate
+``top_xchg_pace``           Every VOQ paced at 1,200 (0.0183 cells per cycle)
+                            below its offered load, while both inputs run at
+                            10 Gb/s. Cells taken by each VOQ over 40,000 cycles
+                            must stay within four cells and two packets of its
+                            rate, and all VOQs together must reach 90 percent
+                            of theirs. Also at the default build and, in the
+                            simulator only, at 4 and 32 ports
+==========================  ==================================================

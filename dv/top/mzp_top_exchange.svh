@@ -32,6 +32,8 @@ typedef struct {
   int unsigned value;
 } xchg_step_t;
 
+typedef xchg_step_t xchg_steps_t[$];
+
 class mzp_xchg_player;
   int unsigned num_ports;
   int unsigned own_port;
@@ -80,8 +82,8 @@ class mzp_xchg_player;
   int unsigned base[int unsigned];
   bit base_known[int unsigned];
   longint unsigned last_delivery[int unsigned];
-  xchg_step_t allowed_steps[int unsigned][$];
-  xchg_step_t highest_steps[int unsigned][$];
+  xchg_steps_t allowed_steps[int unsigned];
+  xchg_steps_t highest_steps[int unsigned];
   int unsigned sets_delivered[int unsigned][$];
 
   // Block as an output: its period phase and the sets it must compute
@@ -228,7 +230,7 @@ class mzp_xchg_player;
   endfunction
 
   // Highest value of a bound over a window of cycles
-  function int unsigned window_max(ref xchg_step_t steps[$], longint unsigned from);
+  function int unsigned window_max(xchg_steps_t steps, longint unsigned from);
     int unsigned best;
     best = 0;
     for (int i = steps.size() - 1; i >= 0; i--) begin
@@ -238,12 +240,13 @@ class mzp_xchg_player;
     return best;
   endfunction
 
-  function void record(ref xchg_step_t steps[$], int unsigned value);
+  function xchg_steps_t appended(xchg_steps_t steps, int unsigned value);
     xchg_step_t step;
     step.cycle = cycle;
     step.value = value;
     steps.push_back(step);
     if (steps.size() > 64) void'(steps.pop_front());
+    return steps;
   endfunction
 
   // Bound on what the block may apply toward VOQ v during a window
@@ -308,7 +311,8 @@ class mzp_xchg_player;
       end
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         if (set_rates[p][period][k] > highest[p][k]) highest[p][k] = set_rates[p][period][k];
-        record(highest_steps[p*XCHG_CLASSES+k], highest[p][k]);
+        highest_steps[p*XCHG_CLASSES+k] = appended(highest_steps[p*XCHG_CLASSES+k],
+                                                   highest[p][k]);
       end
       if (may_release) begin
         releases++;
@@ -386,7 +390,7 @@ class mzp_xchg_player;
         if (fields.released_valid && fields.released == fields.set) allowed[v] = fields.rate[k];
         else if (fields.rate[k] < allowed[v]) allowed[v] = fields.rate[k];
       end
-      record(allowed_steps[v], allowed[v]);
+      allowed_steps[v] = appended(allowed_steps[v], allowed[v]);
     end
     if (fields.rates_valid) begin
       sets_delivered[p].push_back(fields.set);
@@ -508,7 +512,8 @@ class mzp_xchg_player;
         bound = highest[p][k];
       end
       highest[p][k] = bound;
-      record(highest_steps[p*XCHG_CLASSES+k], bound);
+      highest_steps[p*XCHG_CLASSES+k] = appended(highest_steps[p*XCHG_CLASSES+k],
+                                                 bound);
     end
   endfunction
 endclass
