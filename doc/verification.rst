@@ -206,3 +206,21 @@ Test                        What it covers
                             of theirs. Also at the default build and, in the
                             simulator only, at 4 and 32 ports
 ==========================  ==================================================
+
+Measured on the simulator with seed 1 unless the row says otherwise
+(``make test T=NAME SIMULATORS=sim``):
+
+==============================  ===========================================================
+Test                            Result
+==============================  ===========================================================
+``top_xchg_rates``              Seeds 1 and 2 pass. 147 cells of the block's sets and 49
+                                ``ALLOCATED`` windows match the model exactly. The largest
+                                set sums to 29,994 of 30,001 (seed 1) and 21,965 of 21,969
+                                (seed 2). 1,322 of 1,440 ``APPLIED`` reads are nonzero, and
+                                none exceeds its bound
+``top_xchg_pace``               Passes. Five VOQs carried 3,629.6 cells against 3,662.1 at
+                                their rates over 40,000 cycles, at most 1.016 times the rate
+``top_xchg_pace_ports4``        Passes, with the figures of ``top_xchg_pace``
+``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
+                                the rate, within the bucket depth and two packets
+==============================  ===========================================================
