@@ -220,6 +220,8 @@ Test                            Result
                                 none exceeds its bound
 ``top_xchg_pace``               Passes. Five VOQs carried 3,629.6 cells against 3,662.1 at
                                 their rates over 40,000 cycles, at most 1.016 times the rate
+``top_xchg_pace_default``       Passes. Six VOQs carried 4,442.4 cells against 4,394.5, at
+                                most 1.045 times the rate
 ``top_xchg_pace_ports4``        Passes, with the figures of ``top_xchg_pace``
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
