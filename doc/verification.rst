@@ -223,6 +223,10 @@ Test                            Result
 ``top_xchg_pace_default``       Passes. Six VOQs carried 4,442.4 cells against 4,394.5, at
                                 most 1.045 times the rate
 ``top_xchg_pace_ports4``        Passes, with the figures of ``top_xchg_pace``
+``top_xchg_rates`` (Verilator)  Seeds 1 and 2 pass. The largest sets sum to 30,507 of 30,514
+                                and 25,508 of 25,515
+``top_xchg_pace`` (Verilator)   Passes. 3,718.6 cells against 3,662.1, at most 1.041 times
+                                the rate
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
 ==============================  ===========================================================
