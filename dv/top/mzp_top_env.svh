@@ -2,6 +2,7 @@
 
 typedef class mzp_top_errors;
 typedef class mzp_top_review;
+typedef class mzp_top_xchg;
 typedef class mzp_top_full;
 typedef class mzp_top_class;
 
@@ -1570,6 +1571,10 @@ class mzp_top_env;
           mzp_top_class class_tests;
           class_tests = new(this);
           class_tests.run(test.substr(6, test.len() - 1));
+        end else if (test.len() > 5 && test.substr(0, 4) == "xchg_") begin
+          mzp_top_xchg xchg_tests;
+          xchg_tests = new(this);
+          xchg_tests.run(test.substr(5, test.len() - 1));
         end else if (test.len() > 8 && test.substr(0, 7) == "unicast_") begin
           if (!unicast_path_built() && !$test$plusargs("force")) begin
             fail("the unicast path is not built in the top");

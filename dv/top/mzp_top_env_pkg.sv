@@ -8,6 +8,7 @@ package mzp_top_env_pkg;
 
   `include "mzp_top_regs.svh"
   `include "mzp_top_model.svh"
+  `include "mzp_top_exchange.svh"
   `include "mzp_top_fabric.svh"
   `include "mzp_top_sb.svh"
   `include "mzp_top_env.svh"
@@ -17,5 +18,6 @@ package mzp_top_env_pkg;
   `include "mzp_top_class_model.svh"
   `include "mzp_top_class_tables.svh"
   `include "mzp_top_class.svh"
+  `include "mzp_top_xchg.svh"
 
 endpackage
