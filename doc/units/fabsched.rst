@@ -144,7 +144,8 @@ most ``PACE_BURST`` cells plus one round. Every dequeued packet takes ``(len + 1
 when its response arrives, with the fraction kept. A VOQ has tokens while its
 bucket is above zero, so one packet can take it below zero and the VOQ waits
 until the refreshes have paid that back. Pacing applies while ``XCHG_CTRL``
-bit 1 is set. With the bit clear, every VOQ has tokens.
+bit 1 is set. With the bit clear, every VOQ has tokens and no packet is
+charged, so a bucket stays between zero and its cap while pacing is off.
 
 Rate exchange
 ~~~~~~~~~~~~~

@@ -32,16 +32,21 @@ module mzp_fabsched_pace #(
   logic signed [TOKEN_W-1:0] limit;
   logic signed [TOKEN_W-1:0] grant;
   logic signed [TOKEN_W-1:0] charge;
+  logic charge_on;
   logic signed [TOKEN_W-1:0] carried;
   logic signed [TOKEN_W-1:0] filled;
 
-  assign limit  = TOKEN_W'({burst_cells, FRAC_W'(0)});
+  assign limit = TOKEN_W'({burst_cells, FRAC_W'(0)});
 
   // Refresh one VOQ per cycle with a whole round of its rate
-  assign grant  = TOKEN_W'(applied[refresh_voq]) <<< VOQ_IDX_W;
+  assign grant = TOKEN_W'(applied[refresh_voq]) <<< VOQ_IDX_W;
 
   // Charge the packet's bytes on the fabric, its IH included, at 64 bytes per cell
   assign charge = TOKEN_W'(32'(charge_len) + IH_BYTES) <<< CELL_SHIFT;
+
+  // Charge only while pacing is on, because a VOQ that is not paced would run its bucket down
+  // without bound
+  assign charge_on = enable && charge_valid;
 
   // Cap the tokens carried over before the refresh is added, so that a VOQ whose round of rate
   // is larger than the burst limit still gets its whole rate
@@ -49,7 +54,7 @@ module mzp_fabsched_pace #(
     carried = tokens[refresh_voq];
     if (carried > limit) carried = limit;
     filled = carried + grant;
-    if (charge_valid && charge_voq == refresh_voq) filled = filled - charge;
+    if (charge_on && charge_voq == refresh_voq) filled = filled - charge;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,7 +63,7 @@ module mzp_fabsched_pace #(
       refresh_voq <= '0;
     end else begin
       refresh_voq <= (32'(refresh_voq) == NUM_VOQ - 1) ? '0 : refresh_voq + 1'b1;
-      if (charge_valid && charge_voq != refresh_voq) begin
+      if (charge_on && charge_voq != refresh_voq) begin
         tokens[charge_voq] <= tokens[charge_voq] - charge;
       end
       tokens[refresh_voq] <= filled;
