@@ -13,7 +13,7 @@ module tb_ctrl_top;
   localparam int unsigned SYNC_EDGES = 3;
   localparam logic [15:0] BUILD_OFFSET = 16'h0008;
   localparam logic [31:0] INJ_GO = 32'h8000_0000;
-  localparam logic [15:0] UNDECODED_OFFSET = 16'h0FFC;
+  localparam logic [15:0] UNDECODED_OFFSET = 16'h07FC;
   localparam logic [15:0] REASM_TIMEOUT = 16'h1000;
   localparam logic [31:0] REASM_TIMEOUT_RESET = 32'h0001_0000;
 
@@ -664,12 +664,12 @@ module tb_ctrl_top;
     $display("seq: %0d words read back through the window", words.size());
 
     // A write to a table whose owner is not built halts the queue
-    master.expect_write(TBL_ID, 32'(TBL_EXACT_BASE));
+    master.expect_write(TBL_ID, 32'(TBL_FABSCHED_BASE));
     master.expect_write(TBL_ADDR, 32'h5);
     master.expect_write(SEQ_PUSH, SEQ_OP_WRITE);
     master.expect_write(SEQ_PUSH, SEQ_OP_BARRIER);
     master.expect_read(SEQ_STATUS, SEQ_HALTED | 32'h1);
-    master.expect_read(SEQ_ERR, 32'hC000_0000 | (32'(TBL_EXACT_BASE) << 20) | 32'h5);
+    master.expect_read(SEQ_ERR, 32'hC000_0000 | (32'(TBL_FABSCHED_BASE) << 20) | 32'h5);
     master.expect_write(SEQ_CTRL, SEQ_RESUME);
     polls = 0;
     do begin
