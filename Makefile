@@ -76,8 +76,10 @@ lint-slang-%: FORCE
 
 # Tests, on every seed in the simulator and in Verilator
 
-TEST_TIMEOUT ?= 300
-BUILD_TIMEOUT ?= 900
+# Wall-clock limits against a hung run. They leave room for a loaded machine, because the tests'
+# own cycle watchdogs are what judge a slow design.
+TEST_TIMEOUT ?= 900
+BUILD_TIMEOUT ?= 3600
 SIMULATORS ?= sim verilator
 TEST_NAMES := $(or $(T),$(TESTS))
 VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
