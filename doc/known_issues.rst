@@ -162,8 +162,9 @@ Weaknesses
        build of the whole design of its own. The default build runs in both.
    * - Mutant proofs
      - The equivalence proofs of the mutants hold at the default build only, and the Yosys
-       miter starts registers without a reset from zero in both copies. One mutant is waived
-       (M26, reason in the table).
+       miter starts registers without a reset from zero in both copies. Two mutants are waived
+       (M09 and M26, reasons in the table). M09 was proved equivalent before the line scheduler
+       gained its calendar, and the equivalence check now runs out of its budget on it.
    * - Repeated logic and long files
      - Parts of output segmentation's line and processor streams are written twice rather than
        shared. ``mzp_reasm_fab.sv`` (about 700 lines) and ``mzp_linesched.sv`` (about 1,100
