@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci lint test elab model mutants regs synth pnr clean FORCE
+.PHONY: ci lint test elab formal model mutants regs synth pnr clean FORCE
 .DEFAULT_GOAL := ci
 
 # Run every CI check in one pool of jobs, so that no stage waits for the tail of the one before,
@@ -144,15 +144,25 @@ ELAB_RUNS := $(filter $(addprefix %@,$(ELAB_BUILDS)),$(DESIGN_RUNS))
 elab:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix elab-,$(ELAB_RUNS))
 
+FORMAL_JOBS := $(shell awk '!/^\#/ && NF { print $$1 }' dv/formal/jobs.txt)
+
 # Everything of CI but the mutants, longest first. Test runs record their verdicts and never fail
 # the pool, and the summary judges them.
 CI_TEST_RESULTS := $(foreach name,$(call long_first,$(TESTS)),$(call test_results,$(name)))
 CI_TEST_BINS := $(foreach top,$(call order_tops,$(call verilator_tops,$(TESTS))),build/test/verilator/$(top)/V$(top))
-CI_POOL := $(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) \
+CI_POOL := $(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) $(addprefix formal-,$(FORMAL_JOBS)) \
   $(addprefix lint-verilator-,$(DESIGN_RUNS)) $(addprefix lint-slang-,$(DESIGN_RUNS)) $(CI_TEST_RESULTS)
 
 elab-%: FORCE
 	@$(call elab_cmd,$(call run_top,$*),$(DESIGN_LISTS),$(call run_params,$*),$(MACRO_LIST),build/elab/$*.log)
+
+# Formal proofs at small sizes, one job per line of the table
+
+formal:
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-%: FORCE
+	@dv/formal/run.sh $*
 
 # Murphi models, outside CI
 
@@ -215,6 +225,6 @@ pnr-%: synth-small-%
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
-	rm -rf build/lint build/test build/elab build/model build/mutants build/synth build/pnr
+	rm -rf build/lint build/test build/elab build/formal build/model build/mutants build/synth build/pnr
 
 FORCE:

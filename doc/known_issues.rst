@@ -101,8 +101,13 @@ Features not built yet
      - The fabric scheduler's exchange tables (about 24 kbit at 16 ports, 48 at 32) are
        flip-flops, past the 4,096-bit limit above which arrays go into SRAM macros behind the
        wrappers.
-   * - Coverage and formal targets
-     - ``make coverage`` and ``make formal`` do not exist yet.
+   * - Line and branch coverage
+     - ``make coverage`` does not exist yet, so the 90% line and branch target is not measured.
+   * - Formal proofs of the units
+     - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
+       descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
+       buffer manager, queue order in the queue manager and progress bounds of the schedulers
+       have no proof yet.
    * - Top-level tests of the processor window and reserved flows
      - The window, SCFQ and the shapers are tested in the line scheduler's bench only.
 

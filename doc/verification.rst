@@ -230,3 +230,47 @@ Test                            Result
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
 ==============================  ===========================================================
+
+Formal proofs
+-------------
+
+``make formal`` proves the properties that random simulation is least likely
+to break, at small sizes, with SymbiYosys. Each property sits in a check
+module in ``dv/formal`` beside the module it checks. The check numbers every
+entry that goes in and out, keeps the data of one entry whose number the
+solver chooses, and asserts that the entry comes out with that number and
+that data, so one proof covers order, loss and duplication for every entry.
+The jobs are listed in ``dv/formal/jobs.txt`` with their sizes and depths.
+
+The proofs read the design without the concurrent assertions at the end of
+each module, which the proof front end can't parse. The simulator runs
+those. Each check states its properties twice, once as a clocked assertion of
+one expression for the proof and once as an implication for the simulator,
+and ``formal_sim`` runs all the checks in the simulator and in Verilator with
+random traffic that keeps to the proofs' assumptions.
+
+==================  =============================================  ===============
+Job                 Properties                                     Depth
+==================  =============================================  ===============
+``fifo_flop``       Flop FIFO of 4: order, no loss or              16 cycles
+                    duplicate, occupancy, output within a cycle
+``skid``            Skid buffer: the same                          16 cycles
+``fifo_ram``        FIFO of 4 over a RAM wrapper, with scrub and   18 cycles
+                    one correctable error injected anywhere:
+                    the same, and no error flag on any entry
+``fifo_ram_reg``    The same with the read register                18 cycles
+``qm_free``         Descriptor free list of 5: a descriptor is     20 cycles
+                    never handed out while held, the free count
+                    matches, a free descriptor reaches the head
+                    within 3 cycles, scrub and one correctable
+                    error beside it
+``rr_pick``         Round-robin picker of 40: the pick is a        Unbounded
+                    wanted entry and the first after the pointer   (induction)
+==================  =============================================  ===============
+
+A bounded job holds for every trace of its depth from reset and says nothing
+past it. The RAM FIFOs and the free list are checked with one-bit entries,
+because the order check needs one bit of data to tell two entries apart, and
+deeper runs of those jobs did not finish within ten minutes because of the
+SECDED parity trees. No unit above the library and the free list has a formal
+proof yet.

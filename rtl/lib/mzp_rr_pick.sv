@@ -93,6 +93,7 @@ module mzp_rr_pick #(
     end
   end
 
+  // Assertions
   a_pick_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> int'(pick) < N);
 

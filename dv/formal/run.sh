@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# Run one formal proof of the job table with SymbiYosys
+# usage: dv/formal/run.sh NAME
+set -uo pipefail
+name=$1
+root=$(pwd)
+table=dv/formal/jobs.txt
+line=$(grep -E "^$name[[:space:]]" "$table") || { echo "formal: $name: no such job"; exit 1; }
+read -r _ top params mode depth engine files <<<"$line"
+work=$root/build/formal/$name
+rm -rf "$work"
+mkdir -p "$work/src"
+
+# Expand file lists into sources, package first
+sources=(rtl/mzp_pkg.sv)
+for item in $files; do
+  if [[ $item == *.f ]]; then
+    mapfile -t -O "${#sources[@]}" sources < <(grep -v '^\s*$' "$item")
+  else
+    sources+=("$item")
+  fi
+done
+sources+=("dv/formal/$top.sv")
+
+# Copy the sources without their concurrent assertion sections, which the proof front end can't
+# read; the simulator runs those. A file whose assertions are not in that section fails to read.
+names=()
+for src in "${sources[@]}"; do
+  base=${src##*/}
+  awk '/^[[:space:]]*\/\/ Assertions[[:space:]]*$/ { skip = 1; next }
+       /^endmodule/ { skip = 0 }
+       !skip' "$src" >"$work/src/$base"
+  names+=("$base")
+done
+
+case $engine in
+  yices) engine_line="smtbmc yices" ;;
+  bmc3) engine_line="abc bmc3" ;;
+  pdr) engine_line="abc pdr" ;;
+  *) echo "formal: $name: unknown engine $engine"; exit 1 ;;
+esac
+gparams=""
+for p in ${params//,/ }; do gparams+=" -G $p"; done
+
+cat >"$work/$name.sby" <<SBY
+[options]
+mode $mode
+depth $depth
+
+[engines]
+$engine_line
+
+[script]
+read_slang -D FORMAL --top $top$gparams ${names[*]}
+prep -top $top
+
+[files]
+$(for n in "${names[@]}"; do echo "src/$n"; done)
+SBY
+
+echo "formal: $name ($top, $params) $mode to depth $depth"
+cd "$work"
+timeout "${FORMAL_TIMEOUT:-600}" sby -f "$name.sby" >"$work/sby.log" 2>&1
+rc=$?
+status=$(grep -oE 'DONE \((PASS|FAIL|ERROR|UNKNOWN|TIMEOUT)' "$work/sby.log" | tail -1 | cut -d'(' -f2)
+if [ $rc -eq 0 ] && [ "$status" = PASS ]; then
+  echo "formal: $name PASS"
+  exit 0
+fi
+echo "formal: $name FAIL (status ${status:-none}, exit $rc)"
+grep -E 'Assert failed|ERROR|error:' "$work/sby.log" "$work/$name"/model/design.log 2>/dev/null | head -10
+exit 1

@@ -62,8 +62,9 @@ clock.
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.8 to 8.6 Gb/s of 10 at 64 to 129 bytes, the whole
-block misses 80 MHz by 0.09 ns in synthesis, and coverage and formal proofs
-are not set up yet.
+block misses 80 MHz by 0.09 ns in synthesis, line and branch coverage is not
+measured yet, and the formal proofs cover only the library FIFOs, the picker
+and the descriptor free list.
 
 ## Using it
 
@@ -76,8 +77,8 @@ are not set up yet.
 | `syn/` | Timing constraints and the layout configuration |
 | `tools/` | The commands of the simulator, synthesis, layout and equivalence tools, with their versions |
 
-The test command is `make ci`, which runs `lint`, `test`, `elab` and
-`mutants`. CI runs it through `.ci/run`. `make model` runs the Murphi
+The test command is `make ci`, which runs `lint`, `test`, `elab`, `formal`
+and `mutants`. CI runs it through `.ci/run`. `make model` runs the Murphi
 protocol models, and `make synth` and `make pnr` run synthesis and the
 unit-by-unit layout. Regenerating the packet templates in `dv/tests/cases/`
 needs the Python package scapy.
