@@ -174,3 +174,22 @@ $(eval $(call top_xchg_test,pace_default,tb_top_default,pace,1,sim verilator))
 $(eval $(call top_xchg_test,pace_ports4,tb_top_ports4,pace,1,sim))
 $(eval $(call top_xchg_test,pace_ports32,tb_top_ports32,pace,1,sim))
 endif
+
+# Live table updates through the update queue under line-rate traffic, each packet checked against
+# the answers of the table versions live while it was in the block
+define top_upd_test
+TESTS += top_upd_$(1)
+top_upd_$(1)_TOP      := $(2)
+top_upd_$(1)_FILES    := $$(TB_TOP_FILES)
+top_upd_$(1)_PLUSARGS := +test=upd_$(3)
+top_upd_$(1)_SEEDS    := 1
+top_upd_$(1)_TIMEOUT  := 1800
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS) exact gfilter),)
+$(eval $(call top_upd_test,route,tb_top,route))
+$(eval $(call top_upd_test,route_walks,tb_top,route_walks))
+$(eval $(call top_upd_test,class,tb_top,class))
+$(eval $(call top_upd_test,barrier,tb_top,barrier))
+$(eval $(call top_upd_test,route_default,tb_top_default,route_full))
+endif
