@@ -230,3 +230,95 @@ Test                            Result
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
 ==============================  ===========================================================
+
+Table updates under traffic
+---------------------------
+
+The update tests change tables through the control block's update queue while
+both inputs run at 10 Gb/s, the way software changes them in service. The new
+words of an update are pushed into free words first, then the one word that
+switches to the new answer, then a barrier. Words that the old table used go
+back to the test's allocator only when that barrier has completed, and the
+allocator hands out the lowest free words first, so they are reused by the
+next updates while traffic still runs.
+
+The route tests keep a Tree Bitmap trie of their own beside the model's
+linear match. An insert writes a new child block, with the siblings' words
+copied, or a new result array, and a delete writes the smaller block or array
+of the lowest node that keeps a prefix. The switching word is that node's word
+or, for a root entry that gains or loses its level-0 node, the root word.
+After every update the test walks its own images as the route lookup chapter
+describes and compares them with the linear match, so a fault of the trie
+code is reported as such and not blamed on the design.
+
+Each switching write starts a new table version. A version starts when its
+command is pushed, and the one before it ends when ``SEQ_STATUS.COUNT`` is
+read as zero behind it. Every packet still in flight is predicted again under
+each new version. A packet may leave with the answer of any version that was
+live between its first beat on the line input and its first copy on an
+output, and all its copies must come from that one answer. An answer of a
+version that ended before the packet arrived or began after it left is
+refused, and so is a copy that no answer gives. Packets of one flow in one
+queue must still leave in arrival order. Fabric packets count as arrived when
+they are handed to the fabric model, which keeps at most 3,000 bytes of them
+waiting, and the line driver holds as much.
+
+==========================  ===========================================================
+Test                        What it covers
+==========================  ===========================================================
+``top_upd_route``           40 prefix inserts and deletes, IPv4 /13 to /32 and IPv6
+                            /16 to /128, with a third of the line traffic aimed under
+                            the changed prefix. SMALL build, routes loaded through the
+                            backdoor
+``top_upd_route_walks``     A /128 deleted or put back twelve times in one last-level
+                            node whose other eleven /128s stay, with 100-byte IPv6
+                            packets that all walk to level 28. The node word is pushed
+                            only when the route lookup's ``STATUS`` shows at least
+                            eight lookups in flight
+``top_upd_class``           24 steps in turn: a flow inserted (counters, entry, then
+                            the bucket word), a flow deleted (the bucket word or the
+                            entry ahead of it), a filter bank swap (the shadow bank's
+                            changed words, then a write to table 47) and a multicast
+                            list swap (a new block, then the group word). Freed entries
+                            and blocks are taken again by the next step of their kind
+``top_upd_barrier``         Queued writes alone leave ``IRQ_STATUS.TBL_DONE`` clear.
+                            16 barriers under IPv6 traffic, each waited for on the
+                            ``irq`` output with only ``TBL_DONE`` enabled, then
+                            ``SEQ_BARRIERS``, ``IRQ_STATUS``, ``SEQ_STATUS`` and the
+                            clear, and one barrier with nothing in flight
+``top_upd_route_default``   ``top_upd_route`` at the default build, 24 updates of full
+                            tables (16,384 IPv4 and 4,096 IPv6 prefixes, half of the
+                            IPv6 ones /128)
+==========================  ===========================================================
+
+Every test also checks the lookup counters of route lookup, exact match and
+the general filter against the packets offered, the input rates and the
+buffers at rest.
+
+Measured on seed 1 (``make test T=NAME``), with Verilator's figures in
+parentheses. A packet overlaps a switch when two different answers were live
+while it was in the block, and the old and new counts say which one it took.
+Barrier times run from the push to the read of ``SEQ_BARRIERS`` or the
+interrupt that showed it complete.
+
+==========================  ==============  =====================  ==============================================
+Test                        Packets         Overlapping a switch   Other figures
+                            checked         (old, new)
+==========================  ==============  =====================  ==============================================
+``top_upd_route``           3,089 (3,108)   104: 72, 32            58 of 101 freed words reused (67 of 100).
+                                            (86: 50, 36)           Barriers complete within 104 cycles
+``top_upd_route_walks``     4,823 (4,697)   340: 257, 83           At least 15 lookups in flight at each of the
+                                            (187: 146, 41)         12 node writes in both simulators. Barriers
+                                                                   within 140 cycles (128)
+``top_upd_class``           3,391 (3,426)   121: 89, 32            Five freed flow entries and five list blocks
+                                            (259: 216, 43)         reused. Barriers within 92 cycles (60)
+``top_upd_barrier``         1,347 (1,365)   none                   Interrupt 86 to 104 cycles after the push
+                                                                   under traffic (at most 110), 8 cycles at rest.
+                                                                   ``SEQ_STATUS.BARRIER`` read set during all 16
+``top_upd_route_default``   1,961           71: 49, 22             39 of 97 freed words reused. Barriers within
+                                                                   100 cycles
+==========================  ==============  =====================  ==============================================
+
+Both inputs ran at 10.0 to 10.2 Gb/s in every run. The tests were also run
+once with the trie's new words left out of the queue, and the oracle refused
+the first packets whose lookups met the broken switch.

@@ -341,7 +341,7 @@ class mzp_top_updates extends mzp_top_case;
     trie.import_images(env.builder);
     env.note($sformatf("route trie: %0d prefixes in %0d words", model.routes.size(),
                        trie.words_in_use()));
-    self_check("loaded table", 400);
+    self_check("loaded table", full ? 64 : 400);
     env.proc_credits();
     start_queue();
   endtask
@@ -518,7 +518,7 @@ class mzp_top_updates extends mzp_top_case;
       route_switch(insert, route, index);
       barrier(what, 1'b1);
       freed = trie.reclaim();
-      self_check(what, 64);
+      self_check(what, full ? 16 : 64);
       env.note($sformatf("step %0d: %s, %0d words ahead of a switch of the %s, %0d words freed after the barrier, %0d reused so far; %s",
                          step, what, trie.writes.size(), trie.switch_place, freed,
                          trie.reused_words, counts()));

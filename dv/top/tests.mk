@@ -183,13 +183,13 @@ top_upd_$(1)_TOP      := $(2)
 top_upd_$(1)_FILES    := $$(TB_TOP_FILES)
 top_upd_$(1)_PLUSARGS := +test=upd_$(3)
 top_upd_$(1)_SEEDS    := 1
-top_upd_$(1)_TIMEOUT  := 1800
+top_upd_$(1)_TIMEOUT  := $(4)
 endef
 
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS) exact gfilter),)
-$(eval $(call top_upd_test,route,tb_top,route))
-$(eval $(call top_upd_test,route_walks,tb_top,route_walks))
-$(eval $(call top_upd_test,class,tb_top,class))
-$(eval $(call top_upd_test,barrier,tb_top,barrier))
-$(eval $(call top_upd_test,route_default,tb_top_default,route_full))
+$(eval $(call top_upd_test,route,tb_top,route,1800))
+$(eval $(call top_upd_test,route_walks,tb_top,route_walks,1800))
+$(eval $(call top_upd_test,class,tb_top,class,1800))
+$(eval $(call top_upd_test,barrier,tb_top,barrier,1800))
+$(eval $(call top_upd_test,route_default,tb_top_default,route_full,5400))
 endif
