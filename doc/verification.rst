@@ -313,12 +313,12 @@ Test                        Packets         Overlapping a switch   Other figures
 ``top_upd_class``           3,391 (3,426)   121: 89, 32            Five freed flow entries and five list blocks
                                             (259: 216, 43)         reused. Barriers within 92 cycles (60)
 ``top_upd_barrier``         1,347 (1,365)   none                   Interrupt 86 to 104 cycles after the push
-                                                                   under traffic (at most 110), 8 cycles at rest.
+                                                                   under traffic (90 to 110), 8 cycles at rest.
                                                                    ``SEQ_STATUS.BARRIER`` read set during all 16
-``top_upd_route_default``   1,961           71: 49, 22             39 of 97 freed words reused. Barriers within
-                                                                   100 cycles
+``top_upd_route_default``   1,961 (1,823)   71: 49, 22             39 of 97 freed words reused (34 of 196).
+                                            (61: 43, 18)           Barriers within 100 cycles (92)
 ==========================  ==============  =====================  ==============================================
 
-Both inputs ran at 10.0 to 10.2 Gb/s in every run. The tests were also run
-once with the trie's new words left out of the queue, and the oracle refused
-the first packets whose lookups met the broken switch.
+Both inputs ran at 10.0 to 10.2 Gb/s in every run. ``top_upd_route`` was also
+run once in the simulator with the trie's new words left out of the queue, and
+the oracle refused the first packets whose lookups met the broken switch.

@@ -77,7 +77,7 @@ class mzp_route_trie;
       freed_before[m] = new[node_words];
     end
     reused_words = 0;
-    freed_words = 0;
+    freed_words  = 0;
     out_of_words = 1'b0;
   endfunction
 
@@ -218,8 +218,8 @@ class mzp_route_trie;
 
   function void switch_node(mzp_trie_node node);
     switch_write = word_write(node.level % 6, node.addr, node.word());
-    switch_place = $sformatf("level-%0d node, bank %0d word %0d", node.level, node.level % 6,
-                             node.addr);
+    switch_place =
+        $sformatf("level-%0d node, bank %0d word %0d", node.level, node.level % 6, node.addr);
     switch_level = node.level;
   endfunction
 
@@ -283,10 +283,10 @@ class mzp_route_trie;
   // Nodes for a prefix from one level down, not yet placed
   function mzp_trie_node chain(route_t route, int unsigned level, int unsigned last);
     mzp_trie_node node;
-    int unsigned depth;
-    int unsigned value;
-    int unsigned rel;
-    node = new(level);
+    int unsigned  depth;
+    int unsigned  value;
+    int unsigned  rel;
+    node  = new(level);
     depth = 12 + 4 * level;
     value = stride_of(route, level);
     if (route.len < depth + 4) begin
@@ -305,12 +305,12 @@ class mzp_route_trie;
 
   // Insert a prefix of 13 bits or more. Returns 0 when it is already there.
   function bit insert(route_t route);
-    int unsigned fam;
-    int unsigned last;
-    int unsigned entry;
+    int unsigned  fam;
+    int unsigned  last;
+    int unsigned  entry;
     mzp_trie_node node;
-    fam = route.v6;
-    last = fam ? 28 : 4;
+    fam   = route.v6;
+    last  = fam ? 28 : 4;
     entry = int'(route.addr[127:116]);
     writes.delete();
 
@@ -337,7 +337,7 @@ class mzp_route_trie;
       if (route.len < depth + 4) begin
         int unsigned rel;
         int unsigned index;
-        rel = route.len - depth;
+        rel   = route.len - depth;
         index = (1 << rel) - 1 + (value >> (4 - rel));
         if (node.internal[index]) return 1'b0;
         free_later(RESULT_MEM, node.result_base, $countones(node.internal));
@@ -379,8 +379,8 @@ class mzp_route_trie;
     bit full;
     mzp_trie_node path[$];
     mzp_trie_node node;
-    fam = route.v6;
-    last = fam ? 28 : 4;
+    fam   = route.v6;
+    last  = fam ? 28 : 4;
     entry = int'(route.addr[127:116]);
     writes.delete();
     if (!top[fam].exists(entry)) return 1'b0;
@@ -397,7 +397,7 @@ class mzp_route_trie;
       if (route.len < depth + 4) begin
         int unsigned rel;
         int unsigned index;
-        rel = route.len - depth;
+        rel   = route.len - depth;
         index = (1 << rel) - 1 + (value >> (4 - rel));
         if (!node.internal[index]) return 1'b0;
         free_later(RESULT_MEM, node.result_base, $countones(node.internal));
@@ -427,9 +427,9 @@ class mzp_route_trie;
     at = path.size() - 1;
     while (at > 0) begin
       mzp_trie_node parent;
-      int unsigned value;
+      int unsigned  value;
       parent = path[at-1];
-      value = stride_of(route, parent.level);
+      value  = stride_of(route, parent.level);
       free_later((parent.level + 1) % 6, parent.child_base, $countones(parent.external));
       parent.external[value] = 1'b0;
       parent.child[value] = null;
@@ -530,9 +530,18 @@ class mzp_update_sb extends mzp_fab_sink;
     string text;
     text = exp.outcome;
     foreach (exp.copies[i]) begin
-      text = {text, $sformatf(" %0d.%0d.%0d.%0d.%0d.%0d", exp.copies[i].dest, exp.copies[i].port,
-                              exp.copies[i].qindex, exp.copies[i].flags, exp.copies[i].cls,
-                              exp.copies[i].flow_id)};
+      text = {
+        text,
+        $sformatf(
+            " %0d.%0d.%0d.%0d.%0d.%0d",
+            exp.copies[i].dest,
+            exp.copies[i].port,
+            exp.copies[i].qindex,
+            exp.copies[i].flags,
+            exp.copies[i].cls,
+            exp.copies[i].flow_id
+        )
+      };
     end
     return text;
   endfunction
@@ -544,7 +553,8 @@ class mzp_update_sb extends mzp_fab_sink;
     answer.first = version();
     answer.last = version();
     answer.consistent = 1'b1;
-    foreach (exp.copies[i]) if (exp.copies[i].dest != DEST_DROP) answer.left.push_back(exp.copies[i]);
+    foreach (exp.copies[i])
+    if (exp.copies[i].dest != DEST_DROP) answer.left.push_back(exp.copies[i]);
     return answer;
   endfunction
 
@@ -589,7 +599,8 @@ class mzp_update_sb extends mzp_fab_sink;
       if (has_ih && (ih.qkind != list[i].kind || ih.qindex != list[i].qindex ||
                      ih.flags != list[i].flags || ih.flow_id != list[i].flow_id ||
                      (list[i].check_cls && ih.cls != list[i].cls) ||
-                     (list[i].kind == QK_VOQ && ih.out_port != list[i].out_port))) continue;
+                     (list[i].kind == QK_VOQ && ih.out_port != list[i].out_port)))
+        continue;
       return i;
     end
     return -1;
@@ -601,9 +612,21 @@ class mzp_update_sb extends mzp_fab_sink;
     foreach (entry.answers[i]) begin
       mzp_update_answer answer;
       answer = entry.answers[i];
-      text = {text, $sformatf(" [versions %0d-%0d%s%s: %s]", answer.first, answer.last,
-                              eligible(answer, entry.start, entry.left_at) ? "" : ", not live",
-                              answer.consistent ? "" : ", ruled out", signature(answer.exp))};
+      text = {
+        text,
+        $sformatf(
+            " [versions %0d-%0d%s%s: %s]",
+            answer.first,
+            answer.last,
+            eligible(
+                answer, entry.start, entry.left_at
+            ) ? "" : ", not live",
+            answer.consistent ? "" : ", ruled out",
+            signature(
+                answer.exp
+            )
+        )
+      };
     end
     return text;
   endfunction
@@ -618,8 +641,15 @@ class mzp_update_sb extends mzp_fab_sink;
     last_progress = cycle;
     copies++;
     if (!entries.exists(id)) begin
-      error($sformatf("unexpected copy on %0d port %0d (stamp %0d, %0d bytes, queue %0d.%0d)", dest,
-                      port, id, pkt.size(), ih.qkind, ih.qindex));
+      error($sformatf(
+            "unexpected copy on %0d port %0d (stamp %0d, %0d bytes, queue %0d.%0d)",
+            dest,
+            port,
+            id,
+            pkt.size(),
+            ih.qkind,
+            ih.qindex
+            ));
       return;
     end
     entry = entries[id];
@@ -646,23 +676,43 @@ class mzp_update_sb extends mzp_fab_sink;
     if (copy == null) begin
       error($sformatf(
             "%s in the block from cycle %0d left at %0d on %0d port %0d queue %0d.%0d flags %05b class %0d flow %0d, which no live answer gives:%s",
-            entry.pkt.describe(), entry.start, cycle, dest, port, ih.qkind, ih.qindex, ih.flags,
-            ih.cls, ih.flow_id, answers_text(entry)));
+            entry.pkt.describe(),
+            entry.start,
+            cycle,
+            dest,
+            port,
+            ih.qkind,
+            ih.qindex,
+            ih.flags,
+            ih.cls,
+            ih.flow_id,
+            answers_text(
+                entry
+            )
+            ));
       entries.delete(id);
       return;
     end
-    if (pkt.data != entry.pkt.data) error($sformatf("%s left with different bytes", entry.pkt.describe()));
+    if (pkt.data != entry.pkt.data)
+      error($sformatf("%s left with different bytes", entry.pkt.describe()));
     if (bad) error($sformatf("%s left marked bad", entry.pkt.describe()));
     if (has_ih && (ih.len != LEN_W'(entry.pkt.size()) ||
                    ih.flow_hash != HASH_W'(entry.pkt.flow_hash()))) begin
-      error($sformatf("%s: IH length %0d hash %03x, expected %0d %03x", entry.pkt.describe(),
-                      ih.len, ih.flow_hash, entry.pkt.size(), HASH_W'(entry.pkt.flow_hash())));
+      error($sformatf(
+            "%s: IH length %0d hash %03x, expected %0d %03x",
+            entry.pkt.describe(),
+            ih.len,
+            ih.flow_hash,
+            entry.pkt.size(),
+            HASH_W'(entry.pkt.flow_hash())
+            ));
     end
 
     // Packets of one flow in one queue leave in the order they came
     if (last_id.exists(copy.order) && last_id[copy.order] > id) begin
-      error($sformatf("%s left after packet %0d in %s", entry.pkt.describe(), last_id[copy.order],
-                      copy.order));
+      error($sformatf(
+            "%s left after packet %0d in %s", entry.pkt.describe(), last_id[copy.order], copy.order
+            ));
     end
     last_id[copy.order] = id;
     settle_entry(id, 1'b0);
@@ -676,10 +726,10 @@ class mzp_update_sb extends mzp_fab_sink;
     bit more;
     longint unsigned stop;
     entry = entries[id];
-    stop = (entry.left_at != 0) ? entry.left_at : '1;
-    live = 0;
+    stop  = (entry.left_at != 0) ? entry.left_at : '1;
+    live  = 0;
     taken = -1;
-    more = 1'b0;
+    more  = 1'b0;
     foreach (entry.answers[i]) begin
       if (!eligible(entry.answers[i], entry.start, stop)) continue;
       live++;
@@ -711,7 +761,10 @@ class mzp_update_sb extends mzp_fab_sink;
       if (!done) begin
         foreach (entries[id].answers[i]) begin
           if (entries[id].answers[i].consistent && entries[id].answers[i].left.size() == 0 &&
-              eligible(entries[id].answers[i], entries[id].start, '1)) done = 1'b1;
+              eligible(
+                  entries[id].answers[i], entries[id].start, '1
+              ))
+            done = 1'b1;
         end
       end
       if (!done) total++;
@@ -729,7 +782,7 @@ class mzp_update_sb extends mzp_fab_sink;
     int unsigned ids[$];
     int unsigned shown;
     int unsigned missing;
-    shown = 0;
+    shown   = 0;
     missing = 0;
     foreach (entries[id]) ids.push_back(id);
     foreach (ids[i]) begin

@@ -54,8 +54,13 @@ class mzp_top_updates extends mzp_top_case;
   endfunction
 
   task run(string name);
-    if (!env.unicast_path_built() || !env.has("linesched") || !env.has("exact") ||
-        !env.has("gfilter")) begin
+    if (!env.unicast_path_built() || !env.has(
+            "linesched"
+        ) || !env.has(
+            "exact"
+        ) || !env.has(
+            "gfilter"
+        )) begin
       env.fail("the classifiers and the unicast path are not built in the top");
       return;
     end
@@ -122,7 +127,8 @@ class mzp_top_updates extends mzp_top_case;
   function int unsigned fabric_backlog();
     int unsigned total;
     total = 0;
-    foreach (env.fabric.pending[key]) foreach (env.fabric.pending[key][i]) begin
+    foreach (env.fabric.pending[key])
+    foreach (env.fabric.pending[key][i]) begin
       total += env.fabric.pending[key][i].size();
     end
     return total;
@@ -143,8 +149,8 @@ class mzp_top_updates extends mzp_top_case;
     int unsigned ids[$];
     usb.open_version(env.cycle);
     usb.open_ids(ids);
-    foreach (ids[i]) usb.revise(ids[i], cmodel.predict(usb.entries[ids[i]].pkt,
-                                                       usb.entries[ids[i]].in));
+    foreach (ids[i])
+    usb.revise(ids[i], cmodel.predict(usb.entries[ids[i]].pkt, usb.entries[ids[i]].in));
   endfunction
 
   // Update queue
@@ -170,7 +176,9 @@ class mzp_top_updates extends mzp_top_case;
     logic [31:0] status;
     int unsigned polls;
     polls = 0;
-    while (queued >= 6 && polls++ < 400) begin
+    while (queued >= 6 &&
+    polls++
+    < 400) begin
       env.read(env.regs.find("ctrl", "SEQ_STATUS"), status);
       queued = status[3:0];
       if (status[8]) begin
@@ -201,17 +209,26 @@ class mzp_top_updates extends mzp_top_case;
     logic [31:0] error;
     int unsigned polls;
     polls = 0;
-    do env.read(env.regs.find("ctrl", "SEQ_STATUS"), status);
-    while (status[3:0] != 0 && !status[8] && ++polls < 400);
+    do
+      env.read(env.regs.find("ctrl", "SEQ_STATUS"), status);
+    while (status[3:0] != 0 && !status[8] &&
+    ++polls
+    < 400);
     at = env.cycle;
     queued = status[3:0];
     env.checks++;
     if (status[8]) begin
       env.read(env.regs.find("ctrl", "SEQ_ERR"), error);
-      env.fail($sformatf("%s: the update queue halted on table %0d word %0d (SEQ_ERR 0x%08x)", what,
-                         error[25:20], error[19:0], error));
+      env.fail($sformatf(
+               "%s: the update queue halted on table %0d word %0d (SEQ_ERR 0x%08x)",
+               what,
+               error[25:20],
+               error[19:0],
+               error
+               ));
     end else if (status[3:0] != 0) begin
-      env.fail($sformatf("%s: %0d commands still queued after %0d polls", what, status[3:0], polls));
+      env.fail($sformatf("%s: %0d commands still queued after %0d polls", what, status[3:0], polls
+               ));
     end
   endtask
 
@@ -226,17 +243,23 @@ class mzp_top_updates extends mzp_top_case;
     push(1);
     barriers++;
     polls = 0;
-    do env.read(env.regs.find("ctrl", "SEQ_BARRIERS"), count);
-    while (count != barriers && ++polls < 500);
+    do
+      env.read(env.regs.find("ctrl", "SEQ_BARRIERS"), count);
+    while (count != barriers &&
+    ++polls
+    < 500);
     latency = env.cycle - start;
     env.expect_eq(count, barriers, {what, ": SEQ_BARRIERS"});
     env.read(env.regs.find("ctrl", "IRQ_STATUS"), irq_status);
-    env.expect_eq(irq_status[IRQ_TBL_DONE], 1'b1, {what, ": IRQ_STATUS.TBL_DONE after the barrier"});
+    env.expect_eq(irq_status[IRQ_TBL_DONE], 1'b1, {what, ": IRQ_STATUS.TBL_DONE after the barrier"
+                  });
     env.write(env.regs.find("ctrl", "IRQ_STATUS"), 32'h1 << IRQ_TBL_DONE);
     queued = 0;
     note_barrier(latency);
-    if (!quiet) env.note($sformatf("%s: barrier %0d complete, seen %0d cycles after its push", what,
-                                   barriers, latency));
+    if (!quiet)
+      env.note($sformatf(
+               "%s: barrier %0d complete, seen %0d cycles after its push", what, barriers, latency
+               ));
   endtask
 
   function void note_barrier(longint unsigned latency);
@@ -263,7 +286,9 @@ class mzp_top_updates extends mzp_top_case;
     result.out_if = IF_W'(any_if());
     result.cls_valid = ($urandom_range(3, 0) == 0);
     result.cls = CLASS_W'($urandom_range(7, 0));
-    case ($urandom_range(19, 0))
+    case ($urandom_range(
+        19, 0
+    ))
       0: result.action = RT_PROC;
       1: result.action = RT_DROP;
       default: result.action = RT_FORWARD;
@@ -274,7 +299,8 @@ class mzp_top_updates extends mzp_top_case;
   function bit route_present(route_t route);
     foreach (model.routes[i]) begin
       if (model.routes[i].v6 == route.v6 && model.routes[i].len == route.len &&
-          model.routes[i].addr == route.addr) return 1'b1;
+          model.routes[i].addr == route.addr)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -291,8 +317,8 @@ class mzp_top_updates extends mzp_top_case;
     model.routes.delete();
     model.routes_changed();
     for (int i = 0; i < count4; i++) begin
-      route.v6 = 1'b0;
-      route.len = $urandom_range(32, 13);
+      route.v6   = 1'b0;
+      route.len  = $urandom_range(32, 13);
       route.addr = {8'd10, 8'($urandom_range(3, 0)), $urandom, 80'h0};
       route.addr &= env.builder.prefix_mask(route.len);
       route.result = 35'(random_result(i));
@@ -339,8 +365,8 @@ class mzp_top_updates extends mzp_top_case;
     env.fabric.bytes_per_cycle = LINE_GBPS * 1.0e9 / 8.0 / 80.0e6;
     trie = new(env.cfg.route_node_words);
     trie.import_images(env.builder);
-    env.note($sformatf("route trie: %0d prefixes in %0d words", model.routes.size(),
-                       trie.words_in_use()));
+    env.note($sformatf(
+             "route trie: %0d prefixes in %0d words", model.routes.size(), trie.words_in_use()));
     self_check("loaded table", full ? 64 : 400);
     env.proc_credits();
     start_queue();
@@ -371,16 +397,23 @@ class mzp_top_updates extends mzp_top_case;
         route.v6 = (ip.version == 6);
         addr = ip.dst;
       end else begin
-        route = model.routes[$urandom_range(model.routes.size() - 1, 0)];
+        route = model.routes[$urandom_range(model.routes.size()-1, 0)];
         addr  = address_under(route);
       end
-      hit_walk = trie.image.walk(addr, route.v6, walked);
+      hit_walk   = trie.image.walk(addr, route.v6, walked);
       hit_linear = model.lookup(addr, route.v6, linear);
       env.checks++;
       if (hit_walk != hit_linear || (hit_walk && walked != linear)) begin
         if (mismatches++ < 4) begin
-          env.fail($sformatf("%s: the route images give %0d/%09x for %032x, the linear match %0d/%09x",
-                             what, hit_walk, walked, addr, hit_linear, linear));
+          env.fail($sformatf(
+                   "%s: the route images give %0d/%09x for %032x, the linear match %0d/%09x",
+                   what,
+                   hit_walk,
+                   walked,
+                   addr,
+                   hit_linear,
+                   linear
+                   ));
         end
       end
     end
@@ -391,7 +424,9 @@ class mzp_top_updates extends mzp_top_case;
   function void forget_answers(route_t route);
     logic [128:0] stale[$];
     foreach (model.answers[key]) begin
-      if (key[128] == route.v6 && (key[127:0] & env.builder.prefix_mask(route.len)) == route.addr) begin
+      if (key[128] == route.v6 && (key[127:0] & env.builder.prefix_mask(
+              route.len
+          )) == route.addr) begin
         stale.push_back(key);
       end
     end
@@ -419,8 +454,14 @@ class mzp_top_updates extends mzp_top_case;
 
   function string route_name(route_t route);
     if (route.v6) return $sformatf("%032x/%0d", route.addr, route.len);
-    return $sformatf("%0d.%0d.%0d.%0d/%0d", route.addr[127:120], route.addr[119:112],
-                     route.addr[111:104], route.addr[103:96], route.len);
+    return $sformatf(
+        "%0d.%0d.%0d.%0d/%0d",
+        route.addr[127:120],
+        route.addr[119:112],
+        route.addr[111:104],
+        route.addr[103:96],
+        route.len
+    );
   endfunction
 
   // A new prefix beside or below an existing one, so that it shares its nodes
@@ -429,7 +470,7 @@ class mzp_top_updates extends mzp_top_case;
     route_t near;
     forever begin
       int unsigned keep;
-      near = model.routes[$urandom_range(model.routes.size() - 1, 0)];
+      near = model.routes[$urandom_range(model.routes.size()-1, 0)];
       if (near.len < 13) continue;
       route.v6 = near.v6;
       route.len = near.v6 ? $urandom_range(128, 13) : $urandom_range(32, 13);
@@ -459,8 +500,13 @@ class mzp_top_updates extends mzp_top_case;
     else ok = trie.delete_route(route);
     env.checks++;
     if (!ok) begin
-      env.fail($sformatf("route model: the trie %s %s", insert ? "already holds" : "does not hold",
-                         route_name(route)));
+      env.fail($sformatf(
+               "route model: the trie %s %s",
+               insert ? "already holds" : "does not hold",
+               route_name(
+                   route
+               )
+               ));
       return;
     end
     foreach (trie.writes[i]) queue_write(trie.writes[i]);
@@ -483,8 +529,13 @@ class mzp_top_updates extends mzp_top_case;
   endtask
 
   function string counts();
-    return $sformatf("%0d packets checked, %0d overlapped a switch (%0d old and %0d new answers)",
-                     usb.checked, usb.overlapped, usb.old_seen, usb.new_seen);
+    return $sformatf(
+        "%0d packets checked, %0d overlapped a switch (%0d old and %0d new answers)",
+        usb.checked,
+        usb.overlapped,
+        usb.old_seen,
+        usb.new_seen
+    );
   endfunction
 
   // Prefixes inserted and deleted under line-rate traffic
@@ -502,7 +553,7 @@ class mzp_top_updates extends mzp_top_case;
       bit ok;
       int unsigned freed;
       string what;
-      index = pick_delete();
+      index  = pick_delete();
       insert = (step % 2 == 0) || index < 0;
       if (insert) route = pick_insert();
       else route = model.routes[index];
@@ -519,14 +570,26 @@ class mzp_top_updates extends mzp_top_case;
       barrier(what, 1'b1);
       freed = trie.reclaim();
       self_check(what, full ? 16 : 64);
-      env.note($sformatf("step %0d: %s, %0d words ahead of a switch of the %s, %0d words freed after the barrier, %0d reused so far; %s",
-                         step, what, trie.writes.size(), trie.switch_place, freed,
-                         trie.reused_words, counts()));
+      env.note($sformatf(
+               "step %0d: %s, %0d words ahead of a switch of the %s, %0d words freed after the barrier, %0d reused so far; %s",
+               step,
+               what,
+               trie.writes.size(),
+               trie.switch_place,
+               freed,
+               trie.reused_words,
+               counts()
+               ));
       wait_cycles($urandom_range(800, 200));
     end
     finish_updates("route updates");
-    env.note($sformatf("route updates: %0d steps, %0d words through the queue, %0d freed words, %0d of them reused",
-                       steps, writes_total, trie.freed_words, trie.reused_words));
+    env.note($sformatf(
+             "route updates: %0d steps, %0d words through the queue, %0d freed words, %0d of them reused",
+             steps,
+             writes_total,
+             trie.freed_words,
+             trie.reused_words
+             ));
     env.checks++;
     if (trie.reused_words == 0) env.fail("no freed word was reused after its barrier");
   endtask
@@ -585,7 +648,7 @@ class mzp_top_updates extends mzp_top_case;
       int unsigned polls;
       longint unsigned seen_at;
       string what;
-      route = target[1 + $urandom_range(target.size() - 2, 0)];
+      route = target[1+$urandom_range(target.size()-2, 0)];
       index = -1;
       foreach (model.routes[i]) begin
         if (model.routes[i].v6 && model.routes[i].len == 128 && model.routes[i].addr == route.addr)
@@ -609,28 +672,38 @@ class mzp_top_updates extends mzp_top_case;
       polls = 0;
       do begin
         env.read(env.regs.find("route", "STATUS"), status);
-        walks = status[5:1];
+        walks   = status[5:1];
         seen_at = env.cycle;
-      end while (walks < WALKS_WANTED && ++polls < 400);
+      end while (walks < WALKS_WANTED &&
+      ++polls
+      < 400);
       route_switch(insert, route, index, 1'b1);
       env.read(env.regs.find("route", "STATUS"), status);
       seen_walks.push_back(walks);
       if (walks < least) least = walks;
       env.checks++;
       if (walks < WALKS_WANTED) begin
-        env.fail($sformatf("%s: only %0d lookups in flight when the node word was pushed", what,
-                           walks));
+        env.fail($sformatf(
+                 "%s: only %0d lookups in flight when the node word was pushed", what, walks));
       end
       barrier(what, 1'b1);
       void'(trie.reclaim());
       self_check(what, 32);
-      env.note($sformatf("round %0d: %s, switch of the %s pushed with %0d lookups in flight (%0d after it); %s",
-                         round, what, trie.switch_place, walks, status[5:1], counts()));
+      env.note($sformatf(
+               "round %0d: %s, switch of the %s pushed with %0d lookups in flight (%0d after it); %s",
+               round,
+               what,
+               trie.switch_place,
+               walks,
+               status[5:1],
+               counts()
+               ));
       wait_cycles($urandom_range(600, 300));
     end
     finish_updates("route walks");
-    env.note($sformatf("route walks: at least %0d lookups in flight at each of %0d node writes",
-                       least, rounds));
+    env.note($sformatf(
+             "route walks: at least %0d lookups in flight at each of %0d node writes", least, rounds
+             ));
   endtask
 
   // Flow inserts and deletes, filter bank swaps and multicast list swaps
@@ -681,8 +754,11 @@ class mzp_top_updates extends mzp_top_case;
       wait_cycles($urandom_range(800, 200));
     end
     finish_updates("class updates");
-    env.note($sformatf("class updates: %0d flow identifiers and %0d list blocks reused after their barriers",
-                       reused_ids, reused_blocks));
+    env.note($sformatf(
+             "class updates: %0d flow identifiers and %0d list blocks reused after their barriers",
+             reused_ids,
+             reused_blocks
+             ));
     env.checks++;
     if (reused_ids == 0 || reused_blocks == 0) env.fail("no freed entry or block was reused");
   endtask
@@ -735,8 +811,14 @@ class mzp_top_updates extends mzp_top_case;
         cmodel.chains[bucket][0] : -1;
     key = cmodel.key_of(focus.base);
     action = cls.random_action(focus.egress, 1'b0);
-    what = $sformatf("insert of flow %0d at the head of bucket %0d%s", id, bucket,
-                     freed_ids.exists(id) ? ", reusing a freed entry" : "");
+    what = $sformatf(
+        "insert of flow %0d at the head of bucket %0d%s",
+        id,
+        bucket,
+        freed_ids.exists(
+            id
+        ) ? ", reusing a freed entry" : ""
+    );
 
     // Counters and entry first, then the bucket word that links it
     queue_write(command_of(TBL_EXACT_COUNTER, id, '0));
@@ -778,8 +860,13 @@ class mzp_top_updates extends mzp_top_case;
     end else begin
       int unsigned prev;
       prev = cmodel.chains[bucket][position-1];
-      command = command_of(TBL_EXACT_ENTRY, prev, cls.tables.entry_word(prev,
-          (position < cmodel.chains[bucket].size()) ? int'(cmodel.chains[bucket][position]) : -1));
+      command = command_of(
+          TBL_EXACT_ENTRY,
+          prev,
+          cls.tables.entry_word(
+              prev,
+              (position < cmodel.chains[bucket].size()) ? int'(cmodel.chains[bucket][position]) : -1)
+      );
     end
     cls.pool[f].in_table = 1'b0;
     class_switch(command, what);
@@ -818,9 +905,11 @@ class mzp_top_updates extends mzp_top_case;
     end
     foreach (image[id]) begin
       foreach (image[id][addr]) begin
-        if (!cls.tables.filter_image[shadow].exists(id) ||
-            !cls.tables.filter_image[shadow][id].exists(addr) ||
-            cls.tables.filter_image[shadow][id][addr] != image[id][addr]) begin
+        if (!cls.tables.filter_image[shadow].exists(
+                id
+            ) || !cls.tables.filter_image[shadow][id].exists(
+                addr
+            ) || cls.tables.filter_image[shadow][id][addr] != image[id][addr]) begin
           queue_write(command_of(id, addr, image[id][addr]));
           count++;
         end
@@ -849,7 +938,10 @@ class mzp_top_updates extends mzp_top_case;
     int unsigned copies;
     foreach (cls.pool[i]) begin
       if (cls.pool[i].in_table && cmodel.flows[cls.pool[i].id].action.kind == ACT_MCAST &&
-          cmodel.lists.exists(cmodel.flows[cls.pool[i].id].action.arg)) users.push_back(i);
+          cmodel.lists.exists(
+              cmodel.flows[cls.pool[i].id].action.arg
+          ))
+        users.push_back(i);
     end
     if (users.size() > 0) begin
       group = cmodel.flows[cls.pool[users[$urandom_range(users.size()-1, 0)]].id].action.arg;
@@ -864,8 +956,15 @@ class mzp_top_updates extends mzp_top_case;
       else copy.qid = {2'(QK_VOQ), 14'(other_port() * 8 + $urandom_range(7, 0))};
       list.push_back(copy);
     end
-    what = $sformatf("list of group %0d to block %0d with %0d copies%s", group, block, copies,
-                     freed_blocks.exists(block) ? ", reusing a freed block" : "");
+    what = $sformatf(
+        "list of group %0d to block %0d with %0d copies%s",
+        group,
+        block,
+        copies,
+        freed_blocks.exists(
+            block
+        ) ? ", reusing a freed block" : ""
+    );
 
     // New block first, then the group word
     word = '0;
@@ -962,15 +1061,17 @@ class mzp_top_updates extends mzp_top_case;
       env.write(irq_addr, 32'h1 << IRQ_TBL_DONE);
       wait_cycles(2);
       env.checks++;
-      if (env.ctl.irq !== 1'b0) env.fail($sformatf("barrier %0d: irq still high after the clear",
-                                                   barriers));
+      if (env.ctl.irq !== 1'b0)
+        env.fail($sformatf("barrier %0d: irq still high after the clear", barriers));
       queued = 0;
-      env.note($sformatf("barrier %0d: interrupt %0d cycles after the push; %s", barriers, latency,
-                         counts()));
+      env.note($sformatf(
+               "barrier %0d: interrupt %0d cycles after the push; %s", barriers, latency, counts()
+               ));
     end
     void'(trie.reclaim());
-    env.note($sformatf("%0d of %0d barriers read SEQ_STATUS.BARRIER set while they waited",
-                       seen_waiting, count));
+    env.note(
+        $sformatf(
+        "%0d of %0d barriers read SEQ_STATUS.BARRIER set while they waited", seen_waiting, count));
     env.checks++;
     if (seen_waiting == 0) env.fail("SEQ_STATUS.BARRIER was never seen set while a barrier waited");
     finish_updates("barriers", 1'b0);
@@ -989,26 +1090,41 @@ class mzp_top_updates extends mzp_top_case;
     if (env.watchdog < env.cycle + 300000) env.watchdog = env.cycle + 300000;
     forever begin
       wait_cycles(64);
-      if (env.line_in.idle() && env.fabric.idle() && env.fabric.quiet() &&
-          usb.outstanding() == 0) break;
+      if (env.line_in.idle() && env.fabric.idle() && env.fabric.quiet() && usb.outstanding() == 0)
+        break;
       if ((env.cycle - start) % 16384 < 64) begin
         env.note($sformatf("%s: %0d packets still to leave", what, usb.outstanding()));
       end
       if (env.cycle > start + 200000 || (env.line_in.idle() && env.fabric.idle() &&
-                                         env.cycle > usb.last_progress + 20000)) break;
+                                         env.cycle > usb.last_progress + 20000))
+        break;
     end
     wait_cycles(1000);
     usb.final_check();
     env.checks += usb.copies;
-    env.note($sformatf("%s: %0d packets offered (%0d on the line, %0d from the fabric), %0d copies left, %0d dropped as predicted; %s",
-                       what, usb.packets, line_sent, fabric_sent, usb.copies, usb.dropped,
-                       counts()));
+    env.note($sformatf(
+             "%s: %0d packets offered (%0d on the line, %0d from the fabric), %0d copies left, %0d dropped as predicted; %s",
+             what,
+             usb.packets,
+             line_sent,
+             fabric_sent,
+             usb.copies,
+             usb.dropped,
+             counts()
+             ));
     if (barrier_count > 0) begin
-      env.note($sformatf("%s: %0d barriers, %0d pushes, barrier seen complete after %0d cycles on average and %0d at most",
-                         what, barrier_count, pushes, barrier_sum / barrier_count, barrier_max));
+      env.note($sformatf(
+               "%s: %0d barriers, %0d pushes, barrier seen complete after %0d cycles on average and %0d at most",
+               what,
+               barrier_count,
+               pushes,
+               barrier_sum / barrier_count,
+               barrier_max
+               ));
     end
     env.checks++;
-    if (switched && usb.overlapped == 0) env.fail($sformatf("%s: no packet overlapped a switch", what));
+    if (switched && usb.overlapped == 0)
+      env.fail($sformatf("%s: no packet overlapped a switch", what));
     expect_reg("route", "LOOKUP_COUNT", line_sent);
     expect_reg("exact", "LOOKUP_COUNT", line_sent + fabric_sent);
     expect_reg("gfilter", "LOOKUP_COUNT", line_sent + fabric_sent);
