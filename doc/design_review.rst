@@ -328,9 +328,16 @@ open unless a fix is named.
        tag that is too small, and a reserved flow in the next bucket leaves
        about 15,000 bytes later than the stated jitter bound allows.
      - Major
-     - Not fixed yet. Advance the virtual time with each packet sent again,
-       or charge the aggregate before a new flow's tag is computed.
-     - Not written yet: a directed line scheduler test of this case.
+     - Before the calendar takes an activation, and when the turn ends, the
+       scheduler advances the interface's virtual time to the aggregate's
+       tag plus its returned bytes. The aggregate is sent again only after
+       a pop in the same turn, and a pop never moves the virtual time back.
+       The jitter bound now names the aggregate's dequeues in flight, which
+       a new flow's start misses after a pop as well.
+     - ``linesched_catchup``: four flows start while the aggregate has
+       3,000 to 4,000 bytes uncharged, beside a reserved flow in the next
+       bucket. Before the fix their tags fell 168,000 below exact SCFQ
+       against 24,000 allowed, and after it they fall at most 16,000 below.
    * - The first-chunk pools of reassembly grew to 20 chunks, but the rest
        check of the top-level tests still allowed 16.
      - Minor

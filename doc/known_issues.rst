@@ -116,11 +116,10 @@ Weaknesses
    * - Item
      - Reason
    * - Open review findings
-     - The review of the classification, scheduling and control changes found three faults not
+     - The review of the classification, scheduling and control changes found two faults not
        fixed yet (design review, last table): pacing charges packets by bytes rather than by
-       fabric slots and ``CAPACITY`` sets nothing aside for control cells, an input counted at
-       its base rate can overlap a newly released share when reservations change, and a
-       best-effort aggregate sent again without a calendar pop leaves the virtual time behind.
+       fabric slots and ``CAPACITY`` sets nothing aside for control cells, and an input counted
+       at its base rate can overlap a newly released share when reservations change.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight

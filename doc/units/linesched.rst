@@ -93,11 +93,17 @@ the calendar. The second is when the reinsert after its last pop put it at
 the head of the first occupied bucket, and its tag plus the most bytes it can
 have uncharged (five maximum packets, 46,080 bytes, times its
 ``inv_weight``) stays inside that bucket. In both cases a pop could return
-nothing else, so the order is that of the calendar. The bytes are charged at
-the next pop, which comes once the debt reaches 9,216 bytes or any other
-command reaches the calendar. Note that ``V`` is not advanced by these
-dequeues, so a flow that becomes backlogged meanwhile starts from the tag of
-the aggregate's last pop, which can only move the flow ahead.
+nothing else, so the order is that of the calendar. The aggregate is sent
+again only after it has been popped once in the same turn. The bytes are
+charged to its tag at the next pop, which comes once the debt reaches 9,216
+bytes or a command other than an advance reaches the calendar.
+
+``V`` follows these dequeues. Before the calendar takes an activation, and
+when the turn ends, the scheduler advances the interface's ``V`` to the
+aggregate's tag plus its returned bytes times its ``inv_weight``. A flow that
+becomes backlogged meanwhile therefore starts from the aggregate's last
+returned packet, as it would after a pop. ``V`` never moves back, so a pop
+sets it to the popped tag only when that tag is later.
 
 A popped flow is out of the calendar until its response returns with the
 length of its new head. It cannot come back with a tag below its old tag plus
@@ -146,9 +152,13 @@ With ``B(X)`` the bytes of the interface's packets whose exact SCFQ
 tags are at most ``X``, the bytes that the interface sends up to and
 including ``p`` are at most
 
-``B(T + w) + 2 * L_max``
+``B(T + w + D) + 2 * L_max``
 
-where ``L_max`` is the largest packet on the interface. At the interface's
+where ``L_max`` is the largest packet on the interface. ``D`` is zero while
+no client becomes backlogged. A client that does starts from ``V``, which
+misses the aggregate's dequeues still in flight (after a pop as after a
+packet sent again), so its tags can lie up to
+``D = 3 * L_max * inv_weight`` of the aggregate below exact SCFQ. At the interface's
 rate ``R`` (bytes per cycle), ``p`` leaves no later than exact SCFQ lets the
 last packet with a tag of at most ``T + w`` leave, plus ``2 * L_max / R``.
 With ``N`` clients whose ``1/inv_weight`` add up to ``S``, this is at most
@@ -327,7 +337,15 @@ shaper          Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10
 alternating     A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
 window          A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
 decision        Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
+catchup         An aggregate sent again without a pop, a reserved flow in the next bucket, and four flows that become backlogged while the aggregate has 3,000 to 4,000 bytes uncharged, every reserved tag and departure checked
 ==============  ==========================================================================================
+
+In the ``catchup`` test every client has 1,000-byte packets, so the testbench
+computes exact SCFQ in closed form. A new flow starts at the aggregate's
+bytes dequeued when its event is taken, times the aggregate's
+``inv_weight``. Its tags must lie at most ``D`` below exact SCFQ, the
+reserved flow's tags must match exactly, and every reserved departure is
+checked against the bound with ``D``.
 
 The ``rate`` test was written for the scheduler without SCFQ and is kept with
 its bound. The ``random`` and ``reset`` tests were changed only where the

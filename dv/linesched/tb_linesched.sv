@@ -206,6 +206,24 @@ module tb_linesched;
   longint departures_checked;
   longint worst_margin;
 
+  // Exact SCFQ of an aggregate, a reserved flow and flows that start later, all of one length
+  localparam int CU_NEW = 4;
+  bit cu_on;
+  int cu_if;
+  int cu_old;
+  longint cu_len;
+  longint cu_width;
+  longint cu_be_invw;
+  longint cu_old_invw;
+  longint cu_new_invw;
+  bit cu_started[CU_NEW];
+  longint cu_vstart[CU_NEW];
+  longint cu_be_bytes;
+  longint cu_hw_bytes;
+  longint cu_margin;
+  longint cu_worst_lag;
+  int cu_deqs[CU_NEW+1];
+
   // Departure log for the accuracy script
   int log_fd;
   longint if_first_t[NUM_IF];
@@ -344,6 +362,60 @@ module tb_linesched;
     end
   endfunction
 
+  // Bytes that exact SCFQ serves on the interface of the catch-up test up to tag x
+  function automatic longint cu_exact_bytes(longint x);
+    longint pkts;
+    pkts = x / (cu_len * cu_be_invw) + x / (cu_len * cu_old_invw);
+    for (int n = 0; n < CU_NEW; n++) begin
+      if (cu_started[n] && x > cu_vstart[n]) pkts += (x - cu_vstart[n]) / (cu_len * cu_new_invw);
+    end
+    return pkts * cu_len;
+  endfunction
+
+  // Check a dequeue on the interface of the catch-up test
+  function automatic void cu_check(mzp_qid_t qid, int unsigned len);
+    longint want;
+    longint got;
+    longint bound;
+    int which;
+    cu_hw_bytes += len;
+    if (qid.kind == QK_BE) begin
+      cu_be_bytes += len;
+      return;
+    end
+    which = int'(qid.index) - cu_old;
+    cu_deqs[which]++;
+    got = longint'(dut.deq_tag);
+    if (which == 0) begin
+      want = cu_deqs[0] * cu_len * cu_old_invw;
+      if (got != want) begin
+        fail($sformatf("flow %0d packet %0d has tag %0d, exact SCFQ gives %0d", cu_old,
+                       cu_deqs[0], got, want));
+      end
+    end else begin
+      // A new flow starts from V, which can miss the aggregate's dequeues in flight
+      want = cu_vstart[which-1] + cu_deqs[which] * cu_len * cu_new_invw;
+      if (want - got > cu_worst_lag) cu_worst_lag = want - got;
+      if (got > want || want - got > SPEC_DEPTH * cu_len * cu_be_invw) begin
+        fail($sformatf(
+             "flow %0d packet %0d has tag %0d, exact SCFQ gives %0d less at most %0d in flight",
+             qid.index,
+             cu_deqs[which],
+             got,
+             want,
+             SPEC_DEPTH * cu_len * cu_be_invw
+             ));
+      end
+    end
+    // A client that started while the aggregate's dequeues were in flight can run ahead by them
+    bound = cu_exact_bytes(want + cu_width + SPEC_DEPTH * cu_len * cu_be_invw) + INFLIGHT_PASS * cu_len;
+    if (bound - cu_hw_bytes < cu_margin) cu_margin = bound - cu_hw_bytes;
+    if (cu_hw_bytes > bound) begin
+      fail($sformatf("flow %0d packet %0d leaves after %0d bytes, exact SCFQ plus the bound allows %0d",
+                     qid.index, cu_deqs[which], cu_hw_bytes, bound));
+    end
+  endfunction
+
   // Carry out one dequeue slot and schedule its response
   function automatic void dequeue(mzp_qid_t qid, longint slot);
     timed_rsp_t tr;
@@ -357,6 +429,7 @@ module tb_linesched;
     if (qid.kind == QK_BE && int'(qid.index) < NUM_BEQ && be_q[qid.index].size() > 0) begin
       p = be_q[qid.index].pop_front();
       found = 1'b1;
+      if (cu_on && int'(qid.index) / 4 == cu_if) cu_check(qid, p.len);
       tr.rsp.next_valid = be_q[qid.index].size() > 0;
       if (tr.rsp.next_valid) tr.rsp.next_len = LEN_W'(be_q[qid.index][0].len);
       exp_line.push_back(p.id);
@@ -367,6 +440,7 @@ module tb_linesched;
       p = flow_q[qid.index].pop_front();
       found = 1'b1;
       check_flow_dequeue(int'(qid.index), p.len);
+      if (cu_on && flow_if[qid.index] == cu_if) cu_check(qid, p.len);
       if (keep_backlog && flow_keep[qid.index]) begin
         while (flow_q[qid.index].size() < keep_depth) arrive_flow(int'(qid.index), slot);
       end
@@ -566,6 +640,11 @@ module tb_linesched;
 
     // Carry out the handshakes that complete at the next rising edge
     evt_held = evt_valid && !evt_ready;
+    if (cu_on && evt_valid && evt_ready && evt.qid.kind == QK_FLOW &&
+        int'(evt.qid.index) > cu_old && int'(evt.qid.index) <= cu_old + CU_NEW) begin
+      cu_started[int'(evt.qid.index)-cu_old-1] = 1'b1;
+      cu_vstart[int'(evt.qid.index)-cu_old-1]  = cu_be_bytes * cu_be_invw;
+    end
     if (proc_credit_valid && proc_credit_ready) begin
       credits_sent += proc_credit_count;
       credit_events_sent++;
@@ -810,6 +889,13 @@ module tb_linesched;
     worst_margin = 64'h7fff_ffff_ffff_ffff;
     flow_span = 0;
     flow_pct = 0;
+    cu_on = 1'b0;
+    cu_started = '{default: 1'b0};
+    cu_be_bytes = 0;
+    cu_hw_bytes = 0;
+    cu_deqs = '{default: 0};
+    cu_margin = 64'h7fff_ffff_ffff_ffff;
+    cu_worst_lag = 0;
   endtask
 
   // Initialize the RAMs and let the unit run
@@ -1340,6 +1426,79 @@ module tb_linesched;
     $display("alternating: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
   endtask
 
+  // A flow becomes backlogged while the aggregate is sent again without a pop, beside a reserved
+  // flow in the next bucket
+  task automatic test_catchup();
+    localparam int SHIFT = 20;
+    int waited;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    cu_if = 9;
+    cu_old = 20;
+    cu_len = 1000;
+    cu_width = 64'd1 << SHIFT;
+    cu_be_invw = 8;
+    cu_old_invw = 1100;
+    cu_new_invw = 1;
+    set_iface(cu_if, 0, 0, SHIFT);
+    tbl_write(TBL_FLOW, NUM_FLOWS + cu_if, 64'(cu_be_invw));
+    set_flow(cu_old, cu_if, cu_old_invw);
+    for (int f = cu_old + 1; f <= cu_old + CU_NEW; f++) set_flow(f, cu_if, cu_new_invw);
+    for (int f = cu_old; f <= cu_old + CU_NEW; f++) begin
+      flow_len_lo[f] = int'(cu_len);
+      flow_len_hi[f] = int'(cu_len);
+      flow_keep[f]   = 1'b1;
+    end
+    while (flow_q[cu_old].size() < keep_depth) arrive_flow(cu_old, cyc);
+    backlog_len[cu_if] = int'(cu_len);
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    cu_on = 1'b1;
+    set_iface(cu_if, 36864, 0, SHIFT);
+
+    // Start the new flows while the aggregate has several packets sent and not yet charged
+    waited = 0;
+    while (!(cu_be_bytes >= 30 * cu_len && dut.be_debt[cu_if] >= 3000 &&
+             dut.be_debt[cu_if] <= 4000) && waited < 20000) begin
+      cycle_models();
+      waited++;
+    end
+    if (cu_be_bytes >= 80 * cu_len || waited >= 20000) begin
+      fail("the aggregate was not sent again without a pop with its debt between 3,000 and 4,000");
+    end
+    $display("catchup: new flows arrive after %0d bytes of the aggregate, %0d not yet charged",
+             cu_be_bytes, dut.be_debt[cu_if]);
+    for (int f = cu_old + 1; f <= cu_old + CU_NEW; f++) begin
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+
+    // Run until the reserved flow in the next bucket has sent twice
+    waited = 0;
+    while (cu_deqs[0] < 2 && waited < 200000) begin
+      cycle_models();
+      waited++;
+      if (waited % 5000 == 0) begin
+        $display("catchup: %0d cycles, %0d bytes on the interface, %0d packets of the reserved flow",
+                 waited, cu_hw_bytes, cu_deqs[0]);
+      end
+    end
+    for (int n = 0; n < CU_NEW; n++) begin
+      if (!cu_started[n]) fail($sformatf("the event of flow %0d was never taken", cu_old + 1 + n));
+      if (cu_deqs[n+1] < 100) fail($sformatf("flow %0d sent too little to judge", cu_old + 1 + n));
+    end
+    if (cu_deqs[0] < 2) fail("the reserved flow did not send twice");
+    $display("catchup: exact SCFQ starts the first new flow at V = %0d, largest shortfall of the tags %0d",
+             cu_vstart[0], cu_worst_lag);
+    $display("catchup: smallest margin to exact SCFQ plus the bound %0d bytes", cu_margin);
+    cu_on = 1'b0;
+    drain(200000);
+  endtask
+
   // Processor window held, reopened by credit events and by the register, excess counted
   task automatic test_window();
     localparam int Q = 5;
@@ -1453,6 +1612,7 @@ module tb_linesched;
       "alternating": test_alternating();
       "window": test_window();
       "decision": test_decision();
+      "catchup": test_catchup();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin

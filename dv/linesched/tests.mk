@@ -70,3 +70,9 @@ linesched_decision_FILES    := $(LINESCHED_FILES)
 linesched_decision_PLUSARGS := +test=decision
 linesched_decision_SEEDS    := 1
 linesched_decision_TIMEOUT  := 900
+
+TESTS += linesched_catchup
+linesched_catchup_TOP      := tb_linesched
+linesched_catchup_FILES    := $(LINESCHED_FILES)
+linesched_catchup_PLUSARGS := +test=catchup
+linesched_catchup_SEEDS    := 1

@@ -236,6 +236,15 @@ module mzp_linesched #(
   logic [FTAG_W-1:0] lead_room;
   logic lead_fits;
 
+  // Virtual time of the current interface while its aggregate is sent again
+  logic be_base_valid;
+  logic [FTAG_W-1:0] be_base;
+  logic [INVW_W-1:0] be_base_inv_weight;
+  logic [FTAG_W-1:0] be_vtime;
+  logic [DEBT_W+INVW_W-1:0] be_vtime_charge;
+  logic evt_activate;
+  logic push_advance;
+
   // Calendar commands
   logic push_pop;
   cal_cmd_t cmd_pop;
@@ -416,7 +425,7 @@ module mzp_linesched #(
   // is in flight, and its uncharged bytes are below one maximum packet. A pop could return nothing
   // else, and the bytes are charged at its next pop.
   assign be_repeat = serve_ok && ((cal_alone && (cal_alone_iface == cur_if)) || be_lead) &&
-      be_in_cal[cur_if] && !floor_valid && (be_after != '0) &&
+      be_base_valid && be_in_cal[cur_if] && !floor_valid && (be_after != '0) &&
       (be_debt[cur_if] < DEBT_W'(MAX_PKT_BYTES)) && (32'(held_count) < HELD_DEPTH);
 
   // The aggregate also goes again while it heads the first bucket and its charged tag would not
@@ -656,14 +665,47 @@ module mzp_linesched #(
 
   // Put the aggregate back at once, or retire it when its queues ran dry
   always_comb begin
-    push_pop = pop_be;
+    push_pop = pop_be || push_advance;
     cmd_pop = '0;
-    cmd_pop.op = pop_be_idle ? CAL_RETIRE : CAL_REINSERT;
     cmd_pop.iface = cur_if;
     cmd_pop.client = cal_pop_client;
-    cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
+    if (pop_be) begin
+      cmd_pop.op = pop_be_idle ? CAL_RETIRE : CAL_REINSERT;
+      cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
+    end else begin
+      cmd_pop.op = CAL_ADVANCE;
+      cmd_pop.tag = be_vtime;
+    end
     cmd_pop.bnum = BNUM_W'(cmd_pop.tag >> shift[cur_if]);
   end
+
+  // Track the tag of the aggregate's last returned packet. The aggregate is sent again only after
+  // a pop in the same turn, so that the tag it went back with is known here.
+  assign be_vtime_charge = (DEBT_W + INVW_W)'(be_debt_now) * (DEBT_W + INVW_W)'(be_base_inv_weight);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_base_valid <= 1'b0;
+      be_base <= '0;
+      be_base_inv_weight <= '0;
+      be_vtime <= '0;
+    end else begin
+      if (turn_start) be_base_valid <= 1'b0;
+      else if (pop_be) be_base_valid <= 1'b1;
+      if (pop_be) begin
+        be_base <= cmd_pop.tag;
+        be_base_inv_weight <= cal_pop_inv_weight;
+        be_vtime <= cmd_pop.tag;
+      end else begin
+        be_vtime <= be_base + FTAG_W'(be_vtime_charge);
+      end
+    end
+  end
+
+  // Bring the calendar's virtual time up to the aggregate's packets sent without a pop, before a
+  // new client's tag is made from it and when the turn ends. Their bytes are charged to the
+  // aggregate itself only at its next pop.
+  assign push_advance = be_base_valid && (turn_end || evt_activate);
 
   // Queue the calendar work of a response or an event, after that of a pop
   always_comb begin
@@ -682,14 +724,12 @@ module mzp_linesched #(
       // A response can find the aggregate retired by a pop that saw no packet
       push_other   = 1'b1;
       cmd_other.op = CAL_ACTIVATE;
-    end else if (evt_go && evt.qid.kind == QK_FLOW && evt.nonempty &&
-                 32'(evt.qid.index) < NUM_FLOWS) begin
+    end else if (evt_activate && evt.qid.kind == QK_FLOW) begin
       push_other = 1'b1;
       cmd_other.op = CAL_ACTIVATE;
       cmd_other.client = CL_W'(evt.qid.index);
       cmd_other.len = evt.head_len;
-    end else if (evt_go && evt.qid.kind == QK_BE && evt.nonempty && 32'(evt.qid.index) < NUM_BEQ &&
-                 !be_in_cal[evt_be_if]) begin
+    end else if (evt_activate) begin
       push_other = 1'b1;
       cmd_other.op = CAL_ACTIVATE;
       cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(evt_be_if);
@@ -697,9 +737,15 @@ module mzp_linesched #(
   end
   assign evt_be_if = IF_IDX_W'(evt.qid.index >> 2);
 
+  // Events that bring a client into the calendar
+  assign evt_activate = evt_go && evt.nonempty &&
+      ((evt.qid.kind == QK_FLOW && 32'(evt.qid.index) < NUM_FLOWS) ||
+       (evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ && !be_in_cal[evt_be_if]));
+
   // Events wait for a cycle without a response or pop, and for room behind the slots in flight
+  // for an activation and the advance ahead of it
   assign evt_ready = run && !rsp_valid && !rq_valid && !cal_pop_valid &&
-      (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 2 <= CMD_DEPTH);
+      (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 3 <= CMD_DEPTH);
 
   // Command queue with two write ports
   assign cmdq_out_valid = (cmdq_count != '0);
@@ -1148,6 +1194,8 @@ module mzp_linesched #(
       32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_line && line_inflight == '0));
   a_overdraft :
   assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
+  a_advance_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) push_advance |-> !pop_be);
   a_repeat_alone :
   assert property (@(posedge clk) disable iff (!rst_n) be_repeat |-> !pop_go && !cal_pop_valid);
   a_debt_fits :

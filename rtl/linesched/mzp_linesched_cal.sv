@@ -95,7 +95,7 @@ module mzp_linesched_cal #(
     logic [LEVELS-1:0][BUCKETS-1:0] occ;
   } iface_state_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_LOAD,
     S_ACT_FLOW,
@@ -111,7 +111,8 @@ module mzp_linesched_cal #(
     S_MOVE_READ,
     S_MOVE_FLOW,
     S_MOVE_PLACE,
-    S_MOVE_LINK
+    S_MOVE_LINK,
+    S_ADVANCE
   } cal_state_e;
 
   cal_state_e state;
@@ -182,6 +183,11 @@ module mzp_linesched_cal #(
   logic held_back;
   logic [DIGIT_W-1:0] lead_bucket_q;
 
+  // Later of two tags, modulo 2^40
+  function automatic logic [FTAG_W-1:0] later(logic [FTAG_W-1:0] a, logic [FTAG_W-1:0] b);
+    return ($signed(b - a) > 0) ? b : a;
+  endfunction
+
   function automatic logic [BKT_W-1:0] bucket_addr(logic [IF_IDX_W-1:0] iface, cal_slot_t slot);
     return BKT_W'(iface) * BKT_W'(LEVELS * BUCKETS) + BKT_W'(slot.level) * BKT_W'(BUCKETS) +
         BKT_W'(slot.bucket);
@@ -194,10 +200,16 @@ module mzp_linesched_cal #(
   // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
   assign accept = cmd_valid && cmd_ready;
   assign accept_hit = accept && is_hit_q && (is_if_q == cmd_iface) &&
-      (cmd_op == CAL_POP || cmd_op == CAL_REINSERT);
+      (cmd_op == CAL_POP || cmd_op == CAL_REINSERT || cmd_op == CAL_ADVANCE);
   always_comb begin
     step = state;
-    if (accept_hit) step = (cmd_op == CAL_POP) ? S_PICK : S_PLACE;
+    if (accept_hit) begin
+      case (cmd_op)
+        CAL_POP: step = S_PICK;
+        CAL_ADVANCE: step = S_ADVANCE;
+        default: step = S_PLACE;
+      endcase
+    end
   end
   assign cur_iface  = (state == S_IDLE) ? cmd_iface : iface_q;
   assign cur_client = (state == S_IDLE) ? cmd_client : client_q;
@@ -340,7 +352,7 @@ module mzp_linesched_cal #(
         head_wr_addr = bucket_addr(iface_q, slot_q);
         head_wdata = flow_rdata.next;
         if (!flow_rdata.linked) is_d.occ[0][slot_q.bucket] = 1'b0;
-        is_d.vtime = flow_rdata.tag;
+        is_d.vtime = later(is_q.vtime, flow_rdata.tag);
         is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
         is_d.count = is_q.count - 1'b1;
         is_we = 1'b1;
@@ -348,6 +360,10 @@ module mzp_linesched_cal #(
       S_MOVE_READ: begin
         flow_rd = 1'b1;
         flow_rd_addr = client_q;
+      end
+      S_ADVANCE: begin
+        is_d.vtime = later(is_q.vtime, cur_tag);
+        is_we = 1'b1;
       end
       S_MOVE_PLACE: begin
         if (place_busy) begin
@@ -440,6 +456,7 @@ module mzp_linesched_cal #(
           is_q <= is_rdata;
           if (op_q == CAL_POP) state <= S_PICK;
           else if (op_q == CAL_ACTIVATE) state <= S_ACT_TAG;
+          else if (op_q == CAL_ADVANCE) state <= S_ADVANCE;
           else state <= S_PLACE;
         end
         S_ACT_FLOW: begin
@@ -531,6 +548,7 @@ module mzp_linesched_cal #(
             state <= S_PICK;
           end
         end
+        S_ADVANCE: state <= S_IDLE;
         default: state <= S_IDLE;
       endcase
     end
@@ -548,7 +566,8 @@ module mzp_linesched_cal #(
       lead_client <= '0;
       lead_bucket_q <= '0;
     end else begin
-      if (accept) lead <= 1'b0;
+      // Moving the virtual time leaves every bucket as it was
+      if (accept && cmd_op != CAL_ADVANCE) lead <= 1'b0;
       if (step == S_PLACE) begin
         lead <= (((state == S_IDLE) ? cmd_op : op_q) == CAL_REINSERT) && (place_slot.level == 2'd0) &&
             ((is_q.occ[0] & ((BUCKETS'(1) << place_slot.bucket) - 1'b1)) == '0);

@@ -31,11 +31,12 @@ package mzp_linesched_pkg;
   localparam logic [5:0] TBL_SHAPER = 6'd58;
 
   // Calendar commands
-  typedef enum logic [1:0] {
-    CAL_POP      = 2'd0,
-    CAL_ACTIVATE = 2'd1,
-    CAL_REINSERT = 2'd2,
-    CAL_RETIRE   = 2'd3
+  typedef enum logic [2:0] {
+    CAL_POP      = 3'd0,
+    CAL_ACTIVATE = 3'd1,
+    CAL_REINSERT = 3'd2,
+    CAL_RETIRE   = 3'd3,
+    CAL_ADVANCE  = 3'd4
   } cal_op_e;
 
   // Interface parameters read at the start of a turn
