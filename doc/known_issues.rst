@@ -90,10 +90,9 @@ Features not built yet
 
    * - Feature
      - State
-   * - Byte DRR inside an interface
-     - The four best-effort queues of an interface take one packet each in turn, not bytes by
-       deficit round robin. Quanta between interfaces follow the registers, not the shaper
-       rates.
+   * - Interface quanta from the shaper rates
+     - Quanta between interfaces follow the interface table words, not the shaper rates, so
+       software must keep them in proportion to bound a round.
    * - Per-reason drop counters in the statistics engine
      - The engine counts the port taps. Drops by reason, admission discards and push-outs stay
        in 32-bit counters of their units.
@@ -166,5 +165,5 @@ Weaknesses
        gained its calendar, and the equivalence check now runs out of its budget on it.
    * - Repeated logic and long files
      - Parts of output segmentation's line and processor streams are written twice rather than
-       shared. ``mzp_reasm_fab.sv`` (about 700 lines) and ``mzp_linesched.sv`` (about 1,100
-       lines with declarations) are past about 600 lines of logic and are to be split.
+       shared. ``mzp_reasm_fab.sv`` (about 700 lines) is past about 600 lines of logic and is
+       to be split.

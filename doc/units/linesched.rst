@@ -9,8 +9,9 @@ manager, and hands each returned descriptor to output segmentation.
 On the line, interfaces take turns by deficit round robin, and an interface
 whose token-bucket shaper has gone negative is skipped. Inside an interface,
 self-clocked fair queueing (SCFQ) serves its reserved flows and its
-best-effort aggregate, which is one SCFQ client that serves the interface's
-four best-effort queues in turn. Clients are sorted by finish tag in a
+best-effort aggregate, which is one SCFQ client that shares out its turns
+among the interface's four best-effort queues by deficit round robin in
+bytes. Clients are sorted by finish tag in a
 calendar of buckets, an approximate radix sort whose only error is bounded
 below. The processor port serves its queues round robin, each held to an
 outstanding-packet window.
@@ -104,6 +105,31 @@ aggregate's tag plus its returned bytes times its ``inv_weight``. A flow that
 becomes backlogged meanwhile therefore starts from the aggregate's last
 returned packet, as it would after a pop. ``V`` never moves back, so a pop
 sets it to the popped tag only when that tag is later.
+
+Best-effort queues
+~~~~~~~~~~~~~~~~~~
+
+Each time the aggregate is popped or sent again, one of the interface's four
+best-effort queues sends a packet. The scheduler stays on a queue while its
+deficit is above zero and takes the length of every returned packet off it.
+Once the deficit is spent, the next queue that holds a packet (in increasing
+order, wrapping) becomes current and its quantum is added to its deficit. A
+queue found empty loses its deficit. Up to three of a queue's packets can be
+in flight when its deficit runs out, so a deficit can fall up to three
+packets below zero, and the queue makes this up at its next visit. The
+quantum in bytes is set per interface (bits 47:32 of its interface word).
+The reset value of 0 gives one packet to each queue in turn.
+
+Set the quantum to at least the largest best-effort packet of the
+interface. With a smaller quantum, a queue's debt is held at 27,648 bytes
+(three maximum packets) and large packets gain on small ones. With every
+queue backlogged, each queue's bytes stay within one quantum plus one packet
+of a quarter of the interface's best-effort bytes.
+
+The pointer and the four deficits are kept in the interface's calendar word.
+The scheduler takes them from the turn's first pop of the aggregate, keeps
+them while the turn lasts, and writes them back with the advance of the
+virtual time at the end of the turn.
 
 A popped flow is out of the calendar until its response returns with the
 length of its new head. It cannot come back with a tag below its old tag plus
@@ -206,7 +232,7 @@ with ``err``.
 Identifier  Address                                                                         Word
 ==========  ==============================================================================  ========================================================================
 56          Flow, 0 to ``CFG.num_flows - 1``, then one best-effort aggregate per interface  Bits 23:0 ``inv_weight``, bits 31:24 interface
-57          Interface                                                                       Bits 15:0 quantum in bytes (reset 9,216), bits 23:16 framing overhead in bytes, bits 28:24 bucket width shift ``s``
+57          Interface                                                                       Bits 15:0 quantum in bytes (reset 9,216), bits 23:16 framing overhead in bytes, bits 28:24 bucket width shift ``s``, bits 47:32 best-effort queue quantum in bytes
 58          Interface                                                                       Bit 0 shaper on, bits 32:1 rate in bytes per cycle with 28 fractional bits, bits 48:33 burst limit in bytes
 ==========  ==============================================================================  ========================================================================
 
@@ -337,6 +363,7 @@ shaper          Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10
 alternating     A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
 window          A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
 decision        Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
+drr             Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface with a quantum of 3,000 bytes, each queue's bytes after every departure
 catchup         An aggregate sent again without a pop, a reserved flow in the next bucket, and four flows that become backlogged while the aggregate has 3,000 to 4,000 bytes uncharged, every reserved tag and departure checked
 ==============  ==========================================================================================
 
@@ -346,6 +373,11 @@ bytes dequeued when its event is taken, times the aggregate's
 ``inv_weight``. Its tags must lie at most ``D`` below exact SCFQ, the
 reserved flow's tags must match exactly, and every reserved departure is
 checked against the bound with ``D``.
+
+In the ``drr`` test the testbench checks each queue's bytes after every
+departure of the interface against a quarter of the interface's bytes, and
+against a reference deficit round robin that has sent as many bytes and
+starts at the same queue. Both must stay within one quantum plus one packet.
 
 The ``rate`` test was written for the scheduler without SCFQ and is kept with
 its bound. The ``random`` and ``reset`` tests were changed only where the
@@ -375,11 +407,13 @@ mixed           pass        pass        Small interface 0.00398 of the bytes
 rate            pass        pass        2.44 cycles per decision, bound 3.0
 reset           pass        pass
 reserved        pass        pass        Largest flow error 0.63 of the allowed error (0.78 in Verilator), exact SCFQ reaches 0.63 over the same window
-reserved_busy   pass        pass        Largest flow error 0.76 of the allowed error (0.82 in Verilator), exact SCFQ reaches 0.74
+reserved_busy   pass        pass        Largest flow error 0.73 of the allowed error (0.82 in Verilator before the best-effort change)
 shaper          pass        pass        Largest error 0.033% of the rate, within 4,779 bytes at 10 Gb/s
 alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
 window          pass        pass
 decision        pass        pass        2.45 cycles per decision, bound 4.1
+catchup         pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+drr             pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
 ==============  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each

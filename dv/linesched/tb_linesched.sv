@@ -163,6 +163,7 @@ module tb_linesched;
   bit arrivals_on;
   bit keep_backlog;
   int keep_depth;
+  int queue_len[NUM_BEQ];
 
   // Results
   longint line_cmds;
@@ -223,6 +224,20 @@ module tb_linesched;
   longint cu_margin;
   longint cu_worst_lag;
   int cu_deqs[CU_NEW+1];
+
+  // Deficit round robin among the four best-effort queues of one interface
+  bit drr_on;
+  int drr_if;
+  longint drr_quantum;
+  longint drr_bytes[4];
+  longint drr_total;
+  longint drr_ref_bytes[4];
+  longint drr_ref_total;
+  longint drr_ref_deficit[4];
+  int drr_ref_queue;
+  longint drr_worst_share;
+  longint drr_worst_model;
+  longint drr_checked;
 
   // Departure log for the accuracy script
   int log_fd;
@@ -486,6 +501,58 @@ module tb_linesched;
     return {c.desc.flow_id, c.desc.head};
   endfunction
 
+  // Reference DRR with every queue backlogged: serve the queue while its deficit covers its next
+  // packet, then give the next queue its quantum
+  function automatic void drr_ref_step();
+    int q;
+    q = drr_ref_queue;
+    while (drr_ref_deficit[q] < queue_len[drr_if*4+q]) begin
+      q = (q + 1) % 4;
+      drr_ref_deficit[q] += drr_quantum;
+    end
+    drr_ref_queue = q;
+    drr_ref_deficit[q] -= queue_len[drr_if*4+q];
+    drr_ref_bytes[q] += queue_len[drr_if*4+q];
+    drr_ref_total += queue_len[drr_if*4+q];
+  endfunction
+
+  // Check the byte shares after each departure of the interface, against the fair share and
+  // against the reference DRR once it has sent as much
+  function automatic void drr_take(mzp_seg_cmd_t c);
+    longint limit;
+    longint largest;
+    int q;
+    q = int'(c.qid.index) % 4;
+    drr_bytes[q] += c.desc.len;
+    drr_total += c.desc.len;
+    while (drr_ref_total < drr_total) drr_ref_step();
+    largest = 0;
+    for (int n = 0; n < 4; n++) begin
+      if (queue_len[drr_if*4+n] > largest) largest = queue_len[drr_if*4+n];
+    end
+    limit = drr_quantum + largest;
+    drr_checked++;
+    for (int n = 0; n < 4; n++) begin
+      longint share;
+      longint model;
+      share = drr_bytes[n] * 4 - drr_total;
+      if (share < 0) share = -share;
+      share = share / 4;
+      model = drr_bytes[n] - drr_ref_bytes[n];
+      if (model < 0) model = -model;
+      if (share > drr_worst_share) drr_worst_share = share;
+      if (model > drr_worst_model) drr_worst_model = model;
+      if (share > limit) begin
+        fail($sformatf("queue %0d has %0d of %0d bytes, %0d from its share against %0d allowed",
+                       n, drr_bytes[n], drr_total, share, limit));
+      end
+      if (model > limit) begin
+        fail($sformatf("queue %0d has %0d bytes, the reference DRR %0d, %0d apart against %0d allowed",
+                       n, drr_bytes[n], drr_ref_bytes[n], model, limit));
+      end
+    end
+  endfunction
+
   // Check a line command against the dequeue order and the round bounds
   function automatic void take_line_cmd(mzp_seg_cmd_t c);
     int unsigned want;
@@ -500,6 +567,7 @@ module tb_linesched;
     end
     line_cmds++;
     i = int'(c.desc.out_if);
+    if (drr_on && c.qid.kind == QK_BE && int'(c.qid.index) / 4 == drr_if) drr_take(c);
     if (c.qid.kind == QK_FLOW) begin
       flow_cmds++;
       flow_bytes[c.qid.index] += c.desc.len;
@@ -587,7 +655,8 @@ module tb_linesched;
       for (int n = 0; n < 4; n++) begin
         if (n > 0 && backlog_len[i] == MAX_PKT) continue;
         while (be_q[i*4+n].size() < keep_depth) begin
-          arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, MAX_PKT) : backlog_len[i], slot);
+          if (queue_len[i*4+n] > 0) arrive_be(i * 4 + n, queue_len[i*4+n], slot);
+          else arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, MAX_PKT) : backlog_len[i], slot);
         end
       end
     end
@@ -867,6 +936,7 @@ module tb_linesched;
     line_bytes_model = 0;
     credits_sent = 0;
     credit_events_sent = 0;
+    for (int q = 0; q < NUM_BEQ; q++) queue_len[q] = 0;
     for (int i = 0; i < NUM_IF; i++) begin
       served[i] = 0;
       turns[i] = 0;
@@ -890,6 +960,7 @@ module tb_linesched;
     flow_span = 0;
     flow_pct = 0;
     cu_on = 1'b0;
+    drr_on = 1'b0;
     cu_started = '{default: 1'b0};
     cu_be_bytes = 0;
     cu_hw_bytes = 0;
@@ -1463,8 +1534,8 @@ module tb_linesched;
 
     // Start the new flows while the aggregate has several packets sent and not yet charged
     waited = 0;
-    while (!(cu_be_bytes >= 30 * cu_len && dut.be_debt[cu_if] >= 3000 &&
-             dut.be_debt[cu_if] <= 4000) && waited < 20000) begin
+    while (!(cu_be_bytes >= 30 * cu_len && dut.u_beq.be_debt[cu_if] >= 3000 &&
+             dut.u_beq.be_debt[cu_if] <= 4000) && waited < 20000) begin
       cycle_models();
       waited++;
     end
@@ -1472,7 +1543,7 @@ module tb_linesched;
       fail("the aggregate was not sent again without a pop with its debt between 3,000 and 4,000");
     end
     $display("catchup: new flows arrive after %0d bytes of the aggregate, %0d not yet charged",
-             cu_be_bytes, dut.be_debt[cu_if]);
+             cu_be_bytes, dut.u_beq.be_debt[cu_if]);
     for (int f = cu_old + 1; f <= cu_old + CU_NEW; f++) begin
       while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
     end
@@ -1497,6 +1568,49 @@ module tb_linesched;
     $display("catchup: smallest margin to exact SCFQ plus the bound %0d bytes", cu_margin);
     cu_on = 1'b0;
     drain(200000);
+  endtask
+
+  // Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface
+  task automatic test_drr();
+    localparam int LENGTH = 40000;
+    int sizes[4];
+    sizes = '{64, 300, 1000, 1500};
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    drr_if = 4;
+    drr_quantum = 3000;
+    tbl_write(TBL_IFACE, drr_if, 64'(9216) | (64'(drr_quantum) << 32));
+    tbl_expect(TBL_IFACE, drr_if, 64'(9216) | (64'(drr_quantum) << 32), "interface 4");
+    for (int n = 0; n < 4; n++) queue_len[drr_if*4+n] = sizes[n];
+    backlog_len[drr_if] = 64;
+    drr_bytes = '{default: 0};
+    drr_ref_bytes = '{default: 0};
+    drr_ref_deficit = '{default: 0};
+    drr_ref_queue = 0;
+    drr_total = 0;
+    drr_ref_total = 0;
+    drr_worst_share = 0;
+    drr_worst_model = 0;
+    drr_checked = 0;
+    drr_on = 1'b1;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("drr: %0d cycles, queues sent %0d, %0d, %0d and %0d bytes", cyc, drr_bytes[0],
+               drr_bytes[1], drr_bytes[2], drr_bytes[3]);
+    end
+    drr_on = 1'b0;
+    $display("drr: %0d departures checked, largest distance from the fair share %0d bytes",
+             drr_checked, drr_worst_share);
+    $display("drr: largest distance from the reference DRR %0d bytes, allowed %0d", drr_worst_model,
+             drr_quantum + 1500);
+    if (drr_checked < 1000) fail("too few departures to judge");
+    drain(20000);
   endtask
 
   // Processor window held, reopened by credit events and by the register, excess counted
@@ -1613,6 +1727,7 @@ module tb_linesched;
       "window": test_window();
       "decision": test_decision();
       "catchup": test_catchup();
+      "drr": test_drr();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin

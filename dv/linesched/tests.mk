@@ -76,3 +76,9 @@ linesched_catchup_TOP      := tb_linesched
 linesched_catchup_FILES    := $(LINESCHED_FILES)
 linesched_catchup_PLUSARGS := +test=catchup
 linesched_catchup_SEEDS    := 1
+
+TESTS += linesched_drr
+linesched_drr_TOP      := tb_linesched
+linesched_drr_FILES    := $(LINESCHED_FILES)
+linesched_drr_PLUSARGS := +test=drr
+linesched_drr_SEEDS    := 1

@@ -79,11 +79,9 @@ module mzp_linesched #(
   localparam int unsigned FIFO_CW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned CMD_DEPTH = 8;
   localparam int unsigned CMD_CW = $clog2(CMD_DEPTH + 1);
-  localparam int unsigned CMD_PW = $clog2(CMD_DEPTH);
   localparam int unsigned DEBT_W = 16;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned HELD_DEPTH = 2;
-  localparam int unsigned SLOT_PW = 2;
   localparam int unsigned MIN_LEN_SHIFT = 6;
 
   // Bytes that an aggregate sent again can have uncharged: its debt, the response of the cycle
@@ -97,21 +95,6 @@ module mzp_linesched #(
 
   // Picker latency plus one, so that a pick sees the pointer of the last turn
   localparam logic [1:0] PICK_SETTLE = 2'd3;
-
-  // Register offsets
-  localparam logic [11:0] REG_LINE_PKTS = 12'h000;
-  localparam logic [11:0] REG_LINE_BYTES = 12'h004;
-  localparam logic [11:0] REG_PROC_PKTS = 12'h008;
-  localparam logic [11:0] REG_EMPTY_DEQS = 12'h00C;
-  localparam logic [11:0] REG_TURNS = 12'h010;
-  localparam logic [11:0] REG_PROC_CREDITS = 12'h014;
-  localparam logic [11:0] REG_CREDIT_EVENTS = 12'h018;
-  localparam logic [11:0] REG_FLOW_EVENTS = 12'h01C;
-  localparam logic [11:0] REG_EXCESS_CREDITS = 12'h020;
-  localparam logic [11:0] REG_PROC_CREDIT = 12'h024;
-  localparam logic [11:0] REG_FLOW_PKTS = 12'h028;
-  localparam logic [11:0] REG_PROC_WINDOW = 12'h800;
-  localparam logic [11:0] REG_PROC_OUTSTANDING = 12'hC00;
 
   localparam int unsigned RAM_IFPAR = 4;
   localparam int unsigned RAM_SHAPER = 5;
@@ -142,12 +125,6 @@ module mzp_linesched #(
     logic [INVW_W-1:0] inv_weight;
   } slot_t;
 
-  // Lower bound of the next tag of a flow in flight
-  typedef struct packed {
-    logic valid;
-    logic [FTAG_W-1:0] tag;
-  } floor_t;
-
   // Calendar work of a line response
   typedef struct packed {
     logic flow;
@@ -166,8 +143,12 @@ module mzp_linesched #(
   } held_t;
 
   // Queue state
-  logic [NUM_BEQ-1:0] be_active;
-  logic [NUM_IF-1:0] be_in_cal;
+  logic be_in_cal_cur;
+  logic evt_be_in_cal;
+  logic be_any_after;
+  logic be_serve;
+  be_drr_t be_drr;
+  logic [QUANTUM_W-1:0] be_quantum;
   logic [NUM_IF-1:0] cal_nonempty;
   logic [NUM_IF-1:0] eligible;
   logic [NUM_IF-1:0] ready_if;
@@ -175,7 +156,6 @@ module mzp_linesched #(
 
   // Interface state
   logic [NUM_IF-1:0][CARRY_W-1:0] carry;
-  logic [NUM_IF-1:0][1:0] queue_ptr;
 
   // Turn of the current interface
   turn_state_e turn_state;
@@ -186,7 +166,6 @@ module mzp_linesched #(
   logic [IF_IDX_W-1:0] if_ptr;
   logic if_pick_valid;
   logic [IF_IDX_W-1:0] if_pick;
-  logic [3:0] cur_active;
   logic turn_start;
   logic turn_end;
   logic [1:0] cur_queue;
@@ -199,11 +178,9 @@ module mzp_linesched #(
   logic pop_go;
   logic held_valid;
   mzp_qid_t held_qid;
-  slot_t held_slot;
   held_t held_in;
   held_t held_out;
   logic held_push;
-  logic held_in_ready;
   logic [1:0] held_count;
   logic pop_result;
   logic [2:0] pending;
@@ -213,13 +190,14 @@ module mzp_linesched #(
   logic [FTAG_W-1:0] cal_pop_tag;
   logic [INVW_W-1:0] cal_pop_inv_weight;
   logic [LEN_W-1:0] cal_pop_len;
+  be_drr_t cal_pop_drr;
   logic charge_valid;
   logic [LEN_W:0] charge_bytes;
   // Finish tag of the line dequeue on the port, which only the unit testbench reads
   logic [FTAG_W-1:0] deq_tag;
   logic pop_be;
   logic pop_be_idle;
-  logic [NUM_IF-1:0][DEBT_W-1:0] be_debt;
+  logic [DEBT_W-1:0] be_debt;
   logic [DEBT_W-1:0] be_debt_now;
   logic [DEBT_W+INVW_W-1:0] pop_charge;
 
@@ -250,10 +228,6 @@ module mzp_linesched #(
   cal_cmd_t cmd_pop;
   logic push_other;
   cal_cmd_t cmd_other;
-  cal_cmd_t [CMD_DEPTH-1:0] cmdq_mem;
-  logic [CMD_PW-1:0] cmdq_rd;
-  logic [CMD_PW-1:0] cmdq_wr;
-  logic [CMD_CW-1:0] cmdq_pushes;
   logic cmdq_out_valid;
   logic cmdq_out_ready;
   cal_cmd_t cmdq_out;
@@ -263,16 +237,9 @@ module mzp_linesched #(
   cal_cmd_t cal_cmd;
 
   // In-flight slots
-  logic slot_out_valid;
   slot_t slot_out;
-  slot_t [SLOTS-1:0] slots;
-  logic [SLOTS-1:0] slot_used;
-  logic [SLOT_PW-1:0] slot_rd;
-  logic [SLOT_PW-1:0] slot_wr;
   logic floor_valid;
   logic [FTAG_W-1:0] floor_tag;
-  logic floor_next_valid;
-  logic [FTAG_W-1:0] floor_next;
   logic pop_wait;
   logic rsp_since_pop;
 
@@ -281,6 +248,8 @@ module mzp_linesched #(
   logic [WINDOW_W-1:0] outstanding_rdata;
   logic [PQ_IDX_W-1:0] proc_pick;
   logic csr_credit;
+  logic window_wr;
+  logic [PQ_IDX_W-1:0] window_queue;
 
   // Dequeue issue
   logic line_want;
@@ -299,66 +268,38 @@ module mzp_linesched #(
   seg_cmd_t rsp_cmd;
   logic line_fifo_in_ready;
   logic [FIFO_CW-1:0] line_fifo_count;
-  logic [3:0] be_after;
   logic [LEN_W+INVW_W-1:0] rsp_charge;
   logic be_activate_now;
   logic rq_valid;
   rsp_work_t rq;
   logic evt_go;
-  logic [IF_IDX_W-1:0] evt_be_if;
 
-  // Table window
-  logic tbl_flow;
-  logic tbl_iface;
-  logic tbl_shaper;
-  logic tbl_go;
-  logic tbl_rd_q;
-  logic tbl_held_valid;
-  tbl_req_t tbl_held;
-  logic tbl_port_free;
-  logic tbl_done_q;
-  tbl_rsp_t tbl_answer;
-  logic tbl_bad_q;
-  logic [1:0] tbl_kind_q;
+  // Table window and parameter RAMs
+  logic flow_par_wr_en;
+  logic [CL_W-1:0] flow_par_addr;
+  logic [31:0] flow_par_wr_data;
+  logic flow_par_rd_en;
   logic flow_par_rd_ready;
   logic flow_par_rd_valid;
   logic [31:0] flow_par_rd_data;
   logic flow_par_rd_uncorr;
+  logic shaper_par_wr_en;
+  logic [IF_IDX_W-1:0] shaper_par_addr;
+  shaper_par_t shaper_par_wr_data;
+  logic shaper_par_rd_en;
   logic shaper_rd_ready;
   logic shaper_rd_valid;
   shaper_par_t shaper_rd_data;
   logic shaper_rd_uncorr;
-  logic ifpar_rd;
   logic ifpar_rd_busy;
-  logic [IF_IDX_W-1:0] ifpar_rd_addr;
   iface_par_t ifpar_rdata;
-  logic ifpar_uncorr;
-  iface_par_t ifpar_wdata;
-  logic barrier_pending;
   logic [2:0] ram_init;
-  logic unused_rvalid;
-  logic unused_corr;
 
-  // Register access
-  logic csr_hit;
-  logic [11:0] csr_offset;
-  logic csr_window;
-  logic csr_outstanding;
-  logic [PQ_IDX_W-1:0] csr_queue;
-  logic [31:0] csr_rdata;
-  logic csr_decoded;
-
-  // Counters
-  logic [31:0] line_pkts;
-  logic [31:0] line_bytes;
+  // Processor counters
   logic [31:0] proc_pkts;
-  logic [31:0] empty_deqs;
-  logic [31:0] turns;
   logic [31:0] proc_credits;
   logic [31:0] credit_events;
-  logic [31:0] flow_events;
   logic [31:0] excess_credits;
-  logic [31:0] flow_pkts;
 
   assign init_done = &ram_init;
   assign irq_evt = '0;
@@ -383,7 +324,6 @@ module mzp_linesched #(
   // Start a turn on a picked interface that is still ready
   assign turn_start = (turn_state == TURN_PICK) && (settle == '0) && run && if_pick_valid &&
       ready_if[if_pick] && !ifpar_rd_busy;
-  assign cur_active = be_active[cur_if*4+:4];
 
   // End the turn once its deficit or tokens are spent or its calendar is empty, with nothing
   // left in flight or waiting to go back into the calendar
@@ -391,16 +331,6 @@ module mzp_linesched #(
       !cal_pop_valid &&
       !cmdq_out_valid && !rq_valid && cal_cmd_ready &&
       ((deficit <= 0) || !cal_nonempty[cur_if] || !eligible[cur_if]);
-
-  // Serve the interface's four best-effort queues in turn
-  always_comb begin
-    logic [1:0] candidate;
-    cur_queue = queue_ptr[cur_if];
-    for (int k = 3; k >= 0; k--) begin
-      candidate = queue_ptr[cur_if] + 2'(k);
-      if (cur_active[candidate]) cur_queue = candidate;
-    end
-  end
 
   // Count a response of this cycle as done, so that its slot is reused at once
   assign line_inflight_now = line_inflight - INFLIGHT_W'(rsp_line);
@@ -425,8 +355,8 @@ module mzp_linesched #(
   // is in flight, and its uncharged bytes are below one maximum packet. A pop could return nothing
   // else, and the bytes are charged at its next pop.
   assign be_repeat = serve_ok && ((cal_alone && (cal_alone_iface == cur_if)) || be_lead) &&
-      be_base_valid && be_in_cal[cur_if] && !floor_valid && (be_after != '0) &&
-      (be_debt[cur_if] < DEBT_W'(MAX_PKT_BYTES)) && (32'(held_count) < HELD_DEPTH);
+      be_base_valid && be_in_cal_cur && !floor_valid && be_any_after &&
+      (be_debt < DEBT_W'(MAX_PKT_BYTES)) && (32'(held_count) < HELD_DEPTH);
 
   // The aggregate also goes again while it heads the first bucket and its charged tag would not
   // leave that bucket, because a pop would then return it too
@@ -478,7 +408,7 @@ module mzp_linesched #(
       if (line_issue) begin
         deq_valid <= 1'b1;
         deq.qid <= held_qid;
-        deq_tag <= held_slot.tag;
+        deq_tag <= held_out.slot.tag;
         prefer_proc <= 1'b1;
       end else if (proc_issue) begin
         deq_valid <= 1'b1;
@@ -493,7 +423,6 @@ module mzp_linesched #(
 
   // Turn a popped client into the dequeue of its queue
   assign pop_be = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) >= NUM_FLOWS);
-  assign pop_be_idle = pop_be && (be_after == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -531,96 +460,29 @@ module mzp_linesched #(
     end
   end
 
-  mzp_fifo #(
-      .T    (held_t),
-      .DEPTH(HELD_DEPTH)
-  ) u_held (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (held_push),
-      .in_ready (held_in_ready),
-      .in_data  (held_in),
-      .out_valid(held_valid),
-      .out_ready(line_issue),
-      .out_data (held_out),
-      .count    (held_count)
+  mzp_linesched_flight #(
+      .held_t    (held_t),
+      .slot_t    (slot_t),
+      .HELD_DEPTH(HELD_DEPTH),
+      .SLOTS     (SLOTS)
+  ) u_flight (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (held_push),
+      .push_data  (held_in),
+      .held_valid (held_valid),
+      .held       (held_out),
+      .held_count (held_count),
+      .issue      (line_issue),
+      .retire     (rsp_line),
+      .slot       (slot_out),
+      .floor_valid(floor_valid),
+      .floor_tag  (floor_tag)
   );
   assign held_qid = held_out.qid;
-  assign held_slot = held_out.slot;
 
-  // Charge the best-effort aggregate with what it sent since its last pop
-  assign be_debt_now = be_debt[cur_if] + ((rsp_be && rsp_good) ? DEBT_W'(rsp.desc.len) : '0);
+  // Charge the aggregate with what it sent since its last pop
   assign pop_charge = (DEBT_W + INVW_W)'(be_debt_now) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < NUM_IF; i++) be_debt[i] <= '0;
-    end else if (pop_be) begin
-      be_debt[cur_if] <= '0;
-    end else if (rsp_be && rsp_good) begin
-      be_debt[cur_if] <= be_debt_now;
-    end
-  end
-
-  // Remember each line dequeue until its response
-  assign slot_out = slots[slot_rd];
-  assign slot_out_valid = slot_used[slot_rd];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slots <= '0;
-      slot_used <= '0;
-      slot_rd <= '0;
-      slot_wr <= '0;
-    end else begin
-      if (line_issue) begin
-        slots[slot_wr] <= held_slot;
-        slot_used[slot_wr] <= 1'b1;
-        slot_wr <= slot_wr + 1'b1;
-      end
-      if (rsp_line) begin
-        slot_used[slot_rd] <= 1'b0;
-        slot_rd <= slot_rd + 1'b1;
-      end
-    end
-  end
-
-  // Lower of two floors
-  function automatic floor_t lower(floor_t a, floor_t b);
-    if (!a.valid) return b;
-    if (!b.valid) return a;
-    return ($signed(a.tag - b.tag) < 0) ? a : b;
-  endfunction
-
-  // A flow in flight will come back no earlier than one minimum packet after its tag, so no
-  // client behind that may be popped before it returns. The floor is registered from the
-  // entries that will be in flight or waiting in the next cycle, by a tree of comparisons.
-  always_comb begin
-    floor_t entry[SLOTS+2];
-    floor_t low;
-    entry[0].valid = held_valid && !held_slot.be;
-    entry[0].tag   = held_slot.floor;
-    entry[1].valid = held_push && !held_in.slot.be;
-    entry[1].tag   = held_in.slot.floor;
-    for (int n = 0; n < SLOTS; n++) begin
-      entry[n+2].valid = slot_used[n] && !slots[n].be && !(rsp_line && SLOT_PW'(n) == slot_rd);
-      entry[n+2].tag   = slots[n].floor;
-    end
-    low = lower(lower(lower(entry[0], entry[1]), lower(entry[2], entry[3])),
-                lower(entry[4], entry[5]));
-    floor_next_valid = low.valid;
-    floor_next = low.tag;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      floor_valid <= 1'b0;
-      floor_tag   <= '0;
-    end else begin
-      floor_valid <= floor_next_valid;
-      floor_tag   <= floor_next;
-    end
-  end
 
   // Sort responses by queue kind
   assign rsp_be   = rsp_valid && (rsp.qid.kind == QK_BE);
@@ -634,16 +496,8 @@ module mzp_linesched #(
     rsp_cmd.qid = rsp.qid;
   end
 
-  // Best-effort queues of the interface once this response is applied
-  always_comb begin
-    be_after = cur_active;
-    if (rsp_be) be_after[rsp.qid.index[1:0]] = rsp.next_valid;
-  end
-
   // Keep the calendar work of a response for the next cycle, which takes the product off the
   // response's path
-  assign be_activate_now = rsp_be && (be_after != '0) && !be_in_cal[cur_if] && !pop_be;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_valid <= 1'b0;
@@ -732,15 +586,13 @@ module mzp_linesched #(
     end else if (evt_activate) begin
       push_other = 1'b1;
       cmd_other.op = CAL_ACTIVATE;
-      cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(evt_be_if);
+      cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(evt.qid.index >> 2);
     end
   end
-  assign evt_be_if = IF_IDX_W'(evt.qid.index >> 2);
-
   // Events that bring a client into the calendar
   assign evt_activate = evt_go && evt.nonempty &&
       ((evt.qid.kind == QK_FLOW && 32'(evt.qid.index) < NUM_FLOWS) ||
-       (evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ && !be_in_cal[evt_be_if]));
+       (evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ && !evt_be_in_cal));
 
   // Events wait for a cycle without a response or pop, and for room behind the slots in flight
   // for an activation and the advance ahead of it
@@ -748,24 +600,22 @@ module mzp_linesched #(
       (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 3 <= CMD_DEPTH);
 
   // Command queue with two write ports
-  assign cmdq_out_valid = (cmdq_count != '0);
-  assign cmdq_out = cmdq_mem[cmdq_rd];
-  assign cmdq_pushes = CMD_CW'(push_pop) + CMD_CW'(push_other);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmdq_rd <= '0;
-      cmdq_wr <= '0;
-      cmdq_count <= '0;
-      for (int i = 0; i < CMD_DEPTH; i++) cmdq_mem[i] <= '0;
-    end else begin
-      if (push_pop) cmdq_mem[cmdq_wr] <= cmd_pop;
-      if (push_other) cmdq_mem[cmdq_wr+CMD_PW'(push_pop)] <= cmd_other;
-      cmdq_wr <= cmdq_wr + CMD_PW'(cmdq_pushes);
-      if (cmdq_out_valid && cmdq_out_ready) cmdq_rd <= cmdq_rd + 1'b1;
-      cmdq_count <= cmdq_count + cmdq_pushes - CMD_CW'(cmdq_out_valid && cmdq_out_ready);
-    end
-  end
+  mzp_linesched_cmdq #(
+      .cmd_t(cal_cmd_t),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmdq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (push_pop),
+      .first       (cmd_pop),
+      .second_valid(push_other),
+      .second      (cmd_other),
+      .out_valid   (cmdq_out_valid),
+      .out_ready   (cmdq_out_ready),
+      .out         (cmdq_out),
+      .count       (cmdq_count)
+  );
 
   mzp_linesched_cal #(
       .CFG        (CFG),
@@ -792,6 +642,8 @@ module mzp_linesched #(
       .pop_tag       (cal_pop_tag),
       .pop_inv_weight(cal_pop_inv_weight),
       .pop_len       (cal_pop_len),
+      .pop_drr       (cal_pop_drr),
+      .drr_in        (be_drr),
       .alone         (cal_alone),
       .alone_iface   (cal_alone_iface),
       .lead          (cal_lead),
@@ -800,12 +652,12 @@ module mzp_linesched #(
       .hold_pick     (rsp_since_pop || rsp_line),
       .floor_valid   (floor_valid),
       .floor_tag     (floor_tag),
-      .par_wr_en     (tbl_go && tbl_held.we && tbl_flow),
-      .par_wr_addr   (CL_W'(tbl_held.addr)),
-      .par_wr_data   (tbl_held.wdata[31:0]),
-      .par_rd_en     (tbl_held_valid && !tbl_held.we && tbl_flow),
+      .par_wr_en     (flow_par_wr_en),
+      .par_wr_addr   (flow_par_addr),
+      .par_wr_data   (flow_par_wr_data),
+      .par_rd_en     (flow_par_rd_en),
       .par_rd_ready  (flow_par_rd_ready),
-      .par_rd_addr   (CL_W'(tbl_held.addr)),
+      .par_rd_addr   (flow_par_addr),
       .par_rd_valid  (flow_par_rd_valid),
       .par_rd_data   (flow_par_rd_data),
       .par_rd_uncorr (flow_par_rd_uncorr)
@@ -839,141 +691,60 @@ module mzp_linesched #(
       .refund_valid (rsp_flow && !rsp_good),
       .refund_bytes ((LEN_W + 1)'(slot_out.len) + (LEN_W + 1)'(overhead)),
       .eligible     (eligible),
-      .par_wr_en    (tbl_go && tbl_held.we && tbl_shaper),
-      .par_wr_addr  (IF_IDX_W'(tbl_held.addr)),
-      .par_wr_data  (shaper_par_t'(tbl_held.wdata[$bits(shaper_par_t)-1:0])),
-      .par_rd_en    (tbl_held_valid && !tbl_held.we && tbl_shaper),
+      .par_wr_en    (shaper_par_wr_en),
+      .par_wr_addr  (shaper_par_addr),
+      .par_wr_data  (shaper_par_wr_data),
+      .par_rd_en    (shaper_par_rd_en),
       .par_rd_ready (shaper_rd_ready),
-      .par_rd_addr  (IF_IDX_W'(tbl_held.addr)),
+      .par_rd_addr  (shaper_par_addr),
       .par_rd_valid (shaper_rd_valid),
       .par_rd_data  (shaper_rd_data),
       .par_rd_uncorr(shaper_rd_uncorr)
   );
 
-  // Interface parameters, read at the start of each turn
-  assign ifpar_rd_busy = tbl_held_valid && !tbl_held.we && tbl_iface;
-  assign ifpar_rd = turn_start || (tbl_go && !tbl_held.we && tbl_iface);
-  assign ifpar_rd_addr = turn_start ? if_pick : IF_IDX_W'(tbl_held.addr);
-  always_comb begin
-    ifpar_wdata = '0;
-    ifpar_wdata.quantum_x = tbl_held.wdata[15:0] ^ QUANTUM_DEFAULT;
-    ifpar_wdata.overhead = tbl_held.wdata[23:16];
-    ifpar_wdata.shift = tbl_held.wdata[28:24];
-  end
-
-  mzp_ram_tp #(
-      .DATA_W($bits(iface_par_t)),
-      .DEPTH (NUM_IF),
-      .RAM_ID(RAM_ID_BASE + RAM_IFPAR)
-  ) u_ifpar (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (tbl_go && tbl_held.we && tbl_iface),
-      .wr_addr    (IF_IDX_W'(tbl_held.addr)),
-      .wr_data    (ifpar_wdata),
-      .rd_en      (ifpar_rd),
-      .rd_addr    (ifpar_rd_addr),
-      .rvalid     (unused_rvalid),
-      .rdata      (ifpar_rdata),
-      .rerr_corr  (unused_corr),
-      .rerr_uncorr(ifpar_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[RAM_IFPAR]),
-      .init_done  (ram_init[1])
+  // Table window with the interface parameters, read at the start of each turn
+  mzp_linesched_tbl #(
+      .CFG      (CFG),
+      .tbl_req_t(tbl_req_t),
+      .tbl_rsp_t(tbl_rsp_t),
+      .RAM_ID   (RAM_ID_BASE + RAM_IFPAR)
+  ) u_tbl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .ram_ctl         (ram_ctl),
+      .ram_err         (ram_err[RAM_IFPAR]),
+      .init_done       (ram_init[1]),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .tbl_barrier_req (tbl_barrier_req),
+      .tbl_barrier_done(tbl_barrier_done),
+      .cal_idle        (cal_cmd_ready),
+      .turn_rd         (turn_start),
+      .turn_iface      (if_pick),
+      .turn_rd_busy    (ifpar_rd_busy),
+      .iface_par       (ifpar_rdata),
+      .shift           (shift),
+      .flow_wr_en      (flow_par_wr_en),
+      .flow_addr       (flow_par_addr),
+      .flow_wr_data    (flow_par_wr_data),
+      .flow_rd_en      (flow_par_rd_en),
+      .flow_rd_ready   (flow_par_rd_ready),
+      .flow_rd_valid   (flow_par_rd_valid),
+      .flow_rd_data    (flow_par_rd_data),
+      .flow_rd_uncorr  (flow_par_rd_uncorr),
+      .shaper_wr_en    (shaper_par_wr_en),
+      .shaper_addr     (shaper_par_addr),
+      .shaper_wr_data  (shaper_par_wr_data),
+      .shaper_rd_en    (shaper_par_rd_en),
+      .shaper_rd_ready (shaper_rd_ready),
+      .shaper_rd_valid (shaper_rd_valid),
+      .shaper_rd_data  (shaper_rd_data),
+      .shaper_rd_uncorr(shaper_rd_uncorr)
   );
-
-  // Keep the bucket width of every interface beside the calendar
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) shift <= '0;
-    else if (tbl_go && tbl_held.we && tbl_iface)
-      shift[IF_IDX_W'(tbl_held.addr)] <= ifpar_wdata.shift;
-  end
-
-  // Decode the table window
-  assign tbl_flow = (tbl_held.table_id == TBL_FLOW) && (32'(tbl_held.addr) < NUM_CL);
-  assign tbl_iface = (tbl_held.table_id == TBL_IFACE) && (32'(tbl_held.addr) < NUM_IF);
-  assign tbl_shaper = (tbl_held.table_id == TBL_SHAPER) && (32'(tbl_held.addr) < NUM_IF);
-
-  // Take a window access into a register before it reaches the RAMs
-  assign tbl_req_ready = run && !tbl_held_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_held_valid <= 1'b0;
-      tbl_held <= '0;
-    end else if (tbl_req_valid && tbl_req_ready) begin
-      tbl_held_valid <= 1'b1;
-      tbl_held <= tbl_req;
-    end else if (tbl_go) begin
-      tbl_held_valid <= 1'b0;
-    end
-  end
-
-  // Carry out the access once its RAM port is free
-  always_comb begin
-    tbl_port_free = 1'b1;
-    if (!tbl_held.we && tbl_flow) tbl_port_free = flow_par_rd_ready;
-    else if (!tbl_held.we && tbl_shaper) tbl_port_free = shaper_rd_ready;
-  end
-  assign tbl_go = tbl_held_valid && tbl_port_free;
-
-  // Register the answer once more, so that no RAM output reaches the port
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_rd_q <= 1'b0;
-      tbl_done_q <= 1'b0;
-      tbl_bad_q <= 1'b0;
-      tbl_kind_q <= '0;
-      tbl_rsp_valid <= 1'b0;
-      tbl_rsp <= '0;
-    end else begin
-      tbl_done_q <= tbl_go;
-      tbl_rd_q <= tbl_go && !tbl_held.we;
-      tbl_bad_q <= tbl_go && !(tbl_flow || tbl_iface || tbl_shaper);
-      tbl_kind_q <= tbl_flow ? 2'd0 : (tbl_iface ? 2'd1 : 2'd2);
-      tbl_rsp_valid <= tbl_done_q;
-      tbl_rsp <= tbl_answer;
-    end
-  end
-
-  always_comb begin
-    tbl_answer = '0;
-    tbl_answer.err = tbl_bad_q;
-    if (tbl_rd_q && !tbl_bad_q) begin
-      case (tbl_kind_q)
-        2'd0: begin
-          tbl_answer.rdata[31:0] = flow_par_rd_data;
-          tbl_answer.err = flow_par_rd_uncorr;
-        end
-        2'd1: begin
-          tbl_answer.rdata[15:0] = ifpar_rdata.quantum_x ^ QUANTUM_DEFAULT;
-          tbl_answer.rdata[23:16] = ifpar_rdata.overhead;
-          tbl_answer.rdata[28:24] = ifpar_rdata.shift;
-          tbl_answer.err = ifpar_uncorr;
-        end
-        default: begin
-          tbl_answer.rdata[$bits(shaper_par_t)-1:0] = shaper_rd_data;
-          tbl_answer.err = shaper_rd_uncorr;
-        end
-      endcase
-    end
-  end
-
-  // Answer a barrier once the calendar command in progress has finished
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      barrier_pending  <= 1'b0;
-      tbl_barrier_done <= 1'b0;
-    end else begin
-      tbl_barrier_done <= 1'b0;
-      if ((tbl_barrier_req || barrier_pending) && cal_cmd_ready) begin
-        tbl_barrier_done <= 1'b1;
-        barrier_pending  <= 1'b0;
-      end else if (tbl_barrier_req) begin
-        barrier_pending <= 1'b1;
-      end
-    end
-  end
 
   // Track the turn, its deficit and the requests in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -986,7 +757,7 @@ module mzp_linesched #(
       if_ptr <= IF_IDX_W'(NUM_IF - 1);
       line_inflight <= '0;
       carry <= '0;
-      queue_ptr <= '0;
+      be_quantum <= '0;
     end else begin
       if (settle != '0) settle <= settle - 1'b1;
 
@@ -997,6 +768,7 @@ module mzp_linesched #(
         turn_state <= TURN_SERVE;
         deficit <= DEFICIT_W'(ifpar_rdata.quantum_x ^ QUANTUM_DEFAULT) - DEFICIT_W'(carry[cur_if]);
         overhead <= ifpar_rdata.overhead;
+        be_quantum <= ifpar_rdata.be_quantum;
       end else if (turn_end) begin
         // Keep an overdraft for the next round, and forget unused credit
         turn_state <= TURN_PICK;
@@ -1007,34 +779,45 @@ module mzp_linesched #(
         deficit <= deficit_now;
       end
 
-      if ((cal_pop_valid && cal_pop_found && 32'(cal_pop_client) >= NUM_FLOWS) || be_repeat) begin
-        queue_ptr[cur_if] <= cur_queue + 2'd1;
-      end
-
       line_inflight <= line_inflight_now + INFLIGHT_W'(line_issue);
     end
   end
 
-  // Learn queue state from events, then from the newer responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      be_active <= '0;
-      be_in_cal <= '0;
-    end else begin
-      if (evt_go && evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ) begin
-        be_active[evt.qid.index[BEQ_IDX_W-1:0]] <= evt.nonempty;
-        if (evt.nonempty) be_in_cal[evt_be_if] <= 1'b1;
-      end
-      if (rsp_be && 32'(rsp.qid.index) < NUM_BEQ) begin
-        be_active[rsp.qid.index[BEQ_IDX_W-1:0]] <= rsp.next_valid;
-        if (be_activate_now) be_in_cal[cur_if] <= 1'b1;
-      end
-      if (pop_be_idle) be_in_cal[cur_if] <= 1'b0;
-    end
-  end
+  // Best-effort queues and the deficit round robin among them
+  assign be_serve = held_push && held_in.slot.be;
+
+  mzp_linesched_beq #(
+      .CFG   (CFG),
+      .DEBT_W(DEBT_W)
+  ) u_beq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cur_if        (cur_if),
+      .quantum       (be_quantum),
+      .evt_valid     (evt_go && evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ),
+      .evt_queue     (BEQ_IDX_W'(evt.qid.index)),
+      .evt_nonempty  (evt.nonempty),
+      .evt_in_cal    (evt_be_in_cal),
+      .rsp_valid     (rsp_be && 32'(rsp.qid.index) < NUM_BEQ),
+      .rsp_good      (rsp_good),
+      .rsp_queue     (BEQ_IDX_W'(rsp.qid.index)),
+      .rsp_next_valid(rsp.next_valid),
+      .rsp_len       (rsp.desc.len),
+      .pop           (pop_be),
+      .load          (pop_be && !be_base_valid),
+      .pop_drr       (cal_pop_drr),
+      .pop_idle      (pop_be_idle),
+      .drr           (be_drr),
+      .serve         (be_serve),
+      .queue         (cur_queue),
+      .any_after     (be_any_after),
+      .in_cal        (be_in_cal_cur),
+      .activate_now  (be_activate_now),
+      .debt          (be_debt),
+      .debt_now      (be_debt_now)
+  );
 
   // Processor port with its windows
-  assign csr_credit = csr_hit && csr_req.we && (csr_offset == REG_PROC_CREDIT);
 
   mzp_linesched_proc #(
       .CFG      (CFG),
@@ -1059,8 +842,8 @@ module mzp_linesched #(
       .csr_credit       (csr_credit),
       .csr_credit_queue (csr_req.wdata[13:8]),
       .csr_credit_count (csr_req.wdata[7:0]),
-      .window_wr        (csr_hit && csr_req.we && csr_window),
-      .window_queue     (csr_queue),
+      .window_wr        (window_wr),
+      .window_queue     (window_queue),
       .window_wdata     (csr_req.wdata[WINDOW_W-1:0]),
       .window_rdata     (window_rdata),
       .outstanding_rdata(outstanding_rdata),
@@ -1090,73 +873,34 @@ module mzp_linesched #(
   );
 
 
-  // Count packets, turns and events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_pkts <= '0;
-      line_bytes <= '0;
-      empty_deqs <= '0;
-      turns <= '0;
-      flow_events <= '0;
-      flow_pkts <= '0;
-    end else begin
-      if (rsp_line && rsp_good) begin
-        line_pkts  <= line_pkts + 1'b1;
-        line_bytes <= line_bytes + 32'(rsp.desc.len);
-      end
-      if (rsp_flow && rsp_good) flow_pkts <= flow_pkts + 1'b1;
-      if (rsp_valid && rsp.err) empty_deqs <= empty_deqs + 1'b1;
-      if (turn_start) turns <= turns + 1'b1;
-      if (evt_go && evt.qid.kind == QK_FLOW) flow_events <= flow_events + 1'b1;
-    end
-  end
-
-  // Register access
-  assign csr_hit = csr_req.valid && (csr_req.addr[15:12] == CSR_BLK_LINESCHED);
-  assign csr_offset = csr_req.addr[11:0];
-  assign csr_window = (csr_offset >= REG_PROC_WINDOW) &&
-      (32'(csr_offset - REG_PROC_WINDOW) < NUM_PQ * 4) && (csr_offset[1:0] == 2'b00);
-  assign csr_outstanding = (csr_offset >= REG_PROC_OUTSTANDING) &&
-      (32'(csr_offset - REG_PROC_OUTSTANDING) < NUM_PQ * 4) && (csr_offset[1:0] == 2'b00);
-  assign csr_queue = PQ_IDX_W'(csr_offset[11:2]);
-
-  always_comb begin
-    csr_decoded = 1'b1;
-    csr_rdata   = '0;
-    case (csr_offset)
-      REG_LINE_PKTS: csr_rdata = line_pkts;
-      REG_LINE_BYTES: csr_rdata = line_bytes;
-      REG_PROC_PKTS: csr_rdata = proc_pkts;
-      REG_EMPTY_DEQS: csr_rdata = empty_deqs;
-      REG_TURNS: csr_rdata = turns;
-      REG_PROC_CREDITS: csr_rdata = proc_credits;
-      REG_CREDIT_EVENTS: csr_rdata = credit_events;
-      REG_FLOW_EVENTS: csr_rdata = flow_events;
-      REG_EXCESS_CREDITS: csr_rdata = excess_credits;
-      REG_PROC_CREDIT: csr_rdata = '0;
-      REG_FLOW_PKTS: csr_rdata = flow_pkts;
-      default: begin
-        if (csr_window) csr_rdata = 32'(window_rdata);
-        else if (csr_outstanding) csr_rdata = 32'(outstanding_rdata);
-        else csr_decoded = 1'b0;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_rsp <= '0;
-    end else begin
-      csr_rsp.ack   <= csr_hit;
-      csr_rsp.err   <= csr_hit && !csr_decoded;
-      csr_rsp.rdata <= (csr_hit && !csr_req.we) ? csr_rdata : '0;
-    end
-  end
+  // Registers and counters
+  mzp_linesched_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_req          (csr_req),
+      .csr_rsp          (csr_rsp),
+      .line_pkt         (rsp_line && rsp_good),
+      .flow_pkt         (rsp_flow && rsp_good),
+      .line_len         (rsp.desc.len),
+      .empty_deq        (rsp_valid && rsp.err),
+      .turn             (turn_start),
+      .flow_event       (evt_go && evt.qid.kind == QK_FLOW),
+      .proc_pkts        (proc_pkts),
+      .proc_credits     (proc_credits),
+      .credit_events    (credit_events),
+      .excess_credits   (excess_credits),
+      .window_rdata     (window_rdata),
+      .outstanding_rdata(outstanding_rdata),
+      .csr_credit       (csr_credit),
+      .window_wr        (window_wr),
+      .window_queue     (window_queue)
+  );
 
   // Signals that no logic here reads
   logic unused;
-  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, unused_rvalid, unused_corr, tbl_held.addr,
-                    tbl_held.wdata, deq_tag, slot_out.floor};
+  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, deq_tag, slot_out.floor, ifpar_rdata.shift};
 
   // Assertions
   a_deq_stable :
@@ -1171,22 +915,10 @@ module mzp_linesched #(
   ));
   a_line_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_line && rsp_good |-> line_fifo_in_ready);
-  a_cmdq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(cmdq_count) + 32'(cmdq_pushes) <= CMD_DEPTH);
-  a_tbl_read_timing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tbl_rd_q && !tbl_bad_q |-> (tbl_kind_q != 2'd0 || flow_par_rd_valid) &&
-      (tbl_kind_q != 2'd2 || shaper_rd_valid));
-  a_held_room :
-  assert property (@(posedge clk) disable iff (!rst_n) held_push |-> held_in_ready);
   a_held_single :
   assert property (@(posedge clk) disable iff (!rst_n) held_count == 2'd2 |-> !held_push);
   a_slot_kind :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_line |-> slot_out.be == rsp_be);
-  a_slot_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_line |-> slot_out_valid);
-  a_slot_room :
-  assert property (@(posedge clk) disable iff (!rst_n) line_issue |-> !slot_used[slot_wr]);
   a_rsp_kind :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_line || rsp_proc);
   a_line_inflight :
@@ -1198,9 +930,6 @@ module mzp_linesched #(
   assert property (@(posedge clk) disable iff (!rst_n) push_advance |-> !pop_be);
   a_repeat_alone :
   assert property (@(posedge clk) disable iff (!rst_n) be_repeat |-> !pop_go && !cal_pop_valid);
-  a_debt_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(be_debt[cur_if]) < (LINE_DEPTH + 2) * MAX_PKT_BYTES);
   a_hold_until_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> !evt_ready && !proc_credit_ready && !deq_valid && !tbl_req_ready);

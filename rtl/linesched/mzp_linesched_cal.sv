@@ -34,6 +34,10 @@ module mzp_linesched_cal #(
     output logic [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
     output logic [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
     output logic [           mzp_pkg::LEN_W-1:0] pop_len,
+    output mzp_linesched_pkg::be_drr_t           pop_drr,
+
+    // Round-robin state of the best-effort queues, written by an advance
+    input mzp_linesched_pkg::be_drr_t drr_in,
 
     // The cached interface holds one client and no command is under way
     output logic                alone,
@@ -89,6 +93,7 @@ module mzp_linesched_cal #(
   } flow_state_t;
 
   typedef struct packed {
+    be_drr_t drr;
     logic [COUNT_W-1:0] count;
     logic [BNUM_W-1:0] cursor;
     logic [FTAG_W-1:0] vtime;
@@ -363,6 +368,7 @@ module mzp_linesched_cal #(
       end
       S_ADVANCE: begin
         is_d.vtime = later(is_q.vtime, cur_tag);
+        is_d.drr = drr_in;
         is_we = 1'b1;
       end
       S_MOVE_PLACE: begin
@@ -426,6 +432,7 @@ module mzp_linesched_cal #(
       pop_tag <= '0;
       pop_inv_weight <= '0;
       pop_len <= '0;
+      pop_drr <= '0;
     end else begin
       pop_valid <= 1'b0;
       if (is_we) is_q <= is_d;
@@ -518,6 +525,7 @@ module mzp_linesched_cal #(
           pop_tag <= flow_rdata.tag;
           pop_inv_weight <= par_rdata.inv_weight;
           pop_len <= flow_rdata.len;
+          pop_drr <= is_q.drr;
           state <= S_IDLE;
         end
         S_MOVE_HEAD: begin

@@ -41,10 +41,20 @@ package mzp_linesched_pkg;
 
   // Interface parameters read at the start of a turn
   typedef struct packed {
+    logic [QUANTUM_W-1:0] be_quantum;
     logic [SHIFT_W-1:0] shift;
     logic [OVERHEAD_W-1:0] overhead;
     logic [QUANTUM_W-1:0] quantum_x;
   } iface_par_t;
+
+  // Deficit round robin among the four best-effort queues of an interface, kept in its calendar
+  // word. A deficit runs at most three packets in flight below zero.
+  localparam int unsigned BE_QUEUES = 4;
+  localparam int unsigned BE_DEFICIT_W = 18;
+  typedef struct packed {
+    logic [1:0] ptr;
+    logic [BE_QUEUES-1:0][BE_DEFICIT_W-1:0] deficit;
+  } be_drr_t;
 
   // Shaper parameters read by the refresh
   typedef struct packed {
