@@ -22,6 +22,12 @@ Failing tests
        7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
        calendar pop and a reinsert. The fabric output is limited by one-packet bursts over many
        VOQs.
+   * - ``linesched_decision_weighted``
+     - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
+       aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
+       scheduler makes one decision per 8.95 cycles against 4.1. Each reserved packet needs a
+       calendar pop and a reinsert, the calendar carries out one command at a time, and a pop
+       behind a flow in flight waits for that flow's dequeue response.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 7.1 Gb/s and fabric output 8.7 Gb/s when last measured
        before the SCFQ calendar went in.
@@ -45,11 +51,9 @@ Missed targets
    * - Line scheduler decisions with weighted reserved flows
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.45) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
-       With aggregates weighted 100 to 10,000 and reserved flows served, a run with that change
-       to the bench gave 9.34 cycles per decision. A reserved flow needs a pop and a reinsert per
-       packet, and a pop behind a flow in flight waits for its dequeue response. The fix needs
-       the length of the packet behind the new head in the dequeue response and an overlapped
-       calendar.
+       ``linesched_decision_weighted`` gives 8.95 cycles per decision (see above). The fix needs
+       the length of the packet behind the new head in the dequeue response and a calendar that
+       overlaps the commands of different interfaces.
    * - 80 MHz at the slow corner, whole block
      - Missed by 0.09 ns by the layout estimate of ``make synth`` (1,664,504 cells), before
        the last changes to the fabric scheduler, output segmentation, the queue manager and

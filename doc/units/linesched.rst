@@ -305,23 +305,25 @@ one cycle of each pop and keeps the unit at 80 MHz. The queue manager answers
 five cycles after it accepts a dequeue. A best-effort aggregate that is sent
 again without a pop takes no calendar command, so best-effort traffic is
 limited by the three dequeues in flight and the answer time of the queue
-manager. Measured in the unit testbench (``make test T=linesched_decision``
-and ``T=linesched_rate``):
+manager. Measured in the unit testbench (``make test T=linesched_decision``,
+``T=linesched_decision_weighted`` and ``T=linesched_rate``):
 
 =====================================================================================================  ===================
 Traffic                                                                                                Cycles per decision
 =====================================================================================================  ===================
 Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.45
+The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.95
 One best-effort queue of 64-byte packets                                                               2.44
 =====================================================================================================  ===================
 
-Both meet their targets (4.1 and 3.0). In the first test the aggregates keep
-the ``inv_weight`` of 0 that they have after reset, so they lead their
-calendars and every decision goes to best-effort queues. Reserved flows, and
-aggregates that must share their interface by weight, still take a pop and a
-return to the calendar for each packet, and a pop behind a flow in flight
-waits for that flow's response. Such interfaces stay well below one decision
-in 4.1 cycles.
+The first and the last meet their targets (4.1 and 3.0). In the first test
+the aggregates keep the ``inv_weight`` of 0 that they have after reset, so
+they lead their calendars and every decision goes to best-effort queues. With
+the aggregates weighted, reserved flows take 94% of the decisions. Each of
+their packets takes a pop and a return to the calendar, which carries out
+one command at a time, and a pop behind a flow in flight waits for that
+flow's response, so the second test misses the target of one decision in 4.1
+cycles.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
@@ -349,23 +351,24 @@ shaped interface's bytes against its rate. The script
 writes, and checks the rate errors and every departure against its GPS time
 plus the SCFQ and calendar bound on its own.
 
-==============  ==========================================================================================
-Test            What it covers
-==============  ==========================================================================================
-random          Random quanta, shifts, weights, arrivals to best-effort, flow and processor queues, push-outs, credits and backpressure, table reads and errors, barriers while idle and under traffic, counters
-share           32 backlogged interfaces with random quanta, the bytes after every turn within the bound above
-mixed           250 interfaces of 9,216-byte packets beside one of 64-byte packets, all at the default quantum
-rate            Cycles per decision on one best-effort queue of 64-byte packets, at most 3.0
-reset           Reset in mid-traffic, a register read in the first cycle after reset, initialization, restart
-reserved        64 flows with reservations spread geometrically 1,000:1 on a 2.5 Gb/s interface, every tag and departure checked, each flow's bytes over 200,000 cycles
-reserved_busy   The same with 15 other interfaces backlogged
-shaper          Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles
-alternating     A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
-window          A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
-decision        Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
-drr             Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface with a quantum of 3,000 bytes, each queue's bytes after every departure
-catchup         An aggregate sent again without a pop, a reserved flow in the next bucket, and four flows that become backlogged while the aggregate has 3,000 to 4,000 bytes uncharged, every reserved tag and departure checked
-==============  ==========================================================================================
+=================  ==========================================================================================
+Test               What it covers
+=================  ==========================================================================================
+random             Random quanta, shifts, weights, arrivals to best-effort, flow and processor queues, push-outs, credits and backpressure, table reads and errors, barriers while idle and under traffic, counters
+share              32 backlogged interfaces with random quanta, the bytes after every turn within the bound above
+mixed              250 interfaces of 9,216-byte packets beside one of 64-byte packets, all at the default quantum
+rate               Cycles per decision on one best-effort queue of 64-byte packets, at most 3.0
+reset              Reset in mid-traffic, a register read in the first cycle after reset, initialization, restart
+reserved           64 flows with reservations spread geometrically 1,000:1 on a 2.5 Gb/s interface, every tag and departure checked, each flow's bytes over 200,000 cycles
+reserved_busy      The same with 15 other interfaces backlogged
+shaper             Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles
+alternating        A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
+window             A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
+decision           Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
+decision_weighted  The same with the aggregates weighted 100 to 10,000 and every interface's bucket width shift at 10, at most 4.1 cycles per decision, with reserved flows taking at least a quarter of the decisions
+drr                Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface with a quantum of 3,000 bytes, each queue's bytes after every departure
+catchup            An aggregate sent again without a pop, a reserved flow in the next bucket, and four flows that become backlogged while the aggregate has 3,000 to 4,000 bytes uncharged, every reserved tag and departure checked
+=================  ==========================================================================================
 
 In the ``catchup`` test every client has 1,000-byte packets, so the testbench
 computes exact SCFQ in closed form. A new flow starts at the aggregate's
@@ -398,23 +401,24 @@ simulator) and ``SIMULATORS=verilator`` at the default build, on the seeds of
 ``dv/linesched/tests.mk``. The two simulators draw different random packets,
 so their figures differ.
 
-==============  ==========  ==========  ===========================================================================
-Test            Simulator   Verilator   Figure (simulator)
-==============  ==========  ==========  ===========================================================================
-random          pass        pass
-share           pass        pass
-mixed           pass        pass        Small interface 0.00398 of the bytes
-rate            pass        pass        2.44 cycles per decision, bound 3.0
-reset           pass        pass
-reserved        pass        pass        Largest flow error 0.63 of the allowed error (0.78 in Verilator), exact SCFQ reaches 0.63 over the same window
-reserved_busy   pass        pass        Largest flow error 0.73 of the allowed error (0.82 in Verilator before the best-effort change)
-shaper          pass        pass        Largest error 0.033% of the rate, within 4,779 bytes at 10 Gb/s
-alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
-window          pass        pass
-decision        pass        pass        2.45 cycles per decision, bound 4.1
-catchup         pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-drr             pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
-==============  ==========  ==========  ===========================================================================
+=================  ==========  ==========  ===========================================================================
+Test               Simulator   Verilator   Figure (simulator)
+=================  ==========  ==========  ===========================================================================
+random             pass        pass
+share              pass        pass
+mixed              pass        pass        Small interface 0.00398 of the bytes
+rate               pass        pass        2.44 cycles per decision, bound 3.0
+reset              pass        pass
+reserved           pass        pass        Largest flow error 0.63 of the allowed error (0.78 in Verilator), exact SCFQ reaches 0.63 over the same window
+reserved_busy      pass        pass        Largest flow error 0.73 of the allowed error (0.82 in Verilator before the best-effort change)
+shaper             pass        pass        Largest error 0.033% of the rate, within 4,779 bytes at 10 Gb/s
+alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
+window             pass        pass
+decision           pass        pass        2.45 cycles per decision, bound 4.1
+decision_weighted  fail        not run     8.95 cycles per decision, bound 4.1 (a known failure)
+catchup            pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+drr                pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
+=================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each
 reservation over 200,000 cycles) is met, measured by

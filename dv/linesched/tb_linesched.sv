@@ -1651,11 +1651,14 @@ module tb_linesched;
     counters_match();
   endtask
 
-  // Every interface, flow and best-effort queue backlogged with 64-byte packets
-  task automatic test_decision();
+  // Every interface, flow and best-effort queue backlogged with 64-byte packets, with the
+  // aggregates weighted like the flows when asked
+  task automatic test_decision(bit weighted);
     localparam int LENGTH = 20000;
+    localparam int SHIFT = 10;
     longint first_cyc;
     longint first_cmds;
+    longint first_flows;
     real per;
     deq_ready_pct = 100;
     line_ready_pct = 100;
@@ -1663,6 +1666,12 @@ module tb_linesched;
     drop_pct = 0;
     rsp_extra = 0;
     keep_depth = 2;
+    if (weighted) begin
+      for (int i = 0; i < NUM_IF; i++) begin
+        set_iface(i, QUANTUM_RESET, 0, SHIFT);
+        tbl_write(TBL_FLOW, NUM_FLOWS + i, 64'($urandom_range(10000, 100)));
+      end
+    end
     for (int f = 0; f < NUM_FLOWS; f++) begin
       set_flow(f, f % NUM_IF, $urandom_range(10000, 100));
       flow_len_lo[f] = 64;
@@ -1675,15 +1684,21 @@ module tb_linesched;
     keep_backlog = 1'b1;
     refill(cyc);
     settle_events();
-    first_cyc  = cyc;
-    first_cmds = line_cmds;
+    first_cyc   = cyc;
+    first_cmds  = line_cmds;
+    first_flows = flow_cmds;
     for (int k = 0; k < 4; k++) begin
       run_cycles(LENGTH / 4);
-      $display("decision: %0d cycles, %0d packets", cyc - first_cyc, line_cmds - first_cmds);
+      $display("decision: %0d cycles, %0d packets, %0d of reserved flows", cyc - first_cyc,
+               line_cmds - first_cmds, flow_cmds - first_flows);
     end
     per = real'(cyc - first_cyc) / real'(line_cmds - first_cmds);
-    $display("decision: every queue in use, 64-byte packets, %.2f cycles per decision", per);
+    $display("decision: every queue in use, 64-byte packets%s, %.2f cycles per decision",
+             weighted ? ", aggregates weighted" : "", per);
     if (per > 4.1) fail($sformatf("%.2f cycles per decision, more than 4.1", per));
+    if (weighted && flow_cmds - first_flows < (line_cmds - first_cmds) / 4) begin
+      fail("reserved flows took less than a quarter of the decisions");
+    end
   endtask
 
   initial begin
@@ -1725,7 +1740,8 @@ module tb_linesched;
       "shaper": test_shaper();
       "alternating": test_alternating();
       "window": test_window();
-      "decision": test_decision();
+      "decision": test_decision(1'b0);
+      "decision_weighted": test_decision(1'b1);
       "catchup": test_catchup();
       "drr": test_drr();
       default: fail($sformatf("unknown test %s", test));

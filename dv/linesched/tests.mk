@@ -82,3 +82,10 @@ linesched_drr_TOP      := tb_linesched
 linesched_drr_FILES    := $(LINESCHED_FILES)
 linesched_drr_PLUSARGS := +test=drr
 linesched_drr_SEEDS    := 1
+
+TESTS += linesched_decision_weighted
+linesched_decision_weighted_TOP      := tb_linesched
+linesched_decision_weighted_FILES    := $(LINESCHED_FILES)
+linesched_decision_weighted_PLUSARGS := +test=decision_weighted
+linesched_decision_weighted_SEEDS    := 1
+linesched_decision_weighted_TIMEOUT  := 900
