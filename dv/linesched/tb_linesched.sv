@@ -404,8 +404,9 @@ module tb_linesched;
     if (which == 0) begin
       want = cu_deqs[0] * cu_len * cu_old_invw;
       if (got != want) begin
-        fail($sformatf("flow %0d packet %0d has tag %0d, exact SCFQ gives %0d", cu_old,
-                       cu_deqs[0], got, want));
+        fail($sformatf(
+             "flow %0d packet %0d has tag %0d, exact SCFQ gives %0d", cu_old, cu_deqs[0], got, want
+             ));
       end
     end else begin
       // A new flow starts from V, which can miss the aggregate's dequeues in flight
@@ -423,11 +424,17 @@ module tb_linesched;
       end
     end
     // A client that started while the aggregate's dequeues were in flight can run ahead by them
-    bound = cu_exact_bytes(want + cu_width + SPEC_DEPTH * cu_len * cu_be_invw) + INFLIGHT_PASS * cu_len;
+    bound = cu_exact_bytes(want + cu_width + SPEC_DEPTH * cu_len * cu_be_invw) +
+        INFLIGHT_PASS * cu_len;
     if (bound - cu_hw_bytes < cu_margin) cu_margin = bound - cu_hw_bytes;
     if (cu_hw_bytes > bound) begin
-      fail($sformatf("flow %0d packet %0d leaves after %0d bytes, exact SCFQ plus the bound allows %0d",
-                     qid.index, cu_deqs[which], cu_hw_bytes, bound));
+      fail($sformatf(
+           "flow %0d packet %0d leaves after %0d bytes, exact SCFQ plus the bound allows %0d",
+           qid.index,
+           cu_deqs[which],
+           cu_hw_bytes,
+           bound
+           ));
     end
   endfunction
 
@@ -543,12 +550,24 @@ module tb_linesched;
       if (share > drr_worst_share) drr_worst_share = share;
       if (model > drr_worst_model) drr_worst_model = model;
       if (share > limit) begin
-        fail($sformatf("queue %0d has %0d of %0d bytes, %0d from its share against %0d allowed",
-                       n, drr_bytes[n], drr_total, share, limit));
+        fail($sformatf(
+             "queue %0d has %0d of %0d bytes, %0d from its share against %0d allowed",
+             n,
+             drr_bytes[n],
+             drr_total,
+             share,
+             limit
+             ));
       end
       if (model > limit) begin
-        fail($sformatf("queue %0d has %0d bytes, the reference DRR %0d, %0d apart against %0d allowed",
-                       n, drr_bytes[n], drr_ref_bytes[n], model, limit));
+        fail($sformatf(
+             "queue %0d has %0d bytes, the reference DRR %0d, %0d apart against %0d allowed",
+             n,
+             drr_bytes[n],
+             drr_ref_bytes[n],
+             model,
+             limit
+             ));
       end
     end
   endfunction
@@ -656,7 +675,8 @@ module tb_linesched;
         if (n > 0 && backlog_len[i] == MAX_PKT) continue;
         while (be_q[i*4+n].size() < keep_depth) begin
           if (queue_len[i*4+n] > 0) arrive_be(i * 4 + n, queue_len[i*4+n], slot);
-          else arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, MAX_PKT) : backlog_len[i], slot);
+          else
+            arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, MAX_PKT) : backlog_len[i], slot);
         end
       end
     end
@@ -1554,8 +1574,9 @@ module tb_linesched;
       cycle_models();
       waited++;
       if (waited % 5000 == 0) begin
-        $display("catchup: %0d cycles, %0d bytes on the interface, %0d packets of the reserved flow",
-                 waited, cu_hw_bytes, cu_deqs[0]);
+        $display(
+            "catchup: %0d cycles, %0d bytes on the interface, %0d packets of the reserved flow",
+            waited, cu_hw_bytes, cu_deqs[0]);
       end
     end
     for (int n = 0; n < CU_NEW; n++) begin
@@ -1563,8 +1584,9 @@ module tb_linesched;
       if (cu_deqs[n+1] < 100) fail($sformatf("flow %0d sent too little to judge", cu_old + 1 + n));
     end
     if (cu_deqs[0] < 2) fail("the reserved flow did not send twice");
-    $display("catchup: exact SCFQ starts the first new flow at V = %0d, largest shortfall of the tags %0d",
-             cu_vstart[0], cu_worst_lag);
+    $display(
+        "catchup: exact SCFQ starts the first new flow at V = %0d, largest shortfall of the tags %0d",
+        cu_vstart[0], cu_worst_lag);
     $display("catchup: smallest margin to exact SCFQ plus the bound %0d bytes", cu_margin);
     cu_on = 1'b0;
     drain(200000);
@@ -1607,8 +1629,8 @@ module tb_linesched;
     drr_on = 1'b0;
     $display("drr: %0d departures checked, largest distance from the fair share %0d bytes",
              drr_checked, drr_worst_share);
-    $display("drr: largest distance from the reference DRR %0d bytes, allowed %0d", drr_worst_model,
-             drr_quantum + 1500);
+    $display("drr: largest distance from the reference DRR %0d bytes, allowed %0d",
+             drr_worst_model, drr_quantum + 1500);
     if (drr_checked < 1000) fail("too few departures to judge");
     drain(20000);
   endtask

@@ -485,7 +485,7 @@ module mzp_linesched #(
   assign pop_charge = (DEBT_W + INVW_W)'(be_debt_now) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
 
   // Sort responses by queue kind
-  assign rsp_be   = rsp_valid && (rsp.qid.kind == QK_BE);
+  assign rsp_be = rsp_valid && (rsp.qid.kind == QK_BE);
   assign rsp_flow = rsp_valid && (rsp.qid.kind == QK_FLOW);
   assign rsp_line = rsp_be || rsp_flow;
   assign rsp_proc = rsp_valid && (rsp.qid.kind == QK_PROC);
@@ -524,10 +524,10 @@ module mzp_linesched #(
     cmd_pop.iface = cur_if;
     cmd_pop.client = cal_pop_client;
     if (pop_be) begin
-      cmd_pop.op = pop_be_idle ? CAL_RETIRE : CAL_REINSERT;
+      cmd_pop.op  = pop_be_idle ? CAL_RETIRE : CAL_REINSERT;
       cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
     end else begin
-      cmd_pop.op = CAL_ADVANCE;
+      cmd_pop.op  = CAL_ADVANCE;
       cmd_pop.tag = be_vtime;
     end
     cmd_pop.bnum = BNUM_W'(cmd_pop.tag >> shift[cur_if]);

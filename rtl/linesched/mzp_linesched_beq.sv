@@ -29,11 +29,11 @@ module mzp_linesched_beq #(
     input logic [mzp_pkg::LEN_W-1:0] rsp_len,
 
     // Aggregate popped, with the round-robin state of its calendar word
-    input logic                               pop,
-    input logic                               load,
-    input mzp_linesched_pkg::be_drr_t         pop_drr,
-    output logic                              pop_idle,
-    output mzp_linesched_pkg::be_drr_t        drr,
+    input  logic                       pop,
+    input  logic                       load,
+    input  mzp_linesched_pkg::be_drr_t pop_drr,
+    output logic                       pop_idle,
+    output mzp_linesched_pkg::be_drr_t drr,
 
     // A dequeue of the current interface's queues is decided this cycle
     input  logic       serve,
@@ -136,8 +136,11 @@ module mzp_linesched_beq #(
   // Give the new queue its quantum and clear the credit of empty queues, then take the bytes of
   // a returned packet off its queue. A queue whose packets are larger than the quantum would sink
   // without end, so its debt is held at the three packets that can be in flight.
-  assign move_base = ($signed(drr_use.deficit[queue]) < -OVERDRAFT) ? -OVERDRAFT :
-      $signed(drr_use.deficit[queue]);
+  assign move_base = ($signed(
+      drr_use.deficit[queue]
+  ) < -OVERDRAFT) ? -OVERDRAFT : $signed(
+      drr_use.deficit[queue]
+  );
   assign rsp_deficit = $signed(drr_use.deficit[rsp_queue[1:0]]) - $signed(BE_DEFICIT_W'(rsp_len));
 
   always_comb begin
@@ -165,8 +168,9 @@ module mzp_linesched_beq #(
 
   // Assertions
   a_deficit_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $signed(drr_q.deficit[drr_q.ptr]) >= -2 * OVERDRAFT);
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      drr_q.deficit[drr_q.ptr]
+  ) >= -2 * OVERDRAFT);
   a_response_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid |-> IF_IDX_W'(rsp_queue >> 2) == cur_if);

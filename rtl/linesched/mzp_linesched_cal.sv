@@ -28,13 +28,13 @@ module mzp_linesched_cal #(
     input  logic                       [mzp_linesched_pkg::BNUM_W-1:0] cmd_bnum,
 
     // Result of a pop
-    output logic                                 pop_valid,
-    output logic                                 pop_found,
-    output logic [                     CL_W-1:0] pop_client,
-    output logic [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
-    output logic [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
-    output logic [           mzp_pkg::LEN_W-1:0] pop_len,
-    output mzp_linesched_pkg::be_drr_t           pop_drr,
+    output logic                                                       pop_valid,
+    output logic                                                       pop_found,
+    output logic                       [                     CL_W-1:0] pop_client,
+    output logic                       [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
+    output logic                       [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
+    output logic                       [           mzp_pkg::LEN_W-1:0] pop_len,
+    output mzp_linesched_pkg::be_drr_t                                 pop_drr,
 
     // Round-robin state of the best-effort queues, written by an advance
     input mzp_linesched_pkg::be_drr_t drr_in,

@@ -12,11 +12,11 @@ module mzp_linesched_flight #(
     input logic rst_n,
 
     // Popped clients waiting for the dequeue port
-    input  logic               push,
-    input  held_t              push_data,
-    output logic               held_valid,
-    output held_t              held,
-    output logic [HELD_CW-1:0] held_count,
+    input  logic                push,
+    input  held_t               push_data,
+    output logic                held_valid,
+    output held_t               held,
+    output logic  [HELD_CW-1:0] held_count,
 
     // Dequeues on the port and their responses, in order
     input  logic  issue,

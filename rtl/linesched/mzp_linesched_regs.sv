@@ -20,15 +20,15 @@ module mzp_linesched_regs #(
     input logic                      flow_event,
 
     // Processor port
-    input  logic [          31:0] proc_pkts,
-    input  logic [          31:0] proc_credits,
-    input  logic [          31:0] credit_events,
-    input  logic [          31:0] excess_credits,
-    input  logic [WINDOW_W-1:0]   window_rdata,
-    input  logic [WINDOW_W-1:0]   outstanding_rdata,
-    output logic                  csr_credit,
-    output logic                  window_wr,
-    output logic [PQ_IDX_W-1:0]   window_queue
+    input  logic [        31:0] proc_pkts,
+    input  logic [        31:0] proc_credits,
+    input  logic [        31:0] credit_events,
+    input  logic [        31:0] excess_credits,
+    input  logic [WINDOW_W-1:0] window_rdata,
+    input  logic [WINDOW_W-1:0] outstanding_rdata,
+    output logic                csr_credit,
+    output logic                window_wr,
+    output logic [PQ_IDX_W-1:0] window_queue
 );
 
   import mzp_pkg::*;

@@ -30,11 +30,11 @@ module mzp_linesched_tbl #(
     input logic cal_idle,
 
     // Interface parameters, read at the start of a turn
-    input  logic                                                    turn_rd,
-    input  logic                       [              IF_IDX_W-1:0] turn_iface,
-    output logic                                                    turn_rd_busy,
-    output mzp_linesched_pkg::iface_par_t                           iface_par,
-    output logic                       [NUM_IF-1:0][mzp_linesched_pkg::SHIFT_W-1:0] shift,
+    input logic turn_rd,
+    input logic [IF_IDX_W-1:0] turn_iface,
+    output logic turn_rd_busy,
+    output mzp_linesched_pkg::iface_par_t iface_par,
+    output logic [NUM_IF-1:0][mzp_linesched_pkg::SHIFT_W-1:0] shift,
 
     // Flow parameters in the calendar
     output logic            flow_wr_en,
@@ -47,14 +47,14 @@ module mzp_linesched_tbl #(
     input  logic            flow_rd_uncorr,
 
     // Shaper parameters
-    output logic                                 shaper_wr_en,
-    output logic                    [IF_IDX_W-1:0] shaper_addr,
-    output mzp_linesched_pkg::shaper_par_t        shaper_wr_data,
-    output logic                                 shaper_rd_en,
-    input  logic                                 shaper_rd_ready,
-    input  logic                                 shaper_rd_valid,
-    input  mzp_linesched_pkg::shaper_par_t        shaper_rd_data,
-    input  logic                                 shaper_rd_uncorr
+    output logic                                          shaper_wr_en,
+    output logic                           [IF_IDX_W-1:0] shaper_addr,
+    output mzp_linesched_pkg::shaper_par_t                shaper_wr_data,
+    output logic                                          shaper_rd_en,
+    input  logic                                          shaper_rd_ready,
+    input  logic                                          shaper_rd_valid,
+    input  mzp_linesched_pkg::shaper_par_t                shaper_rd_data,
+    input  logic                                          shaper_rd_uncorr
 );
 
   import mzp_pkg::*;
