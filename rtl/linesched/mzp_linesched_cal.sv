@@ -186,6 +186,9 @@ module mzp_linesched_cal #(
   logic [BNUM_W-1:0] floor_bnum;
   logic [BNUM_W-1:0] first_bnum;
   logic held_back;
+  logic popped_valid;
+  logic [FTAG_W-1:0] popped_tag;
+  logic [FTAG_W-1:0] vtime_now;
   logic [DIGIT_W-1:0] lead_bucket_q;
 
   // Later of two tags, modulo 2^40
@@ -258,10 +261,15 @@ module mzp_linesched_cal #(
   assign act_iface = (32'(client_q) >= CFG.num_flows) ? IF_IDX_W'(32'(client_q) - CFG.num_flows) :
       par_rdata.iface[IF_IDX_W-1:0];
 
+  // Move V up to the tag of the last pop a cycle later, which keeps the comparison off the path
+  // from the flow RAM
+  assign vtime_now = popped_valid ? later(is_q.vtime, popped_tag) : is_q.vtime;
+
   // Sequence each command
   always_comb begin
     is_d = is_q;
-    is_we = 1'b0;
+    is_d.vtime = vtime_now;
+    is_we = popped_valid;
     flow_rd = 1'b0;
     flow_rd_addr = client_q;
     flow_wr = 1'b0;
@@ -357,7 +365,6 @@ module mzp_linesched_cal #(
         head_wr_addr = bucket_addr(iface_q, slot_q);
         head_wdata = flow_rdata.next;
         if (!flow_rdata.linked) is_d.occ[0][slot_q.bucket] = 1'b0;
-        is_d.vtime = later(is_q.vtime, flow_rdata.tag);
         is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
         is_d.count = is_q.count - 1'b1;
         is_we = 1'b1;
@@ -367,7 +374,7 @@ module mzp_linesched_cal #(
         flow_rd_addr = client_q;
       end
       S_ADVANCE: begin
-        is_d.vtime = later(is_q.vtime, cur_tag);
+        is_d.vtime = later(vtime_now, cur_tag);
         is_d.drr = drr_in;
         is_we = 1'b1;
       end
@@ -433,8 +440,12 @@ module mzp_linesched_cal #(
       pop_inv_weight <= '0;
       pop_len <= '0;
       pop_drr <= '0;
+      popped_valid <= 1'b0;
+      popped_tag <= '0;
     end else begin
       pop_valid <= 1'b0;
+      popped_valid <= (state == S_POP_FLOW);
+      if (state == S_POP_FLOW) popped_tag <= flow_rdata.tag;
       if (is_we) is_q <= is_d;
       is_wb <= is_we;
       is_wb_addr <= is_if_q;
@@ -716,6 +727,9 @@ module mzp_linesched_cal #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lead && step == S_PICK && is_q.occ[0] != '0 && is_if_q == lead_iface |->
       first0 == lead_bucket_q);
+  a_popped_cached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      popped_valid |-> state != S_ACT_TAG && state != S_LOAD && state != S_POP_FLOW);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 
