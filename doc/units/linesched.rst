@@ -327,10 +327,10 @@ cycles.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.04 ns to spare, by the synthesis estimate of the layout.
+slow corner with 0.07 ns to spare, by the synthesis estimate of the layout.
 The latest path runs from a bucket-head macro through the SECDED decoder and
-encoder into the flow-state macro. The unit has 184,569 cells, 28,640 of them
-registers, of which 9,472 hold the shaper tokens.
+encoder into the flow-state macro. The unit has 185,160 cells, about 28,400
+of them flip-flops, of which 9,472 hold the shaper tokens.
 
 Verification
 ~~~~~~~~~~~~
