@@ -247,6 +247,8 @@ module tb_linesched;
   longint if_start_t[NUM_IF];
   int if_count[NUM_IF];
   int overhead_of[NUM_IF];
+  int shift_of[NUM_IF];
+  int be_quanta[NUM_IF];
 
   function automatic void fail(string msg);
     failures++;
@@ -840,7 +842,10 @@ module tb_linesched;
   task automatic set_iface(int i, int quantum, int overhead, int shift);
     quanta[i] = quantum;
     overhead_of[i] = overhead;
-    tbl_write(TBL_IFACE, i, 64'(quantum) | (64'(overhead) << 16) | (64'(shift) << 24));
+    shift_of[i] = shift;
+    tbl_write(
+        TBL_IFACE, i,
+        64'(quantum) | (64'(overhead) << 16) | (64'(shift) << 24) | (64'(be_quanta[i]) << 32));
   endtask
 
   // Rate in bits per second, burst in bytes
@@ -968,6 +973,8 @@ module tb_linesched;
       if_start_t[i] = -1;
       if_count[i] = 0;
       overhead_of[i] = 0;
+      shift_of[i] = 0;
+      be_quanta[i] = 0;
     end
     last_if = -1;
     max_turn_dev = 0;
@@ -1056,6 +1063,7 @@ module tb_linesched;
     flow_span = 64;
     flow_pct = 10;
     for (int i = 0; i < if_span; i++) begin
+      be_quanta[i] = $urandom_range(4000, 0);
       set_iface(i, $urandom_range(20000, 512), 0, $urandom_range(12, 0));
     end
     for (int f = 0; f < flow_span; f++) begin
@@ -1064,7 +1072,8 @@ module tb_linesched;
       flow_len_hi[f] = 2000;
     end
     tbl_expect(TBL_IFACE, 3,
-               64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(dut.shift[3]) << 24),
+               64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(shift_of[3]) << 24) |
+               (64'(be_quanta[3]) << 32),
                "interface 3");
     tbl_expect(TBL_IFACE, NUM_IF - 1, 64'(QUANTUM_RESET), "last interface");
     tbl_expect(TBL_FLOW, 5, (64'(flow_if[5]) << 24) | 64'(flow_invw[5]), "flow 5");
