@@ -94,9 +94,6 @@ Features not built yet
 
    * - Feature
      - State
-   * - Interface quanta from the shaper rates
-     - Quanta between interfaces follow the interface table words, not the shaper rates, so
-       software must keep them in proportion to bound a round.
    * - Per-reason drop counters in the statistics engine
      - The engine counts the port taps. Drops by reason, admission discards and push-outs stay
        in 32-bit counters of their units.

@@ -34,18 +34,29 @@ Up to three dequeues of the current interface can be in flight, so a turn can
 overshoot its deficit by at most three packets. For an interface that stays
 backlogged, the bytes served after ``k`` turns lie in
 ``[k * Q, k * Q + 3 * 9216)``, where ``Q`` is its quantum, as long as ``Q`` is
-larger than the largest overdraft (27,648 bytes). Set the quanta in proportion
-to the shaper rates, so that a round gives each interface its rate. The
-default quantum is one maximum packet (9,216 bytes), and a quantum of 0 keeps
-an interface from being served.
+larger than the largest overdraft (27,648 bytes). The default quantum is one
+maximum packet (9,216 bytes), and a quantum of 0 keeps an interface from
+being served.
+
+The quanta can follow the shaper rates instead, which bounds a round. With
+``LINE_ROUND`` set to ``r`` (1 to 13), an interface whose shaper is on takes
+its rate times ``2^r`` cycles as its quantum, so a round of every backlogged
+interface lasts about ``2^r`` cycles while the shapers add up to no more
+than the line. The quantum is read with the shaper word at the start of the
+turn, which costs one more cycle, and turns start only in the odd cycles in
+which the shaper's RAM is free for them. Choose ``r`` so that every such
+quantum stays below its interface's burst limit, or a turn ends early when
+the bucket runs dry. Interfaces without a shaper, and every interface while
+``LINE_ROUND`` is 0, take the quantum of their interface word.
 
 Shapers
 ~~~~~~~
 
 Each interface has a token bucket in bytes with 20 fractional bits. Tokens
-are added in turn, one interface per cycle, so that every interface is
-refreshed once in each round of ``2 * CFG.num_if`` cycles (512 at the default
-build). The other half of the read slots go to the table window. A refresh
+are added in turn, one interface in every even cycle, so that every
+interface is refreshed once in each round of ``2 * CFG.num_if`` cycles (512
+at the default build). The odd cycles go to the start of a turn and to the
+table window. A refresh
 adds ``rate * 2 * CFG.num_if`` and caps the bucket at the burst limit. Every
 packet sent on the line is charged with its length plus the interface's
 framing overhead. A reserved flow's packet is charged when it is popped, with
@@ -313,7 +324,7 @@ Traffic                                                                         
 =====================================================================================================  ===================
 Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.45
 The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.95
-One best-effort queue of 64-byte packets                                                               2.44
+One best-effort queue of 64-byte packets                                                               2.45
 =====================================================================================================  ===================
 
 The first and the last meet their targets (4.1 and 3.0). In the first test
@@ -366,6 +377,7 @@ alternating        A flow alternating 9,216 and 64-byte packets among three othe
 window             A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
 decision           Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
 decision_weighted  The same with the aggregates weighted 100 to 10,000 and every interface's bucket width shift at 10, at most 4.1 cycles per decision, with reserved flows taking at least a quarter of the decisions
+round              Four interfaces shaped at 2.5, 5, 7.5 and 10 Gb/s on a line that takes a command in 1% of the cycles, with ``LINE_ROUND`` at 11, every turn's bytes against the quantum computed from the rate
 drr                Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface with a quantum of 3,000 bytes, each queue's bytes after every departure
 catchup            An aggregate sent again without a pop, a reserved flow in the next bucket, and four flows that become backlogged while the aggregate has 3,000 to 4,000 bytes uncharged, every reserved tag and departure checked
 =================  ==========================================================================================
@@ -407,16 +419,17 @@ Test               Simulator   Verilator   Figure (simulator)
 random             pass        pass
 share              pass        pass
 mixed              pass        pass        Small interface 0.00398 of the bytes
-rate               pass        pass        2.44 cycles per decision, bound 3.0
+rate               pass        pass        2.45 cycles per decision, bound 3.0
 reset              pass        pass
-reserved           pass        pass        Largest flow error 0.63 of the allowed error (0.78 in Verilator), exact SCFQ reaches 0.63 over the same window
-reserved_busy      pass        pass        Largest flow error 0.73 of the allowed error (0.82 in Verilator before the best-effort change)
+reserved           pass        see below   Largest flow error 0.76 of the allowed error
+reserved_busy      pass        pass        Largest flow error 0.99 of the allowed error
 shaper             pass        pass        Largest error 0.033% of the rate, within 4,779 bytes at 10 Gb/s
 alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
 window             pass        pass
 decision           pass        pass        2.45 cycles per decision, bound 4.1
 decision_weighted  fail        not run     8.95 cycles per decision, bound 4.1 (a known failure)
 catchup            pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+round              pass        not run     Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
 drr                pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
 =================  ==========  ==========  ===========================================================================
 

@@ -41,6 +41,7 @@ module tb_linesched;
   localparam logic [11:0] R_EXCESS_CREDITS = 12'h020;
   localparam logic [11:0] R_PROC_CREDIT = 12'h024;
   localparam logic [11:0] R_FLOW_PKTS = 12'h028;
+  localparam logic [11:0] R_LINE_ROUND = 12'h02C;
   localparam logic [11:0] R_PROC_WINDOW = 12'h800;
   localparam logic [11:0] R_PROC_OUTSTANDING = 12'hC00;
 
@@ -1601,6 +1602,66 @@ module tb_linesched;
     drain(200000);
   endtask
 
+  // Four shaped interfaces on a congested line, their quanta taken from the rates over a round of
+  // 2^11 cycles, each below the burst limit so that a full bucket never cuts a turn short
+  task automatic test_round();
+    localparam int SHIFT = 11;
+    localparam int SHAPED = 4;
+    real bps[SHAPED];
+    longint rate;
+    longint total;
+    real share;
+    real want;
+    bps = '{2.5e9, 5.0e9, 7.5e9, 10.0e9};
+    deq_ready_pct = 100;
+    line_ready_pct = 1;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    csr_write(R_LINE_ROUND, 32'(SHIFT));
+    csr_expect(R_LINE_ROUND, 32'(SHIFT), "LINE_ROUND");
+    for (int i = 0; i < SHAPED; i++) begin
+      set_shaper(i, bps[i], 65535);
+      rate = longint'(bps[i] / 8.0 / 80.0e6 * RATE_ONE);
+      quanta[i] = int'((rate << SHIFT) >> 28);
+      backlog_len[i] = 1500;
+      $display("round: interface %0d at %.1f Gb/s takes a quantum of %0d bytes", i, bps[i] / 1.0e9,
+               quanta[i]);
+    end
+    keep_backlog = 1'b1;
+    refill(cyc);
+
+    // Let the buckets fill up to their burst limit, then count turns from the start of the next
+    run_cycles(100000);
+    begin
+      int was;
+      was = last_if;
+      while (last_if == was) cycle_models();
+    end
+    for (int i = 0; i < SHAPED; i++) begin
+      served[i] = (i == last_if) ? turn_bytes : 0;
+      turns[i]  = 0;
+    end
+    check_turns = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      run_cycles(25000);
+      $display("round: %0d cycles, interface 0 had %0d turns and interface 3 %0d", cyc, turns[0],
+               turns[3]);
+    end
+    check_turns = 1'b0;
+    total = 0;
+    for (int i = 0; i < SHAPED; i++) total += served[i];
+    for (int i = 0; i < SHAPED; i++) begin
+      share = real'(served[i]) / real'(total);
+      want  = bps[i] / 25.0e9;
+      $display("round: interface %0d sent %0d bytes in %0d turns, share %.4f against %.4f", i,
+               served[i], turns[i], share, want);
+      if (turns[i] < 5) fail($sformatf("interface %0d had only %0d turns", i, turns[i]));
+    end
+    drain(400000);
+  endtask
+
   // Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface
   task automatic test_drr();
     localparam int LENGTH = 40000;
@@ -1775,6 +1836,7 @@ module tb_linesched;
       "decision_weighted": test_decision(1'b1);
       "catchup": test_catchup();
       "drr": test_drr();
+      "round": test_round();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin

@@ -89,3 +89,9 @@ linesched_decision_weighted_FILES    := $(LINESCHED_FILES)
 linesched_decision_weighted_PLUSARGS := +test=decision_weighted
 linesched_decision_weighted_SEEDS    := 1
 linesched_decision_weighted_TIMEOUT  := 900
+
+TESTS += linesched_round
+linesched_round_TOP      := tb_linesched
+linesched_round_FILES    := $(LINESCHED_FILES)
+linesched_round_PLUSARGS := +test=round
+linesched_round_SEEDS    := 1

@@ -89,6 +89,10 @@ module mzp_linesched #(
   localparam int unsigned LEAD_BYTES = (LINE_DEPTH + 2) * MAX_PKT_BYTES;
 
   localparam int unsigned CARRY_W = 16;
+
+  // A rate quantum stays below 2^17 bytes, so that it fits the deficit
+  localparam logic [3:0] ROUND_SHIFT_MAX = 4'd13;
+  localparam int unsigned RATE_Q_W = RATE_W + 13 - RATE_FRAC;
   localparam int unsigned DEFICIT_W = 19;
   localparam int unsigned WINDOW_W = 8;
   localparam logic signed [DEFICIT_W-1:0] MAX_OVERDRAFT = DEFICIT_W'(LINE_DEPTH * MAX_PKT_BYTES);
@@ -102,6 +106,7 @@ module mzp_linesched #(
   typedef enum logic [1:0] {
     TURN_PICK,
     TURN_LOAD,
+    TURN_RATE,
     TURN_SERVE
   } turn_state_e;
 
@@ -149,6 +154,14 @@ module mzp_linesched #(
   logic be_serve;
   be_drr_t be_drr;
   logic [QUANTUM_W-1:0] be_quantum;
+
+  // Quanta from the shaper rates
+  logic [3:0] round_shift;
+  logic [3:0] round_eff;
+  logic shaper_turn_slot;
+  shaper_par_t turn_shaper;
+  logic [RATE_W-1:0] turn_rate;
+  logic [RATE_Q_W-1:0] rate_quantum;
   logic [NUM_IF-1:0] cal_nonempty;
   logic [NUM_IF-1:0] eligible;
   logic [NUM_IF-1:0] ready_if;
@@ -321,9 +334,14 @@ module mzp_linesched #(
       .pick      (if_pick)
   );
 
-  // Start a turn on a picked interface that is still ready
+  // Start a turn on a picked interface that is still ready, in a cycle in which the shaper
+  // parameters can be read with the interface's
   assign turn_start = (turn_state == TURN_PICK) && (settle == '0) && run && if_pick_valid &&
-      ready_if[if_pick] && !ifpar_rd_busy;
+      ready_if[if_pick] && !ifpar_rd_busy && shaper_turn_slot;
+
+  // Quantum of a shaped interface from its rate, over 2^round_shift cycles
+  assign round_eff = (round_shift > ROUND_SHIFT_MAX) ? ROUND_SHIFT_MAX : round_shift;
+  assign rate_quantum = RATE_Q_W'(((RATE_W + 16)'(turn_rate) << round_eff) >> RATE_FRAC);
 
   // End the turn once its deficit or tokens are spent or its calendar is empty, with nothing
   // left in flight or waiting to go back into the calendar
@@ -691,6 +709,10 @@ module mzp_linesched #(
       .refund_valid (rsp_flow && !rsp_good),
       .refund_bytes ((LEN_W + 1)'(slot_out.len) + (LEN_W + 1)'(overhead)),
       .eligible     (eligible),
+      .turn_slot    (shaper_turn_slot),
+      .turn_rd      (turn_start),
+      .turn_iface   (if_pick),
+      .turn_par     (turn_shaper),
       .par_wr_en    (shaper_par_wr_en),
       .par_wr_addr  (shaper_par_addr),
       .par_wr_data  (shaper_par_wr_data),
@@ -758,6 +780,7 @@ module mzp_linesched #(
       line_inflight <= '0;
       carry <= '0;
       be_quantum <= '0;
+      turn_rate <= '0;
     end else begin
       if (settle != '0) settle <= settle - 1'b1;
 
@@ -765,10 +788,15 @@ module mzp_linesched #(
         turn_state <= TURN_LOAD;
         cur_if <= if_pick;
       end else if (turn_state == TURN_LOAD) begin
-        turn_state <= TURN_SERVE;
+        // Take the quantum from the table word, or from the rate in one more cycle
+        turn_state <= (round_shift != '0 && turn_shaper.enable) ? TURN_RATE : TURN_SERVE;
         deficit <= DEFICIT_W'(ifpar_rdata.quantum_x ^ QUANTUM_DEFAULT) - DEFICIT_W'(carry[cur_if]);
         overhead <= ifpar_rdata.overhead;
         be_quantum <= ifpar_rdata.be_quantum;
+        turn_rate <= turn_shaper.rate;
+      end else if (turn_state == TURN_RATE) begin
+        turn_state <= TURN_SERVE;
+        deficit <= DEFICIT_W'(rate_quantum) - DEFICIT_W'(carry[cur_if]);
       end else if (turn_end) begin
         // Keep an overdraft for the next round, and forget unused credit
         turn_state <= TURN_PICK;
@@ -893,6 +921,7 @@ module mzp_linesched #(
       .excess_credits   (excess_credits),
       .window_rdata     (window_rdata),
       .outstanding_rdata(outstanding_rdata),
+      .round_shift      (round_shift),
       .csr_credit       (csr_credit),
       .window_wr        (window_wr),
       .window_queue     (window_queue)
@@ -900,7 +929,8 @@ module mzp_linesched #(
 
   // Signals that no logic here reads
   logic unused;
-  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, deq_tag, slot_out.floor, ifpar_rdata.shift};
+  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, deq_tag, slot_out.floor, ifpar_rdata.shift,
+                    turn_shaper.burst};
 
   // Assertions
   a_deq_stable :

@@ -26,6 +26,7 @@ module mzp_linesched_regs #(
     input  logic [        31:0] excess_credits,
     input  logic [WINDOW_W-1:0] window_rdata,
     input  logic [WINDOW_W-1:0] outstanding_rdata,
+    output logic [         3:0] round_shift,
     output logic                csr_credit,
     output logic                window_wr,
     output logic [PQ_IDX_W-1:0] window_queue
@@ -44,6 +45,7 @@ module mzp_linesched_regs #(
   localparam logic [11:0] REG_EXCESS_CREDITS = 12'h020;
   localparam logic [11:0] REG_PROC_CREDIT = 12'h024;
   localparam logic [11:0] REG_FLOW_PKTS = 12'h028;
+  localparam logic [11:0] REG_LINE_ROUND = 12'h02C;
   localparam logic [11:0] REG_PROC_WINDOW = 12'h800;
   localparam logic [11:0] REG_PROC_OUTSTANDING = 12'hC00;
 
@@ -107,12 +109,20 @@ module mzp_linesched_regs #(
       REG_EXCESS_CREDITS: csr_rdata = excess_credits;
       REG_PROC_CREDIT: csr_rdata = '0;
       REG_FLOW_PKTS: csr_rdata = flow_pkts;
+      REG_LINE_ROUND: csr_rdata = 32'(round_shift);
       default: begin
         if (csr_window) csr_rdata = 32'(window_rdata);
         else if (csr_outstanding) csr_rdata = 32'(outstanding_rdata);
         else csr_decoded = 1'b0;
       end
     endcase
+  end
+
+  // Round length for quanta from the shaper rates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) round_shift <= '0;
+    else if (csr_hit && csr_req.we && csr_offset == REG_LINE_ROUND)
+      round_shift <= csr_req.wdata[3:0];
   end
 
   // Answer one cycle after the request
@@ -127,7 +137,7 @@ module mzp_linesched_regs #(
   end
 
   logic unused;
-  assign unused = ^csr_req.wdata;
+  assign unused = ^csr_req.wdata[31:4];
 
   // Assertions
   a_one_answer :

@@ -24,6 +24,12 @@ module mzp_linesched_shaper #(
 
     output logic [NUM_IF-1:0] eligible,
 
+    // Parameters of the interface whose turn starts, read in an odd cycle and given in the next
+    output logic                                          turn_slot,
+    input  logic                                          turn_rd,
+    input  logic                           [IF_IDX_W-1:0] turn_iface,
+    output mzp_linesched_pkg::shaper_par_t                turn_par,
+
     // Shaper table
     input  logic                                          par_wr_en,
     input  logic                           [IF_IDX_W-1:0] par_wr_addr,
@@ -68,10 +74,13 @@ module mzp_linesched_shaper #(
   logic unused_corr;
   logic rd_uncorr;
 
-  // Give window reads the port, the refresh has twice the slots it needs
-  assign table_rd = par_rd_en && run;
-  assign par_rd_ready = run;
-  assign refresh_rd = run && !table_rd && (32'(refresh_ptr) < NUM_IF);
+  // Refresh in the even cycles of the round, which are exactly enough, and leave the odd ones to
+  // the start of a turn and then to window reads
+  assign turn_slot = run && phase[0];
+  assign par_rd_ready = turn_slot && !turn_rd;
+  assign table_rd = par_rd_en && par_rd_ready;
+  assign refresh_rd = run && !phase[0] && (32'(refresh_ptr) < NUM_IF);
+  assign turn_par = rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,8 +164,8 @@ module mzp_linesched_shaper #(
       .wr_en      (par_wr_en),
       .wr_addr    (par_wr_addr),
       .wr_data    (par_wr_data),
-      .rd_en      (table_rd || refresh_rd),
-      .rd_addr    (table_rd ? par_rd_addr : refresh_ptr[IF_IDX_W-1:0]),
+      .rd_en      (table_rd || refresh_rd || turn_rd),
+      .rd_addr    (turn_rd ? turn_iface : (table_rd ? par_rd_addr : refresh_ptr[IF_IDX_W-1:0])),
       .rvalid     (unused_rvalid),
       .rdata      (rdata),
       .rerr_corr  (unused_corr),
@@ -167,6 +176,8 @@ module mzp_linesched_shaper #(
   );
 
   // Assertions
+  a_turn_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_rd |-> turn_slot);
   a_refresh_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       run && phase == '1 |-> 32'(refresh_ptr) == NUM_IF);
