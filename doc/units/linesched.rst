@@ -235,9 +235,10 @@ Tables
 The scheduler owns table identifiers 56 to 59 (``TBL_OWN_SCHED``). Words are
 written and read through the table window. An access is taken into a
 register in the cycle after the one before it was answered, and is answered
-two cycles after it reaches its RAM, which a flow-parameter read can wait one
-cycle for. An access to identifier 59, or past the end of a table, completes
-with ``err``.
+two cycles after it reaches its RAM. A flow-parameter read can wait one cycle
+for its RAM, and a shaper read up to three, because it takes only odd cycles
+and gives way to the start of a turn. An access to identifier 59, or past
+the end of a table, completes with ``err``.
 
 ==========  ==============================================================================  ========================================================================
 Identifier  Address                                                                         Word
@@ -340,7 +341,7 @@ Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
 slow corner with 0.07 ns to spare, by the synthesis estimate of the layout.
 The latest path runs from a bucket-head macro through the SECDED decoder and
-encoder into the flow-state macro. The unit has 185,160 cells, about 28,400
+encoder into the flow-state macro. The unit has 185,244 cells, about 28,400
 of them flip-flops, of which 9,472 hold the shaper tokens.
 
 Verification
