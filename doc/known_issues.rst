@@ -18,7 +18,7 @@ Failing tests
      - Reason
    * - ``top_full_line_64``
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.76 Gb/s and to the fabric at 8.59 Gb/s of the 10 offered. The line output fell from
+       at 5.67 Gb/s and to the fabric at 8.59 Gb/s of the 10 offered. The line output fell from
        7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
        calendar pop and a reinsert. The fabric output is limited by one-packet bursts over many
        VOQs.
@@ -28,6 +28,12 @@ Failing tests
        scheduler makes one decision per 8.95 cycles against 4.1. Each reserved packet needs a
        calendar pop and a reinsert, the calendar carries out one command at a time, and a pop
        behind a flow in flight waits for that flow's dequeue response.
+   * - ``linesched_reserved_busy``
+     - Fails in Verilator, where the fastest flow ends the window 1,682 bytes (1.12 of one
+       maximum packet) above its reservation. Exact SCFQ reaches 0.72 on the same draw. The
+       simulator passes with 0.99, and its seeds 2 to 4 give 0.64 to 0.76. The reserved-flow
+       target lies within the spread that exact SCFQ itself shows from draw to draw, which
+       reaches 1.10 in Verilator's draw of ``linesched_reserved``.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 7.1 Gb/s and fabric output 8.7 Gb/s when last measured
        before the SCFQ calendar went in.

@@ -422,16 +422,16 @@ share              pass        pass
 mixed              pass        pass        Small interface 0.00398 of the bytes
 rate               pass        pass        2.45 cycles per decision, bound 3.0
 reset              pass        pass
-reserved           pass        see below   Largest flow error 0.76 of the allowed error
-reserved_busy      pass        pass        Largest flow error 0.99 of the allowed error
+reserved           pass        pass        Largest flow error 0.76 of the allowed error (0.99 in Verilator, where exact SCFQ reaches 1.10)
+reserved_busy      pass        fail        Largest flow error 0.99 of the allowed error (1.12 in Verilator, a known failure)
 shaper             pass        pass        Largest error 0.033% of the rate, within 4,779 bytes at 10 Gb/s
 alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
 window             pass        pass
 decision           pass        pass        2.45 cycles per decision, bound 4.1
-decision_weighted  fail        not run     8.95 cycles per decision, bound 4.1 (a known failure)
-catchup            pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+decision_weighted  fail        fail        8.95 cycles per decision, bound 4.1 (a known failure)
+catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
 round              pass        not run     Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
-drr                pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
+drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
 =================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each

@@ -178,6 +178,7 @@ module tb_linesched;
   int last_if;
   int quanta[NUM_IF];
   bit check_turns;
+  bit turn_carry_in;
   longint max_turn_dev;
   longint turn_bytes;
 
@@ -619,8 +620,10 @@ module tb_linesched;
     longint low;
     longint dev;
     turns[i]++;
+    // Counting that starts after reset sees no carried overdraft
     low = longint'(turns[i]) * quanta[i];
-    if (served[i] < low || served[i] >= low + SPEC_DEPTH * MAX_PKT) begin
+    if (served[i] < low - (turn_carry_in ? longint'(SPEC_DEPTH * MAX_PKT) : 0) ||
+        served[i] >= low + SPEC_DEPTH * MAX_PKT) begin
       fail($sformatf(
            "interface %0d served %0d bytes in %0d turns of quantum %0d",
            i,
@@ -1632,7 +1635,8 @@ module tb_linesched;
     keep_backlog = 1'b1;
     refill(cyc);
 
-    // Let the buckets fill up to their burst limit, then count turns from the start of the next
+    // Let the buckets fill up to their burst limit, then count turns from the start of the next,
+    // which can begin with an overdraft carried from the turn before
     run_cycles(100000);
     begin
       int was;
@@ -1643,7 +1647,8 @@ module tb_linesched;
       served[i] = (i == last_if) ? turn_bytes : 0;
       turns[i]  = 0;
     end
-    check_turns = 1'b1;
+    turn_carry_in = 1'b1;
+    check_turns   = 1'b1;
     for (int k = 0; k < 6; k++) begin
       run_cycles(25000);
       $display("round: %0d cycles, interface 0 had %0d turns and interface 3 %0d", cyc, turns[0],
@@ -1812,6 +1817,7 @@ module tb_linesched;
     arrivals_on = 1'b0;
     keep_backlog = 1'b0;
     check_turns = 1'b0;
+    turn_carry_in = 1'b0;
     log_fd = 0;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
