@@ -428,9 +428,9 @@ shaper             pass        pass        Largest error 0.033% of the rate, wit
 alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
 window             pass        pass
 decision           pass        pass        2.45 cycles per decision, bound 4.1
-decision_weighted  fail        fail        8.95 cycles per decision, bound 4.1 (a known failure)
+decision_weighted  fail        fail        8.95 cycles per decision (9.00 in Verilator), bound 4.1 (a known failure)
 catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-round              pass        not run     Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
+round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
 drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
 =================  ==========  ==========  ===========================================================================
 

@@ -1790,8 +1790,13 @@ module tb_linesched;
                line_cmds - first_cmds, flow_cmds - first_flows);
     end
     per = real'(cyc - first_cyc) / real'(line_cmds - first_cmds);
-    $display("decision: every queue in use, 64-byte packets%s, %.2f cycles per decision",
-             weighted ? ", aggregates weighted" : "", per);
+    if (weighted) begin
+      $display(
+          "decision: every queue in use, 64-byte packets, aggregates weighted, %.2f cycles per decision",
+          per);
+    end else begin
+      $display("decision: every queue in use, 64-byte packets, %.2f cycles per decision", per);
+    end
     if (per > 4.1) fail($sformatf("%.2f cycles per decision, more than 4.1", per));
     if (weighted && flow_cmds - first_flows < (line_cmds - first_cmds) / 4) begin
       fail("reserved flows took less than a quarter of the decisions");
