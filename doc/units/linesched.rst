@@ -70,11 +70,16 @@ packet, or the cap throws tokens away and the interface runs below its rate.
 At 10 Gb/s and the default build that is 8,000 plus 9,216 bytes.
 
 The long-run rate is exact to the resolution of the rate field (2^-28 bytes
-per cycle). Reserved traffic stays within one packet of the rate times the
-elapsed time. Best-effort traffic can run up to three packets ahead when the
-queue manager holds dequeues back, because the charges of the dequeues in
-flight have not landed when the bucket crosses zero. Without back-pressure a
-best-effort charge lands before the interface's next pop.
+per cycle). A best-effort packet is charged only when its response returns,
+so while best-effort packets of a shaped interface are uncharged, the
+scheduler makes no further decision on that interface unless its bucket
+covers every one of them. Each is counted at the length of the last
+best-effort packet returned in the turn (9,216 bytes before the first) plus
+the framing overhead. Measured from its first departure, a shaped interface
+then runs ahead of its rate by at most one packet and the tokens of one
+refresh round, with best-effort packets of one length, and reserved traffic
+the same. Best-effort packets of mixed lengths can run further ahead by the
+difference between the estimate and the packets in flight.
 
 Fair queueing
 ~~~~~~~~~~~~~
@@ -339,9 +344,10 @@ cycles.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.07 ns to spare, by the synthesis estimate of the layout.
-The latest path runs from a bucket-head macro through the SECDED decoder and
-encoder into the flow-state macro. The unit has 185,244 cells, about 28,400
+slow corner with 0.025 ns to spare, by the synthesis estimate of the layout.
+The latest path runs from the flow-state macro through the SECDED decoder
+into the calendar's tag register, and the next from a bucket-head macro into
+the flow-state macro (0.08 ns). The unit has 186,488 cells, about 28,500
 of them flip-flops, of which 9,472 hold the shaper tokens.
 
 Verification
@@ -373,7 +379,7 @@ rate               Cycles per decision on one best-effort queue of 64-byte packe
 reset              Reset in mid-traffic, a register read in the first cycle after reset, initialization, restart
 reserved           64 flows with reservations spread geometrically 1,000:1 on a 2.5 Gb/s interface, every tag and departure checked, each flow's bytes over 200,000 cycles
 reserved_busy      The same with 15 other interfaces backlogged
-shaper             Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles
+shaper             Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles, and every departure's lead over the rate
 alternating        A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
 window             A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
 decision           Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
@@ -424,7 +430,7 @@ rate               pass        pass        2.45 cycles per decision, bound 3.0
 reset              pass        pass
 reserved           pass        pass        Largest flow error 0.76 of the allowed error (0.99 in Verilator, where exact SCFQ reaches 1.10)
 reserved_busy      pass        fail        Largest flow error 0.99 of the allowed error (1.12 in Verilator, a known failure)
-shaper             pass        pass        Largest error 0.033% of the rate, within 4,779 bytes at 10 Gb/s
+shaper             pass        not run     Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
 alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
 window             pass        pass
 decision           pass        pass        2.45 cycles per decision, bound 4.1

@@ -249,6 +249,11 @@ module tb_linesched;
   longint if_start_t[NUM_IF];
   int if_count[NUM_IF];
   int overhead_of[NUM_IF];
+  real sh_rate[NUM_IF];
+  int sh_pkt[NUM_IF];
+  longint sh_first_t[NUM_IF];
+  longint sh_bytes[NUM_IF];
+  real sh_worst;
   int shift_of[NUM_IF];
   int be_quanta[NUM_IF];
 
@@ -598,6 +603,7 @@ module tb_linesched;
     end
     if_count[i]++;
     if (if_start_t[i] < 0) if_start_t[i] = cyc;
+    if (sh_rate[i] > 0.0) check_ahead(i, c.desc.len + overhead_of[i]);
     if (if_count[i] == SETTLE_PKTS) begin
       if_first_t[i] = cyc;
       if_bytes[i]   = 0;
@@ -613,6 +619,33 @@ module tb_linesched;
     served[i] += c.desc.len;
     turn_bytes += c.desc.len;
     last_if = i;
+  endfunction
+
+  // A shaped interface may run ahead of its rate by one packet and the tokens of one refresh
+  // from its first departure on
+  function automatic void check_ahead(int i, int unsigned bytes);
+    real expected;
+    real allowed;
+    real ahead;
+    if (if_count[i] == 1) begin
+      sh_first_t[i] = cyc;
+      sh_bytes[i]   = 0;
+      return;
+    end
+    sh_bytes[i] += bytes;
+    expected = sh_rate[i] * real'(cyc - sh_first_t[i]);
+    allowed = 0.0005 * expected + real'(sh_pkt[i]) + sh_rate[i] * real'(2 * NUM_IF);
+    ahead = real'(sh_bytes[i]) - expected;
+    if (ahead / allowed > sh_worst) sh_worst = ahead / allowed;
+    if (ahead > allowed) begin
+      fail($sformatf(
+           "interface %0d is %.0f bytes ahead of its rate at cycle %0d, %.0f allowed",
+           i,
+           ahead,
+           cyc,
+           allowed
+           ));
+    end
   endfunction
 
   // A turn of an interface is a run of its commands; check its cumulative bytes
@@ -977,6 +1010,8 @@ module tb_linesched;
       if_start_t[i] = -1;
       if_count[i] = 0;
       overhead_of[i] = 0;
+      sh_rate[i] = 0.0;
+      sh_pkt[i] = 0;
       shift_of[i] = 0;
       be_quanta[i] = 0;
     end
@@ -988,6 +1023,7 @@ module tb_linesched;
     tags_checked = 0;
     departures_checked = 0;
     worst_margin = 64'h7fff_ffff_ffff_ffff;
+    sh_worst = 0.0;
     flow_span = 0;
     flow_pct = 0;
     cu_on = 1'b0;
@@ -1458,6 +1494,8 @@ module tb_linesched;
       len_of[i] = (i % RATES < 2) ? 64 : 1500;
       set_iface(i, 9216, OVERHEAD, 0);
       set_shaper(i, bps[i%RATES], 16000);
+      sh_rate[i] = bps[i%RATES] / 8.0 / 80.0e6;
+      sh_pkt[i]  = len_of[i] + OVERHEAD;
       if (i < RATES) begin
         backlog_len[i] = len_of[i];
       end else begin
@@ -1490,6 +1528,8 @@ module tb_linesched;
         fail($sformatf("shaper of interface %0d off its rate", i));
       end
     end
+    $display("shaper: largest lead over the rate %.3f of one packet and one refresh of tokens",
+             sh_worst);
     $fclose(log_fd);
     log_fd = 0;
     run_script("shaper");

@@ -89,6 +89,7 @@ module mzp_linesched #(
   localparam int unsigned LEAD_BYTES = (LINE_DEPTH + 2) * MAX_PKT_BYTES;
 
   localparam int unsigned CARRY_W = 16;
+  localparam int unsigned PENDING_W = 3;
 
   // A rate quantum stays below 2^17 bytes, so that it fits the deficit
   localparam logic [3:0] ROUND_SHIFT_MAX = 4'd13;
@@ -154,6 +155,16 @@ module mzp_linesched #(
   logic be_serve;
   be_drr_t be_drr;
   logic [QUANTUM_W-1:0] be_quantum;
+
+  // Best-effort packets of a shaped interface not charged yet
+  logic cur_shaped;
+  logic signed [TOKEN_W-1:0] cur_tokens;
+  logic [PENDING_W-1:0] be_pending;
+  logic [PENDING_W-1:0] be_pending_next;
+  logic [LEN_W-1:0] be_len_est;
+  logic [LEN_W-1:0] be_len_next;
+  logic [PENDING_W+LEN_W:0] be_need;
+  logic be_hold;
 
   // Quanta from the shaper rates
   logic [3:0] round_shift;
@@ -361,6 +372,7 @@ module mzp_linesched #(
 
   // Pop the next client while the turn has credit and a slot is free
   assign serve_ok = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
+      !be_hold &&
       !cmdq_out_valid && !rq_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
       (32'(pending) < LINE_DEPTH) &&
       (32'(held_count) - 32'(line_issue) + 32'(pop_result) < HELD_DEPTH) &&
@@ -709,6 +721,8 @@ module mzp_linesched #(
       .refund_valid (rsp_flow && !rsp_good),
       .refund_bytes ((LEN_W + 1)'(slot_out.len) + (LEN_W + 1)'(overhead)),
       .eligible     (eligible),
+      .charge_shaped(cur_shaped),
+      .charge_tokens(cur_tokens),
       .turn_slot    (shaper_turn_slot),
       .turn_rd      (turn_start),
       .turn_iface   (if_pick),
@@ -808,6 +822,29 @@ module mzp_linesched #(
       end
 
       line_inflight <= line_inflight_now + INFLIGHT_W'(line_issue);
+    end
+  end
+
+  // Hold a shaped interface's next decision while its bucket cannot pay for the best-effort
+  // packets still uncharged, each taken at the length of the last one returned. Without this the
+  // dequeues in flight leave together and the interface runs three packets ahead of its rate.
+  assign be_pending_next = be_pending + PENDING_W'(be_serve) - PENDING_W'(rsp_be);
+  assign be_len_next = turn_start ? LEN_W'(MAX_PKT_BYTES) :
+      ((rsp_be && rsp_good) ? rsp.desc.len : be_len_est);
+  assign be_need = (PENDING_W + LEN_W + 1)'(be_pending_next) *
+      (PENDING_W + LEN_W + 1)'((LEN_W + 1)'(be_len_next) + (LEN_W + 1)'(overhead));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_pending <= '0;
+      be_len_est <= '0;
+      be_hold <= 1'b0;
+    end else begin
+      be_pending <= be_pending_next;
+      be_len_est <= be_len_next;
+      be_hold <= cur_shaped && (be_pending_next != '0) && ((cur_tokens >>> TOKEN_FRAC) < $signed(
+          TOKEN_W'(be_need)
+      ));
     end
   end
 
@@ -956,6 +993,8 @@ module mzp_linesched #(
       32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_line && line_inflight == '0));
   a_overdraft :
   assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
+  a_pending_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(be_pending) <= LINE_DEPTH + HELD_DEPTH);
   a_advance_alone :
   assert property (@(posedge clk) disable iff (!rst_n) push_advance |-> !pop_be);
   a_repeat_alone :

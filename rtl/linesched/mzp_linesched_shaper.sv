@@ -24,6 +24,10 @@ module mzp_linesched_shaper #(
 
     output logic [NUM_IF-1:0] eligible,
 
+    // Bucket of the charged interface once this cycle's charge and refresh are applied
+    output logic                                         charge_shaped,
+    output logic signed [mzp_linesched_pkg::TOKEN_W-1:0] charge_tokens,
+
     // Parameters of the interface whose turn starts, read in an odd cycle and given in the next
     output logic                                          turn_slot,
     input  logic                                          turn_rd,
@@ -153,6 +157,8 @@ module mzp_linesched_shaper #(
   always_comb begin
     for (int i = 0; i < NUM_IF; i++) eligible[i] = !shaper_on[i] || !tokens[i][TOKEN_W-1];
   end
+  assign charge_shaped = shaper_on[charge_iface];
+  assign charge_tokens = charged_next;
 
   mzp_ram_tp #(
       .DATA_W($bits(shaper_par_t)),
