@@ -430,7 +430,7 @@ rate               pass        pass        2.45 cycles per decision, bound 3.0
 reset              pass        pass
 reserved           pass        pass        Largest flow error 0.76 of the allowed error (0.99 in Verilator, where exact SCFQ reaches 1.10)
 reserved_busy      pass        fail        Largest flow error 0.99 of the allowed error (1.12 in Verilator, a known failure)
-shaper             pass        not run     Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
+shaper             pass        pass        Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
 alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
 window             pass        pass
 decision           pass        pass        2.45 cycles per decision, bound 4.1
