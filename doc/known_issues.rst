@@ -18,10 +18,22 @@ Failing tests
      - Reason
    * - ``top_full_line_64``
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.76 Gb/s and to the fabric at 8.59 Gb/s of the 10 offered. The line output fell from
+       at 5.67 Gb/s and to the fabric at 8.59 Gb/s of the 10 offered. The line output fell from
        7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
        calendar pop and a reinsert. The fabric output is limited by one-packet bursts over many
        VOQs.
+   * - ``linesched_decision_weighted``
+     - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
+       aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
+       scheduler makes one decision per 8.95 cycles against 4.1. Each reserved packet needs a
+       calendar pop and a reinsert, the calendar carries out one command at a time, and a pop
+       behind a flow in flight waits for that flow's dequeue response.
+   * - ``linesched_reserved_busy``
+     - Fails in Verilator, where the fastest flow ends the window 1,682 bytes (1.12 of one
+       maximum packet) above its reservation. Exact SCFQ reaches 0.72 on the same draw. The
+       simulator passes with 0.99, and its seeds 2 to 4 give 0.64 to 0.76. The reserved-flow
+       target lies within the spread that exact SCFQ itself shows from draw to draw, which
+       reaches 1.10 in Verilator's draw of ``linesched_reserved``.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 7.1 Gb/s and fabric output 8.7 Gb/s when last measured
        before the SCFQ calendar went in.
@@ -45,11 +57,9 @@ Missed targets
    * - Line scheduler decisions with weighted reserved flows
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.45) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
-       With aggregates weighted 100 to 10,000 and reserved flows served, a run with that change
-       to the bench gave 9.34 cycles per decision. A reserved flow needs a pop and a reinsert per
-       packet, and a pop behind a flow in flight waits for its dequeue response. The fix needs
-       the length of the packet behind the new head in the dequeue response and an overlapped
-       calendar.
+       ``linesched_decision_weighted`` gives 8.95 cycles per decision (see above). The fix needs
+       the length of the packet behind the new head in the dequeue response and a calendar that
+       overlaps the commands of different interfaces.
    * - 80 MHz at the slow corner, whole block
      - Missed by 0.09 ns by the layout estimate of ``make synth`` (1,664,504 cells), before
        the last changes to the fabric scheduler, output segmentation, the queue manager and
@@ -60,7 +70,7 @@ Missed targets
        completed.
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
-       with little to spare: reassembly 0.03 ns, line scheduler 0.04 ns, fabric scheduler
+       with little to spare: reassembly 0.03 ns, line scheduler 0.025 ns, fabric scheduler
        0.04 ns, statistics 0.07 ns, queue manager 0.09 ns, exact match 0.17 ns, resolution
        0.27 ns, output segmentation 0.32 ns, control 0.40 ns, general filter 0.80 ns. The memory
        port (0.004 ns), route lookup (0.05 ns) and the buffer manager (0.19 ns) were last
@@ -90,10 +100,6 @@ Features not built yet
 
    * - Feature
      - State
-   * - Byte DRR inside an interface
-     - The four best-effort queues of an interface take one packet each in turn, not bytes by
-       deficit round robin. Quanta between interfaces follow the registers, not the shaper
-       rates.
    * - Per-reason drop counters in the statistics engine
      - The engine counts the port taps. Drops by reason, admission discards and push-outs stay
        in 32-bit counters of their units.
@@ -121,11 +127,10 @@ Weaknesses
    * - Item
      - Reason
    * - Open review findings
-     - The review of the classification, scheduling and control changes found three faults not
+     - The review of the classification, scheduling and control changes found two faults not
        fixed yet (design review, last table): pacing charges packets by bytes rather than by
-       fabric slots and ``CAPACITY`` sets nothing aside for control cells, an input counted at
-       its base rate can overlap a newly released share when reservations change, and a
-       best-effort aggregate sent again without a calendar pop leaves the virtual time behind.
+       fabric slots and ``CAPACITY`` sets nothing aside for control cells, and an input counted
+       at its base rate can overlap a newly released share when reservations change.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight
@@ -172,5 +177,5 @@ Weaknesses
        gained its calendar, and the equivalence check now runs out of its budget on it.
    * - Repeated logic and long files
      - Parts of output segmentation's line and processor streams are written twice rather than
-       shared. ``mzp_reasm_fab.sv`` (about 700 lines) and ``mzp_linesched.sv`` (about 1,100
-       lines with declarations) are past about 600 lines of logic and are to be split.
+       shared. ``mzp_reasm_fab.sv`` (about 700 lines) is past about 600 lines of logic and is
+       to be split.

@@ -9,8 +9,9 @@ manager, and hands each returned descriptor to output segmentation.
 On the line, interfaces take turns by deficit round robin, and an interface
 whose token-bucket shaper has gone negative is skipped. Inside an interface,
 self-clocked fair queueing (SCFQ) serves its reserved flows and its
-best-effort aggregate, which is one SCFQ client that serves the interface's
-four best-effort queues in turn. Clients are sorted by finish tag in a
+best-effort aggregate, which is one SCFQ client that shares out its turns
+among the interface's four best-effort queues by deficit round robin in
+bytes. Clients are sorted by finish tag in a
 calendar of buckets, an approximate radix sort whose only error is bounded
 below. The processor port serves its queues round robin, each held to an
 outstanding-packet window.
@@ -33,18 +34,29 @@ Up to three dequeues of the current interface can be in flight, so a turn can
 overshoot its deficit by at most three packets. For an interface that stays
 backlogged, the bytes served after ``k`` turns lie in
 ``[k * Q, k * Q + 3 * 9216)``, where ``Q`` is its quantum, as long as ``Q`` is
-larger than the largest overdraft (27,648 bytes). Set the quanta in proportion
-to the shaper rates, so that a round gives each interface its rate. The
-default quantum is one maximum packet (9,216 bytes), and a quantum of 0 keeps
-an interface from being served.
+larger than the largest overdraft (27,648 bytes). The default quantum is one
+maximum packet (9,216 bytes), and a quantum of 0 keeps an interface from
+being served.
+
+The quanta can follow the shaper rates instead, which bounds a round. With
+``LINE_ROUND`` set to ``r`` (1 to 13), an interface whose shaper is on takes
+its rate times ``2^r`` cycles as its quantum, so a round of every backlogged
+interface lasts about ``2^r`` cycles while the shapers add up to no more
+than the line. The quantum is read with the shaper word at the start of the
+turn, which costs one more cycle, and turns start only in the odd cycles in
+which the shaper's RAM is free for them. Choose ``r`` so that every such
+quantum stays below its interface's burst limit, or a turn ends early when
+the bucket runs dry. Interfaces without a shaper, and every interface while
+``LINE_ROUND`` is 0, take the quantum of their interface word.
 
 Shapers
 ~~~~~~~
 
 Each interface has a token bucket in bytes with 20 fractional bits. Tokens
-are added in turn, one interface per cycle, so that every interface is
-refreshed once in each round of ``2 * CFG.num_if`` cycles (512 at the default
-build). The other half of the read slots go to the table window. A refresh
+are added in turn, one interface in every even cycle, so that every
+interface is refreshed once in each round of ``2 * CFG.num_if`` cycles (512
+at the default build). The odd cycles go to the start of a turn and to the
+table window. A refresh
 adds ``rate * 2 * CFG.num_if`` and caps the bucket at the burst limit. Every
 packet sent on the line is charged with its length plus the interface's
 framing overhead. A reserved flow's packet is charged when it is popped, with
@@ -58,11 +70,16 @@ packet, or the cap throws tokens away and the interface runs below its rate.
 At 10 Gb/s and the default build that is 8,000 plus 9,216 bytes.
 
 The long-run rate is exact to the resolution of the rate field (2^-28 bytes
-per cycle). Reserved traffic stays within one packet of the rate times the
-elapsed time. Best-effort traffic can run up to three packets ahead when the
-queue manager holds dequeues back, because the charges of the dequeues in
-flight have not landed when the bucket crosses zero. Without back-pressure a
-best-effort charge lands before the interface's next pop.
+per cycle). A best-effort packet is charged only when its response returns,
+so while best-effort packets of a shaped interface are uncharged, the
+scheduler makes no further decision on that interface unless its bucket
+covers every one of them. Each is counted at the length of the last
+best-effort packet returned in the turn (9,216 bytes before the first) plus
+the framing overhead. Measured from its first departure, a shaped interface
+then runs ahead of its rate by at most one packet and the tokens of one
+refresh round, with best-effort packets of one length, and reserved traffic
+the same. Best-effort packets of mixed lengths can run further ahead by the
+difference between the estimate and the packets in flight.
 
 Fair queueing
 ~~~~~~~~~~~~~
@@ -93,11 +110,42 @@ the calendar. The second is when the reinsert after its last pop put it at
 the head of the first occupied bucket, and its tag plus the most bytes it can
 have uncharged (five maximum packets, 46,080 bytes, times its
 ``inv_weight``) stays inside that bucket. In both cases a pop could return
-nothing else, so the order is that of the calendar. The bytes are charged at
-the next pop, which comes once the debt reaches 9,216 bytes or any other
-command reaches the calendar. Note that ``V`` is not advanced by these
-dequeues, so a flow that becomes backlogged meanwhile starts from the tag of
-the aggregate's last pop, which can only move the flow ahead.
+nothing else, so the order is that of the calendar. The aggregate is sent
+again only after it has been popped once in the same turn. The bytes are
+charged to its tag at the next pop, which comes once the debt reaches 9,216
+bytes or a command other than an advance reaches the calendar.
+
+``V`` follows these dequeues. Before the calendar takes an activation, and
+when the turn ends, the scheduler advances the interface's ``V`` to the
+aggregate's tag plus its returned bytes times its ``inv_weight``. A flow that
+becomes backlogged meanwhile therefore starts from the aggregate's last
+returned packet, as it would after a pop. ``V`` never moves back, so a pop
+sets it to the popped tag only when that tag is later.
+
+Best-effort queues
+~~~~~~~~~~~~~~~~~~
+
+Each time the aggregate is popped or sent again, one of the interface's four
+best-effort queues sends a packet. The scheduler stays on a queue while its
+deficit is above zero and takes the length of every returned packet off it.
+Once the deficit is spent, the next queue that holds a packet (in increasing
+order, wrapping) becomes current and its quantum is added to its deficit. A
+queue found empty loses its deficit. Up to three of a queue's packets can be
+in flight when its deficit runs out, so a deficit can fall up to three
+packets below zero, and the queue makes this up at its next visit. The
+quantum in bytes is set per interface (bits 47:32 of its interface word).
+The reset value of 0 gives one packet to each queue in turn.
+
+Set the quantum to at least the largest best-effort packet of the
+interface. With a smaller quantum, a queue's debt is held at 27,648 bytes
+(three maximum packets) and large packets gain on small ones. With every
+queue backlogged, each queue's bytes stay within one quantum plus one packet
+of a quarter of the interface's best-effort bytes.
+
+The pointer and the four deficits are kept in the interface's calendar word.
+The scheduler takes them from the turn's first pop of the aggregate, keeps
+them while the turn lasts, and writes them back with the advance of the
+virtual time at the end of the turn.
 
 A popped flow is out of the calendar until its response returns with the
 length of its new head. It cannot come back with a tag below its old tag plus
@@ -146,9 +194,13 @@ With ``B(X)`` the bytes of the interface's packets whose exact SCFQ
 tags are at most ``X``, the bytes that the interface sends up to and
 including ``p`` are at most
 
-``B(T + w) + 2 * L_max``
+``B(T + w + D) + 2 * L_max``
 
-where ``L_max`` is the largest packet on the interface. At the interface's
+where ``L_max`` is the largest packet on the interface. ``D`` is zero while
+no client becomes backlogged. A client that does starts from ``V``, which
+misses the aggregate's dequeues still in flight (after a pop as after a
+packet sent again), so its tags can lie up to
+``D = 3 * L_max * inv_weight`` of the aggregate below exact SCFQ. At the interface's
 rate ``R`` (bytes per cycle), ``p`` leaves no later than exact SCFQ lets the
 last packet with a tag of at most ``T + w`` leave, plus ``2 * L_max / R``.
 With ``N`` clients whose ``1/inv_weight`` add up to ``S``, this is at most
@@ -188,15 +240,16 @@ Tables
 The scheduler owns table identifiers 56 to 59 (``TBL_OWN_SCHED``). Words are
 written and read through the table window. An access is taken into a
 register in the cycle after the one before it was answered, and is answered
-two cycles after it reaches its RAM, which a flow-parameter read can wait one
-cycle for. An access to identifier 59, or past the end of a table, completes
-with ``err``.
+two cycles after it reaches its RAM. A flow-parameter read can wait one cycle
+for its RAM, and a shaper read up to three, because it takes only odd cycles
+and gives way to the start of a turn. An access to identifier 59, or past
+the end of a table, completes with ``err``.
 
 ==========  ==============================================================================  ========================================================================
 Identifier  Address                                                                         Word
 ==========  ==============================================================================  ========================================================================
 56          Flow, 0 to ``CFG.num_flows - 1``, then one best-effort aggregate per interface  Bits 23:0 ``inv_weight``, bits 31:24 interface
-57          Interface                                                                       Bits 15:0 quantum in bytes (reset 9,216), bits 23:16 framing overhead in bytes, bits 28:24 bucket width shift ``s``
+57          Interface                                                                       Bits 15:0 quantum in bytes (reset 9,216), bits 23:16 framing overhead in bytes, bits 28:24 bucket width shift ``s``, bits 47:32 best-effort queue quantum in bytes
 58          Interface                                                                       Bit 0 shaper on, bits 32:1 rate in bytes per cycle with 28 fractional bits, bits 48:33 burst limit in bytes
 ==========  ==============================================================================  ========================================================================
 
@@ -269,30 +322,33 @@ one cycle of each pop and keeps the unit at 80 MHz. The queue manager answers
 five cycles after it accepts a dequeue. A best-effort aggregate that is sent
 again without a pop takes no calendar command, so best-effort traffic is
 limited by the three dequeues in flight and the answer time of the queue
-manager. Measured in the unit testbench (``make test T=linesched_decision``
-and ``T=linesched_rate``):
+manager. Measured in the unit testbench (``make test T=linesched_decision``,
+``T=linesched_decision_weighted`` and ``T=linesched_rate``):
 
 =====================================================================================================  ===================
 Traffic                                                                                                Cycles per decision
 =====================================================================================================  ===================
 Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.45
-One best-effort queue of 64-byte packets                                                               2.44
+The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.95
+One best-effort queue of 64-byte packets                                                               2.45
 =====================================================================================================  ===================
 
-Both meet their targets (4.1 and 3.0). In the first test the aggregates keep
-the ``inv_weight`` of 0 that they have after reset, so they lead their
-calendars and every decision goes to best-effort queues. Reserved flows, and
-aggregates that must share their interface by weight, still take a pop and a
-return to the calendar for each packet, and a pop behind a flow in flight
-waits for that flow's response. Such interfaces stay well below one decision
-in 4.1 cycles.
+The first and the last meet their targets (4.1 and 3.0). In the first test
+the aggregates keep the ``inv_weight`` of 0 that they have after reset, so
+they lead their calendars and every decision goes to best-effort queues. With
+the aggregates weighted, reserved flows take 94% of the decisions. Each of
+their packets takes a pop and a return to the calendar, which carries out
+one command at a time, and a pop behind a flow in flight waits for that
+flow's response, so the second test misses the target of one decision in 4.1
+cycles.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.04 ns to spare, by the synthesis estimate of the layout.
-The latest path runs from a bucket-head macro through the SECDED decoder and
-encoder into the flow-state macro. The unit has 184,569 cells, 28,640 of them
-registers, of which 9,472 hold the shaper tokens.
+slow corner with 0.025 ns to spare, by the synthesis estimate of the layout.
+The latest path runs from the flow-state macro through the SECDED decoder
+into the calendar's tag register, and the next from a bucket-head macro into
+the flow-state macro (0.08 ns). The unit has 186,488 cells, about 28,500
+of them flip-flops, of which 9,472 hold the shaper tokens.
 
 Verification
 ~~~~~~~~~~~~
@@ -313,21 +369,37 @@ shaped interface's bytes against its rate. The script
 writes, and checks the rate errors and every departure against its GPS time
 plus the SCFQ and calendar bound on its own.
 
-==============  ==========================================================================================
-Test            What it covers
-==============  ==========================================================================================
-random          Random quanta, shifts, weights, arrivals to best-effort, flow and processor queues, push-outs, credits and backpressure, table reads and errors, barriers while idle and under traffic, counters
-share           32 backlogged interfaces with random quanta, the bytes after every turn within the bound above
-mixed           250 interfaces of 9,216-byte packets beside one of 64-byte packets, all at the default quantum
-rate            Cycles per decision on one best-effort queue of 64-byte packets, at most 3.0
-reset           Reset in mid-traffic, a register read in the first cycle after reset, initialization, restart
-reserved        64 flows with reservations spread geometrically 1,000:1 on a 2.5 Gb/s interface, every tag and departure checked, each flow's bytes over 200,000 cycles
-reserved_busy   The same with 15 other interfaces backlogged
-shaper          Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles
-alternating     A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
-window          A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
-decision        Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
-==============  ==========================================================================================
+=================  ==========================================================================================
+Test               What it covers
+=================  ==========================================================================================
+random             Random quanta, shifts, weights, arrivals to best-effort, flow and processor queues, push-outs, credits and backpressure, table reads and errors, barriers while idle and under traffic, counters
+share              32 backlogged interfaces with random quanta, the bytes after every turn within the bound above
+mixed              250 interfaces of 9,216-byte packets beside one of 64-byte packets, all at the default quantum
+rate               Cycles per decision on one best-effort queue of 64-byte packets, at most 3.0
+reset              Reset in mid-traffic, a register read in the first cycle after reset, initialization, restart
+reserved           64 flows with reservations spread geometrically 1,000:1 on a 2.5 Gb/s interface, every tag and departure checked, each flow's bytes over 200,000 cycles
+reserved_busy      The same with 15 other interfaces backlogged
+shaper             Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles, and every departure's lead over the rate
+alternating        A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
+window             A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
+decision           Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
+decision_weighted  The same with the aggregates weighted 100 to 10,000 and every interface's bucket width shift at 10, at most 4.1 cycles per decision, with reserved flows taking at least a quarter of the decisions
+round              Four interfaces shaped at 2.5, 5, 7.5 and 10 Gb/s on a line that takes a command in 1% of the cycles, with ``LINE_ROUND`` at 11, every turn's bytes against the quantum computed from the rate
+drr                Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface with a quantum of 3,000 bytes, each queue's bytes after every departure
+catchup            An aggregate sent again without a pop, a reserved flow in the next bucket, and four flows that become backlogged while the aggregate has 3,000 to 4,000 bytes uncharged, every reserved tag and departure checked
+=================  ==========================================================================================
+
+In the ``catchup`` test every client has 1,000-byte packets, so the testbench
+computes exact SCFQ in closed form. A new flow starts at the aggregate's
+bytes dequeued when its event is taken, times the aggregate's
+``inv_weight``. Its tags must lie at most ``D`` below exact SCFQ, the
+reserved flow's tags must match exactly, and every reserved departure is
+checked against the bound with ``D``.
+
+In the ``drr`` test the testbench checks each queue's bytes after every
+departure of the interface against a quarter of the interface's bytes, and
+against a reference deficit round robin that has sent as many bytes and
+starts at the same queue. Both must stay within one quantum plus one packet.
 
 The ``rate`` test was written for the scheduler without SCFQ and is kept with
 its bound. The ``random`` and ``reset`` tests were changed only where the
@@ -348,21 +420,25 @@ simulator) and ``SIMULATORS=verilator`` at the default build, on the seeds of
 ``dv/linesched/tests.mk``. The two simulators draw different random packets,
 so their figures differ.
 
-==============  ==========  ==========  ===========================================================================
-Test            Simulator   Verilator   Figure (simulator)
-==============  ==========  ==========  ===========================================================================
-random          pass        pass
-share           pass        pass
-mixed           pass        pass        Small interface 0.00398 of the bytes
-rate            pass        pass        2.44 cycles per decision, bound 3.0
-reset           pass        pass
-reserved        pass        pass        Largest flow error 0.63 of the allowed error (0.78 in Verilator), exact SCFQ reaches 0.63 over the same window
-reserved_busy   pass        pass        Largest flow error 0.76 of the allowed error (0.82 in Verilator), exact SCFQ reaches 0.74
-shaper          pass        pass        Largest error 0.033% of the rate, within 4,779 bytes at 10 Gb/s
-alternating     pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
-window          pass        pass
-decision        pass        pass        2.45 cycles per decision, bound 4.1
-==============  ==========  ==========  ===========================================================================
+=================  ==========  ==========  ===========================================================================
+Test               Simulator   Verilator   Figure (simulator)
+=================  ==========  ==========  ===========================================================================
+random             pass        pass
+share              pass        pass
+mixed              pass        pass        Small interface 0.00398 of the bytes
+rate               pass        pass        2.45 cycles per decision, bound 3.0
+reset              pass        pass
+reserved           pass        pass        Largest flow error 0.76 of the allowed error (0.99 in Verilator, where exact SCFQ reaches 1.10)
+reserved_busy      pass        fail        Largest flow error 0.99 of the allowed error (1.12 in Verilator, a known failure)
+shaper             pass        pass        Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
+alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
+window             pass        pass
+decision           pass        pass        2.45 cycles per decision, bound 4.1
+decision_weighted  fail        fail        8.95 cycles per decision (9.00 in Verilator), bound 4.1 (a known failure)
+catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
+drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
+=================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each
 reservation over 200,000 cycles) is met, measured by

@@ -41,6 +41,7 @@ module tb_linesched;
   localparam logic [11:0] R_EXCESS_CREDITS = 12'h020;
   localparam logic [11:0] R_PROC_CREDIT = 12'h024;
   localparam logic [11:0] R_FLOW_PKTS = 12'h028;
+  localparam logic [11:0] R_LINE_ROUND = 12'h02C;
   localparam logic [11:0] R_PROC_WINDOW = 12'h800;
   localparam logic [11:0] R_PROC_OUTSTANDING = 12'hC00;
 
@@ -163,6 +164,7 @@ module tb_linesched;
   bit arrivals_on;
   bit keep_backlog;
   int keep_depth;
+  int queue_len[NUM_BEQ];
 
   // Results
   longint line_cmds;
@@ -176,6 +178,7 @@ module tb_linesched;
   int last_if;
   int quanta[NUM_IF];
   bit check_turns;
+  bit turn_carry_in;
   longint max_turn_dev;
   longint turn_bytes;
 
@@ -206,6 +209,38 @@ module tb_linesched;
   longint departures_checked;
   longint worst_margin;
 
+  // Exact SCFQ of an aggregate, a reserved flow and flows that start later, all of one length
+  localparam int CU_NEW = 4;
+  bit cu_on;
+  int cu_if;
+  int cu_old;
+  longint cu_len;
+  longint cu_width;
+  longint cu_be_invw;
+  longint cu_old_invw;
+  longint cu_new_invw;
+  bit cu_started[CU_NEW];
+  longint cu_vstart[CU_NEW];
+  longint cu_be_bytes;
+  longint cu_hw_bytes;
+  longint cu_margin;
+  longint cu_worst_lag;
+  int cu_deqs[CU_NEW+1];
+
+  // Deficit round robin among the four best-effort queues of one interface
+  bit drr_on;
+  int drr_if;
+  longint drr_quantum;
+  longint drr_bytes[4];
+  longint drr_total;
+  longint drr_ref_bytes[4];
+  longint drr_ref_total;
+  longint drr_ref_deficit[4];
+  int drr_ref_queue;
+  longint drr_worst_share;
+  longint drr_worst_model;
+  longint drr_checked;
+
   // Departure log for the accuracy script
   int log_fd;
   longint if_first_t[NUM_IF];
@@ -214,6 +249,13 @@ module tb_linesched;
   longint if_start_t[NUM_IF];
   int if_count[NUM_IF];
   int overhead_of[NUM_IF];
+  real sh_rate[NUM_IF];
+  int sh_pkt[NUM_IF];
+  longint sh_first_t[NUM_IF];
+  longint sh_bytes[NUM_IF];
+  real sh_worst;
+  int shift_of[NUM_IF];
+  int be_quanta[NUM_IF];
 
   function automatic void fail(string msg);
     failures++;
@@ -344,6 +386,67 @@ module tb_linesched;
     end
   endfunction
 
+  // Bytes that exact SCFQ serves on the interface of the catch-up test up to tag x
+  function automatic longint cu_exact_bytes(longint x);
+    longint pkts;
+    pkts = x / (cu_len * cu_be_invw) + x / (cu_len * cu_old_invw);
+    for (int n = 0; n < CU_NEW; n++) begin
+      if (cu_started[n] && x > cu_vstart[n]) pkts += (x - cu_vstart[n]) / (cu_len * cu_new_invw);
+    end
+    return pkts * cu_len;
+  endfunction
+
+  // Check a dequeue on the interface of the catch-up test
+  function automatic void cu_check(mzp_qid_t qid, int unsigned len);
+    longint want;
+    longint got;
+    longint bound;
+    int which;
+    cu_hw_bytes += len;
+    if (qid.kind == QK_BE) begin
+      cu_be_bytes += len;
+      return;
+    end
+    which = int'(qid.index) - cu_old;
+    cu_deqs[which]++;
+    got = longint'(dut.deq_tag);
+    if (which == 0) begin
+      want = cu_deqs[0] * cu_len * cu_old_invw;
+      if (got != want) begin
+        fail($sformatf(
+             "flow %0d packet %0d has tag %0d, exact SCFQ gives %0d", cu_old, cu_deqs[0], got, want
+             ));
+      end
+    end else begin
+      // A new flow starts from V, which can miss the aggregate's dequeues in flight
+      want = cu_vstart[which-1] + cu_deqs[which] * cu_len * cu_new_invw;
+      if (want - got > cu_worst_lag) cu_worst_lag = want - got;
+      if (got > want || want - got > SPEC_DEPTH * cu_len * cu_be_invw) begin
+        fail($sformatf(
+             "flow %0d packet %0d has tag %0d, exact SCFQ gives %0d less at most %0d in flight",
+             qid.index,
+             cu_deqs[which],
+             got,
+             want,
+             SPEC_DEPTH * cu_len * cu_be_invw
+             ));
+      end
+    end
+    // A client that started while the aggregate's dequeues were in flight can run ahead by them
+    bound = cu_exact_bytes(want + cu_width + SPEC_DEPTH * cu_len * cu_be_invw) +
+        INFLIGHT_PASS * cu_len;
+    if (bound - cu_hw_bytes < cu_margin) cu_margin = bound - cu_hw_bytes;
+    if (cu_hw_bytes > bound) begin
+      fail($sformatf(
+           "flow %0d packet %0d leaves after %0d bytes, exact SCFQ plus the bound allows %0d",
+           qid.index,
+           cu_deqs[which],
+           cu_hw_bytes,
+           bound
+           ));
+    end
+  endfunction
+
   // Carry out one dequeue slot and schedule its response
   function automatic void dequeue(mzp_qid_t qid, longint slot);
     timed_rsp_t tr;
@@ -357,6 +460,7 @@ module tb_linesched;
     if (qid.kind == QK_BE && int'(qid.index) < NUM_BEQ && be_q[qid.index].size() > 0) begin
       p = be_q[qid.index].pop_front();
       found = 1'b1;
+      if (cu_on && int'(qid.index) / 4 == cu_if) cu_check(qid, p.len);
       tr.rsp.next_valid = be_q[qid.index].size() > 0;
       if (tr.rsp.next_valid) tr.rsp.next_len = LEN_W'(be_q[qid.index][0].len);
       exp_line.push_back(p.id);
@@ -367,6 +471,7 @@ module tb_linesched;
       p = flow_q[qid.index].pop_front();
       found = 1'b1;
       check_flow_dequeue(int'(qid.index), p.len);
+      if (cu_on && flow_if[qid.index] == cu_if) cu_check(qid, p.len);
       if (keep_backlog && flow_keep[qid.index]) begin
         while (flow_q[qid.index].size() < keep_depth) arrive_flow(int'(qid.index), slot);
       end
@@ -412,6 +517,70 @@ module tb_linesched;
     return {c.desc.flow_id, c.desc.head};
   endfunction
 
+  // Reference DRR with every queue backlogged: serve the queue while its deficit covers its next
+  // packet, then give the next queue its quantum
+  function automatic void drr_ref_step();
+    int q;
+    q = drr_ref_queue;
+    while (drr_ref_deficit[q] < queue_len[drr_if*4+q]) begin
+      q = (q + 1) % 4;
+      drr_ref_deficit[q] += drr_quantum;
+    end
+    drr_ref_queue = q;
+    drr_ref_deficit[q] -= queue_len[drr_if*4+q];
+    drr_ref_bytes[q] += queue_len[drr_if*4+q];
+    drr_ref_total += queue_len[drr_if*4+q];
+  endfunction
+
+  // Check the byte shares after each departure of the interface, against the fair share and
+  // against the reference DRR once it has sent as much
+  function automatic void drr_take(mzp_seg_cmd_t c);
+    longint limit;
+    longint largest;
+    int q;
+    q = int'(c.qid.index) % 4;
+    drr_bytes[q] += c.desc.len;
+    drr_total += c.desc.len;
+    while (drr_ref_total < drr_total) drr_ref_step();
+    largest = 0;
+    for (int n = 0; n < 4; n++) begin
+      if (queue_len[drr_if*4+n] > largest) largest = queue_len[drr_if*4+n];
+    end
+    limit = drr_quantum + largest;
+    drr_checked++;
+    for (int n = 0; n < 4; n++) begin
+      longint share;
+      longint model;
+      share = drr_bytes[n] * 4 - drr_total;
+      if (share < 0) share = -share;
+      share = share / 4;
+      model = drr_bytes[n] - drr_ref_bytes[n];
+      if (model < 0) model = -model;
+      if (share > drr_worst_share) drr_worst_share = share;
+      if (model > drr_worst_model) drr_worst_model = model;
+      if (share > limit) begin
+        fail($sformatf(
+             "queue %0d has %0d of %0d bytes, %0d from its share against %0d allowed",
+             n,
+             drr_bytes[n],
+             drr_total,
+             share,
+             limit
+             ));
+      end
+      if (model > limit) begin
+        fail($sformatf(
+             "queue %0d has %0d bytes, the reference DRR %0d, %0d apart against %0d allowed",
+             n,
+             drr_bytes[n],
+             drr_ref_bytes[n],
+             model,
+             limit
+             ));
+      end
+    end
+  endfunction
+
   // Check a line command against the dequeue order and the round bounds
   function automatic void take_line_cmd(mzp_seg_cmd_t c);
     int unsigned want;
@@ -426,6 +595,7 @@ module tb_linesched;
     end
     line_cmds++;
     i = int'(c.desc.out_if);
+    if (drr_on && c.qid.kind == QK_BE && int'(c.qid.index) / 4 == drr_if) drr_take(c);
     if (c.qid.kind == QK_FLOW) begin
       flow_cmds++;
       flow_bytes[c.qid.index] += c.desc.len;
@@ -433,6 +603,7 @@ module tb_linesched;
     end
     if_count[i]++;
     if (if_start_t[i] < 0) if_start_t[i] = cyc;
+    if (sh_rate[i] > 0.0) check_ahead(i, c.desc.len + overhead_of[i]);
     if (if_count[i] == SETTLE_PKTS) begin
       if_first_t[i] = cyc;
       if_bytes[i]   = 0;
@@ -450,13 +621,42 @@ module tb_linesched;
     last_if = i;
   endfunction
 
+  // A shaped interface may run ahead of its rate by one packet and the tokens of one refresh
+  // from its first departure on
+  function automatic void check_ahead(int i, int unsigned bytes);
+    real expected;
+    real allowed;
+    real ahead;
+    if (if_count[i] == 1) begin
+      sh_first_t[i] = cyc;
+      sh_bytes[i]   = 0;
+      return;
+    end
+    sh_bytes[i] += bytes;
+    expected = sh_rate[i] * real'(cyc - sh_first_t[i]);
+    allowed = 0.0005 * expected + real'(sh_pkt[i]) + sh_rate[i] * real'(2 * NUM_IF);
+    ahead = real'(sh_bytes[i]) - expected;
+    if (ahead / allowed > sh_worst) sh_worst = ahead / allowed;
+    if (ahead > allowed) begin
+      fail($sformatf(
+           "interface %0d is %.0f bytes ahead of its rate at cycle %0d, %.0f allowed",
+           i,
+           ahead,
+           cyc,
+           allowed
+           ));
+    end
+  endfunction
+
   // A turn of an interface is a run of its commands; check its cumulative bytes
   function automatic void close_turn(int i);
     longint low;
     longint dev;
     turns[i]++;
+    // Counting that starts after reset sees no carried overdraft
     low = longint'(turns[i]) * quanta[i];
-    if (served[i] < low || served[i] >= low + SPEC_DEPTH * MAX_PKT) begin
+    if (served[i] < low - (turn_carry_in ? longint'(SPEC_DEPTH * MAX_PKT) : 0) ||
+        served[i] >= low + SPEC_DEPTH * MAX_PKT) begin
       fail($sformatf(
            "interface %0d served %0d bytes in %0d turns of quantum %0d",
            i,
@@ -513,7 +713,9 @@ module tb_linesched;
       for (int n = 0; n < 4; n++) begin
         if (n > 0 && backlog_len[i] == MAX_PKT) continue;
         while (be_q[i*4+n].size() < keep_depth) begin
-          arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, MAX_PKT) : backlog_len[i], slot);
+          if (queue_len[i*4+n] > 0) arrive_be(i * 4 + n, queue_len[i*4+n], slot);
+          else
+            arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, MAX_PKT) : backlog_len[i], slot);
         end
       end
     end
@@ -566,6 +768,11 @@ module tb_linesched;
 
     // Carry out the handshakes that complete at the next rising edge
     evt_held = evt_valid && !evt_ready;
+    if (cu_on && evt_valid && evt_ready && evt.qid.kind == QK_FLOW &&
+        int'(evt.qid.index) > cu_old && int'(evt.qid.index) <= cu_old + CU_NEW) begin
+      cu_started[int'(evt.qid.index)-cu_old-1] = 1'b1;
+      cu_vstart[int'(evt.qid.index)-cu_old-1]  = cu_be_bytes * cu_be_invw;
+    end
     if (proc_credit_valid && proc_credit_ready) begin
       credits_sent += proc_credit_count;
       credit_events_sent++;
@@ -672,7 +879,10 @@ module tb_linesched;
   task automatic set_iface(int i, int quantum, int overhead, int shift);
     quanta[i] = quantum;
     overhead_of[i] = overhead;
-    tbl_write(TBL_IFACE, i, 64'(quantum) | (64'(overhead) << 16) | (64'(shift) << 24));
+    shift_of[i] = shift;
+    tbl_write(
+        TBL_IFACE, i,
+        64'(quantum) | (64'(overhead) << 16) | (64'(shift) << 24) | (64'(be_quanta[i]) << 32));
   endtask
 
   // Rate in bits per second, burst in bytes
@@ -788,6 +998,7 @@ module tb_linesched;
     line_bytes_model = 0;
     credits_sent = 0;
     credit_events_sent = 0;
+    for (int q = 0; q < NUM_BEQ; q++) queue_len[q] = 0;
     for (int i = 0; i < NUM_IF; i++) begin
       served[i] = 0;
       turns[i] = 0;
@@ -799,6 +1010,10 @@ module tb_linesched;
       if_start_t[i] = -1;
       if_count[i] = 0;
       overhead_of[i] = 0;
+      sh_rate[i] = 0.0;
+      sh_pkt[i] = 0;
+      shift_of[i] = 0;
+      be_quanta[i] = 0;
     end
     last_if = -1;
     max_turn_dev = 0;
@@ -808,8 +1023,17 @@ module tb_linesched;
     tags_checked = 0;
     departures_checked = 0;
     worst_margin = 64'h7fff_ffff_ffff_ffff;
+    sh_worst = 0.0;
     flow_span = 0;
     flow_pct = 0;
+    cu_on = 1'b0;
+    drr_on = 1'b0;
+    cu_started = '{default: 1'b0};
+    cu_be_bytes = 0;
+    cu_hw_bytes = 0;
+    cu_deqs = '{default: 0};
+    cu_margin = 64'h7fff_ffff_ffff_ffff;
+    cu_worst_lag = 0;
   endtask
 
   // Initialize the RAMs and let the unit run
@@ -879,6 +1103,7 @@ module tb_linesched;
     flow_span = 64;
     flow_pct = 10;
     for (int i = 0; i < if_span; i++) begin
+      be_quanta[i] = $urandom_range(4000, 0);
       set_iface(i, $urandom_range(20000, 512), 0, $urandom_range(12, 0));
     end
     for (int f = 0; f < flow_span; f++) begin
@@ -887,7 +1112,8 @@ module tb_linesched;
       flow_len_hi[f] = 2000;
     end
     tbl_expect(TBL_IFACE, 3,
-               64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(dut.shift[3]) << 24),
+               64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(shift_of[3]) << 24) |
+               (64'(be_quanta[3]) << 32),
                "interface 3");
     tbl_expect(TBL_IFACE, NUM_IF - 1, 64'(QUANTUM_RESET), "last interface");
     tbl_expect(TBL_FLOW, 5, (64'(flow_if[5]) << 24) | 64'(flow_invw[5]), "flow 5");
@@ -1268,6 +1494,8 @@ module tb_linesched;
       len_of[i] = (i % RATES < 2) ? 64 : 1500;
       set_iface(i, 9216, OVERHEAD, 0);
       set_shaper(i, bps[i%RATES], 16000);
+      sh_rate[i] = bps[i%RATES] / 8.0 / 80.0e6;
+      sh_pkt[i]  = len_of[i] + OVERHEAD;
       if (i < RATES) begin
         backlog_len[i] = len_of[i];
       end else begin
@@ -1300,6 +1528,8 @@ module tb_linesched;
         fail($sformatf("shaper of interface %0d off its rate", i));
       end
     end
+    $display("shaper: largest lead over the rate %.3f of one packet and one refresh of tokens",
+             sh_worst);
     $fclose(log_fd);
     log_fd = 0;
     run_script("shaper");
@@ -1340,6 +1570,186 @@ module tb_linesched;
     $display("alternating: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
   endtask
 
+  // A flow becomes backlogged while the aggregate is sent again without a pop, beside a reserved
+  // flow in the next bucket
+  task automatic test_catchup();
+    localparam int SHIFT = 20;
+    int waited;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    cu_if = 9;
+    cu_old = 20;
+    cu_len = 1000;
+    cu_width = 64'd1 << SHIFT;
+    cu_be_invw = 8;
+    cu_old_invw = 1100;
+    cu_new_invw = 1;
+    set_iface(cu_if, 0, 0, SHIFT);
+    tbl_write(TBL_FLOW, NUM_FLOWS + cu_if, 64'(cu_be_invw));
+    set_flow(cu_old, cu_if, cu_old_invw);
+    for (int f = cu_old + 1; f <= cu_old + CU_NEW; f++) set_flow(f, cu_if, cu_new_invw);
+    for (int f = cu_old; f <= cu_old + CU_NEW; f++) begin
+      flow_len_lo[f] = int'(cu_len);
+      flow_len_hi[f] = int'(cu_len);
+      flow_keep[f]   = 1'b1;
+    end
+    while (flow_q[cu_old].size() < keep_depth) arrive_flow(cu_old, cyc);
+    backlog_len[cu_if] = int'(cu_len);
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    cu_on = 1'b1;
+    set_iface(cu_if, 36864, 0, SHIFT);
+
+    // Start the new flows while the aggregate has several packets sent and not yet charged
+    waited = 0;
+    while (!(cu_be_bytes >= 30 * cu_len && dut.u_beq.be_debt[cu_if] >= 3000 &&
+             dut.u_beq.be_debt[cu_if] <= 4000) && waited < 20000) begin
+      cycle_models();
+      waited++;
+    end
+    if (cu_be_bytes >= 80 * cu_len || waited >= 20000) begin
+      fail("the aggregate was not sent again without a pop with its debt between 3,000 and 4,000");
+    end
+    $display("catchup: new flows arrive after %0d bytes of the aggregate, %0d not yet charged",
+             cu_be_bytes, dut.u_beq.be_debt[cu_if]);
+    for (int f = cu_old + 1; f <= cu_old + CU_NEW; f++) begin
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+
+    // Run until the reserved flow in the next bucket has sent twice
+    waited = 0;
+    while (cu_deqs[0] < 2 && waited < 200000) begin
+      cycle_models();
+      waited++;
+      if (waited % 5000 == 0) begin
+        $display(
+            "catchup: %0d cycles, %0d bytes on the interface, %0d packets of the reserved flow",
+            waited, cu_hw_bytes, cu_deqs[0]);
+      end
+    end
+    for (int n = 0; n < CU_NEW; n++) begin
+      if (!cu_started[n]) fail($sformatf("the event of flow %0d was never taken", cu_old + 1 + n));
+      if (cu_deqs[n+1] < 100) fail($sformatf("flow %0d sent too little to judge", cu_old + 1 + n));
+    end
+    if (cu_deqs[0] < 2) fail("the reserved flow did not send twice");
+    $display(
+        "catchup: exact SCFQ starts the first new flow at V = %0d, largest shortfall of the tags %0d",
+        cu_vstart[0], cu_worst_lag);
+    $display("catchup: smallest margin to exact SCFQ plus the bound %0d bytes", cu_margin);
+    cu_on = 1'b0;
+    drain(200000);
+  endtask
+
+  // Four shaped interfaces on a congested line, their quanta taken from the rates over a round of
+  // 2^11 cycles, each below the burst limit so that a full bucket never cuts a turn short
+  task automatic test_round();
+    localparam int SHIFT = 11;
+    localparam int SHAPED = 4;
+    real bps[SHAPED];
+    longint rate;
+    longint total;
+    real share;
+    real want;
+    bps = '{2.5e9, 5.0e9, 7.5e9, 10.0e9};
+    deq_ready_pct = 100;
+    line_ready_pct = 1;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    csr_write(R_LINE_ROUND, 32'(SHIFT));
+    csr_expect(R_LINE_ROUND, 32'(SHIFT), "LINE_ROUND");
+    for (int i = 0; i < SHAPED; i++) begin
+      set_shaper(i, bps[i], 65535);
+      rate = longint'(bps[i] / 8.0 / 80.0e6 * RATE_ONE);
+      quanta[i] = int'((rate << SHIFT) >> 28);
+      backlog_len[i] = 1500;
+      $display("round: interface %0d at %.1f Gb/s takes a quantum of %0d bytes", i, bps[i] / 1.0e9,
+               quanta[i]);
+    end
+    keep_backlog = 1'b1;
+    refill(cyc);
+
+    // Let the buckets fill up to their burst limit, then count turns from the start of the next,
+    // which can begin with an overdraft carried from the turn before
+    run_cycles(100000);
+    begin
+      int was;
+      was = last_if;
+      while (last_if == was) cycle_models();
+    end
+    for (int i = 0; i < SHAPED; i++) begin
+      served[i] = (i == last_if) ? turn_bytes : 0;
+      turns[i]  = 0;
+    end
+    turn_carry_in = 1'b1;
+    check_turns   = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      run_cycles(25000);
+      $display("round: %0d cycles, interface 0 had %0d turns and interface 3 %0d", cyc, turns[0],
+               turns[3]);
+    end
+    check_turns = 1'b0;
+    total = 0;
+    for (int i = 0; i < SHAPED; i++) total += served[i];
+    for (int i = 0; i < SHAPED; i++) begin
+      share = real'(served[i]) / real'(total);
+      want  = bps[i] / 25.0e9;
+      $display("round: interface %0d sent %0d bytes in %0d turns, share %.4f against %.4f", i,
+               served[i], turns[i], share, want);
+      if (turns[i] < 5) fail($sformatf("interface %0d had only %0d turns", i, turns[i]));
+    end
+    drain(400000);
+  endtask
+
+  // Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface
+  task automatic test_drr();
+    localparam int LENGTH = 40000;
+    int sizes[4];
+    sizes = '{64, 300, 1000, 1500};
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    drr_if = 4;
+    drr_quantum = 3000;
+    tbl_write(TBL_IFACE, drr_if, 64'(9216) | (64'(drr_quantum) << 32));
+    tbl_expect(TBL_IFACE, drr_if, 64'(9216) | (64'(drr_quantum) << 32), "interface 4");
+    for (int n = 0; n < 4; n++) queue_len[drr_if*4+n] = sizes[n];
+    backlog_len[drr_if] = 64;
+    drr_bytes = '{default: 0};
+    drr_ref_bytes = '{default: 0};
+    drr_ref_deficit = '{default: 0};
+    drr_ref_queue = 0;
+    drr_total = 0;
+    drr_ref_total = 0;
+    drr_worst_share = 0;
+    drr_worst_model = 0;
+    drr_checked = 0;
+    drr_on = 1'b1;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("drr: %0d cycles, queues sent %0d, %0d, %0d and %0d bytes", cyc, drr_bytes[0],
+               drr_bytes[1], drr_bytes[2], drr_bytes[3]);
+    end
+    drr_on = 1'b0;
+    $display("drr: %0d departures checked, largest distance from the fair share %0d bytes",
+             drr_checked, drr_worst_share);
+    $display("drr: largest distance from the reference DRR %0d bytes, allowed %0d",
+             drr_worst_model, drr_quantum + 1500);
+    if (drr_checked < 1000) fail("too few departures to judge");
+    drain(20000);
+  endtask
+
   // Processor window held, reopened by credit events and by the register, excess counted
   task automatic test_window();
     localparam int Q = 5;
@@ -1378,11 +1788,14 @@ module tb_linesched;
     counters_match();
   endtask
 
-  // Every interface, flow and best-effort queue backlogged with 64-byte packets
-  task automatic test_decision();
+  // Every interface, flow and best-effort queue backlogged with 64-byte packets, with the
+  // aggregates weighted like the flows when asked
+  task automatic test_decision(bit weighted);
     localparam int LENGTH = 20000;
+    localparam int SHIFT = 10;
     longint first_cyc;
     longint first_cmds;
+    longint first_flows;
     real per;
     deq_ready_pct = 100;
     line_ready_pct = 100;
@@ -1390,6 +1803,12 @@ module tb_linesched;
     drop_pct = 0;
     rsp_extra = 0;
     keep_depth = 2;
+    if (weighted) begin
+      for (int i = 0; i < NUM_IF; i++) begin
+        set_iface(i, QUANTUM_RESET, 0, SHIFT);
+        tbl_write(TBL_FLOW, NUM_FLOWS + i, 64'($urandom_range(10000, 100)));
+      end
+    end
     for (int f = 0; f < NUM_FLOWS; f++) begin
       set_flow(f, f % NUM_IF, $urandom_range(10000, 100));
       flow_len_lo[f] = 64;
@@ -1402,15 +1821,26 @@ module tb_linesched;
     keep_backlog = 1'b1;
     refill(cyc);
     settle_events();
-    first_cyc  = cyc;
-    first_cmds = line_cmds;
+    first_cyc   = cyc;
+    first_cmds  = line_cmds;
+    first_flows = flow_cmds;
     for (int k = 0; k < 4; k++) begin
       run_cycles(LENGTH / 4);
-      $display("decision: %0d cycles, %0d packets", cyc - first_cyc, line_cmds - first_cmds);
+      $display("decision: %0d cycles, %0d packets, %0d of reserved flows", cyc - first_cyc,
+               line_cmds - first_cmds, flow_cmds - first_flows);
     end
     per = real'(cyc - first_cyc) / real'(line_cmds - first_cmds);
-    $display("decision: every queue in use, 64-byte packets, %.2f cycles per decision", per);
+    if (weighted) begin
+      $display(
+          "decision: every queue in use, 64-byte packets, aggregates weighted, %.2f cycles per decision",
+          per);
+    end else begin
+      $display("decision: every queue in use, 64-byte packets, %.2f cycles per decision", per);
+    end
     if (per > 4.1) fail($sformatf("%.2f cycles per decision, more than 4.1", per));
+    if (weighted && flow_cmds - first_flows < (line_cmds - first_cmds) / 4) begin
+      fail("reserved flows took less than a quarter of the decisions");
+    end
   endtask
 
   initial begin
@@ -1432,6 +1862,7 @@ module tb_linesched;
     arrivals_on = 1'b0;
     keep_backlog = 1'b0;
     check_turns = 1'b0;
+    turn_carry_in = 1'b0;
     log_fd = 0;
     tbl_req_valid = 1'b0;
     tbl_req = '0;
@@ -1452,7 +1883,11 @@ module tb_linesched;
       "shaper": test_shaper();
       "alternating": test_alternating();
       "window": test_window();
-      "decision": test_decision();
+      "decision": test_decision(1'b0);
+      "decision_weighted": test_decision(1'b1);
+      "catchup": test_catchup();
+      "drr": test_drr();
+      "round": test_round();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin

@@ -70,3 +70,28 @@ linesched_decision_FILES    := $(LINESCHED_FILES)
 linesched_decision_PLUSARGS := +test=decision
 linesched_decision_SEEDS    := 1
 linesched_decision_TIMEOUT  := 900
+
+TESTS += linesched_catchup
+linesched_catchup_TOP      := tb_linesched
+linesched_catchup_FILES    := $(LINESCHED_FILES)
+linesched_catchup_PLUSARGS := +test=catchup
+linesched_catchup_SEEDS    := 1
+
+TESTS += linesched_drr
+linesched_drr_TOP      := tb_linesched
+linesched_drr_FILES    := $(LINESCHED_FILES)
+linesched_drr_PLUSARGS := +test=drr
+linesched_drr_SEEDS    := 1
+
+TESTS += linesched_decision_weighted
+linesched_decision_weighted_TOP      := tb_linesched
+linesched_decision_weighted_FILES    := $(LINESCHED_FILES)
+linesched_decision_weighted_PLUSARGS := +test=decision_weighted
+linesched_decision_weighted_SEEDS    := 1
+linesched_decision_weighted_TIMEOUT  := 900
+
+TESTS += linesched_round
+linesched_round_TOP      := tb_linesched
+linesched_round_FILES    := $(LINESCHED_FILES)
+linesched_round_PLUSARGS := +test=round
+linesched_round_SEEDS    := 1

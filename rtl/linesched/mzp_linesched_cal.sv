@@ -28,12 +28,16 @@ module mzp_linesched_cal #(
     input  logic                       [mzp_linesched_pkg::BNUM_W-1:0] cmd_bnum,
 
     // Result of a pop
-    output logic                                 pop_valid,
-    output logic                                 pop_found,
-    output logic [                     CL_W-1:0] pop_client,
-    output logic [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
-    output logic [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
-    output logic [           mzp_pkg::LEN_W-1:0] pop_len,
+    output logic                                                       pop_valid,
+    output logic                                                       pop_found,
+    output logic                       [                     CL_W-1:0] pop_client,
+    output logic                       [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
+    output logic                       [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
+    output logic                       [           mzp_pkg::LEN_W-1:0] pop_len,
+    output mzp_linesched_pkg::be_drr_t                                 pop_drr,
+
+    // Round-robin state of the best-effort queues, written by an advance
+    input mzp_linesched_pkg::be_drr_t drr_in,
 
     // The cached interface holds one client and no command is under way
     output logic                alone,
@@ -89,13 +93,14 @@ module mzp_linesched_cal #(
   } flow_state_t;
 
   typedef struct packed {
+    be_drr_t drr;
     logic [COUNT_W-1:0] count;
     logic [BNUM_W-1:0] cursor;
     logic [FTAG_W-1:0] vtime;
     logic [LEVELS-1:0][BUCKETS-1:0] occ;
   } iface_state_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_LOAD,
     S_ACT_FLOW,
@@ -111,7 +116,8 @@ module mzp_linesched_cal #(
     S_MOVE_READ,
     S_MOVE_FLOW,
     S_MOVE_PLACE,
-    S_MOVE_LINK
+    S_MOVE_LINK,
+    S_ADVANCE
   } cal_state_e;
 
   cal_state_e state;
@@ -180,7 +186,15 @@ module mzp_linesched_cal #(
   logic [BNUM_W-1:0] floor_bnum;
   logic [BNUM_W-1:0] first_bnum;
   logic held_back;
+  logic popped_valid;
+  logic [FTAG_W-1:0] popped_tag;
+  logic [FTAG_W-1:0] vtime_now;
   logic [DIGIT_W-1:0] lead_bucket_q;
+
+  // Later of two tags, modulo 2^40
+  function automatic logic [FTAG_W-1:0] later(logic [FTAG_W-1:0] a, logic [FTAG_W-1:0] b);
+    return ($signed(b - a) > 0) ? b : a;
+  endfunction
 
   function automatic logic [BKT_W-1:0] bucket_addr(logic [IF_IDX_W-1:0] iface, cal_slot_t slot);
     return BKT_W'(iface) * BKT_W'(LEVELS * BUCKETS) + BKT_W'(slot.level) * BKT_W'(BUCKETS) +
@@ -194,10 +208,16 @@ module mzp_linesched_cal #(
   // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
   assign accept = cmd_valid && cmd_ready;
   assign accept_hit = accept && is_hit_q && (is_if_q == cmd_iface) &&
-      (cmd_op == CAL_POP || cmd_op == CAL_REINSERT);
+      (cmd_op == CAL_POP || cmd_op == CAL_REINSERT || cmd_op == CAL_ADVANCE);
   always_comb begin
     step = state;
-    if (accept_hit) step = (cmd_op == CAL_POP) ? S_PICK : S_PLACE;
+    if (accept_hit) begin
+      case (cmd_op)
+        CAL_POP: step = S_PICK;
+        CAL_ADVANCE: step = S_ADVANCE;
+        default: step = S_PLACE;
+      endcase
+    end
   end
   assign cur_iface  = (state == S_IDLE) ? cmd_iface : iface_q;
   assign cur_client = (state == S_IDLE) ? cmd_client : client_q;
@@ -241,10 +261,15 @@ module mzp_linesched_cal #(
   assign act_iface = (32'(client_q) >= CFG.num_flows) ? IF_IDX_W'(32'(client_q) - CFG.num_flows) :
       par_rdata.iface[IF_IDX_W-1:0];
 
+  // Move V up to the tag of the last pop a cycle later, which keeps the comparison off the path
+  // from the flow RAM
+  assign vtime_now = popped_valid ? later(is_q.vtime, popped_tag) : is_q.vtime;
+
   // Sequence each command
   always_comb begin
     is_d = is_q;
-    is_we = 1'b0;
+    is_d.vtime = vtime_now;
+    is_we = popped_valid;
     flow_rd = 1'b0;
     flow_rd_addr = client_q;
     flow_wr = 1'b0;
@@ -340,7 +365,6 @@ module mzp_linesched_cal #(
         head_wr_addr = bucket_addr(iface_q, slot_q);
         head_wdata = flow_rdata.next;
         if (!flow_rdata.linked) is_d.occ[0][slot_q.bucket] = 1'b0;
-        is_d.vtime = flow_rdata.tag;
         is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
         is_d.count = is_q.count - 1'b1;
         is_we = 1'b1;
@@ -348,6 +372,11 @@ module mzp_linesched_cal #(
       S_MOVE_READ: begin
         flow_rd = 1'b1;
         flow_rd_addr = client_q;
+      end
+      S_ADVANCE: begin
+        is_d.vtime = later(vtime_now, cur_tag);
+        is_d.drr = drr_in;
+        is_we = 1'b1;
       end
       S_MOVE_PLACE: begin
         if (place_busy) begin
@@ -410,8 +439,13 @@ module mzp_linesched_cal #(
       pop_tag <= '0;
       pop_inv_weight <= '0;
       pop_len <= '0;
+      pop_drr <= '0;
+      popped_valid <= 1'b0;
+      popped_tag <= '0;
     end else begin
       pop_valid <= 1'b0;
+      popped_valid <= (state == S_POP_FLOW);
+      if (state == S_POP_FLOW) popped_tag <= flow_rdata.tag;
       if (is_we) is_q <= is_d;
       is_wb <= is_we;
       is_wb_addr <= is_if_q;
@@ -440,6 +474,7 @@ module mzp_linesched_cal #(
           is_q <= is_rdata;
           if (op_q == CAL_POP) state <= S_PICK;
           else if (op_q == CAL_ACTIVATE) state <= S_ACT_TAG;
+          else if (op_q == CAL_ADVANCE) state <= S_ADVANCE;
           else state <= S_PLACE;
         end
         S_ACT_FLOW: begin
@@ -501,6 +536,7 @@ module mzp_linesched_cal #(
           pop_tag <= flow_rdata.tag;
           pop_inv_weight <= par_rdata.inv_weight;
           pop_len <= flow_rdata.len;
+          pop_drr <= is_q.drr;
           state <= S_IDLE;
         end
         S_MOVE_HEAD: begin
@@ -531,6 +567,7 @@ module mzp_linesched_cal #(
             state <= S_PICK;
           end
         end
+        S_ADVANCE: state <= S_IDLE;
         default: state <= S_IDLE;
       endcase
     end
@@ -548,7 +585,8 @@ module mzp_linesched_cal #(
       lead_client <= '0;
       lead_bucket_q <= '0;
     end else begin
-      if (accept) lead <= 1'b0;
+      // Moving the virtual time leaves every bucket as it was
+      if (accept && cmd_op != CAL_ADVANCE) lead <= 1'b0;
       if (step == S_PLACE) begin
         lead <= (((state == S_IDLE) ? cmd_op : op_q) == CAL_REINSERT) && (place_slot.level == 2'd0) &&
             ((is_q.occ[0] & ((BUCKETS'(1) << place_slot.bucket) - 1'b1)) == '0);
@@ -689,6 +727,9 @@ module mzp_linesched_cal #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lead && step == S_PICK && is_q.occ[0] != '0 && is_if_q == lead_iface |->
       first0 == lead_bucket_q);
+  a_popped_cached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      popped_valid |-> state != S_ACT_TAG && state != S_LOAD && state != S_POP_FLOW);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 

@@ -31,19 +31,30 @@ package mzp_linesched_pkg;
   localparam logic [5:0] TBL_SHAPER = 6'd58;
 
   // Calendar commands
-  typedef enum logic [1:0] {
-    CAL_POP      = 2'd0,
-    CAL_ACTIVATE = 2'd1,
-    CAL_REINSERT = 2'd2,
-    CAL_RETIRE   = 2'd3
+  typedef enum logic [2:0] {
+    CAL_POP      = 3'd0,
+    CAL_ACTIVATE = 3'd1,
+    CAL_REINSERT = 3'd2,
+    CAL_RETIRE   = 3'd3,
+    CAL_ADVANCE  = 3'd4
   } cal_op_e;
 
   // Interface parameters read at the start of a turn
   typedef struct packed {
+    logic [QUANTUM_W-1:0] be_quantum;
     logic [SHIFT_W-1:0] shift;
     logic [OVERHEAD_W-1:0] overhead;
     logic [QUANTUM_W-1:0] quantum_x;
   } iface_par_t;
+
+  // Deficit round robin among the four best-effort queues of an interface, kept in its calendar
+  // word. A deficit runs at most three packets in flight below zero.
+  localparam int unsigned BE_QUEUES = 4;
+  localparam int unsigned BE_DEFICIT_W = 18;
+  typedef struct packed {
+    logic [1:0] ptr;
+    logic [BE_QUEUES-1:0][BE_DEFICIT_W-1:0] deficit;
+  } be_drr_t;
 
   // Shaper parameters read by the refresh
   typedef struct packed {
