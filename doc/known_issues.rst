@@ -28,6 +28,13 @@ Failing tests
    * - ``top_full_line_129``
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
+   * - ``top_sched_fabric_cells``
+     - With every VOQ paced at 600 and 65- and 129-byte packets, destinations took 2,124, 1,431
+       and 810 data cells in 40,000 cycles where their applied rates allow 1,831, 1,099 and 732
+       (16, 30 and 11% over). Pacing charges ``(len + 16) / 64`` cells per packet, which the
+       charged cells meet (1,812, 1,030 and 734), but a packet occupies whole 16-byte slots and
+       a closed cell carries padding, so the fabric takes more cells than the rates that the
+       outputs allocated.
 
 Missed targets
 --------------
@@ -103,8 +110,6 @@ Features not built yet
        wrappers.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` do not exist yet.
-   * - Top-level tests of the processor window and reserved flows
-     - The window, SCFQ and the shapers are tested in the line scheduler's bench only.
 
 Weaknesses
 ----------

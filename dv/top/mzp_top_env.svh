@@ -5,6 +5,7 @@ typedef class mzp_top_review;
 typedef class mzp_top_xchg;
 typedef class mzp_top_full;
 typedef class mzp_top_class;
+typedef class mzp_top_sched;
 
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
 typedef mzp_axis_sink#(LINE_DATA_W, IF_W) line_sink_t;
@@ -1575,6 +1576,10 @@ class mzp_top_env;
           mzp_top_xchg xchg_tests;
           xchg_tests = new(this);
           xchg_tests.run(test.substr(5, test.len() - 1));
+        end else if (test.len() > 6 && test.substr(0, 5) == "sched_") begin
+          mzp_top_sched sched_tests;
+          sched_tests = new(this);
+          sched_tests.run(test.substr(6, test.len() - 1));
         end else if (test.len() > 8 && test.substr(0, 7) == "unicast_") begin
           if (!unicast_path_built() && !$test$plusargs("force")) begin
             fail("the unicast path is not built in the top");

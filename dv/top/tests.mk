@@ -174,3 +174,22 @@ $(eval $(call top_xchg_test,pace_default,tb_top_default,pace,1,sim verilator))
 $(eval $(call top_xchg_test,pace_ports4,tb_top_ports4,pace,1,sim))
 $(eval $(call top_xchg_test,pace_ports32,tb_top_ports32,pace,1,sim))
 endif
+
+# Line and fabric schedulers against the model. The reserved-flow and shaper tests run at the
+# default build, whose figures the requirements state.
+define top_sched_test
+TESTS += top_sched_$(1)
+top_sched_$(1)_TOP      := $(2)
+top_sched_$(1)_FILES    := $$(TB_TOP_FILES)
+top_sched_$(1)_PLUSARGS := +test=sched_$(1)
+top_sched_$(1)_SEEDS    := 1
+top_sched_$(1)_TIMEOUT  := 1800
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS) fabsched),)
+$(eval $(call top_sched_test,reserved,tb_top_default))
+$(eval $(call top_sched_test,shaper,tb_top_default))
+$(eval $(call top_sched_test,window,tb_top))
+$(eval $(call top_sched_test,alternating,tb_top))
+$(eval $(call top_sched_test,fabric_cells,tb_top))
+endif

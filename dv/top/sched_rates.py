@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+"""Reserved-flow rates of one line interface from the top-level departure log."""
+
+import argparse
+import sys
+
+import numpy as np
+
+# Cycles from the processor input to the flow queue, which an arrival must be ahead of a
+# departure by to count as queued
+PIPELINE = 2000
+
+# Flows with fewer departures in the window give no useful GPS lag
+BUSY_FLOW = 20
+
+
+def read_log(path):
+    """Return the header values, the flows and the arrival and departure records."""
+    header = {}
+    flows = {}
+    arrivals = []
+    departures = []
+    with open(path) as log:
+        for number, line in enumerate(log, 1):
+            words = line.split()
+            if not words:
+                continue
+            kind = words[0]
+            try:
+                if kind == "rate":
+                    header["rate"] = float(words[1])
+                elif kind == "window":
+                    header["window"] = (int(words[1]), int(words[2]))
+                elif kind == "largest":
+                    header["largest"] = int(words[1])
+                elif kind == "bound":
+                    header["width"] = int(words[1])
+                elif kind == "flow":
+                    flows[int(words[1])] = int(words[2])
+                elif kind == "arrival":
+                    arrivals.append((int(words[1]), int(words[2]), int(words[3])))
+                elif kind == "departure":
+                    departures.append((int(words[1]), int(words[2]), int(words[3])))
+                else:
+                    raise ValueError(kind)
+            except (IndexError, ValueError):
+                sys.exit(f"{path}:{number}: cannot read '{line.strip()}'")
+    for key in ("rate", "window", "largest"):
+        if key not in header:
+            sys.exit(f"{path}: no {key} line")
+    if not flows or not departures:
+        sys.exit(f"{path}: no flows or no departures")
+    return header, flows, np.array(arrivals, dtype=np.int64), np.array(departures, dtype=np.int64)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("log")
+    args = parser.parse_args()
+    header, flows, arrivals, departures = read_log(args.log)
+    rate = header["rate"]
+    start, end = header["window"]
+    largest = header["largest"]
+    span = end - start
+    ids = np.array(sorted(flows, key=lambda flow: flows[flow]))
+    inv_weight = np.array([flows[flow] for flow in ids], dtype=np.float64)
+    share = (1.0 / inv_weight) / np.sum(1.0 / inv_weight)
+    print(f"rates: {len(ids)} flows at {rate:.6f} bytes per cycle, window {start} to {end}")
+
+    # The interface as a whole
+    in_window = (departures[:, 2] > start) & (departures[:, 2] <= end)
+    total = int(np.sum(departures[in_window, 1]))
+    print(f"rates: interface sent {total} bytes in the window, {rate * span:.1f} at its rate "
+          f"({100.0 * (total - rate * span) / (rate * span):+.3f}%)")
+
+    failures = 0
+    worst = 0.0
+    worst_flow = None
+    lag_low = float("inf")
+    lag_high = float("-inf")
+    for index, flow in enumerate(ids):
+        mine = departures[departures[:, 0] == flow]
+        came = arrivals[arrivals[:, 0] == flow]
+        mine = mine[np.argsort(mine[:, 2], kind="stable")]
+        came_at = np.sort(came[:, 2])
+
+        # Backlogged throughout: at the window start and after every departure inside it, a
+        # packet that arrived well before is still queued
+        checks = np.concatenate(([start], mine[(mine[:, 2] > start) & (mine[:, 2] <= end), 2]))
+        arrived = np.searchsorted(came_at, checks - PIPELINE, side="right")
+        left = np.searchsorted(mine[:, 2], checks, side="right")
+        empty = checks[arrived - left < 1]
+        if empty.size:
+            print(f"rates: FAIL flow {flow} was not backlogged at cycle {int(empty[0])}")
+            failures += 1
+
+        # Bytes in the window against the reservation
+        inside = (mine[:, 2] > start) & (mine[:, 2] <= end)
+        carried = int(np.sum(mine[inside, 1]))
+        expected = rate * share[index] * span
+        error = carried - expected
+        allowance = max(0.005 * expected, float(largest))
+        used = abs(error) / allowance
+        if used > worst:
+            worst = used
+            worst_flow = flow
+
+        # GPS departure times from the window start, at the flow's reserved rate
+        before = int(np.sum(mine[mine[:, 2] <= start, 1]))
+        cumulative = np.cumsum(mine[:, 1]) - before
+        gps = start + cumulative[inside] / (rate * share[index])
+        lag = mine[inside, 2] - gps
+        if lag.size >= BUSY_FLOW:
+            lag_low = min(lag_low, float(np.min(lag)))
+            lag_high = max(lag_high, float(np.max(lag)))
+        verdict = "ok" if used <= 1.0 else "FAIL"
+        if used > 1.0:
+            failures += 1
+        print(f"rates: flow {flow:5d} inv_weight {int(inv_weight[index]):8d} share {share[index]:.6f}: "
+              f"{carried:7d} bytes, {expected:10.1f} reserved, error {error:+9.1f} "
+              f"({100.0 * error / expected:+8.3f}%), {used:.3f} of the allowed {allowance:.1f} "
+              f"{verdict}")
+
+    print(f"rates: largest flow error {worst:.3f} of the allowance (flow {worst_flow}), "
+          f"departures of flows with {BUSY_FLOW} or more packets from {lag_low:+.0f} to "
+          f"{lag_high:+.0f} cycles around their GPS times")
+    if failures:
+        print(f"rates: FAIL {failures} flows outside their allowance or not backlogged")
+        return 1
+    print("rates: every flow within 0.5% or one maximum packet of its reservation")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
