@@ -28,6 +28,12 @@ Failing tests
    * - ``top_full_line_129``
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
+   * - ``top_sched_shaper``
+     - A shaped interface of best-effort traffic sends four packets back to back each time its
+       bucket comes back to zero, although nothing holds the queue manager's dequeues back, so
+       it runs three packets ahead of its rate between bursts. The long-run rate is right at
+       every rate tried, but at 100 Mb/s the error over the window reached 1.81 of the allowed
+       0.05% plus one packet.
    * - ``top_sched_fabric_cells``
      - With every VOQ paced at 600 and 65- and 129-byte packets, destinations took 2,124, 1,431
        and 810 data cells in 40,000 cycles where their applied rates allow 1,831, 1,099 and 732

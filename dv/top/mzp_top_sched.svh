@@ -398,6 +398,7 @@ class mzp_top_sched extends mzp_top_case;
     longint unsigned last_first;
     longint unsigned offered;
     real worst;
+    real worst_point;
 
     prepare(48, 10.0);
     env.watchdog = env.cycle + 3000000;
@@ -443,8 +444,11 @@ class mzp_top_sched extends mzp_top_case;
     wait_until(last_first + LOW_RUN + 1000);
     reporting = 1'b0;
     worst = 0.0;
+    worst_point = 0.0;
     for (int k = 0; k < 3; k++) begin
       sched_departure_t seen[$];
+      real excursion;
+      longint unsigned at_cycle;
       int start_at;
       int end_at;
       longint unsigned charged;
@@ -518,8 +522,55 @@ class mzp_top_sched extends mzp_top_case;
                  expected
                  ));
       end
+
+      // The same error at every departure of the window, which a shaper that lets several
+      // packets go at once exceeds between its bursts
+      excursion = 0.0;
+      at_cycle  = 0;
+      charged   = 0;
+      for (int i = start_at + 1; i <= end_at; i++) begin
+        real point;
+        charged += seen[i-1].bytes + OVERHEAD;
+        point = real'(charged) - rates[k] * real'(seen[i].cycle - seen[start_at].cycle);
+        if (ratio(point, allowance) > ratio(excursion, allowance)) begin
+          excursion = point;
+          at_cycle  = seen[i].cycle;
+        end
+      end
+      env.note($sformatf(
+               {
+                 "interface %0d at %s: largest error at a departure %.1f bytes at cycle ",
+                 "%0d, %.3f of the allowed %.1f"
+               },
+               interfaces[k],
+               names[k],
+               excursion,
+               at_cycle,
+               ratio(
+                   excursion, allowance
+               ),
+               allowance
+               ));
+      if (ratio(excursion, allowance) > worst_point) worst_point = ratio(excursion, allowance);
+      env.checks++;
+      if (ratio(excursion, allowance) > 1.0) begin
+        env.fail($sformatf(
+                 "interface %0d at %s was %.1f bytes off its rate at cycle %0d",
+                 interfaces[k],
+                 names[k],
+                 excursion,
+                 at_cycle
+                 ));
+      end
     end
-    env.note($sformatf("largest shaper error %.3f of the allowance", worst));
+    env.note($sformatf(
+             {
+               "largest shaper error %.3f of the allowance over the window, %.3f at ",
+               "any departure"
+             },
+             worst,
+             worst_point
+             ));
     foreach (interfaces[k]) write_shaper(interfaces[k], 1'b0, fields[k], 1000);
     quiet(100000);
     settle("shapers");
@@ -844,6 +895,12 @@ class mzp_top_sched extends mzp_top_case;
     end
   endtask
 
+  // Data cells and packet starts per VOQ, counted while the flag is set. They are members, because
+  // Verilator cannot write a task's variables from a process that the task forked.
+  int unsigned cells[int unsigned];
+  int unsigned packets[int unsigned];
+  bit counting;
+
   // Data cells toward every destination over a window against the rates applied to its VOQs.
   // The cells that the pacing rule charges, (len + 16) / 64 per packet, are given beside them.
   task fabric_cells();
@@ -854,12 +911,9 @@ class mzp_top_sched extends mzp_top_case;
     mzp_top_xchg exchange;
     int unsigned sizes[$] = '{65, LARGEST};
     int unsigned count;
-    int unsigned cells[int unsigned];
-    int unsigned packets[int unsigned];
     int unsigned applied_start[int unsigned];
     int unsigned applied_end[int unsigned];
     int unsigned num_voq;
-    bit counting;
     longint unsigned start;
     real worst;
     real round;
