@@ -258,7 +258,8 @@ class mzp_top_sched extends mzp_top_case;
              share[FLOWS-1],
              SHIFT
              ));
-    write_interface(target_if, DEFAULT_QUANTUM, 0, SHIFT);
+    // The interface stays closed (quantum 0) until every flow holds its head
+    write_interface(target_if, 0, 0, SHIFT);
     write_shaper(target_if, 1'b1, rate_field, burst_for(rate));
     other_field = mzp_sched_words::rate_field(gbps_to_bytes(0.25));
     foreach (others[i]) begin
@@ -283,8 +284,9 @@ class mzp_top_sched extends mzp_top_case;
              offered
              ));
 
-    // Every flow gets a head of three packets, then packets in the order of their GPS finish
-    // times, so that the processor port, twice as fast as the interface, keeps each flow ahead
+    // Every flow gets a head of three packets before the interface opens, then packets in the
+    // order of their GPS finish times, so that the processor port, twice as fast as the
+    // interface, keeps each flow ahead
     budget = 1.15 * rate * real'(WARMUP + WINDOW + TAIL);
     for (int round = 0; round < HEAD_PACKETS; round++) begin
       for (int f = 0; f < FLOWS; f++) begin
@@ -323,6 +325,16 @@ class mzp_top_sched extends mzp_top_case;
     watched.push_back(target_if);
     watched.push_back(others[0]);
     report_progress(watched, 20000);
+    while (env.proc_in.sent_packets < HEAD_PACKETS * FLOWS) @(posedge env.ctl.clk);
+    wait_cycles(1000);
+    env.checks++;
+    if (line_log.count_on.exists(target_if)) begin
+      env.fail($sformatf("interface %0d sent with a quantum of 0", target_if));
+    end
+    env.note(
+        $sformatf(
+        "every flow holds its head of %0d packets, interface %0d opened", HEAD_PACKETS, target_if));
+    write_interface(target_if, DEFAULT_QUANTUM, 0, SHIFT);
     wait_first(target_if, 100000, first);
     if (first == 0) begin
       reporting = 1'b0;
@@ -896,7 +908,7 @@ class mzp_top_sched extends mzp_top_case;
   endtask
 
   // Data cells and packet starts per VOQ, counted while the flag is set. They are members, because
-  // Verilator cannot write a task's variables from a process that the task forked.
+  // a process that a task forks cannot write the task's variables in Verilator.
   int unsigned cells[int unsigned];
   int unsigned packets[int unsigned];
   bit counting;
