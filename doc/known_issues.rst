@@ -28,6 +28,17 @@ Failing tests
    * - ``top_full_line_129``
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
+   * - ``top_sched_reserved``
+     - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface: the
+       fastest flow carried 2,247 bytes more than its reservation over the 200,000-cycle window,
+       1.50 of the allowed one maximum packet (1,500 bytes), and the other 63 stayed within
+       theirs. Exact SCFQ on the same arrivals, computed by the test's script, reaches 1.27 on
+       another flow over the same window, so the specified algorithm does not hold the target
+       over every window either. SCFQ can leave a flow behind its GPS service by its share of
+       one maximum packet of every other flow (about 9,800 bytes for the fastest flow here), and
+       the design stays within the specification's jitter bound. An earlier version of the test,
+       with the interface open from the first arrival and the window 100,000 cycles after it
+       first sent, gave 0.78.
    * - ``top_sched_shaper``
      - A shaped interface of best-effort traffic sends four packets back to back each time its
        bucket comes back to zero, although nothing holds the queue manager's dequeues back, so

@@ -53,6 +53,36 @@ def read_log(path):
     return header, flows, np.array(arrivals, dtype=np.int64), np.array(departures, dtype=np.int64)
 
 
+def exact_scfq(flows, arrivals, rate, opened):
+    """Departure cycles of exact SCFQ at the interface rate for the same arrivals, as rows of
+    (flow, bytes, cycle), with the server starting when the interface first sent."""
+    order = np.argsort(arrivals[:, 2], kind="stable")
+    pending = arrivals[order]
+    queues = {flow: [] for flow in flows}
+    finish = {flow: 0.0 for flow in flows}
+    virtual = 0.0
+    now = float(opened)
+    taken = 0
+    done = []
+    while taken < len(pending) or any(queues.values()):
+        while taken < len(pending) and pending[taken, 2] <= now:
+            flow, size = int(pending[taken, 0]), int(pending[taken, 1])
+            start = finish[flow] if queues[flow] else max(finish[flow], virtual)
+            finish[flow] = start + size * flows[flow]
+            queues[flow].append((finish[flow], size))
+            taken += 1
+        heads = [(queue[0][0], flow) for flow, queue in queues.items() if queue]
+        if not heads:
+            now = max(now, float(pending[taken, 2]))
+            continue
+        tag, flow = min(heads)
+        tag, size = queues[flow].pop(0)
+        virtual = tag
+        now += size / rate
+        done.append((flow, size, now))
+    return np.array(done)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("log")
@@ -72,6 +102,11 @@ def main():
     total = int(np.sum(departures[in_window, 1]))
     print(f"rates: interface sent {total} bytes in the window, {rate * span:.1f} at its rate "
           f"({100.0 * (total - rate * span) / (rate * span):+.3f}%)")
+
+    # Exact SCFQ on the same arrivals, as a reference for what the algorithm itself reaches
+    reference = exact_scfq(flows, arrivals, rate, int(np.min(departures[:, 2])))
+    reference_worst = 0.0
+    reference_flow = None
 
     failures = 0
     worst = 0.0
@@ -113,17 +148,25 @@ def main():
         if lag.size >= BUSY_FLOW:
             lag_low = min(lag_low, float(np.min(lag)))
             lag_high = max(lag_high, float(np.max(lag)))
+        ideal = reference[reference[:, 0] == flow]
+        ideal_bytes = float(np.sum(ideal[(ideal[:, 2] > start) & (ideal[:, 2] <= end), 1]))
+        ideal_used = abs(ideal_bytes - expected) / allowance
+        if ideal_used > reference_worst:
+            reference_worst = ideal_used
+            reference_flow = flow
         verdict = "ok" if used <= 1.0 else "FAIL"
         if used > 1.0:
             failures += 1
         print(f"rates: flow {flow:5d} inv_weight {int(inv_weight[index]):8d} share {share[index]:.6f}: "
               f"{carried:7d} bytes, {expected:10.1f} reserved, error {error:+9.1f} "
-              f"({100.0 * error / expected:+8.3f}%), {used:.3f} of the allowed {allowance:.1f} "
-              f"{verdict}")
+              f"({100.0 * error / expected:+8.3f}%), {used:.3f} of the allowed {allowance:.1f}, "
+              f"exact SCFQ {ideal_used:.3f} {verdict}")
 
     print(f"rates: largest flow error {worst:.3f} of the allowance (flow {worst_flow}), "
           f"departures of flows with {BUSY_FLOW} or more packets from {lag_low:+.0f} to "
           f"{lag_high:+.0f} cycles around their GPS times")
+    print(f"rates: exact SCFQ on the same arrivals reaches {reference_worst:.3f} of the allowance "
+          f"(flow {reference_flow})")
     if failures:
         print(f"rates: FAIL {failures} flows outside their allowance or not backlogged")
         return 1
