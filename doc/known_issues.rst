@@ -44,7 +44,8 @@ Failing tests
        bucket comes back to zero, although nothing holds the queue manager's dequeues back, so
        it runs three packets ahead of its rate between bursts. The long-run rate is right at
        every rate tried, but at 100 Mb/s the error over the window reached 1.81 of the allowed
-       0.05% plus one packet.
+       0.05% plus one packet, and at single departures the error reached 2.93 (4 Mb/s), 1.92
+       (100 Mb/s) and 2.05 (5 Gb/s) of it.
    * - ``top_sched_fabric_cells``
      - With every VOQ paced at 600 and 65- and 129-byte packets, destinations took 2,124, 1,431
        and 810 data cells in 40,000 cycles where their applied rates allow 1,831, 1,099 and 732

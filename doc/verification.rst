@@ -230,3 +230,93 @@ Test                            Result
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
 ==============================  ===========================================================
+
+Schedulers
+----------
+
+The scheduler tests write the line scheduler's parameter tables through the
+table window and send reserved-flow traffic from the processor port as direct
+packets to flow queues. A flow queue implies no output interface, so each of
+these packets carries the flow's interface in the IH's ``out_if``, which
+output segmentation sends as ``line_tx_tid``. The reference model predicts
+every packet on its flow's interface, in flow order, and a line monitor logs
+every departure with its cycle. Expected rates, tags and bounds come from the
+model and from the parameters written, never from the block.
+
+``top_sched_reserved`` writes the departures and arrivals of its interface to
+``sched_reserved.log`` in the run folder, and ``dv/top/sched_rates.py`` (NumPy)
+checks every flow's bytes over the window against its reservation, checks that
+every flow was backlogged throughout the window, and reports how far the
+departures lie from their GPS times. One maximum packet is the largest packet
+of the test (1,500 bytes), as in the specification's jitter example.
+
+=============================  ==========================================================
+Test                           What it covers
+=============================  ==========================================================
+``top_sched_reserved``         Default build. 64 reserved flows with ``inv_weight``
+                               from 1,000 to 1,000,000 (1,000:1, geometric) on one
+                               interface shaped to 2.5 Gb/s, shift 17, 64 to 1,500
+                               bytes, eight other interfaces backlogged at 0.25 Gb/s.
+                               Every flow within 0.5% or one maximum packet of its
+                               reservation over 200,000 cycles, from 50,000 cycles
+                               after the interface first sends
+``top_sched_shaper``           Default build. Interfaces shaped to 4 Mb/s (64-byte
+                               packets), 100 Mb/s (576 bytes) and 5 Gb/s (64 to 1,500
+                               bytes) with 20 bytes of framing overhead, best effort
+                               from the fabric. The error over the window (300,000
+                               cycles, and 100,000 at 5 Gb/s) and at every departure in
+                               it at most 0.05% of the rate plus one packet
+``top_sched_window``           A processor queue at a window of 3 with 10 packets,
+                               reopened by a credit-only packet, by credits riding on a
+                               datagram and by ``PROC_CREDIT``, then given credits
+                               beyond its count. Departures, ``PROC_OUTSTANDING``,
+                               ``EXCESS_CREDITS``, ``PROC_CREDITS`` and
+                               ``CREDIT_EVENTS`` against the window model at every step
+``top_sched_alternating``      A flow alternating 9,216- and 64-byte packets
+                               (``inv_weight`` 5,000) beside two flows of 64 to 1,500
+                               bytes (1,000 and 4,000), all queued while the interface
+                               has a quantum of 0, then sent at 5 Gb/s with shift 10.
+                               The bytes sent up to each departure at most
+                               ``B(T + w) + 2 * L_max`` with exact SCFQ tags. The
+                               alternating flow is the slowest, so that a tag made from
+                               the wrong one of its lengths moves a packet past more
+                               than the bound's two packets of other bytes
+``top_sched_fabric_cells``     Exchange and pacing on, every VOQ applied at 600
+                               (0.00916 cells per cycle), 65- and 129-byte packets at
+                               5 Gb/s. Data cells toward each destination over 40,000
+                               cycles at most its VOQs' applied rates plus, per VOQ,
+                               ``PACE_BURST``, one round of refresh and two packets
+=============================  ==========================================================
+
+Measured on seed 1 in the simulator (``make test T=NAME SIMULATORS=sim``):
+
+=============================  ==========================================================
+Test                           Result
+=============================  ==========================================================
+``top_sched_reserved``         Fails (known). The fastest flow carried 83,452 bytes
+                               against 81,204.6 reserved, 1.50 of the allowed 1,500
+                               bytes. The other 63 flows stay within, the next at
+                               0.99. Exact SCFQ on the same arrivals reaches 1.27 over
+                               the same window. The interface sent 0.14% above its
+                               shaped rate over the window
+``top_sched_shaper``           Fails (known). Over the window the error was 3.3 bytes
+                               (0.039 of the allowance) at 4 Mb/s, 1,121.8 bytes (1.81)
+                               at 100 Mb/s and 56.4 bytes (0.030) at 5 Gb/s. At single
+                               departures it reached 2.93, 1.92 and 2.05 of the
+                               allowance, because each shaper sends four best-effort
+                               packets each time its bucket comes back to zero
+``top_sched_window``           Passes. Three packets at the window, then 4, 6, 9 and 10
+                               sent as the credits came in, with ``PROC_OUTSTANDING`` at
+                               3 until the queue ran out, then 1 and 0, and five excess
+                               credits
+``top_sched_alternating``      Passes. 431 departures, the bytes sent up to each at
+                               most 0.955 of ``B(T + w) + 2 * L_max`` and never past
+                               ``B(T + w)``. No packet left later than exact SCFQ at
+                               the shaped rate would send it
+``top_sched_fabric_cells``     Fails (known). Destinations 1, 2 and 3 took 2,124, 1,431
+                               and 810 data cells where their applied rates allow
+                               1,831.1, 1,098.6 and 732.4 plus the allowance, while
+                               the cells charged by ``(len + 16) / 64`` were 1,812.4,
+                               1,030.2 and 734.1. Pacing meets its charging rule, but
+                               slots and the padding of closed cells are not charged
+=============================  ==========================================================
