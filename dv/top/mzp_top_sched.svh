@@ -13,7 +13,6 @@ class mzp_top_sched extends mzp_top_case;
   mzp_packet framed_of[int unsigned];
   int unsigned flow_if[int unsigned];
   int unsigned flow_of_id[int unsigned];
-  int unsigned used_if[int unsigned];
 
   function new(mzp_top_env env);
     super.new(env);
@@ -127,7 +126,6 @@ class mzp_top_sched extends mzp_top_case;
       send_fabric(other_port(), $urandom_range(7, 0), egress_packet(size), line_if);
       total += size;
     end
-    used_if[line_if] = 1;
     return total;
   endfunction
 
