@@ -36,9 +36,10 @@ Failing tests
        another flow over the same window, so the specified algorithm does not hold the target
        over every window either. SCFQ can leave a flow behind its GPS service by its share of
        one maximum packet of every other flow (about 9,800 bytes for the fastest flow here), and
-       the design stays within the specification's jitter bound. An earlier version of the test,
-       with the interface open from the first arrival and the window 100,000 cycles after it
-       first sent, gave 0.78.
+       the design stays within the specification's jitter bound. Verilator, whose random
+       packets differ, passes at 0.67 while exact SCFQ reaches 1.07 on its arrivals. An earlier
+       version of the test, with the interface open from the first arrival and the window
+       100,000 cycles after it first sent, gave 0.78.
    * - ``top_sched_shaper``
      - A shaped interface of best-effort traffic sends four packets back to back each time its
        bucket comes back to zero, although nothing holds the queue manager's dequeues back, so

@@ -298,7 +298,8 @@ Test                           Result
                                bytes. The other 63 flows stay within, the next at
                                0.99. Exact SCFQ on the same arrivals reaches 1.27 over
                                the same window. The interface sent 0.14% above its
-                               shaped rate over the window
+                               shaped rate over the window. Verilator passes (0.67, with
+                               exact SCFQ at 1.07 on its arrivals)
 ``top_sched_shaper``           Fails (known). Over the window the error was 3.3 bytes
                                (0.039 of the allowance) at 4 Mb/s, 1,121.8 bytes (1.81)
                                at 100 Mb/s and 56.4 bytes (0.030) at 5 Gb/s. At single
