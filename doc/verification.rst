@@ -305,7 +305,9 @@ Test                           Result
                                at 100 Mb/s and 56.4 bytes (0.030) at 5 Gb/s. At single
                                departures it reached 2.93, 1.92 and 2.05 of the
                                allowance, because each shaper sends four best-effort
-                               packets each time its bucket comes back to zero
+                               packets each time its bucket comes back to zero. Verilator
+                               gives 0.017, 1.82 and 0.19 over the window and 2.96,
+                               1.92 and 1.94 at single departures
 ``top_sched_window``           Passes. Three packets at the window, then 4, 6, 9 and 10
                                sent as the credits came in, with ``PROC_OUTSTANDING`` at
                                3 until the queue ran out, then 1 and 0, and five excess
