@@ -308,18 +308,23 @@ Test                           Result
                                packets each time its bucket comes back to zero. Verilator
                                gives 0.017, 1.82 and 0.19 over the window and 2.96,
                                1.92 and 1.94 at single departures
-``top_sched_window``           Passes. Three packets at the window, then 4, 6, 9 and 10
+``top_sched_window``           Passes, also in Verilator. Three packets at the window, then 4, 6, 9 and 10
                                sent as the credits came in, with ``PROC_OUTSTANDING`` at
                                3 until the queue ran out, then 1 and 0, and five excess
                                credits
-``top_sched_alternating``      Passes. 431 departures, the bytes sent up to each at
-                               most 0.955 of ``B(T + w) + 2 * L_max`` and never past
-                               ``B(T + w)``. No packet left later than exact SCFQ at
-                               the shaped rate would send it
+``top_sched_alternating``      Passes in the simulator, fails in Verilator (known).
+                               In the simulator 431 departures, the bytes sent up to each
+                               at most 0.955 of ``B(T + w) + 2 * L_max`` and never past
+                               ``B(T + w)``, and no packet later than exact SCFQ at the
+                               shaped rate would send it. In Verilator seven packets of
+                               the flow with ``inv_weight`` 4,000 left up to 16,635
+                               bytes past the bound (1.53 of it), as if one tag had taken
+                               the alternating flow's 9,216-byte head
 ``top_sched_fabric_cells``     Fails (known). Destinations 1, 2 and 3 took 2,124, 1,431
                                and 810 data cells where their applied rates allow
                                1,831.1, 1,098.6 and 732.4 plus the allowance, while
                                the cells charged by ``(len + 16) / 64`` were 1,812.4,
                                1,030.2 and 734.1. Pacing meets its charging rule, but
-                               slots and the padding of closed cells are not charged
+                               slots and the padding of closed cells are not charged.
+                               Verilator fails the same way
 =============================  ==========================================================
