@@ -36,8 +36,11 @@ First review
        a later packet of the queue, the queue state holds the head's length,
        and scheduler events carry the new head's length.
      - ``linesched_alternating``: a flow alternating 9,216 and 64-byte
-       packets, every tag checked against exact SCFQ. No top-level
-       reserved-flow test is written yet.
+       packets, every tag checked against exact SCFQ. At the top level
+       ``top_sched_alternating`` holds every departure to exact SCFQ and the
+       jitter bound. It passes in the simulator and fails in Verilator, where
+       another flow's tag took a 9,216-byte head length (known issues).
+       ``top_sched_reserved`` checks 64 reserved flows at the default build.
    * - The processor received the IH as reassembly wrote it, without queue,
        flow or copy flags, so it could not replenish the window of the queue
        that sent a packet, and the queue stalled after one window.
@@ -46,7 +49,8 @@ First review
        has credit fields for replenishment.
      - ``top_review_proc_ih`` checks every rebuilt IH and its credit events.
        ``linesched_window`` holds a queue at its window and replenishes it
-       at the line scheduler. No top-level window test is written yet.
+       at the line scheduler, and ``top_sched_window`` does the same at the
+       top level.
    * - The rate allocator shared its rounding remainder as excess when
        reservations exceeded capacity. With C = 32,000 and 128 reservations
        of 251 every rate should be 250, but one VOQ got 377.
@@ -311,8 +315,8 @@ open unless a fix is named.
      - Not fixed yet. Charge packets in slots and the padding of a closed
        cell, and keep ``CAPACITY`` below the link rate less the control
        cells.
-     - Not written yet: a top-level count of data cells per destination
-       against the applied rates.
+     - ``top_sched_fabric_cells`` counts data cells per destination against
+       the applied rates and fails until the fix is in (known issues).
    * - An input counted at its base rate after a silence keeps applying that
        base. If software then raises another input's reservation or lowers
        ``CAPACITY`` so that the reservations pass the capacity, the other
