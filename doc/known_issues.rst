@@ -40,6 +40,37 @@ Failing tests
    * - ``top_full_line_129``
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
+   * - ``top_sched_reserved``
+     - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface: the
+       fastest flow carried 2,247 bytes more than its reservation over the 200,000-cycle window,
+       1.50 of the allowed one maximum packet (1,500 bytes), and the other 63 stayed within
+       theirs. Exact SCFQ on the same arrivals, computed by the test's script, reaches 1.27 on
+       another flow over the same window, so the specified algorithm does not hold the target
+       over every window either. SCFQ can leave a flow behind its GPS service by its share of
+       one maximum packet of every other flow (about 9,800 bytes for the fastest flow here), and
+       the design stays within the specification's jitter bound. Verilator, whose random
+       packets differ, passes at 0.67 while exact SCFQ reaches 1.07 on its arrivals. An earlier
+       version of the test, with the interface open from the first arrival and the window
+       100,000 cycles after it first sent, gave 0.78.
+   * - ``top_sched_alternating``
+     - Passes in the simulator but fails in Verilator, whose random packets differ. There the
+       second packet of a flow with ``inv_weight`` 4,000 left after 48,283 bytes where exact
+       SCFQ and the jitter bound allow 31,648, as if its tag had been made with the 9,216-byte
+       head of the alternating flow beside it, and the six packets behind it were as late.
+   * - ``top_sched_shaper``
+     - A shaped interface of best-effort traffic sends four packets back to back each time its
+       bucket comes back to zero, although nothing holds the queue manager's dequeues back, so
+       it runs three packets ahead of its rate between bursts. The long-run rate is right at
+       every rate tried, but at 100 Mb/s the error over the window reached 1.81 of the allowed
+       0.05% plus one packet, and at single departures the error reached 2.93 (4 Mb/s), 1.92
+       (100 Mb/s) and 2.05 (5 Gb/s) of it.
+   * - ``top_sched_fabric_cells``
+     - With every VOQ paced at 600 and 65- and 129-byte packets, destinations took 2,124, 1,431
+       and 810 data cells in 40,000 cycles where their applied rates allow 1,831, 1,099 and 732
+       (16, 30 and 11% over). Pacing charges ``(len + 16) / 64`` cells per packet, which the
+       charged cells meet (1,812, 1,030 and 734), but a packet occupies whole 16-byte slots and
+       a closed cell carries padding, so the fabric takes more cells than the rates that the
+       outputs allocated.
 
 Missed targets
 --------------
@@ -114,8 +145,6 @@ Features not built yet
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
        buffer manager, queue order in the queue manager and progress bounds of the schedulers
        have no proof yet.
-   * - Top-level tests of the processor window and reserved flows
-     - The window, SCFQ and the shapers are tested in the line scheduler's bench only.
 
 Weaknesses
 ----------

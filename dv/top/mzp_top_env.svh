@@ -6,6 +6,7 @@ typedef class mzp_top_xchg;
 typedef class mzp_top_full;
 typedef class mzp_top_class;
 typedef class mzp_top_updates;
+typedef class mzp_top_sched;
 
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
 typedef mzp_axis_sink#(LINE_DATA_W, IF_W) line_sink_t;
@@ -1580,6 +1581,10 @@ class mzp_top_env;
           mzp_top_updates update_tests;
           update_tests = new(this);
           update_tests.run(test.substr(4, test.len() - 1));
+        end else if (test.len() > 6 && test.substr(0, 5) == "sched_") begin
+          mzp_top_sched sched_tests;
+          sched_tests = new(this);
+          sched_tests.run(test.substr(6, test.len() - 1));
         end else if (test.len() > 8 && test.substr(0, 7) == "unicast_") begin
           if (!unicast_path_built() && !$test$plusargs("force")) begin
             fail("the unicast path is not built in the top");

@@ -21,5 +21,7 @@ package mzp_top_env_pkg;
   `include "mzp_top_xchg.svh"
   `include "mzp_top_update_model.svh"
   `include "mzp_top_updates.svh"
+  `include "mzp_top_sched_model.svh"
+  `include "mzp_top_sched.svh"
 
 endpackage
