@@ -44,13 +44,13 @@ Route tables
 
 Tests on the SMALL build write their route tables through the table window.
 Tests on the default build load full tables (16,384 IPv4 and 4,096 IPv6
-prefixes with a default route of each family, about 145,000 words) through a
-backdoor. The testbench forces the write port of one route RAM wrapper at a
-time while it streams that RAM's words, so each word passes the wrapper's own
-SECDED encoder. The node banks, roots and result memory share one write-data
-net, and a force on a port reaches that net, so the RAMs are written one
-after another. Lookups must be idle while the backdoor is active. The
-testbench then reads a random sample of the words back through the window.
+prefixes with a default route of each family, about 117,000 words) through a
+backdoor once initialization has ended. The testbench encodes each word with
+its own SECDED encoder, splits the codeword across the macro tiles of its RAM
+and hands every tile image to the SRAM macro simulation models, which copy
+them into their arrays in one time step. The load takes no clock cycles, and
+the test fails if any tile image finds no model. The testbench then reads a
+random sample of the words back through the window, which decodes them.
 ``top_full_line_window`` loads its table through the window instead.
 
 Checks at the end of a traffic test

@@ -1,3 +1,4 @@
+rtl/lib/sim/mzp_sim_sram_load_pkg.sv
 rtl/lib/sim/mzp_sim_sram_port.sv
 rtl/lib/sim/mzp_sim_sram_1p.sv
 rtl/lib/sim/mzp_sim_sram_2p.sv

@@ -1,24 +1,86 @@
-// Backdoor writes into the route RAM wrappers
+// Backdoor loads of the route RAMs
 
 interface mzp_top_backdoor_if (
     input logic clk
 );
 
-  localparam int unsigned NUM_RAMS = 9;
+  import mzp_sram_pkg::*;
 
-  // Order of the RAMs: IPv4 root, IPv6 root, node banks 0 to 5, results
-  logic [NUM_RAMS-1:0] active;
-  logic [NUM_RAMS-1:0] valid;
-  logic [31:0]         addr [NUM_RAMS];
-  logic [63:0]         data [NUM_RAMS];
+  // Design instance, whose path the bench sets
+  string dut_path;
 
-  initial begin
-    active = '0;
-    valid  = '0;
-    foreach (addr[i]) begin
-      addr[i] = '0;
-      data[i] = '0;
+  // Codeword from the definition of the code: data bit j at the j-th position from 3 that is not
+  // a power of two, Hamming bit i over the positions with bit i set, then overall parity
+  function automatic logic [127:0] secded_code(logic [63:0] data, int unsigned data_w);
+    int unsigned hamming_w;
+    int unsigned position;
+    logic [15:0] hamming;
+    logic parity;
+    logic [63:0] word;
+    hamming_w = 1;
+    while ((1 << hamming_w) < data_w + hamming_w + 1) hamming_w++;
+    word = data & ((64'(1) << data_w) - 1);
+    hamming = '0;
+    position = 3;
+    for (int unsigned j = 0; j < data_w; j++) begin
+      while ((position & (position - 1)) == 0) position++;
+      for (int unsigned i = 0; i < hamming_w; i++) begin
+        if (position[i]) hamming[i] ^= word[j];
+      end
+      position++;
     end
-  end
+    parity = ^{hamming, word};
+    return (128'(parity) << (data_w + hamming_w)) | (128'(hamming) << data_w) | 128'(word);
+  endfunction
+
+  function automatic int unsigned code_width(int unsigned data_w);
+    int unsigned hamming_w;
+    hamming_w = 1;
+    while ((1 << hamming_w) < data_w + hamming_w + 1) hamming_w++;
+    return data_w + hamming_w + 1;
+  endfunction
+
+  // Encode the words of one RAM wrapper and split each codeword across the macro tiles that hold
+  // it, as images for the macro models. Returns an empty string, or why the RAM cannot be loaded.
+  function automatic string stage(string ram, int unsigned depth, int unsigned data_w,
+                                  int unsigned addrs[$], logic [63:0] words[$]);
+    mzp_sram_shape_t shape;
+    int unsigned code_w;
+    int unsigned columns;
+    int unsigned row;
+    logic [127:0] code;
+    logic [127:0] tile_mask;
+    string tiles[int unsigned];
+    code_w = code_width(data_w);
+    if (use_flops(depth, code_w)) return $sformatf("%s is held in flops, not in macros", ram);
+    shape = pick_1p(depth, code_w);
+    columns = (code_w + shape.width - 1) / shape.width;
+    tile_mask = (128'(1) << shape.width) - 1;
+    foreach (addrs[i]) begin
+      if (addrs[i] >= depth) return $sformatf("%s has no word %0d", ram, addrs[i]);
+      code = secded_code(words[i], data_w);
+      row = addrs[i] / shape.depth;
+      for (int unsigned c = 0; c < columns; c++) begin
+        if (!tiles.exists(row * columns + c)) begin
+          tiles[row*columns+c] = $sformatf(
+              "%s.%s.g_macros.u_store.g_row[%0d].g_column[%0d].u_tile.g_%0dx%0d.u_macro.u_model",
+              dut_path, ram, row, c, shape.depth, shape.width);
+        end
+        mzp_sim_sram_load_pkg::images[tiles[row*columns+c]][addrs[i]%shape.depth] =
+            64'((code >> (c * shape.width)) & tile_mask);
+      end
+    end
+    return "";
+  endfunction
+
+  // Let every macro model take its image at once, and return the images that no model took
+  task automatic load(output string missed[$]);
+    missed.delete();
+    @(negedge clk);
+    mzp_sim_sram_load_pkg::requests++;
+    @(posedge clk);
+    foreach (mzp_sim_sram_load_pkg::images[path]) missed.push_back(path);
+    mzp_sim_sram_load_pkg::images.delete();
+  endtask
 
 endinterface

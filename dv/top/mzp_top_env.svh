@@ -16,6 +16,7 @@ localparam logic [1:0] RESP_ERR = 2'b10;
 localparam int unsigned SYNC_EDGES = 2;
 localparam int unsigned OWN_PORT = 0;
 localparam int unsigned NUM_FLOWS = 48;
+localparam int unsigned ROUTE_ROOT_W = 34;
 
 class mzp_top_env;
   mzp_cfg_t cfg;
@@ -708,14 +709,18 @@ class mzp_top_env;
     read(regs.find("ctrl", "TBL_DATA1"), data[63:32]);
   endtask
 
-  // Stream the route images into the RAM wrappers, every RAM in parallel, one word per cycle
+  // Write the route images into the arrays of the route RAMs' macro models, every RAM at once
   task load_routes_backdoor(int unsigned samples = 64);
+    string rams[9];
+    int unsigned depths[9];
+    int unsigned widths[9];
     int unsigned ids[9];
     int unsigned addrs[9][$];
     logic [63:0] words[9][$];
-    int unsigned cycles;
     int unsigned total;
     int unsigned mismatches;
+    string why;
+    string missed[$];
     builder.build(model.routes);
     foreach (builder.root[0][e]) begin
       addrs[0].push_back(e);
@@ -747,27 +752,28 @@ class mzp_top_env;
     note($sformatf("route images: %0d words for %0d prefixes, largest bank %0d words", total,
                    model.routes.size(), max_bank_words()));
 
-    // Force the write ports of one RAM after another
-    cycles = 0;
-    for (int r = 0; r < 9; r++) begin
+    // Encode every word and place it in the macro tiles of its RAM
+    rams = '{"u_route.u_root4", "u_route.u_root6", "u_route.u_ring.g_bank[0].u_bank",
+             "u_route.u_ring.g_bank[1].u_bank", "u_route.u_ring.g_bank[2].u_bank",
+             "u_route.u_ring.g_bank[3].u_bank", "u_route.u_ring.g_bank[4].u_bank",
+             "u_route.u_ring.g_bank[5].u_bank", "u_route.u_result.u_result"};
+    foreach (rams[r]) begin
+      depths[r] = (r < 2) ? (1 << cfg.route_root_bits) : cfg.route_node_words;
+      widths[r] = (r < 2) ? ROUTE_ROOT_W : ((r < 8) ? 64 : $bits(mzp_route_result_t));
       if (addrs[r].size() == 0) continue;
-      @(posedge ctl.clk);
-      #1;
-      backdoor.active[r] = 1'b1;
-      foreach (addrs[r][i]) begin
-        backdoor.valid[r] = 1'b1;
-        backdoor.addr[r]  = addrs[r][i];
-        backdoor.data[r]  = words[r][i];
-        @(posedge ctl.clk);
-        #1;
-        cycles++;
-      end
-      backdoor.valid[r] = 1'b0;
-      @(posedge ctl.clk);
-      #1;
-      backdoor.active[r] = 1'b0;
+      why = backdoor.stage(rams[r], depths[r], widths[r], addrs[r], words[r]);
+      checks++;
+      if (why != "") fail({"route backdoor: ", why});
     end
-    note($sformatf("wrote the route images through the backdoor in %0d cycles", cycles));
+
+    // Every tile image must reach its model
+    backdoor.load(missed);
+    checks++;
+    if (missed.size() > 0) begin
+      fail($sformatf("route backdoor: %0d tile images found no macro model, first %s",
+                     missed.size(), missed[0]));
+    end
+    note($sformatf("wrote the route images into the macro models' arrays, %0d words", total));
 
     // Read a sample back through the window, which decodes and corrects
     ids = '{TBL_ROUTE_ROOT4, TBL_ROUTE_ROOT6, TBL_ROUTE_BANK0, TBL_ROUTE_BANK0 + 1,

@@ -24,6 +24,8 @@ module mzp_sim_sram_2p #(
 );
 
   logic [WIDTH-1:0] array[DEPTH];
+  string load_path;
+  logic [63:0] load_image[int unsigned];
   logic a_write;
   logic [AW-1:0] a_write_addr;
   logic [WIDTH-1:0] a_write_mask;
@@ -75,6 +77,16 @@ module mzp_sim_sram_2p #(
       .write_data(b_write_data),
       .array_word(array[b_addr])
   );
+
+  // Copy the words that the testbench left under this instance's path
+  always @(mzp_sim_sram_load_pkg::requests) begin
+    load_path = $sformatf("%m");
+    if (mzp_sim_sram_load_pkg::images.exists(load_path)) begin
+      load_image = mzp_sim_sram_load_pkg::images[load_path];
+      foreach (load_image[word]) array[word] = WIDTH'(load_image[word]);
+      mzp_sim_sram_load_pkg::images.delete(load_path);
+    end
+  end
 
   // Write the unmasked bits, port B last
   always @(posedge a_clk) begin
