@@ -7,18 +7,22 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci lint test elab model mutants regs synth pnr clean FORCE
+.PHONY: ci lint test costs elab model mutants regs synth pnr clean FORCE
 .DEFAULT_GOAL := ci
 
 # Run every CI check in one pool of jobs, so that no stage waits for the tail of the one before,
 # then summarize the tests and run the mutants, and fail if any check failed
 ci:
 	@start=$$(date +%s); status=0; \
-	echo "ci: lint, $(words $(CI_TEST_RESULTS)) test runs and elaboration on $(NPROC) cores"; \
+	echo "ci: lint, $(words $(CI_TEST_RESULTS)) test runs, $(words $(CI_TEST_BINS)) Verilator builds and elaboration on $(NPROC) cores"; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) $(CI_POOL) || status=1; \
+	pool=$$(date +%s); \
+	echo "ci: job pool took $$(( pool - start )) s; the costliest runs and builds:"; \
+	dv/run_tests.sh costs 20 $(CI_TEST_RESULTS) $(CI_TEST_BINS); \
 	dv/run_tests.sh summary $(CI_TEST_RESULTS) || status=1; \
 	$(MAKE) --no-print-directory -j$(NPROC) mutants || status=1; \
-	echo "ci: $$(( $$(date +%s) - start )) s on $(NPROC) cores"; \
+	echo "ci: mutants took $$(( $$(date +%s) - pool )) s"; \
+	echo "ci: $$(( $$(date +%s) - start )) s wall on $(NPROC) cores, $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
 	exit $$status
 
 # Sources by list, where a plain source stands in for a list not yet written
@@ -90,11 +94,11 @@ test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 test_simulators = $(filter $(SIMULATORS),$(or $($(1)_SIMULATORS),sim verilator))
 test_results = $(foreach seed,$($(1)_SEEDS),\
   $(foreach simulator,$(call test_simulators,$(1)),build/test/$(1)/$(simulator)/$(seed)/result))
-# Start the long runs first: the Verilator builds, then the tests of the largest benches
-LONG_TOPS ?= tb_top_default tb_top tb_reasm_default tb_qm_default tb_bufmgr_full tb_oseg
-long_first = $(foreach top,$(LONG_TOPS),$(foreach name,$(1),$(if $(filter $(top),$($(name)_TOP)),$(name)))) \
-  $(foreach name,$(1),$(if $(filter $($(name)_TOP),$(LONG_TOPS)),,$(name)))
-TEST_RESULTS := $(foreach name,$(call long_first,$(TEST_NAMES)),$(call test_results,$(name)))
+# Start the long jobs first: the Verilator builds, then the rest by the measured seconds in the
+# cost table
+COST_TABLE := dv/costs.txt
+longest_first = $(shell dv/run_tests.sh order $(COST_TABLE) $(1))
+TEST_RESULTS := $(call longest_first,$(foreach name,$(TEST_NAMES),$(call test_results,$(name))))
 
 test:
 	@if [ -z "$(TEST_NAMES)" ]; then echo "test: no tests registered"; exit 1; fi
@@ -103,25 +107,27 @@ test:
 	done
 	@echo "test: $(words $(TEST_RESULTS)) runs of $(words $(TEST_NAMES)) tests on $(NPROC) cores"
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_BINS) $(TEST_RESULTS) || true
+	@dv/run_tests.sh costs 10 $(TEST_RESULTS) $(TEST_BINS)
 	@dv/run_tests.sh summary $(TEST_RESULTS)
+
+# Rewrite the cost table from the times of the runs and builds left in build/test
+costs:
+	@dv/run_tests.sh table $(COST_TABLE) $(wildcard build/test/*/*/*/result) \
+	  $(foreach top,$(TEST_TOPS),build/test/verilator/$(top)/V$(top))
+	@echo "costs: $(COST_TABLE) rewritten"
 
 # Build each testbench top once in Verilator (with TOP_VERILATOR_FLAGS where a top sets them), then
 # run every test and seed in folders of their own
 test_bin = build/test/verilator/$($(1)_TOP)/V$($(1)_TOP)
 TEST_TOPS := $(sort $(foreach name,$(TESTS),$($(name)_TOP)))
 verilator_tops = $(sort $(foreach name,$(1),$(if $(filter verilator,$(call test_simulators,$(name))),$($(name)_TOP))))
-order_tops = $(foreach top,$(LONG_TOPS),$(filter $(top),$(1))) $(filter-out $(LONG_TOPS),$(1))
-TEST_BINS := $(foreach top,$(call order_tops,$(call verilator_tops,$(TEST_NAMES))),build/test/verilator/$(top)/V$(top))
+TEST_BINS := $(call longest_first,$(foreach top,$(call verilator_tops,$(TEST_NAMES)),build/test/verilator/$(top)/V$(top)))
 first_test_of = $(firstword $(foreach name,$(TESTS),$(if $(filter $(1),$($(name)_TOP)),$(name))))
 
 define bin_rules
 build/test/verilator/$(1)/V$(1): FORCE
-	@mkdir -p $$(@D)
-	@rm -f $$@
-	@MAKEFLAGS= timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) --top-module $(1) \
-	  $$(call source_args,$($(call first_test_of,$(1))_FILES)) --Mdir $$(@D) -o V$(1) \
-	  >$$(@D)/build.log 2>&1 || \
-	  echo "BUILD $(1) failed in Verilator, see $$(@D)/build.log"
+	@dv/run_tests.sh build $(1) $$(@D) $(BUILD_TIMEOUT) $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) \
+	  --top-module $(1) $$(call source_args,$($(call first_test_of,$(1))_FILES)) --Mdir $$(@D) -o V$(1)
 endef
 $(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
 
@@ -146,10 +152,10 @@ elab:
 
 # Everything of CI but the mutants, longest first. Test runs record their verdicts and never fail
 # the pool, and the summary judges them.
-CI_TEST_RESULTS := $(foreach name,$(call long_first,$(TESTS)),$(call test_results,$(name)))
-CI_TEST_BINS := $(foreach top,$(call order_tops,$(call verilator_tops,$(TESTS))),build/test/verilator/$(top)/V$(top))
-CI_POOL := $(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) \
-  $(addprefix lint-verilator-,$(DESIGN_RUNS)) $(addprefix lint-slang-,$(DESIGN_RUNS)) $(CI_TEST_RESULTS)
+CI_TEST_RESULTS := $(foreach name,$(TESTS),$(call test_results,$(name)))
+CI_TEST_BINS := $(foreach top,$(call verilator_tops,$(TESTS)),build/test/verilator/$(top)/V$(top))
+CI_POOL = $(call longest_first,$(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) \
+  $(addprefix lint-verilator-,$(DESIGN_RUNS)) $(addprefix lint-slang-,$(DESIGN_RUNS)) $(CI_TEST_RESULTS))
 
 elab-%: FORCE
 	@$(call elab_cmd,$(call run_top,$*),$(DESIGN_LISTS),$(call run_params,$*),$(MACRO_LIST),build/elab/$*.log)

@@ -2,6 +2,10 @@
 # Test runner
 #   dv/run_tests.sh run NAME SIMULATOR SEED DIR LIMIT COMMAND...
 #   dv/run_tests.sh summary RESULT...
+#   dv/run_tests.sh build TOP DIR LIMIT COMMAND...
+#   dv/run_tests.sh costs COUNT RESULT_OR_BINARY...
+#   dv/run_tests.sh order TABLE TARGET...
+#   dv/run_tests.sh table TABLE RESULT_OR_BINARY...
 set -u
 known=${KNOWN_FAILURES:-dv/known_failures.txt}
 
@@ -12,7 +16,7 @@ is_known() {
 run_one() {
   local name=$1 simulator=$2 seed=$3 dir=$4 limit=$5
   shift 5
-  local root status reason verdict start
+  local root status reason verdict start wall cpu
   root=$(pwd)
   mkdir -p "$dir"
   rm -f "$dir/result"
@@ -28,7 +32,8 @@ run_one() {
     reason="no build"
     echo "$1 was not built" >"$dir/log"
   else
-    (cd "$dir" && exec timeout -k 10 "$limit" "$@") >"$dir/log" 2>&1
+    timed "$dir/time" bash -c 'cd "$1" && shift && exec timeout -k 10 "$@"' _ "$dir" "$limit" "$@" \
+      >"$dir/log" 2>&1
     status=$?
     reason=""
   fi
@@ -51,13 +56,126 @@ run_one() {
     verdict=$([ -z "$reason" ] && echo PASS || echo FAIL)
   fi
   echo "$verdict $reason" >"$dir/result"
-  printf '%-5s %s seed %s %s (%d s)%s\n' "$verdict" "$name" "$seed" "$simulator" \
-    $(($(date +%s) - start)) "${reason:+: $reason, see $dir/log}"
+  read -r wall cpu 2>/dev/null <"$dir/time" || { wall=$(($(date +%s) - start)); cpu=0; }
+  printf '%-5s %s seed %s %s (%s s, %s s CPU)%s\n' "$verdict" "$name" "$seed" "$simulator" \
+    "$wall" "$cpu" "${reason:+: $reason, see $dir/log}"
+}
+
+# Run a command and write its wall and CPU seconds, its own and its children's, to a file
+timed() {
+  local file=$1 status
+  shift
+  local TIMEFORMAT='%R %U %S'
+  { time "$@" 2>&3 3>&-; } 3>&2 2>"$file.raw"
+  status=$?
+  awk '{ printf "%.0f %.0f\n", $1, $2 + $3 }' "$file.raw" >"$file"
+  rm -f "$file.raw"
+  return $status
+}
+
+# Build a Verilator top unless its binary is newer than every source it read and every file list
+build_one() {
+  local top=$1 dir=$2 limit=$3
+  shift 3
+  local binary=$dir/V$top command="$*" wall cpu
+  mkdir -p "$dir"
+  if [ -x "$binary" ] && [ "$(cat "$dir/command" 2>/dev/null)" = "$command" ] &&
+    is_fresh "$binary" "$dir/V${top}__ver.d"; then
+    echo "build: $top in Verilator is up to date"
+    return 0
+  fi
+  rm -f "$binary" "$dir/command" "$dir/time"
+  if (unset MAKEFLAGS MFLAGS MAKELEVEL && timed "$dir/time" timeout "$limit" "$@") \
+    >"$dir/build.log" 2>&1 && [ -x "$binary" ]; then
+    echo "$command" >"$dir/command"
+    read -r wall cpu <"$dir/time"
+    echo "build: $top in Verilator ($wall s, $cpu s CPU)"
+  else
+    echo "BUILD $top failed in Verilator, see $dir/build.log"
+  fi
+}
+
+is_fresh() {
+  local binary=$1 deps=$2 file
+  [ -f "$deps" ] || return 1
+  for file in $(sed 's/^.*: //' "$deps") $(find rtl dv -name '*.f'); do
+    [ -e "$file" ] && ! [ "$file" -nt "$binary" ] || return 1
+  done
+}
+
+# Order make targets by their cost in a table of seconds, longest first. Verilator builds go
+# ahead of everything, because their tests wait for them, and a target missing from the table
+# counts as a minute.
+order() {
+  local table=$1
+  shift
+  printf '%s\n' "$@" | awk -v table="$table" '
+    BEGIN {
+      while ((getline line < table) > 0) {
+        if (line ~ /^#/ || split(line, field, " ") < 2) continue
+        cost[field[1]] = field[2]
+      }
+    }
+    {
+      key = $0
+      if (split($0, part, "/") == 6 && part[6] == "result") key = part[3] "/" part[4]
+      else if ($0 ~ /^build\/test\/verilator\//) key = "build/" part[4]
+      seconds = (key in cost) ? cost[key] : 60
+      if (key ~ /^build\//) seconds += 1000000
+      printf "%d %d %s\n", seconds, NR, $0
+    }' | sort -k1,1nr -k2,2n | cut -d' ' -f3
+}
+
+# Rewrite the cost table with the wall seconds of the given runs and builds, the longest seed of
+# each test and simulator, and keep the entries of everything else
+table() {
+  local file=$1 item dir wall cpu key
+  shift
+  for item in "$@"; do
+    dir=$(dirname "$item")
+    [ -f "$dir/time" ] || continue
+    read -r wall cpu <"$dir/time"
+    case $item in
+      build/test/verilator/*) key=build/$(basename "$dir") ;;
+      *) key=$(cut -d/ -f3-4 <<<"$dir") ;;
+    esac
+    echo "$key $wall"
+  done | awk -v file="$file" '
+    { if (!($1 in fresh) || $2 > fresh[$1]) fresh[$1] = $2 }
+    END {
+      while ((getline line < file) > 0) {
+        if (line ~ /^#/) { print line; continue }
+        split(line, field, " ")
+        if (!(field[1] in fresh)) kept[field[1]] = field[2]
+      }
+      for (key in fresh) kept[key] = fresh[key]
+      for (key in kept) print key, kept[key] | "sort"
+    }' >"$file.new"
+  mv "$file.new" "$file"
+}
+
+# The costliest runs and builds, by CPU seconds, with the sums of wall and CPU time
+costs() {
+  local count=$1 item dir wall cpu
+  shift
+  for item in "$@"; do
+    dir=$(dirname "$item")
+    [ -f "$dir/time" ] || continue
+    read -r wall cpu <"$dir/time"
+    echo "$cpu $wall ${dir#build/test/}"
+  done | sort -rn | awk -v count="$count" '
+    { cpu += $1; wall += $2; runs++ }
+    NR <= count { printf "%8d s CPU %8d s wall  %s\n", $1, $2, $3 }
+    END { printf "%8d s CPU %8d s wall  in all, over %d runs and builds\n", cpu, wall, runs }'
 }
 
 summary() {
   local passed=0 failed=0 xfail=0 xpass=0 result verdict
   local failures=()
+  if [ $# -eq 0 ]; then
+    echo "summary: no test runs to judge"
+    return 1
+  fi
   for result in "$@"; do
     verdict=$(cut -d' ' -f1 "$result" 2>/dev/null)
     case $verdict in
@@ -85,8 +203,13 @@ shift
 case $mode in
   run) run_one "$@" ;;
   summary) summary "$@" ;;
+  build) build_one "$@" ;;
+  costs) costs "$@" ;;
+  order) order "$@" ;;
+  table) table "$@" ;;
+  timed) timed "$@" ;;
   *)
-    echo "usage: $0 run|summary ..."
+    echo "usage: $0 run|summary|build|costs|order|table|timed ..."
     exit 2
     ;;
 esac
