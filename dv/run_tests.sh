@@ -19,7 +19,7 @@ run_one() {
   local root status reason verdict start wall cpu
   root=$(pwd)
   mkdir -p "$dir"
-  rm -f "$dir/result"
+  rm -f "$dir/result" "$dir/time"
 
   # Link the tree so that file lists and test inputs resolve from the run folder
   for entry in "$root"/*; do
@@ -50,7 +50,11 @@ run_one() {
       reason="no PASS line"
     fi
   fi
-  if is_known "$name"; then
+  # A run that could not start fails even where the test is a known failure
+  if [ "$status" -eq 126 ] || [ "$status" -eq 127 ]; then
+    verdict=FAIL
+    reason=${reason:-"could not run (exit status $status)"}
+  elif is_known "$name"; then
     verdict=$([ -z "$reason" ] && echo XPASS || echo XFAIL)
   else
     verdict=$([ -z "$reason" ] && echo PASS || echo FAIL)
