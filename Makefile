@@ -124,10 +124,17 @@ verilator_tops = $(sort $(foreach name,$(1),$(if $(filter verilator,$(call test_
 TEST_BINS := $(call longest_first,$(foreach top,$(call verilator_tops,$(TEST_NAMES)),build/test/verilator/$(top)/V$(top)))
 first_test_of = $(firstword $(foreach name,$(TESTS),$(if $(filter $(1),$($(name)_TOP)),$(name))))
 
+# Tops whose Verilator runs take seconds next to minutes of build compile their C++ without
+# optimization. That took tb_ram from 151 to 53 s of build CPU, and its runs from 1 to 2 s. The
+# general filter's main bench stays optimized, because its swap test runs for minutes without.
+VERILATOR_UNOPTIMIZED_TOPS ?= tb_ram tb_fifo tb_exact tb_resolve tb_qm tb_gfilter_rules64
+verilator_opt = $(if $(filter $(1),$(VERILATOR_UNOPTIMIZED_TOPS)),-CFLAGS -O0)
+
 define bin_rules
 build/test/verilator/$(1)/V$(1): FORCE
-	@dv/run_tests.sh build $(1) $$(@D) $(BUILD_TIMEOUT) $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) \
-	  --top-module $(1) $$(call source_args,$($(call first_test_of,$(1))_FILES)) --Mdir $$(@D) -o V$(1)
+	@dv/run_tests.sh build $(1) $$(@D) $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call verilator_opt,$(1)) \
+	  $($(1)_VERILATOR_FLAGS) --top-module $(1) $$(call source_args,$($(call first_test_of,$(1))_FILES)) \
+	  --Mdir $$(@D) -o V$(1)
 endef
 $(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
 

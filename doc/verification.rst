@@ -230,3 +230,17 @@ Test                            Result
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
 ==============================  ===========================================================
+
+Run times
+---------
+
+Each test run and Verilator build writes its wall and CPU seconds to a file
+named ``time`` beside its log, and ``make test`` and ``make ci`` list the
+costliest of them. ``make ci`` starts the Verilator builds first and then
+every other job longest first, by the seconds in ``dv/costs.txt``. You can
+rewrite that table from the runs and builds left in ``build/test`` with
+``make costs``. A Verilator top is rebuilt only when its command, a source it
+read or a file list has changed. The tops whose Verilator runs take seconds
+compile their C++ without optimization (``VERILATOR_UNOPTIMIZED_TOPS`` in the
+Makefile). ``tb_ram`` then builds in 53 s of CPU instead of 151, and its runs
+take 2 s instead of 1.
