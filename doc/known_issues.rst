@@ -72,10 +72,21 @@ Missed targets
        that carry 128-byte headers (finish queues) or DRAM beats (write queues), which were
        deepened to reach one cell per cycle.
    * - CI in ten minutes
-     - Not met. The default-build tests with full route tables, the classification tests and
-       their Verilator builds add about 600 test runs and 36 Verilator builds. The route table
-       backdoor writes the nine route RAMs one after another, about 117,000 cycles per
-       full-table test.
+     - Not met. ``make ci`` runs 628 test runs and 27 Verilator builds, lint and elaboration of
+       eight builds in one job pool, then 30 mutants, and prints its wall time, core count and
+       costliest jobs. The estimate is about 45 minutes on 8 cores and about 2 hours 50 minutes
+       on 2 cores, past CI's limit of two hours, with a margin of about 30% either way. It was
+       summed from the wall and CPU seconds that the test runner records, taken from ``make
+       test`` runs of the default-build groups on a machine under heavy load, and from the other
+       runs and builds left on the same machine, with a bench's median standing in for the
+       runs that were not timed. The pool holds about 19,000 CPU seconds (test runs 12,600,
+       Verilator builds about 5,000, lint and elaboration 1,100) and the mutants about 2,000.
+       The longest chain, the Verilator build of ``tb_top`` followed by ``top_class_mixed``,
+       is about 15 to 18 minutes. The top-level tests in the simulator are the largest share,
+       led by ``top_class_mixed`` (about 520 s), ``top_xchg_pace`` (365 s) and
+       ``top_errors_checks`` (260 s per seed). Loading the full route tables into the SRAM
+       models took ``top_full_line_1500`` from 148,318 to 31,197 cycles (193 to 128 s of CPU in
+       the simulator).
    * - Layout of every unit (``make pnr``)
      - Not run after the units were completed. The reduced layout wrappers of route lookup,
        the queue manager, resolution and the control block build, but the new units (exact
