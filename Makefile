@@ -138,8 +138,10 @@ build/test/verilator/$(1)/V$(1): FORCE
 endef
 $(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
 
+# Every run is repeated on each call. A Verilator run also waits for its build, which can be up to
+# date and older than the run's last result.
 define test_rules
-build/test/$(1)/verilator/%/result: $(call test_bin,$(1))
+build/test/$(1)/verilator/%/result: $(call test_bin,$(1)) FORCE
 	@dv/run_tests.sh run $(1) verilator $$* $$(@D) $$(call test_limit,$(1)) \
 	  $(CURDIR)/$$< +verilator+seed+$$* +verilator+rand+reset+2 +seed=$$* $($(1)_PLUSARGS)
 
