@@ -44,13 +44,13 @@ Route tables
 
 Tests on the SMALL build write their route tables through the table window.
 Tests on the default build load full tables (16,384 IPv4 and 4,096 IPv6
-prefixes with a default route of each family, about 145,000 words) through a
-backdoor. The testbench forces the write port of one route RAM wrapper at a
-time while it streams that RAM's words, so each word passes the wrapper's own
-SECDED encoder. The node banks, roots and result memory share one write-data
-net, and a force on a port reaches that net, so the RAMs are written one
-after another. Lookups must be idle while the backdoor is active. The
-testbench then reads a random sample of the words back through the window.
+prefixes with a default route of each family, about 117,000 words) through a
+backdoor once initialization has ended. The testbench encodes each word with
+its own SECDED encoder, splits the codeword across the macro tiles of its RAM
+and hands every tile image to the SRAM macro simulation models, which copy
+them into their arrays in one time step. The load takes no clock cycles, and
+the test fails if any tile image finds no model. The testbench then reads a
+random sample of the words back through the window, which decodes them.
 ``top_full_line_window`` loads its table through the window instead.
 
 Checks at the end of a traffic test
@@ -253,7 +253,8 @@ random traffic that keeps to the proofs' assumptions.
 
 
 Job                 Properties                                     Depth
-==================  =============================================  ===============
+==================  =============================================  ========
+
 ``fifo_flop``       Flop FIFO of 4: order, no loss or              16 cycles
                     duplicate, occupancy, output within a cycle
 ``skid``            Skid buffer: the same                          16 cycles
@@ -466,3 +467,17 @@ Test                           Result
                                slots and the padding of closed cells are not charged.
                                Verilator fails the same way
 =============================  ==========================================================
+=======
+Run times
+---------
+
+Each test run and Verilator build writes its wall and CPU seconds to a file
+named ``time`` beside its log, and ``make test`` and ``make ci`` list the
+costliest of them. ``make ci`` starts the Verilator builds first and then
+every other job longest first, by the seconds in ``dv/costs.txt``. You can
+rewrite that table from the runs and builds left in ``build/test`` with
+``make costs``. A Verilator top is rebuilt only when its command, a source it
+read or a file list has changed. The tops whose Verilator runs take seconds
+compile their C++ without optimization (``VERILATOR_UNOPTIMIZED_TOPS`` in the
+Makefile). ``tb_ram`` then builds in 53 s of CPU instead of 151, and its runs
+take 2 s instead of 1.
