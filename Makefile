@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci lint test elab formal model mutants regs synth pnr clean FORCE
+.PHONY: ci lint test elab formal coverage model mutants regs synth pnr clean FORCE
 .DEFAULT_GOAL := ci
 
 # Run every CI check in one pool of jobs, so that no stage waits for the tail of the one before,
@@ -17,6 +17,7 @@ ci:
 	echo "ci: lint, $(words $(CI_TEST_RESULTS)) test runs and elaboration on $(NPROC) cores"; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) $(CI_POOL) || status=1; \
 	dv/run_tests.sh summary $(CI_TEST_RESULTS) || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
 	$(MAKE) --no-print-directory -j$(NPROC) mutants || status=1; \
 	echo "ci: $$(( $$(date +%s) - start )) s on $(NPROC) cores"; \
 	exit $$status
@@ -83,7 +84,7 @@ BUILD_TIMEOUT ?= 3600
 SIMULATORS ?= sim verilator
 TEST_NAMES := $(or $(T),$(TESTS))
 VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --build-jobs 2
+  --x-assign unique --x-initial unique --build-jobs 2 --coverage-line --coverage-user
 
 test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 # A test may name the simulators it runs in (NAME_SIMULATORS); the default is both
@@ -128,7 +129,8 @@ $(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
 define test_rules
 build/test/$(1)/verilator/%/result: $(call test_bin,$(1))
 	@dv/run_tests.sh run $(1) verilator $$* $$(@D) $$(call test_limit,$(1)) \
-	  $(CURDIR)/$$< +verilator+seed+$$* +verilator+rand+reset+2 +seed=$$* $($(1)_PLUSARGS)
+	  $(CURDIR)/$$< +verilator+seed+$$* +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(CURDIR)/$$(@D)/coverage.dat +seed=$$* $($(1)_PLUSARGS)
 
 build/test/$(1)/sim/%/result: FORCE
 	@dv/run_tests.sh run $(1) sim $$* $$(@D) $$(call test_limit,$(1)) \
@@ -155,6 +157,19 @@ CI_POOL := $(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) $(addprefix formal-,$
 
 elab-%: FORCE
 	@$(call elab_cmd,$(call run_top,$*),$(DESIGN_LISTS),$(call run_params,$*),$(MACRO_LIST),build/elab/$*.log)
+
+# Line and branch coverage of the RTL over every Verilator run, from the data the runs left
+
+coverage:
+	@mkdir -p build/coverage
+	@data="$$(find build/test -path '*/verilator/*' -name coverage.dat 2>/dev/null)"; \
+	if [ -z "$$data" ]; then echo "coverage: no coverage data, run the tests in Verilator first"; exit 1; fi; \
+	echo "coverage: merging $$(echo "$$data" | wc -l) runs"; \
+	verilator_coverage --write-info build/coverage/merged.info $$data >build/coverage/merge.log 2>&1 || \
+	  { echo "coverage: merge failed, see build/coverage/merge.log"; exit 1; }; \
+	python3 dv/coverage.py build/coverage/merged.info dv/coverage_exclusions.txt \
+	  dv/known_failures.txt >build/coverage/report.txt; status=$$?; \
+	tail -n 3 build/coverage/report.txt; exit $$status
 
 # Formal proofs at small sizes, one job per line of the table
 
@@ -225,6 +240,6 @@ pnr-%: synth-small-%
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
-	rm -rf build/lint build/test build/elab build/formal build/model build/mutants build/synth build/pnr
+	rm -rf build/lint build/test build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr
 
 FORCE:

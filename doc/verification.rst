@@ -274,3 +274,18 @@ because the order check needs one bit of data to tell two entries apart, and
 deeper runs of those jobs did not finish within ten minutes because of the
 SECDED parity trees. No unit above the library and the free list has a formal
 proof yet.
+
+Coverage
+--------
+
+Every Verilator build of the benches and the top carries line and branch
+coverage points, and every Verilator run writes its counts into its run
+folder. ``make coverage`` merges the counts of all runs and reports, per RTL
+file and in total, the lines and the branches (``if``, ``else``, ``case`` and
+the arms of ``?:``) that at least one run reached, against the target of 90%
+of each. A point counts once however many instances of its module exist.
+Lines can be left out in ``dv/coverage_exclusions.txt``, each with its
+reason. The SRAM macro models and the testbench are not counted. ``make ci``
+runs ``coverage`` after the tests, so the figure covers the whole suite. The
+report is ``build/coverage/report.txt``. The test plan's cover points are not
+collected yet.
