@@ -84,7 +84,11 @@ BUILD_TIMEOUT ?= 3600
 SIMULATORS ?= sim verilator
 TEST_NAMES := $(or $(T),$(TESTS))
 VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --build-jobs 2 --coverage-line --coverage-user
+  --x-assign unique --x-initial unique --build-jobs 2
+# Coverage points go into every Verilator top but the default-build top, whose modules the reduced
+# top covers with other sizes, because they would lengthen its build, the longest of CI
+COVERAGE_FLAGS := --coverage-line --coverage-user
+NO_COVERAGE_TOPS ?= tb_top_default
 
 test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 # A test may name the simulators it runs in (NAME_SIMULATORS); the default is both
@@ -119,7 +123,8 @@ define bin_rules
 build/test/verilator/$(1)/V$(1): FORCE
 	@mkdir -p $$(@D)
 	@rm -f $$@
-	@MAKEFLAGS= timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) --top-module $(1) \
+	@MAKEFLAGS= timeout $(BUILD_TIMEOUT) $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) \
+	  $(if $(filter $(1),$(NO_COVERAGE_TOPS)),,$(COVERAGE_FLAGS)) --top-module $(1) \
 	  $$(call source_args,$($(call first_test_of,$(1))_FILES)) --Mdir $$(@D) -o V$(1) \
 	  >$$(@D)/build.log 2>&1 || \
 	  echo "BUILD $(1) failed in Verilator, see $$(@D)/build.log"

@@ -278,9 +278,10 @@ proof yet.
 Coverage
 --------
 
-Every Verilator build of the benches and the top carries line and branch
-coverage points, and every Verilator run writes its counts into its run
-folder. ``make coverage`` merges the counts of all runs and reports, per RTL
+Every Verilator build of the benches and the reduced top carries line and
+branch coverage points, and every Verilator run writes its counts into its run
+folder. The default-build top is built without them, because they would
+lengthen the longest build of CI, so its runs add nothing to the figure. ``make coverage`` merges the counts of all runs and reports, per RTL
 file and in total, the lines and the branches (``if``, ``else``, ``case`` and
 the arms of ``?:``) that at least one run reached, against the target of 90%
 of each. A point counts once however many instances of its module exist.
