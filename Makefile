@@ -7,19 +7,20 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci lint test costs elab formal model mutants regs synth pnr clean FORCE
+.PHONY: ci lint test costs elab formal coverage model mutants regs synth pnr clean FORCE
 .DEFAULT_GOAL := ci
 
 # Run every CI check in one pool of jobs, so that no stage waits for the tail of the one before,
-# then summarize the tests and run the mutants, and fail if any check failed
+# then summarize the tests, measure coverage and run the mutants, and fail if any check failed
 ci:
 	@start=$$(date +%s); status=0; \
-	echo "ci: lint, $(words $(CI_TEST_RESULTS)) test runs, $(words $(CI_TEST_BINS)) Verilator builds and elaboration on $(NPROC) cores"; \
+	echo "ci: lint, $(words $(CI_TEST_RESULTS)) test runs, $(words $(CI_TEST_BINS)) Verilator builds, $(words $(FORMAL_JOBS)) proofs and elaboration on $(NPROC) cores"; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) $(CI_POOL) || status=1; \
 	pool=$$(date +%s); \
 	echo "ci: job pool took $$(( pool - start )) s; the costliest runs and builds:"; \
 	dv/run_tests.sh costs 20 $(CI_TEST_RESULTS) $(CI_TEST_BINS); \
 	dv/run_tests.sh summary $(CI_TEST_RESULTS) || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
 	$(MAKE) --no-print-directory -j$(NPROC) mutants || status=1; \
 	echo "ci: mutants took $$(( $$(date +%s) - pool )) s"; \
 	echo "ci: $$(( $$(date +%s) - start )) s wall on $(NPROC) cores, $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
@@ -88,6 +89,10 @@ SIMULATORS ?= sim verilator
 TEST_NAMES := $(or $(T),$(TESTS))
 VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --build-jobs 2
+# Coverage points go into every Verilator top but the default-build top, whose modules the reduced
+# top covers with other sizes, because they would lengthen its build, the longest of CI
+COVERAGE_FLAGS := --coverage-line --coverage-user
+NO_COVERAGE_TOPS ?= tb_top_default
 
 test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 # A test may name the simulators it runs in (NAME_SIMULATORS); the default is both
@@ -133,7 +138,8 @@ verilator_opt = $(if $(filter $(1),$(VERILATOR_UNOPTIMIZED_TOPS)),-CFLAGS -O0)
 define bin_rules
 build/test/verilator/$(1)/V$(1): FORCE
 	@dv/run_tests.sh build $(1) $$(@D) $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call verilator_opt,$(1)) \
-	  $($(1)_VERILATOR_FLAGS) --top-module $(1) $$(call source_args,$($(call first_test_of,$(1))_FILES)) \
+	  $($(1)_VERILATOR_FLAGS) \
+	  $(if $(filter $(1),$(NO_COVERAGE_TOPS)),,$(COVERAGE_FLAGS)) --top-module $(1) $$(call source_args,$($(call first_test_of,$(1))_FILES)) \
 	  --Mdir $$(@D) -o V$(1)
 endef
 $(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
@@ -143,7 +149,8 @@ $(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
 define test_rules
 build/test/$(1)/verilator/%/result: $(call test_bin,$(1)) FORCE
 	@dv/run_tests.sh run $(1) verilator $$* $$(@D) $$(call test_limit,$(1)) \
-	  $(CURDIR)/$$< +verilator+seed+$$* +verilator+rand+reset+2 +seed=$$* $($(1)_PLUSARGS)
+	  $(CURDIR)/$$< +verilator+seed+$$* +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(CURDIR)/$$(@D)/coverage.dat +seed=$$* $($(1)_PLUSARGS)
 
 build/test/$(1)/sim/%/result: FORCE
 	@dv/run_tests.sh run $(1) sim $$* $$(@D) $$(call test_limit,$(1)) \
@@ -170,6 +177,19 @@ CI_POOL = $(call longest_first,$(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) $
 
 elab-%: FORCE
 	@$(call elab_cmd,$(call run_top,$*),$(DESIGN_LISTS),$(call run_params,$*),$(MACRO_LIST),build/elab/$*.log)
+
+# Line and branch coverage of the RTL over every Verilator run, from the data the runs left
+
+coverage:
+	@mkdir -p build/coverage
+	@data="$$(find build/test -path '*/verilator/*' -name coverage.dat 2>/dev/null)"; \
+	if [ -z "$$data" ]; then echo "coverage: no coverage data, run the tests in Verilator first"; exit 1; fi; \
+	echo "coverage: merging $$(echo "$$data" | wc -l) runs"; \
+	verilator_coverage --write-info build/coverage/merged.info $$data >build/coverage/merge.log 2>&1 || \
+	  { echo "coverage: merge failed, see build/coverage/merge.log"; exit 1; }; \
+	python3 dv/coverage.py build/coverage/merged.info dv/coverage_exclusions.txt \
+	  dv/known_failures.txt >build/coverage/report.txt; status=$$?; \
+	tail -n 3 build/coverage/report.txt; exit $$status
 
 # Formal proofs at small sizes, one job per line of the table
 
@@ -240,6 +260,6 @@ pnr-%: synth-small-%
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
-	rm -rf build/lint build/test build/elab build/formal build/model build/mutants build/synth build/pnr
+	rm -rf build/lint build/test build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr
 
 FORCE:

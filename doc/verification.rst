@@ -277,7 +277,8 @@ because the order check needs one bit of data to tell two entries apart, and
 deeper runs of those jobs did not finish within ten minutes because of the
 SECDED parity trees. No unit above the library and the free list has a formal
 proof yet.
-=======
+
+
 Table updates under traffic
 ---------------------------
 
@@ -481,3 +482,20 @@ read or a file list has changed. The tops whose Verilator runs take seconds
 compile their C++ without optimization (``VERILATOR_UNOPTIMIZED_TOPS`` in the
 Makefile). ``tb_ram`` then builds in 53 s of CPU instead of 151, and its runs
 take 2 s instead of 1.
+=======
+
+Coverage
+--------
+
+Every Verilator build of the benches and the reduced top carries line and
+branch coverage points, and every Verilator run writes its counts into its run
+folder. The default-build top is built without them, because they would
+lengthen the longest build of CI, so its runs add nothing to the figure. ``make coverage`` merges the counts of all runs and reports, per RTL
+file and in total, the lines and the branches (``if``, ``else``, ``case`` and
+the arms of ``?:``) that at least one run reached, against the target of 90%
+of each. A point counts once however many instances of its module exist.
+Lines can be left out in ``dv/coverage_exclusions.txt``, each with its
+reason. The SRAM macro models and the testbench are not counted. ``make ci``
+runs ``coverage`` after the tests, so the figure covers the whole suite. The
+report is ``build/coverage/report.txt``. The test plan's cover points are not
+collected yet.
