@@ -432,10 +432,13 @@ package mzp_pkg;
     logic [15:0] qid;
   } mzp_mc_copy_t;
 
-  // Statistics event: add one packet and bytes to a counter pair
+  // Statistics event: packets and their bytes added to one unit counter in one cycle
+  localparam int unsigned STAT_EVT_PKTS_W = 17;
+  localparam int unsigned STAT_EVT_BYTES_W = LEN_W + 3;
+
   typedef struct packed {
-    logic [11:0] index;
-    logic [LEN_W-1:0] bytes;
+    logic [STAT_EVT_PKTS_W-1:0]  packets;
+    logic [STAT_EVT_BYTES_W-1:0] bytes;
   } mzp_stat_evt_t;
 
   // Queue manager
