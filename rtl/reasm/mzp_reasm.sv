@@ -21,6 +21,10 @@ module mzp_reasm #(
     output mzp_pkg::mzp_csr_rsp_t                        csr_rsp,
     output logic                  [mzp_pkg::NUM_IRQ-1:0] irq_evt,
 
+    // Statistics events: drops by reason, and cells lost to a full fabric receive FIFO
+    output mzp_pkg::mzp_stat_evt_t [mzp_reasm_pkg::NUM_REASONS-1:0] stat_drop,
+    output mzp_pkg::mzp_stat_evt_t                                  stat_overflow,
+
     // Line receive
     input  logic                            line_rx_tvalid,
     output logic                            line_rx_tready,
@@ -593,6 +597,20 @@ module mzp_reasm #(
       committed_count <= committed_count + 32'(commit_event_q);
       overflow_count  <= overflow_count + 32'(overflow_q);
     end
+  end
+
+  // Report the registered drops and overflows to the statistics
+  always_comb begin
+    stat_drop = '0;
+    for (int r = 1; r < NUM_REASONS; r++) begin
+      for (int e = 0; e < NUM_DROP_EV; e++) begin
+        if (drop_valid_q[e] && (drop_reason_q[e] == mzp_reasm_reason_e'(r))) begin
+          stat_drop[r].packets = stat_drop[r].packets + 1'b1;
+        end
+      end
+    end
+    stat_overflow = '0;
+    stat_overflow.packets = STAT_EVT_PKTS_W'(overflow_q);
   end
 
   // Decode a register read
