@@ -84,7 +84,10 @@ module mzp_resolve #(
     output logic                     proc_credit_valid,
     input  logic                     proc_credit_ready,
     output logic [mzp_pkg::PQ_W-1:0] proc_credit_queue,
-    output logic [              3:0] proc_credit_count
+    output logic [              3:0] proc_credit_count,
+
+    // Statistics events, one per outcome (OUT_*)
+    output mzp_pkg::mzp_stat_evt_t [mzp_resolve_pkg::NUM_OUTCOMES-1:0] stat_outcome
 );
 
   import mzp_pkg::*;
@@ -771,6 +774,12 @@ module mzp_resolve #(
     end else begin
       outcome <= copy_outcome | (NUM_OUTCOMES'(m3_credit) << OUT_CREDIT);
     end
+  end
+
+  // Report every outcome to the statistics
+  always_comb begin
+    stat_outcome = '0;
+    for (int n = 0; n < NUM_OUTCOMES; n++) stat_outcome[n].packets = STAT_EVT_PKTS_W'(outcome[n]);
   end
 
   // Registers and outcome counters
