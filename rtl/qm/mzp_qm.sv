@@ -66,7 +66,16 @@ module mzp_qm #(
     // Releases of discarded and dropped packets
     output logic     rel_valid,
     input  logic     rel_ready,
-    output release_t rel
+    output release_t rel,
+
+    // Statistics events: discards at the queue limit, class limit, descriptor and chunk
+    // reserves, push-outs, descriptor and link errors, and leaked descriptors and chunks
+    output mzp_pkg::mzp_stat_evt_t [3:0] stat_discard,
+    output mzp_pkg::mzp_stat_evt_t       stat_pushout,
+    output mzp_pkg::mzp_stat_evt_t       stat_desc_err,
+    output mzp_pkg::mzp_stat_evt_t       stat_link_err,
+    output mzp_pkg::mzp_stat_evt_t       stat_leak_desc,
+    output mzp_pkg::mzp_stat_evt_t       stat_leak_chunk
 );
 
   import mzp_pkg::*;
@@ -414,6 +423,24 @@ module mzp_qm #(
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) counters[i] <= counters[i] + 32'(strobe[i]);
     end
+  end
+
+  // Report the registered strobes to the statistics
+  always_comb begin
+    stat_discard = '0;
+    stat_pushout = '0;
+    stat_desc_err = '0;
+    stat_link_err = '0;
+    stat_leak_desc = '0;
+    stat_leak_chunk = '0;
+    for (int k = 0; k < 4; k++) begin
+      stat_discard[k].packets = STAT_EVT_PKTS_W'(strobe[CNT_DROP_QLIMIT+k]);
+    end
+    stat_pushout.packets = STAT_EVT_PKTS_W'(strobe[CNT_PUSHOUT]);
+    stat_desc_err.packets = STAT_EVT_PKTS_W'(strobe[CNT_DESC_ERR]);
+    stat_link_err.packets = STAT_EVT_PKTS_W'(strobe[CNT_LINK_ERR]);
+    stat_leak_desc.packets = STAT_EVT_PKTS_W'(strobe[CNT_LEAK_DESC]);
+    stat_leak_chunk.packets = STAT_EVT_PKTS_W'(strobe[CNT_LEAK_CHUNK]);
   end
 
   // Raise interrupt events from the registered strobes
