@@ -54,7 +54,10 @@ module mzp_linesched #(
     input  logic                     proc_credit_valid,
     output logic                     proc_credit_ready,
     input  logic [mzp_pkg::PQ_W-1:0] proc_credit_queue,
-    input  logic [              3:0] proc_credit_count
+    input  logic [              3:0] proc_credit_count,
+
+    // Statistics event: window credits beyond the packets outstanding
+    output mzp_pkg::mzp_stat_evt_t stat_excess
 );
 
   import mzp_pkg::*;
@@ -349,6 +352,7 @@ module mzp_linesched #(
   logic [31:0] credit_events;
   logic [31:0] flow_events;
   logic [31:0] excess_credits;
+  logic [8:0] excess_evt;
   logic [31:0] flow_pkts;
 
   assign init_done = &ram_init;
@@ -1024,8 +1028,15 @@ module mzp_linesched #(
       .proc_pkts        (proc_pkts),
       .proc_credits     (proc_credits),
       .credit_events    (credit_events),
-      .excess_credits   (excess_credits)
+      .excess_credits   (excess_credits),
+      .excess_evt       (excess_evt)
   );
+
+  // Report the excess credits to the statistics
+  always_comb begin
+    stat_excess = '0;
+    stat_excess.packets = STAT_EVT_PKTS_W'(excess_evt);
+  end
 
   // Command FIFOs toward output segmentation
   mzp_fifo #(

@@ -49,7 +49,10 @@ module mzp_linesched_proc #(
     output logic [31:0] proc_pkts,
     output logic [31:0] proc_credits,
     output logic [31:0] credit_events,
-    output logic [31:0] excess_credits
+    output logic [31:0] excess_credits,
+
+    // Credits beyond the packets outstanding, in the cycle they arrive
+    output logic [WINDOW_W:0] excess_evt
 );
 
   import mzp_pkg::*;
@@ -162,6 +165,8 @@ module mzp_linesched_proc #(
     end
     credit_excess = ({1'b0, credit_count} > credit_base) ? {1'b0, credit_count} - credit_base : '0;
   end
+
+  assign excess_evt = credit_go ? credit_excess : '0;
 
   // Count packets out against each window: a returned packet, then a credit, then a dequeue
   always_ff @(posedge clk or negedge rst_n) begin
