@@ -57,7 +57,10 @@ module mzp_fabsched #(
     output logic                            ctrl_tx_valid,
     input  logic                            ctrl_tx_ready,
     output logic [ mzp_pkg::CELL_HDR_W-1:0] ctrl_tx_hdr,
-    output logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_tx_data
+    output logic [mzp_pkg::CELL_DATA_W-1:0] ctrl_tx_data,
+
+    // Statistics event: control cells replaced before they were sent
+    output mzp_pkg::mzp_stat_evt_t stat_ctrl_lost
 );
 
   import mzp_pkg::*;
@@ -734,6 +737,12 @@ module mzp_fabsched #(
         end
       end
     end
+  end
+
+  // Report the lost control cells to the statistics
+  always_comb begin
+    stat_ctrl_lost = '0;
+    stat_ctrl_lost.packets = STAT_EVT_PKTS_W'(ctrl_lost_pulse);
   end
 
   // Assertions
