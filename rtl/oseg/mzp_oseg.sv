@@ -100,7 +100,13 @@ module mzp_oseg #(
     output logic [ CELL_HDR_W-1:0] fab_tx_hdr,
     output logic [CELL_DATA_W-1:0] fab_tx_data,
     input  logic                   fab_tx_credit_valid,
-    input  logic [     PORT_W-1:0] fab_tx_credit_dst
+    input  logic [     PORT_W-1:0] fab_tx_credit_dst,
+
+    // Statistics events: line, processor and fabric packets sent bad, parked packets lost
+    output mzp_pkg::mzp_stat_evt_t stat_line_err,
+    output mzp_pkg::mzp_stat_evt_t stat_proc_err,
+    output mzp_pkg::mzp_stat_evt_t stat_fab_err,
+    output mzp_pkg::mzp_stat_evt_t stat_park_lost
 );
 
   import mzp_pkg::*;
@@ -228,6 +234,18 @@ module mzp_oseg #(
     count_evt[CNT_CTRL_CELLS] = fab_evt_ctrl;
     count_evt[CNT_PARKS] = fab_evt_park;
     count_evt[CNT_PARK_LOST] = fab_evt_lost;
+  end
+
+  // Report the bad packets to the statistics
+  always_comb begin
+    stat_line_err = '0;
+    stat_proc_err = '0;
+    stat_fab_err = '0;
+    stat_park_lost = '0;
+    stat_line_err.packets = STAT_EVT_PKTS_W'(line_evt_err);
+    stat_proc_err.packets = STAT_EVT_PKTS_W'(proc_evt_err);
+    stat_fab_err.packets = STAT_EVT_PKTS_W'(fab_evt_err);
+    stat_park_lost.packets = STAT_EVT_PKTS_W'(fab_evt_lost);
   end
 
   always_comb begin
