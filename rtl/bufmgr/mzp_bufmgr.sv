@@ -61,7 +61,13 @@ module mzp_bufmgr #(
     input  RING_DATA_T       ring_data,
 
     // Free chunks for admission
-    output STATUS_T buf_status
+    output STATUS_T buf_status,
+
+    // Statistics events: leaked chunks, ring write and read errors, releases of a zero count
+    output mzp_pkg::mzp_stat_evt_t stat_leak,
+    output mzp_pkg::mzp_stat_evt_t stat_ring_wr_err,
+    output mzp_pkg::mzp_stat_evt_t stat_ring_rd_err,
+    output mzp_pkg::mzp_stat_evt_t stat_underflow
 );
 
   import mzp_pkg::*;
@@ -348,6 +354,20 @@ module mzp_bufmgr #(
           + (walk_leak ? FREE_W'(walk_leak_nchunks) : '0)
           + FREE_W'(chan_leak_amount[0]) + FREE_W'(chan_leak_amount[1]);
     end
+  end
+
+  // Report leaks and errors to the statistics
+  always_comb begin
+    stat_leak = '0;
+    stat_ring_wr_err = '0;
+    stat_ring_rd_err = '0;
+    stat_underflow = '0;
+    stat_leak.packets = STAT_EVT_PKTS_W'((count_leak ? FREE_W'(count_leak_nchunks) : '0)
+        + (walk_leak ? FREE_W'(walk_leak_nchunks) : '0)
+        + FREE_W'(chan_leak_amount[0]) + FREE_W'(chan_leak_amount[1]));
+    stat_ring_wr_err.packets = STAT_EVT_PKTS_W'(wr_err_event[0]) + STAT_EVT_PKTS_W'(wr_err_event[1]);
+    stat_ring_rd_err.packets = STAT_EVT_PKTS_W'(rd_err_event[0]) + STAT_EVT_PKTS_W'(rd_err_event[1]);
+    stat_underflow.packets = STAT_EVT_PKTS_W'(underflow_event);
   end
 
   // Status and events

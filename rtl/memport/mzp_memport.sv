@@ -119,7 +119,11 @@ module mzp_memport #(
     input  logic [       1:0] mem1_rresp,
     input  logic              mem1_rlast,
     input  logic              mem1_rvalid,
-    output logic              mem1_rready
+    output logic              mem1_rready,
+
+    // Statistics events: read beats and write responses with an error, per channel
+    output mzp_pkg::mzp_stat_evt_t [1:0] stat_rd_err,
+    output mzp_pkg::mzp_stat_evt_t [1:0] stat_wr_err
 );
 
   import mzp_pkg::*;
@@ -514,6 +518,16 @@ module mzp_memport #(
   assign rlast[1] = mem1_rlast;
   assign rvalid[1] = mem1_rvalid;
   assign mem1_rready = rready[1];
+
+  // Report the error responses to the statistics
+  always_comb begin
+    stat_rd_err = '0;
+    stat_wr_err = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      stat_rd_err[c].packets = mzp_pkg::STAT_EVT_PKTS_W'(rd_err_evt[c]);
+      stat_wr_err[c].packets = mzp_pkg::STAT_EVT_PKTS_W'(wr_err_evt[c]);
+    end
+  end
 
   // Assertions
 
