@@ -138,6 +138,7 @@ module mzp_top #(
 );
 
   import mzp_pkg::*;
+  import mzp_stats_pkg::*;
 
   localparam mzp_cfg_t CFG = mzp_cfg_preset(BUILD);
 
@@ -199,6 +200,28 @@ module mzp_top #(
   // Statistics updates from the port taps
   logic [mzp_stats_pkg::NUM_TAPS-1:0] stat_valid;
   mzp_stats_pkg::mzp_stat_upd_t [mzp_stats_pkg::NUM_TAPS-1:0] stat_upd;
+  mzp_stat_evt_t [mzp_stats_pkg::NUM_EVT-1:0] stat_evt;
+  mzp_stat_evt_t [mzp_reasm_pkg::NUM_REASONS-1:0] reasm_stat_drop;
+  mzp_stat_evt_t reasm_stat_overflow;
+  mzp_stat_evt_t [mzp_resolve_pkg::NUM_OUTCOMES-1:0] resolve_stat_outcome;
+  mzp_stat_evt_t [3:0] qm_stat_discard;
+  mzp_stat_evt_t qm_stat_pushout;
+  mzp_stat_evt_t qm_stat_desc_err;
+  mzp_stat_evt_t qm_stat_link_err;
+  mzp_stat_evt_t qm_stat_leak_desc;
+  mzp_stat_evt_t qm_stat_leak_chunk;
+  mzp_stat_evt_t bufmgr_stat_leak;
+  mzp_stat_evt_t bufmgr_stat_ring_wr_err;
+  mzp_stat_evt_t bufmgr_stat_ring_rd_err;
+  mzp_stat_evt_t bufmgr_stat_underflow;
+  mzp_stat_evt_t [1:0] memport_stat_rd_err;
+  mzp_stat_evt_t [1:0] memport_stat_wr_err;
+  mzp_stat_evt_t linesched_stat_excess;
+  mzp_stat_evt_t fabsched_stat_ctrl_lost;
+  mzp_stat_evt_t oseg_stat_line_err;
+  mzp_stat_evt_t oseg_stat_proc_err;
+  mzp_stat_evt_t oseg_stat_fab_err;
+  mzp_stat_evt_t oseg_stat_park_lost;
 
   // Per-unit register responses and events
   mzp_csr_rsp_t ctrl_csr_rsp;
@@ -458,8 +481,47 @@ module mzp_top #(
       .csr_rsp  (stats_csr_rsp),
       .irq_evt  (stats_irq_evt),
       .upd_valid(stat_valid),
-      .upd      (stat_upd)
+      .upd      (stat_upd),
+      .evt      (stat_evt)
   );
+
+  // Place the units' events in the counter map
+  always_comb begin
+    stat_evt = '0;
+    for (int r = 1; r < mzp_reasm_pkg::NUM_REASONS; r++) begin
+      stat_evt[EVT_REASM_ABORT+r-1] = reasm_stat_drop[r];
+    end
+    stat_evt[EVT_REASM_FAB_OVERFLOW] = reasm_stat_overflow;
+    stat_evt[EVT_RESOLVE_NOROUTE] = resolve_stat_outcome[mzp_resolve_pkg::OUT_DROP_NOROUTE];
+    stat_evt[EVT_RESOLVE_ROUTE] = resolve_stat_outcome[mzp_resolve_pkg::OUT_DROP_ROUTE];
+    stat_evt[EVT_RESOLVE_EXCEPTION] = resolve_stat_outcome[mzp_resolve_pkg::OUT_DROP_EXC];
+    stat_evt[EVT_RESOLVE_CMD] = resolve_stat_outcome[mzp_resolve_pkg::OUT_DROP_CMD];
+    stat_evt[EVT_RESOLVE_ACTION] = resolve_stat_outcome[mzp_resolve_pkg::OUT_DROP_ACT];
+    stat_evt[EVT_RESOLVE_RECORD_ERR] = resolve_stat_outcome[mzp_resolve_pkg::OUT_REC_ERR];
+    stat_evt[EVT_RESOLVE_GROUP_ERR] = resolve_stat_outcome[mzp_resolve_pkg::OUT_GROUP_ERR];
+    stat_evt[EVT_RESOLVE_LIST_ERR] = resolve_stat_outcome[mzp_resolve_pkg::OUT_LIST_ERR];
+    stat_evt[EVT_RESOLVE_MON_SKIP] = resolve_stat_outcome[mzp_resolve_pkg::OUT_MON_SKIP];
+    for (int k = 0; k < 4; k++) stat_evt[EVT_QM_QLIMIT+k] = qm_stat_discard[k];
+    stat_evt[EVT_QM_PUSHOUT] = qm_stat_pushout;
+    stat_evt[EVT_QM_DESC_ERR] = qm_stat_desc_err;
+    stat_evt[EVT_QM_LINK_ERR] = qm_stat_link_err;
+    stat_evt[EVT_QM_LEAK_DESC] = qm_stat_leak_desc;
+    stat_evt[EVT_QM_LEAK_CHUNK] = qm_stat_leak_chunk;
+    stat_evt[EVT_BUF_LEAKED] = bufmgr_stat_leak;
+    stat_evt[EVT_BUF_RING_WR_ERR] = bufmgr_stat_ring_wr_err;
+    stat_evt[EVT_BUF_RING_RD_ERR] = bufmgr_stat_ring_rd_err;
+    stat_evt[EVT_BUF_UNDERFLOW] = bufmgr_stat_underflow;
+    for (int c = 0; c < 2; c++) begin
+      stat_evt[EVT_MEM_RD_ERR+c] = memport_stat_rd_err[c];
+      stat_evt[EVT_MEM_WR_ERR+c] = memport_stat_wr_err[c];
+    end
+    stat_evt[EVT_LINE_EXCESS_CREDIT] = linesched_stat_excess;
+    stat_evt[EVT_FAB_CTRL_LOST] = fabsched_stat_ctrl_lost;
+    stat_evt[EVT_OSEG_LINE_ERR] = oseg_stat_line_err;
+    stat_evt[EVT_OSEG_PROC_ERR] = oseg_stat_proc_err;
+    stat_evt[EVT_OSEG_FAB_ERR] = oseg_stat_fab_err;
+    stat_evt[EVT_OSEG_PARK_LOST] = oseg_stat_park_lost;
+  end
 
   // Gather the units' responses and events
   assign unit_csr_rsp = ctrl_csr_rsp | reasm_csr_rsp | bufmgr_csr_rsp | memport_csr_rsp |
@@ -550,7 +612,9 @@ module mzp_top #(
       .wr_rsp         (chunk_wr_rsp),
       .hdr_rec_valid  (hdr_rec_valid),
       .hdr_rec_ready  (hdr_rec_ready),
-      .hdr_rec        (hdr_rec)
+      .hdr_rec        (hdr_rec),
+      .stat_drop      (reasm_stat_drop),
+      .stat_overflow  (reasm_stat_overflow)
   );
 
   // Pass chunk writes between the array ports of the two units
@@ -601,7 +665,11 @@ module mzp_top #(
       .ring_rd          (ring_rd),
       .ring_data_valid  (ring_data_valid),
       .ring_data        (ring_data),
-      .buf_status       (buf_status)
+      .buf_status       (buf_status),
+      .stat_leak        (bufmgr_stat_leak),
+      .stat_ring_wr_err (bufmgr_stat_ring_wr_err),
+      .stat_ring_rd_err (bufmgr_stat_ring_rd_err),
+      .stat_underflow   (bufmgr_stat_underflow)
   );
 
   // Memory port
@@ -695,7 +763,9 @@ module mzp_top #(
       .mem1_rresp        (mem1_rresp),
       .mem1_rlast        (mem1_rlast),
       .mem1_rvalid       (mem1_rvalid),
-      .mem1_rready       (mem1_rready)
+      .mem1_rready       (mem1_rready),
+      .stat_rd_err       (memport_stat_rd_err),
+      .stat_wr_err       (memport_stat_wr_err)
   );
 
   // Resolution
@@ -751,7 +821,8 @@ module mzp_top #(
       .proc_credit_valid(proc_credit_valid),
       .proc_credit_ready(proc_credit_ready),
       .proc_credit_queue(proc_credit_queue),
-      .proc_credit_count(proc_credit_count)
+      .proc_credit_count(proc_credit_count),
+      .stat_outcome     (resolve_stat_outcome)
   );
 
   // Route lookup
@@ -883,7 +954,13 @@ module mzp_top #(
       .backlog_bytes   (voq_backlog_bytes),
       .rel_valid       (rel_valid[REL_QM]),
       .rel_ready       (rel_ready[REL_QM]),
-      .rel             (rel[REL_QM])
+      .rel             (rel[REL_QM]),
+      .stat_discard    (qm_stat_discard),
+      .stat_pushout    (qm_stat_pushout),
+      .stat_desc_err   (qm_stat_desc_err),
+      .stat_link_err   (qm_stat_link_err),
+      .stat_leak_desc  (qm_stat_leak_desc),
+      .stat_leak_chunk (qm_stat_leak_chunk)
   );
 
   // Line scheduler
@@ -923,7 +1000,8 @@ module mzp_top #(
       .proc_credit_valid(proc_credit_valid),
       .proc_credit_ready(proc_credit_ready),
       .proc_credit_queue(proc_credit_queue),
-      .proc_credit_count(proc_credit_count)
+      .proc_credit_count(proc_credit_count),
+      .stat_excess      (linesched_stat_excess)
   );
 
   // Fabric scheduler
@@ -963,7 +1041,8 @@ module mzp_top #(
       .ctrl_tx_valid (fab_ctrl_valid),
       .ctrl_tx_ready (fab_ctrl_ready),
       .ctrl_tx_hdr   (fab_ctrl_hdr),
-      .ctrl_tx_data  (fab_ctrl_data)
+      .ctrl_tx_data  (fab_ctrl_data),
+      .stat_ctrl_lost(fabsched_stat_ctrl_lost)
   );
 
   // Output segmentation
@@ -1027,7 +1106,11 @@ module mzp_top #(
       .fab_tx_hdr         (fab_tx_hdr),
       .fab_tx_data        (fab_tx_data),
       .fab_tx_credit_valid(fab_tx_credit_valid),
-      .fab_tx_credit_dst  (fab_tx_credit_dst)
+      .fab_tx_credit_dst  (fab_tx_credit_dst),
+      .stat_line_err      (oseg_stat_line_err),
+      .stat_proc_err      (oseg_stat_proc_err),
+      .stat_fab_err       (oseg_stat_fab_err),
+      .stat_park_lost     (oseg_stat_park_lost)
   );
 
   assign fab_link_up = run;

@@ -31,6 +31,7 @@ module tb_stats;
   logic [NUM_IRQ-1:0] irq_evt;
   logic [NUM_SRC-1:0] upd_valid = '0;
   mzp_stat_upd_t [NUM_SRC-1:0] upd = '0;
+  mzp_stat_evt_t [NUM_EVT-1:0] evt = '0;
 
   always #5 clk = ~clk;
 
@@ -48,7 +49,8 @@ module tb_stats;
       .csr_rsp  (csr_rsp),
       .irq_evt  (irq_evt),
       .upd_valid(upd_valid),
-      .upd      (upd)
+      .upd      (upd),
+      .evt      (evt)
   );
 
   string test_name;
@@ -60,6 +62,7 @@ module tb_stats;
   longint unsigned model_bytes[int unsigned];
   longint unsigned sent = 0;
   longint unsigned sent_bad = 0;
+  longint unsigned events = 0;
   int unsigned ram_errors = 0;
 
   always @(posedge clk) begin
@@ -134,6 +137,7 @@ module tb_stats;
     rst_n = 1'b0;
     run = 1'b0;
     upd_valid = '0;
+    evt = '0;
     csr_req = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -465,6 +469,104 @@ module tb_stats;
     end
   endtask
 
+  // Offer one cycle of unit events and add them to the model
+  task automatic offer_events(mzp_stat_evt_t [NUM_EVT-1:0] cycle_evt);
+    evt = cycle_evt;
+    for (int e = 0; e < NUM_EVT; e++) begin
+      automatic int unsigned index = STAT_EVT_BASE + e;
+      if (cycle_evt[e] == '0) continue;
+      if (!model_packets.exists(index)) begin
+        model_packets[index] = 0;
+        model_bytes[index]   = 0;
+      end
+      model_packets[index] += cycle_evt[e].packets;
+      model_bytes[index] += cycle_evt[e].bytes;
+      events++;
+    end
+  endtask
+
+  function automatic mzp_stat_evt_t random_evt(int unsigned most_packets);
+    mzp_stat_evt_t one;
+    one.packets = STAT_EVT_PKTS_W'($urandom_range(1, most_packets));
+    one.bytes = STAT_EVT_BYTES_W'(($urandom_range(0, 1) == 0) ? 0 :
+                                  one.packets * $urandom_range(20, MAX_PKT_BYTES + IH_BYTES));
+    return one;
+  endfunction
+
+  // Every unit counter's event in every cycle, beside the port taps at their largest rates on
+  // the bank that the unit counters share and counter reads, then rare events and reads that
+  // clear; nothing may be lost
+  task automatic test_events();
+    logic [31:0] lost;
+    longint unsigned packets;
+    longint unsigned bytes;
+    bit err;
+    int unsigned gap[NUM_SRC];
+    int unsigned reads = 0;
+    bit stop = 0;
+    for (int s = 0; s < NUM_SRC; s++) gap[s] = 0;
+    $display("events: %0d unit counters in every cycle for 20000 cycles beside the taps", NUM_EVT);
+    fork
+      begin
+        for (int c = 0; c < 20000; c++) begin
+          mzp_stat_upd_t u[NUM_SRC];
+          mzp_stat_evt_t [NUM_EVT-1:0] cycle_evt;
+          logic [NUM_SRC-1:0] valid = '0;
+          for (int s = 0; s < NUM_SRC; s++) u[s] = random_upd(s == TAP_LINE_RX ? 0 : 1, 4);
+          for (int s = 0; s < NUM_SRC; s++) begin
+            automatic
+            int unsigned
+            least_gap = (s == TAP_LINE_TX) ? 2 : (s == TAP_PROC_RX || s == TAP_PROC_TX) ? 4 : 0;
+            if (gap[s] != 0) begin
+              gap[s]--;
+            end else if (s == TAP_LINE_TX || s == TAP_PROC_RX || s == TAP_PROC_TX ||
+                         s == TAP_LINE_RX) begin
+              valid[s] = 1'b1;
+              gap[s]   = least_gap;
+            end
+          end
+          for (int e = 0; e < NUM_EVT; e++) cycle_evt[e] = random_evt(6);
+          offer(valid, u);
+          offer_events(cycle_evt);
+        end
+        idle(1);
+        evt = '0;
+        $display("events: first phase done, %0d events offered", events);
+        for (int c = 0; c < 20000; c++) begin
+          mzp_stat_upd_t u[NUM_SRC];
+          mzp_stat_evt_t [NUM_EVT-1:0] cycle_evt = '0;
+          for (int s = 0; s < NUM_SRC; s++) u[s] = '0;
+          for (int e = 0; e < NUM_EVT; e++) begin
+            if ($urandom_range(0, 199) == 0) cycle_evt[e] = random_evt(2);
+          end
+          offer('0, u);
+          offer_events(cycle_evt);
+        end
+        idle(1);
+        evt = '0;
+        stop = 1;
+      end
+      while (!stop) begin
+        automatic int unsigned index = STAT_EVT_BASE + $urandom_range(0, NUM_EVT - 1);
+        automatic bit clear = ($urandom_range(0, 3) == 0);
+        counter_read(index, clear, packets, bytes, err);
+        check(!err, "unit counter read without error");
+        if (clear && model_packets.exists(index)) begin
+          check(packets <= model_packets[index] && bytes <= model_bytes[index],
+                "a cleared counter holds no more than the model");
+          model_packets[index] -= packets;
+          model_bytes[index] -= bytes;
+        end
+        reads++;
+      end
+    join
+    idle(400);
+    csr_read(STAT_LOST, lost);
+    check(lost == 0, $sformatf("%0d updates lost with every unit counter at once", lost));
+    compare_all("events");
+    $display("events: %0d events, %0d reads beside them, none lost", events, reads);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "burst";
     $display("tb_stats: test %s", test_name);
@@ -475,6 +577,7 @@ module tb_stats;
       "overload": test_overload();
       "reset": test_reset();
       "ecc": test_ecc();
+      "events": test_events();
       default: fail({"unknown test ", test_name});
     endcase
     check(ram_errors == 0 || test_name == "ecc", "no RAM error reported");

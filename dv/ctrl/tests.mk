@@ -129,3 +129,9 @@ ctrl_stats_ecc_TOP      := tb_stats
 ctrl_stats_ecc_FILES    := $(STATS_UNIT_FILES)
 ctrl_stats_ecc_PLUSARGS := +test=ecc
 ctrl_stats_ecc_SEEDS    := 1 2
+
+TESTS += ctrl_stats_events
+ctrl_stats_events_TOP      := tb_stats
+ctrl_stats_events_FILES    := $(STATS_UNIT_FILES)
+ctrl_stats_events_PLUSARGS := +test=events
+ctrl_stats_events_SEEDS    := 1 2

@@ -4,8 +4,11 @@ module mzp_stats #(
     parameter type csr_req_t = mzp_pkg::mzp_csr_req_t,
     parameter type csr_rsp_t = mzp_pkg::mzp_csr_rsp_t,
     parameter type upd_t = mzp_stats_pkg::mzp_stat_upd_t,
+    parameter type evt_t = mzp_pkg::mzp_stat_evt_t,
+    parameter type merged_t = mzp_stats_pkg::mzp_stat_merged_t,
     parameter int unsigned NUM_SRC = mzp_stats_pkg::NUM_TAPS,
     parameter int unsigned SRC_DEPTH = 8,
+    parameter int unsigned NUM_EVT = mzp_stats_pkg::NUM_EVT,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_STATS_BASE
 ) (
     input  logic                                                  clk,
@@ -20,7 +23,10 @@ module mzp_stats #(
 
     // Counter updates, one per source and cycle, never held back
     input logic [NUM_SRC-1:0] upd_valid,
-    input upd_t [NUM_SRC-1:0] upd
+    input upd_t [NUM_SRC-1:0] upd,
+
+    // Unit counter events, one per counter and cycle, never held back
+    input evt_t [NUM_EVT-1:0] evt
 );
 
   import mzp_pkg::*;
@@ -33,6 +39,7 @@ module mzp_stats #(
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned WORD_AW = $clog2(STAT_BANK_WORDS);
   localparam int unsigned SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
+  localparam int unsigned EVT_CW = $clog2(NUM_EVT + 1);
 
   // Register offsets
   localparam logic [OFFSET_W-1:0] REG_STAT_READ = 12'h000;
@@ -59,6 +66,14 @@ module mzp_stats #(
   logic [BANKS-1:0] bank_valid;
   logic [BANKS-1:0][SRC_W-1:0] bank_pick;
   logic [BANKS-1:0] bank_sw;
+  logic [BANKS-1:0] bank_merged;
+  logic [BANKS-1:0][WORD_AW-1:0] bank_addr;
+  logic [BANKS-1:0][STAT_PEND_PKTS_W-1:0] bank_packets;
+  logic [BANKS-1:0][STAT_PEND_BYTES_W-1:0] bank_bytes;
+  logic merged_valid;
+  logic merged_ready;
+  merged_t merged;
+  logic [EVT_CW-1:0] overflow_now;
   logic [BANKS-1:0] bank_init_done;
   logic [BANKS-1:0] bank_read_valid;
   logic [BANKS-1:0][63:0] bank_read_packets;
@@ -158,12 +173,30 @@ module mzp_stats #(
     end
   end
 
-  // Give each bank to the software read, else to its sources round robin
+  // Merge the unit events into one stream of counter updates
+  mzp_stats_merge #(
+      .evt_t   (evt_t),
+      .merged_t(merged_t),
+      .NUM_EVT (NUM_EVT)
+  ) u_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .evt      (evt),
+      .out_valid(merged_valid),
+      .out_ready(merged_ready),
+      .out      (merged),
+      .overflow (overflow_now)
+  );
+
+  // Give each bank to the software read, else to its sources round robin, else to the merged
+  // unit events. The port taps go first because their queues are short, and the pending counts
+  // of the merge wait without loss.
   always_comb begin
-    bank_valid = '0;
-    bank_pick  = '0;
-    bank_sw    = '0;
-    src_pop    = '0;
+    bank_valid  = '0;
+    bank_pick   = '0;
+    bank_sw     = '0;
+    bank_merged = '0;
+    src_pop     = '0;
     for (int b = 0; b < BANKS; b++) begin
       if (run && (&bank_init_done)) begin
         if (read_pending && read_index[WORD_AW+:BANK_W] == BANK_W'(b)) begin
@@ -177,8 +210,32 @@ module mzp_stats #(
               bank_pick[b]  = SRC_W'(i);
             end
           end
-          if (bank_valid[b]) src_pop[bank_pick[b]] = 1'b1;
+          if (bank_valid[b]) begin
+            src_pop[bank_pick[b]] = 1'b1;
+          end else if (merged_valid && merged.index[WORD_AW+:BANK_W] == BANK_W'(b)) begin
+            bank_merged[b] = 1'b1;
+          end
         end
+      end
+    end
+  end
+
+  assign merged_ready = |bank_merged;
+
+  // Select each bank's operation
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_addr[b] = src_head[bank_pick[b]].index[WORD_AW-1:0];
+      bank_packets[b] = STAT_PEND_PKTS_W'(src_head[bank_pick[b]].count);
+      bank_bytes[b] = STAT_PEND_BYTES_W'(src_head[bank_pick[b]].bytes);
+      if (bank_sw[b]) begin
+        bank_addr[b] = read_index[WORD_AW-1:0];
+        bank_packets[b] = '0;
+        bank_bytes[b] = '0;
+      end else if (bank_merged[b]) begin
+        bank_addr[b] = merged.index[WORD_AW-1:0];
+        bank_packets[b] = merged.packets;
+        bank_bytes[b] = merged.bytes;
       end
     end
   end
@@ -199,15 +256,16 @@ module mzp_stats #(
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     mzp_stats_bank #(
         .WORDS  (STAT_BANK_WORDS),
-        .BYTES_W(STAT_BYTES_W),
+        .PKTS_W (STAT_PEND_PKTS_W),
+        .BYTES_W(STAT_PEND_BYTES_W),
         .RAM_ID (RAM_ID_BASE + b)
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
-        .upd_valid(bank_valid[b] || bank_sw[b]),
-        .upd_addr(bank_sw[b] ? read_index[WORD_AW-1:0] : src_head[bank_pick[b]].index[WORD_AW-1:0]),
-        .upd_count(!bank_sw[b] && src_head[bank_pick[b]].count),
-        .upd_bytes(bank_sw[b] ? '0 : src_head[bank_pick[b]].bytes),
+        .upd_valid(bank_valid[b] || bank_sw[b] || bank_merged[b]),
+        .upd_addr(bank_addr[b]),
+        .upd_packets(bank_packets[b]),
+        .upd_bytes(bank_bytes[b]),
         .upd_read(bank_sw[b]),
         .upd_clear(bank_sw[b] && read_clear),
         .read_valid(bank_read_valid[b]),
@@ -257,7 +315,7 @@ module mzp_stats #(
           snap_bytes     <= bank_read_bytes[b];
         end
       end
-      if (lost != '1) lost <= lost + CSR_DATA_W'(lost_now);
+      if (lost != '1) lost <= lost + CSR_DATA_W'(lost_now) + CSR_DATA_W'(overflow_now);
       if (bad_index != '1) bad_index <= bad_index + CSR_DATA_W'(bad_now);
     end
   end
@@ -283,6 +341,11 @@ module mzp_stats #(
   a_read_completes :
   assert property (@(posedge clk) disable iff (!rst_n) |bank_sw |-> ##[1:6] (|bank_read_valid));
   a_no_update_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) |bank_valid |-> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n) |(bank_valid | bank_merged) |-> init_done);
+  a_one_operation_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((bank_valid & bank_merged) | (bank_sw & bank_merged) | (bank_sw & bank_valid)) == '0);
+  a_merged_in_map :
+  assert property (@(posedge clk) disable iff (!rst_n) merged_valid |-> merged.index < STAT_INDEX_END);
 
 endmodule

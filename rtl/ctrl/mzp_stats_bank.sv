@@ -2,6 +2,7 @@
 
 module mzp_stats_bank #(
     parameter int unsigned WORDS = 256,
+    parameter int unsigned PKTS_W = 1,
     parameter int unsigned BYTES_W = 16,
     parameter int unsigned RAM_ID = mzp_pkg::RAMID_STATS_BASE,
     localparam int unsigned AW = $clog2(WORDS)
@@ -12,7 +13,7 @@ module mzp_stats_bank #(
     // One update or software read per cycle
     input logic               upd_valid,
     input logic [     AW-1:0] upd_addr,
-    input logic               upd_count,
+    input logic [ PKTS_W-1:0] upd_packets,
     input logic [BYTES_W-1:0] upd_bytes,
     input logic               upd_read,
     input logic               upd_clear,
@@ -37,7 +38,7 @@ module mzp_stats_bank #(
   typedef struct packed {
     logic valid;
     logic [AW-1:0] addr;
-    logic count;
+    logic [PKTS_W-1:0] packets;
     logic [BYTES_W-1:0] bytes;
     logic read;
     logic clear;
@@ -102,7 +103,7 @@ module mzp_stats_bank #(
       stage[0] <= '{
           valid: upd_valid,
           addr: upd_addr,
-          count: upd_count,
+          packets: upd_packets,
           bytes: upd_bytes,
           read: upd_read,
           clear: upd_clear
@@ -137,7 +138,7 @@ module mzp_stats_bank #(
   always_comb begin
     new_value = '0;
     if (!add_op.clear) begin
-      new_value.packets = old_value.packets + COUNTER_W'(add_op.count);
+      new_value.packets = old_value.packets + COUNTER_W'(add_op.packets);
       new_value.bytes   = old_value.bytes + COUNTER_W'(add_op.bytes);
     end
   end

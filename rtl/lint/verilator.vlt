@@ -13,6 +13,9 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'*"
 lint_off -rule WIDTHCONCAT -file "*rtl/lib/mzp_secded_*.sv"
 
 
+// The statistics counter map names every unit counter, and the top places some of them by range
+lint_off -rule UNUSEDPARAM -file "*rtl/ctrl/mzp_stats_pkg.sv" -match "*EVT_*"
+
 // The statistics taps read only the port fields of the cell headers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ctrl/mzp_stats_tap.sv" -match "*_hdr*"
 
