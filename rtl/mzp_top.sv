@@ -205,6 +205,7 @@ module mzp_top #(
   mzp_stat_evt_t reasm_stat_overflow;
   mzp_stat_evt_t [mzp_resolve_pkg::NUM_OUTCOMES-1:0] resolve_stat_outcome;
   mzp_stat_evt_t [3:0] qm_stat_discard;
+  mzp_stat_evt_t [7:0] qm_stat_admit;
   mzp_stat_evt_t qm_stat_pushout;
   mzp_stat_evt_t qm_stat_desc_err;
   mzp_stat_evt_t qm_stat_link_err;
@@ -502,6 +503,7 @@ module mzp_top #(
     stat_evt[EVT_RESOLVE_LIST_ERR] = resolve_stat_outcome[mzp_resolve_pkg::OUT_LIST_ERR];
     stat_evt[EVT_RESOLVE_MON_SKIP] = resolve_stat_outcome[mzp_resolve_pkg::OUT_MON_SKIP];
     for (int k = 0; k < 4; k++) stat_evt[EVT_QM_QLIMIT+k] = qm_stat_discard[k];
+    for (int c = 0; c < 8; c++) stat_evt[EVT_QM_ADMIT_CLASS+c] = qm_stat_admit[c];
     stat_evt[EVT_QM_PUSHOUT] = qm_stat_pushout;
     stat_evt[EVT_QM_DESC_ERR] = qm_stat_desc_err;
     stat_evt[EVT_QM_LINK_ERR] = qm_stat_link_err;
@@ -956,6 +958,7 @@ module mzp_top #(
       .rel_ready       (rel_ready[REL_QM]),
       .rel             (rel[REL_QM]),
       .stat_discard    (qm_stat_discard),
+      .stat_admit      (qm_stat_admit),
       .stat_pushout    (qm_stat_pushout),
       .stat_desc_err   (qm_stat_desc_err),
       .stat_link_err   (qm_stat_link_err),

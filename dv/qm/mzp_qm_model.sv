@@ -53,6 +53,8 @@ package mzp_qm_model_pkg;
     int drop_flushes;
     int both_bad_flushes;
     longint cnt[NUM_CNT];
+    longint admit_pkts[8];
+    longint admit_bytes[8];
     mzp_deq_rsp_t exp_rsp[2][$];
     mzp_qevent_t exp_evt[2][$];
     mzp_release_t exp_rel[$];
@@ -98,6 +100,8 @@ package mzp_qm_model_pkg;
       drop_flushes = 0;
       both_bad_flushes = 0;
       foreach (cnt[i]) cnt[i] = 0;
+      foreach (admit_pkts[c]) admit_pkts[c] = 0;
+      foreach (admit_bytes[c]) admit_bytes[c] = 0;
       exp_rsp[0].delete();
       exp_rsp[1].delete();
       exp_evt[0].delete();
@@ -229,21 +233,29 @@ package mzp_qm_model_pkg;
       has_evt = 0;
       if (qlimit[q] != 0 && qs[q].size() >= qlimit[q]) begin
         cnt[C_DROP_QLIMIT]++;
+        admit_pkts[cls]++;
+        admit_bytes[cls] += enq.desc.len;
         exp_rel.push_back(release_of(enq.desc));
         return;
       end
       if (class_occ[cls] >= class_limit[cls]) begin
         cnt[C_DROP_CLASS]++;
+        admit_pkts[cls]++;
+        admit_bytes[cls] += enq.desc.len;
         exp_rel.push_back(release_of(enq.desc));
         return;
       end
       if (free_desc() <= desc_reserve) begin
         cnt[C_DROP_DESC]++;
+        admit_pkts[cls]++;
+        admit_bytes[cls] += enq.desc.len;
         exp_rel.push_back(release_of(enq.desc));
         return;
       end
       if (!chunk_ok) begin
         cnt[C_DROP_CHUNK]++;
+        admit_pkts[cls]++;
+        admit_bytes[cls] += enq.desc.len;
         exp_rel.push_back(release_of(enq.desc));
         return;
       end

@@ -96,8 +96,24 @@ module tb_qm #(
       .backlog_bytes   (backlog_bytes),
       .rel_valid       (rel_valid),
       .rel_ready       (rel_ready),
-      .rel             (rel)
+      .rel             (rel),
+      .stat_admit      (stat_admit)
   );
+
+  // Add up the admission discards per class as the statistics events count them
+  mzp_stat_evt_t [7:0] stat_admit;
+  longint stat_admit_pkts[8];
+  longint stat_admit_bytes[8];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (stat_admit_pkts[c]) stat_admit_pkts[c] = 0;
+      foreach (stat_admit_bytes[c]) stat_admit_bytes[c] = 0;
+    end else begin
+      foreach (stat_admit_pkts[c]) stat_admit_pkts[c] += stat_admit[c].packets;
+      foreach (stat_admit_bytes[c]) stat_admit_bytes[c] += stat_admit[c].bytes;
+    end
+  end
 
   always #5 clk = ~clk;
 
@@ -510,6 +526,13 @@ module tb_qm #(
   // Compare counters and occupancy with the model
   task automatic final_checks();
     logic [31:0] value;
+    for (int c = 0; c < 8; c++) begin
+      checks++;
+      if (stat_admit_pkts[c] != model.admit_pkts[c] || stat_admit_bytes[c] != model.admit_bytes[c])
+        fail($sformatf("class %0d discard events add up to %0d packets, %0d bytes, expected %0d, %0d",
+                       c, stat_admit_pkts[c], stat_admit_bytes[c], model.admit_pkts[c],
+                       model.admit_bytes[c]));
+    end
     for (int i = 0; i < NUM_CNT; i++) begin
       csr_read(12'h080 + 12'(4 * i), value);
       checks++;

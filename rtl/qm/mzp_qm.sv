@@ -71,6 +71,7 @@ module mzp_qm #(
     // Statistics events: discards at the queue limit, class limit, descriptor and chunk
     // reserves, push-outs, descriptor and link errors, and leaked descriptors and chunks
     output mzp_pkg::mzp_stat_evt_t [3:0] stat_discard,
+    output mzp_pkg::mzp_stat_evt_t [7:0] stat_admit,
     output mzp_pkg::mzp_stat_evt_t       stat_pushout,
     output mzp_pkg::mzp_stat_evt_t       stat_desc_err,
     output mzp_pkg::mzp_stat_evt_t       stat_link_err,
@@ -169,6 +170,11 @@ module mzp_qm #(
   logic st_enq, st_deq, st_deq_empty, st_drop_qlimit, st_drop_class, st_drop_desc;
   logic st_drop_chunk, st_pushout, st_desc_err, st_link_err;
   logic [CNT_W-1:0] st_leak_desc, st_leak_chunk;
+  logic [CLASS_W-1:0] st_drop_aclass;
+  logic [LEN_W-1:0] st_drop_len;
+  logic admit_drop;
+  logic [CLASS_W-1:0] admit_aclass;
+  logic [LEN_W-1:0] admit_len;
   logic [7:0][CNT_W-1:0] class_occ;
   logic [CNT_W-1:0] free_count;
   logic [CNT_W-1:0] queued_count;
@@ -326,6 +332,8 @@ module mzp_qm #(
       .st_drop_class   (st_drop_class),
       .st_drop_desc    (st_drop_desc),
       .st_drop_chunk   (st_drop_chunk),
+      .st_drop_aclass  (st_drop_aclass),
+      .st_drop_len     (st_drop_len),
       .st_pushout      (st_pushout),
       .st_desc_err     (st_desc_err),
       .st_link_err     (st_link_err),
@@ -425,8 +433,28 @@ module mzp_qm #(
     end
   end
 
+  // Register the admission class and length of a discard
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_drop <= 1'b0;
+      admit_aclass <= '0;
+      admit_len <= '0;
+    end else begin
+      admit_drop <= st_drop_qlimit || st_drop_class || st_drop_desc || st_drop_chunk;
+      admit_aclass <= st_drop_aclass;
+      admit_len <= st_drop_len;
+    end
+  end
+
   // Report the registered strobes to the statistics
   always_comb begin
+    stat_admit = '0;
+    for (int c = 0; c < 8; c++) begin
+      if (admit_drop && (admit_aclass == CLASS_W'(c))) begin
+        stat_admit[c].packets = STAT_EVT_PKTS_W'(1);
+        stat_admit[c].bytes = STAT_EVT_BYTES_W'(admit_len);
+      end
+    end
     stat_discard = '0;
     stat_pushout = '0;
     stat_desc_err = '0;

@@ -52,6 +52,8 @@ module mzp_qm_enq
     output logic                st_drop_class,
     output logic                st_drop_desc,
     output logic                st_drop_chunk,
+    output logic [ CLASS_W-1:0] st_drop_aclass,
+    output logic [   LEN_W-1:0] st_drop_len,
     output logic [QM_CNT_W-1:0] occ_pkts,
 
     // Writes at C
@@ -224,6 +226,8 @@ module mzp_qm_enq
   assign st_drop_class = be_is_enq && be_limit_ok && !be_class_ok;
   assign st_drop_desc = be_is_enq && be_limit_ok && be_class_ok && !be_desc_ok;
   assign st_drop_chunk = be_is_enq && be_limit_ok && be_class_ok && be_desc_ok && !b_e.chunk_ok;
+  assign st_drop_aclass = be_er.aclass;
+  assign st_drop_len = b_e.desc.len;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
