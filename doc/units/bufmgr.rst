@@ -190,7 +190,7 @@ Uncorrectable cache word                           The word is dropped and one c
 Uncorrectable count word on a release              The whole chain (``nchunks``) leaked, the word is set to 31
 Release that reads a count of 31                   Ignored, so further copies of a lost packet free nothing
 Uncorrectable link word during a walk              The chunks not yet returned are leaked
-Counted release that finds a count of 0            Ignored and counted in ``UNDERFLOWS``
+Counted release that finds a count of 0            Ignored and counted in the statistics counter 0x3BB
 =================================================  ===========================================================
 
 Every leak raises ``irq_evt[IRQ_BUF_LEAK]`` for one cycle, and every ring
@@ -234,14 +234,16 @@ Offset      Register         Access  Meaning
 0x03C       ``LEAKED``       RO      Chunks counted as leaked since reset
 0x040       ``SPILLS``       RO      Acknowledged spills
 0x044       ``FILLS``        RO      Fills that returned data
-0x048       ``WR_ERRORS``    RO      Ring write error responses
-0x04C       ``RD_ERRORS``    RO      Ring read error responses
-0x050       ``UNDERFLOWS``   RO      Counted releases that found a count of 0
 0x054       ``BAD_BEATS0``   RO      Bad ring beats of channel 0
 0x058       ``BAD_BEATS1``   RO      Bad ring beats of channel 1
 ==========  ===============  ======  ====================================================
 
-Any other offset in the block answers with an error.
+Any other offset in the block answers with an error. The ring write and read
+error responses, the zero-count releases and every leak are reported as
+statistics events (``stat_ring_wr_err``, ``stat_ring_rd_err``,
+``stat_underflow``, ``stat_leak``) and counted by the statistics engine, at the
+indices of the control block's counter map. ``LEAKED`` keeps the total beside
+the free and chained counts.
 
 Throughput
 ~~~~~~~~~~

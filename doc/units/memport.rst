@@ -164,12 +164,13 @@ SHARE_PROC     0x01C   64               Processor stream share in beats, bits 8:
 STATUS         0x020   0                ``share_pending`` in bit 0, ``share_bad`` in bit 1
 RD_BEATS0/1    0x040   0                Read beats per channel
 WR_BEATS0/1    0x048   0                Write beats per channel
-RD_ERRORS0/1   0x050   0                Read beats with an error response per channel
-WR_ERRORS0/1   0x058   0                Write responses with an error per channel
 =============  ======  ===============  ==================================================
 
 Each pair occupies consecutive words, channel 0 first. The counters wrap at
-2^32 and are cleared only by reset. A share is rounded down to an even number
+2^32 and are cleared only by reset. Read beats and write responses with an
+error response are reported per channel on ``stat_rd_err`` and
+``stat_wr_err`` and counted by the statistics engine, at the indices of the
+control block's counter map. A share is rounded down to an even number
 of beats, and a share below 4 cannot take a four-beat read. Shares that sum
 past 256 are never taken over, and ``STATUS.share_bad`` shows it. Change the
 shares only when you can stop the streams, because new shares wait until all

@@ -165,7 +165,7 @@ Forward (0), or no hit, ingress        By the route, as in the table below      
 Forward (0), or no hit, egress         Best effort ``out_if * 4 + flow_hash[1:0]``      ``BE_COUNT``
 Queue (1)                              ``arg`` (kind in bits 15:14, index in 13:0)      ``QUEUE_ACTION_COUNT``
 Processor (2)                          Processor queue ``arg[5:0]``                     ``PROC_ACTION_COUNT``
-Drop (3), and the unused values 5-7    Drop                                             ``DROP_ACTION_COUNT``
+Drop (3), and the unused values 5-7    Drop                                             Statistics 0x394
 Multicast (4)                          The copies of group ``arg[9:0]``                 ``MCAST_COUNT``
 =====================================  ===============================================  ======================
 
@@ -174,14 +174,14 @@ Forwarding by the route, for ingress packets:
 ====================================================  =============================================  ==========================
 Case                                                  Queue                                          Counter
 ====================================================  =============================================  ==========================
-No ``hit``                                            Processor queue 0 or drop                      ``PROC_NOROUTE_COUNT`` or ``DROP_NOROUTE_COUNT``, by ``NOROUTE_ACTION``
+No ``hit``                                            Processor queue 0 or drop                      ``PROC_NOROUTE_COUNT`` or statistics 0x390, by ``NOROUTE_ACTION``
 ``hit``, action forward (0)                           VOQ ``out_port * 8 + cls``                     ``VOQ_COUNT``
 ``hit``, action processor (2)                         Processor queue 0                              ``PROC_ROUTE_COUNT``
-``hit``, action drop (1) or 3                         Drop                                           ``DROP_ROUTE_COUNT``
+``hit``, action drop (1) or 3                         Drop                                           Statistics 0x391
 ====================================================  =============================================  ==========================
 
 Direct packets go to the IH's ``qid`` (``DIRECT_COUNT``), and credit-only
-packets are dropped (``DROP_CMD_COUNT``).
+packets are dropped (statistics 0x393).
 
 Every copy of a packet starts from one descriptor. It carries ``head``,
 ``len`` (the IH's length) and ``nchunks`` from the record, the flow hash, and:
@@ -219,7 +219,7 @@ the monitor action's class when its ``cls_valid`` is set. A monitor action of
 any other kind adds no copy. A dropped packet with a monitor copy is not
 released, because the copy holds the chain. A packet has at most 16 copies in
 all, so a monitor copy beside a full 16-copy list is left out and counted in
-``MON_SKIP_COUNT``.
+the statistics counter 0x398.
 
 Multicast groups
 ~~~~~~~~~~~~~~~~
@@ -302,13 +302,13 @@ exception, exactly as an answer with ``err`` does. An uncorrectable group word,
 or an uncorrectable list block in a group with copies, also turns the packet
 into an exception. No copy of it has been counted or handed over at that
 point, because the list block is read before the count is written. Such
-packets are counted in ``GROUP_ERR_COUNT`` or ``LIST_ERR_COUNT`` as well as in
+packets are counted in the statistics counter 0x396 or 0x397 as well as in
 the exception counters. The word stays bad until the window rewrites it.
 
 An uncorrectable reorder record loses the packet: nothing is enqueued or
 released and no credit event is sent, because no field of the record can be
-trusted. Its chunks are leaked until the next reset, and
-``RECORD_ERR_COUNT`` counts it.
+trusted. Its chunks are leaked until the next reset, and the statistics
+counter 0x395 counts it.
 
 Registers
 ~~~~~~~~~
@@ -316,10 +316,14 @@ Registers
 The registers are listed in ``doc/regs/resolve.csv`` and in the register
 reference. ``CLASS_MAPm`` holds the classes of DSCP ``8m`` to ``8m + 7`` in
 4-bit fields, the class of DSCP ``8m + k`` in bits ``4k + 2 : 4k``. After reset
-the class of DSCP ``d`` is ``d >> 3`` and both actions drop. Each packet adds
-one to exactly one of the outcome counters (``VOQ_COUNT`` to
-``RECORD_ERR_COUNT`` and ``QUEUE_ACTION_COUNT`` to ``MCAST_COUNT``). The
-counters are 32 bits and wrap. An address of the block that no register
+the class of DSCP ``d`` is ``d >> 3`` and both actions drop. Each packet has
+exactly one outcome. The outcomes that deliver a packet (``VOQ_COUNT`` to
+``PROC_EXCEPTION_COUNT``, ``QUEUE_ACTION_COUNT``, ``PROC_ACTION_COUNT`` and
+``MCAST_COUNT``), the credit events and the monitor copies are counted in
+32-bit registers that wrap. Every outcome is also sent on ``stat_outcome``, one
+``mzp_stat_evt_t`` per ``OUT_*`` number, and the drops and errors
+(``STATS_OUTCOMES`` of the package) are counted only by the statistics engine,
+at the indices of the control block's counter map. An address of the block that no register
 decodes is answered with ``err``, and writes to read-only registers are
 ignored.
 

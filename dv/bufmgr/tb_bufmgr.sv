@@ -29,8 +29,6 @@ module tb_bufmgr_env #(
   localparam int REG_LEAKED = 'h03C;
   localparam int REG_SPILLS = 'h040;
   localparam int REG_FILLS = 'h044;
-  localparam int REG_WR_ERRORS = 'h048;
-  localparam int REG_RD_ERRORS = 'h04C;
   localparam int REG_UNDERFLOWS = 'h050;
 
   // Chunk ownership in the reference model
@@ -78,6 +76,24 @@ module tb_bufmgr_env #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+
+  // Leaks and errors as the statistics events count them
+  mzp_stat_evt_t stat_leak;
+  mzp_stat_evt_t stat_ring_wr_err;
+  mzp_stat_evt_t stat_ring_rd_err;
+  mzp_stat_evt_t stat_underflow;
+  longint unsigned stat_leaked;
+  longint unsigned stat_underflows;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_leaked = 0;
+      stat_underflows = 0;
+    end else begin
+      stat_leaked += stat_leak.packets;
+      stat_underflows += stat_underflow.packets;
+    end
+  end
   logic run = 1'b0;
   mzp_ram_ctl_t ram_ctl;
   mzp_ram_err_t ram_err[5];
@@ -154,7 +170,11 @@ module tb_bufmgr_env #(
       .ring_rd          (ring_rd),
       .ring_data_valid  (ring_data_valid),
       .ring_data        (ring_data),
-      .buf_status       (buf_status)
+      .buf_status       (buf_status),
+      .stat_leak        (stat_leak),
+      .stat_ring_wr_err (stat_ring_wr_err),
+      .stat_ring_rd_err (stat_ring_rd_err),
+      .stat_underflow   (stat_underflow)
   );
 
   // Test settings
@@ -240,6 +260,15 @@ module tb_bufmgr_env #(
     while (!csr_rsp.ack) @(posedge clk);
     value = int'(csr_rsp.rdata);
     if (csr_rsp.err) fail($sformatf("register read 0x%0h answered with an error", offset));
+  endtask
+
+  task automatic csr_read_err(int offset, output bit err);
+    @(posedge clk);
+    csr_req <= '{valid: 1'b1, we: 1'b0, addr: CSR_BASE + 16'(offset), wdata: '0};
+    @(posedge clk);
+    csr_req <= '0;
+    while (!csr_rsp.ack) @(posedge clk);
+    err = csr_rsp.err;
   endtask
 
   // Start from reset and wait for initialization
@@ -778,12 +807,15 @@ module tb_bufmgr_env #(
     int free1;
     int chained;
     int leaked;
-    int underflows;
+    bit err;
     csr_read(REG_FREE0, free0);
     csr_read(REG_FREE0 + 4, free1);
     csr_read(REG_CHAINED, chained);
     csr_read(REG_LEAKED, leaked);
-    csr_read(REG_UNDERFLOWS, underflows);
+    csr_read_err(REG_UNDERFLOWS, err);
+    if (!err) fail("the retired UNDERFLOWS register still answers");
+    if (stat_leaked != longint'(leaked_expect))
+      fail($sformatf("leak events add up to %0d chunks, model %0d", stat_leaked, leaked_expect));
     $display("[%0t] at rest: free %0d + %0d, chained %0d, leaked %0d (model %0d)", $time, free0,
              free1, chained, leaked, leaked_expect);
     if (chained != 0) fail($sformatf("%0d chunks still chained at rest", chained));
@@ -792,7 +824,7 @@ module tb_bufmgr_env #(
       fail($sformatf("channel 0 free %0d, model %0d", free0, HALF - leaked_chan[0]));
     if (free1 != HALF - leaked_chan[1])
       fail($sformatf("channel 1 free %0d, model %0d", free1, HALF - leaked_chan[1]));
-    if (underflows != 0) fail("a release found no copy left");
+    if (stat_underflows != 0) fail("a release found no copy left");
     if (int'(buf_status.free_chan0) != free0 || int'(buf_status.free_chan1) != free1) begin
       fail("status port disagrees with the free registers");
     end

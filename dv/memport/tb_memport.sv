@@ -21,7 +21,6 @@ module tb_memport;
   localparam int REG_RD_BEATS0 = 'h040;
   localparam int REG_WR_BEATS0 = 'h048;
   localparam int REG_RD_ERRORS0 = 'h050;
-  localparam int REG_WR_ERRORS0 = 'h058;
 
   typedef logic [MEM_DATA_W-1:0] beat_t;
 
@@ -46,6 +45,24 @@ module tb_memport;
   // Clock, reset and the device
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+
+  // Error responses as the statistics events count them
+  mzp_stat_evt_t [1:0] stat_rd_err;
+  mzp_stat_evt_t [1:0] stat_wr_err;
+  longint unsigned stat_rd_errors[2];
+  longint unsigned stat_wr_errors[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_rd_errors = '{0, 0};
+      stat_wr_errors = '{0, 0};
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        stat_rd_errors[c] += stat_rd_err[c].packets;
+        stat_wr_errors[c] += stat_wr_err[c].packets;
+      end
+    end
+  end
   logic run = 1'b0;
   always #5 clk = ~clk;
 
@@ -177,7 +194,9 @@ module tb_memport;
       .mem1_rresp        (axi1.rresp),
       .mem1_rlast        (axi1.rlast),
       .mem1_rvalid       (axi1.rvalid),
-      .mem1_rready       (axi1.rready)
+      .mem1_rready       (axi1.rready),
+      .stat_rd_err       (stat_rd_err),
+      .stat_wr_err       (stat_wr_err)
   );
 
   // Device outputs as they stand before each rising edge
@@ -898,12 +917,14 @@ module tb_memport;
       csr_read(REG_WR_BEATS0 + 4 * ch, value);
       if (value != exp_wr_beats[ch])
         fail($sformatf("WR_BEATS%0d %0d, expected %0d", ch, value, exp_wr_beats[ch]));
+      if (stat_rd_errors[ch] != exp_rd_errors[ch])
+        fail($sformatf("%0d read error events on channel %0d, expected %0d", stat_rd_errors[ch], ch,
+                       exp_rd_errors[ch]));
+      if (stat_wr_errors[ch] != exp_wr_errors[ch])
+        fail($sformatf("%0d write error events on channel %0d, expected %0d", stat_wr_errors[ch],
+                       ch, exp_wr_errors[ch]));
       csr_read(REG_RD_ERRORS0 + 4 * ch, value);
-      if (value != exp_rd_errors[ch])
-        fail($sformatf("RD_ERRORS%0d %0d, expected %0d", ch, value, exp_rd_errors[ch]));
-      csr_read(REG_WR_ERRORS0 + 4 * ch, value);
-      if (value != exp_wr_errors[ch])
-        fail($sformatf("WR_ERRORS%0d %0d, expected %0d", ch, value, exp_wr_errors[ch]));
+      if (!csr_error) fail($sformatf("the retired RD_ERRORS%0d still answers", ch));
       if (mem[ch].rd_beats != exp_rd_beats[ch])
         fail($sformatf(
              "channel %0d read %0d beats from DRAM, expected %0d",

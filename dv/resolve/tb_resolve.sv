@@ -64,8 +64,19 @@ module tb_resolve;
   logic proc_credit_ready;
   logic [PQ_W-1:0] proc_credit_queue;
   logic [3:0] proc_credit_count;
+  mzp_stat_evt_t [mzp_resolve_pkg::NUM_OUTCOMES-1:0] stat_outcome;
+  longint unsigned stat_count[mzp_resolve_pkg::NUM_OUTCOMES];
 
   always #5 clk = !clk;
+
+  // Add up the statistics events, which count the drops and errors in place of registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (stat_count[n]) stat_count[n] = 0;
+    end else begin
+      foreach (stat_count[n]) stat_count[n] += stat_outcome[n].packets;
+    end
+  end
 
   mzp_resolve #(
       .CFG(CFG)
@@ -119,7 +130,8 @@ module tb_resolve;
       .proc_credit_valid(proc_credit_valid),
       .proc_credit_ready(proc_credit_ready),
       .proc_credit_queue(proc_credit_queue),
-      .proc_credit_count(proc_credit_count)
+      .proc_credit_count(proc_credit_count),
+      .stat_outcome     (stat_outcome)
   );
 
   typedef struct {
@@ -904,9 +916,22 @@ module tb_resolve;
     phase_packets.delete();
     for (int n = 0; n < R_COUNT; n++) begin
       name = result_e'(n);
-      csr_read(12'h100 + 12'(4 * n), value);
-      check(value == 32'(model.counts[n]), $sformatf(
-            "counter %s is %0d, expected %0d", name.name(), value, model.counts[n]));
+      if (mzp_resolve_pkg::STATS_OUTCOMES[n]) begin
+        bit err;
+        bit [31:0] ignored;
+        check(stat_count[n] == longint'(model.counts[n]), $sformatf(
+              "statistics events %s add up to %0d, expected %0d",
+              name.name(),
+              stat_count[n],
+              model.counts[n]
+              ));
+        csr_access(0, 12'h100 + 12'(4 * n), '0, ignored, err);
+        check(err, $sformatf("retired counter %s answers with an error", name.name()));
+      end else begin
+        csr_read(12'h100 + 12'(4 * n), value);
+        check(value == 32'(model.counts[n]), $sformatf(
+              "counter %s is %0d, expected %0d", name.name(), value, model.counts[n]));
+      end
     end
   endtask
 

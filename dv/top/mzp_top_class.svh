@@ -655,15 +655,19 @@ class mzp_top_class extends mzp_top_case;
     expect_reg("resolve", "BE_COUNT", cmodel.counted("be"));
     expect_reg("resolve", "QUEUE_ACTION_COUNT", cmodel.counted("queue"));
     expect_reg("resolve", "PROC_ACTION_COUNT", cmodel.counted("proc"));
-    expect_reg("resolve", "DROP_ACTION_COUNT", cmodel.counted("drop"));
+    expect_stat("action drops", mzp_stats_pkg::EVT_RESOLVE_ACTION, cmodel.counted("drop"));
     expect_reg("resolve", "MCAST_COUNT", cmodel.counted("mcast"));
     expect_reg("resolve", "MON_COUNT", cmodel.counted("mon"));
-    expect_reg("resolve", "MON_SKIP_COUNT", cmodel.counted("mon-skip"));
+    expect_stat("monitor copies left out", mzp_stats_pkg::EVT_RESOLVE_MON_SKIP,
+                cmodel.counted("mon-skip"));
     expect_reg("resolve", "PROC_EXCEPTION_COUNT", cmodel.counted("proc-exception"));
-    expect_reg("resolve", "DROP_EXCEPTION_COUNT", cmodel.counted("drop-exception"));
-    expect_reg("resolve", "LIST_ERR_COUNT", cmodel.counted("list-error"));
+    expect_stat("exception drops", mzp_stats_pkg::EVT_RESOLVE_EXCEPTION,
+                cmodel.counted("drop-exception"));
+    expect_stat("copy list errors", mzp_stats_pkg::EVT_RESOLVE_LIST_ERR,
+                cmodel.counted("list-error"));
     expect_reg("resolve", "PROC_NOROUTE_COUNT", cmodel.counted("proc-noroute"));
-    expect_reg("resolve", "DROP_NOROUTE_COUNT", cmodel.counted("drop-noroute"));
+    expect_stat("no-route drops", mzp_stats_pkg::EVT_RESOLVE_NOROUTE,
+                cmodel.counted("drop-noroute"));
     expect_reg("route", "LOOKUP_COUNT", model.lookups);
     expect_reg("route", "HIT_COUNT", model.hits);
   endtask
@@ -679,7 +683,7 @@ class mzp_top_class extends mzp_top_case;
                   "free chunks of both channels at rest");
     expect_reg("bufmgr", "CHAINED", REASM_POOL_CHUNKS);
     expect_reg("bufmgr", "LEAKED", 0);
-    expect_reg("bufmgr", "UNDERFLOWS", 0);
+    expect_stat("releases of a zero count", mzp_stats_pkg::EVT_BUF_UNDERFLOW, 0);
     expect_reg("qm", "FREE_DESC", env.cfg.num_desc);
   endtask
 

@@ -193,6 +193,29 @@ class mzp_top_env;
     write(regs.find(unit, reg_name), data);
   endtask
 
+  // Read one counter pair of the statistics engine through its snapshot registers
+  task read_stat(int unsigned index, output longint unsigned packets,
+                 output longint unsigned bytes);
+    logic [31:0] status;
+    logic [31:0] word[4];
+    int unsigned polls;
+    polls = 0;
+    write(regs.find("stats", "STAT_READ"), index);
+    do begin
+      read(regs.find("stats", "STAT_STATUS"), status);
+      polls++;
+    end while (status[0] && polls < 20);
+    checks++;
+    if (status != 0) fail($sformatf("statistics read of 0x%03h ended with status 0x%0x", index,
+                                    status));
+    read(regs.find("stats", "STAT_PACKETS_LO"), word[0]);
+    read(regs.find("stats", "STAT_PACKETS_HI"), word[1]);
+    read(regs.find("stats", "STAT_BYTES_LO"), word[2]);
+    read(regs.find("stats", "STAT_BYTES_HI"), word[3]);
+    packets = {word[1], word[0]};
+    bytes   = {word[3], word[2]};
+  endtask
+
   task wait_init(int unsigned limit = 150000);
     logic [31:0] status;
     int unsigned polls;

@@ -396,6 +396,19 @@ class mzp_top_case;
     if (value == want) env.note($sformatf("%s.%s = %0d as predicted", unit, name, want));
   endtask
 
+  // Packet count of a unit counter of the statistics engine
+  task expect_stat(string name, int unsigned event_number, int unsigned want);
+    longint unsigned packets;
+    longint unsigned bytes;
+    env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + event_number, packets, bytes);
+    env.checks++;
+    if (packets != longint'(want)) begin
+      env.fail($sformatf("statistics %s counted %0d, expected %0d", name, packets, want));
+    end else begin
+      env.note($sformatf("statistics %s = %0d as predicted", name, want));
+    end
+  endtask
+
   task expect_irq(int unsigned irq_bit, string what);
     logic [31:0] value;
     env.read(env.regs.find("ctrl", "IRQ_STATUS"), value);
@@ -443,10 +456,11 @@ class mzp_top_case;
     expect_reg("resolve", "PROC_ROUTE_COUNT", model.enqueued("proc-route"));
     expect_reg("resolve", "PROC_NOROUTE_COUNT", model.enqueued("proc-noroute"));
     expect_reg("resolve", "PROC_EXCEPTION_COUNT", model.enqueued("proc-exception"));
-    expect_reg("resolve", "DROP_ROUTE_COUNT", model.dropped("route"));
-    expect_reg("resolve", "DROP_NOROUTE_COUNT", model.dropped("noroute"));
-    expect_reg("resolve", "DROP_EXCEPTION_COUNT", model.dropped("exception"));
-    expect_reg("resolve", "DROP_CMD_COUNT", model.dropped("credit"));
+    expect_stat("route action drops", mzp_stats_pkg::EVT_RESOLVE_ROUTE, model.dropped("route"));
+    expect_stat("no-route drops", mzp_stats_pkg::EVT_RESOLVE_NOROUTE, model.dropped("noroute"));
+    expect_stat("exception drops", mzp_stats_pkg::EVT_RESOLVE_EXCEPTION,
+                model.dropped("exception"));
+    expect_stat("command drops", mzp_stats_pkg::EVT_RESOLVE_CMD, model.dropped("credit"));
     expect_reg("resolve", "CREDIT_COUNT", model.enqueued("credit-event"));
     expect_reg("route", "LOOKUP_COUNT", model.lookups);
     expect_reg("route", "HIT_COUNT", model.hits);
@@ -912,12 +926,16 @@ class mzp_top_errors extends mzp_top_case;
     expect_reg("oseg", "LINE_ERRORS", line_bad);
     expect_reg("oseg", "FAB_ERRORS", fabric_bad);
     expect_reg("oseg", "PROC_ERRORS", proc_bad);
-    expect_reg("memport", "WR_ERRORS0", env.mem[0].wr_errors);
-    expect_reg("memport", "WR_ERRORS1", env.mem[1].wr_errors);
-    expect_reg("memport", "RD_ERRORS0", env.mem[0].rd_errors);
-    expect_reg("memport", "RD_ERRORS1", env.mem[1].rd_errors);
-    expect_reg("bufmgr", "WR_ERRORS", 0);
-    expect_reg("bufmgr", "RD_ERRORS", 0);
+    expect_stat("DRAM write errors, channel 0", mzp_stats_pkg::EVT_MEM_WR_ERR,
+                env.mem[0].wr_errors);
+    expect_stat("DRAM write errors, channel 1", mzp_stats_pkg::EVT_MEM_WR_ERR + 1,
+                env.mem[1].wr_errors);
+    expect_stat("DRAM read errors, channel 0", mzp_stats_pkg::EVT_MEM_RD_ERR,
+                env.mem[0].rd_errors);
+    expect_stat("DRAM read errors, channel 1", mzp_stats_pkg::EVT_MEM_RD_ERR + 1,
+                env.mem[1].rd_errors);
+    expect_stat("ring write errors", mzp_stats_pkg::EVT_BUF_RING_WR_ERR, 0);
+    expect_stat("ring read errors", mzp_stats_pkg::EVT_BUF_RING_RD_ERR, 0);
     expect_reg("bufmgr", "LEAKED", 0);
     expect_irq(IRQ_MEM_ERR, "MEM_ERR");
     expect_irq(IRQ_OSEG_ERR, "OSEG_ERR");

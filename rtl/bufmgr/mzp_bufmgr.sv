@@ -159,10 +159,7 @@ module mzp_bufmgr #(
       .chained        (chained),
       .leaked         (leaked),
       .spill_event    (spill_event),
-      .fill_event     (fill_event),
-      .wr_err_event   (wr_err_event),
-      .rd_err_event   (rd_err_event),
-      .underflow_event(underflow_event)
+      .fill_event     (fill_event)
   );
 
   // Free lists of both channels

@@ -26,10 +26,7 @@ module mzp_bufmgr_regs #(
     input logic [FREE_W-1:0] chained,
     input logic [FREE_W-1:0] leaked,
     input logic [1:0] spill_event,
-    input logic [1:0] fill_event,
-    input logic [1:0] wr_err_event,
-    input logic [1:0] rd_err_event,
-    input logic underflow_event
+    input logic [1:0] fill_event
 );
 
   import mzp_pkg::*;
@@ -52,9 +49,6 @@ module mzp_bufmgr_regs #(
   localparam logic [11:0] REG_LEAKED = 12'h03C;
   localparam logic [11:0] REG_SPILLS = 12'h040;
   localparam logic [11:0] REG_FILLS = 12'h044;
-  localparam logic [11:0] REG_WR_ERRORS = 12'h048;
-  localparam logic [11:0] REG_RD_ERRORS = 12'h04C;
-  localparam logic [11:0] REG_UNDERFLOWS = 12'h050;
   localparam logic [11:0] REG_BAD_BEATS0 = 12'h054;
   localparam logic [11:0] REG_BAD_BEATS1 = 12'h058;
 
@@ -66,9 +60,6 @@ module mzp_bufmgr_regs #(
   logic decoded;
   logic [EVT_W-1:0] spills;
   logic [EVT_W-1:0] fills;
-  logic [EVT_W-1:0] wr_errors;
-  logic [EVT_W-1:0] rd_errors;
-  logic [EVT_W-1:0] underflows;
 
   assign hit = csr_req.valid && (csr_req.addr[15:12] == CSR_BLK_BUFMGR);
   assign offset = csr_req.addr[11:0];
@@ -96,17 +87,11 @@ module mzp_bufmgr_regs #(
   // Event counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spills     <= '0;
-      fills      <= '0;
-      wr_errors  <= '0;
-      rd_errors  <= '0;
-      underflows <= '0;
+      spills <= '0;
+      fills  <= '0;
     end else begin
-      spills     <= spills + EVT_W'(spill_event[0]) + EVT_W'(spill_event[1]);
-      fills      <= fills + EVT_W'(fill_event[0]) + EVT_W'(fill_event[1]);
-      wr_errors  <= wr_errors + EVT_W'(wr_err_event[0]) + EVT_W'(wr_err_event[1]);
-      rd_errors  <= rd_errors + EVT_W'(rd_err_event[0]) + EVT_W'(rd_err_event[1]);
-      underflows <= underflows + EVT_W'(underflow_event);
+      spills <= spills + EVT_W'(spill_event[0]) + EVT_W'(spill_event[1]);
+      fills  <= fills + EVT_W'(fill_event[0]) + EVT_W'(fill_event[1]);
     end
   end
 
@@ -130,9 +115,6 @@ module mzp_bufmgr_regs #(
       REG_LEAKED: rdata = 32'(leaked);
       REG_SPILLS: rdata = spills;
       REG_FILLS: rdata = fills;
-      REG_WR_ERRORS: rdata = wr_errors;
-      REG_RD_ERRORS: rdata = rd_errors;
-      REG_UNDERFLOWS: rdata = underflows;
       REG_BAD_BEATS0: rdata = 32'(bad_beats[0]);
       REG_BAD_BEATS1: rdata = 32'(bad_beats[1]);
       default: decoded = 1'b0;

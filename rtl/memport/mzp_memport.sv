@@ -242,9 +242,7 @@ module mzp_memport #(
       .share_pending(share_pending),
       .share_bad    (share_bad),
       .rd_beat_evt  (rd_beat_evt),
-      .rd_err_evt   (rd_err_evt),
-      .wr_beat_evt  (wr_beat_evt),
-      .wr_err_evt   (wr_err_evt)
+      .wr_beat_evt  (wr_beat_evt)
   );
 
   // Route chunk writes by port and ring writes by their channel

@@ -26,9 +26,7 @@ module mzp_memport_regs #(
 
     // Counter events
     input logic [NUM_CHANNELS-1:0] rd_beat_evt,
-    input logic [NUM_CHANNELS-1:0] rd_err_evt,
-    input logic [NUM_CHANNELS-1:0] wr_beat_evt,
-    input logic [NUM_CHANNELS-1:0] wr_err_evt
+    input logic [NUM_CHANNELS-1:0] wr_beat_evt
 );
 
   import mzp_pkg::*;
@@ -54,10 +52,6 @@ module mzp_memport_regs #(
   localparam logic [OFFSET_W-1:0] REG_RD_BEATS1 = 10'h011;
   localparam logic [OFFSET_W-1:0] REG_WR_BEATS0 = 10'h012;
   localparam logic [OFFSET_W-1:0] REG_WR_BEATS1 = 10'h013;
-  localparam logic [OFFSET_W-1:0] REG_RD_ERRORS0 = 10'h014;
-  localparam logic [OFFSET_W-1:0] REG_RD_ERRORS1 = 10'h015;
-  localparam logic [OFFSET_W-1:0] REG_WR_ERRORS0 = 10'h016;
-  localparam logic [OFFSET_W-1:0] REG_WR_ERRORS1 = 10'h017;
 
   logic selected;
   logic write;
@@ -68,9 +62,7 @@ module mzp_memport_regs #(
   logic [NUM_CHANNELS-1:0][23:0] chunk_base_q;
   logic [NUM_CHANNELS-1:0][25:0] ring_base_q;
   logic [NUM_CHANNELS-1:0][31:0] rd_beats_q;
-  logic [NUM_CHANNELS-1:0][31:0] rd_errors_q;
   logic [NUM_CHANNELS-1:0][31:0] wr_beats_q;
-  logic [NUM_CHANNELS-1:0][31:0] wr_errors_q;
 
   // Decode the block
   assign selected = csr_req.valid && (csr_req.addr[15:12] == CSR_BLK_MEMPORT);
@@ -95,10 +87,6 @@ module mzp_memport_regs #(
       REG_RD_BEATS1: read_data = rd_beats_q[1];
       REG_WR_BEATS0: read_data = wr_beats_q[0];
       REG_WR_BEATS1: read_data = wr_beats_q[1];
-      REG_RD_ERRORS0: read_data = rd_errors_q[0];
-      REG_RD_ERRORS1: read_data = rd_errors_q[1];
-      REG_WR_ERRORS0: read_data = wr_errors_q[0];
-      REG_WR_ERRORS1: read_data = wr_errors_q[1];
       default: decoded = 1'b0;
     endcase
   end
@@ -136,19 +124,15 @@ module mzp_memport_regs #(
     assign ring_base[c]  = {ring_base_q[c], 6'h00};
   end
 
-  // Count beats and error responses
+  // Count beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_beats_q  <= '0;
-      rd_errors_q <= '0;
-      wr_beats_q  <= '0;
-      wr_errors_q <= '0;
+      rd_beats_q <= '0;
+      wr_beats_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (rd_beat_evt[c]) rd_beats_q[c] <= rd_beats_q[c] + 1'b1;
-        if (rd_err_evt[c]) rd_errors_q[c] <= rd_errors_q[c] + 1'b1;
         if (wr_beat_evt[c]) wr_beats_q[c] <= wr_beats_q[c] + 1'b1;
-        if (wr_err_evt[c]) wr_errors_q[c] <= wr_errors_q[c] + 1'b1;
       end
     end
   end

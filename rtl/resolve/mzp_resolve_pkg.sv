@@ -118,6 +118,13 @@ package mzp_resolve_pkg;
   localparam int unsigned OUT_LIST_ERR = 19;
   localparam int unsigned NUM_OUTCOMES = 20;
 
+  // Drops and errors, counted by the statistics engine instead of a register
+  localparam logic [NUM_OUTCOMES-1:0] STATS_OUTCOMES = (NUM_OUTCOMES'(1) << OUT_DROP_ROUTE) |
+      (NUM_OUTCOMES'(1) << OUT_DROP_NOROUTE) | (NUM_OUTCOMES'(1) << OUT_DROP_EXC) |
+      (NUM_OUTCOMES'(1) << OUT_DROP_CMD) | (NUM_OUTCOMES'(1) << OUT_REC_ERR) |
+      (NUM_OUTCOMES'(1) << OUT_DROP_ACT) | (NUM_OUTCOMES'(1) << OUT_MON_SKIP) |
+      (NUM_OUTCOMES'(1) << OUT_GROUP_ERR) | (NUM_OUTCOMES'(1) << OUT_LIST_ERR);
+
   // Outcomes of which each packet has exactly one
   localparam logic [NUM_OUTCOMES-1:0] PACKET_OUTCOMES = 20'h0F7FF;
 

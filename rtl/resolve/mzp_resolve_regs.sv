@@ -56,7 +56,8 @@ module mzp_resolve_regs #(
         read_data[4*k+:3] = class_map[{map_reg, 3'(k)}];
       end
     end else if ((offset >= REG_COUNTERS) &&
-                 (offset < REG_COUNTERS + 12'(4 * NUM_OUTCOMES)) && (offset[1:0] == 2'b00)) begin
+                 (offset < REG_COUNTERS + 12'(4 * NUM_OUTCOMES)) && (offset[1:0] == 2'b00) &&
+                 !STATS_OUTCOMES[offset[6:2]]) begin
       for (int unsigned n = 0; n < NUM_OUTCOMES; n++) begin
         if (offset[6:2] == 5'(n)) read_data = counters[n];
       end
@@ -93,13 +94,14 @@ module mzp_resolve_regs #(
     end
   end
 
-  // Count every outcome; the credit event and a packet's outcome may come in one cycle
+  // Count the outcomes that the statistics engine leaves here; the credit event and a packet's
+  // outcome may come in one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counters <= '0;
     end else begin
       for (int unsigned n = 0; n < NUM_OUTCOMES; n++) begin
-        if (outcome[n]) counters[n] <= counters[n] + 32'd1;
+        if (outcome[n] && !STATS_OUTCOMES[n]) counters[n] <= counters[n] + 32'd1;
       end
     end
   end
