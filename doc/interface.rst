@@ -554,7 +554,7 @@ Output segmentation        Buffer manager              ``mzp_link_rd_t``       L
 Buffer manager             Queue manager               ``mzp_buf_status_t``    Free chunks per channel, for admission
 Resolution                 Exact match                 ``mzp_exact_req_t``     Responses ``mzp_exact_rsp_t`` in any order, by tag
 Resolution                 General filter              ``mzp_gf_req_t``        Responses ``mzp_gf_rsp_t`` in any order, by tag
-Units with counters        Statistics                  ``mzp_stat_evt_t``      One packet and ``bytes`` added to the counter pair ``index``
+Units with counters        Statistics                  ``mzp_stat_evt_t``      Per unit counter and cycle, ``packets`` and ``bytes`` added to it, no ready
 =========================  ==========================  ======================  ===================================================
 
 Classification results

@@ -61,7 +61,7 @@ Missed targets
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
        with little to spare: reassembly 0.03 ns, line scheduler 0.04 ns, fabric scheduler
-       0.04 ns, statistics 0.07 ns, queue manager 0.09 ns, exact match 0.17 ns, resolution
+       0.04 ns, queue manager 0.09 ns, exact match 0.17 ns, statistics 0.19 ns, resolution
        0.27 ns, output segmentation 0.32 ns, control 0.40 ns, general filter 0.80 ns. The memory
        port (0.004 ns), route lookup (0.05 ns) and the buffer manager (0.19 ns) were last
        measured before their modules were split and before the RAM maintenance change.
@@ -95,8 +95,10 @@ Features not built yet
        deficit round robin. Quanta between interfaces follow the registers, not the shaper
        rates.
    * - Per-reason drop counters in the statistics engine
-     - The engine counts the port taps. Drops by reason, admission discards and push-outs stay
-       in 32-bit counters of their units.
+     - The engine counts the drops by reason, admission discards, push-outs, leaks and errors
+       of every unit. Only the admission discards per class carry their bytes, and the other
+       unit counters count packets alone. The 32-bit registers of reassembly, the queue
+       manager, both schedulers and output segmentation still count beside the engine.
    * - Rate-exchange tables in RAM
      - The fabric scheduler's exchange tables (about 24 kbit at 16 ports, 48 at 32) are
        flip-flops, past the 4,096-bit limit above which arrays go into SRAM macros behind the

@@ -312,12 +312,22 @@ packet count and a 64-bit byte count. The pairs are spread over four banks of
 63 from ``RAMID_STATS_BASE``, bank ``n`` at 60 + ``n``). Bits 10:9 of a
 counter index select the bank and bits 8:0 the word.
 
-Updates arrive on ``upd_valid`` and ``upd`` (``mzp_stat_upd_t``), one per source
-and cycle, with no ready. An update adds ``bytes`` to the byte count and, when
-``count`` is set, one to the packet count. A unit's ``mzp_stat_evt_t`` always
-counts one packet, and ``mzp_stat_from_evt`` of the package ``mzp_stats_pkg``
-converts it. Each source has a queue of eight updates. Every bank takes one
-update per cycle, from its sources in round robin.
+Counts reach the engine in two ways. The port taps send updates on
+``upd_valid`` and ``upd`` (``mzp_stat_upd_t``), one per tap and cycle, with no
+ready. An update adds ``bytes`` to the byte count and, when ``count`` is set,
+one to the packet count. Each tap has a queue of eight updates, and every bank
+takes one update per cycle from its taps in round robin. The units send their
+drops, discards and errors on ``evt`` (``mzp_stat_evt_t``), one entry per unit
+counter, which adds ``packets`` and ``bytes`` to that counter in that cycle.
+Any number of entries may be nonzero in one cycle.
+
+The unit events are merged (``mzp_stats_merge``) into a pending count per unit
+counter, 24 bits of packets and 26 bits of bytes, to which every event adds.
+The merge hands one pending count at a time, in round robin over the counters
+that have one, to bank 1, which adds it to the counter pair and starts that
+counter's pending count again from the events of the same cycle. Bank 1 takes
+a pending count only in a cycle that no counter read and no tap update needs,
+so the taps keep their rates and no event waits in a queue that can fill.
 
 Each bank updates a counter pair in a read-modify-write pipeline: the word is
 read in the first cycle, the corrected word is registered in the third, the
@@ -346,17 +356,70 @@ Index           Bank   Counter                   Counted at
 ==============  =====  ========================  ==========================================================
 
 Cells and packets are counted as the port carries them, also when the block
-later drops them. A byte count of one packet stops at 65,535. The other indices
-below 0x800 are free for the units' own counters. An update with an index of
-0x800 or more is not counted and adds one to ``STAT_BAD_INDEX``.
+later drops them. A byte count of one packet stops at 65,535.
 
-These counters still live in the units and are candidates for the engine: the
-reassembly drops by reason (``DROP_*`` and ``FAB_OVERFLOW``), the queue
-manager's discards (``DROP_*_COUNT``, ``PUSHOUT_COUNT``, ``DESC_ERR_COUNT``,
-``LINK_ERR_COUNT``), the resolution unit's drops (``DROP_NOROUTE_COUNT``,
-``DROP_ROUTE_COUNT``, ``DROP_EXCEPTION_COUNT``, ``DROP_CMD_COUNT``) and the
-lookup counts of route lookup. Receive-side counters would take free words of
-bank 2 and transmit-side ones free words of bank 3.
+The unit counters follow at 0x380 + ``e``, where ``e`` is the event number
+(``EVT_*`` of ``mzp_stats_pkg``), all in bank 1. Each counts packets, or the
+resources named. Only the admission discards per class also count bytes (the
+IH's length), and the other byte counts stay zero.
+
+=======  ===================================  ==================================================================
+Index    Counter                              Counted
+=======  ===================================  ==================================================================
+0x380    Reassembly abort                     Packets dropped for ``tuser``
+0x381    Reassembly over-length               Packets dropped for more than 9,216 datagram bytes
+0x382    Reassembly truncated                 Packets shorter than their IP length
+0x383    Reassembly length mismatch           Packets longer than their IP length
+0x384    Reassembly header                    Packets with a bad IP version, IHL or IPv4 header checksum
+0x385    Reassembly time-out                  Packets whose context timed out
+0x386    Reassembly no buffer                 Packets refused a chunk
+0x387    Reassembly write error               Packets with a failed DRAM write
+0x388    Reassembly sequence                  Fabric packets lost to a sequence gap, an early start or an ``err`` cell
+0x389    Reassembly uncorrectable error       Packets dropped for an uncorrectable error in a reassembly RAM
+0x38A    Fabric receive overflow              Cells dropped because the fabric receive FIFO was full
+0x390    Route miss                           Ingress packets without a route, dropped by ``NOROUTE_ACTION``
+0x391    Route action drop                    Ingress packets dropped by a route action
+0x392    Lookup exception                     Packets with a failed lookup or multicast table read, dropped by ``EXCEPTION_ACTION``
+0x393    Processor command drop               Processor packets with ``cmd`` 3, dropped after their credits were applied
+0x394    Classification drop                  Packets dropped by a classification action
+0x395    Reorder record error                 Packets lost to an uncorrectable reorder record
+0x396    Multicast group error                Packets whose multicast group word was uncorrectable
+0x397    Copy list error                      Packets whose copy list block was uncorrectable
+0x398    Monitor copy left out                Monitor copies left out because the packet already had 16 copies
+0x3A0    Admission, queue limit               Arrivals discarded at the queue's packet limit
+0x3A1    Admission, class limit               Arrivals discarded at the admission class's chunk limit
+0x3A2    Admission, descriptor reserve        Arrivals discarded by the descriptor reserve
+0x3A3    Admission, chunk reserve             Arrivals discarded by a channel's chunk reserve
+0x3A4    Best-effort push-out                 Packets removed by push-out
+0x3A5    Descriptor error                     Packets lost to an uncorrectable descriptor word
+0x3A6    Link error                           Queues flushed after an uncorrectable link word
+0x3A7    Leaked descriptors                   Descriptors counted as leaked by the queue manager
+0x3A8    Leaked chunks, queue manager         Chunks counted as leaked by the queue manager
+0x3B0    Admission discards, class ``a``      Arrivals of admission class ``a`` discarded for any reason, with their bytes, at 0x3B0 + ``a``
+0x3B8    Leaked chunks, buffer manager        Chunks counted as leaked by the buffer manager (``LEAKED`` keeps the total)
+0x3B9    Ring write error                     Free-list ring write error responses
+0x3BA    Ring read error                      Free-list ring read error responses
+0x3BB    Zero-count release                   Counted releases that found a copy count of zero
+0x3BC    DRAM read error, channel ``c``       Read beats with SLVERR or DECERR, at 0x3BC + ``c``
+0x3BE    DRAM write error, channel ``c``      Write responses with SLVERR or DECERR, at 0x3BE + ``c``
+0x3C0    Processor window credit error        Window credits beyond the packets outstanding on their queue
+0x3C1    Control cell lost                    Rate-exchange control cells replaced before they were sent
+0x3C2    Line packet sent bad                 Line packets sent with ``tuser`` set
+0x3C3    Processor packet sent bad            Processor packets sent with ``tuser`` set
+0x3C4    Fabric packet sent bad               Fabric packets sent with ``err`` set in their cells
+0x3C5    Parked packet lost                   Parked packets dropped for an uncorrectable error in the parked state
+=======  ===================================  ==================================================================
+
+The other indices below 0x800 are free. An update with an index of 0x800 or more is not
+counted and adds one to ``STAT_BAD_INDEX``.
+
+The resolution unit, the memory port and the buffer manager no longer keep
+registers for these counts. The reassembly ``DROP_*`` and ``FAB_OVERFLOW``
+registers, the queue manager's ``DROP_*_COUNT``, ``PUSHOUT_COUNT``,
+``DESC_ERR_COUNT``, ``LINK_ERR_COUNT`` and ``LEAK_*_COUNT``, the line
+scheduler's ``EXCESS_CREDITS``, the fabric scheduler's ``CTRL_LOST`` and the
+error counters of output segmentation still count beside the engine. The ECC
+counts and first error address of the control block stay where they are.
 
 Rates
 ^^^^^
@@ -367,19 +430,30 @@ fabric tap own a bank and never exceed one update per cycle. Bank 1 takes the
 line transmit tap, at most one packet in three cycles because the line
 scheduler decides once in three cycles, and both processor taps, at most one
 packet in five cycles each because a packet is at least a 16-byte IH and a
-20-byte header in 64-bit beats. Bank 1 therefore sees at most 0.74 updates per
-cycle. A source queue only fills when a bank is offered more than one update
-per cycle for a while, and an update that finds its queue full is lost and
-counted in ``STAT_LOST``.
+20-byte header in 64-bit beats. A counter read takes one cycle of its bank, at
+most one in six cycles because a read is refused while the last one is busy.
+Bank 1 therefore has at least one cycle in ten left for the unit counters. In
+any 840 cycles it gives the merge at least 80 cycles, one for each unit
+counter, so a pending count waits at most 840 cycles. A unit reports at most
+six packets of one counter per cycle, and the leaks never add up to more than
+the 65,536 chunks and 65,536 descriptors of the default build, so no pending
+count reaches its 24 bits. A source queue of a tap only fills when a bank is offered
+more than one update per cycle for a while, and an update that finds its queue
+full is lost and counted in ``STAT_LOST``. A pending count that would pass its
+width stops at its largest value and is counted in ``STAT_LOST`` as well,
+which the rates above never allow.
 
 A counter read takes one cycle of its bank ahead of the updates. At the
 target traffic each bank has spare cycles (line receive of 65-byte packets at
 10 Gb/s is 0.72 beats per cycle, and the fabric at 2:1 speedup at most 0.49
 cells per cycle), and the queue of eight absorbs the reads of a burst.
 
-``make test T=ctrl_stats_burst`` offered the port taps' largest rates (about
-2.2 updates per cycle over the four banks) for 20,000 cycles and then bursts of
-one counter from all six sources at once, and lost no update.
+==========================================================  ==========================================================
+Run                                                         Result
+==========================================================  ==========================================================
+``make test T=ctrl_stats_burst``                            The port taps' largest rates (about 2.2 updates per cycle over the four banks) for 20,000 cycles, then bursts of one counter from all six taps at once: no update lost
+``make test T=ctrl_stats_events``                           All 80 unit counters with 1 to 6 packets and up to 55,392 bytes in every cycle for 20,000 cycles, beside the line transmit and processor taps at their largest rates on bank 1 and counter reads with and without ``CLEAR``: every counter matches the model, ``STAT_LOST`` reads zero
+==========================================================  ==========================================================
 
 Reading counters
 ^^^^^^^^^^^^^^^^
@@ -396,19 +470,21 @@ A counter pair is read whole through the registers of the block at 0xC000:
 The read travels the bank's read-modify-write pipeline like an update, so the
 four registers hold one snapshot of both counts, with every update before it
 and none after it. A read with ``CLEAR`` writes zero in the same pipeline step,
-so no update is lost between the read and the clear. ``STAT_STATUS.ERR`` is set
-when the index is 0x800 or more, and the registers then keep their values, or
-when the pair was uncorrectable, in which case they read zero. A write to
-``STAT_READ`` while ``BUSY`` is set is refused with SLVERR.
+so no update is lost between the read and the clear. Events of a unit counter
+that are still pending in the merge are added after the read. ``STAT_STATUS.ERR``
+is set when the index is 0x800 or more, and the registers then keep their
+values, or when the pair was uncorrectable, in which case they read zero. A
+write to ``STAT_READ`` while ``BUSY`` is set is refused with SLVERR.
 
 Ports
 ^^^^^
 
 Beside the common signals, ``mzp_stats`` has ``upd_valid`` and ``upd``, one
-entry per source (``NUM_SRC``, six at the top for the taps). It raises no
-interrupt event. ``mzp_stats_tap`` takes the handshake signals of the line,
-fabric and processor ports and drives one update per tap (``TAP_*`` of the
-package).
+entry per tap (``NUM_SRC``, six at the top), and ``evt``, one entry per unit
+counter (``NUM_EVT``, 80). It raises no interrupt event. ``mzp_stats_tap``
+takes the handshake signals of the line, fabric and processor ports and drives
+one update per tap (``TAP_*`` of the package). The top places each unit's
+event outputs (``stat_*``) at their event numbers.
 
 Statistics requests that meet
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -418,6 +494,8 @@ Meeting                                           Outcome
 ================================================  ==========================================================
 Updates of one counter in consecutive cycles      Each is counted
 Updates of one counter from several sources       Each is counted, one per cycle in round robin
+Events of one unit counter in any cycles          Each is added to its pending count and counted
+A tap update and a pending count for bank 1       The tap update goes first
 Counter read and an update of the same pair       The read sees every update ahead of it in the bank's order
 Read with ``CLEAR`` and an update behind it       The update counts from zero
 Update to a full source queue                     Lost and counted in ``STAT_LOST``
@@ -435,8 +513,13 @@ area, so the slack it leaves is small by design.
 Run                                             Cells   Slack      Latest path
 ==============================================  ======  =========  ======================================================
 ``SYNTH_THREADS=2 make synth-unit-ctrl``        39,678  0.40 ns    Register bus address to the write enable of the update queue
-``SYNTH_THREADS=2 make synth-unit-stats``       38,116  0.07 ns    Forwarded counter through the 64-bit add back to the last write
+``make synth-unit-stats``                       73,729  0.19 ns    Forwarded counter through the 64-bit add back to the last write
 ==============================================  ======  =========  ======================================================
+
+The statistics engine alone keeps all 80 pending counts of the merge, about
+half of its 14,937 registers. In the block, the pending counts that
+no unit feeds, and the byte counts that no unit reports yet, are constant and
+removed by synthesis. The whole block was not synthesized for these changes.
 
 Layout of the control block was not run for these changes.
 
@@ -445,7 +528,9 @@ Tests
 
 The control bench (``dv/ctrl``) checks the window, the update queue, the
 collector, the scrub ticks and the statistics engine against models written
-from this section. The statistics tests and ``ctrl_scrub_cover`` run in both
+from this section. ``ctrl_stats_events`` drives every unit counter in every
+cycle beside the taps of bank 1 and compares the counters with a model. The
+statistics tests and ``ctrl_scrub_cover`` run in both
 simulators, and the two top-level tests in the simulator only, like the other
 top-level tests of the bench. Route lookup and the queue manager test their barrier
 ports in their own benches (``route_barrier``, ``qm_barrier``).
