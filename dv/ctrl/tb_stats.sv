@@ -543,7 +543,7 @@ module tb_stats;
           offer_events(cycle_evt);
         end
         idle(1);
-        evt = '0;
+        evt  = '0;
         stop = 1;
       end
       while (!stop) begin

@@ -918,11 +918,19 @@ module tb_memport;
       if (value != exp_wr_beats[ch])
         fail($sformatf("WR_BEATS%0d %0d, expected %0d", ch, value, exp_wr_beats[ch]));
       if (stat_rd_errors[ch] != exp_rd_errors[ch])
-        fail($sformatf("%0d read error events on channel %0d, expected %0d", stat_rd_errors[ch], ch,
-                       exp_rd_errors[ch]));
+        fail($sformatf(
+             "%0d read error events on channel %0d, expected %0d",
+             stat_rd_errors[ch],
+             ch,
+             exp_rd_errors[ch]
+             ));
       if (stat_wr_errors[ch] != exp_wr_errors[ch])
-        fail($sformatf("%0d write error events on channel %0d, expected %0d", stat_wr_errors[ch],
-                       ch, exp_wr_errors[ch]));
+        fail($sformatf(
+             "%0d write error events on channel %0d, expected %0d",
+             stat_wr_errors[ch],
+             ch,
+             exp_wr_errors[ch]
+             ));
       csr_read(REG_RD_ERRORS0 + 4 * ch, value);
       if (!csr_error) fail($sformatf("the retired RD_ERRORS%0d still answers", ch));
       if (mem[ch].rd_beats != exp_rd_beats[ch])

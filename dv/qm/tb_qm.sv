@@ -529,9 +529,14 @@ module tb_qm #(
     for (int c = 0; c < 8; c++) begin
       checks++;
       if (stat_admit_pkts[c] != model.admit_pkts[c] || stat_admit_bytes[c] != model.admit_bytes[c])
-        fail($sformatf("class %0d discard events add up to %0d packets, %0d bytes, expected %0d, %0d",
-                       c, stat_admit_pkts[c], stat_admit_bytes[c], model.admit_pkts[c],
-                       model.admit_bytes[c]));
+        fail($sformatf(
+             "class %0d discard events add up to %0d packets, %0d bytes, expected %0d, %0d",
+             c,
+             stat_admit_pkts[c],
+             stat_admit_bytes[c],
+             model.admit_pkts[c],
+             model.admit_bytes[c]
+             ));
     end
     for (int i = 0; i < NUM_CNT; i++) begin
       csr_read(12'h080 + 12'(4 * i), value);

@@ -144,22 +144,22 @@ module mzp_bufmgr #(
   mzp_bufmgr_regs #(
       .CFG(CFG)
   ) u_regs (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .csr_req        (csr_req),
-      .csr_rsp        (csr_rsp),
-      .fill_low       (fill_low),
-      .spill_high     (spill_high),
-      .reserve        (reserve),
-      .spill_retry    (spill_retry),
-      .free_count     (free_count),
-      .cached         (cached),
-      .ring_entries   (ring_entries),
-      .bad_beats      (bad_beats),
-      .chained        (chained),
-      .leaked         (leaked),
-      .spill_event    (spill_event),
-      .fill_event     (fill_event)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .csr_req     (csr_req),
+      .csr_rsp     (csr_rsp),
+      .fill_low    (fill_low),
+      .spill_high  (spill_high),
+      .reserve     (reserve),
+      .spill_retry (spill_retry),
+      .free_count  (free_count),
+      .cached      (cached),
+      .ring_entries(ring_entries),
+      .bad_beats   (bad_beats),
+      .chained     (chained),
+      .leaked      (leaked),
+      .spill_event (spill_event),
+      .fill_event  (fill_event)
   );
 
   // Free lists of both channels

@@ -55,7 +55,7 @@ module mzp_stats_merge #(
   // Add each event to its pending count, stopping at the largest count
   always_comb begin
     for (int e = 0; e < NUM_EVT; e++) begin
-      logic [PKTS_W:0] packets;
+      logic [ PKTS_W:0] packets;
       logic [BYTES_W:0] bytes;
       packets = {1'b0, pend[e].packets} + (PKTS_W + 1)'(evt_q[e].packets);
       bytes = {1'b0, pend[e].bytes} + (BYTES_W + 1)'(evt_q[e].bytes);

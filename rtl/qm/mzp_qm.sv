@@ -452,7 +452,7 @@ module mzp_qm #(
     for (int c = 0; c < 8; c++) begin
       if (admit_drop && (admit_aclass == CLASS_W'(c))) begin
         stat_admit[c].packets = STAT_EVT_PKTS_W'(1);
-        stat_admit[c].bytes = STAT_EVT_BYTES_W'(admit_len);
+        stat_admit[c].bytes   = STAT_EVT_BYTES_W'(admit_len);
       end
     end
     stat_discard = '0;
