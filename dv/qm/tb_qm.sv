@@ -17,6 +17,12 @@ module tb_qm #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+
+  // Admission discards per class as the statistics events count them
+  mzp_stat_evt_t [7:0] stat_admit;
+  longint stat_admit_pkts[8];
+  longint stat_admit_bytes[8];
+
   logic run = 1'b0;
   mzp_ram_ctl_t ram_ctl = '0;
   mzp_ram_err_t [NUM_RAMS-1:0] ram_err;
@@ -100,11 +106,7 @@ module tb_qm #(
       .stat_admit      (stat_admit)
   );
 
-  // Add up the admission discards per class as the statistics events count them
-  mzp_stat_evt_t [7:0] stat_admit;
-  longint stat_admit_pkts[8];
-  longint stat_admit_bytes[8];
-
+  // Add them up
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (stat_admit_pkts[c]) stat_admit_pkts[c] = 0;
