@@ -338,25 +338,37 @@ module mzp_qm_enq
   end
 
   // Register the releases of a dropped packet and a discarded arrival
+  // Both are registered as they come and packed behind the registers. The drop's release is
+  // decided by the descriptor decoder, which leaves no time for the packing mux in its cycle.
   logic ce_rel_discard;
   mzp_release_t ce_rel;
+  logic d_rel_drop;
+  logic d_rel_discard;
+  mzp_release_t d_drop_rel;
+  mzp_release_t d_discard_rel;
 
   assign ce_rel_discard = c_e.valid && c_e_discard;
   assign ce_rel = '{direct: 1'b0, nchunks: c_e.desc.nchunks, head: c_e.desc.head};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel0_push <= 1'b0;
-      rel0 <= '0;
-      rel1_push <= 1'b0;
-      rel1 <= '0;
+      d_rel_drop <= 1'b0;
+      d_rel_discard <= 1'b0;
+      d_drop_rel <= '0;
+      d_discard_rel <= '0;
     end else begin
-      rel0_push <= cd_rel_drop || ce_rel_discard;
-      rel1_push <= cd_rel_drop && ce_rel_discard;
-      rel0 <= cd_rel_drop ? cd_rel : ce_rel;
-      rel1 <= ce_rel;
+      d_rel_drop <= cd_rel_drop;
+      d_rel_discard <= ce_rel_discard;
+      d_drop_rel <= cd_rel;
+      d_discard_rel <= ce_rel;
     end
   end
+
+  // Push the drop's release first
+  assign rel0_push = d_rel_drop || d_rel_discard;
+  assign rel1_push = d_rel_drop && d_rel_discard;
+  assign rel0 = d_rel_drop ? d_drop_rel : d_discard_rel;
+  assign rel1 = d_discard_rel;
 
   // Answer table accesses
   always_ff @(posedge clk or negedge rst_n) begin
