@@ -527,7 +527,9 @@ zero word everywhere and then raises ``init_done``. On ``ram_ctl.scrub_tick``
 it reads one word in an idle cycle and writes back a corrected word in a later
 idle cycle, unless a functional write to that address came in between. An
 injection command (RAM identifier, address, one or two codeword bits) flips
-those bits of the stored word.
+those bits of the stored word. A wrapper's scrub and injection take turns,
+because they share one codeword register: a pending injection holds off the
+next scrub read, and an injection waits for a scrub write-back in progress.
 
 Connections
 ~~~~~~~~~~~

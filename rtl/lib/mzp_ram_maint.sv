@@ -7,6 +7,7 @@ module mzp_ram_maint #(
     parameter bit SINGLE_PORT = 1'b1,
     parameter int unsigned INIT_DEPTH = DEPTH,
     parameter bit READ_REG = 1'b0,
+    parameter bit CTL_REG = 1'b1,
     localparam int unsigned CODE_W = DATA_W + mzp_pkg::mzp_ecc_bits(DATA_W),
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -72,7 +73,7 @@ module mzp_ram_maint #(
   logic scrub_stale;
   logic wb_valid;
   logic [AW-1:0] wb_addr;
-  logic [CODE_W-1:0] wb_code;
+  logic [CODE_W-1:0] hold_code;
 
   inj_state_e inj_state;
   logic [AW-1:0] inj_addr;
@@ -80,7 +81,7 @@ module mzp_ram_maint #(
   logic [9:0] inj_bit1;
   logic inj_two;
   logic [CODE_W-1:0] inj_mask;
-  logic [CODE_W-1:0] inj_code;
+  logic inj_idle;
   logic inj_arm;
 
   logic func_rd_on_wb;
@@ -121,23 +122,34 @@ module mzp_ram_maint #(
   assign init_addr = AW'(init_count);
 
   // Register the scrub and injection commands before any logic, because they cross the die
-  // from the control block. Both take effect one cycle after the command.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_tick_q <= 1'b0;
-      inj_valid_q  <= 1'b0;
-    end else begin
-      scrub_tick_q <= ctl.scrub_tick;
-      inj_valid_q  <= ctl.inj_valid;
+  // from the control block. Both take effect one cycle after the command, and a caller that
+  // clears CTL_REG gives them registered.
+  if (CTL_REG) begin : g_ctl_reg
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub_tick_q <= 1'b0;
+        inj_valid_q  <= 1'b0;
+      end else begin
+        scrub_tick_q <= ctl.scrub_tick;
+        inj_valid_q  <= ctl.inj_valid;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    inj_ram_q  <= ctl.inj_ram;
-    inj_addr_q <= ctl.inj_addr;
-    inj_bit0_q <= ctl.inj_bit0;
-    inj_bit1_q <= ctl.inj_bit1;
-    inj_two_q  <= ctl.inj_two;
+    always_ff @(posedge clk) begin
+      inj_ram_q  <= ctl.inj_ram;
+      inj_addr_q <= ctl.inj_addr;
+      inj_bit0_q <= ctl.inj_bit0;
+      inj_bit1_q <= ctl.inj_bit1;
+      inj_two_q  <= ctl.inj_two;
+    end
+  end else begin : g_ctl_given
+    assign scrub_tick_q = ctl.scrub_tick;
+    assign inj_valid_q  = ctl.inj_valid;
+    assign inj_ram_q    = ctl.inj_ram;
+    assign inj_addr_q   = ctl.inj_addr;
+    assign inj_bit0_q   = ctl.inj_bit0;
+    assign inj_bit1_q   = ctl.inj_bit1;
+    assign inj_two_q    = ctl.inj_two;
   end
 
   // Decode an injection command
@@ -160,6 +172,9 @@ module mzp_ram_maint #(
   assign func_wr_on_scrub = func_wr && (func_wr_addr == scrub_addr);
   assign func_wr_on_check = func_wr && (func_wr_addr == scrub_check_addr);
 
+  // The scrub and the injection take turns, so that one codeword register serves both
+  assign inj_idle = (inj_state == INJ_IDLE);
+
   // Grant idle slots, writes first. A single-port slot is idle only without a functional
   // access, so its grants compare no functional address. A two-port read never shares its
   // cycle with a write to the same word, and at most one writer goes in a cycle, so each is
@@ -170,18 +185,18 @@ module mzp_ram_maint #(
       wb_go = write_slot && wb_valid;
       inj_wr_go = write_slot && !wb_valid && (inj_state == INJ_WRITE);
       read_slot = write_slot && !wb_go && !inj_wr_go;
-      inj_rd_go = read_slot && (inj_state == INJ_READ);
-      scrub_rd_go = read_slot && !inj_rd_go && scrub_want && !scrub_busy && !wb_valid;
+      inj_rd_go = read_slot && (inj_state == INJ_READ) && !scrub_busy && !wb_valid;
+      scrub_rd_go = read_slot && inj_idle && scrub_want && !scrub_busy && !wb_valid;
     end else begin
       write_slot = init_done && !func_wr;
       // Only functional writes are forwarded, so a maintenance write yields to a read of its word
       wb_go = write_slot && wb_valid && !func_rd_on_wb;
       inj_wr_go = write_slot && !wb_valid && (inj_state == INJ_WRITE) && !func_rd_on_inj;
       read_slot = init_done && !func_rd;
-      inj_rd_go = read_slot && (inj_state == INJ_READ) && !func_wr_on_inj &&
-          !(wb_go && (wb_addr == inj_addr));
-      scrub_rd_go = read_slot && !inj_rd_go && scrub_want && !scrub_busy && !wb_valid &&
-          !func_wr_on_scrub && !(inj_wr_go && (inj_addr == scrub_addr));
+      inj_rd_go = read_slot && (inj_state == INJ_READ) && !scrub_busy && !wb_valid &&
+          !func_wr_on_inj;
+      scrub_rd_go = read_slot && inj_idle && scrub_want && !scrub_busy && !wb_valid &&
+          !func_wr_on_scrub;
     end
   end
 
@@ -189,15 +204,14 @@ module mzp_ram_maint #(
   assign maint_rd_addr = inj_rd_go ? inj_addr : scrub_addr;
   assign maint_wr = wb_go || inj_wr_go;
   assign maint_wr_addr = wb_valid ? wb_addr : inj_addr;
-  assign maint_wr_code = wb_valid ? wb_code : inj_code;
+  assign maint_wr_code = hold_code;
 
   // Drop a write-back or restart an injection when another write hits its word
-  assign wb_killed = func_wr_on_wb || (inj_wr_go && (inj_addr == wb_addr));
-  assign inj_killed = func_wr_on_inj || (wb_go && (wb_addr == inj_addr));
+  assign wb_killed = func_wr_on_wb;
+  assign inj_killed = func_wr_on_inj;
 
   // Write back a corrected scrub word that no write has reached
-  assign wb_capture = scrub_check && rd_corr && !scrub_stale && !func_wr_on_check &&
-      !(wb_go && (wb_addr == scrub_check_addr)) && !(inj_wr_go && (inj_addr == scrub_check_addr));
+  assign wb_capture = scrub_check && rd_corr && !scrub_stale && !func_wr_on_check;
 
   // Run the scrub pointer and write-back
   always_ff @(posedge clk or negedge rst_n) begin
@@ -232,10 +246,12 @@ module mzp_ram_maint #(
     end
   end
 
-  // Keep the corrected codeword of every scrub read, so that the encoder serves functional
-  // writes alone. No write-back is pending while a scrub read is in flight.
+  // Keep the corrected codeword of every scrub read, or the flipped word of an injection, so
+  // that the encoder serves functional writes alone. The two never overlap: a scrub read waits
+  // for an idle injection, and an injection read waits for the scrub to finish.
   always_ff @(posedge clk) begin
-    if (scrub_check) wb_code <= rd_fixed;
+    if (scrub_check) hold_code <= rd_fixed;
+    else if (inj_state == INJ_WAIT) hold_code <= rd_code ^ inj_mask;
   end
 
   // Carry the scrub read to the decoder, and mark it stale when its word is written on the way
@@ -255,10 +271,8 @@ module mzp_ram_maint #(
         end else begin
           scrub_late_q <= scrub_rd_q;
           if (scrub_rd_q) begin
-            scrub_late_addr_q <= scrub_rd_addr_q;
-            scrub_late_stale_q <= (func_wr && (func_wr_addr == scrub_rd_addr_q)) ||
-                (wb_go && (wb_addr == scrub_rd_addr_q)) ||
-                (inj_wr_go && (inj_addr == scrub_rd_addr_q));
+            scrub_late_addr_q  <= scrub_rd_addr_q;
+            scrub_late_stale_q <= func_wr && (func_wr_addr == scrub_rd_addr_q);
           end
         end
       end
@@ -318,12 +332,6 @@ module mzp_ram_maint #(
     end
   end
 
-  // Flip the bits of the word read in every wait cycle. A restart goes back to the read, so
-  // the enable can leave out the late restart check.
-  always_ff @(posedge clk) begin
-    if (inj_state == INJ_WAIT) inj_code <= rd_code ^ inj_mask;
-  end
-
   // Assertions
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(inj_rd_go && scrub_rd_go));
@@ -344,6 +352,9 @@ module mzp_ram_maint #(
   end
   a_check_without_write_back :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_check |-> !wb_valid);
+  a_one_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wb_valid || scrub_check) |-> (inj_state inside {INJ_IDLE, INJ_READ}));
   a_one_scrub_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_rd_go |-> !scrub_busy && !wb_valid);
   a_idle_in_init :

@@ -7,6 +7,9 @@ module mzp_ram_tp #(
     // Register the codeword ahead of the decoder for macros too slow to decode in their own cycle.
     // Read data, forwarded data and error flags then come two cycles after the request.
     parameter bit READ_REG = 1'b0,
+    // Register the scrub and injection commands in the wrapper. Clear it where the caller
+    // registers one copy of the commands for several wrappers.
+    parameter bit CTL_REG = 1'b1,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                               clk,
@@ -79,7 +82,8 @@ module mzp_ram_tp #(
       .RAM_ID     (RAM_ID),
       .SINGLE_PORT(1'b0),
       .INIT_DEPTH (INIT_DEPTH),
-      .READ_REG   (READ_REG)
+      .READ_REG   (READ_REG),
+      .CTL_REG    (CTL_REG)
   ) u_maint (
       .clk             (clk),
       .rst_n           (rst_n),
