@@ -113,6 +113,33 @@ module mzp_reasm_ctxram #(
     wq_hdr <= hdr_wdata;
   end
 
+  // Register the scrub and injection commands once for every wrapper here
+  logic ctl_scrub_tick;
+  logic ctl_inj_valid;
+  mzp_ram_ctl_t ctl_word;
+  mzp_ram_ctl_t ram_ctl_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_scrub_tick <= 1'b0;
+      ctl_inj_valid  <= 1'b0;
+    end else begin
+      ctl_scrub_tick <= ram_ctl.scrub_tick;
+      ctl_inj_valid  <= ram_ctl.inj_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctl_word <= ram_ctl;
+  end
+
+  always_comb begin
+    ram_ctl_q = ctl_word;
+    ram_ctl_q.init_start = ram_ctl.init_start;
+    ram_ctl_q.scrub_tick = ctl_scrub_tick;
+    ram_ctl_q.inj_valid = ctl_inj_valid;
+  end
+
   // Remember whose words are on the RAM outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_ctx_q <= '0;
@@ -120,9 +147,10 @@ module mzp_reasm_ctxram #(
   end
 
   mzp_ram_tp #(
-      .DATA_W(STATE_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_STATE)
+      .DATA_W (STATE_W),
+      .DEPTH  (NUM_CTX),
+      .RAM_ID (RAM_ID_STATE),
+      .CTL_REG(1'b0)
   ) u_state (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -135,15 +163,16 @@ module mzp_reasm_ctxram #(
       .rdata      (st_ram),
       .rerr_corr  (unused_st_corr),
       .rerr_uncorr(st_ram_uncorr),
-      .ctl        (ram_ctl),
+      .ctl        (ram_ctl_q),
       .err        (ram_err[0]),
       .init_done  (st_init_done)
   );
 
   mzp_ram_tp #(
-      .DATA_W(SLOT_W),
-      .DEPTH (NUM_CTX),
-      .RAM_ID(RAM_ID_AUX)
+      .DATA_W (SLOT_W),
+      .DEPTH  (NUM_CTX),
+      .RAM_ID (RAM_ID_AUX),
+      .CTL_REG(1'b0)
   ) u_slot (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -156,7 +185,7 @@ module mzp_reasm_ctxram #(
       .rdata      (slot_ram),
       .rerr_corr  (unused_slot_corr),
       .rerr_uncorr(slot_ram_uncorr),
-      .ctl        (ram_ctl),
+      .ctl        (ram_ctl_q),
       .err        (aux_err[0]),
       .init_done  (aux_init_done[0])
   );
@@ -164,9 +193,10 @@ module mzp_reasm_ctxram #(
   for (genvar b = 0; b < NUM_STG; b++) begin : g_stg
     logic unused_corr;
     mzp_ram_tp #(
-        .DATA_W(SLOT_BITS),
-        .DEPTH (NUM_CTX),
-        .RAM_ID(RAM_ID_AUX)
+        .DATA_W (SLOT_BITS),
+        .DEPTH  (NUM_CTX),
+        .RAM_ID (RAM_ID_AUX),
+        .CTL_REG(1'b0)
     ) u_stg (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -179,7 +209,7 @@ module mzp_reasm_ctxram #(
         .rdata      (stg_ram[b]),
         .rerr_corr  (unused_corr),
         .rerr_uncorr(stg_ram_uncorr[b]),
-        .ctl        (ram_ctl),
+        .ctl        (ram_ctl_q),
         .err        (aux_err[1+b]),
         .init_done  (aux_init_done[1+b])
     );
@@ -198,9 +228,10 @@ module mzp_reasm_ctxram #(
     end else begin : g_bank
       logic unused_corr;
       mzp_ram_tp #(
-          .DATA_W(SLOT_BITS),
-          .DEPTH (NUM_CTX),
-          .RAM_ID(RAM_ID_AUX)
+          .DATA_W (SLOT_BITS),
+          .DEPTH  (NUM_CTX),
+          .RAM_ID (RAM_ID_AUX),
+          .CTL_REG(1'b0)
       ) u_hdr (
           .clk        (clk),
           .rst_n      (rst_n),
@@ -213,7 +244,7 @@ module mzp_reasm_ctxram #(
           .rdata      (hdr_ram[b]),
           .rerr_corr  (unused_corr),
           .rerr_uncorr(hdr_ram_uncorr[b]),
-          .ctl        (ram_ctl),
+          .ctl        (ram_ctl_q),
           .err        (aux_err[1+NUM_STG+b]),
           .init_done  (aux_init_done[1+NUM_STG+b])
       );
