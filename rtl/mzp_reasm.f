@@ -5,6 +5,7 @@ rtl/reasm/mzp_reasm_outq.sv
 rtl/reasm/mzp_reasm_cellq.sv
 rtl/reasm/mzp_reasm_werr.sv
 rtl/reasm/mzp_reasm_fab_place.sv
+rtl/reasm/mzp_reasm_fab_cell.sv
 rtl/reasm/mzp_reasm_finq.sv
 rtl/reasm/mzp_reasm_scan.sv
 rtl/reasm/mzp_reasm_ctxram.sv

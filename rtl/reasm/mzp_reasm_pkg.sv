@@ -98,6 +98,25 @@ package mzp_reasm_pkg;
     mzp_chunk_t chunk;
   } mzp_reasm_slot_t;
 
+  // Fabric stream context
+  localparam int unsigned FAB_POS_W = 15;
+
+  typedef struct packed {
+    logic open;
+    logic [SEQ_W-1:0] exp_seq;
+    logic [1:0] start_slot;
+    logic [FAB_POS_W-1:0] pos;
+    logic [FAB_POS_W-1:0] plen;
+    mzp_chunk_t head;
+    mzp_chunk_t cur;
+    mzp_nchunk_t nchunks;
+    logic req;
+    logic toggle;
+    logic [GEN_W-1:0] gen;
+    logic [TS_W-1:0] timestamp;
+    logic [TS_W-1:0] last_seen;
+  } mzp_reasm_fab_st_t;
+
   // Chunk write response tracking
   function automatic logic mark_reached(logic [MARK_W-1:0] count, logic [MARK_W-1:0] mark);
     logic [MARK_W-1:0] diff;
