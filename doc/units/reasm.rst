@@ -26,8 +26,10 @@ Module                     Contents
 =========================  ===================================================================
 ``mzp_reasm``              The paths, the time-out scan, commit, release arbiter and registers
 ``mzp_reasm_line``         Context engine for line-format beats, used by the line and processor
+``mzp_reasm_line_in``      Input FIFO with replay and issue stage of a line engine
 ``mzp_reasm_pgear``        Processor gearbox, 8-byte beats to 32-byte beats
-``mzp_reasm_fab``          Context engine for cells
+``mzp_reasm_fab``          Context engine for cells, with its FIFO, context RAMs and queues
+``mzp_reasm_fab_cell``     Checks, next context state and queue pushes of one cell
 ``mzp_reasm_cellq``        Fabric receive FIFO, credits, issue stage and control-cell output
 ``mzp_reasm_fab_place``    Placement of a cell's bytes in DRAM beats and header banks
 ``mzp_reasm_ctxram``       Context state, allocation slot, staging and header banks of a path
