@@ -9,6 +9,7 @@ rtl/reasm/mzp_reasm_fab_cell.sv
 rtl/reasm/mzp_reasm_finq.sv
 rtl/reasm/mzp_reasm_scan.sv
 rtl/reasm/mzp_reasm_ctxram.sv
+rtl/reasm/mzp_reasm_line_in.sv
 rtl/reasm/mzp_reasm_line.sv
 rtl/reasm/mzp_reasm_fab.sv
 rtl/reasm/mzp_reasm_pgear.sv

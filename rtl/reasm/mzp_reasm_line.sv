@@ -78,7 +78,6 @@ module mzp_reasm_line #(
   localparam int unsigned NUM_STG = 3;
   localparam int unsigned NUM_HDR = 9;
   localparam int unsigned SLOT_BITS = SLOT_BYTES * 8;
-  localparam int unsigned IPW = $clog2(IN_DEPTH);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FCW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned WCW = $clog2(WR_DEPTH + 1);
@@ -101,81 +100,39 @@ module mzp_reasm_line #(
 
 
   // ---------------------------------------------------------------------------
-  // Input FIFO with replay
+  // Input FIFO and issue stage
 
-  mzp_reasm_beat_t in_mem[IN_DEPTH];
-  logic [IPW:0] in_wr_ptr;
-  logic [IPW:0] in_issue_ptr;
-  logic [IPW:0] in_commit_ptr;
-  logic [IPW:0] in_count;
-  logic in_push;
-
-  assign in_count = in_wr_ptr - in_commit_ptr;
-  assign in_ready = run && (in_count < (IPW + 1)'(IN_DEPTH));
-  assign in_push  = in_valid && in_ready;
-
-  always_ff @(posedge clk) begin
-    if (in_push) in_mem[in_wr_ptr[IPW-1:0]] <= in_beat;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Issue stage
-
-  logic tmo_inflight;
-  logic issue_tmo;
-  logic issue_beat;
   logic issue;
   logic [AW-1:0] issue_ctx;
   logic stall;
   logic s1_done;
-
-  logic s0_valid;
-  logic s0_tmo;
-  logic [AW-1:0] s0_ctx;
-  mzp_reasm_beat_t s0_beat;
   logic s1_valid;
   logic s1_tmo;
   logic [AW-1:0] s1_ctx;
   mzp_reasm_beat_t s1_beat;
 
-  assign issue_tmo = run && tmo_valid && !tmo_inflight;
-  assign issue_beat = run && !issue_tmo && (in_issue_ptr != in_wr_ptr);
-  assign issue = issue_tmo || issue_beat;
-  assign issue_ctx = issue_tmo ? tmo_ctx : AW'(in_mem[in_issue_ptr[IPW-1:0]].ctx);
-
-  // Replay from the committed entry after a stall
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_wr_ptr <= '0;
-      in_issue_ptr <= '0;
-      in_commit_ptr <= '0;
-      s0_valid <= 1'b0;
-      s0_tmo <= 1'b0;
-      s0_ctx <= '0;
-      s1_valid <= 1'b0;
-      s1_tmo <= 1'b0;
-      s1_ctx <= '0;
-    end else begin
-      if (in_push) in_wr_ptr <= in_wr_ptr + 1'b1;
-      if (s1_done && !s1_tmo) in_commit_ptr <= in_commit_ptr + 1'b1;
-      if (stall) begin
-        in_issue_ptr <= in_commit_ptr;
-      end else if (issue_beat) begin
-        in_issue_ptr <= in_issue_ptr + 1'b1;
-      end
-      s0_valid <= issue && !stall;
-      s0_tmo   <= issue_tmo;
-      s0_ctx   <= issue_ctx;
-      s1_valid <= s0_valid && !stall;
-      s1_tmo   <= s0_tmo;
-      s1_ctx   <= s0_ctx;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s0_beat <= in_mem[in_issue_ptr[IPW-1:0]];
-    s1_beat <= s0_beat;
-  end
+  mzp_reasm_line_in #(
+      .NUM_CTX (NUM_CTX),
+      .IN_DEPTH(IN_DEPTH)
+  ) u_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run      (run),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_beat  (in_beat),
+      .tmo_valid(tmo_valid),
+      .tmo_ctx  (tmo_ctx),
+      .tmo_done (tmo_done),
+      .stall    (stall),
+      .s1_done  (s1_done),
+      .issue    (issue),
+      .issue_ctx(issue_ctx),
+      .s1_valid (s1_valid),
+      .s1_tmo   (s1_tmo),
+      .s1_ctx   (s1_ctx),
+      .s1_beat  (s1_beat)
+  );
 
   // ---------------------------------------------------------------------------
   // Context RAMs
@@ -233,20 +190,6 @@ module mzp_reasm_line #(
       .ram_err     (ram_err),
       .init_done   (init_done)
   );
-
-  // ---------------------------------------------------------------------------
-  // Time-out checks
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tmo_inflight <= 1'b0;
-    end else begin
-      if (issue_tmo && !stall) tmo_inflight <= 1'b1;
-      if ((s1_valid && s1_tmo) || (s0_valid && s0_tmo && stall)) tmo_inflight <= 1'b0;
-    end
-  end
-
-  assign tmo_done = s1_done && s1_tmo;
 
   // ---------------------------------------------------------------------------
   // Output queues
@@ -681,11 +624,6 @@ module mzp_reasm_line #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_valid && !s1_tmo |-> AW'(beat.ctx) == s1_ctx);
 
-  a_in_ready_run :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !in_ready);
-  a_commit_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid && !s1_tmo |-> in_commit_ptr != in_wr_ptr);
   a_no_slot_left_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_done && !st_uncorr && done_pkt |-> !st_next.req);
