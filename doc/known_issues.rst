@@ -167,5 +167,5 @@ Weaknesses
        gained its calendar, and the equivalence check now runs out of its budget on it.
    * - Repeated logic and long files
      - Parts of output segmentation's line and processor streams are written twice rather than
-       shared. ``mzp_reasm_fab.sv`` (about 700 lines) and ``mzp_linesched.sv`` (about 1,100
-       lines with declarations) are past about 600 lines of logic and are to be split.
+       shared. ``mzp_linesched.sv`` (about 1,100 lines with declarations) is past about 600
+       lines of logic and is to be split.
