@@ -2,8 +2,6 @@
 # Synthesis of one top at the slow corner of IHP SG13G2
 # usage: tools/synth.sh TOP "FILE_LISTS" "PARAMETERS" SDC OUT_DIR
 # SYNTH_THREADS sets the threads (all cores by default), SYNTH_MEM_MAX_BITS the largest flop array.
-# SYNTH_CHECKPOINT names a folder for gatesyn's checkpoints, so that a killed run started again with
-# the same words goes on where it stood.
 set -euo pipefail
 top=$1
 lists=$2
@@ -24,13 +22,7 @@ mkdir -p "$out"
 export SYNTH_THREADS=${SYNTH_THREADS:-$(nproc)}
 echo "synth: $top into $out on $SYNTH_THREADS threads"
 set +e
-checkpoint=()
-if [ -n "${SYNTH_CHECKPOINT:-}" ]; then
-  mkdir -p "$SYNTH_CHECKPOINT"
-  checkpoint=(-checkpoint "$SYNTH_CHECKPOINT")
-  echo "synth: checkpoints in $SYNTH_CHECKPOINT"
-fi
-gatesyn "${checkpoint[@]}" --run-record "$out/run.json" "$(dirname "$0")/synth.tcl" \
+gatesyn --run-record "$out/run.json" "$(dirname "$0")/synth.tcl" \
   "$top" "$lists" "$params" "$sdc" "$out" 2>&1 | tee "$out/synth.log"
 status=${PIPESTATUS[0]}
 set -e
