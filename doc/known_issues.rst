@@ -60,17 +60,22 @@ Missed targets
        completed.
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
-       with little to spare: reassembly 0.03 ns, line scheduler 0.04 ns, fabric scheduler
-       0.04 ns, statistics 0.07 ns, queue manager 0.09 ns, exact match 0.17 ns, resolution
-       0.27 ns, output segmentation 0.32 ns, control 0.40 ns, general filter 0.80 ns. The memory
-       port (0.004 ns), route lookup (0.05 ns) and the buffer manager (0.19 ns) were last
-       measured before their modules were split and before the RAM maintenance change.
+       with little to spare. After the RAM maintenance registers were shared, reassembly met it
+       by 0.02 ns, the memory port and route lookup by 0.05 ns, the buffer manager by 0.26 ns
+       and the queue manager by 0.29 ns. The line scheduler (0.04 ns), fabric scheduler
+       (0.04 ns), statistics (0.07 ns), exact match (0.17 ns), resolution (0.27 ns), output
+       segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns) were last
+       measured before that change.
    * - Reassembly size
-     - 605,668 cells and 114,298 registers (``make synth-unit-reasm``), against 590,505 and
-       103,308 before its rework. Staging and header buffers are in SRAM macros. About 17% of
-       its gates are the RAM wrappers' maintenance registers, and about a quarter are flop queues
-       that carry 128-byte headers (finish queues) or DRAM beats (write queues), which were
-       deepened to reach one cell per cycle.
+     - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
+       114,298. The saving is in the RAM wrappers' maintenance logic: a wrapper's scrub and
+       injection share one codeword register, and each path registers the maintenance
+       commands once for all of its context RAMs. The unit is still far larger than its
+       storage. The finish queues (1,236-bit entries, 6, 8 and 2 deep) and the write queues
+       (612-bit entries, 10, 12 and 2 deep) stay in flops, because the kit's two-port macros
+       are at most 32 bits wide and 64 words deep. The line finish queue alone would take 39
+       macros of 64 by 32 bits (about 2.05 mm²) to hold six entries. Taking the headers out
+       of the finish queues needs a change to how commit receives them and is not done.
    * - CI in ten minutes
      - Not met. The default-build tests with full route tables, the classification tests and
        their Verilator builds add about 600 test runs and 36 Verilator builds. The route table
