@@ -298,25 +298,46 @@ module mzp_qm_deq
   end
 
   // Register the response and the empty event
+  // The descriptor is registered as it leaves the decoder and zeroed behind the register. The
+  // decoder's error flag comes too late to gate every bit of the word in its own cycle.
+  mzp_deq_rsp_t rsp_q;
+  mzp_desc_t rsp_desc_q;
+  logic rsp_desc_ok;
+
   assign cd_next_ok = c_d_nonempty && c_d_two && !cd_flush && !c_d_after_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_desc_q  <= '0;
+      rsp_desc_ok <= 1'b0;
+    end else begin
+      rsp_desc_q  <= desc_rdata;
+      rsp_desc_ok <= c_d_nonempty && !cd_desc_bad;
+    end
+  end
+
+  always_comb begin
+    rsp = rsp_q;
+    rsp.desc = rsp_desc_ok ? rsp_desc_q : '0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid <= 1'b0;
       rsp_line <= 1'b0;
-      rsp <= '0;
+      rsp_q <= '0;
       d_evt_valid <= 1'b0;
       d_evt_fab <= 1'b0;
       d_evt <= '0;
     end else begin
       rsp_valid <= c_d.valid && (c_d.src != SRC_DROP);
       rsp_line <= (c_d.src == SRC_LINE_DEQ);
-      rsp.qid <= c_d.qid;
-      rsp.desc <= (c_d_nonempty && !cd_desc_bad) ? desc_rdata : '0;
-      rsp.err <= !c_d_nonempty || cd_desc_bad;
-      rsp.next_valid <= cd_next_ok;
-      rsp.next_len <= cd_next_ok ? c_d_next.len : '0;
-      rsp.next_nchunks <= cd_next_ok ? c_d_next.nch : '0;
+      rsp_q.qid <= c_d.qid;
+      rsp_q.desc <= '0;
+      rsp_q.err <= !c_d_nonempty || cd_desc_bad;
+      rsp_q.next_valid <= cd_next_ok;
+      rsp_q.next_len <= cd_next_ok ? c_d_next.len : '0;
+      rsp_q.next_nchunks <= cd_next_ok ? c_d_next.nch : '0;
 
       d_evt_valid <= c_d.valid && c_d_nonempty && (cd_flush || ((c_d.src == SRC_DROP) && !c_d_two));
       d_evt_fab <= (c_d.qid.kind == QK_VOQ);
