@@ -51,13 +51,15 @@ Missed targets
        the length of the packet behind the new head in the dequeue response and an overlapped
        calendar.
    * - 80 MHz at the slow corner, whole block
-     - Missed by 0.09 ns by the layout estimate of ``make synth`` (1,664,504 cells), before
-       the last changes to the fabric scheduler, output segmentation, the queue manager and
-       reassembly. The latest path runs from the queue manager's descriptor macro through its
-       decoder into the release register of a dropped packet. Registering that release needs one
-       more release in flight in the queue manager's room accounting and keeps the release
-       order, which its bench checks. This is the first whole-block run after the units were
-       completed.
+     - Missed by 0.02 ns by the layout estimate of ``make synth`` (1,888,439 cells, 335,338
+       registers). The latest paths run from the queue manager's descriptor macro through its
+       decoder straight into flops: the dequeue response's descriptor and the descriptor RAM's
+       scrub write-back register. The releases and the response's error zeroing, which the
+       first whole-block runs found late by 0.09 ns and 0.25 ns, were moved behind their
+       registers. Decoding in the macro's read cycle leaves no margin. Setting ``READ_REG`` on
+       the descriptor RAM adds a cycle to the dequeue stages, which is not done yet. The
+       estimate gives the latest paths by kind only, so slacks per unit are those of the unit
+       runs below.
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
