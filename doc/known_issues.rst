@@ -63,8 +63,8 @@ Missed targets
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
-       by 0.02 ns, the memory port and route lookup by 0.05 ns, the buffer manager by 0.26 ns
-       and the queue manager by 0.29 ns. The line scheduler (0.04 ns), fabric scheduler
+       by 0.02 ns, the memory port and route lookup by 0.05 ns, the queue manager by 0.19 ns
+       and the buffer manager by 0.26 ns. The line scheduler (0.04 ns), fabric scheduler
        (0.04 ns), statistics (0.07 ns), exact match (0.17 ns), resolution (0.27 ns), output
        segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns) were last
        measured before that change.
