@@ -92,26 +92,33 @@ Missed targets
        the length of the packet behind the new head in the dequeue response and a calendar that
        overlaps the commands of different interfaces.
    * - 80 MHz at the slow corner, whole block
-     - Missed by 0.09 ns by the layout estimate of ``make synth`` (1,664,504 cells), before
-       the last changes to the fabric scheduler, output segmentation, the queue manager and
-       reassembly. The latest path runs from the queue manager's descriptor macro through its
-       decoder into the release register of a dropped packet. Registering that release needs one
-       more release in flight in the queue manager's room accounting and keeps the release
-       order, which its bench checks. This is the first whole-block run after the units were
-       completed.
+     - Missed by 0.02 ns by the layout estimate of ``make synth`` (1,888,439 cells, 335,338
+       registers). The latest paths run from the queue manager's descriptor macro through its
+       decoder straight into flops: the dequeue response's descriptor and the descriptor RAM's
+       scrub write-back register. The releases and the response's error zeroing, which the
+       first whole-block runs found late by 0.09 ns and 0.25 ns, were moved behind their
+       registers. Decoding in the macro's read cycle leaves no margin. Setting ``READ_REG`` on
+       the descriptor RAM adds a cycle to the dequeue stages, which is not done yet. The
+       estimate gives the latest paths by kind only, so slacks per unit are those of the unit
+       runs below.
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
-       with little to spare: reassembly 0.03 ns, line scheduler 0.025 ns, fabric scheduler
-       0.04 ns, queue manager 0.09 ns, exact match 0.17 ns, statistics 0.19 ns, resolution
-       0.27 ns, output segmentation 0.32 ns, control 0.40 ns, general filter 0.80 ns. The memory
-       port (0.004 ns), route lookup (0.05 ns) and the buffer manager (0.19 ns) were last
-       measured before their modules were split and before the RAM maintenance change.
+       with little to spare. After the RAM maintenance registers were shared, reassembly met it
+       by 0.02 ns, the line scheduler by 0.025 ns, the memory port and route lookup by 0.05 ns,
+       statistics by 0.19 ns, the queue manager by 0.19 ns and the buffer manager by 0.26 ns.
+       The fabric scheduler (0.04 ns), exact match (0.17 ns), resolution (0.27 ns), output
+       segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns) were last
+       measured before that change.
    * - Reassembly size
-     - 605,668 cells and 114,298 registers (``make synth-unit-reasm``), against 590,505 and
-       103,308 before its rework. Staging and header buffers are in SRAM macros. About 17% of
-       its gates are the RAM wrappers' maintenance registers, and about a quarter are flop queues
-       that carry 128-byte headers (finish queues) or DRAM beats (write queues), which were
-       deepened to reach one cell per cycle.
+     - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
+       114,298. The saving is in the RAM wrappers' maintenance logic: a wrapper's scrub and
+       injection share one codeword register, and each path registers the maintenance
+       commands once for all of its context RAMs. The unit is still far larger than its
+       storage. The finish queues (1,236-bit entries, 6, 8 and 2 deep) and the write queues
+       (612-bit entries, 10, 12 and 2 deep) stay in flops, because the kit's two-port macros
+       are at most 32 bits wide and 64 words deep. The line finish queue alone would take 39
+       macros of 64 by 32 bits (about 2.05 mm²) to hold six entries. Taking the headers out
+       of the finish queues needs a change to how commit receives them and is not done.
    * - CI in ten minutes
      - Not met. ``make ci`` runs 628 test runs and 27 Verilator builds, lint and elaboration of
        eight builds in one job pool, then 30 mutants, and prints its wall time, core count and
@@ -219,5 +226,4 @@ Weaknesses
        gained its calendar, and the equivalence check now runs out of its budget on it.
    * - Repeated logic and long files
      - Parts of output segmentation's line and processor streams are written twice rather than
-       shared. ``mzp_reasm_fab.sv`` (about 700 lines) is past about 600 lines of logic and is
-       to be split.
+       shared.
