@@ -298,8 +298,26 @@ Rate exchange
 
 Every port paces each of its VOQs at a rate that the VOQ's destination port
 allocates. Rates are in units of 2^-16 cells per cycle, and an output port's
-capacity ``C`` is the ``CAPACITY`` register of its fabric scheduler. The
-ports exchange backlog reports and rate sets in control cells. Every 256
+capacity ``C`` is the ``CAPACITY`` register of its fabric scheduler. A
+fabric link carries 32,000 units (a 64-byte cell every 2.048 cycles, 20 Gb/s
+at 80 MHz), and the control cells from the other ports take 256 units each.
+``CAPACITY`` therefore resets to the data rate of the link at the build's
+number of fabric ports ``N``:
+
+    ``C = 32,000 - 256 * (N - 1)``
+
+which is 31,232 at 4 ports, 28,160 at 16 and 24,064 at 32.
+
+A VOQ is charged the fabric slots that its packets take, so that the data
+cells toward an output never pass ``C``. A packet of ``len`` bytes takes
+``ceil((len + 16) / 16)`` slots from the slot where it starts (see `Fabric
+cells`_). It is also charged the rest of the cell that it leaves when it
+starts at slot 0 of the next cell, and the padding of the cell that it
+closes as the last packet of a burst. A burst that ends on a dequeue error
+charges the padding of its open cell. The charge may pass the cells sent
+when the next burst continues the same stream in the open cell.
+
+The ports exchange backlog reports and rate sets in control cells. Every 256
 cycles (one period) each port sends one control cell to every other port,
 ahead of data and under the same credits. A port numbers its periods modulo
 256, and a rate set is numbered by the period in whose cells it is first

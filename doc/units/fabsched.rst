@@ -140,8 +140,12 @@ refreshed in turn, one per cycle, so each bucket gets ``NUM_VOQ`` times its
 applied rate once every ``NUM_VOQ`` cycles. The tokens carried over are capped
 at ``PACE_BURST`` cells before the refresh is added, so a VOQ whose round of
 rate is larger than the cap still gets its whole rate, and a bucket holds at
-most ``PACE_BURST`` cells plus one round. Every dequeued packet takes ``(len + 16) / 64`` cells from its bucket
-when its response arrives, with the fraction kept. A VOQ has tokens while its
+most ``PACE_BURST`` cells plus one round. Every dequeue response charges
+its bucket the 16-byte slots that the interface specification's Rate
+exchange section gives for it. A tracker follows the open cell of the
+burst being charged (its slot and whether it holds a start), so that a
+packet pays the slots it skips to reach the next cell and a burst's last
+packet, or an error response, pays the padding of the cell it closes. A VOQ has tokens while its
 bucket is above zero, so one packet can take it below zero and the VOQ waits
 until the refreshes have paid that back. Pacing applies while ``XCHG_CTRL``
 bit 1 is set. With the bit clear, every VOQ has tokens and no packet is
@@ -291,7 +295,7 @@ Register          Offset  Access  Meaning
 ``EMPTY_DEQS``    0x020   RO      Dequeue responses with ``err`` set, speculative ones included
 ``XCHG_CTRL``     0x024   RW      Bit 0 runs the rate exchange, bit 1 paces the VOQs, reset 0
 ``PORT_ID``       0x028   RW      Number of this port (bits 4:0), reset 0
-``CAPACITY``      0x02C   RW      Output capacity ``C`` in 2^-16 cells per cycle (bits 15:0), reset 32,000
+``CAPACITY``      0x02C   RW      Output capacity ``C`` in 2^-16 cells per cycle (bits 15:0), reset 32,000 less 256 per other port
 ``PACE_BURST``    0x030   RW      Token bucket depth in cells (bits 7:0), reset 4
 ``PERIOD``        0x034   RO      Period (7:0), newest released set (15:8), a set was released (16)
 ``CTRL_SENT``     0x038   RO      Control cells taken by output segmentation

@@ -91,6 +91,8 @@ module tb_fabsched_xchg_core #(
   // Pacer under test in the pace case
   logic pace_enable;
   logic charge_valid;
+  logic charge_packet;
+  logic charge_last;
   logic [$clog2(NV)-1:0] charge_voq;
   logic [LEN_W-1:0] charge_len;
   logic [NV-1:0] pace_ok;
@@ -99,15 +101,17 @@ module tb_fabsched_xchg_core #(
   mzp_fabsched_pace #(
       .CFG(CFG)
   ) pacer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (pace_enable),
-      .burst_cells (8'd4),
-      .applied     (pace_rate),
-      .charge_valid(charge_valid),
-      .charge_voq  (charge_voq),
-      .charge_len  (charge_len),
-      .pace_ok     (pace_ok)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (pace_enable),
+      .burst_cells  (8'd4),
+      .applied      (pace_rate),
+      .charge_valid (charge_valid),
+      .charge_packet(charge_packet),
+      .charge_last  (charge_last),
+      .charge_voq   (charge_voq),
+      .charge_len   (charge_len),
+      .pace_ok      (pace_ok)
   );
 
   // Control cell fields, as the specification lays them out
@@ -479,7 +483,14 @@ module tb_fabsched_xchg_core #(
     dst_credit_ok = '1;
     pace_enable = 0;
     charge_valid = 0;
+    charge_packet = 0;
+    charge_last = 0;
     charge_voq = '0;
+    for (int v = 0; v < NV; v++) begin
+      m_slot[v] = 0;
+      m_sop[v] = 0;
+      m_cells[v] = 0;
+    end
     charge_len = '0;
     pace_rate = '0;
     for (int j = 0; j < PORTS; j++) begin
@@ -518,40 +529,122 @@ module tb_fabsched_xchg_core #(
     if (rc != 0) fail("rates differ from the double-precision computation, see the lines above");
   endtask
 
-  // Greedy sender under the pacer, charging packets of random size
+  // Cells that each VOQ's packets take on the fabric, walked slot by slot: a packet starts in the
+  // slot after the previous one unless the open cell already holds a start, and a burst's last
+  // packet or an error response closes the open cell
+  int m_slot[NV];
+  bit m_sop[NV];
+  longint m_cells[NV];
+
+  function automatic void model_packet(int v, int len, bit last);
+    int need;
+    bit first;
+    need = (len + 16 + 15) / 16;
+    first = 1;
+    if (m_slot[v] != 0 && m_sop[v]) m_slot[v] = 0;
+    while (need > 0) begin
+      int take;
+      if (m_slot[v] == 0) begin
+        m_cells[v]++;
+        m_sop[v] = 0;
+      end
+      if (first) m_sop[v] = 1;
+      first = 0;
+      take = (need < 4 - m_slot[v]) ? need : 4 - m_slot[v];
+      need -= take;
+      m_slot[v] = (m_slot[v] + take) % 4;
+    end
+    if (last || m_slot[v] == 0) begin
+      m_slot[v] = 0;
+      m_sop[v] = 0;
+    end
+  endfunction
+
+  function automatic void model_close(int v);
+    m_slot[v] = 0;
+    m_sop[v] = 0;
+  endfunction
+
+  // Drive one dequeue response into the pacer for a cycle
+  task automatic charge(int v, bit packet, bit last, int len);
+    charge_valid <= 1;
+    charge_packet <= packet;
+    charge_last <= last;
+    charge_voq <= $clog2(NV)'(v);
+    charge_len <= LEN_W'(len);
+    if (packet) model_packet(v, len, last);
+    else model_close(v);
+    @(posedge clk);
+    charge_valid <= 0;
+  endtask
+
+  // Pick the next paced VOQ with tokens, from a rotating start
+  function automatic int pick_paced(longint from);
+    for (int i = 0; i < NV; i++) begin
+      int v;
+      v = int'((from + i) % NV);
+      if (pace_ok[v] && pace_rate[v] != 0) return v;
+    end
+    return -1;
+  endfunction
+
+  // Bursts of random packets on random VOQs at rate zero: after every burst the bucket must have
+  // been charged exactly four slots for every cell that the burst opened
+  task automatic run_pace_charge();
+    int bursts;
+    pace_enable = 1;
+    repeat (2 * NV) @(posedge clk);
+    bursts = 0;
+    for (int b = 0; b < 1500; b++) begin
+      int v;
+      int n;
+      v = $urandom_range(0, NV - 1);
+      n = $urandom_range(1, 4);
+      for (int i = 0; i < n; i++) begin
+        int len;
+        bit last;
+        case ($urandom_range(0, 7))
+          0, 1, 2: len = $urandom_range(20, 48);
+          3, 4: len = $urandom_range(49, 129);
+          5, 6: len = $urandom_range(130, 1500);
+          default: len = $urandom_range(20, 9216);
+        endcase
+        last = (i == n - 1) && ($urandom_range(0, 4) != 0);
+        charge(v, 1, last, len);
+      end
+      if (m_slot[v] != 0) charge(v, 0, 0, 0);
+      #1;
+      if (-pacer.tokens[v] != m_cells[v] * 65536) begin
+        fail($sformatf("VOQ %0d charged %0d, expected %0d cells", v, -pacer.tokens[v], m_cells[v]));
+        if (errors > 10) break;
+      end
+      bursts++;
+    end
+    $display("checked the charge of %0d bursts", bursts);
+  endtask
+
+  // Greedy sender under the pacer, in bursts of packets of random size that end at random or when
+  // the VOQ runs out of tokens
   task automatic run_pace();
-    int unsigned bytes[NV];
     longint cycles;
+    int cur;
     pace_enable = 1;
     for (int v = 0; v < NV; v++) begin
       pace_rate[v] = 16'((v % 4 == 0) ? $urandom_range(100, 2000) : 0);
-      bytes[v] = 0;
     end
     repeat (2000) @(posedge clk);
     cycles = 200000;
+    cur = -1;
     for (longint c = 0; c < cycles; c++) begin
-      int pick;
-      pick = -1;
-      for (int i = 0; i < NV; i++) begin
-        int v;
-        v = (c + i) % NV;
-        if (pace_ok[v] && pace_rate[v] != 0) begin
-          pick = v;
-          break;
-        end
-      end
-      if (pick >= 0) begin
-        int len;
-        len = $urandom_range(64, 1500);
-        charge_valid <= 1;
-        charge_voq <= $clog2(NV)'(pick);
-        charge_len <= LEN_W'(len);
-        bytes[pick] += len + 16;
+      if (cur < 0) cur = pick_paced(c);
+      if (cur >= 0) begin
+        bit last;
+        last = !pace_ok[cur] || $urandom_range(0, 2) == 0;
+        charge(cur, 1, last, $urandom_range(64, 1500));
+        if (last) cur = -1;
       end else begin
-        charge_valid <= 0;
+        @(posedge clk);
       end
-      @(posedge clk);
-      charge_valid <= 0;
       repeat (3) @(posedge clk);
       c += 3;
     end
@@ -560,24 +653,21 @@ module tb_fabsched_xchg_core #(
       real got;
       if (pace_rate[v] == 0) continue;
       want = real'(pace_rate[v]) / 65536.0 * cycles;
-      got = real'(bytes[v]) / 64.0;
-      if (got > want + 4 + 1516.0 / 64 * 2 || got < want - 4 - 1516.0 / 64 * 2) begin
+      got = real'(m_cells[v]);
+      if (got > want + 4 + 1531.0 / 64 * 2 || got < want - 4 - 1531.0 / 64 * 2) begin
         fail($sformatf("VOQ %0d sent %.1f cells against %.1f at rate %0d", v, got, want, pace_rate[v]));
       end
     end
     $display("paced %0d VOQs over %0d cycles", NV / 4, cycles);
   endtask
 
-  // One VOQ at the whole capacity and one at a quarter, 65-byte packets, one packet a cycle at most
+  // One VOQ at the whole capacity and one at a quarter, 65-byte packets in bursts of one packet,
+  // at most one a cycle
   task automatic run_pace_full();
-    longint bytes[NV];
     longint cycles;
     int unsigned next;
     pace_enable = 1;
-    for (int v = 0; v < NV; v++) begin
-      pace_rate[v] = '0;
-      bytes[v] = 0;
-    end
+    for (int v = 0; v < NV; v++) pace_rate[v] = '0;
     pace_rate[0] = 16'(32000);
     pace_rate[5] = 16'(8000);
     repeat (2000) @(posedge clk);
@@ -585,36 +675,23 @@ module tb_fabsched_xchg_core #(
     next = 0;
     for (longint c = 0; c < cycles; c++) begin
       int pick;
-      pick = -1;
-      for (int i = 0; i < NV; i++) begin
-        int v;
-        v = (next + i) % NV;
-        if (pace_ok[v] && pace_rate[v] != 0) begin
-          pick = v;
-          break;
-        end
-      end
+      pick = pick_paced(next);
       if (pick >= 0) begin
-        charge_valid <= 1;
-        charge_voq <= $clog2(NV)'(pick);
-        charge_len <= LEN_W'(65);
-        bytes[pick] += 65 + 16;
+        charge(pick, 1, 1, 65);
         next = (pick + 1) % NV;
       end else begin
-        charge_valid <= 0;
+        @(posedge clk);
       end
-      @(posedge clk);
     end
-    charge_valid <= 0;
     for (int v = 0; v < NV; v++) begin
       real want;
       real got;
       real above;
       if (pace_rate[v] == 0) continue;
       want = real'(pace_rate[v]) / 65536.0 * cycles;
-      got = real'(bytes[v]) / 64.0;
+      got = real'(m_cells[v]);
       // The bucket starts full with the burst and one round, and the window can hold one round more
-      above = 4 + 2 * real'(pace_rate[v]) * NV / 65536.0 + 2 * 81.0 / 64;
+      above = 4 + 2 * real'(pace_rate[v]) * NV / 65536.0 + 2 * 2.0;
       if (got < 0.99 * want || got > want + above) begin
         fail($sformatf("VOQ %0d sent %.1f cells against %.1f at rate %0d", v, got, want, pace_rate[v]));
       end
@@ -773,6 +850,12 @@ module tb_fabsched_xchg_core #(
         setup(32000);
         enable = 0;
         run_pace_full();
+      end
+
+      "pace_charge": begin
+        setup(32000);
+        enable = 0;
+        run_pace_charge();
       end
 
       default: fail($sformatf("unknown test %s", test));

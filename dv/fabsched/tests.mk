@@ -91,6 +91,12 @@ fabsched_pace_full_FILES    := $(XCHG_FILES)
 fabsched_pace_full_PLUSARGS := +test=pace_full
 fabsched_pace_full_SEEDS    := 1
 
+TESTS += fabsched_pace_charge
+fabsched_pace_charge_TOP      := tb_fabsched_xchg
+fabsched_pace_charge_FILES    := $(XCHG_FILES)
+fabsched_pace_charge_PLUSARGS := +test=pace_charge
+fabsched_pace_charge_SEEDS    := 1 2
+
 TESTS += fabsched_outreset
 fabsched_outreset_TOP      := tb_fabsched_xchg
 fabsched_outreset_FILES    := $(XCHG_FILES)

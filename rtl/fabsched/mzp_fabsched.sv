@@ -102,7 +102,10 @@ module mzp_fabsched #(
   localparam logic [11:0] REG_RES_RATE = 12'h054;
   localparam logic [1:0] WIN_APPLIED = 2'd2;
   localparam logic [1:0] WIN_ALLOCATED = 2'd3;
-  localparam logic [15:0] CAPACITY_DEFAULT = 16'd32000;
+  // Leave room on the link for one control cell per period from every other port
+  localparam int unsigned LINK_RATE = 32000;
+  localparam int unsigned CTRL_CELL_RATE = 65536 / 256;
+  localparam logic [15:0] CAPACITY_DEFAULT = 16'(LINK_RATE - CTRL_CELL_RATE * (NUM_PORTS - 1));
   localparam logic [7:0] PACE_BURST_DEFAULT = 8'd4;
 
   typedef enum logic {
@@ -301,15 +304,17 @@ module mzp_fabsched #(
   mzp_fabsched_pace #(
       .CFG(CFG)
   ) u_pace (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (pace_enable),
-      .burst_cells (pace_burst),
-      .applied     (applied),
-      .charge_valid(rsp_valid && !rsp.err),
-      .charge_voq  (VOQ_IDX_W'(rsp.qid.index)),
-      .charge_len  (rsp.desc.len),
-      .pace_ok     (pace_ok)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (pace_enable),
+      .burst_cells  (pace_burst),
+      .applied      (applied),
+      .charge_valid (rsp_valid),
+      .charge_packet(!rsp.err),
+      .charge_last  (rsp_cmd.burst_last),
+      .charge_voq   (VOQ_IDX_W'(rsp.qid.index)),
+      .charge_len   (rsp.desc.len),
+      .pace_ok      (pace_ok)
   );
 
   always_comb begin
