@@ -308,21 +308,25 @@ open unless a fix is named.
        half the capacity each with 65-byte packets offer an output 0.637
        cells per cycle against 0.488.
      - Major
-     - Not fixed yet. Charge packets in slots and the padding of a closed
-       cell, and keep ``CAPACITY`` below the link rate less the control
-       cells.
-     - Not written yet: a top-level count of data cells per destination
-       against the applied rates.
+     - A packet is charged the 16-byte slots it takes, the rest of a cell
+       that already holds a start and the padding of the cell it closes.
+       ``CAPACITY`` resets to 32,000 less 256 for the control cells of every
+       other port (28,160 at 16 ports).
+     - ``fabsched_pace_charge``: 1,500 bursts against a slot-by-slot walk of
+       the packing. The top-level count of data cells per destination is
+       not written yet.
    * - An input counted at its base rate after a silence keeps applying that
        base. If software then raises another input's reservation or lowers
        ``CAPACITY`` so that the reservations pass the capacity, the other
        input's new share is released beside the silent input's old base,
        117% of capacity in the worked case.
      - Major
-     - Not fixed yet. While an input is counted at base, take the last base
-       sent to it out of the capacity before allocating to the others.
-     - Not written yet: the silent-input case of the rate exchange bench and
-       model, with a reservation raised meanwhile.
+     - The output keeps the highest base that each input may fall back to.
+       While an input is counted at base, that base is its rate in every set
+       and is taken out of the capacity before the others are allocated.
+     - ``fabsched_silent`` (another input's reservations raised past the
+       capacity, 32,315 of 32,000 applied before the fix) and the rate
+       exchange model with bases that differ between sets.
    * - The best-effort aggregate sent again without a calendar pop leaves the
        virtual time behind. A flow that becomes backlogged meanwhile gets a
        tag that is too small, and a reserved flow in the next bucket leaves

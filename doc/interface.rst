@@ -392,13 +392,29 @@ the newest.
   the input at its base rate with no backlog, leaves it out of the release
   rule, and needs a report without an echo before it sends valid rates to it
   again.
+* For each input and class, the output also keeps the highest base rate that
+  the input may fall back to, with the reservation that the input last
+  reported. It is kept like the highest rate: a new set raises it to the
+  set's base, an echo lowers it to the highest base sent from the echoed set
+  to the newest one, and a report without an echo raises it to the highest
+  base of the last four sets. A report without an echo also raises the
+  highest rate to this base, because the input may be in fallback.
+* An input counted at its base rate gets that highest base in every set.
+  The allocation first takes the bases of all inputs counted at base out of
+  ``C`` (down to zero) and then allocates the rest to the other inputs by the
+  formulas above, so that a silent input's base never overlaps the shares of
+  the others when reservations rise or ``C`` falls. A set is exempt from the
+  release rule only for the inputs that it counts at base.
 * An input that has had no cell from an output for four periods, or gets one
   with ``rates_valid`` clear, falls back to the last base rate that it
   received from that output and sends no echo until it gets a valid set.
 * After a reset an input applies nothing until it gets a valid set, and an
   output treats the last four sets as unknown, sends ``rates_valid`` clear
   until it has a report without an echo from the input, and keeps the period
-  counter from zero.
+  counter from zero. A kept set stays unknown until a valid set to the input
+  replaces it. The highest base starts at zero, so an input that falls back
+  to a base received before the output's reset, and is silent until it is
+  counted at base, is not taken out of the capacity.
 * A control cell waits for credit on its own and never holds back the cells
   to other destinations that hold credit. A cell that has not been sent when
   the next period's cell to the same destination is due is replaced by it and
@@ -408,9 +424,10 @@ the newest.
 Model check
 ^^^^^^^^^^^
 
-The Murphi model of the exchange (two inputs, one output, three rate sets,
-cells lost, one period late or replaced, a reset of the output) found three
-faults in the rules as first written, which the rules above correct.
+The Murphi model of the exchange (two inputs, one output, two rate sets
+with different bases, cells lost, one period late or replaced, a reset of the
+output) found five faults in the rules as first written, which the rules
+above correct.
 
 .. list-table::
    :header-rows: 1
@@ -430,6 +447,16 @@ faults in the rules as first written, which the rules above correct.
    * - After an output reset, inputs were counted at base four periods early.
      - Silence counts from zero after a reset, and valid rates wait for a
        report without an echo (``fabsched_outreset``).
+   * - An input fell back to a base from an earlier set and was counted at
+       its base, and a later set released a larger rate to the other input
+       beside it.
+     - The highest base is taken out of the capacity while an input is
+       counted at base (``fabsched_silent``).
+   * - After an output reset, an input echoed a set from before the reset
+       whose number an invalid set had reused, and the output lowered its
+       highest rate and base below what the input held.
+     - A kept set stays unknown until a valid set replaces it
+       (``fabsched_outreset``).
 
 Error handling
 --------------

@@ -20,8 +20,15 @@ Failing tests
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
        at 5.76 Gb/s and to the fabric at 8.59 Gb/s of the 10 offered. The line output fell from
        7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
-       calendar pop and a reinsert. The fabric output is limited by one-packet bursts over many
-       VOQs.
+       calendar pop and a reinsert. The fabric output is limited by the rate at which the fabric
+       scheduler starts one-packet bursts over many VOQs (see ``fabsched_spread``).
+   * - ``fabsched_spread``
+     - With every VOQ holding one packet, each burst is one packet, and the scheduler starts one
+       burst per 8.0 cycles against the 4.1 that 10 Gb/s of 64-byte packets needs. A burst waits
+       for its first dequeue response (five cycles in the bench) before it knows whether it ends,
+       and the next burst starts only after that. This is the cause of the fabric figure of
+       ``top_full_line_64``. Starting the next VOQ's dequeue while a burst's first response is
+       outstanding needs bursts of two VOQs in flight, which the scheduler does not have.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 7.1 Gb/s and fabric output 8.7 Gb/s when last measured
        before the SCFQ calendar went in.
@@ -98,9 +105,9 @@ Features not built yet
      - The engine counts the port taps. Drops by reason, admission discards and push-outs stay
        in 32-bit counters of their units.
    * - Rate-exchange tables in RAM
-     - The fabric scheduler's exchange tables (about 24 kbit at 16 ports, 48 at 32) are
-       flip-flops, past the 4,096-bit limit above which arrays go into SRAM macros behind the
-       wrappers.
+     - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
+       bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
+       arrays go into SRAM macros behind the wrappers.
    * - Coverage and formal targets
      - ``make coverage`` and ``make formal`` do not exist yet.
    * - Top-level tests of the processor window and reserved flows
@@ -116,11 +123,13 @@ Weaknesses
    * - Item
      - Reason
    * - Open review findings
-     - The review of the classification, scheduling and control changes found three faults not
-       fixed yet (design review, last table): pacing charges packets by bytes rather than by
-       fabric slots and ``CAPACITY`` sets nothing aside for control cells, an input counted at
-       its base rate can overlap a newly released share when reservations change, and a
-       best-effort aggregate sent again without a calendar pop leaves the virtual time behind.
+     - The review of the classification, scheduling and control changes found one fault not
+       fixed yet (design review, last table): a best-effort aggregate sent again without a
+       calendar pop leaves the virtual time behind.
+   * - Base rates after an output reset
+     - An output forgets the bases it sent when it resets. An input that falls back to a base
+       from before the reset and stays silent until it is counted at base is not taken out of the
+       capacity. Bases also assume the reservation that each input last reported.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight

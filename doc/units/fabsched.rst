@@ -160,12 +160,14 @@ bit 0 is set, a period counter runs, and at the end of every 256 cycles the
 unit does all of the following in one cycle:
 
 * takes the set that the allocator finished as the newest set, keeps the
-  rates sent to each input for the last four sets, raises each input's
-  highest rate and releases the set when the release rule allows,
+  rates and bases sent to each input for the last four sets, raises each
+  input's highest rate and highest base and releases the set when the release
+  rule allows, leaving out the inputs that the set counts at base,
 * counts the silent periods of every input and output, and applies fallback,
 * takes the snapshot of the reports for the next allocation, with this
-  port's own reservations and backlogs toward itself, and with no backlog for
-  inputs counted at base,
+  port's own reservations and backlogs toward itself. An input counted at
+  base enters with its highest base in place of its reservation, no backlog
+  and a flag per port,
 * marks one control cell due for every other port, and counts the cells that
   are still due as lost.
 
@@ -184,9 +186,14 @@ the previous control cell gets its next one once a credit is returned. Received 
 which the unit drains one per cycle except in the boundary cycle. A cell
 whose source is this port or outside the build is ignored.
 
-The tables of reports, snapshots, sets, sent rates, highest rates, applied
-and base rates are flip-flops. Their sizes at the default build are 18 kbit
-on the output side and 6 kbit on the input side.
+The base of a set for an input is its rate when the set is oversubscribed
+and otherwise the lower of its rate and the reservation in the snapshot that
+the set was computed from. An input that raised its reservation in a report
+that never arrived can therefore hold a higher base than the output keeps.
+
+The tables of reports, snapshots, sets, sent rates and bases, highest rates
+and bases, applied and base rates are flip-flops. Their sizes at the default
+build are 28 kbit on the output side and 6 kbit on the input side.
 
 Rate allocator
 ~~~~~~~~~~~~~~
@@ -195,7 +202,9 @@ The allocator (``mzp_fabsched_alloc``) starts in the cycle after a boundary
 and runs in four steps.
 
 #. It sums the reservations and backlogs of one source (eight classes) per
-   cycle.
+   cycle. The bases of sources counted at base are summed apart and taken
+   out of the capacity in one more cycle, and those sources get their base
+   as their rate.
 #. It chooses the case. For the excess share it forms the factor
    ``floor(E * 2^(m+25) / sum(B))``, where ``m`` is the position of the
    leading one of ``sum(B)``, and for the oversubscribed case
@@ -218,8 +227,8 @@ rate:
 =========  ==================  ===========
 Ports      Cycles of the 256   Test
 =========  ==================  ===========
-16         172                 ``fabsched_alloc``
-32         188                 ``fabsched_alloc32``
+16         173                 ``fabsched_alloc``
+32         189                 ``fabsched_alloc32``
 =========  ==================  ===========
 
 Ports
@@ -409,7 +418,7 @@ Test              What it covers
 alloc251          128 reservations of 251 with ``C`` of 32,000, every rate exactly 250 (and 256 of them at 125 in ``alloc251_32``)
 alloc             30 sets of random reports and capacities, undersubscribed and oversubscribed, at 16 ports and at 32 (``alloc32``), with the pass time
 lost              30% of the cells lost each way while backlogs move between inputs, replaced cells, then a release once cells flow
-silent            An input that goes silent, is counted at base after eight periods, and returns with no echo under 40% loss
+silent            An input that goes silent and is counted at base after eight periods, another input's reservations raised past the capacity meanwhile (applied rates within ``CAPACITY``; 32,315 of 32,000 before the highest base was taken out), and the return with no echo under 40% loss
 outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
 pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
 ================  =================================================================

@@ -115,6 +115,7 @@ module tb_fabsched;
   int park_pct;
   bit arrivals_on;
   bit keep_backlog;
+  bit keep_one;
   int burst_bytes;
   int flush_pct;
   bit flush_next[NUM_VOQ];
@@ -402,6 +403,9 @@ module tb_fabsched;
     if (arrivals_on && $urandom_range(99, 0) < arrival_pct) begin
       arrive($urandom_range(NUM_VOQ - 1, 0), $urandom_range(len_hi, len_lo), cyc);
     end
+    if (keep_one) begin
+      for (int v = 0; v < NUM_VOQ; v++) if (voq[v].size() == 0) arrive(v, 64, cyc);
+    end
     if (keep_backlog) begin
       for (int v = 0; v < NUM_VOQ; v++) begin
         while (voq[v].size() < 4) arrive(v, $urandom_range(len_hi, len_lo), cyc);
@@ -480,6 +484,7 @@ module tb_fabsched;
     bit busy;
     arrivals_on = 1'b0;
     keep_backlog = 1'b0;
+    keep_one = 1'b0;
     credit_flip_pct = 0;
     park_pct = 0;
     dst_credit_ok = '1;
@@ -639,6 +644,30 @@ module tb_fabsched;
     $display("rate: with half the dequeue slots, %.2f cycles per packet", per);
     if (per > 4.16) fail($sformatf("%.2f cycles per packet with half the slots, target 4.16", per));
     if (empty_deqs != 0) fail($sformatf("%0d dequeues found the backlogged VOQ empty", empty_deqs));
+    drain(100000);
+    counters_match();
+  endtask
+
+  // Every VOQ holds one 64-byte packet at a time, so that every burst is one packet. The fabric
+  // needs one packet per 4.1 cycles for 10 Gb/s of them.
+  task automatic test_spread();
+    longint first_cyc;
+    longint first_pkts;
+    real per;
+    deq_ready_pct = 100;
+    cmd_ready_pct = 100;
+    credit_flip_pct = 0;
+    park_pct = 0;
+    dst_credit_ok = '1;
+    keep_one = 1'b1;
+    run_next = 1'b1;
+    run_cycles(500);
+    first_cyc  = cyc;
+    first_pkts = pkts;
+    run_cycles(4000);
+    per = real'(cyc - first_cyc) / real'(pkts - first_pkts);
+    $display("spread: one-packet bursts over %0d VOQs, %.2f cycles per packet", NUM_VOQ, per);
+    if (per > 4.1) fail($sformatf("%.2f cycles per packet, target 4.1", per));
     drain(100000);
     counters_match();
   endtask
@@ -829,6 +858,7 @@ module tb_fabsched;
       "burst": test_burst();
       "reset": test_reset();
       "rate": test_rate();
+      "spread": test_spread();
       "close": test_close();
       "hold": test_hold();
       "backlog": test_backlog();

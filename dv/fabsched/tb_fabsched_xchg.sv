@@ -791,6 +791,15 @@ module tb_fabsched_xchg_core #(
         released_before = int'(u_count.releases);
         run_periods(4, 0, 0, 0, 0);
         if (int'(u_count.releases) == released_before) fail("no set released without the silent input");
+        // Raise another input's reservations past the capacity while input 3 is counted at its base
+        for (int k = 0; k < 8; k++) p_reserved[7][k] = 4000;
+        released_before = int'(u_count.releases);
+        run_periods(6, 0, 0, 0, 0);
+        if (int'(u_count.releases) == released_before) fail("no set released after the raise");
+        $display("highest applied sum %0d of %0d with input 3 at base %0d and input 7 raised", max_sum,
+                 capacity, p_base[3][0] + p_base[3][1] + p_base[3][2] + p_base[3][3] +
+                 p_base[3][4] + p_base[3][5] + p_base[3][6] + p_base[3][7]);
+        for (int k = 0; k < 8; k++) p_reserved[7][k] = 150;
         // The input returns from reset: nothing applied and no echo
         p_silent[3] = 0;
         p_sil[3] = 0;

@@ -25,6 +25,12 @@ fabsched_rate_FILES    := $(FABSCHED_FILES)
 fabsched_rate_PLUSARGS := +test=rate
 fabsched_rate_SEEDS    := 1
 
+TESTS += fabsched_spread
+fabsched_spread_TOP      := tb_fabsched
+fabsched_spread_FILES    := $(FABSCHED_FILES)
+fabsched_spread_PLUSARGS := +test=spread
+fabsched_spread_SEEDS    := 1
+
 TESTS += fabsched_close
 fabsched_close_TOP      := tb_fabsched
 fabsched_close_FILES    := $(FABSCHED_FILES)

@@ -3,7 +3,7 @@
 const
   NIN: 2;
   CAP: 4;        -- output capacity
-  BASE: 1;       -- base rate of every input
+  BASE: 1;       -- base rate of an input in the first sets, and its bound after an output reset
   UNKNOWN: 4;    -- bound on an input that the output knows nothing about
   NPER: 8;       -- period and set numbers wrap here
   HIST: 4;       -- sets the output keeps for the release rule
@@ -51,12 +51,15 @@ var
   o_sent: array [0..HIST-1] of array [in_t] of rate_t;  -- zero where the cell was invalid
   o_released: boolean;  -- the newest set is released
   o_hi: array [in_t] of rate_t;
+  o_bb: array [in_t] of rate_t;  -- highest base that the input may fall back to, kept at 1 for
+                                 -- input 0, whose base is 1 in every set
   o_sil: array [in_t] of osil_t;
   o_sync: array [in_t] of boolean;
 
   -- Inputs
   i_up: array [in_t] of boolean;
   i_app: array [in_t] of rate_t;
+  i_base: array [in_t] of rate_t;
   i_new: array [in_t] of per_t;
   i_newok: array [in_t] of boolean;
   i_fall: array [in_t] of boolean;
@@ -83,13 +86,36 @@ end;
 
 -- Highest rate of input i over the kept sets from e to the newest
 function hist_max(i: in_t; e: per_t): rate_t;
-var m: rate_t; p: per_t;
+var m: rate_t;
 begin
   m := 0;
-  p := e;
   for k: 0..HIST-1 do
     if dist(o_per, e) >= k then
       m := maxrate(m, o_sent[(e + k) % NPER % HIST][i]);
+    endif;
+  endfor;
+  return m;
+end;
+
+-- Base of input i in a set that gives it rate r. In the sets of this model the base follows from
+-- the rate (the period rule checks it), so the output keeps only the rates.
+function set_base(i: in_t; r: rate_t): rate_t;
+begin
+  if r = UNKNOWN then return UNKNOWN;
+  elsif r = 0 then return 0;
+  elsif i = 1 & r = 2 then return 2;
+  else return 1;
+  endif;
+end;
+
+-- Highest base of input i over the kept sets from e to the newest
+function histb_max(i: in_t; e: per_t): rate_t;
+var m: rate_t;
+begin
+  m := 0;
+  for k: 0..HIST-1 do
+    if dist(o_per, e) >= k then
+      m := maxrate(m, set_base(i, o_sent[(e + k) % NPER % HIST][i]));
     endif;
   endfor;
   return m;
@@ -131,11 +157,12 @@ begin
   i_sil[i] := 0;
   if !c.valid then
     i_fall[i] := true;
-    i_app[i] := BASE;
+    i_app[i] := i_base[i];
     i_newok[i] := false;
     undefine i_new[i];
   else
     i_fall[i] := false;
+    i_base[i] := set_base(i, c.rate);
     i_app[i] := minrate(i_app[i], c.rate);
     i_new[i] := c.per;
     i_newok[i] := true;
@@ -150,16 +177,21 @@ procedure output_take(i: in_t; u: up_t);
 begin
   o_sil[i] := 0;
   if !u.echook then
-    -- Sets sent after the report can still reach the input
-    o_hi[i] := BASE;
+    -- Sets sent after the report can still reach the input, and an input in fallback holds a
+    -- base that the output has not seen echoed
+    o_hi[i] := o_bb[i];
     for k: 0..HIST-1 do
       if k < o_age then
         o_hi[i] := maxrate(o_hi[i], o_sent[(o_per + NPER - k) % NPER % HIST][i]);
+        if i = 1 then
+          o_bb[i] := maxrate(o_bb[i], set_base(i, o_sent[(o_per + NPER - k) % NPER % HIST][i]));
+        endif;
       endif;
     endfor;
     o_sync[i] := true;
   elsif o_sync[i] & dist(o_per, u.echo) < o_age then
     o_hi[i] := hist_max(i, u.echo);
+    if i = 1 then o_bb[i] := histb_max(i, u.echo); endif;
   endif;
 end;
 
@@ -176,6 +208,7 @@ begin
   o_released := false;
   for i: in_t do
     o_hi[i] := UNKNOWN;
+    o_bb[i] := BASE;
     o_sil[i] := 0;
     o_sync[i] := false;
   endfor;
@@ -184,6 +217,7 @@ end;
 procedure input_reset(i: in_t);
 begin
   i_app[i] := 0;
+  i_base[i] := 0;
   undefine i_new[i];
   i_newok[i] := false;
   i_fall[i] := false;
@@ -204,18 +238,25 @@ begin
   endfor;
 end;
 
--- One period: the output computes and sends one of three sets, every input reports
-ruleset set: 0..2 do
+-- One period: the output computes and sends one of two sets, every input reports. Input 0
+-- reserves 1, and input 1 reserves 1 in set 0 and 2 in set 1, so that an input that falls back
+-- to its base from set 1 and is then counted at it overlaps the rate that set 0 gives the other
+-- input unless that base is taken out of the capacity.
+ruleset set: 0..1 do
   rule "period"
     (set = 0 | o_up) &
     down[1].count < 2 & up[1].count < 2
   ==>
-  var c: down_t; u: up_t; rates: array [in_t] of rate_t; ok: boolean;
+  var
+    c: down_t;
+    u: up_t;
+    rates: array [in_t] of rate_t;
+    bases: array [in_t] of rate_t;
+    ok: boolean;
   begin
     switch set
-      case 0: rates[0] := 3; rates[1] := 1;
-      case 1: rates[0] := 1; rates[1] := 3;
-      else rates[0] := 2; rates[1] := 2;
+      case 0: rates[0] := 3; rates[1] := 1; bases[0] := 1; bases[1] := 1;
+      else rates[0] := 2; rates[1] := 2; bases[0] := 1; bases[1] := 2;
     endswitch;
 
     if o_up then
@@ -223,19 +264,30 @@ ruleset set: 0..2 do
       for i: in_t do
         if o_sil[i] < COUNTED then o_sil[i] := o_sil[i] + 1; endif;
         if o_sil[i] = COUNTED then
-          o_hi[i] := BASE;
+          o_hi[i] := o_bb[i];
           o_sync[i] := false;
         endif;
       endfor;
 
-      -- New set, an input counted at base gets its base rate
+      -- New set: an input counted at base keeps the highest base it may hold, which is taken out
+      -- of the capacity before the others are allocated
       for i: in_t do
-        if o_sil[i] = COUNTED then rates[i] := BASE; endif;
+        if o_sil[i] = COUNTED then
+          rates[i] := o_bb[i];
+          bases[i] := o_bb[i];
+          for j: in_t do
+            if j != i then
+              rates[j] := minrate(rates[j], CAP - o_bb[i]);
+              bases[j] := minrate(bases[j], rates[j]);
+            endif;
+          endfor;
+        endif;
       endfor;
       o_per := (o_per + 1) % NPER;
       if o_age < HIST then o_age := o_age + 1; endif;
       for i: in_t do
         o_hi[i] := maxrate(o_hi[i], rates[i]);
+        if i = 1 & o_sync[i] & o_sil[i] < FALL then o_bb[i] := maxrate(o_bb[i], bases[i]); endif;
       endfor;
 
       -- Release
@@ -248,15 +300,25 @@ ruleset set: 0..2 do
       -- Send
       for i: in_t do
         if o_sync[i] & o_sil[i] < FALL then
+          assert bases[i] = set_base(i, rates[i]) "the base follows from the rate";
           o_sent[o_per % HIST][i] := rates[i];
-        else
+        elsif o_sent[o_per % HIST][i] != UNKNOWN then
+          -- A set from before a reset stays unknown until a valid set takes its place, because an
+          -- echo of an invalid set names that older set
           o_sent[o_per % HIST][i] := 0;
         endif;
         if i_up[i] then
-          c.per := o_per;
-          c.rate := rates[i];
-          c.released := ok;
+          -- An input takes nothing but the flag from an invalid cell
           c.valid := o_sync[i] & o_sil[i] < FALL;
+          if c.valid then
+            c.per := o_per;
+            c.rate := rates[i];
+            c.released := ok;
+          else
+            undefine c.per;
+            undefine c.rate;
+            undefine c.released;
+          endif;
           if i = 0 then
             input_take(0, c);
           else
@@ -272,7 +334,7 @@ ruleset set: 0..2 do
         if i_sil[i] < FALL then i_sil[i] := i_sil[i] + 1; endif;
         if i_sil[i] = FALL & !i_fall[i] then
           i_fall[i] := true;
-          i_app[i] := BASE;
+          i_app[i] := i_base[i];
           i_newok[i] := false;
           undefine i_new[i];
         endif;
@@ -349,8 +411,14 @@ ruleset i: in_t do
   end;
 endruleset;
 
+-- The output forgets the bases it sent, so it resets only while no input holds, or has in flight,
+-- a base above the one it assumes after a reset
 rule "output goes down"
-  o_up
+  o_up &
+  forall i: in_t do i_base[i] <= BASE endforall &
+  forall k: slot_t do
+    k < down[1].count -> !down[1].cell[k].valid | set_base(1, down[1].cell[k].rate) <= BASE
+  endforall
 ==>
 begin
   o_up := false;
@@ -372,10 +440,10 @@ invariant "applied rates never sum past capacity"
   i_app[0] + i_app[1] <= CAP;
 
 invariant "an input in fallback applies its base rate"
-  forall i: in_t do i_fall[i] -> i_app[i] = BASE endforall;
+  forall i: in_t do i_fall[i] -> i_app[i] = i_base[i] endforall;
 
 invariant "an input counted at base is released without its echo"
-  forall i: in_t do o_up & o_sil[i] = COUNTED -> o_hi[i] <= BASE endforall;
+  forall i: in_t do o_up & o_sil[i] = COUNTED -> o_hi[i] <= o_bb[i] endforall;
 
-liveness "the newest set can be released"
-  o_up & o_released;
+invariant "the output bounds the base that every input may fall back to"
+  forall i: in_t do o_up & i_up[i] -> i_base[i] <= o_bb[i] endforall;

@@ -18,6 +18,9 @@ module mzp_fabsched_alloc #(
     input logic [NUM_VOQ-1:0][   RATE_W-1:0] snap_reserved,
     input logic [NUM_VOQ-1:0][BACKLOG_W-1:0] snap_backlog,
 
+    // Sources counted at their base, whose snap_reserved is that base and is given as it is
+    input logic [NUM_PORTS-1:0] snap_counted,
+
     output logic [NUM_MUL-1:0]                rate_we,
     output logic [NUM_MUL-1:0][VOQ_IDX_W-1:0] rate_voq,
     output logic [NUM_MUL-1:0][   RATE_W-1:0] rate,
@@ -50,6 +53,7 @@ module mzp_fabsched_alloc #(
   typedef enum logic [2:0] {
     ALLOC_IDLE,
     ALLOC_SUM,
+    ALLOC_CAP,
     ALLOC_NORM,
     ALLOC_DIV,
     ALLOC_PASS,
@@ -60,6 +64,7 @@ module mzp_fabsched_alloc #(
   logic [RATE_W-1:0] pass_capacity;
   logic [PORT_IDX_W-1:0] sum_port;
   logic [RSUM_W-1:0] sum_reserved;
+  logic [RSUM_W-1:0] sum_fixed;
   logic [BSUM_W-1:0] sum_backlog;
   logic [RSUM_W-1:0] port_reserved;
   logic [BSUM_W-1:0] port_backlog;
@@ -132,6 +137,7 @@ module mzp_fabsched_alloc #(
       pass_capacity <= '0;
       sum_port <= '0;
       sum_reserved <= '0;
+      sum_fixed <= '0;
       sum_backlog <= '0;
       oversub <= 1'b0;
       no_share <= 1'b0;
@@ -152,15 +158,24 @@ module mzp_fabsched_alloc #(
             pass_capacity <= capacity;
             sum_port <= '0;
             sum_reserved <= '0;
+            sum_fixed <= '0;
             sum_backlog <= '0;
           end
         end
 
         ALLOC_SUM: begin
-          sum_reserved <= sum_reserved + port_reserved;
-          sum_backlog  <= sum_backlog + port_backlog;
-          if (32'(sum_port) == NUM_PORTS - 1) state <= ALLOC_NORM;
+          if (snap_counted[sum_port]) sum_fixed <= sum_fixed + port_reserved;
+          else sum_reserved <= sum_reserved + port_reserved;
+          sum_backlog <= sum_backlog + port_backlog;
+          if (32'(sum_port) == NUM_PORTS - 1) state <= ALLOC_CAP;
           else sum_port <= sum_port + 1'b1;
+        end
+
+        // Take the bases of the counted sources out of the capacity
+        ALLOC_CAP: begin
+          pass_capacity <= (sum_fixed >= RSUM_W'(pass_capacity)) ? '0 :
+              pass_capacity - RATE_W'(sum_fixed);
+          state <= ALLOC_NORM;
         end
 
         ALLOC_NORM: begin
@@ -225,6 +240,7 @@ module mzp_fabsched_alloc #(
 
   for (genvar l = 0; l < NUM_MUL; l++) begin : g_lane
     logic [VOQ_IDX_W-1:0] voq;
+    logic counted;
     logic s1_valid;
     logic [VOQ_IDX_W-1:0] s1_voq;
     logic [OPERAND_W-1:0] s1_operand;
@@ -242,6 +258,7 @@ module mzp_fabsched_alloc #(
     logic [PROD_W-1:0] shifted;
 
     assign voq = VOQ_IDX_W'(32'(issue) * NUM_MUL + l);
+    assign counted = snap_counted[32'(voq)/NUM_CLASSES];
 
     // Read the operand: backlog when sharing excess, reservation when scaling down
     always_ff @(posedge clk or negedge rst_n) begin
@@ -254,8 +271,9 @@ module mzp_fabsched_alloc #(
       end else begin
         s1_valid <= issue_valid;
         s1_voq <= voq;
-        s1_operand <= oversub ? OPERAND_W'(snap_reserved[voq]) : OPERAND_W'(snap_backlog[voq]);
-        s1_base <= oversub ? '0 : snap_reserved[voq];
+        s1_operand <= counted ? '0 : oversub ? OPERAND_W'(snap_reserved[voq]) :
+            OPERAND_W'(snap_backlog[voq]);
+        s1_base <= (oversub && !counted) ? '0 : snap_reserved[voq];
         s1_factor <= pass_factor;
       end
     end
@@ -325,7 +343,8 @@ module mzp_fabsched_alloc #(
   end
 
   a_set_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) done |=> set_sum <= RSUM_W'(pass_capacity));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done |=> set_sum <= RSUM_W'(pass_capacity) + sum_fixed);
   a_factor_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ALLOC_PASS && !no_share |-> !quotient[QUOT_BITS-1]);

@@ -69,7 +69,9 @@ module mzp_fabsched_pace #(
   assign pos = (track_voq == charge_voq) ? track_pos : '0;
   assign sop_held = (track_voq == charge_voq) && track_sop;
   assign skip = (pos != '0) && sop_held;
-  assign packet_slots = SLOT_W'((32'(charge_len) + IH_BYTES + SLOT_BYTES - 1) >> $clog2(SLOT_BYTES));
+  assign packet_slots = SLOT_W'((32'(charge_len) + IH_BYTES + SLOT_BYTES - 1) >> $clog2(
+      SLOT_BYTES
+  ));
   assign start_slot = skip ? '0 : SLOT_W'(pos);
   assign end_slot = start_slot + packet_slots;
   assign end_pos = end_slot[POS_W-1:0];

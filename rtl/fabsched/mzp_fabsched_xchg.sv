@@ -147,6 +147,9 @@ module mzp_fabsched_xchg #(
   logic [NUM_VOQ-1:0][RATE_W-1:0] next_rate;
   logic [FAB_HISTORY-1:0][NUM_VOQ-1:0][RATE_W-1:0] sent;
   logic [NUM_VOQ-1:0][RATE_W-1:0] high;
+  logic [FAB_HISTORY-1:0][NUM_VOQ-1:0][RATE_W-1:0] sent_base;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] base_bound;
+  logic [NUM_PORTS-1:0] snap_counted;
   logic [NUM_PORTS-1:0][3:0] out_silent;
   logic [NUM_PORTS-1:0] synced;
   logic [NUM_PORTS-1:0] rates_valid_to;
@@ -180,6 +183,7 @@ module mzp_fabsched_xchg #(
       .capacity     (capacity),
       .snap_reserved(snap_reserved),
       .snap_backlog (snap_backlog),
+      .snap_counted (snap_counted),
       .rate_we      (rate_we),
       .rate_voq     (rate_voq),
       .rate         (rate_value),
@@ -248,6 +252,8 @@ module mzp_fabsched_xchg #(
   logic echo_kept;
   logic [NUM_CLASSES-1:0][RATE_W-1:0] echo_high;
   logic [NUM_CLASSES-1:0][RATE_W-1:0] none_high;
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] echo_base;
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] none_base;
 
   assign echo_age  = set_num - rx_cc.echo;
   assign echo_kept = set_valid && (echo_age < PERIOD_W'(FAB_HISTORY));
@@ -255,13 +261,18 @@ module mzp_fabsched_xchg #(
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
       echo_high[k] = '0;
-      none_high[k] = set_rate[rx_src*NUM_CLASSES+k];
+      none_high[k] = rate_max(set_rate[rx_src*NUM_CLASSES+k], base_bound[rx_src*NUM_CLASSES+k]);
+      echo_base[k] = '0;
+      none_base[k] = base_bound[rx_src*NUM_CLASSES+k];
       for (int h = 0; h < FAB_HISTORY; h++) begin
         if (PERIOD_W'(h) <= echo_age) begin
           echo_high[k] =
               rate_max(echo_high[k], sent[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k]);
+          echo_base[k] = rate_max(
+              echo_base[k], sent_base[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k]);
         end
         none_high[k] = rate_max(none_high[k], sent[h][rx_src*NUM_CLASSES+k]);
+        none_base[k] = rate_max(none_base[k], sent_base[h][rx_src*NUM_CLASSES+k]);
       end
     end
   end
@@ -272,6 +283,8 @@ module mzp_fabsched_xchg #(
   logic [NUM_PORTS-1:0] valid_next;
   logic release_now;
   logic [HIST_W-1:0] new_slot;
+  logic [NUM_PORTS-1:0] counted_next;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] next_base;
 
   assign new_slot = HIST_W'(period + 1'b1);
 
@@ -281,11 +294,17 @@ module mzp_fabsched_xchg #(
           out_silent[p];
       synced_next[p] = synced[p] && (out_silent_next[p] < 4'(FAB_COUNTED_PERIODS));
       valid_next[p] = synced_next[p] && (out_silent_next[p] < 4'(FAB_FALLBACK_PERIODS));
+      counted_next[p] = (PORT_W'(p) != port_id) && (out_silent_next[p] >= 4'(FAB_COUNTED_PERIODS));
     end
+
+    // Base that an input takes from the new set, with the reservation it last reported
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      next_base[v] = next_oversub ? next_rate[v] : rate_min(snap_reserved[v], next_rate[v]);
+    end
+    // Leave out the inputs that the new set counts at their base
     release_now = next_valid;
     for (int v = 0; v < NUM_VOQ; v++) begin
-      if ((PORT_W'(v / NUM_CLASSES) != port_id) &&
-          (out_silent_next[v/NUM_CLASSES] < 4'(FAB_COUNTED_PERIODS)) &&
+      if ((PORT_W'(v / NUM_CLASSES) != port_id) && !snap_counted[v/NUM_CLASSES] &&
           (high[v] > next_rate[v])) begin
         release_now = 1'b0;
       end
@@ -309,6 +328,9 @@ module mzp_fabsched_xchg #(
       released_valid <= 1'b0;
       sent <= {FAB_HISTORY * NUM_VOQ{UNKNOWN}};
       high <= {NUM_VOQ{UNKNOWN}};
+      sent_base <= {FAB_HISTORY * NUM_VOQ{UNKNOWN}};
+      base_bound <= '0;
+      snap_counted <= '0;
       out_silent <= '0;
       synced <= '0;
       rates_valid_to <= '0;
@@ -334,15 +356,20 @@ module mzp_fabsched_xchg #(
       end
 
       if (boundary) begin
-        // Snapshot for the next pass, this port's own VOQs to itself included
+        // Snapshot for the next pass, this port's own VOQs to itself included. An input counted at
+        // its base gets the highest base it may fall back to, which the allocator takes out of the
+        // capacity first.
+        snap_counted <= counted_next;
         for (int v = 0; v < NUM_VOQ; v++) begin
           if (PORT_W'(v / NUM_CLASSES) == port_id) begin
             snap_reserved[v] <= own_reserved[v];
             snap_backlog[v]  <= own_backlog[v];
+          end else if (counted_next[v/NUM_CLASSES]) begin
+            snap_reserved[v] <= base_bound[v];
+            snap_backlog[v]  <= '0;
           end else begin
             snap_reserved[v] <= rep_reserved[v];
-            snap_backlog[v] <= (out_silent_next[v/NUM_CLASSES] < 4'(FAB_COUNTED_PERIODS)) ?
-                rep_backlog[v] : '0;
+            snap_backlog[v]  <= rep_backlog[v];
           end
         end
 
@@ -358,11 +385,18 @@ module mzp_fabsched_xchg #(
           set_num <= period + 1'b1;
           set_valid <= 1'b1;
           set_oversub <= next_oversub;
+          // A set from before a reset stays unknown until a valid set replaces it, because an echo
+          // of an invalid set names that older set
           for (int v = 0; v < NUM_VOQ; v++) begin
-            sent[new_slot][v] <= valid_next[v/NUM_CLASSES] ? next_rate[v] : '0;
-            high[v] <= (out_silent_next[v/NUM_CLASSES] < 4'(FAB_COUNTED_PERIODS)) ? rate_max(
-                high[v], next_rate[v]
-            ) : next_rate[v];
+            if (valid_next[v/NUM_CLASSES]) begin
+              sent[new_slot][v] <= next_rate[v];
+              sent_base[new_slot][v] <= next_base[v];
+              base_bound[v] <= rate_max(base_bound[v], next_base[v]);
+            end else if (sent[new_slot][v] != UNKNOWN) begin
+              sent[new_slot][v] <= '0;
+              sent_base[new_slot][v] <= '0;
+            end
+            high[v] <= snap_counted[v/NUM_CLASSES] ? next_rate[v] : rate_max(high[v], next_rate[v]);
           end
           if (release_now) begin
             released_num   <= period + 1'b1;
@@ -405,9 +439,15 @@ module mzp_fabsched_xchg #(
         end
         if (!rx_cc.echo_valid) begin
           synced[rx_src] <= 1'b1;
-          for (int k = 0; k < NUM_CLASSES; k++) high[rx_src*NUM_CLASSES+k] <= none_high[k];
+          for (int k = 0; k < NUM_CLASSES; k++) begin
+            high[rx_src*NUM_CLASSES+k] <= none_high[k];
+            base_bound[rx_src*NUM_CLASSES+k] <= none_base[k];
+          end
         end else if (synced[rx_src] && echo_kept) begin
-          for (int k = 0; k < NUM_CLASSES; k++) high[rx_src*NUM_CLASSES+k] <= echo_high[k];
+          for (int k = 0; k < NUM_CLASSES; k++) begin
+            high[rx_src*NUM_CLASSES+k] <= echo_high[k];
+            base_bound[rx_src*NUM_CLASSES+k] <= echo_base[k];
+          end
         end
 
         in_silent[rx_src] <= '0;
@@ -540,13 +580,20 @@ module mzp_fabsched_xchg #(
     else if (alloc_start) next_capacity <= capacity;
   end
 
+  logic [RATE_W+VOQ_IDX_W-1:0] fixed_total;
+
   always_comb begin
-    set_total = '0;
-    for (int v = 0; v < NUM_VOQ; v++) set_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
+    set_total   = '0;
+    fixed_total = '0;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      set_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
+      if (snap_counted[v/NUM_CLASSES]) fixed_total += (RATE_W + VOQ_IDX_W)'(snap_reserved[v]);
+    end
   end
 
   a_release_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary && next_valid && release_now |-> set_total <= (RATE_W + VOQ_IDX_W)'(next_capacity));
+      boundary && next_valid && release_now |->
+      set_total <= (RATE_W + VOQ_IDX_W)'(next_capacity) || set_total == fixed_total);
 
 endmodule
