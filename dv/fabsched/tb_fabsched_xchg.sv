@@ -98,6 +98,11 @@ module tb_fabsched_xchg_core #(
   logic [NV-1:0] pace_ok;
   logic [NV-1:0][15:0] pace_rate;
 
+  // Model of the packing: open slot, start held and cells opened per VOQ
+  int m_slot[NV];
+  bit m_sop[NV];
+  longint m_cells[NV];
+
   mzp_fabsched_pace #(
       .CFG(CFG)
   ) pacer (
@@ -532,10 +537,6 @@ module tb_fabsched_xchg_core #(
   // Cells that each VOQ's packets take on the fabric, walked slot by slot: a packet starts in the
   // slot after the previous one unless the open cell already holds a start, and a burst's last
   // packet or an error response closes the open cell
-  int m_slot[NV];
-  bit m_sop[NV];
-  longint m_cells[NV];
-
   function automatic void model_packet(int v, int len, bit last);
     int need;
     bit first;
