@@ -378,6 +378,7 @@ Test          What it covers
 ============  =================================================================
 random        Random traffic, credits, parking and backpressure, random ``BURST_BYTES``, counters
 burst         Every VOQ backlogged with credit, burst sizes at 4,096 and 9,000 bytes, cycles per packet against 4.16, no empty dequeue while backlogged
+spread        Every VOQ holds one 64-byte packet at a time, so that every burst is one packet, against one packet per 4.1 cycles (known failing at 8.0)
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
 rate          One VOQ of 65-byte packets against one packet every 4.16 cycles, with every dequeue slot and with half of them
 close         Bursts whose last dequeue is answered with ``err``, each of which must be followed by a close
