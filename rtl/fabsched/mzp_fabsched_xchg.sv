@@ -254,27 +254,52 @@ module mzp_fabsched_xchg #(
   logic [NUM_CLASSES-1:0][RATE_W-1:0] none_high;
   logic [NUM_CLASSES-1:0][RATE_W-1:0] echo_base;
   logic [NUM_CLASSES-1:0][RATE_W-1:0] none_base;
+  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] echo_rate;
+  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] echo_set_base;
+  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] kept_rate;
+  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] kept_base;
 
   assign echo_age  = set_num - rx_cc.echo;
   assign echo_kept = set_valid && (echo_age < PERIOD_W'(FAB_HISTORY));
 
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
-      echo_high[k] = '0;
-      none_high[k] = rate_max(set_rate[rx_src*NUM_CLASSES+k], base_bound[rx_src*NUM_CLASSES+k]);
-      echo_base[k] = '0;
-      none_base[k] = base_bound[rx_src*NUM_CLASSES+k];
       for (int h = 0; h < FAB_HISTORY; h++) begin
-        if (PERIOD_W'(h) <= echo_age) begin
-          echo_high[k] =
-              rate_max(echo_high[k], sent[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k]);
-          echo_base[k] = rate_max(
-              echo_base[k], sent_base[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k]);
-        end
-        none_high[k] = rate_max(none_high[k], sent[h][rx_src*NUM_CLASSES+k]);
-        none_base[k] = rate_max(none_base[k], sent_base[h][rx_src*NUM_CLASSES+k]);
+        echo_rate[k][h] = (PERIOD_W'(h) <= echo_age) ?
+            sent[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k] : '0;
+        echo_set_base[k][h] = (PERIOD_W'(h) <= echo_age) ?
+            sent_base[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k] : '0;
+        kept_rate[k][h] = sent[h][rx_src*NUM_CLASSES+k];
+        kept_base[k][h] = sent_base[h][rx_src*NUM_CLASSES+k];
       end
+
+      // Take each maximum as a tree of pairs, because these paths set the clock
+      echo_high[k] = rate_max(rate_max(echo_rate[k][0], echo_rate[k][1]),
+                              rate_max(echo_rate[k][2], echo_rate[k][3]));
+      echo_base[k] = rate_max(
+        rate_max(
+          echo_set_base[k][0], echo_set_base[k][1]
+        ),
+        rate_max(
+          echo_set_base[k][2], echo_set_base[k][3])
+      );
+      none_high[k] = rate_max(
+        rate_max(
+          set_rate[rx_src*NUM_CLASSES+k], base_bound[rx_src*NUM_CLASSES+k]
+        ),
+        rate_max(
+          rate_max(kept_rate[k][0], kept_rate[k][1]), rate_max(kept_rate[k][2], kept_rate[k][3]))
+      );
+      none_base[k] = rate_max(
+        base_bound[rx_src*NUM_CLASSES+k],
+        rate_max(
+          rate_max(kept_base[k][0], kept_base[k][1]), rate_max(kept_base[k][2], kept_base[k][3]))
+      );
     end
+  end
+
+  if (FAB_HISTORY != 4) begin : g_history_check
+    $error("the maxima over the kept sets are written for four sets");
   end
 
   // Boundary values
