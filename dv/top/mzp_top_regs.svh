@@ -167,6 +167,7 @@ class mzp_reg_model;
     set_reset("bufmgr", "SPILL_HIGH", "entries", cfg.free_cache_depth * 3 / 4);
     set_reset("bufmgr", "FREE0", "chunks", cfg.num_chunks / 2);
     set_reset("bufmgr", "FREE1", "chunks", cfg.num_chunks / 2);
+    set_reset("fabsched", "CAPACITY", "rate", 32000 - 256 * (cfg.num_fab_ports - 1));
   endfunction
 
   // First chunks that reassembly takes for its pools once it runs, per channel. Each goes to
