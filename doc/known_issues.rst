@@ -68,7 +68,7 @@ Missed targets
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
        with little to spare: reassembly 0.03 ns, line scheduler 0.04 ns, fabric scheduler
-       0.04 ns, statistics 0.07 ns, queue manager 0.09 ns, exact match 0.17 ns, resolution
+       0.02 ns, statistics 0.07 ns, queue manager 0.09 ns, exact match 0.17 ns, resolution
        0.27 ns, output segmentation 0.32 ns, control 0.40 ns, general filter 0.80 ns. The memory
        port (0.004 ns), route lookup (0.05 ns) and the buffer manager (0.19 ns) were last
        measured before their modules were split and before the RAM maintenance change.
