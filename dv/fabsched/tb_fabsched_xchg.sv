@@ -566,17 +566,24 @@ module tb_fabsched_xchg_core #(
     m_sop[v] = 0;
   endfunction
 
+  // Step to just after the next edge, where the pacer's outputs have settled and inputs can be
+  // driven without a race with its registers
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
   // Drive one dequeue response into the pacer for a cycle
   task automatic charge(int v, bit packet, bit last, int len);
-    charge_valid <= 1;
-    charge_packet <= packet;
-    charge_last <= last;
-    charge_voq <= $clog2(NV)'(v);
-    charge_len <= LEN_W'(len);
+    charge_valid = 1;
+    charge_packet = packet;
+    charge_last = last;
+    charge_voq = $clog2(NV)'(v);
+    charge_len = LEN_W'(len);
     if (packet) model_packet(v, len, last);
     else model_close(v);
-    @(posedge clk);
-    charge_valid <= 0;
+    step();
+    charge_valid = 0;
   endtask
 
   // Pick the next paced VOQ with tokens, from a rotating start
@@ -593,8 +600,9 @@ module tb_fabsched_xchg_core #(
   // been charged exactly four slots for every cell that the burst opened
   task automatic run_pace_charge();
     int bursts;
+    longint charged;
     pace_enable = 1;
-    repeat (2 * NV) @(posedge clk);
+    repeat (2 * NV) step();
     bursts = 0;
     for (int b = 0; b < 1500; b++) begin
       int v;
@@ -614,9 +622,9 @@ module tb_fabsched_xchg_core #(
         charge(v, 1, last, len);
       end
       if (m_slot[v] != 0) charge(v, 0, 0, 0);
-      #1;
-      if (-pacer.tokens[v] != m_cells[v] * 65536) begin
-        fail($sformatf("VOQ %0d charged %0d, expected %0d cells", v, -pacer.tokens[v], m_cells[v]));
+      charged = -longint'($signed(pacer.tokens[v]));
+      if (charged != m_cells[v] * 65536) begin
+        fail($sformatf("VOQ %0d charged %0d, expected %0d cells", v, charged, m_cells[v]));
         if (errors > 10) break;
       end
       bursts++;
@@ -633,7 +641,7 @@ module tb_fabsched_xchg_core #(
     for (int v = 0; v < NV; v++) begin
       pace_rate[v] = 16'((v % 4 == 0) ? $urandom_range(100, 2000) : 0);
     end
-    repeat (2000) @(posedge clk);
+    repeat (2000) step();
     cycles = 200000;
     cur = -1;
     for (longint c = 0; c < cycles; c++) begin
@@ -644,9 +652,9 @@ module tb_fabsched_xchg_core #(
         charge(cur, 1, last, $urandom_range(64, 1500));
         if (last) cur = -1;
       end else begin
-        @(posedge clk);
+        step();
       end
-      repeat (3) @(posedge clk);
+      repeat (3) step();
       c += 3;
     end
     for (int v = 0; v < NV; v++) begin
@@ -671,7 +679,7 @@ module tb_fabsched_xchg_core #(
     for (int v = 0; v < NV; v++) pace_rate[v] = '0;
     pace_rate[0] = 16'(32000);
     pace_rate[5] = 16'(8000);
-    repeat (2000) @(posedge clk);
+    repeat (2000) step();
     cycles = 200000;
     next = 0;
     for (longint c = 0; c < cycles; c++) begin
@@ -681,7 +689,7 @@ module tb_fabsched_xchg_core #(
         charge(pick, 1, 1, 65);
         next = (pick + 1) % NV;
       end else begin
-        @(posedge clk);
+        step();
       end
     end
     for (int v = 0; v < NV; v++) begin
