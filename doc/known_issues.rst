@@ -20,8 +20,8 @@ Failing tests
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
        at 5.67 Gb/s and to the fabric at 8.59 Gb/s of the 10 offered. The line output fell from
        7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
-       calendar pop and a reinsert. The fabric output is limited by one-packet bursts over many
-       VOQs.
+       calendar pop and a reinsert. The fabric output is limited by the rate at which the fabric
+       scheduler starts one-packet bursts over many VOQs (see ``fabsched_spread``).
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
@@ -34,6 +34,13 @@ Failing tests
        simulator passes with 0.99, and its seeds 2 to 4 give 0.64 to 0.76. The reserved-flow
        target lies within the spread that exact SCFQ itself shows from draw to draw, which
        reaches 1.10 in Verilator's draw of ``linesched_reserved``.
+   * - ``fabsched_spread``
+     - With every VOQ holding one packet, each burst is one packet, and the scheduler starts one
+       burst per 8.0 cycles against the 4.1 that 10 Gb/s of 64-byte packets needs. A burst waits
+       for its first dequeue response (five cycles in the bench) before it knows whether it ends,
+       and the next burst starts only after that. This is the cause of the fabric figure of
+       ``top_full_line_64``. Starting the next VOQ's dequeue while a burst's first response is
+       outstanding needs bursts of two VOQs in flight, which the scheduler does not have.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 7.1 Gb/s and fabric output 8.7 Gb/s when last measured
        before the SCFQ calendar went in.
@@ -106,7 +113,7 @@ Missed targets
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
        by 0.02 ns, the line scheduler by 0.025 ns, the memory port and route lookup by 0.05 ns,
        statistics by 0.19 ns, the queue manager by 0.19 ns and the buffer manager by 0.26 ns.
-       The fabric scheduler (0.04 ns), exact match (0.17 ns), resolution (0.27 ns), output
+       The fabric scheduler (0.02 ns), exact match (0.17 ns), resolution (0.27 ns), output
        segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns) were last
        measured before that change.
    * - Reassembly size
@@ -155,9 +162,9 @@ Features not built yet
        unit counters count packets alone. The 32-bit registers of reassembly, the queue
        manager, both schedulers and output segmentation still count beside the engine.
    * - Rate-exchange tables in RAM
-     - The fabric scheduler's exchange tables (about 24 kbit at 16 ports, 48 at 32) are
-       flip-flops, past the 4,096-bit limit above which arrays go into SRAM macros behind the
-       wrappers.
+     - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
+       bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
+       arrays go into SRAM macros behind the wrappers.
    * - Line and branch coverage
      - ``make coverage`` does not exist yet, so the 90% line and branch target is not measured.
    * - Formal proofs of the units
@@ -175,11 +182,10 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Open review findings
-     - The review of the classification, scheduling and control changes found two faults not
-       fixed yet (design review, last table): pacing charges packets by bytes rather than by
-       fabric slots and ``CAPACITY`` sets nothing aside for control cells, and an input counted
-       at its base rate can overlap a newly released share when reservations change.
+   * - Base rates after an output reset
+     - An output forgets the bases it sent when it resets. An input that falls back to a base
+       from before the reset and stays silent until it is counted at base is not taken out of the
+       capacity. Bases also assume the reservation that each input last reported.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight

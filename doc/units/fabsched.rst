@@ -140,8 +140,12 @@ refreshed in turn, one per cycle, so each bucket gets ``NUM_VOQ`` times its
 applied rate once every ``NUM_VOQ`` cycles. The tokens carried over are capped
 at ``PACE_BURST`` cells before the refresh is added, so a VOQ whose round of
 rate is larger than the cap still gets its whole rate, and a bucket holds at
-most ``PACE_BURST`` cells plus one round. Every dequeued packet takes ``(len + 16) / 64`` cells from its bucket
-when its response arrives, with the fraction kept. A VOQ has tokens while its
+most ``PACE_BURST`` cells plus one round. Every dequeue response charges
+its bucket the 16-byte slots that the interface specification's Rate
+exchange section gives for it. A tracker follows the open cell of the
+burst being charged (its slot and whether it holds a start), so that a
+packet pays the slots it skips to reach the next cell and a burst's last
+packet, or an error response, pays the padding of the cell it closes. A VOQ has tokens while its
 bucket is above zero, so one packet can take it below zero and the VOQ waits
 until the refreshes have paid that back. Pacing applies while ``XCHG_CTRL``
 bit 1 is set. With the bit clear, every VOQ has tokens and no packet is
@@ -156,12 +160,14 @@ bit 0 is set, a period counter runs, and at the end of every 256 cycles the
 unit does all of the following in one cycle:
 
 * takes the set that the allocator finished as the newest set, keeps the
-  rates sent to each input for the last four sets, raises each input's
-  highest rate and releases the set when the release rule allows,
+  rates and bases sent to each input for the last four sets, raises each
+  input's highest rate and highest base and releases the set when the release
+  rule allows, leaving out the inputs that the set counts at base,
 * counts the silent periods of every input and output, and applies fallback,
 * takes the snapshot of the reports for the next allocation, with this
-  port's own reservations and backlogs toward itself, and with no backlog for
-  inputs counted at base,
+  port's own reservations and backlogs toward itself. An input counted at
+  base enters with its highest base in place of its reservation, no backlog
+  and a flag per port,
 * marks one control cell due for every other port, and counts the cells that
   are still due as lost.
 
@@ -180,9 +186,14 @@ the previous control cell gets its next one once a credit is returned. Received 
 which the unit drains one per cycle except in the boundary cycle. A cell
 whose source is this port or outside the build is ignored.
 
-The tables of reports, snapshots, sets, sent rates, highest rates, applied
-and base rates are flip-flops. Their sizes at the default build are 18 kbit
-on the output side and 6 kbit on the input side.
+The base of a set for an input is its rate when the set is oversubscribed
+and otherwise the lower of its rate and the reservation in the snapshot that
+the set was computed from. An input that raised its reservation in a report
+that never arrived can therefore hold a higher base than the output keeps.
+
+The tables of reports, snapshots, sets, sent rates and bases, highest rates
+and bases, applied and base rates are flip-flops. Their sizes at the default
+build are 28 kbit on the output side and 6 kbit on the input side.
 
 Rate allocator
 ~~~~~~~~~~~~~~
@@ -191,7 +202,9 @@ The allocator (``mzp_fabsched_alloc``) starts in the cycle after a boundary
 and runs in four steps.
 
 #. It sums the reservations and backlogs of one source (eight classes) per
-   cycle.
+   cycle. The bases of sources counted at base are summed apart and taken
+   out of the capacity in one more cycle, and those sources get their base
+   as their rate.
 #. It chooses the case. For the excess share it forms the factor
    ``floor(E * 2^(m+25) / sum(B))``, where ``m`` is the position of the
    leading one of ``sum(B)``, and for the oversubscribed case
@@ -214,8 +227,8 @@ rate:
 =========  ==================  ===========
 Ports      Cycles of the 256   Test
 =========  ==================  ===========
-16         172                 ``fabsched_alloc``
-32         188                 ``fabsched_alloc32``
+16         173                 ``fabsched_alloc``
+32         189                 ``fabsched_alloc32``
 =========  ==================  ===========
 
 Ports
@@ -291,7 +304,7 @@ Register          Offset  Access  Meaning
 ``EMPTY_DEQS``    0x020   RO      Dequeue responses with ``err`` set, speculative ones included
 ``XCHG_CTRL``     0x024   RW      Bit 0 runs the rate exchange, bit 1 paces the VOQs, reset 0
 ``PORT_ID``       0x028   RW      Number of this port (bits 4:0), reset 0
-``CAPACITY``      0x02C   RW      Output capacity ``C`` in 2^-16 cells per cycle (bits 15:0), reset 32,000
+``CAPACITY``      0x02C   RW      Output capacity ``C`` in 2^-16 cells per cycle (bits 15:0), reset 32,000 less 256 per other port
 ``PACE_BURST``    0x030   RW      Token bucket depth in cells (bits 7:0), reset 4
 ``PERIOD``        0x034   RO      Period (7:0), newest released set (15:8), a set was released (16)
 ``CTRL_SENT``     0x038   RO      Control cells taken by output segmentation
@@ -365,6 +378,7 @@ Test          What it covers
 ============  =================================================================
 random        Random traffic, credits, parking and backpressure, random ``BURST_BYTES``, counters
 burst         Every VOQ backlogged with credit, burst sizes at 4,096 and 9,000 bytes, cycles per packet against 4.16, no empty dequeue while backlogged
+spread        Every VOQ holds one 64-byte packet at a time, so that every burst is one packet, against one packet per 4.1 cycles (known failing at 8.0)
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
 rate          One VOQ of 65-byte packets against one packet every 4.16 cycles, with every dequeue slot and with half of them
 close         Bursts whose last dequeue is answered with ``err``, each of which must be followed by a close
@@ -405,7 +419,7 @@ Test              What it covers
 alloc251          128 reservations of 251 with ``C`` of 32,000, every rate exactly 250 (and 256 of them at 125 in ``alloc251_32``)
 alloc             30 sets of random reports and capacities, undersubscribed and oversubscribed, at 16 ports and at 32 (``alloc32``), with the pass time
 lost              30% of the cells lost each way while backlogs move between inputs, replaced cells, then a release once cells flow
-silent            An input that goes silent, is counted at base after eight periods, and returns with no echo under 40% loss
+silent            An input that goes silent and is counted at base after eight periods, another input's reservations raised past the capacity meanwhile (applied rates within ``CAPACITY``; 32,315 of 32,000 before the highest base was taken out), and the return with no echo under 40% loss
 outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
 pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
 ================  =================================================================

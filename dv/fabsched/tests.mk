@@ -25,6 +25,12 @@ fabsched_rate_FILES    := $(FABSCHED_FILES)
 fabsched_rate_PLUSARGS := +test=rate
 fabsched_rate_SEEDS    := 1
 
+TESTS += fabsched_spread
+fabsched_spread_TOP      := tb_fabsched
+fabsched_spread_FILES    := $(FABSCHED_FILES)
+fabsched_spread_PLUSARGS := +test=spread
+fabsched_spread_SEEDS    := 1
+
 TESTS += fabsched_close
 fabsched_close_TOP      := tb_fabsched
 fabsched_close_FILES    := $(FABSCHED_FILES)
@@ -90,6 +96,12 @@ fabsched_pace_full_TOP      := tb_fabsched_xchg
 fabsched_pace_full_FILES    := $(XCHG_FILES)
 fabsched_pace_full_PLUSARGS := +test=pace_full
 fabsched_pace_full_SEEDS    := 1
+
+TESTS += fabsched_pace_charge
+fabsched_pace_charge_TOP      := tb_fabsched_xchg
+fabsched_pace_charge_FILES    := $(XCHG_FILES)
+fabsched_pace_charge_PLUSARGS := +test=pace_charge
+fabsched_pace_charge_SEEDS    := 1 2
 
 TESTS += fabsched_outreset
 fabsched_outreset_TOP      := tb_fabsched_xchg
