@@ -186,6 +186,16 @@ Weaknesses
      - An output forgets the bases it sent when it resets. An input that falls back to a base
        from before the reset and stays silent until it is counted at base is not taken out of the
        capacity. Bases also assume the reservation that each input last reported.
+   * - Uncorrectable errors in the queue state
+     - The queue manager does not act on an uncorrectable word in its queue state RAMs. Its
+       head and tail pointers are used as read, so the damage reaches other queues: with two-bit
+       errors in three queue state words under traffic, packets left on the wrong VOQ, two
+       packets carried payload that no packet had sent, and a chain was released twice
+       (``top_ram_errors_uncorr`` with ``+ram_first=45 +ram_last=47``). The test therefore
+       leaves two-bit errors out of the queue state RAMs and of the line scheduler's state RAMs.
+       The specification only allows the queue itself to be undefined until the next reset. The
+       fix is a per-queue broken mark that stops enqueues and dequeues of the queue and counts
+       its contents as leaked.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight

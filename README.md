@@ -50,21 +50,25 @@ clock.
   best-effort push-out and VOQ backlog reports.
 - The line scheduler: 256 token-bucket interface shapers, SCFQ over each
   interface's reserved flows and its best-effort aggregate through a
-  three-level calendar, deficit round robin between interfaces, and the
-  processor port's outstanding-packet window.
-- The fabric scheduler: bursts under credits, parking and resume, VOQ pacing,
-  the rate exchange by control cells every 256 cycles with one credit kept per
-  destination for them, and the rate allocator.
+  three-level calendar, byte deficit round robin among each interface's four
+  best-effort queues, quanta between interfaces that follow the shaper rates,
+  and the processor port's outstanding-packet window.
+- The fabric scheduler: bursts under credits, parking and resume, VOQ pacing
+  charged in fabric slots and cell padding, the rate exchange by control cells
+  every 256 cycles with one credit kept per destination for them, and the
+  rate allocator, which counts silent inputs at their base rates.
 - The control block: register window, table-update queue with barriers to
-  every table owner, a statistics engine of 64-bit port counters, and SECDED
-  on every RAM with scrub and error injection.
+  every table owner, a statistics engine with 64-bit port counters and the
+  units' drop, discard and error counters, and SECDED on every RAM with scrub
+  and error injection.
 
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
-the default build carries 5.8 to 8.6 Gb/s of 10 at 64 to 129 bytes, the whole
-block misses 80 MHz by 0.09 ns in synthesis, line and branch coverage is not
-measured yet, and the formal proofs cover only the library FIFOs, the picker
-and the descriptor free list.
+the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, the whole
+block misses 80 MHz by 0.02 ns in synthesis, line and branch coverage is
+below its target, the formal proofs cover only the library FIFOs, the picker
+and the descriptor free list, and an uncorrectable error in the queue state
+can disturb other queues.
 
 ## Using it
 
@@ -77,8 +81,8 @@ and the descriptor free list.
 | `syn/` | Timing constraints and the layout configuration |
 | `tools/` | The commands of the simulator, synthesis, layout and equivalence tools, with their versions |
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, `formal`
-and `mutants`. CI runs it through `.ci/run`. `make model` runs the Murphi
+The test command is `make ci`, which runs `lint`, `test`, `elab`, `formal`,
+`coverage` and `mutants`. CI runs it through `.ci/run`. `make model` runs the Murphi
 protocol models, and `make synth` and `make pnr` run synthesis and the
 unit-by-unit layout. Regenerating the packet templates in `dv/tests/cases/`
 needs the Python package scapy.
@@ -88,14 +92,16 @@ needs the Python package scapy.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Default build, full route tables, 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.88 to 10.05 Gb/s out on the line and to the fabric, every packet predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
-| Default build, 64 bytes | 10 Gb/s, no loss | line out 5.76 Gb/s, fabric out 8.59 Gb/s (missed) | `make test T=top_full_line_64` |
+| Default build, 64 bytes | 10 Gb/s, no loss | line out 5.67 Gb/s, fabric out 8.59 Gb/s (missed) | `make test T=top_full_line_64` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
-| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles | within 0.5% or one packet | largest error 0.63 of that allowance | `make test T=linesched_reserved` |
-| Interface shapers, 1 Mb/s to 10 Gb/s | 0.05% plus one packet | 0.033% | `make test T=linesched_shaper` |
+| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | largest error 0.76 of that allowance (0.99 in Verilator) | `make test T=linesched_reserved` |
+| The same at the top level, default build | within 0.5% or one packet | 1.50 of the allowance in the simulator, where exact SCFQ on the same arrivals reaches 1.27 (missed); 0.67 in Verilator | `make test T=top_sched_reserved` |
+| Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.027% | `make test T=linesched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
-| Rate allocation pass | within the 256-cycle period | 172 cycles at 16 ports, 188 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
+| Rate allocation pass | within the 256-cycle period | 173 cycles at 16 ports, 189 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
+| Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
 | Route lookup, IPv6 /128 tables, window busy | 1 per 6.4 cycles | 1 per 6.01 cycles | `make test T=route_rate` |
 | Route lookup, IPv4 /32 tables, window busy | 1 per 4 cycles | 1 per 1.20 cycles | `make test T=route_rate` |
 | Exact match, chain position 4 | 0.5 lookups per cycle | 0.665 | `make test T=exact_rate` |
@@ -107,11 +113,16 @@ needs the Python package scapy.
 | Memory port, chunk writes on both ports | 2 beats per cycle | 2.00 | `make test T=memport_throughput` |
 | Output segmentation, line, 65-byte packets | 1 per 4.16 cycles | 1 per 3.00 to 3.06 cycles | `make test T=oseg_rate` |
 | Output segmentation, fabric, four destinations | 1 cell per cycle under credits | 0.95 to 0.97 cells per cycle | `make test T=oseg_fabfour` |
-| Line scheduler, one best-effort queue | 1 decision per 3 cycles | 1 per 2.44 cycles | `make test T=linesched_rate` |
+| Line scheduler, one best-effort queue | 1 decision per 3 cycles | 1 per 2.45 cycles | `make test T=linesched_rate` |
+| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.95 cycles (missed) | `make test T=linesched_decision_weighted` |
+| Fabric scheduler, one-packet bursts over 128 VOQs | 1 burst per 4.1 cycles | 1 per 8.0 cycles (missed) | `make test T=fabsched_spread` |
 | Statistics, port-like load | no lost update | 2.2 updates per cycle, none lost | `make test T=ctrl_stats_burst` |
+| Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
 | Scrub pass of a 65,536-word RAM | stated time | 4,194,309 cycles (52.4 ms) | `make test T=ctrl_scrub_cover` |
-| Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.03 to 0.80 ns | `make synth-unit-<unit>` |
-| Clock, whole block at the default build, slow corner | 80 MHz | missed by 0.09 ns (estimate) | `make synth` |
+| Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.02 to 0.80 ns | `make synth-unit-<unit>` |
+| Clock, whole block at the default build, slow corner | 80 MHz | missed by 0.02 ns (1,888,439 cells) | `make synth` |
+| Reassembly size | in line with its storage | 573,375 cells, 101,217 registers (missed) | `make synth-unit-reasm` |
+| Formal proofs of the FIFOs, picker and descriptor free list | every job passes | 6 of 6, bounded at 16 to 20 cycles but one | `make formal` |
 | Layout of resolution at the reduced build, before its multicast table | no violation | +3.71 ns setup, +0.15 ns hold, no router DRC | `make pnr-resolve` |
 
 See `tools/README.rst` for which tool runs each step.
