@@ -33,6 +33,7 @@ class mzp_top_env;
   mzp_ref_model model;
   mzp_route_builder builder;
   mzp_top_sb sb;
+  mzp_stats_model stats;
   string built[$];
   string test;
   int unsigned seed;
@@ -67,6 +68,8 @@ class mzp_top_env;
     leaks_expected = 0;
     route_backdoor = 1'b0;
     sb = new();
+    stats = new();
+    stats.add_ports(cfg);
     line_adapter = new(sb);
     proc_adapter = new(sb);
     regs = new();
@@ -151,12 +154,14 @@ class mzp_top_env;
     fabric.run();
     mem[0].run();
     mem[1].run();
+    stats.watch(line_in.vif, line_out.vif, proc_in.vif, proc_out.vif, fabric.vif);
     fork
       forever begin
         @(posedge ctl.clk);
         cycle++;
         if (cycle > watchdog) begin
           fail($sformatf("watchdog: test still running after %0d cycles", watchdog));
+          stats.skip = 1'b1;
           finish();
         end
       end
@@ -1497,6 +1502,7 @@ class mzp_top_env;
   endtask
 
   task finish();
+    check_stats();
     if (failures == 0 && sb.errors != 0) first_failure = sb.first_error;
     failures += sb.errors + line_out.errors + proc_out.errors;
     if (failures != 0 && first_failure == "") first_failure = "a monitor reported an error";
@@ -1510,6 +1516,21 @@ class mzp_top_env;
                checks);
       $fatal(1, "top_%s failed", test);
     end
+  endtask
+
+  // Counters of the statistics engine against its model, at the end of every test with traffic
+  task check_stats();
+    logic [31:0] status;
+    int unsigned polls;
+    if (stats.skip || stats.events == 0 || !has("stats")) return;
+    stats.skip = 1'b1;
+    if (watchdog < cycle + 200000) watchdog = cycle + 200000;
+    polls = 0;
+    do begin
+      read(regs.find("ctrl", "STATUS"), status);
+      repeat (4) @(posedge ctl.clk);
+    end while (!status[0] && ++polls < 20000);
+    stats.check(this);
   endtask
 
   task run_test();

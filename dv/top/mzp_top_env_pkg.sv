@@ -11,6 +11,7 @@ package mzp_top_env_pkg;
   `include "mzp_top_exchange.svh"
   `include "mzp_top_fabric.svh"
   `include "mzp_top_sb.svh"
+  `include "mzp_top_stats_check.svh"
   `include "mzp_top_env.svh"
   `include "mzp_top_errors.svh"
   `include "mzp_top_review.svh"
