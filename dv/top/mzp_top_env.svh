@@ -5,6 +5,7 @@ typedef class mzp_top_review;
 typedef class mzp_top_xchg;
 typedef class mzp_top_full;
 typedef class mzp_top_class;
+typedef class mzp_top_ram_errors;
 
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
 typedef mzp_axis_sink#(LINE_DATA_W, IF_W) line_sink_t;
@@ -1588,6 +1589,10 @@ class mzp_top_env;
           mzp_top_review review_tests;
           review_tests = new(this);
           review_tests.run(test.substr(7, test.len() - 1));
+        end else if (test.len() > 11 && test.substr(0, 10) == "ram_errors_") begin
+          mzp_top_ram_errors ram_tests;
+          ram_tests = new(this);
+          ram_tests.run(test.substr(11, test.len() - 1));
         end else if (test.len() > 6 && test.substr(0, 5) == "class_") begin
           mzp_top_class class_tests;
           class_tests = new(this);

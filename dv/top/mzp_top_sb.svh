@@ -10,6 +10,7 @@ class mzp_top_sb extends mzp_fab_sink;
   int unsigned lost_chunks;
   int unsigned bad_packets;
   bit allow_bad;
+  bit bad_data_ok;
   bit allow_loss;
   int unsigned allowed_losses;
   longint unsigned last_progress;
@@ -110,6 +111,10 @@ class mzp_top_sb extends mzp_fab_sink;
     out_last[dest] = cycle;
     out_bytes[dest] += pkt.size();
     if (!expected.exists(id)) begin
+      if (bad && bad_data_ok) begin
+        bad_packets++;
+        return;
+      end
       error($sformatf("unexpected packet on %s (stamp %0d, %0d bytes)", where, id, pkt.size()));
       return;
     end
@@ -136,7 +141,7 @@ class mzp_top_sb extends mzp_fab_sink;
             exp.port
             ));
     end
-    if (pkt.data != exp.pkt.data) begin
+    if (pkt.data != exp.pkt.data && !(bad && bad_data_ok)) begin
       error($sformatf(
             "%s left on %s with different bytes (%0d seen)", exp.pkt.describe(), where, pkt.size()
             ));

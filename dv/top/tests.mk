@@ -174,3 +174,19 @@ $(eval $(call top_xchg_test,pace_default,tb_top_default,pace,1,sim verilator))
 $(eval $(call top_xchg_test,pace_ports4,tb_top_ports4,pace,1,sim))
 $(eval $(call top_xchg_test,pace_ports32,tb_top_ports32,pace,1,sim))
 endif
+
+# SECDED errors in every kind of on-chip RAM under traffic, each outcome predicted by the model
+TOP_RAM_ERROR_TESTS := corr queue
+
+define top_ram_error_test
+TESTS += top_ram_errors_$(1)
+top_ram_errors_$(1)_TOP      := tb_top
+top_ram_errors_$(1)_FILES    := $$(TB_TOP_FILES)
+top_ram_errors_$(1)_PLUSARGS := +test=ram_errors_$(1)
+top_ram_errors_$(1)_SEEDS    := 1 2
+top_ram_errors_$(1)_TIMEOUT  := 1800
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS) exact gfilter stats),)
+$(foreach name,$(TOP_RAM_ERROR_TESTS),$(eval $(call top_ram_error_test,$(name))))
+endif

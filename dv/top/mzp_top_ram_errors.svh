@@ -1,0 +1,547 @@
+// SECDED errors of every on-chip RAM under traffic
+
+// One RAM identifier of the error collector, with the word range that injections may address
+typedef struct {
+  int unsigned id;
+  string name;
+  int unsigned words;
+  int unsigned most;
+} ram_target_t;
+
+class mzp_top_ram_errors extends mzp_top_class;
+  localparam int unsigned SCRUB_FAST = 4;
+  localparam int unsigned SMALL_RAM_WORDS = 16;
+  localparam int unsigned CODEWORD_BITS_MIN = 10;
+  localparam int unsigned INJECT_GAP = 40;
+
+  ram_target_t rams[$];
+  bit flipped[int unsigned][int unsigned];
+  int unsigned corr_injected[int unsigned];
+  int unsigned uncorr_injected[int unsigned];
+
+  function new(mzp_top_env env);
+    super.new(env);
+    make_rams();
+  endfunction
+
+  task run(string name);
+    if (!env.unicast_path_built() || !env.has("linesched") || !env.has("exact") ||
+        !env.has("gfilter") || !env.has("stats")) begin
+      env.fail("the classifiers, the statistics engine and the unicast path are not built");
+      return;
+    end
+    env.watchdog = env.cycle + 3000000;
+    case (name)
+      "corr": correctable();
+      "uncorr": uncorrectable();
+      "queue": queue_errors();
+      default: env.fail($sformatf("unknown RAM error test %s", name));
+    endcase
+  endtask
+
+  // Every RAM identifier that the specification lists, with a safe word range and the most reports
+  // that one flipped word may give at rest. Depths that the specification gives from the build are
+  // used whole, and the others are held to their first words. The processor path of reassembly has
+  // one context, so only its word 0 is sure to exist. Identifiers shared by several memories report
+  // once per memory. The shaper parameters are read by the refresh at rest, once per round of
+  // 2 * num_if cycles, until scrub writes the corrected word back.
+  function void add_ram(int unsigned id, string name, int unsigned words = SMALL_RAM_WORDS,
+                        int unsigned most = 1);
+    ram_target_t ram;
+    ram.id = id;
+    ram.name = name;
+    ram.words = words;
+    ram.most = most;
+    rams.push_back(ram);
+  endfunction
+
+  function void make_rams();
+    mzp_cfg_t cfg;
+    string reasm_names[8] = '{
+        "line context state",
+        "line slots and staging",
+        "fabric context state",
+        "fabric slots and staging",
+        "fabric receive FIFO",
+        "processor context state",
+        "processor staging",
+        "commit records"
+    };
+    string gfilter_names[6] = '{
+        "filter source address",
+        "filter destination address",
+        "filter source port",
+        "filter destination port",
+        "filter protocol and input maps",
+        "filter actions and mask"
+    };
+    string linesched_names[6] = '{
+        "flow parameters",
+        "flow state",
+        "bucket heads",
+        "interface calendars",
+        "interface parameters",
+        "shaper parameters"
+    };
+    string oseg_names[4] = '{"parked packets", "planned packets", "parked commands", "fabric jobs"};
+    cfg = env.cfg;
+    foreach (reasm_names[i]) begin
+      add_ram(RAMID_REASM_BASE + i, {"reassembly ", reasm_names[i]},
+              (i == 5 || i == 6) ? 1 : SMALL_RAM_WORDS, (i == 1 || i == 3 || i == 6) ? 8 : 1);
+    end
+    add_ram(RAMID_BUFMGR_BASE + 0, "free-list cache 0", cfg.free_cache_depth);
+    add_ram(RAMID_BUFMGR_BASE + 1, "free-list cache 1", cfg.free_cache_depth);
+    add_ram(RAMID_BUFMGR_BASE + 2, "chunk links 0", cfg.num_chunks / 2);
+    add_ram(RAMID_BUFMGR_BASE + 3, "chunk links 1", cfg.num_chunks / 2);
+    add_ram(RAMID_BUFMGR_BASE + 4, "copy counts", cfg.num_chunks);
+    add_ram(RAMID_MEMPORT_BASE + 0, "reorder buffer, even slots");
+    add_ram(RAMID_MEMPORT_BASE + 1, "reorder buffer, odd slots");
+    add_ram(RAMID_ROUTE_BASE + 0, "IPv4 route root");
+    add_ram(RAMID_ROUTE_BASE + 1, "IPv6 route root");
+    for (int b = 0; b < 6; b++) begin
+      add_ram(RAMID_ROUTE_BASE + 2 + b, $sformatf("route node bank %0d", b), cfg.route_node_words);
+    end
+    add_ram(RAMID_ROUTE_BASE + 8, "route results");
+    add_ram(RAMID_EXACT_BASE + 0, "flow buckets");
+    for (int b = 0; b < 4; b++) add_ram(RAMID_EXACT_BASE + 1 + b, $sformatf("flow entries %0d", b));
+    add_ram(RAMID_EXACT_BASE + 5, "flow counters");
+    foreach (gfilter_names[i]) add_ram(RAMID_GFILTER_BASE + i, gfilter_names[i]);
+    add_ram(RAMID_RESOLVE_BASE + 0, "resolution reorder records", 128);
+    add_ram(RAMID_RESOLVE_BASE + 1, "resolution answers", 128, 3);
+    add_ram(RAMID_RESOLVE_BASE + 2, "multicast groups", cfg.num_mc_groups);
+    add_ram(RAMID_RESOLVE_BASE + 3, "multicast copy lists", 2 * cfg.num_mc_groups);
+    add_ram(RAMID_QM_BASE + 0, "descriptors", cfg.num_desc);
+    add_ram(RAMID_QM_BASE + 1, "queue links", cfg.num_desc);
+    add_ram(RAMID_QM_BASE + 2, "descriptor free list");
+    add_ram(RAMID_QM_BASE + 3, "enqueue-side queue state", SMALL_RAM_WORDS, 3);
+    add_ram(RAMID_QM_BASE + 4, "dequeue-side queue state", SMALL_RAM_WORDS, 3);
+    add_ram(RAMID_QM_BASE + 5, "interface counts", SMALL_RAM_WORDS, 3);
+    foreach (linesched_names[i]) begin
+      add_ram(RAMID_LINESCHED_BASE + i, {"line scheduler ", linesched_names[i]}, SMALL_RAM_WORDS,
+              (i == 5) ? 1 + scrub_words() * SCRUB_FAST / (2 * cfg.num_if) : 1);
+    end
+    add_ram(RAMID_FABSCHED_BASE, "fabric scheduler holds");
+    foreach (oseg_names[i]) add_ram(RAMID_OSEG_BASE + i, {"output segmentation ", oseg_names[i]});
+    for (int b = 0; b < 4; b++) add_ram(RAMID_STATS_BASE + b, $sformatf("statistics bank %0d", b), 512);
+  endfunction
+
+  function string ram_name(int unsigned id);
+    foreach (rams[i]) if (rams[i].id == id) return rams[i].name;
+    return $sformatf("RAM %0d", id);
+  endfunction
+
+  // A word of a RAM that no injection since the last scrub pass has touched, so that flips never
+  // add up, or all ones when the range has none left
+  function int unsigned fresh_word(ram_target_t ram, int unsigned limit = 0);
+    int unsigned words;
+    int unsigned addr;
+    words = (limit != 0 && limit < ram.words) ? limit : ram.words;
+    for (int tries = 0; tries < 1000; tries++) begin
+      addr = $urandom_range(words - 1, 0);
+      if (!flipped.exists(ram.id) || !flipped[ram.id].exists(addr)) begin
+        flipped[ram.id][addr] = 1'b1;
+        return addr;
+      end
+    end
+    return '1;
+  endfunction
+
+  // Flip one or two codeword bits of one word
+  task flip(int unsigned ram, int unsigned addr, bit two);
+    int unsigned bit0;
+    bit0 = $urandom_range(CODEWORD_BITS_MIN - 2, 0);
+    env.write_reg("ctrl", "INJ_ADDR", addr);
+    env.write_reg("ctrl", "INJ_BIT", ((bit0 + 1) << 16) | bit0);
+    env.write_reg("ctrl", "INJ_CTRL", (32'h1 << 31) | (32'(two) << 8) | ram);
+    if (two) begin
+      uncorr_injected[ram] = (uncorr_injected.exists(ram) ? uncorr_injected[ram] : 0) + 1;
+      env.note($sformatf("two-bit flip in %s (RAM %0d) word %0d", ram_name(ram), ram, addr));
+    end
+    else corr_injected[ram] = (corr_injected.exists(ram) ? corr_injected[ram] : 0) + 1;
+  endtask
+
+  // One flip in every RAM, spaced so that each command finishes before the next to that RAM
+  task flip_every_ram(bit two, int unsigned limit = 0);
+    int unsigned addr;
+    foreach (rams[i]) begin
+      addr = fresh_word(rams[i], limit);
+      if (addr == '1) continue;
+      flip(rams[i].id, addr, two);
+      wait_cycles(INJECT_GAP);
+    end
+  endtask
+
+  task read_ecc(int unsigned ram, output int unsigned corr, output int unsigned uncorr);
+    logic [31:0] value;
+    env.read(env.regs.find("ctrl", $sformatf("ECC_COUNT%0d", ram)), value);
+    corr = value[15:0];
+    uncorr = value[31:16];
+  endtask
+
+  task clear_ecc();
+    logic [31:0] value;
+    env.write_reg("ctrl", "ECC_CLEAR", 32'h1 << 9);
+    env.write_reg("ctrl", "ECC_FIRST", 32'h1 << 31);
+    env.read(env.regs.find("ctrl", "ECC_FIRST"), value);
+    env.expect_eq(value, 0, "ctrl.ECC_FIRST after its clear");
+  endtask
+
+  function int unsigned scrub_words();
+    int unsigned deepest;
+    deepest = env.cfg.num_desc;
+    if (env.cfg.num_chunks > deepest) deepest = env.cfg.num_chunks;
+    if (env.cfg.route_node_words > deepest) deepest = env.cfg.route_node_words;
+    return deepest;
+  endfunction
+
+  // A full scrub pass of the deepest RAM of the build, and the time for its last report
+  task scrub_pass(string what);
+    int unsigned deepest;
+    deepest = scrub_words();
+    env.note($sformatf("%s: waiting for a scrub pass of %0d words", what, deepest));
+    if (env.watchdog < env.cycle + deepest * SCRUB_FAST * 2 + 100000) begin
+      env.watchdog = env.cycle + deepest * SCRUB_FAST * 2 + 100000;
+    end
+    wait_cycles(deepest * SCRUB_FAST + 2000);
+  endtask
+
+  // Uncorrectable counts of every RAM are zero, and the corrected counts are listed
+  task expect_no_uncorrectable(string what);
+    int unsigned corr;
+    int unsigned uncorr;
+    int unsigned total;
+    int unsigned rams_seen;
+    total = 0;
+    rams_seen = 0;
+    for (int ram = 0; ram < NUM_RAM_IDS; ram++) begin
+      read_ecc(ram, corr, uncorr);
+      env.checks++;
+      if (uncorr != 0) begin
+        env.fail($sformatf("%s: %s counts %0d uncorrectable errors after single-bit flips", what,
+                           ram_name(ram), uncorr));
+      end
+      total += corr;
+      if (corr != 0) rams_seen++;
+    end
+    env.note($sformatf("%s: %0d corrected reads in %0d RAMs, no uncorrectable error", what, total,
+                       rams_seen));
+  endtask
+
+  // Correctable errors in every RAM: under traffic they change nothing that leaves the block, and at
+  // rest scrub finds each flipped word once in every copy that shares the identifier
+  task correctable();
+    int unsigned sizes[$] = '{64, 65, 129, 300, 576, 1500};
+    int unsigned corr;
+    int unsigned uncorr;
+    int unsigned found;
+    int unsigned idle_if;
+    int unsigned picked_flow;
+    logic [31:0] value;
+    mcast_pct = 10;
+    setup(256, 8);
+    env.write_reg("ctrl", "SCRUB_PERIOD", 2 * SCRUB_FAST);
+    clear_ecc();
+
+    // Flips in every RAM while traffic of every kind passes
+    env.note($sformatf("phase 1: single-bit flips in %0d RAMs under traffic", rams.size()));
+    traffic(1500, sizes);
+    for (int round = 0; round < 4; round++) begin
+      wait_cycles(1500);
+      flip_every_ram(1'b0);
+      env.note($sformatf("round %0d: one flip in each of %0d RAMs", round + 1, rams.size()));
+      traffic(300, sizes);
+    end
+    finish_traffic("single-bit flips under traffic");
+    check_class_counters();
+    check_rest();
+    env.write_reg("ctrl", "SCRUB_PERIOD", SCRUB_FAST);
+    scrub_pass("after the traffic");
+    expect_no_uncorrectable("under traffic");
+
+    // One flip per RAM at rest, each found by scrub alone
+    env.note("phase 2: one single-bit flip per RAM at rest");
+    clear_ecc();
+    flipped.delete();
+    corr_injected.delete();
+    flip_every_ram(1'b0, SMALL_RAM_WORDS);
+    scrub_pass("at rest");
+    found = 0;
+    for (int ram = 0; ram < NUM_RAM_IDS; ram++) begin
+      int unsigned want;
+      int unsigned most;
+      read_ecc(ram, corr, uncorr);
+      want = 0;
+      most = 0;
+      foreach (rams[i]) begin
+        if (rams[i].id == ram && corr_injected.exists(ram)) begin
+          want = 1;
+          most = rams[i].most;
+        end
+      end
+      env.checks++;
+      if (corr < want || corr > most || uncorr != 0) begin
+        env.fail($sformatf({"at rest: %s (RAM %0d) counts %0d corrected and %0d uncorrectable, ",
+                            "expected %0d to %0d and 0"}, ram_name(ram), ram, corr, uncorr, want,
+                           most));
+      end else if (want != 0) begin
+        found++;
+      end
+    end
+    env.note($sformatf("at rest: the flipped words of %0d RAMs were found and counted", found));
+    env.read(env.regs.find("ctrl", "ECC_FIRST"), value);
+    env.checks++;
+    if (!value[31] || value[30]) begin
+      env.fail($sformatf("ECC_FIRST 0x%08x does not hold a corrected error", value));
+    end
+    expect_irq(IRQ_ECC_CORR, "ECC_CORR");
+
+    // Traffic once more over the words that scrub corrected
+    traffic(400, sizes);
+    finish_traffic("after scrub");
+    check_class_counters();
+    check_rest();
+
+    // Uncorrectable counter words: one that traffic restarts and one that the final check reads
+    idle_if = 0;
+    env.note("phase 3: uncorrectable statistics words");
+    env.write_reg("ctrl", "SCRUB_PERIOD", 0);
+    flip(RAMID_STATS_BASE + 2, model.port_id, 1'b1);
+    env.stats.corrupt('h400 + model.port_id);
+    picked_flow = 0;
+    foreach (pool[i]) begin
+      if (!pool[i].egress) begin
+        picked_flow = i;
+        break;
+      end
+    end
+    idle_if = pool[picked_flow].in_if;
+    flip(RAMID_STATS_BASE + 0, idle_if, 1'b1);
+    env.stats.corrupt(idle_if);
+    env.note($sformatf("two-bit flips in the fabric receive pair of port %0d and the line receive pair of interface %0d",
+                       model.port_id, idle_if));
+    wait_cycles(100);
+    for (int i = 0; i < 5; i++) void'(send_flow(pool[picked_flow], 129));
+    traffic(200, sizes);
+    finish_traffic("after the statistics errors");
+    read_ecc(RAMID_STATS_BASE, corr, uncorr);
+    env.checks++;
+    if (uncorr == 0) env.fail("no uncorrectable read counted for statistics bank 0");
+    else env.note($sformatf("statistics bank 0: %0d uncorrectable reads", uncorr));
+    check_class_counters();
+    check_rest();
+  endtask
+
+  // Uncorrectable errors in every RAM under traffic, then a reset that brings every leaked resource
+  // back, and clean traffic after it
+  task uncorrectable();
+    logic [31:0] free0;
+    logic [31:0] free1;
+    logic [31:0] chained;
+    logic [31:0] leaked;
+    logic [31:0] free_desc;
+    logic [31:0] queued_desc;
+    logic [31:0] leaked_desc;
+    logic [31:0] value;
+    int unsigned interfaces[$];
+    int unsigned corr;
+    int unsigned uncorr;
+    int unsigned lost;
+    int unsigned counted;
+    int unsigned reported;
+    string count_units[$] = '{"reasm", "qm", "qm", "resolve", "resolve", "resolve", "resolve", "oseg"};
+    string count_names[$] = '{
+        "DROP_ECC",
+        "DESC_ERR_COUNT",
+        "LEAK_DESC_COUNT",
+        "DROP_EXCEPTION_COUNT",
+        "RECORD_ERR_COUNT",
+        "GROUP_ERR_COUNT",
+        "LIST_ERR_COUNT",
+        "PARK_LOST"
+    };
+    prepare();
+    all_interfaces(interfaces);
+    env.write_reg("resolve", "EXCEPTION_ACTION", 0);
+    model.exception_to_proc = 1'b0;
+    env.write_reg("ctrl", "SCRUB_PERIOD", 2 * SCRUB_FAST);
+    clear_ecc();
+    sb.allow_loss = 1'b1;
+    sb.allow_bad = 1'b1;
+    sb.bad_data_ok = 1'b1;
+
+    // Queues held full while two-bit flips go into every RAM, then released
+    env.note($sformatf("two-bit flips in %0d RAMs under traffic, with the outputs held", rams.size()));
+    hold(1'b1);
+    background(300, interfaces, 8);
+    for (int i = 0; i < 40; i++) send_proc(proc_direct_ih(), egress_packet($urandom_range(600, 64)));
+    wait_cycles(6000);
+    for (int round = 0; round < 2; round++) begin
+      flip_every_ram(1'b1);
+      env.note($sformatf("round %0d: one two-bit flip in each of %0d RAMs", round + 1, rams.size()));
+    end
+    hold(1'b0);
+    background(200, interfaces, 8);
+    env.drain(8000);
+    lost = sb.lost + sb.outstanding();
+    env.note($sformatf("%0d packets lost or still held, %0d marked bad", lost, sb.bad_packets));
+    sb.expected.delete();
+    sb.flows.delete();
+    scrub_pass("after the traffic");
+
+    // Every chunk and descriptor is accounted for. Lost packets are listed against the units'
+    // counts only, because a held fabric command that is lost is counted nowhere but in the RAM's
+    // report, and a line calendar with a bad word may keep its packets.
+    counted = 0;
+    foreach (count_names[i]) begin
+      env.read(env.regs.find(count_units[i], count_names[i]), value);
+      if (value != 0) env.note($sformatf("%s.%s = %0d", count_units[i], count_names[i], value));
+      counted += value;
+    end
+    env.note($sformatf("%0d packets lost or held, %0d counted by the units", lost, counted));
+    reported = 0;
+    foreach (rams[i]) begin
+      read_ecc(rams[i].id, corr, uncorr);
+      if (uncorr != 0) reported++;
+    end
+    env.note($sformatf("%0d of %0d RAMs reported uncorrectable reads", reported, rams.size()));
+    env.checks++;
+    if (reported == 0) env.fail("no RAM reported an uncorrectable read");
+    env.read(env.regs.find("bufmgr", "FREE0"), free0);
+    env.read(env.regs.find("bufmgr", "FREE1"), free1);
+    env.read(env.regs.find("bufmgr", "CHAINED"), chained);
+    env.read(env.regs.find("bufmgr", "LEAKED"), leaked);
+    env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
+    env.read(env.regs.find("qm", "QUEUED_DESC"), queued_desc);
+    env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
+    env.note($sformatf("at rest: chunks free %0d + %0d, chained %0d, leaked %0d; descriptors free %0d, queued %0d, leaked %0d",
+                       free0, free1, chained, leaked, free_desc, queued_desc, leaked_desc));
+    env.checks += 3;
+    if (free0 + free1 + chained + leaked != env.cfg.num_chunks) begin
+      env.fail($sformatf("free, chained and leaked chunks add up to %0d, not %0d",
+                         free0 + free1 + chained + leaked, env.cfg.num_chunks));
+    end
+    if (free_desc + queued_desc + leaked_desc != env.cfg.num_desc) begin
+      env.fail($sformatf("free, queued and leaked descriptors add up to %0d, not %0d",
+                         free_desc + queued_desc + leaked_desc, env.cfg.num_desc));
+    end
+    expect_irq(IRQ_ECC_UNCORR, "ECC_UNCORR");
+
+    // A reset returns the leaked chunks and descriptors, and traffic runs clean after it
+    env.note("reset, then clean traffic");
+    env.reset();
+    sb.abandon();
+    sb.allow_loss = 1'b0;
+    sb.allow_bad = 1'b0;
+    sb.bad_data_ok = 1'b0;
+    env.configure();
+    env.write_reg("resolve", "EXCEPTION_ACTION", 0);
+    env.leaks_expected = 0;
+    background(200, interfaces, 8);
+    for (int i = 0; i < 20; i++) send_proc(proc_direct_ih(), egress_packet($urandom_range(600, 64)));
+    settle("after the reset");
+    for (int ram = 0; ram < NUM_RAM_IDS; ram++) begin
+      read_ecc(ram, corr, uncorr);
+      env.checks++;
+      if (uncorr != 0) env.fail($sformatf("%s counts %0d uncorrectable reads after the reset",
+                                          ram_name(ram), uncorr));
+    end
+  endtask
+
+  // Hold the line output and every fabric destination's credits, or let them go
+  task hold(bit on);
+    env.line_out.ready_pct = on ? 0 : 100;
+    for (int d = 0; d < env.cfg.num_fab_ports; d++) env.fabric.credit_pct[d] = on ? 0 : 100;
+  endtask
+
+  // Uncorrectable descriptor and link words of queued packets at the small build. Every lost packet
+  // is counted by the queue manager, and its chunks are counted as leaked.
+  task queue_errors();
+    int unsigned sizes[$] = '{64, 129, 300, 576};
+    logic [31:0] desc_err;
+    logic [31:0] link_err;
+    logic [31:0] leak_desc;
+    logic [31:0] leak_chunks;
+    logic [31:0] leaked_desc;
+    logic [31:0] free_desc;
+    int unsigned lost_chunks;
+    int unsigned lost_packets;
+    int unsigned corr;
+    int unsigned uncorr;
+    ram_target_t desc_ram;
+    ram_target_t link_ram;
+    prepare();
+    env.write_reg("ctrl", "SCRUB_PERIOD", 0);
+    clear_ecc();
+    env.flow_count = 8;
+    foreach (rams[i]) begin
+      if (rams[i].id == RAMID_QM_BASE) desc_ram = rams[i];
+      if (rams[i].id == RAMID_QM_BASE + 1) link_ram = rams[i];
+    end
+
+    // Correctable flips while the queues are held, then drained
+    env.note("phase 1: single-bit flips in descriptor and link words of queued packets");
+    hold(1'b1);
+    env.ingress_traffic(300, sizes, 10.0, 0);
+    env.egress_traffic(300, sizes);
+    wait_cycles(6000);
+    for (int i = 0; i < 24; i++) begin
+      flip((i % 2) ? link_ram.id : desc_ram.id, fresh_word((i % 2) ? link_ram : desc_ram, 600),
+           1'b0);
+    end
+    hold(1'b0);
+    settle("correctable");
+    expect_reg("qm", "DESC_ERR_COUNT", 0);
+    expect_reg("qm", "LINK_ERR_COUNT", 0);
+    for (int r = 0; r < 2; r++) begin
+      read_ecc(RAMID_QM_BASE + r, corr, uncorr);
+      env.checks++;
+      if (uncorr != 0) env.fail($sformatf("%s counts uncorrectable errors", ram_name(RAMID_QM_BASE + r)));
+      env.note($sformatf("%s: %0d corrected reads", ram_name(RAMID_QM_BASE + r), corr));
+    end
+
+    // Two-bit flips, which lose packets that the scoreboard then excuses
+    env.note("phase 2: two-bit flips in descriptor and link words of queued packets");
+    sb.allow_loss = 1'b1;
+    hold(1'b1);
+    env.ingress_traffic(300, sizes, 10.0, 0);
+    env.egress_traffic(300, sizes);
+    wait_cycles(6000);
+    for (int i = 0; i < 30; i++) begin
+      flip((i % 2) ? link_ram.id : desc_ram.id, fresh_word((i % 2) ? link_ram : desc_ram, 1200),
+           1'b1);
+    end
+    hold(1'b0);
+    env.drain(6000);
+    lost_packets = sb.lost + sb.outstanding();
+    lost_chunks = sb.lost_chunks;
+    foreach (sb.expected[id]) lost_chunks += (sb.expected[id].pkt.size() + IH_BYTES + 255) / 256;
+    env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_err);
+    env.read(env.regs.find("qm", "LINK_ERR_COUNT"), link_err);
+    env.read(env.regs.find("qm", "LEAK_DESC_COUNT"), leak_desc);
+    env.read(env.regs.find("qm", "LEAK_CHUNK_COUNT"), leak_chunks);
+    env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
+    env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
+    env.note($sformatf({"%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, LINK_ERR_COUNT %0d, ",
+                        "LEAK_DESC_COUNT %0d, LEAK_CHUNK_COUNT %0d"}, lost_packets, lost_chunks,
+                       desc_err, link_err, leak_desc, leak_chunks));
+    env.checks += 4;
+    if (desc_err + link_err == 0) env.fail("no injected two-bit flip reached a queued packet");
+    if (desc_err + leak_desc != lost_packets) begin
+      env.fail($sformatf("%0d packets lost, but the queue manager counts %0d", lost_packets,
+                         desc_err + leak_desc));
+    end
+    if (leak_chunks != lost_chunks) begin
+      env.fail($sformatf("lost packets held %0d chunks, LEAK_CHUNK_COUNT is %0d", lost_chunks,
+                         leak_chunks));
+    end
+    if (leaked_desc != leak_desc || free_desc + leaked_desc != env.cfg.num_desc) begin
+      env.fail($sformatf("LEAKED_DESC %0d, FREE_DESC %0d against LEAK_DESC_COUNT %0d", leaked_desc,
+                         free_desc, leak_desc));
+    end
+    sb.expected.delete();
+    sb.flows.delete();
+    env.check_chunks("two-bit flips", 1'b1, leak_chunks, leak_desc);
+    expect_irq(IRQ_QM_ERR, "QM_ERR");
+    env.check_pcap();
+  endtask
+endclass
