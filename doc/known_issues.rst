@@ -28,6 +28,11 @@ Failing tests
    * - ``top_full_line_129``
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
+   * - ``top_ram_errors_uncorr``
+     - Seed 1: after two-bit flips in the buffer manager's and memory port's RAMs under held
+       queues, a 576-byte packet leaves on line interface 9 and a 1,500-byte packet on fabric
+       port 2 with data of no packet that was sent, and neither is marked bad. The interface
+       specification requires the mark. Seed 2 passes.
 
 Missed targets
 --------------
@@ -138,6 +143,13 @@ Weaknesses
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field
        report close together.
+   * - Uncorrectable queue state
+     - Two-bit flips in the queue manager's queue state and interface counts put packets of
+       one queue on another VOQ's fabric stream, sent two packets that had not been offered and
+       released chains twice (``top_ram_errors_uncorr`` on seed 1 with ``+ram_first=45
+       +ram_last=47``). The specification leaves only that queue undefined until the next reset
+       and does not say what it may do to other queues and chunks. The test skips these RAMs and
+       the line scheduler's state RAMs for two-bit flips.
    * - Scrub of RAMs read in every cycle
      - Scrub takes free read cycles only, so a RAM read in every cycle (the general filter at one
        lookup per cycle, for example) is not scrubbed meanwhile.

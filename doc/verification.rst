@@ -67,6 +67,57 @@ manager and queue manager registers:
 * no descriptor is queued, and the free and leaked descriptors add up to the
   build's descriptor count.
 
+Every test that carried traffic also reads the statistics engine when it ends.
+A model of the port taps counts the handshakes at the testbench's ports as the
+counter map of the specification defines them: line receive beats per
+interface, line transmit, processor receive and processor transmit packets at
+their last beat, and fabric cells per source and destination port. Each pair of
+the map (``2 * num_if + 2 + 2 * num_fab_ports`` pairs, 42 at the SMALL build) is
+read whole through ``STAT_READ`` and compared with the model, and
+``STAT_LOST`` and ``STAT_BAD_INDEX`` must read zero. When traffic still runs
+during the read (control cells of the rate exchange), the read must lie between
+the model's counts 48 cycles before it and just after it. A pair that the test
+made uncorrectable restarts at its next update, or reads zero with
+``STAT_STATUS.ERR`` when nothing updated it. Units' own counters can join the
+check by adding their indices and predictions to the model's table.
+
+RAM errors
+----------
+
+These tests run on the SMALL build, seeds 1 and 2, and inject through
+``INJ_CTRL`` into every RAM identifier that the specification lists. Words are
+never flipped twice, so one-bit flips stay correctable.
+
+===========================  ===========================================================
+Test                         What it covers
+===========================  ===========================================================
+``top_ram_errors_corr``      Four rounds of one-bit flips in each of the 61 RAMs under
+                             classified, multicast and fabric traffic with scrub
+                             running. Every copy must leave as the model predicts, the
+                             unit counters and the chunk and descriptor counts must
+                             match, and no RAM may count an uncorrectable error. Then
+                             one flip per RAM at rest, which scrub must find and count
+                             once, or once per memory where memories share an
+                             identifier, or up to once per refresh round for the
+                             shaper parameters, which the refresh reads at rest. Last,
+                             two statistics pairs made uncorrectable, one restarted by
+                             traffic and one read back with ``ERR``
+``top_ram_errors_uncorr``    Two rounds of two-bit flips in 55 RAMs while the outputs
+                             are held and the queues full. Packets may be lost or leave
+                             marked bad, but a packet that leaves unmarked must be
+                             whole and predicted. At rest every chunk is free, chained
+                             or leaked and every descriptor free, queued or leaked. A
+                             reset brings the leaked resources back, and clean traffic
+                             after it must pass with nothing leaked. The queue state
+                             and interface counts of the queue manager and the flow
+                             state, bucket heads and calendars of the line scheduler
+                             get no two-bit flips, because the specification leaves
+                             their queue or interface undefined until the next reset
+``top_ram_errors_queue``     One-bit, then two-bit flips in descriptor and link words
+                             of queued packets. Every lost packet is counted by the
+                             queue manager and its chunks as leaked
+===========================  ===========================================================
+
 Tests of the default build
 --------------------------
 

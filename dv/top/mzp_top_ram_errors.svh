@@ -146,13 +146,20 @@ class mzp_top_ram_errors extends mzp_top_class;
     return '1;
   endfunction
 
-  // Flip one or two codeword bits of one word
+  // Flip one or two codeword bits of one word. To find which RAM causes a failure, +ram_first and
+  // +ram_last keep the command from going out for the other RAMs, with the same register writes.
   task flip(int unsigned ram, int unsigned addr, bit two);
     int unsigned bit0;
+    int unsigned first;
+    int unsigned last;
+    bit go;
+    if (!$value$plusargs("ram_first=%d", first)) first = 0;
+    if (!$value$plusargs("ram_last=%d", last)) last = NUM_RAM_IDS - 1;
+    go = ram >= first && ram <= last;
     bit0 = $urandom_range(CODEWORD_BITS_MIN - 2, 0);
     env.write_reg("ctrl", "INJ_ADDR", addr);
     env.write_reg("ctrl", "INJ_BIT", ((bit0 + 1) << 16) | bit0);
-    env.write_reg("ctrl", "INJ_CTRL", (32'h1 << 31) | (32'(two) << 8) | ram);
+    env.write_reg("ctrl", "INJ_CTRL", (32'(go) << 31) | (32'(two) << 8) | ram);
     if (two) begin
       uncorr_injected[ram] = (uncorr_injected.exists(ram) ? uncorr_injected[ram] : 0) + 1;
       env.note($sformatf("two-bit flip in %s (RAM %0d) word %0d", ram_name(ram), ram, addr));
@@ -161,9 +168,19 @@ class mzp_top_ram_errors extends mzp_top_class;
   endtask
 
   // One flip in every RAM, spaced so that each command finishes before the next to that RAM
+  // The specification leaves a queue's state undefined until the next reset after an
+  // uncorrectable word in the queue manager's queue state or interface counts, and an interface's
+  // calendar after one in the line scheduler's flow state, bucket heads or calendars. Two-bit flips
+  // skip these, because no outcome can be predicted for them.
+  function bit undefined_after_uncorrectable(int unsigned id);
+    return (id >= RAMID_QM_BASE + 3 && id <= RAMID_QM_BASE + 5) ||
+        (id >= RAMID_LINESCHED_BASE + 1 && id <= RAMID_LINESCHED_BASE + 3);
+  endfunction
+
   task flip_every_ram(bit two, int unsigned limit = 0);
     int unsigned addr;
     foreach (rams[i]) begin
+      if (two && undefined_after_uncorrectable(rams[i].id)) continue;
       addr = fresh_word(rams[i], limit);
       if (addr == '1) continue;
       flip(rams[i].id, addr, two);
@@ -370,14 +387,16 @@ class mzp_top_ram_errors extends mzp_top_class;
     sb.bad_data_ok = 1'b1;
 
     // Queues held full while two-bit flips go into every RAM, then released
-    env.note($sformatf("two-bit flips in %0d RAMs under traffic, with the outputs held", rams.size()));
+    env.note($sformatf("two-bit flips in %0d RAMs under traffic, with the outputs held",
+                       rams.size() - 6));
     hold(1'b1);
     background(300, interfaces, 8);
     for (int i = 0; i < 40; i++) send_proc(proc_direct_ih(), egress_packet($urandom_range(600, 64)));
     wait_cycles(6000);
     for (int round = 0; round < 2; round++) begin
       flip_every_ram(1'b1);
-      env.note($sformatf("round %0d: one two-bit flip in each of %0d RAMs", round + 1, rams.size()));
+      env.note($sformatf("round %0d: one two-bit flip in each of %0d RAMs", round + 1,
+                         rams.size() - 6));
     end
     hold(1'b0);
     background(200, interfaces, 8);
@@ -403,7 +422,7 @@ class mzp_top_ram_errors extends mzp_top_class;
       read_ecc(rams[i].id, corr, uncorr);
       if (uncorr != 0) reported++;
     end
-    env.note($sformatf("%0d of %0d RAMs reported uncorrectable reads", reported, rams.size()));
+    env.note($sformatf("%0d of %0d RAMs reported uncorrectable reads", reported, rams.size() - 6));
     env.checks++;
     if (reported == 0) env.fail("no RAM reported an uncorrectable read");
     env.read(env.regs.find("bufmgr", "FREE0"), free0);

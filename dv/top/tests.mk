@@ -176,7 +176,7 @@ $(eval $(call top_xchg_test,pace_ports32,tb_top_ports32,pace,1,sim))
 endif
 
 # SECDED errors in every kind of on-chip RAM under traffic, each outcome predicted by the model
-TOP_RAM_ERROR_TESTS := corr queue
+TOP_RAM_ERROR_TESTS := corr uncorr queue
 
 define top_ram_error_test
 TESTS += top_ram_errors_$(1)
