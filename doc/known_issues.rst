@@ -29,10 +29,11 @@ Failing tests
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
    * - ``top_ram_errors_uncorr``
-     - Seed 1: after two-bit flips in the buffer manager's and memory port's RAMs under held
-       queues, a 576-byte packet leaves on line interface 9 and a 1,500-byte packet on fabric
-       port 2 with data of no packet that was sent, and neither is marked bad. The interface
-       specification requires the mark. Seed 2 passes.
+     - Seed 1: after two-bit flips in the buffer manager's chunk links under held queues, a
+       576-byte packet leaves on line interface 9 with data of no packet that was sent, and a
+       packet for one VOQ carries the datagram of another, neither marked bad. The link
+       response to output segmentation has no error field, so the walk follows a bad
+       successor. The interface specification requires the mark. Seed 2 passes.
 
 Missed targets
 --------------

@@ -118,6 +118,27 @@ Test                         What it covers
                              queue manager and its chunks as leaked
 ===========================  ===========================================================
 
+Measured in the simulator (``make test T=NAME SIMULATORS=sim``):
+
+===========================  ===========================================================
+Test                         Result
+===========================  ===========================================================
+``top_ram_errors_corr``      Seeds 1 and 2 pass. About 300 corrected reads in 60 RAMs
+                             under traffic, every one of the 61 RAMs counted its flip at
+                             rest, and 8,244 copies (seed 1) left as predicted
+``top_ram_errors_queue``     Seed 1 passes. 94 packets (157 chunks) lost, counted as 5
+                             in ``DESC_ERR_COUNT`` and 89 in ``LEAK_DESC_COUNT`` after 6
+                             link flushes, and ``LEAK_CHUNK_COUNT`` is 157
+``top_ram_errors_uncorr``    Seed 2 passes, with 405 packets lost or held and 405
+                             counted by the units. Seed 1 fails (known issues)
+===========================  ===========================================================
+
+The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``,
+``top_unicast_reset``, ``top_unicast_proc``, ``top_unicast_errors``,
+``top_errors_checks`` (seeds 1 and 2), ``top_review_proc_ih``, ``top_class_mixed``,
+``top_xchg_rates`` (seeds 1 and 2, with control cells during the reads),
+``top_full_line_1500`` (546 pairs at the default build) and the RAM error tests.
+
 Tests of the default build
 --------------------------
 
