@@ -25,17 +25,24 @@ class mzp_top_ram_errors extends mzp_top_class;
   endfunction
 
   task run(string name);
-    if (!env.unicast_path_built() || !env.has("linesched") || !env.has("exact") ||
-        !env.has("gfilter") || !env.has("stats")) begin
+    if (!env.unicast_path_built() || !env.has(
+            "linesched"
+        ) || !env.has(
+            "exact"
+        ) || !env.has(
+            "gfilter"
+        ) || !env.has(
+            "stats"
+        )) begin
       env.fail("the classifiers, the statistics engine and the unicast path are not built");
       return;
     end
     env.watchdog = env.cycle + 3000000;
     case (name)
-      "corr": correctable();
+      "corr":   correctable();
       "uncorr": uncorrectable();
-      "queue": queue_errors();
-      default: env.fail($sformatf("unknown RAM error test %s", name));
+      "queue":  queue_errors();
+      default:  env.fail($sformatf("unknown RAM error test %s", name));
     endcase
   endtask
 
@@ -122,7 +129,9 @@ class mzp_top_ram_errors extends mzp_top_class;
     end
     add_ram(RAMID_FABSCHED_BASE, "fabric scheduler holds");
     foreach (oseg_names[i]) add_ram(RAMID_OSEG_BASE + i, {"output segmentation ", oseg_names[i]});
-    for (int b = 0; b < 4; b++) add_ram(RAMID_STATS_BASE + b, $sformatf("statistics bank %0d", b), 512);
+    for (int b = 0; b < 4; b++) begin
+      add_ram(RAMID_STATS_BASE + b, $sformatf("statistics bank %0d", b), 512);
+    end
   endfunction
 
   function string ram_name(int unsigned id);
@@ -155,7 +164,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     bit go;
     if (!$value$plusargs("ram_first=%d", first)) first = 0;
     if (!$value$plusargs("ram_last=%d", last)) last = NUM_RAM_IDS - 1;
-    go = ram >= first && ram <= last;
+    go   = ram >= first && ram <= last;
     bit0 = $urandom_range(CODEWORD_BITS_MIN - 2, 0);
     env.write_reg("ctrl", "INJ_ADDR", addr);
     env.write_reg("ctrl", "INJ_BIT", ((bit0 + 1) << 16) | bit0);
@@ -163,8 +172,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     if (two) begin
       uncorr_injected[ram] = (uncorr_injected.exists(ram) ? uncorr_injected[ram] : 0) + 1;
       env.note($sformatf("two-bit flip in %s (RAM %0d) word %0d", ram_name(ram), ram, addr));
-    end
-    else corr_injected[ram] = (corr_injected.exists(ram) ? corr_injected[ram] : 0) + 1;
+    end else corr_injected[ram] = (corr_injected.exists(ram) ? corr_injected[ram] : 0) + 1;
   endtask
 
   // One flip in every RAM, spaced so that each command finishes before the next to that RAM
@@ -191,7 +199,7 @@ class mzp_top_ram_errors extends mzp_top_class;
   task read_ecc(int unsigned ram, output int unsigned corr, output int unsigned uncorr);
     logic [31:0] value;
     env.read(env.regs.find("ctrl", $sformatf("ECC_COUNT%0d", ram)), value);
-    corr = value[15:0];
+    corr   = value[15:0];
     uncorr = value[31:16];
   endtask
 
@@ -234,14 +242,21 @@ class mzp_top_ram_errors extends mzp_top_class;
       read_ecc(ram, corr, uncorr);
       env.checks++;
       if (uncorr != 0) begin
-        env.fail($sformatf("%s: %s counts %0d uncorrectable errors after single-bit flips", what,
-                           ram_name(ram), uncorr));
+        env.fail($sformatf(
+                 "%s: %s counts %0d uncorrectable errors after single-bit flips",
+                 what,
+                 ram_name(
+                     ram
+                 ),
+                 uncorr
+                 ));
       end
       total += corr;
       if (corr != 0) rams_seen++;
     end
-    env.note($sformatf("%s: %0d corrected reads in %0d RAMs, no uncorrectable error", what, total,
-                       rams_seen));
+    env.note($sformatf(
+             "%s: %0d corrected reads in %0d RAMs, no uncorrectable error", what, total, rams_seen
+             ));
   endtask
 
   // Correctable errors in every RAM: under traffic they change nothing that leaves the block, and at
@@ -297,9 +312,20 @@ class mzp_top_ram_errors extends mzp_top_class;
       end
       env.checks++;
       if (corr < want || corr > most || uncorr != 0) begin
-        env.fail($sformatf({"at rest: %s (RAM %0d) counts %0d corrected and %0d uncorrectable, ",
-                            "expected %0d to %0d and 0"}, ram_name(ram), ram, corr, uncorr, want,
-                           most));
+        env.fail($sformatf(
+                 {
+                   "at rest: %s (RAM %0d) counts %0d corrected and %0d uncorrectable, ",
+                   "expected %0d to %0d and 0"
+                 },
+                 ram_name(
+                     ram
+                 ),
+                 ram,
+                 corr,
+                 uncorr,
+                 want,
+                 most
+                 ));
       end else if (want != 0) begin
         found++;
       end
@@ -334,8 +360,11 @@ class mzp_top_ram_errors extends mzp_top_class;
     idle_if = pool[picked_flow].in_if;
     flip(RAMID_STATS_BASE + 0, idle_if, 1'b1);
     env.stats.corrupt(idle_if);
-    env.note($sformatf("two-bit flips in the fabric receive pair of port %0d and the line receive pair of interface %0d",
-                       model.port_id, idle_if));
+    env.note($sformatf(
+             "two-bit flips in the fabric receive pair of port %0d and the line receive pair of interface %0d",
+             model.port_id,
+             idle_if
+             ));
     wait_cycles(100);
     for (int i = 0; i < 5; i++) void'(send_flow(pool[picked_flow], 129));
     traffic(200, sizes);
@@ -365,7 +394,16 @@ class mzp_top_ram_errors extends mzp_top_class;
     int unsigned lost;
     int unsigned counted;
     int unsigned reported;
-    string count_units[$] = '{"reasm", "qm", "qm", "resolve", "resolve", "resolve", "resolve", "oseg"};
+    string count_units[$] = '{
+        "reasm",
+        "qm",
+        "qm",
+        "resolve",
+        "resolve",
+        "resolve",
+        "resolve",
+        "oseg"
+    };
     string count_names[$] = '{
         "DROP_ECC",
         "DESC_ERR_COUNT",
@@ -382,21 +420,23 @@ class mzp_top_ram_errors extends mzp_top_class;
     model.exception_to_proc = 1'b0;
     env.write_reg("ctrl", "SCRUB_PERIOD", 2 * SCRUB_FAST);
     clear_ecc();
-    sb.allow_loss = 1'b1;
-    sb.allow_bad = 1'b1;
+    sb.allow_loss  = 1'b1;
+    sb.allow_bad   = 1'b1;
     sb.bad_data_ok = 1'b1;
 
     // Queues held full while two-bit flips go into every RAM, then released
-    env.note($sformatf("two-bit flips in %0d RAMs under traffic, with the outputs held",
-                       rams.size() - 6));
+    env.note($sformatf(
+             "two-bit flips in %0d RAMs under traffic, with the outputs held", rams.size() - 6));
     hold(1'b1);
     background(300, interfaces, 8);
-    for (int i = 0; i < 40; i++) send_proc(proc_direct_ih(), egress_packet($urandom_range(600, 64)));
+    for (int i = 0; i < 40; i++) begin
+      send_proc(proc_direct_ih(), egress_packet($urandom_range(600, 64)));
+    end
     wait_cycles(6000);
     for (int round = 0; round < 2; round++) begin
       flip_every_ram(1'b1);
-      env.note($sformatf("round %0d: one two-bit flip in each of %0d RAMs", round + 1,
-                         rams.size() - 6));
+      env.note($sformatf(
+               "round %0d: one two-bit flip in each of %0d RAMs", round + 1, rams.size() - 6));
     end
     hold(1'b0);
     background(200, interfaces, 8);
@@ -432,16 +472,30 @@ class mzp_top_ram_errors extends mzp_top_class;
     env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
     env.read(env.regs.find("qm", "QUEUED_DESC"), queued_desc);
     env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
-    env.note($sformatf("at rest: chunks free %0d + %0d, chained %0d, leaked %0d; descriptors free %0d, queued %0d, leaked %0d",
-                       free0, free1, chained, leaked, free_desc, queued_desc, leaked_desc));
+    env.note($sformatf(
+             "at rest: chunks free %0d + %0d, chained %0d, leaked %0d; descriptors free %0d, queued %0d, leaked %0d",
+             free0,
+             free1,
+             chained,
+             leaked,
+             free_desc,
+             queued_desc,
+             leaked_desc
+             ));
     env.checks += 3;
     if (free0 + free1 + chained + leaked != env.cfg.num_chunks) begin
-      env.fail($sformatf("free, chained and leaked chunks add up to %0d, not %0d",
-                         free0 + free1 + chained + leaked, env.cfg.num_chunks));
+      env.fail($sformatf(
+               "free, chained and leaked chunks add up to %0d, not %0d",
+               free0 + free1 + chained + leaked,
+               env.cfg.num_chunks
+               ));
     end
     if (free_desc + queued_desc + leaked_desc != env.cfg.num_desc) begin
-      env.fail($sformatf("free, queued and leaked descriptors add up to %0d, not %0d",
-                         free_desc + queued_desc + leaked_desc, env.cfg.num_desc));
+      env.fail($sformatf(
+               "free, queued and leaked descriptors add up to %0d, not %0d",
+               free_desc + queued_desc + leaked_desc,
+               env.cfg.num_desc
+               ));
     end
     expect_irq(IRQ_ECC_UNCORR, "ECC_UNCORR");
 
@@ -449,20 +503,24 @@ class mzp_top_ram_errors extends mzp_top_class;
     env.note("reset, then clean traffic");
     env.reset();
     sb.abandon();
-    sb.allow_loss = 1'b0;
-    sb.allow_bad = 1'b0;
+    sb.allow_loss  = 1'b0;
+    sb.allow_bad   = 1'b0;
     sb.bad_data_ok = 1'b0;
     env.configure();
     env.write_reg("resolve", "EXCEPTION_ACTION", 0);
     env.leaks_expected = 0;
     background(200, interfaces, 8);
-    for (int i = 0; i < 20; i++) send_proc(proc_direct_ih(), egress_packet($urandom_range(600, 64)));
+    for (int i = 0; i < 20; i++) begin
+      send_proc(proc_direct_ih(), egress_packet($urandom_range(600, 64)));
+    end
     settle("after the reset");
     for (int ram = 0; ram < NUM_RAM_IDS; ram++) begin
       read_ecc(ram, corr, uncorr);
       env.checks++;
-      if (uncorr != 0) env.fail($sformatf("%s counts %0d uncorrectable reads after the reset",
-                                          ram_name(ram), uncorr));
+      if (uncorr != 0) begin
+        env.fail($sformatf(
+                 "%s counts %0d uncorrectable reads after the reset", ram_name(ram), uncorr));
+      end
     end
   endtask
 
@@ -514,7 +572,9 @@ class mzp_top_ram_errors extends mzp_top_class;
     for (int r = 0; r < 2; r++) begin
       read_ecc(RAMID_QM_BASE + r, corr, uncorr);
       env.checks++;
-      if (uncorr != 0) env.fail($sformatf("%s counts uncorrectable errors", ram_name(RAMID_QM_BASE + r)));
+      if (uncorr != 0) begin
+        env.fail($sformatf("%s counts uncorrectable errors", ram_name(RAMID_QM_BASE + r)));
+      end
       env.note($sformatf("%s: %0d corrected reads", ram_name(RAMID_QM_BASE + r), corr));
     end
 
@@ -532,7 +592,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     hold(1'b0);
     env.drain(6000);
     lost_packets = sb.lost + sb.outstanding();
-    lost_chunks = sb.lost_chunks;
+    lost_chunks  = sb.lost_chunks;
     foreach (sb.expected[id]) lost_chunks += (sb.expected[id].pkt.size() + IH_BYTES + 255) / 256;
     env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_err);
     env.read(env.regs.find("qm", "LINK_ERR_COUNT"), link_err);
@@ -540,22 +600,37 @@ class mzp_top_ram_errors extends mzp_top_class;
     env.read(env.regs.find("qm", "LEAK_CHUNK_COUNT"), leak_chunks);
     env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
     env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
-    env.note($sformatf({"%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, LINK_ERR_COUNT %0d, ",
-                        "LEAK_DESC_COUNT %0d, LEAK_CHUNK_COUNT %0d"}, lost_packets, lost_chunks,
-                       desc_err, link_err, leak_desc, leak_chunks));
+    env.note($sformatf(
+             {
+               "%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, LINK_ERR_COUNT %0d, ",
+               "LEAK_DESC_COUNT %0d, LEAK_CHUNK_COUNT %0d"
+             },
+             lost_packets,
+             lost_chunks,
+             desc_err,
+             link_err,
+             leak_desc,
+             leak_chunks
+             ));
     env.checks += 4;
     if (desc_err + link_err == 0) env.fail("no injected two-bit flip reached a queued packet");
     if (desc_err + leak_desc != lost_packets) begin
-      env.fail($sformatf("%0d packets lost, but the queue manager counts %0d", lost_packets,
-                         desc_err + leak_desc));
+      env.fail(
+          $sformatf(
+          "%0d packets lost, but the queue manager counts %0d", lost_packets, desc_err + leak_desc
+          ));
     end
     if (leak_chunks != lost_chunks) begin
-      env.fail($sformatf("lost packets held %0d chunks, LEAK_CHUNK_COUNT is %0d", lost_chunks,
-                         leak_chunks));
+      env.fail($sformatf(
+               "lost packets held %0d chunks, LEAK_CHUNK_COUNT is %0d", lost_chunks, leak_chunks));
     end
     if (leaked_desc != leak_desc || free_desc + leaked_desc != env.cfg.num_desc) begin
-      env.fail($sformatf("LEAKED_DESC %0d, FREE_DESC %0d against LEAK_DESC_COUNT %0d", leaked_desc,
-                         free_desc, leak_desc));
+      env.fail($sformatf(
+               "LEAKED_DESC %0d, FREE_DESC %0d against LEAK_DESC_COUNT %0d",
+               leaked_desc,
+               free_desc,
+               leak_desc
+               ));
     end
     sb.expected.delete();
     sb.flows.delete();

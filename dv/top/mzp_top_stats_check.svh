@@ -49,8 +49,8 @@ class mzp_stats_model;
 
   function new();
     events = 0;
-    cycle = 0;
-    skip = 1'b0;
+    cycle  = 0;
+    skip   = 1'b0;
   endfunction
 
   function void add(int unsigned index, string name);
@@ -61,8 +61,10 @@ class mzp_stats_model;
 
   // Counters of the port taps at a build
   function void add_ports(mzp_cfg_t cfg);
-    for (int i = 0; i < cfg.num_if; i++) add(STAT_LINE_RX + i, $sformatf("line receive if %0d", i));
-    for (int i = 0; i < cfg.num_if; i++) add(STAT_LINE_TX + i, $sformatf("line transmit if %0d", i));
+    for (int i = 0; i < cfg.num_if; i++) begin
+      add(STAT_LINE_RX + i, $sformatf("line receive if %0d", i));
+      add(STAT_LINE_TX + i, $sformatf("line transmit if %0d", i));
+    end
     add(STAT_PROC_RX, "processor receive");
     add(STAT_PROC_TX, "processor transmit");
     for (int p = 0; p < cfg.num_fab_ports; p++) begin
@@ -80,15 +82,15 @@ class mzp_stats_model;
     if (bytes > STAT_PACKET_BYTES_MAX) bytes = STAT_PACKET_BYTES_MAX;
     if (pairs[index].broken) begin
       pairs[index].packets = 0;
-      pairs[index].bytes = 0;
-      pairs[index].broken = 1'b0;
+      pairs[index].bytes   = 0;
+      pairs[index].broken  = 1'b0;
     end
     pairs[index].bytes += bytes;
     if (packet) pairs[index].packets++;
     events++;
-    evt.cycle = cycle;
-    evt.index = index;
-    evt.bytes = bytes;
+    evt.cycle  = cycle;
+    evt.index  = index;
+    evt.bytes  = bytes;
     evt.packet = packet;
     recent.push_back(evt);
     while (recent.size() > 0 && recent[0].cycle + 4 * READ_SLACK < cycle) void'(recent.pop_front());
@@ -103,8 +105,8 @@ class mzp_stats_model;
   function void clear();
     foreach (pairs[index]) begin
       pairs[index].packets = 0;
-      pairs[index].bytes = 0;
-      pairs[index].broken = 1'b0;
+      pairs[index].bytes   = 0;
+      pairs[index].broken  = 1'b0;
     end
     recent.delete();
   endfunction
@@ -113,7 +115,7 @@ class mzp_stats_model;
   function void counts_before(int unsigned index, longint unsigned limit,
                               output longint unsigned packets, output longint unsigned bytes);
     packets = pairs[index].packets;
-    bytes = pairs[index].bytes;
+    bytes   = pairs[index].bytes;
     foreach (recent[i]) begin
       if (recent[i].index == index && recent[i].cycle >= limit) begin
         bytes -= recent[i].bytes;
@@ -184,13 +186,15 @@ class mzp_stats_model;
     polls = 0;
     do begin
       env.read(env.regs.find("stats", "STAT_STATUS"), status);
-    end while (status[0] && ++polls < 50);
+    end while (status[0] &&
+    ++polls
+    < 50);
     env.read(env.regs.find("stats", "STAT_PACKETS_LO"), word[0]);
     env.read(env.regs.find("stats", "STAT_PACKETS_HI"), word[1]);
     env.read(env.regs.find("stats", "STAT_BYTES_LO"), word[2]);
     env.read(env.regs.find("stats", "STAT_BYTES_HI"), word[3]);
     packets = {word[1], word[0]};
-    bytes = {word[3], word[2]};
+    bytes   = {word[3], word[2]};
   endtask
 
   // Every pair of the table against its prediction. Under traffic a read may miss the updates of
@@ -211,8 +215,8 @@ class mzp_stats_model;
     mismatches = 0;
     nonzero = 0;
     total_packets = 0;
-    env.note($sformatf("statistics: reading %0d counter pairs after %0d port updates", order.size(),
-                       events));
+    env.note($sformatf(
+             "statistics: reading %0d counter pairs after %0d port updates", order.size(), events));
     foreach (order[i]) begin
       int unsigned index;
       mzp_stat_counter counter;
@@ -235,10 +239,19 @@ class mzp_stats_model;
       if (status[0] || status[1] != want_err || packets < low_packets ||
           packets > counter.packets || bytes < low_bytes || bytes > counter.bytes) begin
         if (mismatches++ < 10) begin
-          env.fail($sformatf({"statistics 0x%03h (%s): read %0d packets and %0d bytes with ",
-                              "status 0x%0x, the model counts %0d packets and %0d bytes"}, index,
-                             counter.name, packets, bytes, status, counter.packets,
-                             counter.bytes));
+          env.fail($sformatf(
+                   {
+                     "statistics 0x%03h (%s): read %0d packets and %0d bytes with ",
+                     "status 0x%0x, the model counts %0d packets and %0d bytes"
+                   },
+                   index,
+                   counter.name,
+                   packets,
+                   bytes,
+                   status,
+                   counter.packets,
+                   counter.bytes
+                   ));
         end
       end
       if (packets != 0) nonzero++;
@@ -248,7 +261,15 @@ class mzp_stats_model;
     env.expect_eq(value, 0, "stats.STAT_LOST");
     env.read(env.regs.find("stats", "STAT_BAD_INDEX"), value);
     env.expect_eq(value, 0, "stats.STAT_BAD_INDEX");
-    env.note($sformatf({"statistics: %0d pairs compared, %0d with packets, %0d packets in all, ",
-                        "%0d mismatches"}, compared, nonzero, total_packets, mismatches));
+    env.note($sformatf(
+             {
+               "statistics: %0d pairs compared, %0d with packets, %0d packets in all, ",
+               "%0d mismatches"
+             },
+             compared,
+             nonzero,
+             total_packets,
+             mismatches
+             ));
   endtask
 endclass
