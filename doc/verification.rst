@@ -126,9 +126,11 @@ Test                         Result
 ``top_ram_errors_corr``      Seeds 1 and 2 pass. About 300 corrected reads in 60 RAMs
                              under traffic, every one of the 61 RAMs counted its flip at
                              rest, and 8,244 copies (seed 1) left as predicted
-``top_ram_errors_queue``     Seed 1 passes. 94 packets (157 chunks) lost, counted as 5
-                             in ``DESC_ERR_COUNT`` and 89 in ``LEAK_DESC_COUNT`` after 6
-                             link flushes, and ``LEAK_CHUNK_COUNT`` is 157
+``top_ram_errors_queue``     Seeds 1 and 2 pass. On seed 1, 94 packets (157 chunks)
+                             lost, counted as 5 in ``DESC_ERR_COUNT`` and 89 in
+                             ``LEAK_DESC_COUNT`` after 6 link flushes, and
+                             ``LEAK_CHUNK_COUNT`` is 157. On seed 2, 66 packets and 138
+                             chunks, 3 and 63 after 3 flushes
 ``top_ram_errors_uncorr``    Seed 2 passes, with 405 packets lost or held and 405
                              counted by the units. Seed 1 fails (known issues)
 ===========================  ===========================================================
@@ -137,7 +139,8 @@ The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``
 ``top_unicast_reset``, ``top_unicast_proc``, ``top_unicast_errors``,
 ``top_errors_checks`` (seeds 1 and 2), ``top_review_proc_ih``, ``top_class_mixed``,
 ``top_xchg_rates`` (seeds 1 and 2, with control cells during the reads),
-``top_full_line_1500`` (546 pairs at the default build) and the RAM error tests.
+``top_full_line_1500`` (546 pairs at the default build), ``ctrl_stats_top`` and the RAM
+error tests.
 
 Tests of the default build
 --------------------------
