@@ -139,8 +139,11 @@ The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``
 ``top_unicast_reset``, ``top_unicast_proc``, ``top_unicast_errors``,
 ``top_errors_checks`` (seeds 1 and 2), ``top_review_proc_ih``, ``top_class_mixed``,
 ``top_xchg_rates`` (seeds 1 and 2, with control cells during the reads),
-``top_full_line_1500`` (546 pairs at the default build), ``ctrl_stats_top`` and the RAM
-error tests.
+``top_full_line_1500`` (546 pairs at the default build), ``top_errors_dram``,
+``top_unicast_backpressure``, ``ctrl_stats_top`` and the RAM error tests. In Verilator,
+``top_unicast_64`` and both seeds of ``top_ram_errors_queue`` pass, and
+``top_ram_errors_uncorr`` fails on seed 1 with an unmarked packet of no sent data and passes
+on seed 2, as in the simulator.
 
 Tests of the default build
 --------------------------
