@@ -28,6 +28,11 @@ Failing tests
    * - ``top_full_line_129``
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
+   * - ``top_ram_errors_corr``
+     - In Verilator on seed 2, copies of packets from fabric stream 2.3 left out of order in
+       several flows (first at cycle 146,976) while one-bit flips went into every RAM, and two
+       RAMs missed the count at rest. The cause is not found yet. Seeds 1 and 2 pass in the
+       simulator and seed 1 passes in Verilator.
    * - ``top_ram_errors_uncorr``
      - Seed 1: after two-bit flips in the buffer manager's chunk links under held queues, a
        576-byte packet leaves on line interface 9 with data of no packet that was sent, and a

@@ -143,7 +143,8 @@ The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``
 ``top_unicast_backpressure``, ``ctrl_stats_top`` and the RAM error tests. In Verilator,
 ``top_unicast_64`` and both seeds of ``top_ram_errors_queue`` pass, and
 ``top_ram_errors_uncorr`` fails on seed 1 with an unmarked packet of no sent data and passes
-on seed 2, as in the simulator.
+on seed 2, as in the simulator. ``top_ram_errors_corr`` passes on seed 1 and fails on seed 2
+(known issues).
 
 Tests of the default build
 --------------------------
