@@ -78,6 +78,17 @@ Failing tests
        charged cells meet (1,812, 1,030 and 734), but a packet occupies whole 16-byte slots and
        a closed cell carries padding, so the fabric takes more cells than the rates that the
        outputs allocated.
+   * - ``top_ram_errors_corr``
+     - In Verilator on seed 2, copies of packets from fabric stream 2.3 left out of order in
+       several flows (first at cycle 146,976) while one-bit flips went into every RAM, and two
+       RAMs missed the count at rest. The cause is not found yet. Seeds 1 and 2 pass in the
+       simulator and seed 1 passes in Verilator.
+   * - ``top_ram_errors_uncorr``
+     - Seed 1: after two-bit flips in the buffer manager's chunk links under held queues, a
+       576-byte packet leaves on line interface 9 with data of no packet that was sent, and a
+       packet for one VOQ carries the datagram of another, neither marked bad. The link
+       response to output segmentation has no error field, so the walk follows a bad
+       successor. The interface specification requires the mark. Seed 2 passes.
 
 Missed targets
 --------------
@@ -213,6 +224,13 @@ Weaknesses
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field
        report close together.
+   * - Uncorrectable queue state
+     - Two-bit flips in the queue manager's queue state and interface counts put packets of
+       one queue on another VOQ's fabric stream, sent two packets that had not been offered and
+       released chains twice (``top_ram_errors_uncorr`` on seed 1 with ``+ram_first=45
+       +ram_last=47``). The specification leaves only that queue undefined until the next reset
+       and does not say what it may do to other queues and chunks. The test skips these RAMs and
+       the line scheduler's state RAMs for two-bit flips.
    * - Scrub of RAMs read in every cycle
      - Scrub takes free read cycles only, so a RAM read in every cycle (the general filter at one
        lookup per cycle, for example) is not scrubbed meanwhile.

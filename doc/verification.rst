@@ -67,6 +67,85 @@ manager and queue manager registers:
 * no descriptor is queued, and the free and leaked descriptors add up to the
   build's descriptor count.
 
+Every test that carried traffic also reads the statistics engine when it ends.
+A model of the port taps counts the handshakes at the testbench's ports as the
+counter map of the specification defines them: line receive beats per
+interface, line transmit, processor receive and processor transmit packets at
+their last beat, and fabric cells per source and destination port. Each pair of
+the map (``2 * num_if + 2 + 2 * num_fab_ports`` pairs, 42 at the SMALL build) is
+read whole through ``STAT_READ`` and compared with the model, and
+``STAT_LOST`` and ``STAT_BAD_INDEX`` must read zero. When traffic still runs
+during the read (control cells of the rate exchange), the read must lie between
+the model's counts 48 cycles before it and just after it. A pair that the test
+made uncorrectable restarts at its next update, or reads zero with
+``STAT_STATUS.ERR`` when nothing updated it. Units' own counters can join the
+check by adding their indices and predictions to the model's table.
+
+RAM errors
+----------
+
+These tests run on the SMALL build, seeds 1 and 2, and inject through
+``INJ_CTRL`` into every RAM identifier that the specification lists. Words are
+never flipped twice, so one-bit flips stay correctable.
+
+===========================  ===========================================================
+Test                         What it covers
+===========================  ===========================================================
+``top_ram_errors_corr``      Four rounds of one-bit flips in each of the 61 RAMs under
+                             classified, multicast and fabric traffic with scrub
+                             running. Every copy must leave as the model predicts, the
+                             unit counters and the chunk and descriptor counts must
+                             match, and no RAM may count an uncorrectable error. Then
+                             one flip per RAM at rest, which scrub must find and count
+                             once, or once per memory where memories share an
+                             identifier, or up to once per refresh round for the
+                             shaper parameters, which the refresh reads at rest. Last,
+                             two statistics pairs made uncorrectable, one restarted by
+                             traffic and one read back with ``ERR``
+``top_ram_errors_uncorr``    Two rounds of two-bit flips in 55 RAMs while the outputs
+                             are held and the queues full. Packets may be lost or leave
+                             marked bad, but a packet that leaves unmarked must be
+                             whole and predicted. At rest every chunk is free, chained
+                             or leaked and every descriptor free, queued or leaked. A
+                             reset brings the leaked resources back, and clean traffic
+                             after it must pass with nothing leaked. The queue state
+                             and interface counts of the queue manager and the flow
+                             state, bucket heads and calendars of the line scheduler
+                             get no two-bit flips, because the specification leaves
+                             their queue or interface undefined until the next reset
+``top_ram_errors_queue``     One-bit, then two-bit flips in descriptor and link words
+                             of queued packets. Every lost packet is counted by the
+                             queue manager and its chunks as leaked
+===========================  ===========================================================
+
+Measured in the simulator (``make test T=NAME SIMULATORS=sim``):
+
+===========================  ===========================================================
+Test                         Result
+===========================  ===========================================================
+``top_ram_errors_corr``      Seeds 1 and 2 pass. About 300 corrected reads in 60 RAMs
+                             under traffic, every one of the 61 RAMs counted its flip at
+                             rest, and 8,244 copies (seed 1) left as predicted
+``top_ram_errors_queue``     Seeds 1 and 2 pass. On seed 1, 94 packets (157 chunks)
+                             lost, counted as 5 in ``DESC_ERR_COUNT`` and 89 in
+                             ``LEAK_DESC_COUNT`` after 6 link flushes, and
+                             ``LEAK_CHUNK_COUNT`` is 157. On seed 2, 66 packets and 138
+                             chunks, 3 and 63 after 3 flushes
+``top_ram_errors_uncorr``    Seed 2 passes, with 405 packets lost or held and 405
+                             counted by the units. Seed 1 fails (known issues)
+===========================  ===========================================================
+
+The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``,
+``top_unicast_reset``, ``top_unicast_proc``, ``top_unicast_errors``,
+``top_errors_checks`` (seeds 1 and 2), ``top_review_proc_ih``, ``top_class_mixed``,
+``top_xchg_rates`` (seeds 1 and 2, with control cells during the reads),
+``top_full_line_1500`` (546 pairs at the default build), ``top_errors_dram``,
+``top_unicast_backpressure``, ``ctrl_stats_top`` and the RAM error tests. In Verilator,
+``top_unicast_64`` and both seeds of ``top_ram_errors_queue`` pass, and
+``top_ram_errors_uncorr`` fails on seed 1 with an unmarked packet of no sent data and passes
+on seed 2, as in the simulator. ``top_ram_errors_corr`` passes on seed 1 and fails on seed 2
+(known issues).
+
 Tests of the default build
 --------------------------
 
