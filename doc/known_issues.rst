@@ -65,19 +65,13 @@ Failing tests
        SCFQ and the jitter bound allow 31,648, as if its tag had been made with the 9,216-byte
        head of the alternating flow beside it, and the six packets behind it were as late.
    * - ``top_sched_shaper``
-     - A shaped interface of best-effort traffic sends four packets back to back each time its
-       bucket comes back to zero, although nothing holds the queue manager's dequeues back, so
-       it runs three packets ahead of its rate between bursts. The long-run rate is right at
-       every rate tried, but at 100 Mb/s the error over the window reached 1.81 of the allowed
-       0.05% plus one packet, and at single departures the error reached 2.93 (4 Mb/s), 1.92
-       (100 Mb/s) and 2.05 (5 Gb/s) of it.
-   * - ``top_sched_fabric_cells``
-     - With every VOQ paced at 600 and 65- and 129-byte packets, destinations took 2,124, 1,431
-       and 810 data cells in 40,000 cycles where their applied rates allow 1,831, 1,099 and 732
-       (16, 30 and 11% over). Pacing charges ``(len + 16) / 64`` cells per packet, which the
-       charged cells meet (1,812, 1,030 and 734), but a packet occupies whole 16-byte slots and
-       a closed cell carries padding, so the fabric takes more cells than the rates that the
-       outputs allocated.
+     - A shaped interface of best-effort traffic now holds its next decision until its bucket
+       covers the best-effort packets not yet charged, each counted at the last returned length.
+       At 4 Mb/s and 100 Mb/s the error stays within 0.08 of the allowed 0.05% plus one packet.
+       At 5 Gb/s with packets of 64 to 1,500 bytes the estimate falls short when a long packet
+       follows short ones, and the interface ended the window 1.54 of the allowance ahead of its
+       rate, 2.51 at the worst departure (simulator, seed 1). Before the hold, four packets left
+       back to back each time the bucket came back to zero.
    * - ``top_ram_errors_corr``
      - In Verilator on seed 2, copies of packets from fabric stream 2.3 left out of order in
        several flows (first at cycle 146,976) while one-bit flips went into every RAM, and two
