@@ -267,6 +267,7 @@ package mzp_pkg;
 
   typedef struct packed {
     logic [1:0] stream;
+    logic err;
     mzp_chunk_t next;
   } mzp_link_rsp_t;
 

@@ -741,6 +741,7 @@ module tb_oseg;
       link_rsp_valid  <= 1'b1;
       link_rsp.stream <= 2'(response.stream);
       link_rsp.next   <= 16'(response.next);
+      link_rsp.err    <= 1'b0;
     end
   end
 

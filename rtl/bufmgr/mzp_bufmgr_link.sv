@@ -131,6 +131,7 @@ module mzp_bufmgr_link #(
       if (seg_rd_q) begin
         link_rsp.stream <= seg_stream_q;
         link_rsp.next   <= bank_rdata[seg_bank_q];
+        link_rsp.err    <= bank_uncorr[seg_bank_q];
       end
     end
   end

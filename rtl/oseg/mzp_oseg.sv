@@ -149,6 +149,11 @@ module mzp_oseg #(
   logic fab_read_ok;
   logic [NUM_STREAMS-1:0] reader_push_stop;
   logic [NUM_STREAMS-1:0] reader_rd_stopped;
+  logic [NUM_STREAMS-1:0] reader_rd_poison;
+  logic [NUM_STREAMS-1:0] poison_head;
+  logic [NUM_STREAMS-1:0] poison_in_ready;
+  logic [NUM_STREAMS-1:0] poison_valid;
+  RD_DATA_T rd_data_marked[NUM_STREAMS];
   logic fab_covered_done;
   logic fab_stop_done;
 
@@ -270,7 +275,7 @@ module mzp_oseg #(
       .rd_job       (rd_job[RD_LINE]),
       .rd_data_valid(rd_data_valid[RD_LINE]),
       .rd_data_ready(rd_data_ready[RD_LINE]),
-      .rd_data      (rd_data[RD_LINE]),
+      .rd_data      (rd_data_marked[RD_LINE]),
       .tx_tvalid    (line_tx_tvalid),
       .tx_tready    (line_tx_tready),
       .tx_tdata     (line_tx_tdata),
@@ -303,7 +308,7 @@ module mzp_oseg #(
       .rd_job       (rd_job[RD_PROC]),
       .rd_data_valid(rd_data_valid[RD_PROC]),
       .rd_data_ready(rd_data_ready[RD_PROC]),
-      .rd_data      (rd_data[RD_PROC]),
+      .rd_data      (rd_data_marked[RD_PROC]),
       .tx_tvalid    (proc_tx_tvalid),
       .tx_tready    (proc_tx_tready),
       .tx_tdata     (proc_tx_tdata),
@@ -431,7 +436,7 @@ module mzp_oseg #(
       .tag_stopped       (reader_rd_stopped[RD_FABRIC]),
       .rd_data_valid     (rd_data_valid[RD_FABRIC]),
       .rd_data_ready     (rd_data_ready[RD_FABRIC]),
-      .rd_data           (rd_data[RD_FABRIC]),
+      .rd_data           (rd_data_marked[RD_FABRIC]),
       .credit_ok         (dst_credit_ok),
       .claim_valid       (claim_valid),
       .claim_dst         (claim_dst),
@@ -483,6 +488,7 @@ module mzp_oseg #(
         .link_req_chunk  (link_req_chunk[s]),
         .link_rsp_valid  (link_rsp_hit[s]),
         .link_rsp_next   (link_rsp.next),
+        .link_rsp_err    (link_rsp.err),
         .cut_valid       ((s == RD_FABRIC) && fab_park_valid),
         .cut_voq         ((s == RD_FABRIC) ? fab_park_voq : '0),
         .job_voq         (reader_voq[s]),
@@ -494,8 +500,35 @@ module mzp_oseg #(
         .chunk_rd_ready  (reader_rd_ready[s]),
         .chunk_rd        (chunk_rd[s]),
         .chunk_rd_end    (reader_rd_end[s]),
-        .chunk_rd_stopped(reader_rd_stopped[s])
+        .chunk_rd_stopped(reader_rd_stopped[s]),
+        .chunk_rd_poison (reader_rd_poison[s])
     );
+
+    // Mark the data of reads behind an uncorrectable link as read errors, so the packet leaves
+    // marked bad. The walk goes on with the damaged successor, because only the mark matters and
+    // a read of any chunk is harmless. One entry per read in flight, which the memory port's
+    // landing space bounds by the reorder buffer's beats.
+    logic [$clog2(CFG.rob_beats+1)-1:0] unused_poison_count;
+
+    mzp_fifo #(
+        .T    (logic),
+        .DEPTH(CFG.rob_beats)
+    ) u_poison (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (chunk_rd_valid[s] && chunk_rd_ready[s]),
+        .in_ready (poison_in_ready[s]),
+        .in_data  (reader_rd_poison[s]),
+        .out_valid(poison_valid[s]),
+        .out_ready(rd_data_valid[s] && rd_data_ready[s] && rd_data[s].last),
+        .out_data (poison_head[s]),
+        .count    (unused_poison_count)
+    );
+
+    always_comb begin
+      rd_data_marked[s] = rd_data[s];
+      rd_data_marked[s].err = rd_data[s].err || (poison_valid[s] && poison_head[s]);
+    end
 
     // Hold fabric reads while the formatter has no room for their chunk numbers
     if (s == RD_FABRIC) begin : g_tagged
@@ -557,6 +590,14 @@ module mzp_oseg #(
   );
 
   // Assertions
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_poison_assert
+    a_poison_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chunk_rd_valid[s] && chunk_rd_ready[s] |-> poison_in_ready[s]);
+    a_poison_per_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_data_valid[s] && rd_data_ready[s] && rd_data[s].last |-> poison_valid[s]);
+  end
   a_line_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_cmd_valid && !line_cmd_ready |=> line_cmd_valid && $stable(

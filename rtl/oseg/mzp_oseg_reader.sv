@@ -20,6 +20,7 @@ module mzp_oseg_reader #(
     output mzp_pkg::mzp_chunk_t link_req_chunk,
     input  logic                link_rsp_valid,
     input  mzp_pkg::mzp_chunk_t link_rsp_next,
+    input  logic                link_rsp_err,
 
     // VOQ whose jobs are to be cut short until its next resumed job
     input logic             cut_valid,
@@ -37,7 +38,8 @@ module mzp_oseg_reader #(
     input  logic      chunk_rd_ready,
     output CHUNK_RD_T chunk_rd,
     output logic      chunk_rd_end,
-    output logic      chunk_rd_stopped
+    output logic      chunk_rd_stopped,
+    output logic      chunk_rd_poison
 );
 
   import mzp_pkg::*;
@@ -58,12 +60,15 @@ module mzp_oseg_reader #(
   typedef struct packed {
     logic end_of_job;
     logic stopped;
+    logic poison;
     CHUNK_RD_T rd;
   } queued_rd_t;
 
   logic active_q;
   mzp_chunk_t chunk_q;
   mzp_chunk_t next_q;
+  logic next_err_q;
+  logic poison_q;
   logic [INDEX_W-1:0] index_q;
   logic [INDEX_W-1:0] first_index_q;
   logic [INDEX_W-1:0] last_index_q;
@@ -88,6 +93,7 @@ module mzp_oseg_reader #(
   logic link_need;
   logic have_next;
   mzp_chunk_t next_chunk;
+  logic next_err;
   logic read_ok;
   logic chunk_done;
   logic last_done;
@@ -111,6 +117,7 @@ module mzp_oseg_reader #(
   assign link_need = (index_q != last_index_q);
   assign have_next = (link_state_q == LINK_HAVE) || ((link_state_q == LINK_WAIT) && link_rsp_valid);
   assign next_chunk = (link_state_q == LINK_HAVE) ? next_q : link_rsp_next;
+  assign next_err = (link_state_q == LINK_HAVE) ? next_err_q : link_rsp_err;
 
   // A read that stops the job ends its walk, even when the link is already in because the read
   // waited on backpressure. Moving on would add a read that no job of the formatter expects.
@@ -144,6 +151,7 @@ module mzp_oseg_reader #(
     rd_push.rd.last_beat = (index_q == last_index_q) ? last_beat_q : 2'd3;
     rd_push.end_of_job = cut || stop || (index_q == last_index_q);
     rd_push.stopped = stop && !cut;
+    rd_push.poison = poison_q;
     if (cut) rd_push.rd.last_beat = rd_push.rd.first_beat;
   end
 
@@ -167,6 +175,7 @@ module mzp_oseg_reader #(
   assign chunk_rd = rd_head.rd;
   assign chunk_rd_end = rd_head.end_of_job;
   assign chunk_rd_stopped = rd_head.stopped;
+  assign chunk_rd_poison = rd_head.poison;
   assign push_stop = push_valid && rd_push.stopped;
 
   // Empty the read queue while the unit is stopped
@@ -178,6 +187,8 @@ module mzp_oseg_reader #(
       active_q <= 1'b0;
       chunk_q <= '0;
       next_q <= '0;
+      next_err_q <= 1'b0;
+      poison_q <= 1'b0;
       index_q <= '0;
       first_index_q <= '0;
       last_index_q <= '0;
@@ -212,11 +223,13 @@ module mzp_oseg_reader #(
         stopped_q <= 1'b0;
         voq_q <= job.voq;
         spec_q <= job.spec;
+        poison_q <= 1'b0;
         link_state_q <= LINK_IDLE;
       end else if (finish) begin
         active_q <= 1'b0;
       end else if (chunk_done) begin
         chunk_q <= next_chunk;
+        poison_q <= poison_q || next_err;
         index_q <= index_q + 1'b1;
         read_done_q <= 1'b0;
         link_state_q <= LINK_IDLE;
@@ -228,6 +241,7 @@ module mzp_oseg_reader #(
         if ((link_state_q == LINK_WAIT) && link_rsp_valid) begin
           link_state_q <= LINK_HAVE;
           next_q <= link_rsp_next;
+          next_err_q <= link_rsp_err;
         end
       end
     end
