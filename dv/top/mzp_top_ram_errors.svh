@@ -398,22 +398,23 @@ class mzp_top_ram_errors extends mzp_top_class;
         "reasm",
         "qm",
         "qm",
-        "resolve",
-        "resolve",
-        "resolve",
-        "resolve",
         "oseg"
     };
     string count_names[$] = '{
         "DROP_ECC",
         "DESC_ERR_COUNT",
         "LEAK_DESC_COUNT",
-        "DROP_EXCEPTION_COUNT",
-        "RECORD_ERR_COUNT",
-        "GROUP_ERR_COUNT",
-        "LIST_ERR_COUNT",
         "PARK_LOST"
     };
+    // Resolution's drops and errors are counted by the statistics engine alone
+    int unsigned count_events[$] = '{
+        mzp_stats_pkg::EVT_RESOLVE_EXCEPTION,
+        mzp_stats_pkg::EVT_RESOLVE_RECORD_ERR,
+        mzp_stats_pkg::EVT_RESOLVE_GROUP_ERR,
+        mzp_stats_pkg::EVT_RESOLVE_LIST_ERR
+    };
+    longint unsigned event_packets;
+    longint unsigned event_bytes;
     prepare();
     all_interfaces(interfaces);
     env.write_reg("resolve", "EXCEPTION_ACTION", 0);
@@ -455,6 +456,12 @@ class mzp_top_ram_errors extends mzp_top_class;
       env.read(env.regs.find(count_units[i], count_names[i]), value);
       if (value != 0) env.note($sformatf("%s.%s = %0d", count_units[i], count_names[i], value));
       counted += value;
+    end
+    foreach (count_events[i]) begin
+      env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + count_events[i], event_packets, event_bytes);
+      if (event_packets != 0) env.note($sformatf("statistics event %0d = %0d", count_events[i],
+                                                 event_packets));
+      counted += int'(event_packets);
     end
     env.note($sformatf("%0d packets lost or held, %0d counted by the units", lost, counted));
     reported = 0;
