@@ -78,11 +78,11 @@ Failing tests
        RAMs missed the count at rest. The cause is not found yet. Seeds 1 and 2 pass in the
        simulator and seed 1 passes in Verilator.
    * - ``top_ram_errors_uncorr``
-     - Seed 1: after two-bit flips in the buffer manager's chunk links under held queues, a
-       576-byte packet leaves on line interface 9 with data of no packet that was sent, and a
-       packet for one VOQ carries the datagram of another, neither marked bad. The link
-       response to output segmentation has no error field, so the walk follows a bad
-       successor. The interface specification requires the mark. Seed 2 passes.
+     - Seed 1 failed because a copy that read past an uncorrectable chunk link left with other
+       data and no bad mark. The link response now carries the error and such copies leave
+       marked bad (``top_ram_errors_links`` failed on seed 2 before that change and passes after
+       it). Since then both seeds pass in the simulator. The test stays listed until both
+       simulators have passed it in a full run.
 
 Missed targets
 --------------

@@ -227,4 +227,13 @@ endef
 
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS) exact gfilter stats),)
 $(foreach name,$(TOP_RAM_ERROR_TESTS),$(eval $(call top_ram_error_test,$(name))))
+
+# Two-bit flips in the chunk links alone, where a copy that reads past a bad link must leave
+# marked bad
+TESTS += top_ram_errors_links
+top_ram_errors_links_TOP      := tb_top
+top_ram_errors_links_FILES    := $(TB_TOP_FILES)
+top_ram_errors_links_PLUSARGS := +test=ram_errors_uncorr +ram_first=10 +ram_last=11
+top_ram_errors_links_SEEDS    := 1 2
+top_ram_errors_links_TIMEOUT  := 1800
 endif
