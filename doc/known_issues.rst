@@ -252,6 +252,11 @@ Weaknesses
        miter starts registers without a reset from zero in both copies. Two mutants are waived
        (M09 and M26, reasons in the table). M09 was proved equivalent before the line scheduler
        gained its calendar, and the equivalence check now runs out of its budget on it.
+   * - Mutants chosen by hand
+     - Rows M34 to M39 of the mutant table were planted by hand on the line scheduler's and the
+       fabric scheduler's new logic (best-effort quanta and hold, slot charge, counted bases),
+       not drawn by ``dv/mutants/draw.sh``. They are run and killed like the drawn rows, but
+       they are not part of the random draw across the units.
    * - Repeated logic and long files
      - Parts of output segmentation's line and processor streams are written twice rather than
        shared.
