@@ -83,6 +83,13 @@ Failing tests
        marked bad (``top_ram_errors_links`` failed on seed 2 before that change and passes after
        it). Since then both seeds pass in the simulator. The test stays listed until both
        simulators have passed it in a full run.
+   * - ``top_ram_errors_links``
+     - Both seeds pass in the simulator, and seed 2 failed there before the link response
+       carried its error. In Verilator, seed 1 fails: a 576-byte copy that read past a broken
+       link left marked bad with the data of another packet's chunk, and the scoreboard, which
+       finds packets by the stamp in their data, took it for that 64-byte packet on the wrong
+       fabric port. Whether the scoreboard should match a marked copy by its header instead, or
+       the copy left a cell unmarked, is not settled.
 
 Missed targets
 --------------
