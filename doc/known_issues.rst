@@ -85,11 +85,12 @@ Failing tests
        simulators have passed it in a full run.
    * - ``top_ram_errors_links``
      - Both seeds pass in the simulator, and seed 2 failed there before the link response
-       carried its error. In Verilator, seed 1 fails: a 576-byte copy that read past a broken
-       link left marked bad with the data of another packet's chunk, and the scoreboard, which
-       finds packets by the stamp in their data, took it for that 64-byte packet on the wrong
-       fabric port. Whether the scoreboard should match a marked copy by its header instead, or
-       the copy left a cell unmarked, is not settled.
+       carried its error. In Verilator, seed 1 fails: with two-bit flips in the chunk links
+       only, the fabric model received a copy whose header says 576 bytes toward port 3 and
+       whose data carries the stamp of a 64-byte packet meant for port 1. Two copies left marked
+       bad in that run. Whether this is a marked copy that the scoreboard, which finds packets
+       by their stamp, takes for another packet, or a chunk that was handed out twice, is not
+       found yet, so it is counted as possible data corruption.
 
 Missed targets
 --------------
