@@ -140,21 +140,16 @@ Missed targets
        macros of 64 by 32 bits (about 2.05 mm²) to hold six entries. Taking the headers out
        of the finish queues needs a change to how commit receives them and is not done.
    * - CI in ten minutes
-     - Not met. ``make ci`` runs 628 test runs and 27 Verilator builds, lint and elaboration of
-       eight builds in one job pool, then 30 mutants, and prints its wall time, core count and
-       costliest jobs. The estimate is about 45 minutes on 8 cores and about 2 hours 50 minutes
-       on 2 cores, past CI's limit of two hours, with a margin of about 30% either way. It was
-       summed from the wall and CPU seconds that the test runner records, taken from ``make
-       test`` runs of the default-build groups on a machine under heavy load, and from the other
-       runs and builds left on the same machine, with a bench's median standing in for the
-       runs that were not timed. The pool holds about 19,000 CPU seconds (test runs 12,600,
-       Verilator builds about 5,000, lint and elaboration 1,100) and the mutants about 2,000.
-       The longest chain, the Verilator build of ``tb_top`` followed by ``top_class_mixed``,
-       is about 15 to 18 minutes. The top-level tests in the simulator are the largest share,
-       led by ``top_class_mixed`` (about 520 s), ``top_xchg_pace`` (365 s) and
-       ``top_errors_checks`` (260 s per seed). Loading the full route tables into the SRAM
-       models took ``top_full_line_1500`` from 148,318 to 31,197 cycles (193 to 128 s of CPU in
-       the simulator).
+     - Not met. A full ``.ci/run`` on a clean clone took 4,255 s (71 minutes) on 8 cores with
+       the machine otherwise idle: 686 test runs, 28 Verilator builds, six proofs, lint and
+       elaboration of eight builds in one job pool, then coverage and 36 mutants (120 s). The
+       Verilator builds of ``tb_top`` and ``tb_top_default`` took 1,713 and 1,657 s, and the
+       default-build tests that follow them in Verilator run up to ten minutes each, so that
+       chain sets the time. An earlier estimate from the runner's recorded CPU seconds gave
+       about 2 hours 50 minutes on 2 cores. The top-level tests in the simulator are the
+       largest share of CPU, led by ``top_class_mixed`` (about 520 s), ``top_xchg_pace`` (365 s)
+       and ``top_errors_checks`` (260 s per seed). Loading the full route tables into the SRAM
+       models took ``top_full_line_1500`` from 148,318 to 31,197 cycles.
    * - Layout of every unit (``make pnr``)
      - Not run after the units were completed. The reduced layout wrappers of route lookup,
        the queue manager, resolution and the control block build, but the new units (exact
@@ -178,8 +173,10 @@ Features not built yet
      - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
        bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
        arrays go into SRAM macros behind the wrappers.
-   * - Line and branch coverage
-     - ``make coverage`` does not exist yet, so the 90% line and branch target is not measured.
+   * - Cover points of the test plan
+     - ``make coverage`` measures line and branch coverage of the RTL (98.8% and 99.0% in the
+       last full run, against 90%), but the test plan's cover points are not collected, and
+       the default-build top is built without coverage points.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the

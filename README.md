@@ -65,10 +65,10 @@ clock.
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, the whole
-block misses 80 MHz by 0.02 ns in synthesis, line and branch coverage is
-below its target, the formal proofs cover only the library FIFOs, the picker
-and the descriptor free list, and an uncorrectable error in the queue state
-can disturb other queues.
+block misses 80 MHz by 0.02 ns in synthesis, the formal proofs cover only the
+library FIFOs, the picker and the descriptor free list, an uncorrectable error
+in the queue state can disturb other queues, and CI takes 71 minutes on 8
+cores.
 
 ## Using it
 
@@ -122,6 +122,8 @@ needs the Python package scapy.
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.02 to 0.80 ns | `make synth-unit-<unit>` |
 | Clock, whole block at the default build, slow corner | 80 MHz | missed by 0.02 ns (1,888,439 cells) | `make synth` |
 | Reassembly size | in line with its storage | 573,375 cells, 101,217 registers (missed) | `make synth-unit-reasm` |
+| Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.8% (7,509 of 7,598), branches 99.0% (6,839 of 6,907) | `make coverage` after `make test` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 31 killed, 3 proved equivalent, 2 waived of 36 | `make mutants` |
 | Formal proofs of the FIFOs, picker and descriptor free list | every job passes | 6 of 6, bounded at 16 to 20 cycles but one | `make formal` |
 | Layout of resolution at the reduced build, before its multicast table | no violation | +3.71 ns setup, +0.15 ns hold, no router DRC | `make pnr-resolve` |
 
