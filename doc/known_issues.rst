@@ -48,7 +48,9 @@ Failing tests
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
    * - ``top_sched_reserved``
-     - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface: the
+     - In the last full run it passed in the simulator and failed in Verilator, where one flow
+       ended outside its allowance and exact SCFQ on the same arrivals reached 1.015. Before
+       that: At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface: the
        fastest flow carried 2,247 bytes more than its reservation over the 200,000-cycle window,
        1.50 of the allowed one maximum packet (1,500 bytes), and the other 63 stayed within
        theirs. Exact SCFQ on the same arrivals, computed by the test's script, reaches 1.27 on
@@ -73,16 +75,18 @@ Failing tests
        rate, 2.51 at the worst departure (simulator, seed 1). Before the hold, four packets left
        back to back each time the bucket came back to zero.
    * - ``top_ram_errors_corr``
-     - In Verilator on seed 2, copies of packets from fabric stream 2.3 left out of order in
-       several flows (first at cycle 146,976) while one-bit flips went into every RAM, and two
-       RAMs missed the count at rest. The cause is not found yet. Seeds 1 and 2 pass in the
-       simulator and seed 1 passes in Verilator.
+     - In an earlier Verilator run of seed 2, copies of packets from fabric stream 2.3 left out
+       of order in several flows while one-bit flips went into every RAM, and two RAMs missed
+       the count at rest. Both seeds passed in both simulators in the last full run, after the
+       other merges changed the random draws, and the cause of the earlier failure is not found.
    * - ``top_ram_errors_uncorr``
      - Seed 1 failed because a copy that read past an uncorrectable chunk link left with other
        data and no bad mark. The link response now carries the error and such copies leave
-       marked bad (``top_ram_errors_links`` failed on seed 2 before that change and passes after
-       it). Since then both seeds pass in the simulator. The test stays listed until both
-       simulators have passed it in a full run.
+       marked bad. In the last full run seed 1 passed in both simulators and seed 2 in the
+       simulator, but seed 2 failed in Verilator in the test itself: it reads resolution's drop
+       counts from the statistics engine, and one of those counters (0x397) held a word that the
+       test's own two-bit flips had made uncorrectable, so its read ended with the error status.
+       The read must accept that status for counters in flipped statistics RAMs.
    * - ``top_ram_errors_links``
      - Both seeds pass in the simulator, and seed 2 failed there before the link response
        carried its error. In Verilator, seed 1 fails: with two-bit flips in the chunk links
