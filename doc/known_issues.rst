@@ -49,8 +49,8 @@ Failing tests
        measured before the SCFQ calendar went in.
    * - ``top_sched_reserved``
      - In the last full run it passed in the simulator and failed in Verilator, where one flow
-       ended outside its allowance and exact SCFQ on the same arrivals reached 1.015. Before
-       that: At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface: the
+       ended outside its allowance and exact SCFQ on the same arrivals reached 1.015. In an
+       earlier simulator run at the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface: the
        fastest flow carried 2,247 bytes more than its reservation over the 200,000-cycle window,
        1.50 of the allowed one maximum packet (1,500 bytes), and the other 63 stayed within
        theirs. Exact SCFQ on the same arrivals, computed by the test's script, reaches 1.27 on
