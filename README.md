@@ -97,7 +97,7 @@ needs the Python package scapy.
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
 | Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | largest error 0.76 of that allowance (0.99 in Verilator) | `make test T=linesched_reserved` |
-| The same at the top level, default build | within 0.5% or one packet | 1.50 of the allowance in the simulator, where exact SCFQ on the same arrivals reaches 1.27 (missed); 0.67 in Verilator | `make test T=top_sched_reserved` |
+| The same at the top level, default build | within 0.5% or one packet | met in the simulator and missed in Verilator in the last full run, where exact SCFQ on the same arrivals reaches 1.015; an earlier simulator run gave 1.50 where exact SCFQ reached 1.27 | `make test T=top_sched_reserved` |
 | Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.027% | `make test T=linesched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Rate allocation pass | within the 256-cycle period | 173 cycles at 16 ports, 189 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
