@@ -22,7 +22,7 @@ ci:
 	dv/run_tests.sh summary $(CI_TEST_RESULTS) || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	$(MAKE) --no-print-directory -j$(NPROC) mutants || status=1; \
-	echo "ci: mutants took $$(( $$(date +%s) - pool )) s"; \
+	echo "ci: summary, coverage and mutants took $$(( $$(date +%s) - pool )) s"; \
 	echo "ci: $$(( $$(date +%s) - start )) s wall on $(NPROC) cores, $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
 	exit $$status
 

@@ -180,7 +180,9 @@ Features not built yet
    * - Cover points of the test plan
      - ``make coverage`` measures line and branch coverage of the RTL (98.8% and 99.0% in the
        last full run, against 90%), but the test plan's cover points are not collected, and
-       the default-build top is built without coverage points.
+       the default-build top is built without coverage points. The figure counts a branch
+       point by its line and kind, so two points of one kind on one line (two ``?:`` arms, for
+       instance) count once, which can overstate the branch figure.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
