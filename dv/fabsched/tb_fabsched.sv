@@ -105,6 +105,7 @@ module tb_fabsched;
   int failures;
   string test;
   int seed;
+  int rsp_delay;
 
   int deq_ready_pct;
   int cmd_ready_pct;
@@ -156,9 +157,9 @@ module tb_fabsched;
     $display("ERROR %0t: %s", $time, msg);
   endfunction
 
-  // Present a slot's events one cycle after its dequeue response, which comes five cycles after it
+  // Present a slot's events one cycle after its dequeue response
   function automatic longint event_time(longint slot);
-    return slot + 6;
+    return slot + rsp_delay + 1;
   endfunction
 
   function automatic void arrive(int v, int unsigned len, longint slot);
@@ -211,7 +212,7 @@ module tb_fabsched;
       exp_cmd[v].push_back(p.id);
       exp_total++;
     end
-    tr.t = slot + 5;
+    tr.t = slot + rsp_delay;
     rsp_sched.push_back(tr);
   endfunction
 
@@ -262,9 +263,10 @@ module tb_fabsched;
         unpark_at[v] = RESUME_MIN + (($urandom_range(3, 0) == 0) ? $urandom_range(40, 1) : 0);
       end
 
-      // The resumed packet ends the parked burst when the resume carries burst_last
+      // The resumed packet ends the parked burst when the resume carries burst_last. Held packets
+      // of a burst that an error cut still leave their cell open after it.
       if (burst_count > 0 && v == burst_voq && c.burst_last) begin
-        err_cut[v]  = 1'b0;
+        if (exp_cmd[v].size() == 0) err_cut[v] = 1'b0;
         burst_count = 0;
         burst_sum   = 0;
       end
@@ -847,8 +849,10 @@ module tb_fabsched;
     keep_backlog = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rsp_delay=%d", rsp_delay)) rsp_delay = 5;
     void'($urandom(seed));
-    $display("tb_fabsched: test %s, seed %0d", test, seed);
+    $display("tb_fabsched: test %s, seed %0d, dequeue answered after %0d cycles", test, seed,
+             rsp_delay);
     reset_models();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;

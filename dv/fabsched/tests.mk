@@ -31,6 +31,18 @@ fabsched_spread_FILES    := $(FABSCHED_FILES)
 fabsched_spread_PLUSARGS := +test=spread
 fabsched_spread_SEEDS    := 1
 
+TESTS += fabsched_spread6
+fabsched_spread6_TOP      := tb_fabsched
+fabsched_spread6_FILES    := $(FABSCHED_FILES)
+fabsched_spread6_PLUSARGS := +test=spread +rsp_delay=6
+fabsched_spread6_SEEDS    := 1
+
+TESTS += fabsched_random6
+fabsched_random6_TOP      := tb_fabsched
+fabsched_random6_FILES    := $(FABSCHED_FILES)
+fabsched_random6_PLUSARGS := +test=random +rsp_delay=6
+fabsched_random6_SEEDS    := 1
+
 TESTS += fabsched_close
 fabsched_close_TOP      := tb_fabsched
 fabsched_close_FILES    := $(FABSCHED_FILES)
