@@ -18,10 +18,10 @@ Failing tests
      - Reason
    * - ``top_full_line_64``
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.67 Gb/s and to the fabric at 8.59 Gb/s of the 10 offered. The line output fell from
-       7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
-       calendar pop and a reinsert. The fabric output is limited by the rate at which the fabric
-       scheduler starts one-packet bursts over many VOQs (see ``fabsched_spread``).
+       at 5.70 Gb/s and to the fabric at 9.07 Gb/s of the 10 offered (simulator, seed 1). The
+       line output fell from 7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or
+       aggregate turn costs a calendar pop and a reinsert. The fabric output rose from 8.59 Gb/s
+       when the fabric scheduler began to overlap the bursts of two VOQs.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
@@ -34,13 +34,6 @@ Failing tests
        simulator passes with 0.99, and its seeds 2 to 4 give 0.64 to 0.76. The reserved-flow
        target lies within the spread that exact SCFQ itself shows from draw to draw, which
        reaches 1.10 in Verilator's draw of ``linesched_reserved``.
-   * - ``fabsched_spread``
-     - With every VOQ holding one packet, each burst is one packet, and the scheduler starts one
-       burst per 8.0 cycles against the 4.1 that 10 Gb/s of 64-byte packets needs. A burst waits
-       for its first dequeue response (five cycles in the bench) before it knows whether it ends,
-       and the next burst starts only after that. This is the cause of the fabric figure of
-       ``top_full_line_64``. Starting the next VOQ's dequeue while a burst's first response is
-       outstanding needs bursts of two VOQs in flight, which the scheduler does not have.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 7.1 Gb/s and fabric output 8.7 Gb/s when last measured
        before the SCFQ calendar went in.

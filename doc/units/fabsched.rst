@@ -27,7 +27,11 @@ which the response arrives:
 * the response had ``next_valid`` set,
 * the new head (``next_len``) fits in what is left of the budget,
 * the destination still has credit, and the VOQ is neither parked nor masked,
-* the command FIFO has room for every response still to come.
+* the command FIFO has room for every response still to come,
+* the dequeue port is free when no other dequeue of the burst is in flight.
+
+The last condition fails only when the next burst's first dequeue (below) is
+still waiting on the port, and the burst then ends there.
 
 So a burst of more than one packet never holds more than ``BURST_BYTES``
 bytes (datagram lengths). The command of the last packet of a burst has
@@ -48,9 +52,24 @@ most ``BURST_BYTES`` plus two packets in one turn.
 No speculative dequeue is made before the first response of a burst, so a
 VOQ that holds one packet costs one dequeue. A speculative dequeue that finds
 the queue empty returns ``err`` and produces no command. A VOQ that holds two
-packets therefore costs two empty dequeues. The next VOQ's burst
-starts once the last response of the previous one is in and the command
+packets therefore costs two empty dequeues.
+
+Two bursts can be in flight. While a burst waits for its first response, the
+scheduler picks the next eligible VOQ (never the one being served) and sends
+that VOQ's first dequeue. The next burst sends no other dequeue until it
+becomes the running burst, which happens in the cycle after the running
+burst has ended and taken its last response. Responses are told apart by
+their queue. When the next burst's response arrives while the running burst
+still takes responses, it waits in a register and is taken as the new
+burst's first response in the cycle after the hand-over, so that commands,
+pacing charges and counters see the bursts one after the other. The next
+burst's dequeue counts against the command FIFO's room like the running
+burst's. The first burst after an idle period starts only once the command
 FIFO has drained.
+
+No next burst is started while a resume or a VOQ's held packets wait to be
+sent, because both go out only between bursts. The bursts in flight then end
+and the scheduler becomes idle.
 
 Parked VOQs
 ~~~~~~~~~~~
@@ -264,22 +283,28 @@ a response ends is closed as Closing a burst describes.
 Throughput
 ~~~~~~~~~~
 
-The queue manager answers a dequeue in five cycles, and a response lets the
-next dequeue go out in the following cycle. With three dequeues in flight, a
-burst therefore sends three packets every six cycles. The fabric needs one
-packet every 4.16 cycles at 65 bytes and one every 4.096 cycles at 64 bytes.
-The unit testbench measured:
+The scheduler works from the response handshake and does not count on the
+queue manager's answer time. With an answer of ``L`` cycles and every VOQ
+holding one packet, a burst ends in the cycle of its only response, the next
+burst takes over in the cycle after, and the one after that starts its
+dequeue in the same cycle. Bursts then start on average every ``(L + 2) / 2``
+cycles. With three dequeues in flight, one burst sends three packets every
+``L + 1`` cycles. The fabric needs one packet every 4.16 cycles at 65 bytes
+and one every 4.096 cycles at 64 bytes. The picker takes two cycles to follow
+a new start, so no two bursts start closer than three cycles apart.
 
-=====================================================================  =================
-Case                                                                   Cycles per packet
-=====================================================================  =================
-One VOQ of 65-byte packets, every dequeue slot                         2.15
-One VOQ of 65-byte packets, half of the dequeue slots at random        2.83 to 2.85
-Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  3.46 to 3.49
-=====================================================================  =================
+The unit testbench measured (``make test T="fabsched_rate fabsched_burst
+fabsched_spread fabsched_spread6"``):
 
-Bursts of different VOQs do not overlap, so each burst costs a few cycles of
-turnaround, which these figures include.
+=====================================================================  ===========  =================
+Case                                                                   Answer time  Cycles per packet
+=====================================================================  ===========  =================
+One VOQ of 65-byte packets, every dequeue slot                         5            2.17
+One VOQ of 65-byte packets, half of the dequeue slots at random        5            2.85 to 2.86
+Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  5            2.95 to 2.97
+Every VOQ holding one 64-byte packet, one-packet bursts                5            3.50
+Every VOQ holding one 64-byte packet, one-packet bursts                6            4.00
+=====================================================================  ===========  =================
 
 Synthesis
 ~~~~~~~~~
@@ -328,28 +353,32 @@ and drops the due control cells.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-======================================================  ==============================================================
-Meeting                                                 Outcome
-======================================================  ==============================================================
-A resume and a new burst can both start                 The resume is loaded first, and the burst's dequeue is sent in the same cycle.
-A VOQ parks while its burst runs                        The burst ends at the next response, with ``burst_last``. Speculative packets in flight are sent after it, each as a burst of one. Commands of the VOQ that reach the head of the command FIFO move to its hold.
-Credit of the destination drops during a burst          The burst ends at the next response, with ``burst_last``. Speculative packets in flight are sent after it, each as a burst of one.
-A speculative packet does not fit the budget            It is sent as a burst of one packet, right after the burst.
-The queue gets a packet after ``next_valid`` was clear  A speculative dequeue still in flight returns it, and it is sent as a burst of one packet.
-A burst ends with an ``err`` response                   A speculative packet in flight closes the cell. Otherwise a close follows once the FIFO is empty.
-A close and a resume are both due                       The resume goes first and closes the cell, and no close is sent.
-A control cell arrives in a boundary cycle                It waits one cycle in the receive queue and is applied after the boundary.
-A cell to a port is still due at the next boundary      It is replaced by the new one and counted in ``CTRL_LOST``. A cell already offered on ``ctrl_tx`` stays until taken.
-A dequeue response charges the VOQ that is refreshed    The refresh and the charge are applied together, and the cap applies to the carried tokens before both.
-======================================================  ==============================================================
+==========================================================================  ==============================================================
+Meeting                                                                     Outcome
+==========================================================================  ==============================================================
+A resume and a new burst can both start                                     The resume is loaded first, and the burst's dequeue is sent in the same cycle.
+A VOQ parks while its burst runs                                            The burst ends at the next response, with ``burst_last``. Speculative packets in flight are sent after it, each as a burst of one. Commands of the VOQ that reach the head of the command FIFO move to its hold.
+Credit of the destination drops during a burst                              The burst ends at the next response, with ``burst_last``. Speculative packets in flight are sent after it, each as a burst of one.
+A speculative packet does not fit the budget                                It is sent as a burst of one packet, right after the burst.
+The queue gets a packet after ``next_valid`` was clear                      A speculative dequeue still in flight returns it, and it is sent as a burst of one packet.
+A burst ends with an ``err`` response                                       A speculative packet in flight closes the cell. Otherwise a close follows once the FIFO is empty.
+A close and a resume are both due                                           The resume goes first and closes the cell, and no close is sent.
+A control cell arrives in a boundary cycle                                  It waits one cycle in the receive queue and is applied after the boundary.
+A cell to a port is still due at the next boundary                          It is replaced by the new one and counted in ``CTRL_LOST``. A cell already offered on ``ctrl_tx`` stays until taken.
+A dequeue response charges the VOQ that is refreshed                        The refresh and the charge are applied together, and the cap applies to the carried tokens before both.
+The next burst's response comes before the running burst has ended          It waits in its register and is taken in the cycle after the hand-over.
+A member dequeue is due while the next burst's dequeue waits on the port    The running burst ends with that response, with ``burst_last``.
+A resume or held packets wait while bursts are in flight                    No next burst is started, and the resume or the held packets go out once the bursts have ended.
+==========================================================================  ==============================================================
 
 Verification
 ~~~~~~~~~~~~
 
 The testbench in ``dv/fabsched`` holds a model of the queue manager, as for
 the line scheduler, and a model of output segmentation. The queue model
-answers every dequeue exactly five cycles after accepting it and presents
-the events of a slot one cycle after that slot's response. The model flips
+answers every dequeue a fixed number of cycles after accepting it (five, or
+the ``+rsp_delay`` plusarg) and presents the events of a slot one cycle after
+that slot's response. The model flips
 destination credits and parks a VOQ after some of its commands, whether or
 not its destination shows credit, and after any command whose destination
 has no credit. After a resume it takes no command and clears the parked
@@ -377,8 +406,10 @@ VOQ had been cleared.
 Test          What it covers
 ============  =================================================================
 random        Random traffic, credits, parking and backpressure, random ``BURST_BYTES``, counters
+random6       The random test with dequeues answered after six cycles
 burst         Every VOQ backlogged with credit, burst sizes at 4,096 and 9,000 bytes, cycles per packet against 4.16, no empty dequeue while backlogged
-spread        Every VOQ holds one 64-byte packet at a time, so that every burst is one packet, against one packet per 4.1 cycles (known failing at 8.0)
+spread        Every VOQ holds one 64-byte packet at a time, so that every burst is one packet, against one packet per 4.1 cycles
+spread6       The spread test with dequeues answered after six cycles
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
 rate          One VOQ of 65-byte packets against one packet every 4.16 cycles, with every dequeue slot and with half of them
 close         Bursts whose last dequeue is answered with ``err``, each of which must be followed by a close

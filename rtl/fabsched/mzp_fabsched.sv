@@ -71,7 +71,7 @@ module mzp_fabsched #(
   localparam int unsigned OUT_W = $clog2(MAX_INFLIGHT + 1);
   localparam int unsigned BUDGET_W = 17;
   localparam logic [15:0] BURST_DEFAULT = 16'd4096;
-  localparam logic [1:0] PICK_SETTLE = 2'd3;
+  localparam logic [1:0] PICK_SETTLE = 2'd2;
 
   // Commands held for parked VOQs, at most what the FIFO and the dequeues in flight can hold
   localparam int unsigned HOLD_DEPTH = FIFO_DEPTH;
@@ -123,9 +123,17 @@ module mzp_fabsched #(
   logic [NUM_VOQ-1:0] resume_req;
   logic [15:0] burst_bytes;
 
-  // Burst of the current VOQ
+  // Burst of the current VOQ, and the next burst whose first dequeue is in flight
   burst_state_e burst_state;
   logic [VOQ_IDX_W-1:0] cur_voq;
+  logic next_busy;
+  logic [VOQ_IDX_W-1:0] next_voq;
+  logic [NUM_VOQ-1:0] busy_voqs;
+  logic pick_ok;
+  logic side_due;
+  logic next_start;
+  logic promote;
+  logic lead_end;
   logic [BUDGET_W-1:0] budget;
   logic [1:0] settle;
   logic [VOQ_IDX_W-1:0] voq_ptr;
@@ -137,6 +145,14 @@ module mzp_fabsched #(
   logic [OUT_W-1:0] outstanding;
   logic [OUT_W-1:0] outstanding_next;
   logic burst_open_next;
+
+  // Responses in burst order, the next burst's first one held until its turn
+  logic rsp_next;
+  logic held_valid;
+  deq_rsp_t held_rsp;
+  logic replay;
+  logic burst_rsp_valid;
+  deq_rsp_t burst_rsp;
 
   // Dequeues of the burst
   logic rsp_member;
@@ -312,18 +328,25 @@ module mzp_fabsched #(
       .enable       (pace_enable),
       .burst_cells  (pace_burst),
       .applied      (applied),
-      .charge_valid (rsp_valid),
-      .charge_packet(!rsp.err),
+      .charge_valid (burst_rsp_valid),
+      .charge_packet(!burst_rsp.err),
       .charge_last  (rsp_cmd.burst_last),
-      .charge_voq   (VOQ_IDX_W'(rsp.qid.index)),
-      .charge_len   (rsp.desc.len),
+      .charge_voq   (VOQ_IDX_W'(burst_rsp.qid.index)),
+      .charge_len   (burst_rsp.desc.len),
       .pace_ok      (pace_ok)
   );
 
   always_comb begin
     for (int v = 0; v < NUM_VOQ; v++) voq_credit[v] = dst_credit_ok[v/8];
   end
-  assign serve_req  = voq_active & voq_credit & ~voq_parked & ~held;
+  // Keep the VOQs of the bursts in flight out of the pick
+  always_comb begin
+    busy_voqs = '0;
+    if (burst_state == BURST_SERVE) busy_voqs[cur_voq] = 1'b1;
+    if (next_busy) busy_voqs[next_voq] = 1'b1;
+  end
+
+  assign serve_req  = voq_active & voq_credit & ~voq_parked & ~held & ~busy_voqs;
   assign resume_req = voq_parked & voq_credit;
 
   // Pick the next VOQ to serve and the next parked VOQ to resume
@@ -352,44 +375,72 @@ module mzp_fabsched #(
   );
 
   // Start a burst on a picked VOQ that is still eligible
-  assign burst_start = (burst_state == BURST_PICK) && run && (settle == '0) && serve_pick_valid &&
-      serve_req[serve_pick] && pace_ok[serve_pick] && (fifo_count == '0) &&
+  assign pick_ok = run && (settle == '0) && serve_pick_valid && serve_req[serve_pick] &&
+      pace_ok[serve_pick];
+  assign burst_start = (burst_state == BURST_PICK) && pick_ok && (fifo_count == '0) &&
       (!deq_valid || deq_ready) && !draining;
 
+  // Hold back the next burst while a resume or held packets wait for the bursts to end
+  assign side_due = run && ((resume_pick_valid && resume_req[resume_pick] &&
+      !(resume_hold != '0 && resume_voq == resume_pick)) ||
+      (hold_pick_valid && hold_req[hold_pick]));
+
+  // Dequeue the next VOQ's first packet while the burst waits for its own first response
+  assign next_start = (burst_state == BURST_SERVE) && first_open && !burst_rsp_valid &&
+      !next_busy && pick_ok && deq_free && room && !side_due;
+
+  // Sort a response to the next burst from those of the running one. The next burst's response
+  // waits in a register until the running burst has taken all of its responses, so that the
+  // commands, charges and counters see the bursts one after the other.
+  assign rsp_next = rsp_valid && next_busy && !held_valid && (rsp.qid.index == QIDX_W'(next_voq));
+  assign replay = held_valid && !next_busy;
+  assign burst_rsp_valid = replay || (rsp_valid && !rsp_next);
+  assign burst_rsp = replay ? held_rsp : rsp;
+
   // Sort the response into the running burst or a packet dequeued after it ended
-  assign rsp_member = rsp_valid && burst_open;
-  assign rsp_extra = rsp_valid && !burst_open;
+  assign rsp_member = burst_rsp_valid && burst_open;
+  assign rsp_extra = burst_rsp_valid && !burst_open;
   assign next_inflight = (outstanding > OUT_W'(1));
 
   // Charge the first packet, whose length only its own response gives
-  assign rsp_len = first_open ? BUDGET_W'(rsp.desc.len) : '0;
+  assign rsp_len = first_open ? BUDGET_W'(burst_rsp.desc.len) : '0;
   assign first_fits = (budget >= rsp_len);
   assign left_now = budget - rsp_len;
-  assign next_diff = {1'b0, left_now} - (BUDGET_W + 1)'(rsp.next_len);
+  assign next_diff = {1'b0, left_now} - (BUDGET_W + 1)'(burst_rsp.next_len);
   assign left_next = next_diff[BUDGET_W-1:0];
 
   // Check the VOQ and the room for every response still to come
   assign voq_ok = run && voq_credit[cur_voq] && !voq_parked[cur_voq] && pace_ok[cur_voq];
   assign deq_free = !deq_valid || deq_ready;
-  assign room = (32'(fifo_count) + 32'(outstanding)) < FIFO_DEPTH;
+  assign room = (32'(fifo_count) + 32'(outstanding) + 32'(next_busy)) < FIFO_DEPTH;
 
   // Take the new head into the burst while it fits, then keep two dequeues ahead of it
-  assign burst_more = rsp_member && rsp.next_valid && first_fits && !next_diff[BUDGET_W] &&
-      voq_ok && (next_inflight || room);
+  // A member dequeue can find the next burst's dequeue still waiting on the port, which then ends
+  // the burst
+  assign burst_more = rsp_member && burst_rsp.next_valid && first_fits && !next_diff[BUDGET_W] &&
+      voq_ok && (next_inflight || (room && deq_free));
   assign issue_member = burst_more && !next_inflight;
   assign issue_spec_now = burst_more && next_inflight && (left_next != '0) && deq_free && room;
-  assign issue_spec_later = burst_open && !rsp_valid && !first_open &&
+  assign issue_spec_later = burst_open && !burst_rsp_valid && !first_open &&
       (outstanding != '0) && (outstanding < OUT_W'(MAX_INFLIGHT)) && (budget != '0) && voq_ok &&
       deq_free && room;
   assign issue = burst_start || issue_member || issue_spec_now || issue_spec_later;
 
-  assign outstanding_next = outstanding + OUT_W'(issue) - OUT_W'(rsp_valid);
+  assign outstanding_next = outstanding + OUT_W'(issue) - OUT_W'(burst_rsp_valid);
   assign burst_open_next = burst_start || (burst_open && !(rsp_member && !burst_more));
+
+  // Hand over to the next burst once the running one has ended and its last response is in
+  assign lead_end = (burst_state == BURST_SERVE) && !burst_open_next && (outstanding_next == '0);
+  assign promote = lead_end && next_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_state <= BURST_PICK;
       cur_voq <= '0;
+      next_busy <= 1'b0;
+      next_voq <= '0;
+      held_valid <= 1'b0;
+      held_rsp <= '0;
       budget <= '0;
       settle <= '0;
       voq_ptr <= VOQ_IDX_W'(NUM_VOQ - 1);
@@ -401,28 +452,53 @@ module mzp_fabsched #(
     end else begin
       if (settle != '0) settle <= settle - 1'b1;
 
+      if (burst_start || next_start) begin
+        voq_ptr <= serve_pick;
+        settle <= PICK_SETTLE;
+        deq.qid.kind <= QK_VOQ;
+        deq.qid.index <= QIDX_W'(serve_pick);
+      end else if (issue) begin
+        deq.qid.kind  <= QK_VOQ;
+        deq.qid.index <= QIDX_W'(cur_voq);
+      end
+
       if (burst_start) begin
         cur_voq <= serve_pick;
         budget <= BUDGET_W'(burst_bytes);
-        voq_ptr <= serve_pick;
-        settle <= PICK_SETTLE;
         first_open <= 1'b1;
-        deq.qid.kind <= QK_VOQ;
-        deq.qid.index <= QIDX_W'(serve_pick);
+      end else if (promote) begin
+        cur_voq <= next_voq;
+        budget <= BUDGET_W'(burst_bytes);
+        first_open <= 1'b1;
       end else if (rsp_member) begin
         first_open <= 1'b0;
         if (burst_more) budget <= left_next;
       end
 
-      if (issue) deq_valid <= 1'b1;
+      if (next_start) begin
+        next_busy <= 1'b1;
+        next_voq  <= serve_pick;
+      end else if (promote) begin
+        next_busy <= 1'b0;
+      end
+
+      if (rsp_next) begin
+        held_valid <= 1'b1;
+        held_rsp   <= rsp;
+      end else if (replay) begin
+        held_valid <= 1'b0;
+      end
+
+      if (issue || next_start) deq_valid <= 1'b1;
       else if (deq_ready) deq_valid <= 1'b0;
 
-      outstanding <= outstanding_next;
-      burst_open  <= burst_open_next;
+      // The next burst brings its one dequeue along
+      outstanding <= promote ? OUT_W'(1) : outstanding_next;
+      burst_open  <= promote || burst_open_next;
 
       // Leave the burst once it has ended and its last response is in
       if (burst_start) burst_state <= BURST_SERVE;
-      else if (!burst_open_next && outstanding_next == '0) burst_state <= BURST_PICK;
+      else if (lead_end && !next_busy) burst_state <= BURST_PICK;
     end
   end
 
@@ -443,8 +519,8 @@ module mzp_fabsched #(
   // Queue each packet with burst_last on the burst's final one
   always_comb begin
     rsp_cmd = '0;
-    rsp_cmd.desc = rsp.desc;
-    rsp_cmd.qid = rsp.qid;
+    rsp_cmd.desc = burst_rsp.desc;
+    rsp_cmd.qid = burst_rsp.qid;
     rsp_cmd.burst_last = rsp_extra || !burst_more;
   end
 
@@ -454,7 +530,7 @@ module mzp_fabsched #(
   ) u_cmd_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rsp_valid && !rsp.err),
+      .in_valid (burst_rsp_valid && !burst_rsp.err),
       .in_ready (fifo_in_ready),
       .in_data  (rsp_cmd),
       .out_valid(fifo_out_valid),
@@ -640,12 +716,12 @@ module mzp_fabsched #(
       resumes <= '0;
       empty_deqs <= '0;
     end else begin
-      if (rsp_valid && !rsp.err && rsp_cmd.burst_last) bursts <= bursts + 1'b1;
-      if (rsp_valid && !rsp.err) begin
+      if (burst_rsp_valid && !burst_rsp.err && rsp_cmd.burst_last) bursts <= bursts + 1'b1;
+      if (burst_rsp_valid && !burst_rsp.err) begin
         pkts <= pkts + 1'b1;
-        bytes_sent <= bytes_sent + 32'(rsp.desc.len);
+        bytes_sent <= bytes_sent + 32'(burst_rsp.desc.len);
       end
-      if (rsp_valid && rsp.err) empty_deqs <= empty_deqs + 1'b1;
+      if (burst_rsp_valid && burst_rsp.err) empty_deqs <= empty_deqs + 1'b1;
       if (cmd_valid && cmd_ready && cmd.resume) resumes <= resumes + 1'b1;
     end
   end
@@ -762,13 +838,22 @@ module mzp_fabsched #(
       cmd
   ));
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && !rsp.err |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_rsp_valid && !burst_rsp.err |-> fifo_in_ready);
   a_room_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(fifo_count) + 32'(outstanding) <= FIFO_DEPTH);
+      32'(fifo_count) + 32'(outstanding) + 32'(next_busy) <= FIFO_DEPTH);
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid |-> outstanding != '0 && rsp.qid.kind == QK_VOQ && rsp.qid.index == QIDX_W'(cur_voq));
+      rsp_valid && !rsp_next |-> outstanding != '0 && rsp.qid.kind == QK_VOQ &&
+      rsp.qid.index == QIDX_W'(cur_voq));
+  a_replay_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) replay |-> !rsp_valid && first_open);
+  a_next_other_voq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_busy |-> burst_state == BURST_SERVE && next_voq != cur_voq);
+  a_held_of_next :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> next_busy || replay);
   a_inflight_limit :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= MAX_INFLIGHT);
   a_open_has_deq :
@@ -778,7 +863,8 @@ module mzp_fabsched #(
       (burst_open || outstanding != '0) |-> burst_state == BURST_SERVE);
   a_deq_voq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deq_valid |-> deq.qid.kind == QK_VOQ && deq.qid.index == QIDX_W'(cur_voq));
+      deq_valid |-> deq.qid.kind == QK_VOQ &&
+      (deq.qid.index == QIDX_W'(cur_voq) || (next_busy && deq.qid.index == QIDX_W'(next_voq))));
   a_hold_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
       move_head |-> 32'(hold_count[head_voq]) < HOLD_DEPTH);
