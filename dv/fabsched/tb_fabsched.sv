@@ -297,12 +297,14 @@ module tb_fabsched;
     burst_count++;
     pkts++;
     bytes_total += c.desc.len;
-    if (c.burst_last) err_cut[v] = 1'b0;
+    // A speculative packet that closes the cell of a burst cut by an error is not bound by the
+    // budget
     if (c.burst_last) begin
-      if (burst_count > 1 && burst_sum > burst_bytes) begin
+      if (burst_count > 1 && burst_sum > burst_bytes && !err_cut[v]) begin
         fail($sformatf("burst of %0d packets and %0d bytes on VOQ %0d", burst_count, burst_sum, v));
       end
       if (burst_sum > max_burst) max_burst = burst_sum;
+      err_cut[v] = 1'b0;
       bursts++;
       burst_count = 0;
       burst_sum   = 0;
