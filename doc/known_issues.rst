@@ -18,10 +18,11 @@ Failing tests
      - Reason
    * - ``top_full_line_64``
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.70 Gb/s and to the fabric at 9.07 Gb/s of the 10 offered (simulator, seed 1). The
-       line output fell from 7.0 Gb/s when the SCFQ calendar went in, because a reserved-flow or
-       aggregate turn costs a calendar pop and a reinsert. The fabric output rose from 8.59 Gb/s
-       when the fabric scheduler began to overlap the bursts of two VOQs.
+       at 5.69 Gb/s of the 10 offered (simulator, seed 1). The line output fell from 7.0 Gb/s
+       when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
+       calendar pop and a reinsert. The fabric output now passes its check: 9.51 Gb/s over the
+       run, with its last packet 745 cycles after the last input, up from 8.59 Gb/s before the
+       fabric scheduler overlapped the bursts of two VOQs.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
@@ -123,9 +124,9 @@ Missed targets
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
        by 0.02 ns, the line scheduler by 0.025 ns, the memory port and route lookup by 0.05 ns,
        statistics by 0.19 ns, the queue manager by 0.19 ns and the buffer manager by 0.26 ns.
-       The fabric scheduler (0.02 ns), exact match (0.17 ns), resolution (0.27 ns), output
-       segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns) were last
-       measured before that change.
+       The fabric scheduler met it by 0.01 ns once its bursts overlapped. Exact match
+       (0.17 ns), resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and
+       general filter (0.80 ns) were last measured before the registers were shared.
    * - Reassembly size
      - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
        114,298. The saving is in the RAM wrappers' maintenance logic: a wrapper's scrub and

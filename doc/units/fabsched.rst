@@ -54,9 +54,11 @@ VOQ that holds one packet costs one dequeue. A speculative dequeue that finds
 the queue empty returns ``err`` and produces no command. A VOQ that holds two
 packets therefore costs two empty dequeues.
 
-Two bursts can be in flight. While a burst waits for its first response, the
-scheduler picks the next eligible VOQ (never the one being served) and sends
-that VOQ's first dequeue. The next burst sends no other dequeue until it
+Two bursts can be in flight. While a burst runs, the scheduler picks the next
+eligible VOQ (never the one being served) and sends that VOQ's first dequeue
+in a cycle in which the running burst neither takes a response nor sends a
+dequeue of its own. A burst that waits for its first response sends none, so
+the next burst can start then. The next burst sends no other dequeue until it
 becomes the running burst, which happens in the cycle after the running
 burst has ended and taken its last response. Responses are told apart by
 their queue. When the next burst's response arrives while the running burst
@@ -301,7 +303,7 @@ Case                                                                   Answer ti
 =====================================================================  ===========  =================
 One VOQ of 65-byte packets, every dequeue slot                         5            2.17
 One VOQ of 65-byte packets, half of the dequeue slots at random        5            2.85 to 2.86
-Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  5            2.95 to 2.97
+Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  5            2.37 to 2.38
 Every VOQ holding one 64-byte packet, one-packet bursts                5            3.50
 Every VOQ holding one 64-byte packet, one-packet bursts                6            4.00
 =====================================================================  ===========  =================
@@ -310,10 +312,12 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gave 250,701 cells, 41,654 of them flip-flops, and
-met the 12.5 ns clock with 0.05 ns to spare. The latest path runs from the
-receive queue through the highest rate over the echoed sets into the table
-of highest rates.
+corner, layout estimate) gave 352,419 cells, 51,877 of them flip-flops, and
+met the 12.5 ns clock with 0.01 ns to spare. The latest path runs through
+the allocator's sums of one source. Next come the paths from the receive
+queue through the highest rate over the echoed sets into the table of
+highest rates (0.035 ns), and the paths from the dequeue response into the
+counters and the pacing buckets (0.13 ns).
 
 Registers
 ~~~~~~~~~
@@ -389,7 +393,8 @@ The queue model flushes a queue now and then, which answers a dequeue with
 ``err`` and ``next_valid`` clear while the burst expects a packet.
 
 The testbench checks every command against the dequeued packet, every burst
-against ``BURST_BYTES``, that ``burst_last`` closes each burst before
+against ``BURST_BYTES`` (except one that an ``err`` response cut, which a
+speculative packet may close), that ``burst_last`` closes each burst before
 another VOQ is served, and that every dequeued packet is sent once and in
 the order of its VOQ. A burst that a park cuts may be left open while other
 VOQs are served, and one that an ``err`` response cuts may be closed by any

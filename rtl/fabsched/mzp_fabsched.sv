@@ -385,8 +385,9 @@ module mzp_fabsched #(
       !(resume_hold != '0 && resume_voq == resume_pick)) ||
       (hold_pick_valid && hold_req[hold_pick]));
 
-  // Dequeue the next VOQ's first packet while the burst waits for its own first response
-  assign next_start = (burst_state == BURST_SERVE) && first_open && !burst_rsp_valid &&
+  // Dequeue the next VOQ's first packet in a cycle that the running burst leaves free. Without a
+  // response this cycle, the running burst can only issue a speculative dequeue.
+  assign next_start = (burst_state == BURST_SERVE) && !burst_rsp_valid && !issue_spec_later &&
       !next_busy && pick_ok && deq_free && room && !side_due;
 
   // Sort a response to the next burst from those of the running one. The next burst's response
@@ -849,6 +850,8 @@ module mzp_fabsched #(
       rsp.qid.index == QIDX_W'(cur_voq));
   a_replay_alone :
   assert property (@(posedge clk) disable iff (!rst_n) replay |-> !rsp_valid && first_open);
+  a_next_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) next_start |-> !issue);
   a_next_other_voq :
   assert property (@(posedge clk) disable iff (!rst_n)
       next_busy |-> burst_state == BURST_SERVE && next_voq != cur_voq);
