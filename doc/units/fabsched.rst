@@ -295,8 +295,8 @@ cycles. With three dequeues in flight, one burst sends three packets every
 and one every 4.096 cycles at 64 bytes. The picker takes two cycles to follow
 a new start, so no two bursts start closer than three cycles apart.
 
-The unit testbench measured (``make test T="fabsched_rate fabsched_burst
-fabsched_spread fabsched_spread6"``):
+The unit testbench measured, over its seeds in both simulators (``make test
+T="fabsched_rate fabsched_burst fabsched_spread fabsched_spread6"``):
 
 =====================================================================  ===========  =================
 Case                                                                   Answer time  Cycles per packet
