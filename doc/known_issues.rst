@@ -36,8 +36,8 @@ Failing tests
        target lies within the spread that exact SCFQ itself shows from draw to draw, which
        reaches 1.10 in Verilator's draw of ``linesched_reserved``.
    * - ``top_full_line_65``
-     - The same at 65 bytes: line output 7.1 Gb/s and fabric output 8.7 Gb/s when last measured
-       before the SCFQ calendar went in.
+     - The same at 65 bytes: line output 5.71 Gb/s of 10 (simulator, seed 1). The fabric output
+       passes its check at 9.56 Gb/s, with its last packet 710 cycles after the last input.
    * - ``top_full_line_129``
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
