@@ -415,9 +415,9 @@ module mzp_fabsched #(
   assign deq_free = !deq_valid || deq_ready;
   assign room = (32'(fifo_count) + 32'(outstanding) + 32'(next_busy)) < FIFO_DEPTH;
 
-  // Take the new head into the burst while it fits, then keep two dequeues ahead of it
-  // A member dequeue can find the next burst's dequeue still waiting on the port, which then ends
-  // the burst
+  // Take the new head into the burst while it fits, then keep two dequeues ahead of it. The next
+  // burst's dequeue can still hold the port when the member dequeue is due, and the burst then
+  // ends here.
   assign burst_more = rsp_member && burst_rsp.next_valid && first_fits && !next_diff[BUDGET_W] &&
       voq_ok && (next_inflight || (room && deq_free));
   assign issue_member = burst_more && !next_inflight;
