@@ -236,7 +236,7 @@ module mzp_fabsched #(
 
   // Inputs kept for pacing and the rate exchange
   logic unused;
-  assign unused = ^{evt.head_len, evt.head_nchunks, rsp.next_nchunks, fetch_corr};
+  assign unused = ^{evt.head_len, evt.head_nchunks, burst_rsp.next_nchunks, fetch_corr};
 
   assign irq_evt = '0;
 
