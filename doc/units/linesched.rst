@@ -151,10 +151,14 @@ A popped flow is out of the calendar until its response returns with the
 length of its new head. It cannot come back with a tag below its old tag plus
 one minimum packet (64 bytes) times its ``inv_weight``. No client whose
 bucket lies past that floor is popped while the flow is out, so the in-flight
-dequeues never let a client overtake a flow with a lower tag. A pop that had
-to load the interface's calendar word or open new buckets gives up when a
-response came in meanwhile, and is tried again once that flow is back in the
-calendar.
+dequeues never let a client overtake a flow with a lower tag. Nor is a span
+opened that starts past the floor, because the flow would then come back
+behind the cursor. Every such flow would share the cursor's bucket, which is
+served last in, first out, and one of them could be sent again and again
+ahead of the others. A pop that had to load the interface's calendar word or
+open new buckets gives up when a response came in meanwhile, and so does a
+pop that finds only spans past the floor. It is tried again once that flow
+is back in the calendar.
 
 Calendar
 ~~~~~~~~
@@ -381,6 +385,7 @@ reserved           64 flows with reservations spread geometrically 1,000:1 on a 
 reserved_busy      The same with 15 other interfaces backlogged
 shaper             Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles, and every departure's lead over the rate
 alternating        A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
+alternating_drain  Three flows queued before a 5 Gb/s interface opens, with a bucket width shift of 10 and ``inv_weight`` 5,000, 1,000 and 4,000, the slowest alternating 9,216 and 64-byte packets from a 9,216-byte head, until every queue is empty, every tag and departure checked
 window             A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted
 decision           Every interface, flow and best-effort queue backlogged with 64-byte packets, at most 4.1 cycles per decision
 decision_weighted  The same with the aggregates weighted 100 to 10,000 and every interface's bucket width shift at 10, at most 4.1 cycles per decision, with reserved flows taking at least a quarter of the decisions

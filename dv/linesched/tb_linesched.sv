@@ -1562,12 +1562,73 @@ module tb_linesched;
     settle_events();
     set_iface(chk_if, 9216, 0, 8);
     for (int k = 0; k < 5; k++) begin
-      run_cycles(8000);
+      run_cycles(10000);
       $display("alternating: %0d packets of the alternating flow, %0d tags checked", flow_pkts[10],
                tags_checked);
     end
     if (flow_pkts[10] < 100) fail("too few packets of the alternating flow");
     $display("alternating: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
+  endtask
+
+  // Three flows that drain on a 5 Gb/s interface, the slowest alternating 9,216 and 64-byte
+  // packets from a 9,216-byte head, every tag and departure checked
+  task automatic test_alternating_drain();
+    localparam int FLOWS = 3;
+    localparam int PAIRS = 5;
+    int flows[FLOWS];
+    longint weights[FLOWS];
+    int counts[FLOWS];
+    int waited;
+    weights = '{5000, 1000, 4000};
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    chk_if = $urandom_range(NUM_IF - 1, 0);
+    len_max = MAX_PKT;
+    bucket_width = 64'd1 << 10;
+    set_iface(chk_if, 0, 0, 10);
+    set_shaper(chk_if, 5.0e9, 16000);
+    // Draw three different flows
+    flows[0] = $urandom_range(NUM_FLOWS - 1, 0);
+    flows[1] = (flows[0] + $urandom_range(NUM_FLOWS / 2 - 1, 1)) % NUM_FLOWS;
+    flows[2] = (flows[1] + $urandom_range(NUM_FLOWS / 2 - 1, 1)) % NUM_FLOWS;
+    for (int n = 0; n < FLOWS; n++) begin
+      set_flow(flows[n], chk_if, weights[n]);
+      chk_flows.push_back(flows[n]);
+    end
+    flow_alt[flows[0]] = 1;
+    counts[0] = 2 * PAIRS;
+    for (int n = 1; n < FLOWS; n++) begin
+      counts[n] = int'(longint'(PAIRS * (MAX_PKT + 64)) * weights[0] / weights[n] / 700 + 4);
+    end
+    $display(
+        "alternating_drain: interface %0d, flow %0d alternating, flows %0d and %0d, %0d, %0d and %0d packets",
+        chk_if, flows[0], flows[1], flows[2], counts[0], counts[1], counts[2]);
+    for (int n = 0; n < FLOWS; n++) begin
+      for (int k = 0; k < counts[n]; k++) arrive_flow(flows[n], cyc);
+    end
+    tag_check = 1'b1;
+    settle_events();
+    set_iface(chk_if, 9216, 0, 10);
+    waited = 0;
+    while (queued() > 0 && waited < 400000) begin
+      run_cycles(1000);
+      waited += 1000;
+      if (waited % 20000 == 0) begin
+        $display("alternating_drain: %0d cycles, %0d tags checked, %0d packets queued", waited,
+                 tags_checked, queued());
+      end
+    end
+    drain(20000);
+    if (tags_checked != longint'(counts[0] + counts[1] + counts[2])) begin
+      fail($sformatf(
+           "%0d tags checked of %0d packets", tags_checked, counts[0] + counts[1] + counts[2]));
+    end
+    $display(
+        "alternating_drain: %0d tags checked, smallest margin to exact SCFQ plus the bound %0d bytes",
+        tags_checked, worst_margin);
   endtask
 
   // A flow becomes backlogged while the aggregate is sent again without a pop, beside a reserved
@@ -1882,6 +1943,7 @@ module tb_linesched;
       "reserved_busy": test_reserved(1'b1);
       "shaper": test_shaper();
       "alternating": test_alternating();
+      "alternating_drain": test_alternating_drain();
       "window": test_window();
       "decision": test_decision(1'b0);
       "decision_weighted": test_decision(1'b1);

@@ -95,3 +95,9 @@ linesched_round_TOP      := tb_linesched
 linesched_round_FILES    := $(LINESCHED_FILES)
 linesched_round_PLUSARGS := +test=round
 linesched_round_SEEDS    := 1
+
+TESTS += linesched_alternating_drain
+linesched_alternating_drain_TOP      := tb_linesched
+linesched_alternating_drain_FILES    := $(LINESCHED_FILES)
+linesched_alternating_drain_PLUSARGS := +test=alternating_drain
+linesched_alternating_drain_SEEDS    := 1 2 3 4

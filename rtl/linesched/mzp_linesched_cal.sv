@@ -186,6 +186,8 @@ module mzp_linesched_cal #(
   logic [BNUM_W-1:0] floor_bnum;
   logic [BNUM_W-1:0] first_bnum;
   logic held_back;
+  logic [BNUM_W-1:0] open_cursor;
+  logic open_held;
   logic popped_valid;
   logic [FTAG_W-1:0] popped_tag;
   logic [FTAG_W-1:0] vtime_now;
@@ -251,6 +253,14 @@ module mzp_linesched_cal #(
   assign first_bnum = {is_q.cursor[BNUM_W-1:DIGIT_W], first0};
   assign held_back = (floor_valid && $signed(
       floor_bnum - first_bnum
+  ) < 0) || (state == S_PICK && hold_pick);
+
+  // Open no span past the floor either. A flow that came back behind the new cursor would share
+  // the cursor's bucket with every other such flow, and that bucket is served last in, first out.
+  assign open_cursor = (is_q.occ[1] != '0) ? {is_q.cursor[BNUM_W-1:2*DIGIT_W], first1, DIGIT_W'(0)} :
+      {first2, DIGIT_W'(0), DIGIT_W'(0)};
+  assign open_held = (floor_valid && $signed(
+      floor_bnum - open_cursor
   ) < 0) || (state == S_PICK && hold_pick);
 
   // Start a flow that became backlogged at max(F, V) plus its head
@@ -337,6 +347,8 @@ module mzp_linesched_cal #(
         if (is_q.occ[0] != '0) begin
           head_rd = !held_back;
           head_rd_addr = bucket_addr(cur_iface, '{level: 2'd0, bucket: first0});
+        end else if (open_held) begin
+          head_rd = 1'b0;
         end else if (is_q.occ[1] != '0) begin
           // Open the next span of level 1 and move its flows down
           head_rd = 1'b1;
@@ -514,7 +526,7 @@ module mzp_linesched_cal #(
           end else if (is_q.occ[0] != '0) begin
             slot_q <= '{level: 2'd0, bucket: first0};
             state  <= S_POP_HEAD;
-          end else if (is_q.occ[1] != '0 || is_q.occ[2] != '0) begin
+          end else if ((is_q.occ[1] != '0 || is_q.occ[2] != '0) && !open_held) begin
             state <= S_MOVE_HEAD;
           end else begin
             pop_valid <= 1'b1;
@@ -730,6 +742,11 @@ module mzp_linesched_cal #(
   a_popped_cached :
   assert property (@(posedge clk) disable iff (!rst_n)
       popped_valid |-> state != S_ACT_TAG && state != S_LOAD && state != S_POP_FLOW);
+  a_open_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_MOVE_HEAD && floor_valid |-> $signed(
+      floor_bnum - is_q.cursor
+  ) >= 0);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 
