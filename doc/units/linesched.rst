@@ -73,13 +73,17 @@ The long-run rate is exact to the resolution of the rate field (2^-28 bytes
 per cycle). A best-effort packet is charged only when its response returns,
 so while best-effort packets of a shaped interface are uncharged, the
 scheduler makes no further decision on that interface unless its bucket
-covers every one of them. Each is counted at the length of the last
-best-effort packet returned in the turn (9,216 bytes before the first) plus
-the framing overhead. Measured from its first departure, a shaped interface
-then runs ahead of its rate by at most one packet and the tokens of one
-refresh round, with best-effort packets of one length, and reserved traffic
-the same. Best-effort packets of mixed lengths can run further ahead by the
-difference between the estimate and the packets in flight.
+covers every one of them. Each is counted at the length of the longest
+best-effort packet that the interface has returned since reset (9,216 bytes
+before the first) plus the framing overhead. Measured from its first
+departure, a shaped interface then runs ahead of its rate by at most one
+packet and the tokens of one refresh round, with best-effort packets of any
+mix of lengths, and reserved traffic the same. Only a best-effort packet
+longer than every earlier one of its interface can take the interface
+further ahead, by the difference, once. Note that an interface that has sent
+one long best-effort packet keeps counting its short ones at that length, so
+at a high rate with short packets it can fall below its rate while it waits
+for their responses.
 
 Fair queueing
 ~~~~~~~~~~~~~
@@ -384,6 +388,7 @@ reset              Reset in mid-traffic, a register read in the first cycle afte
 reserved           64 flows with reservations spread geometrically 1,000:1 on a 2.5 Gb/s interface, every tag and departure checked, each flow's bytes over 200,000 cycles
 reserved_busy      The same with 15 other interfaces backlogged
 shaper             Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles, and every departure's lead over the rate
+shaper_mixed       Best-effort interfaces at 1, 5 and 10 Gb/s with 20 bytes of overhead and packets of 64 to 1,500 bytes, over 1,000,000 cycles, and every departure's lead over the rate
 alternating        A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
 alternating_drain  Three flows queued before a 5 Gb/s interface opens, with a bucket width shift of 10 and ``inv_weight`` 5,000, 1,000 and 4,000, the slowest alternating 9,216 and 64-byte packets from a 9,216-byte head, until every queue is empty, every tag and departure checked
 window             A processor queue held at a window of 3, reopened by credit events and by ``PROC_CREDIT``, seven excess credits counted

@@ -706,6 +706,7 @@ module tb_linesched;
   endfunction
 
   int backlog_len[NUM_IF];
+  int backlog_hi;
   function automatic void refill(longint slot);
     if (!keep_backlog) return;
     for (int i = 0; i < NUM_IF; i++) begin
@@ -715,7 +716,7 @@ module tb_linesched;
         while (be_q[i*4+n].size() < keep_depth) begin
           if (queue_len[i*4+n] > 0) arrive_be(i * 4 + n, queue_len[i*4+n], slot);
           else
-            arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, MAX_PKT) : backlog_len[i], slot);
+            arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, backlog_hi) : backlog_len[i], slot);
         end
       end
     end
@@ -1015,6 +1016,7 @@ module tb_linesched;
       shift_of[i] = 0;
       be_quanta[i] = 0;
     end
+    backlog_hi = MAX_PKT;
     last_if = -1;
     max_turn_dev = 0;
     tag_check = 1'b0;
@@ -1535,6 +1537,54 @@ module tb_linesched;
     run_script("shaper");
   endtask
 
+  // Shapers at 1, 5 and 10 Gb/s on best-effort queues of 64 to 1,500-byte packets, every
+  // departure's lead over the rate checked against the largest packet
+  task automatic test_shaper_mixed();
+    localparam int RATES = 3;
+    localparam int OVERHEAD = 20;
+    localparam int LONGEST = 1500;
+    localparam longint LENGTH = 1000000;
+    real bps[RATES];
+    real rate;
+    real span;
+    real got;
+    real allowed;
+    bps = '{1.0e9, 5.0e9, 1.0e10};
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    backlog_hi = LONGEST;
+    for (int i = 0; i < RATES; i++) begin
+      set_iface(i, 9216, OVERHEAD, 0);
+      set_shaper(i, bps[i], 16000);
+      sh_rate[i] = bps[i] / 8.0 / 80.0e6;
+      sh_pkt[i] = LONGEST + OVERHEAD;
+      backlog_len[i] = -1;
+    end
+    keep_backlog = 1'b1;
+    refill(cyc);
+    for (int k = 0; k < 10; k++) begin
+      run_cycles(LENGTH / 10);
+      $display("shaper_mixed: %0d cycles, %0d packets", cyc, line_cmds);
+    end
+    for (int i = 0; i < RATES; i++) begin
+      rate = sh_rate[i];
+      span = real'(if_last_t[i] - if_first_t[i]);
+      got = real'(if_bytes[i]);
+      allowed = 0.0005 * rate * span + real'(LONGEST + OVERHEAD);
+      $display("shaper_mixed: interface %0d at %.0f b/s sent %.0f bytes in %.0f cycles, %.0f expected, error %.4f%%",
+               i, bps[i], got, span, rate * span, 100.0 * (got - rate * span) / (rate * span));
+      if (got - rate * span > allowed || rate * span - got > allowed) begin
+        fail($sformatf("shaper of interface %0d off its rate", i));
+      end
+    end
+    $display("shaper_mixed: largest lead over the rate %.3f of one packet and one refresh of tokens",
+             sh_worst);
+  endtask
+
   // A flow alternating 9,216 and 64-byte packets among three others, every tag checked
   task automatic test_alternating();
     deq_ready_pct = 100;
@@ -1944,6 +1994,7 @@ module tb_linesched;
       "shaper": test_shaper();
       "alternating": test_alternating();
       "alternating_drain": test_alternating_drain();
+      "shaper_mixed": test_shaper_mixed();
       "window": test_window();
       "decision": test_decision(1'b0);
       "decision_weighted": test_decision(1'b1);

@@ -101,3 +101,10 @@ linesched_alternating_drain_TOP      := tb_linesched
 linesched_alternating_drain_FILES    := $(LINESCHED_FILES)
 linesched_alternating_drain_PLUSARGS := +test=alternating_drain
 linesched_alternating_drain_SEEDS    := 1 2 3 4
+
+TESTS += linesched_shaper_mixed
+linesched_shaper_mixed_TOP      := tb_linesched
+linesched_shaper_mixed_FILES    := $(LINESCHED_FILES)
+linesched_shaper_mixed_PLUSARGS := +test=shaper_mixed
+linesched_shaper_mixed_SEEDS    := 1 2
+linesched_shaper_mixed_TIMEOUT  := 1200

@@ -165,6 +165,9 @@ module mzp_linesched #(
   logic [PENDING_W-1:0] be_pending;
   logic [PENDING_W-1:0] be_pending_next;
   logic [LEN_W-1:0] be_len_est;
+  logic be_len_seen;
+  logic [NUM_IF-1:0][LEN_W-1:0] be_len_max;
+  logic [NUM_IF-1:0] be_len_known;
   logic [LEN_W-1:0] be_len_next;
   logic [PENDING_W+LEN_W:0] be_need;
   logic be_hold;
@@ -830,11 +833,19 @@ module mzp_linesched #(
   end
 
   // Hold a shaped interface's next decision while its bucket cannot pay for the best-effort
-  // packets still uncharged, each taken at the length of the last one returned. Without this the
-  // dequeues in flight leave together and the interface runs three packets ahead of its rate.
+  // packets still uncharged, each taken at the longest one the interface has returned. Without
+  // this the dequeues in flight leave together and the interface runs three packets ahead of its
+  // rate. A shorter estimate, such as the last returned length, falls short whenever a long packet
+  // follows short ones.
   assign be_pending_next = be_pending + PENDING_W'(be_serve) - PENDING_W'(rsp_be);
-  assign be_len_next = turn_start ? LEN_W'(MAX_PKT_BYTES) :
-      ((rsp_be && rsp_good) ? rsp.desc.len : be_len_est);
+  always_comb begin
+    be_len_next = be_len_est;
+    if (turn_start) begin
+      be_len_next = be_len_known[if_pick] ? be_len_max[if_pick] : LEN_W'(MAX_PKT_BYTES);
+    end else if (rsp_be && rsp_good && (!be_len_seen || rsp.desc.len > be_len_est)) begin
+      be_len_next = rsp.desc.len;
+    end
+  end
   assign be_need = (PENDING_W + LEN_W + 1)'(be_pending_next) *
       (PENDING_W + LEN_W + 1)'((LEN_W + 1)'(be_len_next) + (LEN_W + 1)'(overhead));
 
@@ -842,10 +853,20 @@ module mzp_linesched #(
     if (!rst_n) begin
       be_pending <= '0;
       be_len_est <= '0;
+      be_len_seen <= 1'b0;
+      be_len_max <= '0;
+      be_len_known <= '0;
       be_hold <= 1'b0;
     end else begin
       be_pending <= be_pending_next;
       be_len_est <= be_len_next;
+      if (turn_start) begin
+        be_len_seen <= be_len_known[if_pick];
+      end else if (rsp_be && rsp_good) begin
+        be_len_seen <= 1'b1;
+        be_len_max[cur_if] <= be_len_next;
+        be_len_known[cur_if] <= 1'b1;
+      end
       be_hold <= cur_shaped && (be_pending_next != '0) && ((cur_tokens >>> TOKEN_FRAC) < $signed(
           TOKEN_W'(be_need)
       ));
