@@ -273,10 +273,21 @@ Ports
 Besides the common signals and the table window, the unit has these ports.
 ``ram_err`` has six entries from ``RAM_ID_BASE``: flow parameters (+0), flow
 state (+1), bucket heads (+2), interface calendars (+3), interface parameters
-(+4) and shaper parameters (+5). An uncorrectable word in the flow state,
-bucket heads or interface calendars is reported through ``ram_err`` only, and
-the calendar of that interface is undefined until the next reset. A table
-read of an uncorrectable parameter word completes with ``err``.
+(+4) and shaper parameters (+5). A table read of an uncorrectable parameter
+word completes with ``err``.
+
+When a calendar command reads an uncorrectable word from the flow state, the
+bucket heads or the interface calendars, the interface that the command works
+on is marked broken until the next reset. For an activation that is the
+interface of the flow's parameter word. The command ends without using the
+word, and a pop returns nothing. A broken interface shows no client, so it
+takes no further turn, and every later pop, return or advance of its calendar
+is dropped, as is every activation of its clients. Dequeues already in flight
+complete, and their packets are sent. The packets left in its queues stay in
+the queue manager. Other interfaces are not affected. ``BROKEN_IFACES``
+counts the interfaces marked, and ``BROKEN_LAST`` holds the last one. An
+error found by the scrub is reported through ``ram_err`` only, because no
+command has used the word.
 
 =======================  =========  ======================  =======================================================
 Port                     Direction  Payload                 Rule
@@ -388,6 +399,7 @@ reset              Reset in mid-traffic, a register read in the first cycle afte
 reserved           64 flows with reservations spread geometrically 1,000:1 on a 2.5 Gb/s interface, every tag and departure checked, each flow's bytes over 200,000 cycles
 reserved_busy      The same with 15 other interfaces backlogged
 shaper             Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles, and every departure's lead over the rate
+broken             Two-bit errors in the calendar word of one closed interface and in the state word of the only flow of another, both then opened beside eight busy interfaces, which must be marked broken and send nothing while the others drain
 shaper_mixed       Best-effort interfaces at 1, 5 and 10 Gb/s with 20 bytes of overhead and packets of 64 to 1,500 bytes, over 1,000,000 cycles, and every departure's lead over the rate
 alternating        A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
 alternating_drain  Three flows queued before a 5 Gb/s interface opens, with a bucket width shift of 10 and ``inv_weight`` 5,000, 1,000 and 4,000, the slowest alternating 9,216 and 64-byte packets from a 9,216-byte head, until every queue is empty, every tag and departure checked

@@ -42,6 +42,12 @@ module tb_linesched;
   localparam logic [11:0] R_PROC_CREDIT = 12'h024;
   localparam logic [11:0] R_FLOW_PKTS = 12'h028;
   localparam logic [11:0] R_LINE_ROUND = 12'h02C;
+  localparam logic [11:0] R_BROKEN_IFACES = 12'h030;
+  localparam logic [11:0] R_BROKEN_LAST = 12'h034;
+
+  // State RAMs of the calendar, by RAM identifier
+  localparam int RAM_FLOW_STATE = RAMID_LINESCHED_BASE + 1;
+  localparam int RAM_IFACE_STATE = RAMID_LINESCHED_BASE + 3;
   localparam logic [11:0] R_PROC_WINDOW = 12'h800;
   localparam logic [11:0] R_PROC_OUTSTANDING = 12'hC00;
 
@@ -716,7 +722,8 @@ module tb_linesched;
         while (be_q[i*4+n].size() < keep_depth) begin
           if (queue_len[i*4+n] > 0) arrive_be(i * 4 + n, queue_len[i*4+n], slot);
           else
-            arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, backlog_hi) : backlog_len[i], slot);
+            arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, backlog_hi) : backlog_len[i],
+                      slot);
         end
       end
     end
@@ -1575,14 +1582,122 @@ module tb_linesched;
       span = real'(if_last_t[i] - if_first_t[i]);
       got = real'(if_bytes[i]);
       allowed = 0.0005 * rate * span + real'(LONGEST + OVERHEAD);
-      $display("shaper_mixed: interface %0d at %.0f b/s sent %.0f bytes in %.0f cycles, %.0f expected, error %.4f%%",
-               i, bps[i], got, span, rate * span, 100.0 * (got - rate * span) / (rate * span));
+      $display(
+          "shaper_mixed: interface %0d at %.0f b/s sent %.0f bytes in %.0f cycles, %.0f expected, error %.4f%%",
+          i, bps[i], got, span, rate * span, 100.0 * (got - rate * span) / (rate * span));
       if (got - rate * span > allowed || rate * span - got > allowed) begin
         fail($sformatf("shaper of interface %0d off its rate", i));
       end
     end
-    $display("shaper_mixed: largest lead over the rate %.3f of one packet and one refresh of tokens",
-             sh_worst);
+    $display(
+        "shaper_mixed: largest lead over the rate %.3f of one packet and one refresh of tokens",
+        sh_worst);
+  endtask
+
+  // Flip two bits of one word of a RAM
+  task automatic inject_two(int ram, int addr);
+    @(negedge clk);
+    ram_ctl.inj_valid = 1'b1;
+    ram_ctl.inj_ram   = 8'(ram);
+    ram_ctl.inj_addr  = 24'(addr);
+    ram_ctl.inj_bit0  = 10'd0;
+    ram_ctl.inj_bit1  = 10'd1;
+    ram_ctl.inj_two   = 1'b1;
+    @(negedge clk);
+    ram_ctl.inj_valid = 1'b0;
+    run_cycles(8);
+  endtask
+
+  // Two-bit errors in the calendar word of one closed interface and in the state word of the
+  // only flow of another, then both opened beside eight busy interfaces. Both must be marked
+  // broken and send nothing, while the others are served to the end.
+  task automatic test_broken();
+    localparam int BAD_IF = 9;
+    localparam int BAD_FLOW_IF = 10;
+    localparam int BAD_FLOW = 20;
+    localparam int OTHER_FLOW = 21;
+    int held[$];
+    int waited;
+    bit busy;
+    logic [31:0] value;
+    logic err;
+    deq_ready_pct = 90;
+    line_ready_pct = 90;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+
+    // Fill the two interfaces while they are closed
+    set_iface(BAD_IF, 0, 0, 6);
+    set_iface(BAD_FLOW_IF, 0, 0, 6);
+    set_flow(BAD_FLOW, BAD_FLOW_IF, 2000);
+    set_flow(OTHER_FLOW, BAD_IF, 2000);
+    for (int k = 0; k < 4; k++) begin
+      arrive_flow(BAD_FLOW, cyc);
+      arrive_flow(OTHER_FLOW, cyc);
+      for (int q = 0; q < 4; q++) arrive_be(BAD_IF * 4 + q, pick_len(64, 1500), cyc);
+    end
+    for (int i = 0; i < 8; i++) begin
+      set_iface(i, 9216, 0, 6);
+      set_flow(100 + i, i, 1000 + 500 * i);
+      flow_keep[100+i] = 1'b1;
+      while (flow_q[100+i].size() < keep_depth) arrive_flow(100 + i, cyc);
+      backlog_len[i] = -1;
+    end
+    backlog_hi   = 1500;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    run_cycles(2000);
+
+    // Break both words, then open the interfaces
+    inject_two(RAM_IFACE_STATE, BAD_IF);
+    inject_two(RAM_FLOW_STATE, BAD_FLOW);
+    $display(
+        "broken: two-bit errors in the calendar word of interface %0d and the state of flow %0d",
+        BAD_IF, BAD_FLOW);
+    set_iface(BAD_IF, 9216, 0, 6);
+    set_iface(BAD_FLOW_IF, 9216, 0, 6);
+    run_cycles(20000);
+    $display("broken: %0d packets sent, %0d by interface %0d and %0d by interface %0d", line_cmds,
+             if_count[BAD_IF], BAD_IF, if_count[BAD_FLOW_IF], BAD_FLOW_IF);
+
+    // Let every other queue drain
+    keep_backlog = 1'b0;
+    for (int q = 0; q < 4; q++) held.push_back(be_q[BAD_IF*4+q].size());
+    held.push_back(flow_q[BAD_FLOW].size());
+    held.push_back(flow_q[OTHER_FLOW].size());
+    waited = 0;
+    do begin
+      cycle_models();
+      waited++;
+      busy = rsp_sched.size() > 0 || evt_sched.size() > 0 || exp_line.size() > 0;
+      for (int i = 0; i < 8; i++) begin
+        for (int q = 0; q < 4; q++) if (be_q[i*4+q].size() > 0) busy = 1'b1;
+        if (flow_q[100+i].size() > 0) busy = 1'b1;
+      end
+    end while (busy && waited < 100000);
+    run_cycles(200);
+    if (busy) fail("the interfaces without errors did not drain");
+    if (if_count[BAD_IF] != 0 || if_count[BAD_FLOW_IF] != 0) begin
+      fail($sformatf(
+           "the broken interfaces sent %0d and %0d packets", if_count[BAD_IF], if_count[BAD_FLOW_IF]
+           ));
+    end
+    for (int q = 0; q < 4; q++) begin
+      if (be_q[BAD_IF*4+q].size() != held[q]) fail("a queue of the broken interface was dequeued");
+    end
+    if (flow_q[BAD_FLOW].size() != held[4] || flow_q[OTHER_FLOW].size() != held[5]) begin
+      fail("a flow of a broken interface was dequeued");
+    end
+    csr_expect(R_BROKEN_IFACES, 32'd2, "BROKEN_IFACES");
+    csr_access(1'b0, R_BROKEN_LAST, '0, value, err);
+    if (err || (value != BAD_IF && value != BAD_FLOW_IF)) begin
+      fail($sformatf("BROKEN_LAST reads %0d", value));
+    end
+    $display("broken: interfaces %0d and %0d marked broken, %0d packets sent by the others",
+             BAD_IF, BAD_FLOW_IF, line_cmds);
   endtask
 
   // A flow alternating 9,216 and 64-byte packets among three others, every tag checked
@@ -1995,6 +2110,7 @@ module tb_linesched;
       "alternating": test_alternating();
       "alternating_drain": test_alternating_drain();
       "shaper_mixed": test_shaper_mixed();
+      "broken": test_broken();
       "window": test_window();
       "decision": test_decision(1'b0);
       "decision_weighted": test_decision(1'b1);

@@ -108,3 +108,9 @@ linesched_shaper_mixed_FILES    := $(LINESCHED_FILES)
 linesched_shaper_mixed_PLUSARGS := +test=shaper_mixed
 linesched_shaper_mixed_SEEDS    := 1 2
 linesched_shaper_mixed_TIMEOUT  := 1200
+
+TESTS += linesched_broken
+linesched_broken_TOP      := tb_linesched
+linesched_broken_FILES    := $(LINESCHED_FILES)
+linesched_broken_PLUSARGS := +test=broken
+linesched_broken_SEEDS    := 1 2

@@ -180,6 +180,9 @@ module mzp_linesched #(
   logic [RATE_W-1:0] turn_rate;
   logic [RATE_Q_W-1:0] rate_quantum;
   logic [NUM_IF-1:0] cal_nonempty;
+  logic [NUM_IF-1:0] cal_broken;
+  logic cal_broken_evt;
+  logic [IF_IDX_W-1:0] cal_broken_iface;
   logic [NUM_IF-1:0] eligible;
   logic [NUM_IF-1:0] ready_if;
   logic [NUM_IF-1:0][SHIFT_W-1:0] shift;
@@ -686,6 +689,9 @@ module mzp_linesched #(
       .lead          (cal_lead),
       .lead_iface    (cal_lead_iface),
       .lead_client   (cal_lead_client),
+      .broken        (cal_broken),
+      .broken_evt    (cal_broken_evt),
+      .broken_iface  (cal_broken_iface),
       .hold_pick     (rsp_since_pop || rsp_line),
       .floor_valid   (floor_valid),
       .floor_tag     (floor_tag),
@@ -984,6 +990,8 @@ module mzp_linesched #(
       .empty_deq        (rsp_valid && rsp.err),
       .turn             (turn_start),
       .flow_event       (evt_go && evt.qid.kind == QK_FLOW),
+      .broken_evt       (cal_broken_evt),
+      .broken_iface     (8'(cal_broken_iface)),
       .proc_pkts        (proc_pkts),
       .proc_credits     (proc_credits),
       .credit_events    (credit_events),
@@ -999,7 +1007,7 @@ module mzp_linesched #(
   // Signals that no logic here reads
   logic unused;
   assign unused = ^{evt.head_nchunks, rsp.next_nchunks, deq_tag, slot_out.floor, ifpar_rdata.shift,
-                    turn_shaper.burst};
+                    turn_shaper.burst, cal_broken};
 
   // Assertions
   a_deq_stable :

@@ -48,6 +48,11 @@ module mzp_linesched_cal #(
     output logic [IF_IDX_W-1:0] lead_iface,
     output logic [    CL_W-1:0] lead_client,
 
+    // Interfaces whose calendar state was found uncorrectable, and the event of marking one
+    output logic [  NUM_IF-1:0] broken,
+    output logic                broken_evt,
+    output logic [IF_IDX_W-1:0] broken_iface,
+
     // A flow came back while this pop ran, and waits to be placed again
     input logic hold_pick,
 
@@ -170,7 +175,15 @@ module mzp_linesched_cal #(
   logic [NUM_RAMS-1:0] ram_init;
   logic [NUM_RAMS-1:0] unused_rvalid;
   logic [NUM_RAMS-1:0] unused_corr;
-  logic [NUM_RAMS-1:1] unused_uncorr;
+  logic flow_uncorr;
+  logic head_uncorr;
+  logic is_uncorr;
+  logic [NUM_IF-1:0] nonempty_q;
+
+  // Commands of broken interfaces
+  logic cmd_broken;
+  logic bad;
+  logic [IF_IDX_W-1:0] bad_iface;
 
   // Placement and search
   logic [BNUM_W-1:0] place_bnum;
@@ -209,7 +222,9 @@ module mzp_linesched_cal #(
 
   // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
   assign accept = cmd_valid && cmd_ready;
-  assign accept_hit = accept && is_hit_q && (is_if_q == cmd_iface) &&
+  assign cmd_broken = broken[cmd_iface] &&
+      (cmd_op == CAL_POP || cmd_op == CAL_REINSERT || cmd_op == CAL_ADVANCE);
+  assign accept_hit = accept && is_hit_q && (is_if_q == cmd_iface) && !cmd_broken &&
       (cmd_op == CAL_POP || cmd_op == CAL_REINSERT || cmd_op == CAL_ADVANCE);
   always_comb begin
     step = state;
@@ -305,13 +320,13 @@ module mzp_linesched_cal #(
             flow_wr = 1'b1;
             flow_wr_addr = cmd_client;
             flow_wdata.tag = cmd_tag;
-          end else if (!(is_hit_q && is_if_q == cmd_iface)) begin
+          end else if (!(is_hit_q && is_if_q == cmd_iface) && !cmd_broken) begin
             is_rd = 1'b1;
           end
         end
       end
       S_ACT_IS: begin
-        if (!(is_hit_q && is_if_q == iface_q)) is_rd = 1'b1;
+        if (!(is_hit_q && is_if_q == iface_q) && !broken[iface_q]) is_rd = 1'b1;
       end
       S_PLACE: begin
         if (place_busy) begin
@@ -475,6 +490,11 @@ module mzp_linesched_cal #(
               state <= S_ACT_FLOW;
             end else if (cmd_op == CAL_RETIRE) begin
               state <= S_IDLE;
+            end else if (cmd_broken) begin
+              // Drop the command, and answer a pop with nothing
+              state <= S_IDLE;
+              pop_valid <= (cmd_op == CAL_POP);
+              pop_found <= 1'b0;
             end else begin
               state <= S_LOAD;
               is_if_q <= cmd_iface;
@@ -501,7 +521,9 @@ module mzp_linesched_cal #(
           end
         end
         S_ACT_IS: begin
-          if (is_hit_q && is_if_q == iface_q) begin
+          if (broken[iface_q]) begin
+            state <= S_IDLE;
+          end else if (is_hit_q && is_if_q == iface_q) begin
             state <= S_ACT_TAG;
           end else begin
             is_if_q <= iface_q;
@@ -582,6 +604,47 @@ module mzp_linesched_cal #(
         S_ADVANCE: state <= S_IDLE;
         default: state <= S_IDLE;
       endcase
+
+      // End a command that read an uncorrectable word, and answer its pop with nothing
+      if (bad) begin
+        state <= S_IDLE;
+        pop_valid <= (op_q == CAL_POP);
+        pop_found <= 1'b0;
+      end
+    end
+  end
+
+  // Find the words that a command uses as read and that came back uncorrectable
+  always_comb begin
+    bad = 1'b0;
+    bad_iface = iface_q;
+    case (state)
+      S_LOAD: begin
+        bad = is_uncorr;
+        bad_iface = is_if_q;
+      end
+      S_ACT_FLOW: begin
+        bad = flow_uncorr;
+        bad_iface = act_iface;
+      end
+      S_POP_HEAD, S_MOVE_HEAD, S_LINK, S_MOVE_LINK: bad = head_uncorr;
+      S_POP_FLOW, S_MOVE_FLOW: bad = flow_uncorr;
+      default: ;
+    endcase
+  end
+
+  // Mark the interface broken until the next reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      broken <= '0;
+      broken_evt <= 1'b0;
+      broken_iface <= '0;
+    end else begin
+      broken_evt <= bad && !broken[bad_iface];
+      if (bad) begin
+        broken[bad_iface] <= 1'b1;
+        broken_iface <= bad_iface;
+      end
     end
   end
 
@@ -609,14 +672,15 @@ module mzp_linesched_cal #(
     end
   end
 
-  // Keep the nonempty map of every interface beside its RAM word
+  // Keep the nonempty map of every interface beside its RAM word. A broken interface shows none.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nonempty <= '0;
+      nonempty_q <= '0;
     end else if (is_we) begin
-      nonempty[is_if_q] <= (is_d.count != '0);
+      nonempty_q[is_if_q] <= (is_d.count != '0);
     end
   end
+  assign nonempty = nonempty_q & ~broken;
 
   // Flow parameters, shared with the table window
   assign par_rd = eng_par_rd || (par_rd_en && par_rd_ready);
@@ -666,7 +730,7 @@ module mzp_linesched_cal #(
       .rvalid     (unused_rvalid[RAM_FLOW]),
       .rdata      (flow_rdata),
       .rerr_corr  (unused_corr[RAM_FLOW]),
-      .rerr_uncorr(unused_uncorr[RAM_FLOW]),
+      .rerr_uncorr(flow_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[RAM_FLOW]),
       .init_done  (ram_init[RAM_FLOW])
@@ -687,7 +751,7 @@ module mzp_linesched_cal #(
       .rvalid     (unused_rvalid[RAM_HEAD]),
       .rdata      (head_rdata),
       .rerr_corr  (unused_corr[RAM_HEAD]),
-      .rerr_uncorr(unused_uncorr[RAM_HEAD]),
+      .rerr_uncorr(head_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[RAM_HEAD]),
       .init_done  (ram_init[RAM_HEAD])
@@ -708,16 +772,14 @@ module mzp_linesched_cal #(
       .rvalid     (unused_rvalid[RAM_IFACE]),
       .rdata      (is_rdata),
       .rerr_corr  (unused_corr[RAM_IFACE]),
-      .rerr_uncorr(unused_uncorr[RAM_IFACE]),
+      .rerr_uncorr(is_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[RAM_IFACE]),
       .init_done  (ram_init[RAM_IFACE])
   );
 
-  // Uncorrectable words are reported through ram_err, and the calendar of that interface is
-  // undefined until the next reset
   logic unused;
-  assign unused = ^{unused_rvalid, unused_corr, unused_uncorr, par_rdata.iface, op_q};
+  assign unused = ^{unused_rvalid, unused_corr, par_rdata.iface};
 
   // Assertions
   a_cmd_one_at_a_time :
@@ -747,6 +809,8 @@ module mzp_linesched_cal #(
       state == S_MOVE_HEAD && floor_valid |-> $signed(
       floor_bnum - is_q.cursor
   ) >= 0);
+  a_broken_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) state == S_LOAD |-> !broken[is_if_q]);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 

@@ -18,6 +18,8 @@ module mzp_linesched_regs #(
     input logic                      empty_deq,
     input logic                      turn,
     input logic                      flow_event,
+    input logic                      broken_evt,
+    input logic [               7:0] broken_iface,
 
     // Processor port
     input  logic [        31:0] proc_pkts,
@@ -46,6 +48,8 @@ module mzp_linesched_regs #(
   localparam logic [11:0] REG_PROC_CREDIT = 12'h024;
   localparam logic [11:0] REG_FLOW_PKTS = 12'h028;
   localparam logic [11:0] REG_LINE_ROUND = 12'h02C;
+  localparam logic [11:0] REG_BROKEN_IFACES = 12'h030;
+  localparam logic [11:0] REG_BROKEN_LAST = 12'h034;
   localparam logic [11:0] REG_PROC_WINDOW = 12'h800;
   localparam logic [11:0] REG_PROC_OUTSTANDING = 12'hC00;
 
@@ -61,6 +65,8 @@ module mzp_linesched_regs #(
   logic [31:0] turns;
   logic [31:0] flow_events;
   logic [31:0] flow_pkts;
+  logic [31:0] broken_ifaces;
+  logic [7:0] broken_last;
 
   // Count packets, turns and events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,6 +77,8 @@ module mzp_linesched_regs #(
       turns <= '0;
       flow_events <= '0;
       flow_pkts <= '0;
+      broken_ifaces <= '0;
+      broken_last <= '0;
     end else begin
       if (line_pkt) begin
         line_pkts  <= line_pkts + 1'b1;
@@ -80,6 +88,10 @@ module mzp_linesched_regs #(
       if (empty_deq) empty_deqs <= empty_deqs + 1'b1;
       if (turn) turns <= turns + 1'b1;
       if (flow_event) flow_events <= flow_events + 1'b1;
+      if (broken_evt) begin
+        broken_ifaces <= broken_ifaces + 1'b1;
+        broken_last   <= broken_iface;
+      end
     end
   end
 
@@ -110,6 +122,8 @@ module mzp_linesched_regs #(
       REG_PROC_CREDIT: csr_rdata = '0;
       REG_FLOW_PKTS: csr_rdata = flow_pkts;
       REG_LINE_ROUND: csr_rdata = 32'(round_shift);
+      REG_BROKEN_IFACES: csr_rdata = broken_ifaces;
+      REG_BROKEN_LAST: csr_rdata = 32'(broken_last);
       default: begin
         if (csr_window) csr_rdata = 32'(window_rdata);
         else if (csr_outstanding) csr_rdata = 32'(outstanding_rdata);
