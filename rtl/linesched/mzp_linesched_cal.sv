@@ -184,6 +184,8 @@ module mzp_linesched_cal #(
   logic cmd_broken;
   logic bad;
   logic [IF_IDX_W-1:0] bad_iface;
+  logic bad_q;
+  logic [IF_IDX_W-1:0] bad_iface_q;
 
   // Placement and search
   logic [BNUM_W-1:0] place_bnum;
@@ -605,11 +607,14 @@ module mzp_linesched_cal #(
         default: state <= S_IDLE;
       endcase
 
-      // End a command that read an uncorrectable word, and answer its pop with nothing
+      // End a command that read an uncorrectable word, and answer its pop with nothing. A bad
+      // interface word leaves the cache, so that a command in the cycles before the mark reads it
+      // again instead of using it.
       if (bad) begin
         state <= S_IDLE;
         pop_valid <= (op_q == CAL_POP);
         pop_found <= 1'b0;
+        if (state == S_LOAD) is_hit_q <= 1'b0;
       end
     end
   end
@@ -633,17 +638,22 @@ module mzp_linesched_cal #(
     endcase
   end
 
-  // Mark the interface broken until the next reset
+  // Mark the interface broken until the next reset, a cycle later to keep the parameter RAM's
+  // output off the mark
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bad_q <= 1'b0;
+      bad_iface_q <= '0;
       broken <= '0;
       broken_evt <= 1'b0;
       broken_iface <= '0;
     end else begin
-      broken_evt <= bad && !broken[bad_iface];
-      if (bad) begin
-        broken[bad_iface] <= 1'b1;
-        broken_iface <= bad_iface;
+      bad_q <= bad;
+      bad_iface_q <= bad_iface;
+      broken_evt <= bad_q && !broken[bad_iface_q];
+      if (bad_q) begin
+        broken[bad_iface_q] <= 1'b1;
+        broken_iface <= bad_iface_q;
       end
     end
   end
@@ -809,8 +819,8 @@ module mzp_linesched_cal #(
       state == S_MOVE_HEAD && floor_valid |-> $signed(
       floor_bnum - is_q.cursor
   ) >= 0);
-  a_broken_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) state == S_LOAD |-> !broken[is_if_q]);
+  a_broken_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && cmd_broken |=> state == S_IDLE);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 
