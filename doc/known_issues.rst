@@ -61,11 +61,6 @@ Failing tests
        packets differ, passes at 0.67 while exact SCFQ reaches 1.07 on its arrivals. An earlier
        version of the test, with the interface open from the first arrival and the window
        100,000 cycles after it first sent, gave 0.78.
-   * - ``top_sched_alternating``
-     - Passes in the simulator but fails in Verilator, whose random packets differ. There the
-       second packet of a flow with ``inv_weight`` 4,000 left after 48,283 bytes where exact
-       SCFQ and the jitter bound allow 31,648, as if its tag had been made with the 9,216-byte
-       head of the alternating flow beside it, and the six packets behind it were as late.
    * - ``top_sched_shaper``
      - A shaped interface of best-effort traffic now holds its next decision until its bucket
        covers the best-effort packets not yet charged, each counted at the last returned length.

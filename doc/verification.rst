@@ -531,14 +531,13 @@ Test                           Result
                                sent as the credits came in, with ``PROC_OUTSTANDING`` at
                                3 until the queue ran out, then 1 and 0, and five excess
                                credits
-``top_sched_alternating``      Passes in the simulator, fails in Verilator (known).
-                               In the simulator 431 departures, the bytes sent up to each
-                               at most 0.955 of ``B(T + w) + 2 * L_max`` and never past
-                               ``B(T + w)``, and no packet later than exact SCFQ at the
-                               shaped rate would send it. In Verilator seven packets of
-                               the flow with ``inv_weight`` 4,000 left up to 16,635
-                               bytes past the bound (1.53 of it), as if one tag had taken
-                               the alternating flow's 9,216-byte head
+``top_sched_alternating``      Passes in both simulators. 431 departures, the bytes sent
+                               up to each at most 0.954 (Verilator 0.952) of
+                               ``B(T + w) + 2 * L_max`` and never past ``B(T + w)``, and
+                               no packet later than exact SCFQ at the shaped rate would
+                               send it. An earlier Verilator draw failed by 1.53 of the
+                               bound, because the calendar opened a span past a flow in
+                               flight (``linesched_alternating_drain`` reproduces it)
 ``top_sched_fabric_cells``     Fails (known). Destinations 1, 2 and 3 took 2,124, 1,431
                                and 810 data cells where their applied rates allow
                                1,831.1, 1,098.6 and 732.4 plus the allowance, while
