@@ -25,15 +25,16 @@ Failing tests
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.95 cycles against 4.1. Each reserved packet needs a
-       calendar pop and a reinsert, the calendar carries out one command at a time, and a pop
-       behind a flow in flight waits for that flow's dequeue response.
-   * - ``linesched_reserved_busy``
-     - Fails in Verilator, where the fastest flow ends the window 1,682 bytes (1.12 of one
-       maximum packet) above its reservation. Exact SCFQ reaches 0.72 on the same draw. The
-       simulator passes with 0.99, and its seeds 2 to 4 give 0.64 to 0.76. The reserved-flow
-       target lies within the spread that exact SCFQ itself shows from draw to draw, which
-       reaches 1.10 in Verilator's draw of ``linesched_reserved``.
+       scheduler makes one decision per 8.91 cycles (8.99 in Verilator) against 4.1. Each
+       reserved packet needs a calendar pop and a reinsert, the calendar carries out one command
+       at a time and is busy in about 90% of the cycles, and a pop behind a flow in flight waits
+       for that flow's dequeue response.
+   * - ``linesched_shaper_mixed``
+     - Fails in Verilator on seed 2 and passes on seed 1 and in the simulator. A shaped interface
+       counts its uncharged best-effort packets at the longest packet it has returned. Until it
+       has returned a long one, that estimate is short, and at 1 Gb/s with packets of 64 to
+       1,500 bytes the interface ran 2,912 bytes ahead of its rate at cycle 1,568, where one
+       packet and one refresh of tokens allow 2,320 (1.26 of it).
    * - ``fabsched_spread``
      - With every VOQ holding one packet, each burst is one packet, and the scheduler starts one
        burst per 8.0 cycles against the 4.1 that 10 Gb/s of 64-byte packets needs. A burst waits
@@ -107,7 +108,7 @@ Missed targets
    * - Line scheduler decisions with weighted reserved flows
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.45) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
-       ``linesched_decision_weighted`` gives 8.95 cycles per decision (see above). The fix needs
+       ``linesched_decision_weighted`` gives 8.91 cycles per decision (see above). The fix needs
        the length of the packet behind the new head in the dequeue response and a calendar that
        overlaps the commands of different interfaces.
    * - 80 MHz at the slow corner, whole block
@@ -123,8 +124,9 @@ Missed targets
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
-       by 0.02 ns, the line scheduler by 0.025 ns, the memory port and route lookup by 0.05 ns,
-       statistics by 0.19 ns, the queue manager by 0.19 ns and the buffer manager by 0.26 ns.
+       by 0.02 ns, the memory port and route lookup by 0.05 ns, statistics by 0.19 ns, the
+       queue manager by 0.19 ns and the buffer manager by 0.26 ns. The line scheduler meets it by
+       0.016 ns since its broken-interface mark and the floor check of span openings.
        The fabric scheduler (0.02 ns), exact match (0.17 ns), resolution (0.27 ns), output
        segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns) were last
        measured before that change.

@@ -78,9 +78,11 @@ best-effort packet that the interface has returned since reset (9,216 bytes
 before the first) plus the framing overhead. Measured from its first
 departure, a shaped interface then runs ahead of its rate by at most one
 packet and the tokens of one refresh round, with best-effort packets of any
-mix of lengths, and reserved traffic the same. Only a best-effort packet
-longer than every earlier one of its interface can take the interface
-further ahead, by the difference, once. Note that an interface that has sent
+mix of lengths, and reserved traffic the same, once it has returned its
+longest best-effort packet. Before that, each packet in flight that is longer
+than every packet returned before it is counted short by the difference, so
+the interface can run ahead by up to five such differences more (three
+dequeues in flight and two waiting for the port). Note that an interface that has sent
 one long best-effort packet keeps counting its short ones at that length, so
 at a high rate with short packets it can fall below its rate while it waits
 for their responses.
@@ -348,7 +350,7 @@ manager. Measured in the unit testbench (``make test T=linesched_decision``,
 Traffic                                                                                                Cycles per decision
 =====================================================================================================  ===================
 Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.45
-The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.95
+The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.91
 One best-effort queue of 64-byte packets                                                               2.45
 =====================================================================================================  ===================
 
@@ -361,13 +363,17 @@ one command at a time, and a pop behind a flow in flight waits for that
 flow's response, so the second test misses the target of one decision in 4.1
 cycles.
 
+With the aggregates weighted, the calendar is busy in about 90% of the cycles
+(measured over the same test), so the figure is set by the command time and
+not by the dequeue port.
+
 Synthesis of the unit alone at the default build
-(``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.025 ns to spare, by the synthesis estimate of the layout.
-The latest path runs from the flow-state macro through the SECDED decoder
-into the calendar's tag register, and the next from a bucket-head macro into
-the flow-state macro (0.08 ns). The unit has 186,488 cells, about 28,500
-of them flip-flops, of which 9,472 hold the shaper tokens.
+(``SYNTH_THREADS=1 make synth-unit-linesched``) meets the 12.5 ns clock at the
+slow corner with 0.016 ns to spare, by the synthesis estimate of the layout.
+The latest paths run from the calendar's interface register through the
+floor comparison of a pop into the enable of a bucket-head macro. The unit
+has 201,201 cells, 32,021 of them flip-flops, of which 9,472 hold the shaper
+tokens and 3,840 the longest best-effort length of each interface.
 
 Verification
 ~~~~~~~~~~~~
@@ -450,13 +456,16 @@ share              pass        pass
 mixed              pass        pass        Small interface 0.00398 of the bytes
 rate               pass        pass        2.45 cycles per decision, bound 3.0
 reset              pass        pass
-reserved           pass        pass        Largest flow error 0.76 of the allowed error (0.99 in Verilator, where exact SCFQ reaches 1.10)
-reserved_busy      pass        fail        Largest flow error 0.99 of the allowed error (1.12 in Verilator, a known failure)
+reserved           pass        pass        Largest flow error 0.75 of the allowed error (0.79 in Verilator, where exact SCFQ also reaches 0.79)
+reserved_busy      pass        pass        Largest flow error 0.90 of the allowed error, where exact SCFQ reaches 1.05 (0.82 in Verilator, exact SCFQ 0.62)
 shaper             pass        pass        Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
-alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
+shaper_mixed       pass        fail        Largest lead 0.47 of one packet and one refresh of tokens (1.67 with the last returned length as the estimate), Verilator seed 2 1.26 before the longest packet was returned (a known failure)
+alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
+alternating_drain  pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed (in the simulator, seeds 1, 2 and 4 fail without the floor check of span openings)
+broken             pass        pass        Both interfaces marked broken and silent, the other eight drained
 window             pass        pass
 decision           pass        pass        2.45 cycles per decision, bound 4.1
-decision_weighted  fail        fail        8.95 cycles per decision (9.00 in Verilator), bound 4.1 (a known failure)
+decision_weighted  fail        fail        8.91 cycles per decision (8.99 in Verilator), bound 4.1 (a known failure)
 catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
 round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
 drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
@@ -470,6 +479,6 @@ of their reservations, where one maximum packet is about 1.8% of the fastest
 flow's bytes. The shaper target (0.05% plus one packet) is met at every rate
 for best-effort and reserved traffic, measured by
 ``make test T=linesched_shaper``, with the largest error 0.033% of the rate.
-The top-level testbench does not build at this revision in either simulator,
-because it forces ports of the route unit's result RAM that the unit no longer
-has, so the top-level tests were not run with the present scheduler.
+At the top level, ``make test T=top_sched_alternating`` passes in both
+simulators, and the other top-level scheduler tests are listed in the
+verification results.
