@@ -42,6 +42,12 @@ module tb_linesched;
   localparam logic [11:0] R_PROC_CREDIT = 12'h024;
   localparam logic [11:0] R_FLOW_PKTS = 12'h028;
   localparam logic [11:0] R_LINE_ROUND = 12'h02C;
+  localparam logic [11:0] R_BROKEN_IFACES = 12'h030;
+  localparam logic [11:0] R_BROKEN_LAST = 12'h034;
+
+  // State RAMs of the calendar, by RAM identifier
+  localparam int RAM_FLOW_STATE = RAMID_LINESCHED_BASE + 1;
+  localparam int RAM_IFACE_STATE = RAMID_LINESCHED_BASE + 3;
   localparam logic [11:0] R_PROC_WINDOW = 12'h800;
   localparam logic [11:0] R_PROC_OUTSTANDING = 12'hC00;
 
@@ -706,6 +712,7 @@ module tb_linesched;
   endfunction
 
   int backlog_len[NUM_IF];
+  int backlog_hi;
   function automatic void refill(longint slot);
     if (!keep_backlog) return;
     for (int i = 0; i < NUM_IF; i++) begin
@@ -715,7 +722,8 @@ module tb_linesched;
         while (be_q[i*4+n].size() < keep_depth) begin
           if (queue_len[i*4+n] > 0) arrive_be(i * 4 + n, queue_len[i*4+n], slot);
           else
-            arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, MAX_PKT) : backlog_len[i], slot);
+            arrive_be(i * 4 + n, backlog_len[i] < 0 ? pick_len(64, backlog_hi) : backlog_len[i],
+                      slot);
         end
       end
     end
@@ -1015,6 +1023,7 @@ module tb_linesched;
       shift_of[i] = 0;
       be_quanta[i] = 0;
     end
+    backlog_hi = MAX_PKT;
     last_if = -1;
     max_turn_dev = 0;
     tag_check = 1'b0;
@@ -1535,6 +1544,162 @@ module tb_linesched;
     run_script("shaper");
   endtask
 
+  // Shapers at 1, 5 and 10 Gb/s on best-effort queues of 64 to 1,500-byte packets, every
+  // departure's lead over the rate checked against the largest packet
+  task automatic test_shaper_mixed();
+    localparam int RATES = 3;
+    localparam int OVERHEAD = 20;
+    localparam int LONGEST = 1500;
+    localparam longint LENGTH = 1000000;
+    real bps[RATES];
+    real rate;
+    real span;
+    real got;
+    real allowed;
+    bps = '{1.0e9, 5.0e9, 1.0e10};
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    backlog_hi = LONGEST;
+    for (int i = 0; i < RATES; i++) begin
+      set_iface(i, 9216, OVERHEAD, 0);
+      set_shaper(i, bps[i], 16000);
+      sh_rate[i] = bps[i] / 8.0 / 80.0e6;
+      sh_pkt[i] = LONGEST + OVERHEAD;
+      backlog_len[i] = -1;
+    end
+    keep_backlog = 1'b1;
+    refill(cyc);
+    for (int k = 0; k < 10; k++) begin
+      run_cycles(LENGTH / 10);
+      $display("shaper_mixed: %0d cycles, %0d packets", cyc, line_cmds);
+    end
+    for (int i = 0; i < RATES; i++) begin
+      rate = sh_rate[i];
+      span = real'(if_last_t[i] - if_first_t[i]);
+      got = real'(if_bytes[i]);
+      allowed = 0.0005 * rate * span + real'(LONGEST + OVERHEAD);
+      $display(
+          "shaper_mixed: interface %0d at %.0f b/s sent %.0f bytes in %.0f cycles, %.0f expected, error %.4f%%",
+          i, bps[i], got, span, rate * span, 100.0 * (got - rate * span) / (rate * span));
+      if (got - rate * span > allowed || rate * span - got > allowed) begin
+        fail($sformatf("shaper of interface %0d off its rate", i));
+      end
+    end
+    $display(
+        "shaper_mixed: largest lead over the rate %.3f of one packet and one refresh of tokens",
+        sh_worst);
+  endtask
+
+  // Flip two bits of one word of a RAM
+  task automatic inject_two(int ram, int addr);
+    @(negedge clk);
+    ram_ctl.inj_valid = 1'b1;
+    ram_ctl.inj_ram   = 8'(ram);
+    ram_ctl.inj_addr  = 24'(addr);
+    ram_ctl.inj_bit0  = 10'd0;
+    ram_ctl.inj_bit1  = 10'd1;
+    ram_ctl.inj_two   = 1'b1;
+    @(negedge clk);
+    ram_ctl.inj_valid = 1'b0;
+    run_cycles(8);
+  endtask
+
+  // Two-bit errors in the calendar word of one closed interface and in the state word of the
+  // only flow of another, then both opened beside eight busy interfaces. Both must be marked
+  // broken and send nothing, while the others are served to the end.
+  task automatic test_broken();
+    localparam int BAD_IF = 9;
+    localparam int BAD_FLOW_IF = 10;
+    localparam int BAD_FLOW = 20;
+    localparam int OTHER_FLOW = 21;
+    int held[$];
+    int waited;
+    bit busy;
+    logic [31:0] value;
+    logic err;
+    deq_ready_pct = 90;
+    line_ready_pct = 90;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+
+    // Fill the two interfaces while they are closed
+    set_iface(BAD_IF, 0, 0, 6);
+    set_iface(BAD_FLOW_IF, 0, 0, 6);
+    set_flow(BAD_FLOW, BAD_FLOW_IF, 2000);
+    set_flow(OTHER_FLOW, BAD_IF, 2000);
+    for (int k = 0; k < 4; k++) begin
+      arrive_flow(BAD_FLOW, cyc);
+      arrive_flow(OTHER_FLOW, cyc);
+      for (int q = 0; q < 4; q++) arrive_be(BAD_IF * 4 + q, pick_len(64, 1500), cyc);
+    end
+    for (int i = 0; i < 8; i++) begin
+      set_iface(i, 9216, 0, 6);
+      set_flow(100 + i, i, 1000 + 500 * i);
+      flow_keep[100+i] = 1'b1;
+      while (flow_q[100+i].size() < keep_depth) arrive_flow(100 + i, cyc);
+      backlog_len[i] = -1;
+    end
+    backlog_hi   = 1500;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    run_cycles(2000);
+
+    // Break both words, then open the interfaces
+    inject_two(RAM_IFACE_STATE, BAD_IF);
+    inject_two(RAM_FLOW_STATE, BAD_FLOW);
+    $display(
+        "broken: two-bit errors in the calendar word of interface %0d and the state of flow %0d",
+        BAD_IF, BAD_FLOW);
+    set_iface(BAD_IF, 9216, 0, 6);
+    set_iface(BAD_FLOW_IF, 9216, 0, 6);
+    run_cycles(20000);
+    $display("broken: %0d packets sent, %0d by interface %0d and %0d by interface %0d", line_cmds,
+             if_count[BAD_IF], BAD_IF, if_count[BAD_FLOW_IF], BAD_FLOW_IF);
+
+    // Let every other queue drain
+    keep_backlog = 1'b0;
+    for (int q = 0; q < 4; q++) held.push_back(be_q[BAD_IF*4+q].size());
+    held.push_back(flow_q[BAD_FLOW].size());
+    held.push_back(flow_q[OTHER_FLOW].size());
+    waited = 0;
+    do begin
+      cycle_models();
+      waited++;
+      busy = rsp_sched.size() > 0 || evt_sched.size() > 0 || exp_line.size() > 0;
+      for (int i = 0; i < 8; i++) begin
+        for (int q = 0; q < 4; q++) if (be_q[i*4+q].size() > 0) busy = 1'b1;
+        if (flow_q[100+i].size() > 0) busy = 1'b1;
+      end
+    end while (busy && waited < 100000);
+    run_cycles(200);
+    if (busy) fail("the interfaces without errors did not drain");
+    if (if_count[BAD_IF] != 0 || if_count[BAD_FLOW_IF] != 0) begin
+      fail($sformatf(
+           "the broken interfaces sent %0d and %0d packets", if_count[BAD_IF], if_count[BAD_FLOW_IF]
+           ));
+    end
+    for (int q = 0; q < 4; q++) begin
+      if (be_q[BAD_IF*4+q].size() != held[q]) fail("a queue of the broken interface was dequeued");
+    end
+    if (flow_q[BAD_FLOW].size() != held[4] || flow_q[OTHER_FLOW].size() != held[5]) begin
+      fail("a flow of a broken interface was dequeued");
+    end
+    csr_expect(R_BROKEN_IFACES, 32'd2, "BROKEN_IFACES");
+    csr_access(1'b0, R_BROKEN_LAST, '0, value, err);
+    if (err || (value != BAD_IF && value != BAD_FLOW_IF)) begin
+      fail($sformatf("BROKEN_LAST reads %0d", value));
+    end
+    $display("broken: interfaces %0d and %0d marked broken, %0d packets sent by the others",
+             BAD_IF, BAD_FLOW_IF, line_cmds);
+  endtask
+
   // A flow alternating 9,216 and 64-byte packets among three others, every tag checked
   task automatic test_alternating();
     deq_ready_pct = 100;
@@ -1562,12 +1727,73 @@ module tb_linesched;
     settle_events();
     set_iface(chk_if, 9216, 0, 8);
     for (int k = 0; k < 5; k++) begin
-      run_cycles(8000);
+      run_cycles(10000);
       $display("alternating: %0d packets of the alternating flow, %0d tags checked", flow_pkts[10],
                tags_checked);
     end
     if (flow_pkts[10] < 100) fail("too few packets of the alternating flow");
     $display("alternating: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
+  endtask
+
+  // Three flows that drain on a 5 Gb/s interface, the slowest alternating 9,216 and 64-byte
+  // packets from a 9,216-byte head, every tag and departure checked
+  task automatic test_alternating_drain();
+    localparam int FLOWS = 3;
+    localparam int PAIRS = 5;
+    int flows[FLOWS];
+    longint weights[FLOWS];
+    int counts[FLOWS];
+    int waited;
+    weights = '{5000, 1000, 4000};
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    chk_if = $urandom_range(NUM_IF - 1, 0);
+    len_max = MAX_PKT;
+    bucket_width = 64'd1 << 10;
+    set_iface(chk_if, 0, 0, 10);
+    set_shaper(chk_if, 5.0e9, 16000);
+    // Draw three different flows
+    flows[0] = $urandom_range(NUM_FLOWS - 1, 0);
+    flows[1] = (flows[0] + $urandom_range(NUM_FLOWS / 2 - 1, 1)) % NUM_FLOWS;
+    flows[2] = (flows[1] + $urandom_range(NUM_FLOWS / 2 - 1, 1)) % NUM_FLOWS;
+    for (int n = 0; n < FLOWS; n++) begin
+      set_flow(flows[n], chk_if, weights[n]);
+      chk_flows.push_back(flows[n]);
+    end
+    flow_alt[flows[0]] = 1;
+    counts[0] = 2 * PAIRS;
+    for (int n = 1; n < FLOWS; n++) begin
+      counts[n] = int'(longint'(PAIRS * (MAX_PKT + 64)) * weights[0] / weights[n] / 700 + 4);
+    end
+    $display(
+        "alternating_drain: interface %0d, flow %0d alternating, flows %0d and %0d, %0d, %0d and %0d packets",
+        chk_if, flows[0], flows[1], flows[2], counts[0], counts[1], counts[2]);
+    for (int n = 0; n < FLOWS; n++) begin
+      for (int k = 0; k < counts[n]; k++) arrive_flow(flows[n], cyc);
+    end
+    tag_check = 1'b1;
+    settle_events();
+    set_iface(chk_if, 9216, 0, 10);
+    waited = 0;
+    while (queued() > 0 && waited < 400000) begin
+      run_cycles(1000);
+      waited += 1000;
+      if (waited % 20000 == 0) begin
+        $display("alternating_drain: %0d cycles, %0d tags checked, %0d packets queued", waited,
+                 tags_checked, queued());
+      end
+    end
+    drain(20000);
+    if (tags_checked != longint'(counts[0] + counts[1] + counts[2])) begin
+      fail($sformatf(
+           "%0d tags checked of %0d packets", tags_checked, counts[0] + counts[1] + counts[2]));
+    end
+    $display(
+        "alternating_drain: %0d tags checked, smallest margin to exact SCFQ plus the bound %0d bytes",
+        tags_checked, worst_margin);
   endtask
 
   // A flow becomes backlogged while the aggregate is sent again without a pop, beside a reserved
@@ -1882,6 +2108,9 @@ module tb_linesched;
       "reserved_busy": test_reserved(1'b1);
       "shaper": test_shaper();
       "alternating": test_alternating();
+      "alternating_drain": test_alternating_drain();
+      "shaper_mixed": test_shaper_mixed();
+      "broken": test_broken();
       "window": test_window();
       "decision": test_decision(1'b0);
       "decision_weighted": test_decision(1'b1);

@@ -95,3 +95,22 @@ linesched_round_TOP      := tb_linesched
 linesched_round_FILES    := $(LINESCHED_FILES)
 linesched_round_PLUSARGS := +test=round
 linesched_round_SEEDS    := 1
+
+TESTS += linesched_alternating_drain
+linesched_alternating_drain_TOP      := tb_linesched
+linesched_alternating_drain_FILES    := $(LINESCHED_FILES)
+linesched_alternating_drain_PLUSARGS := +test=alternating_drain
+linesched_alternating_drain_SEEDS    := 1 2 3 4
+
+TESTS += linesched_shaper_mixed
+linesched_shaper_mixed_TOP      := tb_linesched
+linesched_shaper_mixed_FILES    := $(LINESCHED_FILES)
+linesched_shaper_mixed_PLUSARGS := +test=shaper_mixed
+linesched_shaper_mixed_SEEDS    := 1 2
+linesched_shaper_mixed_TIMEOUT  := 1200
+
+TESTS += linesched_broken
+linesched_broken_TOP      := tb_linesched
+linesched_broken_FILES    := $(LINESCHED_FILES)
+linesched_broken_PLUSARGS := +test=broken
+linesched_broken_SEEDS    := 1 2

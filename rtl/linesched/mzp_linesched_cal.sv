@@ -48,6 +48,11 @@ module mzp_linesched_cal #(
     output logic [IF_IDX_W-1:0] lead_iface,
     output logic [    CL_W-1:0] lead_client,
 
+    // Interfaces whose calendar state was found uncorrectable, and the event of marking one
+    output logic [  NUM_IF-1:0] broken,
+    output logic                broken_evt,
+    output logic [IF_IDX_W-1:0] broken_iface,
+
     // A flow came back while this pop ran, and waits to be placed again
     input logic hold_pick,
 
@@ -170,7 +175,17 @@ module mzp_linesched_cal #(
   logic [NUM_RAMS-1:0] ram_init;
   logic [NUM_RAMS-1:0] unused_rvalid;
   logic [NUM_RAMS-1:0] unused_corr;
-  logic [NUM_RAMS-1:1] unused_uncorr;
+  logic flow_uncorr;
+  logic head_uncorr;
+  logic is_uncorr;
+  logic [NUM_IF-1:0] nonempty_q;
+
+  // Commands of broken interfaces
+  logic cmd_broken;
+  logic bad;
+  logic [IF_IDX_W-1:0] bad_iface;
+  logic bad_q;
+  logic [IF_IDX_W-1:0] bad_iface_q;
 
   // Placement and search
   logic [BNUM_W-1:0] place_bnum;
@@ -186,6 +201,8 @@ module mzp_linesched_cal #(
   logic [BNUM_W-1:0] floor_bnum;
   logic [BNUM_W-1:0] first_bnum;
   logic held_back;
+  logic [BNUM_W-1:0] open_cursor;
+  logic open_held;
   logic popped_valid;
   logic [FTAG_W-1:0] popped_tag;
   logic [FTAG_W-1:0] vtime_now;
@@ -207,7 +224,9 @@ module mzp_linesched_cal #(
 
   // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
   assign accept = cmd_valid && cmd_ready;
-  assign accept_hit = accept && is_hit_q && (is_if_q == cmd_iface) &&
+  assign cmd_broken = broken[cmd_iface] &&
+      (cmd_op == CAL_POP || cmd_op == CAL_REINSERT || cmd_op == CAL_ADVANCE);
+  assign accept_hit = accept && is_hit_q && (is_if_q == cmd_iface) && !cmd_broken &&
       (cmd_op == CAL_POP || cmd_op == CAL_REINSERT || cmd_op == CAL_ADVANCE);
   always_comb begin
     step = state;
@@ -253,6 +272,14 @@ module mzp_linesched_cal #(
       floor_bnum - first_bnum
   ) < 0) || (state == S_PICK && hold_pick);
 
+  // Open no span past the floor either. A flow that came back behind the new cursor would share
+  // the cursor's bucket with every other such flow, and that bucket is served last in, first out.
+  assign open_cursor = (is_q.occ[1] != '0) ? {is_q.cursor[BNUM_W-1:2*DIGIT_W], first1, DIGIT_W'(0)} :
+      {first2, DIGIT_W'(0), DIGIT_W'(0)};
+  assign open_held = (floor_valid && $signed(
+      floor_bnum - open_cursor
+  ) < 0) || (state == S_PICK && hold_pick);
+
   // Start a flow that became backlogged at max(F, V) plus its head
   assign act_charge = (LEN_W + INVW_W)'(len_q) * (LEN_W + INVW_W)'(inv_weight_q);
   assign act_tag = (($signed(tag_q - is_q.vtime) < 0) ? is_q.vtime : tag_q) + FTAG_W'(act_charge);
@@ -295,13 +322,13 @@ module mzp_linesched_cal #(
             flow_wr = 1'b1;
             flow_wr_addr = cmd_client;
             flow_wdata.tag = cmd_tag;
-          end else if (!(is_hit_q && is_if_q == cmd_iface)) begin
+          end else if (!(is_hit_q && is_if_q == cmd_iface) && !cmd_broken) begin
             is_rd = 1'b1;
           end
         end
       end
       S_ACT_IS: begin
-        if (!(is_hit_q && is_if_q == iface_q)) is_rd = 1'b1;
+        if (!(is_hit_q && is_if_q == iface_q) && !broken[iface_q]) is_rd = 1'b1;
       end
       S_PLACE: begin
         if (place_busy) begin
@@ -337,6 +364,8 @@ module mzp_linesched_cal #(
         if (is_q.occ[0] != '0) begin
           head_rd = !held_back;
           head_rd_addr = bucket_addr(cur_iface, '{level: 2'd0, bucket: first0});
+        end else if (open_held) begin
+          head_rd = 1'b0;
         end else if (is_q.occ[1] != '0) begin
           // Open the next span of level 1 and move its flows down
           head_rd = 1'b1;
@@ -463,6 +492,11 @@ module mzp_linesched_cal #(
               state <= S_ACT_FLOW;
             end else if (cmd_op == CAL_RETIRE) begin
               state <= S_IDLE;
+            end else if (cmd_broken) begin
+              // Drop the command, and answer a pop with nothing
+              state <= S_IDLE;
+              pop_valid <= (cmd_op == CAL_POP);
+              pop_found <= 1'b0;
             end else begin
               state <= S_LOAD;
               is_if_q <= cmd_iface;
@@ -489,7 +523,9 @@ module mzp_linesched_cal #(
           end
         end
         S_ACT_IS: begin
-          if (is_hit_q && is_if_q == iface_q) begin
+          if (broken[iface_q]) begin
+            state <= S_IDLE;
+          end else if (is_hit_q && is_if_q == iface_q) begin
             state <= S_ACT_TAG;
           end else begin
             is_if_q <= iface_q;
@@ -514,7 +550,7 @@ module mzp_linesched_cal #(
           end else if (is_q.occ[0] != '0) begin
             slot_q <= '{level: 2'd0, bucket: first0};
             state  <= S_POP_HEAD;
-          end else if (is_q.occ[1] != '0 || is_q.occ[2] != '0) begin
+          end else if ((is_q.occ[1] != '0 || is_q.occ[2] != '0) && !open_held) begin
             state <= S_MOVE_HEAD;
           end else begin
             pop_valid <= 1'b1;
@@ -570,6 +606,55 @@ module mzp_linesched_cal #(
         S_ADVANCE: state <= S_IDLE;
         default: state <= S_IDLE;
       endcase
+
+      // End a command that read an uncorrectable word, and answer its pop with nothing. A bad
+      // interface word leaves the cache, so that a command in the cycles before the mark reads it
+      // again instead of using it.
+      if (bad) begin
+        state <= S_IDLE;
+        pop_valid <= (op_q == CAL_POP);
+        pop_found <= 1'b0;
+        if (state == S_LOAD) is_hit_q <= 1'b0;
+      end
+    end
+  end
+
+  // Find the words that a command uses as read and that came back uncorrectable
+  always_comb begin
+    bad = 1'b0;
+    bad_iface = iface_q;
+    case (state)
+      S_LOAD: begin
+        bad = is_uncorr;
+        bad_iface = is_if_q;
+      end
+      S_ACT_FLOW: begin
+        bad = flow_uncorr;
+        bad_iface = act_iface;
+      end
+      S_POP_HEAD, S_MOVE_HEAD, S_LINK, S_MOVE_LINK: bad = head_uncorr;
+      S_POP_FLOW, S_MOVE_FLOW: bad = flow_uncorr;
+      default: ;
+    endcase
+  end
+
+  // Mark the interface broken until the next reset, a cycle later to keep the parameter RAM's
+  // output off the mark
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_q <= 1'b0;
+      bad_iface_q <= '0;
+      broken <= '0;
+      broken_evt <= 1'b0;
+      broken_iface <= '0;
+    end else begin
+      bad_q <= bad;
+      bad_iface_q <= bad_iface;
+      broken_evt <= bad_q && !broken[bad_iface_q];
+      if (bad_q) begin
+        broken[bad_iface_q] <= 1'b1;
+        broken_iface <= bad_iface_q;
+      end
     end
   end
 
@@ -597,14 +682,15 @@ module mzp_linesched_cal #(
     end
   end
 
-  // Keep the nonempty map of every interface beside its RAM word
+  // Keep the nonempty map of every interface beside its RAM word. A broken interface shows none.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nonempty <= '0;
+      nonempty_q <= '0;
     end else if (is_we) begin
-      nonempty[is_if_q] <= (is_d.count != '0);
+      nonempty_q[is_if_q] <= (is_d.count != '0);
     end
   end
+  assign nonempty = nonempty_q & ~broken;
 
   // Flow parameters, shared with the table window
   assign par_rd = eng_par_rd || (par_rd_en && par_rd_ready);
@@ -654,7 +740,7 @@ module mzp_linesched_cal #(
       .rvalid     (unused_rvalid[RAM_FLOW]),
       .rdata      (flow_rdata),
       .rerr_corr  (unused_corr[RAM_FLOW]),
-      .rerr_uncorr(unused_uncorr[RAM_FLOW]),
+      .rerr_uncorr(flow_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[RAM_FLOW]),
       .init_done  (ram_init[RAM_FLOW])
@@ -675,7 +761,7 @@ module mzp_linesched_cal #(
       .rvalid     (unused_rvalid[RAM_HEAD]),
       .rdata      (head_rdata),
       .rerr_corr  (unused_corr[RAM_HEAD]),
-      .rerr_uncorr(unused_uncorr[RAM_HEAD]),
+      .rerr_uncorr(head_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[RAM_HEAD]),
       .init_done  (ram_init[RAM_HEAD])
@@ -696,16 +782,14 @@ module mzp_linesched_cal #(
       .rvalid     (unused_rvalid[RAM_IFACE]),
       .rdata      (is_rdata),
       .rerr_corr  (unused_corr[RAM_IFACE]),
-      .rerr_uncorr(unused_uncorr[RAM_IFACE]),
+      .rerr_uncorr(is_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[RAM_IFACE]),
       .init_done  (ram_init[RAM_IFACE])
   );
 
-  // Uncorrectable words are reported through ram_err, and the calendar of that interface is
-  // undefined until the next reset
   logic unused;
-  assign unused = ^{unused_rvalid, unused_corr, unused_uncorr, par_rdata.iface, op_q};
+  assign unused = ^{unused_rvalid, unused_corr, par_rdata.iface};
 
   // Assertions
   a_cmd_one_at_a_time :
@@ -730,6 +814,13 @@ module mzp_linesched_cal #(
   a_popped_cached :
   assert property (@(posedge clk) disable iff (!rst_n)
       popped_valid |-> state != S_ACT_TAG && state != S_LOAD && state != S_POP_FLOW);
+  a_open_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == S_MOVE_HEAD && floor_valid |-> $signed(
+      floor_bnum - is_q.cursor
+  ) >= 0);
+  a_broken_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && cmd_broken |=> state == S_IDLE);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 
