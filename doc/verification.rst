@@ -104,15 +104,20 @@ Test                         What it covers
                              traffic and one read back with ``ERR``
 ``top_ram_errors_uncorr``    Two rounds of two-bit flips in 55 RAMs while the outputs
                              are held and the queues full. Packets may be lost or leave
-                             marked bad, but a packet that leaves unmarked must be
-                             whole and predicted. At rest every chunk is free, chained
-                             or leaked and every descriptor free, queued or leaked. A
-                             reset brings the leaked resources back, and clean traffic
-                             after it must pass with nothing leaked. The queue state
-                             and interface counts of the queue manager and the flow
-                             state, bucket heads and calendars of the line scheduler
-                             get no two-bit flips, because the specification leaves
-                             their queue or interface undefined until the next reset
+                             marked bad, but a packet that leaves unmarked must be whole
+                             and predicted. A copy that read past a bad chunk link
+                             carries another chunk's bytes, stamp included, so a marked
+                             copy is matched to its prediction by its port, length and
+                             first chunk. The units' event counters that the test reads
+                             may end with ``ERR`` only where its flips made their word
+                             uncorrectable. At rest every chunk is free, chained or
+                             leaked and every descriptor free, queued or leaked. A reset
+                             brings the leaked resources back, and clean traffic after
+                             it must pass with nothing leaked. The queue state and
+                             interface counts of the queue manager and the flow state,
+                             bucket heads and calendars of the line scheduler get no
+                             two-bit flips, because the specification leaves their queue
+                             or interface undefined until the next reset
 ``top_ram_errors_queue``     One-bit, then two-bit flips in descriptor and link words
                              of queued packets. Every lost packet is counted by the
                              queue manager and its chunks as leaked

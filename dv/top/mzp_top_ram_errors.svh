@@ -443,7 +443,13 @@ class mzp_top_ram_errors extends mzp_top_class;
     background(200, interfaces, 8);
     env.drain(8000);
     lost = sb.lost + sb.outstanding();
-    env.note($sformatf("%0d packets lost or still held, %0d marked bad", lost, sb.bad_packets));
+    env.note($sformatf(
+             "%0d packets lost or still held, %0d marked bad (%0d with another packet's stamp, %0d of no packet)",
+             lost,
+             sb.bad_packets,
+             sb.bad_restamped,
+             sb.bad_unknown
+             ));
     sb.expected.delete();
     sb.flows.delete();
     scrub_pass("after the traffic");

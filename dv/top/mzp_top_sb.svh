@@ -9,6 +9,8 @@ class mzp_top_sb extends mzp_fab_sink;
   int unsigned lost;
   int unsigned lost_chunks;
   int unsigned bad_packets;
+  int unsigned bad_restamped;
+  int unsigned bad_unknown;
   bit allow_bad;
   bit bad_data_ok;
   bit allow_loss;
@@ -28,6 +30,8 @@ class mzp_top_sb extends mzp_fab_sink;
     lost = 0;
     lost_chunks = 0;
     bad_packets = 0;
+    bad_restamped = 0;
+    bad_unknown = 0;
     allow_bad = 1'b0;
     allow_loss = 1'b0;
     allowed_losses = 0;
@@ -95,6 +99,43 @@ class mzp_top_sb extends mzp_fab_sink;
     protocols[name] = protocols.exists(name) ? protocols[name] + 1 : 1;
   endfunction
 
+  // The datagram bytes of a copy that lie in its first chunk, which its descriptor names
+  function bit head_agrees(mzp_expect exp, mzp_packet pkt);
+    int unsigned bytes;
+    if (exp.pkt.size() != pkt.size()) return 1'b0;
+    bytes = (pkt.size() < CHUNK_BYTES - IH_BYTES) ? pkt.size() : CHUNK_BYTES - IH_BYTES;
+    for (int i = 0; i < bytes; i++) if (exp.pkt.data[i] != pkt.data[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit leaves_here(mzp_expect exp, dest_e dest, int unsigned port, mzp_packet pkt);
+    return exp.dest == dest && exp.port == port && exp.pkt.size() == pkt.size();
+  endfunction
+
+  // Find the prediction of a marked copy when marked data may be taken as bad. A copy that reads
+  // past an uncorrectable chunk link takes the rest of its bytes from whatever chunk the link
+  // named, stamp included, so the stamp alone can name another packet. Take the stamp's packet
+  // when it leaves here with this length and first chunk, then any such packet, then the stamp's
+  // packet when it leaves here with this length (a read error inside the first chunk) or has this
+  // first chunk (a copy on the wrong port, which the checks below report).
+  function bit find_marked(dest_e dest, int unsigned port, mzp_packet pkt, inout int unsigned id);
+    int unsigned stamp;
+    stamp = id;
+    if (expected.exists(stamp) && leaves_here(expected[stamp], dest, port, pkt) &&
+        head_agrees(expected[stamp], pkt)) begin
+      return 1'b1;
+    end
+    foreach (expected[other]) begin
+      if (leaves_here(expected[other], dest, port, pkt) && head_agrees(expected[other], pkt)) begin
+        id = other;
+        bad_restamped++;
+        return 1'b1;
+      end
+    end
+    return expected.exists(stamp) &&
+        (leaves_here(expected[stamp], dest, port, pkt) || head_agrees(expected[stamp], pkt));
+  endfunction
+
   function void observe(dest_e dest, int unsigned port, mzp_packet pkt, bit has_ih, mzp_ih_t ih,
                         bit bad, longint unsigned cycle);
     int unsigned id;
@@ -110,11 +151,12 @@ class mzp_top_sb extends mzp_fab_sink;
     end
     out_last[dest] = cycle;
     out_bytes[dest] += pkt.size();
+    if (bad && bad_data_ok && !find_marked(dest, port, pkt, id)) begin
+      bad_packets++;
+      bad_unknown++;
+      return;
+    end
     if (!expected.exists(id)) begin
-      if (bad && bad_data_ok) begin
-        bad_packets++;
-        return;
-      end
       error($sformatf("unexpected packet on %s (stamp %0d, %0d bytes)", where, id, pkt.size()));
       return;
     end
