@@ -13,11 +13,13 @@ class mzp_top_ram_errors extends mzp_top_class;
   localparam int unsigned SMALL_RAM_WORDS = 16;
   localparam int unsigned CODEWORD_BITS_MIN = 10;
   localparam int unsigned INJECT_GAP = 40;
+  localparam logic [31:0] STAT_STATUS_ERR = 32'h2;
 
   ram_target_t rams[$];
   bit flipped[int unsigned][int unsigned];
   int unsigned corr_injected[int unsigned];
   int unsigned uncorr_injected[int unsigned];
+  bit uncorr_words[int unsigned][int unsigned];
 
   function new(mzp_top_env env);
     super.new(env);
@@ -171,6 +173,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     env.write_reg("ctrl", "INJ_CTRL", (32'(go) << 31) | (32'(two) << 8) | ram);
     if (two) begin
       uncorr_injected[ram] = (uncorr_injected.exists(ram) ? uncorr_injected[ram] : 0) + 1;
+      if (go) uncorr_words[ram][addr] = 1'b1;
       env.note($sformatf("two-bit flip in %s (RAM %0d) word %0d", ram_name(ram), ram, addr));
     end else corr_injected[ram] = (corr_injected.exists(ram) ? corr_injected[ram] : 0) + 1;
   endtask
@@ -414,7 +417,6 @@ class mzp_top_ram_errors extends mzp_top_class;
         mzp_stats_pkg::EVT_RESOLVE_LIST_ERR
     };
     longint unsigned event_packets;
-    longint unsigned event_bytes;
     prepare();
     all_interfaces(interfaces);
     env.write_reg("resolve", "EXCEPTION_ACTION", 0);
@@ -464,7 +466,7 @@ class mzp_top_ram_errors extends mzp_top_class;
       counted += value;
     end
     foreach (count_events[i]) begin
-      env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + count_events[i], event_packets, event_bytes);
+      read_event(mzp_stats_pkg::STAT_EVT_BASE + count_events[i], event_packets);
       if (event_packets != 0) env.note($sformatf("statistics event %0d = %0d", count_events[i],
                                                  event_packets));
       counted += int'(event_packets);
@@ -534,6 +536,29 @@ class mzp_top_ram_errors extends mzp_top_class;
         env.fail($sformatf(
                  "%s counts %0d uncorrectable reads after the reset", ram_name(ram), uncorr));
       end
+    end
+  endtask
+
+  // Read one unit event counter of the statistics engine. The specification makes a read of an
+  // uncorrectable pair end with ERR and zero counts, so a pair whose word this test flipped twice
+  // may read that way unless an update restarted it first. Every other pair must read cleanly.
+  task read_event(int unsigned index, output longint unsigned packets);
+    logic [31:0] status;
+    longint unsigned bytes;
+    int unsigned bank;
+    int unsigned word;
+    bit broken;
+    bank = RAMID_STATS_BASE + index / mzp_stats_pkg::STAT_BANK_WORDS;
+    word = index % mzp_stats_pkg::STAT_BANK_WORDS;
+    broken = uncorr_words.exists(bank) && uncorr_words[bank].exists(word);
+    env.stats.read_pair(env, index, status, packets, bytes);
+    env.checks++;
+    if (broken && status == STAT_STATUS_ERR && packets == 0 && bytes == 0) begin
+      env.note($sformatf("statistics 0x%03h: uncorrectable after the flip of %s word %0d", index,
+                         ram_name(bank), word));
+    end else if (status != 0) begin
+      env.fail($sformatf("statistics read of 0x%03h ended with status 0x%0x and %0d packets%s",
+                         index, status, packets, broken ? ", its word was flipped" : ""));
     end
   endtask
 
