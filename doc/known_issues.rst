@@ -79,22 +79,6 @@ Failing tests
        of order in several flows while one-bit flips went into every RAM, and two RAMs missed
        the count at rest. Both seeds passed in both simulators in the last full run, after the
        other merges changed the random draws, and the cause of the earlier failure is not found.
-   * - ``top_ram_errors_uncorr``
-     - Seed 1 failed because a copy that read past an uncorrectable chunk link left with other
-       data and no bad mark. The link response now carries the error and such copies leave
-       marked bad. In the last full run seed 1 passed in both simulators and seed 2 in the
-       simulator, but seed 2 failed in Verilator in the test itself: it reads resolution's drop
-       counts from the statistics engine, and one of those counters (0x397) held a word that the
-       test's own two-bit flips had made uncorrectable, so its read ended with the error status.
-       The read must accept that status for counters in flipped statistics RAMs.
-   * - ``top_ram_errors_links``
-     - Both seeds pass in the simulator, and seed 2 failed there before the link response
-       carried its error. In Verilator, seed 1 fails: with two-bit flips in the chunk links
-       only, the fabric model received a copy whose header says 576 bytes toward port 3 and
-       whose data carries the stamp of a 64-byte packet meant for port 1. Two copies left marked
-       bad in that run. Whether this is a marked copy that the scoreboard, which finds packets
-       by their stamp, takes for another packet, or a chunk that was handed out twice, is not
-       found yet, so it is counted as possible data corruption.
 
 Missed targets
 --------------
