@@ -136,8 +136,12 @@ Test                         Result
                              ``LEAK_DESC_COUNT`` after 6 link flushes, and
                              ``LEAK_CHUNK_COUNT`` is 157. On seed 2, 66 packets and 138
                              chunks, 3 and 63 after 3 flushes
-``top_ram_errors_uncorr``    Seed 2 passes, with 405 packets lost or held and 405
-                             counted by the units. Seed 1 fails (known issues)
+``top_ram_errors_uncorr``    Seeds 1 and 2 pass. On seed 1, 410 packets lost or held
+                             and 410 counted by the units, and 3 copies marked bad. On
+                             seed 2, 63 and 63, and 3 marked bad, one of them with
+                             another packet's stamp
+``top_ram_errors_links``     Seeds 1 and 2 pass. On seed 2, one copy marked bad with
+                             another packet's stamp, and one chunk leaked
 ===========================  ===========================================================
 
 The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``,
@@ -146,10 +150,12 @@ The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``
 ``top_xchg_rates`` (seeds 1 and 2, with control cells during the reads),
 ``top_full_line_1500`` (546 pairs at the default build), ``top_errors_dram``,
 ``top_unicast_backpressure``, ``ctrl_stats_top`` and the RAM error tests. In Verilator,
-``top_unicast_64`` and both seeds of ``top_ram_errors_queue`` pass, and
-``top_ram_errors_uncorr`` fails on seed 1 with an unmarked packet of no sent data and passes
-on seed 2, as in the simulator. ``top_ram_errors_corr`` passes on seed 1 and fails on seed 2
-(known issues).
+``top_unicast_64`` and both seeds of ``top_ram_errors_queue``, ``top_ram_errors_uncorr`` and
+``top_ram_errors_links`` pass. On seed 1 of ``top_ram_errors_links``, a 576-byte copy to
+fabric port 3 left marked bad with the stamp of a 64-byte packet for port 1 in its third
+chunk, and one chunk was leaked. On seed 2 of ``top_ram_errors_uncorr``, the resolution
+counter 0x397 read back with ``ERR`` after the test's own flip of its word.
+``top_ram_errors_corr`` passes on seed 1 and fails on seed 2 (known issues).
 
 Tests of the default build
 --------------------------
