@@ -145,7 +145,8 @@ endef
 $(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
 
 # Every run is repeated on each call. A Verilator run also waits for its build, which can be up to
-# date and older than the run's last result.
+# date and older than the run's last result. Simulator runs of one top share its compiled design
+# through the cache folder SIM_CACHE, where the simulator has one.
 define test_rules
 build/test/$(1)/verilator/%/result: $(call test_bin,$(1)) FORCE
 	@dv/run_tests.sh run $(1) verilator $$* $$(@D) $$(call test_limit,$(1)) \
@@ -153,7 +154,7 @@ build/test/$(1)/verilator/%/result: $(call test_bin,$(1)) FORCE
 	  +verilator+coverage+file+$(CURDIR)/$$(@D)/coverage.dat +seed=$$* $($(1)_PLUSARGS)
 
 build/test/$(1)/sim/%/result: FORCE
-	@dv/run_tests.sh run $(1) sim $$* $$(@D) $$(call test_limit,$(1)) \
+	@$(if $(SIM_CACHE),mkdir -p $(SIM_CACHE) && )dv/run_tests.sh run $(1) sim $$* $$(@D) $$(call test_limit,$(1)) \
 	  $$(call sim_cmd,$($(1)_TOP),$($(1)_FILES),$$*,$($(1)_DUT)) +seed=$$* $($(1)_PLUSARGS)
 endef
 $(foreach name,$(TEST_NAMES),$(eval $(call test_rules,$(name))))
@@ -260,6 +261,6 @@ pnr-%: synth-small-%
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
-	rm -rf build/lint build/test build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr
+	rm -rf build/lint build/test build/sim build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr
 
 FORCE:
