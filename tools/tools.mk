@@ -3,7 +3,10 @@
 # Simulator: compile and run one test in the current folder
 #   $(call sim_cmd,TOP,FILE_LISTS,SEED,DUT)
 # DUT, when given, starts that module from random two-state values drawn from SEED.
-sim_cmd = poppy sim --threads 1 $(addprefix -f ,$(2)) --top $(1) --seed $(3) \
+# Runs of one top share the compiled design through the cache in SIM_CACHE. Poppy keys it by top
+# and options, and compiles again when a source has changed, so seeds and plusargs reuse it.
+SIM_CACHE ?= $(CURDIR)/build/sim/cache
+sim_cmd = poppy sim --threads 1 --cache $(SIM_CACHE) $(addprefix -f ,$(2)) --top $(1) --seed $(3) \
   $(if $(4),--two-state=random:$(3) --two-state-module $(4))
 
 # Synthesis reads the design and refuses latches, loops and bad drivers
