@@ -99,10 +99,11 @@ test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 test_simulators = $(filter $(SIMULATORS),$(or $($(1)_SIMULATORS),sim verilator))
 test_results = $(foreach seed,$($(1)_SEEDS),\
   $(foreach simulator,$(call test_simulators,$(1)),build/test/$(1)/$(simulator)/$(seed)/result))
-# Start the long jobs first: the Verilator builds, then the rest by the measured seconds in the
-# cost table
+# Start the longest chains first, by the measured seconds in the cost table, where a Verilator
+# build counts with its longest run
 COST_TABLE := dv/costs.txt
-longest_first = $(shell dv/run_tests.sh order $(COST_TABLE) $(1))
+longest_first = $(shell dv/run_tests.sh order $(COST_TABLE) \
+  "$(foreach name,$(TESTS),$(name):$($(name)_TOP))" $(1))
 TEST_RESULTS := $(call longest_first,$(foreach name,$(TEST_NAMES),$(call test_results,$(name))))
 
 test:
@@ -111,7 +112,7 @@ test:
 	  if [[ " $(TESTS) " != *" $$name "* ]]; then echo "test: $$name is not registered"; exit 1; fi; \
 	done
 	@echo "test: $(words $(TEST_RESULTS)) runs of $(words $(TEST_NAMES)) tests on $(NPROC) cores"
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_BINS) $(TEST_RESULTS) || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(call longest_first,$(TEST_BINS) $(TEST_RESULTS)) || true
 	@dv/run_tests.sh costs 10 $(TEST_RESULTS) $(TEST_BINS)
 	@dv/run_tests.sh summary $(TEST_RESULTS)
 

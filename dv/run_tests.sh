@@ -4,7 +4,7 @@
 #   dv/run_tests.sh summary RESULT...
 #   dv/run_tests.sh build TOP DIR LIMIT COMMAND...
 #   dv/run_tests.sh costs COUNT RESULT_OR_BINARY...
-#   dv/run_tests.sh order TABLE TARGET...
+#   dv/run_tests.sh order TABLE TOPS TARGET...
 #   dv/run_tests.sh table TABLE RESULT_OR_BINARY...
 set -u
 known=${KNOWN_FAILURES:-dv/known_failures.txt}
@@ -107,26 +107,43 @@ is_fresh() {
   done
 }
 
-# Order make targets by their cost in a table of seconds, longest first. Verilator builds go
-# ahead of everything, because their tests wait for them, and a target missing from the table
-# counts as a minute.
+# Order make targets longest chain first, by a table of seconds. A Verilator build counts its own
+# seconds and those of its longest run among the targets, because its runs wait for it. A target
+# missing from the table counts as a minute. TOPS pairs each test with its top (NAME:TOP).
 order() {
-  local table=$1
-  shift
-  printf '%s\n' "$@" | awk -v table="$table" '
+  local table=$1 tops=$2
+  shift 2
+  printf '%s\n' "$@" | awk -v table="$table" -v tops="$tops" '
     BEGIN {
       while ((getline line < table) > 0) {
         if (line ~ /^#/ || split(line, field, " ") < 2) continue
         cost[field[1]] = field[2]
       }
+      count = split(tops, pair, " ")
+      for (i = 1; i <= count; i++) {
+        split(pair[i], part, ":")
+        top[part[1]] = part[2]
+      }
     }
     {
+      target[NR] = $0
       key = $0
-      if (split($0, part, "/") == 6 && part[6] == "result") key = part[3] "/" part[4]
-      else if ($0 ~ /^build\/test\/verilator\//) key = "build/" part[4]
-      seconds = (key in cost) ? cost[key] : 60
-      if (key ~ /^build\//) seconds += 1000000
-      printf "%d %d %s\n", seconds, NR, $0
+      parts = split($0, part, "/")
+      if (parts == 6 && part[6] == "result") {
+        key = part[3] "/" part[4]
+      } else if ($0 ~ /^build\/test\/verilator\//) {
+        key = "build/" part[4]
+        built[NR] = part[4]
+      }
+      own[NR] = (key in cost) ? cost[key] : 60
+      if (parts == 6 && part[4] == "verilator" && (part[3] in top) && own[NR] > tail[top[part[3]]])
+        tail[top[part[3]]] = own[NR]
+    }
+    END {
+      for (i = 1; i <= NR; i++) {
+        seconds = own[i] + ((i in built) ? tail[built[i]] : 0)
+        printf "%d %d %s\n", seconds, i, target[i]
+      }
     }' | sort -k1,1nr -k2,2n | cut -d' ' -f3
 }
 
