@@ -88,7 +88,7 @@ BUILD_TIMEOUT ?= 3600
 SIMULATORS ?= sim verilator
 TEST_NAMES := $(or $(T),$(TESTS))
 VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --build-jobs 2
+  --x-assign unique --x-initial unique
 # Coverage points go into every Verilator top but the default-build top, whose modules the reduced
 # top covers with other sizes, because they would lengthen its build, the longest of CI
 COVERAGE_FLAGS := --coverage-line --coverage-user
@@ -134,11 +134,26 @@ first_test_of = $(firstword $(foreach name,$(TESTS),$(if $(filter $(1),$($(name)
 # optimization. That took tb_ram from 151 to 53 s of build CPU, and its runs from 1 to 2 s. The
 # general filter's main bench stays optimized, because its swap test runs for minutes without.
 VERILATOR_UNOPTIMIZED_TOPS ?= tb_ram tb_fifo tb_exact tb_resolve tb_qm tb_gfilter_rules64
-verilator_opt = $(if $(filter $(1),$(VERILATOR_UNOPTIMIZED_TOPS)),-CFLAGS -O0)
+
+# The whole-design tops group their C++ into twice as many files as the machine has cores and
+# compile them in as many jobs as cores, because their builds lead the longest chain of CI. With
+# two jobs the default-build top went into two files of 27 and 20 MB for the fast code, and the
+# build waited on one compiler for most of its time. Other tops take two jobs.
+VERILATOR_WIDE_TOPS ?= tb_top tb_top_default
+verilator_jobs = $(if $(filter $(1),$(VERILATOR_WIDE_TOPS)),--build-jobs $(NPROC) \
+  --output-groups $(shell echo $$(( 2 * $(NPROC) ))),--build-jobs 2)
+
+# The whole-design tops compile their fast code at -O1 rather than the default -Os. On one core
+# that took the default-build top's C++ from 1,150 to 500 s of CPU, and its runs were no slower
+# (top_full_line_1500 took 26 s of CPU against 28). At -O0 the C++ took 290 s but that run 171 s.
+VERILATOR_O1_TOPS ?= $(VERILATOR_WIDE_TOPS)
+verilator_opt = $(if $(filter $(1),$(VERILATOR_UNOPTIMIZED_TOPS)),-CFLAGS -O0,$(if \
+  $(filter $(1),$(VERILATOR_O1_TOPS)),-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1))
 
 define bin_rules
 build/test/verilator/$(1)/V$(1): FORCE
-	@dv/run_tests.sh build $(1) $$(@D) $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call verilator_opt,$(1)) \
+	@dv/run_tests.sh build $(1) $$(@D) $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call verilator_jobs,$(1)) \
+	  $(call verilator_opt,$(1)) \
 	  $($(1)_VERILATOR_FLAGS) \
 	  $(if $(filter $(1),$(NO_COVERAGE_TOPS)),,$(COVERAGE_FLAGS)) --top-module $(1) $$(call source_args,$($(call first_test_of,$(1))_FILES)) \
 	  --Mdir $$(@D) -o V$(1)
