@@ -553,11 +553,15 @@ Run times
 
 Each test run and Verilator build writes its wall and CPU seconds to a file
 named ``time`` beside its log, and ``make test`` and ``make ci`` list the
-costliest of them. ``make ci`` starts the Verilator builds first and then
-every other job longest first, by the seconds in ``dv/costs.txt``. You can
-rewrite that table from the runs and builds left in ``build/test`` with
-``make costs``. A Verilator top is rebuilt only when its command, a source it
-read or a file list has changed. The tops whose Verilator runs take seconds
+costliest of them. ``make test`` and ``make ci`` start the longest chain of
+jobs first, by the seconds in ``dv/costs.txt``, where a Verilator build counts
+with the longest of its runs. You can rewrite that table from the runs and
+builds left in ``build/test`` with ``make costs``. A Verilator top is rebuilt
+only when its command, a source it read or a file list has changed. The two
+whole-design tops (``tb_top`` and ``tb_top_default``) compile their C++ in as
+many jobs as the machine has cores. The simulator runs of one top share its
+compiled design through a cache in ``build/sim``, which the simulator renews
+when a source changes. The tops whose Verilator runs take seconds
 compile their C++ without optimization (``VERILATOR_UNOPTIMIZED_TOPS`` in the
 Makefile). ``tb_ram`` then builds in 53 s of CPU instead of 151, and its runs
 take 2 s instead of 1.
