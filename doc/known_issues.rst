@@ -144,16 +144,49 @@ Missed targets
        macros of 64 by 32 bits (about 2.05 mm²) to hold six entries. Taking the headers out
        of the finish queues needs a change to how commit receives them and is not done.
    * - CI in ten minutes
-     - Not met. A full ``.ci/run`` on a clean clone took 4,255 s (71 minutes) on 8 cores with
-       the machine otherwise idle: 686 test runs, 28 Verilator builds, six proofs, lint and
-       elaboration of eight builds in one job pool, then coverage and 36 mutants (120 s). The
-       Verilator builds of ``tb_top`` and ``tb_top_default`` took 1,713 and 1,657 s, and the
-       default-build tests that follow them in Verilator run up to ten minutes each, so that
-       chain sets the time. An earlier estimate from the runner's recorded CPU seconds gave
-       about 2 hours 50 minutes on 2 cores. The top-level tests in the simulator are the
-       largest share of CPU, led by ``top_class_mixed`` (about 520 s), ``top_xchg_pace`` (365 s)
-       and ``top_errors_checks`` (260 s per seed). Loading the full route tables into the SRAM
-       models took ``top_full_line_1500`` from 148,318 to 31,197 cycles.
+     - Not met when last measured. A full ``.ci/run`` on a clean clone took 4,255 s (71 minutes)
+       on 8 cores with the machine otherwise idle: 686 test runs, 28 Verilator builds, six
+       proofs, lint and elaboration of eight builds in one job pool, then coverage and 36
+       mutants (120 s). The Verilator builds of ``tb_top`` and ``tb_top_default`` took 1,713 and
+       1,657 s, and the default-build tests that follow them in Verilator run up to ten minutes
+       each, so that chain set the time. The top-level tests in the simulator are the largest
+       share of CPU, led by ``top_class_mixed`` (about 520 s), ``top_xchg_pace`` (365 s) and
+       ``top_errors_checks`` (260 s per seed). Loading the full route tables into the SRAM models
+       took ``top_full_line_1500`` from 148,318 to 31,197 cycles.
+
+       Three changes followed, and a full run has not been made since. Each was measured on 2
+       cores of a machine that other jobs loaded, so the wall times are long and the CPU
+       seconds are the better guide.
+
+       The two whole-design tops now compile their C++ at ``-O1`` in one job per core, from
+       twice as many grouped files as cores. Before, two jobs put the fast code of
+       ``tb_top_default`` into two files of 27 and 20 MB, so one compiler set the build time on
+       any number of cores. Compiled on one core from the same generated C++, that code took
+       1,150 s of CPU at ``-Os``, 500 s at ``-O1`` and 290 s at ``-O0``, and the largest
+       grouped file took 190 s of the loaded core. ``top_full_line_1500`` then ran in 28, 26
+       and 171 s of CPU and ``top_regs_default`` in 7, 7 and 48 s, so ``-O0`` was refused.
+       ``make test T="top_regs_default top_full_line_1500" SIMULATORS=verilator NPROC=2`` built
+       ``tb_top_default`` in 407 s (481 s of CPU, 95 s of it in Verilator itself) and passed
+       both runs. With 8 free cores the build is expected to take 3 to 4 minutes (the front
+       end, then the larger of an eighth of the C++ CPU and the largest file), where the loaded
+       pool took 28 minutes. The same settings on ``tb_top`` were built and run in no test
+       here.
+
+       Simulator runs of one top now share its compiled design through a cache in
+       ``build/sim``. ``make test T="top_regs top_init top_regs_default" SIMULATORS=sim
+       NPROC=2`` took 135 s of CPU for its five runs on an empty cache and 61 s on a filled
+       one, and ``top_regs_default`` alone went from 59 to 16 s. Across the 62 simulator runs
+       of ``tb_top`` and 18 of ``tb_top_default`` that is about 2,000 s of CPU, or 4 minutes of
+       the 8-core pool, where the runs that start together on an empty cache still compile
+       each.
+
+       The job pool now starts the longest chain first, where a Verilator build counts with its
+       longest run, so the small bench builds no longer take the first slots ahead of the long
+       simulator runs. Together these changes are expected to shorten the pool by most of the
+       default-build top's build, about 20 minutes, and to leave CI above ten minutes. The runs
+       and builds in ``dv/costs.txt`` add up to about 15,100 s in the loaded run (6,000 s of it
+       in the top-level simulator runs), which is over 30 minutes of the 8-core pool even when
+       packed without a gap.
    * - Layout of every unit (``make pnr``)
      - Not run after the units were completed. The reduced layout wrappers of route lookup,
        the queue manager, resolution and the control block build, but the new units (exact
