@@ -88,7 +88,7 @@ BUILD_TIMEOUT ?= 3600
 SIMULATORS ?= sim verilator
 TEST_NAMES := $(or $(T),$(TESTS))
 VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --build-jobs 2
+  --x-assign unique --x-initial unique
 # Coverage points go into every Verilator top but the default-build top, whose modules the reduced
 # top covers with other sizes, because they would lengthen its build, the longest of CI
 COVERAGE_FLAGS := --coverage-line --coverage-user
@@ -99,10 +99,11 @@ test_limit = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 test_simulators = $(filter $(SIMULATORS),$(or $($(1)_SIMULATORS),sim verilator))
 test_results = $(foreach seed,$($(1)_SEEDS),\
   $(foreach simulator,$(call test_simulators,$(1)),build/test/$(1)/$(simulator)/$(seed)/result))
-# Start the long jobs first: the Verilator builds, then the rest by the measured seconds in the
-# cost table
+# Start the longest chains first, by the measured seconds in the cost table, where a Verilator
+# build counts with its longest run
 COST_TABLE := dv/costs.txt
-longest_first = $(shell dv/run_tests.sh order $(COST_TABLE) $(1))
+longest_first = $(shell dv/run_tests.sh order $(COST_TABLE) \
+  "$(foreach name,$(TESTS),$(name):$($(name)_TOP))" $(1))
 TEST_RESULTS := $(call longest_first,$(foreach name,$(TEST_NAMES),$(call test_results,$(name))))
 
 test:
@@ -111,7 +112,7 @@ test:
 	  if [[ " $(TESTS) " != *" $$name "* ]]; then echo "test: $$name is not registered"; exit 1; fi; \
 	done
 	@echo "test: $(words $(TEST_RESULTS)) runs of $(words $(TEST_NAMES)) tests on $(NPROC) cores"
-	@$(MAKE) --no-print-directory -k -j$(NPROC) $(TEST_BINS) $(TEST_RESULTS) || true
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(call longest_first,$(TEST_BINS) $(TEST_RESULTS)) || true
 	@dv/run_tests.sh costs 10 $(TEST_RESULTS) $(TEST_BINS)
 	@dv/run_tests.sh summary $(TEST_RESULTS)
 
@@ -133,11 +134,26 @@ first_test_of = $(firstword $(foreach name,$(TESTS),$(if $(filter $(1),$($(name)
 # optimization. That took tb_ram from 151 to 53 s of build CPU, and its runs from 1 to 2 s. The
 # general filter's main bench stays optimized, because its swap test runs for minutes without.
 VERILATOR_UNOPTIMIZED_TOPS ?= tb_ram tb_fifo tb_exact tb_resolve tb_qm tb_gfilter_rules64
-verilator_opt = $(if $(filter $(1),$(VERILATOR_UNOPTIMIZED_TOPS)),-CFLAGS -O0)
+
+# The whole-design tops group their C++ into twice as many files as the machine has cores and
+# compile them in as many jobs as cores, because their builds lead the longest chain of CI. With
+# two jobs the default-build top went into two files of 27 and 20 MB for the fast code, and the
+# build waited on one compiler for most of its time. Other tops take two jobs.
+VERILATOR_WIDE_TOPS ?= tb_top tb_top_default
+verilator_jobs = $(if $(filter $(1),$(VERILATOR_WIDE_TOPS)),--build-jobs $(NPROC) \
+  --output-groups $(shell echo $$(( 2 * $(NPROC) ))),--build-jobs 2)
+
+# The whole-design tops compile their fast code at -O1 rather than the default -Os. On one core
+# that took the default-build top's C++ from 1,150 to 500 s of CPU, and its runs were no slower
+# (top_full_line_1500 took 26 s of CPU against 28). At -O0 the C++ took 290 s but that run 171 s.
+VERILATOR_O1_TOPS ?= $(VERILATOR_WIDE_TOPS)
+verilator_opt = $(if $(filter $(1),$(VERILATOR_UNOPTIMIZED_TOPS)),-CFLAGS -O0,$(if \
+  $(filter $(1),$(VERILATOR_O1_TOPS)),-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1))
 
 define bin_rules
 build/test/verilator/$(1)/V$(1): FORCE
-	@dv/run_tests.sh build $(1) $$(@D) $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call verilator_opt,$(1)) \
+	@dv/run_tests.sh build $(1) $$(@D) $(BUILD_TIMEOUT) $(VERILATOR_TEST) $(call verilator_jobs,$(1)) \
+	  $(call verilator_opt,$(1)) \
 	  $($(1)_VERILATOR_FLAGS) \
 	  $(if $(filter $(1),$(NO_COVERAGE_TOPS)),,$(COVERAGE_FLAGS)) --top-module $(1) $$(call source_args,$($(call first_test_of,$(1))_FILES)) \
 	  --Mdir $$(@D) -o V$(1)
@@ -145,7 +161,8 @@ endef
 $(foreach top,$(TEST_TOPS),$(eval $(call bin_rules,$(top))))
 
 # Every run is repeated on each call. A Verilator run also waits for its build, which can be up to
-# date and older than the run's last result.
+# date and older than the run's last result. Simulator runs of one top share its compiled design
+# through the cache folder SIM_CACHE, where the simulator has one.
 define test_rules
 build/test/$(1)/verilator/%/result: $(call test_bin,$(1)) FORCE
 	@dv/run_tests.sh run $(1) verilator $$* $$(@D) $$(call test_limit,$(1)) \
@@ -153,7 +170,7 @@ build/test/$(1)/verilator/%/result: $(call test_bin,$(1)) FORCE
 	  +verilator+coverage+file+$(CURDIR)/$$(@D)/coverage.dat +seed=$$* $($(1)_PLUSARGS)
 
 build/test/$(1)/sim/%/result: FORCE
-	@dv/run_tests.sh run $(1) sim $$* $$(@D) $$(call test_limit,$(1)) \
+	@$(if $(SIM_CACHE),mkdir -p $(SIM_CACHE) && )dv/run_tests.sh run $(1) sim $$* $$(@D) $$(call test_limit,$(1)) \
 	  $$(call sim_cmd,$($(1)_TOP),$($(1)_FILES),$$*,$($(1)_DUT)) +seed=$$* $($(1)_PLUSARGS)
 endef
 $(foreach name,$(TEST_NAMES),$(eval $(call test_rules,$(name))))
@@ -260,6 +277,6 @@ pnr-%: synth-small-%
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 clean:
-	rm -rf build/lint build/test build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr
+	rm -rf build/lint build/test build/sim build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr
 
 FORCE:
