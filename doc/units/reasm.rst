@@ -187,7 +187,7 @@ Fabric receive
 Cells are taken into the receive FIFO of ``fab_rx_fifo_cells`` cells. After
 ``run`` rises the unit returns that many credits on ``fab_rx_credit``, one per
 cycle, and then one credit per cell drained. A cell that arrives while the FIFO
-is full is dropped and counted in ``FAB_OVERFLOW``. Control cells are passed out
+is full is dropped and counted in the statistics counter 0x38A. Control cells are passed out
 on ``ctrl_cell_*`` in arrival order and not reassembled. They leave from
 registers, one cycle after the cell is processed. Cells from a source
 port outside the build are ignored.
@@ -203,24 +203,28 @@ each counted as fabric error.
 Registers
 ~~~~~~~~~
 
-The registers are listed in the register reference. Drop counters are 32 bits,
-count every dropped packet once under its first reason, and wrap. Each drop also
+The registers are listed in the register reference. Every dropped packet is
+counted once under its first reason by the statistics engine, in the unit
+counters 0x380 to 0x389 (``stat_drop``, reason ``r`` at 0x380 + ``r`` - 1), and
+cells lost to a full receive FIFO in 0x38A (``stat_overflow``). Each drop also
 raises the ``IRQ_REASM_DROP`` event, from a register one cycle after the drop.
+``DROP_ECC`` (0x044) still counts the drops for an uncorrectable error beside
+the engine, as a 32-bit register that wraps.
 
-=========  ==============  ==============================================
-Counter    Offset          Reason
-=========  ==============  ==============================================
-1          0x020           Abort
-2          0x024           Over-length
-3          0x028           Truncated
-4          0x02C           Length mismatch
-5          0x030           Header error
-6          0x034           Time-out
-7          0x038           No buffer
-8          0x03C           Write error
-9          0x040           Fabric error
-10         0x044           Uncorrectable error in a reassembly RAM
-=========  ==============  ==============================================
+=========  ==========  ==============================================
+Reason     Statistics  Drop
+=========  ==========  ==============================================
+1          0x380       Abort
+2          0x381       Over-length
+3          0x382       Truncated
+4          0x383       Length mismatch
+5          0x384       Header error
+6          0x385       Time-out
+7          0x386       No buffer
+8          0x387       Write error
+9          0x388       Fabric error
+10         0x389       Uncorrectable error in a reassembly RAM
+=========  ==========  ==============================================
 
 RAMs
 ~~~~

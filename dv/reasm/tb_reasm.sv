@@ -29,7 +29,6 @@ module tb_reasm #(
   localparam int NUM_R = 11;
   localparam logic [15:0] REG_TIMEOUT = 16'h1000;
   localparam logic [15:0] REG_COMMITTED = 16'h1010;
-  localparam logic [15:0] REG_DROP_BASE = 16'h1020;
 
   localparam int K_LINE = 0;
   localparam int K_FAB = 1;
@@ -88,6 +87,10 @@ module tb_reasm #(
   logic hdr_rec_valid;
   logic hdr_rec_ready = 1'b0;
   mzp_hdr_rec_t hdr_rec;
+  mzp_stat_evt_t [NUM_R-1:0] stat_drop;
+  mzp_stat_evt_t stat_overflow;
+  longint stat_drop_packets[NUM_R];
+  longint stat_overflow_cells = 0;
 
   mzp_reasm #(
       .CFG(CFG)
@@ -136,8 +139,18 @@ module tb_reasm #(
       .wr_rsp         (wr_rsp),
       .hdr_rec_valid  (hdr_rec_valid),
       .hdr_rec_ready  (hdr_rec_ready),
-      .hdr_rec        (hdr_rec)
+      .hdr_rec        (hdr_rec),
+      .stat_drop      (stat_drop),
+      .stat_overflow  (stat_overflow)
   );
+
+  // Add up the drops that the unit reports to the statistics engine
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NUM_R; r++) stat_drop_packets[r] += longint'(stat_drop[r].packets);
+      stat_overflow_cells += longint'(stat_overflow.packets);
+    end
+  end
 
   always #5 clk = !clk;
 
@@ -1052,10 +1065,10 @@ module tb_reasm #(
                  pkts[ctx_q[k][i]].data.size());
       end
     end
-    for (int r = 1; r < NUM_R; r++) begin
-      csr_read(REG_DROP_BASE + 16'(4 * (r - 1)), value);
-      got[r] = int'(value);
-    end
+    for (int r = 1; r < NUM_R; r++) got[r] = int'(stat_drop_packets[r]);
+    if (stat_drop_packets[R_OK] != 0) fail("drops reported without a reason");
+    if (stat_overflow_cells != 0)
+      fail($sformatf("%0d receive overflows reported", stat_overflow_cells));
     for (int r = 1; r < NUM_R; r++) begin
       if (r == R_NOBUF || r == R_WRERR || (ecc_lossy && r == R_ECC)) continue;
       if (got[r] != exp_drops[r])

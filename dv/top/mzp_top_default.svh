@@ -241,7 +241,7 @@ class mzp_top_full extends mzp_top_case;
 
     // Wait out the time-out, then use the cut interface again
     wait_cycles(20000);
-    expect_reg("reasm", "DROP_TIMEOUT", 1);
+    expect_stat("time-out drops", mzp_stats_pkg::EVT_REASM_TIMEOUT, 1);
     for (int j = 0; j < 4; j++) send_line(line_packet(300 + 200 * j, cut_if));
     settle("contexts");
     check_counters();

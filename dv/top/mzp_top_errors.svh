@@ -430,26 +430,17 @@ class mzp_top_case;
         "fabric",
         "ecc"
     };
-    string names[$] = '{
-        "DROP_ABORT",
-        "DROP_OVERLEN",
-        "DROP_TRUNC",
-        "DROP_MISMATCH",
-        "DROP_HDR",
-        "DROP_TIMEOUT",
-        "DROP_NOBUF",
-        "DROP_WRERR",
-        "DROP_FABRIC",
-        "DROP_ECC"
-    };
     int unsigned committed;
-    foreach (reasons[i]) expect_reg("reasm", names[i], model.dropped(reasons[i]));
+    foreach (reasons[i]) begin
+      expect_stat({reasons[i], " drops"}, mzp_stats_pkg::EVT_REASM_ABORT + i,
+                  model.dropped(reasons[i]));
+    end
     committed = model.enqueued("voq") + model.enqueued("be") + model.enqueued("direct") +
         model.enqueued("proc-route") + model.enqueued("proc-noroute") +
         model.enqueued("proc-exception") + model.dropped("route") + model.dropped("noroute") +
         model.dropped("exception") + model.dropped("credit");
     expect_reg("reasm", "COMMITTED", committed);
-    expect_reg("reasm", "FAB_OVERFLOW", 0);
+    expect_stat("fabric receive overflows", mzp_stats_pkg::EVT_REASM_FAB_OVERFLOW, 0);
     expect_reg("resolve", "VOQ_COUNT", model.enqueued("voq"));
     expect_reg("resolve", "BE_COUNT", model.enqueued("be"));
     expect_reg("resolve", "DIRECT_COUNT", model.enqueued("direct"));
@@ -723,7 +714,7 @@ class mzp_top_errors extends mzp_top_case;
       for (int i = 0; i < receivers[key].timeouts; i++) model.count_drop("timeout");
       receivers[key].timeouts = 0;
     end
-    expect_reg("reasm", "DROP_TIMEOUT", model.dropped("timeout"));
+    expect_stat("time-out drops", mzp_stats_pkg::EVT_REASM_TIMEOUT, model.dropped("timeout"));
 
     // Every context takes new packets after its time-out
     env.note("new packets on the contexts that timed out");
@@ -907,7 +898,7 @@ class mzp_top_errors extends mzp_top_case;
       if (is_write) begin
         write_victims++;
         model.count_drop("write");
-        wait_drops("DROP_WRERR", model.dropped("write"));
+        wait_drops(mzp_stats_pkg::EVT_REASM_WRERR, model.dropped("write"));
       end else begin
         exp.bad = 1'b1;
         sb.add(exp);
@@ -943,18 +934,23 @@ class mzp_top_errors extends mzp_top_case;
     env.check_pcap();
   endtask
 
-  task wait_drops(string name, int unsigned want);
-    logic [31:0] value;
+  // Poll a reassembly drop counter of the statistics engine until it reaches its expected count
+  task wait_drops(int unsigned event_number, int unsigned want);
+    longint unsigned packets;
+    longint unsigned bytes;
     int unsigned polls;
     polls = 0;
     do begin
-      env.read(env.regs.find("reasm", name), value);
+      env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + event_number, packets, bytes);
       wait_cycles(20);
-    end while (value < want &&
+    end while (packets < longint'(want) &&
     ++polls
     < 500);
     env.checks++;
-    if (value != want) env.fail($sformatf("reasm.%s reads %0d, expected %0d", name, value, want));
+    if (packets != longint'(want)) begin
+      env.fail($sformatf("statistics event %0d counted %0d, expected %0d", event_number, packets,
+                         want));
+    end
   endtask
 
   // Uncorrectable and correctable route words injected through the control block

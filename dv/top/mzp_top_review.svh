@@ -194,7 +194,7 @@ class mzp_top_review extends mzp_top_case;
     // Each pool of first chunks holds its chunks, the line's eight are all taken by packets
     admitted = 2 * (chunks_per_channel - reserve) - 12;
     for (int i = 0; i < offered - admitted; i++) model.count_drop("nobuf");
-    expect_reg("reasm", "DROP_NOBUF", offered - admitted);
+    expect_stat("no-buffer drops", mzp_stats_pkg::EVT_REASM_NOBUF, offered - admitted);
     expect_reg("bufmgr", "CHAINED", 2 * (chunks_per_channel - reserve));
 
     // Credits again, then every admitted packet leaves

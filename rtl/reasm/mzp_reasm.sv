@@ -84,8 +84,7 @@ module mzp_reasm #(
   localparam logic [11:0] REG_TIMEOUT = 12'h000;
   localparam logic [11:0] REG_STATUS = 12'h004;
   localparam logic [11:0] REG_COMMITTED = 12'h010;
-  localparam logic [11:0] REG_FAB_OVERFLOW = 12'h014;
-  localparam logic [11:0] REG_DROP_BASE = 12'h020;
+  localparam logic [11:0] REG_DROP_ECC = 12'h044;
 
   logic [TS_W-1:0] now;
   logic [TS_W-1:0] timeout;
@@ -550,9 +549,8 @@ module mzp_reasm #(
   // ---------------------------------------------------------------------------
   // Registers and counters
 
-  logic [31:0] drop_count[NUM_REASONS];
+  logic [31:0] ecc_drop_count;
   logic [31:0] committed_count;
-  logic [31:0] overflow_count;
   logic [NUM_DROP_EV-1:0] drop_valid_q;
   mzp_reasm_reason_e drop_reason_q[NUM_DROP_EV];
   logic commit_event_q;
@@ -580,22 +578,14 @@ module mzp_reasm #(
     end
   end
 
+  // Count commits, and keep the uncorrectable-error drops beside the statistics
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int r = 0; r < NUM_REASONS; r++) drop_count[r] <= '0;
+      ecc_drop_count  <= '0;
       committed_count <= '0;
-      overflow_count  <= '0;
     end else begin
-      for (int r = 1; r < NUM_REASONS; r++) begin
-        logic [2:0] inc;
-        inc = '0;
-        for (int e = 0; e < NUM_DROP_EV; e++) begin
-          inc = inc + 3'(drop_valid_q[e] && (drop_reason_q[e] == mzp_reasm_reason_e'(r)));
-        end
-        drop_count[r] <= drop_count[r] + 32'(inc);
-      end
+      ecc_drop_count  <= ecc_drop_count + 32'(stat_drop[DROP_ECC].packets);
       committed_count <= committed_count + 32'(commit_event_q);
-      overflow_count  <= overflow_count + 32'(overflow_q);
     end
   end
 
@@ -623,12 +613,8 @@ module mzp_reasm #(
       csr_rdata = 32'(init_done);
     end else if (csr_offset == REG_COMMITTED) begin
       csr_rdata = committed_count;
-    end else if (csr_offset == REG_FAB_OVERFLOW) begin
-      csr_rdata = overflow_count;
-    end else if ((csr_offset >= REG_DROP_BASE) &&
-                 (csr_offset < REG_DROP_BASE + 12'(4 * (NUM_REASONS - 1))) &&
-                 (csr_offset[1:0] == 2'b00)) begin
-      csr_rdata = drop_count[4'((csr_offset-REG_DROP_BASE)>>2)+4'd1];
+    end else if (csr_offset == REG_DROP_ECC) begin
+      csr_rdata = ecc_drop_count;
     end else begin
       csr_decoded = 1'b0;
     end
