@@ -291,8 +291,8 @@ cells it sent before the park are left without the packet's end. A follower
 is planned normally, starting in a new cell, unless its own word has an
 uncorrectable error, in which case it is dropped and counted in the same
 way. An uncorrectable error in the fabric job queue marks every cell that
-holds a slot of the job's packet with ``err``, and the packet counts in
-``FAB_ERRORS``. Correctable errors are only reported on ``ram_err``.
+holds a slot of the job's packet with ``err``, and the packet counts in the
+statistics counter 0x3C4. Correctable errors are only reported on ``ram_err``.
 
 Throughput
 ~~~~~~~~~~
@@ -354,20 +354,20 @@ Register          Offset  Access  Meaning
 ``PORT_ID``       0x000   RW      Own port number, bits 4:0, sent as ``src``
 ``LINE_PKTS``     0x010   RO      Packets sent on the line port
 ``LINE_BEATS``    0x014   RO      Beats sent on the line port
-``LINE_ERRORS``   0x018   RO      Line packets sent with ``tuser``
 ``PROC_PKTS``     0x01C   RO      Packets sent on the processor port
 ``PROC_BEATS``    0x020   RO      Beats sent on the processor port
-``PROC_ERRORS``   0x024   RO      Processor packets sent with ``tuser``
 ``FAB_PKTS``      0x028   RO      Fabric packets released
 ``FAB_CELLS``     0x02C   RO      Data cells sent
-``FAB_ERRORS``    0x030   RO      Fabric packets released with ``err`` in their cells
 ``CTRL_CELLS``    0x034   RO      Control cells sent
 ``PARKS``         0x038   RO      Times ``voq_parked`` rose (a park while the VOQ is still being resumed is not counted again)
 ``PARK_LOST``     0x03C   RO      Parked packets dropped for an uncorrectable error
 ================  ======  ======  ==================================================
 
 Counters are 32 bits and wrap. A register access is answered one cycle after
-the request.
+the request. The packets sent bad are counted by the statistics engine alone,
+in the unit counters 0x3C2 (line), 0x3C3 (processor) and 0x3C4 (fabric), and
+their old offsets 0x018, 0x024 and 0x030 answer with SLVERR. ``PARK_LOST`` is
+also counted in 0x3C5.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -220,6 +220,13 @@ module tb_oseg;
       .ctrl_tx_data  ()
   );
 
+  mzp_stat_evt_t stat_line_err;
+  mzp_stat_evt_t stat_proc_err;
+  mzp_stat_evt_t stat_fab_err;
+  mzp_stat_evt_t stat_park_lost;
+  int stat_count[NUM_COUNTERS];
+  longint stat_bytes[NUM_COUNTERS];
+
   mzp_oseg #(
       .CFG(CFG)
   ) dut (
@@ -280,8 +287,27 @@ module tb_oseg;
       .fab_tx_hdr         (fab_tx_hdr),
       .fab_tx_data        (fab_tx_data),
       .fab_tx_credit_valid(fab_tx_credit_valid),
-      .fab_tx_credit_dst  (fab_tx_credit_dst)
+      .fab_tx_credit_dst  (fab_tx_credit_dst),
+      .stat_line_err      (stat_line_err),
+      .stat_proc_err      (stat_proc_err),
+      .stat_fab_err       (stat_fab_err),
+      .stat_park_lost     (stat_park_lost)
   );
+
+  // Add up the bad packets that the unit reports to the statistics engine, in the slots of the
+  // retired registers
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stat_count[CNT_LINE_ERRORS] += int'(stat_line_err.packets);
+      stat_count[CNT_PROC_ERRORS] += int'(stat_proc_err.packets);
+      stat_count[CNT_FAB_ERRORS] += int'(stat_fab_err.packets);
+      stat_count[CNT_PARK_LOST] += int'(stat_park_lost.packets);
+      stat_bytes[CNT_LINE_ERRORS] += longint'(stat_line_err.bytes);
+      stat_bytes[CNT_PROC_ERRORS] += longint'(stat_proc_err.bytes);
+      stat_bytes[CNT_FAB_ERRORS] += longint'(stat_fab_err.bytes);
+      stat_bytes[CNT_PARK_LOST] += longint'(stat_park_lost.bytes);
+    end
+  end
 
   // Test settings
   string test_name;
@@ -374,6 +400,7 @@ module tb_oseg;
 
   // Model counters
   int model_count[NUM_COUNTERS];
+  longint model_bad_bytes[NUM_COUNTERS];
 
   // Credits
   credit_t credit_list[$];
@@ -510,7 +537,10 @@ module tb_oseg;
     end
     model_count[CNT_LINE_PKTS]++;
     model_count[CNT_LINE_BEATS] += nbeats;
-    if (packet.first_bad_beat >= 0) model_count[CNT_LINE_ERRORS]++;
+    if (packet.first_bad_beat >= 0) begin
+      model_count[CNT_LINE_ERRORS]++;
+      model_bad_bytes[CNT_LINE_ERRORS] += packet.len;
+    end
   endfunction
 
   // Predict processor beats: rebuilt IH and datagram, cut at 8 bytes
@@ -538,7 +568,10 @@ module tb_oseg;
     end
     model_count[CNT_PROC_PKTS]++;
     model_count[CNT_PROC_BEATS] += nbeats;
-    if (packet.first_bad_beat >= 0) model_count[CNT_PROC_ERRORS]++;
+    if (packet.first_bad_beat >= 0) begin
+      model_count[CNT_PROC_ERRORS]++;
+      model_bad_bytes[CNT_PROC_ERRORS] += bytes.size();
+    end
   endfunction
 
   // Record a fabric command in the receiver's expectation
@@ -1215,7 +1248,7 @@ module tb_oseg;
 
   // Register access
   task automatic csr_access(input bit write, input int offset, input logic [31:0] wdata,
-                            output logic [31:0] rdata);
+                            output logic [31:0] rdata, input bit want_err = 1'b0);
     int wait_cycles;
     @(posedge clk);
     csr_req.valid <= 1'b1;
@@ -1234,7 +1267,9 @@ module tb_oseg;
       end
     end
     rdata = csr_rsp.rdata;
-    if (csr_rsp.err) fail($sformatf("register access at %h answered with an error", offset));
+    if (csr_rsp.err != want_err) begin
+      fail($sformatf("register access at %h answered with error %0b", offset, csr_rsp.err));
+    end
   endtask
 
   // Load the commands of the chosen test
@@ -1671,7 +1706,12 @@ module tb_oseg;
     completed.delete();
     commands_total = 0;
     releases_total = 0;
-    for (int i = 0; i < NUM_COUNTERS; i++) model_count[i] = 0;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      model_count[i] = 0;
+      stat_count[i] = 0;
+      model_bad_bytes[i] = 0;
+      stat_bytes[i] = 0;
+    end
     credit_list.delete();
     credit_held.delete();
     for (int d = 0; d < NUM_PORTS; d++) begin
@@ -1864,7 +1904,12 @@ module tb_oseg;
              releases_total);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       if (i == CNT_PARKS || i == CNT_PARK_LOST) continue;
-      csr_access(1'b0, REG_COUNTER0 + 4 * i, '0, value);
+      if (i == CNT_LINE_ERRORS || i == CNT_PROC_ERRORS || i == CNT_FAB_ERRORS) begin
+        csr_access(1'b0, REG_COUNTER0 + 4 * i, '0, value, 1'b1);
+        value = stat_count[i];
+      end else begin
+        csr_access(1'b0, REG_COUNTER0 + 4 * i, '0, value);
+      end
       if (int'(value) != model_count[i]) begin
         fail($sformatf("counter %0d reads %0d, expected %0d", i, value, model_count[i]));
       end
@@ -1874,6 +1919,26 @@ module tb_oseg;
     csr_access(1'b0, REG_COUNTER0 + 4 * CNT_PARK_LOST, '0, value);
     if (int'(value) != park_lost_expected) begin
       fail($sformatf("PARK_LOST reads %0d, expected %0d", value, park_lost_expected));
+    end
+    $display("oseg_%s: bad packets reported, line %0d (%0d bytes), processor %0d (%0d bytes)",
+             test_name, stat_count[CNT_LINE_ERRORS], stat_bytes[CNT_LINE_ERRORS],
+             stat_count[CNT_PROC_ERRORS], stat_bytes[CNT_PROC_ERRORS]);
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (stat_bytes[i] != model_bad_bytes[i]) begin
+        fail($sformatf(
+             "counter %0d reported %0d bytes to the statistics, expected %0d",
+             i,
+             stat_bytes[i],
+             model_bad_bytes[i]
+             ));
+      end
+    end
+    if (stat_count[CNT_PARK_LOST] != park_lost_expected) begin
+      fail($sformatf(
+           "%0d parked packets lost reported to the statistics, expected %0d",
+           stat_count[CNT_PARK_LOST],
+           park_lost_expected
+           ));
     end
     for (int r = 0; r < NUM_RAMS; r++) begin
       if (uncorr_seen[r] != uncorr_expected[r]) begin

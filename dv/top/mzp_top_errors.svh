@@ -914,9 +914,9 @@ class mzp_top_errors extends mzp_top_case;
     end
     settle("DRAM errors");
     check_counters();
-    expect_reg("oseg", "LINE_ERRORS", line_bad);
-    expect_reg("oseg", "FAB_ERRORS", fabric_bad);
-    expect_reg("oseg", "PROC_ERRORS", proc_bad);
+    expect_stat("line packets sent bad", mzp_stats_pkg::EVT_OSEG_LINE_ERR, line_bad);
+    expect_stat("fabric packets sent bad", mzp_stats_pkg::EVT_OSEG_FAB_ERR, fabric_bad);
+    expect_stat("processor packets sent bad", mzp_stats_pkg::EVT_OSEG_PROC_ERR, proc_bad);
     expect_stat("DRAM write errors, channel 0", mzp_stats_pkg::EVT_MEM_WR_ERR,
                 env.mem[0].wr_errors);
     expect_stat("DRAM write errors, channel 1", mzp_stats_pkg::EVT_MEM_WR_ERR + 1,

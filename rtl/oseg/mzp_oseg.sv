@@ -112,19 +112,19 @@ module mzp_oseg #(
   import mzp_pkg::*;
   import mzp_oseg_pkg::*;
 
+  // Counter slots in register order. The slots of the bad packets (2, 5 and 8) are counted by the
+  // statistics engine alone and read as unused addresses.
   localparam int unsigned NUM_COUNTERS = 12;
   localparam int unsigned CNT_LINE_PKTS = 0;
   localparam int unsigned CNT_LINE_BEATS = 1;
-  localparam int unsigned CNT_LINE_ERRORS = 2;
   localparam int unsigned CNT_PROC_PKTS = 3;
   localparam int unsigned CNT_PROC_BEATS = 4;
-  localparam int unsigned CNT_PROC_ERRORS = 5;
   localparam int unsigned CNT_FAB_PKTS = 6;
   localparam int unsigned CNT_FAB_CELLS = 7;
-  localparam int unsigned CNT_FAB_ERRORS = 8;
   localparam int unsigned CNT_CTRL_CELLS = 9;
   localparam int unsigned CNT_PARKS = 10;
   localparam int unsigned CNT_PARK_LOST = 11;
+  localparam logic [NUM_COUNTERS-1:0] COUNTED = 12'b1110_1101_1011;
 
   logic [PORT_W-1:0] port_id;
   logic [NUM_COUNTERS-1:0] count_evt;
@@ -215,7 +215,8 @@ module mzp_oseg #(
   // Registers
   mzp_oseg_regs #(
       .CSR_REQ_T(CSR_REQ_T),
-      .CSR_RSP_T(CSR_RSP_T)
+      .CSR_RSP_T(CSR_RSP_T),
+      .COUNTED  (COUNTED)
   ) u_regs (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -229,19 +230,35 @@ module mzp_oseg #(
     count_evt = '0;
     count_evt[CNT_LINE_PKTS] = line_evt_pkt;
     count_evt[CNT_LINE_BEATS] = line_evt_beat;
-    count_evt[CNT_LINE_ERRORS] = line_evt_err;
     count_evt[CNT_PROC_PKTS] = proc_evt_pkt;
     count_evt[CNT_PROC_BEATS] = proc_evt_beat;
-    count_evt[CNT_PROC_ERRORS] = proc_evt_err;
     count_evt[CNT_FAB_PKTS] = fab_evt_pkt;
     count_evt[CNT_FAB_CELLS] = fab_evt_cell;
-    count_evt[CNT_FAB_ERRORS] = fab_evt_err;
     count_evt[CNT_CTRL_CELLS] = fab_evt_ctrl;
     count_evt[CNT_PARKS] = fab_evt_park;
     count_evt[CNT_PARK_LOST] = fab_evt_lost;
   end
 
-  // Report the bad packets to the statistics
+  // Sum the bytes of the packet leaving on the line and processor ports
+  logic [STAT_EVT_BYTES_W-1:0] line_sum;
+  logic [STAT_EVT_BYTES_W-1:0] proc_sum;
+  logic [STAT_EVT_BYTES_W-1:0] line_total;
+  logic [STAT_EVT_BYTES_W-1:0] proc_total;
+
+  assign line_total = line_sum + STAT_EVT_BYTES_W'($countones(line_tx_tkeep));
+  assign proc_total = proc_sum + STAT_EVT_BYTES_W'($countones(proc_tx_tkeep));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_sum <= '0;
+      proc_sum <= '0;
+    end else begin
+      if (line_evt_beat) line_sum <= line_tx_tlast ? '0 : line_total;
+      if (proc_evt_beat) proc_sum <= proc_tx_tlast ? '0 : proc_total;
+    end
+  end
+
+  // Report the bad packets to the statistics, the line and processor ones with their bytes
   always_comb begin
     stat_line_err = '0;
     stat_proc_err = '0;
@@ -249,7 +266,9 @@ module mzp_oseg #(
     stat_park_lost = '0;
     stat_line_err.packets = STAT_EVT_PKTS_W'(line_evt_err);
     stat_proc_err.packets = STAT_EVT_PKTS_W'(proc_evt_err);
-    stat_fab_err.packets = STAT_EVT_PKTS_W'(fab_evt_err);
+    if (line_evt_err) stat_line_err.bytes = line_total;
+    if (proc_evt_err) stat_proc_err.bytes = proc_total;
+    stat_fab_err.packets   = STAT_EVT_PKTS_W'(fab_evt_err);
     stat_park_lost.packets = STAT_EVT_PKTS_W'(fab_evt_lost);
   end
 

@@ -4,7 +4,8 @@ module mzp_oseg_regs #(
     parameter type CSR_REQ_T = mzp_pkg::mzp_csr_req_t,
     parameter type CSR_RSP_T = mzp_pkg::mzp_csr_rsp_t,
     localparam int unsigned PORT_W = mzp_pkg::PORT_W,
-    localparam int unsigned NUM_COUNTERS = 12
+    localparam int unsigned NUM_COUNTERS = 12,
+    parameter logic [NUM_COUNTERS-1:0] COUNTED = '1
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -39,7 +40,7 @@ module mzp_oseg_regs #(
       read_data = CSR_DATA_W'(port_id);
     end
     for (int unsigned i = 0; i < NUM_COUNTERS; i++) begin
-      if (offset == REG_COUNTER0 + OFFSET_W'(i)) begin
+      if (COUNTED[i] && offset == REG_COUNTER0 + OFFSET_W'(i)) begin
         decoded   = 1'b1;
         read_data = counter_q[i];
       end
@@ -55,13 +56,13 @@ module mzp_oseg_regs #(
     end
   end
 
-  // Event counters, wrapping
+  // Event counters, wrapping, with the retired slots left out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NUM_COUNTERS; i++) begin
-        if (count_evt[i]) counter_q[i] <= counter_q[i] + 1'b1;
+        if (COUNTED[i] && count_evt[i]) counter_q[i] <= counter_q[i] + 1'b1;
       end
     end
   end
