@@ -153,7 +153,9 @@ An arrival is checked in this order, and the first failing check discards it:
    ``buf_status`` in the cycle the arrival is accepted.
 
 A discarded arrival is released at once with ``direct`` clear, its head chunk
-and chunk count, and is counted under its reason. Occupancies are those after
+and chunk count, and is counted under its reason with its ``len`` as bytes,
+in the statistics counters 0x3A0 to 0x3A3 (``stat_discard``) and in the
+counter of its admission class (``stat_admit``). Occupancies are those after
 every earlier slot and after the same slot's dequeue. Change a queue's
 admission class only while the queue is empty, because a dequeue subtracts its
 chunks from the class the queue has at that time.
@@ -173,7 +175,8 @@ arrival) is at least ``BE_LIMIT``, the unit chooses a queue to drop from:
 The drop itself takes the dequeue slot five cycles after the arrival was
 accepted, and both dequeue readies are low in that cycle. It removes the head
 of the drop queue as it is then. The dropped packet is released with
-``direct`` clear and counted in ``PUSHOUT_COUNT``. If the queue has already
+``direct`` clear and counted with its ``len`` as bytes in the statistics
+counter 0x3A4 (``stat_pushout``). If the queue has already
 become empty, nothing is dropped. Note that the arrivals and dequeues of the
 four slots in between are carried out before the drop.
 
@@ -209,10 +212,10 @@ remains after that slot, including arrivals of both slots to the queue, is then
 counted as leaked with its descriptor and chunks. A bad link word found in the
 following slot of the same queue starts no second flush. The empty event takes
 the place of the dequeue's event in the slot that found the bad word, and
-``LINK_ERR_COUNT`` counts the flush. When the head's descriptor word and its
+the statistics counter 0x3A6 counts the flush. When the head's descriptor word and its
 link word are both bad, both rules apply: the packet is lost as above, the
 queue is flushed, and the response has ``err`` set and ``next_valid`` clear.
-``DESC_ERR_COUNT`` and ``LINK_ERR_COUNT`` then count one each, and the empty
+``DESC_ERR_COUNT`` and the flush counter then count one each, and the empty
 event is sent. Both errors raise ``IRQ_QM_ERR``.
 Discards and push-out drops raise ``IRQ_QM_DROP``. The interrupt events and
 the counters follow the slot that caused them by six cycles, which is one
@@ -224,6 +227,11 @@ three registers and ``CLASS_OCCn`` show the state of two cycles earlier. An
 uncorrectable word in the queue state or the interface counts is reported
 through ``ram_err`` only, and the state of that queue is undefined until the
 next reset.
+
+The discards, push-outs, flushes and leaked chunks are counted by the
+statistics engine alone (0x3A0 to 0x3A8), and their old register offsets
+0x08C to 0x09C, 0x0A4 and 0x0AC answer with ``err``. ``DESC_ERR_COUNT`` and
+``LEAK_DESC_COUNT`` still count beside the engine's 0x3A5 and 0x3A7.
 
 Queue configuration table
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -53,6 +53,7 @@ package mzp_qm_model_pkg;
     int drop_flushes;
     int both_bad_flushes;
     longint cnt[NUM_CNT];
+    longint cnt_bytes[NUM_CNT];
     longint admit_pkts[8];
     longint admit_bytes[8];
     mzp_deq_rsp_t exp_rsp[2][$];
@@ -100,6 +101,7 @@ package mzp_qm_model_pkg;
       drop_flushes = 0;
       both_bad_flushes = 0;
       foreach (cnt[i]) cnt[i] = 0;
+      foreach (cnt_bytes[i]) cnt_bytes[i] = 0;
       foreach (admit_pkts[c]) admit_pkts[c] = 0;
       foreach (admit_bytes[c]) admit_bytes[c] = 0;
       exp_rsp[0].delete();
@@ -197,7 +199,10 @@ package mzp_qm_model_pkg;
         if (!p.desc_bad) cnt[C_DEQ]++;
       end else begin
         cnt[C_PUSHOUT]++;
-        if (!p.desc_bad) exp_rel.push_back(release_of(p.desc));
+        if (!p.desc_bad) begin
+          cnt_bytes[C_PUSHOUT] += p.desc.len;
+          exp_rel.push_back(release_of(p.desc));
+        end
       end
       if (flush && port < 0) drop_flushes++;
       if (flush && p.desc_bad) both_bad_flushes++;
@@ -233,6 +238,7 @@ package mzp_qm_model_pkg;
       has_evt = 0;
       if (qlimit[q] != 0 && qs[q].size() >= qlimit[q]) begin
         cnt[C_DROP_QLIMIT]++;
+        cnt_bytes[C_DROP_QLIMIT] += enq.desc.len;
         admit_pkts[cls]++;
         admit_bytes[cls] += enq.desc.len;
         exp_rel.push_back(release_of(enq.desc));
@@ -240,6 +246,7 @@ package mzp_qm_model_pkg;
       end
       if (class_occ[cls] >= class_limit[cls]) begin
         cnt[C_DROP_CLASS]++;
+        cnt_bytes[C_DROP_CLASS] += enq.desc.len;
         admit_pkts[cls]++;
         admit_bytes[cls] += enq.desc.len;
         exp_rel.push_back(release_of(enq.desc));
@@ -247,6 +254,7 @@ package mzp_qm_model_pkg;
       end
       if (free_desc() <= desc_reserve) begin
         cnt[C_DROP_DESC]++;
+        cnt_bytes[C_DROP_DESC] += enq.desc.len;
         admit_pkts[cls]++;
         admit_bytes[cls] += enq.desc.len;
         exp_rel.push_back(release_of(enq.desc));
@@ -254,6 +262,7 @@ package mzp_qm_model_pkg;
       end
       if (!chunk_ok) begin
         cnt[C_DROP_CHUNK]++;
+        cnt_bytes[C_DROP_CHUNK] += enq.desc.len;
         admit_pkts[cls]++;
         admit_bytes[cls] += enq.desc.len;
         exp_rel.push_back(release_of(enq.desc));

@@ -23,6 +23,20 @@ module tb_qm #(
   longint stat_admit_pkts[8];
   longint stat_admit_bytes[8];
 
+  // The other unit counters, in the order of the model's counters
+  mzp_stat_evt_t [3:0] stat_discard;
+  mzp_stat_evt_t stat_pushout;
+  mzp_stat_evt_t stat_desc_err;
+  mzp_stat_evt_t stat_link_err;
+  mzp_stat_evt_t stat_leak_desc;
+  mzp_stat_evt_t stat_leak_chunk;
+  mzp_stat_evt_t [11:0] stat_unit;
+  longint stat_pkts[12];
+  longint stat_bytes[12];
+
+  // Counters that keep a register beside the statistics engine
+  localparam logic [11:0] REG_COUNTED = 12'b0101_0000_0111;
+
   logic run = 1'b0;
   mzp_ram_ctl_t ram_ctl = '0;
   mzp_ram_err_t [NUM_RAMS-1:0] ram_err;
@@ -103,15 +117,35 @@ module tb_qm #(
       .rel_valid       (rel_valid),
       .rel_ready       (rel_ready),
       .rel             (rel),
-      .stat_admit      (stat_admit)
+      .stat_admit      (stat_admit),
+      .stat_discard    (stat_discard),
+      .stat_pushout    (stat_pushout),
+      .stat_desc_err   (stat_desc_err),
+      .stat_link_err   (stat_link_err),
+      .stat_leak_desc  (stat_leak_desc),
+      .stat_leak_chunk (stat_leak_chunk)
   );
+
+  always_comb begin
+    stat_unit = '0;
+    for (int k = 0; k < 4; k++) stat_unit[3+k] = stat_discard[k];
+    stat_unit[7]  = stat_pushout;
+    stat_unit[8]  = stat_desc_err;
+    stat_unit[9]  = stat_link_err;
+    stat_unit[10] = stat_leak_desc;
+    stat_unit[11] = stat_leak_chunk;
+  end
 
   // Add them up
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (stat_admit_pkts[c]) stat_admit_pkts[c] = 0;
       foreach (stat_admit_bytes[c]) stat_admit_bytes[c] = 0;
+      foreach (stat_pkts[i]) stat_pkts[i] = 0;
+      foreach (stat_bytes[i]) stat_bytes[i] = 0;
     end else begin
+      foreach (stat_pkts[i]) stat_pkts[i] += stat_unit[i].packets;
+      foreach (stat_bytes[i]) stat_bytes[i] += stat_unit[i].bytes;
       foreach (stat_admit_pkts[c]) stat_admit_pkts[c] += stat_admit[c].packets;
       foreach (stat_admit_bytes[c]) stat_admit_bytes[c] += stat_admit[c].bytes;
     end
@@ -540,11 +574,28 @@ module tb_qm #(
              model.admit_bytes[c]
              ));
     end
+    $display("tb_qm: discards %0d (%0d bytes), push-outs %0d (%0d bytes) reported",
+             stat_pkts[3] + stat_pkts[4] + stat_pkts[5] + stat_pkts[6],
+             stat_bytes[3] + stat_bytes[4] + stat_bytes[5] + stat_bytes[6], stat_pkts[7],
+             stat_bytes[7]);
     for (int i = 0; i < NUM_CNT; i++) begin
-      csr_read(12'h080 + 12'(4 * i), value);
+      if (REG_COUNTED[i]) begin
+        csr_read(12'h080 + 12'(4 * i), value);
+        checks++;
+        if (value != 32'(model.cnt[i]))
+          fail($sformatf("counter %0d reads %0d, expected %0d", i, value, model.cnt[i]));
+      end
+      if (i < 3) continue;
       checks++;
-      if (value != 32'(model.cnt[i]))
-        fail($sformatf("counter %0d reads %0d, expected %0d", i, value, model.cnt[i]));
+      if (stat_pkts[i] != model.cnt[i] || stat_bytes[i] != model.cnt_bytes[i])
+        fail($sformatf(
+             "counter %0d events add up to %0d, %0d bytes, expected %0d, %0d bytes",
+             i,
+             stat_pkts[i],
+             stat_bytes[i],
+             model.cnt[i],
+             model.cnt_bytes[i]
+             ));
     end
     csr_read(12'h060, value);
     checks++;

@@ -799,8 +799,9 @@ class mzp_top_class extends mzp_top_case;
     class_traffic_flow_t mc_flow;
     mzp_action_t action;
     table_word_t word;
-    logic [31:0] drops_before;
-    logic [31:0] drops_after;
+    longint unsigned drops_before;
+    longint unsigned drops_after;
+    longint unsigned unused_bytes;
     bit err;
     int unsigned port;
     int unsigned sizes[$] = '{64, 129, 576, 1500};
@@ -843,7 +844,8 @@ class mzp_top_class extends mzp_top_case;
                        polls + 1));
 
     // Multicast packets at line rate beside other traffic, each losing its last copy
-    read_reg("qm", "DROP_QLIMIT_COUNT", drops_before);
+    env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + mzp_stats_pkg::EVT_QM_QLIMIT, drops_before,
+                  unused_bytes);
     held_copies = 0;
     count = 40;
     for (int i = 0; i < count; i++) begin
@@ -857,7 +859,8 @@ class mzp_top_class extends mzp_top_case;
     traffic(200, sizes);
     while (!(env.line_in.idle() && env.fabric.idle())) @(posedge env.ctl.clk);
     wait_cycles(3000);
-    read_reg("qm", "DROP_QLIMIT_COUNT", drops_after);
+    env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + mzp_stats_pkg::EVT_QM_QLIMIT, drops_after,
+                  unused_bytes);
     env.expect_eq(drops_after - drops_before, count + held_copies,
                   "discards at the packet limit of the held VOQ");
     env.note($sformatf("%0d copies discarded at the packet limit, %0d of them last copies",

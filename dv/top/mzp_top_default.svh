@@ -279,7 +279,7 @@ class mzp_top_full extends mzp_top_case;
     hold_outputs(1'b0);
     settle("correctable");
     expect_reg("qm", "DESC_ERR_COUNT", 0);
-    expect_reg("qm", "LINK_ERR_COUNT", 0);
+    expect_stat("link errors", mzp_stats_pkg::EVT_QM_LINK_ERR, 0);
     for (int r = 0; r < 2; r++) begin
       env.read(env.regs.find("ctrl", $sformatf("ECC_COUNT%0d", RAMID_QM_BASE + r)), value);
       env.checks++;
@@ -293,7 +293,7 @@ class mzp_top_full extends mzp_top_case;
     lost_before = sb.lost;
     chunks_before = sb.lost_chunks;
     env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_before);
-    env.read(env.regs.find("qm", "LEAK_CHUNK_COUNT"), leak_chunks_before);
+    read_stat_count(mzp_stats_pkg::EVT_QM_LEAK_CHUNK, leak_chunks_before);
     hold_outputs(1'b1);
     env.ingress_traffic(400, sizes, 10.0, 0);
     env.egress_traffic(400, sizes);
@@ -307,14 +307,14 @@ class mzp_top_full extends mzp_top_case;
     foreach (sb.expected[id]) lost_chunks += (sb.expected[id].pkt.size() + IH_BYTES + 255) / 256;
     lost_chunks += sb.lost_chunks - chunks_before;
     env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_err);
-    env.read(env.regs.find("qm", "LINK_ERR_COUNT"), link_err);
+    read_stat_count(mzp_stats_pkg::EVT_QM_LINK_ERR, link_err);
     env.read(env.regs.find("qm", "LEAK_DESC_COUNT"), leak_desc);
-    env.read(env.regs.find("qm", "LEAK_CHUNK_COUNT"), leak_chunks);
+    read_stat_count(mzp_stats_pkg::EVT_QM_LEAK_CHUNK, leak_chunks);
     env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
     desc_err -= desc_before;
     env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
-    env.note($sformatf({"%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, LINK_ERR_COUNT %0d, ",
-                        "LEAK_DESC_COUNT %0d, LEAK_CHUNK_COUNT %0d"}, lost_packets, lost_chunks,
+    env.note($sformatf({"%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, link errors %0d, ",
+                        "LEAK_DESC_COUNT %0d, leaked chunks %0d"}, lost_packets, lost_chunks,
                        desc_err, link_err, leak_desc, leak_chunks));
     env.checks += 4;
     if (desc_err + link_err == 0) env.fail("no injected uncorrectable error reached a packet");
@@ -323,7 +323,7 @@ class mzp_top_full extends mzp_top_case;
                          desc_err + leak_desc));
     end
     if (leak_chunks - leak_chunks_before != lost_chunks) begin
-      env.fail($sformatf("lost packets held %0d chunks, LEAK_CHUNK_COUNT rose by %0d", lost_chunks,
+      env.fail($sformatf("lost packets held %0d chunks, leaked chunks rose by %0d", lost_chunks,
                          leak_chunks - leak_chunks_before));
     end
     if (leaked_desc != leak_desc || free_desc + leaked_desc != env.cfg.num_desc) begin

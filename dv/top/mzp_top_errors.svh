@@ -396,6 +396,14 @@ class mzp_top_case;
     if (value == want) env.note($sformatf("%s.%s = %0d as predicted", unit, name, want));
   endtask
 
+  // Packet count of a unit counter of the statistics engine, as a register would give it
+  task read_stat_count(int unsigned event_number, output logic [31:0] value);
+    longint unsigned packets;
+    longint unsigned bytes;
+    env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + event_number, packets, bytes);
+    value = packets[31:0];
+  endtask
+
   // Packet count of a unit counter of the statistics engine
   task expect_stat(string name, int unsigned event_number, int unsigned want);
     longint unsigned packets;

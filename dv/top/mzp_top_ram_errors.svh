@@ -575,7 +575,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     hold(1'b0);
     settle("correctable");
     expect_reg("qm", "DESC_ERR_COUNT", 0);
-    expect_reg("qm", "LINK_ERR_COUNT", 0);
+    expect_stat("link errors", mzp_stats_pkg::EVT_QM_LINK_ERR, 0);
     for (int r = 0; r < 2; r++) begin
       read_ecc(RAMID_QM_BASE + r, corr, uncorr);
       env.checks++;
@@ -602,15 +602,15 @@ class mzp_top_ram_errors extends mzp_top_class;
     lost_chunks  = sb.lost_chunks;
     foreach (sb.expected[id]) lost_chunks += (sb.expected[id].pkt.size() + IH_BYTES + 255) / 256;
     env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_err);
-    env.read(env.regs.find("qm", "LINK_ERR_COUNT"), link_err);
+    read_stat_count(mzp_stats_pkg::EVT_QM_LINK_ERR, link_err);
     env.read(env.regs.find("qm", "LEAK_DESC_COUNT"), leak_desc);
-    env.read(env.regs.find("qm", "LEAK_CHUNK_COUNT"), leak_chunks);
+    read_stat_count(mzp_stats_pkg::EVT_QM_LEAK_CHUNK, leak_chunks);
     env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
     env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
     env.note($sformatf(
              {
-               "%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, LINK_ERR_COUNT %0d, ",
-               "LEAK_DESC_COUNT %0d, LEAK_CHUNK_COUNT %0d"
+               "%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, link errors %0d, ",
+               "LEAK_DESC_COUNT %0d, leaked chunks %0d"
              },
              lost_packets,
              lost_chunks,
@@ -629,7 +629,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     end
     if (leak_chunks != lost_chunks) begin
       env.fail($sformatf(
-               "lost packets held %0d chunks, LEAK_CHUNK_COUNT is %0d", lost_chunks, leak_chunks));
+               "lost packets held %0d chunks, leaked chunks counted %0d", lost_chunks, leak_chunks));
     end
     if (leaked_desc != leak_desc || free_desc + leaked_desc != env.cfg.num_desc) begin
       env.fail($sformatf(

@@ -137,6 +137,10 @@ module mzp_qm #(
   localparam int unsigned CNT_LEAK_DESC = 10;
   localparam int unsigned CNT_LEAK_CHUNK = 11;
 
+  // Discards, push-outs, link errors and leaked chunks are counted by the statistics engine alone
+  localparam logic [NUM_COUNTERS-1:0] COUNTED = 12'b0101_0000_0111;
+  localparam logic [15:0] COUNTED_VIEW = 16'(COUNTED);
+
   // Registers
   logic [CNT_W-1:0] be_limit;
   logic [CNT_W-1:0] desc_reserve;
@@ -172,6 +176,8 @@ module mzp_qm #(
   logic [CNT_W-1:0] st_leak_desc, st_leak_chunk;
   logic [CLASS_W-1:0] st_drop_aclass;
   logic [LEN_W-1:0] st_drop_len;
+  logic [LEN_W-1:0] st_pushout_len;
+  logic [LEN_W-1:0] pushout_len;
   logic admit_drop;
   logic [CLASS_W-1:0] admit_aclass;
   logic [LEN_W-1:0] admit_len;
@@ -335,6 +341,7 @@ module mzp_qm #(
       .st_drop_aclass  (st_drop_aclass),
       .st_drop_len     (st_drop_len),
       .st_pushout      (st_pushout),
+      .st_pushout_len  (st_pushout_len),
       .st_desc_err     (st_desc_err),
       .st_link_err     (st_link_err),
       .st_leak_desc    (st_leak_desc),
@@ -429,7 +436,9 @@ module mzp_qm #(
     if (!rst_n) begin
       counters <= '0;
     end else begin
-      for (int i = 0; i < NUM_COUNTERS; i++) counters[i] <= counters[i] + 32'(strobe[i]);
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        if (COUNTED[i]) counters[i] <= counters[i] + 32'(strobe[i]);
+      end
     end
   end
 
@@ -439,10 +448,12 @@ module mzp_qm #(
       admit_drop <= 1'b0;
       admit_aclass <= '0;
       admit_len <= '0;
+      pushout_len <= '0;
     end else begin
       admit_drop <= st_drop_qlimit || st_drop_class || st_drop_desc || st_drop_chunk;
       admit_aclass <= st_drop_aclass;
       admit_len <= st_drop_len;
+      pushout_len <= st_pushout_len;
     end
   end
 
@@ -463,11 +474,13 @@ module mzp_qm #(
     stat_leak_chunk = '0;
     for (int k = 0; k < 4; k++) begin
       stat_discard[k].packets = STAT_EVT_PKTS_W'(strobe[CNT_DROP_QLIMIT+k]);
+      if (strobe[CNT_DROP_QLIMIT+k] != '0) stat_discard[k].bytes = STAT_EVT_BYTES_W'(admit_len);
     end
     stat_pushout.packets = STAT_EVT_PKTS_W'(strobe[CNT_PUSHOUT]);
-    stat_desc_err.packets = STAT_EVT_PKTS_W'(strobe[CNT_DESC_ERR]);
-    stat_link_err.packets = STAT_EVT_PKTS_W'(strobe[CNT_LINK_ERR]);
-    stat_leak_desc.packets = STAT_EVT_PKTS_W'(strobe[CNT_LEAK_DESC]);
+    if (strobe[CNT_PUSHOUT] != '0) stat_pushout.bytes = STAT_EVT_BYTES_W'(pushout_len);
+    stat_desc_err.packets   = STAT_EVT_PKTS_W'(strobe[CNT_DESC_ERR]);
+    stat_link_err.packets   = STAT_EVT_PKTS_W'(strobe[CNT_LINK_ERR]);
+    stat_leak_desc.packets  = STAT_EVT_PKTS_W'(strobe[CNT_LEAK_DESC]);
     stat_leak_chunk.packets = STAT_EVT_PKTS_W'(strobe[CNT_LEAK_CHUNK]);
   end
 
@@ -517,7 +530,8 @@ module mzp_qm #(
     end else if (csr_offset == REG_LEAKED_DESC) begin
       csr_rdata = 32'(leaked_count);
     end else if ((csr_offset >= REG_COUNTERS) &&
-                 (csr_offset < REG_COUNTERS + 12'(NUM_COUNTERS * 4))) begin
+                 (csr_offset < REG_COUNTERS + 12'(NUM_COUNTERS * 4)) &&
+                 COUNTED_VIEW[csr_offset[5:2]]) begin
       csr_rdata = counter_view[csr_offset[5:2]];
     end else begin
       csr_known = 1'b0;

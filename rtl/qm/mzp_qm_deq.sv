@@ -84,6 +84,7 @@ module mzp_qm_deq
     output logic                st_deq,
     output logic                st_deq_empty,
     output logic                st_pushout,
+    output logic [   LEN_W-1:0] st_pushout_len,
     output logic                st_desc_err,
     output logic                st_link_err,
     output logic [QM_CNT_W-1:0] st_leak_pkts,
@@ -353,6 +354,7 @@ module mzp_qm_deq
   assign st_deq = c_d.valid && (c_d.src != SRC_DROP) && c_d_nonempty && !cd_desc_bad;
   assign st_deq_empty = c_d.valid && (c_d.src != SRC_DROP) && !c_d_nonempty;
   assign st_pushout = c_d.valid && (c_d.src == SRC_DROP) && c_d_nonempty;
+  assign st_pushout_len = cd_desc_bad ? '0 : desc_rdata.len;
   assign st_desc_err = cd_desc_bad;
   assign st_link_err = cd_flush;
   // Form every sum of leaks before the late flags select one
