@@ -489,7 +489,7 @@ Test                           What it covers
                                reopened by a credit-only packet, by credits riding on a
                                datagram and by ``PROC_CREDIT``, then given credits
                                beyond its count. Departures, ``PROC_OUTSTANDING``,
-                               ``EXCESS_CREDITS``, ``PROC_CREDITS`` and
+                               the excess credits counted, ``PROC_CREDITS`` and
                                ``CREDIT_EVENTS`` against the window model at every step
 ``top_sched_alternating``      A flow alternating 9,216- and 64-byte packets
                                (``inv_weight`` 5,000) beside two flows of 64 to 1,500

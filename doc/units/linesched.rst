@@ -217,7 +217,8 @@ credited (``PROC_OUTSTANDING``). A queue whose count has reached its window
 (``PROC_WINDOW``) is not served, and a window of 0 turns the limit off. The
 count is lowered, one cycle after they arrive, by the credit events from
 resolution (``proc_credit_*``) and by writes to ``PROC_CREDIT``. Credits beyond the count set it to zero and are
-added to ``EXCESS_CREDITS``. A dequeue response with ``err`` set gives its
+counted in the statistics counter 0x3C0 (``stat_excess``), which is the only
+count of them. A dequeue response with ``err`` set gives its
 packet back. The dequeue port alternates between the line and processor
 streams when both have a dequeue to send.
 

@@ -38,7 +38,7 @@ module tb_linesched;
   localparam logic [11:0] R_PROC_PKTS = 12'h008;
   localparam logic [11:0] R_PROC_CREDITS = 12'h014;
   localparam logic [11:0] R_CREDIT_EVENTS = 12'h018;
-  localparam logic [11:0] R_EXCESS_CREDITS = 12'h020;
+  localparam logic [11:0] R_EXCESS_CREDITS = 12'h020;  // retired, answers with an error
   localparam logic [11:0] R_PROC_CREDIT = 12'h024;
   localparam logic [11:0] R_FLOW_PKTS = 12'h028;
   localparam logic [11:0] R_LINE_ROUND = 12'h02C;
@@ -83,6 +83,9 @@ module tb_linesched;
 
   always #5 clk = ~clk;
 
+  mzp_stat_evt_t stat_excess;
+  longint stat_excess_credits = 0;
+
   mzp_linesched #(
       .CFG(CFG)
   ) dut (
@@ -119,8 +122,15 @@ module tb_linesched;
       .proc_credit_valid(proc_credit_valid),
       .proc_credit_ready(proc_credit_ready),
       .proc_credit_queue(proc_credit_queue),
-      .proc_credit_count(proc_credit_count)
+      .proc_credit_count(proc_credit_count),
+      .stat_excess      (stat_excess)
   );
+
+  // Add up the excess credits that the unit reports to the statistics engine
+  always @(posedge clk) begin
+    if (!rst_n) stat_excess_credits <= 0;
+    else stat_excess_credits <= stat_excess_credits + longint'(stat_excess.packets);
+  end
 
   // Queue manager model
   typedef struct {
@@ -1754,6 +1764,8 @@ module tb_linesched;
   task automatic test_window();
     localparam int Q = 5;
     localparam int FREE_Q = 9;
+    logic [31:0] rdata;
+    logic err;
     deq_ready_pct = 100;
     line_ready_pct = 100;
     proc_ready_pct = 100;
@@ -1774,11 +1786,15 @@ module tb_linesched;
     run_cycles(300);
     if (proc_cmds != 16)
       fail($sformatf("%0d processor packets after a register credit", proc_cmds));
-    csr_expect(R_EXCESS_CREDITS, 32'd0, "EXCESS_CREDITS before excess");
+    if (stat_excess_credits != 0)
+      fail($sformatf("%0d excess credits reported before any excess", stat_excess_credits));
     credit_script.push_back('{queue: Q, count: 10});
     run_cycles(300);
     if (proc_cmds != 19) fail($sformatf("%0d processor packets after ten credits", proc_cmds));
-    csr_expect(R_EXCESS_CREDITS, 32'd7, "EXCESS_CREDITS");
+    if (stat_excess_credits != 7)
+      fail($sformatf("%0d excess credits reported, expected 7", stat_excess_credits));
+    csr_access(1'b0, R_EXCESS_CREDITS, '0, rdata, err);
+    if (!err) fail("the retired EXCESS_CREDITS offset answered without an error");
     csr_expect(R_PROC_OUTSTANDING + 12'(4 * Q), 32'd3, "PROC_OUTSTANDING5 after excess");
     $display("window: %0d processor packets, 7 excess credits counted", proc_cmds);
     csr_write(R_PROC_WINDOW + 12'(4 * Q), 32'd0);

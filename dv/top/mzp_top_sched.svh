@@ -608,6 +608,8 @@ class mzp_top_sched extends mzp_top_case;
   task settle_window(mzp_proc_window_model window_model, int unsigned proc_queue, string what);
     longint unsigned start;
     logic [31:0] value;
+    longint unsigned excess_packets;
+    longint unsigned excess_bytes;
     start = env.cycle;
     do begin
       @(posedge env.ctl.clk);
@@ -634,8 +636,9 @@ class mzp_top_sched extends mzp_top_case;
     read_linesched(32'hC00 + 4 * proc_queue, value);
     env.expect_eq(value, window_model.outstanding, $sformatf(
                   "%s: PROC_OUTSTANDING%0d", what, proc_queue));
-    read_linesched(32'h020, value);
-    env.expect_eq(value, window_model.excess, {what, ": EXCESS_CREDITS"});
+    env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + mzp_stats_pkg::EVT_LINE_EXCESS_CREDIT,
+                  excess_packets, excess_bytes);
+    env.expect_eq(32'(excess_packets), window_model.excess, {what, ": excess credits counted"});
     env.note($sformatf(
              "%s: %0d sent, %0d outstanding, %0d still queued, %0d excess credits",
              what,

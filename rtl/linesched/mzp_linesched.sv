@@ -326,7 +326,6 @@ module mzp_linesched #(
   logic [31:0] proc_pkts;
   logic [31:0] proc_credits;
   logic [31:0] credit_events;
-  logic [31:0] excess_credits;
   logic [8:0] excess_evt;
 
   assign init_done = &ram_init;
@@ -922,7 +921,6 @@ module mzp_linesched #(
       .proc_pkts        (proc_pkts),
       .proc_credits     (proc_credits),
       .credit_events    (credit_events),
-      .excess_credits   (excess_credits),
       .excess_evt       (excess_evt)
   );
 
@@ -966,7 +964,6 @@ module mzp_linesched #(
       .proc_pkts        (proc_pkts),
       .proc_credits     (proc_credits),
       .credit_events    (credit_events),
-      .excess_credits   (excess_credits),
       .window_rdata     (window_rdata),
       .outstanding_rdata(outstanding_rdata),
       .round_shift      (round_shift),

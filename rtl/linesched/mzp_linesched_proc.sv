@@ -49,7 +49,6 @@ module mzp_linesched_proc #(
     output logic [31:0] proc_pkts,
     output logic [31:0] proc_credits,
     output logic [31:0] credit_events,
-    output logic [31:0] excess_credits,
 
     // Credits beyond the packets outstanding, in the cycle they arrive
     output logic [WINDOW_W:0] excess_evt
@@ -172,7 +171,6 @@ module mzp_linesched_proc #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
-      excess_credits <= '0;
     end else begin
       for (int q = 0; q < NUM_PQ; q++) begin
         logic [WINDOW_W:0] count;
@@ -188,7 +186,6 @@ module mzp_linesched_proc #(
         end
         outstanding[q] <= WINDOW_W'(count);
       end
-      if (credit_go) excess_credits <= excess_credits + 32'(credit_excess);
     end
   end
 

@@ -23,7 +23,6 @@ module mzp_linesched_regs #(
     input  logic [        31:0] proc_pkts,
     input  logic [        31:0] proc_credits,
     input  logic [        31:0] credit_events,
-    input  logic [        31:0] excess_credits,
     input  logic [WINDOW_W-1:0] window_rdata,
     input  logic [WINDOW_W-1:0] outstanding_rdata,
     output logic [         3:0] round_shift,
@@ -42,7 +41,6 @@ module mzp_linesched_regs #(
   localparam logic [11:0] REG_PROC_CREDITS = 12'h014;
   localparam logic [11:0] REG_CREDIT_EVENTS = 12'h018;
   localparam logic [11:0] REG_FLOW_EVENTS = 12'h01C;
-  localparam logic [11:0] REG_EXCESS_CREDITS = 12'h020;
   localparam logic [11:0] REG_PROC_CREDIT = 12'h024;
   localparam logic [11:0] REG_FLOW_PKTS = 12'h028;
   localparam logic [11:0] REG_LINE_ROUND = 12'h02C;
@@ -106,7 +104,6 @@ module mzp_linesched_regs #(
       REG_PROC_CREDITS: csr_rdata = proc_credits;
       REG_CREDIT_EVENTS: csr_rdata = credit_events;
       REG_FLOW_EVENTS: csr_rdata = flow_events;
-      REG_EXCESS_CREDITS: csr_rdata = excess_credits;
       REG_PROC_CREDIT: csr_rdata = '0;
       REG_FLOW_PKTS: csr_rdata = flow_pkts;
       REG_LINE_ROUND: csr_rdata = 32'(round_shift);
