@@ -418,7 +418,7 @@ the newest.
 * A control cell waits for credit on its own and never holds back the cells
   to other destinations that hold credit. A cell that has not been sent when
   the next period's cell to the same destination is due is replaced by it and
-  counted in ``CTRL_LOST``. A waiting cell is built when it is sent, so it
+  counted in the statistics counter 0x3C1. A waiting cell is built when it is sent, so it
   carries the newest state.
 
 Model check

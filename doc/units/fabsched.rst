@@ -308,7 +308,6 @@ Register          Offset  Access  Meaning
 ``PACE_BURST``    0x030   RW      Token bucket depth in cells (bits 7:0), reset 4
 ``PERIOD``        0x034   RO      Period (7:0), newest released set (15:8), a set was released (16)
 ``CTRL_SENT``     0x038   RO      Control cells taken by output segmentation
-``CTRL_LOST``     0x03C   RO      Control cells replaced before they were sent
 ``CTRL_RCVD``     0x040   RO      Control cells received from other ports of the build
 ``RELEASES``      0x044   RO      Rate sets released
 ``FALLBACKS``     0x048   RO      Events in which this port fell back on one or more outputs
@@ -339,7 +338,7 @@ The queue gets a packet after ``next_valid`` was clear  A speculative dequeue st
 A burst ends with an ``err`` response                   A speculative packet in flight closes the cell. Otherwise a close follows once the FIFO is empty.
 A close and a resume are both due                       The resume goes first and closes the cell, and no close is sent.
 A control cell arrives in a boundary cycle                It waits one cycle in the receive queue and is applied after the boundary.
-A cell to a port is still due at the next boundary      It is replaced by the new one and counted in ``CTRL_LOST``. A cell already offered on ``ctrl_tx`` stays until taken.
+A cell to a port is still due at the next boundary      It is replaced by the new one and counted in the statistics counter 0x3C1. A cell already offered on ``ctrl_tx`` stays until taken.
 A dequeue response charges the VOQ that is refreshed    The refresh and the charge are applied together, and the cap applies to the carried tokens before both.
 ======================================================  ==============================================================
 

@@ -96,7 +96,6 @@ module mzp_fabsched #(
   localparam logic [11:0] REG_PACE_BURST = 12'h030;
   localparam logic [11:0] REG_PERIOD = 12'h034;
   localparam logic [11:0] REG_CTRL_SENT = 12'h038;
-  localparam logic [11:0] REG_CTRL_LOST = 12'h03C;
   localparam logic [11:0] REG_CTRL_RCVD = 12'h040;
   localparam logic [11:0] REG_RELEASES = 12'h044;
   localparam logic [11:0] REG_FALLBACKS = 12'h048;
@@ -252,7 +251,6 @@ module mzp_fabsched #(
   logic fallback_pulse;
   logic [8:0] alloc_cycles;
   logic [31:0] ctrl_sent;
-  logic [31:0] ctrl_lost;
   logic [31:0] ctrl_rcvd;
   logic [31:0] releases;
   logic [31:0] fallbacks;
@@ -673,7 +671,6 @@ module mzp_fabsched #(
       REG_PACE_BURST: csr_rdata = 32'(pace_burst);
       REG_PERIOD: csr_rdata = 32'({released_valid, released_num, period});
       REG_CTRL_SENT: csr_rdata = ctrl_sent;
-      REG_CTRL_LOST: csr_rdata = ctrl_lost;
       REG_CTRL_RCVD: csr_rdata = ctrl_rcvd;
       REG_RELEASES: csr_rdata = releases;
       REG_FALLBACKS: csr_rdata = fallbacks;
@@ -699,13 +696,11 @@ module mzp_fabsched #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_sent <= '0;
-      ctrl_lost <= '0;
       ctrl_rcvd <= '0;
       releases  <= '0;
       fallbacks <= '0;
     end else begin
       ctrl_sent <= ctrl_sent + 32'(ctrl_sent_pulse);
-      ctrl_lost <= ctrl_lost + 32'(ctrl_lost_pulse);
       ctrl_rcvd <= ctrl_rcvd + 32'(ctrl_rcvd_pulse);
       releases  <= releases + 32'(release_pulse);
       fallbacks <= fallbacks + 32'(fallback_pulse);
