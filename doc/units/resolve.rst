@@ -323,7 +323,8 @@ exactly one outcome. The outcomes that deliver a packet (``VOQ_COUNT`` to
 32-bit registers that wrap. Every outcome is also sent on ``stat_outcome``, one
 ``mzp_stat_evt_t`` per ``OUT_*`` number, and the drops and errors
 (``STATS_OUTCOMES`` of the package) are counted only by the statistics engine,
-at the indices of the control block's counter map. An address of the block that no register
+at the indices of the control block's counter map. The drops
+(``DROP_OUTCOMES``) also carry the packet's ``len`` as their bytes. An address of the block that no register
 decodes is answered with ``err``, and writes to read-only registers are
 ignored.
 

@@ -86,6 +86,7 @@ package resolve_tb_pkg;
     bit group_err;
     bit list_err;
     int version;
+    int len;
   endclass
 
   // CRC-32 by byte table, polynomial 0x04C11DB7, no reflection
@@ -406,6 +407,7 @@ package resolve_tb_pkg;
     int serial;
     int next_head;
     longint counts[R_COUNT];
+    longint drop_bytes[R_COUNT];
 
     function new(int num_if, int num_ports, int num_groups);
       this.num_if = num_if;
@@ -420,6 +422,7 @@ package resolve_tb_pkg;
 
     function void clear_counts();
       foreach (counts[i]) counts[i] = 0;
+      foreach (drop_bytes[i]) drop_bytes[i] = 0;
     endfunction
 
     // Keys as the specification defines them, by walking the bytes
@@ -734,6 +737,7 @@ package resolve_tb_pkg;
       int group;
       pr = new();
       pr.version = version;
+      pr.len = p.len;
       pr.credit = (p.src == SRC_PROC) && (p.credit_count != 0);
       if (p.record_lost) begin
         pr.credit = 0;
@@ -886,6 +890,7 @@ package resolve_tb_pkg;
     // Add a packet's outcome to the expected counters
     function void count(prediction pr);
       counts[pr.result]++;
+      if (mzp_resolve_pkg::DROP_OUTCOMES[pr.result]) drop_bytes[pr.result] += pr.len;
       if (pr.credit) counts[R_CREDIT]++;
       if (pr.mon) counts[R_MON]++;
       if (pr.mon_skip) counts[R_MON_SKIP]++;

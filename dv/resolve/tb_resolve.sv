@@ -66,6 +66,7 @@ module tb_resolve;
   logic [3:0] proc_credit_count;
   mzp_stat_evt_t [mzp_resolve_pkg::NUM_OUTCOMES-1:0] stat_outcome;
   longint unsigned stat_count[mzp_resolve_pkg::NUM_OUTCOMES];
+  longint unsigned stat_bytes[mzp_resolve_pkg::NUM_OUTCOMES];
 
   always #5 clk = !clk;
 
@@ -73,8 +74,10 @@ module tb_resolve;
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (stat_count[n]) stat_count[n] = 0;
+      foreach (stat_bytes[n]) stat_bytes[n] = 0;
     end else begin
       foreach (stat_count[n]) stat_count[n] += stat_outcome[n].packets;
+      foreach (stat_bytes[n]) stat_bytes[n] += stat_outcome[n].bytes;
     end
   end
 
@@ -924,6 +927,12 @@ module tb_resolve;
               name.name(),
               stat_count[n],
               model.counts[n]
+              ));
+        check(stat_bytes[n] == longint'(model.drop_bytes[n]), $sformatf(
+              "statistics events %s add up to %0d bytes, expected %0d",
+              name.name(),
+              stat_bytes[n],
+              model.drop_bytes[n]
               ));
         csr_access(0, 12'h100 + 12'(4 * n), '0, ignored, err);
         check(err, $sformatf("retired counter %s answers with an error", name.name()));

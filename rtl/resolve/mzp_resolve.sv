@@ -766,20 +766,26 @@ module mzp_resolve #(
 
   // Register the outcomes ahead of the counters' adders
   logic [NUM_OUTCOMES-1:0] outcome;
+  mzp_len_t outcome_len;
   logic copy_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outcome <= '0;
+      outcome_len <= '0;
     end else begin
       outcome <= copy_outcome | (NUM_OUTCOMES'(m3_credit) << OUT_CREDIT);
+      outcome_len <= pkt.job.desc.len;
     end
   end
 
-  // Report every outcome to the statistics
+  // Report every outcome to the statistics, and the length of each dropped packet as its bytes
   always_comb begin
     stat_outcome = '0;
-    for (int n = 0; n < NUM_OUTCOMES; n++) stat_outcome[n].packets = STAT_EVT_PKTS_W'(outcome[n]);
+    for (int n = 0; n < NUM_OUTCOMES; n++) begin
+      stat_outcome[n].packets = STAT_EVT_PKTS_W'(outcome[n]);
+      if (outcome[n] && DROP_OUTCOMES[n]) stat_outcome[n].bytes = STAT_EVT_BYTES_W'(outcome_len);
+    end
   end
 
   // Registers and outcome counters

@@ -125,6 +125,11 @@ package mzp_resolve_pkg;
       (NUM_OUTCOMES'(1) << OUT_DROP_ACT) | (NUM_OUTCOMES'(1) << OUT_MON_SKIP) |
       (NUM_OUTCOMES'(1) << OUT_GROUP_ERR) | (NUM_OUTCOMES'(1) << OUT_LIST_ERR);
 
+  // Drops whose statistics also count the packet's bytes
+  localparam logic [NUM_OUTCOMES-1:0] DROP_OUTCOMES = (NUM_OUTCOMES'(1) << OUT_DROP_ROUTE) |
+      (NUM_OUTCOMES'(1) << OUT_DROP_NOROUTE) | (NUM_OUTCOMES'(1) << OUT_DROP_EXC) |
+      (NUM_OUTCOMES'(1) << OUT_DROP_CMD) | (NUM_OUTCOMES'(1) << OUT_DROP_ACT);
+
   // Outcomes of which each packet has exactly one
   localparam logic [NUM_OUTCOMES-1:0] PACKET_OUTCOMES = 20'h0F7FF;
 
