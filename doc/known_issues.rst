@@ -170,9 +170,12 @@ Features not built yet
      - State
    * - Per-reason drop counters in the statistics engine
      - The engine counts the drops by reason, admission discards, push-outs, leaks and errors
-       of every unit. Only the admission discards per class carry their bytes, and the other
-       unit counters count packets alone. The 32-bit registers of reassembly, the queue
-       manager, both schedulers and output segmentation still count beside the engine.
+       of every unit. Resolution's drops, the admission discards, push-outs and the line and
+       processor packets sent bad carry their bytes. Reassembly's drops by reason and the
+       fabric packets sent bad count packets alone, because their drop and release events
+       carry no length yet. Four registers still count beside the engine, because the
+       uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
+       and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
    * - Rate-exchange tables in RAM
      - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
        bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which

@@ -129,7 +129,7 @@ Test                         Result
 ``top_ram_errors_queue``     Seeds 1 and 2 pass. On seed 1, 94 packets (157 chunks)
                              lost, counted as 5 in ``DESC_ERR_COUNT`` and 89 in
                              ``LEAK_DESC_COUNT`` after 6 link flushes, and
-                             ``LEAK_CHUNK_COUNT`` is 157. On seed 2, 66 packets and 138
+                             the leaked chunks counted were 157. On seed 2, 66 packets and 138
                              chunks, 3 and 63 after 3 flushes
 ``top_ram_errors_uncorr``    Seed 2 passes, with 405 packets lost or held and 405
                              counted by the units. Seed 1 fails (known issues)

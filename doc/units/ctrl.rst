@@ -360,66 +360,69 @@ later drops them. A byte count of one packet stops at 65,535.
 
 The unit counters follow at 0x380 + ``e``, where ``e`` is the event number
 (``EVT_*`` of ``mzp_stats_pkg``), all in bank 1. Each counts packets, or the
-resources named. Only the admission discards per class also count bytes (the
-IH's length), and the other byte counts stay zero.
+resources named. A counter of dropped packets also counts their bytes where the
+unit holds the packet's length when it drops it, as the Bytes column gives.
+``len`` is the datagram length of the packet's IH, and the byte counts of the
+other counters stay zero.
 
-=======  ===================================  ==================================================================
-Index    Counter                              Counted
-=======  ===================================  ==================================================================
-0x380    Reassembly abort                     Packets dropped for ``tuser``
-0x381    Reassembly over-length               Packets dropped for more than 9,216 datagram bytes
-0x382    Reassembly truncated                 Packets shorter than their IP length
-0x383    Reassembly length mismatch           Packets longer than their IP length
-0x384    Reassembly header                    Packets with a bad IP version, IHL or IPv4 header checksum
-0x385    Reassembly time-out                  Packets whose context timed out
-0x386    Reassembly no buffer                 Packets refused a chunk
-0x387    Reassembly write error               Packets with a failed DRAM write
-0x388    Reassembly sequence                  Fabric packets lost to a sequence gap, an early start or an ``err`` cell
-0x389    Reassembly uncorrectable error       Packets dropped for an uncorrectable error in a reassembly RAM
-0x38A    Fabric receive overflow              Cells dropped because the fabric receive FIFO was full
-0x390    Route miss                           Ingress packets without a route, dropped by ``NOROUTE_ACTION``
-0x391    Route action drop                    Ingress packets dropped by a route action
-0x392    Lookup exception                     Packets with a failed lookup or multicast table read, dropped by ``EXCEPTION_ACTION``
-0x393    Processor command drop               Processor packets with ``cmd`` 3, dropped after their credits were applied
-0x394    Classification drop                  Packets dropped by a classification action
-0x395    Reorder record error                 Packets lost to an uncorrectable reorder record
-0x396    Multicast group error                Packets whose multicast group word was uncorrectable
-0x397    Copy list error                      Packets whose copy list block was uncorrectable
-0x398    Monitor copy left out                Monitor copies left out because the packet already had 16 copies
-0x3A0    Admission, queue limit               Arrivals discarded at the queue's packet limit
-0x3A1    Admission, class limit               Arrivals discarded at the admission class's chunk limit
-0x3A2    Admission, descriptor reserve        Arrivals discarded by the descriptor reserve
-0x3A3    Admission, chunk reserve             Arrivals discarded by a channel's chunk reserve
-0x3A4    Best-effort push-out                 Packets removed by push-out
-0x3A5    Descriptor error                     Packets lost to an uncorrectable descriptor word
-0x3A6    Link error                           Queues flushed after an uncorrectable link word
-0x3A7    Leaked descriptors                   Descriptors counted as leaked by the queue manager
-0x3A8    Leaked chunks, queue manager         Chunks counted as leaked by the queue manager
-0x3B0    Admission discards, class ``a``      Arrivals of admission class ``a`` discarded for any reason, with their bytes, at 0x3B0 + ``a``
-0x3B8    Leaked chunks, buffer manager        Chunks counted as leaked by the buffer manager (``LEAKED`` keeps the total)
-0x3B9    Ring write error                     Free-list ring write error responses
-0x3BA    Ring read error                      Free-list ring read error responses
-0x3BB    Zero-count release                   Counted releases that found a copy count of zero
-0x3BC    DRAM read error, channel ``c``       Read beats with SLVERR or DECERR, at 0x3BC + ``c``
-0x3BE    DRAM write error, channel ``c``      Write responses with SLVERR or DECERR, at 0x3BE + ``c``
-0x3C0    Processor window credit error        Window credits beyond the packets outstanding on their queue
-0x3C1    Control cell lost                    Rate-exchange control cells replaced before they were sent
-0x3C2    Line packet sent bad                 Line packets sent with ``tuser`` set
-0x3C3    Processor packet sent bad            Processor packets sent with ``tuser`` set
-0x3C4    Fabric packet sent bad               Fabric packets sent with ``err`` set in their cells
-0x3C5    Parked packet lost                   Parked packets dropped for an uncorrectable error in the parked state
-=======  ===================================  ==================================================================
+=====  ===============================  =====================================================================================  =============================================
+Index  Counter                          Counted                                                                                Bytes
+=====  ===============================  =====================================================================================  =============================================
+0x380  Reassembly abort                 Packets dropped for ``tuser``                                                          None
+0x381  Reassembly over-length           Packets dropped for more than 9,216 datagram bytes                                     None
+0x382  Reassembly truncated             Packets shorter than their IP length                                                   None
+0x383  Reassembly length mismatch       Packets longer than their IP length                                                    None
+0x384  Reassembly header                Packets with a bad IP version, IHL or IPv4 header checksum                             None
+0x385  Reassembly time-out              Packets whose context timed out                                                        None
+0x386  Reassembly no buffer             Packets refused a chunk                                                                None
+0x387  Reassembly write error           Packets with a failed DRAM write                                                       None
+0x388  Reassembly sequence              Fabric packets lost to a sequence gap, an early start or an ``err`` cell               None
+0x389  Reassembly uncorrectable error   Packets dropped for an uncorrectable error in a reassembly RAM                         None
+0x38A  Fabric receive overflow          Cells dropped because the fabric receive FIFO was full                                 None
+0x390  Route miss                       Ingress packets without a route, dropped by ``NOROUTE_ACTION``                         ``len``
+0x391  Route action drop                Ingress packets dropped by a route action                                              ``len``
+0x392  Lookup exception                 Packets with a failed lookup or multicast table read, dropped by ``EXCEPTION_ACTION``  ``len``
+0x393  Processor command drop           Processor packets with ``cmd`` 3, dropped after their credits were applied             ``len``
+0x394  Classification drop              Packets dropped by a classification action                                             ``len``
+0x395  Reorder record error             Packets lost to an uncorrectable reorder record                                        None
+0x396  Multicast group error            Packets whose multicast group word was uncorrectable                                   None
+0x397  Copy list error                  Packets whose copy list block was uncorrectable                                        None
+0x398  Monitor copy left out            Monitor copies left out because the packet already had 16 copies                       None
+0x3A0  Admission, queue limit           Arrivals discarded at the queue's packet limit                                         ``len``
+0x3A1  Admission, class limit           Arrivals discarded at the admission class's chunk limit                                ``len``
+0x3A2  Admission, descriptor reserve    Arrivals discarded by the descriptor reserve                                           ``len``
+0x3A3  Admission, chunk reserve         Arrivals discarded by a channel's chunk reserve                                        ``len``
+0x3A4  Best-effort push-out             Packets removed by push-out                                                            ``len``, none for an uncorrectable descriptor
+0x3A5  Descriptor error                 Packets lost to an uncorrectable descriptor word                                       None
+0x3A6  Link error                       Queues flushed after an uncorrectable link word                                        None
+0x3A7  Leaked descriptors               Descriptors counted as leaked by the queue manager                                     None
+0x3A8  Leaked chunks, queue manager     Chunks counted as leaked by the queue manager                                          None
+0x3B0  Admission discards, class ``a``  Arrivals of admission class ``a`` discarded for any reason, at 0x3B0 + ``a``           ``len``
+0x3B8  Leaked chunks, buffer manager    Chunks counted as leaked by the buffer manager (``LEAKED`` keeps the total)            None
+0x3B9  Ring write error                 Free-list ring write error responses                                                   None
+0x3BA  Ring read error                  Free-list ring read error responses                                                    None
+0x3BB  Zero-count release               Counted releases that found a copy count of zero                                       None
+0x3BC  DRAM read error, channel ``c``   Read beats with SLVERR or DECERR, at 0x3BC + ``c``                                     None
+0x3BE  DRAM write error, channel ``c``  Write responses with SLVERR or DECERR, at 0x3BE + ``c``                                None
+0x3C0  Processor window credit error    Window credits beyond the packets outstanding on their queue                           None
+0x3C1  Control cell lost                Rate-exchange control cells replaced before they were sent                             None
+0x3C2  Line packet sent bad             Line packets sent with ``tuser`` set                                                   Bytes sent, ``len``
+0x3C3  Processor packet sent bad        Processor packets sent with ``tuser`` set                                              Bytes sent, ``len`` + 16
+0x3C4  Fabric packet sent bad           Fabric packets sent with ``err`` set in their cells                                    None
+0x3C5  Parked packet lost               Parked packets dropped for an uncorrectable error in the parked state                  None
+=====  ===============================  =====================================================================================  =============================================
 
 The other indices below 0x800 are free. An update with an index of 0x800 or more is not
 counted and adds one to ``STAT_BAD_INDEX``.
 
-The resolution unit, the memory port and the buffer manager no longer keep
-registers for these counts. The reassembly ``DROP_*`` and ``FAB_OVERFLOW``
-registers, the queue manager's ``DROP_*_COUNT``, ``PUSHOUT_COUNT``,
-``DESC_ERR_COUNT``, ``LINK_ERR_COUNT`` and ``LEAK_*_COUNT``, the line
-scheduler's ``EXCESS_CREDITS``, the fabric scheduler's ``CTRL_LOST`` and the
-error counters of output segmentation still count beside the engine. The ECC
-counts and first error address of the control block stay where they are.
+No unit keeps a register for these counts, with four exceptions that still
+count beside the engine: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT`` and
+``LEAK_DESC_COUNT`` of the queue manager, and ``PARK_LOST`` of output
+segmentation. The occupancy and free counts of the units (``LEAKED`` of the
+buffer manager, ``LEAKED_DESC`` and ``FREE_DESC`` of the queue manager, for
+instance) are state, not event counts, and stay where they are, because you
+read them at quiescence to account for every chunk and descriptor. The ECC
+counts and first error address of the control block stay as well.
 
 Rates
 ^^^^^
@@ -437,7 +440,9 @@ any 840 cycles it gives the merge at least 80 cycles, one for each unit
 counter, so a pending count waits at most 840 cycles. A unit reports at most
 six packets of one counter per cycle, and the leaks never add up to more than
 the 65,536 chunks and 65,536 descriptors of the default build, so no pending
-count reaches its 24 bits. A source queue of a tap only fills when a bank is offered
+count reaches its 24 bits. Six packets of 9,232 bytes (the longest datagram
+and its IH) in each of 840 cycles add up to about 46.5 million bytes, below
+the 2^26 of a pending byte count. A source queue of a tap only fills when a bank is offered
 more than one update per cycle for a while, and an update that finds its queue
 full is lost and counted in ``STAT_LOST``. A pending count that would pass its
 width stops at its largest value and is counted in ``STAT_LOST`` as well,
@@ -452,7 +457,7 @@ cells per cycle), and the queue of eight absorbs the reads of a burst.
 Run                                                         Result
 ==========================================================  ==========================================================
 ``make test T=ctrl_stats_burst``                            The port taps' largest rates (about 2.2 updates per cycle over the four banks) for 20,000 cycles, then bursts of one counter from all six taps at once: no update lost
-``make test T=ctrl_stats_events``                           All 80 unit counters with 1 to 6 packets and up to 55,392 bytes in every cycle for 20,000 cycles, beside the line transmit and processor taps at their largest rates on bank 1 and counter reads with and without ``CLEAR``: every counter matches the model, ``STAT_LOST`` reads zero
+``make test T=ctrl_stats_events``                           All 80 unit counters with 1 to 6 packets and up to 55,392 bytes in every cycle for 20,000 cycles, the last 5,000 at 6 packets and 55,392 bytes on every counter, beside the line transmit and processor taps at their largest rates on bank 1 and counter reads with and without ``CLEAR``: every counter matches the model, ``STAT_LOST`` reads zero
 ==========================================================  ==========================================================
 
 Reading counters

@@ -485,6 +485,14 @@ module tb_stats;
     end
   endtask
 
+  // Six packets of the longest length on one counter, the most that a unit reports in a cycle
+  function automatic mzp_stat_evt_t largest_evt();
+    mzp_stat_evt_t one;
+    one.packets = STAT_EVT_PKTS_W'(6);
+    one.bytes   = STAT_EVT_BYTES_W'(6 * (MAX_PKT_BYTES + IH_BYTES));
+    return one;
+  endfunction
+
   function automatic mzp_stat_evt_t random_evt(int unsigned most_packets);
     mzp_stat_evt_t one;
     one.packets = STAT_EVT_PKTS_W'($urandom_range(1, most_packets));
@@ -506,6 +514,7 @@ module tb_stats;
     bit stop = 0;
     for (int s = 0; s < NUM_SRC; s++) gap[s] = 0;
     $display("events: %0d unit counters in every cycle for 20000 cycles beside the taps", NUM_EVT);
+    $display("events: the last 5000 cycles with the largest packet and byte counts");
     fork
       begin
         for (int c = 0; c < 20000; c++) begin
@@ -525,7 +534,9 @@ module tb_stats;
               gap[s]   = least_gap;
             end
           end
-          for (int e = 0; e < NUM_EVT; e++) cycle_evt[e] = random_evt(6);
+          for (int e = 0; e < NUM_EVT; e++) begin
+            cycle_evt[e] = (c < 15000) ? random_evt(6) : largest_evt();
+          end
           offer(valid, u);
           offer_events(cycle_evt);
         end
