@@ -162,6 +162,75 @@ def read_block(path, bases):
     return block
 
 
+COUNTER_HEADER = ["index", "count", "counter", "bytes", "description"]
+COUNTER_BYTES = {"NONE": 0, "LEN": 1, "SENT": 2}
+STAT_INDEX_END = 0x800
+STATS_PKG_RE = re.compile(r"localparam\s+(?:int\s+unsigned|logic\s*\[[^\]]*\])\s+"
+                          r"(STAT_EVT_BASE|EVT_[A-Z0-9_]+)\s*=\s*(?:\d+'h)?([0-9A-Fa-f]+)\s*;")
+
+
+class Counter:
+    def __init__(self, name, index, count, kind, description):
+        self.name = name
+        self.index = index
+        self.count = count
+        self.kind = kind
+        self.description = description
+
+
+def read_unit_events(package):
+    """Event numbers of the unit counters and their base index, from the statistics package."""
+    events = {}
+    base = None
+    for name, value in STATS_PKG_RE.findall(package.read_text()):
+        if name == "STAT_EVT_BASE":
+            base = int(value, 16)
+        else:
+            events[name[len("EVT_"):]] = int(value, 10)
+    if base is None:
+        raise RegError(f"{package}: no STAT_EVT_BASE")
+    return base, events
+
+
+def read_counters(path, package):
+    """The statistics counter map, checked against the event numbers of the RTL."""
+    base, events = read_unit_events(package)
+    counters = []
+    taken = {}
+    with path.open(newline="") as handle:
+        rows = list(csv.reader(handle))
+    if not rows or rows[0] != COUNTER_HEADER:
+        raise RegError(f"{path}: the header must be {','.join(COUNTER_HEADER)}")
+    for number, row in enumerate(rows[1:], start=2):
+        where = f"{path}:{number}"
+        if len(row) != len(COUNTER_HEADER):
+            raise RegError(f"{where}: {len(row)} columns, expected {len(COUNTER_HEADER)}")
+        index = parse_int(row[0], where)
+        count = parse_int(row[1], where)
+        name = row[2]
+        kind = row[3]
+        if not NAME_RE.match(name) or count < 1:
+            raise RegError(f"{where}: bad counter name or count")
+        if kind not in COUNTER_BYTES:
+            raise RegError(f"{where}: bytes must be one of {', '.join(COUNTER_BYTES)}")
+        if index + count > STAT_INDEX_END:
+            raise RegError(f"{where}: {name} runs past the counter map")
+        for word in range(index, index + count):
+            if word in taken:
+                raise RegError(f"{where}: {name} overlaps {taken[word]} at 0x{word:03X}")
+            taken[word] = name
+        if base <= index < base + 0x80:
+            if name not in events:
+                raise RegError(f"{where}: the statistics package has no EVT_{name}")
+            if base + events[name] != index:
+                raise RegError(f"{where}: EVT_{name} places {name} at 0x{base + events[name]:03X}")
+        counters.append(Counter(name, index, count, kind, row[4]))
+    missing = sorted(set(events) - {counter.name for counter in counters})
+    if missing:
+        raise RegError(f"{path}: no row for the unit counters {', '.join(missing)}")
+    return counters
+
+
 def check_overlaps(block):
     words = {}
     names = set()
@@ -192,7 +261,7 @@ def banner_lines(sources):
     return lines
 
 
-def write_header(blocks, path, sources):
+def write_header(blocks, counters, path, sources):
     out = ["/*"]
     out += [f" * {line}" for line in banner_lines(sources)]
     out += [" */", "", "#ifndef MZP_REGS_H", "#define MZP_REGS_H", ""]
@@ -214,6 +283,17 @@ def write_header(blocks, path, sources):
             for field in register.fields:
                 out.append(f"#define {prefix}_{field.name.upper()}_SHIFT {field.lsb}u")
                 out.append(f"#define {prefix}_{field.name.upper()}_MASK 0x{field.mask:08X}u")
+    out += ["", "/* Statistics counter map: each pair's index, and what its byte count holds */"]
+    for kind, value in COUNTER_BYTES.items():
+        out.append(f"#define MZP_STAT_BYTES_{kind} {value}u")
+    for counter in counters:
+        prefix = f"MZP_STAT_{counter.name}"
+        if counter.count == 1:
+            out.append(f"#define {prefix} 0x{counter.index:03X}u")
+        else:
+            out.append(f"#define {prefix}(n) (0x{counter.index:03X}u + (n))")
+            out.append(f"#define {prefix}_COUNT {counter.count}u")
+        out.append(f"#define {prefix}_BYTES MZP_STAT_BYTES_{counter.kind}")
     out += ["", "#endif", ""]
     seen = set()
     for line in out:
@@ -323,6 +403,9 @@ def main():
             print(f"gen_regs: reading {path.relative_to(root)}", flush=True)
             blocks.append(read_block(path, bases))
         blocks.sort(key=lambda block: block.base)
+        counter_path = root / "doc" / "regs" / "counters" / "stats.csv"
+        print(f"gen_regs: reading {counter_path.relative_to(root)}", flush=True)
+        counters = read_counters(counter_path, root / "rtl" / "ctrl" / "mzp_stats_pkg.sv")
         for first, second in zip(blocks, blocks[1:]):
             if first.base == second.base:
                 raise RegError(f"{first.path} and {second.path} share base 0x{first.base:04X}")
@@ -331,8 +414,12 @@ def main():
         return 1
 
     sources = ["doc/regs/*.csv"]
+    header_sources = sources + ["doc/regs/counters/stats.csv"]
     outputs = [
-        (root / "sw" / "mzp_regs.h", lambda path: write_header(blocks, path, sources)),
+        (
+            root / "sw" / "mzp_regs.h",
+            lambda path: write_header(blocks, counters, path, header_sources),
+        ),
         (root / "doc" / "registers.rst", lambda path: write_rst(blocks, path, sources)),
     ]
     for block in blocks:
@@ -350,6 +437,7 @@ def main():
         print(f"gen_regs: wrote {path.relative_to(root)}")
     total = sum(len(block.registers) for block in blocks)
     print(f"gen_regs: {len(blocks)} blocks, {total} registers, no overlaps")
+    print(f"gen_regs: {len(counters)} statistics counter groups, matching the event numbers")
     return 0
 
 

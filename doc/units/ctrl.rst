@@ -412,6 +412,14 @@ Index  Counter                          Counted                                 
 0x3C5  Parked packet lost               Parked packets dropped for an uncorrectable error in the parked state                  None
 =====  ===============================  =====================================================================================  =============================================
 
+The register header gives every counter of the map as ``MZP_STAT_`` and its
+event name (``MZP_STAT_QM_PUSHOUT`` is 0x3A4, for instance, and a group such as
+``MZP_STAT_QM_ADMIT_CLASS(n)`` takes its number), and what its byte count holds
+as ``MZP_STAT_<name>_BYTES`` (``NONE``, ``LEN``, or ``SENT`` for the bytes that
+the port carried). The header is generated from the counter map description
+beside the register descriptions, and the generator refuses a map whose unit
+counters differ from the event numbers of ``mzp_stats_pkg``.
+
 The other indices below 0x800 are free. An update with an index of 0x800 or more is not
 counted and adds one to ``STAT_BAD_INDEX``.
 
