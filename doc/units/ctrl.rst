@@ -408,12 +408,13 @@ Index  Counter                          Counted                                 
 0x3C1  Control cell lost                Rate-exchange control cells replaced before they were sent                             None
 0x3C2  Line packet sent bad             Line packets sent with ``tuser`` set                                                   Bytes sent, ``len``
 0x3C3  Processor packet sent bad        Processor packets sent with ``tuser`` set                                              Bytes sent, ``len`` + 16
-0x3C4  Fabric packet sent bad           Fabric packets sent with ``err`` set in their cells                                    None
+0x3C4  Fabric packet sent bad           Fabric packets sent with ``err`` set in their cells                                    ``len``
 0x3C5  Parked packet lost               Parked packets dropped for an uncorrectable error in the parked state                  None
 =====  ===============================  =====================================================================================  =============================================
 
-The register header gives every counter of the map as ``MZP_STAT_`` and its
-event name (``MZP_STAT_QM_PUSHOUT`` is 0x3A4, for instance, and a group such as
+The register header gives the index of every counter of the map as
+``MZP_STAT_<name>``, with the event name for a unit counter
+(``MZP_STAT_QM_PUSHOUT`` is 0x3A4, for instance, and a group such as
 ``MZP_STAT_QM_ADMIT_CLASS(n)`` takes its number), and what its byte count holds
 as ``MZP_STAT_<name>_BYTES`` (``NONE``, ``LEN``, or ``SENT`` for the bytes that
 the port carried). The header is generated from the counter map description

@@ -365,7 +365,9 @@ Register          Offset  Access  Meaning
 
 Counters are 32 bits and wrap. A register access is answered one cycle after
 the request. The packets sent bad are counted by the statistics engine alone,
-in the unit counters 0x3C2 (line), 0x3C3 (processor) and 0x3C4 (fabric), and
+in the unit counters 0x3C2 (line), 0x3C3 (processor) and 0x3C4 (fabric), with
+the bytes that a line or processor packet carried on its port and the ``len``
+of a fabric packet, and
 their old offsets 0x018, 0x024 and 0x030 answer with SLVERR. ``PARK_LOST`` is
 also counted in 0x3C5.
 

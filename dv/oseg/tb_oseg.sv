@@ -599,7 +599,10 @@ module tb_oseg;
     if (mem_hold) fab_accepted.push_back(copy);
     if (!follow) fab_last_accepted = copy;
     model_count[CNT_FAB_PKTS]++;
-    if (packet.first_bad_beat >= 0) model_count[CNT_FAB_ERRORS]++;
+    if (packet.first_bad_beat >= 0) begin
+      model_count[CNT_FAB_ERRORS]++;
+      model_bad_bytes[CNT_FAB_ERRORS] += packet.len;
+    end
   endfunction
 
   // Check one fabric cell against the receiver's rules
@@ -1186,7 +1189,10 @@ module tb_oseg;
              copy.head);
     commands_total--;
     model_count[CNT_FAB_PKTS]--;
-    if (copy.first_bad_beat >= 0) model_count[CNT_FAB_ERRORS]--;
+    if (copy.first_bad_beat >= 0) begin
+      model_count[CNT_FAB_ERRORS]--;
+      model_bad_bytes[CNT_FAB_ERRORS] -= copy.total - IH_BYTES;
+    end
     park_lost_expected++;
     uncorr_expected[RAM_PARK]++;
   endfunction
@@ -1624,7 +1630,10 @@ module tb_oseg;
     if (fab_accepted.size() != first + NUM_JOBS) fail("job queue packets not all accepted");
     queue_test_packets = NUM_JOBS;
     for (int i = first + JOB_PREFETCH; i < fab_accepted.size(); i++) begin
-      if (fab_accepted[i].first_bad_beat < 0) model_count[CNT_FAB_ERRORS]++;
+      if (fab_accepted[i].first_bad_beat < 0) begin
+        model_count[CNT_FAB_ERRORS]++;
+        model_bad_bytes[CNT_FAB_ERRORS] += fab_accepted[i].total - IH_BYTES;
+      end
       fab_accepted[i].first_bad_beat = 0;
       uncorr_expected[RAM_JOBS]++;
     end
@@ -1923,6 +1932,8 @@ module tb_oseg;
     $display("oseg_%s: bad packets reported, line %0d (%0d bytes), processor %0d (%0d bytes)",
              test_name, stat_count[CNT_LINE_ERRORS], stat_bytes[CNT_LINE_ERRORS],
              stat_count[CNT_PROC_ERRORS], stat_bytes[CNT_PROC_ERRORS]);
+    $display("oseg_%s: bad fabric packets reported, %0d (%0d bytes)", test_name,
+             stat_count[CNT_FAB_ERRORS], stat_bytes[CNT_FAB_ERRORS]);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       if (stat_bytes[i] != model_bad_bytes[i]) begin
         fail($sformatf(

@@ -208,6 +208,7 @@ module mzp_oseg #(
   logic fab_evt_pkt;
   logic fab_evt_cell;
   logic fab_evt_err;
+  mzp_len_t fab_evt_err_len;
   logic fab_evt_ctrl;
   logic fab_evt_park;
   logic fab_evt_lost;
@@ -258,7 +259,7 @@ module mzp_oseg #(
     end
   end
 
-  // Report the bad packets to the statistics, the line and processor ones with their bytes
+  // Report the bad packets to the statistics with their bytes
   always_comb begin
     stat_line_err = '0;
     stat_proc_err = '0;
@@ -268,6 +269,7 @@ module mzp_oseg #(
     stat_proc_err.packets = STAT_EVT_PKTS_W'(proc_evt_err);
     if (line_evt_err) stat_line_err.bytes = line_total;
     if (proc_evt_err) stat_proc_err.bytes = proc_total;
+    if (fab_evt_err) stat_fab_err.bytes = STAT_EVT_BYTES_W'(fab_evt_err_len);
     stat_fab_err.packets   = STAT_EVT_PKTS_W'(fab_evt_err);
     stat_park_lost.packets = STAT_EVT_PKTS_W'(fab_evt_lost);
   end
@@ -487,7 +489,8 @@ module mzp_oseg #(
       .evt_cell          (fab_evt_cell),
       .evt_ctrl          (fab_evt_ctrl),
       .evt_pkt           (fab_evt_pkt),
-      .evt_err           (fab_evt_err)
+      .evt_err           (fab_evt_err),
+      .evt_err_len       (fab_evt_err_len)
   );
 
   // Chain walks, one per stream

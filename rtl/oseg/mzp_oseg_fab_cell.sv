@@ -75,10 +75,11 @@ module mzp_oseg_fab_cell #(
     output RELEASE_T rel,
 
     // Counter events
-    output logic evt_cell,
-    output logic evt_ctrl,
-    output logic evt_pkt,
-    output logic evt_err
+    output logic              evt_cell,
+    output logic              evt_ctrl,
+    output logic              evt_pkt,
+    output logic              evt_err,
+    output mzp_pkg::mzp_len_t evt_err_len
 );
 
   import mzp_pkg::*;
@@ -96,6 +97,7 @@ module mzp_oseg_fab_cell #(
   typedef struct packed {
     logic bad;
     logic [CELL_ID_W-1:0] cell_id;
+    mzp_len_t len;
     RELEASE_T rel;
   } rel_wait_t;
 
@@ -427,6 +429,7 @@ module mzp_oseg_fab_cell #(
     rel_in.cell_id = cell_count_next + CELL_ID_W'(final_pos >= COUNT_W'(4));
     rel_in.rel.head = job.desc.head;
     rel_in.rel.nchunks = job.desc.nchunks;
+    rel_in.len = job.desc.len;
   end
 
   mzp_fifo #(
@@ -452,6 +455,7 @@ module mzp_oseg_fab_cell #(
   assign evt_ctrl = ctrl_take;
   assign evt_pkt = rel_valid && rel_ready;
   assign evt_err = rel_valid && rel_ready && rel_head.bad;
+  assign evt_err_len = rel_head.len;
 
   // The tag queue is never offered more than tag_ready allows
   assign unused_ok = ^{pkt_bytes, final_quad, tag_in_ready};
