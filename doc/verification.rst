@@ -134,7 +134,7 @@ Test                         Result
 ``top_ram_errors_queue``     Seeds 1 and 2 pass. On seed 1, 94 packets (157 chunks)
                              lost, counted as 5 in ``DESC_ERR_COUNT`` and 89 in
                              ``LEAK_DESC_COUNT`` after 6 link flushes, and
-                             ``LEAK_CHUNK_COUNT`` is 157. On seed 2, 66 packets and 138
+                             the leaked chunks counted were 157. On seed 2, 66 packets and 138
                              chunks, 3 and 63 after 3 flushes
 ``top_ram_errors_uncorr``    Seeds 1 and 2 pass. On seed 1, 410 packets lost or held
                              and 410 counted by the units, and 3 copies marked bad. On
@@ -500,7 +500,7 @@ Test                           What it covers
                                reopened by a credit-only packet, by credits riding on a
                                datagram and by ``PROC_CREDIT``, then given credits
                                beyond its count. Departures, ``PROC_OUTSTANDING``,
-                               ``EXCESS_CREDITS``, ``PROC_CREDITS`` and
+                               the excess credits counted, ``PROC_CREDITS`` and
                                ``CREDIT_EVENTS`` against the window model at every step
 ``top_sched_alternating``      A flow alternating 9,216- and 64-byte packets
                                (``inv_weight`` 5,000) beside two flows of 64 to 1,500
