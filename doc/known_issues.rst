@@ -22,7 +22,8 @@ Failing tests
        when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
        calendar pop and a reinsert. The fabric output now passes its check: 9.51 Gb/s over the
        run, with its last packet 745 cycles after the last input, up from 8.59 Gb/s before the
-       fabric scheduler overlapped the bursts of two VOQs.
+       fabric scheduler overlapped the bursts of two VOQs. Verilator gave 5.71 Gb/s on the line
+       and 9.58 Gb/s to the fabric, with the last packet 679 cycles after the last input.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
@@ -38,6 +39,7 @@ Failing tests
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 5.71 Gb/s of 10 (simulator, seed 1). The fabric output
        passes its check at 9.56 Gb/s, with its last packet 710 cycles after the last input.
+       Verilator gave 5.71 Gb/s and 9.59 Gb/s, with the last packet 666 cycles late.
    * - ``top_full_line_129``
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
