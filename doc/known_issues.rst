@@ -29,12 +29,6 @@ Failing tests
        reserved packet needs a calendar pop and a reinsert, the calendar carries out one command
        at a time and is busy in about 90% of the cycles, and a pop behind a flow in flight waits
        for that flow's dequeue response.
-   * - ``linesched_shaper_mixed``
-     - Fails in Verilator on seed 2 and passes on seed 1 and in the simulator. A shaped interface
-       counts its uncharged best-effort packets at the longest packet it has returned. Until it
-       has returned a long one, that estimate is short, and at 1 Gb/s with packets of 64 to
-       1,500 bytes the interface ran 2,912 bytes ahead of its rate at cycle 1,568, where one
-       packet and one refresh of tokens allow 2,320 (1.26 of it).
    * - ``fabsched_spread``
      - With every VOQ holding one packet, each burst is one packet, and the scheduler starts one
        burst per 8.0 cycles against the 4.1 that 10 Gb/s of 64-byte packets needs. A burst waits
@@ -63,13 +57,16 @@ Failing tests
        version of the test, with the interface open from the first arrival and the window
        100,000 cycles after it first sent, gave 0.78.
    * - ``top_sched_shaper``
-     - A shaped interface of best-effort traffic now holds its next decision until its bucket
-       covers the best-effort packets not yet charged, each counted at the last returned length.
-       At 4 Mb/s and 100 Mb/s the error stays within 0.08 of the allowed 0.05% plus one packet.
-       At 5 Gb/s with packets of 64 to 1,500 bytes the estimate falls short when a long packet
-       follows short ones, and the interface ended the window 1.54 of the allowance ahead of its
-       rate, 2.51 at the worst departure (simulator, seed 1). Before the hold, four packets left
-       back to back each time the bucket came back to zero.
+     - A shaped interface of best-effort traffic holds its next decision until its bucket
+       covers the best-effort packets not yet charged, each counted at the longest length that
+       the interface has returned. At 4 Mb/s and 100 Mb/s the error stays within 0.09 of the
+       allowed 0.05% plus one packet. At 5 Gb/s with packets of 64 to 1,500 bytes the interface
+       ended the window of 99,447 cycles 2,580 bytes ahead of its rate (1.35 of the allowance),
+       and 2,880 bytes ahead at the worst departure (1.51), in the simulator on seed 1. That is
+       inside the specification's one packet and one refresh round of tokens (1,520 and 4,000
+       bytes at 5 Gb/s), but the requirement's allowance leaves no room for a refresh round
+       over so short a window. An earlier run that took the last returned length gave 1.54 and
+       2.51. The run came before the estimate also took the next head's length from responses.
    * - ``top_ram_errors_corr``
      - In an earlier Verilator run of seed 2, copies of packets from fabric stream 2.3 left out
        of order in several flows while one-bit flips went into every RAM, and two RAMs missed

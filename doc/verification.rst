@@ -519,14 +519,13 @@ Test                           Result
                                the same window. The interface sent 0.14% above its
                                shaped rate over the window. Verilator passes (0.67, with
                                exact SCFQ at 1.07 on its arrivals)
-``top_sched_shaper``           Fails (known). Over the window the error was 3.3 bytes
-                               (0.039 of the allowance) at 4 Mb/s, 1,121.8 bytes (1.81)
-                               at 100 Mb/s and 56.4 bytes (0.030) at 5 Gb/s. At single
-                               departures it reached 2.93, 1.92 and 2.05 of the
-                               allowance, because each shaper sends four best-effort
-                               packets each time its bucket comes back to zero. Verilator
-                               gives 0.017, 1.82 and 0.19 over the window and 2.96,
-                               1.92 and 1.94 at single departures
+``top_sched_shaper``           Fails (known). In the simulator the error over the window
+                               was 0.008 of the allowance at 4 Mb/s, 0.032 at 100 Mb/s
+                               and 1.352 (2,580 bytes) at 5 Gb/s, and at single
+                               departures 0.019, 0.086 and 1.509. The 5 Gb/s figure is
+                               inside the specification's one packet and one refresh
+                               round of tokens. Not run in Verilator since the hold
+                               estimate changed
 ``top_sched_window``           Passes, also in Verilator. Three packets at the window, then 4, 6, 9 and 10
                                sent as the credits came in, with ``PROC_OUTSTANDING`` at
                                3 until the queue ran out, then 1 and 0, and five excess

@@ -73,19 +73,20 @@ The long-run rate is exact to the resolution of the rate field (2^-28 bytes
 per cycle). A best-effort packet is charged only when its response returns,
 so while best-effort packets of a shaped interface are uncharged, the
 scheduler makes no further decision on that interface unless its bucket
-covers every one of them. Each is counted at the length of the longest
-best-effort packet that the interface has returned since reset (9,216 bytes
-before the first) plus the framing overhead. Measured from its first
-departure, a shaped interface then runs ahead of its rate by at most one
-packet and the tokens of one refresh round, with best-effort packets of any
-mix of lengths, and reserved traffic the same, once it has returned its
-longest best-effort packet. Before that, each packet in flight that is longer
-than every packet returned before it is counted short by the difference, so
-the interface can run ahead by up to five such differences more (three
-dequeues in flight and two waiting for the port). Note that an interface that has sent
-one long best-effort packet keeps counting its short ones at that length, so
-at a high rate with short packets it can fall below its rate while it waits
-for their responses.
+covers every one of them. Each is counted at the longest best-effort length
+that the interface has seen since reset (9,216 bytes before the first) plus
+the framing overhead. A length is seen when a response returns it, and a
+cycle after a response names it as the next packet of its queue. Measured
+from its first departure, a shaped interface then runs ahead of its rate by
+at most one packet and the tokens of one refresh round, with best-effort
+packets of any mix of lengths, and reserved traffic the same, once it has
+seen its longest best-effort packet. Before that, each packet in flight that
+is longer than every length seen is counted short by the difference, so the
+interface can run further ahead by up to five such differences (three
+dequeues in flight and two waiting for the port). Note that an interface
+that has sent one long best-effort packet keeps counting its short ones at
+that length, so at a high rate with short packets it can fall below its rate
+while it waits for their responses.
 
 Fair queueing
 ~~~~~~~~~~~~~
@@ -459,7 +460,7 @@ reset              pass        pass
 reserved           pass        pass        Largest flow error 0.75 of the allowed error (0.79 in Verilator, where exact SCFQ also reaches 0.79)
 reserved_busy      pass        pass        Largest flow error 0.90 of the allowed error, where exact SCFQ reaches 1.05 (0.82 in Verilator, exact SCFQ 0.62)
 shaper             pass        pass        Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
-shaper_mixed       pass        fail        Largest lead 0.47 of one packet and one refresh of tokens (1.67 with the last returned length as the estimate), Verilator seed 2 1.26 before the longest packet was returned (a known failure)
+shaper_mixed       pass        pass        Largest lead 0.47 of one packet and one refresh of tokens (0.52 in Verilator), against 1.67 with the last returned length as the estimate and 1.26 in Verilator with the longest returned length alone
 alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
 alternating_drain  pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed (in the simulator, seeds 1, 2 and 4 fail without the floor check of span openings)
 broken             pass        pass        Both interfaces marked broken and silent, the other eight drained

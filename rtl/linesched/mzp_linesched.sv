@@ -169,6 +169,10 @@ module mzp_linesched #(
   logic [NUM_IF-1:0][LEN_W-1:0] be_len_max;
   logic [NUM_IF-1:0] be_len_known;
   logic [LEN_W-1:0] be_len_next;
+  logic [LEN_W-1:0] be_len_base;
+  logic be_len_base_seen;
+  logic be_head_valid;
+  logic [LEN_W-1:0] be_head_len;
   logic [PENDING_W+LEN_W:0] be_need;
   logic be_hold;
 
@@ -839,16 +843,23 @@ module mzp_linesched #(
   end
 
   // Hold a shaped interface's next decision while its bucket cannot pay for the best-effort
-  // packets still uncharged, each taken at the longest one the interface has returned. Without
-  // this the dequeues in flight leave together and the interface runs three packets ahead of its
-  // rate. A shorter estimate, such as the last returned length, falls short whenever a long packet
-  // follows short ones.
+  // packets still uncharged, each taken at the longest one the interface has returned or been
+  // told of as the next head of a queue. Without this the dequeues in flight leave together and
+  // the interface runs three packets ahead of its rate. A shorter estimate, such as the last
+  // returned length, falls short whenever a long packet follows short ones. The next head's
+  // length is taken a cycle after its response, to keep a second comparison off that path.
   assign be_pending_next = be_pending + PENDING_W'(be_serve) - PENDING_W'(rsp_be);
   always_comb begin
-    be_len_next = be_len_est;
+    be_len_base = be_len_est;
+    be_len_base_seen = be_len_seen;
+    if (be_head_valid && (!be_len_seen || be_head_len > be_len_est)) begin
+      be_len_base = be_head_len;
+      be_len_base_seen = 1'b1;
+    end
+    be_len_next = be_len_base;
     if (turn_start) begin
       be_len_next = be_len_known[if_pick] ? be_len_max[if_pick] : LEN_W'(MAX_PKT_BYTES);
-    end else if (rsp_be && rsp_good && (!be_len_seen || rsp.desc.len > be_len_est)) begin
+    end else if (rsp_be && rsp_good && (!be_len_base_seen || rsp.desc.len > be_len_base)) begin
       be_len_next = rsp.desc.len;
     end
   end
@@ -862,13 +873,17 @@ module mzp_linesched #(
       be_len_seen <= 1'b0;
       be_len_max <= '0;
       be_len_known <= '0;
+      be_head_valid <= 1'b0;
+      be_head_len <= '0;
       be_hold <= 1'b0;
     end else begin
+      be_head_valid <= rsp_be && rsp_good && rsp.next_valid;
+      be_head_len <= rsp.next_len;
       be_pending <= be_pending_next;
       be_len_est <= be_len_next;
       if (turn_start) begin
         be_len_seen <= be_len_known[if_pick];
-      end else if (rsp_be && rsp_good) begin
+      end else if ((rsp_be && rsp_good) || be_head_valid) begin
         be_len_seen <= 1'b1;
         be_len_max[cur_if] <= be_len_next;
         be_len_known[cur_if] <= 1'b1;
