@@ -123,7 +123,7 @@ Missed targets
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
        by 0.02 ns, the memory port and route lookup by 0.05 ns, statistics by 0.19 ns, the
        queue manager by 0.19 ns and the buffer manager by 0.26 ns. The line scheduler meets it by
-       0.016 ns since its broken-interface mark and the floor check of span openings.
+       0.09 ns since its broken-interface mark and the floor check of span openings.
        The fabric scheduler (0.02 ns), exact match (0.17 ns), resolution (0.27 ns), output
        segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns) were last
        measured before that change.

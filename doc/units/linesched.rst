@@ -370,10 +370,10 @@ not by the dequeue port.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=1 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.016 ns to spare, by the synthesis estimate of the layout.
+slow corner with 0.09 ns to spare, by the synthesis estimate of the layout.
 The latest paths run from the calendar's interface register through the
 floor comparison of a pop into the enable of a bucket-head macro. The unit
-has 201,201 cells, 32,021 of them flip-flops, of which 9,472 hold the shaper
+has 201,903 cells, 32,022 of them flip-flops, of which 9,472 hold the shaper
 tokens and 3,840 the longest best-effort length of each interface.
 
 Verification

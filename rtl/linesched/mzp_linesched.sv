@@ -169,8 +169,7 @@ module mzp_linesched #(
   logic [NUM_IF-1:0][LEN_W-1:0] be_len_max;
   logic [NUM_IF-1:0] be_len_known;
   logic [LEN_W-1:0] be_len_next;
-  logic [LEN_W-1:0] be_len_base;
-  logic be_len_base_seen;
+  logic [LEN_W-1:0] be_len_store;
   logic be_head_valid;
   logic [LEN_W-1:0] be_head_len;
   logic [PENDING_W+LEN_W:0] be_need;
@@ -847,20 +846,20 @@ module mzp_linesched #(
   // told of as the next head of a queue. Without this the dequeues in flight leave together and
   // the interface runs three packets ahead of its rate. A shorter estimate, such as the last
   // returned length, falls short whenever a long packet follows short ones. The next head's
-  // length is taken a cycle after its response, to keep a second comparison off that path.
+  // length is stored a cycle after its response and counts from the cycle after that, which keeps
+  // a second comparison off the path into the hold.
   assign be_pending_next = be_pending + PENDING_W'(be_serve) - PENDING_W'(rsp_be);
   always_comb begin
-    be_len_base = be_len_est;
-    be_len_base_seen = be_len_seen;
-    if (be_head_valid && (!be_len_seen || be_head_len > be_len_est)) begin
-      be_len_base = be_head_len;
-      be_len_base_seen = 1'b1;
-    end
-    be_len_next = be_len_base;
+    be_len_next = be_len_est;
     if (turn_start) begin
       be_len_next = be_len_known[if_pick] ? be_len_max[if_pick] : LEN_W'(MAX_PKT_BYTES);
-    end else if (rsp_be && rsp_good && (!be_len_base_seen || rsp.desc.len > be_len_base)) begin
+    end else if (rsp_be && rsp_good && (!be_len_seen || rsp.desc.len > be_len_est)) begin
       be_len_next = rsp.desc.len;
+    end
+    be_len_store = be_len_next;
+    if (!turn_start && be_head_valid && ((!be_len_seen && !(rsp_be && rsp_good)) ||
+                                         be_head_len > be_len_next)) begin
+      be_len_store = be_head_len;
     end
   end
   assign be_need = (PENDING_W + LEN_W + 1)'(be_pending_next) *
@@ -880,12 +879,12 @@ module mzp_linesched #(
       be_head_valid <= rsp_be && rsp_good && rsp.next_valid;
       be_head_len <= rsp.next_len;
       be_pending <= be_pending_next;
-      be_len_est <= be_len_next;
+      be_len_est <= be_len_store;
       if (turn_start) begin
         be_len_seen <= be_len_known[if_pick];
       end else if ((rsp_be && rsp_good) || be_head_valid) begin
         be_len_seen <= 1'b1;
-        be_len_max[cur_if] <= be_len_next;
+        be_len_max[cur_if] <= be_len_store;
         be_len_known[cur_if] <= 1'b1;
       end
       be_hold <= cur_shaped && (be_pending_next != '0) && ((cur_tokens >>> TOKEN_FRAC) < $signed(
