@@ -66,7 +66,8 @@ Failing tests
        inside the specification's one packet and one refresh round of tokens (1,520 and 4,000
        bytes at 5 Gb/s), but the requirement's allowance leaves no room for a refresh round
        over so short a window. An earlier run that took the last returned length gave 1.54 and
-       2.51. The run came before the estimate also took the next head's length from responses.
+       2.51, and taking the next head's length from responses as well left both figures as they
+       were.
    * - ``top_ram_errors_corr``
      - In an earlier Verilator run of seed 2, copies of packets from fabric stream 2.3 left out
        of order in several flows while one-bit flips went into every RAM, and two RAMs missed
