@@ -27,8 +27,7 @@ Failing tests
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
        scheduler makes one decision per 8.91 cycles (8.99 in Verilator) against 4.1. Each
        reserved packet needs a calendar pop and a reinsert, the calendar carries out one command
-       at a time and is busy in about 90% of the cycles, and a pop behind a flow in flight waits
-       for that flow's dequeue response.
+       at a time, and a pop behind a flow in flight waits for that flow's dequeue response.
    * - ``fabsched_spread``
      - With every VOQ holding one packet, each burst is one packet, and the scheduler starts one
        burst per 8.0 cycles against the 4.1 that 10 Gb/s of 64-byte packets needs. A burst waits

@@ -364,10 +364,6 @@ one command at a time, and a pop behind a flow in flight waits for that
 flow's response, so the second test misses the target of one decision in 4.1
 cycles.
 
-With the aggregates weighted, the calendar is busy in about 90% of the cycles
-(measured over the same test), so the figure is set by the command time and
-not by the dequeue port.
-
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=1 make synth-unit-linesched``) meets the 12.5 ns clock at the
 slow corner with 0.09 ns to spare, by the synthesis estimate of the layout.
