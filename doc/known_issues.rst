@@ -59,13 +59,17 @@ Failing tests
        version of the test, with the interface open from the first arrival and the window
        100,000 cycles after it first sent, gave 0.78.
    * - ``top_sched_shaper``
-     - A shaped interface of best-effort traffic now holds its next decision until its bucket
-       covers the best-effort packets not yet charged, each counted at the last returned length.
-       At 4 Mb/s and 100 Mb/s the error stays within 0.08 of the allowed 0.05% plus one packet.
-       At 5 Gb/s with packets of 64 to 1,500 bytes the estimate falls short when a long packet
-       follows short ones, and the interface ended the window 1.54 of the allowance ahead of its
-       rate, 2.51 at the worst departure (simulator, seed 1). Before the hold, four packets left
-       back to back each time the bucket came back to zero.
+     - A shaped interface of best-effort traffic holds its next decision until its bucket
+       covers the best-effort packets not yet charged, each counted at the longest length that
+       the interface has returned. At 4 Mb/s and 100 Mb/s the error stays within 0.09 of the
+       allowed 0.05% plus one packet. At 5 Gb/s with packets of 64 to 1,500 bytes the interface
+       ended the window of 99,447 cycles 2,580 bytes ahead of its rate (1.35 of the allowance),
+       and 2,880 bytes ahead at the worst departure (1.51), in the simulator on seed 1. That is
+       inside the specification's one packet and one refresh round of tokens (1,520 and 4,000
+       bytes at 5 Gb/s), but the requirement's allowance leaves no room for a refresh round
+       over so short a window. An earlier run that took the last returned length gave 1.54 and
+       2.51, and taking the next head's length from responses as well left both figures as they
+       were.
    * - ``top_ram_errors_corr``
      - In an earlier Verilator run of seed 2, copies of packets from fabric stream 2.3 left out
        of order in several flows while one-bit flips went into every RAM, and two RAMs missed
@@ -106,7 +110,7 @@ Missed targets
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
        by 0.02 ns, the memory port and route lookup by 0.05 ns, statistics by 0.19 ns, the
        queue manager by 0.19 ns and the buffer manager by 0.26 ns. The line scheduler meets it by
-       0.016 ns since its broken-interface mark and the floor check of span openings. The fabric
+       0.09 ns since its broken-interface mark and the floor check of span openings. The fabric
        scheduler met it by 0.01 ns once its bursts overlapped. Exact match (0.17 ns), resolution
        (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns)
        were last measured before the registers were shared.

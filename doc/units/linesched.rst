@@ -73,19 +73,20 @@ The long-run rate is exact to the resolution of the rate field (2^-28 bytes
 per cycle). A best-effort packet is charged only when its response returns,
 so while best-effort packets of a shaped interface are uncharged, the
 scheduler makes no further decision on that interface unless its bucket
-covers every one of them. Each is counted at the length of the longest
-best-effort packet that the interface has returned since reset (9,216 bytes
-before the first) plus the framing overhead. Measured from its first
-departure, a shaped interface then runs ahead of its rate by at most one
-packet and the tokens of one refresh round, with best-effort packets of any
-mix of lengths, and reserved traffic the same, once it has returned its
-longest best-effort packet. Before that, each packet in flight that is longer
-than every packet returned before it is counted short by the difference, so
-the interface can run ahead by up to five such differences more (three
-dequeues in flight and two waiting for the port). Note that an interface that has sent
-one long best-effort packet keeps counting its short ones at that length, so
-at a high rate with short packets it can fall below its rate while it waits
-for their responses.
+covers every one of them. Each is counted at the longest best-effort length
+that the interface has seen since reset (9,216 bytes before the first) plus
+the framing overhead. A length is seen when a response returns it, and a
+cycle after a response names it as the next packet of its queue. Measured
+from its first departure, a shaped interface then runs ahead of its rate by
+at most one packet and the tokens of one refresh round, with best-effort
+packets of any mix of lengths, and reserved traffic the same, once it has
+seen its longest best-effort packet. Before that, each packet in flight that
+is longer than every length seen is counted short by the difference, so the
+interface can run further ahead by up to five such differences (three
+dequeues in flight and two waiting for the port). Note that an interface
+that has sent one long best-effort packet keeps counting its short ones at
+that length, so at a high rate with short packets it can fall below its rate
+while it waits for their responses.
 
 Fair queueing
 ~~~~~~~~~~~~~
@@ -364,16 +365,12 @@ one command at a time, and a pop behind a flow in flight waits for that
 flow's response, so the second test misses the target of one decision in 4.1
 cycles.
 
-With the aggregates weighted, the calendar is busy in about 90% of the cycles
-(measured over the same test), so the figure is set by the command time and
-not by the dequeue port.
-
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=1 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.016 ns to spare, by the synthesis estimate of the layout.
+slow corner with 0.09 ns to spare, by the synthesis estimate of the layout.
 The latest paths run from the calendar's interface register through the
 floor comparison of a pop into the enable of a bucket-head macro. The unit
-has 201,201 cells, 32,021 of them flip-flops, of which 9,472 hold the shaper
+has 201,903 cells, 32,022 of them flip-flops, of which 9,472 hold the shaper
 tokens and 3,840 the longest best-effort length of each interface.
 
 Verification
@@ -460,7 +457,7 @@ reset              pass        pass
 reserved           pass        pass        Largest flow error 0.75 of the allowed error (0.79 in Verilator, where exact SCFQ also reaches 0.79)
 reserved_busy      pass        pass        Largest flow error 0.90 of the allowed error, where exact SCFQ reaches 1.05 (0.82 in Verilator, exact SCFQ 0.62)
 shaper             pass        pass        Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
-shaper_mixed       pass        fail        Largest lead 0.47 of one packet and one refresh of tokens (1.67 with the last returned length as the estimate), Verilator seed 2 1.26 before the longest packet was returned (a known failure)
+shaper_mixed       pass        pass        Largest lead 0.47 of one packet and one refresh of tokens (0.52 in Verilator), against 1.67 with the last returned length as the estimate and 1.26 in Verilator with the longest returned length alone
 alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
 alternating_drain  pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed (in the simulator, seeds 1, 2 and 4 fail without the floor check of span openings)
 broken             pass        pass        Both interfaces marked broken and silent, the other eight drained
