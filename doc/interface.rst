@@ -468,7 +468,9 @@ A correctable error is corrected and counted and is otherwise invisible. An
 uncorrectable error in a table lookup turns the lookup into an exception, which
 sends the packet to processor queue 0 or drops it as ``EXCEPTION_ACTION``
 says. An uncorrectable error in descriptor memory drops that packet, and one in
-a queue link drops the rest of that queue. An uncorrectable error in a chunk
+a queue link drops the rest of that queue. One in a queue's state breaks that
+queue until the next reset: it takes no arrivals, returns no packets and keeps
+what it held, and no other queue is affected. An uncorrectable error in a chunk
 link marks every copy that reads past it bad, as a DRAM read error does, and
 the release of the chain counts the chunks behind the link as leaked. Resources
 that became unreachable are counted as leaked and come back with the next

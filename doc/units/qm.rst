@@ -144,6 +144,7 @@ Admission
 
 An arrival is checked in this order, and the first failing check discards it:
 
+#. The queue is not broken (see `Broken queues`_).
 #. The queue holds fewer packets than its packet limit (a limit of 0 means no
    limit).
 #. The queue's admission class holds fewer chunks than ``CLASS_LIMITn``.
@@ -220,10 +221,49 @@ cycle after its response or release is presented.
 
 At every cycle the free, queued and leaked descriptors add up to the build's
 descriptor count (``FREE_DESC``, ``QUEUED_DESC`` and ``LEAKED_DESC``). These
-three registers and ``CLASS_OCCn`` show the state of two cycles earlier. An
-uncorrectable word in the queue state or the interface counts is reported
-through ``ram_err`` only, and the state of that queue is undefined until the
-next reset.
+three registers and ``CLASS_OCCn`` show the state of two cycles earlier.
+
+Broken queues
+~~~~~~~~~~~~~
+
+A queue breaks when a slot reads one of its queue state words (enqueue side
+or dequeue side) and the word is uncorrectable. An uncorrectable interface
+count word breaks the four best-effort queues of that interface. A read is
+not counted when a write still in the pipeline replaces the word, because the
+slot then uses the written state. A broken queue stays broken until the next
+reset, and while it is broken:
+
+* Every arrival to it is discarded, released at once like any other discard,
+  and counted in ``DROP_BROKEN_COUNT``. The discard raises ``IRQ_QM_DROP`` but
+  is not sent to the statistics engine as an admission-class discard, because
+  the class may be lost with the word.
+* A scheduler's dequeue finds it empty and gets the "Queue was empty"
+  response, which is counted in ``DEQ_EMPTY_COUNT``. A scheduler takes this
+  response as the queue having become empty, so it waits on the queue no
+  longer. A push-out drop of it removes nothing.
+* A broken VOQ is reported with a backlog of 0 in each slot that meets it.
+* The packets that it held are never returned or released. The word that gave
+  their number may be lost, so they are not counted as leaked: their
+  descriptors stay in ``QUEUED_DESC``, and their chunks stay in the class
+  count (``CLASS_OCCn``) of the class that the queue had when it broke and in
+  the best-effort total of its interface. These chunks therefore still count
+  against ``CLASS_LIMITn`` and ``BE_LIMIT``, as they still fill the buffer,
+  whose chains hold them until the reset. ``LEAKED_DESC`` and the leak
+  counters do not include them. A push-out may still choose a broken
+  best-effort queue, and then removes nothing.
+
+Nothing else changes. Other queues, the free list and the counts of other
+classes are carried on as if the broken queue had received no further
+requests. A table write still sets the configuration of a broken queue, and a
+table read returns undefined configuration and occupancy for it.
+
+The slot that finds a bad word marks the queue in the queue state word that
+its own side writes. That word is rewritten with a valid code and a broken
+bit, at C for the enqueue side and at D for the dequeue side. A bad word of
+the other side stays bad in the RAM until that side's next slot of the queue
+rewrites it, and each read until then is reported through ``ram_err`` again.
+The mark of an interface is held in one register bit per interface, and its
+count word stays bad until the reset.
 
 Queue configuration table
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -314,6 +354,7 @@ sustained     One enqueue and one dequeue per cycle, measured
 reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
 barrier       Barriers on the idle unit and between table reads under traffic, answered after every earlier table access and within seven cycles
 backlog       VOQ byte backlogs under mixed traffic and one VOQ filled past 2^24 bytes with 9,216-byte packets, then partly emptied
+qstate        Two-bit flips in enqueue-side, dequeue-side and both queue state words of queues with packets and in interface count words, with push-out on, each breaking the queues the model is told about, and one-bit flips in other queues' words
 ============  =================================================================
 
 Each test runs at the SMALL build in both simulators, on seeds 1 and 2

@@ -25,7 +25,8 @@ package mzp_qm_model_pkg;
   localparam int C_LINK_ERR = 9;
   localparam int C_LEAK_DESC = 10;
   localparam int C_LEAK_CHUNK = 11;
-  localparam int NUM_CNT = 12;
+  localparam int C_DROP_BROKEN = 12;
+  localparam int NUM_CNT = 13;
 
   class qm_pkt;
     mzp_desc_t desc;
@@ -40,6 +41,10 @@ package mzp_qm_model_pkg;
     int qlimit[];
     int qclass[];
     int drop_idx[];
+    bit broken[];
+    int stuck_chunks[];
+    int broken_deqs;
+    int broken_drops;
     int class_occ[8];
     int class_limit[8];
     int be_limit;
@@ -74,6 +79,8 @@ package mzp_qm_model_pkg;
       qlimit = new[num_q];
       qclass = new[num_q];
       drop_idx = new[num_if];
+      broken = new[num_q];
+      stuck_chunks = new[num_q];
       reset();
     endfunction
 
@@ -83,7 +90,11 @@ package mzp_qm_model_pkg;
         qs[q].delete();
         qlimit[q] = 0;
         qclass[q] = 0;
+        broken[q] = 0;
+        stuck_chunks[q] = 0;
       end
+      broken_deqs  = 0;
+      broken_drops = 0;
       foreach (drop_idx[i]) drop_idx[i] = 0;
       foreach (class_occ[c]) begin
         class_occ[c]   = 0;
@@ -166,6 +177,7 @@ package mzp_qm_model_pkg;
       rsp.qid = qid;
       has_evt = 0;
       flush = 0;
+      if (broken[q]) broken_deqs++;
       if (qs[q].size() == 0) begin
         rsp.err = 1'b1;
         if (port >= 0) begin
@@ -231,6 +243,12 @@ package mzp_qm_model_pkg;
       q = flat(enq.qid);
       cls = qclass[q];
       has_evt = 0;
+      if (broken[q]) begin
+        cnt[C_DROP_BROKEN]++;
+        broken_drops++;
+        exp_rel.push_back(release_of(enq.desc));
+        return;
+      end
       if (qlimit[q] != 0 && qs[q].size() >= qlimit[q]) begin
         cnt[C_DROP_QLIMIT]++;
         admit_pkts[cls]++;
@@ -267,7 +285,8 @@ package mzp_qm_model_pkg;
         ifc   = int'(enq.qid.index) / 4;
         total = 0;
         for (int k = 0; k < 4; k++) begin
-          lens[k] = chunks_of(be_base + ifc * 4 + k);
+          lens[k] = broken[be_base+ifc*4+k] ? stuck_chunks[be_base+ifc*4+k] :
+              chunks_of(be_base + ifc * 4 + k);
           total += lens[k];
         end
         if (total >= be_limit) begin
@@ -382,6 +401,15 @@ package mzp_qm_model_pkg;
       if (!by_idx.exists(idx)) return;
       if (link) by_idx[idx].link_bad = 1;
       else by_idx[idx].desc_bad = 1;
+    endfunction
+
+    // Break a queue whose state word was made unreadable. Its packets stay counted as queued and
+    // in their class, and it takes and returns nothing until reset.
+    function void mark_broken(int q);
+      if (broken[q]) return;
+      broken[q] = 1;
+      stuck_chunks[q] = chunks_of(q);
+      qs[q].delete();
     endfunction
 
     function int total_queued();

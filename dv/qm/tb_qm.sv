@@ -12,6 +12,9 @@ module tb_qm #(
   localparam int NUM_RAMS = 6;
   localparam int RAM_DESC = RAMID_QM_BASE + 0;
   localparam int RAM_LINK = RAMID_QM_BASE + 1;
+  localparam int RAM_EREC = RAMID_QM_BASE + 3;
+  localparam int RAM_DREC = RAMID_QM_BASE + 4;
+  localparam int RAM_BE = RAMID_QM_BASE + 5;
   localparam int DESC_DATA_W = $bits(mzp_desc_t);
   localparam int LINK_DATA_W = 36;
 
@@ -452,10 +455,16 @@ module tb_qm #(
     tbl_access(1'b1, model.flat(qid), 32'(limit) | (32'(aclass) << 24));
   endtask
 
-  // Inject an error into a descriptor or link word while traffic is held
+  // Inject an error into a RAM word while traffic is held
   task automatic inject(int ram, int addr, bit two);
     int width;
-    width = (ram == RAM_DESC) ? DESC_DATA_W : LINK_DATA_W;
+    case (ram)
+      RAM_DESC: width = DESC_DATA_W;
+      RAM_EREC: width = $bits(mzp_qm_erec_t);
+      RAM_DREC: width = $bits(mzp_qm_drec_t);
+      RAM_BE:   width = $bits(mzp_qm_be_t);
+      default:  width = LINK_DATA_W;
+    endcase
     @(negedge clk);
     ram_ctl.inj_valid = 1'b1;
     ram_ctl.inj_ram   = 8'(ram);
@@ -466,6 +475,9 @@ module tb_qm #(
     @(negedge clk);
     ram_ctl.inj_valid = 1'b0;
     repeat (6) @(negedge clk);
+
+    // Let every copy of a queue state word finish its registered read and write
+    if (ram >= RAM_EREC) repeat (4) @(negedge clk);
   endtask
 
   function automatic mzp_qid_t qid(mzp_qkind_e kind, int index);
@@ -948,6 +960,84 @@ module tb_qm #(
     if (corr_reports == 0) fail("no correctable error was reported");
   endtask
 
+  // Pick a queue of the arrival set that is not broken, a best-effort one if asked
+  function automatic int unbroken_queue(bit be_only);
+    int q;
+    for (int tries = 0; tries < 200; tries++) begin
+      q = model.flat(enq_set[$urandom%enq_set.size()]);
+      if (model.broken[q]) continue;
+      if (be_only && !(q >= model.be_base && q < model.proc_base)) continue;
+      if (tries < 100 && model.qs[q].size() == 0) continue;
+      return q;
+    end
+    return -1;
+  endfunction
+
+  // Two-bit flips in queue state and interface count words while traffic is held. Each breaks
+  // its queue, or the four best-effort queues of its interface, and the model is told which.
+  task automatic test_qstate();
+    int q, ifc, other, broken_count;
+    mixed_sets(6);
+    max_len = 2000;
+    csr_write(12'h004, 24);
+    model.be_limit = 24;
+    broken_count = 0;
+    for (int round = 0; round < 12; round++) begin
+      set_rates(70, 40, 40);
+      hit_rate = 80;
+      run_cycles(200);
+      hold();
+      q = unbroken_queue((round % 4) == 3);
+      if (q < 0) continue;
+      case (round % 4)
+        0: begin
+          $display("qstate: round %0d, enqueue-side word of queue %0d (%0d packets)", round, q,
+                   model.qs[q].size());
+          inject(RAM_EREC, q, 1'b1);
+          model.mark_broken(q);
+        end
+        1: begin
+          $display("qstate: round %0d, dequeue-side word of queue %0d (%0d packets)", round, q,
+                   model.qs[q].size());
+          inject(RAM_DREC, q, 1'b1);
+          model.mark_broken(q);
+        end
+        2: begin
+          $display("qstate: round %0d, both words of queue %0d (%0d packets)", round, q,
+                   model.qs[q].size());
+          inject(RAM_EREC, q, 1'b1);
+          inject(RAM_DREC, q, 1'b1);
+          model.mark_broken(q);
+        end
+        default: begin
+          ifc = (q - model.be_base) / 4;
+          $display("qstate: round %0d, best-effort counts of interface %0d", round, ifc);
+          inject(RAM_BE, ifc, 1'b1);
+          for (int k = 0; k < 4; k++) model.mark_broken(model.be_base + ifc * 4 + k);
+        end
+      endcase
+      broken_count++;
+
+      // A correctable flip in another queue's word changes nothing
+      other = unbroken_queue(1'b0);
+      if (other >= 0) inject((round % 2) ? RAM_DREC : RAM_EREC, other, 1'b0);
+    end
+    set_rates(70, 40, 40);
+    run_cycles(1500);
+    hold();
+    csr_write(12'h004, 'h1FFFF);
+    model.be_limit = 'h1FFFF;
+    $display("qstate: %0d words broken, %0d arrivals discarded and %0d dequeues refused at them",
+             broken_count, model.broken_drops, model.broken_deqs);
+    $display("qstate: %0d push-outs", model.cnt[C_PUSHOUT]);
+    checks++;
+    if (broken_count < 8) fail("too few queues held packets to break");
+    if (model.broken_drops == 0 || model.broken_deqs == 0)
+      fail("no arrival or dequeue met a broken queue");
+    if (uncorr_reports == 0) fail("no uncorrectable read was reported");
+    if (corr_reports == 0) fail("no correctable read was reported");
+  endtask
+
   task automatic test_sustained();
     longint enq0, deq0, busy0, drop0;
     real enq_ratio, deq_ratio;
@@ -1173,6 +1263,7 @@ module tb_qm #(
       "limits": test_limits();
       "pushout": test_pushout();
       "errors": test_errors();
+      "qstate": test_qstate();
       "sustained": test_sustained();
       "reset": test_reset();
       "heldevents": test_heldevents();

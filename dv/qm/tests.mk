@@ -31,6 +31,12 @@ qm_errors_FILES    := $(QM_FILES)
 qm_errors_PLUSARGS := +test=errors
 qm_errors_SEEDS    := 1 2
 
+TESTS += qm_qstate
+qm_qstate_TOP      := tb_qm
+qm_qstate_FILES    := $(QM_FILES)
+qm_qstate_PLUSARGS := +test=qstate
+qm_qstate_SEEDS    := 1 2
+
 TESTS += qm_sustained
 qm_sustained_TOP      := tb_qm
 qm_sustained_FILES    := $(QM_FILES)

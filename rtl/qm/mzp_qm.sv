@@ -122,7 +122,7 @@ module mzp_qm #(
   localparam logic [11:0] REG_QUEUED_DESC = 12'h064;
   localparam logic [11:0] REG_LEAKED_DESC = 12'h068;
   localparam logic [11:0] REG_COUNTERS = 12'h080;
-  localparam int unsigned NUM_COUNTERS = 12;
+  localparam int unsigned NUM_COUNTERS = 13;
 
   localparam int unsigned CNT_ENQ = 0;
   localparam int unsigned CNT_DEQ = 1;
@@ -136,6 +136,7 @@ module mzp_qm #(
   localparam int unsigned CNT_LINK_ERR = 9;
   localparam int unsigned CNT_LEAK_DESC = 10;
   localparam int unsigned CNT_LEAK_CHUNK = 11;
+  localparam int unsigned CNT_DROP_BROKEN = 12;
 
   // Registers
   logic [CNT_W-1:0] be_limit;
@@ -168,7 +169,7 @@ module mzp_qm #(
   logic rel0_push, rel1_push;
   mzp_release_t rel0, rel1;
   logic st_enq, st_deq, st_deq_empty, st_drop_qlimit, st_drop_class, st_drop_desc;
-  logic st_drop_chunk, st_pushout, st_desc_err, st_link_err;
+  logic st_drop_chunk, st_drop_broken, st_pushout, st_desc_err, st_link_err;
   logic [CNT_W-1:0] st_leak_desc, st_leak_chunk;
   logic [CLASS_W-1:0] st_drop_aclass;
   logic [LEN_W-1:0] st_drop_len;
@@ -332,6 +333,7 @@ module mzp_qm #(
       .st_drop_class   (st_drop_class),
       .st_drop_desc    (st_drop_desc),
       .st_drop_chunk   (st_drop_chunk),
+      .st_drop_broken  (st_drop_broken),
       .st_drop_aclass  (st_drop_aclass),
       .st_drop_len     (st_drop_len),
       .st_pushout      (st_pushout),
@@ -422,6 +424,7 @@ module mzp_qm #(
       strobe[CNT_LINK_ERR] <= CNT_W'(st_link_err);
       strobe[CNT_LEAK_DESC] <= st_leak_desc;
       strobe[CNT_LEAK_CHUNK] <= st_leak_chunk;
+      strobe[CNT_DROP_BROKEN] <= CNT_W'(st_drop_broken);
     end
   end
 
@@ -477,7 +480,7 @@ module mzp_qm #(
     irq_evt[IRQ_QM_ERR] = (strobe[CNT_DESC_ERR] != '0) || (strobe[CNT_LINK_ERR] != '0);
     irq_evt[IRQ_QM_DROP] = (strobe[CNT_DROP_QLIMIT] != '0) || (strobe[CNT_DROP_CLASS] != '0) ||
         (strobe[CNT_DROP_DESC] != '0) || (strobe[CNT_DROP_CHUNK] != '0) ||
-        (strobe[CNT_PUSHOUT] != '0);
+        (strobe[CNT_PUSHOUT] != '0) || (strobe[CNT_DROP_BROKEN] != '0);
   end
 
   // Register access

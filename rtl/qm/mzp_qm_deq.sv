@@ -13,6 +13,7 @@ module mzp_qm_deq
 
     // Dequeue at B with the newest state of its queue and interface
     input  dop_t         b_d,
+    input  logic         bd_broken,
     // Of the enqueue side only the counts, the class and the first two packets are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  mzp_qm_erec_t bd_er,
@@ -97,6 +98,7 @@ module mzp_qm_deq
 
   // Dequeue at C, registered from B
   dop_t c_d;
+  logic c_d_broken;
   logic c_d_nonempty;
   logic c_d_two;
   logic c_d_three;
@@ -130,14 +132,15 @@ module mzp_qm_deq
   // forwarded record carries that word only as the packet behind the head.
   always_comb begin
     bd_occ = bd_er.pkts - bd_dr.pkts;
-    bd_nonempty = b_d.valid && (bd_occ != '0);
+    bd_nonempty = b_d.valid && (bd_occ != '0) && !bd_broken;
     bd_two = (bd_occ > QM_CNT_W'(1));
     bd_three = (bd_occ > QM_CNT_W'(2));
     bd_head = bd_dr.head_valid ? bd_dr.head : bd_er.first;
     bd_next = bd_dr.next_valid ? bd_dr.next : bd_er.second;
 
-    // Count the packet out
+    // Count the packet out, and keep the mark of a broken queue
     bd_drec = bd_dr;
+    bd_drec.broken = bd_broken;
     bd_drec.pkts = bd_dr.pkts + 1'b1;
     bd_drec.chunks = bd_dr.chunks + QM_CNT_W'(bd_head.nch);
     bd_drec.bytes = bd_dr.bytes + QM_BYTE_W'(bd_head.len);
@@ -150,6 +153,7 @@ module mzp_qm_deq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_d <= '0;
+      c_d_broken <= 1'b0;
       c_d_nonempty <= 1'b0;
       c_d_two <= 1'b0;
       c_d_three <= 1'b0;
@@ -163,9 +167,10 @@ module mzp_qm_deq
       c_d_be <= '0;
     end else begin
       c_d <= b_d;
+      c_d_broken <= bd_broken;
       c_d_nonempty <= bd_nonempty;
-      c_d_two <= bd_two;
-      c_d_three <= bd_three;
+      c_d_two <= bd_two && !bd_broken;
+      c_d_three <= bd_three && !bd_broken;
       c_d_drec <= bd_drec;
       c_d_head_nch <= bd_head.nch;
       c_d_next <= bd_next;
@@ -207,10 +212,10 @@ module mzp_qm_deq
   assign cd_flush = c_d.valid && c_d_nonempty && c_d_three && !c_d_after_flush && link_uncorr;
   assign cd_deq_hit = bd_nonempty && (b_d.q == c_d.q);
   assign cd_enq_hit = be_enq && (be_q == c_d.q);
-  assign cd_voq = c_d.valid && c_d_nonempty && (c_d.qid.kind == QK_VOQ);
+  assign cd_voq = c_d.valid && (c_d_nonempty || c_d_broken) && (c_d.qid.kind == QK_VOQ);
   assign cd_in_total = cd_in_bytes;
   assign cd_out_total = c_d_drec.bytes;
-  assign cd_flushed = cd_flush;
+  assign cd_flushed = cd_flush || c_d_broken;
 
   // Count what the flush takes. The next slot's admission is decided late, so the sums are
   // formed for both outcomes and the admission only selects.
@@ -247,8 +252,9 @@ module mzp_qm_deq
     cd_drec_new = cd_flush ? cd_drec_flushed : cd_drec_fwd;
   end
 
-  // Forward the record without this slot's flush, which the next slot must not see
-  assign cd_fwd = c_d.valid && c_d_nonempty && !c_d_after_flush;
+  // Forward the record without this slot's flush, which the next slot must not see. The mark of
+  // a broken queue is written even after a flush.
+  assign cd_fwd = c_d.valid && ((c_d_nonempty && !c_d_after_flush) || c_d_broken);
   assign cd_q   = c_d.q;
 
   // Add the previous slot's flush to the interface counts that this slot overwrites
@@ -288,7 +294,7 @@ module mzp_qm_deq
       adj_ifc <= c_d.ifc;
       adj_sub <= c_d.sub;
       adj_chunks <= cd_rem_chunks;
-      d_wr <= c_d.valid && c_d_nonempty && !c_d_after_flush;
+      d_wr <= cd_fwd;
       d_q <= c_d.q;
       d_drec <= cd_drec_new;
       d_be_wr <= cd_be_fwd;
@@ -386,7 +392,7 @@ module mzp_qm_deq
   else $error("mzp_qm_deq: the packet behind the head is known but the head is not");
   a_after_flush_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c_d.valid && c_d_after_flush |-> c_d_nonempty)
+      c_d.valid && c_d_after_flush |-> c_d_nonempty || c_d_broken)
   else $error("mzp_qm_deq: the slot after a flush found its queue empty");
 
 endmodule

@@ -17,6 +17,7 @@ module mzp_qm_enq
 
     // Enqueue slot at B with the newest state of its queue and interface
     input eop_t         b_e,
+    input logic         be_broken,
     input mzp_qm_erec_t be_er,
     // Only the counts of the dequeue side are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -52,6 +53,7 @@ module mzp_qm_enq
     output logic                st_drop_class,
     output logic                st_drop_desc,
     output logic                st_drop_chunk,
+    output logic                st_drop_broken,
     output logic [ CLASS_W-1:0] st_drop_aclass,
     output logic [   LEN_W-1:0] st_drop_len,
     output logic [QM_CNT_W-1:0] occ_pkts,
@@ -103,6 +105,7 @@ module mzp_qm_enq
   eop_t c_e;
   /* verilator lint_on UNUSEDSIGNAL */
   logic c_e_admit;
+  logic c_e_broken;
   logic c_e_discard;
   logic c_e_first;
   logic c_e_link;
@@ -183,11 +186,11 @@ module mzp_qm_enq
     be_desc_ok = bd_nonempty ? (be_free_now >= {1'b0, desc_reserve}) :
         (be_free_now > {1'b0, desc_reserve});
 
-    // Admit when every check passes
+    // Admit when every check passes, and write the mark of a broken queue
     be_is_enq = b_e.valid && (b_e.op == OP_ENQ);
-    be_admit = be_is_enq && be_limit_ok && be_class_ok && be_desc_ok && b_e.chunk_ok;
+    be_admit = be_is_enq && !be_broken && be_limit_ok && be_class_ok && be_desc_ok && b_e.chunk_ok;
     be_tbl_wr = b_e.valid && (b_e.op == OP_TBL_WR) && !b_e.tbl_bad;
-    be_wr = be_admit || be_tbl_wr;
+    be_wr = be_admit || be_tbl_wr || be_broken;
 
     // Take a free descriptor, or the one the same slot's dequeue returns
     be_idx = free_head_valid ? DESC_W'(free_head) : bd_head.idx;
@@ -195,6 +198,7 @@ module mzp_qm_enq
 
     // Update the enqueue side
     be_er_new = be_er;
+    be_er_new.broken = be_broken;
     if (be_admit) begin
       be_er_new.tail_prev = be_er.tail;
       be_er_new.tail = be_idx;
@@ -222,10 +226,12 @@ module mzp_qm_enq
   assign free_pop = be_admit && free_head_valid;
 
   assign st_enq = be_admit;
-  assign st_drop_qlimit = be_is_enq && !be_limit_ok;
-  assign st_drop_class = be_is_enq && be_limit_ok && !be_class_ok;
-  assign st_drop_desc = be_is_enq && be_limit_ok && be_class_ok && !be_desc_ok;
-  assign st_drop_chunk = be_is_enq && be_limit_ok && be_class_ok && be_desc_ok && !b_e.chunk_ok;
+  assign st_drop_broken = be_is_enq && be_broken;
+  assign st_drop_qlimit = be_is_enq && !be_broken && !be_limit_ok;
+  assign st_drop_class = be_is_enq && !be_broken && be_limit_ok && !be_class_ok;
+  assign st_drop_desc = be_is_enq && !be_broken && be_limit_ok && be_class_ok && !be_desc_ok;
+  assign st_drop_chunk = be_is_enq && !be_broken && be_limit_ok && be_class_ok && be_desc_ok &&
+      !b_e.chunk_ok;
   assign st_drop_aclass = be_er.aclass;
   assign st_drop_len = b_e.desc.len;
 
@@ -233,6 +239,7 @@ module mzp_qm_enq
     if (!rst_n) begin
       c_e <= '0;
       c_e_admit <= 1'b0;
+      c_e_broken <= 1'b0;
       c_e_discard <= 1'b0;
       c_e_first <= 1'b0;
       c_e_link <= 1'b0;
@@ -248,6 +255,7 @@ module mzp_qm_enq
     end else begin
       c_e <= b_e;
       c_e_admit <= be_admit;
+      c_e_broken <= be_broken;
       c_e_discard <= be_is_enq && !be_admit;
       c_e_first <= be_first;
       c_e_link <= !be_first && !be_second;
@@ -278,8 +286,9 @@ module mzp_qm_enq
   assign ce_link_wr = c_e.valid && c_e_admit && c_e_link;
   assign ce_link_addr = DAW'(c_e_tail_prev);
   assign ce_link = '{nch: c_e.desc.nchunks, len: c_e.desc.len, idx: c_e_idx};
-  assign ce_voq = c_e.valid && c_e_admit && (c_e.qid.kind == QK_VOQ);
-  assign ce_occ_bytes = c_e_occ_bytes + QM_BYTE_W'(c_e.desc.len);
+  assign ce_voq = c_e.valid && (c_e_admit || c_e_broken) && (c_e.op == OP_ENQ) &&
+      (c_e.qid.kind == QK_VOQ);
+  assign ce_occ_bytes = c_e_broken ? '0 : c_e_occ_bytes + QM_BYTE_W'(c_e.desc.len);
 
   // Choose the queue to push out from
   logic [QM_CNT_W+1:0] ce_total;

@@ -48,6 +48,15 @@ module mzp_qm_mem
     output mzp_qm_be_t              be_out_e_rdata,
     output mzp_qm_be_t              be_out_d_rdata,
 
+    // Uncorrectable queue state reads, at the read data
+    output logic erec_e_uncorr,
+    output logic erec_d_uncorr,
+    output logic drec_e_uncorr,
+    output logic drec_d_uncorr,
+    output logic be_in_uncorr,
+    output logic be_out_e_uncorr,
+    output logic be_out_d_uncorr,
+
     // Descriptors and links: reads at B, writes at C
     input  logic                  desc_rd,
     input  logic        [DAW-1:0] desc_rd_addr,
@@ -309,8 +318,17 @@ module mzp_qm_mem
 
   assign init_done = &ram_init;
 
-  // Leave the read status to the error report, which covers every read
-  assign unused_status = ^{rvalid_all, corr_all, uncorr_all};
+  // Leave the other read status to the error report, which covers every read
+  assign unused_status = ^{rvalid_all, corr_all};
+
+  // Pass the queue state errors on to the slots
+  assign erec_e_uncorr = uncorr_all[0];
+  assign erec_d_uncorr = uncorr_all[1];
+  assign drec_d_uncorr = uncorr_all[2];
+  assign drec_e_uncorr = uncorr_all[3];
+  assign be_in_uncorr = uncorr_all[4];
+  assign be_out_d_uncorr = uncorr_all[5];
+  assign be_out_e_uncorr = uncorr_all[6];
 
   // Report one error per record kind
   assign ram_err[RAM_EREC] = erec_err[0].valid ? erec_err[0] : erec_err[1];

@@ -79,6 +79,7 @@ module mzp_qm_pipe
     output logic                          st_drop_class,
     output logic                          st_drop_desc,
     output logic                          st_drop_chunk,
+    output logic                          st_drop_broken,
     output logic [CLASS_W-1:0]            st_drop_aclass,
     output logic [  LEN_W-1:0]            st_drop_len,
     output logic                          st_pushout,
@@ -246,51 +247,92 @@ module mzp_qm_pipe
   mzp_qm_erec_t erec_e_rdata, erec_d_rdata;
   mzp_qm_drec_t drec_e_rdata, drec_d_rdata;
   mzp_qm_be_t be_in_rdata, be_out_d_rdata, be_out_e_rdata;
+  logic erec_e_uncorr, erec_d_uncorr, drec_e_uncorr, drec_d_uncorr;
+  logic be_in_uncorr, be_out_e_uncorr, be_out_d_uncorr;
 
-  // Pick the newest state for each slot, the latest write last
+  // Pick the newest state for each slot, the latest write last. An unreadable word marks its
+  // queue broken unless a newer write replaces it.
   mzp_qm_erec_t bd_er;
   mzp_qm_drec_t bd_dr;
   mzp_qm_be_t   bd_be;
+  logic         bd_be_bad;
   mzp_qm_erec_t be_er;
   mzp_qm_drec_t be_dr;
   mzp_qm_be_t   be_in;
+  logic         be_in_bad;
   mzp_qm_be_t   be_out;
+  logic         be_out_bad;
 
   always_comb begin
     bd_er = erec_d_rdata;
+    bd_er.broken = erec_d_rdata.broken || erec_d_uncorr;
     if (e2_wr && (e2_q == b_d.q)) bd_er = e2_erec;
     if (ce_wr && (ce_q == b_d.q)) bd_er = ce_erec;
 
     bd_dr = drec_d_rdata;
+    bd_dr.broken = drec_d_rdata.broken || drec_d_uncorr;
     if (d2_wr && (d2_q == b_d.q)) bd_dr = d2_drec;
     if (d_wr && (d_q == b_d.q)) bd_dr = d_drec;
     if (cd_fwd && (cd_q == b_d.q)) bd_dr = cd_drec_fwd;
 
     bd_be = be_out_d_rdata;
-    if (d2_be_wr && (d2_ifc == b_d.ifc)) bd_be = d2_be;
-    if (d_be_wr && (d_ifc == b_d.ifc)) bd_be = d_be;
-    if (cd_be_fwd && (cd_ifc == b_d.ifc)) bd_be = cd_be_base;
+    bd_be_bad = be_out_d_uncorr;
+    if (d2_be_wr && (d2_ifc == b_d.ifc)) {bd_be, bd_be_bad} = {d2_be, 1'b0};
+    if (d_be_wr && (d_ifc == b_d.ifc)) {bd_be, bd_be_bad} = {d_be, 1'b0};
+    if (cd_be_fwd && (cd_ifc == b_d.ifc)) {bd_be, bd_be_bad} = {cd_be_base, 1'b0};
   end
 
   always_comb begin
     be_er = erec_e_rdata;
+    be_er.broken = erec_e_rdata.broken || erec_e_uncorr;
     if (e2_wr && (e2_q == b_e.q)) be_er = e2_erec;
     if (ce_wr && (ce_q == b_e.q)) be_er = ce_erec;
 
     be_dr = drec_e_rdata;
+    be_dr.broken = drec_e_rdata.broken || drec_e_uncorr;
     if (d2_wr && (d2_q == b_e.q)) be_dr = d2_drec;
     if (d_wr && (d_q == b_e.q)) be_dr = d_drec;
     if (cd_fwd && (cd_q == b_e.q)) be_dr = cd_drec_fwd;
 
     be_in = be_in_rdata;
-    if (e2_be_wr && (e2_ifc == b_e.ifc)) be_in = e2_be_in;
-    if (ce_be_wr && (ce_ifc == b_e.ifc)) be_in = ce_be_in;
+    be_in_bad = be_in_uncorr;
+    if (e2_be_wr && (e2_ifc == b_e.ifc)) {be_in, be_in_bad} = {e2_be_in, 1'b0};
+    if (ce_be_wr && (ce_ifc == b_e.ifc)) {be_in, be_in_bad} = {ce_be_in, 1'b0};
 
     be_out = be_out_e_rdata;
-    if (d2_be_wr && (d2_ifc == b_e.ifc)) be_out = d2_be;
-    if (d_be_wr && (d_ifc == b_e.ifc)) be_out = d_be;
-    if (cd_be_fwd && (cd_ifc == b_e.ifc)) be_out = cd_be_base;
+    be_out_bad = be_out_e_uncorr;
+    if (d2_be_wr && (d2_ifc == b_e.ifc)) {be_out, be_out_bad} = {d2_be, 1'b0};
+    if (d_be_wr && (d_ifc == b_e.ifc)) {be_out, be_out_bad} = {d_be, 1'b0};
+    if (cd_be_fwd && (cd_ifc == b_e.ifc)) {be_out, be_out_bad} = {cd_be_base, 1'b0};
   end
+
+  // Broken interfaces, whose best-effort counts were unreadable
+  logic [CFG.num_if-1:0] if_broken;
+  logic bd_if_bad;
+  logic be_if_bad;
+  logic bd_broken;
+  logic be_broken;
+
+  assign bd_if_bad = b_d.valid && b_d.be && bd_be_bad;
+  assign be_if_bad = b_e.valid && b_e.be && (be_in_bad || be_out_bad);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      if_broken <= '0;
+    end else begin
+      if (bd_if_bad) if_broken[b_d.ifc] <= 1'b1;
+      if (be_if_bad) if_broken[b_e.ifc] <= 1'b1;
+    end
+  end
+
+  // Mark a slot's queue broken. The dequeue comes first in a slot, so what it finds also
+  // holds for the enqueue of the same slot.
+  assign bd_broken = b_d.valid && (bd_er.broken || bd_dr.broken ||
+      (b_d.be && (if_broken[b_d.ifc] || bd_be_bad)));
+  assign be_broken = b_e.valid && (be_er.broken || be_dr.broken ||
+      (b_e.be && (if_broken[b_e.ifc] || be_in_bad || be_out_bad)) ||
+      (bd_broken && (b_d.q == b_e.q)) ||
+      (b_e.be && bd_if_bad && (b_d.ifc == b_e.ifc)));
 
   // ---------------------------------------------------------------------------
   // Dequeue and enqueue
@@ -347,6 +389,7 @@ module mzp_qm_pipe
       .clk           (clk),
       .rst_n         (rst_n),
       .b_d           (b_d),
+      .bd_broken     (bd_broken),
       .bd_er         (bd_er),
       .bd_dr         (bd_dr),
       .bd_be         (bd_be),
@@ -413,6 +456,7 @@ module mzp_qm_pipe
       .clk            (clk),
       .rst_n          (rst_n),
       .b_e            (b_e),
+      .be_broken      (be_broken),
       .be_er          (be_er),
       .be_dr          (be_dr),
       .be_in          (be_in),
@@ -439,6 +483,7 @@ module mzp_qm_pipe
       .st_drop_class  (st_drop_class),
       .st_drop_desc   (st_drop_desc),
       .st_drop_chunk  (st_drop_chunk),
+      .st_drop_broken (st_drop_broken),
       .st_drop_aclass (st_drop_aclass),
       .st_drop_len    (st_drop_len),
       .occ_pkts       (be_occ_pkts),
@@ -578,6 +623,13 @@ module mzp_qm_pipe
       .be_in_rdata    (be_in_rdata),
       .be_out_e_rdata (be_out_e_rdata),
       .be_out_d_rdata (be_out_d_rdata),
+      .erec_e_uncorr  (erec_e_uncorr),
+      .erec_d_uncorr  (erec_d_uncorr),
+      .drec_e_uncorr  (drec_e_uncorr),
+      .drec_d_uncorr  (drec_d_uncorr),
+      .be_in_uncorr   (be_in_uncorr),
+      .be_out_e_uncorr(be_out_e_uncorr),
+      .be_out_d_uncorr(be_out_d_uncorr),
       .desc_rd        (bd_nonempty),
       .desc_rd_addr   (DAW'(bd_head.idx)),
       .desc_wr        (ce_desc_wr),
@@ -611,6 +663,6 @@ module mzp_qm_pipe
       (slot_d_valid |-> 32'(slot_d_q) < NUM_Q) and (slot_e_valid |-> 32'(slot_e_q) < NUM_Q));
   a_occupancy_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_e.valid && (b_e.op == OP_ENQ) |-> 32'(be_occ_pkts) <= NUM_DESC);
+      b_e.valid && (b_e.op == OP_ENQ) && !be_broken |-> 32'(be_occ_pkts) <= NUM_DESC);
 
 endmodule

@@ -28,6 +28,7 @@ package mzp_qm_pkg;
 
   // Enqueue side of a queue, with its configuration
   typedef struct packed {
+    logic broken;
     logic [CLASS_W-1:0] aclass;
     logic [QM_CNT_W-1:0] limit;
     logic [QM_BYTE_W-1:0] bytes;
@@ -41,6 +42,7 @@ package mzp_qm_pkg;
 
   // Dequeue side of a queue
   typedef struct packed {
+    logic broken;
     logic [QM_BYTE_W-1:0] bytes;
     logic [QM_CNT_W-1:0] chunks;
     logic [QM_CNT_W-1:0] pkts;
