@@ -86,7 +86,12 @@ Failing tests
        simulator, but seed 2 failed in Verilator in the test itself: it reads resolution's drop
        counts from the statistics engine, and one of those counters (0x397) held a word that the
        test's own two-bit flips had made uncorrectable, so its read ended with the error status.
-       The read must accept that status for counters in flipped statistics RAMs.
+       The read must accept that status for counters in flipped statistics RAMs. The test now
+       also flips the queue manager's queue state and interface counts, which changes the words
+       and bits drawn for the other RAMs. Seed 1 passes in the simulator, and seed 2 fails there:
+       two 576-byte packets of no sent data leave unmarked on line interfaces 10 and 11. The same
+       happens with only RAMs 0 to 41 flipped (``+ram_first=0 +ram_last=41``), so the queue
+       manager is not involved, and the RAM at fault is not found yet.
    * - ``top_ram_errors_links``
      - Both seeds pass in the simulator, and seed 2 failed there before the link response
        carried its error. In Verilator, seed 1 fails: with two-bit flips in the chunk links
@@ -202,16 +207,14 @@ Weaknesses
      - An output forgets the bases it sent when it resets. An input that falls back to a base
        from before the reset and stays silent until it is counted at base is not taken out of the
        capacity. Bases also assume the reservation that each input last reported.
-   * - Uncorrectable errors in the queue state
-     - The queue manager does not act on an uncorrectable word in its queue state RAMs. Its
-       head and tail pointers are used as read, so the damage reaches other queues: with two-bit
-       errors in three queue state words under traffic, packets left on the wrong VOQ, two
-       packets carried payload that no packet had sent, and a chain was released twice
-       (``top_ram_errors_uncorr`` with ``+ram_first=45 +ram_last=47``). The test therefore
-       leaves two-bit errors out of the queue state RAMs and of the line scheduler's state RAMs.
-       The specification only allows the queue itself to be undefined until the next reset. The
-       fix is a per-queue broken mark that stops enqueues and dequeues of the queue and counts
-       its contents as leaked.
+   * - Contents of a broken queue
+     - A queue broken by an uncorrectable queue state word keeps its packets until the next
+       reset. The word that counted them may be lost, so they are not counted as leaked: their
+       descriptors stay in ``QUEUED_DESC``, and their chunks stay in the class count and in the
+       buffer's chains, where they take room from the other queues of that class. A bad word of
+       the side that did not find it stays bad until that side's next slot of the queue, and an
+       interface count word stays bad until the reset, so each read of it is counted again by
+       the error collector (``top_ram_errors_qstate``).
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight
@@ -229,13 +232,6 @@ Weaknesses
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field
        report close together.
-   * - Uncorrectable queue state
-     - Two-bit flips in the queue manager's queue state and interface counts put packets of
-       one queue on another VOQ's fabric stream, sent two packets that had not been offered and
-       released chains twice (``top_ram_errors_uncorr`` on seed 1 with ``+ram_first=45
-       +ram_last=47``). The specification leaves only that queue undefined until the next reset
-       and does not say what it may do to other queues and chunks. The test skips these RAMs and
-       the line scheduler's state RAMs for two-bit flips.
    * - Scrub of RAMs read in every cycle
      - Scrub takes free read cycles only, so a RAM read in every cycle (the general filter at one
        lookup per cycle, for example) is not scrubbed meanwhile.

@@ -102,17 +102,27 @@ Test                         What it covers
                              shaper parameters, which the refresh reads at rest. Last,
                              two statistics pairs made uncorrectable, one restarted by
                              traffic and one read back with ``ERR``
-``top_ram_errors_uncorr``    Two rounds of two-bit flips in 55 RAMs while the outputs
+``top_ram_errors_uncorr``    Two rounds of two-bit flips in 58 RAMs while the outputs
                              are held and the queues full. Packets may be lost or leave
                              marked bad, but a packet that leaves unmarked must be
                              whole and predicted. At rest every chunk is free, chained
                              or leaked and every descriptor free, queued or leaked. A
                              reset brings the leaked resources back, and clean traffic
-                             after it must pass with nothing leaked. The queue state
-                             and interface counts of the queue manager and the flow
-                             state, bucket heads and calendars of the line scheduler
-                             get no two-bit flips, because the specification leaves
-                             their queue or interface undefined until the next reset
+                             after it must pass with nothing leaked. The flow state,
+                             bucket heads and calendars of the line scheduler get no
+                             two-bit flips, because the specification leaves their
+                             interface undefined until the next reset
+``top_ram_errors_qstate``    Two-bit flips in three enqueue-side and three dequeue-side
+                             queue state words of queues holding packets and in the
+                             interface count word of one busy interface, while the
+                             outputs are held and arrivals still come, then more
+                             traffic to the same queues. Only packets of the flipped
+                             queues may be missing, every other packet must leave in
+                             order and once, and the missing ones must equal the
+                             descriptors still queued plus ``DROP_BROKEN_COUNT``. The
+                             buffer's chained chunks must match the class counts within
+                             the reassembly pools, nothing may leak, and a reset and
+                             clean traffic follow
 ``top_ram_errors_queue``     One-bit, then two-bit flips in descriptor and link words
                              of queued packets. Every lost packet is counted by the
                              queue manager and its chunks as leaked
@@ -131,8 +141,16 @@ Test                         Result
                              ``LEAK_DESC_COUNT`` after 6 link flushes, and
                              ``LEAK_CHUNK_COUNT`` is 157. On seed 2, 66 packets and 138
                              chunks, 3 and 63 after 3 flushes
-``top_ram_errors_uncorr``    Seed 2 passes, with 405 packets lost or held and 405
-                             counted by the units. Seed 1 fails (known issues)
+``top_ram_errors_uncorr``    Seed 1 passes, with 477 packets lost or held and 410
+                             counted by the units, the rest held in broken queues. Seed 2
+                             fails (known issues). With only the queue manager's state
+                             RAMs flipped (``+ram_first=45 +ram_last=47``) both seeds
+                             pass, with 109 and 96 packets held in broken queues
+``top_ram_errors_qstate``    Seeds 1 and 2 pass. On seed 1 ten queues may break, 145
+                             packets (320 chunks) did not leave, 31 held and 114
+                             discarded at broken queues, and the buffer chains 76 chunks
+                             against 56 in the class counts. On seed 2, 199 packets, 53
+                             held and 146 discarded, 141 chunks chained against 121
 ===========================  ===========================================================
 
 The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``,

@@ -8,6 +8,7 @@ typedef class mzp_top_class;
 typedef class mzp_top_updates;
 typedef class mzp_top_sched;
 typedef class mzp_top_ram_errors;
+typedef class mzp_top_qstate_errors;
 
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
 typedef mzp_axis_sink#(LINE_DATA_W, IF_W) line_sink_t;
@@ -1620,6 +1621,10 @@ class mzp_top_env;
           mzp_top_review review_tests;
           review_tests = new(this);
           review_tests.run(test.substr(7, test.len() - 1));
+        end else if (test == "qstate_errors") begin
+          mzp_top_qstate_errors qstate_test;
+          qstate_test = new(this);
+          qstate_test.run_all();
         end else if (test.len() > 11 && test.substr(0, 10) == "ram_errors_") begin
           mzp_top_ram_errors ram_tests;
           ram_tests = new(this);

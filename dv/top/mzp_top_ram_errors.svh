@@ -176,13 +176,11 @@ class mzp_top_ram_errors extends mzp_top_class;
   endtask
 
   // One flip in every RAM, spaced so that each command finishes before the next to that RAM
-  // The specification leaves a queue's state undefined until the next reset after an
-  // uncorrectable word in the queue manager's queue state or interface counts, and an interface's
-  // calendar after one in the line scheduler's flow state, bucket heads or calendars. Two-bit flips
+  // The specification leaves an interface's calendar undefined until the next reset after an
+  // uncorrectable word in the line scheduler's flow state, bucket heads or calendars. Two-bit flips
   // skip these, because no outcome can be predicted for them.
   function bit undefined_after_uncorrectable(int unsigned id);
-    return (id >= RAMID_QM_BASE + 3 && id <= RAMID_QM_BASE + 5) ||
-        (id >= RAMID_LINESCHED_BASE + 1 && id <= RAMID_LINESCHED_BASE + 3);
+    return id >= RAMID_LINESCHED_BASE + 1 && id <= RAMID_LINESCHED_BASE + 3;
   endfunction
 
   task flip_every_ram(bit two, int unsigned limit = 0);
@@ -427,7 +425,7 @@ class mzp_top_ram_errors extends mzp_top_class;
 
     // Queues held full while two-bit flips go into every RAM, then released
     env.note($sformatf(
-             "two-bit flips in %0d RAMs under traffic, with the outputs held", rams.size() - 6));
+             "two-bit flips in %0d RAMs under traffic, with the outputs held", rams.size() - 3));
     hold(1'b1);
     background(300, interfaces, 8);
     for (int i = 0; i < 40; i++) begin
@@ -437,7 +435,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     for (int round = 0; round < 2; round++) begin
       flip_every_ram(1'b1);
       env.note($sformatf(
-               "round %0d: one two-bit flip in each of %0d RAMs", round + 1, rams.size() - 6));
+               "round %0d: one two-bit flip in each of %0d RAMs", round + 1, rams.size() - 3));
     end
     hold(1'b0);
     background(200, interfaces, 8);
@@ -469,7 +467,7 @@ class mzp_top_ram_errors extends mzp_top_class;
       read_ecc(rams[i].id, corr, uncorr);
       if (uncorr != 0) reported++;
     end
-    env.note($sformatf("%0d of %0d RAMs reported uncorrectable reads", reported, rams.size() - 6));
+    env.note($sformatf("%0d of %0d RAMs reported uncorrectable reads", reported, rams.size() - 3));
     env.checks++;
     if (reported == 0) env.fail("no RAM reported an uncorrectable read");
     env.read(env.regs.find("bufmgr", "FREE0"), free0);

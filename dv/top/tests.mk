@@ -230,6 +230,13 @@ $(foreach name,$(TOP_RAM_ERROR_TESTS),$(eval $(call top_ram_error_test,$(name)))
 
 # Two-bit flips in the chunk links alone, where a copy that reads past a bad link must leave
 # marked bad
+TESTS += top_ram_errors_qstate
+top_ram_errors_qstate_TOP      := tb_top
+top_ram_errors_qstate_FILES    := $(TB_TOP_FILES)
+top_ram_errors_qstate_PLUSARGS := +test=qstate_errors
+top_ram_errors_qstate_SEEDS    := 1 2
+top_ram_errors_qstate_TIMEOUT  := 1800
+
 TESTS += top_ram_errors_links
 top_ram_errors_links_TOP      := tb_top
 top_ram_errors_links_FILES    := $(TB_TOP_FILES)
