@@ -25,20 +25,24 @@ Failing tests
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.95 cycles against 4.1. Each reserved packet needs a
+       scheduler makes one decision per 8.88 cycles against 4.1. Each reserved packet needs a
        calendar pop and a reinsert, the calendar carries out one command at a time, and a pop
        behind a flow in flight waits for that flow's dequeue response.
    * - ``linesched_reserved_busy``
-     - Fails in Verilator, where the fastest flow ends the window 1,682 bytes (1.12 of one
-       maximum packet) above its reservation. Exact SCFQ reaches 0.72 on the same draw. The
-       simulator passes with 0.99, and its seeds 2 to 4 give 0.64 to 0.76. The reserved-flow
-       target lies within the spread that exact SCFQ itself shows from draw to draw, which
-       reaches 1.10 in Verilator's draw of ``linesched_reserved``.
+     - When the queue manager answered in five cycles, Verilator failed, where the fastest
+       flow ended the window 1,682 bytes (1.12 of one maximum packet) above its reservation
+       and exact SCFQ reached 0.72 on the same draw. The simulator passed with 0.99, and its
+       seeds 2 to 4 gave 0.64 to 0.76. With the six-cycle answer Verilator passes with 0.84,
+       and the simulator fails: flow 5 ends 1,586 bytes (1.06) above its reservation, where
+       exact SCFQ reaches 1.10 on that draw.
+       The reserved-flow target lies within the spread that exact SCFQ itself shows from draw
+       to draw, which reaches 1.10 in Verilator's draw of ``linesched_reserved``.
    * - ``fabsched_spread``
      - With every VOQ holding one packet, each burst is one packet, and the scheduler starts one
-       burst per 8.0 cycles against the 4.1 that 10 Gb/s of 64-byte packets needs. A burst waits
-       for its first dequeue response (five cycles in the bench) before it knows whether it ends,
-       and the next burst starts only after that. This is the cause of the fabric figure of
+       burst per 9.0 cycles against the 4.1 that 10 Gb/s of 64-byte packets needs (8.0 when the
+       queue manager answered in five cycles). A burst waits for its first dequeue response
+       (six cycles in the bench) before it knows whether it ends, and the next burst starts
+       only after that. This is the cause of the fabric figure of
        ``top_full_line_64``. Starting the next VOQ's dequeue while a burst's first response is
        outstanding needs bursts of two VOQs in flight, which the scheduler does not have.
    * - ``top_full_line_65``
@@ -115,26 +119,28 @@ Missed targets
        top_full_line_129"``). Sizes from 1,500 bytes, the random mix and IPv6 from 100 bytes
        meet it.
    * - Line scheduler decisions with weighted reserved flows
-     - ``linesched_decision`` meets one decision per 4.1 cycles (2.45) only because its
+     - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
-       ``linesched_decision_weighted`` gives 8.95 cycles per decision (see above). The fix needs
+       ``linesched_decision_weighted`` gives 8.88 cycles per decision (see above). The fix needs
        the length of the packet behind the new head in the dequeue response and a calendar that
        overlaps the commands of different interfaces.
    * - 80 MHz at the slow corner, whole block
      - Missed by 0.02 ns by the layout estimate of ``make synth`` (1,888,439 cells, 335,338
-       registers). The latest paths run from the queue manager's descriptor macro through its
+       registers). The latest paths ran from the queue manager's descriptor macro through its
        decoder straight into flops: the dequeue response's descriptor and the descriptor RAM's
        scrub write-back register. The releases and the response's error zeroing, which the
        first whole-block runs found late by 0.09 ns and 0.25 ns, were moved behind their
-       registers. Decoding in the macro's read cycle leaves no margin. Setting ``READ_REG`` on
-       the descriptor RAM adds a cycle to the dequeue stages, which is not done yet. The
-       estimate gives the latest paths by kind only, so slacks per unit are those of the unit
-       runs below.
+       registers. The descriptor RAM now registers its codeword ahead of the decoder
+       (``READ_REG``), and the dequeue answer takes six cycles instead of five. The queue
+       manager alone then meets the clock by 0.30 ns (``make synth-unit-qm``), with its latest
+       path from the queue state decoder into the push-out lengths. ``make synth`` of the whole
+       block has not been run since. The estimate gives the latest paths by kind only, so
+       slacks per unit are those of the unit runs below.
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
        by 0.02 ns, the line scheduler by 0.025 ns, the memory port and route lookup by 0.05 ns,
-       statistics by 0.19 ns, the queue manager by 0.19 ns and the buffer manager by 0.26 ns.
+       statistics by 0.19 ns, the queue manager by 0.30 ns and the buffer manager by 0.26 ns.
        The fabric scheduler (0.02 ns), exact match (0.17 ns), resolution (0.27 ns), output
        segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns) were last
        measured before that change.

@@ -146,11 +146,12 @@ Test                         Result
                              fails (known issues). With only the queue manager's state
                              RAMs flipped (``+ram_first=45 +ram_last=47``) both seeds
                              pass, with 109 and 96 packets held in broken queues
-``top_ram_errors_qstate``    Seeds 1 and 2 pass. On seed 1 ten queues may break, 145
-                             packets (320 chunks) did not leave, 31 held and 114
-                             discarded at broken queues, and the buffer chains 76 chunks
-                             against 56 in the class counts. On seed 2, 199 packets, 53
-                             held and 146 discarded, 141 chunks chained against 121
+``top_ram_errors_qstate``    Seeds 1 and 2 pass. On seed 1 ten queues may break, 148
+                             packets (335 chunks) did not leave, 38 held and 110
+                             discarded at broken queues, and the buffer chains 108
+                             chunks against 88 in the class counts. On seed 2, 203
+                             packets, 53 held and 150 discarded, 148 chunks chained
+                             against 128
 ===========================  ===========================================================
 
 The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``,

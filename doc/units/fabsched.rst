@@ -264,18 +264,19 @@ a response ends is closed as Closing a burst describes.
 Throughput
 ~~~~~~~~~~
 
-The queue manager answers a dequeue in five cycles, and a response lets the
+The queue manager answers a dequeue in six cycles, and a response lets the
 next dequeue go out in the following cycle. With three dequeues in flight, a
-burst therefore sends three packets every six cycles. The fabric needs one
+burst therefore sends three packets every seven cycles. The fabric needs one
 packet every 4.16 cycles at 65 bytes and one every 4.096 cycles at 64 bytes.
-The unit testbench measured:
+The unit testbench measured, in the simulator (``make test T="fabsched_rate
+fabsched_burst"``):
 
 =====================================================================  =================
 Case                                                                   Cycles per packet
 =====================================================================  =================
-One VOQ of 65-byte packets, every dequeue slot                         2.15
-One VOQ of 65-byte packets, half of the dequeue slots at random        2.83 to 2.85
-Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  3.46 to 3.49
+One VOQ of 65-byte packets, every dequeue slot                         2.51
+One VOQ of 65-byte packets, half of the dequeue slots at random        3.10
+Every VOQ backlogged with 64 to 1,500 bytes, ``BURST_BYTES`` of 4,096  4.01
 =====================================================================  =================
 
 Bursts of different VOQs do not overlap, so each burst costs a few cycles of
@@ -348,7 +349,7 @@ Verification
 
 The testbench in ``dv/fabsched`` holds a model of the queue manager, as for
 the line scheduler, and a model of output segmentation. The queue model
-answers every dequeue exactly five cycles after accepting it and presents
+answers every dequeue exactly six cycles after accepting it and presents
 the events of a slot one cycle after that slot's response. The model flips
 destination credits and parks a VOQ after some of its commands, whether or
 not its destination shows credit, and after any command whose destination

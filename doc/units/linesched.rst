@@ -319,7 +319,7 @@ The calendar carries out one command at a time. A pop on the interface of the
 last command takes four cycles, and a return to the calendar one or two. The
 head of a bucket is registered before it addresses the flow RAMs, which costs
 one cycle of each pop and keeps the unit at 80 MHz. The queue manager answers
-five cycles after it accepts a dequeue. A best-effort aggregate that is sent
+six cycles after it accepts a dequeue. A best-effort aggregate that is sent
 again without a pop takes no calendar command, so best-effort traffic is
 limited by the three dequeues in flight and the answer time of the queue
 manager. Measured in the unit testbench (``make test T=linesched_decision``,
@@ -328,9 +328,9 @@ manager. Measured in the unit testbench (``make test T=linesched_decision``,
 =====================================================================================================  ===================
 Traffic                                                                                                Cycles per decision
 =====================================================================================================  ===================
-Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.45
-The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.95
-One best-effort queue of 64-byte packets                                                               2.45
+Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.79
+The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.88
+One best-effort queue of 64-byte packets                                                               2.77
 =====================================================================================================  ===================
 
 The first and the last meet their targets (4.1 and 3.0). In the first test
@@ -418,7 +418,10 @@ Results
 Every test below was run with ``make test T=<test> SIMULATORS=sim`` (the
 simulator) and ``SIMULATORS=verilator`` at the default build, on the seeds of
 ``dv/linesched/tests.mk``. The two simulators draw different random packets,
-so their figures differ.
+so their figures differ. After the queue manager's answer went from five to
+six cycles, every simulator figure was measured again, but in Verilator only
+``rate`` and ``reserved_busy`` were run again, so the other Verilator results
+and figures are from the five-cycle answer.
 
 =================  ==========  ==========  ===========================================================================
 Test               Simulator   Verilator   Figure (simulator)
@@ -426,17 +429,17 @@ Test               Simulator   Verilator   Figure (simulator)
 random             pass        pass
 share              pass        pass
 mixed              pass        pass        Small interface 0.00398 of the bytes
-rate               pass        pass        2.45 cycles per decision, bound 3.0
+rate               pass        pass        2.77 cycles per decision, bound 3.0
 reset              pass        pass
-reserved           pass        pass        Largest flow error 0.76 of the allowed error (0.99 in Verilator, where exact SCFQ reaches 1.10)
-reserved_busy      pass        fail        Largest flow error 0.99 of the allowed error (1.12 in Verilator, a known failure)
-shaper             pass        pass        Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
-alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 12,955 bytes
+reserved           pass        pass        Largest flow error 0.81 of the allowed error (0.99 in Verilator, where exact SCFQ reaches 1.10)
+reserved_busy      fail        pass        Largest flow error 1.06 of the allowed error, a known failure (0.84 in Verilator)
+shaper             pass        pass        Largest error 0.027% of the rate, largest lead 0.52 of one packet and one refresh of tokens (2.97 before the hold)
+alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 11,596 bytes
 window             pass        pass
-decision           pass        pass        2.45 cycles per decision, bound 4.1
-decision_weighted  fail        fail        8.95 cycles per decision (9.00 in Verilator), bound 4.1 (a known failure)
+decision           pass        pass        2.79 cycles per decision, bound 4.1
+decision_weighted  fail        fail        8.88 cycles per decision (9.00 in Verilator), bound 4.1 (a known failure)
 catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
+round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.102, 0.203, 0.304 and 0.391 against 0.1, 0.2, 0.3 and 0.4
 drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
 =================  ==========  ==========  ===========================================================================
 

@@ -90,7 +90,7 @@ the two schedulers when both request. The enqueue slot goes to the table
 window after an access has waited seven accepted arrivals, and whenever no
 arrival is offered.
 
-A dequeue response is presented exactly five cycles after its request was
+A dequeue response is presented exactly six cycles after its request was
 accepted. It has no ready, so a scheduler must always accept it. The response
 carries the requested ``qid`` and:
 
@@ -216,8 +216,10 @@ queue is flushed, and the response has ``err`` set and ``next_valid`` clear.
 ``DESC_ERR_COUNT`` and ``LINK_ERR_COUNT`` then count one each, and the empty
 event is sent. Both errors raise ``IRQ_QM_ERR``.
 Discards and push-out drops raise ``IRQ_QM_DROP``. The interrupt events and
-the counters follow the slot that caused them by six cycles, which is one
-cycle after its response or release is presented.
+the counters follow the slot that caused them by six cycles. Those that
+depend on the descriptor word (``DEQ_COUNT``, ``DESC_ERR_COUNT``,
+``LEAK_CHUNK_COUNT`` and ``IRQ_QM_ERR`` for a bad descriptor) follow it by
+seven cycles, which is one cycle after its response or release is presented.
 
 At every cycle the free, queued and leaked descriptors add up to the build's
 descriptor count (``FREE_DESC``, ``QUEUED_DESC`` and ``LEAKED_DESC``). These
@@ -304,20 +306,20 @@ takes the dequeue slot, the table window takes the enqueue slot, or one of the
 event and release FIFOs is too full. The sustained test measured 1.000
 enqueues and 1.000 dequeues per cycle.
 
-A slot pushes its events and releases five cycles after it is accepted, and a
+A slot pushes its events and releases six cycles after it is accepted, and a
 push-out drop runs five cycles after its arrival even while no slot is
 accepted. A slot is therefore accepted only while every FIFO has room for all
-that the slots in flight can still push, which is two events for each of six
-slots plus one line event for the drop of each of the last five. An arrival is
-either discarded or starts a drop, so releases need one entry for each of
-eleven arrivals.
+that the slots in flight can still push, which is two events for each of
+seven slots plus one line event for the drop of each of the last five. An
+arrival is either discarded or starts a drop, so releases need one entry for
+each of twelve arrivals.
 
 ==============  =======  ====================  =========================
 FIFO            Entries  Entries in flight     Accepts while it holds
 ==============  =======  ====================  =========================
-Line events     32       17                    at most 15
-Fabric events   16       12                    at most 4
-Releases        16       11                    at most 5
+Line events     32       19                    at most 13
+Fabric events   16       14                    at most 2
+Releases        16       12                    at most 4
 ==============  =======  ====================  =========================
 
 A scheduler can therefore hold ``*_evt_ready`` low for as long as it needs.

@@ -156,9 +156,9 @@ module tb_fabsched;
     $display("ERROR %0t: %s", $time, msg);
   endfunction
 
-  // Present a slot's events one cycle after its dequeue response, which comes five cycles after it
+  // Present a slot's events one cycle after its dequeue response, which comes six cycles after it
   function automatic longint event_time(longint slot);
-    return slot + 6;
+    return slot + 7;
   endfunction
 
   function automatic void arrive(int v, int unsigned len, longint slot);
@@ -211,7 +211,7 @@ module tb_fabsched;
       exp_cmd[v].push_back(p.id);
       exp_total++;
     end
-    tr.t = slot + 5;
+    tr.t = slot + 6;
     rsp_sched.push_back(tr);
   endfunction
 

@@ -18,8 +18,8 @@ module tb_linesched;
   localparam int QUANTUM_RESET = 9216;
   localparam logic [15:0] BLK = 16'h9000;
 
-  // The queue manager answers a dequeue five cycles after accepting it
-  localparam int QM_RSP_CYCLES = 5;
+  // The queue manager answers a dequeue six cycles after accepting it
+  localparam int QM_RSP_CYCLES = 6;
 
   // Table identifiers and the specification's tag arithmetic
   localparam logic [5:0] TBL_FLOW = 6'd56;

@@ -98,14 +98,14 @@ module mzp_qm #(
   localparam int unsigned FAB_EVT_DEPTH = 16;
   localparam int unsigned REL_DEPTH = 16;
 
-  // A slot pushes its entries five cycles after it is accepted, and a push-out drop takes the
+  // A slot pushes its entries six cycles after it is accepted, and a push-out drop takes the
   // dequeue slot five cycles after its arrival even while no slot is accepted. Once acceptance
-  // stops, the six slots in flight can still push two events each, and the drops of the last five
+  // stops, the seven slots in flight can still push two events each, and the drops of the last five
   // of them one more line event each. A slot is accepted only while every FIFO has that much room
   // left. An arrival is either discarded or starts a drop, so releases need less.
-  localparam int unsigned LINE_EVT_IN_FLIGHT = 17;
-  localparam int unsigned FAB_EVT_IN_FLIGHT = 12;
-  localparam int unsigned REL_IN_FLIGHT = 11;
+  localparam int unsigned LINE_EVT_IN_FLIGHT = 19;
+  localparam int unsigned FAB_EVT_IN_FLIGHT = 14;
+  localparam int unsigned REL_IN_FLIGHT = 12;
   localparam int unsigned LINE_EVT_CW = $clog2(LINE_EVT_DEPTH + 1);
   localparam int unsigned FAB_EVT_CW = $clog2(FAB_EVT_DEPTH + 1);
   localparam int unsigned REL_CW = $clog2(REL_DEPTH + 1);
@@ -586,18 +586,18 @@ module mzp_qm #(
   a_one_dequeue :
   assert property (@(posedge clk) disable iff (!rst_n) !(line_go && fab_go));
 
-  // Responses leave in request order, a fixed five cycles after the request
+  // Responses leave in request order, a fixed six cycles after the request
   a_line_rsp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_go |-> ##5 line_rsp_valid && (line_rsp.qid == $past(
-      line_deq.qid, 5
+      line_go |-> ##6 line_rsp_valid && (line_rsp.qid == $past(
+      line_deq.qid, 6
   )));
   a_fab_rsp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fab_go |-> ##5 fab_rsp_valid && (fab_rsp.qid == $past(
-      fab_deq.qid, 5
+      fab_go |-> ##6 fab_rsp_valid && (fab_rsp.qid == $past(
+      fab_deq.qid, 6
   )));
   a_rsp_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) line_rsp_valid |-> $past(line_go, 5));
+  assert property (@(posedge clk) disable iff (!rst_n) line_rsp_valid |-> $past(line_go, 6));
 
 endmodule

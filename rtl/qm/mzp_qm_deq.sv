@@ -55,7 +55,7 @@ module mzp_qm_deq
     // Descriptor lost to a bad free-list word, counted with the leaks of a flush
     input logic free_leak,
 
-    // Read data of the head's descriptor and link words
+    // Read data of the head's link word at C and descriptor word at D
     input mzp_desc_t   desc_rdata,
     input logic        desc_uncorr,
     input mzp_qm_pkt_t link_rdata,
@@ -69,7 +69,7 @@ module mzp_qm_deq
     output logic         [IFAW-1:0] d_ifc,
     output mzp_qm_be_t              d_be,
 
-    // Response and empty event at D
+    // Response and empty event at E
     output logic         rsp_valid,
     output logic         rsp_line,
     output mzp_deq_rsp_t rsp,
@@ -77,11 +77,11 @@ module mzp_qm_deq
     output logic         d_evt_fab,
     output mzp_qevent_t  d_evt,
 
-    // Release of a dropped packet, pushed with the enqueue's release
-    output logic         cd_rel_drop,
-    output mzp_release_t cd_rel,
+    // Release of a dropped packet at D, pushed with the enqueue's release
+    output logic         dd_rel_drop,
+    output mzp_release_t dd_rel,
 
-    // Statistics of the slot at C
+    // Statistics of the slot at C, and of its descriptor word at D
     output logic                st_deq,
     output logic                st_deq_empty,
     output logic                st_pushout,
@@ -185,7 +185,6 @@ module mzp_qm_deq
   // ---------------------------------------------------------------------------
   // Dequeue at C
 
-  logic cd_desc_bad;
   logic cd_flush;
   logic cd_deq_hit;
   logic cd_enq_hit;
@@ -208,7 +207,6 @@ module mzp_qm_deq
   // A bad link word flushes the queue at the end of the next slot, so the packets counted out
   // include that slot's enqueue and dequeue of the queue. A queue that the previous slot flushes
   // is not flushed again.
-  assign cd_desc_bad = c_d.valid && c_d_nonempty && desc_uncorr;
   assign cd_flush = c_d.valid && c_d_nonempty && c_d_three && !c_d_after_flush && link_uncorr;
   assign cd_deq_hit = bd_nonempty && (b_d.q == c_d.q);
   assign cd_enq_hit = be_enq && (be_q == c_d.q);
@@ -303,14 +301,67 @@ module mzp_qm_deq
     end
   end
 
-  // Register the response and the empty event
+  // Carry the dequeue to D, where the descriptor word comes out of the decoder
+  logic dd_rsp;
+  logic dd_line;
+  logic dd_nonempty;
+  logic dd_drop;
+  mzp_deq_rsp_t dd_rsp_base;
+  mzp_nchunk_t dd_head_nch;
+  logic dd_flush;
+  logic [QM_CNT_W-1:0] dd_leak_both;
+  logic [QM_CNT_W-1:0] dd_rem_chunks;
+  logic dd_evt_valid;
+  logic dd_evt_fab;
+  mzp_qevent_t dd_evt;
+  logic dd_desc_bad;
+
+  assign cd_next_ok = c_d_nonempty && c_d_two && !cd_flush && !c_d_after_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_rsp <= 1'b0;
+      dd_line <= 1'b0;
+      dd_nonempty <= 1'b0;
+      dd_drop <= 1'b0;
+      dd_rsp_base <= '0;
+      dd_head_nch <= '0;
+      dd_flush <= 1'b0;
+      dd_leak_both <= '0;
+      dd_rem_chunks <= '0;
+      dd_evt_valid <= 1'b0;
+      dd_evt_fab <= 1'b0;
+      dd_evt <= '0;
+    end else begin
+      dd_rsp <= c_d.valid && (c_d.src != SRC_DROP);
+      dd_line <= (c_d.src == SRC_LINE_DEQ);
+      dd_nonempty <= c_d.valid && c_d_nonempty;
+      dd_drop <= c_d.valid && c_d_nonempty && (c_d.src == SRC_DROP);
+      dd_rsp_base.qid <= c_d.qid;
+      dd_rsp_base.desc <= '0;
+      dd_rsp_base.err <= !c_d_nonempty;
+      dd_rsp_base.next_valid <= cd_next_ok;
+      dd_rsp_base.next_len <= cd_next_ok ? c_d_next.len : '0;
+      dd_rsp_base.next_nchunks <= cd_next_ok ? c_d_next.nch : '0;
+      dd_head_nch <= c_d_head_nch;
+      dd_flush <= cd_flush;
+      dd_leak_both <= cd_leak_both;
+      dd_rem_chunks <= cd_rem_chunks;
+      dd_evt_valid <= c_d.valid && c_d_nonempty &&
+          (cd_flush || ((c_d.src == SRC_DROP) && !c_d_two));
+      dd_evt_fab <= (c_d.qid.kind == QK_VOQ);
+      dd_evt <= '{head_nchunks: '0, head_len: '0, nonempty: 1'b0, qid: c_d.qid};
+    end
+  end
+
+  assign dd_desc_bad = dd_nonempty && desc_uncorr;
+
+  // Register the response and the empty event at E
   // The descriptor is registered as it leaves the decoder and zeroed behind the register. The
   // decoder's error flag comes too late to gate every bit of the word in its own cycle.
   mzp_deq_rsp_t rsp_q;
   mzp_desc_t rsp_desc_q;
   logic rsp_desc_ok;
-
-  assign cd_next_ok = c_d_nonempty && c_d_two && !cd_flush && !c_d_after_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,7 +369,7 @@ module mzp_qm_deq
       rsp_desc_ok <= 1'b0;
     end else begin
       rsp_desc_q  <= desc_rdata;
-      rsp_desc_ok <= c_d_nonempty && !cd_desc_bad;
+      rsp_desc_ok <= dd_nonempty && !dd_desc_bad;
     end
   end
 
@@ -336,31 +387,27 @@ module mzp_qm_deq
       d_evt_fab <= 1'b0;
       d_evt <= '0;
     end else begin
-      rsp_valid <= c_d.valid && (c_d.src != SRC_DROP);
-      rsp_line <= (c_d.src == SRC_LINE_DEQ);
-      rsp_q.qid <= c_d.qid;
-      rsp_q.desc <= '0;
-      rsp_q.err <= !c_d_nonempty || cd_desc_bad;
-      rsp_q.next_valid <= cd_next_ok;
-      rsp_q.next_len <= cd_next_ok ? c_d_next.len : '0;
-      rsp_q.next_nchunks <= cd_next_ok ? c_d_next.nch : '0;
-
-      d_evt_valid <= c_d.valid && c_d_nonempty && (cd_flush || ((c_d.src == SRC_DROP) && !c_d_two));
-      d_evt_fab <= (c_d.qid.kind == QK_VOQ);
-      d_evt <= '{head_nchunks: '0, head_len: '0, nonempty: 1'b0, qid: c_d.qid};
+      rsp_valid <= dd_rsp;
+      rsp_line <= dd_line;
+      rsp_q <= dd_rsp_base;
+      rsp_q.err <= dd_rsp_base.err || dd_desc_bad;
+      d_evt_valid <= dd_evt_valid;
+      d_evt_fab <= dd_evt_fab;
+      d_evt <= dd_evt;
     end
   end
 
   // Release a dropped packet unless its descriptor word is bad
-  assign cd_rel_drop = c_d.valid && c_d_nonempty && (c_d.src == SRC_DROP) && !cd_desc_bad;
-  assign cd_rel = '{direct: 1'b0, nchunks: c_d_head_nch, head: desc_rdata.head};
+  assign dd_rel_drop = dd_drop && !dd_desc_bad;
+  assign dd_rel = '{direct: 1'b0, nchunks: dd_head_nch, head: desc_rdata.head};
 
-  // Report the slot's statistics
-  assign st_deq = c_d.valid && (c_d.src != SRC_DROP) && c_d_nonempty && !cd_desc_bad;
+  // Report the slot's statistics, those of the descriptor word at D
+  assign st_deq = dd_rsp && dd_nonempty && !dd_desc_bad;
   assign st_deq_empty = c_d.valid && (c_d.src != SRC_DROP) && !c_d_nonempty;
   assign st_pushout = c_d.valid && (c_d.src == SRC_DROP) && c_d_nonempty;
-  assign st_desc_err = cd_desc_bad;
+  assign st_desc_err = dd_desc_bad;
   assign st_link_err = cd_flush;
+
   // Form every sum of leaks before the late flags select one
   always_comb begin
     case ({
@@ -372,12 +419,14 @@ module mzp_qm_deq
     endcase
     st_leak_pkts = cd_flush ? cd_leak_pkts : QM_CNT_W'(free_leak);
   end
+
   always_comb begin
     cd_leak_both = QM_CNT_W'(c_d_head_nch) + cd_keep_chunks;
     if (cd_enq_hit) cd_leak_both = QM_CNT_W'(c_d_head_nch) + cd_keep_chunks + QM_CNT_W'(be_nch);
-    st_leak_chunks = cd_desc_bad ? (cd_flush ? cd_leak_both : QM_CNT_W'(c_d_head_nch)) :
-        (cd_flush ? cd_rem_chunks : '0);
+    st_leak_chunks = dd_desc_bad ? (dd_flush ? dd_leak_both : QM_CNT_W'(dd_head_nch)) :
+        (dd_flush ? dd_rem_chunks : '0);
   end
+
   assign flush_class  = c_d_aclass;
   assign flush_pkts   = cd_rem_pkts;
   assign flush_chunks = cd_rem_chunks;

@@ -77,7 +77,7 @@ module mzp_qm_enq
     output mzp_qid_t           drop_qid,
     output logic     [QAW-1:0] drop_q,
 
-    // Event of an arrival into an empty queue
+    // Event of an arrival into an empty queue, at E
     output logic        e_evt_valid,
     output logic        e_evt_fab,
     output mzp_qevent_t e_evt,
@@ -86,9 +86,9 @@ module mzp_qm_enq
     output logic                 ce_voq,
     output logic [QM_BYTE_W-1:0] ce_occ_bytes,
 
-    // Releases of a dropped packet and of a discarded arrival, the drop first
-    input  logic         cd_rel_drop,
-    input  mzp_release_t cd_rel,
+    // Releases of a dropped packet, given at D, and of a discarded arrival, the drop first
+    input  logic         dd_rel_drop,
+    input  mzp_release_t dd_rel,
     output logic         rel0_push,
     output mzp_release_t rel0,
     output logic         rel1_push,
@@ -332,21 +332,32 @@ module mzp_qm_enq
     end
   end
 
-  // Register the event of an arrival into an empty queue
+  // Register the event of an arrival into an empty queue at D, and hold it to E behind the
+  // dequeue's response
+  logic d_evt_valid;
+  logic d_evt_fab;
+  mzp_qevent_t d_evt;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      d_evt_valid <= 1'b0;
+      d_evt_fab <= 1'b0;
+      d_evt <= '0;
       e_evt_valid <= 1'b0;
       e_evt_fab <= 1'b0;
       e_evt <= '0;
     end else begin
-      e_evt_valid <= c_e.valid && c_e_admit && c_e_first;
-      e_evt_fab <= (c_e.qid.kind == QK_VOQ);
-      e_evt <= '{
+      d_evt_valid <= c_e.valid && c_e_admit && c_e_first;
+      d_evt_fab <= (c_e.qid.kind == QK_VOQ);
+      d_evt <= '{
           head_nchunks: c_e.desc.nchunks,
           head_len: c_e.desc.len,
           nonempty: 1'b1,
           qid: c_e.qid
       };
+      e_evt_valid <= d_evt_valid;
+      e_evt_fab <= d_evt_fab;
+      e_evt <= d_evt;
     end
   end
 
@@ -355,33 +366,39 @@ module mzp_qm_enq
   // decided by the descriptor decoder, which leaves no time for the packing mux in its cycle.
   logic ce_rel_discard;
   mzp_release_t ce_rel;
-  logic d_rel_drop;
   logic d_rel_discard;
-  mzp_release_t d_drop_rel;
   mzp_release_t d_discard_rel;
+  logic e_rel_drop;
+  logic e_rel_discard;
+  mzp_release_t e_drop_rel;
+  mzp_release_t e_discard_rel;
 
   assign ce_rel_discard = c_e.valid && c_e_discard;
   assign ce_rel = '{direct: 1'b0, nchunks: c_e.desc.nchunks, head: c_e.desc.head};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d_rel_drop <= 1'b0;
       d_rel_discard <= 1'b0;
-      d_drop_rel <= '0;
       d_discard_rel <= '0;
+      e_rel_drop <= 1'b0;
+      e_rel_discard <= 1'b0;
+      e_drop_rel <= '0;
+      e_discard_rel <= '0;
     end else begin
-      d_rel_drop <= cd_rel_drop;
       d_rel_discard <= ce_rel_discard;
-      d_drop_rel <= cd_rel;
       d_discard_rel <= ce_rel;
+      e_rel_drop <= dd_rel_drop;
+      e_rel_discard <= d_rel_discard;
+      e_drop_rel <= dd_rel;
+      e_discard_rel <= d_discard_rel;
     end
   end
 
   // Push the drop's release first
-  assign rel0_push = d_rel_drop || d_rel_discard;
-  assign rel1_push = d_rel_drop && d_rel_discard;
-  assign rel0 = d_rel_drop ? d_drop_rel : d_discard_rel;
-  assign rel1 = d_discard_rel;
+  assign rel0_push = e_rel_drop || e_rel_discard;
+  assign rel1_push = e_rel_drop && e_rel_discard;
+  assign rel0 = e_rel_drop ? e_drop_rel : e_discard_rel;
+  assign rel1 = e_discard_rel;
 
   // Answer table accesses
   always_ff @(posedge clk or negedge rst_n) begin

@@ -57,7 +57,8 @@ module mzp_qm_mem
     output logic be_out_e_uncorr,
     output logic be_out_d_uncorr,
 
-    // Descriptors and links: reads at B, writes at C
+    // Descriptors and links: reads at B with the link word at C and the descriptor at D, writes
+    // at C
     input  logic                  desc_rd,
     input  logic        [DAW-1:0] desc_rd_addr,
     input  logic                  desc_wr,
@@ -257,9 +258,10 @@ module mzp_qm_mem
 
   // Descriptors, and for each the packet two places behind it in its queue
   mzp_ram_tp #(
-      .DATA_W($bits(mzp_desc_t)),
-      .DEPTH (NUM_DESC),
-      .RAM_ID(RAM_ID_BASE + RAM_DESC)
+      .DATA_W  ($bits(mzp_desc_t)),
+      .DEPTH   (NUM_DESC),
+      .RAM_ID  (RAM_ID_BASE + RAM_DESC),
+      .READ_REG(1'b1)
   ) u_desc (
       .clk        (clk),
       .rst_n      (rst_n),

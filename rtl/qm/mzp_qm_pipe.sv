@@ -345,8 +345,8 @@ module mzp_qm_pipe
   logic desc_uncorr;
   mzp_qm_pkt_t link_rdata;
   logic link_uncorr;
-  logic cd_rel_drop;
-  mzp_release_t cd_rel;
+  logic dd_rel_drop;
+  mzp_release_t dd_rel;
   logic d_evt_valid;
   logic d_evt_fab;
   mzp_qevent_t d_evt;
@@ -431,8 +431,8 @@ module mzp_qm_pipe
       .d_evt_valid   (d_evt_valid),
       .d_evt_fab     (d_evt_fab),
       .d_evt         (d_evt),
-      .cd_rel_drop   (cd_rel_drop),
-      .cd_rel        (cd_rel),
+      .dd_rel_drop   (dd_rel_drop),
+      .dd_rel        (dd_rel),
       .st_deq        (st_deq),
       .st_deq_empty  (st_deq_empty),
       .st_pushout    (st_pushout),
@@ -507,8 +507,8 @@ module mzp_qm_pipe
       .e_evt          (e_evt),
       .ce_voq         (ce_voq),
       .ce_occ_bytes   (ce_occ_bytes),
-      .cd_rel_drop    (cd_rel_drop),
-      .cd_rel         (cd_rel),
+      .dd_rel_drop    (dd_rel_drop),
+      .dd_rel         (dd_rel),
       .rel0_push      (rel0_push),
       .rel0           (rel0),
       .rel1_push      (rel1_push),
