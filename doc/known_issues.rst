@@ -37,6 +37,15 @@ Failing tests
        has returned a long one, that estimate is short, and at 1 Gb/s with packets of 64 to
        1,500 bytes the interface ran 2,912 bytes ahead of its rate at cycle 1,568, where one
        packet and one refresh of tokens allow 2,320 (1.26 of it).
+   * - ``linesched_reserved_busy``
+     - When the queue manager answered in five cycles, Verilator failed, where the fastest
+       flow ended the window 1,682 bytes (1.12 of one maximum packet) above its reservation
+       and exact SCFQ reached 0.72 on the same draw. The simulator passed with 0.99, and its
+       seeds 2 to 4 gave 0.64 to 0.76. With the six-cycle answer Verilator passes with 0.84,
+       and the simulator fails: flow 5 ends 1,586 bytes (1.06) above its reservation, where
+       exact SCFQ reaches 1.10 on that draw.
+       The reserved-flow target lies within the spread that exact SCFQ itself shows from draw
+       to draw, which reaches 1.10 in Verilator's draw of ``linesched_reserved``.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 5.71 Gb/s of 10 (simulator, seed 1). The fabric output
        passes its check at 9.56 Gb/s, with its last packet 710 cycles after the last input.
@@ -75,6 +84,13 @@ Failing tests
        of order in several flows while one-bit flips went into every RAM, and two RAMs missed
        the count at rest. Both seeds passed in both simulators in the last full run, after the
        other merges changed the random draws, and the cause of the earlier failure is not found.
+   * - ``top_ram_errors_uncorr``
+     - The test now also flips the queue manager's queue state and interface counts, which
+       changes the words and bits drawn for the other RAMs. Seed 1 passes in the simulator, and
+       seed 2 fails there: two 576-byte packets of no sent data leave unmarked on line
+       interfaces 10 and 11. The same happens with only RAMs 0 to 41 flipped (``+ram_first=0
+       +ram_last=41``), so the queue manager is not involved, and the RAM at fault is not found
+       yet. It is counted as possible data corruption.
 
 Missed targets
 --------------
@@ -90,26 +106,28 @@ Missed targets
        top_full_line_129"``). Sizes from 1,500 bytes, the random mix and IPv6 from 100 bytes
        meet it.
    * - Line scheduler decisions with weighted reserved flows
-     - ``linesched_decision`` meets one decision per 4.1 cycles (2.45) only because its
+     - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
        ``linesched_decision_weighted`` gives 8.91 cycles per decision (see above). The fix needs
        the length of the packet behind the new head in the dequeue response and a calendar that
        overlaps the commands of different interfaces.
    * - 80 MHz at the slow corner, whole block
      - Missed by 0.02 ns by the layout estimate of ``make synth`` (1,888,439 cells, 335,338
-       registers). The latest paths run from the queue manager's descriptor macro through its
+       registers). The latest paths ran from the queue manager's descriptor macro through its
        decoder straight into flops: the dequeue response's descriptor and the descriptor RAM's
        scrub write-back register. The releases and the response's error zeroing, which the
        first whole-block runs found late by 0.09 ns and 0.25 ns, were moved behind their
-       registers. Decoding in the macro's read cycle leaves no margin. Setting ``READ_REG`` on
-       the descriptor RAM adds a cycle to the dequeue stages, which is not done yet. The
-       estimate gives the latest paths by kind only, so slacks per unit are those of the unit
-       runs below.
+       registers. The descriptor RAM now registers its codeword ahead of the decoder
+       (``READ_REG``), and the dequeue answer takes six cycles instead of five. The queue
+       manager alone then meets the clock by 0.30 ns (``make synth-unit-qm``), with its latest
+       path from the queue state decoder into the push-out lengths. ``make synth`` of the whole
+       block has not been run since. The estimate gives the latest paths by kind only, so
+       slacks per unit are those of the unit runs below.
    * - 80 MHz at the slow corner, unit margins
      - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
        with little to spare. After the RAM maintenance registers were shared, reassembly met it
        by 0.02 ns, the memory port and route lookup by 0.05 ns, statistics by 0.19 ns, the
-       queue manager by 0.19 ns and the buffer manager by 0.26 ns. The line scheduler meets it by
+       queue manager by 0.30 ns (with its descriptor RAM read through a register) and the buffer manager by 0.26 ns. The line scheduler meets it by
        0.09 ns since its broken-interface mark and the floor check of span openings. The fabric
        scheduler met it by 0.01 ns once its bursts overlapped. Exact match (0.17 ns), resolution
        (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns)
@@ -222,16 +240,14 @@ Weaknesses
      - An output forgets the bases it sent when it resets. An input that falls back to a base
        from before the reset and stays silent until it is counted at base is not taken out of the
        capacity. Bases also assume the reservation that each input last reported.
-   * - Uncorrectable errors in the queue state
-     - The queue manager does not act on an uncorrectable word in its queue state RAMs. Its
-       head and tail pointers are used as read, so the damage reaches other queues: with two-bit
-       errors in three queue state words under traffic, packets left on the wrong VOQ, two
-       packets carried payload that no packet had sent, and a chain was released twice
-       (``top_ram_errors_uncorr`` with ``+ram_first=45 +ram_last=47``). The test therefore
-       leaves two-bit errors out of the queue state RAMs and of the line scheduler's state RAMs.
-       The specification only allows the queue itself to be undefined until the next reset. The
-       fix is a per-queue broken mark that stops enqueues and dequeues of the queue and counts
-       its contents as leaked.
+   * - Contents of a broken queue
+     - A queue broken by an uncorrectable queue state word keeps its packets until the next
+       reset. The word that counted them may be lost, so they are not counted as leaked: their
+       descriptors stay in ``QUEUED_DESC``, and their chunks stay in the class count and in the
+       buffer's chains, where they take room from the other queues of that class. A bad word of
+       the side that did not find it stays bad until that side's next slot of the queue, and an
+       interface count word stays bad until the reset, so each read of it is counted again by
+       the error collector (``top_ram_errors_qstate``).
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight
@@ -249,13 +265,6 @@ Weaknesses
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field
        report close together.
-   * - Uncorrectable queue state
-     - Two-bit flips in the queue manager's queue state and interface counts put packets of
-       one queue on another VOQ's fabric stream, sent two packets that had not been offered and
-       released chains twice (``top_ram_errors_uncorr`` on seed 1 with ``+ram_first=45
-       +ram_last=47``). The specification leaves only that queue undefined until the next reset
-       and does not say what it may do to other queues and chunks. The test skips these RAMs and
-       the line scheduler's state RAMs for two-bit flips.
    * - Scrub of RAMs read in every cycle
      - Scrub takes free read cycles only, so a RAM read in every cycle (the general filter at one
        lookup per cycle, for example) is not scrubbed meanwhile.

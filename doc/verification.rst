@@ -102,7 +102,7 @@ Test                         What it covers
                              shaper parameters, which the refresh reads at rest. Last,
                              two statistics pairs made uncorrectable, one restarted by
                              traffic and one read back with ``ERR``
-``top_ram_errors_uncorr``    Two rounds of two-bit flips in 55 RAMs while the outputs
+``top_ram_errors_uncorr``    Two rounds of two-bit flips in 58 RAMs while the outputs
                              are held and the queues full. Packets may be lost or leave
                              marked bad, but a packet that leaves unmarked must be whole
                              and predicted. A copy that read past a bad chunk link
@@ -113,11 +113,21 @@ Test                         What it covers
                              uncorrectable. At rest every chunk is free, chained or
                              leaked and every descriptor free, queued or leaked. A reset
                              brings the leaked resources back, and clean traffic after
-                             it must pass with nothing leaked. The queue state and
-                             interface counts of the queue manager and the flow state,
-                             bucket heads and calendars of the line scheduler get no
-                             two-bit flips, because the specification leaves their queue
-                             or interface undefined until the next reset
+                             it must pass with nothing leaked. The flow state, bucket
+                             heads and calendars of the line scheduler get no two-bit
+                             flips, because the specification leaves their interface
+                             undefined until the next reset
+``top_ram_errors_qstate``    Two-bit flips in three enqueue-side and three dequeue-side
+                             queue state words of queues holding packets and in the
+                             interface count word of one busy interface, while the
+                             outputs are held and arrivals still come, then more
+                             traffic to the same queues. Only packets of the flipped
+                             queues may be missing, every other packet must leave in
+                             order and once, and the missing ones must equal the
+                             descriptors still queued plus ``DROP_BROKEN_COUNT``. The
+                             buffer's chained chunks must match the class counts within
+                             the reassembly pools, nothing may leak, and a reset and
+                             clean traffic follow
 ``top_ram_errors_queue``     One-bit, then two-bit flips in descriptor and link words
                              of queued packets. Every lost packet is counted by the
                              queue manager and its chunks as leaked
@@ -136,12 +146,20 @@ Test                         Result
                              ``LEAK_DESC_COUNT`` after 6 link flushes, and
                              the leaked chunks counted were 157. On seed 2, 66 packets and 138
                              chunks, 3 and 63 after 3 flushes
-``top_ram_errors_uncorr``    Seeds 1 and 2 pass. On seed 1, 410 packets lost or held
-                             and 410 counted by the units, and 3 copies marked bad. On
-                             seed 2, 63 and 63, and 3 marked bad, one of them with
-                             another packet's stamp
+``top_ram_errors_uncorr``    Seed 1 passes, with 477 packets lost or held and 410
+                             counted by the units, the rest held in broken queues. Seed 2
+                             fails in the simulator (known issues). With only the queue
+                             manager's state RAMs flipped (``+ram_first=45
+                             +ram_last=47``) both seeds pass, with 109 and 96 packets
+                             held in broken queues
 ``top_ram_errors_links``     Seeds 1 and 2 pass. On seed 2, one copy marked bad with
                              another packet's stamp, and one chunk leaked
+``top_ram_errors_qstate``    Seeds 1 and 2 pass. On seed 1 ten queues may break, 148
+                             packets (335 chunks) did not leave, 38 held and 110
+                             discarded at broken queues, and the buffer chains 108
+                             chunks against 88 in the class counts. On seed 2, 203
+                             packets, 53 held and 150 discarded, 148 chunks chained
+                             against 128
 ===========================  ===========================================================
 
 The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``,
@@ -460,7 +478,6 @@ Test                        Packets         Overlapping a switch   Other figures
 Both inputs ran at 10.0 to 10.2 Gb/s in every run. ``top_upd_route`` was also
 run once in the simulator with the trie's new words left out of the queue, and
 the oracle refused the first packets whose lookups met the broken switch.
-=======
 Schedulers
 ----------
 
@@ -556,7 +573,6 @@ Test                           Result
                                slots and the padding of closed cells are not charged.
                                Verilator fails the same way
 =============================  ==========================================================
-=======
 Run times
 ---------
 
@@ -574,7 +590,6 @@ when a source changes. The tops whose Verilator runs take seconds
 compile their C++ without optimization (``VERILATOR_UNOPTIMIZED_TOPS`` in the
 Makefile). ``tb_ram`` then builds in 53 s of CPU instead of 151, and its runs
 take 2 s instead of 1.
-=======
 
 Coverage
 --------

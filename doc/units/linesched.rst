@@ -342,7 +342,7 @@ The calendar carries out one command at a time. A pop on the interface of the
 last command takes four cycles, and a return to the calendar one or two. The
 head of a bucket is registered before it addresses the flow RAMs, which costs
 one cycle of each pop and keeps the unit at 80 MHz. The queue manager answers
-five cycles after it accepts a dequeue. A best-effort aggregate that is sent
+six cycles after it accepts a dequeue. A best-effort aggregate that is sent
 again without a pop takes no calendar command, so best-effort traffic is
 limited by the three dequeues in flight and the answer time of the queue
 manager. Measured in the unit testbench (``make test T=linesched_decision``,
@@ -444,7 +444,10 @@ Results
 Every test below was run with ``make test T=<test> SIMULATORS=sim`` (the
 simulator) and ``SIMULATORS=verilator`` at the default build, on the seeds of
 ``dv/linesched/tests.mk``. The two simulators draw different random packets,
-so their figures differ.
+so their figures differ. After the queue manager's answer went from five to
+six cycles, every simulator figure was measured again, but in Verilator only
+``rate`` and ``reserved_busy`` were run again, so the other Verilator results
+and figures are from the five-cycle answer.
 
 =================  ==========  ==========  ===========================================================================
 Test               Simulator   Verilator   Figure (simulator)
@@ -452,7 +455,7 @@ Test               Simulator   Verilator   Figure (simulator)
 random             pass        pass
 share              pass        pass
 mixed              pass        pass        Small interface 0.00398 of the bytes
-rate               pass        pass        2.45 cycles per decision, bound 3.0
+rate               pass        pass        2.77 cycles per decision, bound 3.0
 reset              pass        pass
 reserved           pass        pass        Largest flow error 0.75 of the allowed error (0.79 in Verilator, where exact SCFQ also reaches 0.79)
 reserved_busy      pass        pass        Largest flow error 0.90 of the allowed error, where exact SCFQ reaches 1.05 (0.82 in Verilator, exact SCFQ 0.62)
@@ -465,7 +468,7 @@ window             pass        pass
 decision           pass        pass        2.45 cycles per decision, bound 4.1
 decision_weighted  fail        fail        8.91 cycles per decision (8.99 in Verilator), bound 4.1 (a known failure)
 catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
+round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.102, 0.203, 0.304 and 0.391 against 0.1, 0.2, 0.3 and 0.4
 drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
 =================  ==========  ==========  ===========================================================================
 

@@ -98,14 +98,14 @@ module mzp_qm #(
   localparam int unsigned FAB_EVT_DEPTH = 16;
   localparam int unsigned REL_DEPTH = 16;
 
-  // A slot pushes its entries five cycles after it is accepted, and a push-out drop takes the
+  // A slot pushes its entries six cycles after it is accepted, and a push-out drop takes the
   // dequeue slot five cycles after its arrival even while no slot is accepted. Once acceptance
-  // stops, the six slots in flight can still push two events each, and the drops of the last five
+  // stops, the seven slots in flight can still push two events each, and the drops of the last five
   // of them one more line event each. A slot is accepted only while every FIFO has that much room
   // left. An arrival is either discarded or starts a drop, so releases need less.
-  localparam int unsigned LINE_EVT_IN_FLIGHT = 17;
-  localparam int unsigned FAB_EVT_IN_FLIGHT = 12;
-  localparam int unsigned REL_IN_FLIGHT = 11;
+  localparam int unsigned LINE_EVT_IN_FLIGHT = 19;
+  localparam int unsigned FAB_EVT_IN_FLIGHT = 14;
+  localparam int unsigned REL_IN_FLIGHT = 12;
   localparam int unsigned LINE_EVT_CW = $clog2(LINE_EVT_DEPTH + 1);
   localparam int unsigned FAB_EVT_CW = $clog2(FAB_EVT_DEPTH + 1);
   localparam int unsigned REL_CW = $clog2(REL_DEPTH + 1);
@@ -122,7 +122,7 @@ module mzp_qm #(
   localparam logic [11:0] REG_QUEUED_DESC = 12'h064;
   localparam logic [11:0] REG_LEAKED_DESC = 12'h068;
   localparam logic [11:0] REG_COUNTERS = 12'h080;
-  localparam int unsigned NUM_COUNTERS = 12;
+  localparam int unsigned NUM_COUNTERS = 13;
 
   localparam int unsigned CNT_ENQ = 0;
   localparam int unsigned CNT_DEQ = 1;
@@ -136,9 +136,10 @@ module mzp_qm #(
   localparam int unsigned CNT_LINK_ERR = 9;
   localparam int unsigned CNT_LEAK_DESC = 10;
   localparam int unsigned CNT_LEAK_CHUNK = 11;
+  localparam int unsigned CNT_DROP_BROKEN = 12;
 
   // Discards, push-outs, link errors and leaked chunks are counted by the statistics engine alone
-  localparam logic [NUM_COUNTERS-1:0] COUNTED = 12'b0101_0000_0111;
+  localparam logic [NUM_COUNTERS-1:0] COUNTED = 13'b1_0101_0000_0111;
   localparam logic [15:0] COUNTED_VIEW = 16'(COUNTED);
 
   // Registers
@@ -172,7 +173,7 @@ module mzp_qm #(
   logic rel0_push, rel1_push;
   mzp_release_t rel0, rel1;
   logic st_enq, st_deq, st_deq_empty, st_drop_qlimit, st_drop_class, st_drop_desc;
-  logic st_drop_chunk, st_pushout, st_desc_err, st_link_err;
+  logic st_drop_chunk, st_drop_broken, st_pushout, st_desc_err, st_link_err;
   logic [CNT_W-1:0] st_leak_desc, st_leak_chunk;
   logic [CLASS_W-1:0] st_drop_aclass;
   logic [LEN_W-1:0] st_drop_len;
@@ -338,6 +339,7 @@ module mzp_qm #(
       .st_drop_class   (st_drop_class),
       .st_drop_desc    (st_drop_desc),
       .st_drop_chunk   (st_drop_chunk),
+      .st_drop_broken  (st_drop_broken),
       .st_drop_aclass  (st_drop_aclass),
       .st_drop_len     (st_drop_len),
       .st_pushout      (st_pushout),
@@ -429,6 +431,7 @@ module mzp_qm #(
       strobe[CNT_LINK_ERR] <= CNT_W'(st_link_err);
       strobe[CNT_LEAK_DESC] <= st_leak_desc;
       strobe[CNT_LEAK_CHUNK] <= st_leak_chunk;
+      strobe[CNT_DROP_BROKEN] <= CNT_W'(st_drop_broken);
     end
   end
 
@@ -490,7 +493,7 @@ module mzp_qm #(
     irq_evt[IRQ_QM_ERR] = (strobe[CNT_DESC_ERR] != '0) || (strobe[CNT_LINK_ERR] != '0);
     irq_evt[IRQ_QM_DROP] = (strobe[CNT_DROP_QLIMIT] != '0) || (strobe[CNT_DROP_CLASS] != '0) ||
         (strobe[CNT_DROP_DESC] != '0) || (strobe[CNT_DROP_CHUNK] != '0) ||
-        (strobe[CNT_PUSHOUT] != '0);
+        (strobe[CNT_PUSHOUT] != '0) || (strobe[CNT_DROP_BROKEN] != '0);
   end
 
   // Register access
@@ -597,18 +600,18 @@ module mzp_qm #(
   a_one_dequeue :
   assert property (@(posedge clk) disable iff (!rst_n) !(line_go && fab_go));
 
-  // Responses leave in request order, a fixed five cycles after the request
+  // Responses leave in request order, a fixed six cycles after the request
   a_line_rsp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_go |-> ##5 line_rsp_valid && (line_rsp.qid == $past(
-      line_deq.qid, 5
+      line_go |-> ##6 line_rsp_valid && (line_rsp.qid == $past(
+      line_deq.qid, 6
   )));
   a_fab_rsp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fab_go |-> ##5 fab_rsp_valid && (fab_rsp.qid == $past(
-      fab_deq.qid, 5
+      fab_go |-> ##6 fab_rsp_valid && (fab_rsp.qid == $past(
+      fab_deq.qid, 6
   )));
   a_rsp_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) line_rsp_valid |-> $past(line_go, 5));
+  assert property (@(posedge clk) disable iff (!rst_n) line_rsp_valid |-> $past(line_go, 6));
 
 endmodule
