@@ -38,7 +38,10 @@ module tb_qm #(
   longint stat_bytes[12];
 
   // Counters that keep a register beside the statistics engine
-  localparam logic [11:0] REG_COUNTED = 12'b0101_0000_0111;
+  localparam logic [12:0] REG_COUNTED = 13'b1_0101_0000_0111;
+
+  // Counters that the statistics engine takes as events
+  localparam logic [12:0] EVT_COUNTED = 13'b0_1111_1111_1000;
 
   logic run = 1'b0;
   mzp_ram_ctl_t ram_ctl = '0;
@@ -597,7 +600,7 @@ module tb_qm #(
         if (value != 32'(model.cnt[i]))
           fail($sformatf("counter %0d reads %0d, expected %0d", i, value, model.cnt[i]));
       end
-      if (i < 3) continue;
+      if (!EVT_COUNTED[i]) continue;
       checks++;
       if (stat_pkts[i] != model.cnt[i] || stat_bytes[i] != model.cnt_bytes[i])
         fail($sformatf(

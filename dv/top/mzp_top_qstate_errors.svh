@@ -199,7 +199,7 @@ class mzp_top_qstate_errors extends mzp_top_ram_errors;
                ));
     end
     expect_reg("qm", "DESC_ERR_COUNT", 0);
-    expect_reg("qm", "LINK_ERR_COUNT", 0);
+    expect_stat("link errors", mzp_stats_pkg::EVT_QM_LINK_ERR, 0);
 
     // Chunks are conserved, and the buffer holds exactly what the broken queues hold
     env.read(env.regs.find("bufmgr", "FREE0"), free0);
