@@ -1200,6 +1200,132 @@ module tb_bufmgr_env #(
     $finish;
   end
 
+  // Cover points of the test plan
+
+  covergroup cg_bufmgr_alloc with function sample (bit first);
+    cp_first: coverpoint first {bins next = {1'b0}; bins first = {1'b1};}
+  endgroup
+
+  covergroup cg_bufmgr_grant with function sample (bit ok, bit chan);
+    cp_outcome: coverpoint {ok, chan} {
+      bins chan0 = {2'b10};
+      bins chan1 = {2'b11};
+      bins refused = {2'b00, 2'b01};
+    }
+  endgroup
+
+  covergroup cg_bufmgr_release with function sample (int source, bit direct, int nchunks);
+    cp_source: coverpoint source {
+      bins reassembly = {REL_REASM};
+      bins resolution = {REL_RESOLVE};
+      bins queue_manager = {REL_QM};
+      bins segmentation = {REL_OSEG};
+    }
+    cp_direct: coverpoint direct {bins counted = {1'b0}; bins direct = {1'b1};}
+    cp_chain: coverpoint nchunks {bins one = {1}; bins few = {[2:8]}; bins long = {[9:$]};}
+  endgroup
+
+  covergroup cg_bufmgr_copies with function sample (int count);
+    cp_count: coverpoint count {bins one = {1}; bins several = {[2:15]}; bins most = {16};}
+  endgroup
+
+  covergroup cg_bufmgr_link with function sample (int stream, bit err);
+    cp_stream: coverpoint stream {bins stream[] = {[0:2]};}
+    cp_err: coverpoint err {bins clean = {1'b0}; bins error = {1'b1};}
+  endgroup
+
+  covergroup cg_bufmgr_spill with function sample (bit chan, bit err);
+    cp_chan: coverpoint chan {bins chan0 = {1'b0}; bins chan1 = {1'b1};}
+    cp_err: coverpoint err {bins okay = {1'b0}; bins error = {1'b1};}
+    x_chan_err: cross cp_chan, cp_err;
+  endgroup
+
+  covergroup cg_bufmgr_fill with function sample (bit chan, bit err);
+    cp_chan: coverpoint chan {bins chan0 = {1'b0}; bins chan1 = {1'b1};}
+    cp_err: coverpoint err {bins okay = {1'b0}; bins error = {1'b1};}
+    x_chan_err: cross cp_chan, cp_err;
+  endgroup
+
+  covergroup cg_bufmgr_free with function sample (int free0, int free1);
+    cp_free0: coverpoint free0 {bins empty = {0}; bins some = {[1:$]};}
+    cp_free1: coverpoint free1 {bins empty = {0}; bins some = {[1:$]};}
+  endgroup
+
+  cg_bufmgr_alloc cover_alloc = new;
+  cg_bufmgr_grant cover_grant = new;
+  cg_bufmgr_release cover_release = new;
+  cg_bufmgr_copies cover_copies = new;
+  cg_bufmgr_link cover_link = new;
+  cg_bufmgr_spill cover_spill = new;
+  cg_bufmgr_fill cover_fill = new;
+  cg_bufmgr_free cover_free = new;
+
+  // Sample the handshakes as the edge takes them
+  logic count_taken_q;
+  logic [CHUNK_W-1:0] count_head_q;
+  logic [NUM_REL_SRC-1:0] rel_taken_q;
+  logic [CHUNK_W-1:0] rel_head_q[NUM_REL_SRC];
+
+  always @(posedge clk) begin
+    if (rst_n && run) begin
+      if (alloc_req_valid && alloc_req_ready) cover_alloc.sample(alloc_req.first);
+      if (alloc_rsp_valid) cover_grant.sample(alloc_rsp.ok, alloc_rsp.chunk[0]);
+      for (int s = 0; s < NUM_REL_SRC; s++) begin
+        if (rel_valid[s] && rel_ready[s]) cover_release.sample(s, rel[s].direct, int'(rel[s].nchunks));
+      end
+      if (count_wr_valid && count_wr_ready) cover_copies.sample(int'(count_wr.count));
+      if (link_rsp_valid) cover_link.sample(int'(link_rsp.stream), link_rsp.err);
+      for (int c = 0; c < 2; c++) begin
+        if (ring_wr_rsp_valid[c]) cover_spill.sample(ring_wr_rsp[c].chan, ring_wr_rsp[c].err);
+      end
+      if (ring_data_valid) cover_fill.sample(ring_data.chan, ring_data.err);
+      cover_free.sample(int'(buf_status.free_chan0), int'(buf_status.free_chan1));
+    end
+    count_taken_q <= rst_n && count_wr_valid && count_wr_ready;
+    count_head_q <= count_wr.head;
+    for (int s = 0; s < NUM_REL_SRC; s++) begin
+      rel_taken_q[s] <= rst_n && rel_valid[s] && rel_ready[s];
+      rel_head_q[s] <= rel[s].head;
+    end
+  end
+
+  // Requests that meet on one head
+  function automatic logic release_taken_of(logic [CHUNK_W-1:0] head);
+    for (int s = 0; s < NUM_REL_SRC; s++) begin
+      if (rel_valid[s] && rel_ready[s] && rel[s].head == head) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic released_again();
+    for (int s = 0; s < NUM_REL_SRC; s++) begin
+      if (rel_taken_q[s] && release_taken_of(rel_head_q[s])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic releases_meet();
+    for (int a = 0; a < NUM_REL_SRC; a++) begin
+      for (int b = a + 1; b < NUM_REL_SRC; b++) begin
+        if (rel_valid[a] && rel_valid[b] && rel[a].head == rel[b].head) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  c_bufmgr_count_then_release :
+  cover property (@(posedge clk) disable iff (!rst_n) count_taken_q && release_taken_of(
+      count_head_q
+  ));
+  c_bufmgr_release_consecutive :
+  cover property (@(posedge clk) disable iff (!rst_n) released_again());
+  c_bufmgr_release_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) releases_meet());
+  c_bufmgr_alloc_and_release :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_req_valid && alloc_req_ready && |(
+      rel_valid & rel_ready
+  ));
+
 endmodule
 
 module tb_bufmgr;
