@@ -142,6 +142,7 @@ module tb_route;
         check(1'b0, $sformatf("response with idle tag %0d", rsp.tag));
       end else begin
         item = pending[rsp.tag];
+        cover_answer(item);
         if (item.expect_err) begin
           check(rsp.err && !rsp.hit, $sformatf(
                 "tag %0d: exception expected, got err %0b hit %0b", rsp.tag, rsp.err, rsp.hit));
@@ -196,6 +197,85 @@ module tb_route;
       end
     end
   end
+
+  // Cover points of the test plan
+
+  covergroup cg_route_answer with function sample (bit v6, int kind, int depth4, int depth6,
+                                                  bit overtaken);
+    cp_family: coverpoint v6 {bins ipv4 = {1'b0}; bins ipv6 = {1'b1};}
+    cp_kind: coverpoint kind {bins miss = {0}; bins hit = {1}; bins error = {2};}
+    x_family_kind: cross cp_family, cp_kind;
+    cp_depth4: coverpoint depth4 {bins root = {0}; bins middle = {[1:4]}; bins last = {5};}
+    cp_depth6: coverpoint depth6 {
+      bins root = {0};
+      bins upper = {[1:14]};
+      bins lower = {[15:28]};
+      bins last = {29};
+    }
+    cp_order: coverpoint overtaken {bins in_order = {1'b0}; bins overtaken = {1'b1};}
+  endgroup
+
+  covergroup cg_route_load with function sample (int in_flight);
+    cp_in_flight: coverpoint in_flight {
+      bins alone = {1};
+      bins some = {[2:15]};
+      bins more = {[16:23]};
+      bins full = {24};
+    }
+  endgroup
+
+  covergroup cg_route_barrier with function sample (bit busy);
+    cp_busy: coverpoint busy {bins idle = {1'b0}; bins busy = {1'b1};}
+  endgroup
+
+  covergroup cg_route_window with function sample (bit write, int table_id);
+    cp_write: coverpoint write {bins read = {1'b0}; bins write = {1'b1};}
+    cp_table: coverpoint table_id {
+      bins root4 = {TBL_ROUTE_ROOT4};
+      bins root6 = {TBL_ROUTE_ROOT6};
+      bins bank = {[TBL_ROUTE_BANK0 : TBL_ROUTE_BANK0 + 5]};
+      bins result = {TBL_ROUTE_RESULT};
+    }
+    x_write_table: cross cp_write, cp_table;
+  endgroup
+
+  cg_route_answer cover_answers = new;
+  cg_route_load cover_load = new;
+  cg_route_barrier cover_barrier = new;
+  cg_route_window cover_window = new;
+
+  // Lookups in flight as the port sees them
+  int in_flight = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= 0;
+    end else begin
+      if (req_valid && req_ready) cover_load.sample(in_flight + 1 - int'(rsp_valid && rsp_ready));
+      in_flight <= in_flight + int'(req_valid && req_ready) - int'(rsp_valid && rsp_ready);
+      if (drain_req) cover_barrier.sample(in_flight != 0);
+      if (tbl_req_valid && tbl_req_ready) cover_window.sample(tbl_req.we, int'(tbl_req.table_id));
+    end
+  end
+
+  // Kind, depth in the model's trie and order of one answer
+  function automatic void cover_answer(lookup_t item);
+    int kind;
+    int depth;
+    bit overtaken;
+    kind = rsp.err ? 2 : (rsp.hit ? 1 : 0);
+    depth = (builder != null && !rsp.err) ? nodes_read(item.v6, item.addr) : -1;
+    overtaken = 1'b0;
+    foreach (tag_busy[t]) begin
+      if (tag_busy[t] && t != int'(rsp.tag) && accept_cycle[t] < accept_cycle[rsp.tag])
+        overtaken = 1'b1;
+    end
+    cover_answers.sample(item.v6, kind, item.v6 ? -1 : depth, item.v6 ? depth : -1, overtaken);
+  endfunction
+
+  c_route_response_held :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && !rsp_ready);
+  c_route_request_held :
+  cover property (@(posedge clk) disable iff (!rst_n) run && req_valid && !req_ready);
 
   // Count table port responses
   always @(negedge clk) begin
