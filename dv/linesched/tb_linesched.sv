@@ -727,6 +727,79 @@ module tb_linesched;
   bit credit_taken;
   int credit_left;
 
+  // Cover points of the test plan
+
+  covergroup cg_linesched_dequeue with function sample (int kind, int in_flight);
+    cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE}; bins proc = {QK_PROC};}
+    cp_in_flight: coverpoint in_flight {bins one = {1}; bins two = {2}; bins three = {3};}
+  endgroup
+
+  covergroup cg_linesched_command with function sample (int kind, int len, int out_if);
+    cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE};}
+    cp_len: coverpoint len {
+      bins short = {[0:64]};
+      bins mid_size = {[65:1500]};
+      bins long = {[1501:9215]};
+      bins longest = {9216};
+    }
+    x_kind_len: cross cp_kind, cp_len;
+    cp_if: coverpoint out_if {bins first = {0}; bins middle = {[1:NUM_IF-2]}; bins last = {NUM_IF-1};}
+  endgroup
+
+  covergroup cg_linesched_response with function sample (bit err, bit next_valid);
+    cp_err: coverpoint err {bins clean = {1'b0}; bins error = {1'b1};}
+    cp_next: coverpoint next_valid {bins emptied = {1'b0}; bins more = {1'b1};}
+  endgroup
+
+  covergroup cg_linesched_event with function sample (int kind, bit nonempty);
+    cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE}; bins proc = {QK_PROC};}
+    cp_nonempty: coverpoint nonempty {bins emptied = {1'b0}; bins filled = {1'b1};}
+    x_kind_nonempty: cross cp_kind, cp_nonempty;
+  endgroup
+
+  covergroup cg_linesched_credit with function sample (int count);
+    cp_count: coverpoint count {bins one = {1}; bins several = {[2:14]}; bins most = {15};}
+  endgroup
+
+  cg_linesched_dequeue cover_dequeue = new;
+  cg_linesched_command cover_command = new;
+  cg_linesched_response cover_response = new;
+  cg_linesched_event cover_event = new;
+  cg_linesched_credit cover_credit = new;
+
+  // Line dequeues between request and response
+  int cover_in_flight = 0;
+  bit cover_line_cmd_held = 1'b0;
+  bit cover_evt_held = 1'b0;
+
+  // Sample the handshakes that the next rising edge completes
+  task automatic cover_step();
+    if (!rst_n) begin
+      cover_in_flight = 0;
+      return;
+    end
+    if (rsp_valid && rsp.qid.kind != QK_PROC) cover_in_flight--;
+    if (rsp_valid) cover_response.sample(rsp.err, rsp.next_valid);
+    if (deq_valid && deq_ready) begin
+      if (deq.qid.kind != QK_PROC) cover_in_flight++;
+      cover_dequeue.sample(int'(deq.qid.kind),
+                           deq.qid.kind != QK_PROC ? cover_in_flight : -1);
+    end
+    if (line_cmd_valid && line_cmd_ready) begin
+      cover_command.sample(int'(line_cmd.qid.kind), int'(line_cmd.desc.len),
+                           int'(line_cmd.desc.out_if));
+    end
+    if (evt_valid && evt_ready) cover_event.sample(int'(evt.qid.kind), evt.nonempty);
+    if (proc_credit_valid && proc_credit_ready) cover_credit.sample(int'(proc_credit_count));
+    cover_line_cmd_held = line_cmd_valid && !line_cmd_ready;
+    cover_evt_held = evt_valid && !evt_ready;
+  endtask
+
+  c_linesched_command_held :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_line_cmd_held);
+  c_linesched_event_held :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_evt_held);
+
   task automatic model_step();
     @(negedge clk);
     cyc++;
@@ -765,6 +838,7 @@ module tb_linesched;
       credit_left--;
     end
     #1;
+    cover_step();
 
     // Carry out the handshakes that complete at the next rising edge
     evt_held = evt_valid && !evt_ready;
