@@ -571,11 +571,22 @@ module tb_bufmgr_env #(
     return -1;
   endfunction
 
+  // Gap and packet of the count write on the port
+  int count_wr_gap;
+  int count_wr_packet;
+
+  // A count write whose copies leave at once, spread over fixed sources
+  function automatic bit count_releases_at_once();
+    return count_wr_valid && count_wr_ready && count_wr_gap == 0 && count_src_spread > 0;
+  endfunction
+
   // Drive count writes; their copies are released only once the write is taken
   always @(posedge clk) begin
     if (!rst_n) begin
       count_wr_valid <= 1'b0;
       count_wr <= '0;
+      count_wr_gap <= -1;
+      count_wr_packet <= -1;
     end else begin
       if (count_wr_valid && count_wr_ready) begin
         int p;
@@ -584,7 +595,7 @@ module tb_bufmgr_env #(
         gap = count_gap_queue.pop_front();
         void'(count_queue.pop_front());
         count_wr_valid <= 1'b0;
-        for (int i = 0; i < packets[p].copies; i++) begin
+        for (int i = 0; i < packets[p].copies && !count_releases_at_once(); i++) begin
           deferred_t d;
           d.src = (count_src_spread < 0) ? $urandom_range(REL_RESOLVE, REL_OSEG) :
               REL_RESOLVE + (i % count_src_spread);
@@ -596,6 +607,8 @@ module tb_bufmgr_env #(
       if ((!count_wr_valid || count_wr_ready) && count_queue.size() > 0) begin
         count_wr_valid <= 1'b1;
         count_wr <= count_queue[0];
+        count_wr_gap <= count_gap_queue[0];
+        count_wr_packet <= count_packet_queue[0];
       end
     end
   end
@@ -651,6 +664,14 @@ module tb_bufmgr_env #(
             packets.delete(p);
           end
           rel_valid[s] <= 1'b0;
+        end
+
+        // Present the copies of this source in the cycle after their count write. The process
+        // that drives the count write can run before or after this one, so it must not queue them.
+        if (count_releases_at_once()) begin
+          for (int i = 0; i < packets[count_wr_packet].copies; i++) begin
+            if (REL_RESOLVE + (i % count_src_spread) == s) queue_release(s, count_wr_packet, 1'b0);
+          end
         end
         if ((!rel_valid[s] || taken) && rel_queue[s].size() > 0 && $urandom_range(
                 0, 99
