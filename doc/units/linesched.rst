@@ -387,6 +387,7 @@ decision_weighted  The same with the aggregates weighted 100 to 10,000 and every
 round              Four interfaces shaped at 2.5, 5, 7.5 and 10 Gb/s on a line that takes a command in 1% of the cycles, with ``LINE_ROUND`` at 11, every turn's bytes against the quantum computed from the rate
 drr                Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface with a quantum of 3,000 bytes, each queue's bytes after every departure
 catchup            An aggregate sent again without a pop, a reserved flow in the next bucket, and four flows that become backlogged while the aggregate has 3,000 to 4,000 bytes uncharged, every reserved tag and departure checked
+flush              The random test with flow, best-effort and processor queues emptied by flush events (``nonempty`` clear) in the slots of push-outs, each dequeue of an emptied queue answered with ``err``, and one flow on the last interface
 =================  ==========================================================================================
 
 In the ``catchup`` test every client has 1,000-byte packets, so the testbench
@@ -438,6 +439,7 @@ decision_weighted  fail        fail        8.95 cycles per decision (9.00 in Ver
 catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
 round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.101, 0.197, 0.295 and 0.408 against 0.1, 0.2, 0.3 and 0.4
 drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
+flush              pass        pass        92 and 101 queues flushed on seeds 1 and 2 (106 and 102 in Verilator)
 =================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each

@@ -721,6 +721,34 @@ module tb_linesched;
     end
   endfunction
 
+  // Empty a flow, best-effort or processor queue, as a flush for a bad link word does
+  int flush_pct = 0;
+  int flushes = 0;
+  function automatic void flush(longint slot);
+    int q;
+    case ($urandom_range(2, 0))
+      0: begin
+        q = $urandom_range(flow_span - 1, 0);
+        if (flow_q[q].size() == 0) return;
+        flow_q[q].delete();
+        push_event(QK_FLOW, q, 1'b0, 0, slot);
+      end
+      1: begin
+        q = $urandom_range(NUM_PQ - 1, 0);
+        if (proc_q[q].size() == 0) return;
+        proc_q[q].delete();
+        push_event(QK_PROC, q, 1'b0, 0, slot);
+      end
+      default: begin
+        q = $urandom_range(if_span * 4 - 1, 0);
+        if (be_q[q].size() == 0) return;
+        be_q[q].delete();
+        push_event(QK_BE, q, 1'b0, 0, slot);
+      end
+    endcase
+    flushes++;
+  endfunction
+
   // One cycle of every model, driven at the falling edge
   bit evt_held;
   bit drop_cycle;
@@ -855,6 +883,7 @@ module tb_linesched;
     if (line_cmd_valid && line_cmd_ready) take_line_cmd(line_cmd);
     if (proc_cmd_valid && proc_cmd_ready) take_proc_cmd(proc_cmd);
     if (deq_valid && deq_ready) dequeue(deq.qid, cyc);
+    else if (drop_cycle && $urandom_range(99, 0) < flush_pct) flush(cyc);
     else if (drop_cycle) pushout(cyc);
     arrivals(cyc);
     refill(cyc);
@@ -1185,6 +1214,9 @@ module tb_linesched;
       flow_len_lo[f] = 64;
       flow_len_hi[f] = 2000;
     end
+
+    // Flushes also send the last flow to the last interface
+    if (flush_pct > 0) set_flow(flow_span - 1, NUM_IF - 1, $urandom_range(20000, 1));
     tbl_expect(TBL_IFACE, 3,
                64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(shift_of[3]) << 24) |
                (64'(be_quanta[3]) << 32),
@@ -1208,6 +1240,16 @@ module tb_linesched;
     drain(100000);
     counters_match();
     if (line_cmds < 1000 || proc_cmds < 100) fail("too little traffic to judge");
+    if (flush_pct > 0) begin
+      $display("random: %0d queues flushed", flushes);
+      if (flushes < 20) fail("too few flushes to judge");
+    end
+  endtask
+
+  // Random traffic with queues emptied by flushes
+  task automatic test_flush();
+    flush_pct = 40;
+    test_random();
   endtask
 
   // Every interface backlogged with its own quantum
@@ -1948,6 +1990,7 @@ module tb_linesched;
     start(5);
     case (test)
       "random": test_random();
+      "flush": test_flush();
       "share": test_share();
       "mixed": test_mixed();
       "rate": test_rate();

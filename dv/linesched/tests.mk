@@ -95,3 +95,9 @@ linesched_round_TOP      := tb_linesched
 linesched_round_FILES    := $(LINESCHED_FILES)
 linesched_round_PLUSARGS := +test=round
 linesched_round_SEEDS    := 1
+
+TESTS += linesched_flush
+linesched_flush_TOP      := tb_linesched
+linesched_flush_FILES    := $(LINESCHED_FILES)
+linesched_flush_PLUSARGS := +test=flush
+linesched_flush_SEEDS    := 1 2
