@@ -5,6 +5,8 @@ package mzp_top_env_pkg;
   import mzp_pkg::*;
   import mzp_pkt_pkg::*;
   import mzp_axi_mem_pkg::*;
+  // Import std by name, because Verilator stops on the covergroups of the classes without it
+  import std::*;
 
   `include "mzp_top_regs.svh"
   `include "mzp_top_model.svh"

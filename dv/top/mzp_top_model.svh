@@ -247,7 +247,39 @@ class mzp_ref_model;
   int unsigned exceptions;
   int unsigned corrected_reads;
 
+  // Cover points of the test plan
+  covergroup cg_top_model_drop with function sample (int reason);
+    cp_reason: coverpoint reason {
+      bins abort = {0};
+      bins over_length = {1};
+      bins header = {2};
+      bins truncated = {3};
+      bins length = {4};
+      bins timeout = {5};
+      bins fabric = {6};
+      bins dram_write = {7};
+      bins no_buffer = {8};
+      bins no_route = {9};
+      bins exception = {10};
+      bins route = {11};
+    }
+  endgroup
+
+  covergroup cg_top_model_enqueue with function sample (int kind);
+    cp_kind: coverpoint kind {
+      bins voq = {0};
+      bins best_effort = {1};
+      bins direct = {2};
+      bins credit_event = {3};
+      bins proc_no_route = {4};
+      bins proc_exception = {5};
+      bins proc_route = {6};
+    }
+  endgroup
+
   function new();
+    cg_top_model_drop = new;
+    cg_top_model_enqueue = new;
     for (int d = 0; d < 64; d++) class_map[d] = d / 8;
     noroute_to_proc = 1'b0;
     exception_to_proc = 1'b0;
@@ -323,11 +355,36 @@ class mzp_ref_model;
   function void count_drop(string reason);
     if (!drops.exists(reason)) drops[reason] = 0;
     drops[reason]++;
+    case (reason)
+      "abort": cg_top_model_drop.sample(0);
+      "over-length": cg_top_model_drop.sample(1);
+      "header": cg_top_model_drop.sample(2);
+      "truncated": cg_top_model_drop.sample(3);
+      "length": cg_top_model_drop.sample(4);
+      "timeout": cg_top_model_drop.sample(5);
+      "fabric": cg_top_model_drop.sample(6);
+      "write": cg_top_model_drop.sample(7);
+      "nobuf": cg_top_model_drop.sample(8);
+      "noroute": cg_top_model_drop.sample(9);
+      "exception": cg_top_model_drop.sample(10);
+      "route": cg_top_model_drop.sample(11);
+      default: ;
+    endcase
   endfunction
 
   function void count_enqueue(string kind);
     if (!enqueues.exists(kind)) enqueues[kind] = 0;
     enqueues[kind]++;
+    case (kind)
+      "voq": cg_top_model_enqueue.sample(0);
+      "be": cg_top_model_enqueue.sample(1);
+      "direct": cg_top_model_enqueue.sample(2);
+      "credit-event": cg_top_model_enqueue.sample(3);
+      "proc-noroute": cg_top_model_enqueue.sample(4);
+      "proc-exception": cg_top_model_enqueue.sample(5);
+      "proc-route": cg_top_model_enqueue.sample(6);
+      default: ;
+    endcase
   endfunction
 
   function int unsigned dropped(string reason);

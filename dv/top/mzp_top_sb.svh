@@ -23,7 +23,16 @@ class mzp_top_sb extends mzp_fab_sink;
   longint unsigned latency_max;
   mzp_pcap_writer pcap;
 
+  // Cover points of the test plan
+  covergroup cg_top_departure with function sample (int dest, bit v6, bit bad);
+    cp_dest: coverpoint dest {bins fabric = {DEST_FABRIC}; bins line = {DEST_LINE}; bins proc = {DEST_PROC};}
+    cp_family: coverpoint v6 {bins ipv4 = {1'b0}; bins ipv6 = {1'b1};}
+    x_dest_family: cross cp_dest, cp_family;
+    cp_bad: coverpoint bad {bins clean = {1'b0}; bins bad = {1'b1};}
+  endgroup
+
   function new();
+    cg_top_departure = new;
     errors = 0;
     lost = 0;
     lost_chunks = 0;
@@ -120,6 +129,7 @@ class mzp_top_sb extends mzp_fab_sink;
     end
     exp = expected[id];
     pkt.id = id;
+    cg_top_departure.sample(int'(dest), pkt.info().version == 6, bad);
 
     // Latency from the last beat on the line input to the departure
     if (exp.pkt.done_cycle != 0 && cycle > exp.pkt.done_cycle) begin

@@ -8,6 +8,7 @@ dv/common/mzp_pkt_pkg.sv
 dv/top/mzp_top_ctl_if.sv
 dv/top/mzp_top_backdoor_if.sv
 dv/top/mzp_top_env_pkg.sv
+dv/top/mzp_top_cover.sv
 dv/top/tb_top.sv
 dv/top/tb_top_default.sv
 dv/top/tb_top_if16.sv

@@ -185,6 +185,21 @@
       .irq                (ctl.irq)
   );
 
+  mzp_top_cover #(
+      .CFG(CFG)
+  ) port_cover (
+      .clk    (clk),
+      .rst_n  (ctl.rst_n),
+      .irq    (ctl.irq),
+      .line_rx(line_rx),
+      .line_tx(line_tx),
+      .proc_rx(proc_rx),
+      .proc_tx(proc_tx),
+      .fab    (fab),
+      .mem0   (mem0),
+      .mem1   (mem1)
+  );
+
   // Control outputs are known from the first cycle after reset
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!ctl.rst_n) !$isunknown(
