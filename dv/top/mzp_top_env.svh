@@ -1464,12 +1464,26 @@ class mzp_top_env;
     make_routes(64, mode == "mixed");
     configure();
     fabric.bytes_per_cycle = gbps * 1.0e9 / 8.0 / 80.0e6;
+
+    // Give the line and fabric streams the whole reorder buffer, so that slow reads can hold
+    // every read ID of a channel
+    if (mode == "slow_dram") begin
+      write_reg("memport", "SHARE_LINE", 128);
+      write_reg("memport", "SHARE_FABRIC", 128);
+      write_reg("memport", "SHARE_PROC", 0);
+    end
     if (mode == "backpressure") begin
       line_out.ready_pct = 40;
       for (int d = 0; d < cfg.num_fab_ports; d++) fabric.credit_pct[d] = 30;
       fabric.credit_delay = 40;
       mem[0].ar_ready_pct = 40;
       mem[1].w_ready_pct  = 40;
+    end
+    if (mode == "slow_dram") begin
+      foreach (mem[c]) begin
+        mem[c].rd_latency_min = 800;
+        mem[c].rd_latency_max = 1000;
+      end
     end
     if (mode == "errors") begin
       sb.allow_bad = 1'b1;
@@ -1512,7 +1526,7 @@ class mzp_top_env;
          ));
     if (mode == "errors") begin
       note($sformatf("%0d packets marked bad, %0d lost to errors", sb.bad_packets, sb.lost));
-    end else if (mode != "backpressure" && mode != "reset") begin
+    end else if (mode != "backpressure" && mode != "reset" && mode != "slow_dram") begin
       rate = rate_of(line_in.sent_bytes, line_in.first_cycle, line_in.last_cycle);
       note($sformatf("line input took %0d packets at %.2f Gb/s", line_in.sent_packets, rate));
       checks++;

@@ -523,6 +523,7 @@ class mzp_top_errors extends mzp_top_case;
       "fabric": fabric_errors();
       "dram": dram_errors();
       "route_ecc": route_ecc();
+      "runts": runts();
       default: env.fail($sformatf("unknown error test %s", name));
     endcase
   endtask
@@ -636,6 +637,31 @@ class mzp_top_errors extends mzp_top_case;
     settle("checks");
     check_counters();
     expect_irq(IRQ_REASM_DROP, "REASM_DROP");
+    env.check_pcap();
+  endtask
+
+  // Runts of every length below an IPv4 header, and packets to addresses that may have no route
+  task runts();
+    int unsigned sizes[$] = '{64, 65, 129, 300, 576, 1500};
+    int unsigned interfaces[$];
+    mzp_packet pkt;
+    prepare();
+    all_interfaces(interfaces);
+    env.note("IPv4 runts of 1 to 19 bytes among good traffic");
+    for (int unsigned size = 1; size < 20; size++) begin
+      pkt = line_packet(64, any_if(), 4);
+      pkt.resize(size, $urandom);
+      send_line(pkt);
+    end
+    env.note("packets to random addresses under routes without a default");
+    for (int i = 0; i < 16; i++) begin
+      pkt = line_packet(sizes[$urandom_range(sizes.size()-1, 0)], any_if());
+      env.set_destination(pkt, {$urandom, $urandom, $urandom, $urandom});
+      send_line(pkt);
+    end
+    background(120, interfaces, 8);
+    settle("runts");
+    check_counters();
     env.check_pcap();
   endtask
 

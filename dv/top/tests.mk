@@ -59,7 +59,7 @@ top_random_start_DUT      := mzp_top
 # Unicast path, registered once every unit on it is in the top's file list
 TOP_BUILT_UNITS := $(shell sed -n 's|^-f rtl/mzp_\(.*\)\.f$$|\1|p' rtl/mzp_top.f 2>/dev/null)
 TOP_UNICAST_UNITS := reasm bufmgr memport route resolve qm oseg
-TOP_UNICAST_MODES := 64 65 129 1500 9216 v6 mixed errors backpressure reset
+TOP_UNICAST_MODES := 64 65 129 1500 9216 v6 mixed errors backpressure reset slow_dram
 TOP_PROC_UNITS := $(TOP_UNICAST_UNITS) linesched
 
 define top_unicast_test
@@ -91,7 +91,7 @@ top_unicast_$(1)_SIMULATORS := sim
 endef
 
 # Error cases and design-review cases, each predicted by the model
-TOP_ERROR_TESTS := checks timeout fabric dram route_ecc
+TOP_ERROR_TESTS := checks timeout fabric dram route_ecc runts
 TOP_REVIEW_TESTS := header_rate channel_balance proc_ih
 
 define top_named_test
