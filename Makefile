@@ -178,7 +178,8 @@ CI_POOL = $(call longest_first,$(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) $
 elab-%: FORCE
 	@$(call elab_cmd,$(call run_top,$*),$(DESIGN_LISTS),$(call run_params,$*),$(MACRO_LIST),build/elab/$*.log)
 
-# Line and branch coverage of the RTL over every Verilator run, from the data the runs left
+# Line and branch coverage of the RTL and the test plan's cover points over every Verilator run,
+# from the data the runs left
 
 coverage:
 	@mkdir -p build/coverage
@@ -188,8 +189,11 @@ coverage:
 	verilator_coverage --write-info build/coverage/merged.info $$data >build/coverage/merge.log 2>&1 || \
 	  { echo "coverage: merge failed, see build/coverage/merge.log"; exit 1; }; \
 	python3 dv/coverage.py build/coverage/merged.info dv/coverage_exclusions.txt \
-	  dv/known_failures.txt >build/coverage/report.txt; status=$$?; \
-	tail -n 3 build/coverage/report.txt; exit $$status
+	  dv/known_failures.txt --plan doc/verification.rst \
+	  --point-exclusions dv/cover_exclusions.txt $$data >build/coverage/report.txt; status=$$?; \
+	grep -E '^coverage: (lines|PASS|FAIL|below)' build/coverage/report.txt; \
+	sed -n '/^cover point/,$$p' build/coverage/report.txt | grep -v '^    '; \
+	echo "coverage: every bin's count is in build/coverage/report.txt"; exit $$status
 
 # Formal proofs at small sizes, one job per line of the table
 

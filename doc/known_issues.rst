@@ -87,6 +87,13 @@ Failing tests
        counts from the statistics engine, and one of those counters (0x397) held a word that the
        test's own two-bit flips had made uncorrectable, so its read ended with the error status.
        The read must accept that status for counters in flipped statistics RAMs.
+   * - ``top_errors_runts``
+     - Fails on both seeds in both simulators. Of 19 IPv4 runts, one of each length from 1 to
+       19 bytes, reassembly counts 16 in ``DROP_TRUNC`` and 3 in ``DROP_MISMATCH``, where the
+       packet checks of the interface specification make each of them shorter than its IP
+       header (truncated). The three are probably the runts of 1 to 3 bytes, which end before
+       the total-length field. The specification does not say which count applies to a packet
+       that ends before that field, so either it or reassembly must change.
    * - ``top_ram_errors_links``
      - Both seeds pass in the simulator, and seed 2 failed there before the link response
        carried its error. In Verilator, seed 1 fails: with two-bit flips in the chunk links
@@ -179,8 +186,14 @@ Features not built yet
        arrays go into SRAM macros behind the wrappers.
    * - Cover points of the test plan
      - ``make coverage`` measures line and branch coverage of the RTL (98.8% and 99.0% in the
-       last full run, against 90%), but the test plan's cover points are not collected, and
-       the default-build top is built without coverage points. The figure counts a branch
+       last full run, against 90%) and the 56 cover points of the test plan (Top-level
+       verification, Cover points), and fails on a point that no run hit unless it is
+       excluded with its reason. Over the unit benches of the buffer manager, route lookup and
+       line scheduler and 19 top-level tests in Verilator, all 56 were covered with four bins
+       excluded. The full suite has not been run with them. Two of the excluded bins wait for
+       ``top_errors_runts`` to pass, because a failing Verilator run writes no coverage. The
+       default-build top is built without coverage points, and ``tb_top``'s Verilator build
+       took 738 to 1,164 s on a loaded machine with the covergroups. The figure counts a branch
        point by its line and kind, so two points of one kind on one line (two ``?:`` arms, for
        instance) count once, which can overstate the branch figure.
    * - Formal proofs of the units

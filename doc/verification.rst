@@ -576,5 +576,200 @@ of each. A point counts once however many instances of its module exist.
 Lines can be left out in ``dv/coverage_exclusions.txt``, each with its
 reason. The SRAM macro models and the testbench are not counted. ``make ci``
 runs ``coverage`` after the tests, so the figure covers the whole suite. The
-report is ``build/coverage/report.txt``. The test plan's cover points are not
-collected yet.
+report is ``build/coverage/report.txt``.
+
+Cover points
+------------
+
+The cover points below are covergroups and ``cover property`` statements of
+the testbenches. They sample only what a bench sees at the ports of its design
+and in its own reference model, never a signal inside the design. Every
+Verilator run writes their bin counts into its ``coverage.dat`` beside the line
+and branch counts (the simulator keeps no per-bin counts, and Verilator's
+``get_coverage()`` returns 0, so the counts are read from the file).
+``make coverage`` adds up every bin over all runs, prints each point of these
+tables with its bins hit and its total hits, and writes every bin's count to
+``build/coverage/report.txt``. A point is covered when every one of its bins was
+hit at least once. ``make coverage`` fails when a point is missed or is not
+found in the data at all, unless ``dv/cover_exclusions.txt`` lists the point
+(``NAME``) or the bin (``NAME:BIN``) with its reason. A cover property has one
+bin, ``hit``. The default-build top is built without coverage, so its runs
+count toward none of these points.
+
+Buffer manager (``tb_bufmgr`` and ``tb_bufmgr_full``), sampled at the clock
+edge that takes each handshake:
+
+==============================================  ============================================
+Point                                           Bins
+==============================================  ============================================
+``cg_bufmgr_alloc.cp_first``                    Allocation requests for the first chunk of a
+                                                packet and for a next chunk
+``cg_bufmgr_grant.cp_outcome``                  Answers with a chunk of channel 0, of
+                                                channel 1, and refused
+``cg_bufmgr_release.cp_source``                 Releases taken from each of the four sources
+``cg_bufmgr_release.cp_direct``                 Counted and direct releases
+``cg_bufmgr_release.cp_chain``                  Released chains of 1, 2 to 8, and 9 or more
+                                                chunks
+``cg_bufmgr_copies.cp_count``                   Count writes of 1, 2 to 15 and 16 copies
+``cg_bufmgr_link.cp_stream``                    Link answers to streams 0, 1 and 2
+``cg_bufmgr_link.cp_err``                       Link answers clean and with an error
+``cg_bufmgr_spill.x_chan_err``                  Spill responses OKAY and error on each channel
+``cg_bufmgr_fill.x_chan_err``                   Fill data clean and with an error on each
+                                                channel
+``cg_bufmgr_free.cp_free0``                     ``buf_status`` of channel 0 at zero and above
+``cg_bufmgr_free.cp_free1``                     The same for channel 1
+``c_bufmgr_count_then_release``                 A release of a head in the cycle after its
+                                                count write was taken
+``c_bufmgr_release_consecutive``                Releases of one head taken in consecutive
+                                                cycles
+``c_bufmgr_release_same_cycle``                 Two sources present releases of one head in
+                                                the same cycle
+``c_bufmgr_alloc_and_release``                  An allocation and a release taken in the same
+                                                cycle
+==============================================  ============================================
+
+Route lookup (``tb_route``). The depth is the number of trie nodes that the
+bench's own copy of the trie reads for the address:
+
+==============================================  ============================================
+Point                                           Bins
+==============================================  ============================================
+``cg_route_answer.x_family_kind``               IPv4 and IPv6 answers that hit, miss and
+                                                report an error
+``cg_route_answer.cp_depth4``                   IPv4 answers decided at the root, at nodes 1
+                                                to 4, and at the last level (5 nodes)
+``cg_route_answer.cp_depth6``                   IPv6 answers decided at the root, at 1 to 14
+                                                nodes, at 15 to 28, and at the last level
+                                                (29 nodes)
+``cg_route_answer.cp_order``                    Answers in acceptance order and answers that
+                                                overtake an older lookup
+``cg_route_load.cp_in_flight``                  Lookups in flight once a request is taken: 1,
+                                                2 to 15, 16 to 23, and the 24 of the
+                                                specification
+``cg_route_barrier.cp_busy``                    Barriers started with lookups in flight and
+                                                with none
+``cg_route_window.x_write_table``               Window reads and writes of each root, the node
+                                                banks and the result memory
+``c_route_response_held``                       An answer held by ``rsp_ready`` low
+``c_route_request_held``                        A request held by ``req_ready`` low while
+                                                ``run`` is high
+==============================================  ============================================
+
+Line scheduler (``tb_linesched``). Dequeues in flight count the line
+dequeues (flow and best-effort queues) between request and response:
+
+==============================================  ============================================
+Point                                           Bins
+==============================================  ============================================
+``cg_linesched_dequeue.cp_kind``                Dequeues of flow, best-effort and processor
+                                                queues
+``cg_linesched_dequeue.cp_in_flight``           One, two and three line dequeues in flight
+``cg_linesched_command.x_kind_len``             Line commands of flow and best-effort queues,
+                                                each of up to 64 bytes, 65 to 1,500, 1,501
+                                                to 9,215, and 9,216
+``cg_linesched_command.cp_if``                  Commands to the first, a middle and the last
+                                                interface
+``cg_linesched_response.cp_err``                Dequeue responses clean and with an error
+``cg_linesched_response.cp_next``               Responses that leave the queue empty and
+                                                that name a next packet
+``cg_linesched_event.x_kind_nonempty``          Queue events that fill and that empty flow,
+                                                best-effort and processor queues
+``cg_linesched_credit.cp_count``                Processor credit returns of 1, 2 to 14 and
+                                                15 credits
+``c_linesched_command_held``                    A line command held by ``line_cmd_ready`` low
+``c_linesched_event_held``                      A queue event held by ``evt_ready`` low
+==============================================  ============================================
+
+Top level (``tb_top`` and the reduced tops), at the ports and in the
+reference model and scoreboards. Packet lengths at the line ports are
+datagram bytes, and at the processor ports they include the 16-byte IH:
+
+==============================================  ============================================
+Point                                           Bins
+==============================================  ============================================
+``cg_top_line_rx.cp_len``                       Line input packets of 1 to 19 bytes, 20 to
+                                                64, 65 to 1,500, 1,501 to 9,216, and longer
+``cg_top_line_rx.cp_abort``                     Line input packets whole and aborted
+``cg_top_line_rx.cp_interleaved``               Packets that ended while no other interface
+                                                had one open, and while one had
+``cg_top_line_tx.cp_len``                       Line output packets of 20 to 64 bytes, 65 to
+                                                1,500, and 1,501 to 9,216
+``cg_top_line_tx.cp_bad``                       Line output packets clean and marked bad
+``cg_top_line_tx.cp_if``                        Line output to the first, a middle and the last
+                                                interface
+``cg_top_proc.x_direction_len``                 Processor packets in and out, of 36 to 80
+                                                bytes, 81 to 1,516 and 1,517 to 9,232
+``cg_top_proc.cp_bad``                          Processor output packets clean and marked bad
+``cg_top_fabric.x_direction_type``              Data and control cells in and out
+``cg_top_fabric.cp_rx_err``                     Cells in, clean and with ``err`` set
+``cg_top_fabric.cp_tx_dst``                     Cells out to the first, a middle and the last
+                                                port
+``cg_top_dram_read.cp_in_flight``               Reads in flight on a channel once one is
+                                                taken: 1, up to half of
+                                                ``CFG.rd_outstanding``, more, and all of it
+``cg_top_dram_response.x_chan_kind``            Read and write responses OKAY and error on
+                                                each channel
+``cg_top_dram_response.cp_reordered``           Read bursts returned in request order and
+                                                ahead of an older read
+``cg_top_model_drop.cp_reason``                 Packets the model drops for each reason of the
+                                                specification: abort, over-length, header,
+                                                truncated, length, time-out, fabric cell
+                                                error, DRAM write error, no buffer, no route,
+                                                exception and the route's drop action
+``cg_top_model_enqueue.cp_kind``                Packets the model queues to a VOQ, a
+                                                best-effort queue, directly, as a credit event,
+                                                and to the processor for no route, an exception
+                                                and the route's action
+``cg_top_departure.x_dest_family``              Checked departures of IPv4 and IPv6 packets on
+                                                the fabric, the line and the processor port
+``cg_top_departure.cp_bad``                     Checked departures clean and marked bad
+``c_top_line_rx_held``                          A line input beat held by ``line_rx_tready``
+                                                low while the link is up
+``c_top_line_tx_held``                          A line output beat held by the sink
+``c_top_irq_raised``                            A rising edge of ``irq``
+==============================================  ============================================
+
+Four tests were written or changed for points that the suite had missed:
+
+============================  ==================================================================
+Test                          What it adds
+============================  ==================================================================
+``bufmgr_pipeline``           Its no-gap cases now present every copy's release in the cycle
+                              after the count write is taken. Before, the release processes
+                              picked them up a cycle late in Verilator
+``linesched_flush``           Flow, best-effort and processor queues emptied by events with
+                              ``nonempty`` clear, and one flow on the last interface
+``top_errors_runts``          IPv4 runts of every length from 1 to 19 bytes, and 16 packets to
+                              random addresses under routes without a default, with every drop
+                              and lookup counter checked
+``top_unicast_slow_dram``     Unicast traffic with DRAM reads answered after 800 to 1,000 cycles
+                              and the line and fabric streams sharing the whole reorder buffer,
+                              so that a channel holds all 32 read IDs
+============================  ==================================================================
+
+``make coverage`` was run over the Verilator runs of every buffer manager,
+route lookup and line scheduler test and of 19 top-level tests (``top_unicast``
+with ``mixed``, ``v6``, ``9216``, ``errors``, ``proc``, ``backpressure``,
+``reset`` and ``slow_dram``, ``top_errors`` with ``timeout``, ``fabric``,
+``dram`` and ``route_ecc``, ``top_review_proc_ih``,
+``top_review_channel_balance``, ``top_sched_window``, ``top_xchg_rates``,
+``top_regs``, ``top_class_mcast`` and ``top_ram_errors_queue``, both seeds
+where the test has two). All 56 points were covered, with four bins excluded.
+Link responses with ``err`` have no meaning in the specification, and port 0,
+the block's own port in every test, takes no cells. Runts and no-route drops
+are hit only by ``top_errors_runts``, which fails (known issues), and a
+Verilator run that fails stops before it writes its coverage. The points of
+the other tests were not measured, because the whole suite was not run.
+
+=====================  ==========  ====================  ==========================================
+Bench                  Points      Runs                  Fewest hits of one bin
+=====================  ==========  ====================  ==========================================
+Buffer manager         16 of 16    13                    3, a release in the cycle after its count
+                                                         write (``bufmgr_pipeline``)
+Route lookup           9 of 9      17                    8, barriers started with no lookup in
+                                                         flight
+Line scheduler         10 of 10    18                    2, events that empty a processor queue
+                                                         (``linesched_flush``)
+Top level              21 of 21    26                    2, processor packets out of 1,517 bytes
+                                                         or more
+=====================  ==========  ====================  ==========================================
