@@ -739,11 +739,112 @@ module tb_linesched;
     end
   endfunction
 
+  // Empty a flow, best-effort or processor queue, as a flush for a bad link word does
+  int flush_pct = 0;
+  int flushes = 0;
+  function automatic void flush(longint slot);
+    int q;
+    case ($urandom_range(2, 0))
+      0: begin
+        q = $urandom_range(flow_span - 1, 0);
+        if (flow_q[q].size() == 0) return;
+        flow_q[q].delete();
+        push_event(QK_FLOW, q, 1'b0, 0, slot);
+      end
+      1: begin
+        q = $urandom_range(NUM_PQ - 1, 0);
+        if (proc_q[q].size() == 0) return;
+        proc_q[q].delete();
+        push_event(QK_PROC, q, 1'b0, 0, slot);
+      end
+      default: begin
+        q = $urandom_range(if_span * 4 - 1, 0);
+        if (be_q[q].size() == 0) return;
+        be_q[q].delete();
+        push_event(QK_BE, q, 1'b0, 0, slot);
+      end
+    endcase
+    flushes++;
+  endfunction
+
   // One cycle of every model, driven at the falling edge
   bit evt_held;
   bit drop_cycle;
   bit credit_taken;
   int credit_left;
+
+  // Cover points of the test plan
+
+  covergroup cg_linesched_dequeue with function sample (int kind, int in_flight);
+    cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE}; bins proc = {QK_PROC};}
+    cp_in_flight: coverpoint in_flight {bins one = {1}; bins two = {2}; bins three = {3};}
+  endgroup
+
+  covergroup cg_linesched_command with function sample (int kind, int len, int out_if);
+    cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE};}
+    cp_len: coverpoint len {
+      bins short = {[0:64]};
+      bins mid_size = {[65:1500]};
+      bins long = {[1501:9215]};
+      bins longest = {9216};
+    }
+    x_kind_len: cross cp_kind, cp_len;
+    cp_if: coverpoint out_if {bins first = {0}; bins middle = {[1:NUM_IF-2]}; bins last = {NUM_IF-1};}
+  endgroup
+
+  covergroup cg_linesched_response with function sample (bit err, bit next_valid);
+    cp_err: coverpoint err {bins clean = {1'b0}; bins error = {1'b1};}
+    cp_next: coverpoint next_valid {bins emptied = {1'b0}; bins more = {1'b1};}
+  endgroup
+
+  covergroup cg_linesched_event with function sample (int kind, bit nonempty);
+    cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE}; bins proc = {QK_PROC};}
+    cp_nonempty: coverpoint nonempty {bins emptied = {1'b0}; bins filled = {1'b1};}
+    x_kind_nonempty: cross cp_kind, cp_nonempty;
+  endgroup
+
+  covergroup cg_linesched_credit with function sample (int count);
+    cp_count: coverpoint count {bins one = {1}; bins several = {[2:14]}; bins most = {15};}
+  endgroup
+
+  cg_linesched_dequeue cover_dequeue = new;
+  cg_linesched_command cover_command = new;
+  cg_linesched_response cover_response = new;
+  cg_linesched_event cover_event = new;
+  cg_linesched_credit cover_credit = new;
+
+  // Line dequeues between request and response
+  int cover_in_flight = 0;
+  bit cover_line_cmd_held = 1'b0;
+  bit cover_evt_held = 1'b0;
+
+  // Sample the handshakes that the next rising edge completes
+  task automatic cover_step();
+    if (!rst_n) begin
+      cover_in_flight = 0;
+      return;
+    end
+    if (rsp_valid && rsp.qid.kind != QK_PROC) cover_in_flight--;
+    if (rsp_valid) cover_response.sample(rsp.err, rsp.next_valid);
+    if (deq_valid && deq_ready) begin
+      if (deq.qid.kind != QK_PROC) cover_in_flight++;
+      cover_dequeue.sample(int'(deq.qid.kind),
+                           deq.qid.kind != QK_PROC ? cover_in_flight : -1);
+    end
+    if (line_cmd_valid && line_cmd_ready) begin
+      cover_command.sample(int'(line_cmd.qid.kind), int'(line_cmd.desc.len),
+                           int'(line_cmd.desc.out_if));
+    end
+    if (evt_valid && evt_ready) cover_event.sample(int'(evt.qid.kind), evt.nonempty);
+    if (proc_credit_valid && proc_credit_ready) cover_credit.sample(int'(proc_credit_count));
+    cover_line_cmd_held = line_cmd_valid && !line_cmd_ready;
+    cover_evt_held = evt_valid && !evt_ready;
+  endtask
+
+  c_linesched_command_held :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_line_cmd_held);
+  c_linesched_event_held :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_evt_held);
 
   task automatic model_step();
     @(negedge clk);
@@ -783,6 +884,7 @@ module tb_linesched;
       credit_left--;
     end
     #1;
+    cover_step();
 
     // Carry out the handshakes that complete at the next rising edge
     evt_held = evt_valid && !evt_ready;
@@ -799,6 +901,7 @@ module tb_linesched;
     if (line_cmd_valid && line_cmd_ready) take_line_cmd(line_cmd);
     if (proc_cmd_valid && proc_cmd_ready) take_proc_cmd(proc_cmd);
     if (deq_valid && deq_ready) dequeue(deq.qid, cyc);
+    else if (drop_cycle && $urandom_range(99, 0) < flush_pct) flush(cyc);
     else if (drop_cycle) pushout(cyc);
     arrivals(cyc);
     refill(cyc);
@@ -1130,6 +1233,9 @@ module tb_linesched;
       flow_len_lo[f] = 64;
       flow_len_hi[f] = 2000;
     end
+
+    // Flushes also send the last flow to the last interface
+    if (flush_pct > 0) set_flow(flow_span - 1, NUM_IF - 1, $urandom_range(20000, 1));
     tbl_expect(TBL_IFACE, 3,
                64'(quanta[3]) | (64'(overhead_of[3]) << 16) | (64'(shift_of[3]) << 24) |
                (64'(be_quanta[3]) << 32),
@@ -1153,6 +1259,16 @@ module tb_linesched;
     drain(100000);
     counters_match();
     if (line_cmds < 1000 || proc_cmds < 100) fail("too little traffic to judge");
+    if (flush_pct > 0) begin
+      $display("random: %0d queues flushed", flushes);
+      if (flushes < 20) fail("too few flushes to judge");
+    end
+  endtask
+
+  // Random traffic with queues emptied by flushes
+  task automatic test_flush();
+    flush_pct = 40;
+    test_random();
   endtask
 
   // Every interface backlogged with its own quantum
@@ -2116,6 +2232,7 @@ module tb_linesched;
     start(5);
     case (test)
       "random": test_random();
+      "flush": test_flush();
       "share": test_share();
       "mixed": test_mixed();
       "rate": test_rate();

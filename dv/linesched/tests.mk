@@ -114,3 +114,9 @@ linesched_broken_TOP      := tb_linesched
 linesched_broken_FILES    := $(LINESCHED_FILES)
 linesched_broken_PLUSARGS := +test=broken
 linesched_broken_SEEDS    := 1 2
+
+TESTS += linesched_flush
+linesched_flush_TOP      := tb_linesched
+linesched_flush_FILES    := $(LINESCHED_FILES)
+linesched_flush_PLUSARGS := +test=flush
+linesched_flush_SEEDS    := 1 2
