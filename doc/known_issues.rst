@@ -42,8 +42,11 @@ Failing tests
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
    * - ``top_sched_reserved``
-     - In the last full run it passed in the simulator and failed in Verilator, where one flow
-       ended outside its allowance and exact SCFQ on the same arrivals reached 1.015. In an
+     - With the floor check of span openings it passes in the simulator, the fastest flow at
+       0.931 of its allowance and exact SCFQ on the same arrivals at 1.013. It was not run in
+       Verilator since that change. In the last full run it passed in the simulator and failed in
+       Verilator, where one flow ended outside its allowance and exact SCFQ on the same arrivals
+       reached 1.015. In an
        earlier simulator run at the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface: the
        fastest flow carried 2,247 bytes more than its reservation over the 200,000-cycle window,
        1.50 of the allowed one maximum packet (1,500 bytes), and the other 63 stayed within
