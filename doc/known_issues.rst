@@ -121,27 +121,18 @@ Missed targets
        ``linesched_decision_weighted`` gives 8.91 cycles per decision (see above). The fix needs
        the length of the packet behind the new head in the dequeue response and a calendar that
        overlaps the commands of different interfaces.
-   * - 80 MHz at the slow corner, whole block
-     - Missed by 0.02 ns by the layout estimate of ``make synth`` (1,888,439 cells, 335,338
-       registers). The latest paths ran from the queue manager's descriptor macro through its
-       decoder straight into flops: the dequeue response's descriptor and the descriptor RAM's
-       scrub write-back register. The releases and the response's error zeroing, which the
-       first whole-block runs found late by 0.09 ns and 0.25 ns, were moved behind their
-       registers. The descriptor RAM now registers its codeword ahead of the decoder
-       (``READ_REG``), and the dequeue answer takes six cycles instead of five. The queue
-       manager alone then meets the clock by 0.30 ns (``make synth-unit-qm``), with its latest
-       path from the queue state decoder into the push-out lengths. ``make synth`` of the whole
-       block has not been run since. The estimate gives the latest paths by kind only, so
-       slacks per unit are those of the unit runs below.
-   * - 80 MHz at the slow corner, unit margins
-     - Every unit meets the clock alone at the default build (``make synth-unit-<unit>``), most
-       with little to spare. After the RAM maintenance registers were shared, reassembly met it
-       by 0.02 ns, the memory port and route lookup by 0.05 ns, statistics by 0.19 ns, the
-       queue manager by 0.30 ns (with its descriptor RAM read through a register) and the buffer manager by 0.26 ns. The line scheduler meets it by
-       0.09 ns since its broken-interface mark and the floor check of span openings. The fabric
-       scheduler met it by 0.01 ns once its bursts overlapped. Exact match (0.17 ns), resolution
-       (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general filter (0.80 ns)
-       were last measured before the registers were shared.
+   * - 80 MHz at the slow corner, margins
+     - Met, with little to spare. The whole block meets 80 MHz by 0.024 ns by the layout
+       estimate of ``make synth`` (2,035,368 cells, 352,991 registers), since the queue
+       manager's descriptor RAM reads through a register. Its latest path runs from the line
+       scheduler's bucket-head macro to its flow-state macro, and the next ones (0.12 to
+       0.19 ns) end in the line scheduler's shaper hold and the queue manager's dequeue stage.
+       Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
+       Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
+       route lookup by 0.05 ns, the line scheduler by 0.09 ns, statistics by 0.19 ns, the
+       buffer manager by 0.26 ns and the queue manager by 0.30 ns. Exact match (0.17 ns),
+       resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
+       filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
      - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
        114,298. The saving is in the RAM wrappers' maintenance logic: a wrapper's scrub and

@@ -8,4 +8,5 @@ dv/common/mzp_pkt_pkg.sv
 dv/top/mzp_top_ctl_if.sv
 dv/top/mzp_top_backdoor_if.sv
 dv/top/mzp_top_env_pkg.sv
+dv/top/mzp_top_cover.sv
 dv/ctrl/tb_stats_top.sv
