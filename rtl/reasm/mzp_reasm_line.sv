@@ -280,6 +280,7 @@ module mzp_reasm_line #(
   logic [DLEN_W:0] dlen_new;
   logic [15:0] exp_len;
   logic hdr_bad;
+  logic hdr_short;
   logic [3:0] version;
   logic [3:0] ihl;
   logic [15:0] ip_len;
@@ -342,6 +343,11 @@ module mzp_reasm_line #(
   end
   assign exp_len = starting ? ip_len : st.exp_len;
 
+  // Call a datagram that ends inside its fixed header truncated. Its length field may be cut
+  // off or read as zero, which would otherwise count it as a length mismatch.
+  assign hdr_short = !HAS_IH && starting && beat.last &&
+      (dlen_new < (DLEN_W + 1)'((version == 4'd6) ? IPV6_HDR_BYTES : IPV4_HDR_BYTES));
+
   // Place the beat in DRAM beats: an odd beat completes DRAM beat (k-1)/2
   assign dram_beat0 = odd ? (beat_index - 9'd1) >> 1 : beat_index >> 1;
   assign dram_beat1 = dram_beat0[1:0] + 2'd1;
@@ -362,6 +368,7 @@ module mzp_reasm_line #(
       if (beat.cut) reason = DROP_TIMEOUT;
       else if (beat.aborted) reason = DROP_ABORT;
       else if (starting && hdr_bad) reason = DROP_HDR;
+      else if (hdr_short) reason = DROP_TRUNC;
       else if (dlen_new > (DLEN_W + 1)'(MAX_PKT_BYTES)) reason = DROP_OVERLEN;
       else if (17'(dlen_new) > 17'(exp_len)) reason = DROP_MISMATCH;
       else if (beat.last && (17'(dlen_new) < 17'(exp_len))) reason = DROP_TRUNC;

@@ -17,6 +17,10 @@ package mzp_reasm_pkg;
   localparam int unsigned NBYTES_W = 6;
   localparam int unsigned DLEN_W = 14;
 
+  // Fixed IP header sizes
+  localparam int unsigned IPV4_HDR_BYTES = 20;
+  localparam int unsigned IPV6_HDR_BYTES = 40;
+
   // Largest chain: 16-byte IH and 9,216 datagram bytes in 256-byte chunks
   localparam int unsigned MAX_CHUNKS = (IH_BYTES + MAX_PKT_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
 
