@@ -482,11 +482,13 @@ module tb_reasm #(
     beats = (n + 31) / 32;
     ver = (d[0] >> 4) & 15;
     ihl = d[0] & 15;
-    claimed = (ver == 4) ? {d[2], d[3]} : (ver == 6) ? {d[4], d[5]} + 40 : 0;
+    claimed = (ver == 4 && n >= 4) ? {d[2], d[3]} : (ver == 6 && n >= 6) ? {d[4], d[5]} + 40 : 0;
     for (int k = 0; k < beats; k++) begin
       recv = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
       if (k == abort_beat) return R_ABORT;
       if (k == 0 && ((ver != 4 && ver != 6) || (ver == 4 && ihl < 5))) return R_HDR;
+      // A datagram that ends inside its fixed header is truncated
+      if (k == beats - 1 && ((ver == 4 && n < 20) || (ver == 6 && n < 40))) return R_TRUNC;
       if (recv > MAX_PKT_BYTES) return R_OVERLEN;
       if (recv > claimed) return R_MISMATCH;
       if (k == beats - 1 && recv < claimed) return R_TRUNC;
@@ -1221,6 +1223,53 @@ module tb_reasm #(
     proc_basic(1'b1);
   endtask
 
+  // Runts of every length below the fixed IP header, cut from good packets, among good traffic
+  task automatic test_runts();
+    byte good[$];
+    byte d[$];
+    int t;
+    int trunc_before;
+    int runts;
+    csr_write(REG_TIMEOUT, 32'(8 * NUM_IF + 2000));
+    trunc_before = exp_drops[R_TRUNC];
+    runts = 0;
+
+    // Send IPv4 runts of 1 to 19 bytes
+    make_ipv4(good, 64, next_id);
+    for (int n = 1; n < 20; n++) begin
+      t = n % NUM_IF;
+      d = good[0:n-1];
+      void'(line_packet(t, d));
+      runts++;
+      line_good((t + 1) % NUM_IF, rand_len(64, 300), n % 2 == 1);
+    end
+    $display("[%0t] IPv4 runts of 1 to 19 bytes queued", $time);
+
+    // Send a 10-byte IPv4 datagram whose total length agrees with its size
+    d = good[0:9];
+    d[2] = 8'h00;
+    d[3] = 8'd10;
+    void'(line_packet(0, d));
+    runts++;
+
+    // Send IPv6 runts of 1 to 39 bytes
+    make_ipv6(good, 100, next_id);
+    for (int n = 1; n < 40; n++) begin
+      t = (3 * n) % NUM_IF;
+      d = good[0:n-1];
+      void'(line_packet(t, d));
+      runts++;
+      if (n % 4 == 0) line_good((t + 1) % NUM_IF, rand_len(64, 300), 1'b0);
+    end
+    $display("[%0t] IPv6 runts of 1 to 39 bytes queued", $time);
+
+    // Check that the expected counts call every runt truncated
+    if (exp_drops[R_TRUNC] - trunc_before != runts)
+      fail($sformatf(
+           "%0d of %0d runts expected as truncated", exp_drops[R_TRUNC] - trunc_before, runts));
+    drain();
+  endtask
+
   // Cells with packing, gaps, a restart that matches, err cells and credits
   task automatic fab_basic(bit faults);
     byte d [$];
@@ -1684,6 +1733,7 @@ module tb_reasm #(
     case (test_name)
       "ctx_all": test_ctx_all();
       "drops": test_drops();
+      "runts": test_runts();
       "fabric": fab_basic(1'b1);
       "proc": proc_basic(1'b1);
       "proc_timeout": test_proc_timeout();

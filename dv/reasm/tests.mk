@@ -12,6 +12,12 @@ reasm_drops_FILES    := $(REASM_FILES)
 reasm_drops_PLUSARGS := +test=drops
 reasm_drops_SEEDS    := 1 2
 
+TESTS += reasm_runts
+reasm_runts_TOP      := tb_reasm
+reasm_runts_FILES    := $(REASM_FILES)
+reasm_runts_PLUSARGS := +test=runts
+reasm_runts_SEEDS    := 1 2
+
 
 
 TESTS += reasm_line_rate
