@@ -266,6 +266,12 @@ Reassembly drops a packet and counts it by reason when:
 * any of its DRAM writes returned an error (write error),
 * on the fabric, its stream had a sequence gap or an ``err`` cell (fabric error).
 
+A line packet that ends inside its fixed IP header (20 bytes for IPv4, 40 bytes
+for IPv6) is shorter than its IP header says, so it is counted as truncated.
+This holds when it ends before its length field and also when its length field
+agrees with its size. An IPv4 packet of 20 bytes or more whose IHL reaches past
+its end is a header error.
+
 Ordering
 ~~~~~~~~
 

@@ -147,10 +147,19 @@ packet up to ``tlast`` (line, processor) or the next cell with ``sop``
 
 #. abort (``tuser``),
 #. header error: IP version other than 4 or 6, or IPv4 IHL below 5 (first line beat only),
+#. truncated: a line packet of one beat ends inside its fixed IP header (20 bytes for IPv4,
+   40 for IPv6), whatever its length field holds,
 #. over-length: more than 9,216 datagram bytes received,
 #. length mismatch: more bytes received than the packet claims,
 #. truncated: the last beat arrives before the claimed length,
 #. no buffer: the head chunk, or a next chunk, was refused.
+
+The check on a short first beat comes before the length checks, because a
+runt of 1 to 3 bytes ends before the IPv4 total-length field. The length would
+then be read from bytes past ``tkeep``, which can hold any value, and the runt
+could be counted as a length mismatch. A runt that
+spans two beats (an IPv6 packet of 33 to 39 bytes) claims at least 40 bytes,
+so the ordinary truncation check counts it.
 
 After the last beat, line IPv4 packets are checked for an IHL that reaches past
 the datagram and for the header checksum (header error). The IP header checks
