@@ -94,13 +94,6 @@ Failing tests
        interfaces 10 and 11. The same happens with only RAMs 0 to 41 flipped (``+ram_first=0
        +ram_last=41``), so the queue manager is not involved, and the RAM at fault is not found
        yet. It is counted as possible data corruption.
-   * - ``top_errors_runts``
-     - Fails on both seeds in both simulators. Of 19 IPv4 runts, one of each length from 1 to
-       19 bytes, reassembly counts 16 in ``DROP_TRUNC`` and 3 in ``DROP_MISMATCH``, where the
-       packet checks of the interface specification make each of them shorter than its IP
-       header (truncated). The three are probably the runts of 1 to 3 bytes, which end before
-       the total-length field. The specification does not say which count applies to a packet
-       that ends before that field, so either it or reassembly must change.
 
 Missed targets
 --------------
@@ -231,8 +224,9 @@ Features not built yet
        verification, Cover points), and fails on a point that no run hit unless it is
        excluded with its reason. Over the unit benches of the buffer manager, route lookup and
        line scheduler and 19 top-level tests in Verilator, all 56 were covered with four bins
-       excluded. The full suite has not been run with them. Two of the excluded bins wait for
-       ``top_errors_runts`` to pass, because a failing Verilator run writes no coverage. The
+       excluded. The full suite has not been run with them. Two of the excluded bins were hit
+       only by ``top_errors_runts``, which passes now in both simulators, and stay excluded
+       until ``make coverage`` is run with it. The
        default-build top is built without coverage points, and ``tb_top``'s Verilator build
        took 738 to 1,164 s on a loaded machine with the covergroups. The figure counts a branch
        point by its line and kind, so two points of one kind on one line (two ``?:`` arms, for

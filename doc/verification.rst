@@ -785,8 +785,9 @@ with ``mixed``, ``v6``, ``9216``, ``errors``, ``proc``, ``backpressure``,
 where the test has two). All 56 points were covered, with four bins excluded.
 Link responses with ``err`` have no meaning in the specification, and port 0,
 the block's own port in every test, takes no cells. Runts and no-route drops
-are hit only by ``top_errors_runts``, which fails (known issues), and a
-Verilator run that fails stops before it writes its coverage. The points of
+are hit only by ``top_errors_runts``, which failed when the points were
+measured, and a Verilator run that fails stops before it writes its coverage.
+It passes now and has not been measured since. The points of
 the other tests were not measured, because the whole suite was not run.
 
 =====================  ==========  ====================  ==========================================
