@@ -162,6 +162,9 @@ The following rules bind the sources of count writes and releases.
   released with ``direct`` = 1.
 * The link of a chunk is only meaningful while its packet is live. A link read
   of a released chunk returns an undefined value.
+* A link read whose link word is uncorrectable answers with ``err`` set and an
+  undefined ``next``. Output segmentation then marks the copy bad, as its
+  error table says.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^
