@@ -47,28 +47,29 @@ clock.
 - Resolution of route, exact-match and filter results by priority, monitor
   copies, and 1K multicast groups of up to 16 copies, one copy per cycle.
 - The queue manager with one enqueue and one dequeue per cycle, admission,
-  best-effort push-out and VOQ backlog reports.
+  best-effort push-out, VOQ backlog reports, and queues marked broken when
+  their state word is uncorrectable, so that the damage stays in that queue.
 - The line scheduler: 256 token-bucket interface shapers, SCFQ over each
   interface's reserved flows and its best-effort aggregate through a
   three-level calendar, byte deficit round robin among each interface's four
   best-effort queues, quanta between interfaces that follow the shaper rates,
   and the processor port's outstanding-packet window.
-- The fabric scheduler: bursts under credits, parking and resume, VOQ pacing
+- The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
   charged in fabric slots and cell padding, the rate exchange by control cells
   every 256 cycles with one credit kept per destination for them, and the
   rate allocator, which counts silent inputs at their base rates.
 - The control block: register window, table-update queue with barriers to
   every table owner, a statistics engine with 64-bit port counters and the
-  units' drop, discard and error counters, and SECDED on every RAM with scrub
-  and error injection.
+  units' drop, discard and error counters (with their bytes where the unit
+  knows the length), and SECDED on every RAM with scrub and error injection.
 
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
-the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, the whole
-block misses 80 MHz by 0.02 ns in synthesis, the formal proofs cover only the
-library FIFOs, the picker and the descriptor free list, an uncorrectable error
-in the queue state can disturb other queues, and CI takes 71 minutes on 8
-cores.
+the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, because the
+line scheduler makes one decision per 8.9 cycles with weighted reserved flows
+against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
+formal proofs cover only the library FIFOs, the picker and the descriptor free
+list, layout has not been run on every unit, and CI takes longer than its aim.
 
 ## Using it
 
@@ -92,7 +93,7 @@ needs the Python package scapy.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Default build, full route tables, 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.88 to 10.05 Gb/s out on the line and to the fabric, every packet predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
-| Default build, 64 bytes | 10 Gb/s, no loss | line out 5.67 Gb/s, fabric out 8.59 Gb/s (missed) | `make test T=top_full_line_64` |
+| Default build, 64 bytes | 10 Gb/s, no loss | line out 5.69 Gb/s (missed), fabric out 9.51 Gb/s with the last packet out 745 cycles after the input ended | `make test T=top_full_line_64` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
@@ -115,12 +116,12 @@ needs the Python package scapy.
 | Output segmentation, fabric, four destinations | 1 cell per cycle under credits | 0.95 to 0.97 cells per cycle | `make test T=oseg_fabfour` |
 | Line scheduler, one best-effort queue | 1 decision per 3 cycles | 1 per 2.45 cycles | `make test T=linesched_rate` |
 | Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.95 cycles (missed) | `make test T=linesched_decision_weighted` |
-| Fabric scheduler, one-packet bursts over 128 VOQs | 1 burst per 4.1 cycles | 1 per 8.0 cycles (missed) | `make test T=fabsched_spread` |
+| Fabric scheduler, one-packet bursts over 128 VOQs, dequeues answered in six cycles as the queue manager does | 1 burst per 4.1 cycles | 1 per 4.00 cycles (3.50 with a five-cycle answer) | `make test T="fabsched_spread6 fabsched_spread"` |
 | Statistics, port-like load | no lost update | 2.2 updates per cycle, none lost | `make test T=ctrl_stats_burst` |
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
 | Scrub pass of a 65,536-word RAM | stated time | 4,194,309 cycles (52.4 ms) | `make test T=ctrl_scrub_cover` |
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.02 to 0.80 ns | `make synth-unit-<unit>` |
-| Clock, whole block at the default build, slow corner | 80 MHz | missed by 0.02 ns (1,888,439 cells) | `make synth` |
+| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.024 ns (2,035,368 cells) | `make synth` |
 | Reassembly size | in line with its storage | 573,375 cells, 101,217 registers (missed) | `make synth-unit-reasm` |
 | Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.8% (7,509 of 7,598), branches 99.0% (6,839 of 6,907) | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 31 killed, 3 proved equivalent, 2 waived of 36 | `make mutants` |
