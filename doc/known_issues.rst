@@ -75,10 +75,13 @@ Failing tests
        rate, 2.51 at the worst departure (simulator, seed 1). Before the hold, four packets left
        back to back each time the bucket came back to zero.
    * - ``top_ram_errors_corr``
-     - In an earlier Verilator run of seed 2, copies of packets from fabric stream 2.3 left out
-       of order in several flows while one-bit flips went into every RAM, and two RAMs missed
-       the count at rest. Both seeds passed in both simulators in the last full run, after the
-       other merges changed the random draws, and the cause of the earlier failure is not found.
+     - With one-bit flips in every RAM under traffic, Verilator seed 4 sends copies of packets
+       from fabric stream 2.5 out of order in several unicast and multicast flows (``make test
+       T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``). Packets 4336
+       and 4468 left after later packets of their flows, with 115 order errors in all, and
+       every packet left. An earlier Verilator run of seed 2 did the same with fabric stream
+       2.3. Seeds 2 and 3 pass in Verilator and seeds 1 and 2 in the simulator. The cause is not
+       found, and a correctable error must be invisible to traffic.
 
 Missed targets
 --------------
