@@ -80,8 +80,10 @@ Failing tests
        T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``). Packets 4336
        and 4468 left after later packets of their flows, with 115 order errors in all, and
        every packet left. An earlier Verilator run of seed 2 did the same with fabric stream
-       2.3. Seeds 2 and 3 pass in Verilator and seeds 1 and 2 in the simulator. The cause is not
-       found, and a correctable error must be invisible to traffic.
+       2.3. Seeds 2 and 3 pass in Verilator and seeds 1 and 2 in the simulator. Seed 4 fails the
+       same way with flips in reassembly RAMs 2 to 7 only (``+ram_first=2 +ram_last=7``) and in
+       resolution RAMs 38 to 41 only, so the flips may not be the cause. A run with no flips at
+       all has not been made yet.
 
 Missed targets
 --------------
