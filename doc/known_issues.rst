@@ -83,17 +83,15 @@ Failing tests
        2.51, and taking the next head's length from responses as well left both figures as they
        were.
    * - ``top_ram_errors_corr``
-     - In an earlier Verilator run of seed 2, copies of packets from fabric stream 2.3 left out
-       of order in several flows while one-bit flips went into every RAM, and two RAMs missed
-       the count at rest. Both seeds passed in both simulators in the last full run, after the
-       other merges changed the random draws, and the cause of the earlier failure is not found.
-   * - ``top_ram_errors_uncorr``
-     - The test now also flips the queue manager's queue state and interface counts, which
-       changes the words and bits drawn for the other RAMs. Seed 1 passes in the simulator, and
-       seed 2 fails there: two 576-byte packets of no sent data leave unmarked on line
-       interfaces 10 and 11. The same happens with only RAMs 0 to 41 flipped (``+ram_first=0
-       +ram_last=41``), so the queue manager is not involved, and the RAM at fault is not found
-       yet. It is counted as possible data corruption.
+     - With one-bit flips in every RAM under traffic, Verilator seed 4 sends copies of packets
+       from fabric stream 2.5 out of order in several unicast and multicast flows (``make test
+       T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``). Packets 4336
+       and 4468 left after later packets of their flows, with 115 order errors in all, and
+       every packet left. An earlier Verilator run of seed 2 did the same with fabric stream
+       2.3. Seeds 2 and 3 pass in Verilator and seeds 1 and 2 in the simulator. Seed 4 fails the
+       same way with flips in reassembly RAMs 2 to 7 only (``+ram_first=2 +ram_last=7``) and in
+       resolution RAMs 38 to 41 only, so the flips may not be the cause. A run with no flips at
+       all has not been made yet.
 
 Missed targets
 --------------
