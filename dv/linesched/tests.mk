@@ -4,7 +4,7 @@ TESTS += linesched_random
 linesched_random_TOP      := tb_linesched
 linesched_random_FILES    := $(LINESCHED_FILES)
 linesched_random_PLUSARGS := +test=random
-linesched_random_SEEDS    := 1 2
+linesched_random_SEEDS    := 1 2 6
 linesched_random_DUT      := mzp_linesched
 
 TESTS += linesched_share

@@ -814,10 +814,12 @@ module mzp_linesched_cal #(
   a_popped_cached :
   assert property (@(posedge clk) disable iff (!rst_n)
       popped_valid |-> state != S_ACT_TAG && state != S_LOAD && state != S_POP_FLOW);
+  // Check an opened span against the floor of the cycle that opened it. The floor can only rise
+  // after that, and a floor more than half the calendar ahead would read as behind.
   a_open_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == S_MOVE_HEAD && floor_valid |-> $signed(
-      floor_bnum - is_q.cursor
+      state == S_MOVE_HEAD && $past(floor_valid) |-> $signed(
+      $past(floor_bnum) - is_q.cursor
   ) >= 0);
   a_broken_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) accept && cmd_broken |=> state == S_IDLE);
