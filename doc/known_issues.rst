@@ -27,25 +27,10 @@ Failing tests
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.91 cycles (8.99 in Verilator) against 4.1. Each
+       scheduler makes one decision per 8.83 cycles (8.94 in Verilator) against 4.1. Each
        reserved packet needs a calendar pop and a reinsert, the calendar carries out one command
        at a time and is busy in about 90% of the cycles, and a pop behind a flow in flight waits
        for that flow's dequeue response.
-   * - ``linesched_shaper_mixed``
-     - Fails in Verilator on seed 2 and passes on seed 1 and in the simulator. A shaped interface
-       counts its uncharged best-effort packets at the longest packet it has returned. Until it
-       has returned a long one, that estimate is short, and at 1 Gb/s with packets of 64 to
-       1,500 bytes the interface ran 2,912 bytes ahead of its rate at cycle 1,568, where one
-       packet and one refresh of tokens allow 2,320 (1.26 of it).
-   * - ``linesched_reserved_busy``
-     - When the queue manager answered in five cycles, Verilator failed, where the fastest
-       flow ended the window 1,682 bytes (1.12 of one maximum packet) above its reservation
-       and exact SCFQ reached 0.72 on the same draw. The simulator passed with 0.99, and its
-       seeds 2 to 4 gave 0.64 to 0.76. With the six-cycle answer Verilator passes with 0.84,
-       and the simulator fails: flow 5 ends 1,586 bytes (1.06) above its reservation, where
-       exact SCFQ reaches 1.10 on that draw.
-       The reserved-flow target lies within the spread that exact SCFQ itself shows from draw
-       to draw, which reaches 1.10 in Verilator's draw of ``linesched_reserved``.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 5.71 Gb/s of 10 (simulator, seed 1). The fabric output
        passes its check at 9.56 Gb/s, with its last packet 710 cycles after the last input.
@@ -118,7 +103,7 @@ Missed targets
    * - Line scheduler decisions with weighted reserved flows
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
-       ``linesched_decision_weighted`` gives 8.91 cycles per decision (see above). The fix needs
+       ``linesched_decision_weighted`` gives 8.83 cycles per decision (see above). The fix needs
        the length of the packet behind the new head in the dequeue response and a calendar that
        overlaps the commands of different interfaces.
    * - 80 MHz at the slow corner, whole block
@@ -252,6 +237,12 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Line scheduler floor far ahead of the cursor
+     - The line scheduler compares the floor of the flows in flight with the calendar cursor in
+       bucket numbers modulo 2^18. A floor more than half the calendar ahead, which a flow with a
+       large ``inv_weight`` can reach, reads as behind, so pops wait for that flow's response
+       although they could go. Seed 6 of ``linesched_random`` reaches such a floor. No client
+       passes the floor, but the interface loses those cycles.
    * - Base rates after an output reset
      - An output forgets the bases it sent when it resets. An input that falls back to a base
        from before the reset and stays silent until it is counted at base is not taken out of the

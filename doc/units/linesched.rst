@@ -167,6 +167,12 @@ open new buckets gives up when a response came in meanwhile, and so does a
 pop that finds only spans past the floor. It is tried again once that flow
 is back in the calendar.
 
+The floor is compared with the cursor in bucket numbers modulo ``2^18``. A
+floor more than half the calendar ahead of the cursor, which a flow with a
+large ``inv_weight`` can reach, reads as behind it. Pops and span openings
+then wait for that flow's response, which costs throughput but never lets a
+client past the floor.
+
 Calendar
 ~~~~~~~~
 
@@ -345,15 +351,17 @@ one cycle of each pop and keeps the unit at 80 MHz. The queue manager answers
 six cycles after it accepts a dequeue. A best-effort aggregate that is sent
 again without a pop takes no calendar command, so best-effort traffic is
 limited by the three dequeues in flight and the answer time of the queue
-manager. Measured in the unit testbench (``make test T=linesched_decision``,
-``T=linesched_decision_weighted`` and ``T=linesched_rate``):
+manager. Measured in the unit testbench with the simulator
+(``make test T=linesched_decision``, ``T=linesched_decision_weighted`` and
+``T=linesched_rate``), where Verilator gives the same figures except 8.94
+for the weighted aggregates:
 
 =====================================================================================================  ===================
 Traffic                                                                                                Cycles per decision
 =====================================================================================================  ===================
-Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.45
-The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.91
-One best-effort queue of 64-byte packets                                                               2.45
+Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.79
+The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.83
+One best-effort queue of 64-byte packets                                                               2.77
 =====================================================================================================  ===================
 
 The first and the last meet their targets (4.1 and 3.0). In the first test
@@ -444,11 +452,10 @@ Results
 
 Every test below was run with ``make test T=<test> SIMULATORS=sim`` (the
 simulator) and ``SIMULATORS=verilator`` at the default build, on the seeds of
-``dv/linesched/tests.mk``. The two simulators draw different random packets,
-so their figures differ. After the queue manager's answer went from five to
-six cycles, every simulator figure was measured again, but in Verilator only
-``rate`` and ``reserved_busy`` were run again, so the other Verilator results
-and figures are from the five-cycle answer.
+``dv/linesched/tests.mk``, with the queue manager answering in six cycles.
+The two simulators draw different random packets, so their figures differ.
+Seed 6 of ``random`` reached a floor more than half the calendar ahead of the
+cursor while a span was opened.
 
 =================  ==========  ==========  ===========================================================================
 Test               Simulator   Verilator   Figure (simulator)
@@ -458,30 +465,30 @@ share              pass        pass
 mixed              pass        pass        Small interface 0.00398 of the bytes
 rate               pass        pass        2.77 cycles per decision, bound 3.0
 reset              pass        pass
-reserved           pass        pass        Largest flow error 0.75 of the allowed error (0.79 in Verilator, where exact SCFQ also reaches 0.79)
-reserved_busy      pass        pass        Largest flow error 0.90 of the allowed error, where exact SCFQ reaches 1.05 (0.82 in Verilator, exact SCFQ 0.62)
-shaper             pass        pass        Largest error 0.027% of the rate, largest lead 0.50 of one packet and one refresh of tokens (2.97 before the hold)
-shaper_mixed       pass        pass        Largest lead 0.47 of one packet and one refresh of tokens (0.52 in Verilator), against 1.67 with the last returned length as the estimate and 1.26 in Verilator with the longest returned length alone
+reserved           pass        pass        Largest flow error 0.75 of the allowed error, where exact SCFQ reaches 1.15 (0.76 in Verilator, exact SCFQ 0.85)
+reserved_busy      pass        pass        Largest flow error 0.66 of the allowed error, where exact SCFQ reaches 0.77 (0.80 in Verilator, exact SCFQ 0.72)
+shaper             pass        pass        Largest error 0.026% of the rate, largest lead 0.53 of one packet and one refresh of tokens (2.97 before the hold), the same in Verilator
+shaper_mixed       pass        pass        Largest lead 0.47 of one packet and one refresh of tokens (0.53 in Verilator), against 1.67 with the last returned length as the estimate and 1.26 in Verilator with the longest returned length alone
 alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
 alternating_drain  pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed (in the simulator, seeds 1, 2 and 4 fail without the floor check of span openings)
 broken             pass        pass        Both interfaces marked broken and silent, the other eight drained
 window             pass        pass
-decision           pass        pass        2.45 cycles per decision, bound 4.1
-decision_weighted  fail        fail        8.91 cycles per decision (8.99 in Verilator), bound 4.1 (a known failure)
+decision           pass        pass        2.79 cycles per decision, bound 4.1, the same in Verilator
+decision_weighted  fail        fail        8.83 cycles per decision (8.94 in Verilator), bound 4.1 (a known failure)
 catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.102, 0.203, 0.304 and 0.391 against 0.1, 0.2, 0.3 and 0.4
+round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.102, 0.197, 0.295 and 0.407 against 0.1, 0.2, 0.3 and 0.4 (0.101, 0.203, 0.304 and 0.392 in Verilator)
 drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
-flush              pass        pass        92 and 101 queues flushed on seeds 1 and 2 (106 and 102 in Verilator)
+flush              pass        pass        86 and 88 queues flushed on seeds 1 and 2 (106 and 95 in Verilator)
 =================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each
 reservation over 200,000 cycles) is met, measured by
-``make test T=linesched_reserved`` and ``T=linesched_reserved_busy``. The
-eight fastest flows came within 1.4% (1.8% with other interfaces backlogged)
-of their reservations, where one maximum packet is about 1.8% of the fastest
-flow's bytes. The shaper target (0.05% plus one packet) is met at every rate
+``make test T=linesched_reserved`` and ``T=linesched_reserved_busy``. In the
+simulator the eight fastest flows came within 2.68% (1.49% with other
+interfaces backlogged) of their reservations, and in Verilator within 1.62%
+(2.88%), each within one maximum packet. The shaper target (0.05% plus one packet) is met at every rate
 for best-effort and reserved traffic, measured by
-``make test T=linesched_shaper``, with the largest error 0.033% of the rate.
+``make test T=linesched_shaper``, with the largest error 0.026% of the rate.
 At the top level, ``make test T=top_sched_alternating`` passes in both
 simulators, and the other top-level scheduler tests are listed in the
 verification results.
