@@ -817,8 +817,9 @@ module mzp_linesched_cal #(
   // Check an opened span against the floor of the cycle that opened it. The floor can only rise
   // after that, and a floor more than half the calendar ahead would read as behind.
   a_open_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == S_MOVE_HEAD && $past(floor_valid) |-> $signed(
+  assert property (@(posedge clk) disable iff (!rst_n) state == S_MOVE_HEAD && $past(
+      floor_valid
+  ) |-> $signed(
       $past(floor_bnum) - is_q.cursor
   ) >= 0);
   a_broken_dropped :
