@@ -486,9 +486,10 @@ reservation over 200,000 cycles) is met, measured by
 ``make test T=linesched_reserved`` and ``T=linesched_reserved_busy``. In the
 simulator the eight fastest flows came within 2.68% (1.49% with other
 interfaces backlogged) of their reservations, and in Verilator within 1.62%
-(2.88%), each within one maximum packet. The shaper target (0.05% plus one packet) is met at every rate
-for best-effort and reserved traffic, measured by
-``make test T=linesched_shaper``, with the largest error 0.026% of the rate.
+(2.88%), each within one maximum packet. The shaper target (0.05% plus one
+packet) is met at every rate for best-effort and reserved traffic, measured
+by ``make test T=linesched_shaper``, with the largest error 0.026% of the
+rate.
 At the top level, ``make test T=top_sched_alternating`` passes in both
 simulators, and the other top-level scheduler tests are listed in the
 verification results.
