@@ -68,23 +68,18 @@ Failing tests
        2.51, and taking the next head's length from responses as well left both figures as they
        were.
    * - ``top_ram_errors_corr``
-     - With one-bit flips in every RAM under traffic, Verilator seed 4 sends copies of packets
-       from fabric stream 2.5 out of order in several unicast and multicast flows (``make test
-       T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``). Packets 4336
-       and 4468 left after later packets of their flows, with 115 order errors in all, and
-       every packet left. An earlier Verilator run of seed 2 did the same with fabric stream
-       2.3. Seeds 2 and 3 pass in Verilator and seeds 1 and 2 in the simulator. Seed 4 fails the
-       same way with flips in reassembly RAMs 2 to 7 only (``+ram_first=2 +ram_last=7``) and in
-       resolution RAMs 38 to 41 only, so the flips may not be the cause. A run with no flips at
-       all has not been made yet.
-
-Missed targets
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+     - With one-bit flips in every RAM under traffic, Verilator seed 4 sent copies of packets
+       from fabric stream 2.5 out of order in several flows (``make test
+       T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``), before the
+       queue manager answered in six cycles. A trace of that build found the fault in the queue
+       manager, not in the flips: the same run with no flips failed identically. Line queue
+       2.19 took enqueues of three packets within 17 cycles, answered the first, then answered
+       two dequeues empty while the other two were still queued, and later served a newer
+       packet ahead of them. The two were never dequeued. This is a loss and reordering fault
+       of the queue manager's dequeue side when a dequeue meets recent enqueues to the same
+       queue, and its exact cause is not found. Seed 4 on the current build had shown no order
+       error by cycle 167,000 when that run was stopped, so it is not known whether the six-cycle
+       pipeline still has the fault. Seeds 1 to 3 pass.
    * - Target
      - Best figure and reason
    * - No loss at 10 Gb/s, 64 to 129 bytes, default build
