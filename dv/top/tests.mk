@@ -228,6 +228,9 @@ endef
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS) exact gfilter stats),)
 $(foreach name,$(TOP_RAM_ERROR_TESTS),$(eval $(call top_ram_error_test,$(name))))
 
+# Seed 4 of the correctable errors lost two queued packets on an earlier build
+top_ram_errors_corr_SEEDS := 1 2 4
+
 # Two-bit flips in the chunk links alone, where a copy that reads past a bad link must leave
 # marked bad
 TESTS += top_ram_errors_qstate
