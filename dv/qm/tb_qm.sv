@@ -185,6 +185,20 @@ module tb_qm #(
   // Arrivals of a directed test, offered ahead of the random ones
   mzp_enq_t enq_script[$];
 
+  // Cycle-by-cycle requests of a directed test, ahead of the scripts; -1 or valid clear is idle
+  typedef struct {
+    bit valid;
+    mzp_enq_t enq;
+  } planned_enq_t;
+  planned_enq_t enq_plan[$];
+  int line_plan[$];
+  int fab_plan[$];
+
+  // Accept cycles of the requests made while a directed case is logged
+  bit case_log = 0;
+  longint case_enq_cycles[$];
+  longint case_deq_cycles[$];
+
   // Handshake bookkeeping
   bit enq_fired, line_fired, fab_fired, tbl_fired;
   longint enq_accepts = 0;
@@ -249,9 +263,15 @@ module tb_qm #(
 
   // Drive requests between edges
   always @(negedge clk) begin
+    planned_enq_t planned;
+    int planned_q;
     if (enq_fired || !enq_valid) begin
       enq_valid = 1'b0;
-      if (run && enq_script.size() != 0) begin
+      if (run && enq_plan.size() != 0) begin
+        planned = enq_plan.pop_front();
+        if (planned.valid) enq = planned.enq;
+        enq_valid = planned.valid;
+      end else if (run && enq_script.size() != 0) begin
         enq = enq_script.pop_front();
         enq_valid = 1'b1;
       end else if (run && enq_set.size() != 0 && ($urandom % 100) < enq_rate) begin
@@ -262,14 +282,22 @@ module tb_qm #(
     end
     if (line_fired || !line_deq_valid) begin
       line_deq_valid = 1'b0;
-      if (run && line_set.size() != 0 && ($urandom % 100) < line_rate) begin
+      if (run && line_plan.size() != 0) begin
+        planned_q = line_plan.pop_front();
+        if (planned_q >= 0) line_deq.qid = model.qid_of(planned_q);
+        line_deq_valid = planned_q >= 0;
+      end else if (run && line_set.size() != 0 && ($urandom % 100) < line_rate) begin
         line_deq.qid   = pick(line_set);
         line_deq_valid = 1'b1;
       end
     end
     if (fab_fired || !fab_deq_valid) begin
       fab_deq_valid = 1'b0;
-      if (run && fab_set.size() != 0 && ($urandom % 100) < fab_rate) begin
+      if (run && fab_plan.size() != 0) begin
+        planned_q = fab_plan.pop_front();
+        if (planned_q >= 0) fab_deq.qid = model.qid_of(planned_q);
+        fab_deq_valid = planned_q >= 0;
+      end else if (run && fab_set.size() != 0 && ($urandom % 100) < fab_rate) begin
         fab_deq.qid   = pick(fab_set);
         fab_deq_valid = 1'b1;
       end
@@ -315,6 +343,8 @@ module tb_qm #(
         tbl_fired = 1;
       end
       if (d_kind != SLOT_NONE) deq_accepts++;
+      if (case_log && d_kind != SLOT_NONE) case_deq_cycles.push_back(cycle);
+      if (case_log && e_kind == SLOT_ENQ) case_enq_cycles.push_back(cycle);
       if (model.drop_at.exists(cycle)) drop_slots++;
       if (enq_valid && (line_deq_valid || fab_deq_valid)) busy_cycles++;
       if (enq_valid && !enq_ready) enq_stalls++;
@@ -752,6 +782,104 @@ module tb_qm #(
     fab_set = '{q1};
     set_rates(100, 100, 100);
     run_cycles(1500);
+  endtask
+
+  // Covered spacings from the first arrival to the first dequeue, per queue kind and fill
+  localparam int GAP_MAX = 8;
+  bit gap_seen[2][3][2*GAP_MAX+1];
+
+  // One case: a queue holding fill packets takes arrivals and a burst of dequeues that starts
+  // offset cycles after the first arrival (before it when negative). With split set, one idle
+  // cycle follows the first dequeue.
+  task automatic gap_case(mzp_qid_t q, int kind, int fill, int arrivals, int offset, bit split);
+    planned_enq_t arrival;
+    int fq, deqs, enq_start, deq_start, length, fails_before, spacing;
+    int deq_at[$];
+    bit deq_planned;
+    fq = model.flat(q);
+    fails_before = fails;
+
+    // Fill the queue
+    for (int i = 0; i < fill; i++) begin
+      arrival.valid = 1'b1;
+      arrival.enq.qid = q;
+      arrival.enq.desc = sized_desc(40 + $urandom % 600);
+      enq_plan.push_back(arrival);
+    end
+    while (enq_plan.size() != 0) @(negedge clk);
+    hold();
+    checks++;
+    if (model.qs[fq].size() != fill)
+      fail($sformatf("queue %0d holds %0d packets before the case, expected %0d", fq,
+                     model.qs[fq].size(), fill));
+
+    // Plan the arrivals and the dequeues cycle by cycle. A burst that starts early runs on
+    // past the arrivals, so that it ends with the queue empty.
+    deqs = fill + arrivals + 1 + ((offset < 0) ? -offset : 0);
+    enq_start = (offset < 0) ? -offset : 0;
+    deq_start = (offset < 0) ? 0 : offset;
+    for (int i = 0; i < deqs; i++) deq_at.push_back(deq_start + i + ((split && i > 0) ? 1 : 0));
+    length = deq_at[$] + 1;
+    if (enq_start + arrivals > length) length = enq_start + arrivals;
+    case_enq_cycles.delete();
+    case_deq_cycles.delete();
+    case_log = 1;
+    for (int t = 0; t < length; t++) begin
+      arrival.valid = (t >= enq_start) && (t < enq_start + arrivals);
+      arrival.enq.qid = q;
+      arrival.enq.desc = sized_desc(40 + $urandom % 600);
+      enq_plan.push_back(arrival);
+      deq_planned = 0;
+      foreach (deq_at[i]) if (deq_at[i] == t) deq_planned = 1;
+      if (kind == 0) line_plan.push_back(deq_planned ? fq : -1);
+      else fab_plan.push_back(deq_planned ? fq : -1);
+    end
+    while (enq_plan.size() != 0 || line_plan.size() != 0 || fab_plan.size() != 0) @(negedge clk);
+    hold();
+    case_log = 0;
+
+    // Record the spacing the unit accepted, and whether the burst stayed as planned
+    spacing = int'(case_deq_cycles[0] - case_enq_cycles[0]);
+    if (case_enq_cycles.size() == arrivals && case_deq_cycles.size() == deqs &&
+        spacing >= -GAP_MAX && spacing <= GAP_MAX &&
+        case_deq_cycles[deqs-1] - case_deq_cycles[0] == deqs - 1 + split)
+      gap_seen[kind][fill][spacing+GAP_MAX] = 1;
+    checks++;
+    if (model.qs[fq].size() != 0) fail($sformatf("queue %0d not empty after the case", fq));
+    if (fails != fails_before)
+      $display("samequeue_gap: FAILED %s queue %0d, %0d queued, %0d arrivals, spacing %0d%s",
+               (kind == 0) ? "line" : "VOQ", fq, fill, arrivals, spacing,
+               split ? ", idle after the first dequeue" : "");
+  endtask
+
+  task automatic test_samequeue_gap();
+    mzp_qid_t queue[2];
+    int cases;
+    queue[0] = qid(QK_BE, 19 % (CFG.num_if * 4));
+    queue[1] = qid(QK_VOQ, 2);
+    cases = 0;
+    foreach (queue[kind]) begin
+      $display("samequeue_gap: %s queue %0d", (kind == 0) ? "line best-effort" : "VOQ",
+               model.flat(queue[kind]));
+      for (int fill = 0; fill < 3; fill++) begin
+        for (int offset = -GAP_MAX; offset <= GAP_MAX; offset++) begin
+          for (int arrivals = 1; arrivals <= 2; arrivals++) begin
+            gap_case(queue[kind], kind, fill, arrivals, offset, 1'b0);
+            gap_case(queue[kind], kind, fill, arrivals, offset, 1'b1);
+            cases += 2;
+          end
+        end
+      end
+    end
+
+    // Every spacing must have been met as planned
+    foreach (gap_seen[kind, fill, gap]) begin
+      checks++;
+      if (!gap_seen[kind][fill][gap])
+        fail($sformatf("spacing %0d with %0d queued never met on the %s queue", gap - GAP_MAX,
+                       fill, (kind == 0) ? "line" : "VOQ"));
+    end
+    $display("samequeue_gap: %0d cases, spacings %0d to %0d covered", cases, -GAP_MAX, GAP_MAX);
   endtask
 
   task automatic test_limits();
@@ -1314,6 +1442,7 @@ module tb_qm #(
     case (test_name)
       "random": test_random();
       "samequeue": test_samequeue();
+      "samequeue_gap": test_samequeue_gap();
       "limits": test_limits();
       "pushout": test_pushout();
       "errors": test_errors();

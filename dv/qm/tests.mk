@@ -72,3 +72,9 @@ qm_backlog_TOP      := tb_qm
 qm_backlog_FILES    := $(QM_FILES)
 qm_backlog_PLUSARGS := +test=backlog
 qm_backlog_SEEDS    := 1 2
+
+TESTS += qm_samequeue_gap
+qm_samequeue_gap_TOP      := tb_qm
+qm_samequeue_gap_FILES    := $(QM_FILES)
+qm_samequeue_gap_PLUSARGS := +test=samequeue_gap
+qm_samequeue_gap_SEEDS    := 1 2
