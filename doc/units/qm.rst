@@ -351,22 +351,22 @@ report against a total that the model held for that VOQ in the last 16
 slots that changed it, and compares the last report of every VOQ with the
 model's total, held at 2^24 - 1, once the pipeline is empty.
 
-============  =================================================================
-Test          What it covers
-============  =================================================================
-random        Mixed queue kinds, random rates, back-pressure on events and releases
-samequeue     One queue enqueued and dequeued every cycle, emptying queues, back-to-back dequeues
-samequeue_gap One or two arrivals to a line best-effort queue and to a VOQ holding zero, one or two packets, with a burst of dequeues of that queue starting 8 cycles before to 8 cycles after the first arrival, back to back or with one idle cycle after the first dequeue
-limits        Packet limit, class chunk limit, chunk reserves, descriptor reserve and exhaustion, table reads
-pushout       Push-out with the drop-queue hysteresis on one and two interfaces
-errors        Correctable and uncorrectable errors in descriptor and link words under traffic, also under push-out and under back-to-back dequeues, where the slot after a flush dequeues from or enqueues to the flushed queue, and both words of one head bad
-heldevents    Ten interfaces at the push-out limit take one arrival each in ten cycles while line events are held, then push-out on every arrival while events and releases are held
-sustained     One enqueue and one dequeue per cycle, measured
-reset         Reset in mid-traffic, a register read in the first cycle after reset, restart
-barrier       Barriers on the idle unit and between table reads under traffic, answered after every earlier table access and within seven cycles
-backlog       VOQ byte backlogs under mixed traffic and one VOQ filled past 2^24 bytes with 9,216-byte packets, then partly emptied
-qstate        Two-bit flips in enqueue-side, dequeue-side and both queue state words of queues with packets and in interface count words, with push-out on, each breaking the queues the model is told about, and one-bit flips in other queues' words
-============  =================================================================
+==============  =================================================================
+Test            What it covers
+==============  =================================================================
+random          Mixed queue kinds, random rates, back-pressure on events and releases
+samequeue       One queue enqueued and dequeued every cycle, emptying queues, back-to-back dequeues
+samequeue_gap   One or two arrivals to a line best-effort queue and to a VOQ holding zero, one or two packets, with a burst of dequeues of that queue starting 8 cycles before to 8 cycles after the first arrival, back to back or with one idle cycle after the first dequeue
+limits          Packet limit, class chunk limit, chunk reserves, descriptor reserve and exhaustion, table reads
+pushout         Push-out with the drop-queue hysteresis on one and two interfaces
+errors          Correctable and uncorrectable errors in descriptor and link words under traffic, also under push-out and under back-to-back dequeues, where the slot after a flush dequeues from or enqueues to the flushed queue, and both words of one head bad
+heldevents      Ten interfaces at the push-out limit take one arrival each in ten cycles while line events are held, then push-out on every arrival while events and releases are held
+sustained       One enqueue and one dequeue per cycle, measured
+reset           Reset in mid-traffic, a register read in the first cycle after reset, restart
+barrier         Barriers on the idle unit and between table reads under traffic, answered after every earlier table access and within seven cycles
+backlog         VOQ byte backlogs under mixed traffic and one VOQ filled past 2^24 bytes with 9,216-byte packets, then partly emptied
+qstate          Two-bit flips in enqueue-side, dequeue-side and both queue state words of queues with packets and in interface count words, with push-out on, each breaking the queues the model is told about, and one-bit flips in other queues' words
+==============  =================================================================
 
 Each test runs at the SMALL build in both simulators, on seeds 1 and 2
 except ``sustained`` and ``reset``, which run on seed 1. ``random`` also runs
