@@ -356,7 +356,7 @@ Test            What it covers
 ==============  =================================================================
 random          Mixed queue kinds, random rates, back-pressure on events and releases
 samequeue       One queue enqueued and dequeued every cycle, emptying queues, back-to-back dequeues
-samequeue_gap   One or two arrivals to a line best-effort queue and to a VOQ holding zero, one or two packets, with a burst of dequeues of that queue starting 8 cycles before to 8 cycles after the first arrival, back to back or with one idle cycle after the first dequeue
+samequeue_gap   One or two arrivals to a line best-effort queue and to a VOQ holding zero, one or two packets, with a burst of dequeues of that queue starting 8 cycles before to 8 cycles after the first arrival, back to back, with one idle cycle after the first dequeue, or with a neighbour queue of the same interface or fabric port taking an arrival and a dequeue in alternate idle cycles
 limits          Packet limit, class chunk limit, chunk reserves, descriptor reserve and exhaustion, table reads
 pushout         Push-out with the drop-queue hysteresis on one and two interfaces
 errors          Correctable and uncorrectable errors in descriptor and link words under traffic, also under push-out and under back-to-back dequeues, where the slot after a flush dequeues from or enqueues to the flushed queue, and both words of one head bad

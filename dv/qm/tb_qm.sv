@@ -196,6 +196,7 @@ module tb_qm #(
 
   // Accept cycles of the requests made while a directed case is logged
   bit case_log = 0;
+  int case_queue = -1;
   longint case_enq_cycles[$];
   longint case_deq_cycles[$];
 
@@ -343,8 +344,10 @@ module tb_qm #(
         tbl_fired = 1;
       end
       if (d_kind != SLOT_NONE) deq_accepts++;
-      if (case_log && d_kind != SLOT_NONE) case_deq_cycles.push_back(cycle);
-      if (case_log && e_kind == SLOT_ENQ) case_enq_cycles.push_back(cycle);
+      if (case_log && d_kind != SLOT_NONE && model.flat(d_qid) == case_queue)
+        case_deq_cycles.push_back(cycle);
+      if (case_log && e_kind == SLOT_ENQ && model.flat(enq.qid) == case_queue)
+        case_enq_cycles.push_back(cycle);
       if (model.drop_at.exists(cycle)) drop_slots++;
       if (enq_valid && (line_deq_valid || fab_deq_valid)) busy_cycles++;
       if (enq_valid && !enq_ready) enq_stalls++;
@@ -784,19 +787,26 @@ module tb_qm #(
     run_cycles(1500);
   endtask
 
-  // Covered spacings from the first arrival to the first dequeue, per queue kind and fill
+  // Covered spacings from the first arrival to the first dequeue, per queue kind, fill and
+  // burst pattern
   localparam int GAP_MAX = 8;
-  bit gap_seen[2][3][2*GAP_MAX+1];
+  localparam int PATTERNS = 3;
+  bit gap_seen[2][3][PATTERNS][2*GAP_MAX+1];
 
   // One case: a queue holding fill packets takes arrivals and a burst of dequeues that starts
-  // offset cycles after the first arrival (before it when negative). With split set, one idle
-  // cycle follows the first dequeue.
-  task automatic gap_case(mzp_qid_t q, int kind, int fill, int arrivals, int offset, bit split);
+  // offset cycles after the first arrival (before it when negative). Pattern 0 runs the burst
+  // back to back, pattern 1 leaves one idle cycle after the first dequeue, and pattern 2 also
+  // fills every other cycle of the window with an arrival to and a dequeue from a neighbour
+  // queue that shares the interface or fabric port.
+  task automatic gap_case(mzp_qid_t q, mzp_qid_t neighbour, int kind, int fill, int arrivals,
+                          int offset, int pattern);
     planned_enq_t arrival;
-    int fq, deqs, enq_start, deq_start, length, fails_before, spacing;
+    int fq, fn, deqs, enq_start, deq_start, length, fails_before, spacing, split;
     int deq_at[$];
-    bit deq_planned;
+    bit deq_planned, arrival_planned;
     fq = model.flat(q);
+    fn = model.flat(neighbour);
+    split = (pattern == 1);
     fails_before = fails;
 
     // Fill the queue
@@ -810,8 +820,10 @@ module tb_qm #(
     hold();
     checks++;
     if (model.qs[fq].size() != fill)
-      fail($sformatf("queue %0d holds %0d packets before the case, expected %0d", fq,
-                     model.qs[fq].size(), fill));
+      fail(
+          $sformatf(
+          "queue %0d holds %0d packets before the case, expected %0d", fq, model.qs[fq].size(), fill
+          ));
 
     // Plan the arrivals and the dequeues cycle by cycle. A burst that starts early runs on
     // past the arrivals, so that it ends with the queue empty.
@@ -823,61 +835,86 @@ module tb_qm #(
     if (enq_start + arrivals > length) length = enq_start + arrivals;
     case_enq_cycles.delete();
     case_deq_cycles.delete();
-    case_log = 1;
+    case_queue = fq;
+    case_log   = 1;
     for (int t = 0; t < length; t++) begin
-      arrival.valid = (t >= enq_start) && (t < enq_start + arrivals);
-      arrival.enq.qid = q;
+      arrival_planned = (t >= enq_start) && (t < enq_start + arrivals);
+      arrival.valid = arrival_planned || (pattern == 2 && t % 2 == 0);
+      arrival.enq.qid = arrival_planned ? q : neighbour;
       arrival.enq.desc = sized_desc(40 + $urandom % 600);
       enq_plan.push_back(arrival);
       deq_planned = 0;
       foreach (deq_at[i]) if (deq_at[i] == t) deq_planned = 1;
-      if (kind == 0) line_plan.push_back(deq_planned ? fq : -1);
-      else fab_plan.push_back(deq_planned ? fq : -1);
+      if (kind == 0) line_plan.push_back(deq_planned ? fq : (pattern == 2 && t % 2 == 1) ? fn : -1);
+      else fab_plan.push_back(deq_planned ? fq : (pattern == 2 && t % 2 == 1) ? fn : -1);
     end
     while (enq_plan.size() != 0 || line_plan.size() != 0 || fab_plan.size() != 0) @(negedge clk);
     hold();
     case_log = 0;
+
+    // Empty the neighbour slowly
+    for (int i = model.qs[fn].size(); i > 0; i--) begin
+      if (kind == 0) line_plan = {line_plan, fn, -1, -1, -1};
+      else fab_plan = {fab_plan, fn, -1, -1, -1};
+    end
+    while (line_plan.size() != 0 || fab_plan.size() != 0) @(negedge clk);
+    hold();
 
     // Record the spacing the unit accepted, and whether the burst stayed as planned
     spacing = int'(case_deq_cycles[0] - case_enq_cycles[0]);
     if (case_enq_cycles.size() == arrivals && case_deq_cycles.size() == deqs &&
         spacing >= -GAP_MAX && spacing <= GAP_MAX &&
         case_deq_cycles[deqs-1] - case_deq_cycles[0] == deqs - 1 + split)
-      gap_seen[kind][fill][spacing+GAP_MAX] = 1;
+      gap_seen[kind][fill][pattern][spacing+GAP_MAX] = 1;
     checks++;
-    if (model.qs[fq].size() != 0) fail($sformatf("queue %0d not empty after the case", fq));
+    if (model.qs[fq].size() != 0 || model.qs[fn].size() != 0)
+      fail($sformatf("queue %0d or %0d not empty after the case", fq, fn));
     if (fails != fails_before)
-      $display("samequeue_gap: FAILED %s queue %0d, %0d queued, %0d arrivals, spacing %0d%s",
-               (kind == 0) ? "line" : "VOQ", fq, fill, arrivals, spacing,
-               split ? ", idle after the first dequeue" : "");
+      $display(
+          "samequeue_gap: FAILED queue %0d, %0d queued, %0d arrivals, spacing %0d, pattern %0d",
+          fq,
+          fill,
+          arrivals,
+          spacing,
+          pattern
+      );
   endtask
 
   task automatic test_samequeue_gap();
     mzp_qid_t queue[2];
+    mzp_qid_t neighbour[2];
     int cases;
     queue[0] = qid(QK_BE, 19 % (CFG.num_if * 4));
+    neighbour[0] = qid(QK_BE, 18 % (CFG.num_if * 4));
     queue[1] = qid(QK_VOQ, 2);
+    neighbour[1] = qid(QK_VOQ, 3);
     cases = 0;
     foreach (queue[kind]) begin
-      $display("samequeue_gap: %s queue %0d", (kind == 0) ? "line best-effort" : "VOQ",
-               model.flat(queue[kind]));
+      if (kind == 0) $display("samequeue_gap: line best-effort queue %0d", model.flat(queue[kind]));
+      else $display("samequeue_gap: VOQ %0d", model.flat(queue[kind]));
       for (int fill = 0; fill < 3; fill++) begin
         for (int offset = -GAP_MAX; offset <= GAP_MAX; offset++) begin
           for (int arrivals = 1; arrivals <= 2; arrivals++) begin
-            gap_case(queue[kind], kind, fill, arrivals, offset, 1'b0);
-            gap_case(queue[kind], kind, fill, arrivals, offset, 1'b1);
-            cases += 2;
+            for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+              gap_case(queue[kind], neighbour[kind], kind, fill, arrivals, offset, pattern);
+              cases++;
+            end
           end
         end
       end
     end
 
     // Every spacing must have been met as planned
-    foreach (gap_seen[kind, fill, gap]) begin
+    foreach (gap_seen[kind, fill, pattern, gap]) begin
       checks++;
-      if (!gap_seen[kind][fill][gap])
-        fail($sformatf("spacing %0d with %0d queued never met on the %s queue", gap - GAP_MAX,
-                       fill, (kind == 0) ? "line" : "VOQ"));
+      if (!gap_seen[kind][fill][pattern][gap])
+        fail($sformatf(
+             "spacing %0d with %0d queued, pattern %0d, never met on queue kind %0d",
+             gap - GAP_MAX,
+             fill,
+             pattern,
+             kind
+             ));
     end
     $display("samequeue_gap: %0d cases, spacings %0d to %0d covered", cases, -GAP_MAX, GAP_MAX);
   endtask
