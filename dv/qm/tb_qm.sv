@@ -185,7 +185,8 @@ module tb_qm #(
   // Arrivals of a directed test, offered ahead of the random ones
   mzp_enq_t enq_script[$];
 
-  // Cycle-by-cycle requests of a directed test, ahead of the scripts; -1 or valid clear is idle
+  // Cycle-by-cycle requests of a directed test, taken ahead of the scripts. An entry of -1, or
+  // one with valid clear, is an idle cycle.
   typedef struct {
     bit valid;
     mzp_enq_t enq;
