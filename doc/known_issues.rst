@@ -71,15 +71,16 @@ Failing tests
      - With one-bit flips in every RAM under traffic, Verilator seed 4 sent copies of packets
        from fabric stream 2.5 out of order in several flows (``make test
        T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``), before the
-       queue manager answered in six cycles. A trace of that build found the fault in the queue
-       manager, not in the flips: the same run with no flips failed identically. Line queue
-       2.19 took enqueues of three packets within 17 cycles, answered the first, then answered
-       two dequeues empty while the other two were still queued, and later served a newer
-       packet ahead of them. The two were never dequeued. This is a loss and reordering fault
-       of the queue manager's dequeue side when a dequeue meets recent enqueues to the same
-       queue, and its exact cause is not found. Seed 4 on the current build had shown no order
-       error by cycle 167,000 when that run was stopped, so it is not known whether the six-cycle
-       pipeline still has the fault. Seeds 1 to 3 pass.
+       queue manager answered in six cycles. The same run with no flips failed identically, so
+       the flips are not the cause. A trace showed line queue 2.19 taking three packets within
+       17 cycles, answering the first, then answering two dequeues empty while the other two
+       had not left, and later serving a newer packet ahead of them. The two never left, and
+       the chunks of one were handed out again. A best-effort push-out of both would explain
+       this, and whether the test's model expected one there is not checked, so it is not
+       settled whether the queue manager or the test is at fault. ``qm_samequeue_gap`` sweeps
+       enqueues and dequeues of one queue at every spacing from -8 to +8 cycles and passes.
+       Seed 4 on the current build had shown no order error by cycle 167,000 when that run
+       was stopped.
    * - Target
      - Best figure and reason
    * - No loss at 10 Gb/s, 64 to 129 bytes, default build

@@ -70,10 +70,9 @@ line scheduler makes one decision per 8.9 cycles with weighted reserved flows
 against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
 formal proofs cover only the library FIFOs, the picker and the descriptor free
 list, layout has not been run on every unit, and CI takes longer than its aim.
-One fault is open that loses packets: on an earlier build the queue manager
-answered two dequeues of a line queue empty while packets were queued, and
-those packets never left (found by a trace of one correctable-error test seed,
-not yet reproduced on the current build).
+One ordering failure is not settled: on an earlier build one seed of the
+correctable-error test saw a line queue answer empty while two of its packets
+had not left, which a best-effort push-out may explain.
 
 ## Using it
 
