@@ -39,22 +39,13 @@ Failing tests
      - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
        measured before the SCFQ calendar went in.
    * - ``top_sched_reserved``
-     - With the floor check of span openings it passes in the simulator, the fastest flow at
-       0.931 of its allowance and exact SCFQ on the same arrivals at 1.013. It was not run in
-       Verilator since that change. In the last full run it passed in the simulator and failed in
-       Verilator, where one flow ended outside its allowance and exact SCFQ on the same arrivals
-       reached 1.015. In an
-       earlier simulator run at the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface: the
-       fastest flow carried 2,247 bytes more than its reservation over the 200,000-cycle window,
-       1.50 of the allowed one maximum packet (1,500 bytes), and the other 63 stayed within
-       theirs. Exact SCFQ on the same arrivals, computed by the test's script, reaches 1.27 on
-       another flow over the same window, so the specified algorithm does not hold the target
-       over every window either. SCFQ can leave a flow behind its GPS service by its share of
-       one maximum packet of every other flow (about 9,800 bytes for the fastest flow here), and
-       the design stays within the specification's jitter bound. Verilator, whose random
-       packets differ, passes at 0.67 while exact SCFQ reaches 1.07 on its arrivals. An earlier
-       version of the test, with the interface open from the first arrival and the window
-       100,000 cycles after it first sent, gave 0.78.
+     - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface over a
+       200,000-cycle window. In the last full run the simulator passed (largest flow error 0.931
+       of the allowance, where exact SCFQ on the same arrivals reaches 1.013) and Verilator,
+       whose random packets differ, failed with 1.539 on one flow, where exact SCFQ reaches
+       1.015. SCFQ can leave a flow behind its GPS service by its share of one maximum packet of
+       every other flow, so the specified algorithm does not hold the target over every window
+       either, and the design stays within the specification's jitter bound.
    * - ``top_sched_shaper``
      - A shaped interface of best-effort traffic holds its next decision until its bucket
        covers the best-effort packets not yet charged, each counted at the longest length that
@@ -68,7 +59,12 @@ Failing tests
        2.51, and taking the next head's length from responses as well left both figures as they
        were.
    * - ``top_ram_errors_corr``
-     - With one-bit flips in every RAM under traffic, Verilator seed 4 sent copies of packets
+     - In the last full run seed 1 failed in both simulators at rest: reassembly's fabric
+       slots and staging RAM (RAM 3) counted 9 (Verilator) and 10 (simulator) corrected reads
+       where the test allows 1 to 8 for the flips it made. Whether a word that functional reads
+       corrected before scrub wrote it back may be counted more than once, as the specification
+       reads, or the count is wrong, is not settled. Seed 2 passed in the simulator.
+       With one-bit flips in every RAM under traffic, Verilator seed 4 sent copies of packets
        from fabric stream 2.5 out of order in several flows (``make test
        T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``), before the
        queue manager answered in six cycles. The same run with no flips failed identically, so
@@ -81,6 +77,14 @@ Failing tests
        enqueues and dequeues of one queue at every spacing from -8 to +8 cycles and passes.
        Seed 4 on the current build had shown no order error by cycle 167,000 when that run
        was stopped.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Target
      - Best figure and reason
    * - No loss at 10 Gb/s, 64 to 129 bytes, default build

@@ -100,9 +100,9 @@ needs the Python package scapy.
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
-| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | largest error 0.76 of that allowance (0.99 in Verilator) | `make test T=linesched_reserved` |
-| The same at the top level, default build | within 0.5% or one packet | met in the simulator and missed in Verilator in the last full run, where exact SCFQ on the same arrivals reaches 1.015; an earlier simulator run gave 1.50 where exact SCFQ reached 1.27 | `make test T=top_sched_reserved` |
-| Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.027% | `make test T=linesched_shaper` |
+| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | largest error 0.75 of that allowance (0.76 in Verilator) | `make test T=linesched_reserved` |
+| The same at the top level, default build | within 0.5% or one packet | 0.931 of that allowance in the simulator; 1.539 in Verilator, whose packets differ and where exact SCFQ on the same arrivals reaches 1.015 (missed) | `make test T=top_sched_reserved` |
+| Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.026% | `make test T=linesched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Rate allocation pass | within the 256-cycle period | 173 cycles at 16 ports, 189 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
@@ -117,8 +117,8 @@ needs the Python package scapy.
 | Memory port, chunk writes on both ports | 2 beats per cycle | 2.00 | `make test T=memport_throughput` |
 | Output segmentation, line, 65-byte packets | 1 per 4.16 cycles | 1 per 3.00 to 3.06 cycles | `make test T=oseg_rate` |
 | Output segmentation, fabric, four destinations | 1 cell per cycle under credits | 0.95 to 0.97 cells per cycle | `make test T=oseg_fabfour` |
-| Line scheduler, one best-effort queue | 1 decision per 3 cycles | 1 per 2.45 cycles | `make test T=linesched_rate` |
-| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.95 cycles (missed) | `make test T=linesched_decision_weighted` |
+| Line scheduler, one best-effort queue, dequeues answered in six cycles | 1 decision per 3 cycles | 1 per 2.77 cycles | `make test T=linesched_rate` |
+| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.83 cycles (8.94 in Verilator, missed) | `make test T=linesched_decision_weighted` |
 | Fabric scheduler, one-packet bursts over 128 VOQs, dequeues answered in six cycles as the queue manager does | 1 burst per 4.1 cycles | 1 per 4.00 cycles (3.50 with a five-cycle answer) | `make test T="fabsched_spread6 fabsched_spread"` |
 | Statistics, port-like load | no lost update | 2.2 updates per cycle, none lost | `make test T=ctrl_stats_burst` |
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
