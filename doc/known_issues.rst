@@ -59,8 +59,8 @@ Failing tests
        2.51, and taking the next head's length from responses as well left both figures as they
        were.
    * - ``top_ram_errors_corr``
-     - In the last full run seed 1 failed in both simulators at rest: reassembly's fabric
-       slots and staging RAM (RAM 3) counted 9 (Verilator) and 10 (simulator) corrected reads
+     - In the last full run seed 1 failed in both simulators and seed 2 in Verilator at rest:
+       reassembly's fabric slots and staging RAM (RAM 3) counted 9 or 10 corrected reads
        where the test allows 1 to 8 for the flips it made. Whether a word that functional reads
        corrected before scrub wrote it back may be counted more than once, as the specification
        reads, or the count is wrong, is not settled. Seed 2 passed in the simulator.
@@ -120,49 +120,18 @@ Missed targets
        macros of 64 by 32 bits (about 2.05 mm²) to hold six entries. Taking the headers out
        of the finish queues needs a change to how commit receives them and is not done.
    * - CI in ten minutes
-     - Not met when last measured. A full ``.ci/run`` on a clean clone took 4,255 s (71 minutes)
-       on 8 cores with the machine otherwise idle: 686 test runs, 28 Verilator builds, six
-       proofs, lint and elaboration of eight builds in one job pool, then coverage and 36
-       mutants (120 s). The Verilator builds of ``tb_top`` and ``tb_top_default`` took 1,713 and
-       1,657 s, and the default-build tests that follow them in Verilator run up to ten minutes
-       each, so that chain set the time. The top-level tests in the simulator are the largest
-       share of CPU, led by ``top_class_mixed`` (about 520 s), ``top_xchg_pace`` (365 s) and
-       ``top_errors_checks`` (260 s per seed). Loading the full route tables into the SRAM models
-       took ``top_full_line_1500`` from 148,318 to 31,197 cycles.
-
-       Three changes followed, and a full run has not been made since. Each was measured on 2
-       cores of a machine that other jobs loaded, so the wall times are long and the CPU
-       seconds are the better guide.
-
-       The two whole-design tops now compile their C++ at ``-O1`` in one job per core, from
-       twice as many grouped files as cores. Before, two jobs put the fast code of
-       ``tb_top_default`` into two files of 27 and 20 MB, so one compiler set the build time on
-       any number of cores. Compiled on one core from the same generated C++, that code took
-       1,150 s of CPU at ``-Os``, 500 s at ``-O1`` and 290 s at ``-O0``, and the largest
-       grouped file took 190 s of the loaded core. ``top_full_line_1500`` then ran in 28, 26
-       and 171 s of CPU and ``top_regs_default`` in 7, 7 and 48 s, so ``-O0`` was refused.
-       ``make test T="top_regs_default top_full_line_1500" SIMULATORS=verilator NPROC=2`` built
-       ``tb_top_default`` in 407 s (481 s of CPU, 95 s of it in Verilator itself) and passed
-       both runs. With 8 free cores the build is expected to take 3 to 4 minutes (the front
-       end, then the larger of an eighth of the C++ CPU and the largest file), where the loaded
-       pool took 28 minutes. The same settings on ``tb_top`` were built and run in no test
-       here.
-
-       Simulator runs of one top now share its compiled design through a cache in
-       ``build/sim``. ``make test T="top_regs top_init top_regs_default" SIMULATORS=sim
-       NPROC=2`` took 135 s of CPU for its five runs on an empty cache and 61 s on a filled
-       one, and ``top_regs_default`` alone went from 59 to 16 s. Across the 62 simulator runs
-       of ``tb_top`` and 18 of ``tb_top_default`` that is about 2,000 s of CPU, or 4 minutes of
-       the 8-core pool, where the runs that start together on an empty cache still compile
-       each.
-
-       The job pool now starts the longest chain first, where a Verilator build counts with its
-       longest run, so the small bench builds no longer take the first slots ahead of the long
-       simulator runs. Together these changes are expected to shorten the pool by most of the
-       default-build top's build, about 20 minutes, and to leave CI above ten minutes. The runs
-       and builds in ``dv/costs.txt`` add up to about 15,100 s in the loaded run (6,000 s of it
-       in the top-level simulator runs), which is over 30 minutes of the 8-core pool even when
-       packed without a gap.
+     - Not met. The last full ``.ci/run`` on a clean clone, on 8 cores that other jobs shared
+       for part of the run, spent 5,701 s (95 minutes) in its job pool: 758 runs and builds
+       (730 test runs, 28 Verilator builds), six proofs, lint and elaboration, with 33,916 s of
+       CPU, then coverage and 36 mutants. The run before it took 71 minutes for 686 test runs.
+       Since then the whole-design tops compile their C++ at ``-O1`` in one job per core
+       (``tb_top`` built in 1,198 s and ``tb_top_default`` in 1,372 s of the loaded pool, against
+       1,713 and 1,657 s), the simulator runs of one top share a compiled image through a
+       cache, and the pool starts the longest chain first. The simulator's cached runs used
+       more than one core each (``top_sched_reserved`` 502 s of CPU in 296 s), so the pool was
+       oversubscribed, and whether the cache saves time in a full run is not shown. The longest
+       Verilator runs of ``tb_top`` (``top_class_mixed``, 466 s) still started last. The
+       top-level simulator runs remain the largest share of CPU.
    * - Layout of every unit (``make pnr``)
      - Not run after the units were completed. The reduced layout wrappers of route lookup,
        the queue manager, resolution and the control block build, but the new units (exact
@@ -192,19 +161,6 @@ Features not built yet
        have to be written during the period, with the newest set kept in flip-flops. RAM
        identifiers 0 to 63 are all taken and ``ECC_FIRST`` holds six bits of identifier, so new
        RAMs also need a wider field in the control block.
-   * - Cover points of the test plan
-     - ``make coverage`` measures line and branch coverage of the RTL (98.8% and 99.0% in the
-       last full run, against 90%) and the 56 cover points of the test plan (Top-level
-       verification, Cover points), and fails on a point that no run hit unless it is
-       excluded with its reason. Over the unit benches of the buffer manager, route lookup and
-       line scheduler and 19 top-level tests in Verilator, all 56 were covered with four bins
-       excluded. The full suite has not been run with them. Two of the excluded bins were hit
-       only by ``top_errors_runts``, which passes now in both simulators, and stay excluded
-       until ``make coverage`` is run with it. The
-       default-build top is built without coverage points, and ``tb_top``'s Verilator build
-       took 738 to 1,164 s on a loaded machine with the covergroups. The figure counts a branch
-       point by its line and kind, so two points of one kind on one line (two ``?:`` arms, for
-       instance) count once, which can overstate the branch figure.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
@@ -290,3 +246,10 @@ Weaknesses
    * - Repeated logic and long files
      - Parts of output segmentation's line and processor streams are written twice rather than
        shared.
+   * - Coverage figures
+     - In the last full run ``make coverage`` found all 56 cover points of the test plan hit
+       in the Verilator runs, with two bins excluded for the reasons in
+       ``dv/cover_exclusions.txt``, and lines and branches at 98.9% and 99.1%. The
+       default-build top is built without coverage points. The figure counts a branch point by
+       its line and kind, so two points of one kind on one line (two ``?:`` arms, for instance)
+       count once, which can overstate the branch figure.

@@ -784,12 +784,11 @@ with ``mixed``, ``v6``, ``9216``, ``errors``, ``proc``, ``backpressure``,
 ``top_review_channel_balance``, ``top_sched_window``, ``top_xchg_rates``,
 ``top_regs``, ``top_class_mcast`` and ``top_ram_errors_queue``, both seeds
 where the test has two). All 56 points were covered, with four bins excluded.
-Link responses with ``err`` have no meaning in the specification, and port 0,
-the block's own port in every test, takes no cells. Runts and no-route drops
-are hit only by ``top_errors_runts``, which failed when the points were
-measured, and a Verilator run that fails stops before it writes its coverage.
-It passes now and has not been measured since. The points of
-the other tests were not measured, because the whole suite was not run.
+In the last full run (``make coverage`` over the 335 Verilator runs of CI) all
+56 were covered with two bins excluded: a link response with ``err`` is not
+read in the buffer manager's own bench, where the point is sampled, and port
+0, the block's own port in every test, takes no cells. The runt and no-route
+bins are measured now that ``top_errors_runts`` passes.
 
 =====================  ==========  ====================  ==========================================
 Bench                  Points      Runs                  Fewest hits of one bin

@@ -126,7 +126,8 @@ needs the Python package scapy.
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.02 to 0.80 ns | `make synth-unit-<unit>` |
 | Clock, whole block at the default build, slow corner | 80 MHz | met by 0.024 ns (2,035,368 cells) | `make synth` |
 | Reassembly size | in line with its storage | 573,375 cells, 101,217 registers (missed) | `make synth-unit-reasm` |
-| Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.8% (7,509 of 7,598), branches 99.0% (6,839 of 6,907) | `make coverage` after `make test` |
+| Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
+| Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 31 killed, 3 proved equivalent, 2 waived of 36 | `make mutants` |
 | Formal proofs of the FIFOs, picker and descriptor free list | every job passes | 6 of 6, bounded at 16 to 20 cycles but one | `make formal` |
 | Layout of resolution at the reduced build, before its multicast table | no violation | +3.71 ns setup, +0.15 ns hold, no router DRC | `make pnr-resolve` |
