@@ -121,7 +121,7 @@ Missed targets
        of the finish queues needs a change to how commit receives them and is not done.
    * - CI in ten minutes
      - Not met. The last full ``.ci/run`` on a clean clone, on 8 cores that other jobs shared
-       for part of the run, spent 5,701 s (95 minutes) in its job pool: 758 runs and builds
+       for part of the run, took 5,881 s (98 minutes), 5,701 s of it in its job pool: 758 runs and builds
        (730 test runs, 28 Verilator builds), six proofs, lint and elaboration, with 33,916 s of
        CPU, then coverage and 36 mutants. The run before it took 71 minutes for 686 test runs.
        Since then the whole-design tops compile their C++ at ``-O1`` in one job per core
