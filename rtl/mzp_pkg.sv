@@ -445,14 +445,17 @@ package mzp_pkg;
   // Queue manager
   typedef struct packed {
     mzp_desc_t desc;
-    mzp_qid_t qid;
+    mzp_qid_t  qid;
   } mzp_enq_t;
 
-  typedef struct packed {
-    mzp_qid_t qid;
-  } mzp_deq_req_t;
+  typedef struct packed {mzp_qid_t qid;} mzp_deq_req_t;
+
+  // Lengths held ahead for a reserved-flow queue, the head's included
+  localparam int unsigned LEN_AHEAD = 3;
 
   typedef struct packed {
+    mzp_len_t ahead_len;
+    logic ahead_valid;
     mzp_nchunk_t next_nchunks;
     mzp_len_t next_len;
     logic next_valid;
@@ -462,6 +465,8 @@ package mzp_pkg;
   } mzp_deq_rsp_t;
 
   typedef struct packed {
+    mzp_len_t join_len;
+    logic join_valid;
     mzp_nchunk_t head_nchunks;
     mzp_len_t head_len;
     logic nonempty;

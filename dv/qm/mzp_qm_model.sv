@@ -220,7 +220,14 @@ package mzp_qm_model_pkg;
       if (flush && p.desc_bad) both_bad_flushes++;
       if (flush || (port < 0 && qs[q].size() == 0)) begin
         has_evt = 1;
-        evt = '{head_nchunks: '0, head_len: '0, nonempty: 1'b0, qid: qid};
+        evt = '{
+            join_len: '0,
+            join_valid: 1'b0,
+            head_nchunks: '0,
+            head_len: '0,
+            nonempty: 1'b0,
+            qid: qid
+        };
       end
       return flush;
     endfunction
@@ -315,6 +322,8 @@ package mzp_qm_model_pkg;
       if (qs[q].size() == 0) begin
         has_evt = 1;
         evt = '{
+            join_len: '0,
+            join_valid: 1'b0,
             head_nchunks: enq.desc.nchunks,
             head_len: enq.desc.len,
             nonempty: 1'b1,

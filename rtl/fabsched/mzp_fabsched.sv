@@ -235,7 +235,8 @@ module mzp_fabsched #(
 
   // Inputs kept for pacing and the rate exchange
   logic unused;
-  assign unused = ^{evt.head_len, evt.head_nchunks, burst_rsp.next_nchunks, fetch_corr};
+  assign unused = ^{evt.head_len, evt.head_nchunks, burst_rsp.next_nchunks, burst_rsp.ahead_len,
+                    burst_rsp.ahead_valid, evt.join_valid, evt.join_len, fetch_corr};
 
   assign irq_evt = '0;
 

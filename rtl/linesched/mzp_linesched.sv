@@ -1017,7 +1017,8 @@ module mzp_linesched #(
 
   // Signals that no logic here reads
   logic unused;
-  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, deq_tag, slot_out.floor, ifpar_rdata.shift,
+  assign unused = ^{evt.head_nchunks, evt.join_valid, evt.join_len, rsp.next_nchunks, rsp.ahead_len,
+                    rsp.ahead_valid, deq_tag, slot_out.floor, ifpar_rdata.shift,
                     turn_shaper.burst, cal_broken};
 
   // Assertions

@@ -237,7 +237,8 @@ module mzp_linesched_proc #(
 
   // Head lengths, which this port does not need
   logic unused;
-  assign unused = ^{evt.head_len, evt.head_nchunks, rsp.next_len, rsp.next_nchunks};
+  assign unused = ^{evt.head_len, evt.head_nchunks, rsp.next_len, rsp.next_nchunks, rsp.ahead_len,
+                    rsp.ahead_valid, evt.join_valid, evt.join_len};
 
   // Assertions
   a_cmd_stable :

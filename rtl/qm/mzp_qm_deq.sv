@@ -341,6 +341,8 @@ module mzp_qm_deq
       dd_rsp_base.qid <= c_d.qid;
       dd_rsp_base.desc <= '0;
       dd_rsp_base.err <= !c_d_nonempty;
+      dd_rsp_base.ahead_valid <= 1'b0;
+      dd_rsp_base.ahead_len <= '0;
       dd_rsp_base.next_valid <= cd_next_ok;
       dd_rsp_base.next_len <= cd_next_ok ? c_d_next.len : '0;
       dd_rsp_base.next_nchunks <= cd_next_ok ? c_d_next.nch : '0;
@@ -351,7 +353,14 @@ module mzp_qm_deq
       dd_evt_valid <= c_d.valid && c_d_nonempty &&
           (cd_flush || ((c_d.src == SRC_DROP) && !c_d_two));
       dd_evt_fab <= (c_d.qid.kind == QK_VOQ);
-      dd_evt <= '{head_nchunks: '0, head_len: '0, nonempty: 1'b0, qid: c_d.qid};
+      dd_evt <= '{
+          join_len: '0,
+          join_valid: 1'b0,
+          head_nchunks: '0,
+          head_len: '0,
+          nonempty: 1'b0,
+          qid: c_d.qid
+      };
     end
   end
 

@@ -350,6 +350,8 @@ module mzp_qm_enq
       d_evt_valid <= c_e.valid && c_e_admit && c_e_first;
       d_evt_fab <= (c_e.qid.kind == QK_VOQ);
       d_evt <= '{
+          join_len: '0,
+          join_valid: 1'b0,
           head_nchunks: c_e.desc.nchunks,
           head_len: c_e.desc.len,
           nonempty: 1'b1,
