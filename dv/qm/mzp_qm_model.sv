@@ -28,6 +28,12 @@ package mzp_qm_model_pkg;
   localparam int C_DROP_BROKEN = 12;
   localparam int NUM_CNT = 13;
 
+  // Lengths that a line scheduler holds for a reserved flow after taking a response or an event
+  typedef struct {
+    int n;
+    int len[LEN_AHEAD];
+  } qm_view_t;
+
   class qm_pkt;
     mzp_desc_t desc;
     int idx = -1;
@@ -63,6 +69,11 @@ package mzp_qm_model_pkg;
     longint admit_bytes[8];
     mzp_deq_rsp_t exp_rsp[2][$];
     mzp_qevent_t exp_evt[2][$];
+    qm_view_t exp_rsp_view[2][$];
+    qm_view_t exp_evt_view[2][$];
+    qm_view_t view[int];
+    int joins;
+    int aheads;
     mzp_release_t exp_rel[$];
     mzp_tbl_rsp_t exp_tbl[$];
     qm_pkt await_idx[$];
@@ -119,6 +130,13 @@ package mzp_qm_model_pkg;
       exp_rsp[1].delete();
       exp_evt[0].delete();
       exp_evt[1].delete();
+      exp_rsp_view[0].delete();
+      exp_rsp_view[1].delete();
+      exp_evt_view[0].delete();
+      exp_evt_view[1].delete();
+      view.delete();
+      joins  = 0;
+      aheads = 0;
       exp_rel.delete();
       exp_tbl.delete();
       await_idx.delete();
@@ -145,6 +163,63 @@ package mzp_qm_model_pkg;
 
     function int port_of(mzp_qid_t qid);
       return (qid.kind == QK_VOQ) ? 1 : 0;
+    endfunction
+
+    function bit is_flow(int q);
+      return q >= flow_base && q < be_base;
+    endfunction
+
+    // Lengths of the first packets of a queue, as many as a scheduler holds
+    function qm_view_t first_lengths(int q);
+      qm_view_t v;
+      v.n = 0;
+      foreach (v.len[i]) v.len[i] = 0;
+      for (int i = 0; i < LEN_AHEAD && i < qs[q].size(); i++) begin
+        v.len[i] = int'(qs[q][i].desc.len);
+        v.n++;
+      end
+      return v;
+    endfunction
+
+    function qm_view_t no_lengths();
+      qm_view_t v;
+      v.n = 0;
+      foreach (v.len[i]) v.len[i] = 0;
+      return v;
+    endfunction
+
+    // Queue a scheduler's output with the lengths it then holds for a reserved flow
+    function void expect_rsp(int port, int q, mzp_deq_rsp_t rsp);
+      exp_rsp[port].push_back(rsp);
+      if (is_flow(q)) begin
+        if (rsp.next_valid) view[q] = first_lengths(q);
+        else view[q] = no_lengths();
+        exp_rsp_view[port].push_back(view[q]);
+      end else begin
+        exp_rsp_view[port].push_back(no_lengths());
+      end
+    endfunction
+
+    function void expect_evt(int q, mzp_qevent_t evt);
+      int port;
+      port = port_of(evt.qid);
+      exp_evt[port].push_back(evt);
+      if (is_flow(q)) begin
+        if (!view.exists(q)) view[q] = no_lengths();
+        if (!evt.nonempty) begin
+          view[q] = no_lengths();
+        end else if (!evt.join_valid) begin
+          view[q] = no_lengths();
+          view[q].len[0] = int'(evt.head_len);
+          view[q].n = 1;
+        end else if (view[q].n < LEN_AHEAD) begin
+          view[q].len[view[q].n] = int'(evt.join_len);
+          view[q].n++;
+        end
+        exp_evt_view[port].push_back(view[q]);
+      end else begin
+        exp_evt_view[port].push_back(no_lengths());
+      end
     endfunction
 
     function int chunks_of(int q);
@@ -183,7 +258,7 @@ package mzp_qm_model_pkg;
       if (qs[q].size() == 0) begin
         rsp.err = 1'b1;
         if (port >= 0) begin
-          exp_rsp[port].push_back(rsp);
+          expect_rsp(port, q, rsp);
           cnt[C_DEQ_EMPTY]++;
         end
         return 0;
@@ -192,8 +267,10 @@ package mzp_qm_model_pkg;
       queued--;
       class_occ[qclass[q]] -= p.desc.nchunks;
 
-      // The link word is read only with two packets behind the head
-      flush = p.link_bad && (qs[q].size() >= 2) && !flushing;
+      // The head's link word is read only with two packets behind the head. A reserved flow
+      // reads the link word of the packet behind the head instead, with two packets behind that.
+      if (is_flow(q)) flush = (qs[q].size() >= 3) && qs[q][0].link_bad && !flushing;
+      else flush = p.link_bad && (qs[q].size() >= 2) && !flushing;
       if (p.desc_bad) begin
         cnt[C_DESC_ERR]++;
         cnt[C_LEAK_CHUNK] += p.desc.nchunks;
@@ -205,9 +282,14 @@ package mzp_qm_model_pkg;
         rsp.next_valid = 1'b1;
         rsp.next_len = qs[q][0].desc.len;
         rsp.next_nchunks = qs[q][0].desc.nchunks;
+        if (is_flow(q) && qs[q].size() >= LEN_AHEAD) begin
+          rsp.ahead_valid = 1'b1;
+          rsp.ahead_len   = qs[q][LEN_AHEAD-1].desc.len;
+          aheads++;
+        end
       end
       if (port >= 0) begin
-        exp_rsp[port].push_back(rsp);
+        expect_rsp(port, q, rsp);
         if (!p.desc_bad) cnt[C_DEQ]++;
       end else begin
         cnt[C_PUSHOUT]++;
@@ -247,8 +329,8 @@ package mzp_qm_model_pkg;
       qs[q].delete();
     endfunction
 
-    // Admit or discard one arrival
-    function void enqueue(longint cycle, mzp_enq_t enq, bit chunk_ok, ref bit has_evt,
+    // Admit or discard one arrival. A queue that is flushed at the end of this slot takes no join.
+    function void enqueue(longint cycle, mzp_enq_t enq, bit chunk_ok, bit flushing, ref bit has_evt,
                           ref mzp_qevent_t evt);
       int q, cls;
       qm_pkt p;
@@ -329,6 +411,17 @@ package mzp_qm_model_pkg;
             nonempty: 1'b1,
             qid: enq.qid
         };
+      end else if (is_flow(q) && qs[q].size() < LEN_AHEAD && !flushing) begin
+        has_evt = 1;
+        evt = '{
+            join_len: enq.desc.len,
+            join_valid: 1'b1,
+            head_nchunks: qs[q][0].desc.nchunks,
+            head_len: qs[q][0].desc.len,
+            nonempty: 1'b1,
+            qid: enq.qid
+        };
+        joins++;
       end
       qs[q].push_back(p);
       await_idx.push_back(p);
@@ -383,7 +476,8 @@ package mzp_qm_model_pkg;
         flush_q = flat(d_qid);
         flush   = dequeue(flush_q, d_kind - 1, flush_q == flush_due, d_has, d_evt);
       end
-      if (e_kind == SLOT_ENQ) enqueue(cycle, enq, chunk_ok, e_has, e_evt);
+      if (e_kind == SLOT_ENQ)
+        enqueue(cycle, enq, chunk_ok, flush_due >= 0 && flat(enq.qid) == flush_due, e_has, e_evt);
       if (e_kind == SLOT_TBL) table_access(tbl);
       if (flush_due >= 0 && flush_q == flush_due) after_flush_deq++;
       if (flush_due >= 0 && e_kind == SLOT_ENQ && flat(enq.qid) == flush_due) after_flush_enq++;
@@ -391,8 +485,8 @@ package mzp_qm_model_pkg;
       // A bad link takes the rest of the queue at the end of the next slot
       if (flush) flush_next = flush_q;
       if (flush_due >= 0) flush_queue(flush_due);
-      if (d_has) exp_evt[port_of(d_evt.qid)].push_back(d_evt);
-      if (e_has) exp_evt[port_of(e_evt.qid)].push_back(e_evt);
+      if (d_has) expect_evt(flat(d_evt.qid), d_evt);
+      if (e_has) expect_evt(flat(e_evt.qid), e_evt);
     endfunction
 
     // Record where an admitted descriptor was stored

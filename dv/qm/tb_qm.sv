@@ -442,10 +442,10 @@ module tb_qm #(
 
   // Compare every output with the model
   task automatic check_outputs();
-    if (line_rsp_valid) check_rsp(0, line_rsp);
-    if (fab_rsp_valid) check_rsp(1, fab_rsp);
     if (line_evt_valid && line_evt_ready) check_evt(0, line_evt);
     if (fab_evt_valid && fab_evt_ready) check_evt(1, fab_evt);
+    if (line_rsp_valid) check_rsp(0, line_rsp);
+    if (fab_rsp_valid) check_rsp(1, fab_rsp);
     if (rel_valid && rel_ready) begin
       checks++;
       if (model.exp_rel.size() == 0) fail($sformatf("unexpected release %p", rel));
@@ -473,6 +473,8 @@ module tb_qm #(
            "cycle %0d port %0d response %p, expected %p", cycle, port, rsp, model.exp_rsp[port][0]
            ));
     void'(model.exp_rsp[port].pop_front());
+    if (rsp.qid.kind == QK_FLOW) held_after_rsp(rsp, model.exp_rsp_view[port][0]);
+    void'(model.exp_rsp_view[port].pop_front());
   endtask
 
   task automatic check_evt(int port, mzp_qevent_t evt);
@@ -485,6 +487,93 @@ module tb_qm #(
       fail($sformatf(
            "cycle %0d port %0d event %p, expected %p", cycle, port, evt, model.exp_evt[port][0]));
     void'(model.exp_evt[port].pop_front());
+    if (evt.qid.kind == QK_FLOW) held_after_evt(evt, model.exp_evt_view[port][0]);
+    void'(model.exp_evt_view[port].pop_front());
+  endtask
+
+  // Lengths held for each reserved flow by a line scheduler that takes the events and responses
+  // in the order they come out, the event first in a shared cycle
+  int held[int][$];
+  longint held_checks = 0;
+  longint ahead_seen = 0;
+  longint join_seen = 0;
+
+  function automatic string held_text(int q);
+    string text = "";
+    foreach (held[q][i]) text = {text, $sformatf(" %0d", held[q][i])};
+    return text;
+  endfunction
+
+  // Compare the held lengths with those of the queue after the slot that sent the output
+  task automatic compare_held(int q, qm_view_t view, string what);
+    bit same;
+    same = (held[q].size() == view.n);
+    for (int i = 0; same && i < view.n; i++) same = (held[q][i] == view.len[i]);
+    held_checks++;
+    if (!same)
+      fail($sformatf(
+           "cycle %0d flow queue %0d after %s holds lengths%s, expected %0d: %0d %0d %0d",
+           cycle,
+           q,
+           what,
+           held_text(
+               q
+           ),
+           view.n,
+           view.len[0],
+           view.len[1],
+           view.len[2]
+           ));
+  endtask
+
+  task automatic held_after_evt(mzp_qevent_t evt, qm_view_t view);
+    int q;
+    q = model.flat(evt.qid);
+    if (!evt.nonempty) begin
+      held[q].delete();
+    end else if (!evt.join_valid) begin
+      held[q] = '{int'(evt.head_len)};
+    end else begin
+      join_seen++;
+      if (held[q].size() == 0 || held[q].size() >= LEN_AHEAD || held[q][0] != int'(evt.head_len))
+        fail($sformatf(
+             "cycle %0d flow queue %0d join of %0d behind head %0d, held lengths%s",
+             cycle,
+             q,
+             evt.join_len,
+             evt.head_len,
+             held_text(
+                 q
+             )
+             ));
+      held[q].push_back(int'(evt.join_len));
+    end
+    compare_held(q, view, "an event");
+  endtask
+
+  task automatic held_after_rsp(mzp_deq_rsp_t rsp, qm_view_t view);
+    int q;
+    q = model.flat(rsp.qid);
+    if (!rsp.err && held[q].size() != 0 && held[q][0] != int'(rsp.desc.len))
+      fail($sformatf(
+           "cycle %0d flow queue %0d returned a packet of %0d bytes, held lengths%s",
+           cycle,
+           q,
+           rsp.desc.len,
+           held_text(
+               q
+           )
+           ));
+    if (!rsp.next_valid) begin
+      held[q].delete();
+    end else begin
+      if (held[q].size() != 0) void'(held[q].pop_front());
+      if (rsp.ahead_valid) begin
+        ahead_seen++;
+        held[q].push_back(int'(rsp.ahead_len));
+      end
+    end
+    compare_held(q, view, "a response");
   endtask
 
   // Register and table access
@@ -692,6 +781,7 @@ module tb_qm #(
     // Read the status in the first cycle after reset
     rst_n = 1'b1;
     model.reset();
+    held.delete();
     backlog_seen.delete();
     backlog_recent.delete();
     csr_req = '{valid: 1'b1, we: 1'b0, addr: {CSR_BLK_QM, 12'h000}, wdata: '0};
@@ -1150,27 +1240,35 @@ module tb_qm #(
     if (model.after_flush_deq == 0 || model.after_flush_enq == 0)
       fail("no slot after a flush met the flushed queue");
 
-    // Both words of a head with two packets behind it, found by a scheduler dequeue
-    $display("errors: descriptor and link word of one head both bad");
-    enq_set = '{qid(QK_FLOW, 20)};
-    line_set = '{qid(QK_FLOW, 20)};
-    q = model.flat(qid(QK_FLOW, 20));
-    set_rates(100, 0, 0);
-    run_cycles(12);
-    hold();
-    if (model.qs[q].size() < 3 || model.qs[q][0].idx < 0) begin
-      fail("no queue with two packets behind its head for the double error");
-    end else begin
-      int both;
-      both = model.both_bad_flushes;
-      inject(RAM_DESC, model.qs[q][0].idx, 1'b1);
-      inject(RAM_LINK, model.qs[q][0].idx, 1'b1);
-      model.mark_bad(model.qs[q][0].idx, 1'b0);
-      model.mark_bad(model.qs[q][0].idx, 1'b1);
-      set_rates(50, 100, 0);
-      run_cycles(60);
+    // Both words of a head with two packets behind it, found by a scheduler dequeue, and for a
+    // reserved flow the head's descriptor word with the link word of the packet behind it
+    for (int kind = 0; kind < 2; kind++) begin
+      mzp_qid_t target_q;
+      int link_pos;
+      target_q = (kind == 0) ? qid(QK_PROC, 20 % CFG.num_proc_queues) : qid(QK_FLOW, 20);
+      link_pos = kind;
+      $display("errors: descriptor word of a head and link word %0d behind it both bad, queue %0d",
+               link_pos, model.flat(target_q));
+      enq_set = '{target_q};
+      line_set = '{target_q};
+      q = model.flat(target_q);
+      set_rates(100, 0, 0);
+      run_cycles(12);
       hold();
-      if (model.both_bad_flushes == both) fail("the head with both words bad did not flush");
+      if (model.qs[q].size() < 3 + link_pos || model.qs[q][link_pos].idx < 0) begin
+        fail($sformatf("queue %0d has too few packets for the double error", q));
+      end else begin
+        int both;
+        both = model.both_bad_flushes;
+        inject(RAM_DESC, model.qs[q][0].idx, 1'b1);
+        inject(RAM_LINK, model.qs[q][link_pos].idx, 1'b1);
+        model.mark_bad(model.qs[q][0].idx, 1'b0);
+        model.mark_bad(model.qs[q][link_pos].idx, 1'b1);
+        set_rates(50, 100, 0);
+        run_cycles(60);
+        hold();
+        if (model.both_bad_flushes == both) fail("the head with both words bad did not flush");
+      end
     end
     $display("errors: %0d dequeues and drops found both words of the head bad",
              model.both_bad_flushes);
@@ -1201,7 +1299,7 @@ module tb_qm #(
     max_len = 2000;
     csr_write(12'h004, 24);
     model.be_limit = 24;
-    broken_count = 0;
+    broken_count   = 0;
     for (int round = 0; round < 12; round++) begin
       set_rates(70, 40, 40);
       hit_rate = 80;

@@ -198,6 +198,15 @@ module mzp_qm #(
   logic [SLOT_STAGES-1:0] barrier_left;
   logic line_go;
   logic fab_go;
+  logic [5:0] join_pend;
+  mzp_qid_t [5:0] join_pend_qid;
+  logic join_queued;
+  logic line_hold;
+  mzp_qevent_t join_mask;
+  mzp_qevent_t join_key;
+  logic fab_match;
+  logic rel_match;
+  logic unused_match;
 
   // Map a queue identifier to its flat number
   function automatic logic [QAW-1:0] flat_queue(mzp_qid_t qid);
@@ -215,9 +224,30 @@ module mzp_qm #(
       (fab_evt_count <= FAB_EVT_CW'(FAB_EVT_DEPTH - FAB_EVT_IN_FLIGHT)) &&
       (rel_count <= REL_CW'(REL_DEPTH - REL_IN_FLIGHT));
 
+  // Hold a reserved flow's dequeue while a join of that flow has not left the event FIFO, so
+  // that the join reaches the line scheduler ahead of the response. Any arrival to the flow at
+  // A, R or B counts, because whether it joins is decided at B.
+  always_comb begin
+    join_mask = '0;
+    join_mask.join_valid = 1'b1;
+    join_mask.qid = '1;
+    join_key = '0;
+    join_key.join_valid = 1'b1;
+    join_key.qid = line_deq.qid;
+  end
+
+  always_comb begin
+    line_hold = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      if (join_pend[i] && (join_pend_qid[i] == line_deq.qid)) line_hold = 1'b1;
+    end
+    if (join_queued) line_hold = 1'b1;
+    if (line_deq.qid.kind != QK_FLOW) line_hold = 1'b0;
+  end
+
   // Dequeue slot: a push-out drop first, then the schedulers in turn
-  assign line_deq_ready = slot_ok && !drop_valid && (line_first || !fab_deq_valid);
-  assign fab_deq_ready = slot_ok && !drop_valid && (!line_first || !line_deq_valid);
+  assign line_deq_ready = slot_ok && !drop_valid && !line_hold && (line_first || !fab_deq_valid);
+  assign fab_deq_ready = slot_ok && !drop_valid && (!line_first || !line_deq_valid || line_hold);
   assign line_go = line_deq_valid && line_deq_ready;
   assign fab_go = fab_deq_valid && fab_deq_ready;
 
@@ -317,6 +347,8 @@ module mzp_qm #(
       .drop_valid      (drop_valid),
       .drop_qid        (drop_qid),
       .drop_q          (drop_q),
+      .join_pend       (join_pend),
+      .join_pend_qid   (join_pend_qid),
       .rsp_valid       (rsp_valid),
       .rsp_line        (rsp_line),
       .rsp             (rsp),
@@ -368,49 +400,61 @@ module mzp_qm #(
       .WIDTH($bits(mzp_qevent_t)),
       .DEPTH(LINE_EVT_DEPTH)
   ) u_line_evt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (evt0_push && !evt0_fab),
-      .data0    (evt0),
-      .push1    (evt1_push && !evt1_fab),
-      .data1    (evt1),
-      .out_valid(line_evt_valid),
-      .out_ready(line_evt_ready),
-      .out_data (line_evt),
-      .count    (line_evt_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push0     (evt0_push && !evt0_fab),
+      .data0     (evt0),
+      .push1     (evt1_push && !evt1_fab),
+      .data1     (evt1),
+      .out_valid (line_evt_valid),
+      .out_ready (line_evt_ready),
+      .out_data  (line_evt),
+      .count     (line_evt_count),
+      .match_mask(join_mask),
+      .match_data(join_key),
+      .match_hit (join_queued)
   );
 
   mzp_qm_fifo2 #(
       .WIDTH($bits(mzp_qevent_t)),
       .DEPTH(FAB_EVT_DEPTH)
   ) u_fab_evt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (evt0_push && evt0_fab),
-      .data0    (evt0),
-      .push1    (evt1_push && evt1_fab),
-      .data1    (evt1),
-      .out_valid(fab_evt_valid),
-      .out_ready(fab_evt_ready),
-      .out_data (fab_evt),
-      .count    (fab_evt_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push0     (evt0_push && evt0_fab),
+      .data0     (evt0),
+      .push1     (evt1_push && evt1_fab),
+      .data1     (evt1),
+      .out_valid (fab_evt_valid),
+      .out_ready (fab_evt_ready),
+      .out_data  (fab_evt),
+      .count     (fab_evt_count),
+      .match_mask('0),
+      .match_data('0),
+      .match_hit (fab_match)
   );
 
   mzp_qm_fifo2 #(
       .WIDTH($bits(mzp_release_t)),
       .DEPTH(REL_DEPTH)
   ) u_rel (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (rel0_push),
-      .data0    (rel0),
-      .push1    (rel1_push),
-      .data1    (rel1),
-      .out_valid(rel_valid),
-      .out_ready(rel_ready),
-      .out_data (rel),
-      .count    (rel_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push0     (rel0_push),
+      .data0     (rel0),
+      .push1     (rel1_push),
+      .data1     (rel1),
+      .out_valid (rel_valid),
+      .out_ready (rel_ready),
+      .out_data  (rel),
+      .count     (rel_count),
+      .match_mask('0),
+      .match_data('0),
+      .match_hit (rel_match)
   );
+
+  // Only the line events are searched
+  assign unused_match = fab_match ^ rel_match;
 
   // Register the event strobes, then count them
   logic [NUM_COUNTERS-1:0][CNT_W-1:0] strobe;

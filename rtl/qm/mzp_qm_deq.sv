@@ -12,18 +12,21 @@ module mzp_qm_deq
     input logic rst_n,
 
     // Dequeue at B with the newest state of its queue and interface
-    input  dop_t         b_d,
-    input  logic         bd_broken,
-    // Of the enqueue side only the counts, the class and the first two packets are read
+    input  dop_t                      b_d,
+    input  logic                      bd_broken,
+    // Of the enqueue side only the counts, the class and the first three packets are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mzp_qm_erec_t bd_er,
+    input  mzp_qm_erec_t              bd_er,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  mzp_qm_drec_t bd_dr,
-    input  mzp_qm_be_t   bd_be,
-    output logic         bd_nonempty,
-    output logic         bd_link_rd,
-    output mzp_qm_pkt_t  bd_head,
-    output mzp_qm_be_t   bd_be_new,
+    input  mzp_qm_drec_t              bd_dr,
+    input  mzp_qm_be_t                bd_be,
+    output logic                      bd_nonempty,
+    output logic                      bd_link_rd,
+    output logic         [DESC_W-1:0] bd_link_addr,
+    output mzp_qm_pkt_t               bd_head,
+    output mzp_len_t                  bd_next_len,
+    output mzp_nchunk_t               bd_next_nch,
+    output mzp_qm_be_t                bd_be_new,
 
     // Enqueue write of this slot at C, of which a flush reads the counts
     input logic                   ce_wr,
@@ -33,10 +36,11 @@ module mzp_qm_deq
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Admitted arrival of the next slot at B
-    input logic                  be_enq,
-    input logic        [QAW-1:0] be_q,
-    input mzp_nchunk_t           be_nch,
-    input mzp_len_t              be_len,
+    input  logic                  be_enq,
+    input  logic        [QAW-1:0] be_q,
+    input  mzp_nchunk_t           be_nch,
+    input  mzp_len_t              be_len,
+    output logic                  be_flushed,
 
     // Dequeue at C, forwarded to the views at B
     output logic                    cd_fwd,
@@ -103,10 +107,14 @@ module mzp_qm_deq
   logic c_d_nonempty;
   logic c_d_two;
   logic c_d_three;
+  logic c_d_four;
+  logic c_d_flow;
+  logic c_d_link;
   logic c_d_after_flush;
   mzp_qm_drec_t c_d_drec;
   mzp_nchunk_t c_d_head_nch;
   mzp_qm_pkt_t c_d_next;
+  mzp_qm_pkt_t c_d_third;
   logic [QM_CNT_W-1:0] c_d_in_pkts;
   logic [QM_CNT_W-1:0] c_d_in_chunks;
   logic [QM_BYTE_W-1:0] c_d_in_bytes;
@@ -125,19 +133,27 @@ module mzp_qm_deq
   logic [QM_CNT_W-1:0] bd_occ;
   logic bd_two;
   logic bd_three;
+  logic bd_four;
+  logic bd_flow;
   mzp_qm_pkt_t bd_next;
+  mzp_qm_pkt_t bd_third;
   mzp_qm_drec_t bd_drec;
 
-  // The link word behind the head is read only when the queue holds a third packet. The head
-  // never comes from the link word read at C, which arrives too late to address the RAMs: a
-  // forwarded record carries that word only as the packet behind the head.
+  // The head's link word is read only when the queue holds a third packet, and for a reserved
+  // flow, which keeps three packets in its state, the link word of the packet behind the head
+  // only when it holds a fourth. The head never comes from the link word read at C, which
+  // arrives too late to address the RAMs: a forwarded record carries that word only as the
+  // packet behind the head, or two behind it for a flow.
   always_comb begin
     bd_occ = bd_er.pkts - bd_dr.pkts;
     bd_nonempty = b_d.valid && (bd_occ != '0) && !bd_broken;
     bd_two = (bd_occ > QM_CNT_W'(1));
     bd_three = (bd_occ > QM_CNT_W'(2));
+    bd_four = (bd_occ > QM_CNT_W'(3));
+    bd_flow = (b_d.qid.kind == QK_FLOW);
     bd_head = bd_dr.head_valid ? bd_dr.head : bd_er.first;
     bd_next = bd_dr.next_valid ? bd_dr.next : bd_er.second;
+    bd_third = bd_dr.third_valid ? bd_dr.third : bd_er.third;
 
     // Count the packet out, and keep the mark of a broken queue
     bd_drec = bd_dr;
@@ -149,7 +165,10 @@ module mzp_qm_deq
     if (b_d.be) bd_be_new[b_d.sub] = bd_be[b_d.sub] + QM_CNT_W'(bd_head.nch);
   end
 
-  assign bd_link_rd = bd_nonempty && bd_three;
+  assign bd_link_rd   = bd_nonempty && (bd_flow ? bd_four : bd_three);
+  assign bd_link_addr = bd_flow ? bd_next.idx : bd_head.idx;
+  assign bd_next_len  = bd_next.len;
+  assign bd_next_nch  = bd_next.nch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,9 +177,13 @@ module mzp_qm_deq
       c_d_nonempty <= 1'b0;
       c_d_two <= 1'b0;
       c_d_three <= 1'b0;
+      c_d_four <= 1'b0;
+      c_d_flow <= 1'b0;
+      c_d_link <= 1'b0;
       c_d_drec <= '0;
       c_d_head_nch <= '0;
       c_d_next <= '0;
+      c_d_third <= '0;
       c_d_in_pkts <= '0;
       c_d_in_chunks <= '0;
       c_d_in_bytes <= '0;
@@ -172,9 +195,13 @@ module mzp_qm_deq
       c_d_nonempty <= bd_nonempty;
       c_d_two <= bd_two && !bd_broken;
       c_d_three <= bd_three && !bd_broken;
+      c_d_four <= bd_four && !bd_broken;
+      c_d_flow <= bd_flow;
+      c_d_link <= bd_link_rd;
       c_d_drec <= bd_drec;
       c_d_head_nch <= bd_head.nch;
       c_d_next <= bd_next;
+      c_d_third <= bd_third;
       c_d_in_pkts <= bd_er.pkts;
       c_d_in_chunks <= bd_er.chunks;
       c_d_in_bytes <= bd_er.bytes;
@@ -201,6 +228,7 @@ module mzp_qm_deq
   logic [QM_CNT_W-1:0] cd_be_keep;
   logic [QM_CNT_W-1:0] cd_be_add;
   logic cd_next_ok;
+  logic cd_ahead_ok;
   mzp_qm_drec_t cd_drec_flushed;
   mzp_qm_drec_t cd_drec_new;
   mzp_qm_be_t cd_be_new;
@@ -208,13 +236,14 @@ module mzp_qm_deq
   // A bad link word flushes the queue at the end of the next slot, so the packets counted out
   // include that slot's enqueue and dequeue of the queue. A queue that the previous slot flushes
   // is not flushed again.
-  assign cd_flush = c_d.valid && c_d_nonempty && c_d_three && !c_d_after_flush && link_uncorr;
+  assign cd_flush = c_d.valid && c_d_link && !c_d_after_flush && link_uncorr;
   assign cd_deq_hit = bd_nonempty && (b_d.q == c_d.q);
   assign cd_enq_hit = be_enq && (be_q == c_d.q);
   assign cd_voq = c_d.valid && (c_d_nonempty || c_d_broken) && (c_d.qid.kind == QK_VOQ);
   assign cd_in_total = cd_in_bytes;
   assign cd_out_total = c_d_drec.bytes;
   assign cd_flushed = cd_flush || c_d_broken;
+  assign be_flushed = cd_flush && cd_enq_hit;
 
   // Count what the flush takes. The next slot's admission is decided late, so the sums are
   // formed for both outcomes and the admission only selects.
@@ -239,14 +268,23 @@ module mzp_qm_deq
     cd_drec_flushed.bytes = cd_enq_hit ? cd_in_bytes + QM_BYTE_W'(be_len) : cd_in_bytes;
   end
 
-  // Advance the head: the packet behind it moves up, and the link word gives the next one. The
-  // link word is zeroed when it was not read, so that no stale word reaches the queue state.
+  // Advance the head: the packets behind it move up, and the link word gives the last one that
+  // the state holds. The link word is zeroed when it was not read, so that no stale word
+  // reaches the queue state.
   always_comb begin
     cd_drec_fwd = c_d_drec;
     cd_drec_fwd.head = c_d_next;
     cd_drec_fwd.head_valid = c_d_two;
-    cd_drec_fwd.next = c_d_three ? link_rdata : '0;
     cd_drec_fwd.next_valid = c_d_three;
+    if (c_d_flow) begin
+      cd_drec_fwd.next = c_d_three ? c_d_third : '0;
+      cd_drec_fwd.third = c_d_four ? link_rdata : '0;
+      cd_drec_fwd.third_valid = c_d_four;
+    end else begin
+      cd_drec_fwd.next = c_d_three ? link_rdata : '0;
+      cd_drec_fwd.third = '0;
+      cd_drec_fwd.third_valid = 1'b0;
+    end
 
     cd_drec_new = cd_flush ? cd_drec_flushed : cd_drec_fwd;
   end
@@ -317,7 +355,8 @@ module mzp_qm_deq
   mzp_qevent_t dd_evt;
   logic dd_desc_bad;
 
-  assign cd_next_ok = c_d_nonempty && c_d_two && !cd_flush && !c_d_after_flush;
+  assign cd_next_ok  = c_d_nonempty && c_d_two && !cd_flush && !c_d_after_flush;
+  assign cd_ahead_ok = cd_next_ok && c_d_flow && c_d_four;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,8 +380,8 @@ module mzp_qm_deq
       dd_rsp_base.qid <= c_d.qid;
       dd_rsp_base.desc <= '0;
       dd_rsp_base.err <= !c_d_nonempty;
-      dd_rsp_base.ahead_valid <= 1'b0;
-      dd_rsp_base.ahead_len <= '0;
+      dd_rsp_base.ahead_valid <= cd_ahead_ok;
+      dd_rsp_base.ahead_len <= cd_ahead_ok ? link_rdata.len : '0;
       dd_rsp_base.next_valid <= cd_next_ok;
       dd_rsp_base.next_len <= cd_next_ok ? c_d_next.len : '0;
       dd_rsp_base.next_nchunks <= cd_next_ok ? c_d_next.nch : '0;
@@ -450,6 +489,10 @@ module mzp_qm_deq
   assert property (@(posedge clk) disable iff (!rst_n)
       bd_nonempty |-> (bd_dr.head_valid || !bd_dr.next_valid))
   else $error("mzp_qm_deq: the packet behind the head is known but the head is not");
+  a_third_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_nonempty |-> (bd_dr.next_valid || !bd_dr.third_valid))
+  else $error("mzp_qm_deq: the third packet is known but the one behind the head is not");
   a_after_flush_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       c_d.valid && c_d_after_flush |-> c_d_nonempty || c_d_broken)

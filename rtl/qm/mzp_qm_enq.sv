@@ -19,7 +19,7 @@ module mzp_qm_enq
     input eop_t         b_e,
     input logic         be_broken,
     input mzp_qm_erec_t be_er,
-    // Only the counts of the dequeue side are read
+    // Only the counts and the head of the dequeue side are read
     /* verilator lint_off UNUSEDSIGNAL */
     input mzp_qm_drec_t be_dr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,6 +33,8 @@ module mzp_qm_enq
     input logic        [   IFAW-1:0] bd_ifc,
     input logic                      bd_nonempty,
     input mzp_qm_pkt_t               bd_head,
+    input mzp_len_t                  bd_next_len,
+    input mzp_nchunk_t               bd_next_nch,
     input logic        [CLASS_W-1:0] bd_aclass,
     input mzp_qm_be_t                bd_be_new,
 
@@ -58,6 +60,9 @@ module mzp_qm_enq
     output logic [   LEN_W-1:0] st_drop_len,
     output logic [QM_CNT_W-1:0] occ_pkts,
 
+    // Admitted arrival of this slot into a queue that the previous slot's bad link word flushes
+    input logic be_flushed,
+
     // Writes at C
     output logic                    ce_wr,
     output logic         [ QAW-1:0] ce_q,
@@ -77,10 +82,14 @@ module mzp_qm_enq
     output mzp_qid_t           drop_qid,
     output logic     [QAW-1:0] drop_q,
 
-    // Event of an arrival into an empty queue, at E
+    // Event of an arrival into an empty queue or joining a short reserved flow, at E
     output logic        e_evt_valid,
     output logic        e_evt_fab,
     output mzp_qevent_t e_evt,
+
+    // Joins from C to E, not yet in the event FIFO
+    output logic     [2:0] join_pend,
+    output mzp_qid_t [2:0] join_pend_qid,
 
     // Arrival into a VOQ at C, with the occupancy after it
     output logic                 ce_voq,
@@ -108,6 +117,10 @@ module mzp_qm_enq
   logic c_e_broken;
   logic c_e_discard;
   logic c_e_first;
+  logic c_e_join;
+  logic c_e_flushed;
+  mzp_len_t c_e_head_len;
+  mzp_nchunk_t c_e_head_nch;
   logic c_e_link;
   logic c_e_wr;
   mzp_qm_erec_t c_e_erec;
@@ -133,6 +146,10 @@ module mzp_qm_enq
   logic [QM_BYTE_W-1:0] be_occ_bytes;
   logic be_first;
   logic be_second;
+  logic be_third;
+  logic be_join;
+  mzp_len_t be_head_len;
+  mzp_nchunk_t be_head_nch;
   logic be_limit_keep;
   logic be_limit_deq;
   logic be_limit_ok;
@@ -166,9 +183,20 @@ module mzp_qm_enq
       be_occ_bytes = be_keep_bytes - QM_BYTE_W'(bd_head.len);
     end
 
-    // Place the arrival as the head, as the packet behind it, or behind the last but one
+    // Place the arrival as the head, as the packet behind it, as the third packet, or behind the
+    // last but one
     be_first = be_deq_hit ? (be_keep_pkts == QM_CNT_W'(1)) : (be_keep_pkts == '0);
     be_second = be_deq_hit ? (be_keep_pkts == QM_CNT_W'(2)) : (be_keep_pkts == QM_CNT_W'(1));
+    be_third = be_deq_hit ? (be_keep_pkts == QM_CNT_W'(3)) : (be_keep_pkts == QM_CNT_W'(2));
+
+    // Join a short reserved flow behind the head that the same slot's dequeue leaves
+    be_join = (b_e.qid.kind == QK_FLOW) && (be_second || be_third);
+    be_head_len = be_dr.head_valid ? be_dr.head.len : be_er.first.len;
+    be_head_nch = be_dr.head_valid ? be_dr.head.nch : be_er.first.nch;
+    if (be_deq_hit) begin
+      be_head_len = bd_next_len;
+      be_head_nch = bd_next_nch;
+    end
 
     // Check the packet limit
     be_limit_keep = (be_er.limit == '0) || (be_keep_pkts < be_er.limit);
@@ -207,6 +235,7 @@ module mzp_qm_enq
       be_er_new.bytes = be_er.bytes + QM_BYTE_W'(b_e.desc.len);
       if (be_first) be_er_new.first = be_pkt;
       if (be_second) be_er_new.second = be_pkt;
+      if (be_third) be_er_new.third = be_pkt;
     end
     if (be_tbl_wr) begin
       be_er_new.limit  = b_e.cfg_limit;
@@ -242,6 +271,10 @@ module mzp_qm_enq
       c_e_broken <= 1'b0;
       c_e_discard <= 1'b0;
       c_e_first <= 1'b0;
+      c_e_join <= 1'b0;
+      c_e_flushed <= 1'b0;
+      c_e_head_len <= '0;
+      c_e_head_nch <= '0;
       c_e_link <= 1'b0;
       c_e_wr <= 1'b0;
       c_e_erec <= '0;
@@ -258,6 +291,10 @@ module mzp_qm_enq
       c_e_broken <= be_broken;
       c_e_discard <= be_is_enq && !be_admit;
       c_e_first <= be_first;
+      c_e_join <= be_join;
+      c_e_flushed <= be_flushed;
+      c_e_head_len <= be_head_len;
+      c_e_head_nch <= be_head_nch;
       c_e_link <= !be_first && !be_second;
       c_e_wr <= be_wr;
       c_e_erec <= be_er_new;
@@ -332,11 +369,15 @@ module mzp_qm_enq
     end
   end
 
-  // Register the event of an arrival into an empty queue at D, and hold it to E behind the
-  // dequeue's response
+  // Register the event of an arrival into an empty queue or of a join at D, and hold it to E
+  // behind the dequeue's response. A join into a queue that the previous slot's bad link word
+  // flushes is not sent, because the flush empties the queue at the end of this slot.
   logic d_evt_valid;
   logic d_evt_fab;
   mzp_qevent_t d_evt;
+  logic c_e_join_sent;
+
+  assign c_e_join_sent = c_e_join && !c_e_first && !c_e_flushed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,13 +388,13 @@ module mzp_qm_enq
       e_evt_fab <= 1'b0;
       e_evt <= '0;
     end else begin
-      d_evt_valid <= c_e.valid && c_e_admit && c_e_first;
+      d_evt_valid <= c_e.valid && c_e_admit && (c_e_first || c_e_join_sent);
       d_evt_fab <= (c_e.qid.kind == QK_VOQ);
       d_evt <= '{
-          join_len: '0,
-          join_valid: 1'b0,
-          head_nchunks: c_e.desc.nchunks,
-          head_len: c_e.desc.len,
+          join_len: c_e_join_sent ? c_e.desc.len : '0,
+          join_valid: c_e_join_sent,
+          head_nchunks: c_e_first ? c_e.desc.nchunks : c_e_head_nch,
+          head_len: c_e_first ? c_e.desc.len : c_e_head_len,
           nonempty: 1'b1,
           qid: c_e.qid
       };
@@ -362,6 +403,14 @@ module mzp_qm_enq
       e_evt <= d_evt;
     end
   end
+
+  // Report the joins still on their way to the event FIFO
+  assign join_pend[0] = c_e.valid && c_e_admit && c_e_join;
+  assign join_pend[1] = d_evt_valid && d_evt.join_valid;
+  assign join_pend[2] = e_evt_valid && e_evt.join_valid;
+  assign join_pend_qid[0] = c_e.qid;
+  assign join_pend_qid[1] = d_evt.qid;
+  assign join_pend_qid[2] = e_evt.qid;
 
   // Register the releases of a dropped packet and a discarded arrival
   // Both are registered as they come and packed behind the registers. The drop's release is
@@ -426,7 +475,9 @@ module mzp_qm_enq
   assert property (@(posedge clk) disable iff (!rst_n) be_admit |-> free_head_valid || bd_nonempty)
   else $error("mzp_qm_enq: admitted without a free descriptor");
   a_place_one :
-  assert property (@(posedge clk) disable iff (!rst_n) be_admit |-> !(be_first && be_second));
+  assert property (@(posedge clk) disable iff (!rst_n) be_admit |-> $onehot0(
+      {be_first, be_second, be_third}
+  ));
   a_pushout_be :
   assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> drop_qid.kind == QK_BE);
 

@@ -48,6 +48,11 @@ module mzp_qm_pipe
     output mzp_qid_t           drop_qid,
     output logic     [QAW-1:0] drop_q,
 
+    // Arrivals to reserved flows in flight, which may still send a join event: any at A, R and B,
+    // and the joins at C, D and E
+    output logic     [5:0] join_pend,
+    output mzp_qid_t [5:0] join_pend_qid,
+
     // Dequeue response
     output logic         rsp_valid,
     output logic         rsp_line,
@@ -340,7 +345,11 @@ module mzp_qm_pipe
 
   logic bd_nonempty;
   logic bd_link_rd;
+  logic [DESC_W-1:0] bd_link_addr;
   mzp_qm_pkt_t bd_head;
+  mzp_len_t bd_next_len;
+  mzp_nchunk_t bd_next_nch;
+  logic be_flushed;
   mzp_qm_be_t bd_be_new;
   mzp_desc_t desc_rdata;
   logic desc_uncorr;
@@ -396,7 +405,10 @@ module mzp_qm_pipe
       .bd_be         (bd_be),
       .bd_nonempty   (bd_nonempty),
       .bd_link_rd    (bd_link_rd),
+      .bd_link_addr  (bd_link_addr),
       .bd_head       (bd_head),
+      .bd_next_len   (bd_next_len),
+      .bd_next_nch   (bd_next_nch),
       .bd_be_new     (bd_be_new),
       .ce_wr         (ce_wr),
       .ce_q          (ce_q),
@@ -405,6 +417,7 @@ module mzp_qm_pipe
       .be_q          (b_e.q),
       .be_nch        (b_e.desc.nchunks),
       .be_len        (b_e.desc.len),
+      .be_flushed    (be_flushed),
       .cd_fwd        (cd_fwd),
       .cd_q          (cd_q),
       .cd_drec_fwd   (cd_drec_fwd),
@@ -469,6 +482,8 @@ module mzp_qm_pipe
       .bd_ifc         (b_d.ifc),
       .bd_nonempty    (bd_nonempty),
       .bd_head        (bd_head),
+      .bd_next_len    (bd_next_len),
+      .bd_next_nch    (bd_next_nch),
       .bd_aclass      (bd_er.aclass),
       .bd_be_new      (bd_be_new),
       .class_now      (class_now),
@@ -489,6 +504,7 @@ module mzp_qm_pipe
       .st_drop_aclass (st_drop_aclass),
       .st_drop_len    (st_drop_len),
       .occ_pkts       (be_occ_pkts),
+      .be_flushed     (be_flushed),
       .ce_wr          (ce_wr),
       .ce_q           (ce_q),
       .ce_erec        (ce_erec),
@@ -507,6 +523,8 @@ module mzp_qm_pipe
       .e_evt_valid    (e_evt_valid),
       .e_evt_fab      (e_evt_fab),
       .e_evt          (e_evt),
+      .join_pend      (join_pend[5:3]),
+      .join_pend_qid  (join_pend_qid[5:3]),
       .ce_voq         (ce_voq),
       .ce_occ_bytes   (ce_occ_bytes),
       .dd_rel_drop    (dd_rel_drop),
@@ -538,6 +556,14 @@ module mzp_qm_pipe
       .backlog_voq  (backlog_voq),
       .backlog_bytes(backlog_bytes)
   );
+
+  // Report arrivals to reserved flows before their outcome is known
+  assign join_pend[0] = a_e.valid && (a_e.op == OP_ENQ) && (a_e.qid.kind == QK_FLOW);
+  assign join_pend[1] = r_e.valid && (r_e.op == OP_ENQ) && (r_e.qid.kind == QK_FLOW);
+  assign join_pend[2] = b_e.valid && (b_e.op == OP_ENQ) && (b_e.qid.kind == QK_FLOW);
+  assign join_pend_qid[0] = a_e.qid;
+  assign join_pend_qid[1] = r_e.qid;
+  assign join_pend_qid[2] = b_e.qid;
 
   // Hand the descriptor over between the free list and the same slot
   assign free_push = bd_nonempty && !(be_admit && !free_head_valid);
@@ -640,7 +666,7 @@ module mzp_qm_pipe
       .desc_rdata     (desc_rdata),
       .desc_uncorr    (desc_uncorr),
       .link_rd        (bd_link_rd),
-      .link_rd_addr   (DAW'(bd_head.idx)),
+      .link_rd_addr   (DAW'(bd_link_addr)),
       .link_wr        (ce_link_wr),
       .link_wr_addr   (ce_link_addr),
       .link_wdata     (ce_link),
