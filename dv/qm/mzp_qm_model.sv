@@ -74,6 +74,7 @@ package mzp_qm_model_pkg;
     qm_view_t view[int];
     int joins;
     int aheads;
+    int suppressed_joins;
     mzp_release_t exp_rel[$];
     mzp_tbl_rsp_t exp_tbl[$];
     qm_pkt await_idx[$];
@@ -422,6 +423,8 @@ package mzp_qm_model_pkg;
             qid: enq.qid
         };
         joins++;
+      end else if (is_flow(q) && qs[q].size() < LEN_AHEAD) begin
+        suppressed_joins++;
       end
       qs[q].push_back(p);
       await_idx.push_back(p);

@@ -884,6 +884,11 @@ module tb_qm #(
   localparam int PATTERNS = 3;
   bit gap_seen[2][3][PATTERNS][2*GAP_MAX+1];
 
+  // Spacings accepted on a reserved flow, which the join hold can delay, per fill and pattern
+  localparam int FLOW_FILLS = 5;
+  localparam int HOLD_CYCLES = 3;
+  bit flow_gap_seen[FLOW_FILLS][PATTERNS][2*GAP_MAX+1];
+
   // One case: a queue holding fill packets takes arrivals and a burst of dequeues that starts
   // offset cycles after the first arrival (before it when negative). Pattern 0 runs the burst
   // back to back, pattern 1 leaves one idle cycle after the first dequeue, and pattern 2 also
@@ -936,7 +941,7 @@ module tb_qm #(
       enq_plan.push_back(arrival);
       deq_planned = 0;
       foreach (deq_at[i]) if (deq_at[i] == t) deq_planned = 1;
-      if (kind == 0) line_plan.push_back(deq_planned ? fq : (pattern == 2 && t % 2 == 1) ? fn : -1);
+      if (kind != 1) line_plan.push_back(deq_planned ? fq : (pattern == 2 && t % 2 == 1) ? fn : -1);
       else fab_plan.push_back(deq_planned ? fq : (pattern == 2 && t % 2 == 1) ? fn : -1);
     end
     while (enq_plan.size() != 0 || line_plan.size() != 0 || fab_plan.size() != 0) @(negedge clk);
@@ -945,7 +950,7 @@ module tb_qm #(
 
     // Empty the neighbour slowly
     for (int i = model.qs[fn].size(); i > 0; i--) begin
-      if (kind == 0) line_plan = {line_plan, fn, -1, -1, -1};
+      if (kind != 1) line_plan = {line_plan, fn, -1, -1, -1};
       else fab_plan = {fab_plan, fn, -1, -1, -1};
     end
     while (line_plan.size() != 0 || fab_plan.size() != 0) @(negedge clk);
@@ -953,10 +958,28 @@ module tb_qm #(
 
     // Record the spacing the unit accepted, and whether the burst stayed as planned
     spacing = int'(case_deq_cycles[0] - case_enq_cycles[0]);
-    if (case_enq_cycles.size() == arrivals && case_deq_cycles.size() == deqs &&
-        spacing >= -GAP_MAX && spacing <= GAP_MAX &&
-        case_deq_cycles[deqs-1] - case_deq_cycles[0] == deqs - 1 + split)
+    if (kind == 2) begin
+      // A flow's dequeue waits out the arrivals to it, so the burst may stretch
+      if (case_enq_cycles.size() == arrivals && case_deq_cycles.size() == deqs &&
+          spacing >= -GAP_MAX && spacing <= GAP_MAX)
+        flow_gap_seen[fill][pattern][spacing+GAP_MAX] = 1;
+      foreach (case_deq_cycles[d]) begin
+        foreach (case_enq_cycles[e]) begin
+          checks++;
+          if (case_deq_cycles[d] > case_enq_cycles[e] &&
+              case_deq_cycles[d] - case_enq_cycles[e] <= HOLD_CYCLES)
+            fail($sformatf(
+                 "flow queue %0d dequeued %0d cycles after an arrival to it",
+                 fq,
+                 case_deq_cycles[d] - case_enq_cycles[e]
+                 ));
+        end
+      end
+    end else if (case_enq_cycles.size() == arrivals && case_deq_cycles.size() == deqs &&
+                 spacing >= -GAP_MAX && spacing <= GAP_MAX &&
+                 case_deq_cycles[deqs-1] - case_deq_cycles[0] == deqs - 1 + split) begin
       gap_seen[kind][fill][pattern][spacing+GAP_MAX] = 1;
+    end
     checks++;
     if (model.qs[fq].size() != 0 || model.qs[fn].size() != 0)
       fail($sformatf("queue %0d or %0d not empty after the case", fq, fn));
@@ -1008,6 +1031,122 @@ module tb_qm #(
              ));
     end
     $display("samequeue_gap: %0d cases, spacings %0d to %0d covered", cases, -GAP_MAX, GAP_MAX);
+  endtask
+
+  // Reserved flows: joins at every depth, dequeues against arrivals at every spacing, events held
+  // back beside push-outs, and bad link words with an arrival in the slot after the flush
+  task automatic test_flows();
+    mzp_qid_t flow, neighbour;
+    int cases, fq;
+    longint joins0;
+    flow = qid(QK_FLOW, 9 % CFG.num_flows);
+    neighbour = qid(QK_BE, 18 % (CFG.num_if * 4));
+    fq = model.flat(flow);
+
+    // Arrivals into every depth and dequeue bursts at every spacing
+    $display("flows: spacings on flow queue %0d", fq);
+    cases = 0;
+    for (int fill = 0; fill < FLOW_FILLS; fill++) begin
+      for (int offset = -GAP_MAX; offset <= GAP_MAX; offset++) begin
+        for (int arrivals = 1; arrivals <= 3; arrivals++) begin
+          for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+            gap_case(flow, neighbour, 2, fill, arrivals, offset, pattern);
+            cases++;
+          end
+        end
+      end
+    end
+    foreach (flow_gap_seen[fill, pattern, gap]) begin
+      int spacing;
+      bit needed;
+      spacing = gap - GAP_MAX;
+      needed  = (spacing <= 0) || (spacing > HOLD_CYCLES && (fill == 0 || fill >= LEN_AHEAD));
+      checks++;
+      if (needed && !flow_gap_seen[fill][pattern][gap])
+        fail($sformatf(
+             "flow spacing %0d with %0d queued, pattern %0d, never met", spacing, fill, pattern));
+    end
+    $display("flows: %0d cases, %0d joins and %0d lengths ahead taken so far", cases, join_seen,
+             ahead_seen);
+
+    // Flows beside best-effort push-outs on the same interfaces, with events held back
+    $display("flows: mixed traffic with push-out and held events");
+    csr_write(12'h004, 40);
+    model.be_limit = 40;
+    max_len = 400;
+    enq_set.delete();
+    line_set.delete();
+    fab_set.delete();
+    for (int i = 0; i < 6; i++) begin
+      enq_set.push_back(qid(QK_FLOW, (i * 3) % CFG.num_flows));
+      line_set.push_back(qid(QK_FLOW, (i * 3) % CFG.num_flows));
+    end
+    for (int i = 0; i < 4; i++) begin
+      enq_set.push_back(qid(QK_BE, i));
+      line_set.push_back(qid(QK_BE, i));
+    end
+    hit_rate = 90;
+    for (int phase = 0; phase < 4; phase++) begin
+      evt_ready_rate = (phase % 2 == 1) ? 30 : 100;
+      set_rates(50 + phase * 15, 60 + phase * 10, 0);
+      run_cycles(1500);
+    end
+    hold();
+    evt_ready_rate = 100;
+    csr_write(12'h004, 'h1FFFF);
+    model.be_limit = 'h1FFFF;
+    if (model.cnt[C_PUSHOUT] == 0) fail("no push-out beside the flows");
+
+    // A bad link word of the packet behind the head, found with four packets queued, then an
+    // arrival and a dequeue in the slot after the flush, where the arrival would have joined
+    $display("flows: bad link words with an arrival in the slot after the flush");
+    flow = qid(QK_FLOW, 11 % CFG.num_flows);
+    fq = model.flat(flow);
+    joins0 = model.suppressed_joins;
+    for (int round = 0; round < 6; round++) begin
+      planned_enq_t arrival;
+      longint links;
+      int fill;
+      fill = 4 + round % 2;
+      for (int i = 0; i < fill; i++) begin
+        arrival.valid = 1'b1;
+        arrival.enq.qid = flow;
+        arrival.enq.desc = sized_desc(40 + $urandom % 600);
+        enq_plan.push_back(arrival);
+      end
+      while (enq_plan.size() != 0) @(negedge clk);
+      hold();
+      if (model.qs[fq].size() != fill || model.qs[fq][1].idx < 0) begin
+        fail($sformatf(
+             "flow queue %0d holds %0d packets, expected %0d", fq, model.qs[fq].size(), fill));
+        break;
+      end
+      links = model.cnt[C_LINK_ERR];
+      inject(RAM_LINK, model.qs[fq][1].idx, 1'b1);
+      model.mark_bad(model.qs[fq][1].idx, 1'b1);
+      arrival.valid = 1'b0;
+      enq_plan.push_back(arrival);
+      arrival.valid = 1'b1;
+      arrival.enq.qid = flow;
+      arrival.enq.desc = sized_desc(40 + $urandom % 600);
+      enq_plan.push_back(arrival);
+      line_plan = {fq, fq, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, fq, fq};
+      while (enq_plan.size() != 0 || line_plan.size() != 0) @(negedge clk);
+      hold();
+      checks++;
+      if (model.cnt[C_LINK_ERR] != links + 1)
+        fail($sformatf(
+             "round %0d: the bad link word flushed %0d queues", round, model.cnt[C_LINK_ERR] - links
+             ));
+      for (int i = model.qs[fq].size(); i > 0; i--) line_plan = {line_plan, fq, -1, -1, -1};
+      while (line_plan.size() != 0) @(negedge clk);
+      hold();
+    end
+    $display("flows: %0d joins withheld from flushed queues", model.suppressed_joins - joins0);
+    if (model.suppressed_joins == joins0) fail("no arrival met a flush where it would have joined");
+    if (join_seen == 0 || ahead_seen == 0) fail("no join or no length ahead was taken");
+    $display("flows: %0d joins, %0d lengths ahead, %0d held-length checks", join_seen, ahead_seen,
+             held_checks);
   endtask
 
   task automatic test_limits();
@@ -1579,6 +1718,7 @@ module tb_qm #(
       "random": test_random();
       "samequeue": test_samequeue();
       "samequeue_gap": test_samequeue_gap();
+      "flows": test_flows();
       "limits": test_limits();
       "pushout": test_pushout();
       "errors": test_errors();

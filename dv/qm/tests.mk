@@ -78,3 +78,9 @@ qm_samequeue_gap_TOP      := tb_qm
 qm_samequeue_gap_FILES    := $(QM_FILES)
 qm_samequeue_gap_PLUSARGS := +test=samequeue_gap
 qm_samequeue_gap_SEEDS    := 1 2
+
+TESTS += qm_flows
+qm_flows_TOP      := tb_qm
+qm_flows_FILES    := $(QM_FILES)
+qm_flows_PLUSARGS := +test=flows
+qm_flows_SEEDS    := 1 2
