@@ -603,9 +603,9 @@ Reassembly                 Resolution                  ``mzp_hdr_rec_t``       C
 Resolution                 Route lookup                ``mzp_route_req_t``     Responses ``mzp_route_rsp_t`` in any order, by tag
 Resolution                 Buffer manager              ``mzp_count_wr_t``      Accepted into the count and release pipeline before the first copy is enqueued
 Resolution                 Queue manager               ``mzp_enq_t``           One per copy
-Queue manager              Line scheduler              ``mzp_qevent_t``        Flow, best-effort and processor queues, in the order the changes happened
+Queue manager              Line scheduler              ``mzp_qevent_t``        Flow, best-effort and processor queues, in the order the changes happened. Joins of short reserved flows carry ``join_len``, ahead of the responses of later dequeues of that flow
 Queue manager              Fabric scheduler            ``mzp_qevent_t``        VOQs
-Schedulers                 Queue manager               ``mzp_deq_req_t``       Response ``mzp_deq_rsp_t`` in request order per scheduler
+Schedulers                 Queue manager               ``mzp_deq_req_t``       Response ``mzp_deq_rsp_t`` in request order per scheduler, six cycles after acceptance, with the third packet's length for a reserved flow
 Schedulers                 Output segmentation         ``mzp_seg_cmd_t``       Line, fabric and processor streams
 Sources of releases        Buffer manager              ``mzp_release_t``       Indexed by ``REL_*``. ``direct`` frees a chain that has no copy count
 Output segmentation        Buffer manager              ``mzp_link_rd_t``       Link-table read of a chunk's successor. Responses ``mzp_link_rsp_t`` in request order, no ready, at least one per cycle

@@ -194,6 +194,20 @@ Weaknesses
        the side that did not find it stays bad until that side's next slot of the queue, and an
        interface count word stays bad until the reset, so each read of it is counted again by
        the error collector (``top_ram_errors_qstate``).
+   * - Reserved-flow dequeues held behind arrivals
+     - The queue manager keeps a line dequeue of a reserved flow waiting while an arrival to
+       that flow is in its first three cycles or a join event of it has not left the line event
+       FIFO, so that the join reaches the scheduler ahead of the response. Whether an arrival
+       joins is known only in its fourth cycle, so every arrival holds the flow for three
+       cycles, and a join for at least seven. A flow whose arrivals come less than four cycles
+       apart is not dequeued until they space out, and the waiting request holds up every line
+       dequeue behind it. ``qm_flows`` checks the hold but measures no line-side throughput.
+   * - Third packet in every queue's state
+     - The third packet of a reserved flow is kept in the queue state words, which every queue
+       has in two copies, so that the RAM identifiers stay as they were. At the default build
+       this adds 73 bits to each of 5,312 word pairs (about 0.78 Mbit with both copies), where
+       a RAM for the 4,096 flows alone would add about 0.30 Mbit. That needs RAM identifiers
+       past 63.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight

@@ -15,16 +15,26 @@ Each descriptor (``mzp_desc_t``) is stored in the descriptor RAM. A separate
 link RAM holds, for every descriptor, the number of the descriptor two places
 behind it in the queue together with that packet's length and chunk count,
 each RAM under its own SECDED code. The queue state keeps the head and the
-packet behind it, each with its length and chunk count, and the queue's
-packet, byte and chunk totals. A dequeue therefore takes its descriptor address
-and the new head's length from the queue state, and the link word it reads is
-needed only by the dequeue after next. This gives the link read two cycles, so
+packet behind it, each with its descriptor number, length and chunk count, and
+the queue's packet, byte and chunk totals. For a reserved-flow queue it also
+keeps the third packet. A dequeue therefore takes its descriptor address and
+the new head's length from the queue state. It reads one link word, which
+gives the last packet that the state holds after the dequeue: the head's word
+in other queues, and in a reserved-flow queue the word of the packet behind
+the head, which names the packet that becomes the third. That word is needed
+only by the dequeue after next. This gives the link read two cycles, so
 back-to-back dequeues of one queue run at one per cycle although a link word
 cannot address the RAMs in the cycle it is read.
 
 An arrival into an empty queue, or into a queue of one packet, is recorded in
 the queue state and writes no link word. Any later arrival writes the link word
-of the packet two places ahead of it.
+of the packet two places ahead of it, and an arrival that becomes the third
+packet is also recorded in the queue state.
+
+The third packet is held in the queue state words of every queue, which are
+225 bits on the enqueue side and 176 bits on the dequeue side before their
+check bits, so the RAM identifiers stay as they were. Only reserved flows use
+it, and 73 bits of each word pair go unused in the other queues.
 
 Free descriptors are handed out from a fresh-descriptor counter after reset and
 from a free-list RAM afterwards. Which descriptor number a packet gets is not
@@ -94,19 +104,20 @@ A dequeue response is presented exactly six cycles after its request was
 accepted. It has no ready, so a scheduler must always accept it. The response
 carries the requested ``qid`` and:
 
-=============================  ==========  =======  ====================  ==================================
-Case                           ``desc``    ``err``  ``next_valid``        ``next_len``, ``next_nchunks``
-=============================  ==========  =======  ====================  ==================================
-Packet returned                stored      0        1 if another packet   new head's, else 0
-                                                    remains
-Queue was empty                0           1        0                     0
-Head descriptor uncorrectable  0           1        as above              as above
-Link word uncorrectable        stored      0        0                     0
-Both words uncorrectable       0           1        0                     0
-=============================  ==========  =======  ====================  ==================================
+=============================  ==========  =======  ====================  ==================================  ==================================
+Case                           ``desc``    ``err``  ``next_valid``        ``next_len``, ``next_nchunks``      ``ahead_valid``, ``ahead_len``
+=============================  ==========  =======  ====================  ==================================  ==================================
+Packet returned                stored      0        1 if another packet   new head's, else 0                  reserved flow with three packets
+                                                    remains                                                   left: the third's length, else 0
+Queue was empty                0           1        0                     0                                   0
+Head descriptor uncorrectable  0           1        as above              as above                            as above
+Link word uncorrectable        stored      0        0                     0                                   0
+Both words uncorrectable       0           1        0                     0                                   0
+=============================  ==========  =======  ====================  ==================================  ==================================
 
-A scheduler must send nothing for a response with ``err`` set, and accounts
-with ``next_len`` of the response, never with an older event.
+The packets left are counted after the dequeue and before the arrival of the
+same slot. A scheduler must send nothing for a response with ``err`` set, and
+accounts with ``next_len`` of the response, never with an older event.
 
 Events
 ~~~~~~
@@ -121,6 +132,69 @@ keep the order of the slots that caused them, the dequeue's event ahead of the
 enqueue's within a slot. The events of a slot are presented no earlier than
 one cycle after that slot's dequeue response, so you never see a queue become
 non-empty before the response that emptied it.
+
+Lengths held ahead for reserved flows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The line scheduler can hold the lengths of the first ``LEN_AHEAD`` (3)
+packets of each reserved flow, so that it can tag a flow again while two of
+its dequeues are still in flight. The queue manager keeps those lengths
+current with its events and responses. Other queue kinds always have
+``join_valid`` and ``ahead_valid`` clear.
+
+======================================================  ==========================================================  ====================================
+Output                                                  When                                                        The scheduler then holds
+======================================================  ==========================================================  ====================================
+Event, ``nonempty`` set, ``join_valid`` clear           An arrival into an empty queue                              ``head_len`` alone
+Event, ``nonempty`` and ``join_valid`` set              An arrival that leaves two or three packets                 its lengths and ``join_len`` last
+Response, ``next_valid`` set                            Every dequeue that leaves a packet                          its lengths but the first, and
+                                                                                                                    ``ahead_len`` last if valid
+Response, ``next_valid`` clear                          A dequeue that leaves no packet it may count on             nothing
+Event, ``nonempty`` clear                               A flush                                                     nothing
+======================================================  ==========================================================  ====================================
+
+A join event carries the arrival's length in ``join_len`` and the length and
+chunk count of the head, after the same slot's dequeue, in ``head_len`` and
+``head_nchunks``. An arrival that leaves four or more packets sends no event,
+and its length reaches the scheduler as ``ahead_len`` of a later dequeue.
+
+Join events and responses of one flow reach the line scheduler in the order of
+the slots that caused them. A response comes out six cycles after its slot
+with no ready, while an event waits in the line event FIFO for
+``line_evt_ready``. The queue manager therefore holds ``line_deq_ready`` low
+for a dequeue of a reserved flow while:
+
+* an arrival to that flow was accepted in one of the three cycles before,
+  because whether it joins is decided only in its fourth cycle, or
+* a join event of that flow is further down the pipeline or waits in the line
+  event FIFO, including one presented in that cycle.
+
+The fabric scheduler can take the dequeue slot meanwhile. The line scheduler
+must keep taking events while its dequeue request waits, otherwise the two
+wait on each other. An event presented in the same cycle as a response always
+comes from an earlier slot, so take the event first. Note that a flow whose
+arrivals are accepted less than four cycles apart cannot be dequeued until
+they space out, and the waiting request stops every line dequeue behind it
+(see the known issues).
+
+Errors keep the held lengths consistent:
+
+======================================================  ==============================================================
+Case                                                    What the scheduler sees
+======================================================  ==============================================================
+Push-out drop                                           Nothing, because only best-effort queues are pushed out.
+Head descriptor uncorrectable                           The response has ``err`` set and ``next_valid`` and
+                                                        ``ahead_valid`` as for a returned packet, so the lost packet's
+                                                        length is dropped like a sent one.
+Link word uncorrectable (flush)                         The response returns the head with ``next_valid`` and
+                                                        ``ahead_valid`` clear, and the empty event follows. A dequeue
+                                                        in the next slot returns its packet with ``next_valid``
+                                                        clear. An arrival to the flow in the next slot sends no event,
+                                                        because it is flushed with the rest.
+Queue broken by an uncorrectable queue state word       No event. The arrivals are discarded, and the next dequeue
+                                                        returns "Queue was empty", so the scheduler drops the lengths
+                                                        it still holds for packets that will not leave.
+======================================================  ==============================================================
 
 VOQ backlog
 ~~~~~~~~~~~
@@ -204,7 +278,9 @@ state holds them) are counted as leaked, its descriptor returns to the free
 list, and ``DESC_ERR_COUNT`` counts it. A drop releases nothing in this case.
 
 The link word of the head is read only when at least two packets are behind
-it, and a bad link word found then at a dequeue or a drop flushes the queue.
+it, and in a reserved-flow queue the link word of the packet behind the head
+only when at least two packets are behind that one. A bad link word found then
+at a dequeue or a drop flushes the queue.
 The head packet itself is returned or dropped normally, with ``next_valid``
 clear. The flush takes effect at the end of the following slot: that slot's
 dequeue and arrival of the queue are carried out on the queue as it was, and
@@ -310,8 +386,9 @@ Throughput
 ~~~~~~~~~~
 
 An enqueue and a dequeue are accepted in every cycle unless a push-out drop
-takes the dequeue slot, the table window takes the enqueue slot, or one of the
-event and release FIFOs is too full. The sustained test measured 1.000
+takes the dequeue slot, the table window takes the enqueue slot, one of the
+event and release FIFOs is too full, or a reserved flow's dequeue waits for
+its joins. The sustained test measured 1.000
 enqueues and 1.000 dequeues per cycle.
 
 A slot pushes its events and releases six cycles after it is accepted, and a
@@ -344,7 +421,11 @@ admitted descriptor was stored from the descriptor RAM's write port, which the
 specification leaves free, so that it can inject errors into the words of a
 chosen packet. Injections are made while requests are held for a few cycles.
 A bad link word is injected only into a packet with two packets behind it,
-because the link word of any other packet is not yet written. The testbench
+because the link word of any other packet is not yet written. For every
+reserved flow the testbench also keeps the lengths that a line scheduler would
+hold, updated from the events and responses in the order they come out, and
+compares them after each one with the model's first three packets of that
+flow. The testbench
 also follows the fill of the three output FIFOs, and a test fails if one of
 them holds more entries than it has. Every test checks each VOQ backlog
 report against a total that the model held for that VOQ in the last 16
@@ -366,6 +447,7 @@ reset           Reset in mid-traffic, a register read in the first cycle after r
 barrier         Barriers on the idle unit and between table reads under traffic, answered after every earlier table access and within seven cycles
 backlog         VOQ byte backlogs under mixed traffic and one VOQ filled past 2^24 bytes with 9,216-byte packets, then partly emptied
 qstate          Two-bit flips in enqueue-side, dequeue-side and both queue state words of queues with packets and in interface count words, with push-out on, each breaking the queues the model is told about, and one-bit flips in other queues' words
+flows           A reserved flow holding zero to four packets takes one to three arrivals against a burst of dequeues starting 8 cycles before to 8 cycles after the first arrival, in the three patterns of ``samequeue_gap`` with a best-effort neighbour, each dequeue checked against the three-cycle hold and every spacing the hold allows met; then flows beside best-effort push-outs with line events held back; then bad link words of the packet behind the head with an arrival in the slot after the flush
 ==============  =================================================================
 
 Each test runs at the SMALL build in both simulators, on seeds 1 and 2
