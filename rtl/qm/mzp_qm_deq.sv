@@ -19,6 +19,10 @@ module mzp_qm_deq
     input  mzp_qm_erec_t              bd_er,
     /* verilator lint_on UNUSEDSIGNAL */
     input  mzp_qm_drec_t              bd_dr,
+    // Whether bd_dr comes from the dequeue at C, and its packet behind the head otherwise
+    input  logic                      bd_cd_hit,
+    input  logic                      bd_far_next_valid,
+    input  logic         [DESC_W-1:0] bd_far_next_idx,
     input  mzp_qm_be_t                bd_be,
     output logic                      bd_nonempty,
     output logic                      bd_link_rd,
@@ -165,8 +169,18 @@ module mzp_qm_deq
     if (b_d.be) bd_be_new[b_d.sub] = bd_be[b_d.sub] + QM_CNT_W'(bd_head.nch);
   end
 
+  // Address a flow's link word from registers alone. A record forwarded from C holds the link
+  // word just read as the packet behind the head of other queues, so a flow takes that packet
+  // from c_d_third instead, which is the same when the queues match.
+  logic [DESC_W-1:0] bd_flow_addr;
+
+  always_comb begin
+    bd_flow_addr = bd_far_next_valid ? bd_far_next_idx : bd_er.second.idx;
+    if (bd_cd_hit) bd_flow_addr = c_d_three ? c_d_third.idx : bd_er.second.idx;
+  end
+
   assign bd_link_rd   = bd_nonempty && (bd_flow ? bd_four : bd_three);
-  assign bd_link_addr = bd_flow ? bd_next.idx : bd_head.idx;
+  assign bd_link_addr = bd_flow ? bd_flow_addr : bd_head.idx;
   assign bd_next_len  = bd_next.len;
   assign bd_next_nch  = bd_next.nch;
 
@@ -489,6 +503,10 @@ module mzp_qm_deq
   assert property (@(posedge clk) disable iff (!rst_n)
       bd_nonempty |-> (bd_dr.head_valid || !bd_dr.next_valid))
   else $error("mzp_qm_deq: the packet behind the head is known but the head is not");
+  a_flow_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bd_link_rd && bd_flow |-> (bd_flow_addr == bd_next.idx))
+  else $error("mzp_qm_deq: a flow's link address differs from the packet behind its head");
   a_third_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       bd_nonempty |-> (bd_dr.next_valid || !bd_dr.third_valid))

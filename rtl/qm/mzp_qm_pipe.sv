@@ -258,16 +258,19 @@ module mzp_qm_pipe
 
   // Pick the newest state for each slot, the latest write last. An unreadable word marks its
   // queue broken unless a newer write replaces it.
-  mzp_qm_erec_t bd_er;
-  mzp_qm_drec_t bd_dr;
-  mzp_qm_be_t   bd_be;
-  logic         bd_be_bad;
-  mzp_qm_erec_t be_er;
-  mzp_qm_drec_t be_dr;
-  mzp_qm_be_t   be_in;
-  logic         be_in_bad;
-  mzp_qm_be_t   be_out;
-  logic         be_out_bad;
+  mzp_qm_erec_t              bd_er;
+  mzp_qm_drec_t              bd_dr;
+  logic                      bd_cd_hit;
+  logic                      bd_far_next_valid;
+  logic         [DESC_W-1:0] bd_far_next_idx;
+  mzp_qm_be_t                bd_be;
+  logic                      bd_be_bad;
+  mzp_qm_erec_t              be_er;
+  mzp_qm_drec_t              be_dr;
+  mzp_qm_be_t                be_in;
+  logic                      be_in_bad;
+  mzp_qm_be_t                be_out;
+  logic                      be_out_bad;
 
   always_comb begin
     bd_er = erec_d_rdata;
@@ -279,7 +282,10 @@ module mzp_qm_pipe
     bd_dr.broken = drec_d_rdata.broken || drec_d_uncorr;
     if (d2_wr && (d2_q == b_d.q)) bd_dr = d2_drec;
     if (d_wr && (d_q == b_d.q)) bd_dr = d_drec;
-    if (cd_fwd && (cd_q == b_d.q)) bd_dr = cd_drec_fwd;
+    bd_far_next_valid = bd_dr.next_valid;
+    bd_far_next_idx = bd_dr.next.idx;
+    bd_cd_hit = cd_fwd && (cd_q == b_d.q);
+    if (bd_cd_hit) bd_dr = cd_drec_fwd;
 
     bd_be = be_out_d_rdata;
     bd_be_bad = be_out_d_uncorr;
@@ -396,68 +402,71 @@ module mzp_qm_pipe
       .QAW  (QAW),
       .IFAW (IFAW)
   ) u_deq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .b_d           (b_d),
-      .bd_broken     (bd_broken),
-      .bd_er         (bd_er),
-      .bd_dr         (bd_dr),
-      .bd_be         (bd_be),
-      .bd_nonempty   (bd_nonempty),
-      .bd_link_rd    (bd_link_rd),
-      .bd_link_addr  (bd_link_addr),
-      .bd_head       (bd_head),
-      .bd_next_len   (bd_next_len),
-      .bd_next_nch   (bd_next_nch),
-      .bd_be_new     (bd_be_new),
-      .ce_wr         (ce_wr),
-      .ce_q          (ce_q),
-      .ce_erec       (ce_erec),
-      .be_enq        (be_admit),
-      .be_q          (b_e.q),
-      .be_nch        (b_e.desc.nchunks),
-      .be_len        (b_e.desc.len),
-      .be_flushed    (be_flushed),
-      .cd_fwd        (cd_fwd),
-      .cd_q          (cd_q),
-      .cd_drec_fwd   (cd_drec_fwd),
-      .cd_be_fwd     (cd_be_fwd),
-      .cd_ifc        (cd_ifc),
-      .cd_be_base    (cd_be_base),
-      .cd_voq        (cd_voq),
-      .cd_in_total   (cd_in_total),
-      .cd_out_total  (cd_out_total),
-      .cd_flushed    (cd_flushed),
-      .free_leak     (free_leak),
-      .desc_rdata    (desc_rdata),
-      .desc_uncorr   (desc_uncorr),
-      .link_rdata    (link_rdata),
-      .link_uncorr   (link_uncorr),
-      .d_wr          (d_wr),
-      .d_q           (d_q),
-      .d_drec        (d_drec),
-      .d_be_wr       (d_be_wr),
-      .d_ifc         (d_ifc),
-      .d_be          (d_be),
-      .rsp_valid     (rsp_valid),
-      .rsp_line      (rsp_line),
-      .rsp           (rsp),
-      .d_evt_valid   (d_evt_valid),
-      .d_evt_fab     (d_evt_fab),
-      .d_evt         (d_evt),
-      .dd_rel_drop   (dd_rel_drop),
-      .dd_rel        (dd_rel),
-      .st_deq        (st_deq),
-      .st_deq_empty  (st_deq_empty),
-      .st_pushout    (st_pushout),
-      .st_pushout_len(st_pushout_len),
-      .st_desc_err   (st_desc_err),
-      .st_link_err   (st_link_err),
-      .st_leak_pkts  (st_leak_desc),
-      .st_leak_chunks(st_leak_chunk),
-      .flush_class   (flush_class),
-      .flush_pkts    (flush_pkts),
-      .flush_chunks  (flush_chunks)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .b_d              (b_d),
+      .bd_broken        (bd_broken),
+      .bd_er            (bd_er),
+      .bd_dr            (bd_dr),
+      .bd_cd_hit        (bd_cd_hit),
+      .bd_far_next_valid(bd_far_next_valid),
+      .bd_far_next_idx  (bd_far_next_idx),
+      .bd_be            (bd_be),
+      .bd_nonempty      (bd_nonempty),
+      .bd_link_rd       (bd_link_rd),
+      .bd_link_addr     (bd_link_addr),
+      .bd_head          (bd_head),
+      .bd_next_len      (bd_next_len),
+      .bd_next_nch      (bd_next_nch),
+      .bd_be_new        (bd_be_new),
+      .ce_wr            (ce_wr),
+      .ce_q             (ce_q),
+      .ce_erec          (ce_erec),
+      .be_enq           (be_admit),
+      .be_q             (b_e.q),
+      .be_nch           (b_e.desc.nchunks),
+      .be_len           (b_e.desc.len),
+      .be_flushed       (be_flushed),
+      .cd_fwd           (cd_fwd),
+      .cd_q             (cd_q),
+      .cd_drec_fwd      (cd_drec_fwd),
+      .cd_be_fwd        (cd_be_fwd),
+      .cd_ifc           (cd_ifc),
+      .cd_be_base       (cd_be_base),
+      .cd_voq           (cd_voq),
+      .cd_in_total      (cd_in_total),
+      .cd_out_total     (cd_out_total),
+      .cd_flushed       (cd_flushed),
+      .free_leak        (free_leak),
+      .desc_rdata       (desc_rdata),
+      .desc_uncorr      (desc_uncorr),
+      .link_rdata       (link_rdata),
+      .link_uncorr      (link_uncorr),
+      .d_wr             (d_wr),
+      .d_q              (d_q),
+      .d_drec           (d_drec),
+      .d_be_wr          (d_be_wr),
+      .d_ifc            (d_ifc),
+      .d_be             (d_be),
+      .rsp_valid        (rsp_valid),
+      .rsp_line         (rsp_line),
+      .rsp              (rsp),
+      .d_evt_valid      (d_evt_valid),
+      .d_evt_fab        (d_evt_fab),
+      .d_evt            (d_evt),
+      .dd_rel_drop      (dd_rel_drop),
+      .dd_rel           (dd_rel),
+      .st_deq           (st_deq),
+      .st_deq_empty     (st_deq_empty),
+      .st_pushout       (st_pushout),
+      .st_pushout_len   (st_pushout_len),
+      .st_desc_err      (st_desc_err),
+      .st_link_err      (st_link_err),
+      .st_leak_pkts     (st_leak_desc),
+      .st_leak_chunks   (st_leak_chunk),
+      .flush_class      (flush_class),
+      .flush_pkts       (flush_pkts),
+      .flush_chunks     (flush_chunks)
   );
 
   mzp_qm_enq #(
