@@ -106,7 +106,8 @@ Missed targets
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
        Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.09 ns, statistics by 0.19 ns, the
-       buffer manager by 0.26 ns and the queue manager by 0.30 ns. Exact match (0.17 ns),
+       buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
+       registers with the lengths held ahead for reserved flows). Exact match (0.17 ns),
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
