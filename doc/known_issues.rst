@@ -64,19 +64,24 @@ Failing tests
        where the test allows 1 to 8 for the flips it made. Whether a word that functional reads
        corrected before scrub wrote it back may be counted more than once, as the specification
        reads, or the count is wrong, is not settled. Seed 2 passed in the simulator.
-       With one-bit flips in every RAM under traffic, Verilator seed 4 sent copies of packets
-       from fabric stream 2.5 out of order in several flows (``make test
-       T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``), before the
-       queue manager answered in six cycles. The same run with no flips failed identically, so
-       the flips are not the cause. A trace showed line queue 2.19 taking three packets within
-       17 cycles, answering the first, then answering two dequeues empty while the other two
-       had not left, and later serving a newer packet ahead of them. The two never left, and
-       the chunks of one were handed out again. A best-effort push-out of both would explain
-       this, and whether the test's model expected one there is not checked, so it is not
-       settled whether the queue manager or the test is at fault. ``qm_samequeue_gap`` sweeps
-       enqueues and dequeues of one queue at every spacing from -8 to +8 cycles and passes.
-       Seed 4 on the current build had shown no order error by cycle 167,000 when that run
-       was stopped.
+       On the current build seed 4 passes in Verilator (307,127 cycles, 52,504 checks, every
+       copy out in order and every counter as predicted), and in the simulator every copy left
+       in order and the run failed only on the same RAM 3 count, with 10 corrected reads
+       (``make test T=top_ram_errors_corr top_ram_errors_corr_SEEDS=4``). On the build before
+       the queue manager answered in six cycles, Verilator seed 4 sent copies from fabric
+       stream 2.5 out of order, also with no flips. A trace of that build showed best-effort
+       queue 2.19 taking three packets within 17 cycles, answering the first, then answering
+       two dequeues empty while the other two had not left, and later serving a newer packet
+       ahead of them. The two never left, and the chunks of one were handed out again. That
+       build was not run again, so the cause is not found, and until it is, the failure stands
+       as possible data corruption. It was not a push-out: ``BE_LIMIT`` resets to 131,071
+       chunks, no top-level test writes it, and the build has 4,096 chunks. The queue manager
+       of that build passes all 612 cases of the current ``qm_samequeue_gap``, which sweeps
+       arrivals and dequeues of that same queue at every spacing from -8 to +8 cycles with
+       zero to two packets queued. The queue manager releases a packet's chunks only when it
+       discards the arrival or pushes the packet out, and with no limits set in the test only
+       an exhaustion of the 4,096 descriptors can discard. Whether that happened, and whether
+       the test's model expects it, is the next thing to check on that build.
 
 Missed targets
 --------------

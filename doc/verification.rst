@@ -173,8 +173,8 @@ The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``
 fabric port 3 left marked bad with the stamp of a 64-byte packet for port 1 in its third
 chunk, and one chunk was leaked. On seed 2 of ``top_ram_errors_uncorr``, the resolution
 counter 0x397 read back with ``ERR`` after the test's own flip of its word.
-``top_ram_errors_corr`` passes on seeds 2 and 3 and fails on seed 4 with copies of one
-fabric stream out of order (known issues).
+On the current build seed 4 of ``top_ram_errors_corr`` passes in Verilator, and in the
+simulator it fails only on the count of reassembly RAM 3 (known issues).
 
 Tests of the default build
 --------------------------

@@ -72,7 +72,8 @@ formal proofs cover only the library FIFOs, the picker and the descriptor free
 list, layout has not been run on every unit, and CI takes longer than its aim.
 One ordering failure is not settled: on an earlier build one seed of the
 correctable-error test saw a line queue answer empty while two of its packets
-had not left, which a best-effort push-out may explain.
+had not left. The current build runs that seed clean in both simulators, and a
+push-out is ruled out, but the cause on the earlier build is not found.
 
 ## Using it
 
