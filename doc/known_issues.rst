@@ -67,21 +67,22 @@ Failing tests
        On the current build seed 4 passes in Verilator (307,127 cycles, 52,504 checks, every
        copy out in order and every counter as predicted), and in the simulator every copy left
        in order and the run failed only on the same RAM 3 count, with 10 corrected reads
-       (``make test T=top_ram_errors_corr top_ram_errors_corr_SEEDS=4``). On the build before
-       the queue manager answered in six cycles, Verilator seed 4 sent copies from fabric
-       stream 2.5 out of order, also with no flips. A trace of that build showed best-effort
-       queue 2.19 taking three packets within 17 cycles, answering the first, then answering
-       two dequeues empty while the other two had not left, and later serving a newer packet
-       ahead of them. The two never left, and the chunks of one were handed out again. That
-       build was not run again, so the cause is not found, and until it is, the failure stands
-       as possible data corruption. It was not a push-out: ``BE_LIMIT`` resets to 131,071
-       chunks, no top-level test writes it, and the build has 4,096 chunks. The queue manager
-       of that build passes all 612 cases of the current ``qm_samequeue_gap``, which sweeps
-       arrivals and dequeues of that same queue at every spacing from -8 to +8 cycles with
-       zero to two packets queued. The queue manager releases a packet's chunks only when it
-       discards the arrival or pushes the packet out, and with no limits set in the test only
-       an exhaustion of the 4,096 descriptors can discard. Whether that happened, and whether
-       the test's model expects it, is the next thing to check on that build.
+       (``make test T=top_ram_errors_corr top_ram_errors_corr_SEEDS=4``). The earlier failure
+       of seed 4, copies from fabric stream 2.5 out of order in best-effort queue 2.19 and
+       others on the build before the queue manager answered in six cycles, is the test's and
+       not the design's. A Verilator run of that build with a probe on the queue manager's
+       admission found every one of the 4,096 descriptors of the SMALL build queued from cycle
+       141,126 (``FREE_DESC`` 0, ``QUEUED_DESC`` 4,096), and arrivals discarded for the
+       descriptor reserve from then on, as the queue manager's admission rules require: at
+       least 200 by cycle 143,207, four of them to queue 2.19 (the first at cycle 141,248),
+       the rest mostly to VOQs. A discarded arrival is released at once, which is why its
+       chunks were handed out again. The first order error followed at cycle 141,687. The
+       test allows no loss in that phase and its model does not predict these discards, so it
+       reads them as packets out of order. On the current build no arrival of seed 4 is
+       discarded, since every copy leaves, but only because its timing differs. The test
+       must either keep its traffic
+       within the descriptors of the build or predict the discards (counted in statistics
+       counter 0x3A2).
 
 Missed targets
 --------------

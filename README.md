@@ -70,10 +70,10 @@ line scheduler makes one decision per 8.9 cycles with weighted reserved flows
 against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
 formal proofs cover only the library FIFOs, the picker and the descriptor free
 list, layout has not been run on every unit, and CI takes longer than its aim.
-One ordering failure is not settled: on an earlier build one seed of the
-correctable-error test saw a line queue answer empty while two of its packets
-had not left. The current build runs that seed clean in both simulators, and a
-push-out is ruled out, but the cause on the earlier build is not found.
+The packets that one seed of the correctable-error test lost on an earlier
+build were arrivals that the queue manager discarded, as specified, when all
+4,096 descriptors of the reduced build were queued, which the test's model does
+not predict.
 
 ## Using it
 
