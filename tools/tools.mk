@@ -4,9 +4,10 @@
 #   $(call sim_cmd,TOP,FILE_LISTS,SEED,DUT)
 # DUT, when given, starts that module from random two-state values drawn from SEED.
 # Runs of one top share the compiled design through the cache in SIM_CACHE. Poppy keys it by top
-# and options, and compiles again when a source has changed, so seeds and plusargs reuse it.
+# and options, and compiles again when a source has changed, so seeds and plusargs reuse it. A run
+# builds and simulates on one thread, so that the job pool counts it as one core.
 SIM_CACHE ?= $(CURDIR)/build/sim/cache
-sim_cmd = poppy sim --threads 1 --cache $(SIM_CACHE) $(addprefix -f ,$(2)) --top $(1) --seed $(3) \
+sim_cmd = poppy sim --threads 1 --build-threads 1 --cache $(SIM_CACHE) $(addprefix -f ,$(2)) --top $(1) --seed $(3) \
   $(if $(4),--two-state=random:$(3) --two-state-module $(4))
 
 # Synthesis reads the design and refuses latches, loops and bad drivers
