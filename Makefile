@@ -7,23 +7,29 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci lint test costs elab formal coverage model mutants regs synth pnr clean FORCE
+.PHONY: ci regress lint test costs elab formal coverage model mutants regs synth pnr clean FORCE
 .DEFAULT_GOAL := ci
 
-# Run every CI check in one pool of jobs, so that no stage waits for the tail of the one before,
-# then summarize the tests, measure coverage and run the mutants, and fail if any check failed
-ci:
+# Run every check in one pool of jobs, so that no stage waits for the tail of the one before, then
+# summarize the tests, measure coverage and run the mutants, and fail if any check failed. CI runs
+# each test once (make ci), and the regression runs every seed in both simulators (make regress).
+ci: POOL_RESULTS = $(CI_TEST_RESULTS)
+ci: POOL_BINS = $(CI_TEST_BINS)
+regress: POOL_RESULTS = $(REGRESS_TEST_RESULTS)
+regress: POOL_BINS = $(REGRESS_TEST_BINS)
+
+ci regress:
 	@start=$$(date +%s); status=0; \
-	echo "ci: lint, $(words $(CI_TEST_RESULTS)) test runs, $(words $(CI_TEST_BINS)) Verilator builds, $(words $(FORMAL_JOBS)) proofs and elaboration on $(NPROC) cores"; \
-	$(MAKE) --no-print-directory -k -j$(NPROC) $(CI_POOL) || status=1; \
+	echo "$@: lint, $(words $(POOL_RESULTS)) test runs, $(words $(POOL_BINS)) Verilator builds, $(words $(FORMAL_JOBS)) proofs and elaboration on $(NPROC) cores"; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) $(call pool_jobs,$(POOL_RESULTS),$(POOL_BINS)) || status=1; \
 	pool=$$(date +%s); \
-	echo "ci: job pool took $$(( pool - start )) s; the costliest runs and builds:"; \
-	dv/run_tests.sh costs 20 $(CI_TEST_RESULTS) $(CI_TEST_BINS); \
-	dv/run_tests.sh summary $(CI_TEST_RESULTS) || status=1; \
+	echo "$@: job pool took $$(( pool - start )) s; the costliest runs and builds:"; \
+	dv/run_tests.sh costs 20 $(POOL_RESULTS) $(POOL_BINS); \
+	dv/run_tests.sh summary $(POOL_RESULTS) || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	$(MAKE) --no-print-directory -j$(NPROC) mutants || status=1; \
-	echo "ci: summary, coverage and mutants took $$(( $$(date +%s) - pool )) s"; \
-	echo "ci: $$(( $$(date +%s) - start )) s wall on $(NPROC) cores, $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
+	echo "$@: summary, coverage and mutants took $$(( $$(date +%s) - pool )) s"; \
+	echo "$@: $$(( $$(date +%s) - start )) s wall on $(NPROC) cores, $$([ $$status -eq 0 ] && echo passed || echo failed)"; \
 	exit $$status
 
 # Sources by list, where a plain source stands in for a list not yet written
@@ -186,12 +192,25 @@ elab:
 
 FORMAL_JOBS := $(shell awk '!/^\#/ && NF { print $$1 }' dv/formal/jobs.txt)
 
-# Everything of CI but the mutants, longest first. Test runs record their verdicts and never fail
-# the pool, and the summary judges them.
-CI_TEST_RESULTS := $(foreach name,$(TESTS),$(call test_results,$(name)))
-CI_TEST_BINS := $(foreach top,$(call verilator_tops,$(TESTS)),build/test/verilator/$(top)/V$(top))
-CI_POOL = $(call longest_first,$(CI_TEST_BINS) $(addprefix elab-,$(ELAB_RUNS)) $(addprefix formal-,$(FORMAL_JOBS)) \
-  $(addprefix lint-verilator-,$(DESIGN_RUNS)) $(addprefix lint-slang-,$(DESIGN_RUNS)) $(CI_TEST_RESULTS))
+# CI runs each test once, on its first seed, in one simulator: the one a test names in
+# NAME_CI_SIMULATOR, else the simulator for the whole-design tops, whose Verilator builds are the
+# longest of all, else Verilator where the test runs there, for line and branch coverage
+CI_SIM_TOPS ?= tb_top tb_top_default tb_agents
+ci_simulator = $(or $($(1)_CI_SIMULATOR),$(if $(filter $($(1)_TOP),$(CI_SIM_TOPS)),sim,$(if \
+  $(filter verilator,$(call test_simulators,$(1))),verilator,sim)))
+ci_result = build/test/$(1)/$(call ci_simulator,$(1))/$(firstword $($(1)_SEEDS))/result
+CI_TEST_RESULTS := $(foreach name,$(TESTS),$(call ci_result,$(name)))
+CI_TEST_BINS := $(foreach top,$(sort $(foreach name,$(TESTS),$(if $(filter verilator,$(call \
+  ci_simulator,$(name))),$($(name)_TOP)))),build/test/verilator/$(top)/V$(top))
+
+# The regression runs every seed of every test in each simulator it names
+REGRESS_TEST_RESULTS := $(foreach name,$(TESTS),$(call test_results,$(name)))
+REGRESS_TEST_BINS := $(foreach top,$(call verilator_tops,$(TESTS)),build/test/verilator/$(top)/V$(top))
+
+# Everything of a check but the mutants, longest first. Test runs record their verdicts and never
+# fail the pool, and the summary judges them.
+pool_jobs = $(call longest_first,$(2) $(addprefix elab-,$(ELAB_RUNS)) $(addprefix formal-,$(FORMAL_JOBS)) \
+  $(addprefix lint-verilator-,$(DESIGN_RUNS)) $(addprefix lint-slang-,$(DESIGN_RUNS)) $(1))
 
 elab-%: FORCE
 	@$(call elab_cmd,$(call run_top,$*),$(DESIGN_LISTS),$(call run_params,$*),$(MACRO_LIST),build/elab/$*.log)

@@ -50,10 +50,13 @@ run_one() {
       reason="no PASS line"
     fi
   fi
-  # A run that could not start fails even where the test is a known failure
+  # A run that could not start or reached its time limit fails even where the test is a known
+  # failure
   if [ "$status" -eq 126 ] || [ "$status" -eq 127 ]; then
     verdict=FAIL
     reason=${reason:-"could not run (exit status $status)"}
+  elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    verdict=FAIL
   elif is_known "$name"; then
     verdict=$([ -z "$reason" ] && echo XPASS || echo XFAIL)
   else
@@ -77,11 +80,31 @@ timed() {
   return $status
 }
 
+# Take up to COUNT free job slots from the pool's job server for a job that can run several
+# processes, so that the pool never runs more processes than it has cores. A job takes only the
+# slots that are free at its start and never waits for more, because jobs that each held part of
+# what they wait for would wait on each other.
+tokens=""
+take_slots() {
+  local count=$1 fifo token
+  [[ $count -gt 0 && ${MAKEFLAGS:-} =~ --jobserver-auth=fifo:([^ ]+) ]] || return 0
+  fifo=${BASH_REMATCH[1]}
+  exec {slot_fd}<>"$fifo"
+  while [ ${#tokens} -lt "$count" ] && read -r -t 0.05 -N 1 -u "$slot_fd" token; do
+    tokens+=$token
+  done
+}
+
+give_slots() {
+  [ -n "$tokens" ] && printf '%s' "$tokens" >&"$slot_fd"
+  tokens=""
+}
+
 # Build a Verilator top unless its binary is newer than every source it read and every file list
 build_one() {
   local top=$1 dir=$2 limit=$3
   shift 3
-  local binary=$dir/V$top command="$*" wall cpu
+  local binary=$dir/V$top command="$*" wall cpu jobs args index
   mkdir -p "$dir"
   if [ -x "$binary" ] && [ "$(cat "$dir/command" 2>/dev/null)" = "$command" ] &&
     is_fresh "$binary" "$dir/V${top}__ver.d"; then
@@ -89,13 +112,23 @@ build_one() {
     return 0
   fi
   rm -f "$binary" "$dir/command" "$dir/time"
-  if (unset MAKEFLAGS MFLAGS MAKELEVEL && timed "$dir/time" timeout "$limit" "$@") \
+  # Compile in as many processes as the pool has free slots, up to the number the top asks for
+  jobs=$(sed -n 's/.*--build-jobs \([0-9]\+\).*/\1/p' <<<"$command")
+  take_slots $((${jobs:-1} - 1))
+  trap give_slots EXIT
+  args=("$@")
+  for index in "${!args[@]}"; do
+    [ "${args[index]}" = --build-jobs ] && args[index + 1]=$((1 + ${#tokens}))
+  done
+  echo "build: $top in Verilator, $((1 + ${#tokens})) compile jobs"
+  if (unset MAKEFLAGS MFLAGS MAKELEVEL && timed "$dir/time" timeout "$limit" "${args[@]}") \
     >"$dir/build.log" 2>&1 && [ -x "$binary" ]; then
     echo "$command" >"$dir/command"
     read -r wall cpu <"$dir/time"
     echo "build: $top in Verilator ($wall s, $cpu s CPU)"
   else
     echo "BUILD $top failed in Verilator, see $dir/build.log"
+    return 1
   fi
 }
 
