@@ -193,9 +193,11 @@ elab:
 FORMAL_JOBS := $(shell awk '!/^\#/ && NF { print $$1 }' dv/formal/jobs.txt)
 
 # CI runs each test once, on its first seed, in one simulator: the one a test names in
-# NAME_CI_SIMULATOR, else the simulator for the whole-design tops, whose Verilator builds are the
-# longest of all, else Verilator where the test runs there, for line and branch coverage
-CI_SIM_TOPS ?= tb_top tb_top_default tb_agents
+# NAME_CI_SIMULATOR, else the simulator for the default-build top, whose Verilator build is the
+# longest of all, and for the agents' top, which has one test, else Verilator where the test runs
+# there, for line and branch coverage and the cover points. The reduced-build top runs in Verilator,
+# because its build (938 s of CPU) and runs together cost less than its runs in the simulator.
+CI_SIM_TOPS ?= tb_top_default tb_agents
 ci_simulator = $(or $($(1)_CI_SIMULATOR),$(if $(filter $($(1)_TOP),$(CI_SIM_TOPS)),sim,$(if \
   $(filter verilator,$(call test_simulators,$(1))),verilator,sim)))
 ci_result = build/test/$(1)/$(call ci_simulator,$(1))/$(firstword $($(1)_SEEDS))/result

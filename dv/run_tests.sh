@@ -117,10 +117,13 @@ build_one() {
   take_slots $((${jobs:-1} - 1))
   trap give_slots EXIT
   args=("$@")
-  for index in "${!args[@]}"; do
-    [ "${args[index]}" = --build-jobs ] && args[index + 1]=$((1 + ${#tokens}))
-  done
-  echo "build: $top in Verilator, $((1 + ${#tokens})) compile jobs"
+  if [[ ${MAKEFLAGS:-} == *--jobserver-auth=* ]]; then
+    jobs=$((1 + ${#tokens}))
+    for index in "${!args[@]}"; do
+      [ "${args[index]}" = --build-jobs ] && args[index + 1]=$jobs
+    done
+  fi
+  echo "build: $top in Verilator, ${jobs:-1} compile jobs"
   if (unset MAKEFLAGS MFLAGS MAKELEVEL && timed "$dir/time" timeout "$limit" "${args[@]}") \
     >"$dir/build.log" 2>&1 && [ -x "$binary" ]; then
     echo "$command" >"$dir/command"

@@ -85,11 +85,26 @@ had not left, which a best-effort push-out may explain.
 | `syn/` | Timing constraints and the layout configuration |
 | `tools/` | The commands of the simulator, synthesis, layout and equivalence tools, with their versions |
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, `formal`,
-`coverage` and `mutants`. CI runs it through `.ci/run`. `make model` runs the Murphi
-protocol models, and `make synth` and `make pnr` run synthesis and the
-unit-by-unit layout. Regenerating the packet templates in `dv/tests/cases/`
-needs the Python package scapy.
+The test command is `make ci`, which CI runs through `.ci/run`. It runs lint and
+elaboration of every shipped build, the formal proofs, every registered test
+once, coverage and the mutants, in one pool of jobs sized from the cores that it
+may use (`nproc`). `make regress` runs the same checks with every seed of every
+test in each simulator that the test names, and is run outside CI before a
+release. `make test T="name ..."` runs the named tests on every seed in both
+simulators. `make model` runs the Murphi protocol models, and `make synth` and
+`make pnr` run synthesis and the unit-by-unit layout. Regenerating the packet
+templates in `dv/tests/cases/` needs the Python package scapy.
+
+| Tests | `make ci` | `make regress` |
+|---|---|---|
+| Unit benches (`dv/<unit>/`) | first seed, in Verilator, which gives the line and branch coverage | every seed, in the simulator and Verilator |
+| Unit tests of the control block at the top (`ctrl_top_*`, `ctrl_stats_top`) | first seed, in the simulator | every seed, in the simulator |
+| Top level, reduced build (`tb_top`) | first seed, in Verilator where the test runs there | every seed, in the simulator and Verilator where the test names both |
+| Top level, default build (`tb_top_default`), and the agents' test | first seed, in the simulator | every seed, in the simulator and Verilator where the test names both |
+| Top level at the other sizes (the tops `tb_top_if16`, `_ports4`, `_ports32`, `_flows1k`, `_flows16k`, `_rules64` and `_rules512`) | first seed, in the simulator | every seed, in the simulator |
+
+A test can name another simulator for CI (`NAME_CI_SIMULATOR`). A run that reaches its
+time limit, and a build that fails, fail the check even where the test is a known failure.
 
 ## Measured results
 
