@@ -156,11 +156,9 @@ Features not built yet
    * - Rate-exchange tables in RAM
      - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
        bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
-       arrays go into SRAM macros behind the wrappers. Two things stand in the way. The period
-       boundary writes every table in one cycle, so the sets sent and their bases would first
-       have to be written during the period, with the newest set kept in flip-flops. RAM
-       identifiers 0 to 63 are all taken and ``ECC_FIRST`` holds six bits of identifier, so new
-       RAMs also need a wider field in the control block.
+       arrays go into SRAM macros behind the wrappers. The period boundary writes every table
+       in one cycle, so the sets sent and their bases would first
+       have to be written during the period, with the newest set kept in flip-flops.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the

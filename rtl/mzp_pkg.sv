@@ -563,7 +563,8 @@ package mzp_pkg;
   localparam int unsigned NUM_TBL_OWN = 7;
 
   // RAM identifiers for error injection and the error collector
-  localparam int unsigned NUM_RAM_IDS = 64;
+  localparam int unsigned NUM_RAM_IDS = 128;
+  localparam int unsigned RAM_ERR_ADDR_W = 23;
   localparam int unsigned RAMID_REASM_BASE = 0;
   localparam int unsigned RAMID_BUFMGR_BASE = 8;
   localparam int unsigned RAMID_MEMPORT_BASE = 14;
@@ -576,6 +577,10 @@ package mzp_pkg;
   localparam int unsigned RAMID_FABSCHED_BASE = 54;
   localparam int unsigned RAMID_OSEG_BASE = 56;
   localparam int unsigned RAMID_STATS_BASE = 60;
+  localparam int unsigned RAMID_REASM_EXT_BASE = 64;
+  localparam int unsigned RAMID_QM_EXT_BASE = 68;
+  localparam int unsigned RAMID_LINESCHED_EXT_BASE = 72;
+  localparam int unsigned RAMID_FABSCHED_EXT_BASE = 80;
 
   // Interrupt status bits
   localparam int unsigned IRQ_INIT_DONE = 0;

@@ -105,15 +105,44 @@ ECC error collector
 ~~~~~~~~~~~~~~~~~~~
 
 Every RAM wrapper reports its errors on ``ram_err``, indexed by RAM
-identifier. For each identifier the collector keeps a corrected count and an
+identifier. There are 128 identifiers (``NUM_RAM_IDS``), and each unit takes a
+range from a base in the package:
+
+==========  ============================  ==========================================
+Range       Unit                          Base
+==========  ============================  ==========================================
+0 to 7      Reassembly                    ``RAMID_REASM_BASE``
+8 to 13     Buffer manager                ``RAMID_BUFMGR_BASE``
+14 to 15    Memory port                   ``RAMID_MEMPORT_BASE``
+16 to 25    Route lookup                  ``RAMID_ROUTE_BASE``
+26 to 31    Exact match                   ``RAMID_EXACT_BASE``
+32 to 37    General filter                ``RAMID_GFILTER_BASE``
+38 to 41    Resolution and replication    ``RAMID_RESOLVE_BASE``
+42 to 47    Queue manager                 ``RAMID_QM_BASE``
+48 to 53    Line scheduler                ``RAMID_LINESCHED_BASE``
+54 to 55    Fabric scheduler              ``RAMID_FABSCHED_BASE``
+56 to 59    Output segmentation           ``RAMID_OSEG_BASE``
+60 to 63    Statistics                    ``RAMID_STATS_BASE``
+64 to 67    Reassembly                    ``RAMID_REASM_EXT_BASE``
+68 to 71    Queue manager                 ``RAMID_QM_EXT_BASE``
+72 to 79    Line scheduler                ``RAMID_LINESCHED_EXT_BASE``
+80 to 87    Fabric scheduler              ``RAMID_FABSCHED_EXT_BASE``
+88 to 127   Free
+==========  ============================  ==========================================
+
+For each identifier the collector keeps a corrected count and an
 uncorrectable count in ``ECC_COUNT[n]``. Each count is 16 bits wide and stops at
 0xFFFF. An event appears in the counts and in ``IRQ_STATUS`` within three
-cycles.
+cycles, and in ``ECC_FIRST`` within four.
 
-``ECC_FIRST`` holds the RAM identifier, the address and the kind of the first
-error after reset or after its last clear. When several RAMs report in the same
-cycle, the lowest identifier is taken. Writing one to ``ECC_FIRST.VALID`` clears
-the register, and an error reported in the cycle of the clear is latched.
+``ECC_FIRST`` holds the RAM identifier, the word address and the kind of the
+first error after reset or after its last clear. The address field has 23 bits
+(``RAM_ERR_ADDR_W``), and every RAM wrapper asserts that its address fits.
+When several RAMs report in the same cycle, the lowest identifier is taken. The
+collector picks it in two steps, the lowest in each group of 16 identifiers and
+then the lowest group, with a register between them to meet the 80 MHz clock.
+Writing one to ``ECC_FIRST.VALID`` clears the register, and an error reported
+in the cycle of the clear is latched.
 
 Writing ``ECC_CLEAR`` with ``ONE`` set clears both counts of RAM ``RAM``, and
 with ``ALL`` set clears the counts of every RAM. An error reported in the cycle

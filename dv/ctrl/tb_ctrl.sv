@@ -453,6 +453,7 @@ module tb_ctrl;
     bit first_valid = 0;
     logic [31:0] data;
     int unsigned events;
+    int unsigned ecc_high_rams[3] = '{64, 90, 127};
     wait_run();
     for (int i = 0; i < NUM_RAM_IDS; i++) begin
       corr_model[i]   = 0;
@@ -469,12 +470,12 @@ module tb_ctrl;
         if ($urandom_range(0, 40) == 0) begin
           ram_err[i].valid  = 1'b1;
           ram_err[i].uncorr = ($urandom_range(0, 3) == 0);
-          ram_err[i].addr   = 24'($urandom);
+          ram_err[i].addr   = 24'(RAM_ERR_ADDR_W'($urandom));
           if (ram_err[i].uncorr) uncorr_model[i]++;
           else corr_model[i]++;
           if (!first_valid) begin
             first_valid = 1;
-            first_model = {1'b1, ram_err[i].uncorr, 6'(i), ram_err[i].addr};
+            first_model = {1'b1, ram_err[i].uncorr, 7'(i), ram_err[i].addr[RAM_ERR_ADDR_W-1:0]};
           end
         end
       end
@@ -511,12 +512,45 @@ module tb_ctrl;
     uncorr_model[17]++;
     corr_model[3]++;
     wait_cycles(3);
-    master.expect_read(ECC_FIRST, {1'b1, 1'b1, 6'd17, 24'h123456});
+    master.expect_read(ECC_FIRST, {1'b1, 1'b1, 7'd17, 23'h123456});
+
+    $display("ecc: first error above identifier 63");
+    master.expect_write(ECC_FIRST, 32'h8000_0000);
+    @(negedge clk);
+    ram_err[127] = '{valid: 1'b1, uncorr: 1'b1, addr: 24'h7FFFFF};
+    ram_err[90]  = '{valid: 1'b1, uncorr: 1'b0, addr: 24'h654321};
+    @(negedge clk);
+    ram_err = '0;
+    ram_err[64] = '{valid: 1'b1, uncorr: 1'b1, addr: 24'h000002};
+    @(negedge clk);
+    ram_err = '0;
+    uncorr_model[127]++;
+    corr_model[90]++;
+    uncorr_model[64]++;
+    wait_cycles(4);
+    master.expect_read(ECC_FIRST, {1'b1, 1'b0, 7'd90, 23'h654321});
+    foreach (ecc_high_rams[i]) begin
+      master.expect_read(ECC_COUNT + 16'(4 * ecc_high_rams[i]), {
+                         16'(uncorr_model[ecc_high_rams[i]]), 16'(corr_model[ecc_high_rams[i]])});
+    end
+    master.expect_write(ECC_FIRST, 32'h8000_0000);
+    wait_cycles(4);
+    master.expect_read(ECC_FIRST, 32'h0);
+    @(negedge clk);
+    ram_err[17] = '{valid: 1'b1, uncorr: 1'b1, addr: 24'h123456};
+    @(negedge clk);
+    ram_err = '0;
+    uncorr_model[17]++;
+    wait_cycles(4);
+    master.expect_read(ECC_FIRST, {1'b1, 1'b1, 7'd17, 23'h123456});
 
     $display("ecc: clearing one RAM and all RAMs");
     master.expect_write(ECC_CLEAR, 32'h100 | 32'd17);
     uncorr_model[17] = 0;
     corr_model[17]   = 0;
+    master.expect_write(ECC_CLEAR, 32'h100 | 32'd127);
+    uncorr_model[127] = 0;
+    corr_model[127]   = 0;
     for (int i = 0; i < NUM_RAM_IDS; i++) begin
       master.expect_read(ECC_COUNT + 16'(4 * i), {16'(uncorr_model[i]), 16'(corr_model[i])});
     end
@@ -525,7 +559,7 @@ module tb_ctrl;
       master.expect_read(ECC_COUNT + 16'(4 * i), 32'h0);
     end
     master.expect_write(ECC_CLEAR, 32'd17);
-    master.expect_read(ECC_FIRST, {1'b1, 1'b1, 6'd17, 24'h123456});
+    master.expect_read(ECC_FIRST, {1'b1, 1'b1, 7'd17, 23'h123456});
 
     $display("ecc: clear under continuous events");
     events = 0;

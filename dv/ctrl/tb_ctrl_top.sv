@@ -407,7 +407,7 @@ module tb_ctrl_top;
     for (int n = 0; n < 40; n++) begin
       logic [15:0] addr;
       do addr = 16'($urandom_range(0, 16'h0FFF)) & 16'hFFFC; while (reg_index(addr) >= 0);
-      if (n < 4) addr = (n == 0) ? 16'h0014 : (n == 1) ? 16'h0180 : (n == 2) ? 16'h0300 : 16'h0FFC;
+      if (n < 4) addr = (n == 0) ? 16'h0014 : (n == 1) ? 16'h0180 : (n == 2) ? 16'h0400 : 16'h0FFC;
       master.expect_read(addr, 32'h0, RESP_SLVERR);
       master.expect_write(addr, $urandom, RESP_SLVERR);
     end

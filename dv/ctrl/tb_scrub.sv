@@ -170,7 +170,7 @@ module tb_scrub;
     master.read_value(ECC_COUNT + 16'(4 * RAM_ID), data);
     check(data == 32'd4, $sformatf("ECC_COUNT of RAM %0d reads 0x%08h", RAM_ID, data));
     master.read_value(ECC_FIRST, data);
-    check(data == {1'b1, 1'b0, 6'(RAM_ID), 24'd0}, $sformatf("ECC_FIRST reads 0x%08h", data));
+    check(data == {1'b1, 1'b0, 7'(RAM_ID), 23'd0}, $sformatf("ECC_FIRST reads 0x%08h", data));
     $display("scrub: word %0d of %0d reached %0d cycles after run (%0.1f ms at 80 MHz), limit %0d",
              DEPTH - 1, DEPTH, found_cycle[DEPTH-1] - run_cycle,
              real'(found_cycle[DEPTH-1] - run_cycle) * 12.5e-6, COVER_LIMIT);

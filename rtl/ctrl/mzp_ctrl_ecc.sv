@@ -23,10 +23,15 @@ module mzp_ctrl_ecc #(
 
   localparam int unsigned OFFSET_W = 12;
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned ERR_ADDR_W = 24;
+  localparam int unsigned ERR_ADDR_W = RAM_ERR_ADDR_W;
   localparam int unsigned RAM_W = $clog2(NUM_RAMS);
   localparam int unsigned LEVELS = RAM_W;
   localparam int unsigned SLOTS = 1 << LEVELS;
+
+  // Pick tree levels before and after its register stage
+  localparam int unsigned GROUP_LEVELS = (LEVELS + 1) / 2;
+  localparam int unsigned GROUPS = SLOTS >> GROUP_LEVELS;
+  localparam int unsigned TOP_LEVELS = LEVELS - GROUP_LEVELS;
 
   // Register offsets
   localparam logic [OFFSET_W-1:0] REG_ECC_FIRST = 12'h050;
@@ -36,6 +41,8 @@ module mzp_ctrl_ecc #(
 
   // Field positions
   localparam int unsigned FIRST_VALID_BIT = 31;
+  localparam int unsigned FIRST_UNCORR_BIT = 30;
+  localparam int unsigned FIRST_RAM_LSB = ERR_ADDR_W;
   localparam int unsigned CLEAR_ONE_BIT = 8;
   localparam int unsigned CLEAR_ALL_BIT = 9;
 
@@ -59,7 +66,9 @@ module mzp_ctrl_ecc #(
   logic [RAM_W-1:0] count_index;
   logic [NUM_RAMS-1:0] clear;
   logic first_clear;
-  first_t pick[LEVELS+1][SLOTS];
+  first_t group_pick[GROUP_LEVELS+1][SLOTS];
+  first_t group_q[GROUPS];
+  first_t top_pick[TOP_LEVELS+1][GROUPS];
 
   assign offset = {csr_req.addr[OFFSET_W-1:2], 2'b00};
   assign write = csr_req.valid && csr_req.we;
@@ -74,8 +83,8 @@ module mzp_ctrl_ecc #(
       csr_rdata = {uncorr_count[count_index], corr_count[count_index]};
     end else if (offset == REG_ECC_FIRST) begin
       csr_rdata[FIRST_VALID_BIT] = first.valid;
-      csr_rdata[FIRST_VALID_BIT-1] = first.uncorr;
-      csr_rdata[24+:RAM_W] = first.ram;
+      csr_rdata[FIRST_UNCORR_BIT] = first.uncorr;
+      csr_rdata[FIRST_RAM_LSB+:RAM_W] = first.ram;
       csr_rdata[ERR_ADDR_W-1:0] = first.addr;
     end else if (offset != REG_ECC_CLEAR) begin
       csr_hit = 1'b0;
@@ -103,7 +112,7 @@ module mzp_ctrl_ecc #(
       for (int unsigned i = 0; i < NUM_RAMS; i++) begin
         err_valid[i]  <= ram_err[i].valid;
         err_uncorr[i] <= ram_err[i].uncorr;
-        err_addr[i]   <= ram_err[i].addr;
+        err_addr[i]   <= ram_err[i].addr[ERR_ADDR_W-1:0];
       end
     end
   end
@@ -126,22 +135,46 @@ module mzp_ctrl_ecc #(
     end
   end
 
-  // Pick the lowest RAM identifier with an event, by pairs
+  // Pick the lowest RAM identifier with an event in each group, by pairs
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      pick[0][s] = '0;
+      group_pick[0][s] = '0;
       if (s < NUM_RAMS) begin
-        pick[0][s].valid = err_valid[s];
-        pick[0][s].uncorr = err_uncorr[s];
-        pick[0][s].ram = RAM_W'(s);
-        pick[0][s].addr = err_addr[s];
+        group_pick[0][s].valid = err_valid[s];
+        group_pick[0][s].uncorr = err_uncorr[s];
+        group_pick[0][s].ram = RAM_W'(s);
+        group_pick[0][s].addr = err_addr[s];
       end
     end
-    for (int unsigned level = 1; level <= LEVELS; level++) begin
+    for (int unsigned level = 1; level <= GROUP_LEVELS; level++) begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        pick[level][s] = '0;
+        group_pick[level][s] = '0;
         if (s < (SLOTS >> level)) begin
-          pick[level][s] = pick[level-1][2*s].valid ? pick[level-1][2*s] : pick[level-1][2*s+1];
+          group_pick[level][s] = group_pick[level-1][2*s].valid ?
+              group_pick[level-1][2*s] : group_pick[level-1][2*s+1];
+        end
+      end
+    end
+  end
+
+  // Register the group winners, so that each cycle holds at most four levels of the tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned g = 0; g < GROUPS; g++) group_q[g] <= '0;
+    end else begin
+      for (int unsigned g = 0; g < GROUPS; g++) group_q[g] <= group_pick[GROUP_LEVELS][g];
+    end
+  end
+
+  // Pick the lowest group with an event
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) top_pick[0][g] = group_q[g];
+    for (int unsigned level = 1; level <= TOP_LEVELS; level++) begin
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        top_pick[level][g] = '0;
+        if (g < (GROUPS >> level)) begin
+          top_pick[level][g] = top_pick[level-1][2*g].valid ?
+              top_pick[level-1][2*g] : top_pick[level-1][2*g+1];
         end
       end
     end
@@ -152,7 +185,7 @@ module mzp_ctrl_ecc #(
     if (!rst_n) begin
       first <= '0;
     end else if (!first.valid || first_clear) begin
-      first <= pick[LEVELS][0].valid ? pick[LEVELS][0] : '0;
+      first <= top_pick[TOP_LEVELS][0].valid ? top_pick[TOP_LEVELS][0] : '0;
     end
   end
 
@@ -170,11 +203,15 @@ module mzp_ctrl_ecc #(
   // Assertions
   a_ram_count :
   assert property (@(posedge clk) NUM_RAMS >= 2 && NUM_RAMS <= SLOTS);
+  a_first_fields :
+  assert property (@(posedge clk) FIRST_RAM_LSB + RAM_W <= FIRST_UNCORR_BIT);
+  a_count_room :
+  assert property (@(posedge clk) 32'(REG_ECC_COUNT) + NUM_RAMS * 4 <= (1 << OFFSET_W));
   a_first_held :
   assert property (@(posedge clk) disable iff (!rst_n) first.valid && !first_clear |=> $stable(
       first
   ));
   a_first_is_event :
-  assert property (@(posedge clk) disable iff (!rst_n) !first.valid && |err_valid |=> first.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) |err_valid |=> ##1 first.valid);
 
 endmodule

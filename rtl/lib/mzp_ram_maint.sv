@@ -333,6 +333,8 @@ module mzp_ram_maint #(
   end
 
   // Assertions
+  a_error_report_fits :
+  assert property (@(posedge clk) AW <= RAM_ERR_ADDR_W && RAM_ID < NUM_RAM_IDS);
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(inj_rd_go && scrub_rd_go));
   a_one_write :
