@@ -204,7 +204,15 @@ Weaknesses
        the per-level boundary arrays of both banks.
    * - Verilator optimizer and the general filter
      - The filter's unit benches are built without Verilator's data-flow graph optimizer, which
-       loses boundary-level error reports. The top-level Verilator builds use the optimizer.
+       loses boundary-level error reports. With the optimizer, ``gfilter_ecc`` at 64 rules fails
+       seeds 4, 5, 7 and 8 and passes 1, 2, 3 and 6. The lost reports are those of the last
+       boundary level (fields 0 and 2). Lookups of the flipped word still answer with an error,
+       and the report never reaches the field's report merge. A probe that prints the level's
+       ``ram_err`` makes the report arrive. Feeding the merge from one driver per field, building
+       the memory's report as one expression, and turning off the optimizer's cycle breaking,
+       select push-down, or either of its passes before and after inlining changed nothing. The
+       cause is not found. The top-level Verilator builds use the optimizer, so a test there
+       could miss a report of the filter's last boundary level.
    * - Error reports sharing an identifier
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field
