@@ -210,9 +210,12 @@ Weaknesses
        and the report never reaches the field's report merge. A probe that prints the level's
        ``ram_err`` makes the report arrive. Feeding the merge from one driver per field, building
        the memory's report as one expression, and turning off the optimizer's cycle breaking,
-       select push-down, or either of its passes before and after inlining changed nothing. The
-       cause is not found. The top-level Verilator builds use the optimizer, so a test there
-       could miss a report of the filter's last boundary level.
+       select push-down, or either of its passes before and after inlining changed nothing.
+       Turning off its scoped pass (``-fno-dfg-scoped``) or its peephole rewrites
+       (``-fno-dfg-peephole``) alone makes seeds 4, 5 and 7 pass, which points at a rewrite of
+       the optimizer rather than at the RTL, but no reduced case has been made. The top-level
+       Verilator builds use the optimizer, so a test there could miss a report of the filter's
+       last boundary level.
    * - Error reports sharing an identifier
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field
