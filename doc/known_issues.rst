@@ -163,11 +163,9 @@ Features not built yet
    * - Rate-exchange tables in RAM
      - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
        bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
-       arrays go into SRAM macros behind the wrappers. Two things stand in the way. The period
-       boundary writes every table in one cycle, so the sets sent and their bases would first
-       have to be written during the period, with the newest set kept in flip-flops. RAM
-       identifiers 0 to 63 are all taken and ``ECC_FIRST`` holds six bits of identifier, so new
-       RAMs also need a wider field in the control block.
+       arrays go into SRAM macros behind the wrappers. The period boundary writes every table
+       in one cycle, so the sets sent and their bases would first
+       have to be written during the period, with the newest set kept in flip-flops.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
@@ -227,7 +225,18 @@ Weaknesses
        the per-level boundary arrays of both banks.
    * - Verilator optimizer and the general filter
      - The filter's unit benches are built without Verilator's data-flow graph optimizer, which
-       loses boundary-level error reports. The top-level Verilator builds use the optimizer.
+       loses boundary-level error reports. With the optimizer, ``gfilter_ecc`` at 64 rules fails
+       seeds 4, 5, 7 and 8 and passes 1, 2, 3 and 6. The lost reports are those of the last
+       boundary level (fields 0 and 2). Lookups of the flipped word still answer with an error,
+       and the report never reaches the field's report merge. A probe that prints the level's
+       ``ram_err`` makes the report arrive. Feeding the merge from one driver per field, building
+       the memory's report as one expression, and turning off the optimizer's cycle breaking,
+       select push-down, or either of its passes before and after inlining changed nothing.
+       Turning off its scoped pass (``-fno-dfg-scoped``) or its peephole rewrites
+       (``-fno-dfg-peephole``) alone makes seeds 4, 5 and 7 pass, which points at a rewrite of
+       the optimizer rather than at the RTL, but no reduced case has been made. The top-level
+       Verilator builds use the optimizer, so a test there could miss a report of the filter's
+       last boundary level.
    * - Error reports sharing an identifier
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field
