@@ -211,8 +211,8 @@ Weaknesses
      - The third packet of a reserved flow is kept in the queue state words, which every queue
        has in two copies, so that the RAM identifiers stay as they were. At the default build
        this adds 73 bits to each of 5,312 word pairs (about 0.78 Mbit with both copies), where
-       a RAM for the 4,096 flows alone would add about 0.30 Mbit. That needs RAM identifiers
-       past 63.
+       a RAM for the 4,096 flows alone would add about 0.30 Mbit. Identifiers 68 to 71 are now
+       reserved for such a RAM, which is not built yet.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight
