@@ -64,19 +64,25 @@ Failing tests
        where the test allows 1 to 8 for the flips it made. Whether a word that functional reads
        corrected before scrub wrote it back may be counted more than once, as the specification
        reads, or the count is wrong, is not settled. Seed 2 passed in the simulator.
-       With one-bit flips in every RAM under traffic, Verilator seed 4 sent copies of packets
-       from fabric stream 2.5 out of order in several flows (``make test
-       T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``), before the
-       queue manager answered in six cycles. The same run with no flips failed identically, so
-       the flips are not the cause. A trace showed line queue 2.19 taking three packets within
-       17 cycles, answering the first, then answering two dequeues empty while the other two
-       had not left, and later serving a newer packet ahead of them. The two never left, and
-       the chunks of one were handed out again. A best-effort push-out of both would explain
-       this, and whether the test's model expected one there is not checked, so it is not
-       settled whether the queue manager or the test is at fault. ``qm_samequeue_gap`` sweeps
-       enqueues and dequeues of one queue at every spacing from -8 to +8 cycles and passes.
-       Seed 4 on the current build had shown no order error by cycle 167,000 when that run
-       was stopped.
+       On the current build seed 4 passes in Verilator (307,127 cycles, 52,504 checks, every
+       copy out in order and every counter as predicted), and in the simulator every copy left
+       in order and the run failed only on the same RAM 3 count, with 10 corrected reads
+       (``make test T=top_ram_errors_corr top_ram_errors_corr_SEEDS=4``). The earlier failure
+       of seed 4, copies from fabric stream 2.5 out of order in best-effort queue 2.19 and
+       others on the build before the queue manager answered in six cycles, is the test's and
+       not the design's. A Verilator run of that build with a probe on the queue manager's
+       admission found every one of the 4,096 descriptors of the SMALL build queued from cycle
+       141,126 (``FREE_DESC`` 0, ``QUEUED_DESC`` 4,096), and arrivals discarded for the
+       descriptor reserve from then on, as the queue manager's admission rules require: at
+       least 200 by cycle 143,207, four of them to queue 2.19 (the first at cycle 141,248),
+       the rest mostly to VOQs. A discarded arrival is released at once, which is why its
+       chunks were handed out again. The first order error followed at cycle 141,687. The
+       test allows no loss in that phase and its model does not predict these discards, so it
+       reads them as packets out of order. On the current build no arrival of seed 4 is
+       discarded, since every copy leaves, but only because its timing differs. The test
+       must either keep its traffic
+       within the descriptors of the build or predict the discards (counted in statistics
+       counter 0x3A2).
 
 Missed targets
 --------------
@@ -106,7 +112,8 @@ Missed targets
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
        Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.09 ns, statistics by 0.19 ns, the
-       buffer manager by 0.26 ns and the queue manager by 0.30 ns. Exact match (0.17 ns),
+       buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
+       registers with the lengths held ahead for reserved flows). Exact match (0.17 ns),
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
@@ -192,6 +199,20 @@ Weaknesses
        the side that did not find it stays bad until that side's next slot of the queue, and an
        interface count word stays bad until the reset, so each read of it is counted again by
        the error collector (``top_ram_errors_qstate``).
+   * - Reserved-flow dequeues held behind arrivals
+     - The queue manager keeps a line dequeue of a reserved flow waiting while an arrival to
+       that flow is in its first three cycles or a join event of it has not left the line event
+       FIFO, so that the join reaches the scheduler ahead of the response. Whether an arrival
+       joins is known only in its fourth cycle, so every arrival holds the flow for three
+       cycles, and a join for at least seven. A flow whose arrivals come less than four cycles
+       apart is not dequeued until they space out, and the waiting request holds up every line
+       dequeue behind it. ``qm_flows`` checks the hold but measures no line-side throughput.
+   * - Third packet in every queue's state
+     - The third packet of a reserved flow is kept in the queue state words, which every queue
+       has in two copies, so that the RAM identifiers stay as they were. At the default build
+       this adds 73 bits to each of 5,312 word pairs (about 0.78 Mbit with both copies), where
+       a RAM for the 4,096 flows alone would add about 0.30 Mbit. Identifiers 68 to 71 are now
+       reserved for such a RAM, which is not built yet.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight

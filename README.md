@@ -70,9 +70,10 @@ line scheduler makes one decision per 8.9 cycles with weighted reserved flows
 against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
 formal proofs cover only the library FIFOs, the picker and the descriptor free
 list, layout has not been run on every unit, and CI takes longer than its aim.
-One ordering failure is not settled: on an earlier build one seed of the
-correctable-error test saw a line queue answer empty while two of its packets
-had not left, which a best-effort push-out may explain.
+The packets that one seed of the correctable-error test lost on an earlier
+build were arrivals that the queue manager discarded, as specified, when all
+4,096 descriptors of the reduced build were queued, which the test's model does
+not predict.
 
 ## Using it
 
