@@ -52,20 +52,43 @@ module mzp_linesched_shaper #(
   // Every interface is refreshed once per round, which leaves half the read slots to the window
   localparam int unsigned ROUND = 2 * NUM_IF;
   localparam int unsigned ROUND_W = $clog2(ROUND);
-  localparam int unsigned INC_W = RATE_W + ROUND_W - (RATE_FRAC - TOKEN_FRAC);
+
+  // Cycles since an interface's last update, at most one round
+  localparam int unsigned STAMP_W = ROUND_W + 1;
+  localparam int unsigned PROD_W = RATE_W + STAMP_W;
+  localparam int unsigned RESIDUE_W = RATE_FRAC - TOKEN_FRAC;
+  localparam int unsigned INC_W = PROD_W - RESIDUE_W;
 
   localparam logic signed [TOKEN_W-1:0] TOKEN_ZERO = '0;
 
   logic signed [NUM_IF-1:0][TOKEN_W-1:0] tokens;
+  logic [NUM_IF-1:0][STAMP_W-1:0] stamp;
+  logic [NUM_IF-1:0][RESIDUE_W-1:0] residue;
+  logic [NUM_IF-1:0] negative;
+  logic catch_valid;
+  logic [IF_IDX_W-1:0] catch_if;
+  logic [IF_IDX_W-1:0] catch_ptr;
+  logic catch_rd;
+  logic [PROD_W:0] sum;
+  logic [STAMP_W-1:0] now;
   logic [NUM_IF-1:0] shaper_on;
   logic [ROUND_W-1:0] phase;
   logic [IF_IDX_W:0] refresh_ptr;
   logic refresh_rd;
-  logic refresh_q;
+  logic update_rd;
+  logic [IF_IDX_W-1:0] update_if;
+  logic update_q;
+  logic [IF_IDX_W-1:0] update_if_q;
+  logic [STAMP_W-1:0] elapsed_q;
+  logic mul_q;
+  logic [IF_IDX_W-1:0] mul_if_q;
+  logic [STAMP_W-1:0] mul_elapsed_q;
+  shaper_par_t mul_par_q;
   logic apply_q;
   logic [IF_IDX_W-1:0] apply_if_q;
-  shaper_par_t apply_par_q;
-  logic [IF_IDX_W-1:0] refresh_if_q;
+  logic [BURST_W-1:0] apply_burst_q;
+  logic apply_enable_q;
+  logic [PROD_W-1:0] product_q;
   logic table_rd;
   logic table_rd_q;
   shaper_par_t rdata;
@@ -86,26 +109,91 @@ module mzp_linesched_shaper #(
   assign refresh_rd = run && !phase[0] && (32'(refresh_ptr) < NUM_IF);
   assign turn_par = rdata;
 
+  // Visit the interfaces with negative tokens in the odd cycles that turns and table reads leave,
+  // so that one becomes eligible soon after its tokens allow and not only at its refresh
+  always_comb begin
+    for (int i = 0; i < NUM_IF; i++) negative[i] = shaper_on[i] && tokens[i][TOKEN_W-1];
+  end
+
+  mzp_rr_pick #(
+      .N(NUM_IF)
+  ) u_catch_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (negative),
+      .mask      ({NUM_IF{1'b1}}),
+      .ptr       (catch_ptr),
+      .pick_valid(catch_valid),
+      .pick      (catch_if)
+  );
+
+  assign catch_rd = turn_slot && !turn_rd && !table_rd && catch_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) catch_ptr <= IF_IDX_W'(NUM_IF - 1);
+    else if (catch_rd) catch_ptr <= catch_if;
+  end
+
+  // Bring an interface up to date when the refresh, the start of a turn or a catch-up visits it
+  assign update_rd = refresh_rd || turn_rd || catch_rd;
+  always_comb begin
+    update_if = refresh_ptr[IF_IDX_W-1:0];
+    if (turn_rd) update_if = turn_iface;
+    else if (catch_rd) update_if = catch_if;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase <= '0;
+      now <= '0;
       refresh_ptr <= '0;
-      refresh_q <= 1'b0;
-      refresh_if_q <= '0;
+      update_q <= 1'b0;
+      update_if_q <= '0;
+      elapsed_q <= '0;
+      mul_q <= 1'b0;
+      mul_if_q <= '0;
+      mul_elapsed_q <= '0;
+      mul_par_q <= '0;
       apply_q <= 1'b0;
       apply_if_q <= '0;
-      apply_par_q <= '0;
+      apply_burst_q <= '0;
+      apply_enable_q <= 1'b0;
+      product_q <= '0;
       table_rd_q <= 1'b0;
     end else begin
-      refresh_q <= refresh_rd;
-      refresh_if_q <= refresh_ptr[IF_IDX_W-1:0];
-      apply_q <= refresh_q;
-      apply_if_q <= refresh_if_q;
-      if (refresh_q) apply_par_q <= rdata;
+      // Take the cycles since the last visit, and restart the count
+      update_q <= update_rd;
+      update_if_q <= update_if;
+      elapsed_q <= now - stamp[update_if];
+
+      // Register the rate read for the visit
+      mul_q <= update_q;
+      mul_if_q <= update_if_q;
+      mul_elapsed_q <= elapsed_q;
+      if (update_q) mul_par_q <= rdata;
+
+      // Multiply the cycles by the rate
+      apply_q <= mul_q;
+      apply_if_q <= mul_if_q;
+      apply_burst_q <= mul_par_q.burst;
+      apply_enable_q <= mul_par_q.enable;
+      product_q <= PROD_W'(mul_elapsed_q) * PROD_W'(mul_par_q.rate);
+
       table_rd_q <= table_rd;
-      if (run) phase <= phase + 1'b1;
+      if (run) begin
+        phase <= phase + 1'b1;
+        now   <= now + 1'b1;
+      end
       if (run && phase == '1) refresh_ptr <= '0;
       else if (refresh_rd) refresh_ptr <= refresh_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp <= '0;
+    end else if (update_rd) begin
+      stamp[update_if] <= now;
     end
   end
 
@@ -113,21 +201,22 @@ module mzp_linesched_shaper #(
   assign par_rd_data = rdata;
   assign par_rd_uncorr = table_rd_q && rd_uncorr;
 
-  // Add one round of rate, capped at the burst
-  // Register the word read for the refresh before it is added
-  assign increment = INC_W'({apply_par_q.rate, ROUND_W'(0)} >> (RATE_FRAC - TOKEN_FRAC));
+  // Add the tokens of the cycles elapsed, capped at the burst. The bits below the token's
+  // resolution are kept for the next visit, so that frequent visits lose nothing.
+  assign sum = (PROD_W + 1)'(product_q) + (PROD_W + 1)'(residue[apply_if_q]);
+  assign increment = INC_W'(sum >> RESIDUE_W);
   assign refilled = (TOKEN_W + 1)'($signed(
       tokens[apply_if_q]
   )) + (TOKEN_W + 1)'($signed(
       {1'b0, increment}
   ));
-  assign cap = $signed({2'b00, apply_par_q.burst, TOKEN_FRAC'(0)});
+  assign cap = $signed({2'b00, apply_burst_q, TOKEN_FRAC'(0)});
 
   // Refresh one bucket and charge another, or both on one bucket
   always_comb begin
     logic signed [TOKEN_W-1:0] change;
     refresh_next = tokens[apply_if_q];
-    if (!apply_par_q.enable) refresh_next = TOKEN_ZERO;
+    if (!apply_enable_q) refresh_next = TOKEN_ZERO;
     else if (refilled > cap) refresh_next = TOKEN_W'(cap);
     else refresh_next = TOKEN_W'(refilled);
     change = '0;
@@ -140,8 +229,10 @@ module mzp_linesched_shaper #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_IF; i++) tokens[i] <= TOKEN_ZERO;
+      residue <= '0;
     end else begin
       if (apply_q) tokens[apply_if_q] <= refresh_next;
+      if (apply_q) residue[apply_if_q] <= apply_enable_q ? sum[RESIDUE_W-1:0] : '0;
       if ((charge_valid || refund_valid) && shaper_on[charge_iface]) begin
         tokens[charge_iface] <= charged_next;
       end
@@ -170,8 +261,8 @@ module mzp_linesched_shaper #(
       .wr_en      (par_wr_en),
       .wr_addr    (par_wr_addr),
       .wr_data    (par_wr_data),
-      .rd_en      (table_rd || refresh_rd || turn_rd),
-      .rd_addr    (turn_rd ? turn_iface : (table_rd ? par_rd_addr : refresh_ptr[IF_IDX_W-1:0])),
+      .rd_en      (table_rd || update_rd),
+      .rd_addr    (table_rd ? par_rd_addr : update_if),
       .rvalid     (unused_rvalid),
       .rdata      (rdata),
       .rerr_corr  (unused_corr),
@@ -187,5 +278,11 @@ module mzp_linesched_shaper #(
   a_refresh_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       run && phase == '1 |-> 32'(refresh_ptr) == NUM_IF);
+  a_visit_within_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_rd |-> 32'(STAMP_W'(now - stamp[update_if])) <= ROUND);
+  a_visits_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(refresh_rd && (turn_rd || catch_rd)) && !(catch_rd && (turn_rd || table_rd)));
 
 endmodule
