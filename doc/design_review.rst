@@ -351,3 +351,93 @@ open unless a fix is named.
      - Minor
      - The top-level environment takes the pool size from one constant (20).
      - Every top-level traffic test's rest check.
+
+Review of the pipelined line scheduler calendar
+-----------------------------------------------
+
+The pipelined calendar, the lengths held ahead and the shaper visits were
+specified in the line scheduler's section "Pipelined calendar" before any
+RTL was written for them. No reviewer outside the design could be started
+for this change, so the designer worked the concrete cases below alone,
+against the requirements and that section. This is not an independent
+review. The covering tests are in the unit testbench, and those that the
+present calendar fails are listed in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - One interface at 10 Gb/s whose clients each sit alone in their
+       bucket. A pop that must wait until the previous pop's reinsert is
+       placed waits for the flow word, the product and the placement, five
+       cycles per decision against 4.1.
+     - Major
+     - Each calendar entry carries the bucket number of the flow's next
+       tag, so a pop learns where its reinsert lands when it reads the
+       head, and the next pop may take a later bucket when the reinsert
+       lands at or past it.
+     - ``linesched_decision_one_if``: 64 flows spread 1,000:1 and the
+       weighted aggregate on one interface, 64-byte packets.
+   * - A lone flow popped every four cycles against a six-cycle answer is
+       popped a third time with two dequeues in flight. Three lengths are
+       held, so its next length is not known and its reinsert has no tag.
+     - Major
+     - The flow leaves the calendar and goes back with ``F + L *
+       inv_weight`` when a response or a join event brings the length. At
+       most two other clients are popped meanwhile, which the two packets
+       of the jitter bound already cover.
+     - ``linesched_popped_again``: every tag against exact SCFQ, and at
+       least two dequeues of the flow in flight at once.
+   * - A pop and the append of a response's ``ahead_len`` meet on one flow
+       in one cycle. Two read-modify-writes of the lengths store lose one
+       of them, and every later tag of the flow is made from the wrong
+       length.
+     - Major
+     - The store takes one operation per cycle, forwards a word still being
+       written, and applies a pop before an append of the same cycle.
+     - Tag checks of ``linesched_popped_again`` and
+       ``linesched_drain_in_flight``. A bench case that forces the meeting
+       is not written yet.
+   * - A queue empties with two dequeues of its flow in flight and a packet
+       arrives before they answer. The specification did not say whether
+       the flow continues from ``F`` or starts again from ``max(F, V)``.
+     - Minor
+     - An event with ``join_valid`` clear means that the queue manager's
+       queue was empty, so the flow starts again from ``max(F, V)``. A join
+       event means that it never emptied, so it continues from ``F``.
+     - ``linesched_drain_in_flight``: every tag against exact SCFQ, and the
+       queue empty with two dequeues in flight at least 20 times.
+   * - The 63 light flows sit in the second half of level 0, 31 spans
+       ahead, when the idle heavy flow becomes backlogged five spans ahead.
+       Its span lies between the two halves, so with the halves alone it
+       would be served after all 63.
+     - Major
+     - The earliest occupied span is served next. When its moves are
+       late, the pop takes the earliest client of its level-1 bucket in
+       list order, and the jitter bound widens to one span for those pops.
+     - ``linesched_light63`` covers the flows without the heavy flow's
+       activation. The case with the activation is not written yet.
+   * - A flushed queue leaves its flow in the calendar with no lengths, and
+       a reinsert of it would need a length that does not exist.
+     - Minor
+     - A pop of a flow whose count is zero sends no dequeue and drops the
+       flow.
+     - ``linesched_flush``.
+   * - A rate written to the shaper table between two visits applies to the
+       cycles since the earlier one, up to one refresh round at the new
+       rate.
+     - Minor
+     - Stated in the specification.
+     - None.
+   * - Tags wrap past 2^40 and span numbers past 2^12 while clients are in
+       both halves of level 0.
+     - Minor
+     - Tags, bucket numbers and span numbers are compared modulo their
+       width, with every client within 2^17 buckets of the cursor.
+     - ``linesched_tag_wrap``: four flows whose tags wrap more than 20
+       times, every tag and departure checked. Span wrap needs the new
+       calendar.

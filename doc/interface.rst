@@ -603,7 +603,7 @@ Reassembly                 Resolution                  ``mzp_hdr_rec_t``       C
 Resolution                 Route lookup                ``mzp_route_req_t``     Responses ``mzp_route_rsp_t`` in any order, by tag
 Resolution                 Buffer manager              ``mzp_count_wr_t``      Accepted into the count and release pipeline before the first copy is enqueued
 Resolution                 Queue manager               ``mzp_enq_t``           One per copy
-Queue manager              Line scheduler              ``mzp_qevent_t``        Flow, best-effort and processor queues, in the order the changes happened
+Queue manager              Line scheduler              ``mzp_qevent_t``        Flow, best-effort and processor queues, in the order the changes happened. A reserved-flow queue's events and dequeue responses in the order that they were applied
 Queue manager              Fabric scheduler            ``mzp_qevent_t``        VOQs
 Schedulers                 Queue manager               ``mzp_deq_req_t``       Response ``mzp_deq_rsp_t`` in request order per scheduler
 Schedulers                 Output segmentation         ``mzp_seg_cmd_t``       Line, fabric and processor streams

@@ -27,10 +27,34 @@ Failing tests
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.83 cycles (8.94 in Verilator) against 4.1. Each
+       scheduler makes one decision per 8.63 cycles against 4.1 (simulator, with the queue
+       manager's join events in the stand-in, ``make test T=linesched_decision_weighted``). Each
        reserved packet needs a calendar pop and a reinsert, the calendar carries out one command
-       at a time and is busy in about 90% of the cycles, and a pop behind a flow in flight waits
-       for that flow's dequeue response.
+       at a time, and a popped flow stays out of the calendar until its dequeue response
+       returns. The pipelined calendar that fixes this is specified but not built.
+   * - ``linesched_decision_one_if``
+     - One interface with 64 reserved flows spread 1,000:1 and its weighted aggregate, all
+       64-byte packets: 7.60 cycles per decision against 4.1 (simulator), for the same reason.
+   * - ``linesched_light63``
+     - 63 equal light flows whose tags move 31 spans per packet, beside one idle heavy flow:
+       10.58 cycles per decision against 4.1 (simulator), for the same reason.
+   * - ``linesched_popped_again``
+     - The present calendar never pops a flow again before its dequeue has answered, so a lone
+       reserved flow of 64-byte packets sends one packet in 25 cycles (201 in 5,000). Every
+       tag matched exact SCFQ.
+   * - ``linesched_drain_in_flight``
+     - For the same reason the flow's queue never empties with two of its dequeues in flight.
+       All 727 tags matched exact SCFQ.
+   * - ``linesched_reserved``
+     - With each flow's packet lengths drawn from a generator of its own, flow 0 ends the
+       200,000-cycle window 1,839 bytes past its reservation, 1.226 of the allowance
+       (simulator, seed 1). Exact SCFQ on the same service (the same packets in exact tag
+       order, with the interface's bytes at the window's ends taken from the departure log)
+       gives every flow the same bytes as the unit, so the miss is SCFQ's: a flow can lag its
+       GPS service by its share of one maximum packet of every other client, up to 11,300
+       bytes for flow 0 against an allowance of 1,500. Exact SCFQ on a fluid server at the
+       interface rate reaches 0.815 on the same arrivals. ``linesched_reserved_busy`` passes at
+       0.672 on the same arrivals.
    * - ``top_full_line_65``
      - The same at 65 bytes: line output 5.71 Gb/s of 10 (simulator, seed 1). The fabric output
        passes its check at 9.56 Gb/s, with its last packet 710 cycles after the last input.
@@ -46,18 +70,6 @@ Failing tests
        1.015. SCFQ can leave a flow behind its GPS service by its share of one maximum packet of
        every other flow, so the specified algorithm does not hold the target over every window
        either, and the design stays within the specification's jitter bound.
-   * - ``top_sched_shaper``
-     - A shaped interface of best-effort traffic holds its next decision until its bucket
-       covers the best-effort packets not yet charged, each counted at the longest length that
-       the interface has returned. At 4 Mb/s and 100 Mb/s the error stays within 0.09 of the
-       allowed 0.05% plus one packet. At 5 Gb/s with packets of 64 to 1,500 bytes the interface
-       ended the window of 99,447 cycles 2,580 bytes ahead of its rate (1.35 of the allowance),
-       and 2,880 bytes ahead at the worst departure (1.51), in the simulator on seed 1. That is
-       inside the specification's one packet and one refresh round of tokens (1,520 and 4,000
-       bytes at 5 Gb/s), but the requirement's allowance leaves no room for a refresh round
-       over so short a window. An earlier run that took the last returned length gave 1.54 and
-       2.51, and taking the next head's length from responses as well left both figures as they
-       were.
    * - ``top_ram_errors_corr``
      - In the last full run seed 1 failed in both simulators and seed 2 in Verilator at rest:
        reassembly's fabric slots and staging RAM (RAM 3) counted 9 or 10 corrected reads
@@ -93,10 +105,11 @@ Missed targets
        meet it.
    * - Line scheduler decisions with weighted reserved flows
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
-       best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
-       ``linesched_decision_weighted`` gives 8.83 cycles per decision (see above). The fix needs
-       the length of the packet behind the new head in the dequeue response and a calendar that
-       overlaps the commands of different interfaces.
+       best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop,
+       and ``linesched_be_one_queue`` meets it at 2.78. With reserved flows served, the unit
+       makes one decision per 7.60 to 10.58 cycles (see the failing tests above). The fix, a
+       pipelined calendar with the lengths held ahead, is specified in the line scheduler's
+       section "Pipelined calendar" and not built.
    * - 80 MHz at the slow corner, margins
      - Met, with little to spare. The whole block meets 80 MHz by 0.024 ns by the layout
        estimate of ``make synth`` (2,035,368 cells, 352,991 registers), since the queue
@@ -161,6 +174,14 @@ Features not built yet
        have to be written during the period, with the newest set kept in flip-flops. RAM
        identifiers 0 to 63 are all taken and ``ECC_FIRST`` holds six bits of identifier, so new
        RAMs also need a wider field in the control block.
+   * - Pipelined line scheduler calendar
+     - Specified (line scheduler, "Pipelined calendar") and reviewed by its designer alone, not
+       built. The queue manager's join events and lengths ahead are in the unit's testbench
+       stand-in, and the present calendar ignores them. The lengths store needs RAM identifier
+       72, which elaborates outside the unit testbench only once the control block's identifier
+       field is widened. The bench tests for two commands on one bucket in consecutive cycles
+       and for a span move under back-to-back pops need the new calendar's stages and are not
+       written.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the

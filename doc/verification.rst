@@ -548,13 +548,11 @@ Test                           Result
                                the same window. The interface sent 0.14% above its
                                shaped rate over the window. Verilator passes (0.67, with
                                exact SCFQ at 1.07 on its arrivals)
-``top_sched_shaper``           Fails (known). In the simulator the error over the window
-                               was 0.008 of the allowance at 4 Mb/s, 0.032 at 100 Mb/s
-                               and 1.352 (2,580 bytes) at 5 Gb/s, and at single
-                               departures 0.019, 0.086 and 1.509. The 5 Gb/s figure is
-                               inside the specification's one packet and one refresh
-                               round of tokens. Not run in Verilator since the hold
-                               estimate changed
+``top_sched_shaper``           Passes in the simulator since the shaper tokens are brought
+                               up to date at every visit. The error over the window was
+                               0.001 of the allowance at 4 Mb/s, 0.005 at 100 Mb/s and
+                               0.029 (56 bytes) at 5 Gb/s, and at single departures 0.002,
+                               0.005 and 0.222. Not run in Verilator since then
 ``top_sched_window``           Passes, also in Verilator. Three packets at the window, then 4, 6, 9 and 10
                                sent as the credits came in, with ``PROC_OUTSTANDING`` at
                                3 until the queue ran out, then 1 and 0, and five excess

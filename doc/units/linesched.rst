@@ -52,41 +52,50 @@ the bucket runs dry. Interfaces without a shaper, and every interface while
 Shapers
 ~~~~~~~
 
-Each interface has a token bucket in bytes with 20 fractional bits. Tokens
-are added in turn, one interface in every even cycle, so that every
-interface is refreshed once in each round of ``2 * CFG.num_if`` cycles (512
-at the default build). The odd cycles go to the start of a turn and to the
-table window. A refresh
-adds ``rate * 2 * CFG.num_if`` and caps the bucket at the burst limit. Every
+Each interface has a token bucket in bytes with 20 fractional bits, and every
 packet sent on the line is charged with its length plus the interface's
-framing overhead. A reserved flow's packet is charged when it is popped, with
-the head length that its tag was made from, and is given back if its dequeue
-returns ``err``. A best-effort packet is charged when its dequeue response
-returns, because its length is not known before. An interface with negative
-tokens is not served, and a shaper that is off never holds an interface back.
+framing overhead. The tokens are brought up to date whenever the interface is
+visited: by the refresh, which visits one interface in every even cycle so
+that each is visited once in a round of ``2 * CFG.num_if`` cycles (512 at the
+default build), and by the start of each of its turns, in an odd cycle. A
+visit adds the cycles elapsed since the interface's last visit times its rate
+and caps the bucket at the burst limit. The cycles are counted from a stamp
+per interface, and the product comes from a multiplier with a register on
+each side, so the tokens are written three cycles after the visit reads the
+shaper word. The odd cycles that no turn takes go to the table window.
 
-The burst limit must be at least one round's worth of tokens plus one maximum
-packet, or the cap throws tokens away and the interface runs below its rate.
-At 10 Gb/s and the default build that is 8,000 plus 9,216 bytes.
+A reserved flow's packet is charged when it is popped, with the head length
+that its tag was made from, and is given back if its dequeue returns ``err``.
+A best-effort packet is charged when its dequeue response returns, because
+its length is not known before. An interface with negative tokens is not
+served, and a shaper that is off never holds an interface back.
 
-The long-run rate is exact to the resolution of the rate field (2^-28 bytes
-per cycle). A best-effort packet is charged only when its response returns,
-so while best-effort packets of a shaped interface are uncharged, the
-scheduler makes no further decision on that interface unless its bucket
-covers every one of them. Each is counted at the longest best-effort length
-that the interface has seen since reset (9,216 bytes before the first) plus
-the framing overhead. A length is seen when a response returns it, and a
-cycle after a response names it as the next packet of its queue. Measured
-from its first departure, a shaped interface then runs ahead of its rate by
-at most one packet and the tokens of one refresh round, with best-effort
-packets of any mix of lengths, and reserved traffic the same, once it has
-seen its longest best-effort packet. Before that, each packet in flight that
-is longer than every length seen is counted short by the difference, so the
-interface can run further ahead by up to five such differences (three
-dequeues in flight and two waiting for the port). Note that an interface
-that has sent one long best-effort packet keeps counting its short ones at
-that length, so at a high rate with short packets it can fall below its rate
-while it waits for their responses.
+The tokens between visits can only lag the exact count, so a shaped
+interface runs ahead of its rate by at most one packet and the rounding of
+the rate field (2^-28 bytes per cycle), measured from the first time that its
+bucket runs negative. Each visit drops the product's bits below 2^-20 bytes,
+which loses less than 2^-20 bytes per visit. A burst limit of one maximum
+packet is enough: at 10 Gb/s an interface gathers 8,000 bytes in the longest
+gap between visits at the default build, less than a maximum packet. Quanta
+taken from the rates (``LINE_ROUND``) must still stay below the burst limit,
+because the tokens of a whole round are gathered while the other interfaces
+take their turns. A rate written to the table applies from the interface's
+last visit, so up to one refresh round is counted at the new rate.
+
+A best-effort packet is charged only when its response returns, so while
+best-effort packets of a shaped interface are uncharged, the scheduler makes
+no further decision on that interface unless its bucket covers every one of
+them. Each is counted at the longest best-effort length that the interface
+has seen since reset (9,216 bytes before the first) plus the framing
+overhead. A length is seen when a response returns it, and a cycle after a
+response names it as the next packet of its queue. Before an interface has
+seen its longest packet, each packet in flight that is longer than every
+length seen is counted short by the difference, so the interface can run
+further ahead by up to five such differences (three dequeues in flight and
+two waiting for the port). Note that an interface that has sent one long
+best-effort packet keeps counting its short ones at that length, so at a high
+rate with short packets it can fall below its rate while it waits for their
+responses.
 
 Fair queueing
 ~~~~~~~~~~~~~
@@ -225,6 +234,154 @@ With ``N`` clients whose ``1/inv_weight`` add up to ``S``, this is at most
 In the reserved-flow test (``w = 2^17``, 64 flows, 1,500-byte packets,
 2.5 Gb/s) the bound is 25,400 cycles (318 us).
 
+Exact SCFQ itself does not hold the reserved-flow target (0.5% of each
+reservation or one maximum packet over 200,000 cycles) over every window.
+SCFQ can leave a flow behind its GPS service by one of its own packets plus
+its share of one maximum packet of every other backlogged client. For the
+fastest flow of the reserved-flow test (a share of 0.104 beside 63 other
+flows of 1,500-byte packets) that is up to 11,300 bytes, against an
+allowance of 1,500. The bytes that a flow sends in a window differ from its
+reservation by the change of this lag between the window's ends, so on an
+unlucky window exact SCFQ on the same arrivals misses the allowance too. The
+testbench therefore reports exact SCFQ's figure on the same window beside the
+design's.
+
+Pipelined calendar
+~~~~~~~~~~~~~~~~~~
+
+The calendar above carries out one command at a time and waits for a
+reserved flow's dequeue response before the flow goes back, which gives one
+decision per 8.8 cycles with weighted reserved flows against the 4.1 that
+64-byte packets at 10 Gb/s need. This section specifies the calendar that
+replaces it. It is not in the RTL yet (see the known-issues list), and the
+figures under Throughput are those of the present calendar.
+
+Lengths held ahead
+^^^^^^^^^^^^^^^^^^
+
+The scheduler keeps up to three packet lengths of every reserved flow in a
+lengths store (4K words of three 14-bit lengths and a 2-bit count, behind a
+RAM wrapper, RAM identifier 72). The lengths are those of the first packets
+of the flow's queue that the scheduler has not popped yet, in queue order.
+Each packet's length arrives exactly once, and the store appends it:
+
+=========================================================  ======================================
+Source                                                     Length appended
+=========================================================  ======================================
+Event with ``nonempty`` set and ``join_valid`` clear       ``head_len`` (the queue was empty)
+Event with ``join_valid`` set                              ``join_len`` (the queue holds 2 or 3)
+Dequeue response with ``ahead_valid`` set                  ``ahead_len`` (the third packet)
+=========================================================  ======================================
+
+A pop takes the first length off. Because the queue manager delivers a
+queue's events and responses in the order in which it applied them, a flow
+with ``k`` dequeues in flight holds the lengths of its first ``3 - k``
+unpopped packets, or of all of them when fewer are queued. A flow popped
+with at most one dequeue already in flight therefore always holds the length
+of its next packet when it has one. An event that empties a queue
+(``nonempty`` clear) clears its count. The store takes one operation per
+cycle, and an operation on a flow whose word is still being written takes
+the written word by forwarding. A pop and an append of one flow in one
+cycle are applied pop first.
+
+Decisions
+^^^^^^^^^
+
+A popped reserved flow goes back into the calendar in the same pass with the
+tag ``F + L2 * inv_weight``, where ``F`` is its popped tag and ``L2`` the
+second length in its store. The dequeue is sent at once, and no decision
+waits for a response. A flow that holds no second length leaves the
+calendar. If its queue holds more packets, the next length reaches it by a
+response or a join event, and the flow then goes back with ``F + L *
+inv_weight``, because it never stopped being backlogged. An event with
+``nonempty`` set and ``join_valid`` clear brings a flow back with
+``max(F, V) + L * inv_weight``, as today. A pop of a flow whose count is
+zero, which only a flushed queue gives, sends no dequeue and drops the flow
+from the calendar.
+
+A flow that leaves with a packet still queued does so only when it was
+popped with two dequeues in flight. It is out of the calendar for at most
+one answer time of the queue manager, and at most two other clients are
+popped meanwhile. This is the same allowance as the two packets that the
+jitter bound gives today for pops during a flow's dequeue in flight, so the
+bound keeps its form, and the floor rule and its comparison modulo ``2^18``
+are removed. The best-effort aggregate keeps its rules. It goes back at once
+after a pop with its returned bytes charged, and can have up to three
+dequeues in flight.
+
+Each calendar entry also carries the bucket number of the flow's next tag,
+``F + L2 * inv_weight``, computed when the flow is placed if the store holds
+its second length (a second multiplier stage), and marked unknown otherwise.
+A pop therefore learns where its reinsert lands when it reads the bucket's
+head, without waiting for the product.
+
+Commands and stages
+^^^^^^^^^^^^^^^^^^^
+
+The calendar takes one command per cycle: a pop, an insert (an activation or
+a reinsert), a move or an advance of the virtual time. Each passes four
+stages.
+
+=====  ===============================================================================================
+Stage  Work
+=====  ===============================================================================================
+C0     Interface word from its RAM, or from a later stage by forwarding. A pop finds the first
+       occupied level-0 bucket, and an insert places its bucket number under the cursor.
+C1     Head RAM read of the bucket. An insert sets the bucket's occupancy bit.
+C2     The head is registered. A pop reads the client's flow word, lengths and parameters.
+C3     A pop writes the bucket's new head and clears the occupancy bit when the client was the
+       last. An insert writes its flow word (tag, link to the old head) and the head.
+=====  ===============================================================================================
+
+Commands of different interfaces overlap freely. Two commands of one
+interface follow these rules, and everything else between them is forwarded
+from the later stages:
+
+* A pop is accepted two cycles after the previous pop of its interface when
+  both take the same bucket, and takes the earlier pop's link as its client.
+* A pop may take a later bucket than a pop in flight only when that pop's
+  reinsert is known to land at or past it, from the bucket number of the next
+  tag. Otherwise it waits until the reinsert has been placed.
+* An insert into a bucket that a pop in flight is taking takes that pop's
+  link as its own next, and its head write replaces the pop's.
+* A pop never clears an occupancy bit that an insert of a later command has
+  set.
+
+A decision costs a pop and a reinsert, and at most two moves, so the four
+command slots of a 4.1-cycle decision cover it on one interface, and
+activations take the slots that decisions leave.
+
+Background moves
+^^^^^^^^^^^^^^^^
+
+Level 0 holds 128 buckets in two halves, each covering one span of 64
+buckets: the current span and the next occupied one. An insert into either
+span goes straight to level 0, and only tags further ahead go to levels 1
+and 2. When the current span runs dry, the other half becomes current at
+once, and the half set free takes the next occupied span after it. Its
+clients are moved down from level 1 (or from level 2 through level 1) one
+per free command slot while the current span is served.
+
+An insert into a span that lies between the current span and the other half's
+span goes to level 1. When the current span runs dry, the earliest occupied
+span is served next, and if that span's moves are not done, the pop takes the
+earliest client of that span's level-1 bucket in list order. Clients of one
+span are then popped in any order, so the error of such a pop is one span
+(``64 * w``) instead of one bucket. With 63 equal light flows reinserted many
+spans ahead, the first reinsert sets the free half to their span and the rest
+go straight to level 0, so no moves are needed.
+
+Tags, bucket numbers and span numbers are compared modulo their width, and
+every client must stay within ``2^17`` buckets of the cursor, as today.
+
+Jitter bound of the pipelined calendar
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A pop that takes a client of a span whose moves are late widens ``w`` in the
+bound above to ``64 * w`` for the packets popped from that span. Every other
+pop keeps the bound, with the two packets of ``2 * L_max`` now also covering
+the pops made while a flow is out of the calendar for its next length.
+
 Processor port
 ~~~~~~~~~~~~~~
 
@@ -313,7 +470,10 @@ Port                     Direction  Payload                 Rule
 =======================  =========  ======================  =======================================================
 
 Every input ready is low and no dequeue is sent while ``run`` is low. Events
-are taken only in cycles without a dequeue response. A command carries the
+are taken only in cycles without a dequeue response. An event with
+``join_valid`` set tells of a packet that joined a backlogged reserved-flow
+queue. The present calendar takes it and does nothing with it, and
+``ahead_valid`` and ``ahead_len`` of responses are not used either. A command carries the
 response's ``desc`` and ``qid``, with ``resume`` and ``burst_last`` clear,
 and commands of each stream keep the order of their responses. Each stream
 has a four-entry command FIFO, and a dequeue is only sent while the FIFO has
@@ -352,26 +512,47 @@ six cycles after it accepts a dequeue. A best-effort aggregate that is sent
 again without a pop takes no calendar command, so best-effort traffic is
 limited by the three dequeues in flight and the answer time of the queue
 manager. Measured in the unit testbench with the simulator
-(``make test T=linesched_decision``, ``T=linesched_decision_weighted`` and
-``T=linesched_rate``), where Verilator gives the same figures except 8.94
-for the weighted aggregates:
+(``make test T=<test> SIMULATORS=sim``), with the queue manager's join events
+and lengths ahead in the stand-in:
 
-=====================================================================================================  ===================
-Traffic                                                                                                Cycles per decision
-=====================================================================================================  ===================
-Every interface, flow and best-effort queue backlogged, 64-byte packets, ``inv_weight`` 100 to 10,000  2.79
-The same with the aggregates weighted 100 to 10,000 and a bucket width shift of 10                     8.83
-One best-effort queue of 64-byte packets                                                               2.77
-=====================================================================================================  ===================
+.. list-table::
+   :header-rows: 1
+   :widths: 60 25 15
 
-The first and the last meet their targets (4.1 and 3.0). In the first test
-the aggregates keep the ``inv_weight`` of 0 that they have after reset, so
-they lead their calendars and every decision goes to best-effort queues. With
-the aggregates weighted, reserved flows take 94% of the decisions. Each of
-their packets takes a pop and a return to the calendar, which carries out
-one command at a time, and a pop behind a flow in flight waits for that
-flow's response, so the second test misses the target of one decision in 4.1
-cycles.
+   * - Traffic
+     - Test
+     - Cycles per decision
+   * - Every interface, flow and best-effort queue backlogged, 64-byte packets,
+       ``inv_weight`` 100 to 10,000
+     - ``linesched_decision``
+     - 2.79
+   * - The same with the aggregates weighted 100 to 10,000 and a bucket width
+       shift of 10
+     - ``linesched_decision_weighted``
+     - 8.63
+   * - One interface, 64 flows spread 1,000:1 and its weighted aggregate,
+       64-byte packets
+     - ``linesched_decision_one_if``
+     - 7.60
+   * - 63 equal light flows, each reinserted 31 spans ahead, beside one idle
+       heavy flow
+     - ``linesched_light63``
+     - 10.58
+   * - One best-effort queue of 64-byte packets
+     - ``linesched_be_one_queue``
+     - 2.78
+
+The first and the last meet the target of one decision in 4.1 cycles. In the
+first test the aggregates keep the ``inv_weight`` of 0 that they have after
+reset, so they lead their calendars and every decision goes to best-effort
+queues. With the aggregates weighted, reserved flows take most of the
+decisions. Each of their packets takes a pop and a return to the calendar,
+which carries out one command at a time, and a pop behind a flow in flight
+waits for that flow's response, so the middle three miss the target. A lone
+reserved flow on an interface sends one packet in 25 cycles
+(``linesched_popped_again``), because it is out of the calendar until its
+response returns and its turn ends meanwhile. The pipelined calendar above is
+the fix.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=1 make synth-unit-linesched``) meets the 12.5 ns clock at the
@@ -379,7 +560,10 @@ slow corner with 0.09 ns to spare, by the synthesis estimate of the layout.
 The latest paths run from the calendar's interface register through the
 floor comparison of a pop into the enable of a bucket-head macro. The unit
 has 201,903 cells, 32,022 of them flip-flops, of which 9,472 hold the shaper
-tokens and 3,840 the longest best-effort length of each interface.
+tokens and 3,840 the longest best-effort length of each interface. These
+figures predate the shaper's visits, which add a cycle stamp and a remainder
+per interface (4,608 flip-flops at the default build) and a round-robin
+picker. Synthesis was not run since.
 
 Verification
 ~~~~~~~~~~~~
@@ -422,6 +606,13 @@ round              Four interfaces shaped at 2.5, 5, 7.5 and 10 Gb/s on a line t
 drr                Four best-effort queues of 64, 300, 1,000 and 1,500-byte packets on one interface with a quantum of 3,000 bytes, each queue's bytes after every departure
 catchup            An aggregate sent again without a pop, a reserved flow in the next bucket, and four flows that become backlogged while the aggregate has 3,000 to 4,000 bytes uncharged, every reserved tag and departure checked
 flush              The random test with flow, best-effort and processor queues emptied by flush events (``nonempty`` clear) in the slots of push-outs, each dequeue of an emptied queue answered with ``err``, and one flow on the last interface
+shaper_exact       Best-effort interfaces at 1 Mb/s, 100 Mb/s, 5 Gb/s and 10 Gb/s with packets of 64 to 9,216 bytes and a burst limit of one maximum packet, over 1,000,000 cycles, each rate and every departure's lead
+decision_one_if    One interface, 64 flows spread 1,000:1 and the aggregate weighted, 64-byte packets, at most 4.1 cycles per decision, reserved flows at least a quarter of them
+light63            63 equal light flows whose tags move 31 spans per packet and one idle heavy flow on one interface, 64-byte packets, every tag and departure checked, at most 4.1 cycles per decision
+be_one_queue       10 Gb/s of 64-byte packets in one best-effort queue of one interface, at most 4.1 cycles per decision
+popped_again       A lone flow of 64-byte packets, every tag checked, at least 500 packets in 5,000 cycles and at least two of its dequeues in flight at once
+drain_in_flight    A lone flow whose queue empties and gets two packets back, every tag and departure checked, with two dequeues in flight when it empties at least 20 times
+tag_wrap           Four flows with ``inv_weight`` 3,000,000 to 16,000,000 and packets of 64 to 9,216 bytes at a bucket width shift of 22, whose tags wrap 2^40 at least 20 times, every tag and departure checked
 =================  ==========================================================================================
 
 In the ``catchup`` test every client has 1,000-byte packets, so the testbench
@@ -445,51 +636,70 @@ default build.
 The reserved-flow window starts 100,000 cycles after the interface starts
 sending, so that it measures the interface in steady state. The shaper error
 is measured from a shaper's fourth packet, after the packets that leave at
-once before its bucket first goes negative.
+once before its bucket first goes negative. The lead over the rate is
+counted from the cycle in which the bucket first ran negative, over the
+packets dequeued once it has come back after at least 16 cycles, by which
+time every packet popped before it ran negative has been dequeued.
+
+The queue manager's stand-in follows its contract for lengths held ahead. It
+sends a join event for a packet that leaves its reserved-flow queue holding 2
+or 3 packets, gives ``ahead_len`` with every dequeue response of a queue that
+still holds 3, and holds a flow's response until the events that it issued
+before that dequeue have been taken. Each flow draws its packet lengths from
+a generator of its own, seeded from the test seed and the flow number, so
+that the arrivals do not depend on the unit's timing and two designs can be
+compared on the same arrivals. The script also reports exact SCFQ on the same
+service: the flows' packets in order of their exact tags, with the
+interface's bytes at the window's ends taken from the departure log. When it
+equals the unit's figure, a miss of the reserved-flow target is the
+algorithm's and not the calendar's.
 
 Results
 ~~~~~~~
 
-Every test below was run with ``make test T=<test> SIMULATORS=sim`` (the
-simulator) and ``SIMULATORS=verilator`` at the default build, on the seeds of
-``dv/linesched/tests.mk``, with the queue manager answering in six cycles.
-The two simulators draw different random packets, so their figures differ.
-Seed 6 of ``random`` reached a floor more than half the calendar ahead of the
-cursor while a span was opened.
+Every test below was run with ``make test T=<test> SIMULATORS=sim`` at the
+default build, on the seeds of ``dv/linesched/tests.mk``, with the queue
+manager's stand-in answering in six cycles and sending join events and
+lengths ahead. Verilator was not run on this build.
 
 =================  ==========  ==========  ===========================================================================
 Test               Simulator   Verilator   Figure (simulator)
 =================  ==========  ==========  ===========================================================================
-random             pass        pass
-share              pass        pass
-mixed              pass        pass        Small interface 0.00398 of the bytes
-rate               pass        pass        2.77 cycles per decision, bound 3.0
-reset              pass        pass
-reserved           pass        pass        Largest flow error 0.75 of the allowed error, where exact SCFQ reaches 1.15 (0.76 in Verilator, exact SCFQ 0.85)
-reserved_busy      pass        pass        Largest flow error 0.66 of the allowed error, where exact SCFQ reaches 0.77 (0.80 in Verilator, exact SCFQ 0.72)
-shaper             pass        pass        Largest error 0.026% of the rate, largest lead 0.53 of one packet and one refresh of tokens (2.97 before the hold), the same in Verilator
-shaper_mixed       pass        pass        Largest lead 0.47 of one packet and one refresh of tokens (0.53 in Verilator), against 1.67 with the last returned length as the estimate and 1.26 in Verilator with the longest returned length alone
-alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
-alternating_drain  pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed (in the simulator, seeds 1, 2 and 4 fail without the floor check of span openings)
-broken             pass        pass        Both interfaces marked broken and silent, the other eight drained
-window             pass        pass
-decision           pass        pass        2.79 cycles per decision, bound 4.1, the same in Verilator
-decision_weighted  fail        fail        8.83 cycles per decision (8.94 in Verilator), bound 4.1 (a known failure)
-catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-round              pass        pass        Quanta of 8,000 to 32,000 bytes, shares 0.102, 0.197, 0.295 and 0.407 against 0.1, 0.2, 0.3 and 0.4 (0.101, 0.203, 0.304 and 0.392 in Verilator)
-drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
-flush              pass        pass        86 and 88 queues flushed on seeds 1 and 2 (106 and 95 in Verilator)
+random             pass        not run
+share              pass        not run
+mixed              pass        not run     Small interface 0.00398 of the bytes
+rate               pass        not run     2.77 cycles per decision, bound 3.0
+reset              pass        not run
+reserved           fail        not run     Flow 0 at 1.226 of the allowed error, the same as exact SCFQ on the same service (0.815 on a fluid server), a known failure
+reserved_busy      pass        not run     Largest flow error 0.672 of the allowed error on the same arrivals
+shaper             pass        not run     Largest error 0.0124% of the rate, largest lead 0.817 of one packet
+shaper_mixed       pass        not run     Largest error 0.014% of the rate, largest lead 0.754 of one packet
+shaper_exact       pass        not run     Largest error 0.076% at 10 Gb/s (0.26 of the allowance with 9,216-byte packets), largest lead 0.912 of one packet
+alternating        pass        not run     Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
+alternating_drain  pass        not run     Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed
+broken             pass        not run     Both interfaces marked broken and silent, the other eight drained
+window             pass        not run
+decision           pass        not run     2.79 cycles per decision, bound 4.1
+decision_weighted  fail        not run     8.63 cycles per decision, bound 4.1 (a known failure)
+decision_one_if    fail        not run     7.60 cycles per decision, bound 4.1 (a known failure)
+light63            fail        not run     10.58 cycles per decision, bound 4.1, every tag exact (a known failure)
+be_one_queue       pass        not run     2.78 cycles per decision, bound 4.1
+popped_again       fail        not run     201 packets in 5,000 cycles, never two dequeues in flight, every tag exact (a known failure)
+drain_in_flight    fail        not run     Never two dequeues in flight when the queue emptied, all 727 tags exact (a known failure)
+tag_wrap           pass        not run     Tags wrapped 28 times, all 1,172 exact, smallest margin to the bound 18,432 bytes
+catchup            pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+round              pass        not run     Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4
+drr                pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
+flush              pass        not run     74 and 106 queues flushed on seeds 1 and 2
 =================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each
-reservation over 200,000 cycles) is met, measured by
-``make test T=linesched_reserved`` and ``T=linesched_reserved_busy``. In the
-simulator the eight fastest flows came within 2.68% (1.49% with other
-interfaces backlogged) of their reservations, and in Verilator within 1.62%
-(2.88%), each within one maximum packet. The shaper target (0.05% plus one
-packet) is met at every rate for best-effort and reserved traffic, measured
-by ``make test T=linesched_shaper``, with the largest error 0.026% of the
-rate.
+reservation over 200,000 cycles) is missed on seed 1 of
+``make test T=linesched_reserved`` by flow 0, whose bytes equal those of
+exact SCFQ on the same service, and met by ``T=linesched_reserved_busy``. The
+shaper target (0.05% plus one packet) is met at every rate for best-effort
+and reserved traffic, measured by ``make test T="linesched_shaper
+linesched_shaper_mixed linesched_shaper_exact"``.
 At the top level, ``make test T=top_sched_alternating`` passes in both
 simulators, and the other top-level scheduler tests are listed in the
 verification results.

@@ -42,6 +42,27 @@ def check_reserved(args):
     fast = rates >= np.sort(rates)[-8]
     print(f"reserved: the eight fastest flows are within {100 * rel[fast].max():.3f}% of their rates")
 
+    # Exact SCFQ on the same service: the flows' packets in order of their exact tags, with the
+    # interface's bytes at the window's ends taken from the log
+    exact_tags = np.zeros(len(mine))
+    for f, w in zip(flow_ids, inv_weight):
+        at = mine[:, 3] == f
+        exact_tags[at] = np.cumsum(mine[at, 4]) * w
+    order = np.argsort(exact_tags, kind="stable")
+    exact_sent = np.cumsum(mine[order, 4])
+    served = np.cumsum(mine[:, 4])
+    first = np.searchsorted(mine[:, 0], args.start)
+    last = np.searchsorted(mine[:, 0], end)
+    ends = [served[first - 1] if first > 0 else 0, served[last - 1] if last > 0 else 0]
+    counts = [np.searchsorted(exact_sent, b, side="right") for b in ends]
+    taken = order[counts[0]:counts[1]]
+    exact_delivered = np.array([mine[taken][mine[taken, 3] == f, 4].sum() for f in flow_ids],
+                               dtype=float)
+    exact_error = np.abs(exact_delivered - expected) / allowed
+    print(f"reserved: exact SCFQ on the same service reaches {exact_error.max():.3f} of the allowed "
+          f"error (flow {int(flow_ids[np.argmax(exact_error)])}), and differs from the unit by at "
+          f"most {np.abs(exact_delivered - delivered).max():.0f} bytes per flow")
+
     # GPS departure times with every flow backlogged from the start of the log
     lag_worst = 0.0
     for f, rate in zip(flow_ids, rates):

@@ -28,6 +28,10 @@ module tb_linesched;
   localparam int FTAG_BITS = 40;
   localparam real RATE_ONE = 268435456.0;
   localparam int INFLIGHT_PASS = 2;
+  // Bytes that the rounding of a rate field to 2^-28 bytes per cycle adds over a test
+  localparam real RATE_ROUNDING = 1.0;
+  localparam int TOKEN_BITS = 37;
+  localparam int LEAD_GUARD = 16;
 
   // Departures that a backlogged interface may send at once before its shaper runs negative
   localparam int SETTLE_PKTS = 4;
@@ -146,6 +150,8 @@ module tb_linesched;
   typedef struct {
     longint t;
     mzp_deq_rsp_t rsp;
+    int flow;
+    longint after_evt;
   } timed_rsp_t;
   typedef struct {
     longint t;
@@ -161,6 +167,17 @@ module tb_linesched;
   pkt_t flow_q[NUM_FLOWS][$];
   timed_rsp_t rsp_sched[$];
   timed_evt_t evt_sched[$];
+
+  // Events of each flow issued and taken, which order its responses behind its earlier events
+  longint flow_evt_issued[NUM_FLOWS];
+  longint flow_evt_taken[NUM_FLOWS];
+  longint joins_sent;
+  int flow_out[NUM_FLOWS];
+  int max_flow_out;
+  int refill_pair_flow;
+  int pair_refills;
+  longint aheads_sent;
+  longint rsp_held_cycles;
   credit_t credit_script[$];
   int unsigned exp_line[$];
   int unsigned exp_proc[$];
@@ -269,6 +286,14 @@ module tb_linesched;
   int sh_pkt[NUM_IF];
   longint sh_first_t[NUM_IF];
   longint sh_bytes[NUM_IF];
+  int sh_list[$];
+  longint sh_after_first[NUM_IF];
+  bit sh_neg[NUM_IF];
+  bit sh_armed[NUM_IF];
+  longint sh_neg_t[NUM_IF];
+  bit sh_marked[NUM_IF];
+  bit sh_started[NUM_IF];
+  int unsigned sh_mark[NUM_IF];
   real sh_worst;
   int shift_of[NUM_IF];
   int be_quanta[NUM_IF];
@@ -295,6 +320,23 @@ module tb_linesched;
     te.e.qid.index = QIDX_W'(index);
     te.e.nonempty = nonempty;
     te.e.head_len = nonempty ? LEN_W'(len) : '0;
+    if (kind == QK_FLOW && index < NUM_FLOWS) flow_evt_issued[index]++;
+    evt_sched.push_back(te);
+  endfunction
+
+  // Tell of a packet that joins a reserved-flow queue holding 2 to LEN_AHEAD packets
+  function automatic void push_join(int f, int unsigned len, longint slot);
+    timed_evt_t te;
+    te.t = event_time(slot);
+    te.e = '0;
+    te.e.qid.kind = QK_FLOW;
+    te.e.qid.index = QIDX_W'(f);
+    te.e.nonempty = 1'b1;
+    te.e.head_len = LEN_W'(flow_q[f][0].len);
+    te.e.join_valid = 1'b1;
+    te.e.join_len = LEN_W'(len);
+    flow_evt_issued[f]++;
+    joins_sent++;
     evt_sched.push_back(te);
   endfunction
 
@@ -314,12 +356,29 @@ module tb_linesched;
     proc_q[q].push_back(p);
   endfunction
 
+  // Draw from a flow's own generator (xorshift64*), so that its packet lengths depend on the seed
+  // and the flow alone and not on when the unit asks for them
+  longint unsigned flow_rng[NUM_FLOWS];
+  function automatic longint unsigned flow_draw(int f);
+    longint unsigned x;
+    x = flow_rng[f];
+    x ^= x >> 12;
+    x ^= x << 25;
+    x ^= x >> 27;
+    flow_rng[f] = x;
+    return x * 64'h2545_F491_4F6C_DD1D;
+  endfunction
+
   // Length of packet k of a flow, drawn once so that the model can look ahead
   function automatic int unsigned flow_len(int f, int k);
     while (flow_lens[f].size() <= k) begin
       int unsigned len;
       if (flow_alt[f] != 0) len = (flow_lens[f].size() % 2 == 0) ? MAX_PKT : 64;
-      else len = pick_len(flow_len_lo[f], flow_len_hi[f]);
+      else if (flow_len_hi[f] <= flow_len_lo[f]) len = flow_len_lo[f];
+      else begin
+        len = flow_len_lo[f] +
+            int'((flow_draw(f) >> 32) % longint'(flow_len_hi[f] - flow_len_lo[f] + 1));
+      end
       flow_lens[f].push_back(len);
     end
     return flow_lens[f][k];
@@ -344,6 +403,7 @@ module tb_linesched;
     flow_next_seq[f]++;
     if (flow_q[f].size() == 0) push_event(QK_FLOW, f, 1'b1, p.len, slot);
     flow_q[f].push_back(p);
+    if (flow_q[f].size() >= 2 && flow_q[f].size() <= LEN_AHEAD) push_join(f, p.len, slot);
   endfunction
 
   // Bytes that exact SCFQ serves on the checked interface up to and including tag x
@@ -463,6 +523,35 @@ module tb_linesched;
     end
   endfunction
 
+  // Mark the first packet of a shaped interface dequeued once its lead check is armed
+  function automatic void mark_lead(int i, int unsigned id);
+    if (sh_armed[i] && !sh_marked[i]) begin
+      sh_marked[i] = 1'b1;
+      sh_mark[i]   = id;
+    end
+  endfunction
+
+  // Arm the lead check of a shaped interface once its bucket has run negative and come back after
+  // at least LEAD_GUARD cycles. Every packet popped before it ran negative has been dequeued by
+  // then, so the packets counted are charged after the start of the rate line, which is the cycle
+  // it ran negative.
+  function automatic void watch_buckets();
+    foreach (sh_list[n]) begin
+      int i;
+      bit negative;
+      i = sh_list[n];
+      if (sh_armed[i]) continue;
+      negative = dut.u_shaper.tokens[i][TOKEN_BITS-1];
+      if (!sh_neg[i] && negative) begin
+        sh_neg[i]   = 1'b1;
+        sh_neg_t[i] = cyc;
+      end else if (sh_neg[i] && !negative) begin
+        if (cyc - sh_neg_t[i] >= LEAD_GUARD) sh_armed[i] = 1'b1;
+        else sh_neg[i] = 1'b0;
+      end
+    end
+  endfunction
+
   // Carry out one dequeue slot and schedule its response
   function automatic void dequeue(mzp_qid_t qid, longint slot);
     timed_rsp_t tr;
@@ -471,6 +560,8 @@ module tb_linesched;
     int out_if;
     tr.rsp = '0;
     tr.rsp.qid = qid;
+    tr.flow = -1;
+    tr.after_evt = 0;
     found = 1'b0;
     out_if = 0;
     if (qid.kind == QK_BE && int'(qid.index) < NUM_BEQ && be_q[qid.index].size() > 0) begin
@@ -482,20 +573,24 @@ module tb_linesched;
       exp_line.push_back(p.id);
       line_bytes_model += p.len;
       out_if = int'(qid.index) / 4;
+      mark_lead(out_if, p.id);
     end else if (qid.kind == QK_FLOW && int'(qid.index) < NUM_FLOWS &&
                  flow_q[qid.index].size() > 0) begin
       p = flow_q[qid.index].pop_front();
       found = 1'b1;
       check_flow_dequeue(int'(qid.index), p.len);
       if (cu_on && flow_if[qid.index] == cu_if) cu_check(qid, p.len);
-      if (keep_backlog && flow_keep[qid.index]) begin
-        while (flow_q[qid.index].size() < keep_depth) arrive_flow(int'(qid.index), slot);
-      end
       tr.rsp.next_valid = flow_q[qid.index].size() > 0;
       if (tr.rsp.next_valid) tr.rsp.next_len = LEN_W'(flow_q[qid.index][0].len);
+      tr.rsp.ahead_valid = flow_q[qid.index].size() >= LEN_AHEAD;
+      if (tr.rsp.ahead_valid) begin
+        tr.rsp.ahead_len = LEN_W'(flow_q[qid.index][LEN_AHEAD-1].len);
+        aheads_sent++;
+      end
       exp_line.push_back(p.id);
       line_bytes_model += p.len;
       out_if = flow_if[qid.index];
+      mark_lead(out_if, p.id);
     end else if (qid.kind == QK_PROC && int'(qid.index) < NUM_PQ &&
                  proc_q[qid.index].size() > 0) begin
       p = proc_q[qid.index].pop_front();
@@ -514,10 +609,30 @@ module tb_linesched;
     end else begin
       tr.rsp.err = 1'b1;
     end
+    if (qid.kind == QK_FLOW && int'(qid.index) < NUM_FLOWS) begin
+      tr.flow = int'(qid.index);
+      tr.after_evt = flow_evt_issued[qid.index];
+      flow_out[qid.index]++;
+      if (flow_out[qid.index] > max_flow_out) max_flow_out = flow_out[qid.index];
+    end
+
     tr.t = slot + QM_RSP_CYCLES + $urandom_range(rsp_extra, 0);
     if (tr.t <= last_rsp_t) tr.t = last_rsp_t + 1;
     last_rsp_t = tr.t;
     rsp_sched.push_back(tr);
+
+    // Refill a kept flow after the dequeue, so that its events follow the response
+    if (found && tr.flow >= 0 && keep_backlog && flow_keep[tr.flow]) begin
+      while (flow_q[tr.flow].size() < keep_depth) arrive_flow(tr.flow, slot);
+    end
+
+    // Give the flow of the drain test two packets once its queue is empty, and count the times
+    // that this happens with two of its dequeues in flight
+    if (found && tr.flow >= 0 && tr.flow == refill_pair_flow && flow_q[tr.flow].size() == 0) begin
+      if (flow_out[tr.flow] >= 2) pair_refills++;
+      arrive_flow(tr.flow, slot);
+      arrive_flow(tr.flow, slot);
+    end
   endfunction
 
   // Drop the head of a best-effort queue, as a push-out does
@@ -619,7 +734,7 @@ module tb_linesched;
     end
     if_count[i]++;
     if (if_start_t[i] < 0) if_start_t[i] = cyc;
-    if (sh_rate[i] > 0.0) check_ahead(i, c.desc.len + overhead_of[i]);
+    if (sh_rate[i] > 0.0) check_ahead(i, c.desc.len + overhead_of[i], cmd_id(c));
     if (if_count[i] == SETTLE_PKTS) begin
       if_first_t[i] = cyc;
       if_bytes[i]   = 0;
@@ -637,20 +752,23 @@ module tb_linesched;
     last_if = i;
   endfunction
 
-  // A shaped interface may run ahead of its rate by one packet and the tokens of one refresh
-  // from its first departure on
-  function automatic void check_ahead(int i, int unsigned bytes);
+  // A shaped interface may run ahead of its rate by one packet and the rounding of its rate. The
+  // lead leaves out the tokens that it gathered before it had traffic.
+  function automatic void check_ahead(int i, int unsigned bytes, int unsigned id);
     real expected;
     real allowed;
     real ahead;
-    if (if_count[i] == 1) begin
-      sh_first_t[i] = cyc;
+    if (if_count[i] == 1) sh_after_first[i] = 0;
+    else sh_after_first[i] += bytes;
+    if (!sh_started[i]) begin
+      if (!sh_marked[i] || id != sh_mark[i]) return;
+      sh_started[i] = 1'b1;
+      sh_first_t[i] = sh_neg_t[i];
       sh_bytes[i]   = 0;
-      return;
     end
     sh_bytes[i] += bytes;
     expected = sh_rate[i] * real'(cyc - sh_first_t[i]);
-    allowed = 0.0005 * expected + real'(sh_pkt[i]) + sh_rate[i] * real'(2 * NUM_IF);
+    allowed = 0.0005 * expected + real'(sh_pkt[i]) + RATE_ROUNDING;
     ahead = real'(sh_bytes[i]) - expected;
     if (ahead / allowed > sh_worst) sh_worst = ahead / allowed;
     if (ahead > allowed) begin
@@ -744,7 +862,9 @@ module tb_linesched;
   int flushes = 0;
   function automatic void flush(longint slot);
     int q;
-    case ($urandom_range(2, 0))
+    case ($urandom_range(
+        2, 0
+    ))
       0: begin
         q = $urandom_range(flow_span - 1, 0);
         if (flow_q[q].size() == 0) return;
@@ -776,20 +896,24 @@ module tb_linesched;
   // Cover points of the test plan
 
   covergroup cg_linesched_dequeue with function sample (int kind, int in_flight);
-    cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE}; bins proc = {QK_PROC};}
+    cp_kind: coverpoint kind {
+      bins flow = {QK_FLOW}; bins best_effort = {QK_BE}; bins proc = {QK_PROC};
+    }
     cp_in_flight: coverpoint in_flight {bins one = {1}; bins two = {2}; bins three = {3};}
   endgroup
 
   covergroup cg_linesched_command with function sample (int kind, int len, int out_if);
     cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE};}
     cp_len: coverpoint len {
-      bins short = {[0:64]};
-      bins mid_size = {[65:1500]};
-      bins long = {[1501:9215]};
+      bins short = {[0 : 64]};
+      bins mid_size = {[65 : 1500]};
+      bins long = {[1501 : 9215]};
       bins longest = {9216};
     }
     x_kind_len: cross cp_kind, cp_len;
-    cp_if: coverpoint out_if {bins first = {0}; bins middle = {[1:NUM_IF-2]}; bins last = {NUM_IF-1};}
+    cp_if: coverpoint out_if {
+      bins first = {0}; bins middle = {[1 : NUM_IF - 2]}; bins last = {NUM_IF - 1};
+    }
   endgroup
 
   covergroup cg_linesched_response with function sample (bit err, bit next_valid);
@@ -798,13 +922,15 @@ module tb_linesched;
   endgroup
 
   covergroup cg_linesched_event with function sample (int kind, bit nonempty);
-    cp_kind: coverpoint kind {bins flow = {QK_FLOW}; bins best_effort = {QK_BE}; bins proc = {QK_PROC};}
+    cp_kind: coverpoint kind {
+      bins flow = {QK_FLOW}; bins best_effort = {QK_BE}; bins proc = {QK_PROC};
+    }
     cp_nonempty: coverpoint nonempty {bins emptied = {1'b0}; bins filled = {1'b1};}
     x_kind_nonempty: cross cp_kind, cp_nonempty;
   endgroup
 
   covergroup cg_linesched_credit with function sample (int count);
-    cp_count: coverpoint count {bins one = {1}; bins several = {[2:14]}; bins most = {15};}
+    cp_count: coverpoint count {bins one = {1}; bins several = {[2 : 14]}; bins most = {15};}
   endgroup
 
   cg_linesched_dequeue cover_dequeue = new;
@@ -828,8 +954,7 @@ module tb_linesched;
     if (rsp_valid) cover_response.sample(rsp.err, rsp.next_valid);
     if (deq_valid && deq_ready) begin
       if (deq.qid.kind != QK_PROC) cover_in_flight++;
-      cover_dequeue.sample(int'(deq.qid.kind),
-                           deq.qid.kind != QK_PROC ? cover_in_flight : -1);
+      cover_dequeue.sample(int'(deq.qid.kind), deq.qid.kind != QK_PROC ? cover_in_flight : -1);
     end
     if (line_cmd_valid && line_cmd_ready) begin
       cover_command.sample(int'(line_cmd.qid.kind), int'(line_cmd.desc.len),
@@ -854,9 +979,16 @@ module tb_linesched;
     // Present responses, events and credits of this cycle
     rsp_valid = 1'b0;
     rsp = '0;
-    if (rsp_sched.size() > 0 && rsp_sched[0].t == cyc) begin
-      rsp_valid = 1'b1;
-      rsp = rsp_sched.pop_front().rsp;
+    // Hold a flow's response until the events issued before its dequeue have been taken
+    if (rsp_sched.size() > 0 && rsp_sched[0].t <= cyc) begin
+      if (rsp_sched[0].flow >= 0 &&
+          flow_evt_taken[rsp_sched[0].flow] < rsp_sched[0].after_evt) begin
+        rsp_held_cycles++;
+      end else begin
+        rsp_valid = 1'b1;
+        if (rsp_sched[0].flow >= 0) flow_out[rsp_sched[0].flow]--;
+        rsp = rsp_sched.pop_front().rsp;
+      end
     end
     if (!evt_held) begin
       evt_valid = 1'b0;
@@ -888,7 +1020,10 @@ module tb_linesched;
 
     // Carry out the handshakes that complete at the next rising edge
     evt_held = evt_valid && !evt_ready;
-    if (cu_on && evt_valid && evt_ready && evt.qid.kind == QK_FLOW &&
+    if (evt_valid && evt_ready && evt.qid.kind == QK_FLOW && int'(evt.qid.index) < NUM_FLOWS) begin
+      flow_evt_taken[evt.qid.index]++;
+    end
+    if (cu_on && evt_valid && evt_ready && evt.qid.kind == QK_FLOW && !evt.join_valid &&
         int'(evt.qid.index) > cu_old && int'(evt.qid.index) <= cu_old + CU_NEW) begin
       cu_started[int'(evt.qid.index)-cu_old-1] = 1'b1;
       cu_vstart[int'(evt.qid.index)-cu_old-1]  = cu_be_bytes * cu_be_invw;
@@ -900,6 +1035,7 @@ module tb_linesched;
     end
     if (line_cmd_valid && line_cmd_ready) take_line_cmd(line_cmd);
     if (proc_cmd_valid && proc_cmd_ready) take_proc_cmd(proc_cmd);
+    watch_buckets();
     if (deq_valid && deq_ready) dequeue(deq.qid, cyc);
     else if (drop_cycle && $urandom_range(99, 0) < flush_pct) flush(cyc);
     else if (drop_cycle) pushout(cyc);
@@ -1085,6 +1221,10 @@ module tb_linesched;
     for (int q = 0; q < NUM_FLOWS; q++) begin
       flow_q[q].delete();
       flow_lens[q].delete();
+      flow_rng[q] = (64'(seed) << 32) ^ (64'(q + 1) * 64'h9E37_79B9_7F4A_7C15);
+      flow_evt_issued[q] = 0;
+      flow_evt_taken[q] = 0;
+      flow_out[q] = 0;
       exact_tags[q].delete();
       flow_if[q] = 0;
       flow_invw[q] = 0;
@@ -1101,10 +1241,17 @@ module tb_linesched;
     end
     rsp_sched.delete();
     evt_sched.delete();
+    joins_sent = 0;
+    aheads_sent = 0;
+    max_flow_out = 0;
+    refill_pair_flow = -1;
+    pair_refills = 0;
+    rsp_held_cycles = 0;
     credit_script.delete();
     exp_line.delete();
     exp_proc.delete();
     chk_flows.delete();
+    sh_list.delete();
     evt_held = 1'b0;
     evt_valid = 1'b0;
     rsp_valid = 1'b0;
@@ -1133,6 +1280,10 @@ module tb_linesched;
       overhead_of[i] = 0;
       sh_rate[i] = 0.0;
       sh_pkt[i] = 0;
+      sh_neg[i] = 1'b0;
+      sh_armed[i] = 1'b0;
+      sh_marked[i] = 1'b0;
+      sh_started[i] = 1'b0;
       shift_of[i] = 0;
       be_quanta[i] = 0;
     end
@@ -1630,7 +1781,8 @@ module tb_linesched;
       set_iface(i, 9216, OVERHEAD, 0);
       set_shaper(i, bps[i%RATES], 16000);
       sh_rate[i] = bps[i%RATES] / 8.0 / 80.0e6;
-      sh_pkt[i]  = len_of[i] + OVERHEAD;
+      sh_list.push_back(i);
+      sh_pkt[i] = len_of[i] + OVERHEAD;
       if (i < RATES) begin
         backlog_len[i] = len_of[i];
       end else begin
@@ -1663,8 +1815,7 @@ module tb_linesched;
         fail($sformatf("shaper of interface %0d off its rate", i));
       end
     end
-    $display("shaper: largest lead over the rate %.3f of one packet and one refresh of tokens",
-             sh_worst);
+    $display("shaper: largest lead over the rate %.3f of one packet", sh_worst);
     $fclose(log_fd);
     log_fd = 0;
     run_script("shaper");
@@ -1694,6 +1845,7 @@ module tb_linesched;
       set_iface(i, 9216, OVERHEAD, 0);
       set_shaper(i, bps[i], 16000);
       sh_rate[i] = bps[i] / 8.0 / 80.0e6;
+      sh_list.push_back(i);
       sh_pkt[i] = LONGEST + OVERHEAD;
       backlog_len[i] = -1;
     end
@@ -1715,9 +1867,63 @@ module tb_linesched;
         fail($sformatf("shaper of interface %0d off its rate", i));
       end
     end
-    $display(
-        "shaper_mixed: largest lead over the rate %.3f of one packet and one refresh of tokens",
-        sh_worst);
+    $display("shaper_mixed: largest lead over the rate %.3f of one packet", sh_worst);
+  endtask
+
+  // Shapers at 1 Mb/s, 100 Mb/s, 5 Gb/s and 10 Gb/s on best-effort queues of 64 to 9,216-byte
+  // packets, with a burst limit of one maximum packet
+  task automatic test_shaper_exact();
+    localparam int RATES = 4;
+    localparam int OVERHEAD = 20;
+    localparam longint LENGTH = 1000000;
+    real bps[RATES];
+    real rate;
+    real span;
+    real got;
+    real allowed;
+    bps = '{1.0e6, 1.0e8, 5.0e9, 1.0e10};
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    backlog_hi = MAX_PKT;
+    for (int i = 0; i < RATES; i++) begin
+      set_iface(i, 9216, OVERHEAD, 0);
+      set_shaper(i, bps[i], MAX_PKT);
+      sh_rate[i] = bps[i] / 8.0 / 80.0e6;
+      sh_list.push_back(i);
+      sh_pkt[i] = MAX_PKT + OVERHEAD;
+      backlog_len[i] = -1;
+    end
+    keep_backlog = 1'b1;
+    refill(cyc);
+    for (int k = 0; k < 10; k++) begin
+      run_cycles(LENGTH / 10);
+      $display("shaper_exact: %0d cycles, %0d packets", cyc, line_cmds);
+    end
+    // Measure each rate from the first packet of the lead check to the end, or from the first
+    // departure where the bucket has not run negative twice in the test
+    for (int i = 0; i < RATES; i++) begin
+      rate = sh_rate[i];
+      if (sh_started[i]) begin
+        span = real'(cyc - sh_first_t[i]);
+        got  = real'(sh_bytes[i]);
+      end else begin
+        span = real'(cyc - if_start_t[i]);
+        got  = real'(sh_after_first[i]);
+      end
+      allowed = 0.0005 * rate * span + real'(MAX_PKT + OVERHEAD);
+      $display(
+          "shaper_exact: interface %0d at %.0f b/s sent %.0f bytes in %.0f cycles, %.0f expected, error %.4f%%",
+          i, bps[i], got, span, rate * span, 100.0 * (got - rate * span) / (rate * span));
+      if (got - rate * span > allowed || rate * span - got > allowed) begin
+        fail($sformatf("shaper of interface %0d off its rate", i));
+      end
+      if (if_count[i] == 0) fail($sformatf("interface %0d sent nothing", i));
+    end
+    $display("shaper_exact: largest lead over the rate %.3f of one packet", sh_worst);
   endtask
 
   // Flip two bits of one word of a RAM
@@ -2201,6 +2407,241 @@ module tb_linesched;
     end
   endtask
 
+
+  // Cycles per line decision over a window, from the line commands
+  function automatic real per_decision(longint cycles, longint cmds);
+    return (cmds == 0) ? 1.0e9 : real'(cycles) / real'(cmds);
+  endfunction
+
+  // One interface at the line rate: 64 reserved flows spread 1,000:1 and the weighted aggregate,
+  // all 64-byte packets
+  task automatic test_decision_one_if();
+    localparam int FLOWS = 64;
+    localparam int IFACE = 9;
+    localparam int LENGTH = 20000;
+    longint first_cyc;
+    longint first_cmds;
+    longint first_flows;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    set_iface(IFACE, QUANTUM_RESET, 0, 8);
+    tbl_write(TBL_FLOW, NUM_FLOWS + IFACE, 64'd3000);
+    for (int f = 0; f < FLOWS; f++) begin
+      set_flow(f, IFACE, longint'(100.0 * (1000.0 ** (real'(f) / 63.0)) + 0.5));
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = 64;
+      flow_keep[f]   = 1'b1;
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    backlog_len[IFACE] = 64;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    first_cyc   = cyc;
+    first_cmds  = line_cmds;
+    first_flows = flow_cmds;
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("decision_one_if: %0d cycles, %0d packets, %0d of reserved flows", cyc - first_cyc,
+               line_cmds - first_cmds, flow_cmds - first_flows);
+    end
+    per = per_decision(cyc - first_cyc, line_cmds - first_cmds);
+    $display("decision_one_if: one interface, 64 flows and the aggregate, %.2f cycles per decision",
+             per);
+    if (per > 4.1) fail($sformatf("%.2f cycles per decision, more than 4.1", per));
+    if (flow_cmds - first_flows < (line_cmds - first_cmds) / 4) begin
+      fail("reserved flows took less than a quarter of the decisions");
+    end
+  endtask
+
+  // 63 equal light flows, each reinserted 31 spans ahead, beside one idle heavy flow
+  task automatic test_light63();
+    localparam int IFACE = 4;
+    localparam int SHIFT = 10;
+    localparam int LENGTH = 20000;
+    longint first_cyc;
+    longint first_cmds;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    chk_if = IFACE;
+    len_max = 64;
+    bucket_width = 64'd1 << SHIFT;
+    set_iface(IFACE, 0, 0, SHIFT);
+    for (int f = 0; f < 63; f++) begin
+      set_flow(f, IFACE, 31 * 64 * (1 << SHIFT) / 64);
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = 64;
+      flow_keep[f]   = 1'b1;
+      chk_flows.push_back(f);
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    set_flow(63, IFACE, 100);
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    settle_events();
+    set_iface(IFACE, QUANTUM_RESET, 0, SHIFT);
+    run_cycles(2000);
+    first_cyc  = cyc;
+    first_cmds = line_cmds;
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("light63: %0d cycles, %0d packets, %0d tags checked", cyc - first_cyc,
+               line_cmds - first_cmds, tags_checked);
+    end
+    per = per_decision(cyc - first_cyc, line_cmds - first_cmds);
+    $display("light63: 63 equal light flows and an idle heavy flow, %.2f cycles per decision", per);
+    if (per > 4.1) fail($sformatf("%.2f cycles per decision, more than 4.1", per));
+    $display("light63: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
+  endtask
+
+  // 10 Gb/s of 64-byte best-effort packets in one queue of one interface
+  task automatic test_be_one_queue();
+    localparam int QUEUE = 8;
+    localparam int LENGTH = 20000;
+    longint first_cyc;
+    longint first_cmds;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    while (be_q[QUEUE].size() < 8) arrive_be(QUEUE, 64, cyc);
+    run_cycles(200);
+    first_cyc  = cyc;
+    first_cmds = line_cmds;
+    for (int n = 0; n < LENGTH; n++) begin
+      cycle_models();
+      while (be_q[QUEUE].size() < 8) arrive_be(QUEUE, 64, cyc);
+    end
+    per = per_decision(cyc - first_cyc, line_cmds - first_cmds);
+    $display("be_one_queue: one best-effort queue of 64-byte packets, %.2f cycles per decision",
+             per);
+    if (per > 4.1) fail($sformatf("%.2f cycles per decision, more than 4.1", per));
+    drain(20000);
+  endtask
+
+  // A lone flow of 64-byte packets, which the scheduler pops again before its earlier dequeue
+  // has answered
+  task automatic test_popped_again();
+    localparam int FLOW = 21;
+    localparam int IFACE = 6;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    chk_if = IFACE;
+    len_max = 64;
+    bucket_width = 64'd1 << 4;
+    set_iface(IFACE, 0, 0, 4);
+    set_flow(FLOW, IFACE, 1000);
+    flow_len_lo[FLOW] = 64;
+    flow_len_hi[FLOW] = 64;
+    flow_keep[FLOW]   = 1'b1;
+    chk_flows.push_back(FLOW);
+    while (flow_q[FLOW].size() < keep_depth) arrive_flow(FLOW, cyc);
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    settle_events();
+    set_iface(IFACE, QUANTUM_RESET, 0, 4);
+    run_cycles(5000);
+    $display(
+        "popped_again: %0d packets, %0d tags checked, at most %0d dequeues of the flow in flight",
+        flow_pkts[FLOW], tags_checked, max_flow_out);
+    if (flow_pkts[FLOW] < 500) fail("too few packets of the flow");
+    if (max_flow_out < 2) fail("the flow was never popped again before its dequeue answered");
+    drain(20000);
+  endtask
+
+  // A lone flow whose queue empties with two dequeues in flight and then gets two packets, every
+  // tag checked. The flow is alone on its interface, so that its tags stay those of a backlogged
+  // flow.
+  task automatic test_drain_in_flight();
+    localparam int FLOW = 30;
+    localparam int IFACE = 11;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    chk_if = IFACE;
+    len_max = MAX_PKT;
+    bucket_width = 64'd1 << 6;
+    set_iface(IFACE, 0, 0, 6);
+    set_flow(FLOW, IFACE, 700);
+    flow_len_lo[FLOW] = 64;
+    flow_len_hi[FLOW] = 1500;
+    chk_flows.push_back(FLOW);
+    arrive_flow(FLOW, cyc);
+    arrive_flow(FLOW, cyc);
+    refill_pair_flow = FLOW;
+    tag_check = 1'b1;
+    settle_events();
+    set_iface(IFACE, QUANTUM_RESET, 0, 6);
+    run_cycles(20000);
+    $display(
+        "drain_in_flight: %0d packets, %0d tags checked, %0d refills with two dequeues in flight",
+        flow_pkts[FLOW], tags_checked, pair_refills);
+    if (flow_pkts[FLOW] < 200) fail("too few packets of the flow");
+    if (pair_refills < 20) fail("the queue seldom emptied with two dequeues in flight");
+    refill_pair_flow = -1;
+    drain(20000);
+  endtask
+
+  // Tags that wrap past 2^40 many times, every tag and departure checked
+  task automatic test_tag_wrap();
+    localparam int IFACE = 13;
+    localparam int SHIFT = 22;
+    longint wraps;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+    chk_if = IFACE;
+    len_max = MAX_PKT;
+    bucket_width = 64'd1 << SHIFT;
+    set_iface(IFACE, 0, 0, SHIFT);
+    set_flow(40, IFACE, 16000000);
+    set_flow(41, IFACE, 12000000);
+    set_flow(42, IFACE, 7000000);
+    set_flow(43, IFACE, 3000000);
+    for (int f = 40; f < 44; f++) begin
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = MAX_PKT;
+      flow_keep[f]   = 1'b1;
+      chk_flows.push_back(f);
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    settle_events();
+    set_iface(IFACE, QUANTUM_RESET, 0, SHIFT);
+    run_cycles(30000);
+    wraps = 0;
+    for (int f = 40; f < 44; f++) begin
+      if (flow_deq_seq[f] > 0) wraps += exact_tag(f, flow_deq_seq[f] - 1) >> FTAG_BITS;
+    end
+    $display("tag_wrap: %0d tags checked, the flows' tags wrapped %0d times in all", tags_checked,
+             wraps);
+    if (wraps < 20) fail("the tags wrapped too few times");
+    $display("tag_wrap: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
+    drain(200000);
+  endtask
+
   initial begin
     ram_ctl = '0;
     csr_req = '0;
@@ -2243,6 +2684,13 @@ module tb_linesched;
       "alternating": test_alternating();
       "alternating_drain": test_alternating_drain();
       "shaper_mixed": test_shaper_mixed();
+      "shaper_exact": test_shaper_exact();
+      "decision_one_if": test_decision_one_if();
+      "light63": test_light63();
+      "be_one_queue": test_be_one_queue();
+      "popped_again": test_popped_again();
+      "drain_in_flight": test_drain_in_flight();
+      "tag_wrap": test_tag_wrap();
       "broken": test_broken();
       "window": test_window();
       "decision": test_decision(1'b0);

@@ -120,3 +120,46 @@ linesched_flush_TOP      := tb_linesched
 linesched_flush_FILES    := $(LINESCHED_FILES)
 linesched_flush_PLUSARGS := +test=flush
 linesched_flush_SEEDS    := 1 2
+
+TESTS += linesched_shaper_exact
+linesched_shaper_exact_TOP      := tb_linesched
+linesched_shaper_exact_FILES    := $(LINESCHED_FILES)
+linesched_shaper_exact_PLUSARGS := +test=shaper_exact
+linesched_shaper_exact_SEEDS    := 1 2
+linesched_shaper_exact_TIMEOUT  := 1800
+
+TESTS += linesched_decision_one_if
+linesched_decision_one_if_TOP      := tb_linesched
+linesched_decision_one_if_FILES    := $(LINESCHED_FILES)
+linesched_decision_one_if_PLUSARGS := +test=decision_one_if
+linesched_decision_one_if_SEEDS    := 1
+
+TESTS += linesched_light63
+linesched_light63_TOP      := tb_linesched
+linesched_light63_FILES    := $(LINESCHED_FILES)
+linesched_light63_PLUSARGS := +test=light63
+linesched_light63_SEEDS    := 1
+
+TESTS += linesched_be_one_queue
+linesched_be_one_queue_TOP      := tb_linesched
+linesched_be_one_queue_FILES    := $(LINESCHED_FILES)
+linesched_be_one_queue_PLUSARGS := +test=be_one_queue
+linesched_be_one_queue_SEEDS    := 1
+
+TESTS += linesched_popped_again
+linesched_popped_again_TOP      := tb_linesched
+linesched_popped_again_FILES    := $(LINESCHED_FILES)
+linesched_popped_again_PLUSARGS := +test=popped_again
+linesched_popped_again_SEEDS    := 1
+
+TESTS += linesched_drain_in_flight
+linesched_drain_in_flight_TOP      := tb_linesched
+linesched_drain_in_flight_FILES    := $(LINESCHED_FILES)
+linesched_drain_in_flight_PLUSARGS := +test=drain_in_flight
+linesched_drain_in_flight_SEEDS    := 1
+
+TESTS += linesched_tag_wrap
+linesched_tag_wrap_TOP      := tb_linesched
+linesched_tag_wrap_FILES    := $(LINESCHED_FILES)
+linesched_tag_wrap_PLUSARGS := +test=tag_wrap
+linesched_tag_wrap_SEEDS    := 1

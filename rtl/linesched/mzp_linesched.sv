@@ -631,8 +631,9 @@ module mzp_linesched #(
       cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(evt.qid.index >> 2);
     end
   end
-  // Events that bring a client into the calendar
-  assign evt_activate = evt_go && evt.nonempty &&
+  // Events that bring a client into the calendar. A packet that joins a queue already backlogged
+  // brings nothing.
+  assign evt_activate = evt_go && evt.nonempty && !evt.join_valid &&
       ((evt.qid.kind == QK_FLOW && 32'(evt.qid.index) < NUM_FLOWS) ||
        (evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ && !evt_be_in_cal));
 
@@ -1017,7 +1018,7 @@ module mzp_linesched #(
 
   // Signals that no logic here reads
   logic unused;
-  assign unused = ^{evt.head_nchunks, evt.join_valid, evt.join_len, rsp.next_nchunks, rsp.ahead_len,
+  assign unused = ^{evt.head_nchunks, evt.join_len, rsp.next_nchunks, rsp.ahead_len,
                     rsp.ahead_valid, deq_tag, slot_out.floor, ifpar_rdata.shift,
                     turn_shaper.burst, cal_broken};
 

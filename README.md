@@ -66,7 +66,7 @@ clock.
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, because the
-line scheduler makes one decision per 8.9 cycles with weighted reserved flows
+line scheduler makes one decision per 7.6 to 10.6 cycles with weighted reserved flows
 against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
 formal proofs cover only the library FIFOs, the picker and the descriptor free
 list, layout has not been run on every unit, and CI takes longer than its aim.
@@ -100,9 +100,9 @@ needs the Python package scapy.
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
-| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | largest error 0.75 of that allowance (0.76 in Verilator) | `make test T=linesched_reserved` |
+| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | 1.226 of that allowance on flow 0 (missed), the same as exact SCFQ on the same service | `make test T=linesched_reserved` |
 | The same at the top level, default build | within 0.5% or one packet | 0.931 of that allowance in the simulator; 1.539 in Verilator, whose packets differ and where exact SCFQ on the same arrivals reaches 1.015 (missed) | `make test T=top_sched_reserved` |
-| Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.026% | `make test T=linesched_shaper` |
+| Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.0124%, and within the allowance at 1 Mb/s to 10 Gb/s with 64 to 9,216-byte packets and a burst of one maximum packet | `make test T="linesched_shaper linesched_shaper_exact"` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Rate allocation pass | within the 256-cycle period | 173 cycles at 16 ports, 189 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
