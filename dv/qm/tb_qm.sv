@@ -442,10 +442,10 @@ module tb_qm #(
 
   // Compare every output with the model
   task automatic check_outputs();
-    if (line_rsp_valid) check_rsp(0, line_rsp);
-    if (fab_rsp_valid) check_rsp(1, fab_rsp);
     if (line_evt_valid && line_evt_ready) check_evt(0, line_evt);
     if (fab_evt_valid && fab_evt_ready) check_evt(1, fab_evt);
+    if (line_rsp_valid) check_rsp(0, line_rsp);
+    if (fab_rsp_valid) check_rsp(1, fab_rsp);
     if (rel_valid && rel_ready) begin
       checks++;
       if (model.exp_rel.size() == 0) fail($sformatf("unexpected release %p", rel));
@@ -473,6 +473,8 @@ module tb_qm #(
            "cycle %0d port %0d response %p, expected %p", cycle, port, rsp, model.exp_rsp[port][0]
            ));
     void'(model.exp_rsp[port].pop_front());
+    if (rsp.qid.kind == QK_FLOW) held_after_rsp(rsp, model.exp_rsp_view[port][0]);
+    void'(model.exp_rsp_view[port].pop_front());
   endtask
 
   task automatic check_evt(int port, mzp_qevent_t evt);
@@ -485,6 +487,93 @@ module tb_qm #(
       fail($sformatf(
            "cycle %0d port %0d event %p, expected %p", cycle, port, evt, model.exp_evt[port][0]));
     void'(model.exp_evt[port].pop_front());
+    if (evt.qid.kind == QK_FLOW) held_after_evt(evt, model.exp_evt_view[port][0]);
+    void'(model.exp_evt_view[port].pop_front());
+  endtask
+
+  // Lengths held for each reserved flow by a line scheduler that takes the events and responses
+  // in the order they come out, the event first in a shared cycle
+  int held[int][$];
+  longint held_checks = 0;
+  longint ahead_seen = 0;
+  longint join_seen = 0;
+
+  function automatic string held_text(int q);
+    string text = "";
+    foreach (held[q][i]) text = {text, $sformatf(" %0d", held[q][i])};
+    return text;
+  endfunction
+
+  // Compare the held lengths with those of the queue after the slot that sent the output
+  task automatic compare_held(int q, qm_view_t view, string what);
+    bit same;
+    same = (held[q].size() == view.n);
+    for (int i = 0; same && i < view.n; i++) same = (held[q][i] == view.len[i]);
+    held_checks++;
+    if (!same)
+      fail($sformatf(
+           "cycle %0d flow queue %0d after %s holds lengths%s, expected %0d: %0d %0d %0d",
+           cycle,
+           q,
+           what,
+           held_text(
+               q
+           ),
+           view.n,
+           view.len[0],
+           view.len[1],
+           view.len[2]
+           ));
+  endtask
+
+  task automatic held_after_evt(mzp_qevent_t evt, qm_view_t view);
+    int q;
+    q = model.flat(evt.qid);
+    if (!evt.nonempty) begin
+      held[q].delete();
+    end else if (!evt.join_valid) begin
+      held[q] = '{int'(evt.head_len)};
+    end else begin
+      join_seen++;
+      if (held[q].size() == 0 || held[q].size() >= LEN_AHEAD || held[q][0] != int'(evt.head_len))
+        fail($sformatf(
+             "cycle %0d flow queue %0d join of %0d behind head %0d, held lengths%s",
+             cycle,
+             q,
+             evt.join_len,
+             evt.head_len,
+             held_text(
+                 q
+             )
+             ));
+      held[q].push_back(int'(evt.join_len));
+    end
+    compare_held(q, view, "an event");
+  endtask
+
+  task automatic held_after_rsp(mzp_deq_rsp_t rsp, qm_view_t view);
+    int q;
+    q = model.flat(rsp.qid);
+    if (!rsp.err && held[q].size() != 0 && held[q][0] != int'(rsp.desc.len))
+      fail($sformatf(
+           "cycle %0d flow queue %0d returned a packet of %0d bytes, held lengths%s",
+           cycle,
+           q,
+           rsp.desc.len,
+           held_text(
+               q
+           )
+           ));
+    if (!rsp.next_valid) begin
+      held[q].delete();
+    end else begin
+      if (held[q].size() != 0) void'(held[q].pop_front());
+      if (rsp.ahead_valid) begin
+        ahead_seen++;
+        held[q].push_back(int'(rsp.ahead_len));
+      end
+    end
+    compare_held(q, view, "a response");
   endtask
 
   // Register and table access
@@ -692,6 +781,7 @@ module tb_qm #(
     // Read the status in the first cycle after reset
     rst_n = 1'b1;
     model.reset();
+    held.delete();
     backlog_seen.delete();
     backlog_recent.delete();
     csr_req = '{valid: 1'b1, we: 1'b0, addr: {CSR_BLK_QM, 12'h000}, wdata: '0};
@@ -794,6 +884,11 @@ module tb_qm #(
   localparam int PATTERNS = 3;
   bit gap_seen[2][3][PATTERNS][2*GAP_MAX+1];
 
+  // Spacings accepted on a reserved flow, which the join hold can delay, per fill and pattern
+  localparam int FLOW_FILLS = 5;
+  localparam int HOLD_CYCLES = 3;
+  bit flow_gap_seen[FLOW_FILLS][PATTERNS][2*GAP_MAX+1];
+
   // One case: a queue holding fill packets takes arrivals and a burst of dequeues that starts
   // offset cycles after the first arrival (before it when negative). Pattern 0 runs the burst
   // back to back, pattern 1 leaves one idle cycle after the first dequeue, and pattern 2 also
@@ -846,7 +941,7 @@ module tb_qm #(
       enq_plan.push_back(arrival);
       deq_planned = 0;
       foreach (deq_at[i]) if (deq_at[i] == t) deq_planned = 1;
-      if (kind == 0) line_plan.push_back(deq_planned ? fq : (pattern == 2 && t % 2 == 1) ? fn : -1);
+      if (kind != 1) line_plan.push_back(deq_planned ? fq : (pattern == 2 && t % 2 == 1) ? fn : -1);
       else fab_plan.push_back(deq_planned ? fq : (pattern == 2 && t % 2 == 1) ? fn : -1);
     end
     while (enq_plan.size() != 0 || line_plan.size() != 0 || fab_plan.size() != 0) @(negedge clk);
@@ -855,7 +950,7 @@ module tb_qm #(
 
     // Empty the neighbour slowly
     for (int i = model.qs[fn].size(); i > 0; i--) begin
-      if (kind == 0) line_plan = {line_plan, fn, -1, -1, -1};
+      if (kind != 1) line_plan = {line_plan, fn, -1, -1, -1};
       else fab_plan = {fab_plan, fn, -1, -1, -1};
     end
     while (line_plan.size() != 0 || fab_plan.size() != 0) @(negedge clk);
@@ -863,10 +958,28 @@ module tb_qm #(
 
     // Record the spacing the unit accepted, and whether the burst stayed as planned
     spacing = int'(case_deq_cycles[0] - case_enq_cycles[0]);
-    if (case_enq_cycles.size() == arrivals && case_deq_cycles.size() == deqs &&
-        spacing >= -GAP_MAX && spacing <= GAP_MAX &&
-        case_deq_cycles[deqs-1] - case_deq_cycles[0] == deqs - 1 + split)
+    if (kind == 2) begin
+      // A flow's dequeue waits out the arrivals to it, so the burst may stretch
+      if (case_enq_cycles.size() == arrivals && case_deq_cycles.size() == deqs &&
+          spacing >= -GAP_MAX && spacing <= GAP_MAX)
+        flow_gap_seen[fill][pattern][spacing+GAP_MAX] = 1;
+      foreach (case_deq_cycles[d]) begin
+        foreach (case_enq_cycles[e]) begin
+          checks++;
+          if (case_deq_cycles[d] > case_enq_cycles[e] &&
+              case_deq_cycles[d] - case_enq_cycles[e] <= HOLD_CYCLES)
+            fail($sformatf(
+                 "flow queue %0d dequeued %0d cycles after an arrival to it",
+                 fq,
+                 case_deq_cycles[d] - case_enq_cycles[e]
+                 ));
+        end
+      end
+    end else if (case_enq_cycles.size() == arrivals && case_deq_cycles.size() == deqs &&
+                 spacing >= -GAP_MAX && spacing <= GAP_MAX &&
+                 case_deq_cycles[deqs-1] - case_deq_cycles[0] == deqs - 1 + split) begin
       gap_seen[kind][fill][pattern][spacing+GAP_MAX] = 1;
+    end
     checks++;
     if (model.qs[fq].size() != 0 || model.qs[fn].size() != 0)
       fail($sformatf("queue %0d or %0d not empty after the case", fq, fn));
@@ -918,6 +1031,122 @@ module tb_qm #(
              ));
     end
     $display("samequeue_gap: %0d cases, spacings %0d to %0d covered", cases, -GAP_MAX, GAP_MAX);
+  endtask
+
+  // Reserved flows: joins at every depth, dequeues against arrivals at every spacing, events held
+  // back beside push-outs, and bad link words with an arrival in the slot after the flush
+  task automatic test_flows();
+    mzp_qid_t flow, neighbour;
+    int cases, fq;
+    longint joins0;
+    flow = qid(QK_FLOW, 9 % CFG.num_flows);
+    neighbour = qid(QK_BE, 18 % (CFG.num_if * 4));
+    fq = model.flat(flow);
+
+    // Arrivals into every depth and dequeue bursts at every spacing
+    $display("flows: spacings on flow queue %0d", fq);
+    cases = 0;
+    for (int fill = 0; fill < FLOW_FILLS; fill++) begin
+      for (int offset = -GAP_MAX; offset <= GAP_MAX; offset++) begin
+        for (int arrivals = 1; arrivals <= 3; arrivals++) begin
+          for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+            gap_case(flow, neighbour, 2, fill, arrivals, offset, pattern);
+            cases++;
+          end
+        end
+      end
+    end
+    foreach (flow_gap_seen[fill, pattern, gap]) begin
+      int spacing;
+      bit needed;
+      spacing = gap - GAP_MAX;
+      needed  = (spacing <= 0) || (spacing > HOLD_CYCLES && (fill == 0 || fill >= LEN_AHEAD));
+      checks++;
+      if (needed && !flow_gap_seen[fill][pattern][gap])
+        fail($sformatf(
+             "flow spacing %0d with %0d queued, pattern %0d, never met", spacing, fill, pattern));
+    end
+    $display("flows: %0d cases, %0d joins and %0d lengths ahead taken so far", cases, join_seen,
+             ahead_seen);
+
+    // Flows beside best-effort push-outs on the same interfaces, with events held back
+    $display("flows: mixed traffic with push-out and held events");
+    csr_write(12'h004, 40);
+    model.be_limit = 40;
+    max_len = 400;
+    enq_set.delete();
+    line_set.delete();
+    fab_set.delete();
+    for (int i = 0; i < 6; i++) begin
+      enq_set.push_back(qid(QK_FLOW, (i * 3) % CFG.num_flows));
+      line_set.push_back(qid(QK_FLOW, (i * 3) % CFG.num_flows));
+    end
+    for (int i = 0; i < 4; i++) begin
+      enq_set.push_back(qid(QK_BE, i));
+      line_set.push_back(qid(QK_BE, i));
+    end
+    hit_rate = 90;
+    for (int phase = 0; phase < 4; phase++) begin
+      evt_ready_rate = (phase % 2 == 1) ? 30 : 100;
+      set_rates(50 + phase * 15, 60 + phase * 10, 0);
+      run_cycles(1500);
+    end
+    hold();
+    evt_ready_rate = 100;
+    csr_write(12'h004, 'h1FFFF);
+    model.be_limit = 'h1FFFF;
+    if (model.cnt[C_PUSHOUT] == 0) fail("no push-out beside the flows");
+
+    // A bad link word of the packet behind the head, found with four packets queued, then an
+    // arrival and a dequeue in the slot after the flush, where the arrival would have joined
+    $display("flows: bad link words with an arrival in the slot after the flush");
+    flow = qid(QK_FLOW, 11 % CFG.num_flows);
+    fq = model.flat(flow);
+    joins0 = model.suppressed_joins;
+    for (int round = 0; round < 6; round++) begin
+      planned_enq_t arrival;
+      longint links;
+      int fill;
+      fill = 4 + round % 2;
+      for (int i = 0; i < fill; i++) begin
+        arrival.valid = 1'b1;
+        arrival.enq.qid = flow;
+        arrival.enq.desc = sized_desc(40 + $urandom % 600);
+        enq_plan.push_back(arrival);
+      end
+      while (enq_plan.size() != 0) @(negedge clk);
+      hold();
+      if (model.qs[fq].size() != fill || model.qs[fq][1].idx < 0) begin
+        fail($sformatf(
+             "flow queue %0d holds %0d packets, expected %0d", fq, model.qs[fq].size(), fill));
+        break;
+      end
+      links = model.cnt[C_LINK_ERR];
+      inject(RAM_LINK, model.qs[fq][1].idx, 1'b1);
+      model.mark_bad(model.qs[fq][1].idx, 1'b1);
+      arrival.valid = 1'b0;
+      enq_plan.push_back(arrival);
+      arrival.valid = 1'b1;
+      arrival.enq.qid = flow;
+      arrival.enq.desc = sized_desc(40 + $urandom % 600);
+      enq_plan.push_back(arrival);
+      line_plan = {fq, fq, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, fq, fq};
+      while (enq_plan.size() != 0 || line_plan.size() != 0) @(negedge clk);
+      hold();
+      checks++;
+      if (model.cnt[C_LINK_ERR] != links + 1)
+        fail($sformatf(
+             "round %0d: the bad link word flushed %0d queues", round, model.cnt[C_LINK_ERR] - links
+             ));
+      for (int i = model.qs[fq].size(); i > 0; i--) line_plan = {line_plan, fq, -1, -1, -1};
+      while (line_plan.size() != 0) @(negedge clk);
+      hold();
+    end
+    $display("flows: %0d joins withheld from flushed queues", model.suppressed_joins - joins0);
+    if (model.suppressed_joins == joins0) fail("no arrival met a flush where it would have joined");
+    if (join_seen == 0 || ahead_seen == 0) fail("no join or no length ahead was taken");
+    $display("flows: %0d joins, %0d lengths ahead, %0d held-length checks", join_seen, ahead_seen,
+             held_checks);
   endtask
 
   task automatic test_limits();
@@ -1150,27 +1379,35 @@ module tb_qm #(
     if (model.after_flush_deq == 0 || model.after_flush_enq == 0)
       fail("no slot after a flush met the flushed queue");
 
-    // Both words of a head with two packets behind it, found by a scheduler dequeue
-    $display("errors: descriptor and link word of one head both bad");
-    enq_set = '{qid(QK_FLOW, 20)};
-    line_set = '{qid(QK_FLOW, 20)};
-    q = model.flat(qid(QK_FLOW, 20));
-    set_rates(100, 0, 0);
-    run_cycles(12);
-    hold();
-    if (model.qs[q].size() < 3 || model.qs[q][0].idx < 0) begin
-      fail("no queue with two packets behind its head for the double error");
-    end else begin
-      int both;
-      both = model.both_bad_flushes;
-      inject(RAM_DESC, model.qs[q][0].idx, 1'b1);
-      inject(RAM_LINK, model.qs[q][0].idx, 1'b1);
-      model.mark_bad(model.qs[q][0].idx, 1'b0);
-      model.mark_bad(model.qs[q][0].idx, 1'b1);
-      set_rates(50, 100, 0);
-      run_cycles(60);
+    // Both words of a head with two packets behind it, found by a scheduler dequeue, and for a
+    // reserved flow the head's descriptor word with the link word of the packet behind it
+    for (int kind = 0; kind < 2; kind++) begin
+      mzp_qid_t target_q;
+      int link_pos;
+      target_q = (kind == 0) ? qid(QK_PROC, 20 % CFG.num_proc_queues) : qid(QK_FLOW, 20);
+      link_pos = kind;
+      $display("errors: descriptor word of a head and link word %0d behind it both bad, queue %0d",
+               link_pos, model.flat(target_q));
+      enq_set = '{target_q};
+      line_set = '{target_q};
+      q = model.flat(target_q);
+      set_rates(100, 0, 0);
+      run_cycles(12);
       hold();
-      if (model.both_bad_flushes == both) fail("the head with both words bad did not flush");
+      if (model.qs[q].size() < 3 + link_pos || model.qs[q][link_pos].idx < 0) begin
+        fail($sformatf("queue %0d has too few packets for the double error", q));
+      end else begin
+        int both;
+        both = model.both_bad_flushes;
+        inject(RAM_DESC, model.qs[q][0].idx, 1'b1);
+        inject(RAM_LINK, model.qs[q][link_pos].idx, 1'b1);
+        model.mark_bad(model.qs[q][0].idx, 1'b0);
+        model.mark_bad(model.qs[q][link_pos].idx, 1'b1);
+        set_rates(50, 100, 0);
+        run_cycles(60);
+        hold();
+        if (model.both_bad_flushes == both) fail("the head with both words bad did not flush");
+      end
     end
     $display("errors: %0d dequeues and drops found both words of the head bad",
              model.both_bad_flushes);
@@ -1201,7 +1438,7 @@ module tb_qm #(
     max_len = 2000;
     csr_write(12'h004, 24);
     model.be_limit = 24;
-    broken_count = 0;
+    broken_count   = 0;
     for (int round = 0; round < 12; round++) begin
       set_rates(70, 40, 40);
       hit_rate = 80;
@@ -1481,6 +1718,7 @@ module tb_qm #(
       "random": test_random();
       "samequeue": test_samequeue();
       "samequeue_gap": test_samequeue_gap();
+      "flows": test_flows();
       "limits": test_limits();
       "pushout": test_pushout();
       "errors": test_errors();
