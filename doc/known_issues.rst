@@ -18,12 +18,12 @@ Failing tests
      - Reason
    * - ``top_full_line_64``
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.69 Gb/s of the 10 offered (simulator, seed 1). The line output fell from 7.0 Gb/s
-       when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
-       calendar pop and a reinsert. The fabric output now passes its check: 9.51 Gb/s over the
-       run, with its last packet 745 cycles after the last input, up from 8.59 Gb/s before the
-       fabric scheduler overlapped the bursts of two VOQs. Verilator gave 5.71 Gb/s on the line
-       and 9.58 Gb/s to the fabric, with the last packet 679 cycles after the last input.
+       at 5.45 Gb/s of the 10 offered (simulator, seed 1, with the queue manager's join events
+       and lengths ahead merged), against 5.69 before. The line scheduler's calendar carries out
+       one command at a time, and a reserved-flow or aggregate turn costs a calendar pop and a
+       reinsert. The fabric output passes its check at 9.31 Gb/s, with its last packet 994
+       cycles after the last input. Verilator gave 5.71 Gb/s on the line and 9.58 Gb/s to the
+       fabric before the merge and was not run after it.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
@@ -56,12 +56,13 @@ Failing tests
        interface rate reaches 0.815 on the same arrivals. ``linesched_reserved_busy`` passes at
        0.672 on the same arrivals.
    * - ``top_full_line_65``
-     - The same at 65 bytes: line output 5.71 Gb/s of 10 (simulator, seed 1). The fabric output
-       passes its check at 9.56 Gb/s, with its last packet 710 cycles after the last input.
-       Verilator gave 5.71 Gb/s and 9.59 Gb/s, with the last packet 666 cycles late.
+     - The same at 65 bytes: line output 5.35 Gb/s of 10 (simulator, seed 1, after the merge,
+       5.71 before). The fabric output passes its check at 9.35 Gb/s, with its last packet 940
+       cycles after the last input.
    * - ``top_full_line_129``
-     - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
-       measured before the SCFQ calendar went in.
+     - The line output carries 6.56 Gb/s of 10 at 129 bytes over 256 interfaces (simulator,
+       seed 1, after the merge). The fabric output carried 9.98 Gb/s, with its last packet 171
+       cycles after the last input.
    * - ``top_sched_reserved``
      - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface over a
        200,000-cycle window. In the last full run the simulator passed (largest flow error 0.931
@@ -69,7 +70,15 @@ Failing tests
        whose random packets differ, failed with 1.539 on one flow, where exact SCFQ reaches
        1.015. SCFQ can leave a flow behind its GPS service by its share of one maximum packet of
        every other flow, so the specified algorithm does not hold the target over every window
-       either, and the design stays within the specification's jitter bound.
+       either, and the design stays within the specification's jitter bound. With the shaper's
+       visits and the queue manager's lengths ahead merged, the simulator passes again at 0.931
+       (exact SCFQ 1.013). Verilator was not run, because the default-build top is not built in
+       Verilator on shared machines. The unit bench shows the cause of such gaps: on
+       ``linesched_reserved`` the unit gives every flow the same bytes as exact SCFQ on the same
+       service (the same packets in exact tag order, with the interface's bytes at the window's
+       ends taken from the departures), and the gap to exact SCFQ on a fluid server at the
+       interface rate comes from where the window's ends fall in the packet service. The
+       top-level check compares with the fluid server, so it cannot tell the two apart.
    * - ``top_ram_errors_corr``
      - In the last full run seed 1 failed in both simulators and seed 2 in Verilator at rest:
        reassembly's fabric slots and staging RAM (RAM 3) counted 9 or 10 corrected reads

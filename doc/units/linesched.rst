@@ -62,7 +62,13 @@ visit adds the cycles elapsed since the interface's last visit times its rate
 and caps the bucket at the burst limit. The cycles are counted from a stamp
 per interface, and the product comes from a multiplier with a register on
 each side, so the tokens are written three cycles after the visit reads the
-shaper word. The odd cycles that no turn takes go to the table window.
+shaper word. The odd cycles that no turn takes go to the table window, and
+those that it leaves to visits of the interfaces whose tokens are negative,
+taken round robin. An interface that runs negative is therefore brought up
+to date within a few cycles of the moment its tokens allow it to send, and
+not only at its refresh. The bits of each product below the tokens'
+resolution are kept per interface and added at the next visit, so frequent
+visits lose nothing.
 
 A reserved flow's packet is charged when it is popped, with the head length
 that its tag was made from, and is given back if its dequeue returns ``err``.
@@ -73,10 +79,9 @@ served, and a shaper that is off never holds an interface back.
 The tokens between visits can only lag the exact count, so a shaped
 interface runs ahead of its rate by at most one packet and the rounding of
 the rate field (2^-28 bytes per cycle), measured from the first time that its
-bucket runs negative. Each visit drops the product's bits below 2^-20 bytes,
-which loses less than 2^-20 bytes per visit. A burst limit of one maximum
-packet is enough: at 10 Gb/s an interface gathers 8,000 bytes in the longest
-gap between visits at the default build, less than a maximum packet. Quanta
+bucket runs negative. A burst limit of one maximum packet is enough, because
+an interface at 10 Gb/s gathers at most 8,000 bytes in the longest gap
+between visits at the default build. Quanta
 taken from the rates (``LINE_ROUND``) must still stay below the burst limit,
 because the tokens of a whole round are gathered while the other interfaces
 take their turns. A rate written to the table applies from the interface's
@@ -279,7 +284,10 @@ with ``k`` dequeues in flight holds the lengths of its first ``3 - k``
 unpopped packets, or of all of them when fewer are queued. A flow popped
 with at most one dequeue already in flight therefore always holds the length
 of its next packet when it has one. An event that empties a queue
-(``nonempty`` clear) clears its count. The store takes one operation per
+(``nonempty`` clear) clears its count, and so does a response with ``err``
+set and ``next_valid`` clear (a queue found empty, as after its state word
+broke). A response with ``err`` and ``next_valid`` set lost its head packet
+and appends its ``ahead_len`` like any other. The store takes one operation per
 cycle, and an operation on a flow whose word is still being written takes
 the written word by forwarding. A pop and an append of one flow in one
 cycle are applied pop first.
@@ -644,8 +652,9 @@ time every packet popped before it ran negative has been dequeued.
 The queue manager's stand-in follows its contract for lengths held ahead. It
 sends a join event for a packet that leaves its reserved-flow queue holding 2
 or 3 packets, gives ``ahead_len`` with every dequeue response of a queue that
-still holds 3, and holds a flow's response until the events that it issued
-before that dequeue have been taken. Each flow draws its packet lengths from
+still holds 3, and holds the dequeue port low for a flow while one of its
+joins waits or it had an arrival in the three cycles before, as the queue
+manager does. Each flow draws its packet lengths from
 a generator of its own, seeded from the test seed and the flow number, so
 that the arrivals do not depend on the unit's timing and two designs can be
 compared on the same arrivals. The script also reports exact SCFQ on the same
@@ -660,37 +669,39 @@ Results
 Every test below was run with ``make test T=<test> SIMULATORS=sim`` at the
 default build, on the seeds of ``dv/linesched/tests.mk``, with the queue
 manager's stand-in answering in six cycles and sending join events and
-lengths ahead. Verilator was not run on this build.
+lengths ahead, and with ``SIMULATORS=verilator`` on the same seeds. The
+reserved flows draw their packets from generators of their own, so both
+simulators see the same reserved traffic, and the other traffic differs.
 
 =================  ==========  ==========  ===========================================================================
 Test               Simulator   Verilator   Figure (simulator)
 =================  ==========  ==========  ===========================================================================
-random             pass        not run
-share              pass        not run
-mixed              pass        not run     Small interface 0.00398 of the bytes
-rate               pass        not run     2.77 cycles per decision, bound 3.0
-reset              pass        not run
-reserved           fail        not run     Flow 0 at 1.226 of the allowed error, the same as exact SCFQ on the same service (0.815 on a fluid server), a known failure
-reserved_busy      pass        not run     Largest flow error 0.672 of the allowed error on the same arrivals
-shaper             pass        not run     Largest error 0.0124% of the rate, largest lead 0.817 of one packet
-shaper_mixed       pass        not run     Largest error 0.014% of the rate, largest lead 0.754 of one packet
-shaper_exact       pass        not run     Largest error 0.076% at 10 Gb/s (0.26 of the allowance with 9,216-byte packets), largest lead 0.912 of one packet
-alternating        pass        not run     Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
-alternating_drain  pass        not run     Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed
-broken             pass        not run     Both interfaces marked broken and silent, the other eight drained
-window             pass        not run
-decision           pass        not run     2.79 cycles per decision, bound 4.1
-decision_weighted  fail        not run     8.63 cycles per decision, bound 4.1 (a known failure)
-decision_one_if    fail        not run     7.60 cycles per decision, bound 4.1 (a known failure)
-light63            fail        not run     10.58 cycles per decision, bound 4.1, every tag exact (a known failure)
-be_one_queue       pass        not run     2.78 cycles per decision, bound 4.1
-popped_again       fail        not run     201 packets in 5,000 cycles, never two dequeues in flight, every tag exact (a known failure)
-drain_in_flight    fail        not run     Never two dequeues in flight when the queue emptied, all 727 tags exact (a known failure)
-tag_wrap           pass        not run     Tags wrapped 28 times, all 1,172 exact, smallest margin to the bound 18,432 bytes
-catchup            pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-round              pass        not run     Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4
-drr                pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
-flush              pass        not run     74 and 106 queues flushed on seeds 1 and 2
+random             pass        pass
+share              pass        pass
+mixed              pass        pass        Small interface 0.00398 of the bytes
+rate               pass        pass        2.77 cycles per decision, bound 3.0
+reset              pass        pass
+reserved           fail        fail        Flow 0 at 1.226 of the allowed error, the same as exact SCFQ on the same service (0.815 on a fluid server), a known failure
+reserved_busy      pass        pass        Largest flow error 0.672 of the allowed error, the same as exact SCFQ on the same service (0.815 in Verilator)
+shaper             pass        pass        Largest error 0.0124% of the rate, largest lead 0.817 of one packet
+shaper_mixed       pass        pass        Largest error 0.014% of the rate, largest lead 0.754 of one packet (0.832 in Verilator)
+shaper_exact       pass        pass        Largest error 0.076% at 10 Gb/s (0.26 of the allowance with 9,216-byte packets), largest lead 0.912 of one packet (0.591 in Verilator)
+alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
+alternating_drain  pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed
+broken             pass        pass        Both interfaces marked broken and silent, the other eight drained
+window             pass        pass
+decision           pass        pass        2.79 cycles per decision, bound 4.1
+decision_weighted  fail        fail        8.63 cycles per decision (8.42 in Verilator), bound 4.1 (a known failure)
+decision_one_if    fail        fail        7.60 cycles per decision, bound 4.1 (a known failure)
+light63            fail        fail        10.58 cycles per decision, bound 4.1, every tag exact (a known failure)
+be_one_queue       pass        pass        2.78 cycles per decision, bound 4.1
+popped_again       fail        fail        201 packets in 5,000 cycles, never two dequeues in flight, every tag exact (a known failure)
+drain_in_flight    fail        fail        Never two dequeues in flight when the queue emptied, all 727 tags exact (a known failure)
+tag_wrap           pass        pass        Tags wrapped 28 times, all 1,172 exact, smallest margin to the bound 18,432 bytes
+catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+round              pass        pass        Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4 (0.100, 0.202, 0.296 and 0.402 in Verilator)
+drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
+flush              pass        pass        78 and 98 queues flushed on seeds 1 and 2 (108 and 114 in Verilator)
 =================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each

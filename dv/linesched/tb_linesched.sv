@@ -171,6 +171,13 @@ module tb_linesched;
   // Events of each flow issued and taken, which order its responses behind its earlier events
   longint flow_evt_issued[NUM_FLOWS];
   longint flow_evt_taken[NUM_FLOWS];
+
+  // Joins issued and taken and the last arrival of each flow, which hold its dequeues as the queue
+  // manager does
+  longint flow_join_issued[NUM_FLOWS];
+  longint flow_join_taken[NUM_FLOWS];
+  longint flow_arrival_t[NUM_FLOWS];
+  longint deq_held_cycles;
   longint joins_sent;
   int flow_out[NUM_FLOWS];
   int max_flow_out;
@@ -336,6 +343,7 @@ module tb_linesched;
     te.e.join_valid = 1'b1;
     te.e.join_len = LEN_W'(len);
     flow_evt_issued[f]++;
+    flow_join_issued[f]++;
     joins_sent++;
     evt_sched.push_back(te);
   endfunction
@@ -403,6 +411,7 @@ module tb_linesched;
     flow_next_seq[f]++;
     if (flow_q[f].size() == 0) push_event(QK_FLOW, f, 1'b1, p.len, slot);
     flow_q[f].push_back(p);
+    flow_arrival_t[f] = slot;
     if (flow_q[f].size() >= 2 && flow_q[f].size() <= LEN_AHEAD) push_join(f, p.len, slot);
   endfunction
 
@@ -998,7 +1007,17 @@ module tb_linesched;
       end
     end
     drop_cycle = arrivals_on && ($urandom_range(99, 0) < drop_pct);
-    deq_ready = run && !drop_cycle && ($urandom_range(99, 0) < deq_ready_pct);
+    deq_ready  = run && !drop_cycle && ($urandom_range(99, 0) < deq_ready_pct);
+
+    // Hold a flow's dequeue while one of its joins waits or an arrival of the last three cycles
+    // may still join
+    if (deq_ready && deq_valid && deq.qid.kind == QK_FLOW && int'(deq.qid.index) < NUM_FLOWS) begin
+      if (flow_join_issued[deq.qid.index] > flow_join_taken[deq.qid.index] ||
+          cyc - flow_arrival_t[deq.qid.index] <= 3) begin
+        deq_ready = 1'b0;
+        deq_held_cycles++;
+      end
+    end
     line_cmd_ready = $urandom_range(99, 0) < line_ready_pct;
     proc_cmd_ready = $urandom_range(99, 0) < proc_ready_pct;
     if (credit_taken) proc_credit_valid = 1'b0;
@@ -1022,6 +1041,7 @@ module tb_linesched;
     evt_held = evt_valid && !evt_ready;
     if (evt_valid && evt_ready && evt.qid.kind == QK_FLOW && int'(evt.qid.index) < NUM_FLOWS) begin
       flow_evt_taken[evt.qid.index]++;
+      if (evt.join_valid) flow_join_taken[evt.qid.index]++;
     end
     if (cu_on && evt_valid && evt_ready && evt.qid.kind == QK_FLOW && !evt.join_valid &&
         int'(evt.qid.index) > cu_old && int'(evt.qid.index) <= cu_old + CU_NEW) begin
@@ -1224,6 +1244,9 @@ module tb_linesched;
       flow_rng[q] = (64'(seed) << 32) ^ (64'(q + 1) * 64'h9E37_79B9_7F4A_7C15);
       flow_evt_issued[q] = 0;
       flow_evt_taken[q] = 0;
+      flow_join_issued[q] = 0;
+      flow_join_taken[q] = 0;
+      flow_arrival_t[q] = -100;
       flow_out[q] = 0;
       exact_tags[q].delete();
       flow_if[q] = 0;
@@ -1247,6 +1270,7 @@ module tb_linesched;
     refill_pair_flow = -1;
     pair_refills = 0;
     rsp_held_cycles = 0;
+    deq_held_cycles = 0;
     credit_script.delete();
     exp_line.delete();
     exp_proc.delete();
@@ -2700,6 +2724,8 @@ module tb_linesched;
       "round": test_round();
       default: fail($sformatf("unknown test %s", test));
     endcase
+    $display("stand-in: %0d joins, %0d lengths ahead, a flow's dequeue held in %0d cycles",
+             joins_sent, aheads_sent, deq_held_cycles);
     if (failures == 0) begin
       $display("PASS linesched_%s", test);
       $finish;
