@@ -127,7 +127,7 @@ Missed targets
        0.19 ns) end in the line scheduler's shaper hold and the queue manager's dequeue stage.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
        Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
-       route lookup by 0.05 ns, the line scheduler by 0.09 ns, statistics by 0.19 ns, the
+       route lookup by 0.05 ns, the line scheduler by 0.13 ns, statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.30 ns. Exact match (0.17 ns),
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.

@@ -256,8 +256,8 @@ Pipelined calendar
 
 The calendar above carries out one command at a time and waits for a
 reserved flow's dequeue response before the flow goes back, which gives one
-decision per 8.8 cycles with weighted reserved flows against the 4.1 that
-64-byte packets at 10 Gb/s need. This section specifies the calendar that
+decision per 7.6 to 10.6 cycles with weighted reserved flows against the 4.1
+that 64-byte packets at 10 Gb/s need. This section specifies the calendar that
 replaces it. It is not in the RTL yet (see the known-issues list), and the
 figures under Throughput are those of the present calendar.
 
@@ -287,10 +287,11 @@ of its next packet when it has one. An event that empties a queue
 (``nonempty`` clear) clears its count, and so does a response with ``err``
 set and ``next_valid`` clear (a queue found empty, as after its state word
 broke). A response with ``err`` and ``next_valid`` set lost its head packet
-and appends its ``ahead_len`` like any other. The store takes one operation per
-cycle, and an operation on a flow whose word is still being written takes
-the written word by forwarding. A pop and an append of one flow in one
-cycle are applied pop first.
+and appends its ``ahead_len`` like any other. The store takes one operation
+per cycle, and an operation on a flow whose word is still being written takes
+the written word by forwarding. When a pop and an append of one flow arrive
+in one cycle, the pop is applied first, so that a flow holding three lengths
+has room for the fourth.
 
 Decisions
 ^^^^^^^^^
@@ -564,14 +565,14 @@ the fix.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=1 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.09 ns to spare, by the synthesis estimate of the layout.
-The latest paths run from the calendar's interface register through the
-floor comparison of a pop into the enable of a bucket-head macro. The unit
-has 201,903 cells, 32,022 of them flip-flops, of which 9,472 hold the shaper
-tokens and 3,840 the longest best-effort length of each interface. These
-figures predate the shaper's visits, which add a cycle stamp and a remainder
-per interface (4,608 flip-flops at the default build) and a round-robin
-picker. Synthesis was not run since.
+slow corner with 0.13 ns to spare, by the synthesis estimate of the layout.
+The latest path runs from the shaper's register of the interface being
+visited through the tokens of the charged interface into the best-effort
+hold. The unit has 227,740 cells, 37,120 of them flip-flops, of which 9,472
+hold the shaper tokens, 2,560 their cycle stamps, 2,048 the bits below the
+tokens' resolution and 3,840 the longest best-effort length of each
+interface. Before the shaper's visits the unit had 201,903 cells and 32,022
+flip-flops, with 0.09 ns to spare.
 
 Verification
 ~~~~~~~~~~~~
