@@ -702,7 +702,7 @@ tag_wrap           pass        pass        Tags wrapped 28 times, all 1,172 exac
 catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
 round              pass        pass        Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4 (0.100, 0.202, 0.296 and 0.402 in Verilator)
 drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
-flush              pass        pass        78 and 98 queues flushed on seeds 1 and 2 (108 and 114 in Verilator)
+flush              pass        pass        78 and 98 queues flushed on seeds 1 and 2 (109 and 90 in Verilator)
 =================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each
