@@ -178,19 +178,16 @@ Features not built yet
    * - Rate-exchange tables in RAM
      - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
        bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
-       arrays go into SRAM macros behind the wrappers. Two things stand in the way. The period
-       boundary writes every table in one cycle, so the sets sent and their bases would first
-       have to be written during the period, with the newest set kept in flip-flops. RAM
-       identifiers 0 to 63 are all taken and ``ECC_FIRST`` holds six bits of identifier, so new
-       RAMs also need a wider field in the control block.
+       arrays go into SRAM macros behind the wrappers. The period boundary writes every table
+       in one cycle, so the sets sent and their bases would first
+       have to be written during the period, with the newest set kept in flip-flops.
    * - Pipelined line scheduler calendar
      - Specified (line scheduler, "Pipelined calendar") and reviewed by its designer alone, not
        built. The queue manager's join events and lengths ahead are in the unit's testbench
-       stand-in, and the present calendar ignores them. The lengths store needs RAM identifier
-       72, which elaborates outside the unit testbench only once the control block's identifier
-       field is widened. The bench tests for two commands on one bucket in consecutive cycles
-       and for a span move under back-to-back pops need the new calendar's stages and are not
-       written.
+       stand-in, and the present calendar ignores them. The lengths store is to take RAM
+       identifier 72 of the line scheduler's new range. The bench tests for two commands on one
+       bucket in consecutive cycles and for a span move under back-to-back pops need the new
+       calendar's stages and are not written.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
