@@ -441,3 +441,75 @@ present calendar fails are listed in the known-issues list.
      - ``linesched_tag_wrap``: four flows whose tags wrap more than 20
        times, every tag and departure checked. Span wrap needs the new
        calendar.
+
+Review of the line scheduler, reassembly header and output-reset changes
+------------------------------------------------------------------------
+
+The architecture's changes to the line scheduler, the reassembly header path and
+the rate exchange after an output's reset were reviewed before their design by a
+reviewer who had no part in them. The rows below carry that review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A reset output counted every input that it had not heard from at the
+       link rate until that input echoed, so with one port of the switch
+       powered off it gave every VOQ toward it rate 0 for as long as that
+       port stayed off.
+     - Critical
+     - After its reset an output's cells say that it has released nothing,
+       an input that receives one or hears nothing for 16 periods applies
+       zero, and the output releases its first set once every input has
+       echoed zero or 16 periods after its reset.
+     - ``make model-rate_exchange`` with the output's reset at any time.
+       ``fabsched_restart_silent``, ``fabsched_restart_echo`` and
+       ``fabsched_zero16`` in the unit bench. ``top_xchg_output_reset`` at
+       the top level, whose limit is listed in the known-issues list.
+   * - A reset output bounded an unechoed input by the share that it computed
+       from new reports, while the input still applied its older, higher base.
+       Bases of 0.5 and 0.5 before the reset, a new reservation of 1.0 from a
+       third input and a lost cell left the applied sum at 1.25 of capacity.
+     - Major
+     - Covered by the restart from zero of the row above: no base or set from
+       before the reset survives it.
+     - The same model run and tests, with the control cell to one input lost
+       after the reset in ``top_xchg_output_reset``.
+   * - Span moves ran only when the lowest level was empty. 63 equal light
+       flows reinserted 31 upper buckets ahead emptied the lowest level every
+       round and stalled pops for 63 moves.
+     - Major
+     - The calendar takes one command per cycle, the lowest level covers the
+       current and the next occupied span, and a pop takes the next span's
+       earliest client when its moves are late.
+     - ``linesched_light63``, which fails at 10.58 cycles per decision
+       against 4.1 because the pipelined calendar is not built (known-issues
+       list).
+   * - Lengths ahead were kept for reserved flows only, so one interface of
+       64-byte best-effort packets in one queue would wait for every dequeue
+       answer.
+     - Major
+     - The aggregate is charged after it sends, from the lengths that its
+       dequeues return, and may have several dequeues in flight.
+     - ``linesched_be_one_queue``: one decision per 2.78 cycles.
+   * - With the context freed at the end of a packet, a write error on the
+       last beat of packet A1 was charged to the context's next packet A2,
+       which dropped A2 and committed A1 with bytes never written.
+     - Major
+     - Every write carries the tag of its packet, and the error is charged by
+       that tag. The plan's charge by the channels' write counts in the commit
+       record cannot name the packet, because the writes of several contexts'
+       open packets interleave on a channel (known-issues list).
+     - ``reasm_wrerr_next``: the last data write or beat 0 of a line or fabric
+       packet fails after its context has started the next packet.
+   * - The memory table had no room for the lengths held ahead or for the
+       reassembly header slots.
+     - Minor
+     - The queue manager keeps the third packet's length in its queue-state
+       words. The header slots are not built.
+     - ``make synth-unit-qm``: 92,594 cells and 13,247 registers. The
+       reassembly size is listed as a missed target.
