@@ -14,8 +14,14 @@ stream() {
   openssl enc -aes-256-ctr -pass pass:"$1" -nosalt -pbkdf2 </dev/zero 2>/dev/null
 }
 
-# List the lines that can take a fault, split into control and data
-python3 dv/mutants/mutate.py candidates "$table" rtl/"$unit"/*.sv >"$work/$unit.all"
+# List the lines that can take a fault, from the unit's file list where it has one, split into
+# control and data
+if [ -f "rtl/mzp_$unit.f" ]; then
+  mapfile -t files < <(grep -v '^\s*\(#\|//\|$\)' "rtl/mzp_$unit.f")
+else
+  files=(rtl/"$unit"/*.sv)
+fi
+python3 dv/mutants/mutate.py candidates "$table" "${files[@]}" >"$work/$unit.all"
 grep '^control' "$work/$unit.all" >"$work/$unit.control" || true
 grep '^data' "$work/$unit.all" >"$work/$unit.data" || true
 echo "draw: $unit has $(wc -l <"$work/$unit.control") control and $(wc -l <"$work/$unit.data") data lines"
