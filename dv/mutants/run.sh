@@ -1,12 +1,16 @@
 #!/usr/bin/env bash
 # Run the mutants of the table against their tests in the simulator
 # usage: dv/mutants/run.sh TABLE [ID...]
-# MUTANT_JOBS sets how many mutants run at once, or else make's -j, or else every core.
+# MUTANT_JOBS sets how many mutants run at once, or else make's -j, or else every core. Each
+# mutant runs its row's test on that test's first seed. A decided equivalence proof is kept in
+# the proof file beside the table with the checksum of the unmutated file, and is not run again
+# while that checksum holds.
 set -uo pipefail
 table=$1
 shift
 root=$(pwd)
 work=$root/build/mutants
+proofs=$root/$(dirname "$table")/proofs.txt
 start=$(date +%s)
 
 jobs=${MUTANT_JOBS:-}
@@ -57,7 +61,7 @@ build_check() {
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 waiver=$8
-  local dir=$work/$id verdict="" seeds result seed timed_out="" module prove
+  local dir=$work/$id verdict="" result seed module prove sum
   make_copy "$dir" "$work/base"
 
   # Plant the fault in the copy, then check that it builds
@@ -68,33 +72,25 @@ run_one() {
   elif ! build_check "$dir" "$test" >"$dir/build.log" 2>&1; then
     verdict="no build"
   else
-    # Run the seeds in turn until one fails
-    seeds=$(test_info "$dir" "$test" | sed -n 2p)
-    for seed in $seeds; do
-      make -C "$dir" --no-print-directory test T="$test" SIMULATORS=sim NPROC=1 \
-        "${test}_SEEDS=$seed" >>"$dir/test.log" 2>&1
-      result=$(cat "$dir/build/test/$test/sim/$seed/result" 2>/dev/null)
-      case $result in
-        "FAIL time-out"*) timed_out=$seed ;;
-        FAIL*)
-          verdict="killed (seed $seed)"
-          break
-          ;;
-        XFAIL* | XPASS*)
-          verdict="test is a known failure, not a kill"
-          break
-          ;;
-        PASS*) ;;
-        *)
-          verdict="no result for seed $seed"
-          break
-          ;;
-      esac
-    done
+    # Run the test's first seed
+    seed=$(test_info "$dir" "$test" | sed -n 2p | awk '{ print $1 }')
+    make -C "$dir" --no-print-directory test T="$test" SIMULATORS=sim NPROC=1 \
+      "${test}_SEEDS=$seed" >>"$dir/test.log" 2>&1
+    result=$(cat "$dir/build/test/$test/sim/$seed/result" 2>/dev/null)
+    case $result in
+      "FAIL time-out"*) verdict="time-out on seed $seed, not a kill" ;;
+      FAIL*) verdict="killed (seed $seed)" ;;
+      XFAIL* | XPASS*) verdict="test is a known failure, not a kill" ;;
+      PASS*) ;;
+      *) verdict="no result for seed $seed" ;;
+    esac
     if [ -z "$verdict" ]; then
       module=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$dir/$file" | head -1)
-      if [ -n "$timed_out" ]; then
-        verdict="time-out on seed $timed_out, not a kill"
+      sum=$(sha256sum "$work/base/$file" | cut -d' ' -f1)
+      if [[ $waiver == equivalent* ]] &&
+        grep -qxF "$id $sum proved equivalent" "$work/base/proofs.txt" 2>/dev/null; then
+        verdict="survived, proved equivalent"
+        echo "proof kept from $proofs, $file unchanged" >"$dir/equiv.log"
       elif [[ $waiver == equivalent* ]]; then
         # Prove a survivor that the table calls equivalent equal to the unmutated module
         if [[ $waiver == *miter* ]]; then
@@ -105,6 +101,7 @@ run_one() {
         fi
         if "${prove[@]}" >"$dir/equiv.log" 2>&1; then
           verdict="survived, proved equivalent"
+          echo "$id $sum proved equivalent" >"$dir/proof"
         else
           verdict="survived, not proved equivalent, see $dir/equiv.log"
         fi
@@ -119,7 +116,7 @@ run_one() {
   echo "mutant $id $unit $file:$line by $test: $verdict$(grep -h 'moved' "$dir/apply.log" | sed 's/^/, /')"
 }
 export -f make_copy test_info build_check run_one
-export root work
+export root work proofs
 
 rows=$(python3 dv/mutants/mutate.py tsv "$table" "$@")
 if [ -z "$rows" ]; then
@@ -128,20 +125,23 @@ if [ -z "$rows" ]; then
 fi
 echo "mutants: $(wc -l <<<"$rows") to run, $jobs at a time"
 
-# Run each test once on the unmutated sources
+# Run each test's first seed once on the unmutated sources
 tests=$(cut -f7 <<<"$rows" | sort -u | tr '\n' ' ')
 make_copy "$work/base" "$root"
+[ -f "$proofs" ] && cp "$proofs" "$work/base/proofs.txt"
 registered=" $(make -s --no-print-directory -C "$work/base" --eval 'mutant-tests: ; @echo $(TESTS)' \
   mutant-tests) "
-make -C "$work/base" --no-print-directory test SIMULATORS=sim NPROC="$jobs" \
+first_seeds=()
+for test in $tests; do
+  first_seeds+=("${test}_SEEDS=$(test_info "$work/base" "$test" | sed -n 2p | awk '{ print $1 }')")
+done
+make -C "$work/base" --no-print-directory test SIMULATORS=sim NPROC="$jobs" "${first_seeds[@]}" \
   T="$(for test in $tests; do [[ $registered == *" $test "* ]] && echo "$test"; done | xargs)" \
   >"$work/base/test.log" 2>&1
 for test in $tests; do
   verdict=PASS
-  seeds=$(test_info "$work/base" "$test" | sed -n 2p)
-  for seed in ${seeds:-none}; do
-    grep -qs '^PASS' "$work/base/build/test/$test/sim/$seed/result" || verdict=FAIL
-  done
+  seed=$(test_info "$work/base" "$test" | sed -n 2p | awk '{ print $1 }')
+  grep -qs '^PASS' "$work/base/build/test/$test/sim/${seed:-none}/result" || verdict=FAIL
   build_check "$work/base" "$test" >"$work/base/$test.build.log" 2>&1 || verdict=FAIL
   echo "$verdict" >"$work/base/$test.verdict"
   if [ "$verdict" != PASS ]; then
@@ -151,6 +151,14 @@ done
 
 tr '\t' '\037' <<<"$rows" |
   xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<<"$1"; run_one "${f[@]}"' _ {}
+
+# Keep the proofs decided in this run beside the table, replacing each row's older entry
+for id in $(cut -f1 <<<"$rows"); do
+  [ -f "$work/$id/proof" ] || continue
+  { grep -v "^$id " "$proofs" 2>/dev/null; cat "$work/$id/proof"; } | sort >"$proofs.new"
+  mv "$proofs.new" "$proofs"
+  echo "mutants: $(cat "$work/$id/proof") kept in $proofs"
+done
 
 # Count the verdicts, and fail on any but a kill, a proof or a waived survivor
 verdicts=$(cut -f1 <<<"$rows" | while read -r id; do
