@@ -97,7 +97,7 @@ def append(table, unit, test):
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     new_file = not Path(table).exists() or Path(table).stat().st_size == 0
     with open(table, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, FIELDS)
+        writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
         if new_file:
             writer.writeheader()
         for picked in sys.stdin.read().split("\n"):
