@@ -77,6 +77,15 @@ Failing tests
        enqueues and dequeues of one queue at every spacing from -8 to +8 cycles and passes.
        Seed 4 on the current build had shown no order error by cycle 167,000 when that run
        was stopped.
+   * - ``formal_chan_sim``
+     - The buffer manager channel loses count of 32 chunks when a spill is given up after its
+       last retry in the same cycle as a fill read returns an error. Both batches are leaked,
+       but the free count and ``leak_amount`` take off ``BATCH`` once, so ``FREE0`` or ``FREE1``
+       stays 32 too high and ``LEAKED`` 32 too low until reset, and the channel's own
+       ``a_free_matches_parts`` fires. The ownership check of ``dv/formal`` finds it on
+       Verilator seeds 1 and 2 and on simulator seed 5 (``make test T=formal_chan_sim``). The
+       unit benches never make the two errors meet, and the bounded proof does not reach a
+       spill.
 
 Missed targets
 --------------

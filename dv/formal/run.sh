@@ -22,19 +22,34 @@ for item in $files; do
 done
 sources+=("dv/formal/$top.sv")
 
+# Let a later source stand in for an earlier one of the same name, such as the stand-ins in
+# dv/formal/abstract for the SECDED codec
+declare -A last_of
+for index in "${!sources[@]}"; do last_of[${sources[$index]##*/}]=$index; done
+kept=()
+for index in "${!sources[@]}"; do
+  [ "${last_of[${sources[$index]##*/}]}" = "$index" ] && kept+=("${sources[$index]}")
+done
+sources=("${kept[@]}")
+
 # Copy the sources without their concurrent assertion sections, which the proof front end can't
-# read; the simulator runs those. A file whose assertions are not in that section fails to read.
+# read; the simulator runs those. A design file also loses the labelled concurrent assertions that
+# sit in a generate block, and any other form it holds fails to read.
 names=()
 for src in "${sources[@]}"; do
   base=${src##*/}
   awk '/^[[:space:]]*\/\/ Assertions[[:space:]]*$/ { skip = 1; next }
        /^endmodule/ { skip = 0 }
        !skip' "$src" >"$work/src/$base"
+  if [ "$src" != "dv/formal/$top.sv" ]; then
+    perl -0pi -e 's/^[ \t]*\w+[ \t]*:[ \t]*\n?[ \t]*assert[ \t]+property\b.*?\);[ \t]*$//gms' "$work/src/$base"
+  fi
   names+=("$base")
 done
 
 case $engine in
   yices) engine_line="smtbmc yices" ;;
+  bitwuzla) engine_line="smtbmc bitwuzla" ;;
   bmc3) engine_line="abc bmc3" ;;
   pdr) engine_line="abc pdr" ;;
   *) echo "formal: $name: unknown engine $engine"; exit 1 ;;

@@ -23,6 +23,42 @@ module tb_formal;
   logic free_push;
   logic [2:0] free_push_desc;
   logic [2:0] held[$];
+
+  // Buffer manager channel, its ring and its chunks out
+  localparam int unsigned CHAN_CHUNKS = 128;
+  localparam int unsigned CHAN_BEATS = CHAN_CHUNKS / 64;
+  logic [15:0] chan_sym;
+  logic chan_take;
+  logic chan_ret_valid;
+  logic [15:0] chan_ret_chunk;
+  logic chan_spill_ready;
+  logic chan_spill_rsp_valid;
+  logic chan_spill_rsp_err;
+  logic chan_fill_ready;
+  logic chan_fill_data_valid;
+  logic [511:0] chan_fill_data;
+  logic chan_fill_data_err;
+  logic [9:0] chan_fill_low;
+  logic [9:0] chan_spill_high;
+  logic [3:0] chan_spill_retry;
+  logic [511:0] chan_ring[CHAN_BEATS];
+  logic [15:0] chan_out[$];
+  int chan_wr_wait;
+  int chan_rd_wait;
+  logic [0:0] chan_rd_beat;
+  int unsigned chan_spills;
+  int unsigned chan_fills;
+  int unsigned chan_takes;
+  bit chan_on;
+
+  // Rate allocator snapshots
+  localparam int unsigned ALLOC_PORTS = 2;
+  logic alloc_start;
+  logic [15:0] alloc_capacity;
+  logic [ALLOC_PORTS*8-1:0][15:0] alloc_reserved;
+  logic [ALLOC_PORTS*8-1:0][23:0] alloc_backlog;
+  logic [ALLOC_PORTS-1:0] alloc_counted;
+  int unsigned alloc_passes;
   int unsigned tracked_pops[NUM_FIFO];
   int unsigned free_pops;
   int unsigned injections;
@@ -74,6 +110,40 @@ module tb_formal;
       .inj_addr  ('0)
   );
 
+  mzp_bufmgr_chan_check #(
+      .NUM_CHUNKS (CHAN_CHUNKS),
+      .CACHE_DEPTH(4)
+  ) u_chan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sym            (chan_sym),
+      .take           (chan_take),
+      .ret_valid      (chan_ret_valid),
+      .ret_chunk      (chan_ret_chunk),
+      .spill_ready    (chan_spill_ready),
+      .spill_rsp_valid(chan_spill_rsp_valid),
+      .spill_rsp_err  (chan_spill_rsp_err),
+      .fill_ready     (chan_fill_ready),
+      .fill_data_valid(chan_fill_data_valid),
+      .fill_data      (chan_fill_data),
+      .fill_data_err  (chan_fill_data_err),
+      .fill_low       (chan_fill_low),
+      .spill_high     (chan_spill_high),
+      .spill_retry    (chan_spill_retry)
+  );
+
+  mzp_fabsched_alloc_check #(
+      .NUM_PORTS(ALLOC_PORTS)
+  ) u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (alloc_start),
+      .capacity     (alloc_capacity),
+      .snap_reserved(alloc_reserved),
+      .snap_backlog (alloc_backlog),
+      .snap_counted (alloc_counted)
+  );
+
   // Note the entries offered and not taken at each edge
   always @(posedge clk) begin
     for (int k = 0; k < NUM_FIFO; k++) stalled[k] <= in_valid[k] && !fifo_ready(k);
@@ -91,7 +161,90 @@ module tb_formal;
       endcase
     end
     if (rst_n && free_pop) free_pops++;
+    if (rst_n && u_chan.spill_event) chan_spills++;
+    if (rst_n && u_chan.fill_event) chan_fills++;
+    if (rst_n && chan_take && (u_chan.take_chunk == chan_sym)) chan_takes++;
+    if (rst_n && u_alloc.released) alloc_passes++;
   end
+
+  // Start the channel with new settings and an empty ring
+  function automatic void chan_reset();
+    chan_out.delete();
+    chan_sym = 16'({$urandom_range(0, 7), 1'b0});
+    chan_fill_low = 10'($urandom_range(1, 3));
+    chan_spill_high = 10'($urandom_range(0, 3));
+    chan_spill_retry = 4'($urandom_range(0, 2));
+    chan_wr_wait = -1;
+    chan_rd_wait = -1;
+    chan_take = 1'b0;
+    chan_ret_valid = 1'b0;
+    chan_ret_chunk = '0;
+    chan_spill_ready = 1'b0;
+    chan_spill_rsp_valid = 1'b0;
+    chan_spill_rsp_err = 1'b0;
+    chan_fill_ready = 1'b0;
+    chan_fill_data_valid = 1'b0;
+    chan_fill_data = '0;
+    chan_fill_data_err = 1'b0;
+    for (int b = 0; b < CHAN_BEATS; b++) chan_ring[b] = {32{16'hffff}};
+  endfunction
+
+  // Take, return and answer the ring as the channel's neighbours would
+  function automatic void chan_drive();
+    int unsigned pick;
+    if (!chan_on) return;
+    chan_take = rst_n && u_chan.take_valid && ($urandom_range(0, 2) != 0);
+    if (chan_take) chan_out.push_back(u_chan.take_chunk);
+    chan_ret_valid = 1'b0;
+    if (rst_n && (chan_out.size() != 0) && ($urandom_range(0, 2) != 0)) begin
+      pick = $urandom_range(0, chan_out.size() - 1);
+      chan_ret_valid = 1'b1;
+      chan_ret_chunk = chan_out[pick];
+      if (u_chan.ret_ready) chan_out.delete(pick);
+    end
+
+    // Write a spill beat when taken and answer it a few cycles later
+    chan_spill_rsp_valid = 1'b0;
+    chan_spill_rsp_err = 1'b0;
+    if (chan_wr_wait == 0) begin
+      chan_spill_rsp_valid = 1'b1;
+      chan_spill_rsp_err = ($urandom_range(0, 5) == 0);
+    end
+    if (chan_wr_wait >= 0) chan_wr_wait--;
+    chan_spill_ready = rst_n && ($urandom_range(0, 3) != 0) && (chan_wr_wait < 0);
+    if (chan_spill_ready && u_chan.spill_valid) begin
+      chan_ring[u_chan.spill_beat] = u_chan.spill_data;
+      chan_wr_wait = $urandom_range(1, 4);
+    end
+
+    // Read a fill beat when taken and return it a few cycles later
+    chan_fill_data_valid = 1'b0;
+    chan_fill_data_err = 1'b0;
+    if (chan_rd_wait == 0) begin
+      chan_fill_data_valid = 1'b1;
+      chan_fill_data = chan_ring[chan_rd_beat];
+      chan_fill_data_err = ($urandom_range(0, 9) == 0);
+    end
+    if (chan_rd_wait >= 0) chan_rd_wait--;
+    chan_fill_ready = rst_n && ($urandom_range(0, 3) != 0) && (chan_rd_wait < 0);
+    if (chan_fill_ready && u_chan.fill_valid) begin
+      chan_rd_beat = u_chan.fill_beat;
+      chan_rd_wait = $urandom_range(1, 4);
+    end
+  endfunction
+
+  // Start an allocation now and then on snapshots held through the pass
+  function automatic void alloc_drive();
+    alloc_start = rst_n && !u_alloc.busy && ($urandom_range(0, 7) == 0);
+    if (!u_alloc.busy && !alloc_start) begin
+      alloc_capacity = 16'($urandom);
+      for (int v = 0; v < ALLOC_PORTS * 8; v++) begin
+        alloc_reserved[v] = ($urandom_range(0, 3) == 0) ? '0 : 16'($urandom_range(0, 'h3fff));
+        alloc_backlog[v] = ($urandom_range(0, 3) == 0) ? '0 : 24'($urandom >> $urandom_range(0, 31));
+      end
+      alloc_counted = ALLOC_PORTS'($urandom);
+    end
+  endfunction
 
   function automatic bit fifo_ready(int k);
     case (k)
@@ -122,6 +275,13 @@ module tb_formal;
     free_push_desc = '0;
     since_reset = 0;
     injected = 1'b0;
+    chan_on = $test$plusargs("chan");
+    chan_reset();
+    alloc_start = 1'b0;
+    alloc_capacity = '0;
+    alloc_reserved = '0;
+    alloc_backlog = '0;
+    alloc_counted = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -131,6 +291,7 @@ module tb_formal;
       if (since_reset == RESET_EVERY) begin
         rst_n = 1'b0;
         held.delete();
+        chan_reset();
         track = 6'($urandom_range(0, 15));
         injected = 1'b0;
       end else if (since_reset == RESET_EVERY + 2) begin
@@ -167,6 +328,8 @@ module tb_formal;
         held.delete(idx);
       end
       if (free_pop) held.push_back(u_free.head);
+      chan_drive();
+      alloc_drive();
     end
 
     $display("formal sim: tracked pops %0d %0d %0d %0d, free-list pops %0d, injections %0d",
@@ -180,6 +343,17 @@ module tb_formal;
     end
     if (free_pops < 1000) begin
       $display("FAIL: free list popped only %0d times", free_pops);
+      failures++;
+    end
+    $display("formal sim: channel spills %0d, fills %0d, tracked chunk taken %0d times",
+             chan_spills, chan_fills, chan_takes);
+    if (chan_on && (chan_spills < 50 || chan_fills < 50 || chan_takes < 20)) begin
+      $display("FAIL: the buffer manager channel saw too few spills, fills or tracked takes");
+      failures++;
+    end
+    $display("formal sim: allocator passes %0d", alloc_passes);
+    if (alloc_passes < 100) begin
+      $display("FAIL: the allocator finished only %0d passes", alloc_passes);
       failures++;
     end
     if (failures == 0) $display("PASS formal_sim");
