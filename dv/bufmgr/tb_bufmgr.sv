@@ -1334,6 +1334,18 @@ module tb_bufmgr_env #(
     return 1'b0;
   endfunction
 
+  // Check that no RAM of the unit is accessed before its initialization is done, since the
+  // initialization overwrites the whole RAM and a write ahead of it would be lost
+  a_counts_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dut.u_count.u_counts.wr_en || dut.u_count.u_counts.rd_en |->
+      dut.u_count.u_counts.init_done);
+  a_links_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dut.u_link.g_bank[0].u_links.wr_en || dut.u_link.g_bank[0].u_links.rd_en ||
+      dut.u_link.g_bank[1].u_links.wr_en || dut.u_link.g_bank[1].u_links.rd_en |->
+      dut.u_link.g_bank[0].u_links.init_done && dut.u_link.g_bank[1].u_links.init_done);
+
   c_bufmgr_count_then_release :
   cover property (@(posedge clk) disable iff (!rst_n) count_taken_q && release_taken_of(
       count_head_q
