@@ -44,7 +44,8 @@ test_info() {
     "mutant-info: ; @echo '\$($2_TOP)'; echo '\$($2_SEEDS)'; echo '\$($2_FILES)'" mutant-info
 }
 
-# Elaborate the test's sources, so that a mutant that does not compile is told from a kill
+# Elaborate the test's sources, so that a mutant that does not compile is told from a kill. Names
+# used ahead of their declaration pass, as they do in the simulator.
 build_check() {
   local dir=$1 test=$2 top files args=() item
   {
@@ -56,7 +57,7 @@ build_check() {
   for item in $files; do
     if [[ $item == *.f ]]; then args+=(-f "$item"); else args+=("$item"); fi
   done
-  (cd "$dir" && slang -q --timescale 1ns/1ps --top "$top" "${args[@]}")
+  (cd "$dir" && slang -q --allow-use-before-declare --timescale 1ns/1ps --top "$top" "${args[@]}")
 }
 
 run_one() {
@@ -85,7 +86,9 @@ run_one() {
       *) verdict="no result for seed $seed" ;;
     esac
     if [ -z "$verdict" ]; then
+      # Prove the mutated file's first module, or the enclosing module that the waiver names
       module=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$dir/$file" | head -1)
+      if [[ $waiver =~ proved\ on\ (mzp_[a-z0-9_]+) ]]; then module=${BASH_REMATCH[1]}; fi
       sum=$(sha256sum "$work/base/$file" | cut -d' ' -f1)
       if [[ $waiver == equivalent* ]] &&
         grep -qxF "$id $sum proved equivalent" "$work/base/proofs.txt" 2>/dev/null; then
