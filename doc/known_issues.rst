@@ -172,9 +172,19 @@ Features not built yet
        RAMs also need a wider field in the control block.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
-       descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
-       buffer manager, queue order in the queue manager and progress bounds of the schedulers
-       have no proof yet.
+       descriptor free list, most to a bounded depth of 16 to 20 cycles, and chunk ownership
+       in a buffer manager channel to 18 cycles, which ends before the first spill completes.
+       Each cycle past 16 of that job took two to six times as long as the one before (19
+       cycles took 357 s, and a PDR run gave no answer in 10 minutes). The channel's spill and
+       fill paths are checked in simulation only (``formal_chan_sim``).
+       The rate allocator's released sets are checked in simulation only (``formal_sim``,
+       about 700 passes a seed): a bounded run of one pass at one port (8 VOQs) with the
+       check's ``p_set_fits`` was still solving the first cycle in which a set can be
+       released after 7 minutes with bitwuzla and after 5 minutes with yices at two ports,
+       because the proof has to reason through the divider and the products. That job is
+       not in ``dv/formal/jobs.txt``. Queue order in the queue manager, old-or-new answers
+       of route lookup across a table update, in-order commit in reassembly and progress
+       bounds of both schedulers have no proof and no check module yet.
 
 Weaknesses
 ----------

@@ -49,7 +49,6 @@ done
 
 case $engine in
   yices) engine_line="smtbmc yices" ;;
-  bitwuzla) engine_line="smtbmc bitwuzla" ;;
   bmc3) engine_line="abc bmc3" ;;
   pdr) engine_line="abc pdr" ;;
   *) echo "formal: $name: unknown engine $engine"; exit 1 ;;
