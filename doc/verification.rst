@@ -352,18 +352,17 @@ that data, so one proof covers order, loss and duplication for every entry.
 The jobs are listed in ``dv/formal/jobs.txt`` with their sizes and depths.
 
 The proofs read the design without the concurrent assertions at the end of
-each module, which the proof front end can't parse. The simulator runs
-those. Each check states its properties twice, once as a clocked assertion of
-one expression for the proof and once as an implication for the simulator,
-and ``formal_sim`` runs all the checks in the simulator and in Verilator with
-random traffic that keeps to the proofs' assumptions.
+each module, or in a generate block, which the proof front end can't parse.
+The simulator runs those. Each check states its properties twice, once as a
+clocked assertion of one expression for the proof and once as an implication
+for the simulator. ``formal_sim`` runs the checks in the simulator and in
+Verilator with random traffic that keeps to the proofs' assumptions, and
+``formal_chan_sim`` runs the buffer manager channel check the same way with a
+ring model behind the channel.
 
-==================  =============================================  =
-
-
+==================  =============================================  ===============
 Job                 Properties                                     Depth
-==================  =============================================  ========
-
+==================  =============================================  ===============
 ``fifo_flop``       Flop FIFO of 4: order, no loss or              16 cycles
                     duplicate, occupancy, output within a cycle
 ``skid``            Skid buffer: the same                          16 cycles
@@ -378,15 +377,68 @@ Job                 Properties                                     Depth
                     error beside it
 ``rr_pick``         Round-robin picker of 40: the pick is a        Unbounded
                     wanted entry and the first after the pointer   (induction)
+``bufmgr_chan``     Buffer manager channel of 128 chunks with a    18 cycles
+                    cache of 4, thresholds left free: a tracked
+                    chunk is handed out only while free, written
+                    to the ring at most once and only while free,
+                    and read back only from the beat it was
+                    written to, and the free count plus the
+                    chunks out and leaked stays at 64
+``secded``          SECDED codec of 16 data bits: a clean word     Every word
+                    decodes unchanged with no flag, one flipped    (one cycle)
+                    bit is corrected and flagged, two are flagged
+                    uncorrectable
 ==================  =============================================  ===============
 
 A bounded job holds for every trace of its depth from reset and says nothing
 past it. The RAM FIFOs and the free list are checked with one-bit entries,
 because the order check needs one bit of data to tell two entries apart, and
 deeper runs of those jobs did not finish within ten minutes because of the
-SECDED parity trees. No unit above the library and the free list has a formal
-proof yet.
+SECDED parity trees.
 
+The channel check follows one chunk, whose number the solver chooses, through
+the cache, the spill buffer, the ring and back, and so covers every chunk. The
+proof replaces the SECDED codec by the stand-ins in ``dv/formal/abstract``,
+which store the data with clear check bits, because no error is injected and
+the parity trees slow the solver most. The ``secded`` job proves that the real
+codec returns every clean word unchanged, as the stand-ins do.
+Even so each cycle past 16 took two to six times as long as the one before,
+and 18 cycles (40 s on a loaded core) reach hand-outs and returns but not the
+end of a spill, which gathers 32 chunks. Spills, fills, their errors and
+retries are checked by ``formal_chan_sim`` only.
+
+Mutants
+-------
+
+``make mutants`` plants one-line faults in copies of the RTL and runs each
+against one test in the simulator. The faults are the rows of
+``dv/mutants/mutants.csv``: the file and line, the old and the new text, the
+test that catches the fault and, for a survivor, why it is equivalent or
+waived.
+
+``dv/mutants/draw.sh UNIT N TEST`` draws new rows. It lists the lines of the
+unit's file list that one of the operators in ``dv/mutants/operators.txt``
+can change, splits them into control logic (conditions, selects and
+assignments to valid, ready, state and similar signals) and data, and takes
+half of the ``N`` lines from each pool with ``shuf`` on a byte stream seeded
+by the unit's name, so that a draw can be repeated. The operator of a line is
+chosen by its line number among those that apply. New rows are committed
+before they are run, and you then replace ``TEST`` with the cheapest test
+that kills each row. A row leaves the table only when its line is gone or the
+fault no longer builds, and a later draw only adds rows. Rows M34 to M39 were
+planted by hand and are not counted as drawn. The 39 drawn rows cover all 13
+units, and 25 of them are in control logic.
+
+``dv/mutants/run.sh`` first runs the first seed of every test that the table
+names on the unmutated sources. Each row is then applied to its own copy,
+elaborated, and run on that test's first seed. A failing run kills the
+mutant. A survivor whose row calls it equivalent is proved equal to the
+unmutated module by the equivalence check, or by a Yosys miter where the row
+says so, on the module that the row names after "proved on" or else on the
+first module of the file. A decided proof is kept in ``dv/mutants/proofs.txt``
+with the sha256 of the unmutated file, and later runs skip that proof while
+the checksum still matches. At most two rows may be waived. ``MUTANT_JOBS``
+sets how many mutants run at once.
 
 Table updates under traffic
 ---------------------------

@@ -8,3 +8,4 @@ rtl/fabsched/mzp_fabsched_pkg.sv
 rtl/fabsched/mzp_fabsched_alloc.sv
 dv/formal/mzp_bufmgr_chan_check.sv
 dv/formal/mzp_fabsched_alloc_check.sv
+dv/formal/mzp_secded_check.sv

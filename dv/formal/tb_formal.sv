@@ -59,6 +59,11 @@ module tb_formal;
   logic [ALLOC_PORTS*8-1:0][23:0] alloc_backlog;
   logic [ALLOC_PORTS-1:0] alloc_counted;
   int unsigned alloc_passes;
+
+  // Codec word and flipped bits
+  logic [15:0] codec_data;
+  logic [4:0] codec_first;
+  logic [4:0] codec_second;
   int unsigned tracked_pops[NUM_FIFO];
   int unsigned free_pops;
   int unsigned injections;
@@ -142,6 +147,15 @@ module tb_formal;
       .snap_reserved(alloc_reserved),
       .snap_backlog (alloc_backlog),
       .snap_counted (alloc_counted)
+  );
+
+  mzp_secded_check #(
+      .DATA_W(16)
+  ) u_secded (
+      .clk   (clk),
+      .data  (codec_data),
+      .first (codec_first),
+      .second(codec_second)
   );
 
   // Note the entries offered and not taken at each edge
@@ -282,6 +296,9 @@ module tb_formal;
     alloc_reserved = '0;
     alloc_backlog = '0;
     alloc_counted = '0;
+    codec_data = '0;
+    codec_first = 5'd0;
+    codec_second = 5'd1;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -330,6 +347,9 @@ module tb_formal;
       if (free_pop) held.push_back(u_free.head);
       chan_drive();
       alloc_drive();
+      codec_data = 16'($urandom);
+      codec_first = 5'($urandom_range(0, 21));
+      codec_second = 5'((int'(codec_first) + $urandom_range(1, 21)) % 22);
     end
 
     $display("formal sim: tracked pops %0d %0d %0d %0d, free-list pops %0d, injections %0d",
