@@ -83,7 +83,7 @@ Failing tests
        but the free count and ``leak_amount`` take off ``BATCH`` once, so ``FREE0`` or ``FREE1``
        stays 32 too high and ``LEAKED`` 32 too low until reset, and the channel's own
        ``a_free_matches_parts`` fires. The ownership check of ``dv/formal`` finds it on
-       Verilator seeds 1 and 2 and on simulator seed 5 (``make test T=formal_chan_sim``). The
+       simulator seeds 9 and 10 and on Verilator seed 1 (``make test T=formal_chan_sim``). The
        unit benches never make the two errors meet, and the bounded proof does not reach a
        spill.
 

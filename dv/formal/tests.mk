@@ -8,4 +8,4 @@ TESTS += formal_chan_sim
 formal_chan_sim_TOP      := tb_formal
 formal_chan_sim_FILES    := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f dv/formal/tb_formal.f
 formal_chan_sim_PLUSARGS := +chan
-formal_chan_sim_SEEDS    := 1 2 5
+formal_chan_sim_SEEDS    := 1 9 10
