@@ -152,7 +152,12 @@ for test in $tests; do
   fi
 done
 
-tr '\t' '\037' <<<"$rows" |
+# Start the mutants whose tests cost most first, by the simulator times in dv/costs.txt
+ordered=$(awk -F'\t' 'NR == FNR { split($0, f, " "); sub("/sim$", "", f[1]); cost[f[1]] = f[2]; next }
+  { print (($7 in cost) ? cost[$7] : 0) "\t" $0 }' <(grep '/sim ' dv/costs.txt) - <<<"$rows" |
+  sort -t$'\t' -k1,1nr -s | cut -f2-)
+
+tr '\t' '\037' <<<"$ordered" |
   xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<<"$1"; run_one "${f[@]}"' _ {}
 
 # Keep the proofs decided in this run beside the table, replacing each row's older entry
