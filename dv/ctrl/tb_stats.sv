@@ -602,4 +602,16 @@ module tb_stats;
     fail("time limit");
   end
 
+  // Check that a bank flags a read error only once it has answered a read since reset
+  logic [STAT_BANKS-1:0] bank_read_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bank_read_seen <= '0;
+    else bank_read_seen <= bank_read_seen | dut.bank_read_valid;
+  end
+
+  a_bank_err_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dut.bank_read_err & ~(bank_read_seen | dut.bank_read_valid)) == '0);
+
 endmodule
