@@ -254,7 +254,16 @@ Weaknesses
      - The equivalence proofs of the mutants hold at the default build only, and the Yosys
        miter starts registers without a reset from zero in both copies. Two mutants are waived
        (M09 and M26, reasons in the table). M09 was proved equivalent before the line scheduler
-       gained its calendar, and the equivalence check now runs out of its budget on it.
+       gained its calendar, and the equivalence check now runs out of its budget on it. M26
+       was given 1,500 s by the equivalence check and got no answer.
+   * - Mutants caught by implementation checks
+     - M41, M42 and M46 change only a reset value, and no specified behaviour shows them.
+       They are caught by bench checks of the implementation (no error flag before a read,
+       no RAM access before initialization, the merge pointer on a source), not by a wrong
+       answer, because their equivalence proofs gave no answer in time. M41 would be
+       equivalent. M42 only adds a write that the initialization overwrites, and M46 changes
+       which of two reports that meet after reset goes first, which the specification leaves
+       open.
    * - Mutants chosen by hand
      - Rows M34 to M39 of the mutant table were planted by hand on the line scheduler's and the
        fabric scheduler's new logic (best-effort quanta and hold, slot charge, counted bases),

@@ -438,7 +438,30 @@ says so, on the module that the row names after "proved on" or else on the
 first module of the file. A decided proof is kept in ``dv/mutants/proofs.txt``
 with the sha256 of the unmutated file, and later runs skip that proof while
 the checksum still matches. At most two rows may be waived. ``MUTANT_JOBS``
-sets how many mutants run at once.
+sets how many mutants run at once, and the rows whose tests cost most in
+``dv/costs.txt`` start first.
+
+The last runs of the whole table of 45 rows (``make mutants``) killed 40,
+found 3 proved equivalent from ``dv/mutants/proofs.txt`` and 2 waived. With
+``MUTANT_JOBS=2`` under ``taskset -c 0,1`` the stage took 594 s, and with
+``MUTANT_JOBS=8`` it took 832 s. Other jobs loaded the machine during both
+runs (a load average of about 20 and 40), so neither figure is that of an idle
+machine. The first run of a changed file's proof adds up to 300 s for each
+such row.
+
+Three of the new rows survived their tests and are now caught by checks
+added to the unit benches. Each of them changes only a reset value, and none
+could be proved equivalent within the budget. M42 sets a stage of the
+copy-count pipeline valid at reset and so writes the count RAM before its
+initialization, which the buffer manager bench now refuses for its count and
+link RAMs. M41 sets a counter bank's read error flag at reset, before any read,
+which the statistics bench now refuses (the equivalence check of
+``mzp_stats`` gave no answer in 600 s and in 2,400 s). M46 starts the general
+filter's error merge with its pointer at all ones, past the last source in
+every merge whose number of sources is not a power of two (the action merge
+of three, for example), which the range checks that
+``dv/formal/mzp_gfilter_err_merge_props.sv`` binds into the filter benches
+refuse.
 
 Table updates under traffic
 ---------------------------

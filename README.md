@@ -68,8 +68,11 @@ missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, because the
 line scheduler makes one decision per 8.9 cycles with weighted reserved flows
 against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
-formal proofs cover only the library FIFOs, the picker and the descriptor free
-list, layout has not been run on every unit, and CI takes longer than its aim.
+formal proofs cover only the library FIFOs, the picker, the SECDED codec, the
+descriptor free list and, for 18 cycles, chunk ownership in a buffer manager
+channel, layout has not been run on every unit, and CI takes longer than its
+aim. The ownership check finds a channel that gives up a spill in the same
+cycle as a fill error counting 32 chunks free that are lost.
 One ordering failure is not settled: on an earlier build one seed of the
 correctable-error test saw a line queue answer empty while two of its packets
 had not left, which a best-effort push-out may explain.
@@ -143,8 +146,9 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Reassembly size | in line with its storage | 573,375 cells, 101,217 registers (missed) | `make synth-unit-reasm` |
 | Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 31 killed, 3 proved equivalent, 2 waived of 36 | `make mutants` |
-| Formal proofs of the FIFOs, picker and descriptor free list | every job passes | 6 of 6, bounded at 16 to 20 cycles but one | `make formal` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
+| Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, both on a loaded machine | `make mutants` |
+| Formal proofs of the FIFOs, picker, codec, descriptor free list and buffer manager channel | every job passes | 8 of 8, bounded at 16 to 20 cycles but two | `make formal` |
 | Layout of resolution at the reduced build, before its multicast table | no violation | +3.71 ns setup, +0.15 ns hold, no router DRC | `make pnr-resolve` |
 
 See `tools/README.rst` for which tool runs each step.
