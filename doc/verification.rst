@@ -444,10 +444,12 @@ sets how many mutants run at once, and the rows whose tests cost most in
 The last runs of the whole table of 45 rows (``make mutants``) killed 40,
 found 3 proved equivalent from ``dv/mutants/proofs.txt`` and 2 waived. With
 ``MUTANT_JOBS=2`` under ``taskset -c 0,1`` the stage took 594 s, and with
-``MUTANT_JOBS=8`` it took 832 s. Other jobs loaded the machine during both
-runs (a load average of about 20 and 40), so neither figure is that of an idle
-machine. The first run of a changed file's proof adds up to 300 s for each
-such row.
+``MUTANT_JOBS=8`` it took 832 s and, in a second run, 593 s. Other jobs loaded
+the machine during every run (load averages of 20 to 40), so no figure is that
+of an idle machine. On 8 cores the stage cannot end before ``ctrl_stats_top``
+has run twice, once unmutated and once for M40, which is the only test that
+reaches the statistics taps (about 200 s a run here). The first run of a
+changed file's proof adds up to 300 s for each such row.
 
 Three of the new rows survived their tests and are now caught by checks
 added to the unit benches. Each of them changes only a reset value, and none

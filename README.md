@@ -147,7 +147,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
-| Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, both on a loaded machine | `make mutants` |
+| Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 593 s and 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, all on a loaded machine (8-core aim missed) | `make mutants` |
 | Formal proofs of the FIFOs, picker, codec, descriptor free list and buffer manager channel | every job passes | 8 of 8, bounded at 16 to 20 cycles but two | `make formal` |
 | Layout of resolution at the reduced build, before its multicast table | no violation | +3.71 ns setup, +0.15 ns hold, no router DRC | `make pnr-resolve` |
 
