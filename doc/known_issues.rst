@@ -141,6 +141,11 @@ Missed targets
        oversubscribed, and whether the cache saves time in a full run is not shown. The longest
        Verilator runs of ``tb_top`` (``top_class_mixed``, 466 s) still started last. The
        top-level simulator runs remain the largest share of CPU.
+   * - Mutant stage in about 8 minutes on 8 cores
+     - Not shown. ``make mutants`` took 593 s and 832 s with ``MUTANT_JOBS=8`` on a machine
+       that other jobs loaded, and 594 s with ``MUTANT_JOBS=2`` under ``taskset -c 0,1``,
+       within the 25 minutes aimed at on 2 cores. On 8 cores it waits for ``ctrl_stats_top``
+       to run twice (unmutated and for M40), the only test that reaches the statistics taps.
    * - Layout of every unit (``make pnr``)
      - Not run after the units were completed. The reduced layout wrappers of route lookup,
        the queue manager, resolution and the control block build, but the new units (exact
