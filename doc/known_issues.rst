@@ -104,6 +104,15 @@ Failing tests
        must either keep its traffic
        within the descriptors of the build or predict the discards (counted in statistics
        counter 0x3A2).
+   * - ``formal_chan_sim``
+     - The buffer manager channel loses count of 32 chunks when a spill is given up after its
+       last retry in the same cycle as a fill read returns an error. Both batches are leaked,
+       but the free count and ``leak_amount`` take off ``BATCH`` once, so ``FREE0`` or ``FREE1``
+       stays 32 too high and ``LEAKED`` 32 too low until reset, and the channel's own
+       ``a_free_matches_parts`` fires. The ownership check of ``dv/formal`` finds it on
+       simulator seeds 9 and 10 and on Verilator seed 1 (``make test T=formal_chan_sim``). The
+       unit benches never make the two errors meet, and the bounded proof does not reach a
+       spill.
 
 Missed targets
 --------------
@@ -161,6 +170,11 @@ Missed targets
        oversubscribed, and whether the cache saves time in a full run is not shown. The longest
        Verilator runs of ``tb_top`` (``top_class_mixed``, 466 s) still started last. The
        top-level simulator runs remain the largest share of CPU.
+   * - Mutant stage in about 8 minutes on 8 cores
+     - Not shown. ``make mutants`` took 593 s and 832 s with ``MUTANT_JOBS=8`` on a machine
+       that other jobs loaded, and 594 s with ``MUTANT_JOBS=2`` under ``taskset -c 0,1``,
+       within the 25 minutes aimed at on 2 cores. On 8 cores it waits for ``ctrl_stats_top``
+       to run twice (unmutated and for M40), the only test that reaches the statistics taps.
    * - Layout of every unit (``make pnr``)
      - Not run after the units were completed. The reduced layout wrappers of route lookup,
        the queue manager, resolution and the control block build, but the new units (exact
@@ -197,9 +211,19 @@ Features not built yet
        calendar's stages and are not written.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
-       descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
-       buffer manager, queue order in the queue manager and progress bounds of the schedulers
-       have no proof yet.
+       descriptor free list, most to a bounded depth of 16 to 20 cycles, and chunk ownership
+       in a buffer manager channel to 18 cycles, which ends before the first spill completes.
+       Each cycle past 16 of that job took two to six times as long as the one before (19
+       cycles took 357 s, and a PDR run gave no answer in 10 minutes). The channel's spill and
+       fill paths are checked in simulation only (``formal_chan_sim``).
+       The rate allocator's released sets are checked in simulation only (``formal_sim``,
+       about 700 passes a seed): a bounded run of one pass at one port (8 VOQs) with the
+       check's ``p_set_fits`` was still solving the first cycle in which a set can be
+       released after 7 minutes with bitwuzla and after 5 minutes with yices at two ports,
+       because the proof has to reason through the divider and the products. That job is
+       not in ``dv/formal/jobs.txt``. Queue order in the queue manager, old-or-new answers
+       of route lookup across a table update, in-order commit in reassembly and progress
+       bounds of both schedulers have no proof and no check module yet.
 
 Weaknesses
 ----------
@@ -296,7 +320,16 @@ Weaknesses
      - The equivalence proofs of the mutants hold at the default build only, and the Yosys
        miter starts registers without a reset from zero in both copies. Two mutants are waived
        (M09 and M26, reasons in the table). M09 was proved equivalent before the line scheduler
-       gained its calendar, and the equivalence check now runs out of its budget on it.
+       gained its calendar, and the equivalence check now runs out of its budget on it. M26
+       was given 1,500 s by the equivalence check and got no answer.
+   * - Mutants caught by implementation checks
+     - M41, M42 and M46 change only a reset value, and no specified behaviour shows them.
+       They are caught by bench checks of the implementation (no error flag before a read,
+       no RAM access before initialization, the merge pointer on a source), not by a wrong
+       answer, because their equivalence proofs gave no answer in time. M41 would be
+       equivalent. M42 only adds a write that the initialization overwrites, and M46 changes
+       which of two reports that meet after reset goes first, which the specification leaves
+       open.
    * - Mutants chosen by hand
      - Rows M34 to M39 of the mutant table were planted by hand on the line scheduler's and the
        fabric scheduler's new logic (best-effort quanta and hold, slot charge, counted bases),
