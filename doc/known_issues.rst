@@ -104,15 +104,6 @@ Failing tests
        must either keep its traffic
        within the descriptors of the build or predict the discards (counted in statistics
        counter 0x3A2).
-   * - ``formal_chan_sim``
-     - The buffer manager channel loses count of 32 chunks when a spill is given up after its
-       last retry in the same cycle as a fill read returns an error. Both batches are leaked,
-       but the free count and ``leak_amount`` take off ``BATCH`` once, so ``FREE0`` or ``FREE1``
-       stays 32 too high and ``LEAKED`` 32 too low until reset, and the channel's own
-       ``a_free_matches_parts`` fires. The ownership check of ``dv/formal`` finds it on
-       simulator seeds 9 and 10 and on Verilator seed 1 (``make test T=formal_chan_sim``). The
-       unit benches never make the two errors meet, and the bounded proof does not reach a
-       spill.
 
 Missed targets
 --------------

@@ -307,14 +307,17 @@ module mzp_bufmgr_chan #(
           + FREE_W'(ret_valid && ret_ready)
           - FREE_W'(take)
           - FREE_W'(cache_drop)
-          - ((spill_abandon || fill_err) ? FREE_W'(BATCH) : '0);
+          - (spill_abandon ? FREE_W'(BATCH) : '0)
+          - (fill_err ? FREE_W'(BATCH) : '0);
     end
   end
 
   assign cached = cache_count;
   assign ring_entries = FREE_W'(ring_beats) << $clog2(BATCH);
   assign leak_event = spill_abandon || fill_err || cache_drop;
-  assign leak_amount = ((spill_abandon || fill_err) ? 7'(BATCH) : 7'd0) + 7'(cache_drop);
+  // Count a given-up spill and a failed fill of the same cycle as two batches
+  assign leak_amount = (spill_abandon ? 7'(BATCH) : 7'd0) + (fill_err ? 7'(BATCH) : 7'd0)
+      + 7'(cache_drop);
   assign spill_event = spill_ok;
   assign fill_event = fill_ok;
   assign wr_err_event = spill_fail;

@@ -71,8 +71,7 @@ against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
 formal proofs cover only the library FIFOs, the picker, the SECDED codec, the
 descriptor free list and, for 18 cycles, chunk ownership in a buffer manager
 channel, layout has not been run on every unit, and CI takes longer than its
-aim. The ownership check finds a channel that gives up a spill in the same
-cycle as a fill error counting 32 chunks free that are lost.
+aim.
 The packets that one seed of the correctable-error test lost on an earlier
 build were arrivals that the queue manager discarded, as specified, when all
 4,096 descriptors of the reduced build were queued, which the test's model does
