@@ -343,10 +343,11 @@ Bits                 Width  Field               Meaning
 23:16                8      ``released``        Newest set that the sender, as an output, has released
 31:24                8      ``echo``            Newest set from the receiver that the sender applies
 32                   1      ``rates_valid``     ``rate`` may be applied (clear while the receiver is silent)
-33                   1      ``released_valid``  ``released`` names a set
+33                   1      ``released_valid``  ``released`` names a set (clear from the sender's reset to its first release)
 34                   1      ``echo_valid``      ``echo`` names a set (clear in fallback and after reset)
 35                   1      ``oversub``         The reservations toward the sender sum past its capacity
-63:36                28     reserved            Zero
+36                   1      ``zero``            The sender applies zero toward the receiver (see `Restart after a reset`_)
+63:37                27     reserved            Zero
 64+24k+23:64+24k     24     ``backlog[k]``      Sender's backlog toward the receiver in class ``k``, in bytes
 256+16k+15:256+16k   16     ``reserved[k]``     Sender's reserved rate toward the receiver in class ``k``
 384+16k+15:384+16k   16     ``rate[k]``         Rate of the receiver's VOQ toward the sender in class ``k``
@@ -414,26 +415,92 @@ the newest.
 * An input that has had no cell from an output for four periods, or gets one
   with ``rates_valid`` clear, falls back to the last base rate that it
   received from that output and sends no echo until it gets a valid set.
-* After a reset an input applies nothing until it gets a valid set, and an
-  output treats the last four sets as unknown, sends ``rates_valid`` clear
+* An input that has had no cell from an output for 16 periods applies zero
+  toward it and drops its base, as if that output had been reset.
+* After a reset an input applies nothing until it takes a released set, and
+  an output treats the last four sets as unknown, sends ``rates_valid`` clear
   until it has a report without an echo from the input, and keeps the period
   counter from zero. A kept set stays unknown until a valid set to the input
-  replaces it. The highest base starts at zero, so an input that falls back
-  to a base received before the output's reset, and is silent until it is
-  counted at base, is not taken out of the capacity.
+  replaces it. The highest base starts at zero. How the output's first set is
+  released is given below.
 * A control cell waits for credit on its own and never holds back the cells
   to other destinations that hold credit. A cell that has not been sent when
   the next period's cell to the same destination is due is replaced by it and
   counted in the statistics counter 0x3C1. A waiting cell is built when it is sent, so it
   carries the newest state.
 
+Restart after a reset
+^^^^^^^^^^^^^^^^^^^^^
+
+A reset output knows neither the sets nor the bases that it sent before, so
+the exchange toward it starts again from zero. Until its first release, the
+output sends ``released_valid`` clear in every control cell, and every input
+stops applying whatever it held toward it:
+
+* An input that takes a cell with ``released_valid`` clear sets its applied
+  rate and its base toward that output to zero in every class, whatever
+  ``rate`` and ``rates_valid`` say. It echoes the set when ``rates_valid`` is
+  set and falls back (to zero) when it is clear. It sets ``zero`` in every
+  cell that it sends to that output until it takes a cell with
+  ``released_valid`` set.
+* An input that has had no cell from the output for 16 periods applies zero
+  toward it, whether or not the output was reset (rule above).
+
+The output computes and sends a set every period as usual. It releases its
+first set at the first boundary at which a set is ready and either of these
+holds:
+
+* every other port of the build has sent it a cell with ``zero`` set since
+  the reset, or
+* the boundary is the 16th since the reset.
+
+The highest rates do not hold back this first release. Once it is made, the
+highest rate of every input and class is that input's rate in the released
+set, and the rules above apply from then on. The output counts the
+boundaries of the running exchange (``XCHG_CTRL`` bit 0 set), and its first
+boundary after the reset ends period 0. A set is ready from the second
+boundary on, so the first release is of a set numbered 2 to 16, and of set
+16 when one port stays silent.
+
+Both ways of release leave no rate from before the reset in use. A port
+that has sent ``zero`` has taken a cell sent after the reset, and because
+cells between two ports arrive in order, no cell from before the reset can
+reach it later. A port that has not answered for 16 periods has either taken
+such a cell or heard nothing from the output since before its reset, and
+then applies zero by the 16-period rule. An absent or failed port therefore
+delays the first release by 16 periods at most and never holds it back
+beyond that.
+
+The restart relies on one property of the switch: a control cell crosses
+the fabric faster than a reset port initializes, so the cells that an output
+sent before its reset have arrived or been lost before it sends again. A
+port sends nothing while it is in reset or initializing (``fab_link_up`` is
+low), which takes about 4,100 cycles at the default build, and the fabric
+must deliver a control cell within that time. Under this property the rates
+that the inputs apply toward the reset output never sum past ``C``: before
+the first release every input applies either zero or a rate from one set
+released before the reset, and the set released first after it is applied
+only by inputs that apply zero toward the output or will do so by the time
+the set reaches any of them.
+
+A fabric model that plays the other ports for a test of the block needs
+these rules on its side, as inputs of the block: zero and no base on a cell
+with ``released_valid`` clear, ``zero`` in the reports from then until a
+released set, fallback to the base after four silent periods and zero after
+16. With every port answering, the block's first set after its reset is
+released at the first boundary after the last ``zero`` report reached it,
+and ``PERIOD.RELEASED`` then names that set. With one port silent
+throughout, it is released at the 16th boundary, as set 16. The released
+rates reach the inputs with the cells of the next period, after which
+traffic toward the block flows at them.
+
 Model check
 ^^^^^^^^^^^
 
 The Murphi model of the exchange (two inputs, one output, two rate sets
-with different bases, cells lost, one period late or replaced, a reset of the
-output) found five faults in the rules as first written, which the rules
-above correct.
+with different bases, cells lost, one period late or replaced, resets of the
+output at any time) found six faults in the rules as first written, which the
+rules above correct.
 
 .. list-table::
    :header-rows: 1
@@ -463,6 +530,14 @@ above correct.
        highest rate and base below what the input held.
      - A kept set stays unknown until a valid set replaces it
        (``fabsched_outreset``).
+   * - An output reset twice within a few periods. An input reported
+       ``zero`` after the first reset, then took a set released just before
+       the second, and the report reached the output after the second reset,
+       which released a set beside that rate.
+     - The restart relies on a reset port staying silent for longer than a
+       cell's crossing of the fabric (see `Restart after a reset`_). The
+       restart tests of the unit testbench hold the block in reset for whole
+       periods, longer than any crossing they give a cell.
 
 Error handling
 --------------

@@ -182,10 +182,15 @@ Weaknesses
        large ``inv_weight`` can reach, reads as behind, so pops wait for that flow's response
        although they could go. Seed 6 of ``linesched_random`` reaches such a floor. No client
        passes the floor, but the interface loses those cycles.
-   * - Base rates after an output reset
-     - An output forgets the bases it sent when it resets. An input that falls back to a base
-       from before the reset and stays silent until it is counted at base is not taken out of the
-       capacity. Bases also assume the reservation that each input last reported.
+   * - Bases and unreported reservations
+     - The base of a set assumes the reservation that each input last reported. An input that
+       raised its reservation in a report that never arrived can fall back to a higher base than
+       the output keeps for it.
+   * - Rate exchange restart and the fabric's delay
+     - The first release after an output's reset is safe only if the cells that the output sent
+       before its reset have arrived or been lost before it sends again. Initialization gives
+       about 4,100 cycles at the default build and fewer at the reduced builds. The block does not
+       check the fabric's delay.
    * - Contents of a broken queue
      - A queue broken by an uncorrectable queue state word keeps its packets until the next
        reset. The word that counted them may be lost, so they are not counted as leaked: their

@@ -184,7 +184,11 @@ unit does all of the following in one cycle:
   rates and bases sent to each input for the last four sets, raises each
   input's highest rate and highest base and releases the set when the release
   rule allows, leaving out the inputs that the set counts at base,
-* counts the silent periods of every input and output, and applies fallback,
+* until the first release after a reset, counts the boundaries and releases
+  the set once every other port has reported ``zero`` or at the 16th
+  boundary, and then sets every highest rate to the released set,
+* counts the silent periods of every input and output, and applies fallback
+  after four and zero after 16,
 * takes the snapshot of the reports for the next allocation, with this
   port's own reservations and backlogs toward itself. An input counted at
   base enters with its highest base in place of its reservation, no backlog
@@ -207,6 +211,12 @@ the previous control cell gets its next one once a credit is returned. Received 
 which the unit drains one per cycle except in the boundary cycle. A cell
 whose source is this port or outside the build is ignored.
 
+As an input, the unit keeps one flag per output that is set by a cell with
+``released_valid`` clear and cleared by a cell with it set. The flag is sent
+as ``zero`` in the next cells to that output. As an output, it keeps one flag
+per input that a cell with ``zero`` sets while no set has been released since
+the reset.
+
 The base of a set for an input is its rate when the set is oversubscribed
 and otherwise the lower of its rate and the reservation in the snapshot that
 the set was computed from. An input that raised its reservation in a report
@@ -214,7 +224,8 @@ that never arrived can therefore hold a higher base than the output keeps.
 
 The tables of reports, snapshots, sets, sent rates and bases, highest rates
 and bases, applied and base rates are flip-flops. Their sizes at the default
-build are 28 kbit on the output side and 6 kbit on the input side.
+build are 28 kbit on the output side and 6 kbit on the input side, with a
+few bits per port for the silent periods and the ``zero`` flags.
 
 Rate allocator
 ~~~~~~~~~~~~~~
@@ -335,7 +346,7 @@ Register          Offset  Access  Meaning
 ``PORT_ID``       0x028   RW      Number of this port (bits 4:0), reset 0
 ``CAPACITY``      0x02C   RW      Output capacity ``C`` in 2^-16 cells per cycle (bits 15:0), reset 32,000 less 256 per other port
 ``PACE_BURST``    0x030   RW      Token bucket depth in cells (bits 7:0), reset 4
-``PERIOD``        0x034   RO      Period (7:0), newest released set (15:8), a set was released (16)
+``PERIOD``        0x034   RO      Period (7:0), newest released set (15:8), a set was released since reset (16)
 ``CTRL_SENT``     0x038   RO      Control cells taken by output segmentation
 ``CTRL_RCVD``     0x040   RO      Control cells received from other ports of the build
 ``RELEASES``      0x044   RO      Rate sets released
@@ -456,6 +467,9 @@ alloc             30 sets of random reports and capacities, undersubscribed and 
 lost              30% of the cells lost each way while backlogs move between inputs, replaced cells, then a release once cells flow
 silent            An input that goes silent and is counted at base after eight periods, another input's reservations raised past the capacity meanwhile (applied rates within ``CAPACITY``; 32,315 of 32,000 before the highest base was taken out), and the return with no echo under 40% loss
 outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
+restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
+restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
+zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
 pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
 ================  =================================================================
 

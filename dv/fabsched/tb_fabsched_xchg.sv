@@ -129,6 +129,7 @@ module tb_fabsched_xchg_core #(
     bit released_valid;
     bit echo_valid;
     bit oversub;
+    bit zero;
     int unsigned backlog[8];
     int unsigned reserved[8];
     int unsigned rate[8];
@@ -144,6 +145,7 @@ module tb_fabsched_xchg_core #(
     d[33] = c.released_valid;
     d[34] = c.echo_valid;
     d[35] = c.oversub;
+    d[36] = c.zero;
     for (int k = 0; k < 8; k++) begin
       d[64+24*k+:24] = 24'(c.backlog[k]);
       d[256+16*k+:16] = 16'(c.reserved[k]);
@@ -162,6 +164,7 @@ module tb_fabsched_xchg_core #(
     c.released_valid = d[33];
     c.echo_valid = d[34];
     c.oversub = d[35];
+    c.zero = d[36];
     for (int k = 0; k < 8; k++) begin
       c.backlog[k] = d[64+24*k+:24];
       c.reserved[k] = d[256+16*k+:16];
@@ -176,13 +179,17 @@ module tb_fabsched_xchg_core #(
     int unsigned lost;
     int unsigned fallbacks;
     bit last_valid[PORTS];
+    bit last_zero[PORTS];
   } u_count;
 
   initial begin
     u_count.releases = 0;
     u_count.lost = 0;
     u_count.fallbacks = 0;
-    for (int j = 0; j < PORTS; j++) u_count.last_valid[j] = 0;
+    for (int j = 0; j < PORTS; j++) begin
+      u_count.last_valid[j] = 0;
+      u_count.last_zero[j] = 0;
+    end
   end
 
   int errors = 0;
@@ -207,6 +214,8 @@ module tb_fabsched_xchg_core #(
   int p_sil[PORTS];
   bit p_silent[PORTS];
   bit p_reset_pending[PORTS];
+  bit p_zero[PORTS];
+  int unsigned p_drop_next[PORTS];
 
   // Peers as outputs toward this input: the sets they send and what the block must apply
   int unsigned q_rate[PORTS][8];
@@ -218,6 +227,9 @@ module tb_fabsched_xchg_core #(
   int unsigned x_base[PORTS][8];
   int x_sil[PORTS];
   bit x_fall[PORTS];
+  bit x_zero[PORTS];
+  bit q_fresh[PORTS];
+  bit q_silent[PORTS];
   int unsigned echo_seen[PORTS];
   bit echo_seen_ok[PORTS];
 
@@ -241,6 +253,11 @@ module tb_fabsched_xchg_core #(
   tx_item_t tx_queue[$];
   longint now = 0;
 
+  // Zero reports delivered since the last reset of the block, and its first release after it
+  bit zero_seen[PORTS];
+  int unsigned last_zero_period;
+  int first_release = -1;
+
   always @(posedge clk) now <= now + 1;
 
   // Drive received cells
@@ -249,6 +266,10 @@ module tb_fabsched_xchg_core #(
       rx_item_t item;
       mzp_cell_hdr_t h;
       item = rx_queue.pop_front();
+      if (item.data[36] && !zero_seen[item.src]) begin
+        zero_seen[item.src] = 1;
+        last_zero_period = period;
+      end
       for (int k = 0; k < 8; k++) begin
         d_backlog[item.src][k] = item.data[64+24*k+:24];
         d_reserved[item.src][k] = item.data[256+16*k+:16];
@@ -268,7 +289,17 @@ module tb_fabsched_xchg_core #(
   // A peer applies a set from this output by the rules of the specification
   function automatic void peer_take(int unsigned j, cell_t c);
     p_sil[j] = 0;
-    if (!c.rates_valid) begin
+    p_zero[j] = !c.released_valid;
+    if (!c.released_valid) begin
+      // Nothing released since the block's reset: zero and no base, an echo only of valid rates
+      p_fall[j] = !c.rates_valid;
+      p_newok[j] = c.rates_valid;
+      p_new[j] = c.set;
+      for (int k = 0; k < 8; k++) begin
+        p_app[j][k] = 0;
+        p_base[j][k] = 0;
+      end
+    end else if (!c.rates_valid) begin
       p_fall[j] = 1;
       p_newok[j] = 0;
       for (int k = 0; k < 8; k++) p_app[j][k] = p_base[j][k];
@@ -297,7 +328,8 @@ module tb_fabsched_xchg_core #(
       item.dst = h.dst;
       item.payload = unpack(ctrl_data);
       item.due = now + 20 + $urandom_range(0, 200);
-      if ($urandom_range(0, 99) >= drop_to_peer_pct && !p_silent[item.dst]) tx_queue.push_back(item);
+      if (p_drop_next[item.dst] != 0) p_drop_next[item.dst]--;
+      else if ($urandom_range(0, 99) >= drop_to_peer_pct && !p_silent[item.dst]) tx_queue.push_back(item);
     end
     while (tx_queue.size() != 0 && tx_queue[0].due <= now) begin
       tx_item_t item;
@@ -326,18 +358,25 @@ module tb_fabsched_xchg_core #(
   task automatic peer_period(int unsigned j);
     cell_t c;
     c = '{default: 0};
-    if (p_sil[j] < 4) begin
+    if (p_sil[j] < 16) begin
       p_sil[j]++;
       if (p_sil[j] == 4) begin
         p_fall[j] = 1;
         p_newok[j] = 0;
         for (int k = 0; k < 8; k++) p_app[j][k] = p_base[j][k];
       end
+      if (p_sil[j] == 16) begin
+        for (int k = 0; k < 8; k++) begin
+          p_app[j][k] = 0;
+          p_base[j][k] = 0;
+        end
+      end
     end
     if (p_silent[j]) return;
     c.period = period;
     c.echo = p_new[j];
     c.echo_valid = p_newok[j] && !p_fall[j];
+    c.zero = p_zero[j];
     for (int k = 0; k < 8; k++) begin
       c.backlog[k] = p_backlog[j][k];
       c.reserved[k] = p_reserved[j][k];
@@ -350,16 +389,23 @@ module tb_fabsched_xchg_core #(
     q_oversub[j] = $urandom_range(0, 3) == 0;
     c.set = q_set[j];
     c.released = q_released[j] ? q_set[j] : (q_set[j] + 255) % 256;
-    c.released_valid = 1;
+    c.released_valid = !q_fresh[j];
     c.rates_valid = q_valid[j];
     c.oversub = q_oversub[j];
     for (int k = 0; k < 8; k++) c.rate[k] = q_rate[j][k];
 
-    if ($urandom_range(0, 99) < drop_from_peer_pct) return;
+    if ($urandom_range(0, 99) < drop_from_peer_pct || q_silent[j]) return;
 
     // What the block must apply from this cell
     x_sil[j] = 0;
-    if (!c.rates_valid) begin
+    x_zero[j] = q_fresh[j];
+    if (q_fresh[j]) begin
+      x_fall[j] = !c.rates_valid;
+      for (int k = 0; k < 8; k++) begin
+        x_app[j][k] = 0;
+        x_base[j][k] = 0;
+      end
+    end else if (!c.rates_valid) begin
       x_fall[j] = 1;
       for (int k = 0; k < 8; k++) x_app[j][k] = x_base[j][k];
     end else begin
@@ -378,11 +424,17 @@ module tb_fabsched_xchg_core #(
   task automatic block_boundary();
     for (int j = 0; j < PORTS; j++) begin
       if (j == SELF) continue;
-      if (x_sil[j] < 4) begin
+      if (x_sil[j] < 16) begin
         x_sil[j]++;
         if (x_sil[j] == 4) begin
           x_fall[j] = 1;
           for (int k = 0; k < 8; k++) x_app[j][k] = x_base[j][k];
+        end
+        if (x_sil[j] == 16) begin
+          for (int k = 0; k < 8; k++) begin
+            x_app[j][k] = 0;
+            x_base[j][k] = 0;
+          end
         end
       end
     end
@@ -479,6 +531,39 @@ module tb_fabsched_xchg_core #(
     end
   endtask
 
+  // Hold the block in reset for whole periods while the peers keep counting theirs, as
+  // initialization does, then restart the block's side of the model
+  task automatic reset_block(int periods);
+    rst_n = 0;
+    for (int i = 0; i < periods; i++) begin
+      repeat (256) @(posedge clk);
+      for (int j = 0; j < PORTS; j++) begin
+        if (j != SELF) peer_period(j);
+      end
+    end
+    rx_queue.delete();
+    snap_ok = 0;
+    first_release = -1;
+    for (int j = 0; j < PORTS; j++) begin
+      zero_seen[j] = 0;
+      x_sil[j] = 0;
+      x_fall[j] = 0;
+      x_zero[j] = 0;
+      for (int k = 0; k < 8; k++) begin
+        x_app[j][k] = 0;
+        x_base[j][k] = 0;
+      end
+    end
+    @(posedge clk);
+    rst_n = 1;
+  endtask
+
+  function automatic int unsigned peer_sum(int unsigned j);
+    int unsigned sum = 0;
+    for (int k = 0; k < 8; k++) sum += p_app[j][k];
+    return sum;
+  endfunction
+
   task automatic setup(int unsigned cap);
     enable = 0;
     capacity = 16'(cap);
@@ -504,6 +589,11 @@ module tb_fabsched_xchg_core #(
       p_fall[j] = 0;
       p_sil[j] = 0;
       p_silent[j] = 0;
+      p_zero[j] = 0;
+      p_drop_next[j] = 0;
+      q_fresh[j] = 0;
+      q_silent[j] = 0;
+      x_zero[j] = 0;
       q_set[j] = 0;
       q_valid[j] = 1;
       x_sil[j] = 0;
@@ -845,6 +935,7 @@ module tb_fabsched_xchg_core #(
           for (int j = 0; j < PORTS; j++) begin
             x_sil[j] = 0;
             x_fall[j] = 0;
+            x_zero[j] = 0;
             for (int k = 0; k < 8; k++) begin
               x_app[j][k] = 0;
               x_base[j][k] = 0;
@@ -856,6 +947,94 @@ module tb_fabsched_xchg_core #(
         run_periods(8, 0, 0, 0, 0);
         if (int'(u_count.releases) == released_before) fail("no set released after the resets");
         $display("highest applied sum %0d of %0d after three resets", max_sum, capacity);
+      end
+
+      // Inputs 3 and 5 hold half of the capacity each when the block resets. Input 3 is silent
+      // from the reset on, the first cell to input 5 after it is lost, and input 7 then reserves
+      // the whole capacity. The first set must wait for the 16th boundary.
+      "restart_silent": begin
+        setup(32000);
+        for (int k = 0; k < 8; k++) begin
+          p_reserved[3][k] = 2000;
+          p_reserved[5][k] = 2000;
+        end
+        run_periods(8, 0, 0, 0, 0);
+        if (peer_sum(3) != 16000 || peer_sum(5) != 16000) begin
+          fail($sformatf("inputs 3 and 5 apply %0d and %0d before the reset, not 16000 each",
+                         peer_sum(3), peer_sum(5)));
+        end
+        repeat ($urandom_range(0, 255)) @(posedge clk);
+        p_silent[3] = 1;
+        p_drop_next[5] = 1;
+        reset_block(2);
+        for (int k = 0; k < 8; k++) p_reserved[7][k] = 4000;
+        for (int i = 0; i < 15; i++) begin
+          run_periods(1, 0, 0, 0, 0);
+          if (first_release >= 0) fail($sformatf("set %0d released after %0d periods without input 3",
+                                                 first_release, i + 1));
+        end
+        run_periods(1, 0, 0, 0, 0);
+        if (first_release != 16) fail($sformatf("first set after the reset is %0d, not 16", first_release));
+        if (!zero_seen[5]) fail("input 5 never reported zero after the lost cell");
+        run_periods(4, 0, 0, 0, 0);
+        if (peer_sum(7) == 0) fail("input 7 applies nothing toward the block after the release");
+        if (peer_sum(3) != 0) fail("silent input 3 still applies a rate");
+        $display("first set %0d, input 7 applies %0d, highest applied sum %0d of %0d", first_release,
+                 peer_sum(7), max_sum, capacity);
+      end
+
+      // Every input hears the block after its reset: the first set goes out at the boundary after
+      // the last zero report
+      "restart_echo": begin
+        setup(32000);
+        new_reports(300, 1 << 16);
+        run_periods(6, 0, 0, 0, 0);
+        for (int round = 0; round < 3; round++) begin
+          repeat ($urandom_range(0, 255)) @(posedge clk);
+          reset_block(1);
+          new_reports(300, 1 << 16);
+          run_periods(6, 0, 0, 0, 0);
+          for (int j = 0; j < PORTS; j++) begin
+            if (j != SELF && !zero_seen[j]) fail($sformatf("input %0d reported no zero", j));
+          end
+          if (first_release != int'(last_zero_period) + 1) begin
+            fail($sformatf("first set after the reset is %0d, the last zero came in period %0d",
+                           first_release, last_zero_period));
+          end
+          $display("reset %0d: last zero in period %0d, first set %0d", round, last_zero_period,
+                   first_release);
+        end
+        $display("highest applied sum %0d of %0d", max_sum, capacity);
+      end
+
+      // The block as an input: output 4 goes silent for 20 periods, output 6 resets
+      "zero16": begin
+        setup(32000);
+        for (int k = 0; k < 8; k++) begin
+          own_reserved[4*8+k] = 16'(500 + 100 * k);
+          own_reserved[6*8+k] = 16'(500 + 100 * k);
+        end
+        run_periods(6, 0, 0, 0, 0);
+        q_silent[4] = 1;
+        q_fresh[6] = 1;
+        run_periods(3, 0, 0, 0, 0);
+        for (int j = 0; j < PORTS; j++) begin
+          if (j != SELF && u_count.last_zero[j] != (j == 6)) begin
+            fail($sformatf("cells to port %0d carry zero %0d", j, u_count.last_zero[j]));
+          end
+        end
+        run_periods(9, 0, 0, 0, 0);
+        if (applied[4*8+:8] == '0) fail("output 4 silent for 12 periods: no base applied toward it");
+        run_periods(8, 0, 0, 0, 0);
+        for (int k = 0; k < 8; k++) begin
+          if (applied[4*8+k] != 0) fail($sformatf("rate %0d applied toward silent output 4", applied[4*8+k]));
+          if (applied[6*8+k] != 0) fail($sformatf("rate %0d applied toward reset output 6", applied[6*8+k]));
+        end
+        q_silent[4] = 0;
+        q_fresh[6] = 0;
+        run_periods(4, 0, 0, 0, 0);
+        if (u_count.last_zero[6]) fail("cells to port 6 still carry zero after its release");
+        $display("%0d fallbacks", u_count.fallbacks);
       end
 
       "pace": begin
@@ -890,9 +1069,11 @@ module tb_fabsched_xchg_core #(
       u_count.fallbacks <= 0;
     end else begin
       if (release_pulse) u_count.releases <= u_count.releases + 1;
+      if (release_pulse && first_release < 0) first_release = int'(released_num);
       if (lost_pulse) u_count.lost <= u_count.lost + 1;
       if (fallback_pulse) u_count.fallbacks <= u_count.fallbacks + 1;
       if (ctrl_valid && ctrl_ready) u_count.last_valid[ctrl_hdr[5:1]] <= ctrl_data[32];
+      if (ctrl_valid && ctrl_ready) u_count.last_zero[ctrl_hdr[5:1]] <= ctrl_data[36];
     end
   end
 

@@ -121,6 +121,24 @@ fabsched_outreset_FILES    := $(XCHG_FILES)
 fabsched_outreset_PLUSARGS := +test=outreset
 fabsched_outreset_SEEDS    := 1 2
 
+TESTS += fabsched_restart_silent
+fabsched_restart_silent_TOP      := tb_fabsched_xchg
+fabsched_restart_silent_FILES    := $(XCHG_FILES)
+fabsched_restart_silent_PLUSARGS := +test=restart_silent
+fabsched_restart_silent_SEEDS    := 1 2
+
+TESTS += fabsched_restart_echo
+fabsched_restart_echo_TOP      := tb_fabsched_xchg
+fabsched_restart_echo_FILES    := $(XCHG_FILES)
+fabsched_restart_echo_PLUSARGS := +test=restart_echo
+fabsched_restart_echo_SEEDS    := 1 2
+
+TESTS += fabsched_zero16
+fabsched_zero16_TOP      := tb_fabsched_xchg
+fabsched_zero16_FILES    := $(XCHG_FILES)
+fabsched_zero16_PLUSARGS := +test=zero16
+fabsched_zero16_SEEDS    := 1
+
 TESTS += fabsched_backlog
 fabsched_backlog_TOP      := tb_fabsched
 fabsched_backlog_FILES    := $(FABSCHED_FILES)

@@ -12,6 +12,11 @@ package mzp_fabsched_pkg;
   localparam int unsigned FAB_FALLBACK_PERIODS = 4;
   localparam int unsigned FAB_COUNTED_PERIODS = 8;
 
+  // Silent periods before an input applies zero, and periods after its reset before an output
+  // releases its first set without every input's zero
+  localparam int unsigned FAB_ZERO_PERIODS = 16;
+  localparam int unsigned FAB_RESTART_PERIODS = 16;
+
   // Rate sets an output keeps for the release rule
   localparam int unsigned FAB_HISTORY = 4;
 
@@ -24,6 +29,7 @@ package mzp_fabsched_pkg;
   localparam int unsigned CC_RELEASED_VALID = 33;
   localparam int unsigned CC_ECHO_VALID = 34;
   localparam int unsigned CC_OVERSUB = 35;
+  localparam int unsigned CC_ZERO = 36;
   localparam int unsigned CC_BACKLOG = 64;
   localparam int unsigned CC_RESERVED = 256;
   localparam int unsigned CC_RATE = 384;

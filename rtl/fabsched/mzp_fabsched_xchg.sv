@@ -57,6 +57,9 @@ module mzp_fabsched_xchg #(
   localparam int unsigned HIST_W = $clog2(FAB_HISTORY);
   localparam logic [RATE_W-1:0] UNKNOWN = '1;
   localparam int unsigned RX_DEPTH = 2;
+  localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
+  localparam int unsigned RESTART_W = $clog2(FAB_RESTART_PERIODS);
+  localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(FAB_RESTART_PERIODS - 1);
 
   typedef struct packed {
     logic [PERIOD_W-1:0] period;
@@ -67,6 +70,7 @@ module mzp_fabsched_xchg #(
     logic released_valid;
     logic echo_valid;
     logic oversub;
+    logic zero;
     logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog;
     logic [NUM_CLASSES-1:0][RATE_W-1:0] reserved;
     logic [NUM_CLASSES-1:0][RATE_W-1:0] rate;
@@ -83,6 +87,7 @@ module mzp_fabsched_xchg #(
     cc.released_valid = data[CC_RELEASED_VALID];
     cc.echo_valid = data[CC_ECHO_VALID];
     cc.oversub = data[CC_OVERSUB];
+    cc.zero = data[CC_ZERO];
     for (int k = 0; k < NUM_CLASSES; k++) begin
       cc.backlog[k] = data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W];
       cc.reserved[k] = data[CC_RESERVED+k*RATE_W+:RATE_W];
@@ -102,6 +107,7 @@ module mzp_fabsched_xchg #(
     data[CC_RELEASED_VALID] = cc.released_valid;
     data[CC_ECHO_VALID] = cc.echo_valid;
     data[CC_OVERSUB] = cc.oversub;
+    data[CC_ZERO] = cc.zero;
     for (int k = 0; k < NUM_CLASSES; k++) begin
       data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W] = cc.backlog[k];
       data[CC_RESERVED+k*RATE_W+:RATE_W] = cc.reserved[k];
@@ -158,10 +164,13 @@ module mzp_fabsched_xchg #(
   logic set_oversub;
   logic next_valid;
   logic next_oversub;
+  logic [NUM_PORTS-1:0] zeroed;
+  logic [RESTART_W-1:0] restart;
 
   // Input side
   logic [NUM_VOQ-1:0][RATE_W-1:0] base;
-  logic [NUM_PORTS-1:0][2:0] in_silent;
+  logic [NUM_PORTS-1:0][SILENT_W-1:0] in_silent;
+  logic [NUM_PORTS-1:0] zero_held;
   logic [NUM_PORTS-1:0] fallback;
   logic [NUM_PORTS-1:0][PERIOD_W-1:0] echo_num;
   logic [NUM_PORTS-1:0] echo_ok;
@@ -311,7 +320,10 @@ module mzp_fabsched_xchg #(
   logic [NUM_PORTS-1:0] counted_next;
   logic [NUM_VOQ-1:0][RATE_W-1:0] next_base;
 
+  logic [NUM_PORTS-1:0] port_onehot;
+
   assign new_slot = HIST_W'(period + 1'b1);
+  assign port_onehot = NUM_PORTS'(1) << port_id;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -334,6 +346,12 @@ module mzp_fabsched_xchg #(
         release_now = 1'b0;
       end
     end
+
+    // Release the first set after a reset once every other port applies zero, or at the last
+    // restart boundary, whatever the highest rates say
+    if (!released_valid) begin
+      release_now = next_valid && ((zeroed | port_onehot) == '1 || restart == RESTART_LAST);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -355,6 +373,9 @@ module mzp_fabsched_xchg #(
       high <= {NUM_VOQ{UNKNOWN}};
       sent_base <= {FAB_HISTORY * NUM_VOQ{UNKNOWN}};
       base_bound <= '0;
+      zeroed <= '0;
+      restart <= '0;
+      zero_held <= '0;
       snap_counted <= '0;
       out_silent <= '0;
       synced <= '0;
@@ -398,6 +419,9 @@ module mzp_fabsched_xchg #(
           end
         end
 
+        // Count the boundaries since reset until the first release
+        if (!released_valid && restart != RESTART_LAST) restart <= restart + 1'b1;
+
         // Silence of every input toward this output
         out_silent <= out_silent_next;
         synced <= synced_next;
@@ -421,7 +445,8 @@ module mzp_fabsched_xchg #(
               sent[new_slot][v] <= '0;
               sent_base[new_slot][v] <= '0;
             end
-            high[v] <= snap_counted[v/NUM_CLASSES] ? next_rate[v] : rate_max(high[v], next_rate[v]);
+            high[v] <= (snap_counted[v/NUM_CLASSES] || !released_valid) ? next_rate[v] :
+                rate_max(high[v], next_rate[v]);
           end
           if (release_now) begin
             released_num   <= period + 1'b1;
@@ -441,14 +466,22 @@ module mzp_fabsched_xchg #(
                 base[p*NUM_CLASSES+k] <= next_rate[p*NUM_CLASSES+k];
               end
             end
-          end else if (in_silent[p] < 3'(FAB_FALLBACK_PERIODS)) begin
+          end else if (in_silent[p] < SILENT_W'(FAB_ZERO_PERIODS)) begin
             in_silent[p] <= in_silent[p] + 1'b1;
-            if (in_silent[p] == 3'(FAB_FALLBACK_PERIODS - 1)) begin
+            if (in_silent[p] == SILENT_W'(FAB_FALLBACK_PERIODS - 1)) begin
               fallback[p] <= 1'b1;
               echo_ok[p] <= 1'b0;
               fallback_pulse <= 1'b1;
               for (int k = 0; k < NUM_CLASSES; k++) begin
                 applied[p*NUM_CLASSES+k] <= base[p*NUM_CLASSES+k];
+              end
+            end
+
+            // Drop the rates of an output that has been silent long enough to have been reset
+            if (in_silent[p] == SILENT_W'(FAB_ZERO_PERIODS - 1)) begin
+              for (int k = 0; k < NUM_CLASSES; k++) begin
+                applied[p*NUM_CLASSES+k] <= '0;
+                base[p*NUM_CLASSES+k] <= '0;
               end
             end
           end
@@ -458,6 +491,7 @@ module mzp_fabsched_xchg #(
       // A received cell: the report of its sender as an input, and its rates as an output
       if (rx_use) begin
         out_silent[rx_src] <= '0;
+        if (rx_cc.zero && !released_valid) zeroed[rx_src] <= 1'b1;
         for (int k = 0; k < NUM_CLASSES; k++) begin
           rep_reserved[rx_src*NUM_CLASSES+k] <= rx_cc.reserved[k];
           rep_backlog[rx_src*NUM_CLASSES+k]  <= rx_cc.backlog[k];
@@ -476,7 +510,19 @@ module mzp_fabsched_xchg #(
         end
 
         in_silent[rx_src] <= '0;
-        if (!rx_cc.rates_valid) begin
+        zero_held[rx_src] <= !rx_cc.released_valid;
+        if (!rx_cc.released_valid) begin
+          // An output that has released nothing since its reset gets zero, with no base to fall
+          // back to, whatever the cell's rates
+          if (!rx_cc.rates_valid && !fallback[rx_src]) fallback_pulse <= 1'b1;
+          fallback[rx_src] <= !rx_cc.rates_valid;
+          echo_ok[rx_src] <= rx_cc.rates_valid;
+          if (rx_cc.rates_valid) echo_num[rx_src] <= rx_cc.set;
+          for (int k = 0; k < NUM_CLASSES; k++) begin
+            applied[rx_src*NUM_CLASSES+k] <= '0;
+            base[rx_src*NUM_CLASSES+k] <= '0;
+          end
+        end else if (!rx_cc.rates_valid) begin
           if (!fallback[rx_src]) fallback_pulse <= 1'b1;
           fallback[rx_src] <= 1'b1;
           echo_ok[rx_src]  <= 1'b0;
@@ -542,6 +588,7 @@ module mzp_fabsched_xchg #(
     tx_cc.released_valid = released_valid;
     tx_cc.echo_valid = echo_ok[send_pick];
     tx_cc.oversub = set_oversub;
+    tx_cc.zero = zero_held[send_pick];
     for (int k = 0; k < NUM_CLASSES; k++) begin
       tx_cc.backlog[k] = own_backlog[send_pick*NUM_CLASSES+k];
       tx_cc.reserved[k] = own_reserved[send_pick*NUM_CLASSES+k];

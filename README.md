@@ -56,8 +56,9 @@ clock.
   and the processor port's outstanding-packet window.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
   charged in fabric slots and cell padding, the rate exchange by control cells
-  every 256 cycles with one credit kept per destination for them, and the
-  rate allocator, which counts silent inputs at their base rates.
+  every 256 cycles with one credit kept per destination for them, the
+  rate allocator, which counts silent inputs at their base rates, and the
+  restart of the exchange from zero after a port's reset.
 - The control block: register window, table-update queue with barriers to
   every table owner, a statistics engine with 64-bit port counters and the
   units' drop, discard and error counters (with their bytes where the unit
