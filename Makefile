@@ -225,6 +225,8 @@ formal-%: FORCE
 
 MODELS := $(wildcard dv/model/*.m)
 MODEL_TIMEOUT ?= 300
+# Checker threads, 0 for one per core
+MODEL_THREADS ?= 0
 
 model:
 	@if [ -z "$(MODELS)" ]; then echo "model: no Murphi models in dv/model/"; exit 1; fi
@@ -233,7 +235,7 @@ model:
 model-%: FORCE
 	@mkdir -p build/model/$*
 	@echo "model: $* generating the checker"
-	@rumur --output build/model/$*/$*.c dv/model/$*.m
+	@rumur --threads $(MODEL_THREADS) --output build/model/$*/$*.c dv/model/$*.m
 	@cc -O2 -mcx16 -o build/model/$*/$* build/model/$*/$*.c -lpthread
 	@echo "model: $* checking"
 	@timeout $(MODEL_TIMEOUT) build/model/$*/$* 2>&1 | tee build/model/$*/log | \

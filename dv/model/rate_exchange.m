@@ -3,12 +3,14 @@
 const
   NIN: 2;
   CAP: 4;        -- output capacity
-  BASE: 1;       -- base rate of an input in the first sets, and its bound after an output reset
+  BASE: 1;       -- base rate of input 0 in every set
   UNKNOWN: 4;    -- bound on an input that the output knows nothing about
-  NPER: 8;       -- period and set numbers wrap here
-  HIST: 4;       -- sets the output keeps for the release rule
+  NPER: 4;       -- period and set numbers wrap here (256 in the design)
+  HIST: 2;       -- sets the output keeps for the release rule (four)
   FALL: 2;       -- silent periods before fallback (four in the design)
   COUNTED: 4;    -- silent periods before the output counts an input at base (eight)
+  ZERO: 3;       -- silent periods before an input applies zero (16)
+  RESTART: 3;    -- periods after its reset before an output releases without every zero (16)
 
 type
   in_t: 0..NIN-1;
@@ -17,7 +19,8 @@ type
   age_t: 0..HIST;
   dist_t: 0..NPER-1;
   osil_t: 0..COUNTED;
-  isil_t: 0..FALL;
+  isil_t: 0..ZERO;
+  restart_t: 0..RESTART;
   slot_t: 0..1;
   count_t: 0..2;
 
@@ -26,11 +29,13 @@ type
     rate: rate_t;
     released: boolean;   -- the set is released (the cell's released number equals its set)
     valid: boolean;
+    fresh: boolean;      -- the output has released no set since its reset
   end;
 
   up_t: record
     echo: per_t;
     echook: boolean;
+    zero: boolean;       -- the input applies zero after a fresh cell
   end;
 
   down_ch_t: record
@@ -55,6 +60,9 @@ var
                                  -- input 0, whose base is 1 in every set
   o_sil: array [in_t] of osil_t;
   o_sync: array [in_t] of boolean;
+  o_fresh: boolean;
+  o_restart: restart_t;
+  o_zeroed: array [in_t] of boolean;
 
   -- Inputs
   i_up: array [in_t] of boolean;
@@ -64,6 +72,7 @@ var
   i_newok: array [in_t] of boolean;
   i_fall: array [in_t] of boolean;
   i_sil: array [in_t] of isil_t;
+  i_zero: array [in_t] of boolean;
 
   -- Channels, in order, the second cell still waiting for credit at its sender
   down: array [in_t] of down_ch_t;
@@ -155,6 +164,11 @@ end;
 procedure input_take(i: in_t; c: down_t);
 begin
   i_sil[i] := 0;
+  i_zero[i] := c.fresh;
+  if c.fresh then
+    i_app[i] := 0;
+    i_base[i] := 0;
+  endif;
   if !c.valid then
     i_fall[i] := true;
     i_app[i] := i_base[i];
@@ -162,7 +176,7 @@ begin
     undefine i_new[i];
   else
     i_fall[i] := false;
-    i_base[i] := set_base(i, c.rate);
+    if !c.fresh then i_base[i] := set_base(i, c.rate); endif;
     i_app[i] := minrate(i_app[i], c.rate);
     i_new[i] := c.per;
     i_newok[i] := true;
@@ -176,6 +190,7 @@ end;
 procedure output_take(i: in_t; u: up_t);
 begin
   o_sil[i] := 0;
+  if u.zero & o_fresh then o_zeroed[i] := true; endif;
   if !u.echook then
     -- Sets sent after the report can still reach the input, and an input in fallback holds a
     -- base that the output has not seen echoed
@@ -206,11 +221,15 @@ begin
     endfor;
   endfor;
   o_released := false;
+  o_fresh := true;
+  o_restart := 0;
   for i: in_t do
     o_hi[i] := UNKNOWN;
-    o_bb[i] := BASE;
+    -- Input 0's base is 1 in every set, and every base of input 1 after the reset is tracked
+    if i = 0 then o_bb[i] := BASE; else o_bb[i] := 0; endif;
     o_sil[i] := 0;
     o_sync[i] := false;
+    o_zeroed[i] := false;
   endfor;
 end;
 
@@ -222,6 +241,7 @@ begin
   i_newok[i] := false;
   i_fall[i] := false;
   i_sil[i] := 0;
+  i_zero[i] := false;
 end;
 
 startstate
@@ -260,6 +280,8 @@ ruleset set: 0..1 do
     endswitch;
 
     if o_up then
+      if o_fresh & o_restart < RESTART then o_restart := o_restart + 1; endif;
+
       -- Count silent periods
       for i: in_t do
         if o_sil[i] < COUNTED then o_sil[i] := o_sil[i] + 1; endif;
@@ -290,11 +312,22 @@ ruleset set: 0..1 do
         if i = 1 & o_sync[i] & o_sil[i] < FALL then o_bb[i] := maxrate(o_bb[i], bases[i]); endif;
       endfor;
 
-      -- Release
-      ok := true;
-      for i: in_t do
-        if o_hi[i] > rates[i] then ok := false; endif;
-      endfor;
+      -- Release: the first set after a reset once every input applies zero, or after RESTART
+      -- periods, and every later set by the highest rates
+      if o_fresh then
+        ok := o_restart = RESTART | forall i: in_t do o_zeroed[i] endforall;
+        if ok then
+          o_fresh := false;
+          for i: in_t do
+            o_hi[i] := rates[i];
+          endfor;
+        endif;
+      else
+        ok := true;
+        for i: in_t do
+          if o_hi[i] > rates[i] then ok := false; endif;
+        endfor;
+      endif;
       o_released := ok;
 
       -- Send
@@ -310,6 +343,7 @@ ruleset set: 0..1 do
         if i_up[i] then
           -- An input takes nothing but the flag from an invalid cell
           c.valid := o_sync[i] & o_sil[i] < FALL;
+          c.fresh := o_fresh;
           if c.valid then
             c.per := o_per;
             c.rate := rates[i];
@@ -331,17 +365,22 @@ ruleset set: 0..1 do
     for i: in_t do
       if i_up[i] then
         -- Count silent periods
-        if i_sil[i] < FALL then i_sil[i] := i_sil[i] + 1; endif;
+        if i_sil[i] < ZERO then i_sil[i] := i_sil[i] + 1; endif;
         if i_sil[i] = FALL & !i_fall[i] then
           i_fall[i] := true;
           i_app[i] := i_base[i];
           i_newok[i] := false;
           undefine i_new[i];
         endif;
+        if i_sil[i] = ZERO then
+          i_app[i] := 0;
+          i_base[i] := 0;
+        endif;
 
         -- Report
         if o_up then
           u.echook := i_newok[i] & !i_fall[i];
+          u.zero := i_zero[i];
           if u.echook then u.echo := i_new[i]; else undefine u.echo; endif;
           if i = 0 then
             output_take(0, u);
@@ -411,14 +450,9 @@ ruleset i: in_t do
   end;
 endruleset;
 
--- The output forgets the bases it sent, so it resets only while no input holds, or has in flight,
--- a base above the one it assumes after a reset
+-- Reports in flight are lost with the output's reset, and its cells in flight are not
 rule "output goes down"
-  o_up &
-  forall i: in_t do i_base[i] <= BASE endforall &
-  forall k: slot_t do
-    k < down[1].count -> !down[1].cell[k].valid | set_base(1, down[1].cell[k].rate) <= BASE
-  endforall
+  o_up
 ==>
 begin
   o_up := false;
@@ -429,8 +463,10 @@ begin
   endfor;
 end;
 
+-- Initialization keeps a reset port silent for longer than a cell's flight, so the output
+-- returns only once its cells from before the reset have landed or been lost
 rule "output returns"
-  !o_up
+  !o_up & down[1].count = 0
 ==>
 begin
   o_up := true;
@@ -445,5 +481,8 @@ invariant "an input in fallback applies its base rate"
 invariant "an input counted at base is released without its echo"
   forall i: in_t do o_up & o_sil[i] = COUNTED -> o_hi[i] <= o_bb[i] endforall;
 
-invariant "the output bounds the base that every input may fall back to"
-  forall i: in_t do o_up & i_up[i] -> i_base[i] <= o_bb[i] endforall;
+invariant "once the output has released a set, it bounds the base of every input"
+  forall i: in_t do o_up & !o_fresh & i_up[i] -> i_base[i] <= o_bb[i] endforall;
+
+invariant "an input that applies zero after a fresh cell holds no base"
+  forall i: in_t do i_zero[i] -> i_app[i] = 0 & i_base[i] = 0 endforall;
