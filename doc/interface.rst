@@ -717,7 +717,8 @@ Identifiers    Tables                            Owner
 47             Bank swap (a write swaps)         General filter
 48 to 55       Multicast groups and lists        Resolution
 56 to 59       Line scheduler parameters         Line scheduler
-60 to 63       Fabric scheduler parameters       Fabric scheduler
+60             VOQ reservations                  Fabric scheduler
+61 to 63       None (answered with an error)     Fabric scheduler
 =============  ================================  =====================
 
 Every table owner also has ``tbl_barrier_req`` (in, one-cycle pulse) and

@@ -158,9 +158,10 @@ module mzp_top #(
   localparam int unsigned INIT_GFILTER = 12;
   localparam int unsigned NUM_INIT_UNITS = 13;
 
-  // Table owners built so far
+  // Table owners
   localparam logic [NUM_TBL_OWN-1:0] TBL_OWNERS = (1 << TBL_OWN_ROUTE) | (1 << TBL_OWN_QM) |
-      (1 << TBL_OWN_EXACT) | (1 << TBL_OWN_GFILTER) | (1 << TBL_OWN_RESOLVE) | (1 << TBL_OWN_SCHED);
+      (1 << TBL_OWN_EXACT) | (1 << TBL_OWN_GFILTER) | (1 << TBL_OWN_RESOLVE) |
+      (1 << TBL_OWN_SCHED) | (1 << TBL_OWN_FABSCHED);
 
   // RAMs per unit
   localparam int unsigned REASM_RAMS = 8;
@@ -551,19 +552,6 @@ module mzp_top #(
     end
     for (int i = 0; i < OSEG_RAMS; i++) ram_err[RAMID_OSEG_BASE+i] = oseg_ram_err[i];
     for (int i = 0; i < STATS_RAMS; i++) ram_err[RAMID_STATS_BASE+i] = stats_ram_err[i];
-  end
-
-  // Answer the table owners that are not built yet
-  assign tbl_req_ready[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
-  assign tbl_rsp_valid[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
-  assign tbl_rsp[NUM_TBL_OWN-1:TBL_OWN_SCHED+1] = '0;
-
-  // Tie off the barrier answers of the owners left out of TBL_OWNERS. An owner joins by its bit
-  // there and its two barrier ports, and a port connected without the bit drives twice.
-  for (genvar o = 0; o < NUM_TBL_OWN; o++) begin : g_barrier_tie
-    if (!TBL_OWNERS[o]) begin : g_unbuilt
-      assign tbl_barrier_done[o] = 1'b0;
-    end
   end
 
   // Reassembly
@@ -1020,6 +1008,13 @@ module mzp_top #(
       .csr_req       (csr_req),
       .csr_rsp       (fabsched_csr_rsp),
       .irq_evt       (fabsched_irq_evt),
+      .tbl_req_valid   (tbl_req_valid[TBL_OWN_FABSCHED]),
+      .tbl_req_ready   (tbl_req_ready[TBL_OWN_FABSCHED]),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid[TBL_OWN_FABSCHED]),
+      .tbl_rsp         (tbl_rsp[TBL_OWN_FABSCHED]),
+      .tbl_barrier_req (tbl_barrier_req[TBL_OWN_FABSCHED]),
+      .tbl_barrier_done(tbl_barrier_done[TBL_OWN_FABSCHED]),
       .evt_valid     (fab_evt_valid),
       .evt_ready     (fab_evt_ready),
       .evt           (fab_evt),

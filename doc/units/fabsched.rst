@@ -227,6 +227,19 @@ and bases, applied and base rates are flip-flops. Their sizes at the default
 build are 28 kbit on the output side and 6 kbit on the input side, with a
 few bits per port for the silent periods and the ``zero`` flags.
 
+Table window
+~~~~~~~~~~~~
+
+The unit owns table identifiers 60 to 63. Word ``v`` of table 60 holds the
+reserved rate of VOQ ``v`` in bits 15:0, the same value that ``RES_INDEX`` and
+``RES_RATE`` reach. A read returns it with zeros above, and a write takes bits
+15:0. Every access is taken in one cycle while ``run`` is high and answered in
+the next. An access to identifiers 61 to 63, or to a word past the build's
+VOQs, writes nothing and is answered with ``err`` and zero data. When a table
+write and a ``RES_RATE`` write reach the same VOQ in one cycle, the table
+write wins. A barrier is answered in the cycle after it, because no request
+of the unit waits on a reservation.
+
 Rate allocator
 ~~~~~~~~~~~~~~
 
@@ -284,6 +297,7 @@ Port                     Direction  Payload                 Rule
 ``ctrl_credit_ok``       in         one bit per port        From output segmentation, a control cell would be taken
 ``ctrl_rx_*``            in         header and payload      Control cells from reassembly, one cycle each, no ready
 ``ctrl_tx_*``            out        header and payload      valid/ready, to output segmentation's ``fab_ctrl``
+``tbl_*``                in, out    ``mzp_tbl_req_t``       Table window for identifiers 60 to 63 (see Table window)
 =======================  =========  ======================  =======================================================
 
 Every input ready is low and no dequeue is sent while ``run`` is low. A
@@ -430,6 +444,7 @@ rate          One VOQ of 65-byte packets against one packet every 4.16 cycles, w
 close         Bursts whose last dequeue is answered with ``err``, each of which must be followed by a close
 hold          A VOQ parked without credit with its burst in flight, other VOQs served meanwhile, then resumed with its packets in order
 backlog       Random backlog writes on both lanes, a quarter of them with both lanes on one VOQ, against the table in lane order
+table         Random reads and writes of reservations through table 60 and through ``RES_INDEX`` and ``RES_RATE``, accesses to identifiers 61 to 63 and past the VOQs answered with ``err``, barriers answered in the next cycle
 ============  =================================================================
 
 The output segmentation testbench also runs the scheduler in front of the

@@ -24,6 +24,13 @@ module tb_fabsched;
   mzp_csr_req_t csr_req;
   mzp_csr_rsp_t csr_rsp;
   logic [NUM_IRQ-1:0] irq_evt;
+  logic tbl_req_valid;
+  logic tbl_req_ready;
+  mzp_tbl_req_t tbl_req;
+  logic tbl_rsp_valid;
+  mzp_tbl_rsp_t tbl_rsp;
+  logic tbl_barrier_req;
+  logic tbl_barrier_done;
   logic evt_valid;
   logic evt_ready;
   mzp_qevent_t evt;
@@ -55,6 +62,13 @@ module tb_fabsched;
       .csr_req       (csr_req),
       .csr_rsp       (csr_rsp),
       .irq_evt       (irq_evt),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_ready   (tbl_req_ready),
+      .tbl_req         (tbl_req),
+      .tbl_rsp_valid   (tbl_rsp_valid),
+      .tbl_rsp         (tbl_rsp),
+      .tbl_barrier_req (tbl_barrier_req),
+      .tbl_barrier_done(tbl_barrier_done),
       .evt_valid     (evt_valid),
       .evt_ready     (evt_ready),
       .evt           (evt),
@@ -796,6 +810,99 @@ module tb_fabsched;
     $display("reset: %0d packets after the reset", pkts);
   endtask
 
+  // One access through the table window, answered in the cycle after it is taken
+  task automatic tbl_access(bit we, int unsigned id, int unsigned addr, int unsigned wdata,
+                            output int unsigned rdata, output bit err);
+    int waited;
+    tick();
+    tbl_req_valid = 1'b1;
+    tbl_req = '0;
+    tbl_req.we = we;
+    tbl_req.table_id = TBL_ID_W'(id);
+    tbl_req.addr = TBL_ADDR_W'(addr);
+    tbl_req.wdata = TBL_DATA_W'(wdata);
+    waited = 0;
+    while (!tbl_req_ready && waited < 16) begin
+      tick();
+      waited++;
+    end
+    if (!tbl_req_ready) fail("table request not taken");
+    @(posedge clk);
+    #1;
+    tbl_req_valid = 1'b0;
+    if (!tbl_rsp_valid) fail("no table answer in the cycle after the request");
+    rdata = tbl_rsp.rdata[31:0];
+    err = tbl_rsp.err;
+    if (tbl_rsp.rdata[TBL_DATA_W-1:16] != '0) fail("table answer has bits above the rate");
+  endtask
+
+  // Reservations written and read through table 60 and through RES_INDEX and RES_RATE, the
+  // identifiers 61 to 63 and addresses past the build answered with an error, and barriers
+  task automatic test_table();
+    int unsigned want[NUM_VOQ];
+    int unsigned rdata;
+    bit err;
+    logic [31:0] csr_data;
+    logic csr_err;
+    run_next = 1'b1;
+    run_cycles(10);
+    foreach (want[v]) want[v] = 0;
+    for (int n = 0; n < 600; n++) begin
+      int unsigned v;
+      int unsigned rate;
+      v = $urandom_range(0, NUM_VOQ - 1);
+      rate = $urandom_range(0, 65535);
+      case ($urandom_range(0, 4))
+        0: begin
+          tbl_access(1'b1, 60, v, rate | ($urandom << 16), rdata, err);
+          if (err) fail($sformatf("table write of VOQ %0d answered with an error", v));
+          want[v] = rate;
+        end
+        1: begin
+          csr_access(1'b1, 12'h050, v, csr_data, csr_err);
+          csr_access(1'b1, 12'h054, rate, csr_data, csr_err);
+          want[v] = rate;
+        end
+        2: begin
+          tbl_access(1'b0, 60, v, 0, rdata, err);
+          if (err || rdata != want[v]) begin
+            fail($sformatf("table 60 word %0d reads %0d (error %0d), expected %0d", v, rdata, err,
+                           want[v]));
+          end
+        end
+        3: begin
+          csr_access(1'b1, 12'h050, v, csr_data, csr_err);
+          csr_expect(12'h054, want[v], $sformatf("RES_RATE of VOQ %0d", v));
+        end
+        default: begin
+          if ($urandom_range(0, 1) == 0) tbl_access($urandom_range(0, 1), $urandom_range(61, 63), v, rate,
+                                                    rdata, err);
+          else tbl_access($urandom_range(0, 1), 60, $urandom_range(NUM_VOQ, 1 << 19), rate, rdata, err);
+          if (!err) fail("access outside table 60's VOQs answered without an error");
+          if (rdata != 0) fail("access outside table 60's VOQs returned data");
+        end
+      endcase
+    end
+
+    // Every reservation once more, through both paths
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      tbl_access(1'b0, 60, v, 0, rdata, err);
+      if (err || rdata != want[v]) fail($sformatf("table 60 word %0d reads %0d, expected %0d", v, rdata, want[v]));
+    end
+
+    // A barrier is answered in the next cycle
+    for (int n = 0; n < 4; n++) begin
+      @(negedge clk);
+      tbl_barrier_req = 1'b1;
+      @(negedge clk);
+      tbl_barrier_req = 1'b0;
+      if (!tbl_barrier_done) fail("barrier not answered in the next cycle");
+      @(negedge clk);
+      if (tbl_barrier_done) fail("barrier answered twice");
+    end
+    $display("table: 600 random accesses and %0d reads back", NUM_VOQ);
+  endtask
+
   // Write backlogs on both lanes, often to one VOQ, and follow the table the exchange reads
   task automatic test_backlog();
     logic [FAB_BACKLOG_W-1:0] expect_bytes[NUM_VOQ];
@@ -844,6 +951,9 @@ module tb_fabsched;
     backlog_valid = '0;
     backlog_voq = '0;
     backlog_bytes = '0;
+    tbl_req_valid = 1'b0;
+    tbl_req = '0;
+    tbl_barrier_req = 1'b0;
     cyc = 0;
     next_id = 1;
     failures = 0;
@@ -868,6 +978,7 @@ module tb_fabsched;
       "close": test_close();
       "hold": test_hold();
       "backlog": test_backlog();
+      "table": test_table();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (failures == 0) begin

@@ -139,6 +139,12 @@ fabsched_zero16_FILES    := $(XCHG_FILES)
 fabsched_zero16_PLUSARGS := +test=zero16
 fabsched_zero16_SEEDS    := 1
 
+TESTS += fabsched_table
+fabsched_table_TOP      := tb_fabsched
+fabsched_table_FILES    := $(FABSCHED_FILES)
+fabsched_table_PLUSARGS := +test=table
+fabsched_table_SEEDS    := 1
+
 TESTS += fabsched_backlog
 fabsched_backlog_TOP      := tb_fabsched
 fabsched_backlog_FILES    := $(FABSCHED_FILES)

@@ -6,6 +6,8 @@ module mzp_fabsched #(
     parameter type deq_rsp_t = mzp_pkg::mzp_deq_rsp_t,
     parameter type qevent_t = mzp_pkg::mzp_qevent_t,
     parameter type seg_cmd_t = mzp_pkg::mzp_seg_cmd_t,
+    parameter type tbl_req_t = mzp_pkg::mzp_tbl_req_t,
+    parameter type tbl_rsp_t = mzp_pkg::mzp_tbl_rsp_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_BASE,
     localparam int unsigned NUM_RAMS = 1,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
@@ -21,6 +23,15 @@ module mzp_fabsched #(
     input  mzp_pkg::mzp_csr_req_t                        csr_req,
     output mzp_pkg::mzp_csr_rsp_t                        csr_rsp,
     output logic                  [mzp_pkg::NUM_IRQ-1:0] irq_evt,
+
+    // Table window
+    input  logic     tbl_req_valid,
+    output logic     tbl_req_ready,
+    input  tbl_req_t tbl_req,
+    output logic     tbl_rsp_valid,
+    output tbl_rsp_t tbl_rsp,
+    input  logic     tbl_barrier_req,
+    output logic     tbl_barrier_done,
 
     // VOQ events from the queue manager
     input  logic    evt_valid,
@@ -785,6 +796,14 @@ module mzp_fabsched #(
     end
   end
 
+  // Table window: table 60 holds the VOQ reservations, 61 to 63 hold nothing
+  logic tbl_take;
+  logic tbl_reserved;
+
+  assign tbl_req_ready = run;
+  assign tbl_take = tbl_req_valid && tbl_req_ready;
+  assign tbl_reserved = (tbl_req.table_id == TBL_FABSCHED_BASE) && (32'(tbl_req.addr) < NUM_VOQ);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_rsp <= '0;
@@ -814,6 +833,32 @@ module mzp_fabsched #(
           reserved[VOQ_IDX_W'(res_index)] <= csr_req.wdata[RATE_W-1:0];
         end
       end
+
+      // A table write lands after a register write of the same cycle
+      if (tbl_take && tbl_req.we && tbl_reserved) begin
+        reserved[VOQ_IDX_W'(tbl_req.addr)] <= tbl_req.wdata[RATE_W-1:0];
+      end
+    end
+  end
+
+  // Answer the table window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp_valid <= 1'b0;
+      tbl_rsp <= '0;
+      tbl_barrier_done <= 1'b0;
+    end else begin
+      tbl_rsp_valid <= tbl_take;
+      tbl_rsp <= '0;
+      if (tbl_take) begin
+        tbl_rsp.err <= !tbl_reserved;
+        if (!tbl_req.we && tbl_reserved) begin
+          tbl_rsp.rdata[RATE_W-1:0] <= reserved[VOQ_IDX_W'(tbl_req.addr)];
+        end
+      end
+
+      // Answer a barrier at once, because nothing looks a reservation up on a request's behalf
+      tbl_barrier_done <= tbl_barrier_req;
     end
   end
 
@@ -824,6 +869,8 @@ module mzp_fabsched #(
   end
 
   // Assertions
+  a_tbl_until_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !tbl_req_ready);
   a_deq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_valid && !deq_ready |=> deq_valid && $stable(
