@@ -477,11 +477,12 @@ sent before its reset have arrived or been lost before it sends again. A
 port sends nothing while it is in reset or initializing (``fab_link_up`` is
 low), which takes about 4,100 cycles at the default build, and the fabric
 must deliver a control cell within that time. Under this property the rates
-that the inputs apply toward the reset output never sum past ``C``: before
-the first release every input applies either zero or a rate from one set
-released before the reset, and the set released first after it is applied
-only by inputs that apply zero toward the output or will do so by the time
-the set reaches any of them.
+that the inputs apply toward the reset output never sum past ``C``. Before
+the first release an input takes nothing from the output but zero, so the
+rates applied toward it stay within what it allowed before its reset. An
+input that has been silent since before the reset counts its 16 periods from
+a cell that arrived before the output started again, so it applies zero
+before the output's 16th boundary.
 
 A fabric model that plays the other ports for a test of the block needs
 these rules on its side, as inputs of the block: zero and no base on a cell
@@ -490,9 +491,9 @@ released set, fallback to the base after four silent periods and zero after
 16. With every port answering, the block's first set after its reset is
 released at the first boundary after the last ``zero`` report reached it,
 and ``PERIOD.RELEASED`` then names that set. With one port silent
-throughout, it is released at the 16th boundary, as set 16. The released
-rates reach the inputs with the cells of the next period, after which
-traffic toward the block flows at them.
+throughout, it is released at the 16th boundary, as set 16. The cells sent
+after that boundary carry the release, and each input that takes one applies
+its rate, so traffic toward the block flows again.
 
 Model check
 ^^^^^^^^^^^
