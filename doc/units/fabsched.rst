@@ -337,12 +337,11 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gave 352,419 cells, 51,877 of them flip-flops, and
-met the 12.5 ns clock with 0.01 ns to spare. The latest path runs through
-the allocator's sums of one source. Next come the paths from the receive
-queue through the highest rate over the echoed sets into the table of
-highest rates (0.035 ns), and the paths from the dequeue response into the
-counters and the pacing buckets (0.13 ns).
+corner, layout estimate) gave 361,384 cells, 51,902 of them flip-flops, and
+met the 12.5 ns clock with 0.19 ns to spare. The latest paths run through
+the allocator's sums of one source (0.19 ns), from the RAM of held packets
+into the hold counts (0.23 ns), through the allocator's first product stage
+(0.24 ns), and from ``run`` into the bases of the input side (0.38 ns).
 
 Registers
 ~~~~~~~~~
@@ -469,7 +468,9 @@ port from the specification: reports with their echoes, sets of their own
 with random releases, inputs that apply sets by the rules, cells delivered 20
 to 220 cycles late or lost, and credit held back so that cells are replaced.
 It checks every cycle that the rates applied toward port 0 by all inputs sum
-to at most ``CAPACITY``, checks port 0's applied rates against its own
+to at most ``CAPACITY``, checks at every release that no input outside those
+that the set counts at base applies more than the set gives it, or has a
+released rate on its way that does, checks port 0's applied rates against its own
 prediction before every boundary, and writes every set with its snapshot to a
 file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
 rate within 2^-12 of ``C`` and no set past ``C``.
@@ -482,6 +483,7 @@ alloc             30 sets of random reports and capacities, undersubscribed and 
 lost              30% of the cells lost each way while backlogs move between inputs, replaced cells, then a release once cells flow
 silent            An input that goes silent and is counted at base after eight periods, another input's reservations raised past the capacity meanwhile (applied rates within ``CAPACITY``; 32,315 of 32,000 before the highest base was taken out), and the return with no echo under 40% loss
 outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
+kept              Reservations that rise and fall every two to four periods with 15% of the cells lost each way, so that releases wait on the highest rates, at least eight releases checked
 restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
 restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
 zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)

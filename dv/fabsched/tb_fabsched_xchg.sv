@@ -253,6 +253,14 @@ module tb_fabsched_xchg_core #(
   tx_item_t tx_queue[$];
   longint now = 0;
 
+  // Boundaries since each peer's last report reached the block, counted as the block counts them,
+  // and the peers that the newest set counts at base
+  int sil_seen[PORTS];
+  bit counted_seen[PORTS];
+  bit exempt[PORTS];
+  int releases_checked = 0;
+  logic [7:0] period_seen = '0;
+
   // Zero reports delivered since the last reset of the block, and its first release after it
   bit zero_seen[PORTS];
   int unsigned last_zero_period;
@@ -266,6 +274,7 @@ module tb_fabsched_xchg_core #(
       rx_item_t item;
       mzp_cell_hdr_t h;
       item = rx_queue.pop_front();
+      sil_seen[item.src] = 0;
       if (item.data[36] && !zero_seen[item.src]) begin
         zero_seen[item.src] = 1;
         last_zero_period = period;
@@ -350,6 +359,50 @@ module tb_fabsched_xchg_core #(
       if (sum > max_sum) max_sum = sum;
       if (sum > capacity && errors < 10) begin
         fail($sformatf("applied rates sum to %0d past capacity %0d at cycle %0d", sum, capacity, now));
+      end
+    end
+  end
+
+  // When the block releases a set, no peer outside those that the set counts at base may still
+  // apply more toward it than the set gives it: neither the rate it applies now nor a released
+  // rate still on its way to it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      period_seen <= '0;
+      for (int j = 0; j < PORTS; j++) begin
+        sil_seen[j] = 0;
+        counted_seen[j] = 0;
+        exempt[j] = 0;
+      end
+    end else begin
+      if (period != period_seen) begin
+        period_seen <= period;
+        for (int j = 0; j < PORTS; j++) begin
+          exempt[j] = counted_seen[j];
+          if (sil_seen[j] < 8) sil_seen[j]++;
+          counted_seen[j] = sil_seen[j] >= 8;
+        end
+      end
+      if (release_pulse) begin
+        releases_checked++;
+        for (int j = 0; j < PORTS; j++) begin
+          if (j == SELF || exempt[j]) continue;
+          for (int k = 0; k < 8; k++) begin
+            int unsigned may;
+            may = p_app[j][k];
+            foreach (tx_queue[i]) begin
+              if (tx_queue[i].dst == j && tx_queue[i].payload.released_valid &&
+                  tx_queue[i].payload.released == tx_queue[i].payload.set &&
+                  tx_queue[i].payload.rate[k] > may) begin
+                may = tx_queue[i].payload.rate[k];
+              end
+            end
+            if (may > set_rate[j*8+k] && errors < 10) begin
+              fail($sformatf("set %0d released with %0d for port %0d class %0d, which may apply %0d",
+                             released_num, set_rate[j*8+k], j, k, may));
+            end
+          end
+        end
       end
     end
   end
@@ -983,6 +1036,25 @@ module tb_fabsched_xchg_core #(
                  peer_sum(7), max_sum, capacity);
       end
 
+      // Reservations that rise and fall every few periods, so that the sets alternate and each
+      // release depends on the highest rates that the echoes and reports leave
+      "kept": begin
+        setup(32000);
+        drop_to_peer_pct = 15;
+        drop_from_peer_pct = 15;
+        for (int round = 0; round < 16; round++) begin
+          for (int j = 0; j < PORTS; j++) begin
+            for (int k = 0; k < 8; k++) begin
+              p_reserved[j][k] = ((round % 2 == 0) ? 80 : 10) * (1 + (j + k + round) % 3);
+            end
+          end
+          run_periods(2 + round % 3, 0, 0, 0, 0);
+        end
+        $display("highest applied sum %0d of %0d, %0d sets released", max_sum, capacity,
+                 u_count.releases);
+        if (releases_checked < 8) fail($sformatf("only %0d releases to check", releases_checked));
+      end
+
       // Every input hears the block after its reset: the first set goes out at the boundary after
       // the last zero report
       "restart_echo": begin
@@ -1058,6 +1130,7 @@ module tb_fabsched_xchg_core #(
       default: fail($sformatf("unknown test %s", test));
     endcase
 
+    $display("%0d releases checked against the rates the peers may still apply", releases_checked);
     if (errors == 0) $display("PASS");
     $finish;
   end

@@ -121,6 +121,12 @@ fabsched_outreset_FILES    := $(XCHG_FILES)
 fabsched_outreset_PLUSARGS := +test=outreset
 fabsched_outreset_SEEDS    := 1 2
 
+TESTS += fabsched_kept
+fabsched_kept_TOP      := tb_fabsched_xchg
+fabsched_kept_FILES    := $(XCHG_FILES)
+fabsched_kept_PLUSARGS := +test=kept
+fabsched_kept_SEEDS    := 1 2 3
+
 TESTS += fabsched_restart_silent
 fabsched_restart_silent_TOP      := tb_fabsched_xchg
 fabsched_restart_silent_FILES    := $(XCHG_FILES)
