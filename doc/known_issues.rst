@@ -153,12 +153,11 @@ Features not built yet
        its drop events carry no length yet. Four registers still count beside the engine, because the
        uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
        and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
-   * - Rate-exchange tables in RAM
-     - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
-       bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
-       arrays go into SRAM macros behind the wrappers. The period boundary writes every table
-       in one cycle, so the sets sent and their bases would first
-       have to be written during the period, with the newest set kept in flip-flops.
+   * - Rate-exchange backlogs at 32 ports
+     - The kept rate sets of the exchange are in RAM. The reported and snapshot backlogs stay in
+       flip-flops, because the boundary takes the whole snapshot in one cycle, and at 32 ports
+       they hold 6,144 bits each, past the 4,096-bit limit above which arrays go into SRAM
+       macros. The default build's arrays are within it.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the

@@ -173,7 +173,7 @@ module mzp_top #(
   localparam int unsigned RESOLVE_RAMS = 4;
   localparam int unsigned QM_RAMS = 6;
   localparam int unsigned LINESCHED_RAMS = 6;
-  localparam int unsigned FABSCHED_RAMS = 1;
+  localparam int unsigned FABSCHED_RAMS = 3;
   localparam int unsigned OSEG_RAMS = 4;
   localparam int unsigned STATS_RAMS = mzp_stats_pkg::STAT_BANKS;
 
@@ -547,8 +547,9 @@ module mzp_top #(
     for (int i = 0; i < LINESCHED_RAMS; i++) begin
       ram_err[RAMID_LINESCHED_BASE+i] = linesched_ram_err[i];
     end
-    for (int i = 0; i < FABSCHED_RAMS; i++) begin
-      ram_err[RAMID_FABSCHED_BASE+i] = fabsched_ram_err[i];
+    ram_err[RAMID_FABSCHED_BASE] = fabsched_ram_err[0];
+    for (int i = 1; i < FABSCHED_RAMS; i++) begin
+      ram_err[RAMID_FABSCHED_EXT_BASE+i-1] = fabsched_ram_err[i];
     end
     for (int i = 0; i < OSEG_RAMS; i++) ram_err[RAMID_OSEG_BASE+i] = oseg_ram_err[i];
     for (int i = 0; i < STATS_RAMS; i++) ram_err[RAMID_STATS_BASE+i] = stats_ram_err[i];

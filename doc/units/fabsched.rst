@@ -180,10 +180,10 @@ the Rate exchange section of the interface specification. Once ``XCHG_CTRL``
 bit 0 is set, a period counter runs, and at the end of every 256 cycles the
 unit does all of the following in one cycle:
 
-* takes the set that the allocator finished as the newest set, keeps the
-  rates and bases sent to each input for the last four sets, raises each
-  input's highest rate and highest base and releases the set when the release
-  rule allows, leaving out the inputs that the set counts at base,
+* takes the set that the allocator finished as the newest set with its
+  bases, raises each input's highest rate and highest base and releases the
+  set when the release rule allows, leaving out the inputs that the set
+  counts at base,
 * until the first release after a reset, counts the boundaries and releases
   the set once every other port has reported ``zero`` or at the 16th
   boundary, and then sets every highest rate to the released set,
@@ -222,10 +222,34 @@ and otherwise the lower of its rate and the reservation in the snapshot that
 the set was computed from. An input that raised its reservation in a report
 that never arrived can therefore hold a higher base than the output keeps.
 
-The tables of reports, snapshots, sets, sent rates and bases, highest rates
-and bases, applied and base rates are flip-flops. Their sizes at the default
-build are 28 kbit on the output side and 6 kbit on the input side, with a
-few bits per port for the silent periods and the ``zero`` flags.
+The rates and bases sent to each input in the last four sets are kept in
+two two-port RAMs with SECDED (RAM identifiers 80 and 81), one word per set
+and input holding the eight classes. The newest set stays in flip-flops,
+where the cells take their rates, and is copied into its RAM slot one input
+per cycle in the first cycles of the period after the boundary that made it
+newest. That slot held the set that has just left the four, so nothing reads
+it meanwhile.
+
+A report moves the highest rate and base of its input through a lookup in
+the RAMs. A report without an echo asks for the highest rate and base over
+the four sets, the newest rates and the highest base. A report with an echo
+from an input that has sent one without an echo since it was counted at base
+or since the reset asks for them over the sets from the echoed one to the
+newest, and the lookup drops it if the echoed set is no longer kept. Each
+input has one pending lookup, which a newer report replaces, because the
+newer result would overwrite the older one. Lookups run one at a time, in
+turn among the inputs. Each takes the newest set from the flip-flops and
+reads the three older ones, one per cycle, and its result is written five
+cycles after it starts. No lookup starts in the last five cycles of a period,
+so none ends at a boundary. A set is not released at a boundary while a
+report without an echo is still pending or being looked up, because its
+result may raise a highest rate. A word that reads back with an
+uncorrectable error counts as the highest rate, which holds back releases
+until a later report lowers it, and is reported on ``ram_err``.
+
+The tables of reports, snapshots, sets, highest rates and bases, applied and
+base rates are flip-flops, none above 4,096 bits at the default build. At 32
+ports the reported and snapshot backlogs hold 6,144 bits each.
 
 Table window
 ~~~~~~~~~~~~
@@ -279,9 +303,9 @@ Ports      Cycles of the 256   Test
 Ports
 ~~~~~
 
-Besides the common signals, the unit has these ports. ``ram_err`` has one
-entry, for the RAM of held packets, and ``init_done`` follows that RAM's
-initialization.
+Besides the common signals, the unit has these ports. ``ram_err`` has three
+entries: the RAM of held packets, then the kept rates and the kept bases of
+the exchange. ``init_done`` rises once all three are initialized.
 
 =======================  =========  ======================  =======================================================
 Port                     Direction  Payload                 Rule
@@ -336,8 +360,8 @@ Every VOQ holding one 64-byte packet, one-packet bursts                6        
 Synthesis
 ~~~~~~~~~
 
-``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gave 361,384 cells, 51,902 of them flip-flops, and
+Before the kept sets moved into RAM, ``make synth-unit-fabsched`` (the unit
+alone at the default build, slow corner, layout estimate) gave 361,384 cells, 51,902 of them flip-flops, and
 met the 12.5 ns clock with 0.19 ns to spare. The latest paths run through
 the allocator's sums of one source (0.19 ns), from the RAM of held packets
 into the hold counts (0.23 ns), through the allocator's first product stage
@@ -484,6 +508,7 @@ lost              30% of the cells lost each way while backlogs move between inp
 silent            An input that goes silent and is counted at base after eight periods, another input's reservations raised past the capacity meanwhile (applied rates within ``CAPACITY``; 32,315 of 32,000 before the highest base was taken out), and the return with no echo under 40% loss
 outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
 kept              Reservations that rise and fall every two to four periods with 15% of the cells lost each way, so that releases wait on the highest rates, at least eight releases checked
+kept_ecc          Two bits flipped in one word of the kept rates: the lookup reports it on ``ram_err``, releases stay within the check above
 restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
 restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
 zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)

@@ -32,6 +32,9 @@ module tb_fabsched_xchg_core #(
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  mzp_ram_ctl_t ram_ctl;
+  mzp_ram_err_t [1:0] ram_err;
+  logic init_done;
   logic enable;
   logic [15:0] capacity;
   logic [NV-1:0][15:0] own_reserved;
@@ -62,6 +65,9 @@ module tb_fabsched_xchg_core #(
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (1'b1),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err),
+      .init_done     (init_done),
       .enable        (enable),
       .port_id       (PORT_W'(SELF)),
       .capacity      (capacity),
@@ -584,6 +590,24 @@ module tb_fabsched_xchg_core #(
     end
   endtask
 
+  // Uncorrectable reads that the RAMs of kept sets report
+  int ram_uncorr = 0;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < 2; r++) begin
+      if (rst_n && ram_err[r].valid && ram_err[r].uncorr) ram_uncorr++;
+    end
+  end
+
+  // Start the RAMs' initialization and wait for its end
+  task automatic init_rams();
+    @(posedge clk);
+    ram_ctl.init_start <= 1'b1;
+    @(posedge clk);
+    ram_ctl.init_start <= 1'b0;
+    while (!init_done) @(posedge clk);
+  endtask
+
   // Hold the block in reset for whole periods while the peers keep counting theirs, as
   // initialization does, then restart the block's side of the model
   task automatic reset_block(int periods);
@@ -609,6 +633,7 @@ module tb_fabsched_xchg_core #(
     end
     @(posedge clk);
     rst_n = 1;
+    init_rams();
   endtask
 
   function automatic int unsigned peer_sum(int unsigned j);
@@ -665,6 +690,7 @@ module tb_fabsched_xchg_core #(
     rst_n = 0;
     repeat (5) @(posedge clk);
     rst_n = 1;
+    init_rams();
     repeat (5) @(posedge clk);
     enable = 1;
   endtask
@@ -855,6 +881,7 @@ module tb_fabsched_xchg_core #(
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
+    ram_ctl = '0;
     rx_valid = 0;
     rx_hdr = '0;
     rx_data = '0;
@@ -984,6 +1011,7 @@ module tb_fabsched_xchg_core #(
           rx_queue.delete();
           repeat ($urandom_range(1, 300)) @(posedge clk);
           rst_n = 1;
+          init_rams();
           snap_ok = 0;
           for (int j = 0; j < PORTS; j++) begin
             x_sil[j] = 0;
@@ -1053,6 +1081,33 @@ module tb_fabsched_xchg_core #(
         $display("highest applied sum %0d of %0d, %0d sets released", max_sum, capacity,
                  u_count.releases);
         if (releases_checked < 8) fail($sformatf("only %0d releases to check", releases_checked));
+      end
+
+      // Two bits flipped in port 5's rates of the set before the newest: the lookup that reads
+      // them must report the word and take it as the highest rate, and releases stay safe
+      "kept_ecc": begin
+        int uncorr_before;
+        setup(32000);
+        for (int round = 0; round < 6; round++) begin
+          for (int j = 0; j < PORTS; j++) begin
+            for (int k = 0; k < 8; k++) p_reserved[j][k] = ((round % 2 == 0) ? 80 : 10) * (1 + (j + k) % 3);
+          end
+          run_periods(2, 0, 0, 0, 0);
+        end
+        uncorr_before = ram_uncorr;
+        @(posedge clk);
+        ram_ctl.inj_valid <= 1'b1;
+        ram_ctl.inj_ram <= 8'(RAMID_FABSCHED_EXT_BASE);
+        ram_ctl.inj_addr <= 24'(((period + 3) % 4) * PORTS + 5);
+        ram_ctl.inj_bit0 <= 10'd3;
+        ram_ctl.inj_bit1 <= 10'd70;
+        ram_ctl.inj_two <= 1'b1;
+        @(posedge clk);
+        ram_ctl.inj_valid <= 1'b0;
+        run_periods(6, 0, 0, 0, 0);
+        if (ram_uncorr == uncorr_before) fail("the flipped word was never reported");
+        $display("%0d uncorrectable reads reported, %0d sets released", ram_uncorr - uncorr_before,
+                 u_count.releases);
       end
 
       // Every input hears the block after its reset: the first set goes out at the boundary after

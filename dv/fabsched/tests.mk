@@ -127,6 +127,12 @@ fabsched_kept_FILES    := $(XCHG_FILES)
 fabsched_kept_PLUSARGS := +test=kept
 fabsched_kept_SEEDS    := 1 2 3
 
+TESTS += fabsched_kept_ecc
+fabsched_kept_ecc_TOP      := tb_fabsched_xchg
+fabsched_kept_ecc_FILES    := $(XCHG_FILES)
+fabsched_kept_ecc_PLUSARGS := +test=kept_ecc
+fabsched_kept_ecc_SEEDS    := 1
+
 TESTS += fabsched_restart_silent
 fabsched_restart_silent_TOP      := tb_fabsched_xchg
 fabsched_restart_silent_FILES    := $(XCHG_FILES)

@@ -9,7 +9,8 @@ module mzp_fabsched #(
     parameter type tbl_req_t = mzp_pkg::mzp_tbl_req_t,
     parameter type tbl_rsp_t = mzp_pkg::mzp_tbl_rsp_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_BASE,
-    localparam int unsigned NUM_RAMS = 1,
+    parameter int unsigned XCHG_RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_EXT_BASE,
+    localparam int unsigned NUM_RAMS = 3,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
     localparam int unsigned NUM_VOQ = CFG.num_fab_ports * 8,
     localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ)
@@ -287,6 +288,12 @@ module mzp_fabsched #(
 
   assign res_in_build = 32'(res_index) < NUM_VOQ;
 
+  // Initialization of the held packets' RAM and the exchange's kept sets
+  logic hold_init_done;
+  logic xchg_init_done;
+
+  assign init_done = hold_init_done && xchg_init_done;
+
   // Write the lanes in order, so the newer lane wins on one VOQ
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,11 +306,15 @@ module mzp_fabsched #(
   end
 
   mzp_fabsched_xchg #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .RAM_ID_BASE(XCHG_RAM_ID_BASE)
   ) u_xchg (
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err[NUM_RAMS-1:1]),
+      .init_done     (xchg_init_done),
       .enable        (xchg_enable),
       .port_id       (port_id),
       .capacity      (capacity),
@@ -614,7 +625,7 @@ module mzp_fabsched #(
       .rerr_uncorr(fetch_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[0]),
-      .init_done  (init_done)
+      .init_done  (hold_init_done)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

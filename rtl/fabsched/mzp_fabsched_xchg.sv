@@ -2,6 +2,8 @@
 
 module mzp_fabsched_xchg #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_EXT_BASE,
+    localparam int unsigned NUM_RAMS = 2,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
     localparam int unsigned NUM_CLASSES = mzp_fabsched_pkg::FAB_CLASSES,
     localparam int unsigned NUM_VOQ = NUM_PORTS * NUM_CLASSES,
@@ -10,9 +12,12 @@ module mzp_fabsched_xchg #(
     localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W,
     localparam int unsigned PERIOD_W = mzp_fabsched_pkg::FAB_PERIOD_W
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic run,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  run,
+    input  mzp_pkg::mzp_ram_ctl_t                 ram_ctl,
+    output mzp_pkg::mzp_ram_err_t [NUM_RAMS-1:0] ram_err,
+    output logic                                  init_done,
 
     // Settings
     input logic                                      enable,
@@ -151,9 +156,7 @@ module mzp_fabsched_xchg #(
   logic [NUM_VOQ-1:0][RATE_W-1:0] snap_reserved;
   logic [NUM_VOQ-1:0][BACKLOG_W-1:0] snap_backlog;
   logic [NUM_VOQ-1:0][RATE_W-1:0] next_rate;
-  logic [FAB_HISTORY-1:0][NUM_VOQ-1:0][RATE_W-1:0] sent;
   logic [NUM_VOQ-1:0][RATE_W-1:0] high;
-  logic [FAB_HISTORY-1:0][NUM_VOQ-1:0][RATE_W-1:0] sent_base;
   logic [NUM_VOQ-1:0][RATE_W-1:0] base_bound;
   logic [NUM_PORTS-1:0] snap_counted;
   logic [NUM_PORTS-1:0][3:0] out_silent;
@@ -256,73 +259,27 @@ module mzp_fabsched_xchg #(
     end
   end
 
-  // Highest rate over the kept sets from the echoed one to the newest
-  logic [PERIOD_W-1:0] echo_age;
-  logic echo_kept;
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] echo_high;
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] none_high;
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] echo_base;
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] none_base;
-  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] echo_rate;
-  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] echo_set_base;
-  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] kept_rate;
-  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] kept_base;
-
-  assign echo_age  = set_num - rx_cc.echo;
-  assign echo_kept = set_valid && (echo_age < PERIOD_W'(FAB_HISTORY));
-
-  always_comb begin
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      for (int h = 0; h < FAB_HISTORY; h++) begin
-        echo_rate[k][h] = (PERIOD_W'(h) <= echo_age) ?
-            sent[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k] : '0;
-        echo_set_base[k][h] = (PERIOD_W'(h) <= echo_age) ?
-            sent_base[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k] : '0;
-        kept_rate[k][h] = sent[h][rx_src*NUM_CLASSES+k];
-        kept_base[k][h] = sent_base[h][rx_src*NUM_CLASSES+k];
-      end
-
-      // Take each maximum as a tree of pairs, because these paths set the clock
-      echo_high[k] = rate_max(rate_max(echo_rate[k][0], echo_rate[k][1]),
-                              rate_max(echo_rate[k][2], echo_rate[k][3]));
-      echo_base[k] = rate_max(
-        rate_max(
-          echo_set_base[k][0], echo_set_base[k][1]
-        ),
-        rate_max(
-          echo_set_base[k][2], echo_set_base[k][3])
-      );
-      none_high[k] = rate_max(
-        rate_max(
-          set_rate[rx_src*NUM_CLASSES+k], base_bound[rx_src*NUM_CLASSES+k]
-        ),
-        rate_max(
-          rate_max(kept_rate[k][0], kept_rate[k][1]), rate_max(kept_rate[k][2], kept_rate[k][3]))
-      );
-      none_base[k] = rate_max(
-        base_bound[rx_src*NUM_CLASSES+k],
-        rate_max(
-          rate_max(kept_base[k][0], kept_base[k][1]), rate_max(kept_base[k][2], kept_base[k][3]))
-      );
-    end
-  end
-
-  if (FAB_HISTORY != 4) begin : g_history_check
-    $error("the maxima over the kept sets are written for four sets");
-  end
+  // Kept sets and the lookups of the highest rates and bases that reports ask for. A lookup
+  // takes five cycles and ends before the boundary cycle.
+  logic new_set;
+  logic look_start_ok;
+  logic look_req;
+  logic upd_valid;
+  logic [PORT_IDX_W-1:0] upd_src;
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_high;
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_base;
+  logic raise_pending;
 
   // Boundary values
   logic [NUM_PORTS-1:0][3:0] out_silent_next;
   logic [NUM_PORTS-1:0] synced_next;
   logic [NUM_PORTS-1:0] valid_next;
   logic release_now;
-  logic [HIST_W-1:0] new_slot;
   logic [NUM_PORTS-1:0] counted_next;
   logic [NUM_VOQ-1:0][RATE_W-1:0] next_base;
 
   logic [NUM_PORTS-1:0] port_onehot;
 
-  assign new_slot = HIST_W'(period + 1'b1);
   assign port_onehot = NUM_PORTS'(1) << port_id;
 
   always_comb begin
@@ -338,8 +295,9 @@ module mzp_fabsched_xchg #(
     for (int v = 0; v < NUM_VOQ; v++) begin
       next_base[v] = next_oversub ? next_rate[v] : rate_min(snap_reserved[v], next_rate[v]);
     end
-    // Leave out the inputs that the new set counts at their base
-    release_now = next_valid;
+    // Leave out the inputs that the new set counts at their base, and wait for a report without an
+    // echo that is still being looked up
+    release_now = next_valid && !raise_pending;
     for (int v = 0; v < NUM_VOQ; v++) begin
       if ((PORT_W'(v / NUM_CLASSES) != port_id) && !snap_counted[v/NUM_CLASSES] &&
           (high[v] > next_rate[v])) begin
@@ -353,6 +311,39 @@ module mzp_fabsched_xchg #(
       release_now = next_valid && ((zeroed | port_onehot) == '1 || restart == RESTART_LAST);
     end
   end
+
+  assign new_set = boundary && next_valid;
+  assign look_start_ok = cycle < 8'hFB;
+  assign look_req = rx_use && (!rx_cc.echo_valid || synced[rx_src]);
+
+  mzp_fabsched_kept #(
+      .CFG        (CFG),
+      .RAM_ID_BASE(RAM_ID_BASE)
+  ) u_kept (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err),
+      .init_done     (init_done),
+      .new_set       (new_set),
+      .new_slot      (HIST_W'(period + 1'b1)),
+      .new_valid     (valid_next),
+      .new_base      (next_base),
+      .set_num       (set_num),
+      .set_valid     (set_valid),
+      .set_rate      (set_rate),
+      .base_bound    (base_bound),
+      .start_ok      (look_start_ok),
+      .req_valid     (look_req),
+      .req_src       (rx_src),
+      .req_echo_valid(rx_cc.echo_valid),
+      .req_echo      (rx_cc.echo),
+      .upd_valid     (upd_valid),
+      .upd_src       (upd_src),
+      .upd_high      (upd_high),
+      .upd_base      (upd_base),
+      .raise_pending (raise_pending)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,9 +360,7 @@ module mzp_fabsched_xchg #(
       set_oversub <= 1'b0;
       released_num <= '0;
       released_valid <= 1'b0;
-      sent <= {FAB_HISTORY * NUM_VOQ{UNKNOWN}};
       high <= {NUM_VOQ{UNKNOWN}};
-      sent_base <= {FAB_HISTORY * NUM_VOQ{UNKNOWN}};
       base_bound <= '0;
       zeroed <= '0;
       restart <= '0;
@@ -434,16 +423,9 @@ module mzp_fabsched_xchg #(
           set_num <= period + 1'b1;
           set_valid <= 1'b1;
           set_oversub <= next_oversub;
-          // A set from before a reset stays unknown until a valid set replaces it, because an echo
-          // of an invalid set names that older set
           for (int v = 0; v < NUM_VOQ; v++) begin
             if (valid_next[v/NUM_CLASSES]) begin
-              sent[new_slot][v] <= next_rate[v];
-              sent_base[new_slot][v] <= next_base[v];
               base_bound[v] <= rate_max(base_bound[v], next_base[v]);
-            end else if (sent[new_slot][v] != UNKNOWN) begin
-              sent[new_slot][v] <= '0;
-              sent_base[new_slot][v] <= '0;
             end
             high[v] <= (snap_counted[v/NUM_CLASSES] || !released_valid) ? next_rate[v] :
                 rate_max(high[v], next_rate[v]);
@@ -488,6 +470,14 @@ module mzp_fabsched_xchg #(
         end
       end
 
+      // A lookup's highest rate and base of one input
+      if (upd_valid) begin
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          high[upd_src*NUM_CLASSES+k] <= upd_high[k];
+          base_bound[upd_src*NUM_CLASSES+k] <= upd_base[k];
+        end
+      end
+
       // A received cell: the report of its sender as an input, and its rates as an output
       if (rx_use) begin
         out_silent[rx_src] <= '0;
@@ -496,18 +486,7 @@ module mzp_fabsched_xchg #(
           rep_reserved[rx_src*NUM_CLASSES+k] <= rx_cc.reserved[k];
           rep_backlog[rx_src*NUM_CLASSES+k]  <= rx_cc.backlog[k];
         end
-        if (!rx_cc.echo_valid) begin
-          synced[rx_src] <= 1'b1;
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            high[rx_src*NUM_CLASSES+k] <= none_high[k];
-            base_bound[rx_src*NUM_CLASSES+k] <= none_base[k];
-          end
-        end else if (synced[rx_src] && echo_kept) begin
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            high[rx_src*NUM_CLASSES+k] <= echo_high[k];
-            base_bound[rx_src*NUM_CLASSES+k] <= echo_base[k];
-          end
-        end
+        if (!rx_cc.echo_valid) synced[rx_src] <= 1'b1;
 
         in_silent[rx_src] <= '0;
         zero_held[rx_src] <= !rx_cc.released_valid;
@@ -640,6 +619,8 @@ module mzp_fabsched_xchg #(
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_count < 2'(RX_DEPTH) || rx_take);
   a_alloc_in_period :
   assert property (@(posedge clk) disable iff (!rst_n) boundary |-> !alloc_busy);
+  a_lookup_in_period :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> !boundary);
   a_no_self_cell :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> ctrl_hdr[5:1] != port_id);
 

@@ -1,0 +1,347 @@
+// Kept rate sets of the fabric rate exchange
+
+module mzp_fabsched_kept #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_EXT_BASE,
+    localparam int unsigned NUM_RAMS = 2,
+    localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
+    localparam int unsigned NUM_CLASSES = mzp_fabsched_pkg::FAB_CLASSES,
+    localparam int unsigned NUM_VOQ = NUM_PORTS * NUM_CLASSES,
+    localparam int unsigned RATE_W = mzp_fabsched_pkg::FAB_RATE_W,
+    localparam int unsigned PERIOD_W = mzp_fabsched_pkg::FAB_PERIOD_W,
+    localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t                 ram_ctl,
+    output mzp_pkg::mzp_ram_err_t [NUM_RAMS-1:0] ram_err,
+    output logic                                  init_done,
+
+    // A new set at a boundary: its slot, the inputs it gives valid rates and its bases
+    input logic                                 new_set,
+    input logic [$clog2(mzp_fabsched_pkg::FAB_HISTORY)-1:0] new_slot,
+    input logic [NUM_PORTS-1:0]                 new_valid,
+    input logic [  NUM_VOQ-1:0][RATE_W-1:0]     new_base,
+
+    // Newest set, as the exchange holds it
+    input logic [PERIOD_W-1:0]               set_num,
+    input logic                              set_valid,
+    input logic [ NUM_VOQ-1:0][RATE_W-1:0]  set_rate,
+    input logic [ NUM_VOQ-1:0][RATE_W-1:0]  base_bound,
+
+    // A lookup may start (none may end in a boundary cycle)
+    input logic start_ok,
+
+    // Reports that move the highest rate and base of their input: without an echo, or with one
+    input logic                  req_valid,
+    input logic [PORT_IDX_W-1:0] req_src,
+    input logic                  req_echo_valid,
+    input logic [  PERIOD_W-1:0] req_echo,
+
+    // New highest rate and base of one input, and a raise that is still to come
+    output logic                                      upd_valid,
+    output logic [PORT_IDX_W-1:0]                     upd_src,
+    output logic [NUM_CLASSES-1:0][RATE_W-1:0]        upd_high,
+    output logic [NUM_CLASSES-1:0][RATE_W-1:0]        upd_base,
+    output logic                                      raise_pending
+);
+
+  import mzp_fabsched_pkg::*;
+
+  localparam int unsigned HIST_W = $clog2(FAB_HISTORY);
+  localparam int unsigned WORD_W = NUM_CLASSES * RATE_W;
+  localparam int unsigned DEPTH = FAB_HISTORY << PORT_IDX_W;
+  localparam int unsigned ADDR_W = HIST_W + PORT_IDX_W;
+  localparam int unsigned STEP_W = $clog2(FAB_HISTORY + 1);
+
+  typedef logic [NUM_CLASSES-1:0][RATE_W-1:0] word_t;
+
+  // Every class at the highest rate
+  localparam word_t UNKNOWN = '1;
+
+  function automatic word_t word_max(word_t a, word_t b);
+    word_t m;
+    for (int k = 0; k < NUM_CLASSES; k++) m[k] = (a[k] > b[k]) ? a[k] : b[k];
+    return m;
+  endfunction
+
+  // Newest set's bases and validity, and which slots hold a set sent since reset
+  word_t [NUM_PORTS-1:0] set_base;
+  logic [NUM_PORTS-1:0] set_valid_to;
+  logic [FAB_HISTORY-1:0][NUM_PORTS-1:0] known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_base <= '0;
+      set_valid_to <= '0;
+      known <= '0;
+    end else if (new_set) begin
+      set_base <= new_base;
+      set_valid_to <= new_valid;
+      known[new_slot] <= known[new_slot] | new_valid;
+    end
+  end
+
+  // Copy the newest set into its slot, one input per cycle, after the boundary that made it newest.
+  // The slot held the set that has just left the kept four, and lookups take the newest set from
+  // the flops, so nothing reads the slot meanwhile.
+  logic copy_active;
+  logic [PORT_IDX_W-1:0] copy_port;
+  logic [HIST_W-1:0] copy_slot;
+  word_t copy_rates;
+  word_t copy_bases;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_active <= 1'b0;
+      copy_port <= '0;
+      copy_slot <= '0;
+    end else if (new_set) begin
+      copy_active <= 1'b1;
+      copy_port <= '0;
+      copy_slot <= new_slot;
+    end else if (copy_active) begin
+      copy_port <= copy_port + 1'b1;
+      if (32'(copy_port) == NUM_PORTS - 1) copy_active <= 1'b0;
+    end
+  end
+
+  assign copy_rates = set_valid_to[copy_port] ? set_rate[copy_port*NUM_CLASSES+:NUM_CLASSES] : '0;
+  assign copy_bases = set_valid_to[copy_port] ? set_base[copy_port] : '0;
+
+  // Pending lookups, one per input: a newer report replaces an older one, whose result it would
+  // overwrite anyway
+  logic [NUM_PORTS-1:0] pend_valid;
+  logic [NUM_PORTS-1:0] pend_noecho;
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] pend_echo;
+  logic [PORT_IDX_W-1:0] pick_ptr;
+  logic pick_valid;
+  logic [PORT_IDX_W-1:0] pick;
+  logic start;
+
+  logic busy;
+  logic [STEP_W-1:0] step;
+  logic [PORT_IDX_W-1:0] cur_src;
+  logic cur_noecho;
+  logic [PERIOD_W-1:0] cur_age;
+  word_t acc_rate;
+  word_t acc_base;
+  word_t acc_echo_rate;
+  word_t acc_echo_base;
+
+  mzp_rr_pick #(
+      .N(NUM_PORTS)
+  ) u_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (pend_valid),
+      .mask      (pend_valid),
+      .ptr       (pick_ptr),
+      .pick_valid(pick_valid),
+      .pick      (pick)
+  );
+
+  assign start = pick_valid && pend_valid[pick] && !busy && start_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid <= '0;
+      pend_noecho <= '0;
+      pend_echo <= '0;
+      pick_ptr <= '0;
+    end else begin
+      if (start) begin
+        pend_valid[pick] <= 1'b0;
+        pick_ptr <= (32'(pick) == NUM_PORTS - 1) ? '0 : pick + 1'b1;
+      end
+      if (req_valid) begin
+        pend_valid[req_src] <= 1'b1;
+        pend_noecho[req_src] <= !req_echo_valid;
+        pend_echo[req_src] <= req_echo;
+      end
+    end
+  end
+
+  // Read the older kept sets of the input one per cycle, and fold each into the maxima the cycle
+  // after. Step 0 takes the newest set from the flops.
+  logic rd_en;
+  logic [ADDR_W-1:0] rd_addr;
+  logic [HIST_W-1:0] rd_slot;
+  logic [HIST_W-1:0] data_slot;
+  logic data_valid;
+  logic [STEP_W-1:0] data_step;
+  word_t rate_word;
+  word_t base_word;
+  logic rate_bad;
+  logic base_bad;
+  word_t data_rate;
+  word_t data_base;
+  word_t newest_rate;
+  word_t newest_base;
+  logic [PORT_IDX_W-1:0] look_src;
+  logic [PERIOD_W-1:0] start_age;
+
+  assign look_src = start ? pick : cur_src;
+  assign start_age = set_num - pend_echo[pick];
+  assign rd_en = start || (busy && 32'(step) < FAB_HISTORY - 1);
+  assign rd_slot = HIST_W'(set_num) - HIST_W'(start ? 1 : 32'(step) + 1);
+  assign rd_addr = {rd_slot, look_src};
+
+  // Unknown or unreadable words count as the highest rate
+  always_comb begin
+    newest_rate = UNKNOWN;
+    newest_base = UNKNOWN;
+    if (known[HIST_W'(set_num)][pick]) begin
+      newest_rate = set_valid_to[pick] ? set_rate[pick*NUM_CLASSES+:NUM_CLASSES] : '0;
+      newest_base = set_valid_to[pick] ? set_base[pick] : '0;
+    end
+    data_rate = UNKNOWN;
+    data_base = UNKNOWN;
+    if (known[data_slot][cur_src]) begin
+      data_rate = rate_bad ? UNKNOWN : rate_word;
+      data_base = base_bad ? UNKNOWN : base_word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      step <= '0;
+      cur_src <= '0;
+      cur_noecho <= 1'b0;
+      cur_age <= '0;
+      acc_rate <= '0;
+      acc_base <= '0;
+      acc_echo_rate <= '0;
+      acc_echo_base <= '0;
+      data_valid <= 1'b0;
+      data_step <= '0;
+      data_slot <= '0;
+      upd_valid <= 1'b0;
+      upd_src <= '0;
+      upd_high <= '0;
+      upd_base <= '0;
+    end else begin
+      data_valid <= rd_en;
+      data_slot <= rd_slot;
+      data_step <= start ? STEP_W'(1) : step + 1'b1;
+      upd_valid <= 1'b0;
+
+      // Start with the newest set, which every echo still covers
+      if (start) begin
+        busy <= 1'b1;
+        step <= STEP_W'(1);
+        cur_src <= pick;
+        cur_noecho <= pend_noecho[pick];
+        cur_age <= start_age;
+        acc_rate <= newest_rate;
+        acc_base <= newest_base;
+        acc_echo_rate <= newest_rate;
+        acc_echo_base <= newest_base;
+      end else if (busy) begin
+        step <= step + 1'b1;
+        if (32'(step) == FAB_HISTORY - 1) busy <= 1'b0;
+      end
+
+      // Fold in an older set, into the echo's maxima while it is not older than the echo
+      if (data_valid) begin
+        acc_rate <= word_max(acc_rate, data_rate);
+        acc_base <= word_max(acc_base, data_base);
+        if (PERIOD_W'(data_step) <= cur_age) begin
+          acc_echo_rate <= word_max(acc_echo_rate, data_rate);
+          acc_echo_base <= word_max(acc_echo_base, data_base);
+        end
+      end
+
+      // Give the result after the last fold. A report without an echo covers every kept set,
+      // the newest set and the highest base, and an echo only a set that is still kept.
+      if (data_valid && 32'(data_step) == FAB_HISTORY - 1) begin
+        upd_src <= cur_src;
+        if (cur_noecho) begin
+          upd_valid <= 1'b1;
+          upd_high <= word_max(word_max(acc_rate, data_rate),
+                               word_max(set_rate[cur_src*NUM_CLASSES+:NUM_CLASSES],
+                                        base_bound[cur_src*NUM_CLASSES+:NUM_CLASSES]));
+          upd_base <= word_max(word_max(acc_base, data_base),
+                               base_bound[cur_src*NUM_CLASSES+:NUM_CLASSES]);
+        end else begin
+          upd_valid <= set_valid && (cur_age < PERIOD_W'(FAB_HISTORY));
+          upd_high <= (PERIOD_W'(data_step) <= cur_age) ? word_max(acc_echo_rate, data_rate) :
+              acc_echo_rate;
+          upd_base <= (PERIOD_W'(data_step) <= cur_age) ? word_max(acc_echo_base, data_base) :
+              acc_echo_base;
+        end
+      end
+    end
+  end
+
+  // A report without an echo raises the highest rate, so the release waits for it
+  assign raise_pending = |(pend_valid & pend_noecho) || (busy && cur_noecho) ||
+      (data_valid && cur_noecho);
+
+  // Rates and bases of the kept sets, one word per slot and input
+  logic [NUM_RAMS-1:0] ram_init_done;
+  logic [NUM_RAMS-1:0] unused_rvalid;
+  logic [NUM_RAMS-1:0] unused_corr;
+
+  mzp_ram_tp #(
+      .DATA_W(WORD_W),
+      .DEPTH (DEPTH),
+      .RAM_ID(RAM_ID_BASE)
+  ) u_rates (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (copy_active),
+      .wr_addr    ({copy_slot, copy_port}),
+      .wr_data    (copy_rates),
+      .rd_en      (rd_en),
+      .rd_addr    (rd_addr),
+      .rvalid     (unused_rvalid[0]),
+      .rdata      (rate_word),
+      .rerr_corr  (unused_corr[0]),
+      .rerr_uncorr(rate_bad),
+      .ctl        (ram_ctl),
+      .err        (ram_err[0]),
+      .init_done  (ram_init_done[0])
+  );
+
+  mzp_ram_tp #(
+      .DATA_W(WORD_W),
+      .DEPTH (DEPTH),
+      .RAM_ID(RAM_ID_BASE + 1)
+  ) u_bases (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (copy_active),
+      .wr_addr    ({copy_slot, copy_port}),
+      .wr_data    (copy_bases),
+      .rd_en      (rd_en),
+      .rd_addr    (rd_addr),
+      .rvalid     (unused_rvalid[1]),
+      .rdata      (base_word),
+      .rerr_corr  (unused_corr[1]),
+      .rerr_uncorr(base_bad),
+      .ctl        (ram_ctl),
+      .err        (ram_err[1]),
+      .init_done  (ram_init_done[1])
+  );
+
+  assign init_done = &ram_init_done;
+
+  logic unused;
+  assign unused = ^{unused_rvalid, unused_corr};
+
+  // Assertions
+  a_copy_done :
+  assert property (@(posedge clk) disable iff (!rst_n) new_set |-> !copy_active);
+  a_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_active && rd_en |-> rd_slot != copy_slot);
+  a_one_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy && !data_valid ||
+      32'(data_step) == FAB_HISTORY - 1);
+  if (FAB_HISTORY < 2) begin : g_history_check
+    $error("a lookup reads at least one older set");
+  end
+
+endmodule

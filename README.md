@@ -68,9 +68,10 @@ The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, because the
 line scheduler makes one decision per 8.9 cycles with weighted reserved flows
-against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
-formal proofs cover only the library FIFOs, the picker and the descriptor free
-list, layout has not been run on every unit, and CI takes longer than its aim.
+against 4.1, the fabric scheduler's report backlogs are flip-flops past the
+array limit at 32 ports, the formal proofs cover only the library FIFOs, the
+picker and the descriptor free list, layout has not been run on every unit,
+and CI takes longer than its aim.
 One ordering failure is not settled: on an earlier build one seed of the
 correctable-error test saw a line queue answer empty while two of its packets
 had not left, which a best-effort push-out may explain.
