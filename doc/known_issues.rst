@@ -183,6 +183,14 @@ Weaknesses
      - The base of a set assumes the reservation that each input last reported. An input that
        raised its reservation in a report that never arrived can fall back to a higher base than
        the output keeps for it.
+   * - Highest-rate lookups and the exchange testbench
+     - The exchange testbench checks every release against the rates that the peers may still
+       apply, but three faults planted in a copy of the kept-set lookup passed the lost, silent,
+       outreset, restart and kept tests: no wait at a boundary for a pending report without an
+       echo, a report without an echo that ignores the older sets, and the newest set copied into
+       the wrong slot. A fault that took an unknown slot as zero in seven of the eight classes was
+       found by lint, not by a test. The testbench has no reference model of the highest rates
+       and bases.
    * - Rate exchange restart and the fabric's delay
      - The first release after an output's reset is safe only if the cells that the output sent
        before its reset have arrived or been lost before it sends again. Initialization gives
