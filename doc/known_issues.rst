@@ -187,12 +187,11 @@ Features not built yet
        its drop events carry no length yet. Four registers still count beside the engine, because the
        uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
        and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
-   * - Rate-exchange tables in RAM
-     - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
-       bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
-       arrays go into SRAM macros behind the wrappers. The period boundary writes every table
-       in one cycle, so the sets sent and their bases would first
-       have to be written during the period, with the newest set kept in flip-flops.
+   * - Rate-exchange backlogs at 32 ports
+     - The kept rate sets of the exchange are in RAM. The reported and snapshot backlogs stay in
+       flip-flops, because the boundary takes the whole snapshot in one cycle, and at 32 ports
+       they hold 6,144 bits each, past the 4,096-bit limit above which arrays go into SRAM
+       macros. The default build's arrays are within it.
    * - Pipelined line scheduler calendar
      - Specified (line scheduler, "Pipelined calendar") and reviewed by its designer alone, not
        built. The queue manager's join events and lengths ahead are in the unit's testbench
@@ -231,10 +230,23 @@ Weaknesses
        large ``inv_weight`` can reach, reads as behind, so pops wait for that flow's response
        although they could go. Seed 6 of ``linesched_random`` reaches such a floor. No client
        passes the floor, but the interface loses those cycles.
-   * - Base rates after an output reset
-     - An output forgets the bases it sent when it resets. An input that falls back to a base
-       from before the reset and stays silent until it is counted at base is not taken out of the
-       capacity. Bases also assume the reservation that each input last reported.
+   * - Bases and unreported reservations
+     - The base of a set assumes the reservation that each input last reported. An input that
+       raised its reservation in a report that never arrived can fall back to a higher base than
+       the output keeps for it.
+   * - Highest-rate lookups and the exchange testbench
+     - The exchange testbench checks every release against the rates that the peers may still
+       apply, but three faults planted in a copy of the kept-set lookup passed the lost, silent,
+       outreset, restart and kept tests: no wait at a boundary for a pending report without an
+       echo, a report without an echo that ignores the older sets, and the newest set copied into
+       the wrong slot. A fault that took an unknown slot as zero in seven of the eight classes was
+       found by lint, not by a test. The testbench has no reference model of the highest rates
+       and bases.
+   * - Rate exchange restart and the fabric's delay
+     - The first release after an output's reset is safe only if the cells that the output sent
+       before its reset have arrived or been lost before it sends again. Initialization gives
+       about 4,100 cycles at the default build and fewer at the reduced builds. The block does not
+       check the fabric's delay.
    * - Contents of a broken queue
      - A queue broken by an uncorrectable queue state word keeps its packets until the next
        reset. The word that counted them may be lost, so they are not counted as leaked: their

@@ -173,7 +173,7 @@ module tb_oseg;
   mzp_deq_req_t sched_deq;
   logic sched_rsp_valid;
   mzp_deq_rsp_t sched_rsp;
-  mzp_ram_err_t [0:0] sched_ram_err;
+  mzp_ram_err_t [2:0] sched_ram_err;
   logic sched_init_done;
   mzp_csr_rsp_t sched_csr_rsp;
   logic [NUM_IRQ-1:0] sched_irq_evt;
@@ -193,6 +193,13 @@ module tb_oseg;
       .csr_req       (csr_req),
       .csr_rsp       (sched_csr_rsp),
       .irq_evt       (sched_irq_evt),
+      .tbl_req_valid   (1'b0),
+      .tbl_req_ready   (),
+      .tbl_req         ('0),
+      .tbl_rsp_valid   (),
+      .tbl_rsp         (),
+      .tbl_barrier_req (1'b0),
+      .tbl_barrier_done(),
       .evt_valid     (sched_evt_valid),
       .evt_ready     (sched_evt_ready),
       .evt           (sched_evt),

@@ -6,8 +6,11 @@ module mzp_fabsched #(
     parameter type deq_rsp_t = mzp_pkg::mzp_deq_rsp_t,
     parameter type qevent_t = mzp_pkg::mzp_qevent_t,
     parameter type seg_cmd_t = mzp_pkg::mzp_seg_cmd_t,
+    parameter type tbl_req_t = mzp_pkg::mzp_tbl_req_t,
+    parameter type tbl_rsp_t = mzp_pkg::mzp_tbl_rsp_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_BASE,
-    localparam int unsigned NUM_RAMS = 1,
+    parameter int unsigned XCHG_RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_EXT_BASE,
+    localparam int unsigned NUM_RAMS = 3,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
     localparam int unsigned NUM_VOQ = CFG.num_fab_ports * 8,
     localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ)
@@ -21,6 +24,15 @@ module mzp_fabsched #(
     input  mzp_pkg::mzp_csr_req_t                        csr_req,
     output mzp_pkg::mzp_csr_rsp_t                        csr_rsp,
     output logic                  [mzp_pkg::NUM_IRQ-1:0] irq_evt,
+
+    // Table window
+    input  logic     tbl_req_valid,
+    output logic     tbl_req_ready,
+    input  tbl_req_t tbl_req,
+    output logic     tbl_rsp_valid,
+    output tbl_rsp_t tbl_rsp,
+    input  logic     tbl_barrier_req,
+    output logic     tbl_barrier_done,
 
     // VOQ events from the queue manager
     input  logic    evt_valid,
@@ -276,6 +288,12 @@ module mzp_fabsched #(
 
   assign res_in_build = 32'(res_index) < NUM_VOQ;
 
+  // Initialization of the held packets' RAM and the exchange's kept sets
+  logic hold_init_done;
+  logic xchg_init_done;
+
+  assign init_done = hold_init_done && xchg_init_done;
+
   // Write the lanes in order, so the newer lane wins on one VOQ
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,11 +306,15 @@ module mzp_fabsched #(
   end
 
   mzp_fabsched_xchg #(
-      .CFG(CFG)
+      .CFG        (CFG),
+      .RAM_ID_BASE(XCHG_RAM_ID_BASE)
   ) u_xchg (
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err[NUM_RAMS-1:1]),
+      .init_done     (xchg_init_done),
       .enable        (xchg_enable),
       .port_id       (port_id),
       .capacity      (capacity),
@@ -603,7 +625,7 @@ module mzp_fabsched #(
       .rerr_uncorr(fetch_uncorr),
       .ctl        (ram_ctl),
       .err        (ram_err[0]),
-      .init_done  (init_done)
+      .init_done  (hold_init_done)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -785,6 +807,14 @@ module mzp_fabsched #(
     end
   end
 
+  // Table window: table 60 holds the VOQ reservations, 61 to 63 hold nothing
+  logic tbl_take;
+  logic tbl_reserved;
+
+  assign tbl_req_ready = run;
+  assign tbl_take = tbl_req_valid && tbl_req_ready;
+  assign tbl_reserved = (tbl_req.table_id == TBL_FABSCHED_BASE) && (32'(tbl_req.addr) < NUM_VOQ);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_rsp <= '0;
@@ -814,6 +844,32 @@ module mzp_fabsched #(
           reserved[VOQ_IDX_W'(res_index)] <= csr_req.wdata[RATE_W-1:0];
         end
       end
+
+      // A table write lands after a register write of the same cycle
+      if (tbl_take && tbl_req.we && tbl_reserved) begin
+        reserved[VOQ_IDX_W'(tbl_req.addr)] <= tbl_req.wdata[RATE_W-1:0];
+      end
+    end
+  end
+
+  // Answer the table window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_rsp_valid <= 1'b0;
+      tbl_rsp <= '0;
+      tbl_barrier_done <= 1'b0;
+    end else begin
+      tbl_rsp_valid <= tbl_take;
+      tbl_rsp <= '0;
+      if (tbl_take) begin
+        tbl_rsp.err <= !tbl_reserved;
+        if (!tbl_req.we && tbl_reserved) begin
+          tbl_rsp.rdata[RATE_W-1:0] <= reserved[VOQ_IDX_W'(tbl_req.addr)];
+        end
+      end
+
+      // Answer a barrier at once, because nothing looks a reservation up on a request's behalf
+      tbl_barrier_done <= tbl_barrier_req;
     end
   end
 
@@ -824,6 +880,8 @@ module mzp_fabsched #(
   end
 
   // Assertions
+  a_tbl_until_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !tbl_req_ready);
   a_deq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_valid && !deq_ready |=> deq_valid && $stable(

@@ -56,8 +56,9 @@ clock.
   and the processor port's outstanding-packet window.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
   charged in fabric slots and cell padding, the rate exchange by control cells
-  every 256 cycles with one credit kept per destination for them, and the
-  rate allocator, which counts silent inputs at their base rates.
+  every 256 cycles with one credit kept per destination for them, the
+  rate allocator, which counts silent inputs at their base rates, and the
+  restart of the exchange from zero after a port's reset.
 - The control block: register window, table-update queue with barriers to
   every table owner, a statistics engine with 64-bit port counters and the
   units' drop, discard and error counters (with their bytes where the unit
@@ -67,7 +68,8 @@ The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, because the
 line scheduler makes one decision per 7.6 to 10.6 cycles with weighted reserved flows
-against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
+against 4.1, the fabric scheduler's report backlogs are flip-flops past the
+array limit at 32 ports, the
 formal proofs cover only the library FIFOs, the picker, the SECDED codec, the
 descriptor free list and, for 18 cycles, chunk ownership in a buffer manager
 channel, layout has not been run on every unit, and CI takes longer than its
