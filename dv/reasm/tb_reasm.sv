@@ -328,12 +328,42 @@ module tb_reasm #(
   typedef struct {
     longint due;
     bit err;
+    int hold_for;
   } wr_ans_t;
 
   logic [511:0] mem_data[int];
   wr_ans_t wr_q[2][$];
   longint wr_last_due[2] = '{0, 0};
   int wr_errors = 0;
+
+  // Targeted write errors: the writes of one packet that fail, and the packet whose start
+  // must come before the failed answer
+  typedef struct {
+    int id;
+    int len;
+    bit beat0;
+    int next_id;
+  } wr_target_t;
+
+  localparam logic [63:0] TAIL_MAGIC = 64'hC3A5_5AC3_0FF0_7EE7;
+  wr_target_t wr_targets[$];
+  int wr_target_hits = 0;
+
+  // Find a beat 0 by its IH length and the packet number at datagram byte 20, and a last data
+  // beat that ends on a beat boundary by the magic and number in its last 12 bytes
+  function automatic int wr_target_match(mzp_chunk_wr_t w);
+    foreach (wr_targets[i]) begin
+      if (wr_targets[i].beat0) begin
+        if (w.beat == 2'd0 && w.strb[0] && int'(w.data[LEN_W-1:0]) == wr_targets[i].len &&
+            int'(w.data[8*36+:32]) == wr_targets[i].id)
+          return i;
+      end else if (w.strb[63] && w.data[8*52+:64] == TAIL_MAGIC &&
+                   int'(w.data[8*60+:32]) == wr_targets[i].id) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
 
   for (genvar c = 0; c < 2; c++) begin : g_mem
     always @(posedge clk) begin
@@ -347,6 +377,18 @@ module tb_reasm #(
         if (!chunk_used.exists(int'(chunk_wr[c].chunk)))
           fail($sformatf("write to never allocated chunk %0d", chunk_wr[c].chunk));
         a.err = (($urandom % 1000) < mem_err_pmil);
+        a.hold_for = 0;
+        begin
+          int t;
+          t = wr_target_match(chunk_wr[c]);
+          if (t >= 0) begin
+            a.err = 1'b1;
+            a.hold_for = wr_targets[t].next_id;
+            wr_target_hits++;
+            if (verbose) $display("[%0t] failing write of packet %0d", $time, wr_targets[t].id);
+            wr_targets.delete(t);
+          end
+        end
         if (a.err) begin
           chunk_bad[int'(chunk_wr[c].chunk)] = 1'b1;
           wr_errors++;
@@ -365,7 +407,11 @@ module tb_reasm #(
         wr_q[c].push_back(a);
       end
       chunk_wr_ready[c] <= ($urandom % 100) < mem_ready_pct;
-      if (wr_q[c].size() > 0 && wr_q[c][0].due <= cycle + 1) begin
+      // Hold a targeted answer until the next packet of its context has been under way a while
+      if (wr_q[c].size() > 0 && wr_q[c][0].hold_for != 0) begin
+        if (pkt_started(wr_q[c][0].hold_for, 20)) wr_q[c][0].hold_for = 0;
+      end
+      if (wr_q[c].size() > 0 && wr_q[c][0].due <= cycle + 1 && wr_q[c][0].hold_for == 0) begin
         wr_rsp_valid[c] <= 1'b1;
         wr_rsp[c] <= '{err: wr_q[c][0].err, chan: 1'(c)};
         void'(wr_q[c].pop_front());
@@ -415,6 +461,10 @@ module tb_reasm #(
     pkts[id].reason = reason;
     pkts[id].t_first = 0;
     pkts[id].done = 1'b0;
+  endfunction
+
+  function automatic bit pkt_started(int id, int cycles);
+    return pkts[id].t_first != 0 && cycle >= pkts[id].t_first + cycles;
   endfunction
 
   function automatic int ctx_key(int kind, int ctx);
@@ -1085,10 +1135,11 @@ module tb_reasm #(
            state_uncorr_reads
            ));
     end
-    if (!ecc_lossy && got[R_NOBUF] + got[R_WRERR] != lost) begin
+    // Targeted write errors are predicted, random ones are among the losses
+    if (!ecc_lossy && got[R_NOBUF] + got[R_WRERR] != lost + exp_drops[R_WRERR]) begin
       fail($sformatf(
            "%0d packets lost, counters say %0d no-buffer, %0d write error and %0d ECC",
-           lost,
+           lost + exp_drops[R_WRERR],
            got[R_NOBUF],
            got[R_WRERR],
            got[R_ECC]
@@ -1718,6 +1769,79 @@ module tb_reasm #(
            ));
   endtask
 
+  // A packet's failed write answered after its context has started the next packet is charged
+  // to that packet alone, for the last data write and for beat 0, on the line and the fabric
+  function automatic void expect_wrerr(int id);
+    int key;
+    key = ctx_key(pkts[id].kind, pkts[id].ctx);
+    for (int i = 0; i < ctx_q[key].size(); i++) begin
+      if (ctx_q[key][i] == id) begin
+        ctx_q[key].delete(i);
+        break;
+      end
+    end
+    pkts[id].reason = R_WRERR;
+    exp_drops[R_WRERR]++;
+  endfunction
+
+  task automatic test_wrerr_next();
+    byte d[$];
+    int first, second;
+    int targets;
+    mem_ready_pct = 40;
+    mem_lat_min = 10;
+    mem_lat_max = 30;
+    injected = 1'b1;
+    targets = 0;
+    for (int round = 0; round < 8; round++) begin
+      bit fabric;
+      bit beat0;
+      int t, s;
+      fabric = round[1];
+      beat0 = round[0];
+      t = (5 * round + 1) % NUM_IF;
+      s = (round % NUM_PORTS) * 8 + (round % 8);
+
+      // The first packet ends on a DRAM beat boundary, with the magic in its last bytes
+      make_ipv4(d, 304 + 64 * (round % 4), next_id);
+      for (int i = 0; i < 8; i++) d[d.size()-12+i] = TAIL_MAGIC[8*i+:8];
+      for (int i = 0; i < 4; i++) d[d.size()-4+i] = byte'(next_id >> (8 * i));
+      if (fabric) first = fab_packet(s / 8, s % 8, d);
+      else first = line_packet(t, d);
+      make_ipv4(d, rand_len(200, 700), next_id);
+      if (fabric) second = fab_packet(s / 8, s % 8, d);
+      else second = line_packet(t, d);
+      wr_targets.push_back('{id: first, len: pkts[first].data.size(), beat0: beat0,
+                             next_id: second});
+      targets++;
+      if (!fabric) expect_wrerr(first);
+
+      // Other traffic beside them
+      for (int i = 0; i < 6; i++) line_good((t + 1 + i) % NUM_IF, rand_len(64, 600), i % 2 == 1);
+      if (fabric) begin
+        foreach (streams[k]) begin
+          stream_close(k);
+          foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
+          streams[k].cells.delete();
+        end
+        expect_wrerr(first);
+      end
+      $display("[%0t] %s packet %0d fails its %s, packet %0d follows on the same context",
+               $time, fabric ? "fabric" : "line", first, beat0 ? "beat 0" : "last data write",
+               second);
+      drain();
+      if (wr_targets.size() != 0) fail($sformatf("write of packet %0d never seen", first));
+      wr_targets.delete();
+      if (!pkts[second].done) fail($sformatf("packet %0d after the failed one not committed",
+                                             second));
+    end
+    if (wr_target_hits != targets)
+      fail($sformatf("%0d targeted write errors of %0d", wr_target_hits, targets));
+    if (stat_drop_packets[R_WRERR] != longint'(exp_drops[R_WRERR]))
+      fail($sformatf("%0d write-error drops, expected %0d", stat_drop_packets[R_WRERR],
+                     exp_drops[R_WRERR]));
+  endtask
+
   // Every record read with an error is one ECC drop
   always @(posedge clk) begin
     if (rst_n && ram_err[RAM_RECORDS].valid && ram_err[RAM_RECORDS].uncorr && verbose)
@@ -1745,6 +1869,7 @@ module tb_reasm #(
       "ecc_corr": test_ecc_corr();
       "ecc_uncorr": test_ecc_uncorr();
       "ecc_state": test_ecc_state();
+      "wrerr_next": test_wrerr_next();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -99,3 +99,9 @@ reasm_proc_timeout_TOP      := tb_reasm
 reasm_proc_timeout_FILES    := $(REASM_FILES)
 reasm_proc_timeout_PLUSARGS := +test=proc_timeout
 reasm_proc_timeout_SEEDS    := 1 2
+
+TESTS += reasm_wrerr_next
+reasm_wrerr_next_TOP      := tb_reasm
+reasm_wrerr_next_FILES    := $(REASM_FILES)
+reasm_wrerr_next_PLUSARGS := +test=wrerr_next
+reasm_wrerr_next_SEEDS    := 1 2
