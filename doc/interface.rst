@@ -266,6 +266,16 @@ Reassembly drops a packet and counts it by reason when:
 * any of its DRAM writes returned an error (write error),
 * on the fabric, its stream had a sequence gap or an ``err`` cell (fabric error).
 
+Each drop counter also counts the datagram bytes that reassembly had received
+of the packet when it dropped it. A packet dropped on the line or processor
+input counts the bytes up to and including the beat that dropped it, and a
+fabric packet counts the bytes of the cells taken before the cell that dropped
+it, so one dropped in its first cell counts none. A time-out counts the bytes
+received before it. A packet dropped after its last beat (a header checksum or
+IHL error, a write error, or an unreadable commit record) counts its whole
+datagram length. A context word read with an uncorrectable error counts none,
+because the length was in that word.
+
 A line packet that ends inside its fixed IP header (20 bytes for IPv4, 40 bytes
 for IPv6) is shorter than its IP header says, so it is counted as truncated.
 This holds when it ends before its length field and also when its length field

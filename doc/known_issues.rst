@@ -149,8 +149,8 @@ Features not built yet
    * - Per-reason drop counters in the statistics engine
      - The engine counts the drops by reason, admission discards, push-outs, leaks and errors
        of every unit. Resolution's drops, the admission discards, push-outs and the packets
-       sent bad carry their bytes. Reassembly's drops by reason count packets alone, because
-       its drop events carry no length yet. Four registers still count beside the engine, because the
+       sent bad carry their bytes, and reassembly's drops the datagram bytes they had received.
+       Four registers still count beside the engine, because the
        uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
        and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
    * - Rate-exchange tables in RAM

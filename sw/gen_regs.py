@@ -163,7 +163,7 @@ def read_block(path, bases):
 
 
 COUNTER_HEADER = ["index", "count", "counter", "bytes", "description"]
-COUNTER_BYTES = {"NONE": 0, "LEN": 1, "SENT": 2}
+COUNTER_BYTES = {"NONE": 0, "LEN": 1, "SENT": 2, "RECEIVED": 3}
 STAT_INDEX_END = 0x800
 STATS_PKG_RE = re.compile(r"localparam\s+(?:int\s+unsigned|logic\s*\[[^\]]*\])\s+"
                           r"(STAT_EVT_BASE|EVT_[A-Z0-9_]+)\s*=\s*(?:\d+'h)?([0-9A-Fa-f]+)\s*;")

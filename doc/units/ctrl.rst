@@ -362,22 +362,24 @@ The unit counters follow at 0x380 + ``e``, where ``e`` is the event number
 (``EVT_*`` of ``mzp_stats_pkg``), all in bank 1. Each counts packets, or the
 resources named. A counter of dropped packets also counts their bytes where the
 unit holds the packet's length when it drops it, as the Bytes column gives.
-``len`` is the datagram length of the packet's IH, and the byte counts of the
-other counters stay zero.
+``len`` is the datagram length of the packet's IH, and Received is the
+datagram bytes that reassembly had received of a packet it dropped (see Packet
+checks in the interface specification). The byte counts of the other counters
+stay zero.
 
 =====  ===============================  =====================================================================================  =============================================
 Index  Counter                          Counted                                                                                Bytes
 =====  ===============================  =====================================================================================  =============================================
-0x380  Reassembly abort                 Packets dropped for ``tuser``                                                          None
-0x381  Reassembly over-length           Packets dropped for more than 9,216 datagram bytes                                     None
-0x382  Reassembly truncated             Packets shorter than their IP length                                                   None
-0x383  Reassembly length mismatch       Packets longer than their IP length                                                    None
-0x384  Reassembly header                Packets with a bad IP version, IHL or IPv4 header checksum                             None
-0x385  Reassembly time-out              Packets whose context timed out                                                        None
-0x386  Reassembly no buffer             Packets refused a chunk                                                                None
-0x387  Reassembly write error           Packets with a failed DRAM write                                                       None
-0x388  Reassembly sequence              Fabric packets lost to a sequence gap, an early start or an ``err`` cell               None
-0x389  Reassembly uncorrectable error   Packets dropped for an uncorrectable error in a reassembly RAM                         None
+0x380  Reassembly abort                 Packets dropped for ``tuser``                                                          Received
+0x381  Reassembly over-length           Packets dropped for more than 9,216 datagram bytes                                     Received
+0x382  Reassembly truncated             Packets shorter than their IP length                                                   Received
+0x383  Reassembly length mismatch       Packets longer than their IP length                                                    Received
+0x384  Reassembly header                Packets with a bad IP version, IHL or IPv4 header checksum                             Received
+0x385  Reassembly time-out              Packets whose context timed out                                                        Received
+0x386  Reassembly no buffer             Packets refused a chunk                                                                Received
+0x387  Reassembly write error           Packets with a failed DRAM write                                                       Received
+0x388  Reassembly sequence              Fabric packets lost to a sequence gap, an early start or an ``err`` cell               Received
+0x389  Reassembly uncorrectable error   Packets dropped for an uncorrectable error in a reassembly RAM                         Received
 0x38A  Fabric receive overflow          Cells dropped because the fabric receive FIFO was full                                 None
 0x390  Route miss                       Ingress packets without a route, dropped by ``NOROUTE_ACTION``                         ``len``
 0x391  Route action drop                Ingress packets dropped by a route action                                              ``len``
@@ -416,8 +418,8 @@ The register header gives the index of every counter of the map as
 ``MZP_STAT_<name>``, with the event name for a unit counter
 (``MZP_STAT_QM_PUSHOUT`` is 0x3A4, for instance, and a group such as
 ``MZP_STAT_QM_ADMIT_CLASS(n)`` takes its number), and what its byte count holds
-as ``MZP_STAT_<name>_BYTES`` (``NONE``, ``LEN``, or ``SENT`` for the bytes that
-the port carried). The header is generated from the counter map description
+as ``MZP_STAT_<name>_BYTES`` (``NONE``, ``LEN``, ``SENT`` for the bytes that
+the port carried, or ``RECEIVED``). The header is generated from the counter map description
 beside the register descriptions, and the generator refuses a map whose unit
 counters differ from the event numbers of ``mzp_stats_pkg``.
 

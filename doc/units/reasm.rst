@@ -215,7 +215,13 @@ Registers
 The registers are listed in the register reference. Every dropped packet is
 counted once under its first reason by the statistics engine, in the unit
 counters 0x380 to 0x389 (``stat_drop``, reason ``r`` at 0x380 + ``r`` - 1), and
-cells lost to a full receive FIFO in 0x38A (``stat_overflow``). Each drop also
+cells lost to a full receive FIFO in 0x38A (``stat_overflow``). A drop event
+carries the datagram bytes received of the packet, as the Packet checks section
+of the interface specification defines them. The line and processor contexts
+take them from the received length with the dropping beat included, the
+fabric contexts from the position before the dropping cell less the IH, and
+commit from the length in its flop copy of the entry, which is also what an
+unreadable commit record counts. Each drop also
 raises the ``IRQ_REASM_DROP`` event, from a register one cycle after the drop.
 ``DROP_ECC`` (0x044) still counts the drops for an uncorrectable error beside
 the engine, as a 32-bit register that wraps.
@@ -255,6 +261,7 @@ Staging and header buffers are banks of 16 bytes, so a beat writes only the
 banks it fills. The banks of one identifier share it, and an injection command
 flips the addressed word in each of them. Corrected errors are reported on
 ``ram_err`` and are otherwise invisible.
+
 
 An uncorrectable error is handled where the word is read:
 

@@ -90,6 +90,7 @@ module tb_reasm #(
   mzp_stat_evt_t [NUM_R-1:0] stat_drop;
   mzp_stat_evt_t stat_overflow;
   longint stat_drop_packets[NUM_R];
+  longint stat_drop_bytes[NUM_R];
   longint stat_overflow_cells = 0;
 
   mzp_reasm #(
@@ -147,7 +148,10 @@ module tb_reasm #(
   // Add up the drops that the unit reports to the statistics engine
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int r = 0; r < NUM_R; r++) stat_drop_packets[r] += longint'(stat_drop[r].packets);
+      for (int r = 0; r < NUM_R; r++) begin
+        stat_drop_packets[r] += longint'(stat_drop[r].packets);
+        stat_drop_bytes[r] += longint'(stat_drop[r].bytes);
+      end
       stat_overflow_cells += longint'(stat_overflow.packets);
     end
   end
@@ -438,6 +442,7 @@ module tb_reasm #(
     byte data[$];
     logic [127:0] ih_in;
     int reason;
+    int taken;
     longint t_first;
     bit done;
   } pkt_t;
@@ -445,6 +450,7 @@ module tb_reasm #(
   pkt_t pkts[int];
   int ctx_q[int][$];
   int exp_drops[NUM_R];
+  longint exp_drop_bytes[NUM_R];
   int next_id = 1;
   int committed = 0;
   int missing = 0;
@@ -459,6 +465,7 @@ module tb_reasm #(
     pkts[id].data = d;
     pkts[id].ih_in = ih;
     pkts[id].reason = reason;
+    pkts[id].taken = 0;
     pkts[id].t_first = 0;
     pkts[id].done = 1'b0;
   endfunction
@@ -474,7 +481,10 @@ module tb_reasm #(
   // Expected outcome goes into the per-context order, or into the drop count
   function automatic void expect_pkt(int id);
     if (pkts[id].reason == R_OK) ctx_q[ctx_key(pkts[id].kind, pkts[id].ctx)].push_back(id);
-    else exp_drops[pkts[id].reason]++;
+    else begin
+      exp_drops[pkts[id].reason]++;
+      exp_drop_bytes[pkts[id].reason] += pkts[id].taken;
+    end
   endfunction
 
   // IPv4 datagram with a valid header checksum and the packet number after the header
@@ -526,15 +536,18 @@ module tb_reasm #(
   endfunction
 
   // Checks in beat order, as the packet checks are specified
-  function automatic int line_reason(byte d[$], int abort_beat);
+  function automatic int line_reason(byte d[$], int abort_beat, output int taken);
     int n, beats, ver, ihl, claimed, recv;
     n = d.size();
     beats = (n + 31) / 32;
     ver = (d[0] >> 4) & 15;
     ihl = d[0] & 15;
     claimed = (ver == 4 && n >= 4) ? {d[2], d[3]} : (ver == 6 && n >= 6) ? {d[4], d[5]} + 40 : 0;
+    // A drop counts the bytes received up to the beat that dropped the packet
+    taken = n;
     for (int k = 0; k < beats; k++) begin
-      recv = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
+      recv  = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
+      taken = recv;
       if (k == abort_beat) return R_ABORT;
       if (k == 0 && ((ver != 4 && ver != 6) || (ver == 4 && ihl < 5))) return R_HDR;
       // A datagram that ends inside its fixed header is truncated
@@ -543,6 +556,7 @@ module tb_reasm #(
       if (recv > claimed) return R_MISMATCH;
       if (k == beats - 1 && recv < claimed) return R_TRUNC;
     end
+    taken = n;
     if (ver == 4) begin
       if (4 * ihl > n) return R_HDR;
       if (ones_sum(d, 4 * ihl) != 16'hFFFF) return R_HDR;
@@ -550,13 +564,15 @@ module tb_reasm #(
     return R_OK;
   endfunction
 
-  function automatic int proc_reason(byte d[$], int claimed, int abort_group);
+  function automatic int proc_reason(byte d[$], int claimed, int abort_group, output int taken);
     int n, groups, recv;
     n = d.size();
     groups = (n + 31) / 32;
     if (groups == 0) groups = 1;
+    taken = n;
     for (int k = 0; k < groups; k++) begin
-      recv = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
+      recv  = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
+      taken = recv;
       if (k == abort_group) return R_ABORT;
       if (recv > MAX_PKT_BYTES) return R_OVERLEN;
       if (recv > claimed) return R_MISMATCH;
@@ -610,10 +626,16 @@ module tb_reasm #(
 
   // Queue one line packet and predict its outcome
   function automatic int line_packet(int tid, byte d[$], int abort_beat = -1, bit cut_tail = 0);
-    int id;
+    int id, taken, reason;
     id = next_id++;
-    new_pkt(id, K_LINE, tid, d, '0, line_reason(d, abort_beat));
-    if (cut_tail) pkts[id].reason = R_TIMEOUT;
+    reason = line_reason(d, abort_beat, taken);
+    new_pkt(id, K_LINE, tid, d, '0, reason);
+    pkts[id].taken = taken;
+    // A cut packet sends its first beat alone
+    if (cut_tail) begin
+      pkts[id].reason = R_TIMEOUT;
+      pkts[id].taken  = 32;
+    end
     expect_pkt(id);
     if (cut_tail) begin
       byte part[$];
@@ -685,13 +707,19 @@ module tb_reasm #(
   // Queue one processor packet, or only its first cut_beats beats with no last
   function automatic int proc_packet(byte d[$], int claimed, int abort_group = -1,
                                      int cut_beats = -1);
-    int id, n, groups;
+    int id, n, groups, taken, reason;
     byte all[$];
     logic [127:0] ih;
     id = next_id++;
     ih = random_ih(claimed, $urandom % 3, $urandom % 8);
-    new_pkt(id, K_PROC, 0, d, ih, proc_reason(d, claimed, abort_group));
-    if (cut_beats >= 0) pkts[id].reason = R_TIMEOUT;
+    reason = proc_reason(d, claimed, abort_group, taken);
+    new_pkt(id, K_PROC, 0, d, ih, reason);
+    pkts[id].taken = taken;
+    // A cut packet counts the datagram bytes of the beats sent, the IH's two beats left out
+    if (cut_beats >= 0) begin
+      pkts[id].reason = R_TIMEOUT;
+      pkts[id].taken  = (cut_beats > 2) ? 8 * cut_beats - 16 : 0;
+    end
     expect_pkt(id);
     for (int i = 0; i < 16; i++) all.push_back(ih[8*i+:8]);
     foreach (d[i]) all.push_back(d[i]);
@@ -828,8 +856,10 @@ module tb_reasm #(
   } rx_t;
   rx_t rx[int];
 
+  // A dropped packet counts the datagram bytes of the cells taken before the dropping one
   function automatic void rx_drop(int s, int reason);
     pkts[rx[s].id].reason = reason;
+    pkts[rx[s].id].taken  = pkts[rx[s].id].data.size() - rx[s].rem;
     expect_pkt(rx[s].id);
     rx[s].open = 1'b0;
   endfunction
@@ -1125,6 +1155,13 @@ module tb_reasm #(
       if (r == R_NOBUF || r == R_WRERR || (ecc_lossy && r == R_ECC)) continue;
       if (got[r] != exp_drops[r])
         fail($sformatf("drop counter %0d is %0d, expected %0d", r, got[r], exp_drops[r]));
+      else if (stat_drop_bytes[r] != exp_drop_bytes[r])
+        fail($sformatf(
+             "drop counter %0d counted %0d bytes, expected %0d",
+             r,
+             stat_drop_bytes[r],
+             exp_drop_bytes[r]
+             ));
     end
     // An unreadable state word may also count a context that held no packet
     if (ecc_lossy && (got[R_ECC] < lost || got[R_ECC] > lost + state_uncorr_reads)) begin
@@ -1155,8 +1192,8 @@ module tb_reasm #(
     csr_read(REG_COMMITTED, value);
     if (int'(value) != committed)
       fail($sformatf("committed counter %0d, seen %0d", value, committed));
-    $display("[%0t] committed %0d, lost to injected errors %0d, drops by reason %p", $time,
-             committed, lost, exp_drops);
+    $display("[%0t] committed %0d, lost to injected errors %0d, drops by reason %p, bytes %p",
+             $time, committed, lost, exp_drops, exp_drop_bytes);
   endtask
 
   task automatic finish_test();
@@ -1781,7 +1818,9 @@ module tb_reasm #(
       end
     end
     pkts[id].reason = R_WRERR;
+    pkts[id].taken  = pkts[id].data.size();
     exp_drops[R_WRERR]++;
+    exp_drop_bytes[R_WRERR] += pkts[id].taken;
   endfunction
 
   task automatic test_wrerr_next();
@@ -1812,7 +1851,7 @@ module tb_reasm #(
       if (fabric) second = fab_packet(s / 8, s % 8, d);
       else second = line_packet(t, d);
       wr_targets.push_back('{id: first, len: pkts[first].data.size(), beat0: beat0,
-                             next_id: second});
+                           next_id: second});
       targets++;
       if (!fabric) expect_wrerr(first);
 
@@ -1826,20 +1865,25 @@ module tb_reasm #(
         end
         expect_wrerr(first);
       end
-      $display("[%0t] %s packet %0d fails its %s, packet %0d follows on the same context",
-               $time, fabric ? "fabric" : "line", first, beat0 ? "beat 0" : "last data write",
-               second);
+      $display("[%0t] %s packet %0d fails its %s, packet %0d follows on the same context", $time,
+               fabric ? "fabric" : "line", first, beat0 ? "beat 0" : "last data write", second);
       drain();
       if (wr_targets.size() != 0) fail($sformatf("write of packet %0d never seen", first));
       wr_targets.delete();
-      if (!pkts[second].done) fail($sformatf("packet %0d after the failed one not committed",
-                                             second));
+      if (!pkts[second].done)
+        fail($sformatf("packet %0d after the failed one not committed", second));
     end
     if (wr_target_hits != targets)
       fail($sformatf("%0d targeted write errors of %0d", wr_target_hits, targets));
     if (stat_drop_packets[R_WRERR] != longint'(exp_drops[R_WRERR]))
-      fail($sformatf("%0d write-error drops, expected %0d", stat_drop_packets[R_WRERR],
-                     exp_drops[R_WRERR]));
+      fail($sformatf(
+           "%0d write-error drops, expected %0d", stat_drop_packets[R_WRERR], exp_drops[R_WRERR]));
+    if (stat_drop_bytes[R_WRERR] != exp_drop_bytes[R_WRERR])
+      fail($sformatf(
+           "write-error drops counted %0d bytes, expected %0d",
+           stat_drop_bytes[R_WRERR],
+           exp_drop_bytes[R_WRERR]
+           ));
   endtask
 
   // Every record read with an error is one ECC drop

@@ -126,6 +126,7 @@ module mzp_reasm #(
   mzp_reasm_tag_t err_tag[2];
   logic [NUM_DROP_EV-1:0] drop_valid;
   mzp_reasm_reason_e drop_reason[NUM_DROP_EV];
+  logic [DLEN_W-1:0] drop_bytes[NUM_DROP_EV];
   logic fab_overflow;
   logic commit_event;
   mzp_alloc_rsp_t pool_rsp;
@@ -136,8 +137,10 @@ module mzp_reasm #(
   mzp_ram_err_t proc_ram_err[2];
   logic [1:0] fab_drop_valid;
   mzp_reasm_reason_e fab_drop_reason[2];
+  logic [DLEN_W-1:0] fab_drop_bytes[2];
   logic [1:0] commit_drop_valid;
   mzp_reasm_reason_e commit_drop_reason[2];
+  logic [DLEN_W-1:0] commit_drop_bytes[2];
 
   // Count the line bytes of a beat
   always_comb begin
@@ -248,6 +251,7 @@ module mzp_reasm #(
       .err_tag       (err_tag),
       .drop_valid    (drop_valid[0]),
       .drop_reason   (drop_reason[0]),
+      .drop_bytes    (drop_bytes[0]),
       .tmo_valid     (line_tmo_valid),
       .tmo_ctx       (line_tmo_ctx),
       .tmo_done      (line_tmo_done),
@@ -315,6 +319,7 @@ module mzp_reasm #(
       .shadow         (fab_shadow),
       .drop_valid     (fab_drop_valid),
       .drop_reason    (fab_drop_reason),
+      .drop_bytes     (fab_drop_bytes),
       .ram_ctl        (ram_ctl),
       .ram_err        (fab_ram_err),
       .init_done      (path_init_done[PATH_FAB])
@@ -390,6 +395,7 @@ module mzp_reasm #(
       .err_tag       (err_tag),
       .drop_valid    (drop_valid[1]),
       .drop_reason   (drop_reason[1]),
+      .drop_bytes    (drop_bytes[1]),
       .tmo_valid     (1'b0),
       .tmo_ctx       (1'b0),
       .tmo_done      (unused_proc_tmo_done),
@@ -404,6 +410,8 @@ module mzp_reasm #(
   assign drop_valid[3:2] = fab_drop_valid;
   assign drop_reason[2]  = fab_drop_reason[0];
   assign drop_reason[3]  = fab_drop_reason[1];
+  assign drop_bytes[2]   = fab_drop_bytes[0];
+  assign drop_bytes[3]   = fab_drop_bytes[1];
 
   // ---------------------------------------------------------------------------
   // Commit
@@ -445,6 +453,7 @@ module mzp_reasm #(
       .hdr_rec       (hdr_rec),
       .drop_valid    (commit_drop_valid),
       .drop_reason   (commit_drop_reason),
+      .drop_bytes    (commit_drop_bytes),
       .commit_event  (commit_event),
       .ram_ctl       (ram_ctl),
       .ram_err       (ram_err[7]),
@@ -454,6 +463,8 @@ module mzp_reasm #(
   assign drop_valid[5:4] = commit_drop_valid;
   assign drop_reason[4] = commit_drop_reason[0];
   assign drop_reason[5] = commit_drop_reason[1];
+  assign drop_bytes[4] = commit_drop_bytes[0];
+  assign drop_bytes[5] = commit_drop_bytes[1];
 
   // The shadow words of the scan report with their path's auxiliary RAMs
   assign ram_err[0] = line_ram_err[0];
@@ -553,6 +564,7 @@ module mzp_reasm #(
   logic [31:0] committed_count;
   logic [NUM_DROP_EV-1:0] drop_valid_q;
   mzp_reasm_reason_e drop_reason_q[NUM_DROP_EV];
+  logic [DLEN_W-1:0] drop_bytes_q[NUM_DROP_EV];
   logic commit_event_q;
   logic overflow_q;
   logic csr_hit;
@@ -568,11 +580,13 @@ module mzp_reasm #(
     if (!rst_n) begin
       drop_valid_q <= '0;
       drop_reason_q <= '{default: DROP_NONE};
+      drop_bytes_q <= '{default: '0};
       commit_event_q <= 1'b0;
       overflow_q <= 1'b0;
     end else begin
       drop_valid_q <= drop_valid;
       drop_reason_q <= drop_reason;
+      drop_bytes_q <= drop_bytes;
       commit_event_q <= commit_event;
       overflow_q <= fab_overflow;
     end
@@ -589,13 +603,14 @@ module mzp_reasm #(
     end
   end
 
-  // Report the registered drops and overflows to the statistics
+  // Report the registered drops, with their bytes, and the overflows to the statistics
   always_comb begin
     stat_drop = '0;
     for (int r = 1; r < NUM_REASONS; r++) begin
       for (int e = 0; e < NUM_DROP_EV; e++) begin
         if (drop_valid_q[e] && (drop_reason_q[e] == mzp_reasm_reason_e'(r))) begin
           stat_drop[r].packets = stat_drop[r].packets + 1'b1;
+          stat_drop[r].bytes   = stat_drop[r].bytes + STAT_EVT_BYTES_W'(drop_bytes_q[e]);
         end
       end
     end

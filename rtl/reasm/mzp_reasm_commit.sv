@@ -48,6 +48,7 @@ module mzp_reasm_commit #(
     // Events for the counters
     output logic [1:0] drop_valid,
     output mzp_reasm_pkg::mzp_reasm_reason_e drop_reason[2],
+    output logic [mzp_reasm_pkg::DLEN_W-1:0] drop_bytes[2],
     output logic commit_event,
 
     input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
@@ -84,6 +85,7 @@ module mzp_reasm_commit #(
     logic failed;
     mzp_chunk_t head;
     mzp_nchunk_t nchunks;
+    logic [DLEN_W-1:0] len;
   } meta_t;
 
   function automatic logic err_hit(mzp_reasm_tag_t tag, logic [1:0] valid, mzp_reasm_tag_t tags[2]);
@@ -469,6 +471,7 @@ module mzp_reasm_commit #(
   logic ecc_drop;
   mzp_chunk_t rd_head;
   mzp_nchunk_t rd_nchunks;
+  logic [DLEN_W-1:0] rd_len;
 
   // Write the free slot whenever a packet waits, so that the check does not gate the RAM's
   // write enable. A dropped packet leaves the slot free for the next one.
@@ -571,7 +574,8 @@ module mzp_reasm_commit #(
             snap1: '0,
             failed: f1_failed_now,
             head: f1.head,
-            nchunks: f1.nchunks
+            nchunks: f1.nchunks,
+            len: f1.len
         };
         meta_valid[cq_wr[SW-1:0]] <= 1'b1;
         cq_wr <= cq_wr + 1'b1;
@@ -597,11 +601,13 @@ module mzp_reasm_commit #(
       rec_inflight <= 1'b0;
       rd_head <= '0;
       rd_nchunks <= '0;
+      rd_len <= '0;
     end else begin
       rec_inflight <= rec_rd;
       if (rec_rd) begin
         rd_head <= meta[head_slot].head;
         rd_nchunks <= meta[head_slot].nchunks;
+        rd_len <= meta[head_slot].len;
       end
       if (out_push) out_wr_ptr <= !out_wr_ptr;
       if (out_pop) out_rd_ptr <= !out_rd_ptr;
@@ -616,6 +622,8 @@ module mzp_reasm_commit #(
   assign drop_valid = {head_drop || ecc_drop, f2_drop};
   assign drop_reason[0] = DROP_HDR;
   assign drop_reason[1] = ecc_drop ? DROP_ECC : DROP_WRERR;
+  assign drop_bytes[0] = f1.len;
+  assign drop_bytes[1] = ecc_drop ? rd_len : meta[head_slot].len;
   assign commit_event = out_push;
 
   // ---------------------------------------------------------------------------

@@ -72,8 +72,9 @@ module mzp_reasm_fab #(
     output mzp_reasm_pkg::mzp_reasm_shadow_t          shadow,
 
     // Drop events, the open packet and a packet starting in the cell
-    output logic                             [1:0] drop_valid,
-    output mzp_reasm_pkg::mzp_reasm_reason_e       drop_reason[2],
+    output logic                             [                      1:0] drop_valid,
+    output mzp_reasm_pkg::mzp_reasm_reason_e                             drop_reason[2],
+    output logic                             [mzp_reasm_pkg::DLEN_W-1:0] drop_bytes [2],
 
     input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
     output mzp_pkg::mzp_ram_err_t ram_err  [3],
@@ -351,7 +352,8 @@ module mzp_reasm_fab #(
       .err_valid     (err_valid),
       .err_tag       (err_tag),
       .drop_valid    (drop_valid),
-      .drop_reason   (drop_reason)
+      .drop_reason   (drop_reason),
+      .drop_bytes    (drop_bytes)
   );
 
 endmodule

@@ -83,8 +83,9 @@ module mzp_reasm_fab_cell #(
     input mzp_reasm_pkg::mzp_reasm_tag_t       err_tag  [2],
 
     // Drop events, the open packet and a packet starting in the cell
-    output logic                             [1:0] drop_valid,
-    output mzp_reasm_pkg::mzp_reasm_reason_e       drop_reason[2]
+    output logic                             [                      1:0] drop_valid,
+    output mzp_reasm_pkg::mzp_reasm_reason_e                             drop_reason[2],
+    output logic                             [mzp_reasm_pkg::DLEN_W-1:0] drop_bytes [2]
 );
 
   import mzp_pkg::*;
@@ -157,6 +158,7 @@ module mzp_reasm_fab_cell #(
   logic [NCW-1:0] fin_need;
   logic areq_need;
   mzp_reasm_reason_e old_reason;
+  logic [DLEN_W-1:0] old_taken;
 
   assign is_ctrl = (s1_hdr.ctype == CELL_CTRL);
   assign port_ok = 32'(s1_hdr.src) < CFG.num_fab_ports;
@@ -186,7 +188,10 @@ module mzp_reasm_fab_cell #(
     end
   end
   assign old_drop = (old_reason != DROP_NONE);
-  assign old_ok   = old_open && !old_drop;
+  assign old_ok = old_open && !old_drop;
+
+  // Count the datagram bytes of the cells taken before this one
+  assign old_taken = (st.pos > POS_W'(IH_BYTES)) ? DLEN_W'(st.pos - POS_W'(IH_BYTES)) : '0;
 
   mzp_reasm_fab_place #(
       .NUM_STG(NUM_STG),
@@ -292,6 +297,8 @@ module mzp_reasm_fab_cell #(
     drop_valid = '0;
     drop_reason[0] = old_reason;
     drop_reason[1] = new_reason;
+    drop_bytes[0] = old_taken;
+    drop_bytes[1] = '0;
     ctrl_take = 1'b0;
     rel_data = '{head: st.head, nchunks: rel_nchunks, mark: wr_pushed};
     areq_data = '{ctx: CTX_W'(s1_ctx), toggle: 1'b0, prev: slot_rdata.chunk};
@@ -315,6 +322,7 @@ module mzp_reasm_fab_cell #(
       shadow_wr = 1'b1;
       drop_valid[0] = 1'b1;
       drop_reason[0] = DROP_ECC;
+      drop_bytes[0] = '0;
     end else if (s1_done && s1_tmo) begin
       if (tmo_expired) begin
         st_wr = 1'b1;

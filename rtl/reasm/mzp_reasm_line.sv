@@ -55,9 +55,10 @@ module mzp_reasm_line #(
     input logic                          [1:0] err_valid,
     input mzp_reasm_pkg::mzp_reasm_tag_t       err_tag  [2],
 
-    // Drop events
-    output logic                             drop_valid,
-    output mzp_reasm_pkg::mzp_reasm_reason_e drop_reason,
+    // Drop events, with the datagram bytes received
+    output logic                                                         drop_valid,
+    output mzp_reasm_pkg::mzp_reasm_reason_e                             drop_reason,
+    output logic                             [mzp_reasm_pkg::DLEN_W-1:0] drop_bytes,
 
     // Time-out checks from the scan, and context activity for it
     input  logic                                      tmo_valid,
@@ -483,6 +484,7 @@ module mzp_reasm_line #(
     shadow_wr = 1'b0;
     drop_valid = 1'b0;
     drop_reason = reason;
+    drop_bytes = DLEN_W'(dlen_new);
     rel_data = '{head: st.head, nchunks: rel_nchunks, mark: wr_pushed};
     areq_data = '{ctx: CTX_W'(s1_ctx), toggle: 1'b0, prev: st.cur};
     fin_data = '0;
@@ -499,7 +501,9 @@ module mzp_reasm_line #(
       shadow_wr = 1'b1;
       drop_valid = 1'b1;
       drop_reason = DROP_ECC;
+      drop_bytes = '0;
     end else if (s1_done && s1_tmo) begin
+      drop_bytes = st.dlen;
       if (tmo_expired) begin
         st_wr = 1'b1;
         st_next.open = 1'b0;
