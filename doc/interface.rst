@@ -480,7 +480,10 @@ Error handling
 A DRAM write error drops the packet that the write belonged to. A DRAM read
 error marks the packet bad as it leaves (``tuser`` on its last line or
 processor beat, ``err`` in its fabric cells). Every on-chip RAM carries SECDED.
-A correctable error is corrected and counted and is otherwise invisible. An
+A correctable error is corrected and counted and is otherwise invisible. The
+count is of reads, not of words: a functional read returns the corrected word
+but leaves the stored word as it is, so a flipped word is counted by every read
+that finds it until a functional write or the scrub write-back replaces it. An
 uncorrectable error in a table lookup turns the lookup into an exception, which
 sends the packet to processor queue 0 or drops it as ``EXCEPTION_ACTION``
 says. An uncorrectable error in descriptor memory drops that packet, and one in

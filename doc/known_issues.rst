@@ -61,9 +61,12 @@ Failing tests
    * - ``top_ram_errors_corr``
      - In the last full run seed 1 failed in both simulators and seed 2 in Verilator at rest:
        reassembly's fabric slots and staging RAM (RAM 3) counted 9 or 10 corrected reads
-       where the test allows 1 to 8 for the flips it made. Whether a word that functional reads
-       corrected before scrub wrote it back may be counted more than once, as the specification
-       reads, or the count is wrong, is not settled. Seed 2 passed in the simulator.
+       where the test allows 1 to 8 for the flips it made. The specification counts reads, not
+       words, and the time-out scan reads a flipped shadow word once per round until scrub
+       writes it back, so the reassembly unit description allows up to 16, 23 and 13 corrected
+       reads at rest for RAMs 1, 3 and 6 at the reduced build with a scrub tick every four
+       cycles. The test's bound of 8 is below that and has not been changed. Seed 2 passed in
+       the simulator.
        With one-bit flips in every RAM under traffic, Verilator seed 4 sent copies of packets
        from fabric stream 2.5 out of order in several flows (``make test
        T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``), before the

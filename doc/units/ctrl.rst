@@ -105,8 +105,10 @@ ECC error collector
 ~~~~~~~~~~~~~~~~~~~
 
 Every RAM wrapper reports its errors on ``ram_err``, indexed by RAM
-identifier. For each identifier the collector keeps a corrected count and an
-uncorrectable count in ``ECC_COUNT[n]``. Each count is 16 bits wide and stops at
+identifier, once for every functional or scrub read that finds one. For each
+identifier the collector keeps a corrected count and an uncorrectable count in
+``ECC_COUNT[n]``, one for each cycle in which the identifier reports, so the
+memories of one identifier that report in the same cycle count once. Each count is 16 bits wide and stops at
 0xFFFF. An event appears in the counts and in ``IRQ_STATUS`` within three
 cycles.
 

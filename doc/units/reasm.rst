@@ -262,6 +262,25 @@ banks it fills. The banks of one identifier share it, and an injection command
 flips the addressed word in each of them. Corrected errors are reported on
 ``ram_err`` and are otherwise invisible.
 
+A corrected error is reported by every read that finds it, and a read does not
+repair the stored word. At rest, a flipped word is reported when scrub reads
+each copy of it, and the copies whose scrub reads fall in the same cycle report
+once. The time-out scan also reads the shadow words of identifiers base + 1 and
+base + 3 once per round of ``R`` = ``num_if`` + 8 x ``num_fab_ports`` + 1
+cycles, so a flipped shadow word is reported at every visit until scrub has
+read it and written it back. Scrub reads a shadow memory only in the part of
+the round that the scan leaves free. With a scrub tick every ``S`` cycles, one
+flip at rest is therefore counted between 1 and ``M`` + ``V`` + 1 times, with
+
+* ``M`` = 12 memories besides the shadow for base + 1 and 13 for base + 3,
+* ``D`` the shadow depth (``num_if`` for base + 1, 8 x ``num_fab_ports`` for base + 3),
+* ``V`` = ceil(``D`` / max(1, floor((``R`` - ``D``) / ``S``))) + 1 scan visits.
+
+Base + 6 holds 13 one-word memories and counts 1 to 13, and every other
+identifier counts exactly 1. At the reduced build with ``S`` = 4 the bounds are
+16 for base + 1 and 23 for base + 3, and at the default build 22 and 17.
+``make test T=reasm_ecc_rest`` checks them at the reduced build, with six flips
+in every identifier, and measured 2 to 4 for base + 1 and 6 to 8 for base + 3.
 
 An uncorrectable error is handled where the word is read:
 

@@ -1806,6 +1806,77 @@ module tb_reasm #(
            ));
   endtask
 
+  // Corrected reads of one single-bit flip at rest, with scrub running. Every memory of the
+  // identifier reports when scrub reads its copy of the word, and the time-out shadow words of
+  // identifiers 1 and 3 also once per scan visit until scrub has written them back.
+  localparam int SCRUB_PERIOD = 4;
+
+  function automatic int rest_bound(int r);
+    int round, busy, depth, reads, visits;
+    round = NUM_IF + NUM_PORTS * 8 + 1;
+    case (r)
+      1: begin
+        busy  = NUM_IF;
+        depth = NUM_IF;
+      end
+      3: begin
+        busy  = NUM_PORTS * 8;
+        depth = NUM_PORTS * 8;
+      end
+      6: return 13;
+      default: return 1;
+    endcase
+    // Scrub reads the shadow only in the part of the round that the scan leaves free
+    reads = (round - busy) / SCRUB_PERIOD;
+    if (reads < 1) reads = 1;
+    visits = (depth + reads - 1) / reads + 1;
+    return ((r == 1) ? 12 : 13) + visits + 1;
+  endfunction
+
+  task automatic test_ecc_rest();
+    int prior[NUM_RAMS];
+    ecc_traffic(150);
+    drain();
+    fork
+      begin
+        while (1) begin
+          ram_ctl.scrub_tick <= 1'b1;
+          @(posedge clk);
+          ram_ctl.scrub_tick <= 1'b0;
+          repeat (SCRUB_PERIOD - 1) @(posedge clk);
+        end
+      end
+    join_none
+    for (int round = 0; round < 6; round++) begin
+      for (int r = 0; r < NUM_RAMS; r++) begin
+        int addr;
+        int got;
+        int most;
+        most  = rest_bound(r);
+        addr  = $urandom % ((ram_words(r) < 16) ? ram_words(r) : 16);
+        prior = ecc_corr;
+        inject(r, addr, 1'b0);
+        repeat (4000) @(posedge clk);
+        got = ecc_corr[r] - prior[r];
+        $display("[%0t] RAM %0d word %0d: %0d corrected reads at rest, at most %0d allowed", $time,
+                 r, addr, got, most);
+        if (got < 1 || got > most)
+          fail($sformatf(
+               "RAM %0d word %0d counted %0d corrected reads, expected 1 to %0d", r, addr, got, most
+               ));
+        // Check that scrub has written the word back
+        prior = ecc_corr;
+        repeat (2000) @(posedge clk);
+        if (ecc_corr[r] != prior[r])
+          fail($sformatf("RAM %0d word %0d still counted after scrub", r, addr));
+      end
+    end
+    disable fork;
+    ram_ctl.scrub_tick <= 1'b0;
+    foreach (ecc_uncorr[r])
+      if (ecc_uncorr[r] != 0) fail($sformatf("RAM %0d reported an uncorrectable error", r));
+  endtask
+
   // A packet's failed write answered after its context has started the next packet is charged
   // to that packet alone, for the last data write and for beat 0, on the line and the fabric
   function automatic void expect_wrerr(int id);
@@ -1914,6 +1985,7 @@ module tb_reasm #(
       "ecc_uncorr": test_ecc_uncorr();
       "ecc_state": test_ecc_state();
       "wrerr_next": test_wrerr_next();
+      "ecc_rest": test_ecc_rest();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -105,3 +105,9 @@ reasm_wrerr_next_TOP      := tb_reasm
 reasm_wrerr_next_FILES    := $(REASM_FILES)
 reasm_wrerr_next_PLUSARGS := +test=wrerr_next
 reasm_wrerr_next_SEEDS    := 1 2
+
+TESTS += reasm_ecc_rest
+reasm_ecc_rest_TOP      := tb_reasm
+reasm_ecc_rest_FILES    := $(REASM_FILES)
+reasm_ecc_rest_PLUSARGS := +test=ecc_rest
+reasm_ecc_rest_SEEDS    := 1 2
