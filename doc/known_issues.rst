@@ -114,14 +114,21 @@ Missed targets
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
      - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
-       114,298. The saving is in the RAM wrappers' maintenance logic: a wrapper's scrub and
-       injection share one codeword register, and each path registers the maintenance
-       commands once for all of its context RAMs. The unit is still far larger than its
-       storage. The finish queues (1,236-bit entries, 6, 8 and 2 deep) and the write queues
-       (612-bit entries, 10, 12 and 2 deep) stay in flops, because the kit's two-port macros
-       are at most 32 bits wide and 64 words deep. The line finish queue alone would take 39
-       macros of 64 by 32 bits (about 2.05 mm²) to hold six entries. Taking the headers out
-       of the finish queues needs a change to how commit receives them and is not done.
+       114,298, against a target of at most 30,000 registers. The header slots of the
+       architecture plan are not built. By the widths and depths in the RTL, the finish queues
+       hold 16 entries of 1,236 bits (19,776 flops) and the write queues 24 entries of 612 bits
+       (14,688), the commit stages, its beat-0 queue and its output queue about 7,400 more, the
+       write tag FIFOs 2 x 64 x 25 and the commit entries 64 x 88. Each context RAM wrapper
+       also keeps a forwarded word and a scrub codeword in flops, about twice its word width,
+       over about 1,700 bits of words per context, and the processor path's one-word RAMs are
+       flops altogether. Moving the headers to slots removes the finish queue bodies and most
+       of the commit stages, but each wide slot RAM brings about 2,300 flops of wrapper, so
+       30,000 also needs the context RAMs and their wrappers reworked. Two points shape the
+       slots: a fabric cell can finish two packets, so the fabric path needs two slot writes
+       in a cycle, and beat 0 and the IPv4 checksum need the first 60 header bytes before the
+       commit while the header record needs all 128 at it, so a slot RAM without a second copy
+       of the first bytes would be read twice per packet, which 0.8 fabric packets per cycle
+       cannot afford.
    * - CI in ten minutes
      - Not met. The last full ``.ci/run`` on a clean clone, on 8 cores that other jobs shared
        for part of the run, took 5,881 s (98 minutes), 5,701 s of it in its job pool: 758 runs and builds
@@ -226,6 +233,13 @@ Weaknesses
      - A parked packet's data in flight is read again after the resume. With 12 of 16
        destinations without credit for 10,000 cycles, 0.6% of read beats were read again and the
        line output held 10.06 Gb/s (``make test T=top_full_parked``).
+   * - Write errors charged by tag
+     - The architecture plan charges a failed write to the commit record whose range of
+       channel write counts holds it. Reassembly charges it by the tag of the packet that
+       each write carries instead (``reasm_wrerr_next``). Write counts alone cannot name the
+       packet, because the writes of the open packets of different contexts interleave on a
+       channel, so the count range of one commit record also holds writes of packets that
+       commit later.
    * - Resolution's tags
      - The peak was 48 of 128 live tags with /128-heavy IPv6 tables and line-rate 100-byte
        packets (``make test T=top_full_live_tags``).

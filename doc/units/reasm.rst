@@ -133,6 +133,13 @@ every write of the packet.
 
 A write answered with an error marks the packet it belongs to, wherever the
 packet is: open in its context, waiting to be checked, or in the commit queue.
+Every write carries the tag of its packet (path, context and a generation that
+the context advances at each packet start), and the tag FIFO returns it with
+the answer, so a failed write is charged to its own packet also when its context
+has already started the next one. ``make test T=reasm_wrerr_next`` fails the
+last data write or beat 0 of a line or fabric packet and answers it only after
+the next packet of the same context has been under way for 20 cycles, and
+checks that exactly the failed packet is dropped and counted.
 A marked packet is dropped when it reaches the head of the commit queue (write
 error). A dropped chain is released only after all its writes have been issued,
 so a reused chunk is never overwritten by a late write of the dropped packet.
