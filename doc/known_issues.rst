@@ -114,7 +114,11 @@ Missed targets
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
      - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
-       114,298, against a target of at most 30,000 registers. The header slots of the
+       114,298, against a target of at most 30,000 registers. That run came before the drop
+       events carried their bytes, which add about 1,000 flops (a 14-bit length in each of the
+       64 commit entries and the event registers), and synthesis has not been run since. The
+       wrappers tile the unit's RAMs into 182 two-port macros (127 of 256 x 32 and 55 of
+       64 x 32), counted from the elaborated design. The header slots of the
        architecture plan are not built. By the widths and depths in the RTL, the finish queues
        hold 16 entries of 1,236 bits (19,776 flops) and the write queues 24 entries of 612 bits
        (14,688), the commit stages, its beat-0 queue and its output queue about 7,400 more, the

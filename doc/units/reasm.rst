@@ -133,6 +133,10 @@ every write of the packet.
 
 A write answered with an error marks the packet it belongs to, wherever the
 packet is: open in its context, waiting to be checked, or in the commit queue.
+A marked packet is dropped when it reaches the head of the commit queue (write
+error). A dropped chain is released only after all its writes have been issued,
+so a reused chunk is never overwritten by a late write of the dropped packet.
+
 Every write carries the tag of its packet (path, context and a generation that
 the context advances at each packet start), and the tag FIFO returns it with
 the answer, so a failed write is charged to its own packet also when its context
@@ -140,9 +144,6 @@ has already started the next one. ``make test T=reasm_wrerr_next`` fails the
 last data write or beat 0 of a line or fabric packet and answers it only after
 the next packet of the same context has been under way for 20 cycles, and
 checks that exactly the failed packet is dropped and counted.
-A marked packet is dropped when it reaches the head of the commit queue (write
-error). A dropped chain is released only after all its writes have been issued,
-so a reused chunk is never overwritten by a late write of the dropped packet.
 
 Packet checks
 ~~~~~~~~~~~~~
@@ -287,7 +288,8 @@ Base + 6 holds 13 one-word memories and counts 1 to 13, and every other
 identifier counts exactly 1. At the reduced build with ``S`` = 4 the bounds are
 16 for base + 1 and 23 for base + 3, and at the default build 22 and 17.
 ``make test T=reasm_ecc_rest`` checks them at the reduced build, with six flips
-in every identifier, and measured 2 to 4 for base + 1 and 6 to 8 for base + 3.
+in every identifier, and measured 2 to 4 for base + 1 and 4 to 8 for base + 3 on seeds 1
+and 2 in the simulator.
 
 An uncorrectable error is handled where the word is read:
 
