@@ -288,8 +288,8 @@ Base + 6 holds 13 one-word memories and counts 1 to 13, and every other
 identifier counts exactly 1. At the reduced build with ``S`` = 4 the bounds are
 16 for base + 1 and 23 for base + 3, and at the default build 22 and 17.
 ``make test T=reasm_ecc_rest`` checks them at the reduced build, with six flips
-in every identifier, and measured 2 to 4 for base + 1 and 4 to 8 for base + 3 on seeds 1
-and 2 in the simulator.
+in every identifier, and measured 2 to 4 for base + 1 and 2 to 8 for base + 3 on seeds 1
+and 2 in both simulators.
 
 An uncorrectable error is handled where the word is read:
 
