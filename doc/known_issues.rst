@@ -82,9 +82,12 @@ Failing tests
    * - ``top_ram_errors_corr``
      - In the last full run seed 1 failed in both simulators and seed 2 in Verilator at rest:
        reassembly's fabric slots and staging RAM (RAM 3) counted 9 or 10 corrected reads
-       where the test allows 1 to 8 for the flips it made. Whether a word that functional reads
-       corrected before scrub wrote it back may be counted more than once, as the specification
-       reads, or the count is wrong, is not settled. Seed 2 passed in the simulator.
+       where the test allows 1 to 8 for the flips it made. The specification counts reads, not
+       words, and the time-out scan reads a flipped shadow word once per round until scrub
+       writes it back, so the reassembly unit description allows up to 16, 23 and 13 corrected
+       reads at rest for RAMs 1, 3 and 6 at the reduced build with a scrub tick every four
+       cycles. The test's bound of 8 is below that and has not been changed. Seed 2 passed in
+       the simulator.
        On the current build seed 4 passes in Verilator (307,127 cycles, 52,504 checks, every
        copy out in order and every counter as predicted), and in the simulator every copy left
        in order and the run failed only on the same RAM 3 count, with 10 corrected reads
@@ -140,14 +143,25 @@ Missed targets
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
      - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
-       114,298. The saving is in the RAM wrappers' maintenance logic: a wrapper's scrub and
-       injection share one codeword register, and each path registers the maintenance
-       commands once for all of its context RAMs. The unit is still far larger than its
-       storage. The finish queues (1,236-bit entries, 6, 8 and 2 deep) and the write queues
-       (612-bit entries, 10, 12 and 2 deep) stay in flops, because the kit's two-port macros
-       are at most 32 bits wide and 64 words deep. The line finish queue alone would take 39
-       macros of 64 by 32 bits (about 2.05 mm²) to hold six entries. Taking the headers out
-       of the finish queues needs a change to how commit receives them and is not done.
+       114,298, against a target of at most 30,000 registers. That run came before the drop
+       events carried their bytes, which add about 1,000 flops (a 14-bit length in each of the
+       64 commit entries and the event registers), and synthesis has not been run since. The
+       wrappers tile the unit's RAMs into 182 two-port macros (127 of 256 x 32 and 55 of
+       64 x 32), counted from the elaborated design. The header slots of the
+       architecture plan are not built. By the widths and depths in the RTL, the finish queues
+       hold 16 entries of 1,236 bits (19,776 flops) and the write queues 24 entries of 612 bits
+       (14,688), the commit stages, its beat-0 queue and its output queue about 7,400 more, the
+       write tag FIFOs 2 x 64 x 25 and the commit entries 64 x 88. Each context RAM wrapper
+       also keeps a forwarded word and a scrub codeword in flops, about twice its word width,
+       over about 1,700 bits of words per context, and the processor path's one-word RAMs are
+       flops altogether. Moving the headers to slots removes the finish queue bodies and most
+       of the commit stages, but each wide slot RAM brings about 2,300 flops of wrapper, so
+       30,000 also needs the context RAMs and their wrappers reworked. Two points shape the
+       slots: a fabric cell can finish two packets, so the fabric path needs two slot writes
+       in a cycle, and beat 0 and the IPv4 checksum need the first 60 header bytes before the
+       commit while the header record needs all 128 at it, so a slot RAM without a second copy
+       of the first bytes would be read twice per packet, which 0.8 fabric packets per cycle
+       cannot afford.
    * - CI in ten minutes
      - Not met. The last full ``.ci/run`` on a clean clone, on 8 cores that other jobs shared
        for part of the run, took 5,881 s (98 minutes), 5,701 s of it in its job pool: 758 runs and builds
@@ -183,8 +197,8 @@ Features not built yet
    * - Per-reason drop counters in the statistics engine
      - The engine counts the drops by reason, admission discards, push-outs, leaks and errors
        of every unit. Resolution's drops, the admission discards, push-outs and the packets
-       sent bad carry their bytes. Reassembly's drops by reason count packets alone, because
-       its drop events carry no length yet. Four registers still count beside the engine, because the
+       sent bad carry their bytes, and reassembly's drops the datagram bytes they had received.
+       Four registers still count beside the engine, because the
        uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
        and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
    * - Rate-exchange backlogs at 32 ports
@@ -309,6 +323,13 @@ Weaknesses
      - A parked packet's data in flight is read again after the resume. With 12 of 16
        destinations without credit for 10,000 cycles, 0.6% of read beats were read again and the
        line output held 10.06 Gb/s (``make test T=top_full_parked``).
+   * - Write errors charged by tag
+     - The architecture plan charges a failed write to the commit record whose range of
+       channel write counts holds it. Reassembly charges it by the tag of the packet that
+       each write carries instead (``reasm_wrerr_next``). Write counts alone cannot name the
+       packet, because the writes of the open packets of different contexts interleave on a
+       channel, so the count range of one commit record also holds writes of packets that
+       commit later.
    * - Resolution's tags
      - The peak was 48 of 128 live tags with /128-heavy IPv6 tables and line-rate 100-byte
        packets (``make test T=top_full_live_tags``).

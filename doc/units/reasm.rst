@@ -137,6 +137,14 @@ A marked packet is dropped when it reaches the head of the commit queue (write
 error). A dropped chain is released only after all its writes have been issued,
 so a reused chunk is never overwritten by a late write of the dropped packet.
 
+Every write carries the tag of its packet (path, context and a generation that
+the context advances at each packet start), and the tag FIFO returns it with
+the answer, so a failed write is charged to its own packet also when its context
+has already started the next one. ``make test T=reasm_wrerr_next`` fails the
+last data write or beat 0 of a line or fabric packet and answers it only after
+the next packet of the same context has been under way for 20 cycles, and
+checks that exactly the failed packet is dropped and counted.
+
 Packet checks
 ~~~~~~~~~~~~~
 
@@ -215,7 +223,13 @@ Registers
 The registers are listed in the register reference. Every dropped packet is
 counted once under its first reason by the statistics engine, in the unit
 counters 0x380 to 0x389 (``stat_drop``, reason ``r`` at 0x380 + ``r`` - 1), and
-cells lost to a full receive FIFO in 0x38A (``stat_overflow``). Each drop also
+cells lost to a full receive FIFO in 0x38A (``stat_overflow``). A drop event
+carries the datagram bytes received of the packet, as the Packet checks section
+of the interface specification defines them. The line and processor contexts
+take them from the received length with the dropping beat included, the
+fabric contexts from the position before the dropping cell less the IH, and
+commit from the length in its flop copy of the entry, which is also what an
+unreadable commit record counts. Each drop also
 raises the ``IRQ_REASM_DROP`` event, from a register one cycle after the drop.
 ``DROP_ECC`` (0x044) still counts the drops for an uncorrectable error beside
 the engine, as a 32-bit register that wraps.
@@ -255,6 +269,27 @@ Staging and header buffers are banks of 16 bytes, so a beat writes only the
 banks it fills. The banks of one identifier share it, and an injection command
 flips the addressed word in each of them. Corrected errors are reported on
 ``ram_err`` and are otherwise invisible.
+
+A corrected error is reported by every read that finds it, and a read does not
+repair the stored word. At rest, a flipped word is reported when scrub reads
+each copy of it, and the copies whose scrub reads fall in the same cycle report
+once. The time-out scan also reads the shadow words of identifiers base + 1 and
+base + 3 once per round of ``R`` = ``num_if`` + 8 x ``num_fab_ports`` + 1
+cycles, so a flipped shadow word is reported at every visit until scrub has
+read it and written it back. Scrub reads a shadow memory only in the part of
+the round that the scan leaves free. With a scrub tick every ``S`` cycles, one
+flip at rest is therefore counted between 1 and ``M`` + ``V`` + 1 times, with
+
+* ``M`` = 12 memories besides the shadow for base + 1 and 13 for base + 3,
+* ``D`` the shadow depth (``num_if`` for base + 1, 8 x ``num_fab_ports`` for base + 3),
+* ``V`` = ceil(``D`` / max(1, floor((``R`` - ``D``) / ``S``))) + 1 scan visits.
+
+Base + 6 holds 13 one-word memories and counts 1 to 13, and every other
+identifier counts exactly 1. At the reduced build with ``S`` = 4 the bounds are
+16 for base + 1 and 23 for base + 3, and at the default build 22 and 17.
+``make test T=reasm_ecc_rest`` checks them at the reduced build, with six flips
+in every identifier, and measured 2 to 4 for base + 1 and 2 to 8 for base + 3 on seeds 1
+and 2 in both simulators.
 
 An uncorrectable error is handled where the word is read:
 
