@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci lint test costs elab formal coverage model mutants regs synth pnr clean FORCE
+.PHONY: ci lint test costs elab formal coverage model mutants regs synth pnr pnr-report clean FORCE
 .DEFAULT_GOAL := ci
 
 # Run every CI check in one pool of jobs, so that no stage waits for the tail of the one before,
@@ -269,8 +269,11 @@ synth:
 synth-unit-%: FORCE
 	$(SYNTH_CMD) mzp_$* "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f" "" syn/mzp_unit.sdc build/synth/unit_$*
 
-# Layout runs unit by unit at the reduced build, from one configuration and the unit constraints
-PNR_UNITS ?= route qm resolve ctrl
+# Layout runs unit by unit at the reduced build, from one configuration and the unit constraints,
+# one unit at a time on PNR_THREADS cores
+PNR_UNITS ?= exact route gfilter resolve reasm bufmgr memport qm linesched fabsched oseg ctrl stats
+PNR_THREADS ?= 2
+export PNR_THREADS
 
 synth-small-%: FORCE
 	$(SYNTH_CMD) mzp_$*_small "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f syn/mzp_$*_small.sv" "" \
@@ -278,8 +281,16 @@ synth-small-%: FORCE
 
 pnr-%: synth-small-%
 	PNR_UNIT=$* $(PNR_CMD) syn/config.mk build/synth/$*_small/mzp_$*_small.v build/pnr/$*
+	python3 syn/check_layout.py $*
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Lay out every unit, then check the sign-off reports of all of them
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	python3 syn/check_layout.py $(PNR_UNITS) || status=1; exit $$status
+
+# Check the sign-off reports that layout left, without running it
+pnr-report:
+	python3 syn/check_layout.py $(PNR_UNITS)
 
 clean:
 	rm -rf build/lint build/test build/sim build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr

@@ -55,6 +55,13 @@ endif
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 
+# Reset pins stay untimed in floorplan repair, before placement buffers the reset tree
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/floorplan_reset.tcl
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/floorplan_reset.tcl
+
+# Sign-off figures per corner, read by check_layout.py
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
+
 # Pins of one interface stay together
 export IO_CONSTRAINTS = $(SYN_DIR)/io.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
