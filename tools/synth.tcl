@@ -1,6 +1,6 @@
 # Synthesis of one top at the slow corner
 # usage: gatesyn tools/synth.tcl TOP "FILE_LISTS" "PARAMETERS" SDC OUT_DIR
-# Environment: PDK_ROOT, SYNTH_THREADS, SYNTH_MEM_MAX_BITS
+# Environment: PDK_ROOT, SYNTH_THREADS, SYNTH_MEM_MAX_BITS, SYNTH_STAGES
 
 lassign $argv top lists params sdc out
 set kit $env(PDK_ROOT)/ihp-sg13g2/libs.ref
@@ -55,7 +55,13 @@ if {[info exists env(SYNTH_MEM_MAX_BITS)] && $env(SYNTH_MEM_MAX_BITS) ne ""} {
 
 read_sdc -read_dir [file dirname $sdc] $sdc
 puts "synth: $top read, [llength $sources] sources"
-synthesize
+
+# Keep the inner stages where the netlist is to be proved against the RTL
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # Report the paths behind the estimate of the layout, which counts the buffer trees that
 # layout adds, and area. Paths by ideal clocks and unbuffered wires are kept for reference.
