@@ -9,6 +9,11 @@ SIM_CACHE ?= $(CURDIR)/build/sim/cache
 sim_cmd = poppy sim --threads 1 --cache $(SIM_CACHE) $(addprefix -f ,$(2)) --top $(1) --seed $(3) \
   $(if $(4),--two-state=random:$(3) --two-state-module $(4))
 
+# Simulator on a netlist with the kit's cell models, timing checks and specify paths off
+#   $(call netlist_sim_cmd,TOP,FILES,SEED,CELL_MODELS)
+netlist_sim_cmd = poppy sim --threads 1 $(foreach item,$(2),$(if $(filter %.f,$(item)),-f $(item),$(item))) \
+  $(addprefix -v ,$(4)) -nospecify --top $(1) --seed $(3)
+
 # Synthesis reads the design and refuses latches, loops and bad drivers
 #   $(call elab_cmd,TOP,FILE_LISTS,PARAMETERS,MACRO_LISTS,LOG)
 elab_cmd = tools/elab.sh $(1) "$(2)" "$(3)" "$(4)" $(5)
@@ -17,3 +22,4 @@ elab_cmd = tools/elab.sh $(1) "$(2)" "$(3)" "$(4)" $(5)
 SYNTH_CMD = tools/synth.sh
 PNR_CMD = tools/pnr.sh
 EQUIV_CMD = eqcheck --config
+EQUIV_NETLIST_CMD = tools/equiv_netlist.sh
