@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci lint test costs elab formal coverage model mutants regs synth pnr pnr-report clean FORCE
+.PHONY: ci lint test costs elab formal coverage model mutants regs synth synth-sim pnr pnr-report pnr-equiv clean FORCE
 .DEFAULT_GOAL := ci
 
 # Run every CI check in one pool of jobs, so that no stage waits for the tail of the one before,
@@ -265,6 +265,22 @@ SYNTH_BUILD ?= 0
 synth:
 	$(SYNTH_CMD) $(SYNTH_TOP) "$(PKG_LIST) rtl/mzp_top.f" "BUILD=$(SYNTH_BUILD)" syn/$(SYNTH_TOP).sdc build/synth
 
+# The full-size netlist in the simulator, started from X, on one top-level test. The netlist
+# takes the bench's BUILD parameter, which must name the build it was synthesized at.
+SYNTH_SIM_TEST ?= regs
+SYNTH_SIM_LIMIT ?= 36000
+CELL_MODELS := $(addprefix $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/,sg13g2_udp.v sg13g2_stdcell.v)
+SYNTH_SIM_FILES := rtl/mzp_pkg.sv rtl/lib/mzp_sram_pkg.sv rtl/ctrl/mzp_stats_pkg.sv $(MACRO_LIST) \
+  $(CURDIR)/build/synth/sim/mzp_top.v dv/top/tb_top.f
+
+synth-sim: FORCE
+	@if [ "$(SYNTH_BUILD)" != 0 ]; then echo "synth-sim: the bench of the netlist is tb_top_default, build 0"; exit 1; fi
+	@mkdir -p build/synth/sim
+	sed 's/^module mzp_top(/module mzp_top #(parameter int unsigned BUILD = $(SYNTH_BUILD)) (/' \
+	  build/synth/mzp_top.v >build/synth/sim/mzp_top.v
+	@dv/run_tests.sh run synth_top_$(SYNTH_SIM_TEST) sim 1 build/synth/sim/$(SYNTH_SIM_TEST) $(SYNTH_SIM_LIMIT) \
+	  $(call netlist_sim_cmd,tb_top_default,$(SYNTH_SIM_FILES),1,$(CELL_MODELS)) +seed=1 +test=$(SYNTH_SIM_TEST)
+
 # One unit alone at the default build, with the unit constraints
 synth-unit-%: FORCE
 	$(SYNTH_CMD) mzp_$* "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f" "" syn/mzp_unit.sdc build/synth/unit_$*
@@ -276,7 +292,7 @@ PNR_THREADS ?= 2
 export PNR_THREADS
 
 synth-small-%: FORCE
-	$(SYNTH_CMD) mzp_$*_small "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f syn/mzp_$*_small.sv" "" \
+	SYNTH_STAGES=build/synth/$*_small/stages $(SYNTH_CMD) mzp_$*_small "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f syn/mzp_$*_small.sv" "" \
 	  syn/mzp_unit.sdc build/synth/$*_small
 
 pnr-%: synth-small-%
@@ -292,7 +308,15 @@ pnr:
 pnr-report:
 	python3 syn/check_layout.py $(PNR_UNITS)
 
+# Prove each routed netlist equal to the RTL of its wrapper
+pnr-equiv: $(addprefix pnr-equiv-,$(PNR_UNITS))
+
+pnr-equiv-%: FORCE
+	$(EQUIV_NETLIST_CMD) mzp_$*_small "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f syn/mzp_$*_small.sv" \
+	  "$(MACRO_LIST)" build/pnr/$*/results/ihp-sg13g2/mzp_$*/base/6_final.v build/synth/$*_small/stages \
+	  build/equiv/$*
+
 clean:
-	rm -rf build/lint build/test build/sim build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr
+	rm -rf build/lint build/test build/sim build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr build/equiv
 
 FORCE:
