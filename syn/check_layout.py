@@ -73,15 +73,20 @@ def check_unit(work, unit):
     # Worst path of each kind at each corner
     for corner in CORNERS:
         for check in ("setup", "hold"):
-            text = sections[f"{check} {corner}"]
-            match = SLACK.search(text)
-            if not match:
-                faults.append(f"no {check} path at the {corner} corner")
+            # One path for each path group, the reset recovery and removal checks included
+            paths = sections[f"{check} {corner}"].split("Startpoint:")[1:]
+            slacks = []
+            for path in paths:
+                match = SLACK.search(path)
+                if match:
+                    slacks.append((float(match.group(1)), "Startpoint:" + path))
+            if not slacks or len(slacks) != len(paths):
+                faults.append(f"no {check} slack for a path at the {corner} corner")
                 continue
-            slack = float(match.group(1))
+            slack, path = min(slacks)
             figures[f"{check}_{corner}"] = slack
             if slack < 0:
-                points = " to ".join(point for _, point in POINT.findall(text))
+                points = " to ".join(point for _, point in POINT.findall(path))
                 faults.append(f"{check} slack {slack:.3f} ns at the {corner} corner, {points}")
     return figures, faults
 

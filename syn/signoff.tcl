@@ -1,18 +1,18 @@
 # Monzonite-PP sign-off figures of a routed unit
 
+# The flow sources this file inside a procedure, so the report channel is kept in a namespace
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
-set report [open $report_file w]
+set ::mzp_signoff [open $report_file w]
+set report $::mzp_signoff
 
 proc section {name} {
-  global report
-  puts $report "\n== $name"
+  puts $::mzp_signoff "\n== $name"
 }
 
 # Copy a report from a temporary file into the sign-off report
 proc copy_report {file} {
-  global report
   set handle [open $file]
-  puts -nonewline $report [read $handle]
+  puts -nonewline $::mzp_signoff [read $handle]
   close $handle
   file delete $file
 }
