@@ -93,11 +93,10 @@ def check_unit(work, unit):
 
 def table_row(figures):
     area = (figures["cell_area_um2"] + figures["macro_area_um2"]) / 1e6
-    setup = min(figures["setup_slow"], figures["setup_fast"])
-    hold = min(figures["hold_slow"], figures["hold_fast"])
-    return (f"| {figures['unit']} | {figures['cells']:,} | {figures['macros']} | "
-            f"{area:.3f} mm² in {figures['die_area_um2'] / 1e6:.3f} | {setup:+.3f} ns | "
-            f"{hold:+.3f} ns | `make pnr-{figures['unit']}` |")
+    return (f"| {figures['unit']} | reduced | {figures['cells']:,} | {figures['macros']} | "
+            f"{area:.2f} in {figures['die_area_um2'] / 1e6:.2f} | "
+            f"{figures['setup_slow']:+.2f} / {figures['setup_fast']:+.2f} | "
+            f"{figures['hold_slow']:+.2f} / {figures['hold_fast']:+.2f} | `make pnr-{figures['unit']}` |")
 
 
 def main():
@@ -117,8 +116,9 @@ def main():
         else:
             rows.append(table_row(figures))
             print(f"check_layout: {unit} PASS")
-    print("| Unit | Cells | Macros | Cell and macro area in die area | Worst setup | Worst hold | Target |")
-    print("|---|---|---|---|---|---|---|")
+    print("| Unit | Size | Cells | Macros | Cell and macro area in die area, mm² | Setup slack, slow / fast, ns "
+          "| Hold slack, slow / fast, ns | Measured by |")
+    print("|---|---|---|---|---|---|---|---|")
     print("\n".join(rows))
     print(f"check_layout: {len(args.units) - failed} of {len(args.units)} units pass")
     return 1 if failed else 0

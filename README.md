@@ -130,6 +130,24 @@ needs the Python package scapy.
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 31 killed, 3 proved equivalent, 2 waived of 36 | `make mutants` |
 | Formal proofs of the FIFOs, picker and descriptor free list | every job passes | 6 of 6, bounded at 16 to 20 cycles but one | `make formal` |
-| Layout of resolution at the reduced build, before its multicast table | no violation | +3.71 ns setup, +0.15 ns hold, no router DRC | `make pnr-resolve` |
+| Full-size netlist, top-level register test from X, simulator | passes, every control output known after reset | passed, 657 s wall (2,038,985 cells) | `make synth` then `make synth-sim` |
+
+### Layout
+
+Each unit is placed and routed alone at 80 MHz, at the slow (1.08 V, 125 C) and fast (1.32 V,
+-40 C) corners, from the unit constraints and the one layout configuration in `syn/`. Every unit is
+past 40,000 cells at the full size, so every run uses the reduced build (`MZP_BUILD_SMALL`: 16
+interfaces, 4 fabric ports, 1,024 flows, 64 rules, 4,096 chunks and descriptors) behind a wrapper
+in `syn/`. The targets are every net routed, no router DRC violation and no negative setup or
+hold slack at either corner. Cells are the logic cells after layout (buffers and clock tree
+included, fill and tap cells not), and areas are in mm². `make pnr-report` prints these rows from
+the sign-off reports. Units without a row were not laid out (see `doc/known_issues.rst`).
+
+| Unit | Size | Cells | Macros | Cell and macro area in die area, mm² | Setup slack, slow / fast, ns | Hold slack, slow / fast, ns | Measured by |
+|---|---|---|---|---|---|---|---|
+| route | reduced | 60,745 | 39 | 11.01 in 15.96 | +2.35 / +5.16 | +0.33 / +0.11 | `make pnr-route` |
+| ctrl | reduced | 61,838 | 0 | 0.94 in 2.49 | +4.91 / +5.70 | +0.28 / +0.19 | `make pnr-ctrl` |
+
+Every unit laid out had every net routed and no router DRC violation.
 
 See `tools/README.rst` for which tool runs each step.
