@@ -10,6 +10,8 @@ from pathlib import Path
 CORNERS = ("slow", "fast")
 SECTIONS = ("design", "routing", "constraints") + tuple(
     f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold"))
+# The statistics engine takes no build parameters, so its wrapper builds it at full size
+FULL_SIZE = {"stats"}
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack\s+\((MET|VIOLATED)\)", re.M)
 POINT = re.compile(r"^(Startpoint|Endpoint):\s*(\S+)", re.M)
 
@@ -93,7 +95,8 @@ def check_unit(work, unit):
 
 def table_row(figures):
     area = (figures["cell_area_um2"] + figures["macro_area_um2"]) / 1e6
-    return (f"| {figures['unit']} | reduced | {figures['cells']:,} | {figures['macros']} | "
+    size = "full" if figures["unit"] in FULL_SIZE else "reduced"
+    return (f"| {figures['unit']} | {size} | {figures['cells']:,} | {figures['macros']} | "
             f"{area:.2f} in {figures['die_area_um2'] / 1e6:.2f} | "
             f"{figures['setup_slow']:+.2f} / {figures['setup_fast']:+.2f} | "
             f"{figures['hold_slow']:+.2f} / {figures['hold_fast']:+.2f} | `make pnr-{figures['unit']}` |")

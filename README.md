@@ -138,7 +138,8 @@ Each unit is placed and routed alone at 80 MHz, at the slow (1.08 V, 125 C) and 
 -40 C) corners, from the unit constraints and the one layout configuration in `syn/`. Every unit is
 past 40,000 cells at the full size, so every run uses the reduced build (`MZP_BUILD_SMALL`: 16
 interfaces, 4 fabric ports, 1,024 flows, 64 rules, 4,096 chunks and descriptors) behind a wrapper
-in `syn/`. The targets are every net routed, no router DRC violation and no negative setup or
+in `syn/`, except statistics, which takes no build parameters and is laid out at its full size
+(71,933 cells after synthesis). The targets are every net routed, no router DRC violation and no negative setup or
 hold slack at either corner. Cells are the logic cells after layout (buffers and clock tree
 included, fill and tap cells not), and areas are in mm². `make pnr-report` prints these rows from
 the sign-off reports. Units without a row were not laid out (see `doc/known_issues.rst`).
@@ -148,7 +149,7 @@ the sign-off reports. Units without a row were not laid out (see `doc/known_issu
 | route | reduced | 60,745 | 39 | 11.01 in 15.96 | +2.35 / +5.16 | +0.33 / +0.11 | `make pnr-route` |
 | ctrl | reduced | 61,838 | 0 | 0.94 in 2.49 | +4.91 / +5.70 | +0.28 / +0.19 | `make pnr-ctrl` |
 | bufmgr | reduced | 63,793 | 8 | 2.67 in 6.28 | +1.72 / +4.36 | +0.29 / +0.19 | `make pnr-bufmgr` |
-| stats | reduced | 106,459 | 20 | 4.63 in 10.88 | +1.60 / +6.49 | +0.29 / +0.08 | `make pnr-stats` |
+| stats | full | 106,459 | 20 | 4.63 in 10.88 | +1.60 / +6.49 | +0.29 / +0.08 | `make pnr-stats` |
 
 Every unit laid out had every net routed and no router DRC violation.
 
