@@ -308,13 +308,13 @@ pnr:
 pnr-report:
 	python3 syn/check_layout.py $(PNR_UNITS)
 
-# Prove each routed netlist equal to the RTL of its wrapper
+# Prove each routed netlist equal to the RTL of its wrapper, through the synthesized netlist
 pnr-equiv: $(addprefix pnr-equiv-,$(PNR_UNITS))
 
 pnr-equiv-%: FORCE
 	$(EQUIV_NETLIST_CMD) mzp_$*_small "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f syn/mzp_$*_small.sv" \
-	  "$(MACRO_LIST)" build/pnr/$*/results/ihp-sg13g2/mzp_$*/base/6_final.v build/synth/$*_small/stages \
-	  build/equiv/$*
+	  "$(MACRO_LIST)" build/synth/$*_small/mzp_$*_small.v build/synth/$*_small/stages \
+	  build/pnr/$*/results/ihp-sg13g2/mzp_$*/base/6_final.v build/equiv/$*
 
 clean:
 	rm -rf build/lint build/test build/sim build/elab build/coverage build/formal build/model build/mutants build/synth build/pnr build/equiv
