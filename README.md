@@ -150,6 +150,7 @@ the sign-off reports. Units without a row were not laid out (see `doc/known_issu
 | ctrl | reduced | 61,838 | 0 | 0.94 in 2.49 | +4.91 / +5.70 | +0.28 / +0.19 | `make pnr-ctrl` |
 | bufmgr | reduced | 63,793 | 8 | 2.67 in 6.28 | +1.72 / +4.36 | +0.29 / +0.19 | `make pnr-bufmgr` |
 | stats | full | 106,459 | 20 | 4.63 in 10.88 | +1.60 / +6.49 | +0.29 / +0.08 | `make pnr-stats` |
+| linesched | reduced | 106,691 | 38 | 4.60 in 11.04 | +0.75 / +4.70 | +0.26 / +0.11 | `make pnr-linesched` |
 
 Every unit laid out had every net routed and no router DRC violation.
 
