@@ -133,9 +133,19 @@ Missed targets
        Verilator runs of ``tb_top`` (``top_class_mixed``, 466 s) still started last. The
        top-level simulator runs remain the largest share of CPU.
    * - Layout of every unit (``make pnr``)
-     - Not run after the units were completed. The reduced layout wrappers of route lookup,
-       the queue manager, resolution and the control block build, but the new units (exact
-       match, general filter, line and fabric schedulers, statistics) have no reduced wrapper.
+     - Every unit has a reduced layout wrapper that synthesizes, but only route lookup, the
+       control block, the buffer manager, statistics and the line scheduler have been laid out, and each of them
+       meets every layout target (see the README). The others were not laid out in this run,
+       because one layout took 15 to 30 minutes on the two cores that the shared machine gave it, one run at
+       a time. At the reduced build the units synthesize to 41,001 cells (control) up to
+       197,667 (general filter), so every wrapper is past 40,000 cells. Their further reduction
+       would need configurations smaller than any shipped preset. Reassembly is 636,970 cells
+       even at the reduced build (``make synth-small-reasm``), because its finish and write
+       queues stay in flops whatever the build, and is not laid out.
+   * - Equivalence of the routed netlists (``make pnr-equiv``)
+     - Proved only for the units laid out. Each proof lets an unknown value of the RTL stand
+       for any value of the netlist, because some index reads can pass the end of their array
+       (see the weaknesses below).
 
 Features not built yet
 ----------------------
@@ -194,6 +204,14 @@ Weaknesses
        the side that did not find it stays bad until that side's next slot of the queue, and an
        interface count word stays bad until the reset, so each read of it is counted again by
        the error collector (``top_ram_errors_qstate``).
+   * - Index reads past the end of an array
+     - Synthesis of the layout wrappers (``make synth-small-<unit>``) warns at about 30 places
+       where an index can pass the last entry of an array whose size is not a power of two.
+       Among them are the library FIFO and RAM stores at such depths, route lookup's result
+       tags and pending hits (24 entries), the statistics merge (80 counters), the line
+       scheduler's calendar and reassembly's finish and write queues. The simulator then gives X
+       and the netlist any value, so a fault there would show as X in simulation and act
+       differently on the chip. Whether valid handshakes can reach such an index is not checked.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight
