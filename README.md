@@ -131,7 +131,7 @@ needs the Python package scapy.
 | Mutants | every one killed, proved equivalent or waived with a reason | 31 killed, 3 proved equivalent, 2 waived of 36 | `make mutants` |
 | Formal proofs of the FIFOs, picker and descriptor free list | every job passes | 6 of 6, bounded at 16 to 20 cycles but one | `make formal` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats and linesched: routed against synthesized netlist register by register in 10 to 17 s, synthesized netlist against RTL after reset in 42 to 595 s | `make pnr-equiv-<unit>` |
-| Full-size netlist, top-level register test from X, simulator | passes, every control output known after reset | passed, 657 s wall (2,038,985 cells) | `make synth` then `make synth-sim` |
+| Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 657 s and 178 s wall (2,038,985 cells, 352,991 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
 ### Layout
 
