@@ -98,11 +98,12 @@ Missed targets
        the length of the packet behind the new head in the dequeue response and a calendar that
        overlaps the commands of different interfaces.
    * - 80 MHz at the slow corner, margins
-     - Met, with little to spare. The whole block meets 80 MHz by 0.024 ns by the layout
-       estimate of ``make synth`` (2,035,368 cells, 352,991 registers), since the queue
-       manager's descriptor RAM reads through a register. Its latest path runs from the line
-       scheduler's bucket-head macro to its flow-state macro, and the next ones (0.12 to
-       0.19 ns) end in the line scheduler's shaper hold and the queue manager's dequeue stage.
+     - Met, with little to spare. The whole block meets 80 MHz by 0.017 ns by the layout
+       estimate of ``make synth`` (2,038,985 cells, 352,991 registers). Its latest path runs
+       from output segmentation's fabric planner state to its credit count. Synthesis trades
+       spare time for area, so a small margin here says little about any one path. At an
+       earlier run (0.024 ns) the latest path ran from the line scheduler's bucket-head macro to
+       its flow-state macro.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
        Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.09 ns, statistics by 0.19 ns, the

@@ -124,7 +124,7 @@ needs the Python package scapy.
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
 | Scrub pass of a 65,536-word RAM | stated time | 4,194,309 cycles (52.4 ms) | `make test T=ctrl_scrub_cover` |
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.02 to 0.80 ns | `make synth-unit-<unit>` |
-| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.024 ns (2,035,368 cells) | `make synth` |
+| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.017 ns (2,038,985 cells) | `make synth` |
 | Reassembly size | in line with its storage | 573,375 cells, 101,217 registers (missed) | `make synth-unit-reasm` |
 | Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
