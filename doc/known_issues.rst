@@ -135,14 +135,21 @@ Missed targets
        top-level simulator runs remain the largest share of CPU.
    * - Layout of every unit (``make pnr``)
      - Every unit has a reduced layout wrapper that synthesizes, but only route lookup, the
-       control block, the buffer manager, statistics and the line scheduler have been laid out, and each of them
-       meets every layout target (see the README). The others were not laid out in this run,
-       because one layout took 15 to 30 minutes on the two cores that the shared machine gave it, one run at
-       a time. At the reduced build the units synthesize to 41,001 cells (control) up to
-       197,667 (general filter), so every wrapper is past 40,000 cells. Their further reduction
-       would need configurations smaller than any shipped preset. Reassembly is 636,970 cells
-       even at the reduced build (``make synth-small-reasm``), because its finish and write
-       queues stay in flops whatever the build, and is not laid out.
+       control block, the buffer manager, statistics and the line scheduler have been laid out,
+       and each of them meets every layout target (see the README). The queue manager stopped
+       at global routing with congestion (``make pnr-qm``): 166,123 overflowing edges, most of
+       them on Metal2 and Metal4, and 12% of the die asking for more than detailed routing can
+       fill, up to 1,187% near (3,629, 4,334) um, while the layers are 24% used on average. Its
+       100 macros sit in the fixed 5 mm by 5 mm die, so the channels between them are the likely
+       cause, and the floorplan has not been changed. Resolution, exact match, output
+       segmentation, the fabric scheduler, the memory port and the general filter were not laid
+       out in this run, because one layout took 15 to 31 minutes on the two cores that the
+       shared machine gave it, one run at a time. At the reduced build the units synthesize to
+       41,001 cells (control) up to 197,667 (general filter), so every wrapper is past 40,000
+       cells. Their further reduction would need configurations smaller than any shipped
+       preset. Reassembly is 636,970 cells even at the reduced build (``make
+       synth-small-reasm``), because its finish and write queues stay in flops whatever the
+       build, and is not laid out.
    * - Equivalence of the routed netlists (``make pnr-equiv``)
      - Proved only for the units laid out. Each proof lets an unknown value of the RTL stand
        for any value of the netlist, because some index reads can pass the end of their array
