@@ -18,26 +18,51 @@ Failing tests
      - Reason
    * - ``top_full_line_64``
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.69 Gb/s of the 10 offered (simulator, seed 1). The line output fell from 7.0 Gb/s
-       when the SCFQ calendar went in, because a reserved-flow or aggregate turn costs a
-       calendar pop and a reinsert. The fabric output now passes its check: 9.51 Gb/s over the
-       run, with its last packet 745 cycles after the last input, up from 8.59 Gb/s before the
-       fabric scheduler overlapped the bursts of two VOQs. Verilator gave 5.71 Gb/s on the line
-       and 9.58 Gb/s to the fabric, with the last packet 679 cycles after the last input.
+       at 5.45 Gb/s of the 10 offered (simulator, seed 1, with the queue manager's join events
+       and lengths ahead merged), against 5.69 before. The line scheduler's calendar carries out
+       one command at a time, and a reserved-flow or aggregate turn costs a calendar pop and a
+       reinsert. The fabric output passes its check at 9.31 Gb/s, with its last packet 994
+       cycles after the last input. Verilator gave 5.71 Gb/s on the line and 9.58 Gb/s to the
+       fabric before the merge and was not run after it.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.83 cycles (8.94 in Verilator) against 4.1. Each
+       scheduler makes one decision per 8.63 cycles against 4.1 (simulator, with the queue
+       manager's join events in the stand-in, ``make test T=linesched_decision_weighted``). Each
        reserved packet needs a calendar pop and a reinsert, the calendar carries out one command
-       at a time and is busy in about 90% of the cycles, and a pop behind a flow in flight waits
-       for that flow's dequeue response.
+       at a time, and a popped flow stays out of the calendar until its dequeue response
+       returns. The pipelined calendar that fixes this is specified but not built.
+   * - ``linesched_decision_one_if``
+     - One interface with 64 reserved flows spread 1,000:1 and its weighted aggregate, all
+       64-byte packets: 7.60 cycles per decision against 4.1 (simulator), for the same reason.
+   * - ``linesched_light63``
+     - 63 equal light flows whose tags move 31 spans per packet, beside one idle heavy flow:
+       10.58 cycles per decision against 4.1 (simulator), for the same reason.
+   * - ``linesched_popped_again``
+     - The present calendar never pops a flow again before its dequeue has answered, so a lone
+       reserved flow of 64-byte packets sends one packet in 25 cycles (201 in 5,000). Every
+       tag matched exact SCFQ.
+   * - ``linesched_drain_in_flight``
+     - For the same reason the flow's queue never empties with two of its dequeues in flight.
+       All 727 tags matched exact SCFQ.
+   * - ``linesched_reserved``
+     - With each flow's packet lengths drawn from a generator of its own, flow 0 ends the
+       200,000-cycle window 1,839 bytes past its reservation, 1.226 of the allowance
+       (simulator, seed 1). Exact SCFQ on the same service (the same packets in exact tag
+       order, with the interface's bytes at the window's ends taken from the departure log)
+       gives every flow the same bytes as the unit, so the miss is SCFQ's: a flow can lag its
+       GPS service by its share of one maximum packet of every other client, up to 11,300
+       bytes for flow 0 against an allowance of 1,500. Exact SCFQ on a fluid server at the
+       interface rate reaches 0.815 on the same arrivals. ``linesched_reserved_busy`` passes at
+       0.672 on the same arrivals.
    * - ``top_full_line_65``
-     - The same at 65 bytes: line output 5.71 Gb/s of 10 (simulator, seed 1). The fabric output
-       passes its check at 9.56 Gb/s, with its last packet 710 cycles after the last input.
-       Verilator gave 5.71 Gb/s and 9.59 Gb/s, with the last packet 666 cycles late.
+     - The same at 65 bytes: line output 5.35 Gb/s of 10 (simulator, seed 1, after the merge,
+       5.71 before). The fabric output passes its check at 9.35 Gb/s, with its last packet 940
+       cycles after the last input.
    * - ``top_full_line_129``
-     - The line output carried 8.6 Gb/s of 10 at 129 bytes over 256 interfaces when last
-       measured before the SCFQ calendar went in.
+     - The line output carries 6.56 Gb/s of 10 at 129 bytes over 256 interfaces (simulator,
+       seed 1, after the merge). The fabric output carried 9.98 Gb/s, with its last packet 171
+       cycles after the last input.
    * - ``top_sched_reserved``
      - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface over a
        200,000-cycle window. In the last full run the simulator passed (largest flow error 0.931
@@ -45,38 +70,43 @@ Failing tests
        whose random packets differ, failed with 1.539 on one flow, where exact SCFQ reaches
        1.015. SCFQ can leave a flow behind its GPS service by its share of one maximum packet of
        every other flow, so the specified algorithm does not hold the target over every window
-       either, and the design stays within the specification's jitter bound.
-   * - ``top_sched_shaper``
-     - A shaped interface of best-effort traffic holds its next decision until its bucket
-       covers the best-effort packets not yet charged, each counted at the longest length that
-       the interface has returned. At 4 Mb/s and 100 Mb/s the error stays within 0.09 of the
-       allowed 0.05% plus one packet. At 5 Gb/s with packets of 64 to 1,500 bytes the interface
-       ended the window of 99,447 cycles 2,580 bytes ahead of its rate (1.35 of the allowance),
-       and 2,880 bytes ahead at the worst departure (1.51), in the simulator on seed 1. That is
-       inside the specification's one packet and one refresh round of tokens (1,520 and 4,000
-       bytes at 5 Gb/s), but the requirement's allowance leaves no room for a refresh round
-       over so short a window. An earlier run that took the last returned length gave 1.54 and
-       2.51, and taking the next head's length from responses as well left both figures as they
-       were.
+       either, and the design stays within the specification's jitter bound. With the shaper's
+       visits and the queue manager's lengths ahead merged, the simulator passes again at 0.931
+       (exact SCFQ 1.013). Verilator was not run, because the default-build top is not built in
+       Verilator on shared machines. The unit bench shows the cause of such gaps: on
+       ``linesched_reserved`` the unit gives every flow the same bytes as exact SCFQ on the same
+       service (the same packets in exact tag order, with the interface's bytes at the window's
+       ends taken from the departures), and the gap to exact SCFQ on a fluid server at the
+       interface rate comes from where the window's ends fall in the packet service. The
+       top-level check compares with the fluid server, so it cannot tell the two apart.
    * - ``top_ram_errors_corr``
      - In the last full run seed 1 failed in both simulators and seed 2 in Verilator at rest:
        reassembly's fabric slots and staging RAM (RAM 3) counted 9 or 10 corrected reads
-       where the test allows 1 to 8 for the flips it made. Whether a word that functional reads
-       corrected before scrub wrote it back may be counted more than once, as the specification
-       reads, or the count is wrong, is not settled. Seed 2 passed in the simulator.
-       With one-bit flips in every RAM under traffic, Verilator seed 4 sent copies of packets
-       from fabric stream 2.5 out of order in several flows (``make test
-       T=top_ram_errors_corr SIMULATORS=verilator top_ram_errors_corr_SEEDS=4``), before the
-       queue manager answered in six cycles. The same run with no flips failed identically, so
-       the flips are not the cause. A trace showed line queue 2.19 taking three packets within
-       17 cycles, answering the first, then answering two dequeues empty while the other two
-       had not left, and later serving a newer packet ahead of them. The two never left, and
-       the chunks of one were handed out again. A best-effort push-out of both would explain
-       this, and whether the test's model expected one there is not checked, so it is not
-       settled whether the queue manager or the test is at fault. ``qm_samequeue_gap`` sweeps
-       enqueues and dequeues of one queue at every spacing from -8 to +8 cycles and passes.
-       Seed 4 on the current build had shown no order error by cycle 167,000 when that run
-       was stopped.
+       where the test allows 1 to 8 for the flips it made. The specification counts reads, not
+       words, and the time-out scan reads a flipped shadow word once per round until scrub
+       writes it back, so the reassembly unit description allows up to 16, 23 and 13 corrected
+       reads at rest for RAMs 1, 3 and 6 at the reduced build with a scrub tick every four
+       cycles. The test's bound of 8 is below that and has not been changed. Seed 2 passed in
+       the simulator.
+       On the current build seed 4 passes in Verilator (307,127 cycles, 52,504 checks, every
+       copy out in order and every counter as predicted), and in the simulator every copy left
+       in order and the run failed only on the same RAM 3 count, with 10 corrected reads
+       (``make test T=top_ram_errors_corr top_ram_errors_corr_SEEDS=4``). The earlier failure
+       of seed 4, copies from fabric stream 2.5 out of order in best-effort queue 2.19 and
+       others on the build before the queue manager answered in six cycles, is the test's and
+       not the design's. A Verilator run of that build with a probe on the queue manager's
+       admission found every one of the 4,096 descriptors of the SMALL build queued from cycle
+       141,126 (``FREE_DESC`` 0, ``QUEUED_DESC`` 4,096), and arrivals discarded for the
+       descriptor reserve from then on, as the queue manager's admission rules require: at
+       least 200 by cycle 143,207, four of them to queue 2.19 (the first at cycle 141,248),
+       the rest mostly to VOQs. A discarded arrival is released at once, which is why its
+       chunks were handed out again. The first order error followed at cycle 141,687. The
+       test allows no loss in that phase and its model does not predict these discards, so it
+       reads them as packets out of order. On the current build no arrival of seed 4 is
+       discarded, since every copy leaves, but only because its timing differs. The test
+       must either keep its traffic
+       within the descriptors of the build or predict the discards (counted in statistics
+       counter 0x3A2).
 
 Missed targets
 --------------
@@ -93,10 +123,11 @@ Missed targets
        meet it.
    * - Line scheduler decisions with weighted reserved flows
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
-       best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop.
-       ``linesched_decision_weighted`` gives 8.83 cycles per decision (see above). The fix needs
-       the length of the packet behind the new head in the dequeue response and a calendar that
-       overlaps the commands of different interfaces.
+       best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop,
+       and ``linesched_be_one_queue`` meets it at 2.78. With reserved flows served, the unit
+       makes one decision per 7.60 to 10.58 cycles (see the failing tests above). The fix, a
+       pipelined calendar with the lengths held ahead, is specified in the line scheduler's
+       section "Pipelined calendar" and not built.
    * - 80 MHz at the slow corner, margins
      - Met, with little to spare. The whole block meets 80 MHz by 0.017 ns by the layout
        estimate of ``make synth`` (2,038,985 cells, 352,991 registers). Its latest path runs
@@ -106,20 +137,32 @@ Missed targets
        its flow-state macro.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
        Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
-       route lookup by 0.05 ns, the line scheduler by 0.09 ns, statistics by 0.19 ns, the
-       buffer manager by 0.26 ns and the queue manager by 0.30 ns. Exact match (0.17 ns),
+       route lookup by 0.05 ns, the line scheduler by 0.13 ns, statistics by 0.19 ns, the
+       buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
+       registers with the lengths held ahead for reserved flows). Exact match (0.17 ns),
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
      - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
-       114,298. The saving is in the RAM wrappers' maintenance logic: a wrapper's scrub and
-       injection share one codeword register, and each path registers the maintenance
-       commands once for all of its context RAMs. The unit is still far larger than its
-       storage. The finish queues (1,236-bit entries, 6, 8 and 2 deep) and the write queues
-       (612-bit entries, 10, 12 and 2 deep) stay in flops, because the kit's two-port macros
-       are at most 32 bits wide and 64 words deep. The line finish queue alone would take 39
-       macros of 64 by 32 bits (about 2.05 mm²) to hold six entries. Taking the headers out
-       of the finish queues needs a change to how commit receives them and is not done.
+       114,298, against a target of at most 30,000 registers. That run came before the drop
+       events carried their bytes, which add about 1,000 flops (a 14-bit length in each of the
+       64 commit entries and the event registers), and synthesis has not been run since. The
+       wrappers tile the unit's RAMs into 182 two-port macros (127 of 256 x 32 and 55 of
+       64 x 32), counted from the elaborated design. The header slots of the
+       architecture plan are not built. By the widths and depths in the RTL, the finish queues
+       hold 16 entries of 1,236 bits (19,776 flops) and the write queues 24 entries of 612 bits
+       (14,688), the commit stages, its beat-0 queue and its output queue about 7,400 more, the
+       write tag FIFOs 2 x 64 x 25 and the commit entries 64 x 88. Each context RAM wrapper
+       also keeps a forwarded word and a scrub codeword in flops, about twice its word width,
+       over about 1,700 bits of words per context, and the processor path's one-word RAMs are
+       flops altogether. Moving the headers to slots removes the finish queue bodies and most
+       of the commit stages, but each wide slot RAM brings about 2,300 flops of wrapper, so
+       30,000 also needs the context RAMs and their wrappers reworked. Two points shape the
+       slots: a fabric cell can finish two packets, so the fabric path needs two slot writes
+       in a cycle, and beat 0 and the IPv4 checksum need the first 60 header bytes before the
+       commit while the header record needs all 128 at it, so a slot RAM without a second copy
+       of the first bytes would be read twice per packet, which 0.8 fabric packets per cycle
+       cannot afford.
    * - CI in ten minutes
      - Not met. The last full ``.ci/run`` on a clean clone, on 8 cores that other jobs shared
        for part of the run, took 5,881 s (98 minutes), 5,701 s of it in its job pool: 758 runs and builds
@@ -133,6 +176,11 @@ Missed targets
        oversubscribed, and whether the cache saves time in a full run is not shown. The longest
        Verilator runs of ``tb_top`` (``top_class_mixed``, 466 s) still started last. The
        top-level simulator runs remain the largest share of CPU.
+   * - Mutant stage in about 8 minutes on 8 cores
+     - Not shown. ``make mutants`` took 593 s and 832 s with ``MUTANT_JOBS=8`` on a machine
+       that other jobs loaded, and 594 s with ``MUTANT_JOBS=2`` under ``taskset -c 0,1``,
+       within the 25 minutes aimed at on 2 cores. On 8 cores it waits for ``ctrl_stats_top``
+       to run twice (unmutated and for M40), the only test that reaches the statistics taps.
    * - Layout of every unit (``make pnr``)
      - Every unit has a reduced layout wrapper that synthesizes, but only route lookup, the
        control block, the buffer manager, statistics and the line scheduler have been laid out,
@@ -167,23 +215,37 @@ Features not built yet
    * - Per-reason drop counters in the statistics engine
      - The engine counts the drops by reason, admission discards, push-outs, leaks and errors
        of every unit. Resolution's drops, the admission discards, push-outs and the packets
-       sent bad carry their bytes. Reassembly's drops by reason count packets alone, because
-       its drop events carry no length yet. Four registers still count beside the engine, because the
+       sent bad carry their bytes, and reassembly's drops the datagram bytes they had received.
+       Four registers still count beside the engine, because the
        uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
        and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
-   * - Rate-exchange tables in RAM
-     - The fabric scheduler's exchange tables (about 34 kbit at 16 ports and 68 at 32, with the
-       bases kept for counting silent inputs) are flip-flops, past the 4,096-bit limit above which
-       arrays go into SRAM macros behind the wrappers. Two things stand in the way. The period
-       boundary writes every table in one cycle, so the sets sent and their bases would first
-       have to be written during the period, with the newest set kept in flip-flops. RAM
-       identifiers 0 to 63 are all taken and ``ECC_FIRST`` holds six bits of identifier, so new
-       RAMs also need a wider field in the control block.
+   * - Rate-exchange backlogs at 32 ports
+     - The kept rate sets of the exchange are in RAM. The reported and snapshot backlogs stay in
+       flip-flops, because the boundary takes the whole snapshot in one cycle, and at 32 ports
+       they hold 6,144 bits each, past the 4,096-bit limit above which arrays go into SRAM
+       macros. The default build's arrays are within it.
+   * - Pipelined line scheduler calendar
+     - Specified (line scheduler, "Pipelined calendar") and reviewed by its designer alone, not
+       built. The queue manager's join events and lengths ahead are in the unit's testbench
+       stand-in, and the present calendar ignores them. The lengths store is to take RAM
+       identifier 72 of the line scheduler's new range. The bench tests for two commands on one
+       bucket in consecutive cycles and for a span move under back-to-back pops need the new
+       calendar's stages and are not written.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
-       descriptor free list, most to a bounded depth of 16 to 20 cycles. Chunk ownership in the
-       buffer manager, queue order in the queue manager and progress bounds of the schedulers
-       have no proof yet.
+       descriptor free list, most to a bounded depth of 16 to 20 cycles, and chunk ownership
+       in a buffer manager channel to 18 cycles, which ends before the first spill completes.
+       Each cycle past 16 of that job took two to six times as long as the one before (19
+       cycles took 357 s, and a PDR run gave no answer in 10 minutes). The channel's spill and
+       fill paths are checked in simulation only (``formal_chan_sim``).
+       The rate allocator's released sets are checked in simulation only (``formal_sim``,
+       about 700 passes a seed): a bounded run of one pass at one port (8 VOQs) with the
+       check's ``p_set_fits`` was still solving the first cycle in which a set can be
+       released after 7 minutes with bitwuzla and after 5 minutes with yices at two ports,
+       because the proof has to reason through the divider and the products. That job is
+       not in ``dv/formal/jobs.txt``. Queue order in the queue manager, old-or-new answers
+       of route lookup across a table update, in-order commit in reassembly and progress
+       bounds of both schedulers have no proof and no check module yet.
 
 Weaknesses
 ----------
@@ -200,10 +262,23 @@ Weaknesses
        large ``inv_weight`` can reach, reads as behind, so pops wait for that flow's response
        although they could go. Seed 6 of ``linesched_random`` reaches such a floor. No client
        passes the floor, but the interface loses those cycles.
-   * - Base rates after an output reset
-     - An output forgets the bases it sent when it resets. An input that falls back to a base
-       from before the reset and stays silent until it is counted at base is not taken out of the
-       capacity. Bases also assume the reservation that each input last reported.
+   * - Bases and unreported reservations
+     - The base of a set assumes the reservation that each input last reported. An input that
+       raised its reservation in a report that never arrived can fall back to a higher base than
+       the output keeps for it.
+   * - Highest-rate lookups and the exchange testbench
+     - The exchange testbench checks every release against the rates that the peers may still
+       apply, but three faults planted in a copy of the kept-set lookup passed the lost, silent,
+       outreset, restart and kept tests: no wait at a boundary for a pending report without an
+       echo, a report without an echo that ignores the older sets, and the newest set copied into
+       the wrong slot. A fault that took an unknown slot as zero in seven of the eight classes was
+       found by lint, not by a test. The testbench has no reference model of the highest rates
+       and bases.
+   * - Rate exchange restart and the fabric's delay
+     - The first release after an output's reset is safe only if the cells that the output sent
+       before its reset have arrived or been lost before it sends again. Initialization gives
+       about 4,100 cycles at the default build and fewer at the reduced builds. The block does not
+       check the fabric's delay.
    * - Contents of a broken queue
      - A queue broken by an uncorrectable queue state word keeps its packets until the next
        reset. The word that counted them may be lost, so they are not counted as leaked: their
@@ -220,6 +295,20 @@ Weaknesses
        scheduler's calendar and reassembly's finish and write queues. The simulator then gives X
        and the netlist any value, so a fault there would show as X in simulation and act
        differently on the chip. Whether valid handshakes can reach such an index is not checked.
+   * - Reserved-flow dequeues held behind arrivals
+     - The queue manager keeps a line dequeue of a reserved flow waiting while an arrival to
+       that flow is in its first three cycles or a join event of it has not left the line event
+       FIFO, so that the join reaches the scheduler ahead of the response. Whether an arrival
+       joins is known only in its fourth cycle, so every arrival holds the flow for three
+       cycles, and a join for at least seven. A flow whose arrivals come less than four cycles
+       apart is not dequeued until they space out, and the waiting request holds up every line
+       dequeue behind it. ``qm_flows`` checks the hold but measures no line-side throughput.
+   * - Third packet in every queue's state
+     - The third packet of a reserved flow is kept in the queue state words, which every queue
+       has in two copies, so that the RAM identifiers stay as they were. At the default build
+       this adds 73 bits to each of 5,312 word pairs (about 0.78 Mbit with both copies), where
+       a RAM for the 4,096 flows alone would add about 0.30 Mbit. Identifiers 68 to 71 are now
+       reserved for such a RAM, which is not built yet.
    * - Route lookup holds more than eight walks
      - The requirements name eight walks in flight. Each step takes three cycles because of the
        macros' access time, so the rotation holds up to fifteen walks and 24 lookups are in flight
@@ -232,7 +321,18 @@ Weaknesses
        the per-level boundary arrays of both banks.
    * - Verilator optimizer and the general filter
      - The filter's unit benches are built without Verilator's data-flow graph optimizer, which
-       loses boundary-level error reports. The top-level Verilator builds use the optimizer.
+       loses boundary-level error reports. With the optimizer, ``gfilter_ecc`` at 64 rules fails
+       seeds 4, 5, 7 and 8 and passes 1, 2, 3 and 6. The lost reports are those of the last
+       boundary level (fields 0 and 2). Lookups of the flipped word still answer with an error,
+       and the report never reaches the field's report merge. A probe that prints the level's
+       ``ram_err`` makes the report arrive. Feeding the merge from one driver per field, building
+       the memory's report as one expression, and turning off the optimizer's cycle breaking,
+       select push-down, or either of its passes before and after inlining changed nothing.
+       Turning off its scoped pass (``-fno-dfg-scoped``) or its peephole rewrites
+       (``-fno-dfg-peephole``) alone makes seeds 4, 5 and 7 pass, which points at a rewrite of
+       the optimizer rather than at the RTL, but no reduced case has been made. The top-level
+       Verilator builds use the optimizer, so a test there could miss a report of the filter's
+       last boundary level.
    * - Error reports sharing an identifier
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field
@@ -249,6 +349,13 @@ Weaknesses
      - A parked packet's data in flight is read again after the resume. With 12 of 16
        destinations without credit for 10,000 cycles, 0.6% of read beats were read again and the
        line output held 10.06 Gb/s (``make test T=top_full_parked``).
+   * - Write errors charged by tag
+     - The architecture plan charges a failed write to the commit record whose range of
+       channel write counts holds it. Reassembly charges it by the tag of the packet that
+       each write carries instead (``reasm_wrerr_next``). Write counts alone cannot name the
+       packet, because the writes of the open packets of different contexts interleave on a
+       channel, so the count range of one commit record also holds writes of packets that
+       commit later.
    * - Resolution's tags
      - The peak was 48 of 128 live tags with /128-heavy IPv6 tables and line-rate 100-byte
        packets (``make test T=top_full_live_tags``).
@@ -263,7 +370,16 @@ Weaknesses
      - The equivalence proofs of the mutants hold at the default build only, and the Yosys
        miter starts registers without a reset from zero in both copies. Two mutants are waived
        (M09 and M26, reasons in the table). M09 was proved equivalent before the line scheduler
-       gained its calendar, and the equivalence check now runs out of its budget on it.
+       gained its calendar, and the equivalence check now runs out of its budget on it. M26
+       was given 1,500 s by the equivalence check and got no answer.
+   * - Mutants caught by implementation checks
+     - M41, M42 and M46 change only a reset value, and no specified behaviour shows them.
+       They are caught by bench checks of the implementation (no error flag before a read,
+       no RAM access before initialization, the merge pointer on a source), not by a wrong
+       answer, because their equivalence proofs gave no answer in time. M41 would be
+       equivalent. M42 only adds a write that the initialization overwrites, and M46 changes
+       which of two reports that meet after reset goes first, which the specification leaves
+       open.
    * - Mutants chosen by hand
      - Rows M34 to M39 of the mutant table were planted by hand on the line scheduler's and the
        fabric scheduler's new logic (best-effort quanta and hold, slot charge, counted bases),

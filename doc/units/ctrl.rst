@@ -105,15 +105,47 @@ ECC error collector
 ~~~~~~~~~~~~~~~~~~~
 
 Every RAM wrapper reports its errors on ``ram_err``, indexed by RAM
-identifier. For each identifier the collector keeps a corrected count and an
-uncorrectable count in ``ECC_COUNT[n]``. Each count is 16 bits wide and stops at
-0xFFFF. An event appears in the counts and in ``IRQ_STATUS`` within three
-cycles.
+identifier, once for every functional or scrub read that finds one. There are
+128 identifiers (``NUM_RAM_IDS``), and each unit takes a
+range from a base in the package:
 
-``ECC_FIRST`` holds the RAM identifier, the address and the kind of the first
-error after reset or after its last clear. When several RAMs report in the same
-cycle, the lowest identifier is taken. Writing one to ``ECC_FIRST.VALID`` clears
-the register, and an error reported in the cycle of the clear is latched.
+==========  ============================  ==========================================
+Range       Unit                          Base
+==========  ============================  ==========================================
+0 to 7      Reassembly                    ``RAMID_REASM_BASE``
+8 to 13     Buffer manager                ``RAMID_BUFMGR_BASE``
+14 to 15    Memory port                   ``RAMID_MEMPORT_BASE``
+16 to 25    Route lookup                  ``RAMID_ROUTE_BASE``
+26 to 31    Exact match                   ``RAMID_EXACT_BASE``
+32 to 37    General filter                ``RAMID_GFILTER_BASE``
+38 to 41    Resolution and replication    ``RAMID_RESOLVE_BASE``
+42 to 47    Queue manager                 ``RAMID_QM_BASE``
+48 to 53    Line scheduler                ``RAMID_LINESCHED_BASE``
+54 to 55    Fabric scheduler              ``RAMID_FABSCHED_BASE``
+56 to 59    Output segmentation           ``RAMID_OSEG_BASE``
+60 to 63    Statistics                    ``RAMID_STATS_BASE``
+64 to 67    Reassembly                    ``RAMID_REASM_EXT_BASE``
+68 to 71    Queue manager                 ``RAMID_QM_EXT_BASE``
+72 to 79    Line scheduler                ``RAMID_LINESCHED_EXT_BASE``
+80 to 87    Fabric scheduler              ``RAMID_FABSCHED_EXT_BASE``
+88 to 127   Free
+==========  ============================  ==========================================
+
+For each identifier the collector keeps a corrected count and an
+uncorrectable count in ``ECC_COUNT[n]``, one for each cycle in which the
+identifier reports, so the memories of one identifier that report in the same
+cycle count once. Each count is 16 bits wide and stops at
+0xFFFF. An event appears in the counts and in ``IRQ_STATUS`` within three
+cycles, and in ``ECC_FIRST`` within four.
+
+``ECC_FIRST`` holds the RAM identifier, the word address and the kind of the
+first error after reset or after its last clear. The address field has 23 bits
+(``RAM_ERR_ADDR_W``), and every RAM wrapper asserts that its address fits.
+When several RAMs report in the same cycle, the lowest identifier is taken. The
+collector picks it in two steps, the lowest in each group of 16 identifiers and
+then the lowest group, with a register between them to meet the 80 MHz clock.
+Writing one to ``ECC_FIRST.VALID`` clears the register, and an error reported
+in the cycle of the clear is latched.
 
 Writing ``ECC_CLEAR`` with ``ONE`` set clears both counts of RAM ``RAM``, and
 with ``ALL`` set clears the counts of every RAM. An error reported in the cycle
@@ -362,22 +394,24 @@ The unit counters follow at 0x380 + ``e``, where ``e`` is the event number
 (``EVT_*`` of ``mzp_stats_pkg``), all in bank 1. Each counts packets, or the
 resources named. A counter of dropped packets also counts their bytes where the
 unit holds the packet's length when it drops it, as the Bytes column gives.
-``len`` is the datagram length of the packet's IH, and the byte counts of the
-other counters stay zero.
+``len`` is the datagram length of the packet's IH, and Received is the
+datagram bytes that reassembly had received of a packet it dropped (see Packet
+checks in the interface specification). The byte counts of the other counters
+stay zero.
 
 =====  ===============================  =====================================================================================  =============================================
 Index  Counter                          Counted                                                                                Bytes
 =====  ===============================  =====================================================================================  =============================================
-0x380  Reassembly abort                 Packets dropped for ``tuser``                                                          None
-0x381  Reassembly over-length           Packets dropped for more than 9,216 datagram bytes                                     None
-0x382  Reassembly truncated             Packets shorter than their IP length                                                   None
-0x383  Reassembly length mismatch       Packets longer than their IP length                                                    None
-0x384  Reassembly header                Packets with a bad IP version, IHL or IPv4 header checksum                             None
-0x385  Reassembly time-out              Packets whose context timed out                                                        None
-0x386  Reassembly no buffer             Packets refused a chunk                                                                None
-0x387  Reassembly write error           Packets with a failed DRAM write                                                       None
-0x388  Reassembly sequence              Fabric packets lost to a sequence gap, an early start or an ``err`` cell               None
-0x389  Reassembly uncorrectable error   Packets dropped for an uncorrectable error in a reassembly RAM                         None
+0x380  Reassembly abort                 Packets dropped for ``tuser``                                                          Received
+0x381  Reassembly over-length           Packets dropped for more than 9,216 datagram bytes                                     Received
+0x382  Reassembly truncated             Packets shorter than their IP length                                                   Received
+0x383  Reassembly length mismatch       Packets longer than their IP length                                                    Received
+0x384  Reassembly header                Packets with a bad IP version, IHL or IPv4 header checksum                             Received
+0x385  Reassembly time-out              Packets whose context timed out                                                        Received
+0x386  Reassembly no buffer             Packets refused a chunk                                                                Received
+0x387  Reassembly write error           Packets with a failed DRAM write                                                       Received
+0x388  Reassembly sequence              Fabric packets lost to a sequence gap, an early start or an ``err`` cell               Received
+0x389  Reassembly uncorrectable error   Packets dropped for an uncorrectable error in a reassembly RAM                         Received
 0x38A  Fabric receive overflow          Cells dropped because the fabric receive FIFO was full                                 None
 0x390  Route miss                       Ingress packets without a route, dropped by ``NOROUTE_ACTION``                         ``len``
 0x391  Route action drop                Ingress packets dropped by a route action                                              ``len``
@@ -416,8 +450,8 @@ The register header gives the index of every counter of the map as
 ``MZP_STAT_<name>``, with the event name for a unit counter
 (``MZP_STAT_QM_PUSHOUT`` is 0x3A4, for instance, and a group such as
 ``MZP_STAT_QM_ADMIT_CLASS(n)`` takes its number), and what its byte count holds
-as ``MZP_STAT_<name>_BYTES`` (``NONE``, ``LEN``, or ``SENT`` for the bytes that
-the port carried). The header is generated from the counter map description
+as ``MZP_STAT_<name>_BYTES`` (``NONE``, ``LEN``, ``SENT`` for the bytes that
+the port carried, or ``RECEIVED``). The header is generated from the counter map description
 beside the register descriptions, and the generator refuses a map whose unit
 counters differ from the event numbers of ``mzp_stats_pkg``.
 

@@ -180,11 +180,15 @@ the Rate exchange section of the interface specification. Once ``XCHG_CTRL``
 bit 0 is set, a period counter runs, and at the end of every 256 cycles the
 unit does all of the following in one cycle:
 
-* takes the set that the allocator finished as the newest set, keeps the
-  rates and bases sent to each input for the last four sets, raises each
-  input's highest rate and highest base and releases the set when the release
-  rule allows, leaving out the inputs that the set counts at base,
-* counts the silent periods of every input and output, and applies fallback,
+* takes the set that the allocator finished as the newest set with its
+  bases, raises each input's highest rate and highest base and releases the
+  set when the release rule allows, leaving out the inputs that the set
+  counts at base,
+* until the first release after a reset, counts the boundaries and releases
+  the set once every other port has reported ``zero`` or at the 16th
+  boundary, and then sets every highest rate to the released set,
+* counts the silent periods of every input and output, and applies fallback
+  after four and zero after 16,
 * takes the snapshot of the reports for the next allocation, with this
   port's own reservations and backlogs toward itself. An input counted at
   base enters with its highest base in place of its reservation, no backlog
@@ -207,14 +211,58 @@ the previous control cell gets its next one once a credit is returned. Received 
 which the unit drains one per cycle except in the boundary cycle. A cell
 whose source is this port or outside the build is ignored.
 
+As an input, the unit keeps one flag per output that is set by a cell with
+``released_valid`` clear and cleared by a cell with it set. The flag is sent
+as ``zero`` in the next cells to that output. As an output, it keeps one flag
+per input that a cell with ``zero`` sets while no set has been released since
+the reset.
+
 The base of a set for an input is its rate when the set is oversubscribed
 and otherwise the lower of its rate and the reservation in the snapshot that
 the set was computed from. An input that raised its reservation in a report
 that never arrived can therefore hold a higher base than the output keeps.
 
-The tables of reports, snapshots, sets, sent rates and bases, highest rates
-and bases, applied and base rates are flip-flops. Their sizes at the default
-build are 28 kbit on the output side and 6 kbit on the input side.
+The rates and bases sent to each input in the last four sets are kept in
+two two-port RAMs with SECDED (RAM identifiers 80 and 81), one word per set
+and input holding the eight classes. The newest set stays in flip-flops,
+where the cells take their rates, and is copied into its RAM slot one input
+per cycle in the first cycles of the period after the boundary that made it
+newest. That slot held the set that has just left the four, so nothing reads
+it meanwhile.
+
+A report moves the highest rate and base of its input through a lookup in
+the RAMs. A report without an echo asks for the highest rate and base over
+the four sets, the newest rates and the highest base. A report with an echo
+from an input that has sent one without an echo since it was counted at base
+or since the reset asks for them over the sets from the echoed one to the
+newest, and the lookup drops it if the echoed set is no longer kept. Each
+input has one pending lookup, which a newer report replaces, because the
+newer result would overwrite the older one. Lookups run one at a time, in
+turn among the inputs. Each takes the newest set from the flip-flops and
+reads the three older ones, one per cycle, and its result is written five
+cycles after it starts. No lookup starts in the last five cycles of a period,
+so none ends at a boundary. A set is not released at a boundary while a
+report without an echo is still pending or being looked up, because its
+result may raise a highest rate. A word that reads back with an
+uncorrectable error counts as the highest rate, which holds back releases
+until a later report lowers it, and is reported on ``ram_err``.
+
+The tables of reports, snapshots, sets, highest rates and bases, applied and
+base rates are flip-flops, none above 4,096 bits at the default build. At 32
+ports the reported and snapshot backlogs hold 6,144 bits each.
+
+Table window
+~~~~~~~~~~~~
+
+The unit owns table identifiers 60 to 63. Word ``v`` of table 60 holds the
+reserved rate of VOQ ``v`` in bits 15:0, the same value that ``RES_INDEX`` and
+``RES_RATE`` reach. A read returns it with zeros above, and a write takes bits
+15:0. Every access is taken in one cycle while ``run`` is high and answered in
+the next. An access to identifiers 61 to 63, or to a word past the build's
+VOQs, writes nothing and is answered with ``err`` and zero data. When a table
+write and a ``RES_RATE`` write reach the same VOQ in one cycle, the table
+write wins. A barrier is answered in the cycle after it, because no request
+of the unit waits on a reservation.
 
 Rate allocator
 ~~~~~~~~~~~~~~
@@ -255,9 +303,9 @@ Ports      Cycles of the 256   Test
 Ports
 ~~~~~
 
-Besides the common signals, the unit has these ports. ``ram_err`` has one
-entry, for the RAM of held packets, and ``init_done`` follows that RAM's
-initialization.
+Besides the common signals, the unit has these ports. ``ram_err`` has three
+entries: the RAM of held packets, then the kept rates and the kept bases of
+the exchange. ``init_done`` rises once all three are initialized.
 
 =======================  =========  ======================  =======================================================
 Port                     Direction  Payload                 Rule
@@ -273,6 +321,7 @@ Port                     Direction  Payload                 Rule
 ``ctrl_credit_ok``       in         one bit per port        From output segmentation, a control cell would be taken
 ``ctrl_rx_*``            in         header and payload      Control cells from reassembly, one cycle each, no ready
 ``ctrl_tx_*``            out        header and payload      valid/ready, to output segmentation's ``fab_ctrl``
+``tbl_*``                in, out    ``mzp_tbl_req_t``       Table window for identifiers 60 to 63 (see Table window)
 =======================  =========  ======================  =======================================================
 
 Every input ready is low and no dequeue is sent while ``run`` is low. A
@@ -311,13 +360,12 @@ Every VOQ holding one 64-byte packet, one-packet bursts                6        
 Synthesis
 ~~~~~~~~~
 
-``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gave 352,419 cells, 51,877 of them flip-flops, and
-met the 12.5 ns clock with 0.01 ns to spare. The latest path runs through
-the allocator's sums of one source. Next come the paths from the receive
-queue through the highest rate over the echoed sets into the table of
-highest rates (0.035 ns), and the paths from the dequeue response into the
-counters and the pacing buckets (0.13 ns).
+Before the kept sets moved into RAM, ``make synth-unit-fabsched`` (the unit
+alone at the default build, slow corner, layout estimate) gave 361,384 cells, 51,902 of them flip-flops, and
+met the 12.5 ns clock with 0.19 ns to spare. The latest paths run through
+the allocator's sums of one source (0.19 ns), from the RAM of held packets
+into the hold counts (0.23 ns), through the allocator's first product stage
+(0.24 ns), and from ``run`` into the bases of the input side (0.38 ns).
 
 Registers
 ~~~~~~~~~
@@ -335,7 +383,7 @@ Register          Offset  Access  Meaning
 ``PORT_ID``       0x028   RW      Number of this port (bits 4:0), reset 0
 ``CAPACITY``      0x02C   RW      Output capacity ``C`` in 2^-16 cells per cycle (bits 15:0), reset 32,000 less 256 per other port
 ``PACE_BURST``    0x030   RW      Token bucket depth in cells (bits 7:0), reset 4
-``PERIOD``        0x034   RO      Period (7:0), newest released set (15:8), a set was released (16)
+``PERIOD``        0x034   RO      Period (7:0), newest released set (15:8), a set was released since reset (16)
 ``CTRL_SENT``     0x038   RO      Control cells taken by output segmentation
 ``CTRL_RCVD``     0x040   RO      Control cells received from other ports of the build
 ``RELEASES``      0x044   RO      Rate sets released
@@ -419,6 +467,7 @@ rate          One VOQ of 65-byte packets against one packet every 4.16 cycles, w
 close         Bursts whose last dequeue is answered with ``err``, each of which must be followed by a close
 hold          A VOQ parked without credit with its burst in flight, other VOQs served meanwhile, then resumed with its packets in order
 backlog       Random backlog writes on both lanes, a quarter of them with both lanes on one VOQ, against the table in lane order
+table         Random reads and writes of reservations through table 60 and through ``RES_INDEX`` and ``RES_RATE``, accesses to identifiers 61 to 63 and past the VOQs answered with ``err``, barriers answered in the next cycle
 ============  =================================================================
 
 The output segmentation testbench also runs the scheduler in front of the
@@ -443,7 +492,9 @@ port from the specification: reports with their echoes, sets of their own
 with random releases, inputs that apply sets by the rules, cells delivered 20
 to 220 cycles late or lost, and credit held back so that cells are replaced.
 It checks every cycle that the rates applied toward port 0 by all inputs sum
-to at most ``CAPACITY``, checks port 0's applied rates against its own
+to at most ``CAPACITY``, checks at every release that no input outside those
+that the set counts at base applies more than the set gives it, or has a
+released rate on its way that does, checks port 0's applied rates against its own
 prediction before every boundary, and writes every set with its snapshot to a
 file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
 rate within 2^-12 of ``C`` and no set past ``C``.
@@ -456,6 +507,11 @@ alloc             30 sets of random reports and capacities, undersubscribed and 
 lost              30% of the cells lost each way while backlogs move between inputs, replaced cells, then a release once cells flow
 silent            An input that goes silent and is counted at base after eight periods, another input's reservations raised past the capacity meanwhile (applied rates within ``CAPACITY``; 32,315 of 32,000 before the highest base was taken out), and the return with no echo under 40% loss
 outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
+kept              Reservations that rise and fall every two to four periods with 15% of the cells lost each way, so that releases wait on the highest rates, at least eight releases checked
+kept_ecc          Two bits flipped in one word of the kept rates: the lookup reports it on ``ram_err``, releases stay within the check above
+restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
+restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
+zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
 pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
 ================  =================================================================
 

@@ -90,6 +90,7 @@ module tb_reasm #(
   mzp_stat_evt_t [NUM_R-1:0] stat_drop;
   mzp_stat_evt_t stat_overflow;
   longint stat_drop_packets[NUM_R];
+  longint stat_drop_bytes[NUM_R];
   longint stat_overflow_cells = 0;
 
   mzp_reasm #(
@@ -147,7 +148,10 @@ module tb_reasm #(
   // Add up the drops that the unit reports to the statistics engine
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int r = 0; r < NUM_R; r++) stat_drop_packets[r] += longint'(stat_drop[r].packets);
+      for (int r = 0; r < NUM_R; r++) begin
+        stat_drop_packets[r] += longint'(stat_drop[r].packets);
+        stat_drop_bytes[r] += longint'(stat_drop[r].bytes);
+      end
       stat_overflow_cells += longint'(stat_overflow.packets);
     end
   end
@@ -328,12 +332,42 @@ module tb_reasm #(
   typedef struct {
     longint due;
     bit err;
+    int hold_for;
   } wr_ans_t;
 
   logic [511:0] mem_data[int];
   wr_ans_t wr_q[2][$];
   longint wr_last_due[2] = '{0, 0};
   int wr_errors = 0;
+
+  // Targeted write errors: the writes of one packet that fail, and the packet whose start
+  // must come before the failed answer
+  typedef struct {
+    int id;
+    int len;
+    bit beat0;
+    int next_id;
+  } wr_target_t;
+
+  localparam logic [63:0] TAIL_MAGIC = 64'hC3A5_5AC3_0FF0_7EE7;
+  wr_target_t wr_targets[$];
+  int wr_target_hits = 0;
+
+  // Find a beat 0 by its IH length and the packet number at datagram byte 20, and a last data
+  // beat that ends on a beat boundary by the magic and number in its last 12 bytes
+  function automatic int wr_target_match(mzp_chunk_wr_t w);
+    foreach (wr_targets[i]) begin
+      if (wr_targets[i].beat0) begin
+        if (w.beat == 2'd0 && w.strb[0] && int'(w.data[LEN_W-1:0]) == wr_targets[i].len &&
+            int'(w.data[8*36+:32]) == wr_targets[i].id)
+          return i;
+      end else if (w.strb[63] && w.data[8*52+:64] == TAIL_MAGIC &&
+                   int'(w.data[8*60+:32]) == wr_targets[i].id) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
 
   for (genvar c = 0; c < 2; c++) begin : g_mem
     always @(posedge clk) begin
@@ -347,6 +381,18 @@ module tb_reasm #(
         if (!chunk_used.exists(int'(chunk_wr[c].chunk)))
           fail($sformatf("write to never allocated chunk %0d", chunk_wr[c].chunk));
         a.err = (($urandom % 1000) < mem_err_pmil);
+        a.hold_for = 0;
+        begin
+          int t;
+          t = wr_target_match(chunk_wr[c]);
+          if (t >= 0) begin
+            a.err = 1'b1;
+            a.hold_for = wr_targets[t].next_id;
+            wr_target_hits++;
+            if (verbose) $display("[%0t] failing write of packet %0d", $time, wr_targets[t].id);
+            wr_targets.delete(t);
+          end
+        end
         if (a.err) begin
           chunk_bad[int'(chunk_wr[c].chunk)] = 1'b1;
           wr_errors++;
@@ -365,7 +411,11 @@ module tb_reasm #(
         wr_q[c].push_back(a);
       end
       chunk_wr_ready[c] <= ($urandom % 100) < mem_ready_pct;
-      if (wr_q[c].size() > 0 && wr_q[c][0].due <= cycle + 1) begin
+      // Hold a targeted answer until the next packet of its context has been under way a while
+      if (wr_q[c].size() > 0 && wr_q[c][0].hold_for != 0) begin
+        if (pkt_started(wr_q[c][0].hold_for, 20)) wr_q[c][0].hold_for = 0;
+      end
+      if (wr_q[c].size() > 0 && wr_q[c][0].due <= cycle + 1 && wr_q[c][0].hold_for == 0) begin
         wr_rsp_valid[c] <= 1'b1;
         wr_rsp[c] <= '{err: wr_q[c][0].err, chan: 1'(c)};
         void'(wr_q[c].pop_front());
@@ -392,6 +442,7 @@ module tb_reasm #(
     byte data[$];
     logic [127:0] ih_in;
     int reason;
+    int taken;
     longint t_first;
     bit done;
   } pkt_t;
@@ -399,6 +450,7 @@ module tb_reasm #(
   pkt_t pkts[int];
   int ctx_q[int][$];
   int exp_drops[NUM_R];
+  longint exp_drop_bytes[NUM_R];
   int next_id = 1;
   int committed = 0;
   int missing = 0;
@@ -413,8 +465,13 @@ module tb_reasm #(
     pkts[id].data = d;
     pkts[id].ih_in = ih;
     pkts[id].reason = reason;
+    pkts[id].taken = 0;
     pkts[id].t_first = 0;
     pkts[id].done = 1'b0;
+  endfunction
+
+  function automatic bit pkt_started(int id, int cycles);
+    return pkts[id].t_first != 0 && cycle >= pkts[id].t_first + cycles;
   endfunction
 
   function automatic int ctx_key(int kind, int ctx);
@@ -424,7 +481,10 @@ module tb_reasm #(
   // Expected outcome goes into the per-context order, or into the drop count
   function automatic void expect_pkt(int id);
     if (pkts[id].reason == R_OK) ctx_q[ctx_key(pkts[id].kind, pkts[id].ctx)].push_back(id);
-    else exp_drops[pkts[id].reason]++;
+    else begin
+      exp_drops[pkts[id].reason]++;
+      exp_drop_bytes[pkts[id].reason] += pkts[id].taken;
+    end
   endfunction
 
   // IPv4 datagram with a valid header checksum and the packet number after the header
@@ -476,15 +536,18 @@ module tb_reasm #(
   endfunction
 
   // Checks in beat order, as the packet checks are specified
-  function automatic int line_reason(byte d[$], int abort_beat);
+  function automatic int line_reason(byte d[$], int abort_beat, output int taken);
     int n, beats, ver, ihl, claimed, recv;
     n = d.size();
     beats = (n + 31) / 32;
     ver = (d[0] >> 4) & 15;
     ihl = d[0] & 15;
     claimed = (ver == 4 && n >= 4) ? {d[2], d[3]} : (ver == 6 && n >= 6) ? {d[4], d[5]} + 40 : 0;
+    // A drop counts the bytes received up to the beat that dropped the packet
+    taken = n;
     for (int k = 0; k < beats; k++) begin
-      recv = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
+      recv  = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
+      taken = recv;
       if (k == abort_beat) return R_ABORT;
       if (k == 0 && ((ver != 4 && ver != 6) || (ver == 4 && ihl < 5))) return R_HDR;
       // A datagram that ends inside its fixed header is truncated
@@ -493,6 +556,7 @@ module tb_reasm #(
       if (recv > claimed) return R_MISMATCH;
       if (k == beats - 1 && recv < claimed) return R_TRUNC;
     end
+    taken = n;
     if (ver == 4) begin
       if (4 * ihl > n) return R_HDR;
       if (ones_sum(d, 4 * ihl) != 16'hFFFF) return R_HDR;
@@ -500,13 +564,15 @@ module tb_reasm #(
     return R_OK;
   endfunction
 
-  function automatic int proc_reason(byte d[$], int claimed, int abort_group);
+  function automatic int proc_reason(byte d[$], int claimed, int abort_group, output int taken);
     int n, groups, recv;
     n = d.size();
     groups = (n + 31) / 32;
     if (groups == 0) groups = 1;
+    taken = n;
     for (int k = 0; k < groups; k++) begin
-      recv = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
+      recv  = (32 * (k + 1) < n) ? 32 * (k + 1) : n;
+      taken = recv;
       if (k == abort_group) return R_ABORT;
       if (recv > MAX_PKT_BYTES) return R_OVERLEN;
       if (recv > claimed) return R_MISMATCH;
@@ -560,10 +626,16 @@ module tb_reasm #(
 
   // Queue one line packet and predict its outcome
   function automatic int line_packet(int tid, byte d[$], int abort_beat = -1, bit cut_tail = 0);
-    int id;
+    int id, taken, reason;
     id = next_id++;
-    new_pkt(id, K_LINE, tid, d, '0, line_reason(d, abort_beat));
-    if (cut_tail) pkts[id].reason = R_TIMEOUT;
+    reason = line_reason(d, abort_beat, taken);
+    new_pkt(id, K_LINE, tid, d, '0, reason);
+    pkts[id].taken = taken;
+    // A cut packet sends its first beat alone
+    if (cut_tail) begin
+      pkts[id].reason = R_TIMEOUT;
+      pkts[id].taken  = 32;
+    end
     expect_pkt(id);
     if (cut_tail) begin
       byte part[$];
@@ -635,13 +707,19 @@ module tb_reasm #(
   // Queue one processor packet, or only its first cut_beats beats with no last
   function automatic int proc_packet(byte d[$], int claimed, int abort_group = -1,
                                      int cut_beats = -1);
-    int id, n, groups;
+    int id, n, groups, taken, reason;
     byte all[$];
     logic [127:0] ih;
     id = next_id++;
     ih = random_ih(claimed, $urandom % 3, $urandom % 8);
-    new_pkt(id, K_PROC, 0, d, ih, proc_reason(d, claimed, abort_group));
-    if (cut_beats >= 0) pkts[id].reason = R_TIMEOUT;
+    reason = proc_reason(d, claimed, abort_group, taken);
+    new_pkt(id, K_PROC, 0, d, ih, reason);
+    pkts[id].taken = taken;
+    // A cut packet counts the datagram bytes of the beats sent, the IH's two beats left out
+    if (cut_beats >= 0) begin
+      pkts[id].reason = R_TIMEOUT;
+      pkts[id].taken  = (cut_beats > 2) ? 8 * cut_beats - 16 : 0;
+    end
     expect_pkt(id);
     for (int i = 0; i < 16; i++) all.push_back(ih[8*i+:8]);
     foreach (d[i]) all.push_back(d[i]);
@@ -778,8 +856,10 @@ module tb_reasm #(
   } rx_t;
   rx_t rx[int];
 
+  // A dropped packet counts the datagram bytes of the cells taken before the dropping one
   function automatic void rx_drop(int s, int reason);
     pkts[rx[s].id].reason = reason;
+    pkts[rx[s].id].taken  = pkts[rx[s].id].data.size() - rx[s].rem;
     expect_pkt(rx[s].id);
     rx[s].open = 1'b0;
   endfunction
@@ -1075,6 +1155,13 @@ module tb_reasm #(
       if (r == R_NOBUF || r == R_WRERR || (ecc_lossy && r == R_ECC)) continue;
       if (got[r] != exp_drops[r])
         fail($sformatf("drop counter %0d is %0d, expected %0d", r, got[r], exp_drops[r]));
+      else if (stat_drop_bytes[r] != exp_drop_bytes[r])
+        fail($sformatf(
+             "drop counter %0d counted %0d bytes, expected %0d",
+             r,
+             stat_drop_bytes[r],
+             exp_drop_bytes[r]
+             ));
     end
     // An unreadable state word may also count a context that held no packet
     if (ecc_lossy && (got[R_ECC] < lost || got[R_ECC] > lost + state_uncorr_reads)) begin
@@ -1085,10 +1172,11 @@ module tb_reasm #(
            state_uncorr_reads
            ));
     end
-    if (!ecc_lossy && got[R_NOBUF] + got[R_WRERR] != lost) begin
+    // Targeted write errors are predicted, random ones are among the losses
+    if (!ecc_lossy && got[R_NOBUF] + got[R_WRERR] != lost + exp_drops[R_WRERR]) begin
       fail($sformatf(
            "%0d packets lost, counters say %0d no-buffer, %0d write error and %0d ECC",
-           lost,
+           lost + exp_drops[R_WRERR],
            got[R_NOBUF],
            got[R_WRERR],
            got[R_ECC]
@@ -1104,8 +1192,8 @@ module tb_reasm #(
     csr_read(REG_COMMITTED, value);
     if (int'(value) != committed)
       fail($sformatf("committed counter %0d, seen %0d", value, committed));
-    $display("[%0t] committed %0d, lost to injected errors %0d, drops by reason %p", $time,
-             committed, lost, exp_drops);
+    $display("[%0t] committed %0d, lost to injected errors %0d, drops by reason %p, bytes %p",
+             $time, committed, lost, exp_drops, exp_drop_bytes);
   endtask
 
   task automatic finish_test();
@@ -1718,6 +1806,157 @@ module tb_reasm #(
            ));
   endtask
 
+  // Corrected reads of one single-bit flip at rest, with scrub running. Every memory of the
+  // identifier reports when scrub reads its copy of the word, and the time-out shadow words of
+  // identifiers 1 and 3 also once per scan visit until scrub has written them back.
+  localparam int SCRUB_PERIOD = 4;
+
+  function automatic int rest_bound(int r);
+    int round, busy, depth, reads, visits;
+    round = NUM_IF + NUM_PORTS * 8 + 1;
+    case (r)
+      1: begin
+        busy  = NUM_IF;
+        depth = NUM_IF;
+      end
+      3: begin
+        busy  = NUM_PORTS * 8;
+        depth = NUM_PORTS * 8;
+      end
+      6: return 13;
+      default: return 1;
+    endcase
+    // Scrub reads the shadow only in the part of the round that the scan leaves free
+    reads = (round - busy) / SCRUB_PERIOD;
+    if (reads < 1) reads = 1;
+    visits = (depth + reads - 1) / reads + 1;
+    return ((r == 1) ? 12 : 13) + visits + 1;
+  endfunction
+
+  task automatic test_ecc_rest();
+    int prior[NUM_RAMS];
+    ecc_traffic(150);
+    drain();
+    fork
+      begin
+        while (1) begin
+          ram_ctl.scrub_tick <= 1'b1;
+          @(posedge clk);
+          ram_ctl.scrub_tick <= 1'b0;
+          repeat (SCRUB_PERIOD - 1) @(posedge clk);
+        end
+      end
+    join_none
+    for (int round = 0; round < 6; round++) begin
+      for (int r = 0; r < NUM_RAMS; r++) begin
+        int addr;
+        int got;
+        int most;
+        most  = rest_bound(r);
+        addr  = $urandom % ((ram_words(r) < 16) ? ram_words(r) : 16);
+        prior = ecc_corr;
+        inject(r, addr, 1'b0);
+        repeat (4000) @(posedge clk);
+        got = ecc_corr[r] - prior[r];
+        $display("[%0t] RAM %0d word %0d: %0d corrected reads at rest, at most %0d allowed", $time,
+                 r, addr, got, most);
+        if (got < 1 || got > most)
+          fail($sformatf(
+               "RAM %0d word %0d counted %0d corrected reads, expected 1 to %0d", r, addr, got, most
+               ));
+        // Check that scrub has written the word back
+        prior = ecc_corr;
+        repeat (2000) @(posedge clk);
+        if (ecc_corr[r] != prior[r])
+          fail($sformatf("RAM %0d word %0d still counted after scrub", r, addr));
+      end
+    end
+    disable fork;
+    ram_ctl.scrub_tick <= 1'b0;
+    foreach (ecc_uncorr[r])
+      if (ecc_uncorr[r] != 0) fail($sformatf("RAM %0d reported an uncorrectable error", r));
+  endtask
+
+  // A packet's failed write answered after its context has started the next packet is charged
+  // to that packet alone, for the last data write and for beat 0, on the line and the fabric
+  function automatic void expect_wrerr(int id);
+    int key;
+    key = ctx_key(pkts[id].kind, pkts[id].ctx);
+    for (int i = 0; i < ctx_q[key].size(); i++) begin
+      if (ctx_q[key][i] == id) begin
+        ctx_q[key].delete(i);
+        break;
+      end
+    end
+    pkts[id].reason = R_WRERR;
+    pkts[id].taken  = pkts[id].data.size();
+    exp_drops[R_WRERR]++;
+    exp_drop_bytes[R_WRERR] += pkts[id].taken;
+  endfunction
+
+  task automatic test_wrerr_next();
+    byte d[$];
+    int first, second;
+    int targets;
+    mem_ready_pct = 40;
+    mem_lat_min = 10;
+    mem_lat_max = 30;
+    injected = 1'b1;
+    targets = 0;
+    for (int round = 0; round < 8; round++) begin
+      bit fabric;
+      bit beat0;
+      int t, s;
+      fabric = round[1];
+      beat0 = round[0];
+      t = (5 * round + 1) % NUM_IF;
+      s = (round % NUM_PORTS) * 8 + (round % 8);
+
+      // The first packet ends on a DRAM beat boundary, with the magic in its last bytes
+      make_ipv4(d, 304 + 64 * (round % 4), next_id);
+      for (int i = 0; i < 8; i++) d[d.size()-12+i] = TAIL_MAGIC[8*i+:8];
+      for (int i = 0; i < 4; i++) d[d.size()-4+i] = byte'(next_id >> (8 * i));
+      if (fabric) first = fab_packet(s / 8, s % 8, d);
+      else first = line_packet(t, d);
+      make_ipv4(d, rand_len(200, 700), next_id);
+      if (fabric) second = fab_packet(s / 8, s % 8, d);
+      else second = line_packet(t, d);
+      wr_targets.push_back('{id: first, len: pkts[first].data.size(), beat0: beat0,
+                           next_id: second});
+      targets++;
+      if (!fabric) expect_wrerr(first);
+
+      // Other traffic beside them
+      for (int i = 0; i < 6; i++) line_good((t + 1 + i) % NUM_IF, rand_len(64, 600), i % 2 == 1);
+      if (fabric) begin
+        foreach (streams[k]) begin
+          stream_close(k);
+          foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
+          streams[k].cells.delete();
+        end
+        expect_wrerr(first);
+      end
+      $display("[%0t] %s packet %0d fails its %s, packet %0d follows on the same context", $time,
+               fabric ? "fabric" : "line", first, beat0 ? "beat 0" : "last data write", second);
+      drain();
+      if (wr_targets.size() != 0) fail($sformatf("write of packet %0d never seen", first));
+      wr_targets.delete();
+      if (!pkts[second].done)
+        fail($sformatf("packet %0d after the failed one not committed", second));
+    end
+    if (wr_target_hits != targets)
+      fail($sformatf("%0d targeted write errors of %0d", wr_target_hits, targets));
+    if (stat_drop_packets[R_WRERR] != longint'(exp_drops[R_WRERR]))
+      fail($sformatf(
+           "%0d write-error drops, expected %0d", stat_drop_packets[R_WRERR], exp_drops[R_WRERR]));
+    if (stat_drop_bytes[R_WRERR] != exp_drop_bytes[R_WRERR])
+      fail($sformatf(
+           "write-error drops counted %0d bytes, expected %0d",
+           stat_drop_bytes[R_WRERR],
+           exp_drop_bytes[R_WRERR]
+           ));
+  endtask
+
   // Every record read with an error is one ECC drop
   always @(posedge clk) begin
     if (rst_n && ram_err[RAM_RECORDS].valid && ram_err[RAM_RECORDS].uncorr && verbose)
@@ -1745,6 +1984,8 @@ module tb_reasm #(
       "ecc_corr": test_ecc_corr();
       "ecc_uncorr": test_ecc_uncorr();
       "ecc_state": test_ecc_state();
+      "wrerr_next": test_wrerr_next();
+      "ecc_rest": test_ecc_rest();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

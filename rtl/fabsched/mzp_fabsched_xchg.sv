@@ -2,6 +2,8 @@
 
 module mzp_fabsched_xchg #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_EXT_BASE,
+    localparam int unsigned NUM_RAMS = 2,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
     localparam int unsigned NUM_CLASSES = mzp_fabsched_pkg::FAB_CLASSES,
     localparam int unsigned NUM_VOQ = NUM_PORTS * NUM_CLASSES,
@@ -10,9 +12,12 @@ module mzp_fabsched_xchg #(
     localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W,
     localparam int unsigned PERIOD_W = mzp_fabsched_pkg::FAB_PERIOD_W
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic run,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  run,
+    input  mzp_pkg::mzp_ram_ctl_t                 ram_ctl,
+    output mzp_pkg::mzp_ram_err_t [NUM_RAMS-1:0] ram_err,
+    output logic                                  init_done,
 
     // Settings
     input logic                                      enable,
@@ -57,6 +62,9 @@ module mzp_fabsched_xchg #(
   localparam int unsigned HIST_W = $clog2(FAB_HISTORY);
   localparam logic [RATE_W-1:0] UNKNOWN = '1;
   localparam int unsigned RX_DEPTH = 2;
+  localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
+  localparam int unsigned RESTART_W = $clog2(FAB_RESTART_PERIODS);
+  localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(FAB_RESTART_PERIODS - 1);
 
   typedef struct packed {
     logic [PERIOD_W-1:0] period;
@@ -67,6 +75,7 @@ module mzp_fabsched_xchg #(
     logic released_valid;
     logic echo_valid;
     logic oversub;
+    logic zero;
     logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog;
     logic [NUM_CLASSES-1:0][RATE_W-1:0] reserved;
     logic [NUM_CLASSES-1:0][RATE_W-1:0] rate;
@@ -83,6 +92,7 @@ module mzp_fabsched_xchg #(
     cc.released_valid = data[CC_RELEASED_VALID];
     cc.echo_valid = data[CC_ECHO_VALID];
     cc.oversub = data[CC_OVERSUB];
+    cc.zero = data[CC_ZERO];
     for (int k = 0; k < NUM_CLASSES; k++) begin
       cc.backlog[k] = data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W];
       cc.reserved[k] = data[CC_RESERVED+k*RATE_W+:RATE_W];
@@ -102,6 +112,7 @@ module mzp_fabsched_xchg #(
     data[CC_RELEASED_VALID] = cc.released_valid;
     data[CC_ECHO_VALID] = cc.echo_valid;
     data[CC_OVERSUB] = cc.oversub;
+    data[CC_ZERO] = cc.zero;
     for (int k = 0; k < NUM_CLASSES; k++) begin
       data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W] = cc.backlog[k];
       data[CC_RESERVED+k*RATE_W+:RATE_W] = cc.reserved[k];
@@ -145,9 +156,7 @@ module mzp_fabsched_xchg #(
   logic [NUM_VOQ-1:0][RATE_W-1:0] snap_reserved;
   logic [NUM_VOQ-1:0][BACKLOG_W-1:0] snap_backlog;
   logic [NUM_VOQ-1:0][RATE_W-1:0] next_rate;
-  logic [FAB_HISTORY-1:0][NUM_VOQ-1:0][RATE_W-1:0] sent;
   logic [NUM_VOQ-1:0][RATE_W-1:0] high;
-  logic [FAB_HISTORY-1:0][NUM_VOQ-1:0][RATE_W-1:0] sent_base;
   logic [NUM_VOQ-1:0][RATE_W-1:0] base_bound;
   logic [NUM_PORTS-1:0] snap_counted;
   logic [NUM_PORTS-1:0][3:0] out_silent;
@@ -158,10 +167,13 @@ module mzp_fabsched_xchg #(
   logic set_oversub;
   logic next_valid;
   logic next_oversub;
+  logic [NUM_PORTS-1:0] zeroed;
+  logic [RESTART_W-1:0] restart;
 
   // Input side
   logic [NUM_VOQ-1:0][RATE_W-1:0] base;
-  logic [NUM_PORTS-1:0][2:0] in_silent;
+  logic [NUM_PORTS-1:0][SILENT_W-1:0] in_silent;
+  logic [NUM_PORTS-1:0] zero_held;
   logic [NUM_PORTS-1:0] fallback;
   logic [NUM_PORTS-1:0][PERIOD_W-1:0] echo_num;
   logic [NUM_PORTS-1:0] echo_ok;
@@ -247,71 +259,28 @@ module mzp_fabsched_xchg #(
     end
   end
 
-  // Highest rate over the kept sets from the echoed one to the newest
-  logic [PERIOD_W-1:0] echo_age;
-  logic echo_kept;
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] echo_high;
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] none_high;
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] echo_base;
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] none_base;
-  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] echo_rate;
-  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] echo_set_base;
-  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] kept_rate;
-  logic [NUM_CLASSES-1:0][FAB_HISTORY-1:0][RATE_W-1:0] kept_base;
-
-  assign echo_age  = set_num - rx_cc.echo;
-  assign echo_kept = set_valid && (echo_age < PERIOD_W'(FAB_HISTORY));
-
-  always_comb begin
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      for (int h = 0; h < FAB_HISTORY; h++) begin
-        echo_rate[k][h] = (PERIOD_W'(h) <= echo_age) ?
-            sent[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k] : '0;
-        echo_set_base[k][h] = (PERIOD_W'(h) <= echo_age) ?
-            sent_base[HIST_W'(rx_cc.echo+PERIOD_W'(h))][rx_src*NUM_CLASSES+k] : '0;
-        kept_rate[k][h] = sent[h][rx_src*NUM_CLASSES+k];
-        kept_base[k][h] = sent_base[h][rx_src*NUM_CLASSES+k];
-      end
-
-      // Take each maximum as a tree of pairs, because these paths set the clock
-      echo_high[k] = rate_max(rate_max(echo_rate[k][0], echo_rate[k][1]),
-                              rate_max(echo_rate[k][2], echo_rate[k][3]));
-      echo_base[k] = rate_max(
-        rate_max(
-          echo_set_base[k][0], echo_set_base[k][1]
-        ),
-        rate_max(
-          echo_set_base[k][2], echo_set_base[k][3])
-      );
-      none_high[k] = rate_max(
-        rate_max(
-          set_rate[rx_src*NUM_CLASSES+k], base_bound[rx_src*NUM_CLASSES+k]
-        ),
-        rate_max(
-          rate_max(kept_rate[k][0], kept_rate[k][1]), rate_max(kept_rate[k][2], kept_rate[k][3]))
-      );
-      none_base[k] = rate_max(
-        base_bound[rx_src*NUM_CLASSES+k],
-        rate_max(
-          rate_max(kept_base[k][0], kept_base[k][1]), rate_max(kept_base[k][2], kept_base[k][3]))
-      );
-    end
-  end
-
-  if (FAB_HISTORY != 4) begin : g_history_check
-    $error("the maxima over the kept sets are written for four sets");
-  end
+  // Kept sets and the lookups of the highest rates and bases that reports ask for. A lookup
+  // takes five cycles and ends before the boundary cycle.
+  logic new_set;
+  logic look_start_ok;
+  logic look_req;
+  logic upd_valid;
+  logic [PORT_IDX_W-1:0] upd_src;
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_high;
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_base;
+  logic raise_pending;
 
   // Boundary values
   logic [NUM_PORTS-1:0][3:0] out_silent_next;
   logic [NUM_PORTS-1:0] synced_next;
   logic [NUM_PORTS-1:0] valid_next;
   logic release_now;
-  logic [HIST_W-1:0] new_slot;
   logic [NUM_PORTS-1:0] counted_next;
   logic [NUM_VOQ-1:0][RATE_W-1:0] next_base;
 
-  assign new_slot = HIST_W'(period + 1'b1);
+  logic [NUM_PORTS-1:0] port_onehot;
+
+  assign port_onehot = NUM_PORTS'(1) << port_id;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -326,15 +295,55 @@ module mzp_fabsched_xchg #(
     for (int v = 0; v < NUM_VOQ; v++) begin
       next_base[v] = next_oversub ? next_rate[v] : rate_min(snap_reserved[v], next_rate[v]);
     end
-    // Leave out the inputs that the new set counts at their base
-    release_now = next_valid;
+    // Leave out the inputs that the new set counts at their base, and wait for a report without an
+    // echo that is still being looked up
+    release_now = next_valid && !raise_pending;
     for (int v = 0; v < NUM_VOQ; v++) begin
       if ((PORT_W'(v / NUM_CLASSES) != port_id) && !snap_counted[v/NUM_CLASSES] &&
           (high[v] > next_rate[v])) begin
         release_now = 1'b0;
       end
     end
+
+    // Release the first set after a reset once every other port applies zero, or at the last
+    // restart boundary, whatever the highest rates say
+    if (!released_valid) begin
+      release_now = next_valid && ((zeroed | port_onehot) == '1 || restart == RESTART_LAST);
+    end
   end
+
+  assign new_set = boundary && next_valid;
+  assign look_start_ok = cycle < 8'hFB;
+  assign look_req = rx_use && (!rx_cc.echo_valid || synced[rx_src]);
+
+  mzp_fabsched_kept #(
+      .CFG        (CFG),
+      .RAM_ID_BASE(RAM_ID_BASE)
+  ) u_kept (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ram_ctl       (ram_ctl),
+      .ram_err       (ram_err),
+      .init_done     (init_done),
+      .new_set       (new_set),
+      .new_slot      (HIST_W'(period + 1'b1)),
+      .new_valid     (valid_next),
+      .new_base      (next_base),
+      .set_num       (set_num),
+      .set_valid     (set_valid),
+      .set_rate      (set_rate),
+      .base_bound    (base_bound),
+      .start_ok      (look_start_ok),
+      .req_valid     (look_req),
+      .req_src       (rx_src),
+      .req_echo_valid(rx_cc.echo_valid),
+      .req_echo      (rx_cc.echo),
+      .upd_valid     (upd_valid),
+      .upd_src       (upd_src),
+      .upd_high      (upd_high),
+      .upd_base      (upd_base),
+      .raise_pending (raise_pending)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,10 +360,11 @@ module mzp_fabsched_xchg #(
       set_oversub <= 1'b0;
       released_num <= '0;
       released_valid <= 1'b0;
-      sent <= {FAB_HISTORY * NUM_VOQ{UNKNOWN}};
       high <= {NUM_VOQ{UNKNOWN}};
-      sent_base <= {FAB_HISTORY * NUM_VOQ{UNKNOWN}};
       base_bound <= '0;
+      zeroed <= '0;
+      restart <= '0;
+      zero_held <= '0;
       snap_counted <= '0;
       out_silent <= '0;
       synced <= '0;
@@ -398,6 +408,9 @@ module mzp_fabsched_xchg #(
           end
         end
 
+        // Count the boundaries since reset until the first release
+        if (!released_valid && restart != RESTART_LAST) restart <= restart + 1'b1;
+
         // Silence of every input toward this output
         out_silent <= out_silent_next;
         synced <= synced_next;
@@ -410,18 +423,12 @@ module mzp_fabsched_xchg #(
           set_num <= period + 1'b1;
           set_valid <= 1'b1;
           set_oversub <= next_oversub;
-          // A set from before a reset stays unknown until a valid set replaces it, because an echo
-          // of an invalid set names that older set
           for (int v = 0; v < NUM_VOQ; v++) begin
             if (valid_next[v/NUM_CLASSES]) begin
-              sent[new_slot][v] <= next_rate[v];
-              sent_base[new_slot][v] <= next_base[v];
               base_bound[v] <= rate_max(base_bound[v], next_base[v]);
-            end else if (sent[new_slot][v] != UNKNOWN) begin
-              sent[new_slot][v] <= '0;
-              sent_base[new_slot][v] <= '0;
             end
-            high[v] <= snap_counted[v/NUM_CLASSES] ? next_rate[v] : rate_max(high[v], next_rate[v]);
+            high[v] <= (snap_counted[v/NUM_CLASSES] || !released_valid) ? next_rate[v] :
+                rate_max(high[v], next_rate[v]);
           end
           if (release_now) begin
             released_num   <= period + 1'b1;
@@ -441,9 +448,9 @@ module mzp_fabsched_xchg #(
                 base[p*NUM_CLASSES+k] <= next_rate[p*NUM_CLASSES+k];
               end
             end
-          end else if (in_silent[p] < 3'(FAB_FALLBACK_PERIODS)) begin
+          end else if (in_silent[p] < SILENT_W'(FAB_ZERO_PERIODS)) begin
             in_silent[p] <= in_silent[p] + 1'b1;
-            if (in_silent[p] == 3'(FAB_FALLBACK_PERIODS - 1)) begin
+            if (in_silent[p] == SILENT_W'(FAB_FALLBACK_PERIODS - 1)) begin
               fallback[p] <= 1'b1;
               echo_ok[p] <= 1'b0;
               fallback_pulse <= 1'b1;
@@ -451,32 +458,50 @@ module mzp_fabsched_xchg #(
                 applied[p*NUM_CLASSES+k] <= base[p*NUM_CLASSES+k];
               end
             end
+
+            // Drop the rates of an output that has been silent long enough to have been reset
+            if (in_silent[p] == SILENT_W'(FAB_ZERO_PERIODS - 1)) begin
+              for (int k = 0; k < NUM_CLASSES; k++) begin
+                applied[p*NUM_CLASSES+k] <= '0;
+                base[p*NUM_CLASSES+k] <= '0;
+              end
+            end
           end
+        end
+      end
+
+      // A lookup's highest rate and base of one input
+      if (upd_valid) begin
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          high[upd_src*NUM_CLASSES+k] <= upd_high[k];
+          base_bound[upd_src*NUM_CLASSES+k] <= upd_base[k];
         end
       end
 
       // A received cell: the report of its sender as an input, and its rates as an output
       if (rx_use) begin
         out_silent[rx_src] <= '0;
+        if (rx_cc.zero && !released_valid) zeroed[rx_src] <= 1'b1;
         for (int k = 0; k < NUM_CLASSES; k++) begin
           rep_reserved[rx_src*NUM_CLASSES+k] <= rx_cc.reserved[k];
           rep_backlog[rx_src*NUM_CLASSES+k]  <= rx_cc.backlog[k];
         end
-        if (!rx_cc.echo_valid) begin
-          synced[rx_src] <= 1'b1;
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            high[rx_src*NUM_CLASSES+k] <= none_high[k];
-            base_bound[rx_src*NUM_CLASSES+k] <= none_base[k];
-          end
-        end else if (synced[rx_src] && echo_kept) begin
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            high[rx_src*NUM_CLASSES+k] <= echo_high[k];
-            base_bound[rx_src*NUM_CLASSES+k] <= echo_base[k];
-          end
-        end
+        if (!rx_cc.echo_valid) synced[rx_src] <= 1'b1;
 
         in_silent[rx_src] <= '0;
-        if (!rx_cc.rates_valid) begin
+        zero_held[rx_src] <= !rx_cc.released_valid;
+        if (!rx_cc.released_valid) begin
+          // An output that has released nothing since its reset gets zero, with no base to fall
+          // back to, whatever the cell's rates
+          if (!rx_cc.rates_valid && !fallback[rx_src]) fallback_pulse <= 1'b1;
+          fallback[rx_src] <= !rx_cc.rates_valid;
+          echo_ok[rx_src] <= rx_cc.rates_valid;
+          if (rx_cc.rates_valid) echo_num[rx_src] <= rx_cc.set;
+          for (int k = 0; k < NUM_CLASSES; k++) begin
+            applied[rx_src*NUM_CLASSES+k] <= '0;
+            base[rx_src*NUM_CLASSES+k] <= '0;
+          end
+        end else if (!rx_cc.rates_valid) begin
           if (!fallback[rx_src]) fallback_pulse <= 1'b1;
           fallback[rx_src] <= 1'b1;
           echo_ok[rx_src]  <= 1'b0;
@@ -542,6 +567,7 @@ module mzp_fabsched_xchg #(
     tx_cc.released_valid = released_valid;
     tx_cc.echo_valid = echo_ok[send_pick];
     tx_cc.oversub = set_oversub;
+    tx_cc.zero = zero_held[send_pick];
     for (int k = 0; k < NUM_CLASSES; k++) begin
       tx_cc.backlog[k] = own_backlog[send_pick*NUM_CLASSES+k];
       tx_cc.reserved[k] = own_reserved[send_pick*NUM_CLASSES+k];
@@ -593,6 +619,8 @@ module mzp_fabsched_xchg #(
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_count < 2'(RX_DEPTH) || rx_take);
   a_alloc_in_period :
   assert property (@(posedge clk) disable iff (!rst_n) boundary |-> !alloc_busy);
+  a_lookup_in_period :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> !boundary);
   a_no_self_cell :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> ctrl_hdr[5:1] != port_id);
 

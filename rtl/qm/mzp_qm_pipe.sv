@@ -48,6 +48,11 @@ module mzp_qm_pipe
     output mzp_qid_t           drop_qid,
     output logic     [QAW-1:0] drop_q,
 
+    // Arrivals to reserved flows in flight, which may still send a join event: any at A, R and B,
+    // and the joins at C, D and E
+    output logic     [5:0] join_pend,
+    output mzp_qid_t [5:0] join_pend_qid,
+
     // Dequeue response
     output logic         rsp_valid,
     output logic         rsp_line,
@@ -253,16 +258,19 @@ module mzp_qm_pipe
 
   // Pick the newest state for each slot, the latest write last. An unreadable word marks its
   // queue broken unless a newer write replaces it.
-  mzp_qm_erec_t bd_er;
-  mzp_qm_drec_t bd_dr;
-  mzp_qm_be_t   bd_be;
-  logic         bd_be_bad;
-  mzp_qm_erec_t be_er;
-  mzp_qm_drec_t be_dr;
-  mzp_qm_be_t   be_in;
-  logic         be_in_bad;
-  mzp_qm_be_t   be_out;
-  logic         be_out_bad;
+  mzp_qm_erec_t              bd_er;
+  mzp_qm_drec_t              bd_dr;
+  logic                      bd_cd_hit;
+  logic                      bd_far_next_valid;
+  logic         [DESC_W-1:0] bd_far_next_idx;
+  mzp_qm_be_t                bd_be;
+  logic                      bd_be_bad;
+  mzp_qm_erec_t              be_er;
+  mzp_qm_drec_t              be_dr;
+  mzp_qm_be_t                be_in;
+  logic                      be_in_bad;
+  mzp_qm_be_t                be_out;
+  logic                      be_out_bad;
 
   always_comb begin
     bd_er = erec_d_rdata;
@@ -274,7 +282,10 @@ module mzp_qm_pipe
     bd_dr.broken = drec_d_rdata.broken || drec_d_uncorr;
     if (d2_wr && (d2_q == b_d.q)) bd_dr = d2_drec;
     if (d_wr && (d_q == b_d.q)) bd_dr = d_drec;
-    if (cd_fwd && (cd_q == b_d.q)) bd_dr = cd_drec_fwd;
+    bd_far_next_valid = bd_dr.next_valid;
+    bd_far_next_idx = bd_dr.next.idx;
+    bd_cd_hit = cd_fwd && (cd_q == b_d.q);
+    if (bd_cd_hit) bd_dr = cd_drec_fwd;
 
     bd_be = be_out_d_rdata;
     bd_be_bad = be_out_d_uncorr;
@@ -340,7 +351,11 @@ module mzp_qm_pipe
 
   logic bd_nonempty;
   logic bd_link_rd;
+  logic [DESC_W-1:0] bd_link_addr;
   mzp_qm_pkt_t bd_head;
+  mzp_len_t bd_next_len;
+  mzp_nchunk_t bd_next_nch;
+  logic be_flushed;
   mzp_qm_be_t bd_be_new;
   mzp_desc_t desc_rdata;
   logic desc_uncorr;
@@ -387,64 +402,71 @@ module mzp_qm_pipe
       .QAW  (QAW),
       .IFAW (IFAW)
   ) u_deq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .b_d           (b_d),
-      .bd_broken     (bd_broken),
-      .bd_er         (bd_er),
-      .bd_dr         (bd_dr),
-      .bd_be         (bd_be),
-      .bd_nonempty   (bd_nonempty),
-      .bd_link_rd    (bd_link_rd),
-      .bd_head       (bd_head),
-      .bd_be_new     (bd_be_new),
-      .ce_wr         (ce_wr),
-      .ce_q          (ce_q),
-      .ce_erec       (ce_erec),
-      .be_enq        (be_admit),
-      .be_q          (b_e.q),
-      .be_nch        (b_e.desc.nchunks),
-      .be_len        (b_e.desc.len),
-      .cd_fwd        (cd_fwd),
-      .cd_q          (cd_q),
-      .cd_drec_fwd   (cd_drec_fwd),
-      .cd_be_fwd     (cd_be_fwd),
-      .cd_ifc        (cd_ifc),
-      .cd_be_base    (cd_be_base),
-      .cd_voq        (cd_voq),
-      .cd_in_total   (cd_in_total),
-      .cd_out_total  (cd_out_total),
-      .cd_flushed    (cd_flushed),
-      .free_leak     (free_leak),
-      .desc_rdata    (desc_rdata),
-      .desc_uncorr   (desc_uncorr),
-      .link_rdata    (link_rdata),
-      .link_uncorr   (link_uncorr),
-      .d_wr          (d_wr),
-      .d_q           (d_q),
-      .d_drec        (d_drec),
-      .d_be_wr       (d_be_wr),
-      .d_ifc         (d_ifc),
-      .d_be          (d_be),
-      .rsp_valid     (rsp_valid),
-      .rsp_line      (rsp_line),
-      .rsp           (rsp),
-      .d_evt_valid   (d_evt_valid),
-      .d_evt_fab     (d_evt_fab),
-      .d_evt         (d_evt),
-      .dd_rel_drop   (dd_rel_drop),
-      .dd_rel        (dd_rel),
-      .st_deq        (st_deq),
-      .st_deq_empty  (st_deq_empty),
-      .st_pushout    (st_pushout),
-      .st_pushout_len(st_pushout_len),
-      .st_desc_err   (st_desc_err),
-      .st_link_err   (st_link_err),
-      .st_leak_pkts  (st_leak_desc),
-      .st_leak_chunks(st_leak_chunk),
-      .flush_class   (flush_class),
-      .flush_pkts    (flush_pkts),
-      .flush_chunks  (flush_chunks)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .b_d              (b_d),
+      .bd_broken        (bd_broken),
+      .bd_er            (bd_er),
+      .bd_dr            (bd_dr),
+      .bd_cd_hit        (bd_cd_hit),
+      .bd_far_next_valid(bd_far_next_valid),
+      .bd_far_next_idx  (bd_far_next_idx),
+      .bd_be            (bd_be),
+      .bd_nonempty      (bd_nonempty),
+      .bd_link_rd       (bd_link_rd),
+      .bd_link_addr     (bd_link_addr),
+      .bd_head          (bd_head),
+      .bd_next_len      (bd_next_len),
+      .bd_next_nch      (bd_next_nch),
+      .bd_be_new        (bd_be_new),
+      .ce_wr            (ce_wr),
+      .ce_q             (ce_q),
+      .ce_erec          (ce_erec),
+      .be_enq           (be_admit),
+      .be_q             (b_e.q),
+      .be_nch           (b_e.desc.nchunks),
+      .be_len           (b_e.desc.len),
+      .be_flushed       (be_flushed),
+      .cd_fwd           (cd_fwd),
+      .cd_q             (cd_q),
+      .cd_drec_fwd      (cd_drec_fwd),
+      .cd_be_fwd        (cd_be_fwd),
+      .cd_ifc           (cd_ifc),
+      .cd_be_base       (cd_be_base),
+      .cd_voq           (cd_voq),
+      .cd_in_total      (cd_in_total),
+      .cd_out_total     (cd_out_total),
+      .cd_flushed       (cd_flushed),
+      .free_leak        (free_leak),
+      .desc_rdata       (desc_rdata),
+      .desc_uncorr      (desc_uncorr),
+      .link_rdata       (link_rdata),
+      .link_uncorr      (link_uncorr),
+      .d_wr             (d_wr),
+      .d_q              (d_q),
+      .d_drec           (d_drec),
+      .d_be_wr          (d_be_wr),
+      .d_ifc            (d_ifc),
+      .d_be             (d_be),
+      .rsp_valid        (rsp_valid),
+      .rsp_line         (rsp_line),
+      .rsp              (rsp),
+      .d_evt_valid      (d_evt_valid),
+      .d_evt_fab        (d_evt_fab),
+      .d_evt            (d_evt),
+      .dd_rel_drop      (dd_rel_drop),
+      .dd_rel           (dd_rel),
+      .st_deq           (st_deq),
+      .st_deq_empty     (st_deq_empty),
+      .st_pushout       (st_pushout),
+      .st_pushout_len   (st_pushout_len),
+      .st_desc_err      (st_desc_err),
+      .st_link_err      (st_link_err),
+      .st_leak_pkts     (st_leak_desc),
+      .st_leak_chunks   (st_leak_chunk),
+      .flush_class      (flush_class),
+      .flush_pkts       (flush_pkts),
+      .flush_chunks     (flush_chunks)
   );
 
   mzp_qm_enq #(
@@ -469,6 +491,8 @@ module mzp_qm_pipe
       .bd_ifc         (b_d.ifc),
       .bd_nonempty    (bd_nonempty),
       .bd_head        (bd_head),
+      .bd_next_len    (bd_next_len),
+      .bd_next_nch    (bd_next_nch),
       .bd_aclass      (bd_er.aclass),
       .bd_be_new      (bd_be_new),
       .class_now      (class_now),
@@ -489,6 +513,7 @@ module mzp_qm_pipe
       .st_drop_aclass (st_drop_aclass),
       .st_drop_len    (st_drop_len),
       .occ_pkts       (be_occ_pkts),
+      .be_flushed     (be_flushed),
       .ce_wr          (ce_wr),
       .ce_q           (ce_q),
       .ce_erec        (ce_erec),
@@ -507,6 +532,8 @@ module mzp_qm_pipe
       .e_evt_valid    (e_evt_valid),
       .e_evt_fab      (e_evt_fab),
       .e_evt          (e_evt),
+      .join_pend      (join_pend[5:3]),
+      .join_pend_qid  (join_pend_qid[5:3]),
       .ce_voq         (ce_voq),
       .ce_occ_bytes   (ce_occ_bytes),
       .dd_rel_drop    (dd_rel_drop),
@@ -538,6 +565,14 @@ module mzp_qm_pipe
       .backlog_voq  (backlog_voq),
       .backlog_bytes(backlog_bytes)
   );
+
+  // Report arrivals to reserved flows before their outcome is known
+  assign join_pend[0] = a_e.valid && (a_e.op == OP_ENQ) && (a_e.qid.kind == QK_FLOW);
+  assign join_pend[1] = r_e.valid && (r_e.op == OP_ENQ) && (r_e.qid.kind == QK_FLOW);
+  assign join_pend[2] = b_e.valid && (b_e.op == OP_ENQ) && (b_e.qid.kind == QK_FLOW);
+  assign join_pend_qid[0] = a_e.qid;
+  assign join_pend_qid[1] = r_e.qid;
+  assign join_pend_qid[2] = b_e.qid;
 
   // Hand the descriptor over between the free list and the same slot
   assign free_push = bd_nonempty && !(be_admit && !free_head_valid);
@@ -640,7 +675,7 @@ module mzp_qm_pipe
       .desc_rdata     (desc_rdata),
       .desc_uncorr    (desc_uncorr),
       .link_rd        (bd_link_rd),
-      .link_rd_addr   (DAW'(bd_head.idx)),
+      .link_rd_addr   (DAW'(bd_link_addr)),
       .link_wr        (ce_link_wr),
       .link_wr_addr   (ce_link_addr),
       .link_wdata     (ce_link),

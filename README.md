@@ -56,8 +56,9 @@ clock.
   and the processor port's outstanding-packet window.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
   charged in fabric slots and cell padding, the rate exchange by control cells
-  every 256 cycles with one credit kept per destination for them, and the
-  rate allocator, which counts silent inputs at their base rates.
+  every 256 cycles with one credit kept per destination for them, the
+  rate allocator, which counts silent inputs at their base rates, and the
+  restart of the exchange from zero after a port's reset.
 - The control block: register window, table-update queue with barriers to
   every table owner, a statistics engine with 64-bit port counters and the
   units' drop, discard and error counters (with their bytes where the unit
@@ -66,13 +67,17 @@ clock.
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, because the
-line scheduler makes one decision per 8.9 cycles with weighted reserved flows
-against 4.1, the fabric scheduler's exchange tables are still flip-flops, the
-formal proofs cover only the library FIFOs, the picker and the descriptor free
-list, layout has not been run on every unit, and CI takes longer than its aim.
-One ordering failure is not settled: on an earlier build one seed of the
-correctable-error test saw a line queue answer empty while two of its packets
-had not left, which a best-effort push-out may explain.
+line scheduler makes one decision per 7.6 to 10.6 cycles with weighted reserved flows
+against 4.1, the fabric scheduler's report backlogs are flip-flops past the
+array limit at 32 ports, the
+formal proofs cover only the library FIFOs, the picker, the SECDED codec, the
+descriptor free list and, for 18 cycles, chunk ownership in a buffer manager
+channel, layout has not been run on every unit, and CI takes longer than its
+aim.
+The packets that one seed of the correctable-error test lost on an earlier
+build were arrivals that the queue manager discarded, as specified, when all
+4,096 descriptors of the reduced build were queued, which the test's model does
+not predict.
 
 ## Using it
 
@@ -85,11 +90,26 @@ had not left, which a best-effort push-out may explain.
 | `syn/` | Timing constraints and the layout configuration |
 | `tools/` | The commands of the simulator, synthesis, layout and equivalence tools, with their versions |
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, `formal`,
-`coverage` and `mutants`. CI runs it through `.ci/run`. `make model` runs the Murphi
-protocol models, and `make synth` and `make pnr` run synthesis and the
-unit-by-unit layout. Regenerating the packet templates in `dv/tests/cases/`
-needs the Python package scapy.
+The test command is `make ci`, which CI runs through `.ci/run`. It runs lint and
+elaboration of every shipped build, the formal proofs, every registered test
+once, coverage and the mutants, in one pool of jobs sized from the cores that it
+may use (`nproc`). `make regress` runs the same checks with every seed of every
+test in each simulator that the test names, and is run outside CI before a
+release. `make test T="name ..."` runs the named tests on every seed in both
+simulators. `make model` runs the Murphi protocol models, and `make synth` and
+`make pnr` run synthesis and the unit-by-unit layout. Regenerating the packet
+templates in `dv/tests/cases/` needs the Python package scapy.
+
+| Tests | `make ci` | `make regress` |
+|---|---|---|
+| Unit benches (`dv/<unit>/`) | first seed, in Verilator, which gives the line and branch coverage | every seed, in the simulator and Verilator |
+| Unit tests of the control block at the top (`ctrl_top_*`, `ctrl_stats_top`) | first seed, in the simulator | every seed, in the simulator |
+| Top level, reduced build (`tb_top`) | first seed, in Verilator where the test runs there | every seed, in the simulator and Verilator where the test names both |
+| Top level, default build (`tb_top_default`), and the agents' test | first seed, in the simulator | every seed, in the simulator and Verilator where the test names both |
+| Top level at the other sizes (the tops `tb_top_if16`, `_ports4`, `_ports32`, `_flows1k`, `_flows16k`, `_rules64` and `_rules512`) | first seed, in the simulator | every seed, in the simulator |
+
+A test can name another simulator for CI (`NAME_CI_SIMULATOR`). A run that reaches its
+time limit, and a build that fails, fail the check even where the test is a known failure.
 
 ## Measured results
 
@@ -100,9 +120,9 @@ needs the Python package scapy.
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
-| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | largest error 0.75 of that allowance (0.76 in Verilator) | `make test T=linesched_reserved` |
+| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | 1.226 of that allowance on flow 0 (missed), the same as exact SCFQ on the same service | `make test T=linesched_reserved` |
 | The same at the top level, default build | within 0.5% or one packet | 0.931 of that allowance in the simulator; 1.539 in Verilator, whose packets differ and where exact SCFQ on the same arrivals reaches 1.015 (missed) | `make test T=top_sched_reserved` |
-| Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.026% | `make test T=linesched_shaper` |
+| Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.0124%, and within the allowance at 1 Mb/s to 10 Gb/s with 64 to 9,216-byte packets and a burst of one maximum packet | `make test T="linesched_shaper linesched_shaper_exact"` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Rate allocation pass | within the 256-cycle period | 173 cycles at 16 ports, 189 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
@@ -128,8 +148,9 @@ needs the Python package scapy.
 | Reassembly size | in line with its storage | 573,375 cells, 101,217 registers (missed) | `make synth-unit-reasm` |
 | Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 31 killed, 3 proved equivalent, 2 waived of 36 | `make mutants` |
-| Formal proofs of the FIFOs, picker and descriptor free list | every job passes | 6 of 6, bounded at 16 to 20 cycles but one | `make formal` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
+| Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 593 s and 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, all on a loaded machine (8-core aim missed) | `make mutants` |
+| Formal proofs of the FIFOs, picker, codec, descriptor free list and buffer manager channel | every job passes | 8 of 8, bounded at 16 to 20 cycles but two | `make formal` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats and linesched: routed against synthesized netlist register by register in 10 to 17 s, synthesized netlist against RTL after reset in 42 to 595 s | `make pnr-equiv-<unit>` |
 | Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 657 s and 178 s wall (2,038,985 cells, 352,991 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
