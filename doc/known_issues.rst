@@ -129,11 +129,12 @@ Missed targets
        pipelined calendar with the lengths held ahead, is specified in the line scheduler's
        section "Pipelined calendar" and not built.
    * - 80 MHz at the slow corner, margins
-     - Met, with little to spare. The whole block meets 80 MHz by 0.024 ns by the layout
-       estimate of ``make synth`` (2,035,368 cells, 352,991 registers), since the queue
-       manager's descriptor RAM reads through a register. Its latest path runs from the line
-       scheduler's bucket-head macro to its flow-state macro, and the next ones (0.12 to
-       0.19 ns) end in the line scheduler's shaper hold and the queue manager's dequeue stage.
+     - Met, with little to spare. The whole block meets 80 MHz by 0.017 ns by the layout
+       estimate of ``make synth`` (2,038,985 cells, 352,991 registers). Its latest path runs
+       from output segmentation's fabric planner state to its credit count. Synthesis trades
+       spare time for area, so a small margin here says little about any one path. At an
+       earlier run (0.024 ns) the latest path ran from the line scheduler's bucket-head macro to
+       its flow-state macro.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
        Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.13 ns, statistics by 0.19 ns, the
@@ -181,9 +182,26 @@ Missed targets
        within the 25 minutes aimed at on 2 cores. On 8 cores it waits for ``ctrl_stats_top``
        to run twice (unmutated and for M40), the only test that reaches the statistics taps.
    * - Layout of every unit (``make pnr``)
-     - Not run after the units were completed. The reduced layout wrappers of route lookup,
-       the queue manager, resolution and the control block build, but the new units (exact
-       match, general filter, line and fabric schedulers, statistics) have no reduced wrapper.
+     - Every unit has a reduced layout wrapper that synthesizes, but only route lookup, the
+       control block, the buffer manager, statistics and the line scheduler have been laid out,
+       and each of them meets every layout target (see the README). The queue manager stopped
+       at global routing with congestion (``make pnr-qm``): 166,123 overflowing edges, most of
+       them on Metal2 and Metal4, and 12% of the die asking for more than detailed routing can
+       fill, up to 1,187% near (3,629, 4,334) um, while the layers are 24% used on average. Its
+       100 macros sit in the fixed 5 mm by 5 mm die, so the channels between them are the likely
+       cause, and the floorplan has not been changed. Resolution, exact match, output
+       segmentation, the fabric scheduler, the memory port and the general filter were not laid
+       out in this run, because one layout took 15 to 31 minutes on the two cores that the
+       shared machine gave it, one run at a time. At the reduced build the units synthesize to
+       41,001 cells (control) up to 197,667 (general filter), so every wrapper is past 40,000
+       cells. Their further reduction would need configurations smaller than any shipped
+       preset. Reassembly is 636,970 cells even at the reduced build (``make
+       synth-small-reasm``), because its finish and write queues stay in flops whatever the
+       build, and is not laid out.
+   * - Equivalence of the routed netlists (``make pnr-equiv``)
+     - Proved only for the units laid out. Each proof lets an unknown value of the RTL stand
+       for any value of the netlist, because some index reads can pass the end of their array
+       (see the weaknesses below).
 
 Features not built yet
 ----------------------
@@ -269,6 +287,14 @@ Weaknesses
        the side that did not find it stays bad until that side's next slot of the queue, and an
        interface count word stays bad until the reset, so each read of it is counted again by
        the error collector (``top_ram_errors_qstate``).
+   * - Index reads past the end of an array
+     - Synthesis of the layout wrappers (``make synth-small-<unit>``) warns at about 30 places
+       where an index can pass the last entry of an array whose size is not a power of two.
+       Among them are the library FIFO and RAM stores at such depths, route lookup's result
+       tags and pending hits (24 entries), the statistics merge (80 counters), the line
+       scheduler's calendar and reassembly's finish and write queues. The simulator then gives X
+       and the netlist any value, so a fault there would show as X in simulation and act
+       differently on the chip. Whether valid handshakes can reach such an index is not checked.
    * - Reserved-flow dequeues held behind arrivals
      - The queue manager keeps a line dequeue of a reserved flow waiting while an arrival to
        that flow is in its first three cycles or a join event of it has not left the line event

@@ -144,13 +144,36 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
 | Scrub pass of a 65,536-word RAM | stated time | 4,194,309 cycles (52.4 ms) | `make test T=ctrl_scrub_cover` |
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.02 to 0.80 ns | `make synth-unit-<unit>` |
-| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.024 ns (2,035,368 cells) | `make synth` |
+| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.017 ns (2,038,985 cells) | `make synth` |
 | Reassembly size | in line with its storage | 573,375 cells, 101,217 registers (missed) | `make synth-unit-reasm` |
 | Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
 | Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 593 s and 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, all on a loaded machine (8-core aim missed) | `make mutants` |
 | Formal proofs of the FIFOs, picker, codec, descriptor free list and buffer manager channel | every job passes | 8 of 8, bounded at 16 to 20 cycles but two | `make formal` |
-| Layout of resolution at the reduced build, before its multicast table | no violation | +3.71 ns setup, +0.15 ns hold, no router DRC | `make pnr-resolve` |
+| Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats and linesched: routed against synthesized netlist register by register in 10 to 17 s, synthesized netlist against RTL after reset in 42 to 595 s | `make pnr-equiv-<unit>` |
+| Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 657 s and 178 s wall (2,038,985 cells, 352,991 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
+
+### Layout
+
+Each unit is placed and routed alone at 80 MHz, at the slow (1.08 V, 125 C) and fast (1.32 V,
+-40 C) corners, from the unit constraints and the one layout configuration in `syn/`. Every unit is
+past 40,000 cells at the full size, so every run uses the reduced build (`MZP_BUILD_SMALL`: 16
+interfaces, 4 fabric ports, 1,024 flows, 64 rules, 4,096 chunks and descriptors) behind a wrapper
+in `syn/`, except statistics, which takes no build parameters and is laid out at its full size
+(71,933 cells after synthesis). The targets are every net routed, no router DRC violation and no negative setup or
+hold slack at either corner. Cells are the logic cells after layout (buffers and clock tree
+included, fill and tap cells not), and areas are in mm². `make pnr-report` prints these rows from
+the sign-off reports. Units without a row were not laid out (see `doc/known_issues.rst`).
+
+| Unit | Size | Cells | Macros | Cell and macro area in die area, mm² | Setup slack, slow / fast, ns | Hold slack, slow / fast, ns | Measured by |
+|---|---|---|---|---|---|---|---|
+| route | reduced | 60,745 | 39 | 11.01 in 15.96 | +2.35 / +5.16 | +0.33 / +0.11 | `make pnr-route` |
+| ctrl | reduced | 61,838 | 0 | 0.94 in 2.49 | +4.91 / +5.70 | +0.28 / +0.19 | `make pnr-ctrl` |
+| bufmgr | reduced | 63,793 | 8 | 2.67 in 6.28 | +1.72 / +4.36 | +0.29 / +0.19 | `make pnr-bufmgr` |
+| stats | full | 106,459 | 20 | 4.63 in 10.88 | +1.60 / +6.49 | +0.29 / +0.08 | `make pnr-stats` |
+| linesched | reduced | 106,691 | 38 | 4.60 in 11.04 | +0.75 / +4.70 | +0.26 / +0.11 | `make pnr-linesched` |
+
+Every unit laid out had every net routed and no router DRC violation.
 
 See `tools/README.rst` for which tool runs each step.
