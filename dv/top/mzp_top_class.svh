@@ -221,7 +221,6 @@ typedef struct {
 class mzp_top_class extends mzp_top_case;
   localparam real LINE_GBPS = 10.0;
 
-  mzp_class_model cmodel;
   mzp_class_tables tables;
   mzp_class_sb csb;
   class_traffic_flow_t pool[$];
@@ -235,8 +234,7 @@ class mzp_top_class extends mzp_top_case;
 
   function new(mzp_top_env env);
     super.new(env);
-    cmodel = new(env.cfg, env.model);
-    tables = new(env, cmodel);
+    tables = new(env, model);
     csb = new(env);
     next_block = 0;
     mcast_pct = 0;
@@ -303,7 +301,7 @@ class mzp_top_class extends mzp_top_case;
       end
       return action;
     end
-    if (pick < mcast_pct && cmodel.lists.num() > 0) begin
+    if (pick < mcast_pct && model.lists.num() > 0) begin
       action.kind = ACT_MCAST;
       action.arg = 16'(random_group());
     end else if (pick < 40) begin
@@ -327,7 +325,7 @@ class mzp_top_class extends mzp_top_case;
 
   function int unsigned random_group();
     int unsigned groups[$];
-    foreach (cmodel.lists[g]) groups.push_back(g);
+    foreach (model.lists[g]) groups.push_back(g);
     return groups[$urandom_range(groups.size()-1, 0)];
   endfunction
 
@@ -344,8 +342,8 @@ class mzp_top_class extends mzp_top_case;
         else copy.qid = {2'(QK_VOQ), 14'(other_port() * 8 + $urandom_range(7, 0))};
         list.push_back(copy);
       end
-      cmodel.lists[g] = list;
-      cmodel.group_block[g] = next_block++;
+      model.lists[g] = list;
+      model.group_block[g] = next_block++;
     end
   endfunction
 
@@ -373,7 +371,7 @@ class mzp_top_class extends mzp_top_case;
       int unsigned ports[$];
       class_traffic_flow_t flow;
       do flow = new_flow(c % 2, 128); while (!flow.base.info().ports_valid);
-      bucket = cmodel.bucket_of(flow.base);
+      bucket = model.bucket_of(flow.base);
       colliding_ports(flow.base, bucket, chain_lengths[c], ports);
       foreach (ports[i]) begin
         class_traffic_flow_t member;
@@ -381,7 +379,7 @@ class mzp_top_class extends mzp_top_case;
         member = flow;
         member.base = flow.base.copy();
         member.base.put16(member.base.info().hdr_len, ports[i]);
-        if (cmodel.bucket_of(member.base) != bucket) begin
+        if (model.bucket_of(member.base) != bucket) begin
           env.fail($sformatf("source port %0d does not hash to bucket %0d", ports[i], bucket));
           continue;
         end
@@ -391,11 +389,11 @@ class mzp_top_class extends mzp_top_case;
     while (id < count) begin
       class_traffic_flow_t flow;
       flow = new_flow($urandom_range(1, 0), 128);
-      if (cmodel.flow_of_key.exists({flow.egress, cmodel.key_of(flow.base)})) continue;
-      add_table_flow(flow, id++, cmodel.bucket_of(flow.base));
+      if (model.flow_of_key.exists({flow.egress, model.key_of(flow.base)})) continue;
+      add_table_flow(flow, id++, model.bucket_of(flow.base));
     end
-    env.note($sformatf("%0d flows in %0d buckets, longest chain %0d", cmodel.flows.num(),
-                       cmodel.chains.num(), chain_lengths[1]));
+    env.note($sformatf("%0d flows in %0d buckets, longest chain %0d", model.flows.num(),
+                       model.chains.num(), chain_lengths[1]));
   endfunction
 
   // Source ports that put a flow into one bucket. The CRC is affine in the key bits, so the
@@ -445,7 +443,7 @@ class mzp_top_class extends mzp_top_case;
     id = spread_id(index);
     flow.id = id;
     flow.in_table = 1'b1;
-    cmodel.add_flow(id, cmodel.key_of(flow.base), flow.egress, random_action(flow.egress, 1'b0),
+    model.add_flow(id, model.key_of(flow.base), flow.egress, random_action(flow.egress, 1'b0),
                     bucket);
     pool.push_back(flow);
   endfunction
@@ -459,7 +457,7 @@ class mzp_top_class extends mzp_top_case;
       int unsigned width;
       int unsigned kind;
       flow = pool[$urandom_range(pool.size()-1, 0)];
-      key = cmodel.key_of(flow.base);
+      key = model.key_of(flow.base);
       width = key.v6 ? 128 : 32;
       rule.v6 = key.v6;
       tables.prefix_range(key.src_addr, pick_length(width, r), rule.src_lo, rule.src_hi);
@@ -494,7 +492,7 @@ class mzp_top_class extends mzp_top_case;
         default: rule.direction = flow.egress ? DIR_EGRESS : DIR_INGRESS;
       endcase
       rule.action = random_action(flow.egress, !rule.exclusive);
-      cmodel.rules.push_back(rule);
+      model.rules.push_back(rule);
     end
   endfunction
 
@@ -584,7 +582,7 @@ class mzp_top_class extends mzp_top_case;
     class_input_t in;
     mzp_class_expect exp;
     pkt = flow_packet_of(flow, size, in);
-    exp = cmodel.predict(pkt, in);
+    exp = model.predict(pkt, in);
     if (discard_last && exp.copies.size() > 0) exp.copies[$].dest = DEST_DROP;
     foreach (exp.copies[i]) begin
       if (exp.copies[i].kind == QK_VOQ && exp.copies[i].qindex == blocked_voq &&
@@ -642,32 +640,32 @@ class mzp_top_class extends mzp_top_case;
   endtask
 
   task check_class_counters();
-    expect_reg("exact", "LOOKUP_COUNT", cmodel.exact_lookups);
-    expect_reg("exact", "HIT_COUNT", cmodel.exact_hits);
-    expect_reg("exact", "MISS_COUNT", cmodel.exact_misses);
-    expect_reg("exact", "WALK_LIMIT_COUNT", cmodel.walk_limits);
-    expect_reg("exact", "EXCEPTION_COUNT", cmodel.exact_errors);
-    expect_reg("gfilter", "LOOKUP_COUNT", cmodel.gf_lookups);
-    expect_reg("gfilter", "EXCL_HIT_COUNT", cmodel.gf_excl);
-    expect_reg("gfilter", "MON_HIT_COUNT", cmodel.gf_mon);
-    expect_reg("gfilter", "ERROR_COUNT", cmodel.gf_errors);
-    expect_reg("resolve", "VOQ_COUNT", cmodel.counted("voq"));
-    expect_reg("resolve", "BE_COUNT", cmodel.counted("be"));
-    expect_reg("resolve", "QUEUE_ACTION_COUNT", cmodel.counted("queue"));
-    expect_reg("resolve", "PROC_ACTION_COUNT", cmodel.counted("proc"));
-    expect_stat("action drops", mzp_stats_pkg::EVT_RESOLVE_ACTION, cmodel.counted("drop"));
-    expect_reg("resolve", "MCAST_COUNT", cmodel.counted("mcast"));
-    expect_reg("resolve", "MON_COUNT", cmodel.counted("mon"));
+    expect_reg("exact", "LOOKUP_COUNT", model.exact_lookups);
+    expect_reg("exact", "HIT_COUNT", model.exact_hits);
+    expect_reg("exact", "MISS_COUNT", model.exact_misses);
+    expect_reg("exact", "WALK_LIMIT_COUNT", model.walk_limits);
+    expect_reg("exact", "EXCEPTION_COUNT", model.exact_errors);
+    expect_reg("gfilter", "LOOKUP_COUNT", model.gf_lookups);
+    expect_reg("gfilter", "EXCL_HIT_COUNT", model.gf_excl);
+    expect_reg("gfilter", "MON_HIT_COUNT", model.gf_mon);
+    expect_reg("gfilter", "ERROR_COUNT", model.gf_errors);
+    expect_reg("resolve", "VOQ_COUNT", model.counted("voq"));
+    expect_reg("resolve", "BE_COUNT", model.counted("be"));
+    expect_reg("resolve", "QUEUE_ACTION_COUNT", model.counted("queue"));
+    expect_reg("resolve", "PROC_ACTION_COUNT", model.counted("proc"));
+    expect_stat("action drops", mzp_stats_pkg::EVT_RESOLVE_ACTION, model.counted("drop"));
+    expect_reg("resolve", "MCAST_COUNT", model.counted("mcast"));
+    expect_reg("resolve", "MON_COUNT", model.counted("mon"));
     expect_stat("monitor copies left out", mzp_stats_pkg::EVT_RESOLVE_MON_SKIP,
-                cmodel.counted("mon-skip"));
-    expect_reg("resolve", "PROC_EXCEPTION_COUNT", cmodel.counted("proc-exception"));
+                model.counted("mon-skip"));
+    expect_reg("resolve", "PROC_EXCEPTION_COUNT", model.counted("proc-exception"));
     expect_stat("exception drops", mzp_stats_pkg::EVT_RESOLVE_EXCEPTION,
-                cmodel.counted("drop-exception"));
+                model.counted("drop-exception"));
     expect_stat("copy list errors", mzp_stats_pkg::EVT_RESOLVE_LIST_ERR,
-                cmodel.counted("list-error"));
-    expect_reg("resolve", "PROC_NOROUTE_COUNT", cmodel.counted("proc-noroute"));
+                model.counted("list-error"));
+    expect_reg("resolve", "PROC_NOROUTE_COUNT", model.counted("proc-noroute"));
     expect_stat("no-route drops", mzp_stats_pkg::EVT_RESOLVE_NOROUTE,
-                cmodel.counted("drop-noroute"));
+                model.counted("drop-noroute"));
     expect_reg("route", "LOOKUP_COUNT", model.lookups);
     expect_reg("route", "HIT_COUNT", model.hits);
   endtask
@@ -733,7 +731,7 @@ class mzp_top_class extends mzp_top_case;
       in.in_port = pool[i].in_port;
       in.in_if = pool[i].in_if;
       if (pool[i].in_table && !pool[i].egress && full_group.size() < 2 &&
-          cmodel.monitored(cmodel.key_of(pool[i].base), in)) begin
+          model.monitored(model.key_of(pool[i].base), in)) begin
         full_group.push_back(pool[i]);
       end
     end
@@ -768,12 +766,12 @@ class mzp_top_class extends mzp_top_case;
   task set_flow_action(class_traffic_flow_t flow, mzp_action_t action);
     int unsigned bucket;
     int next;
-    bucket = cmodel.bucket_of(flow.base);
-    cmodel.flows[flow.id].action = action;
+    bucket = model.bucket_of(flow.base);
+    model.flows[flow.id].action = action;
     next = -1;
-    foreach (cmodel.chains[bucket][i]) begin
-      if (cmodel.chains[bucket][i] == flow.id && i + 1 < cmodel.chains[bucket].size()) begin
-        next = cmodel.chains[bucket][i+1];
+    foreach (model.chains[bucket][i]) begin
+      if (model.chains[bucket][i] == flow.id && i + 1 < model.chains[bucket].size()) begin
+        next = model.chains[bucket][i+1];
       end
     end
     tables.window_write(TBL_EXACT_ENTRY, flow.id, tables.entry_word(flow.id, next));
@@ -813,8 +811,8 @@ class mzp_top_class extends mzp_top_case;
     blocked_voq = port * 8;
 
     // Group 0 has 16 copies; make its last one the held VOQ
-    cmodel.lists[0][15].qid = {2'(QK_VOQ), 14'(blocked_voq)};
-    tables.write_list(cmodel.group_block[0], cmodel.lists[0]);
+    model.lists[0][15].qid = {2'(QK_VOQ), 14'(blocked_voq)};
+    tables.write_list(model.group_block[0], model.lists[0]);
     table_flows_of(1'b0, ingress);
     plug_flow = ingress[0];
     mc_flow = ingress[1];
@@ -918,18 +916,18 @@ class mzp_top_class extends mzp_top_case;
     finish_traffic("counters");
 
     // Every flow's counters against the model
-    foreach (cmodel.flows[id]) begin
-      if (id != hot.id && cmodel.flow_packets[id] == 0 && $urandom_range(7, 0) != 0) continue;
+    foreach (model.flows[id]) begin
+      if (id != hot.id && model.flow_packets[id] == 0 && $urandom_range(7, 0) != 0) continue;
       tables.window_read(TBL_EXACT_COUNTER, id, word, err);
       env.checks++;
-      if (word[63:0] != cmodel.flow_packets[id] || word[127:64] != cmodel.flow_bytes[id]) begin
+      if (word[63:0] != model.flow_packets[id] || word[127:64] != model.flow_bytes[id]) begin
         env.fail($sformatf("flow %0d counters %0d packets %0d bytes, expected %0d and %0d", id,
-                           word[63:0], word[127:64], cmodel.flow_packets[id],
-                           cmodel.flow_bytes[id]));
+                           word[63:0], word[127:64], model.flow_packets[id],
+                           model.flow_bytes[id]));
       end
     end
     env.note($sformatf("flow %0d counted %0d packets and %0d bytes", hot.id,
-                       cmodel.flow_packets[hot.id], cmodel.flow_bytes[hot.id]));
+                       model.flow_packets[hot.id], model.flow_bytes[hot.id]));
     check_class_counters();
     check_rest();
   endtask
@@ -971,12 +969,12 @@ class mzp_top_class extends mzp_top_case;
     action.kind = ACT_MCAST;
     action.arg = 16'd2;
     set_flow_action(mc_flow, action);
-    bucket = cmodel.bucket_of(victim.base);
+    bucket = model.bucket_of(victim.base);
 
     // Traffic of the untouched flows runs through the injections
     foreach (pool[i]) begin
-      if (cmodel.bucket_of(pool[i].base) == bucket || pool[i].id == mc_flow.id) continue;
-      if (pool[i].in_table && cmodel.flows[pool[i].id].action.kind == ACT_MCAST) continue;
+      if (model.bucket_of(pool[i].base) == bucket || pool[i].id == mc_flow.id) continue;
+      if (pool[i].in_table && model.flows[pool[i].id].action.kind == ACT_MCAST) continue;
       others.push_back(pool[i]);
     end
     for (int i = 0; i < 1200; i++) void'(send_flow(others[$urandom_range(others.size()-1, 0)],
@@ -984,13 +982,13 @@ class mzp_top_class extends mzp_top_case;
     wait_cycles(2000);
     env.note($sformatf("injecting into flow entry %0d and the list block of group 2", victim.id));
     inject(RAMID_EXACT_BASE + 1 + victim.id % 4, victim.id / 4);
-    inject(RAMID_RESOLVE_BASE + 3, cmodel.group_block[2]);
-    cmodel.bad_entry[victim.id] = 1'b1;
-    cmodel.bad_block[cmodel.group_block[2]] = 1'b1;
+    inject(RAMID_RESOLVE_BASE + 3, model.group_block[2]);
+    model.bad_entry[victim.id] = 1'b1;
+    model.bad_block[model.group_block[2]] = 1'b1;
     wait_cycles(50);
     for (int i = 0; i < 40; i++) begin
       foreach (pool[j]) begin
-        if (pool[j].in_table && cmodel.bucket_of(pool[j].base) == bucket) begin
+        if (pool[j].in_table && model.bucket_of(pool[j].base) == bucket) begin
           void'(send_flow(pool[j], random_size(sizes)));
         end
       end
@@ -1001,10 +999,10 @@ class mzp_top_class extends mzp_top_case;
     expect_uncorrectable(RAMID_RESOLVE_BASE + 3, "the copy lists");
 
     // Rewrite both words, then the same flows go through again
-    set_flow_action(victim, cmodel.flows[victim.id].action);
-    tables.write_list(cmodel.group_block[2], cmodel.lists[2]);
-    cmodel.bad_entry.delete();
-    cmodel.bad_block.delete();
+    set_flow_action(victim, model.flows[victim.id].action);
+    tables.write_list(model.group_block[2], model.lists[2]);
+    model.bad_entry.delete();
+    model.bad_block.delete();
     for (int i = 0; i < 20; i++) begin
       void'(send_flow(victim, random_size(sizes)));
       void'(send_flow(mc_flow, random_size(sizes)));
@@ -1014,7 +1012,7 @@ class mzp_top_class extends mzp_top_case;
     // The exclusive mask of the active bank fails every lookup until a swap
     env.note($sformatf("injecting into the exclusive mask of bank %0d", tables.active_bank));
     inject(RAMID_GFILTER_BASE + 5, (2 << 12) | tables.active_bank);
-    cmodel.bad_filter_all = 1'b1;
+    model.bad_filter_all = 1'b1;
     wait_cycles(50);
     for (int i = 0; i < 100; i++) begin
       void'(send_flow(ingress[$urandom_range(ingress.size()-1, 0)], 129));
@@ -1023,7 +1021,7 @@ class mzp_top_class extends mzp_top_case;
     finish_traffic("filter mask error");
     expect_uncorrectable(RAMID_GFILTER_BASE + 5, "the filter's action and mask memories");
     tables.load_filter();
-    cmodel.bad_filter_all = 1'b0;
+    model.bad_filter_all = 1'b0;
     traffic(300, sizes);
     finish_traffic("after the swap");
     check_class_counters();
@@ -1058,7 +1056,7 @@ class mzp_top_class extends mzp_top_case;
       in.src = pool[i].egress ? SRC_FABRIC : SRC_LINE;
       in.in_port = pool[i].in_port;
       in.in_if = pool[i].in_if;
-      if (cmodel.monitored(cmodel.key_of(pool[i].base), in)) watched[pool[i].egress].push_back(pool[i]);
+      if (model.monitored(model.key_of(pool[i].base), in)) watched[pool[i].egress].push_back(pool[i]);
       else plain[pool[i].egress].push_back(pool[i]);
     end
     env.note($sformatf("monitored IPv4 flows: %0d ingress, %0d egress", watched[0].size(),
@@ -1184,8 +1182,8 @@ class mzp_top_class extends mzp_top_case;
     end else begin
       int unsigned candidates[$];
       foreach (pool[i]) begin
-        if (kind == 3 && pool[i].in_table && cmodel.flows[pool[i].id].action.kind == ACT_MCAST &&
-            cmodel.lists.exists(cmodel.flows[pool[i].id].action.arg)) begin
+        if (kind == 3 && pool[i].in_table && model.flows[pool[i].id].action.kind == ACT_MCAST &&
+            model.lists.exists(model.flows[pool[i].id].action.arg)) begin
           candidates.push_back(i);
         end
       end
@@ -1201,21 +1199,21 @@ class mzp_top_class extends mzp_top_case;
       class_input_t in;
       packets.push_back(flow_packet_of(burst_flows[i], random_size(sizes), in));
       inputs.push_back(in);
-      old_answer.push_back(cmodel.predict(packets[i], inputs[i]));
+      old_answer.push_back(model.predict(packets[i], inputs[i]));
     end
 
     // Change the model, and write every word but the one that switches
-    bucket = cmodel.bucket_of(focus.base);
+    bucket = model.bucket_of(focus.base);
     case (kind)
       0: begin
         int unsigned id;
         int next;
         id = free_ids.pop_front();
-        next = (cmodel.chains.exists(bucket) && cmodel.chains[bucket].size() > 0) ?
-            cmodel.chains[bucket][0] : -1;
-        cmodel.add_flow(id, cmodel.key_of(focus.base), focus.egress,
+        next = (model.chains.exists(bucket) && model.chains[bucket].size() > 0) ?
+            model.chains[bucket][0] : -1;
+        model.add_flow(id, model.key_of(focus.base), focus.egress,
                         random_action(focus.egress, 1'b0), bucket);
-        cmodel.move_to_head(id, bucket);
+        model.move_to_head(id, bucket);
         tables.window_write(TBL_EXACT_COUNTER, id, '0);
         tables.window_write(TBL_EXACT_ENTRY, id, tables.entry_word(id, next));
         foreach (pool[i]) if (pool[i].base == focus.base) begin
@@ -1232,19 +1230,19 @@ class mzp_top_class extends mzp_top_case;
         int unsigned id;
         id = focus.id;
         position = 0;
-        foreach (cmodel.chains[bucket][i]) if (cmodel.chains[bucket][i] == id) position = i;
-        cmodel.remove_flow(id, bucket);
+        foreach (model.chains[bucket][i]) if (model.chains[bucket][i] == id) position = i;
+        model.remove_flow(id, bucket);
         if (position == 0) begin
           switch_id = TBL_EXACT_BUCKET;
           switch_addr = bucket;
           switch_word = tables.bucket_word(bucket);
         end else begin
           int unsigned prev;
-          prev = cmodel.chains[bucket][position-1];
+          prev = model.chains[bucket][position-1];
           switch_id = TBL_EXACT_ENTRY;
           switch_addr = prev;
-          switch_word = tables.entry_word(prev, (position < cmodel.chains[bucket].size()) ?
-                                          cmodel.chains[bucket][position] : -1);
+          switch_word = tables.entry_word(prev, (position < model.chains[bucket].size()) ?
+                                          model.chains[bucket][position] : -1);
         end
         foreach (pool[i]) if (pool[i].base == focus.base) pool[i].in_table = 1'b0;
         released_id = id;
@@ -1254,9 +1252,9 @@ class mzp_top_class extends mzp_top_case;
       2: begin
         for (int i = 0; i < 8; i++) begin
           int unsigned r;
-          r = $urandom_range(cmodel.rules.size() - 1, 0);
-          if (i < 2) cmodel.rules[r].exclusive = !cmodel.rules[r].exclusive;
-          cmodel.rules[r].action = random_action(focus.egress, !cmodel.rules[r].exclusive);
+          r = $urandom_range(model.rules.size() - 1, 0);
+          if (i < 2) model.rules[r].exclusive = !model.rules[r].exclusive;
+          model.rules[r].action = random_action(focus.egress, !model.rules[r].exclusive);
         end
         tables.load_filter(1'b0);
         switch_id = TBL_GFILTER_SWAP;
@@ -1268,9 +1266,9 @@ class mzp_top_class extends mzp_top_case;
         int unsigned group;
         int unsigned block;
         mzp_mc_copy_t list[$];
-        group = (focus.in_table && cmodel.flows[focus.id].action.kind == ACT_MCAST &&
-                 cmodel.lists.exists(cmodel.flows[focus.id].action.arg)) ?
-            cmodel.flows[focus.id].action.arg : random_group();
+        group = (focus.in_table && model.flows[focus.id].action.kind == ACT_MCAST &&
+                 model.lists.exists(model.flows[focus.id].action.arg)) ?
+            model.flows[focus.id].action.arg : random_group();
         block = free_blocks.pop_front();
         for (int k = 0; k < $urandom_range(16, 1); k++) begin
           mzp_mc_copy_t copy;
@@ -1278,9 +1276,9 @@ class mzp_top_class extends mzp_top_case;
           copy.qid = {2'(QK_VOQ), 14'(other_port() * 8 + $urandom_range(7, 0))};
           list.push_back(copy);
         end
-        released_block = cmodel.group_block[group];
-        cmodel.lists[group] = list;
-        cmodel.group_block[group] = block;
+        released_block = model.group_block[group];
+        model.lists[group] = list;
+        model.group_block[group] = block;
         tables.write_list(block, list);
         switch_id = TBL_MC_GROUPS;
         switch_addr = group;
@@ -1295,7 +1293,7 @@ class mzp_top_class extends mzp_top_case;
     changed = 0;
     foreach (packets[i]) begin
       mzp_class_expect exp;
-      exp = cmodel.predict(packets[i], inputs[i]);
+      exp = model.predict(packets[i], inputs[i]);
       if (signature(exp) != signature(old_answer[i])) begin
         exp.alternative = old_answer[i].copies;
         exp.alternative_outcome = old_answer[i].outcome;

@@ -15,7 +15,7 @@ typedef logic [511:0] table_word_t;
 
 class mzp_class_tables;
   mzp_top_env env;
-  mzp_class_model model;
+  mzp_top_model model;
   int unsigned rules;
 
   // Data registers as last written, so that a write sends only those that changed
@@ -32,7 +32,7 @@ class mzp_class_tables;
   // Range field boundaries of the active rule set, for error targeting
   logic [128:0] bounds[4][$];
 
-  function new(mzp_top_env env, mzp_class_model model);
+  function new(mzp_top_env env, mzp_top_model model);
     this.env = env;
     this.model = model;
     rules = env.cfg.num_rules;

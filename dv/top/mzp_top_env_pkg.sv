@@ -18,7 +18,6 @@ package mzp_top_env_pkg;
   `include "mzp_top_errors.svh"
   `include "mzp_top_review.svh"
   `include "mzp_top_default.svh"
-  `include "mzp_top_class_model.svh"
   `include "mzp_top_class_tables.svh"
   `include "mzp_top_class.svh"
   `include "mzp_top_ram_errors.svh"

@@ -176,7 +176,7 @@ endclass
 // Shared stimulus and checks of the error and review tests
 class mzp_top_case;
   mzp_top_env env;
-  mzp_ref_model model;
+  mzp_top_model model;
   mzp_top_sb sb;
   mzp_packet originals[int unsigned];
   mzp_ih_t original_ih[int unsigned];

@@ -671,7 +671,7 @@ class mzp_top_sched extends mzp_top_case;
     env.watchdog = env.cycle + 1000000;
     proc_queue   = $urandom_range(env.cfg.num_proc_queues - 1, 1);
     proc_taken   = env.proc_adapter.credits_due.size();
-    window_model = new(WINDOW_SIZE);
+    window_model = env.model.proc_window(proc_queue, WINDOW_SIZE);
     env.write(LINESCHED_BASE + 32'h800 + 4 * proc_queue, WINDOW_SIZE);
     env.note($sformatf(
              "processor queue %0d with a window of %0d, %0d packets queued",
@@ -764,8 +764,8 @@ class mzp_top_sched extends mzp_top_case;
 
     prepare(48, 10.0);
     env.watchdog = env.cycle + 2000000;
-    scfq = new();
     target_if = any_if();
+    scfq = env.model.line_scheduler(target_if);
     for (int f = 0; f < FLOWS; f++) begin
       do flows[f] = $urandom_range(env.cfg.num_flows - 1, 0); while (flow_taken.exists(flows[f]));
       flow_taken[flows[f]] = 1'b1;

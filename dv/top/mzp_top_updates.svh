@@ -6,7 +6,6 @@ class mzp_top_updates extends mzp_top_case;
   localparam int unsigned WALKS_WANTED = 8;
 
   mzp_top_class cls;
-  mzp_class_model cmodel;
   mzp_update_sb usb;
   mzp_route_trie trie;
 
@@ -36,7 +35,6 @@ class mzp_top_updates extends mzp_top_case;
   function new(mzp_top_env env);
     super.new(env);
     cls = new(env);
-    cmodel = cls.cmodel;
     usb = new(env);
     hot_pct = 50;
     sizes = '{64, 65, 129, 300, 576, 1500};
@@ -138,7 +136,7 @@ class mzp_top_updates extends mzp_top_case;
     mzp_packet pkt;
     class_input_t in;
     pkt = cls.flow_packet_of(flow, sizes[$urandom_range(sizes.size()-1, 0)], in);
-    usb.add(pkt, in, cmodel.predict(pkt, in));
+    usb.add(pkt, in, model.predict(pkt, in));
     cls.offer(flow, pkt);
     if (flow.egress) fabric_sent++;
     else line_sent++;
@@ -150,7 +148,7 @@ class mzp_top_updates extends mzp_top_case;
     usb.open_version(env.cycle);
     usb.open_ids(ids);
     foreach (ids[i])
-    usb.revise(ids[i], cmodel.predict(usb.entries[ids[i]].pkt, usb.entries[ids[i]].in));
+    usb.revise(ids[i], model.predict(usb.entries[ids[i]].pkt, usb.entries[ids[i]].in));
   endfunction
 
   // Update queue
@@ -806,10 +804,10 @@ class mzp_top_updates extends mzp_top_case;
     focus = cls.pool[f];
     id = free_ids.pop_front();
     if (freed_ids.exists(id)) reused_ids++;
-    bucket = cmodel.bucket_of(focus.base);
-    next = (cmodel.chains.exists(bucket) && cmodel.chains[bucket].size() > 0) ?
-        cmodel.chains[bucket][0] : -1;
-    key = cmodel.key_of(focus.base);
+    bucket = model.bucket_of(focus.base);
+    next = (model.chains.exists(bucket) && model.chains[bucket].size() > 0) ?
+        model.chains[bucket][0] : -1;
+    key = model.key_of(focus.base);
     action = cls.random_action(focus.egress, 1'b0);
     what = $sformatf(
         "insert of flow %0d at the head of bucket %0d%s",
@@ -827,8 +825,8 @@ class mzp_top_updates extends mzp_top_case;
     hot.push_back(focus);
     wait_cycles($urandom_range(600, 200));
     settling = 1'b1;
-    cmodel.add_flow(id, key, focus.egress, action, bucket);
-    cmodel.move_to_head(id, bucket);
+    model.add_flow(id, key, focus.egress, action, bucket);
+    model.move_to_head(id, bucket);
     cls.pool[f].in_table = 1'b1;
     cls.pool[f].id = id;
     class_switch(command_of(TBL_EXACT_BUCKET, bucket, cls.tables.bucket_word(bucket)), what);
@@ -844,9 +842,9 @@ class mzp_top_updates extends mzp_top_case;
     f = pick_pool(1'b1);
     focus = cls.pool[f];
     id = focus.id;
-    bucket = cmodel.bucket_of(focus.base);
+    bucket = model.bucket_of(focus.base);
     position = 0;
-    foreach (cmodel.chains[bucket][i]) if (cmodel.chains[bucket][i] == id) position = i;
+    foreach (model.chains[bucket][i]) if (model.chains[bucket][i] == id) position = i;
     what = $sformatf("delete of flow %0d at position %0d of bucket %0d", id, position + 1, bucket);
     hot.delete();
     hot.push_back(focus);
@@ -854,18 +852,18 @@ class mzp_top_updates extends mzp_top_case;
 
     // One write unlinks it: the bucket word or the entry ahead of it
     settling = 1'b1;
-    cmodel.remove_flow(id, bucket);
+    model.remove_flow(id, bucket);
     if (position == 0) begin
       command = command_of(TBL_EXACT_BUCKET, bucket, cls.tables.bucket_word(bucket));
     end else begin
       int unsigned prev;
-      prev = cmodel.chains[bucket][position-1];
+      prev = model.chains[bucket][position-1];
       command = command_of(
           TBL_EXACT_ENTRY,
           prev,
           cls.tables.entry_word(
               prev,
-              (position < cmodel.chains[bucket].size()) ? int'(cmodel.chains[bucket][position]) : -1)
+              (position < model.chains[bucket].size()) ? int'(model.chains[bucket][position]) : -1)
       );
     end
     cls.pool[f].in_table = 1'b0;
@@ -880,17 +878,17 @@ class mzp_top_updates extends mzp_top_case;
     int unsigned shadow;
     int unsigned count;
     logic [31:0] bank;
-    old_rules = cmodel.rules;
-    new_rules = cmodel.rules;
+    old_rules = model.rules;
+    new_rules = model.rules;
     for (int i = 0; i < 8; i++) begin
       int unsigned r;
       r = $urandom_range(new_rules.size() - 1, 0);
       if (i < 2) new_rules[r].exclusive = !new_rules[r].exclusive;
       new_rules[r].action = cls.random_action($urandom_range(1, 0), !new_rules[r].exclusive);
     end
-    cmodel.rules = new_rules;
+    model.rules = new_rules;
     cls.tables.build_filter(image);
-    cmodel.rules = old_rules;
+    model.rules = old_rules;
 
     // The shadow bank's changed words through the queue, then the swap
     shadow = 1 - cls.tables.active_bank;
@@ -919,7 +917,7 @@ class mzp_top_updates extends mzp_top_case;
     hot.delete();
     wait_cycles($urandom_range(600, 200));
     settling = 1'b1;
-    cmodel.rules = new_rules;
+    model.rules = new_rules;
     class_switch(command_of(TBL_GFILTER_SWAP, 0, '0), what);
     cls.tables.filter_image[shadow] = image;
     cls.tables.active_bank = shadow;
@@ -937,14 +935,14 @@ class mzp_top_updates extends mzp_top_case;
     table_word_t word;
     int unsigned copies;
     foreach (cls.pool[i]) begin
-      if (cls.pool[i].in_table && cmodel.flows[cls.pool[i].id].action.kind == ACT_MCAST &&
-          cmodel.lists.exists(
-              cmodel.flows[cls.pool[i].id].action.arg
+      if (cls.pool[i].in_table && model.flows[cls.pool[i].id].action.kind == ACT_MCAST &&
+          model.lists.exists(
+              model.flows[cls.pool[i].id].action.arg
           ))
         users.push_back(i);
     end
     if (users.size() > 0) begin
-      group = cmodel.flows[cls.pool[users[$urandom_range(users.size()-1, 0)]].id].action.arg;
+      group = model.flows[cls.pool[users[$urandom_range(users.size()-1, 0)]].id].action.arg;
     end else group = cls.random_group();
     block = free_blocks.pop_front();
     if (freed_blocks.exists(block)) reused_blocks++;
@@ -972,16 +970,16 @@ class mzp_top_updates extends mzp_top_case;
     queue_write(command_of(TBL_MC_LISTS, block, word));
     hot.delete();
     foreach (cls.pool[i]) begin
-      if (cls.pool[i].in_table && cmodel.flows[cls.pool[i].id].action.kind == ACT_MCAST &&
-          cmodel.flows[cls.pool[i].id].action.arg == group && !cls.pool[i].egress) begin
+      if (cls.pool[i].in_table && model.flows[cls.pool[i].id].action.kind == ACT_MCAST &&
+          model.flows[cls.pool[i].id].action.arg == group && !cls.pool[i].egress) begin
         hot.push_back(cls.pool[i]);
       end
     end
     wait_cycles($urandom_range(600, 200));
     settling = 1'b1;
-    released_block = cmodel.group_block[group];
-    cmodel.lists[group] = list;
-    cmodel.group_block[group] = block;
+    released_block = model.group_block[group];
+    model.lists[group] = list;
+    model.group_block[group] = block;
     word = '0;
     word[15:0] = 16'(block);
     word[20:16] = 5'(copies);
