@@ -319,8 +319,6 @@ class mzp_top_model;
   bit noroute_to_proc;
   bit exception_to_proc;
   int unsigned port_id;
-  int unsigned drops[string];
-  int unsigned enqueues[string];
 
   // Route table words with injected errors, keyed as the builder keys its reads
   mzp_route_builder builder;
@@ -476,9 +474,16 @@ class mzp_top_model;
     return "";
   endfunction
 
+  // Drops by the resolution stage carry its own counter names, the others the reason
+  function string drop_name(string reason);
+    case (reason)
+      "noroute", "route", "exception": return {"drop-", reason};
+      default: return reason;
+    endcase
+  endfunction
+
   function void count_drop(string reason);
-    if (!drops.exists(reason)) drops[reason] = 0;
-    drops[reason]++;
+    count(drop_name(reason));
     case (reason)
       "abort": cg_top_model_drop.sample(0);
       "over-length": cg_top_model_drop.sample(1);
@@ -497,8 +502,7 @@ class mzp_top_model;
   endfunction
 
   function void count_enqueue(string kind);
-    if (!enqueues.exists(kind)) enqueues[kind] = 0;
-    enqueues[kind]++;
+    count(kind);
     case (kind)
       "voq": cg_top_model_enqueue.sample(0);
       "be": cg_top_model_enqueue.sample(1);
@@ -512,11 +516,11 @@ class mzp_top_model;
   endfunction
 
   function int unsigned dropped(string reason);
-    return drops.exists(reason) ? drops[reason] : 0;
+    return counted(drop_name(reason));
   endfunction
 
   function int unsigned enqueued(string kind);
-    return enqueues.exists(kind) ? enqueues[kind] : 0;
+    return counted(kind);
   endfunction
 
   // Flow of a packet at one output, from one input: order holds only inside it
@@ -551,75 +555,48 @@ class mzp_top_model;
   // A datagram that arrived on line interface in_if, or from the processor as ingress
   function mzp_expect predict_ingress(mzp_packet pkt, mzp_src_e src, int unsigned ih_out_port = 0,
                                       int unsigned ih_out_if = 0);
+    class_input_t in;
+    in.egress = 1'b0;
+    in.src = src;
+    in.in_port = 0;
+    in.in_if = pkt.in_if;
+    in.ih_out_port = ih_out_port;
+    in.ih_out_if = ih_out_if;
+    in.ih_cls = 0;
+    in.origin = (src == SRC_LINE) ? $sformatf("if%0d", pkt.in_if) : "processor";
+    return departure(predict(pkt, in), in);
+  endfunction
+
+  // The single departure of a packet that leaves as one copy at most, for the unicast scoreboard
+  function mzp_expect departure(mzp_class_expect answer, class_input_t in);
     mzp_expect exp;
-    logic [34:0] result;
-    mzp_route_result_t route;
-    ip_info_t ip;
-    int unsigned cls;
-    int unsigned out_port;
-    int unsigned out_if;
-    bit failed;
-    bit hit;
-    string origin;
-    origin = (src == SRC_LINE) ? $sformatf("if%0d", pkt.in_if) : "processor";
+    mzp_class_copy copy;
+    mzp_cmd_e cmd;
     exp = new();
-    exp.pkt = pkt;
-    exp.check_ih = 1'b1;
-    exp.reason = check(pkt);
-    if (exp.reason != "") begin
+    exp.pkt = answer.pkt;
+    exp.check_ih = !in.egress;
+    case (answer.outcome)
+      "voq", "be": exp.reason = "";
+      "proc-route", "drop-route": exp.reason = "route";
+      default: exp.reason = answer.outcome;
+    endcase
+    if (answer.copies.size() > 1) begin
+      $fatal(1, "%s leaves as %0d copies where the unicast scoreboard takes one",
+             answer.pkt.describe(), answer.copies.size());
+    end
+    if (answer.copies.size() == 0) begin
       exp.dest = DEST_DROP;
-      count_drop(exp.reason);
       return exp;
     end
-
-    // Look up, then take port, interface and class from the route when it hit
-    ip = pkt.info();
-    lookups++;
-    failed = lookup_fails(ip.dst, ip.version == 6);
-    hit = !failed && lookup(ip.dst, ip.version == 6, result);
-    route = hit ? mzp_route_result_t'(result) : '0;
-    cls = (hit && route.cls_valid) ? int'(route.cls) : class_map[ip.dscp];
-    out_port = hit ? int'(route.out_port) : ih_out_port;
-    out_if = hit ? int'(route.out_if) : ih_out_if;
-    if (failed) begin
-      exceptions++;
-      exp.reason = "exception";
-      exp.dest   = exception_to_proc ? DEST_PROC : DEST_DROP;
-    end else if (!hit) begin
-      misses++;
-      exp.reason = "noroute";
-      exp.dest   = noroute_to_proc ? DEST_PROC : DEST_DROP;
-    end else begin
-      hits++;
-      case (route.action)
-        RT_FORWARD: begin
-          exp.dest = DEST_FABRIC;
-          exp.port = route.out_port;
-          exp.ih = rebuilt_ih(pkt, src, CMD_EGRESS, pkt.in_if, out_port, out_if, cls, QK_VOQ,
-                              out_port * 8 + cls);
-          exp.flow = flow_of(pkt, $sformatf("fabric%0d.%0d", route.out_port, cls), origin);
-          count_enqueue("voq");
-          return exp;
-        end
-        RT_PROC: begin
-          exp.reason = "route";
-          exp.dest   = DEST_PROC;
-        end
-        default: begin
-          exp.reason = "route";
-          exp.dest   = DEST_DROP;
-        end
-      endcase
-    end
-    if (exp.dest == DEST_PROC) begin
-      exp.port = 0;
-      exp.ih = rebuilt_ih(pkt, src, CMD_INGRESS, pkt.in_if, out_port, out_if, cls, QK_PROC, 0);
-      exp.ih.flags.exc = failed;
-      exp.flow = flow_of(pkt, "proc0", origin);
-      count_enqueue({"proc-", exp.reason});
-    end else begin
-      count_drop(exp.reason);
-    end
+    copy = answer.copies[0];
+    exp.dest = copy.dest;
+    exp.port = copy.port;
+    exp.flow = copy.order;
+    cmd = (copy.kind == QK_VOQ || in.egress) ? CMD_EGRESS : CMD_INGRESS;
+    exp.ih = rebuilt_ih(answer.pkt, in.src, cmd, in.in_if, copy.out_port, copy.out_if, copy.cls,
+                        copy.kind, copy.qindex);
+    exp.ih.flags = copy.flags;
+    exp.ih.flow_id = FLOW_W'(copy.flow_id);
     return exp;
   endfunction
 
@@ -685,23 +662,26 @@ class mzp_top_model;
     endcase
   endfunction
 
-  // A packet that arrived from the fabric for line interface out_if
+  // A packet that arrived from the fabric, or from the processor as egress, for line interface
+  // out_if. The origin names the fabric input and class that it came by.
   function mzp_expect predict_egress(mzp_packet pkt, int unsigned out_if, bit cell_error,
                                      string origin = "fabric");
-    mzp_expect exp;
-    exp = new();
-    exp.pkt = pkt;
-    exp.reason = cell_error ? "fabric" : check(pkt);
-    if (exp.reason != "") begin
-      exp.dest = DEST_DROP;
-      count_drop(exp.reason);
-      return exp;
+    class_input_t in;
+    int unsigned src_port;
+    int unsigned src_cls;
+    in.egress = 1'b1;
+    in.src = (origin == "processor") ? SRC_PROC : SRC_FABRIC;
+    in.in_port = 0;
+    in.in_if = 0;
+    in.ih_out_port = port_id;
+    in.ih_out_if = out_if;
+    in.ih_cls = 0;
+    in.origin = origin;
+    if ($sscanf(origin, "fabric%d.%d", src_port, src_cls) == 2) begin
+      in.in_port = src_port;
+      in.ih_cls = src_cls;
     end
-    exp.dest = DEST_LINE;
-    exp.port = out_if;
-    exp.flow = flow_of(pkt, $sformatf("line%0d.%0d", out_if, pkt.flow_hash() % 4), origin);
-    count_enqueue("be");
-    return exp;
+    return departure(predict(pkt, in, cell_error), in);
   endfunction
 
   function void clear_counts();
@@ -914,12 +894,18 @@ class mzp_top_model;
         copy.dest = DEST_DROP;
       end
     endcase
-    copy.order = $sformatf("%0d.%0d from %s:%s", kind, index, in.origin, pkt.key_string());
+    case (kind)
+      QK_VOQ: copy.order = flow_of(pkt, $sformatf("fabric%0d.%0d", index / 8, index % 8), in.origin);
+      QK_BE: copy.order = flow_of(pkt, $sformatf("line%0d.%0d", index / 4, index % 4), in.origin);
+      QK_PROC: copy.order = flow_of(pkt, $sformatf("proc%0d", index), in.origin);
+      default: copy.order = flow_of(pkt, $sformatf("queue%0d.%0d", kind, index), in.origin);
+    endcase
     return copy;
   endfunction
 
-  // Every copy of one classified packet, and the counters it moves
-  function mzp_class_expect predict(mzp_packet pkt, class_input_t in);
+  // Every copy of one packet and the counters it moves: reassembly checks, the three lookups,
+  // resolution, the multicast list and the monitor copy
+  function mzp_class_expect predict(mzp_packet pkt, class_input_t in, bit cell_error = 1'b0);
     mzp_class_expect exp;
     mzp_flow_key_t key;
     mzp_action_t action;
@@ -928,6 +914,7 @@ class mzp_top_model;
     logic [34:0] result;
     ip_info_t ip;
     bit route_hit;
+    bit route_failed;
     bit exact_hit;
     bit exact_err;
     bit filter_err;
@@ -942,16 +929,24 @@ class mzp_top_model;
     int unsigned group;
     exp = new();
     exp.pkt = pkt;
+    exp.outcome = cell_error ? "fabric" : check(pkt);
+    if (exp.outcome != "") begin
+      count_drop(exp.outcome);
+      return exp;
+    end
     key = key_of(pkt);
     ip = pkt.info();
 
     // Answers of the three engines
     route_hit = 1'b0;
+    route_failed = 1'b0;
     route = '0;
     if (!in.egress) begin
       lookups++;
-      route_hit = lookup(ip.dst, ip.version == 6, result);
-      if (route_hit) begin
+      route_failed = lookup_fails(ip.dst, ip.version == 6);
+      route_hit = !route_failed && lookup(ip.dst, ip.version == 6, result);
+      if (route_failed) exceptions++;
+      else if (route_hit) begin
         hits++;
         route = mzp_route_result_t'(result);
       end else misses++;
@@ -975,7 +970,7 @@ class mzp_top_model;
       have_action = 1'b1;
     end
     if (!exact_hit) flow_id = 0;
-    exception = exact_err || filter_err;
+    exception = route_failed || exact_err || filter_err;
     group = action.arg[MCG_W-1:0];
     if (!exception && have_action && action.kind == ACT_MCAST) begin
       if (group >= cfg.num_mc_groups) exception = 1'b1;
@@ -992,10 +987,10 @@ class mzp_top_model;
         mzp_class_copy copy;
         copy = queue_copy(pkt, QK_PROC, 0, in.ih_out_port, in.ih_out_if, cls, 0, in);
         copy.flags.exc = 1'b1;
-        copy.check_cls = 1'b0;
+        copy.check_cls = route_failed;
         exp.copies.push_back(copy);
-        count("proc-exception");
-      end else count("drop-exception");
+        count_enqueue("proc-exception");
+      end else count_drop("exception");
       return exp;
     end
     if (have_action && action.cls_valid) cls = action.cls;
@@ -1006,25 +1001,25 @@ class mzp_top_model;
         exp.outcome = "be";
         exp.copies.push_back(queue_copy(pkt, QK_BE, in.ih_out_if * 4 + pkt.flow_hash() % 4,
                                         out_port, out_if, cls, flow_id, in));
-        count("be");
+        count_enqueue("be");
       end else if (!route_hit) begin
         exp.outcome = "noroute";
         if (noroute_to_proc) begin
           exp.copies.push_back(queue_copy(pkt, QK_PROC, 0, out_port, out_if, cls, flow_id, in));
-          count("proc-noroute");
-        end else count("drop-noroute");
+          count_enqueue("proc-noroute");
+        end else count_drop("noroute");
       end else if (route.action == RT_FORWARD) begin
         exp.outcome = "voq";
         exp.copies.push_back(queue_copy(pkt, QK_VOQ, route.out_port * 8 + cls, out_port, out_if,
                                         cls, flow_id, in));
-        count("voq");
+        count_enqueue("voq");
       end else if (route.action == RT_PROC) begin
         exp.outcome = "proc-route";
         exp.copies.push_back(queue_copy(pkt, QK_PROC, 0, out_port, out_if, cls, flow_id, in));
-        count("proc-route");
+        count_enqueue("proc-route");
       end else begin
         exp.outcome = "drop-route";
-        count("drop-route");
+        count_drop("route");
       end
     end else begin
       case (action.kind)

@@ -210,7 +210,7 @@ class mzp_top_review extends mzp_top_case;
     settle("channel balance");
 
     // Undo the predictions of the refused packets before the counters are compared
-    model.enqueues["voq"] -= offered - admitted;
+    model.outcomes["voq"] -= offered - admitted;
     model.lookups -= offered - admitted;
     model.hits -= offered - admitted;
     check_counters();

@@ -260,9 +260,9 @@ class mzp_top_sb extends mzp_fab_sink;
     if (exp.check_ih && (ih.out_port != want.out_port || ih.out_if != want.out_if ||
                          ih.cls != want.cls || ih.flow_hash != want.flow_hash ||
                          ih.in_if != want.in_if || ih.in_port != want.in_port ||
-                         ih.flow_id != 0 || ih.flags != want.flags)) begin
+                         ih.flow_id != want.flow_id || ih.flags != want.flags)) begin
       error($sformatf(
-            "%s: IH port %0d if %0d to %0d.%0d class %0d hash %03x flow %0d flags %05b, expected port %0d if %0d to %0d.%0d class %0d hash %03x flow 0 flags %05b",
+            "%s: IH port %0d if %0d to %0d.%0d class %0d hash %03x flow %0d flags %05b, expected port %0d if %0d to %0d.%0d class %0d hash %03x flow %0d flags %05b",
             exp.pkt.describe(),
             ih.in_port,
             ih.in_if,
@@ -278,6 +278,7 @@ class mzp_top_sb extends mzp_fab_sink;
             want.out_if,
             want.cls,
             want.flow_hash,
+            want.flow_id,
             want.flags
             ));
     end
