@@ -105,6 +105,7 @@ class mzp_xchg_player;
   int unsigned sums_checked;
   int unsigned echoes_checked;
   int unsigned worst_sum;
+  bit predict_sets;
 
   function new(int unsigned num_ports, int unsigned own_port, int unsigned capacity);
     this.num_ports = num_ports;
@@ -129,6 +130,7 @@ class mzp_xchg_player;
     sums_checked = 0;
     echoes_checked = 0;
     worst_sum = 0;
+    predict_sets = 1'b1;
     releases = 0;
     for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
       report_reserved[v] = 0;
@@ -266,9 +268,15 @@ class mzp_xchg_player;
   function void tick(longint unsigned now);
     cycle = now;
     if (!running) return;
-    if ((cycle - origin) % XCHG_PERIOD == 0) boundary();
+    if ((cycle - origin) % XCHG_PERIOD == 0) begin
+      boundary();
+      period_end();
+    end
     if (phase_known && !snapshot_taken && offset() >= XCHG_PERIOD - 48) take_snapshot();
     if (phase_known && offset() < XCHG_PERIOD - 48) snapshot_taken = 1'b0;
+  endfunction
+
+  virtual function void period_end();
   endfunction
 
   // Position in the block's period, from the first cell seen after each of its boundaries
@@ -283,7 +291,7 @@ class mzp_xchg_player;
       bit may_release;
       xchg_payload_t fields;
       xchg_cell_t item;
-      if (p == own_port) continue;
+      if (p == own_port || silent(p)) continue;
 
       // Make and record the set. Rates hold for a few periods, so that sets can be released.
       may_release = 1'b1;
@@ -405,7 +413,7 @@ class mzp_xchg_player;
     int unsigned rates[int unsigned];
     int unsigned label;
     snapshot_taken = 1'b1;
-    if (!block_period_known) return;
+    if (!block_period_known || !predict_sets) return;
     for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
       if (v / XCHG_CLASSES == own_port) begin
         reserved[v] = block_reserved[v];
@@ -483,7 +491,8 @@ class mzp_xchg_player;
     end
 
     // Lose some cells on their way to the other ports
-    if ($urandom_range(99, 0) < loss_out_pct) begin
+    sent(p, fields);
+    if (lost_out(p)) begin
       cells_dropped_out++;
       return;
     end
@@ -514,6 +523,194 @@ class mzp_xchg_player;
       highest[p][k] = bound;
       highest_steps[p*XCHG_CLASSES+k] = appended(highest_steps[p*XCHG_CLASSES+k],
                                                  bound);
+    end
+    reached(p, fields);
+  endfunction
+
+  // Ports that send nothing, cells lost toward the other ports, and what a cell that reaches one
+  // does there, for the players that change them
+  virtual function bit silent(int unsigned p);
+    return 1'b0;
+  endfunction
+
+  virtual function bit lost_out(int unsigned p);
+    return $urandom_range(99, 0) < loss_out_pct;
+  endfunction
+
+  virtual function void sent(int unsigned p, xchg_payload_t fields);
+  endfunction
+
+  virtual function void reached(int unsigned p, xchg_payload_t fields);
+  endfunction
+endclass
+
+// Other ports as inputs toward the block, applying its sets by the input rules, through a reset
+// of the block with one port silent and chosen cells from the block lost
+class mzp_xchg_reset_player extends mzp_xchg_player;
+  localparam int unsigned FALLBACK_PERIODS = 4;
+  localparam int unsigned ZERO_PERIODS = 16;
+
+  int silent_port;
+  int unsigned drop_next[int unsigned];
+  longint unsigned last_heard[int unsigned];
+  bit sent_since_reset[int unsigned];
+  xchg_payload_t last_sent[int unsigned];
+  bit first_cell_seen;
+  longint unsigned first_cell_cycle;
+  int unsigned first_cells_checked;
+  int unsigned applied_in[int unsigned];
+  int unsigned base_in[int unsigned];
+  bit base_in_known[int unsigned];
+  int unsigned applied_sum_max;
+  int unsigned applied_checks;
+  bit after_reset;
+  longint unsigned first_release_cycle;
+  bit release_seen;
+  int unsigned zero_cells;
+
+  function new(int unsigned num_ports, int unsigned own_port, int unsigned capacity);
+    super.new(num_ports, own_port, capacity);
+    silent_port = -1;
+    applied_sum_max = 0;
+    applied_checks = 0;
+    after_reset = 1'b0;
+    release_seen = 1'b0;
+    zero_cells = 0;
+    for (int p = 0; p < num_ports; p++) begin
+      last_heard[p] = 0;
+      drop_next[p] = 0;
+      sent_since_reset[p] = 1'b0;
+    end
+    first_cell_seen = 1'b0;
+    first_cells_checked = 0;
+    for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
+      applied_in[v] = 0;
+      base_in[v] = 0;
+      base_in_known[v] = 1'b0;
+    end
+  endfunction
+
+  virtual function bit silent(int unsigned p);
+    return int'(p) == silent_port;
+  endfunction
+
+  virtual function bit lost_out(int unsigned p);
+    if (silent(p)) return 1'b1;
+    if (drop_next[p] > 0) begin
+      drop_next[p]--;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Newest cell of the block toward a port, for the log
+  function string describe_sent(int unsigned p);
+    if (!last_sent.exists(p)) return $sformatf("port %0d: no cell", p);
+    return $sformatf("port %0d: period %0d set %0d released %0d%s echo %0d%s rates%s, rate[0] %0d",
+                     p, last_sent[p].period, last_sent[p].set, last_sent[p].released,
+                     last_sent[p].released_valid ? "" : " (none)", last_sent[p].echo,
+                     last_sent[p].echo_valid ? "" : " (none)",
+                     last_sent[p].rates_valid ? " valid" : " invalid", last_sent[p].rate[0]);
+  endfunction
+
+  // Sum of the rates that the other ports apply toward the block, never past its capacity
+  function void check_sum(string when);
+    int unsigned sum;
+    sum = 0;
+    foreach (applied_in[v]) if (v / XCHG_CLASSES != own_port) sum += applied_in[v];
+    applied_checks++;
+    if (sum > applied_sum_max) applied_sum_max = sum;
+    if (sum > capacity) begin
+      error($sformatf("rates applied toward the block sum to %0d past capacity %0d %s", sum,
+                      capacity, when));
+    end
+  endfunction
+
+  // The block's first cell to each port after its reset names no released set. It can name
+  // none, because the first set after the reset is computed in the period after the first
+  // boundary and released at the earliest in the cells of the period after that.
+  virtual function void sent(int unsigned p, xchg_payload_t fields);
+    last_sent[p] = fields;
+    if (!after_reset || sent_since_reset[p]) return;
+    sent_since_reset[p] = 1'b1;
+    if (!first_cell_seen) begin
+      first_cell_seen = 1'b1;
+      first_cell_cycle = cycle;
+    end
+    first_cells_checked++;
+    if (fields.released_valid) begin
+      error($sformatf("first cell to port %0d after the reset names released set %0d", p,
+                      fields.released));
+    end
+  endfunction
+
+  // Input rules at a cell from the block
+  virtual function void reached(int unsigned p, xchg_payload_t fields);
+    last_heard[p] = cycle;
+    if (after_reset && fields.released_valid && !release_seen) begin
+      release_seen = 1'b1;
+      first_release_cycle = cycle;
+    end
+    for (int k = 0; k < XCHG_CLASSES; k++) begin
+      int unsigned v;
+      v = p * XCHG_CLASSES + k;
+      if (!fields.released_valid) begin
+        applied_in[v] = 0;
+      end else if (!fields.rates_valid) begin
+        applied_in[v] = base_in_known[v] ? base_in[v] : 0;
+      end else begin
+        base_in[v] = fields.oversub ? fields.rate[k] : report_reserved[v];
+        base_in_known[v] = 1'b1;
+        if (fields.released == fields.set) applied_in[v] = fields.rate[k];
+        else if (fields.rate[k] < applied_in[v]) applied_in[v] = fields.rate[k];
+      end
+    end
+    if (!fields.released_valid) zero_cells++;
+    check_sum($sformatf("after a cell to port %0d", p));
+  endfunction
+
+  // Fallback to the base after four periods without a cell and zero after sixteen
+  virtual function void period_end();
+    for (int p = 0; p < num_ports; p++) begin
+      longint unsigned quiet;
+      if (p == own_port) continue;
+      quiet = cycle - last_heard[p];
+      if (quiet < FALLBACK_PERIODS * XCHG_PERIOD) continue;
+      block_set_known[p] = 1'b0;
+      for (int k = 0; k < XCHG_CLASSES; k++) begin
+        int unsigned v;
+        v = p * XCHG_CLASSES + k;
+        if (quiet >= ZERO_PERIODS * XCHG_PERIOD) applied_in[v] = 0;
+        else if (base_in_known[v] && base_in[v] < applied_in[v]) applied_in[v] = base_in[v];
+      end
+    end
+    check_sum("at a period boundary");
+  endfunction
+
+  // The block forgot every report, set and echo; its cells toward it were lost with the link
+  function void block_reset();
+    after_reset = 1'b1;
+    zero_cells = 0;
+    predict_sets = 1'b0;
+    release_seen = 1'b0;
+    phase_known = 1'b0;
+    block_period_known = 1'b0;
+    snapshot_taken = 1'b0;
+    expected_valid.delete();
+    queue.delete();
+    for (int p = 0; p < num_ports; p++) begin
+      sent_since_reset[p] = 1'b0;
+      block_set_known[p] = 1'b0;
+      sets_delivered[p].delete();
+      last_due[p] = 0;
+    end
+    for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
+      allowed[v] = 0;
+      base[v] = 0;
+      base_known[v] = 1'b0;
+      allowed_steps[v].delete();
+      delivered_reserved[v] = 0;
+      delivered_backlog[v] = 0;
     end
   endfunction
 endclass

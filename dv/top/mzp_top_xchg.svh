@@ -9,6 +9,8 @@ class mzp_top_xchg extends mzp_top_case;
   localparam int unsigned APPLY_LATENCY = 48;
 
   mzp_xchg_player player;
+  mzp_xchg_reset_player reset_player;
+  bit input_rules;
   int unsigned capacity;
   int unsigned num_voq;
   int unsigned applied_reads;
@@ -23,6 +25,7 @@ class mzp_top_xchg extends mzp_top_case;
     allocated_reads = 0;
     applied_nonzero = 0;
     applied_max = 0;
+    input_rules = 1'b0;
   endfunction
 
   task run(string name);
@@ -33,6 +36,7 @@ class mzp_top_xchg extends mzp_top_case;
     case (name)
       "rates": rates();
       "pace": pace();
+      "output_reset": output_reset();
       default: env.fail($sformatf("unknown exchange test %s", name));
     endcase
   endtask
@@ -48,21 +52,27 @@ class mzp_top_xchg extends mzp_top_case;
 
   // Program the port, the capacity and the block's own reservations, and start the other ports
   task setup(int unsigned reserve_max, bit pacing);
-    int unsigned sum;
     capacity = $urandom_range(32000, 20000);
-    player = new(env.cfg.num_fab_ports, OWN_PORT, capacity);
-    write_fabsched("PORT_ID", OWN_PORT);
-    write_fabsched("CAPACITY", capacity);
-    sum = 0;
-    for (int v = 0; v < num_voq; v++) begin
-      player.block_reserved[v] = $urandom_range(reserve_max, 0);
-      write_fabsched("RES_INDEX", v);
-      write_fabsched("RES_RATE", player.block_reserved[v]);
-    end
+    if (input_rules) begin
+      reset_player = new(env.cfg.num_fab_ports, OWN_PORT, capacity);
+      player = reset_player;
+    end else player = new(env.cfg.num_fab_ports, OWN_PORT, capacity);
+    for (int v = 0; v < num_voq; v++) player.block_reserved[v] = $urandom_range(reserve_max, 0);
     env.note($sformatf("capacity %0d, reservations up to %0d on %0d VOQs", capacity, reserve_max,
                        num_voq));
     env.fabric.xchg = player;
     player.start(env.fabric.cycle);
+    program_block(pacing);
+  endtask
+
+  // Write the port, the capacity and the block's reservations, then start the exchange
+  task program_block(bit pacing);
+    write_fabsched("PORT_ID", OWN_PORT);
+    write_fabsched("CAPACITY", capacity);
+    for (int v = 0; v < num_voq; v++) begin
+      write_fabsched("RES_INDEX", v);
+      write_fabsched("RES_RATE", player.block_reserved[v]);
+    end
     write_fabsched("XCHG_CTRL", pacing ? 3 : 1);
   endtask
 
@@ -273,6 +283,147 @@ class mzp_top_xchg extends mzp_top_case;
     else if (total_carried < 0.9 * total_expected) begin
       env.fail($sformatf("VOQs carried %.1f cells, paced at %.1f", total_carried, total_expected));
     end
+    stop();
+  endtask
+
+  task show_cells(string when);
+    logic [31:0] value;
+    read_fabsched("RELEASES", value);
+    env.note($sformatf("%s: block released %0d sets, %0d cells in (%0d lost), %0d out (%0d lost)",
+                       when, value, player.cells_in, player.cells_dropped_in, player.cells_out,
+                       player.cells_dropped_out));
+    for (int p = 0; p < env.cfg.num_fab_ports; p++) begin
+      if (p != OWN_PORT) env.note({"  newest cell to ", reset_player.describe_sent(p)});
+    end
+  endtask
+
+  // Reset of the block while one other port is silent and the others still apply its sets from
+  // before it, with the block's first cell to one input lost after the reset. Port lost_port and
+  // the silent port hold half the capacity each before the reset, and rising_port asks for nearly
+  // all of it after, so that any old rate applied beside a new one passes the capacity.
+  task output_reset();
+    localparam int unsigned SETTLE_PERIODS = 16;
+    localparam int unsigned RELEASE_PERIODS = 16;
+    localparam int unsigned RELEASE_SLACK = 4;
+    localparam int unsigned PACKETS = 300;
+    int unsigned lost_port;
+    int unsigned rising_port;
+    int unsigned silent_port;
+    int unsigned sizes[$] = '{64, 129, 576, 1500};
+    longint unsigned reset_cycle;
+    longint unsigned restart;
+    longint unsigned limit;
+    int unsigned sent;
+    if (env.cfg.num_fab_ports < 4) begin
+      env.fail($sformatf("the output reset case needs 4 fabric ports, the build has %0d",
+                         env.cfg.num_fab_ports));
+      return;
+    end
+    lost_port = (OWN_PORT + 1) % env.cfg.num_fab_ports;
+    rising_port = (OWN_PORT + 2) % env.cfg.num_fab_ports;
+    silent_port = (OWN_PORT + 3) % env.cfg.num_fab_ports;
+    env.watchdog = env.cycle + 2000000;
+    prepare(48, LINE_GBPS);
+    input_rules = 1'b1;
+    setup(0, 1'b1);
+
+    // Let the block release sets that give the two ports half the capacity each
+    reset_player.report_reserved[lost_port*XCHG_CLASSES] = capacity / 2;
+    reset_player.report_reserved[silent_port*XCHG_CLASSES] = capacity / 2;
+    wait_cycles(SETTLE_PERIODS * XCHG_PERIOD);
+    take_player_errors();
+    show_cells("before the reset");
+    env.checks += 2;
+    if (reset_player.applied_in[lost_port*XCHG_CLASSES] != capacity / 2 ||
+        reset_player.applied_in[silent_port*XCHG_CLASSES] != capacity / 2) begin
+      env.fail($sformatf("before the reset ports %0d and %0d apply %0d and %0d toward the block, expected %0d each",
+                         lost_port, silent_port,
+                         reset_player.applied_in[lost_port*XCHG_CLASSES],
+                         reset_player.applied_in[silent_port*XCHG_CLASSES], capacity / 2));
+    end
+    env.note($sformatf("ports %0d and %0d apply %0d each of capacity %0d; port %0d falls silent",
+                       lost_port, silent_port, capacity / 2, capacity, silent_port));
+
+    // Silence one port, then reset the block with the others still holding its old sets
+    reset_player.silent_port = silent_port;
+    wait_cycles(2 * XCHG_PERIOD);
+    reset_player.report_reserved[lost_port*XCHG_CLASSES] = 0;
+    reset_player.report_reserved[rising_port*XCHG_CLASSES] = capacity - 1;
+    sb.abandon();
+    reset_cycle = env.fabric.cycle;
+    env.reset();
+    reset_player.block_reset();
+    reset_player.drop_next[lost_port] = 1;
+    env.wait_init();
+    program_block(1'b1);
+    restart = env.fabric.cycle;
+    env.note($sformatf("block reset at cycle %0d, exchange running again %0d cycles (%0d periods) later",
+                       reset_cycle, restart - reset_cycle, (restart - reset_cycle) / XCHG_PERIOD));
+
+    // The block as an input applies nothing until it has valid sets again
+    check_applied();
+    env.configure();
+
+    // The first release, within the periods that the rule gives after the restart
+    limit = restart + (RELEASE_PERIODS + RELEASE_SLACK) * XCHG_PERIOD;
+    while (!reset_player.release_seen && env.fabric.cycle < limit) wait_cycles(XCHG_PERIOD / 4);
+    take_player_errors();
+    show_cells("after the reset");
+    env.checks++;
+    if (!reset_player.release_seen || reset_player.first_release_cycle > limit) begin
+      env.fail($sformatf("the block released no set in the %0d periods after the exchange restarted",
+                         RELEASE_PERIODS + RELEASE_SLACK));
+      stop();
+      return;
+    end
+    env.note($sformatf("first cell %0d cycles after the restart, first release %0d cycles after it, %0d cells naming none before",
+                       reset_player.first_cell_cycle - restart,
+                       reset_player.first_release_cycle - reset_player.first_cell_cycle,
+                       reset_player.zero_cells));
+    env.note($sformatf("%0d first cells after the reset checked to name no released set",
+                       reset_player.first_cells_checked));
+
+    // The rising port takes its new share, and traffic toward the block resumes from the live ports
+    limit = env.fabric.cycle + 8 * XCHG_PERIOD;
+    while (reset_player.applied_in[rising_port*XCHG_CLASSES] == 0 && env.fabric.cycle < limit) begin
+      wait_cycles(XCHG_PERIOD / 4);
+    end
+    env.checks++;
+    if (reset_player.applied_in[rising_port*XCHG_CLASSES] == 0) begin
+      env.fail($sformatf("port %0d applies no rate toward the block 8 periods after the release",
+                         rising_port));
+    end
+    check_applied();
+    sent = 0;
+    for (int i = 0; i < PACKETS; i++) begin
+      mzp_packet pkt;
+      mzp_ih_t ih;
+      int unsigned size;
+      size = sizes[i%sizes.size()];
+      pkt = env.flow_packet($sformatf("reset%0d.%0d", i % 8, size < 100), size >= 100, 0);
+      env.size_packet(pkt, size);
+      ih = '0;
+      ih.src = SRC_LINE;
+      ih.cmd = CMD_EGRESS;
+      ih.in_port = PORT_W'((i % 2 == 0) ? rising_port : lost_port);
+      ih.in_if = IF_W'(i % 256);
+      ih.out_port = PORT_W'(model.port_id);
+      ih.out_if = IF_W'((i % 8) % env.cfg.num_if);
+      ih.cls = '0;
+      ih.flow_hash = HASH_W'(i % 8);
+      ih.timestamp = TS_W'($urandom);
+      sb.add(model.predict_egress(pkt, ih.out_if, 1'b0, model.fabric_origin(ih.in_port, ih.cls)));
+      env.fabric.send(ih.in_port, ih.cls, ih, pkt);
+      sent++;
+    end
+    env.note($sformatf("%0d packets offered toward the block from ports %0d and %0d", sent,
+                       rising_port, lost_port));
+    wait_cycles(8 * XCHG_PERIOD);
+    check_applied();
+    take_player_errors();
+    env.note($sformatf("%0d sums of applied rates checked, highest %0d of %0d", reset_player.applied_checks,
+                       reset_player.applied_sum_max, capacity));
+    env.checks += reset_player.applied_checks;
     stop();
   endtask
 endclass

@@ -170,6 +170,7 @@ endef
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
 $(eval $(call top_xchg_test,rates,tb_top,rates,1 2,sim verilator))
 $(eval $(call top_xchg_test,pace,tb_top,pace,1,sim verilator))
+$(eval $(call top_xchg_test,output_reset,tb_top,output_reset,1,sim verilator))
 $(eval $(call top_xchg_test,pace_default,tb_top_default,pace,1,sim verilator))
 $(eval $(call top_xchg_test,pace_ports4,tb_top_ports4,pace,1,sim))
 $(eval $(call top_xchg_test,pace_ports32,tb_top_ports32,pace,1,sim))
