@@ -186,6 +186,29 @@ Weaknesses
      - An output forgets the bases it sent when it resets. An input that falls back to a base
        from before the reset and stays silent until it is counted at base is not taken out of the
        capacity. Bases also assume the reservation that each input last reported.
+   * - Scoreboards over all ports
+     - The reference model is one, but each scoreboard still covers every output port. Packets
+       that leave as one copy (unicast, error, exchange, scheduler and line-rate tests) are
+       checked by one scoreboard, packets that leave as several copies (classification and RAM
+       error tests) by another, and the update tests keep a third that holds the answers of
+       several table versions. There is no scoreboard per output port yet.
+   * - Classification tables in the line-rate tests
+     - ``top_full_line_*`` load the full route tables through the backdoor, but no flows,
+       filter rules or multicast groups, so their traffic meets routes only. The backdoor
+       encodes words of up to 64 data bits, and the flow entries, filter words and copy lists
+       are wider. Written through the window, one flow entry takes about 90 cycles.
+   * - Admission and push-out in the model
+     - The model predicts the queue of every copy, but not admission discards or best-effort
+       push-outs. Tests that fill the buffer or a queue allow for the refused packets from the
+       specification's chunk and descriptor counts rather than from the model.
+   * - Output reset within the silence limit
+     - After a reset of the whole block, initialization takes 17 periods at the SMALL build,
+       longer than the 16 periods after which an input that hears nothing from an output
+       applies zero toward it. In ``top_xchg_output_reset`` every other port has therefore gone
+       to zero before the block sends again, the lost cell and the silent port cannot raise the
+       applied sum, and the test cannot tell a release that waits for the echoes of zero from
+       one that counts a silent input at its base. The case of an output that comes back while inputs still hold its old
+       sets needs a reset of the fabric scheduler alone, which the block does not have.
    * - Contents of a broken queue
      - A queue broken by an uncorrectable queue state word keeps its packets until the next
        reset. The word that counted them may be lost, so they are not counted as leaked: their

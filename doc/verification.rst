@@ -27,9 +27,15 @@ Processor agents       64-bit streams with the internal header, and window
                        credits returned for every packet taken
 DRAM models            Two AXI4 slaves with 20 to 60 cycles of read latency,
                        out-of-order returns across IDs and injected errors
-Reference model        Packet checks, linear longest-prefix match, the flow
-                       hash, queue selection, the rebuilt internal header and
-                       every counter of the built units
+Reference model        One transaction-level model for every test. It predicts
+                       each packet from the reassembly checks through a linear
+                       longest-prefix match, a dictionary of flows, a linear
+                       scan of the filter rules and resolution, with the
+                       multicast and monitor copies, the queue of every copy,
+                       the rebuilt internal header and the counters of the
+                       built units. The statistics model and the scheduler
+                       models (exact SCFQ of an interface, the window of a
+                       processor queue) are parts of it
 Route builder          Tree Bitmap images in the layout of the route lookup
                        chapter, checked against the linear match by the
                        ``top_model`` test
@@ -314,7 +320,26 @@ Test                        What it covers
                             rate, and all VOQs together must reach 90 percent
                             of theirs. Also at the default build and, in the
                             simulator only, at 4 and 32 ports
+``top_xchg_output_reset``   A reset of the block while one other port is
+                            silent and the others still apply its sets, with
+                            its first cell to one of them lost (below)
 ==========================  ==================================================
+
+In ``top_xchg_output_reset`` the other ports also play inputs toward the block
+and apply its sets by the input rules: a lower rate as its cell arrives, the
+whole set once the cell names it released, zero on a cell that names no
+released set, the last base after four periods without a cell and zero after
+16. Before the reset two ports apply half the capacity each.
+One of them then falls silent, sending nothing and hearing nothing, the block
+is reset and initialized again, its first cell to the other one is lost, and a
+third port reports a reservation of nearly the whole capacity. The test checks
+the sum of the rates that the other ports apply toward the block after every
+cell from the block and at every period boundary, checks that the first cell
+to each port after the reset names no released set, waits at most 20 periods
+after the exchange restarts for the first release, and then sends 300 packets
+from the two live ports, every one of which must leave on the line. A port
+echoes the newest valid set it has received, including the sets of the cells
+that name no release, which the block can take as the echo of zero.
 
 Measured on the simulator with seed 1 unless the row says otherwise
 (``make test T=NAME SIMULATORS=sim``):
@@ -338,6 +363,11 @@ Test                            Result
                                 the rate
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
+``top_xchg_output_reset``       Passes. Initialization after the reset takes 17 periods, so
+                                every other port has gone to zero before the block sends
+                                again. The first cells to all three ports name no release,
+                                the first release comes 8 periods after the first cell,
+                                226 sums are checked and the highest equals the capacity
 ==============================  ===========================================================
 
 Formal proofs

@@ -382,6 +382,8 @@ class mzp_top_xchg extends mzp_top_case;
                        reset_player.zero_cells));
     env.note($sformatf("%0d first cells after the reset checked to name no released set",
                        reset_player.first_cells_checked));
+    env.checks++;
+    if (reset_player.first_cells_checked == 0) env.fail("the block sent no cell after the reset");
 
     // The rising port takes its new share, and traffic toward the block resumes from the live ports
     limit = env.fabric.cycle + 8 * XCHG_PERIOD;
