@@ -24,6 +24,14 @@ Failing tests
        run, with its last packet 745 cycles after the last input, up from 8.59 Gb/s before the
        fabric scheduler overlapped the bursts of two VOQs. Verilator gave 5.71 Gb/s on the line
        and 9.58 Gb/s to the fabric, with the last packet 679 cycles after the last input.
+   * - ``top_xchg_output_reset``
+     - Seed 1, simulator, fabric cycle about 25,500, control cells to ports 1 and 2: with
+       port 3 silent since before the reset, the block's first release after its reset names
+       set 9, eight periods after its first cell. The restart rule of the rate exchange
+       releases no set before the 16th boundary of the running exchange unless every other
+       port has reported ``zero``, so the first release must name set 16. The rule is being
+       built in the fabric scheduler and is not on the main branch yet. The applied sum stayed
+       within the capacity and every packet sent after the release left.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
@@ -205,10 +213,10 @@ Weaknesses
      - After a reset of the whole block, initialization takes 17 periods at the SMALL build,
        longer than the 16 periods after which an input that hears nothing from an output
        applies zero toward it. In ``top_xchg_output_reset`` every other port has therefore gone
-       to zero before the block sends again, the lost cell and the silent port cannot raise the
-       applied sum, and the test cannot tell a release that waits for the echoes of zero from
-       one that counts a silent input at its base. The case of an output that comes back while inputs still hold its old
-       sets needs a reset of the fabric scheduler alone, which the block does not have.
+       to zero before the block sends again, so the lost cell and the silent port cannot raise
+       the applied sum whatever the block releases. Only the check of the first released set
+       tells the restart rule apart. An output that comes back while inputs still hold its old
+       sets would need a reset of the fabric scheduler alone, which the block does not have.
    * - Contents of a broken queue
      - A queue broken by an uncorrectable queue state word keeps its packets until the next
        reset. The word that counted them may be lost, so they are not counted as leaked: their

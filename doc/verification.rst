@@ -326,20 +326,20 @@ Test                        What it covers
 ==========================  ==================================================
 
 In ``top_xchg_output_reset`` the other ports also play inputs toward the block
-and apply its sets by the input rules: a lower rate as its cell arrives, the
-whole set once the cell names it released, zero on a cell that names no
-released set, the last base after four periods without a cell and zero after
-16. Before the reset two ports apply half the capacity each.
-One of them then falls silent, sending nothing and hearing nothing, the block
-is reset and initialized again, its first cell to the other one is lost, and a
-third port reports a reservation of nearly the whole capacity. The test checks
-the sum of the rates that the other ports apply toward the block after every
-cell from the block and at every period boundary, checks that the first cell
-to each port after the reset names no released set, waits at most 20 periods
-after the exchange restarts for the first release, and then sends 300 packets
-from the two live ports, every one of which must leave on the line. A port
-echoes the newest valid set it has received, including the sets of the cells
-that name no release, which the block can take as the echo of zero.
+and apply its sets by the input rules of the interface specification: a lower
+rate as its cell arrives, the whole set once the cell names it released, zero
+and no base on a cell with ``released_valid`` clear, ``zero`` in their reports
+from such a cell until one that names a release, the last base after four
+periods without a cell, and zero with no base after 16. Before the reset two
+ports apply half the capacity each. One of them then falls silent, sending
+nothing and hearing nothing, the block is reset and initialized again, its
+first cell to the other one is lost, and a third port reports a reservation of
+nearly the whole capacity. The test checks the sum of the rates that the other
+ports apply toward the block after every cell from the block and at every
+period boundary, checks that the first cell to each port after the reset names
+no released set and that the first release, with one port silent throughout,
+is of set 16, and then sends 300 packets from the two live ports, every one of
+which must leave on the line.
 
 Measured on the simulator with seed 1 unless the row says otherwise
 (``make test T=NAME SIMULATORS=sim``):
@@ -363,11 +363,11 @@ Test                            Result
                                 the rate
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
-``top_xchg_output_reset``       Passes. Initialization after the reset takes 17 periods, so
-                                every other port has gone to zero before the block sends
-                                again. The first cells to all three ports name no release,
-                                the first release comes 8 periods after the first cell,
-                                226 sums are checked and the highest equals the capacity
+``top_xchg_output_reset``       Fails on the current design (see the known issues): the first
+                                release after the reset names set 9, where the restart rule
+                                releases set 16 with one port silent. Initialization takes 17
+                                periods, 226 sums are checked, the highest equals the capacity,
+                                and all 300 packets leave
 ==============================  ===========================================================
 
 Formal proofs

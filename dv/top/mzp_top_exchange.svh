@@ -21,6 +21,7 @@ typedef struct {
   bit released_valid;
   bit echo_valid;
   bit oversub;
+  bit zero;
   int unsigned backlog[XCHG_CLASSES];
   int unsigned reserved[XCHG_CLASSES];
   int unsigned rate[XCHG_CLASSES];
@@ -179,6 +180,7 @@ class mzp_xchg_player;
     fields.released_valid = data[33];
     fields.echo_valid = data[34];
     fields.oversub = data[35];
+    fields.zero = data[36];
     for (int k = 0; k < XCHG_CLASSES; k++) begin
       fields.backlog[k] = data[64+24*k+:24];
       fields.reserved[k] = data[256+16*k+:16];
@@ -198,6 +200,7 @@ class mzp_xchg_player;
     data[33] = fields.released_valid;
     data[34] = fields.echo_valid;
     data[35] = fields.oversub;
+    data[36] = fields.zero;
     for (int k = 0; k < XCHG_CLASSES; k++) begin
       data[64+24*k+:24] = 24'(fields.backlog[k]);
       data[256+16*k+:16] = 16'(fields.reserved[k]);
@@ -337,6 +340,7 @@ class mzp_xchg_player;
       fields.echo = 0;
       fields.echo_valid = 1'b0;
       fields.oversub = 1'b0;
+      fields.zero = zero_toward_block(p);
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         fields.backlog[k] = report_backlog[p*XCHG_CLASSES+k];
         fields.reserved[k] = report_reserved[p*XCHG_CLASSES+k];
@@ -537,6 +541,10 @@ class mzp_xchg_player;
     return $urandom_range(99, 0) < loss_out_pct;
   endfunction
 
+  virtual function bit zero_toward_block(int unsigned p);
+    return 1'b0;
+  endfunction
+
   virtual function void sent(int unsigned p, xchg_payload_t fields);
   endfunction
 
@@ -554,6 +562,8 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
   int unsigned drop_next[int unsigned];
   longint unsigned last_heard[int unsigned];
   bit sent_since_reset[int unsigned];
+  bit zero_pending[int unsigned];
+  int unsigned first_released_set;
   xchg_payload_t last_sent[int unsigned];
   bit first_cell_seen;
   longint unsigned first_cell_cycle;
@@ -580,6 +590,7 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
       last_heard[p] = 0;
       drop_next[p] = 0;
       sent_since_reset[p] = 1'b0;
+      zero_pending[p] = 1'b0;
     end
     first_cell_seen = 1'b0;
     first_cells_checked = 0;
@@ -601,6 +612,11 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
       return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Reports carry zero from a cell that names no released set until one that names a set
+  virtual function bit zero_toward_block(int unsigned p);
+    return zero_pending[p];
   endfunction
 
   // Newest cell of the block toward a port, for the log
@@ -631,6 +647,11 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
   // boundary and released at the earliest in the cells of the period after that.
   virtual function void sent(int unsigned p, xchg_payload_t fields);
     last_sent[p] = fields;
+    if (after_reset && fields.released_valid && !release_seen) begin
+      release_seen = 1'b1;
+      first_release_cycle = cycle;
+      first_released_set = fields.released;
+    end
     if (!after_reset || sent_since_reset[p]) return;
     sent_since_reset[p] = 1'b1;
     if (!first_cell_seen) begin
@@ -647,15 +668,13 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
   // Input rules at a cell from the block
   virtual function void reached(int unsigned p, xchg_payload_t fields);
     last_heard[p] = cycle;
-    if (after_reset && fields.released_valid && !release_seen) begin
-      release_seen = 1'b1;
-      first_release_cycle = cycle;
-    end
+    zero_pending[p] = !fields.released_valid;
     for (int k = 0; k < XCHG_CLASSES; k++) begin
       int unsigned v;
       v = p * XCHG_CLASSES + k;
       if (!fields.released_valid) begin
         applied_in[v] = 0;
+        base_in_known[v] = 1'b0;
       end else if (!fields.rates_valid) begin
         applied_in[v] = base_in_known[v] ? base_in[v] : 0;
       end else begin
@@ -680,8 +699,10 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         int unsigned v;
         v = p * XCHG_CLASSES + k;
-        if (quiet >= ZERO_PERIODS * XCHG_PERIOD) applied_in[v] = 0;
-        else if (base_in_known[v] && base_in[v] < applied_in[v]) applied_in[v] = base_in[v];
+        if (quiet >= ZERO_PERIODS * XCHG_PERIOD) begin
+          applied_in[v] = 0;
+          base_in_known[v] = 1'b0;
+        end else if (base_in_known[v] && base_in[v] < applied_in[v]) applied_in[v] = base_in[v];
       end
     end
     check_sum("at a period boundary");

@@ -427,7 +427,7 @@ class mzp_fabric_model;
       error($sformatf("control cell to port %0d", hdr.dst));
       return;
     end
-    if (data[63:36] != '0) error($sformatf("control cell to port %0d with reserved bits set", hdr.dst));
+    if (data[63:37] != '0) error($sformatf("control cell to port %0d with reserved bits set", hdr.dst));
     xchg.take(hdr, data);
   endfunction
 

@@ -382,6 +382,13 @@ class mzp_top_xchg extends mzp_top_case;
                        reset_player.zero_cells));
     env.note($sformatf("%0d first cells after the reset checked to name no released set",
                        reset_player.first_cells_checked));
+
+    // With one port silent throughout, the first release waits for the 16th boundary
+    env.checks++;
+    if (reset_player.first_released_set != RELEASE_PERIODS) begin
+      env.fail($sformatf("the first release after the reset names set %0d, with port %0d silent the rule releases set %0d",
+                         reset_player.first_released_set, silent_port, RELEASE_PERIODS));
+    end
     env.checks++;
     if (reset_player.first_cells_checked == 0) env.fail("the block sent no cell after the reset");
 
