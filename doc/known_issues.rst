@@ -24,6 +24,14 @@ Failing tests
        reinsert. The fabric output passes its check at 9.31 Gb/s, with its last packet 994
        cycles after the last input. Verilator gave 5.71 Gb/s on the line and 9.58 Gb/s to the
        fabric before the merge and was not run after it.
+   * - ``top_xchg_output_reset``
+     - Seed 1, simulator, fabric cycle about 25,500, control cells to ports 1 and 2: with
+       port 3 silent since before the reset, the block's first release after its reset names
+       set 9, eight periods after its first cell. The restart rule of the rate exchange
+       releases no set before the 16th boundary of the running exchange unless every other
+       port has reported ``zero``, so the first release must name set 16. The rule is being
+       built in the fabric scheduler and is not on the main branch yet. The applied sum stayed
+       within the capacity and every packet sent after the release left.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
@@ -279,6 +287,29 @@ Weaknesses
        before its reset have arrived or been lost before it sends again. Initialization gives
        about 4,100 cycles at the default build and fewer at the reduced builds. The block does not
        check the fabric's delay.
+   * - Scoreboards over all ports
+     - The reference model is one, but each scoreboard still covers every output port. Packets
+       that leave as one copy (unicast, error, exchange, scheduler and line-rate tests) are
+       checked by one scoreboard, packets that leave as several copies (classification and RAM
+       error tests) by another, and the update tests keep a third that holds the answers of
+       several table versions. There is no scoreboard per output port yet.
+   * - Classification tables in the line-rate tests
+     - ``top_full_line_*`` load the full route tables through the backdoor, but no flows,
+       filter rules or multicast groups, so their traffic meets routes only. The backdoor
+       encodes words of up to 64 data bits, and the flow entries, filter words and copy lists
+       are wider. Written through the window, one flow entry takes about 90 cycles.
+   * - Admission and push-out in the model
+     - The model predicts the queue of every copy, but not admission discards or best-effort
+       push-outs. Tests that fill the buffer or a queue allow for the refused packets from the
+       specification's chunk and descriptor counts rather than from the model.
+   * - Output reset within the silence limit
+     - After a reset of the whole block, initialization takes 17 periods at the SMALL build,
+       longer than the 16 periods after which an input that hears nothing from an output
+       applies zero toward it. In ``top_xchg_output_reset`` every other port has therefore gone
+       to zero before the block sends again, so the lost cell and the silent port cannot raise
+       the applied sum whatever the block releases. Only the check of the first released set
+       tells the restart rule apart. An output that comes back while inputs still hold its old
+       sets would need a reset of the fabric scheduler alone, which the block does not have.
    * - Contents of a broken queue
      - A queue broken by an uncorrectable queue state word keeps its packets until the next
        reset. The word that counted them may be lost, so they are not counted as leaked: their
