@@ -64,6 +64,32 @@ class mzp_top_ram_errors extends mzp_top_class;
     rams.push_back(ram);
   endfunction
 
+  // Most corrected reads of one flip at rest in a reassembly identifier, by the unit's rule: its
+  // other memories once each, and the time-out scan's visits of a shadow word until scrub has
+  // written it back
+  function automatic int unsigned reasm_most(int unsigned index, mzp_cfg_t cfg);
+    int unsigned round;
+    int unsigned depth;
+    int unsigned others;
+    int unsigned stride;
+    round = cfg.num_if + 8 * cfg.num_fab_ports + 1;
+    case (index)
+      1: begin
+        depth  = cfg.num_if;
+        others = 12;
+      end
+      3: begin
+        depth  = 8 * cfg.num_fab_ports;
+        others = 13;
+      end
+      6: return 13;
+      default: return 1;
+    endcase
+    stride = (round - depth) / SCRUB_FAST;
+    if (stride == 0) stride = 1;
+    return others + (depth + stride - 1) / stride + 1 + 1;
+  endfunction
+
   function void make_rams();
     mzp_cfg_t cfg;
     string reasm_names[8] = '{
@@ -96,7 +122,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     cfg = env.cfg;
     foreach (reasm_names[i]) begin
       add_ram(RAMID_REASM_BASE + i, {"reassembly ", reasm_names[i]},
-              (i == 5 || i == 6) ? 1 : SMALL_RAM_WORDS, (i == 1 || i == 3 || i == 6) ? 8 : 1);
+              (i == 5 || i == 6) ? 1 : SMALL_RAM_WORDS, reasm_most(i, cfg));
     end
     add_ram(RAMID_BUFMGR_BASE + 0, "free-list cache 0", cfg.free_cache_depth);
     add_ram(RAMID_BUFMGR_BASE + 1, "free-list cache 1", cfg.free_cache_depth);
