@@ -47,9 +47,12 @@ clock.
 - Resolution of route, exact-match and filter results by priority, monitor
   copies, and 1K multicast groups of up to 16 copies, one copy per cycle.
 - The queue manager with one enqueue and one dequeue per cycle, admission,
-  best-effort push-out, VOQ backlog reports, and queues marked broken when
-  their state word is uncorrectable, so that the damage stays in that queue.
-- The line scheduler: 256 token-bucket interface shapers, SCFQ over each
+  best-effort push-out, VOQ backlog reports, the lengths of the first three
+  packets of every reserved flow with join events and the third length in each
+  dequeue answer, and queues marked broken when their state word is
+  uncorrectable, so that the damage stays in that queue.
+- The line scheduler: 256 token-bucket interface shapers brought up to date
+  at every visit from the cycles elapsed times the rate, SCFQ over each
   interface's reserved flows and its best-effort aggregate through a
   three-level calendar, byte deficit round robin among each interface's four
   best-effort queues, quanta between interfaces that follow the shaper rates,
@@ -57,8 +60,9 @@ clock.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
   charged in fabric slots and cell padding, the rate exchange by control cells
   every 256 cycles with one credit kept per destination for them, the
-  rate allocator, which counts silent inputs at their base rates, and the
-  restart of the exchange from zero after a port's reset.
+  rate allocator, which counts silent inputs at their base rates, the last four
+  rate sets and their bases kept in RAM, the restart of the exchange from zero
+  after a port's reset, and its VOQ reservations as a table of the window.
 - The control block: register window, table-update queue with barriers to
   every table owner, a statistics engine with 64-bit port counters and the
   units' drop, discard and error counters (with their bytes where the unit
@@ -66,18 +70,16 @@ clock.
 
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
-the default build carries 5.7 to 8.6 Gb/s of 10 at 64 to 129 bytes, because the
-line scheduler makes one decision per 7.6 to 10.6 cycles with weighted reserved flows
-against 4.1, the fabric scheduler's report backlogs are flip-flops past the
-array limit at 32 ports, the
-formal proofs cover only the library FIFOs, the picker, the SECDED codec, the
-descriptor free list and, for 18 cycles, chunk ownership in a buffer manager
-channel, layout has not been run on every unit, and CI takes longer than its
-aim.
-The packets that one seed of the correctable-error test lost on an earlier
-build were arrivals that the queue manager discarded, as specified, when all
-4,096 descriptors of the reduced build were queued, which the test's model does
-not predict.
+the default build carries 5.45 to 6.56 Gb/s of 10 at 64 to 129 bytes, because
+the line scheduler's calendar carries out one command at a time and makes one
+decision per 7.6 to 10.6 cycles with reserved flows against 4.1 (the pipelined
+calendar is specified, not built); reassembly holds about 101,000 registers
+against 30,000, because its header slots are not built; the reference model
+does not predict admission discards or push-outs, the line-rate tests load
+routes only, and the scoreboards are not split per port; formal proofs cover
+the library FIFOs, the picker, the SECDED codec, the descriptor free list and,
+for 18 cycles, chunk ownership in a buffer manager channel; and five units of
+thirteen have been laid out.
 
 ## Using it
 
@@ -116,13 +118,14 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Default build, full route tables, 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.88 to 10.05 Gb/s out on the line and to the fabric, every packet predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
-| Default build, 64 bytes | 10 Gb/s, no loss | line out 5.69 Gb/s (missed), fabric out 9.51 Gb/s with the last packet out 745 cycles after the input ended | `make test T=top_full_line_64` |
+| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.45, 5.35 and 6.56 Gb/s (missed); fabric out 9.31 Gb/s at 64 bytes, with the last packet out 994 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
 | Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | 1.226 of that allowance on flow 0 (missed), the same as exact SCFQ on the same service | `make test T=linesched_reserved` |
 | The same at the top level, default build | within 0.5% or one packet | 0.931 of that allowance in the simulator; 1.539 in Verilator, whose packets differ and where exact SCFQ on the same arrivals reaches 1.015 (missed) | `make test T=top_sched_reserved` |
 | Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.0124%, and within the allowance at 1 Mb/s to 10 Gb/s with 64 to 9,216-byte packets and a burst of one maximum packet | `make test T="linesched_shaper linesched_shaper_exact"` |
+| Interface shaper at the top level, 4 Mb/s, 100 Mb/s and 5 Gb/s, 64 to 1,500-byte packets | 0.05% plus one packet | 0.029 of that allowance over the window, 0.222 at any departure | `make test T=top_sched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Rate allocation pass | within the 256-cycle period | 173 cycles at 16 ports, 189 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
@@ -138,7 +141,8 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Output segmentation, line, 65-byte packets | 1 per 4.16 cycles | 1 per 3.00 to 3.06 cycles | `make test T=oseg_rate` |
 | Output segmentation, fabric, four destinations | 1 cell per cycle under credits | 0.95 to 0.97 cells per cycle | `make test T=oseg_fabfour` |
 | Line scheduler, one best-effort queue, dequeues answered in six cycles | 1 decision per 3 cycles | 1 per 2.77 cycles | `make test T=linesched_rate` |
-| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.83 cycles (8.94 in Verilator, missed) | `make test T=linesched_decision_weighted` |
+| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.63 cycles (8.42 in Verilator, missed) | `make test T=linesched_decision_weighted` |
+| Line scheduler, one interface at 10 Gb/s: 64 reserved flows spread 1,000:1 with the aggregate, 63 equal light flows, one best-effort queue | 1 decision per 4.1 cycles | 1 per 7.60, 10.58 (both missed) and 2.78 cycles | `make test T="linesched_decision_one_if linesched_light63 linesched_be_one_queue"` |
 | Fabric scheduler, one-packet bursts over 128 VOQs, dequeues answered in six cycles as the queue manager does | 1 burst per 4.1 cycles | 1 per 4.00 cycles (3.50 with a five-cycle answer) | `make test T="fabsched_spread6 fabsched_spread"` |
 | Statistics, port-like load | no lost update | 2.2 updates per cycle, none lost | `make test T=ctrl_stats_burst` |
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
