@@ -21,6 +21,7 @@ regress: POOL_BINS = $(REGRESS_TEST_BINS)
 ci regress:
 	@start=$$(date +%s); status=0; \
 	echo "$@: lint, $(words $(POOL_RESULTS)) test runs, $(words $(POOL_BINS)) Verilator builds, $(words $(FORMAL_JOBS)) proofs and elaboration on $(NPROC) cores"; \
+	$(if $(filter $(WIDE_BINS),$(POOL_BINS)),$(MAKE) --no-print-directory $(filter $(WIDE_BINS),$(POOL_BINS)) || status=1;) \
 	$(MAKE) --no-print-directory -k -j$(NPROC) $(call pool_jobs,$(POOL_RESULTS),$(POOL_BINS)) || status=1; \
 	pool=$$(date +%s); \
 	echo "$@: job pool took $$(( pool - start )) s; the costliest runs and builds:"; \
@@ -146,6 +147,9 @@ VERILATOR_UNOPTIMIZED_TOPS ?= tb_ram tb_fifo tb_exact tb_resolve tb_qm tb_gfilte
 # two jobs the default-build top went into two files of 27 and 20 MB for the fast code, and the
 # build waited on one compiler for most of its time. Other tops take two jobs.
 VERILATOR_WIDE_TOPS ?= tb_top tb_top_default
+# A check builds them one at a time on every core before its pool starts, because in the pool they
+# would find no free job slot and compile in one job at the head of the longest chain
+WIDE_BINS = $(foreach top,$(VERILATOR_WIDE_TOPS),build/test/verilator/$(top)/V$(top))
 verilator_jobs = $(if $(filter $(1),$(VERILATOR_WIDE_TOPS)),--build-jobs $(NPROC) \
   --output-groups $(shell echo $$(( 2 * $(NPROC) ))),--build-jobs 2)
 
