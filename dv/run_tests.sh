@@ -32,13 +32,9 @@ run_one() {
     reason="no build"
     echo "$1 was not built" >"$dir/log"
   else
-    # A simulator run keeps a second thread busy for much of its time (1.3 to 2 CPU seconds a
-    # second), so it takes a second job slot where one is free
-    [ "$simulator" = sim ] && take_slots 1
     timed "$dir/time" bash -c 'cd "$1" && shift && exec timeout -k 10 "$@"' _ "$dir" "$limit" "$@" \
       >"$dir/log" 2>&1
     status=$?
-    give_slots
     reason=""
   fi
 
