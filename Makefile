@@ -153,13 +153,12 @@ WIDE_BINS = $(foreach top,$(VERILATOR_WIDE_TOPS),build/test/verilator/$(top)/V$(
 verilator_jobs = $(if $(filter $(1),$(VERILATOR_WIDE_TOPS)),--build-jobs $(NPROC) \
   --output-groups $(shell echo $$(( 2 * $(NPROC) ))),--build-jobs 2)
 
-# The whole-design tops compile their fast code at -O1 rather than the default -Os. On one core
-# that took the default-build top's C++ from 1,150 to 500 s of CPU, and its runs took about as
-# long (top_full_line_1500 26 s of CPU against 28, top_full_contexts 72 against 68). At -O0 the C++
+# The other tops compile their fast code at -O1 rather than the default -Os. On one core that
+# took the default-build top's C++ from 1,150 to 500 s of CPU, and its runs took about as long
+# (top_full_line_1500 26 s of CPU against 28, top_full_contexts 72 against 68). At -O0 the C++
 # took 290 s, but top_full_line_1500 took 171 s.
-VERILATOR_O1_TOPS ?= $(VERILATOR_WIDE_TOPS)
-verilator_opt = $(if $(filter $(1),$(VERILATOR_UNOPTIMIZED_TOPS)),-CFLAGS -O0,$(if \
-  $(filter $(1),$(VERILATOR_O1_TOPS)),-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1))
+verilator_opt = $(if $(filter $(1),$(VERILATOR_UNOPTIMIZED_TOPS)),-CFLAGS -O0,-MAKEFLAGS \
+  OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1)
 
 define bin_rules
 build/test/verilator/$(1)/V$(1): FORCE
