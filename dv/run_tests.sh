@@ -86,13 +86,19 @@ timed() {
 # what they wait for would wait on each other.
 tokens=""
 take_slots() {
-  local count=$1 fifo token
+  local count=$1 fifo
   [[ $count -gt 0 && ${MAKEFLAGS:-} =~ --jobserver-auth=fifo:([^ ]+) ]] || return 0
   fifo=${BASH_REMATCH[1]}
   exec {slot_fd}<>"$fifo"
-  while [ ${#tokens} -lt "$count" ] && read -r -t 0.05 -N 1 -u "$slot_fd" token; do
-    tokens+=$token
-  done
+  # Read without blocking in one call, because a timed-out shell read can drop a slot it took
+  tokens=$(python3 -c '
+import os, sys
+fd = os.open(sys.argv[1], os.O_RDWR | os.O_NONBLOCK)
+try:
+    sys.stdout.write(os.read(fd, int(sys.argv[2])).decode())
+except BlockingIOError:
+    pass
+' "$fifo" "$count")
 }
 
 give_slots() {
