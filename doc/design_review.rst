@@ -513,3 +513,194 @@ reviewer who had no part in them. The rows below carry that review's findings.
        words. The header slots are not built.
      - ``make synth-unit-qm``: 92,594 cells and 13,247 registers. The
        reassembly size is listed as a missed target.
+
+Independent review of the pipelined calendar
+--------------------------------------------
+
+The line scheduler's section "Pipelined calendar" was then reviewed by one
+reviewer who had no part in its design. The reviewer read the requirements,
+that section with the rest of the line scheduler's chapter, and the queue
+manager's rules for events, dequeue responses and lengths held ahead, and read
+no RTL or testbench. Every case was worked by hand and nothing was run. The
+faults below are open, each fix is a proposal, and no covering test has been
+written or run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Bucket b holds X, Y and Z, and X's next tag falls in b again. Pops of
+       b at cycles 0 and 2 take X and Y. X's reinsert enters at cycle 3 and,
+       by the third rule of "Commands and stages", becomes the head with Z
+       behind it. A pop at cycle 4 takes the second pop's link, Z, by the
+       first rule, and its head write
+       at cycle 7 leaves X linked nowhere, so X's queue is never served again.
+       Two inserts into b at cycles 1 and 2 behind one pop both take the
+       pop's link by the third rule, and the first of them is lost the same
+       way.
+     - Critical
+     - A pop takes as its client, and an insert as its next, the head that
+       the last earlier command on its bucket leaves, which is the client of
+       an insert in flight before the link of a pop in flight. An assertion
+       checks that every client is linked in exactly one bucket.
+     - ``linesched_same_bucket_reinsert`` (not yet run): three flows and the
+       aggregate reinserted into the bucket they left, 64-byte packets,
+       every queue drained and every tag checked.
+   * - Bucket b holds only X. A pop at cycle 2 still sees b occupied, because
+       the pop at cycle 0 learns that X was the last only in C3, and it takes
+       X's link, which is the end of the list. The section gives no outcome
+       for a pop without a client, and with one client per bucket every pop
+       two cycles after another is such a pop.
+     - Major
+     - A client count beside each bucket head tells a pop in C2 whether it
+       empties its bucket, and the next pop's C0 takes that by forwarding.
+       The outcome of a pop without a client is stated.
+     - ``linesched_single_client_buckets`` (not yet run): 32 flows one per
+       bucket, 64-byte packets, every tag checked and the cycles per
+       decision reported.
+   * - A reserved flow R with ``inv_weight`` 50 and the aggregate with 100
+       share a 10 Gb/s interface of 64-byte packets at a bucket width shift
+       of 10, so every pop takes a later bucket. The aggregate's next bucket
+       is never known, and R's reinsert is placed with its next bucket
+       unknown whenever R is popped with a dequeue in flight. The next pop
+       after such an entry waits for the product, five
+       cycles or more after the pop, in two decisions of three. That gives
+       at least 4.3 cycles per decision, and 5.7 with the multiplier
+       registered on both sides, against 4.1.
+     - Major
+     - The product of a flow's next length and its ``inv_weight`` is formed
+       when the length is appended, and the aggregate's charge is kept as a
+       running product of its returned bytes, so every entry's next bucket
+       is known by C3. The budget counts latency as well as command slots.
+     - ``linesched_decision_two_clients`` (not yet run): the case above, at
+       most 4.1 cycles per decision, every tag checked.
+   * - 100 light reserved flows with ``inv_weight`` 8,192 take 90% of a
+       10 Gb/s interface of 64-byte packets beside best-effort traffic, at a
+       bucket width shift of 4, which the rule allows for 64-byte packets.
+       Every packet finds its queue empty and costs an advance, an
+       activation, two moves from level 2 and a pop. Five commands per
+       decision and two per best-effort decision need 4.7 cycles per
+       decision, so the line idles about 13% of the time until every flow
+       holds about one queued packet, a wait that the jitter bound allows.
+     - Minor
+     - The activation computes ``max(F, V)`` with ``V`` forwarded, without a
+       command of its own, and moves get a head access of their own, for
+       example level-0 heads in a RAM of their own. The stage table lists
+       what a move and an advance do, and where an activation reads its
+       ``F`` before C0.
+     - ``linesched_decision_light_activations`` (not yet run): the case
+       above with every tag and departure checked, and a burst of one packet
+       from each of 1,000 idle flows at one decision per 4.1 cycles.
+   * - A light flow is reinserted far ahead, then its queue is flushed by a
+       bad link word and refilled at once. The event with ``nonempty`` set
+       activates the flow while its old entry is still linked. A second
+       insert rewrites its one link and joins two bucket lists, and skipping
+       the insert leaves the new packet at the stale tag, up to 9,152 times
+       its ``inv_weight`` late.
+     - Critical
+     - The flow word carries an in-calendar bit. An activation of a linked
+       flow only appends its length and marks the entry, whose pop then
+       sends the new head. The lateness that remains after a flush is
+       stated in the jitter bound.
+     - ``linesched_flush`` (not yet run with this case): a flow flushed with
+       its reinsert far ahead and refilled within 20 cycles, an assertion
+       that no flow is linked twice, every tag and departure checked.
+   * - The current span is 5.60 (region 5, span 60), and the other half takes
+       span 6.2 from level 2, which puts a client of span 6.62 in level-1
+       bucket 62. A reinsert into span 5.62 lies between the halves and
+       goes to the same level-1 bucket, and both leave as span 5.62, the
+       first 4,096 buckets early. Likewise an insert into span 6.1 while the
+       other half holds 8.3 goes to level-1 bucket 1, behind the cursor.
+     - Major
+     - Level 1 takes only spans of the current region. A second level-1 bank
+       holds the next region for background moves, as level 0 has two
+       halves.
+     - ``linesched_region_cross`` (not yet run): flows whose tags move 2 and
+       66 spans a packet, so that tags cross regions during moves, every tag
+       and departure checked.
+   * - A span is served from its level-1 bucket while its moves are late. A
+       move takes the head X at cycle 0, and a pop of the same bucket at
+       cycle 1 reads the head before the move writes it, because the rules
+       cover two pops but not a move and a pop. X is then both linked in
+       level 0 and reinserted, and two bucket lists join.
+     - Critical
+     - A move counts as a pop of its source bucket and an insert into its
+       destination for every meeting rule.
+     - ``linesched_late_span_moves`` (not yet run): a span of 40 clients
+       served after a span of one, an assertion that no client is linked
+       twice, every queue drained.
+   * - At a bucket width shift of 10 the rule allows an aggregate
+       ``inv_weight`` of 10,000 with 9,216-byte packets. Charged two returned
+       packets at one pop, the aggregate moves 180,000 buckets, which modulo
+       2^18 reads as behind the cursor. It is popped again at once and sets
+       ``V`` 180,000 buckets past every reserved flow, and the same holds
+       for the present calendar.
+     - Major
+     - The bucket width rule also covers the aggregate's largest charge,
+       46,080 bytes times its ``inv_weight``. Otherwise the charge per pop
+       is capped at one maximum packet and the rest carried.
+     - ``linesched_aggregate_charge`` (not yet run): the case above beside
+       two reserved flows, each flow's share and every tag checked.
+   * - A two-bit error hits the lengths word of a flow with six packets
+       queued, and the section gives no outcome. Used, the word gives wrong
+       tags and shaper charges. Cleared, the flow leaves the calendar and no
+       event brings it back, because its queue never empties and every later
+       arrival leaves four or more packets.
+     - Major
+     - The lengths store gets its own ``ram_err`` entry, and an uncorrectable
+       word marks the flow's interface broken, as one in the flow state
+       does.
+     - ``linesched_broken`` (not yet run with this case): the error in a
+       backlogged flow of one busy interface, which must be marked broken
+       while the others drain.
+   * - Two heavy flows leave for their next lengths, with their joins not yet
+       taken, while a light flow 3,000 buckets ahead is popped and moves the
+       cursor and ``V`` there. Both come back behind the cursor into its
+       bucket, which is last in, first out. The one on top is reinserted on
+       top while its tag lags and sends about 4,800 packets ahead of the
+       other's lower tags.
+     - Major
+     - A flow that goes back with a tag below ``V`` is placed like an
+       activation, at ``max(F, V) + L * inv_weight``. Otherwise the floor
+       rule stays for flows that are out with a packet queued.
+     - ``linesched_behind_cursor`` (not yet run): the case above with the
+       stand-in's joins held back, every tag and departure checked.
+   * - A flow with four packets behind its head gets a response with ``err``
+       for a bad head descriptor after its reinsert. The section "Queue
+       state" retires the flow, which can only mark its linked entry, and
+       the four packets are never sent, because no event will come for that
+       queue.
+     - Major
+     - "Queue state" says that such a response changes only the lengths and
+       the shaper's give-back, and that only a pop that finds the count zero
+       drops a flow.
+     - ``linesched_broken`` (not yet run with this case): a bad head
+       descriptor in a reserved flow, whose other packets must leave in tag
+       order.
+   * - A flow holding one packet is popped a cycle after a second packet
+       arrived, before the join is taken. It leaves with a packet queued and
+       no dequeue of its own accepted, which the section says cannot happen,
+       and it stays out for as long as the join waits in the event FIFO.
+     - Minor
+     - The section names both cases and says that a dequeue waiting for the
+       port counts toward the interface's three in flight, which bounds the
+       other pops to two.
+     - ``linesched_drain_in_flight`` (not yet run with this case): arrivals
+       one to three cycles before a pop, every tag and departure checked.
+   * - A flow's ``inv_weight`` is lowered from 1,000,000 to 100 between its
+       placement and its pop at a bucket width shift of 17. Its next bucket
+       was computed with the old weight and its reinsert with the new, so a
+       later pop passes the reinsert by up to 11,400 buckets, or the flow
+       waits in a bucket 11,400 past its tag. A barrier does not end this
+       mix of old and new words.
+     - Minor
+     - The reinsert uses the weight that its next bucket was computed with,
+       and "Requests that meet" says so. A barrier is answered once every
+       command in the four stages has finished.
+     - ``linesched_weight_write`` (not yet run): a backlogged flow's weight
+       rewritten every few hundred cycles beside three others, every tag and
+       departure checked.
