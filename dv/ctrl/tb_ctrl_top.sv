@@ -663,13 +663,14 @@ module tb_ctrl_top;
     end
     $display("seq: %0d words read back through the window", words.size());
 
-    // A write to a table whose owner is not built halts the queue
-    master.expect_write(TBL_ID, 32'(TBL_FABSCHED_BASE));
+    // A write to an identifier of the fabric scheduler that holds no table halts the queue, with
+    // the owner's error rather than a missing owner
+    master.expect_write(TBL_ID, 32'(TBL_FABSCHED_BASE + 1));
     master.expect_write(TBL_ADDR, 32'h5);
     master.expect_write(SEQ_PUSH, SEQ_OP_WRITE);
     master.expect_write(SEQ_PUSH, SEQ_OP_BARRIER);
     master.expect_read(SEQ_STATUS, SEQ_HALTED | 32'h1);
-    master.expect_read(SEQ_ERR, 32'hC000_0000 | (32'(TBL_FABSCHED_BASE) << 20) | 32'h5);
+    master.expect_read(SEQ_ERR, 32'h8000_0000 | (32'(TBL_FABSCHED_BASE + 1) << 20) | 32'h5);
     master.expect_write(SEQ_CTRL, SEQ_RESUME);
     polls = 0;
     do begin
