@@ -138,9 +138,10 @@ TEST_BINS := $(call longest_first,$(foreach top,$(call verilator_tops,$(TEST_NAM
 first_test_of = $(firstword $(foreach name,$(TESTS),$(if $(filter $(1),$($(name)_TOP)),$(name))))
 
 # Tops whose Verilator runs take seconds next to minutes of build compile their C++ without
-# optimization. That took tb_ram from 151 to 53 s of build CPU, and its runs from 1 to 2 s. The
-# general filter's main bench stays optimized, because its swap test runs for minutes without.
-VERILATOR_UNOPTIMIZED_TOPS ?= tb_ram tb_fifo tb_exact tb_resolve tb_qm tb_gfilter_rules64
+# optimization. That took tb_ram from 151 to 53 s of build CPU, and its runs from 1 to 2 s, and
+# tb_reasm from 697 to 123 s. The general filter's main bench stays optimized, because its swap
+# test runs for minutes without.
+VERILATOR_UNOPTIMIZED_TOPS ?= tb_ram tb_fifo tb_exact tb_resolve tb_qm tb_gfilter_rules64 tb_reasm
 
 # The whole-design tops group their C++ into twice as many files as the machine has cores and
 # compile them in as many jobs as cores, because their builds lead the longest chain of CI. With
@@ -196,11 +197,15 @@ elab:
 FORMAL_JOBS := $(shell awk '!/^\#/ && NF { print $$1 }' dv/formal/jobs.txt)
 
 # CI runs each test once, on its first seed, in one simulator: the one a test names in
-# NAME_CI_SIMULATOR, else the simulator for the default-build top, whose Verilator build is the
-# longest of all, and for the agents' top, which has one test, else Verilator where the test runs
-# there, for line and branch coverage and the cover points. The reduced-build top runs in Verilator,
-# because its build (938 s of CPU) and runs together cost less than its runs in the simulator.
-CI_SIM_TOPS ?= tb_top_default tb_agents
+# NAME_CI_SIMULATOR, else the simulator for the tops in CI_SIM_TOPS, else Verilator where the test
+# runs there, for line and branch coverage and the cover points. CI_SIM_TOPS holds the default-build
+# top, whose Verilator build is the longest of all, the agents' top, which has one test, and the
+# unit benches at other sizes, whose Verilator builds cost 60 to 630 s of CPU for runs of seconds
+# and whose modules the benches at their own sizes cover (over one CI run's data, leaving them out
+# lost one branch point of 7,383). The reduced-build top runs in Verilator, because its build and
+# runs together cost less than its runs in the simulator.
+CI_SIM_TOPS ?= tb_top_default tb_agents tb_reasm_default tb_qm_default tb_fabsched_xchg32 \
+  tb_gfilter_rules64 tb_gfilter_rules512
 ci_simulator = $(or $($(1)_CI_SIMULATOR),$(if $(filter $($(1)_TOP),$(CI_SIM_TOPS)),sim,$(if \
   $(filter verilator,$(call test_simulators,$(1))),verilator,sim)))
 ci_result = build/test/$(1)/$(call ci_simulator,$(1))/$(firstword $($(1)_SEEDS))/result

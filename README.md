@@ -104,7 +104,8 @@ templates in `dv/tests/cases/` needs the Python package scapy.
 
 | Tests | `make ci` | `make regress` |
 |---|---|---|
-| Unit benches (`dv/<unit>/`) | first seed, in Verilator, which gives the line and branch coverage | every seed, in the simulator and Verilator |
+| Unit benches (`dv/<unit>/`) at their own sizes | first seed, in Verilator, which gives the line and branch coverage | every seed, in the simulator and Verilator |
+| Unit benches at other sizes (`tb_reasm_default`, `tb_qm_default`, `tb_fabsched_xchg32`, `tb_gfilter_rules64` and `_rules512`) | first seed, in the simulator | every seed, in the simulator and Verilator |
 | Unit tests of the control block at the top (`ctrl_top_*`, `ctrl_stats_top`) | first seed, in the simulator | every seed, in the simulator |
 | Top level, reduced build (`tb_top`) | first seed, in Verilator where the test runs there | every seed, in the simulator and Verilator where the test names both |
 | Top level, default build (`tb_top_default`), and the agents' test | first seed, in the simulator | every seed, in the simulator and Verilator where the test names both |
@@ -120,7 +121,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Default build, full route tables, 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.88 to 10.05 Gb/s out on the line and to the fabric, every packet predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
 | Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.45, 5.35 and 6.56 Gb/s (missed); fabric out 9.31 Gb/s at 64 bytes, with the last packet out 994 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
-| Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
+| Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.479 carried of 0.488 offered in the simulator, 0.478 in Verilator (missed), held by the line output | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
 | Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | 1.226 of that allowance on flow 0 (missed), the same as exact SCFQ on the same service | `make test T=linesched_reserved` |
 | The same at the top level, default build | within 0.5% or one packet | 0.931 of that allowance in the simulator; 1.539 in Verilator, whose packets differ and where exact SCFQ on the same arrivals reaches 1.015 (missed) | `make test T=top_sched_reserved` |
