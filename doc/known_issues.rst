@@ -32,6 +32,12 @@ Failing tests
        port has reported ``zero``, so the first release must name set 16. The rule is being
        built in the fabric scheduler and is not on the main branch yet. The applied sum stayed
        within the capacity and every packet sent after the release left.
+   * - ``top_review_header_rate``
+     - In Verilator (seed 1, ``make ci``) the outputs carry 0.478 packets per cycle of the 0.488
+       offered by 64-byte packets on the line and from the fabric, where the check asks for 0.98
+       of it. The fabric output keeps up. The line output leaves 0.234 packets per cycle of the
+       0.244 offered, which is the line scheduler's decision rate (the rows below). The simulator
+       passes at 0.479 on the same seed.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
