@@ -273,7 +273,9 @@ class mzp_top_review extends mzp_top_case;
     env.note("line packets to routes that forward, send to the processor, drop and miss");
     for (int i = 0; i < 160; i++) begin
       mzp_packet pkt;
-      pkt = line_packet($urandom_range(600, 64), any_if());
+      // Send one packet in sixteen past 1,500 bytes, so that long packets reach the processor
+      pkt = line_packet((i % 16 == 7) ? $urandom_range(9216, 1501) : $urandom_range(600, 64),
+                        any_if());
       if (i % 5 == 0) env.set_destination(pkt, {8'd192, 8'd0, 112'($urandom)});
       send_line(pkt);
     end
