@@ -469,7 +469,7 @@ reviewer who had no part in them. The rows below carry that review's findings.
      - ``make model-rate_exchange`` with the output's reset at any time.
        ``fabsched_restart_silent``, ``fabsched_restart_echo`` and
        ``fabsched_zero16`` in the unit bench. ``top_xchg_output_reset`` at
-       the top level, whose limit is listed in the known-issues list.
+       the top level, which passes.
    * - A reset output bounded an unechoed input by the share that it computed
        from new reports, while the input still applied its older, higher base.
        Bases of 0.5 and 0.5 before the reset, a new reservation of 1.0 from a

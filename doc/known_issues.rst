@@ -24,14 +24,6 @@ Failing tests
        reinsert. The fabric output passes its check at 9.31 Gb/s, with its last packet 994
        cycles after the last input. Verilator gave 5.71 Gb/s on the line and 9.58 Gb/s to the
        fabric before the merge and was not run after it.
-   * - ``top_xchg_output_reset``
-     - Seed 1, simulator, fabric cycle about 25,500, control cells to ports 1 and 2: with
-       port 3 silent since before the reset, the block's first release after its reset names
-       set 9, eight periods after its first cell. The restart rule of the rate exchange
-       releases no set before the 16th boundary of the running exchange unless every other
-       port has reported ``zero``, so the first release must name set 16. The rule is being
-       built in the fabric scheduler and is not on the main branch yet. The applied sum stayed
-       within the capacity and every packet sent after the release left.
    * - ``top_review_header_rate``
      - In Verilator (seed 1, ``make ci``) the outputs carry 0.478 packets per cycle of the 0.488
        offered by 64-byte packets on the line and from the fabric, where the check asks for 0.98
@@ -93,34 +85,6 @@ Failing tests
        ends taken from the departures), and the gap to exact SCFQ on a fluid server at the
        interface rate comes from where the window's ends fall in the packet service. The
        top-level check compares with the fluid server, so it cannot tell the two apart.
-   * - ``top_ram_errors_corr``
-     - In the last full run seed 1 failed in both simulators and seed 2 in Verilator at rest:
-       reassembly's fabric slots and staging RAM (RAM 3) counted 9 or 10 corrected reads
-       where the test allows 1 to 8 for the flips it made. The specification counts reads, not
-       words, and the time-out scan reads a flipped shadow word once per round until scrub
-       writes it back, so the reassembly unit description allows up to 16, 23 and 13 corrected
-       reads at rest for RAMs 1, 3 and 6 at the reduced build with a scrub tick every four
-       cycles. The test's bound of 8 is below that and has not been changed. Seed 2 passed in
-       the simulator.
-       On the current build seed 4 passes in Verilator (307,127 cycles, 52,504 checks, every
-       copy out in order and every counter as predicted), and in the simulator every copy left
-       in order and the run failed only on the same RAM 3 count, with 10 corrected reads
-       (``make test T=top_ram_errors_corr top_ram_errors_corr_SEEDS=4``). The earlier failure
-       of seed 4, copies from fabric stream 2.5 out of order in best-effort queue 2.19 and
-       others on the build before the queue manager answered in six cycles, is the test's and
-       not the design's. A Verilator run of that build with a probe on the queue manager's
-       admission found every one of the 4,096 descriptors of the SMALL build queued from cycle
-       141,126 (``FREE_DESC`` 0, ``QUEUED_DESC`` 4,096), and arrivals discarded for the
-       descriptor reserve from then on, as the queue manager's admission rules require: at
-       least 200 by cycle 143,207, four of them to queue 2.19 (the first at cycle 141,248),
-       the rest mostly to VOQs. A discarded arrival is released at once, which is why its
-       chunks were handed out again. The first order error followed at cycle 141,687. The
-       test allows no loss in that phase and its model does not predict these discards, so it
-       reads them as packets out of order. On the current build no arrival of seed 4 is
-       discarded, since every copy leaves, but only because its timing differs. The test
-       must either keep its traffic
-       within the descriptors of the build or predict the discards (counted in statistics
-       counter 0x3A2).
 
 Missed targets
 --------------
@@ -316,6 +280,12 @@ Weaknesses
        the applied sum whatever the block releases. Only the check of the first released set
        tells the restart rule apart. An output that comes back while inputs still hold its old
        sets would need a reset of the fabric scheduler alone, which the block does not have.
+   * - Descriptor exhaustion in the correctable-error test
+     - On an earlier build, seed 4 of ``top_ram_errors_corr`` queued every one of the 4,096
+       descriptors of the SMALL build and the queue manager discarded arrivals for its
+       descriptor reserve, as its admission rules require. The test's model does not predict
+       those discards and read them as copies out of order. Seeds 1, 2 and 4 now pass in both
+       simulators, where no arrival is discarded, but only because their timing differs.
    * - Contents of a broken queue
      - A queue broken by an uncorrectable queue state word keeps its packets until the next
        reset. The word that counted them may be lost, so they are not counted as leaked: their

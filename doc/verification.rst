@@ -179,8 +179,8 @@ The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``
 fabric port 3 left marked bad with the stamp of a 64-byte packet for port 1 in its third
 chunk, and one chunk was leaked. On seed 2 of ``top_ram_errors_uncorr``, the resolution
 counter 0x397 read back with ``ERR`` after the test's own flip of its word.
-On the current build seed 4 of ``top_ram_errors_corr`` passes in Verilator, and in the
-simulator it fails only on the count of reassembly RAM 3 (known issues).
+Seeds 1, 2 and 4 of ``top_ram_errors_corr`` pass in Verilator and in the simulator, with
+the corrected reads of reassembly's RAMs bounded by the unit's rule.
 
 Tests of the default build
 --------------------------
@@ -363,11 +363,10 @@ Test                            Result
                                 the rate
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
-``top_xchg_output_reset``       Fails on the current design (see the known issues): the first
-                                release after the reset names set 9, where the restart rule
-                                releases set 16 with one port silent. Initialization takes 17
-                                periods, 226 sums are checked, the highest equals the capacity,
-                                and all 300 packets leave
+``top_xchg_output_reset``       Passes on seed 1 in both simulators. With one port silent
+                                the first release after the reset waits for the restart
+                                rule, the applied sums stay within the capacity, and the
+                                300 packets offered after it leave
 ==============================  ===========================================================
 
 Formal proofs
