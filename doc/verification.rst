@@ -130,7 +130,8 @@ Test                         What it covers
                              traffic to the same queues. Only packets of the flipped
                              queues may be missing, every other packet must leave in
                              order and once, and the missing ones must equal the
-                             descriptors still queued plus ``DROP_BROKEN_COUNT``. The
+                             descriptors still queued plus the statistics counter of
+                             arrivals discarded at broken queues. The
                              buffer's chained chunks must match the class counts within
                              the reassembly pools, nothing may leak, and a reset and
                              clean traffic follow
@@ -147,25 +148,25 @@ Test                         Result
 ``top_ram_errors_corr``      Seeds 1 and 2 pass. About 300 corrected reads in 60 RAMs
                              under traffic, every one of the 61 RAMs counted its flip at
                              rest, and 8,244 copies (seed 1) left as predicted
-``top_ram_errors_queue``     Seeds 1 and 2 pass. On seed 1, 94 packets (157 chunks)
-                             lost, counted as 5 in ``DESC_ERR_COUNT`` and 89 in
-                             ``LEAK_DESC_COUNT`` after 6 link flushes, and
-                             the leaked chunks counted were 157. On seed 2, 66 packets and 138
-                             chunks, 3 and 63 after 3 flushes
-``top_ram_errors_uncorr``    Seed 1 passes, with 477 packets lost or held and 410
-                             counted by the units, the rest held in broken queues. Seed 2
-                             fails in the simulator (known issues). With only the queue
+``top_ram_errors_queue``     Seeds 1 and 2 pass. On seed 1, 142 packets (258 chunks)
+                             lost, counted by the statistics engine as 4 descriptor
+                             errors and 138 leaked descriptors after 9 link flushes,
+                             and the leaked chunks counted were 258. On seed 2, 92
+                             packets and 163 chunks, 4 and 88 after 4 flushes
+``top_ram_errors_uncorr``    Seeds 1 and 2 pass, with 204 and 487 packets lost or held
+                             and 103 and 422 counted by the units, the rest held in
+                             broken queues. In an earlier run with only the queue
                              manager's state RAMs flipped (``+ram_first=45
-                             +ram_last=47``) both seeds pass, with 109 and 96 packets
+                             +ram_last=47``) both seeds passed, with 109 and 96 packets
                              held in broken queues
 ``top_ram_errors_links``     Seeds 1 and 2 pass. On seed 2, one copy marked bad with
                              another packet's stamp, and one chunk leaked
-``top_ram_errors_qstate``    Seeds 1 and 2 pass. On seed 1 ten queues may break, 148
-                             packets (335 chunks) did not leave, 38 held and 110
-                             discarded at broken queues, and the buffer chains 108
-                             chunks against 88 in the class counts. On seed 2, 203
-                             packets, 53 held and 150 discarded, 148 chunks chained
-                             against 128
+``top_ram_errors_qstate``    Seeds 1 and 2 pass. On seed 1 ten queues may break, 112
+                             packets (251 chunks) did not leave, 20 held and 92
+                             discarded at broken queues, and the buffer chains 74
+                             chunks against 54 in the class counts. On seed 2, 236
+                             packets, 58 held and 178 discarded, 167 chunks chained
+                             against 147
 ===========================  ===========================================================
 
 The statistics check passed at the end of ``top_unicast_64``, ``top_unicast_65``,

@@ -212,6 +212,7 @@ module mzp_top #(
   mzp_stat_evt_t qm_stat_link_err;
   mzp_stat_evt_t qm_stat_leak_desc;
   mzp_stat_evt_t qm_stat_leak_chunk;
+  mzp_stat_evt_t qm_stat_drop_broken;
   mzp_stat_evt_t bufmgr_stat_leak;
   mzp_stat_evt_t bufmgr_stat_ring_wr_err;
   mzp_stat_evt_t bufmgr_stat_ring_rd_err;
@@ -510,6 +511,7 @@ module mzp_top #(
     stat_evt[EVT_QM_LINK_ERR] = qm_stat_link_err;
     stat_evt[EVT_QM_LEAK_DESC] = qm_stat_leak_desc;
     stat_evt[EVT_QM_LEAK_CHUNK] = qm_stat_leak_chunk;
+    stat_evt[EVT_QM_BROKEN] = qm_stat_drop_broken;
     stat_evt[EVT_BUF_LEAKED] = bufmgr_stat_leak;
     stat_evt[EVT_BUF_RING_WR_ERR] = bufmgr_stat_ring_wr_err;
     stat_evt[EVT_BUF_RING_RD_ERR] = bufmgr_stat_ring_rd_err;
@@ -952,7 +954,8 @@ module mzp_top #(
       .stat_desc_err   (qm_stat_desc_err),
       .stat_link_err   (qm_stat_link_err),
       .stat_leak_desc  (qm_stat_leak_desc),
-      .stat_leak_chunk (qm_stat_leak_chunk)
+      .stat_leak_chunk (qm_stat_leak_chunk),
+      .stat_drop_broken(qm_stat_drop_broken)
   );
 
   // Line scheduler

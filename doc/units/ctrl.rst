@@ -431,6 +431,7 @@ Index  Counter                          Counted                                 
 0x3A6  Link error                       Queues flushed after an uncorrectable link word                                        None
 0x3A7  Leaked descriptors               Descriptors counted as leaked by the queue manager                                     None
 0x3A8  Leaked chunks, queue manager     Chunks counted as leaked by the queue manager                                          None
+0x3A9  Broken queue discard             Arrivals discarded at a queue broken by an uncorrectable state word                    ``len``
 0x3B0  Admission discards, class ``a``  Arrivals of admission class ``a`` discarded for any reason, at 0x3B0 + ``a``           ``len``
 0x3B8  Leaked chunks, buffer manager    Chunks counted as leaked by the buffer manager (``LEAKED`` keeps the total)            None
 0x3B9  Ring write error                 Free-list ring write error responses                                                   None
@@ -458,10 +459,8 @@ counters differ from the event numbers of ``mzp_stats_pkg``.
 The other indices below 0x800 are free. An update with an index of 0x800 or more is not
 counted and adds one to ``STAT_BAD_INDEX``.
 
-No unit keeps a register for these counts, with four exceptions that still
-count beside the engine: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT`` and
-``LEAK_DESC_COUNT`` of the queue manager, and ``PARK_LOST`` of output
-segmentation. The occupancy and free counts of the units (``LEAKED`` of the
+No unit keeps a register for these counts, with one exception that still
+counts beside the engine: ``DROP_ECC`` of reassembly. The occupancy and free counts of the units (``LEAKED`` of the
 buffer manager, ``LEAKED_DESC`` and ``FREE_DESC`` of the queue manager, for
 instance) are state, not event counts, and stay where they are, because you
 read them at quiescence to account for every chunk and descriptor. The ECC

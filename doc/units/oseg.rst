@@ -285,7 +285,7 @@ a good packet that shares such a cell with a bad one is lost as well. Each
 bad packet raises the ``IRQ_OSEG_ERR`` event once, when it is released.
 
 An uncorrectable SECDED error in the parked state of a resumed packet drops
-that packet without a release, counts it in ``PARK_LOST`` and raises
+that packet without a release, counts it in the statistics counter 0x3C5 and raises
 ``IRQ_OSEG_ERR``. Its chunks stay allocated until the next reset, and the
 cells it sent before the park are left without the packet's end. A follower
 is planned normally, starting in a new cell, unless its own word has an
@@ -360,7 +360,6 @@ Register          Offset  Access  Meaning
 ``FAB_CELLS``     0x02C   RO      Data cells sent
 ``CTRL_CELLS``    0x034   RO      Control cells sent
 ``PARKS``         0x038   RO      Times ``voq_parked`` rose (a park while the VOQ is still being resumed is not counted again)
-``PARK_LOST``     0x03C   RO      Parked packets dropped for an uncorrectable error
 ================  ======  ======  ==================================================
 
 Counters are 32 bits and wrap. A register access is answered one cycle after
@@ -368,8 +367,9 @@ the request. The packets sent bad are counted by the statistics engine alone,
 in the unit counters 0x3C2 (line), 0x3C3 (processor) and 0x3C4 (fabric), with
 the bytes that a line or processor packet carried on its port and the ``len``
 of a fabric packet, and
-their old offsets 0x018, 0x024 and 0x030 answer with SLVERR. ``PARK_LOST`` is
-also counted in 0x3C5.
+their old offsets 0x018, 0x024 and 0x030 answer with SLVERR. The parked
+packets lost are counted by the engine alone in 0x3C5, and the old offset
+0x03C answers with SLVERR as well.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -275,7 +275,7 @@ Uncorrectable errors
 A bad descriptor word found at a dequeue or a drop loses that packet. The
 response (for a scheduler) has ``err`` set, the packet's chunks (as the queue
 state holds them) are counted as leaked, its descriptor returns to the free
-list, and ``DESC_ERR_COUNT`` counts it. A drop releases nothing in this case.
+list, and the statistics counter 0x3A5 counts it. A drop releases nothing in this case.
 
 The link word of the head is read only when at least two packets are behind
 it, and in a reserved-flow queue the link word of the packet behind the head
@@ -292,12 +292,12 @@ the place of the dequeue's event in the slot that found the bad word, and
 the statistics counter 0x3A6 counts the flush. When the head's descriptor word and its
 link word are both bad, both rules apply: the packet is lost as above, the
 queue is flushed, and the response has ``err`` set and ``next_valid`` clear.
-``DESC_ERR_COUNT`` and the flush counter then count one each, and the empty
+The counters 0x3A5 and 0x3A6 then count one each, and the empty
 event is sent. Both errors raise ``IRQ_QM_ERR``.
 Discards and push-out drops raise ``IRQ_QM_DROP``. The interrupt events and
 the counters follow the slot that caused them by six cycles. Those that
-depend on the descriptor word (``DEQ_COUNT``, ``DESC_ERR_COUNT``,
-``LEAK_CHUNK_COUNT`` and ``IRQ_QM_ERR`` for a bad descriptor) follow it by
+depend on the descriptor word (``DEQ_COUNT``, the events of 0x3A5 and 0x3A8,
+and ``IRQ_QM_ERR`` for a bad descriptor) follow it by
 seven cycles, which is one cycle after its response or release is presented.
 
 At every cycle the free, queued and leaked descriptors add up to the build's
@@ -315,7 +315,8 @@ slot then uses the written state. A broken queue stays broken until the next
 reset, and while it is broken:
 
 * Every arrival to it is discarded, released at once like any other discard,
-  and counted in ``DROP_BROKEN_COUNT``. The discard raises ``IRQ_QM_DROP`` but
+  and counted with its ``len`` in the statistics counter 0x3A9
+  (``stat_drop_broken``). The discard raises ``IRQ_QM_DROP`` but
   is not sent to the statistics engine as an admission-class discard, because
   the class may be lost with the word.
 * A scheduler's dequeue finds it empty and gets the "Queue was empty"
@@ -346,10 +347,10 @@ rewrites it, and each read until then is reported through ``ram_err`` again.
 The mark of an interface is held in one register bit per interface, and its
 count word stays bad until the reset.
 
-The discards, push-outs, flushes and leaked chunks are counted by the
-statistics engine alone (0x3A0 to 0x3A8), and their old register offsets
-0x08C to 0x09C, 0x0A4 and 0x0AC answer with ``err``. ``DESC_ERR_COUNT`` and
-``LEAK_DESC_COUNT`` still count beside the engine's 0x3A5 and 0x3A7.
+The discards, push-outs, errors, flushes and leaks are counted by the
+statistics engine alone (0x3A0 to 0x3A9), and their old register offsets
+0x08C to 0x0B0 answer with ``err``. Read them as 64-bit counter pairs through
+the statistics window.
 
 Queue configuration table
 ~~~~~~~~~~~~~~~~~~~~~~~~~

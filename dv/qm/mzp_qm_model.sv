@@ -341,6 +341,7 @@ package mzp_qm_model_pkg;
       has_evt = 0;
       if (broken[q]) begin
         cnt[C_DROP_BROKEN]++;
+        cnt_bytes[C_DROP_BROKEN] += enq.desc.len;
         broken_drops++;
         exp_rel.push_back(release_of(enq.desc));
         return;

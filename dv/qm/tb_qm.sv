@@ -33,15 +33,16 @@ module tb_qm #(
   mzp_stat_evt_t stat_link_err;
   mzp_stat_evt_t stat_leak_desc;
   mzp_stat_evt_t stat_leak_chunk;
-  mzp_stat_evt_t [11:0] stat_unit;
-  longint stat_pkts[12];
-  longint stat_bytes[12];
+  mzp_stat_evt_t stat_drop_broken;
+  mzp_stat_evt_t [12:0] stat_unit;
+  longint stat_pkts[13];
+  longint stat_bytes[13];
 
-  // Counters that keep a register beside the statistics engine
-  localparam logic [12:0] REG_COUNTED = 13'b1_0101_0000_0111;
+  // Counters that keep a register
+  localparam logic [12:0] REG_COUNTED = 13'b0_0000_0000_0111;
 
   // Counters that the statistics engine takes as events
-  localparam logic [12:0] EVT_COUNTED = 13'b0_1111_1111_1000;
+  localparam logic [12:0] EVT_COUNTED = 13'b1_1111_1111_1000;
 
   logic run = 1'b0;
   mzp_ram_ctl_t ram_ctl = '0;
@@ -129,7 +130,8 @@ module tb_qm #(
       .stat_desc_err   (stat_desc_err),
       .stat_link_err   (stat_link_err),
       .stat_leak_desc  (stat_leak_desc),
-      .stat_leak_chunk (stat_leak_chunk)
+      .stat_leak_chunk (stat_leak_chunk),
+      .stat_drop_broken(stat_drop_broken)
   );
 
   always_comb begin
@@ -140,6 +142,7 @@ module tb_qm #(
     stat_unit[9]  = stat_link_err;
     stat_unit[10] = stat_leak_desc;
     stat_unit[11] = stat_leak_chunk;
+    stat_unit[12] = stat_drop_broken;
   end
 
   // Add them up
@@ -586,13 +589,14 @@ module tb_qm #(
     if (csr_rsp.err) fail($sformatf("register write %h refused", offset));
   endtask
 
-  task automatic csr_read(logic [11:0] offset, output logic [31:0] data);
+  task automatic csr_read(logic [11:0] offset, output logic [31:0] data, input bit want_err = 1'b0);
     @(negedge clk);
     csr_req = '{valid: 1'b1, we: 1'b0, addr: {CSR_BLK_QM, offset}, wdata: '0};
     @(negedge clk);
     csr_req = '0;
     while (!csr_rsp.ack) @(negedge clk);
-    if (csr_rsp.err) fail($sformatf("register read %h refused", offset));
+    if (csr_rsp.err && !want_err) fail($sformatf("register read %h refused", offset));
+    if (!csr_rsp.err && want_err) fail($sformatf("register read %h answered without err", offset));
     data = csr_rsp.rdata;
   endtask
 
@@ -722,6 +726,9 @@ module tb_qm #(
         checks++;
         if (value != 32'(model.cnt[i]))
           fail($sformatf("counter %0d reads %0d, expected %0d", i, value, model.cnt[i]));
+      end else begin
+        csr_read(12'h080 + 12'(4 * i), value, 1'b1);
+        checks++;
       end
       if (!EVT_COUNTED[i]) continue;
       checks++;

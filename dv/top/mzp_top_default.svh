@@ -278,7 +278,7 @@ class mzp_top_full extends mzp_top_case;
     foreach (picked[i]) inject_qm(i % 2, picked[i], 1'b0);
     hold_outputs(1'b0);
     settle("correctable");
-    expect_reg("qm", "DESC_ERR_COUNT", 0);
+    expect_stat("descriptor errors", mzp_stats_pkg::EVT_QM_DESC_ERR, 0);
     expect_stat("link errors", mzp_stats_pkg::EVT_QM_LINK_ERR, 0);
     for (int r = 0; r < 2; r++) begin
       env.read(env.regs.find("ctrl", $sformatf("ECC_COUNT%0d", RAMID_QM_BASE + r)), value);
@@ -292,7 +292,7 @@ class mzp_top_full extends mzp_top_case;
     sb.allow_loss = 1'b1;
     lost_before = sb.lost;
     chunks_before = sb.lost_chunks;
-    env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_before);
+    read_stat_count(mzp_stats_pkg::EVT_QM_DESC_ERR, desc_before);
     read_stat_count(mzp_stats_pkg::EVT_QM_LEAK_CHUNK, leak_chunks_before);
     hold_outputs(1'b1);
     env.ingress_traffic(400, sizes, 10.0, 0);
@@ -306,15 +306,15 @@ class mzp_top_full extends mzp_top_case;
     lost_chunks = 0;
     foreach (sb.expected[id]) lost_chunks += (sb.expected[id].pkt.size() + IH_BYTES + 255) / 256;
     lost_chunks += sb.lost_chunks - chunks_before;
-    env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_err);
+    read_stat_count(mzp_stats_pkg::EVT_QM_DESC_ERR, desc_err);
     read_stat_count(mzp_stats_pkg::EVT_QM_LINK_ERR, link_err);
-    env.read(env.regs.find("qm", "LEAK_DESC_COUNT"), leak_desc);
+    read_stat_count(mzp_stats_pkg::EVT_QM_LEAK_DESC, leak_desc);
     read_stat_count(mzp_stats_pkg::EVT_QM_LEAK_CHUNK, leak_chunks);
     env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
     desc_err -= desc_before;
     env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
-    env.note($sformatf({"%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, link errors %0d, ",
-                        "LEAK_DESC_COUNT %0d, leaked chunks %0d"}, lost_packets, lost_chunks,
+    env.note($sformatf({"%0d packets (%0d chunks) lost; descriptor errors %0d, link errors %0d, ",
+                        "leaked descriptors %0d, leaked chunks %0d"}, lost_packets, lost_chunks,
                        desc_err, link_err, leak_desc, leak_chunks));
     env.checks += 4;
     if (desc_err + link_err == 0) env.fail("no injected uncorrectable error reached a packet");
@@ -327,7 +327,7 @@ class mzp_top_full extends mzp_top_case;
                          leak_chunks - leak_chunks_before));
     end
     if (leaked_desc != leak_desc || free_desc + leaked_desc != env.cfg.num_desc) begin
-      env.fail($sformatf("LEAKED_DESC %0d, FREE_DESC %0d against LEAK_DESC_COUNT %0d",
+      env.fail($sformatf("LEAKED_DESC %0d, FREE_DESC %0d against %0d leaked descriptors counted",
                          leaked_desc, free_desc, leak_desc));
     end
     sb.expected.delete();

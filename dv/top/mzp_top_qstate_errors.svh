@@ -161,7 +161,7 @@ class mzp_top_qstate_errors extends mzp_top_ram_errors;
     sb.flows.delete();
 
     // The missing packets are either held in the broken queues or discarded at them
-    env.read(env.regs.find("qm", "DROP_BROKEN_COUNT"), broken_drops);
+    read_stat_count(mzp_stats_pkg::EVT_QM_BROKEN, broken_drops);
     env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
     env.read(env.regs.find("qm", "QUEUED_DESC"), queued_desc);
     env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
@@ -198,7 +198,7 @@ class mzp_top_qstate_errors extends mzp_top_ram_errors;
                "descriptors free %0d, queued %0d, leaked %0d", free_desc, queued_desc, leaked_desc
                ));
     end
-    expect_reg("qm", "DESC_ERR_COUNT", 0);
+    expect_stat("descriptor errors", mzp_stats_pkg::EVT_QM_DESC_ERR, 0);
     expect_stat("link errors", mzp_stats_pkg::EVT_QM_LINK_ERR, 0);
 
     // Chunks are conserved, and the buffer holds exactly what the broken queues hold

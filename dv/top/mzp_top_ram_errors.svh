@@ -421,24 +421,17 @@ class mzp_top_ram_errors extends mzp_top_class;
     int unsigned lost;
     int unsigned counted;
     int unsigned reported;
-    string count_units[$] = '{
-        "reasm",
-        "qm",
-        "qm",
-        "oseg"
-    };
-    string count_names[$] = '{
-        "DROP_ECC",
-        "DESC_ERR_COUNT",
-        "LEAK_DESC_COUNT",
-        "PARK_LOST"
-    };
-    // Resolution's drops and errors are counted by the statistics engine alone
+    string count_units[$] = '{"reasm"};
+    string count_names[$] = '{"DROP_ECC"};
+    // The other units' drops and errors are counted by the statistics engine alone
     int unsigned count_events[$] = '{
         mzp_stats_pkg::EVT_RESOLVE_EXCEPTION,
         mzp_stats_pkg::EVT_RESOLVE_RECORD_ERR,
         mzp_stats_pkg::EVT_RESOLVE_GROUP_ERR,
-        mzp_stats_pkg::EVT_RESOLVE_LIST_ERR
+        mzp_stats_pkg::EVT_RESOLVE_LIST_ERR,
+        mzp_stats_pkg::EVT_QM_DESC_ERR,
+        mzp_stats_pkg::EVT_QM_LEAK_DESC,
+        mzp_stats_pkg::EVT_OSEG_PARK_LOST
     };
     longint unsigned event_packets;
     prepare();
@@ -629,7 +622,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     end
     hold(1'b0);
     settle("correctable");
-    expect_reg("qm", "DESC_ERR_COUNT", 0);
+    expect_stat("descriptor errors", mzp_stats_pkg::EVT_QM_DESC_ERR, 0);
     expect_stat("link errors", mzp_stats_pkg::EVT_QM_LINK_ERR, 0);
     for (int r = 0; r < 2; r++) begin
       read_ecc(RAMID_QM_BASE + r, corr, uncorr);
@@ -656,16 +649,16 @@ class mzp_top_ram_errors extends mzp_top_class;
     lost_packets = sb.lost + sb.outstanding();
     lost_chunks  = sb.lost_chunks;
     foreach (sb.expected[id]) lost_chunks += (sb.expected[id].pkt.size() + IH_BYTES + 255) / 256;
-    env.read(env.regs.find("qm", "DESC_ERR_COUNT"), desc_err);
+    read_stat_count(mzp_stats_pkg::EVT_QM_DESC_ERR, desc_err);
     read_stat_count(mzp_stats_pkg::EVT_QM_LINK_ERR, link_err);
-    env.read(env.regs.find("qm", "LEAK_DESC_COUNT"), leak_desc);
+    read_stat_count(mzp_stats_pkg::EVT_QM_LEAK_DESC, leak_desc);
     read_stat_count(mzp_stats_pkg::EVT_QM_LEAK_CHUNK, leak_chunks);
     env.read(env.regs.find("qm", "LEAKED_DESC"), leaked_desc);
     env.read(env.regs.find("qm", "FREE_DESC"), free_desc);
     env.note($sformatf(
              {
-               "%0d packets (%0d chunks) lost; DESC_ERR_COUNT %0d, link errors %0d, ",
-               "LEAK_DESC_COUNT %0d, leaked chunks %0d"
+               "%0d packets (%0d chunks) lost; descriptor errors %0d, link errors %0d, ",
+               "leaked descriptors %0d, leaked chunks %0d"
              },
              lost_packets,
              lost_chunks,
@@ -688,7 +681,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     end
     if (leaked_desc != leak_desc || free_desc + leaked_desc != env.cfg.num_desc) begin
       env.fail($sformatf(
-               "LEAKED_DESC %0d, FREE_DESC %0d against LEAK_DESC_COUNT %0d",
+               "LEAKED_DESC %0d, FREE_DESC %0d against %0d leaked descriptors counted",
                leaked_desc,
                free_desc,
                leak_desc

@@ -68,6 +68,7 @@ package mzp_stats_pkg;
   localparam int unsigned EVT_QM_LINK_ERR = 38;
   localparam int unsigned EVT_QM_LEAK_DESC = 39;
   localparam int unsigned EVT_QM_LEAK_CHUNK = 40;
+  localparam int unsigned EVT_QM_BROKEN = 41;
   localparam int unsigned EVT_QM_ADMIT_CLASS = 48;
 
   localparam int unsigned EVT_BUF_LEAKED = 56;

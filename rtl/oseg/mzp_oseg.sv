@@ -112,8 +112,8 @@ module mzp_oseg #(
   import mzp_pkg::*;
   import mzp_oseg_pkg::*;
 
-  // Counter slots in register order. The slots of the bad packets (2, 5 and 8) are counted by the
-  // statistics engine alone and read as unused addresses.
+  // Counter slots in register order. The slots of the bad and lost packets (2, 5, 8 and 11) are
+  // counted by the statistics engine alone and read as unused addresses.
   localparam int unsigned NUM_COUNTERS = 12;
   localparam int unsigned CNT_LINE_PKTS = 0;
   localparam int unsigned CNT_LINE_BEATS = 1;
@@ -124,7 +124,7 @@ module mzp_oseg #(
   localparam int unsigned CNT_CTRL_CELLS = 9;
   localparam int unsigned CNT_PARKS = 10;
   localparam int unsigned CNT_PARK_LOST = 11;
-  localparam logic [NUM_COUNTERS-1:0] COUNTED = 12'b1110_1101_1011;
+  localparam logic [NUM_COUNTERS-1:0] COUNTED = 12'b0110_1101_1011;
 
   logic [PORT_W-1:0] port_id;
   logic [NUM_COUNTERS-1:0] count_evt;

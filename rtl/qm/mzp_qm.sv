@@ -69,14 +69,16 @@ module mzp_qm #(
     output release_t rel,
 
     // Statistics events: discards at the queue limit, class limit, descriptor and chunk
-    // reserves, push-outs, descriptor and link errors, and leaked descriptors and chunks
+    // reserves, push-outs, descriptor and link errors, leaked descriptors and chunks, and
+    // discards at broken queues
     output mzp_pkg::mzp_stat_evt_t [3:0] stat_discard,
     output mzp_pkg::mzp_stat_evt_t [7:0] stat_admit,
     output mzp_pkg::mzp_stat_evt_t       stat_pushout,
     output mzp_pkg::mzp_stat_evt_t       stat_desc_err,
     output mzp_pkg::mzp_stat_evt_t       stat_link_err,
     output mzp_pkg::mzp_stat_evt_t       stat_leak_desc,
-    output mzp_pkg::mzp_stat_evt_t       stat_leak_chunk
+    output mzp_pkg::mzp_stat_evt_t       stat_leak_chunk,
+    output mzp_pkg::mzp_stat_evt_t       stat_drop_broken
 );
 
   import mzp_pkg::*;
@@ -138,8 +140,8 @@ module mzp_qm #(
   localparam int unsigned CNT_LEAK_CHUNK = 11;
   localparam int unsigned CNT_DROP_BROKEN = 12;
 
-  // Discards, push-outs, link errors and leaked chunks are counted by the statistics engine alone
-  localparam logic [NUM_COUNTERS-1:0] COUNTED = 13'b1_0101_0000_0111;
+  // Drops, errors and leaks are counted by the statistics engine alone
+  localparam logic [NUM_COUNTERS-1:0] COUNTED = 13'b0_0000_0000_0111;
   localparam logic [15:0] COUNTED_VIEW = 16'(COUNTED);
 
   // Registers
@@ -519,16 +521,19 @@ module mzp_qm #(
     stat_link_err = '0;
     stat_leak_desc = '0;
     stat_leak_chunk = '0;
+    stat_drop_broken = '0;
     for (int k = 0; k < 4; k++) begin
       stat_discard[k].packets = STAT_EVT_PKTS_W'(strobe[CNT_DROP_QLIMIT+k]);
       if (strobe[CNT_DROP_QLIMIT+k] != '0) stat_discard[k].bytes = STAT_EVT_BYTES_W'(admit_len);
     end
     stat_pushout.packets = STAT_EVT_PKTS_W'(strobe[CNT_PUSHOUT]);
     if (strobe[CNT_PUSHOUT] != '0) stat_pushout.bytes = STAT_EVT_BYTES_W'(pushout_len);
-    stat_desc_err.packets   = STAT_EVT_PKTS_W'(strobe[CNT_DESC_ERR]);
-    stat_link_err.packets   = STAT_EVT_PKTS_W'(strobe[CNT_LINK_ERR]);
-    stat_leak_desc.packets  = STAT_EVT_PKTS_W'(strobe[CNT_LEAK_DESC]);
+    stat_desc_err.packets = STAT_EVT_PKTS_W'(strobe[CNT_DESC_ERR]);
+    stat_link_err.packets = STAT_EVT_PKTS_W'(strobe[CNT_LINK_ERR]);
+    stat_leak_desc.packets = STAT_EVT_PKTS_W'(strobe[CNT_LEAK_DESC]);
     stat_leak_chunk.packets = STAT_EVT_PKTS_W'(strobe[CNT_LEAK_CHUNK]);
+    stat_drop_broken.packets = STAT_EVT_PKTS_W'(strobe[CNT_DROP_BROKEN]);
+    if (strobe[CNT_DROP_BROKEN] != '0) stat_drop_broken.bytes = STAT_EVT_BYTES_W'(admit_len);
   end
 
   // Raise interrupt events from the registered strobes
