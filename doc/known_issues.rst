@@ -349,20 +349,17 @@ Weaknesses
    * - General filter size
      - 281,792 cells, 61,821 registers and 211 SRAM macros (``make synth-unit-gfilter``), mostly
        the per-level boundary arrays of both banks.
-   * - Verilator optimizer and the general filter
-     - The filter's unit benches are built without Verilator's data-flow graph optimizer, which
-       loses boundary-level error reports. With the optimizer, ``gfilter_ecc`` at 64 rules fails
-       seeds 4, 5, 7 and 8 and passes 1, 2, 3 and 6. The lost reports are those of the last
-       boundary level (fields 0 and 2). Lookups of the flipped word still answer with an error,
-       and the report never reaches the field's report merge. A probe that prints the level's
-       ``ram_err`` makes the report arrive. Feeding the merge from one driver per field, building
-       the memory's report as one expression, and turning off the optimizer's cycle breaking,
-       select push-down, or either of its passes before and after inlining changed nothing.
-       Turning off its scoped pass (``-fno-dfg-scoped``) or its peephole rewrites
-       (``-fno-dfg-peephole``) alone makes seeds 4, 5 and 7 pass, which points at a rewrite of
-       the optimizer rather than at the RTL, but no reduced case has been made. The top-level
-       Verilator builds use the optimizer, so a test there could miss a report of the filter's
-       last boundary level.
+   * - Verilator wide-word expansion
+     - Verilator 5.052 can write zero to the top 32-bit word of a packed vector that it builds
+       from slices, when the only bits of that word that are not constant are a few register
+       bits beside constant zeros. At 64 rules the packed report vector of each range field of
+       the general filter ended in such a word, which held only the valid and uncorrectable bits
+       of the last boundary level, so that level's error reports were lost in Verilator. Whether a
+       build showed it depended on the data-flow optimizer only by the shape of the code, and the
+       reduced-build top had the same zero word. The filter now passes its reports in unpacked
+       arrays, every filter bench is built with the optimizer, and ``gfilter_rules64_ecc`` runs
+       ``gfilter_ecc`` at 64 rules on seeds 1 to 8. Other packed vectors of the design were not
+       searched for the pattern.
    * - Error reports sharing an identifier
      - In the general filter, a memory that reports again before its earlier report is passed on
        replaces it, so the error collector can undercount when several memories of one field

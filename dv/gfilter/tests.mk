@@ -1,11 +1,5 @@
 # General filter bench
 
-# Verilator's data-flow graph optimizer loses the error reports of some boundary levels in this
-# bench, which the simulator and an unoptimized Verilator build both deliver, so it is turned off
-tb_gfilter_VERILATOR_FLAGS := -fno-dfg
-tb_gfilter_rules64_VERILATOR_FLAGS := -fno-dfg
-tb_gfilter_rules512_VERILATOR_FLAGS := -fno-dfg
-
 GFILTER_RTL := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_gfilter.f
 GFILTER_FILES := $(GFILTER_RTL) dv/gfilter/tb_gfilter.f
 
@@ -57,6 +51,13 @@ gfilter_rules64_FILES    := $(GFILTER_RTL) dv/gfilter/tb_gfilter_rules64.f
 gfilter_rules64_PLUSARGS := +test=random
 gfilter_rules64_SEEDS    := 1
 gfilter_rules64_DUT      := mzp_gfilter
+
+TESTS += gfilter_rules64_ecc
+gfilter_rules64_ecc_TOP      := tb_gfilter_rules64
+gfilter_rules64_ecc_FILES    := $(GFILTER_RTL) dv/gfilter/tb_gfilter_rules64.f
+gfilter_rules64_ecc_PLUSARGS := +test=ecc
+gfilter_rules64_ecc_SEEDS    := 1 2 3 4 5 6 7 8
+gfilter_rules64_ecc_DUT      := mzp_gfilter
 
 TESTS += gfilter_rules512
 gfilter_rules512_TOP      := tb_gfilter_rules512

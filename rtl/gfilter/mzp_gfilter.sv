@@ -100,7 +100,7 @@ module mzp_gfilter #(
   logic [NUM_RANGE_FIELDS-1:0] search_rvalid;
   logic [NUM_RANGE_FIELDS-1:0][ADDR_KEY_W:0] search_rdata;
   logic [NUM_RANGE_FIELDS-1:0] search_uncorr;
-  mzp_ram_err_t [NUM_RANGE_FIELDS-1:0][LEVELS:0] field_err;
+  mzp_ram_err_t level_err[NUM_RANGE_FIELDS][LEVELS];
 
   // Direct rows
   logic [ROW_W-1:0] input_source;
@@ -264,7 +264,7 @@ module mzp_gfilter #(
         .clk(clk),
         .rst_n(rst_n),
         .ram_ctl(ram_ctl),
-        .ram_err(field_err[f][LEVELS:1]),
+        .ram_err(level_err[f]),
         .init_done(search_init_done[f]),
         .in_valid(valid_pipe[SEARCH_START]),
         .in_bank(bank_pipe[SEARCH_START]),
@@ -622,18 +622,36 @@ module mzp_gfilter #(
       .rd_uncorr     (win_uncorr)
   );
 
-  // Pass on one error report per identifier and cycle
+  // Pass on every error report, one per identifier and cycle. The reports travel in unpacked
+  // arrays, because Verilator 5.052 wrote zero to the top word of the packed 64-rule report vector,
+  // which held only the last boundary level's valid and uncorrectable bits, and lost its reports.
   for (genvar f = 0; f < NUM_RANGE_FIELDS; f++) begin : g_field_err
-    assign field_err[f][0] = map_err[f];
+    mzp_ram_err_t merge_err[LEVELS+1];
+
+    always_comb begin
+      merge_err[0] = map_err[f];
+      for (int l = 0; l < LEVELS; l++) merge_err[l+1] = level_err[f][l];
+    end
 
     mzp_gfilter_err_merge #(
         .SOURCES(LEVELS + 1)
     ) u_merge (
         .clk    (clk),
         .rst_n  (rst_n),
-        .in_err (field_err[f]),
+        .in_err (merge_err),
         .out_err(ram_err[f])
     );
+  end
+
+  mzp_ram_err_t direct_err[2];
+  mzp_ram_err_t table_err [3];
+
+  always_comb begin
+    direct_err[0] = map_err[MAP_PROTO];
+    direct_err[1] = map_err[MAP_INPUT];
+    table_err[0]  = action_err[0];
+    table_err[1]  = action_err[1];
+    table_err[2]  = mask_err;
   end
 
   mzp_gfilter_err_merge #(
@@ -641,7 +659,7 @@ module mzp_gfilter #(
   ) u_direct_merge (
       .clk    (clk),
       .rst_n  (rst_n),
-      .in_err ({map_err[MAP_INPUT], map_err[MAP_PROTO]}),
+      .in_err (direct_err),
       .out_err(ram_err[FIELD_DIRECT])
   );
 
@@ -650,7 +668,7 @@ module mzp_gfilter #(
   ) u_action_merge (
       .clk    (clk),
       .rst_n  (rst_n),
-      .in_err ({mask_err, action_err[1], action_err[0]}),
+      .in_err (table_err),
       .out_err(ram_err[FIELD_ACTION])
   );
 

@@ -4,15 +4,15 @@ module mzp_gfilter_err_merge #(
     parameter  int unsigned SOURCES  = 4,
     localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  mzp_pkg::mzp_ram_err_t [SOURCES-1:0] in_err,
-    output mzp_pkg::mzp_ram_err_t               out_err
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  mzp_pkg::mzp_ram_err_t in_err [SOURCES],
+    output mzp_pkg::mzp_ram_err_t out_err
 );
 
   import mzp_pkg::*;
 
-  mzp_ram_err_t [SOURCES-1:0] held;
+  mzp_ram_err_t held[SOURCES];
   logic [SOURCES-1:0] pending;
   logic [SOURCES-1:0] after_last;
   logic [SOURCE_W-1:0] last;
@@ -42,7 +42,7 @@ module mzp_gfilter_err_merge #(
   // replaces its held report, so only the newest report of each memory waits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held    <= '0;
+      held    <= '{default: '0};
       last    <= '0;
       out_err <= '0;
     end else begin

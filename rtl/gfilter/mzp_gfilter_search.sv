@@ -9,11 +9,11 @@ module mzp_gfilter_search #(
     localparam int unsigned LEVELS = LOG + 1,
     localparam int unsigned WORD_W = KEY_W + 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  mzp_pkg::mzp_ram_ctl_t              ram_ctl,
-    output mzp_pkg::mzp_ram_err_t [LEVELS-1:0] ram_err,
-    output logic                               init_done,
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
+    output mzp_pkg::mzp_ram_err_t ram_err  [LEVELS],
+    output logic                  init_done,
 
     // Lookup entering the first level
     input logic             in_valid,
