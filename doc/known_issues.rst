@@ -361,9 +361,13 @@ Weaknesses
        ``gfilter_ecc`` at 64 rules on seeds 1 to 8. Other packed vectors of the design were not
        searched for the pattern.
    * - Error reports sharing an identifier
-     - In the general filter, a memory that reports again before its earlier report is passed on
-       replaces it, so the error collector can undercount when several memories of one field
-       report close together.
+     - A general filter memory keeps one report and counts up to 65,535 corrected and 65,535
+       uncorrectable reports behind it, so every report reaches the error collector unless one
+       memory has more waiting. That takes errors in more than one memory of an identifier in
+       most cycles for over 65,535 cycles, and then the collector undercounts. The repeated
+       reports carry the memory's newest address, not their own. ``gfilter_ecc_burst`` checks
+       440 reports of 11 memories of each range field in 40 back-to-back lookups, and no test
+       reaches the limit.
    * - Scrub of RAMs read in every cycle
      - Scrub takes free read cycles only, so a RAM read in every cycle (the general filter at one
        lookup per cycle, for example) is not scrubbed meanwhile.

@@ -239,9 +239,15 @@ of bank ``b`` is at ``b * W + w``, where ``W`` is the table's words per bank
 actions, 1 for the mask, and the level's word count for a boundary level)
 and ``w`` is the word in the bank. The window writes both action copies, and
 reads the exclusive copy. The wrappers of one identifier can report in the
-same cycle. Their reports are passed on one per cycle, round robin, and a
-memory that reports again before its earlier report was passed on replaces
-it.
+same cycle. Their reports are passed on one per cycle, round robin, so every
+report reaches the error collector in a cycle of its own. A memory that
+reports again before its earlier report is passed on keeps that report and
+counts the later ones, corrected and uncorrectable apart. They follow it, one
+per turn of the memory, with the newest address that the memory reported.
+Each count stops at 65,535, and a report beyond it is lost. Because the
+identifier passes on one report per cycle, reports can wait for many cycles
+when several of its memories find errors in every cycle (a flipped word on
+the path of a key that is looked up back to back, for example).
 
 Reset
 ~~~~~
@@ -312,6 +318,8 @@ Bank swap and lookups in flight                             Each lookup reads th
 Window write and a lookup reading the same word             Only after a swap without a barrier. The lookup reads the old or the new word.
 Barrier request and a lookup accepted in the same cycle     The barrier waits for that lookup too
 Two barrier requests in flight                              Each gets its own pulse, in order
+Error reports of several memories of one identifier         Passed on one per cycle, round robin, each of them
+A memory's report while its earlier one still waits         Counted by kind and passed on after it with the newest address
 ==========================================================  ==========================================================
 
 Registers

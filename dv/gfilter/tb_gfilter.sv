@@ -1155,6 +1155,95 @@ module tb_gfilter #(
     check_counters();
   endtask
 
+  // Flip one bit in every word of a range field that one key reads, then look the key up in
+  // back-to-back cycles, so that every memory of the field reports again before its last report
+  // has been passed on
+  task automatic test_ecc_burst();
+    gf_rule rules[$];
+    random_rules(RULES < 40 ? RULES : 40, rules);
+    install(rules);
+    for (int field = 0; field < NUM_RANGE_FIELDS; field++) begin
+      gf_key_t key;
+      gf_key_t keys[$];
+      word_t map_word;
+      word_t words[$];
+      int positions[$];
+      int bits[$];
+      int per_word[int];
+      bit [127:0] value;
+      int lookups;
+
+      // Pick the key's map row and every boundary on its search path
+      pick_word(field, 1'b0, key, map_word);
+      words.push_back(map_word);
+      value = (field == 0) ? key.src_addr : (field == 1) ? key.dst_addr :
+          (field == 2) ? 128'(key.src_port) : 128'(key.dst_port);
+      builder.search_path(field, value, positions);
+      foreach (positions[p]) begin
+        word_t word;
+        int index;
+        bound_location(NUM_BOUNDS, positions[p], word.mem, index);
+        word.field = field;
+        word.addr = active * ((word.mem <= 2) ? 1 : (1 << (word.mem - 2))) + index;
+        word.data_w = (field < 2) ? 129 : 17;
+        word.name =
+            $sformatf("field %0d boundary %0d (level %0d)", field, positions[p], word.mem - 1);
+        check(reads_word(key, word, active), $sformatf("bench: key does not read its %s", word.name
+              ));
+        words.push_back(word);
+      end
+
+      // Flip one bit of each, then look the key up in every cycle
+      foreach (words[w]) begin
+        bits.push_back($urandom_range(0, words[w].data_w - 1));
+        inject(words[w].field, words[w].mem, words[w].addr, bits[w], 0, 1'b0);
+      end
+      reports.delete();
+      lookups = 40;
+      keys.delete();
+      repeat (lookups) keys.push_back(key);
+      stream(keys, 0);
+      wait_idle();
+      wait_cycles(lookups * words.size() + 20);
+
+      // Every read of a flipped word is reported once, as corrected, with its address
+      check(reports.size() == lookups * words.size(), $sformatf(
+            "field %0d: %0d reports for %0d lookups of %0d flipped words",
+            field,
+            reports.size(),
+            lookups,
+            words.size()
+            ));
+      foreach (reports[r]) begin
+        if (reports[r].ram != field || reports[r].uncorr) begin
+          fail($sformatf(
+               "field %0d: report from RAM %0d uncorr %0b", field, reports[r].ram, reports[r].uncorr
+               ));
+        end
+        per_word[reports[r].addr] = per_word.exists(reports[r].addr) ?
+            per_word[reports[r].addr] + 1 : 1;
+      end
+      foreach (words[w]) begin
+        int addr = words[w].mem * 4096 + words[w].addr;
+        check(per_word.exists(addr) && per_word[addr] == lookups, $sformatf(
+              "field %0d: %s reported %0d times in %0d lookups",
+              field,
+              words[w].name,
+              per_word.exists(
+                  addr
+              ) ? per_word[addr] : 0,
+              lookups
+              ));
+      end
+      $display("[%0d] field %0d: %0d flipped words, %0d reports for %0d lookups", cycle, field,
+               words.size(), reports.size(), lookups);
+
+      // Flip the bits back
+      foreach (words[w]) inject(words[w].field, words[w].mem, words[w].addr, bits[w], 0, 1'b0);
+    end
+    check_counters();
+  endtask
+
   // Reset in mid-traffic, with a lookup and a window access waiting from the first cycle after it
   task automatic test_reset();
     gf_rule rules[$];
@@ -1251,6 +1340,7 @@ module tb_gfilter #(
       "swap": test_swap();
       "barrier": test_barrier();
       "ecc": test_ecc();
+      "ecc_burst": test_ecc_burst();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -38,6 +38,13 @@ gfilter_ecc_PLUSARGS := +test=ecc
 gfilter_ecc_SEEDS    := 1 2
 gfilter_ecc_DUT      := mzp_gfilter
 
+TESTS += gfilter_ecc_burst
+gfilter_ecc_burst_TOP      := tb_gfilter
+gfilter_ecc_burst_FILES    := $(GFILTER_FILES)
+gfilter_ecc_burst_PLUSARGS := +test=ecc_burst
+gfilter_ecc_burst_SEEDS    := 1 2
+gfilter_ecc_burst_DUT      := mzp_gfilter
+
 TESTS += gfilter_reset
 gfilter_reset_TOP      := tb_gfilter
 gfilter_reset_FILES    := $(GFILTER_FILES)
