@@ -194,9 +194,8 @@ Features not built yet
      - The engine counts the drops by reason, admission discards, push-outs, leaks and errors
        of every unit. Resolution's drops, the admission discards, push-outs and the packets
        sent bad carry their bytes, and reassembly's drops the datagram bytes they had received.
-       Four registers still count beside the engine, because the
-       uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
-       and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
+       ``DROP_ECC`` of reassembly still counts beside the engine's 0x389, because the
+       uncorrectable-error test reads it and reassembly has not been changed yet.
    * - Rate-exchange backlogs at 32 ports
      - The kept rate sets of the exchange are in RAM. The reported and snapshot backlogs stay in
        flip-flops, because the boundary takes the whole snapshot in one cycle, and at 32 ports
@@ -326,24 +325,25 @@ Weaknesses
    * - General filter size
      - 281,792 cells, 61,821 registers and 211 SRAM macros (``make synth-unit-gfilter``), mostly
        the per-level boundary arrays of both banks.
-   * - Verilator optimizer and the general filter
-     - The filter's unit benches are built without Verilator's data-flow graph optimizer, which
-       loses boundary-level error reports. With the optimizer, ``gfilter_ecc`` at 64 rules fails
-       seeds 4, 5, 7 and 8 and passes 1, 2, 3 and 6. The lost reports are those of the last
-       boundary level (fields 0 and 2). Lookups of the flipped word still answer with an error,
-       and the report never reaches the field's report merge. A probe that prints the level's
-       ``ram_err`` makes the report arrive. Feeding the merge from one driver per field, building
-       the memory's report as one expression, and turning off the optimizer's cycle breaking,
-       select push-down, or either of its passes before and after inlining changed nothing.
-       Turning off its scoped pass (``-fno-dfg-scoped``) or its peephole rewrites
-       (``-fno-dfg-peephole``) alone makes seeds 4, 5 and 7 pass, which points at a rewrite of
-       the optimizer rather than at the RTL, but no reduced case has been made. The top-level
-       Verilator builds use the optimizer, so a test there could miss a report of the filter's
-       last boundary level.
+   * - Verilator wide-word expansion
+     - Verilator 5.052 can write zero to the top 32-bit word of a packed vector that it builds
+       from slices, when the only bits of that word that are not constant are a few register
+       bits beside constant zeros. At 64 rules the packed report vector of each range field of
+       the general filter ended in such a word, which held only the valid and uncorrectable bits
+       of the last boundary level, so that level's error reports were lost in Verilator. Whether a
+       build showed it depended on the data-flow optimizer only by the shape of the code, and the
+       reduced-build top had the same zero word. The filter now passes its reports in unpacked
+       arrays, every filter bench is built with the optimizer, and ``gfilter_rules64_ecc`` runs
+       ``gfilter_ecc`` at 64 rules on seeds 1 to 8. Other packed vectors of the design were not
+       searched for the pattern.
    * - Error reports sharing an identifier
-     - In the general filter, a memory that reports again before its earlier report is passed on
-       replaces it, so the error collector can undercount when several memories of one field
-       report close together.
+     - A general filter memory keeps one report and counts up to 65,535 corrected and 65,535
+       uncorrectable reports behind it, so every report reaches the error collector unless one
+       memory has more waiting. That takes errors in more than one memory of an identifier in
+       most cycles for over 65,535 cycles, and then the collector undercounts. The repeated
+       reports carry the memory's newest address, not their own. ``gfilter_ecc_burst`` checks
+       440 reports of 11 memories of each range field in 40 back-to-back lookups, and no test
+       reaches the limit.
    * - Scrub of RAMs read in every cycle
      - Scrub takes free read cycles only, so a RAM read in every cycle (the general filter at one
        lookup per cycle, for example) is not scrubbed meanwhile.
