@@ -173,7 +173,7 @@ module mzp_top #(
   localparam int unsigned RESOLVE_RAMS = 4;
   localparam int unsigned QM_RAMS = 6;
   localparam int unsigned LINESCHED_RAMS = 6;
-  localparam int unsigned FABSCHED_RAMS = 3;
+  localparam int unsigned FABSCHED_RAMS = 4;
   localparam int unsigned OSEG_RAMS = 4;
   localparam int unsigned STATS_RAMS = mzp_stats_pkg::STAT_BANKS;
 

@@ -4,7 +4,7 @@ module mzp_fabsched_small
   import mzp_pkg::*;
 #(
     localparam mzp_cfg_t    CFG       = mzp_cfg_preset(MZP_BUILD_SMALL),
-    localparam int unsigned NUM_RAMS  = 3,
+    localparam int unsigned NUM_RAMS  = 4,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
     localparam int unsigned NUM_VOQ   = CFG.num_fab_ports * 8,
     localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ)

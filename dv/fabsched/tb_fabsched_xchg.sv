@@ -33,7 +33,7 @@ module tb_fabsched_xchg_core #(
   always #5 clk = ~clk;
 
   mzp_ram_ctl_t ram_ctl;
-  mzp_ram_err_t [1:0] ram_err;
+  mzp_ram_err_t [2:0] ram_err;
   logic init_done;
   logic enable;
   logic [15:0] capacity;

@@ -9,6 +9,7 @@ module mzp_fabsched_alloc_check #(
     localparam int unsigned RATE_W = mzp_fabsched_pkg::FAB_RATE_W,
     localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W,
     localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ),
+    localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
     localparam int unsigned SUM_W = RATE_W + VOQ_IDX_W + 2
 ) (
     input logic clk,
@@ -35,6 +36,10 @@ module mzp_fabsched_alloc_check #(
   logic done;
   logic oversub;
   logic busy;
+  logic backlog_rd_en;
+  logic [PORT_IDX_W-1:0] backlog_rd_port;
+  logic [PORT_IDX_W-1:0] read_port_q;
+  logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog_word;
 
   logic started = 1'b0;
   logic [RATE_W-1:0] cap_q;
@@ -52,20 +57,32 @@ module mzp_fabsched_alloc_check #(
   mzp_fabsched_alloc #(
       .CFG(CFG)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (start),
-      .capacity     (capacity),
-      .snap_reserved(snap_reserved),
-      .snap_backlog (snap_backlog),
-      .snap_counted (snap_counted),
-      .rate_we      (rate_we),
-      .rate_voq     (rate_voq),
-      .rate         (rate),
-      .done         (done),
-      .oversub      (oversub),
-      .busy         (busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (start),
+      .capacity       (capacity),
+      .snap_reserved  (snap_reserved),
+      .backlog_rd_en  (backlog_rd_en),
+      .backlog_rd_port(backlog_rd_port),
+      .backlog_word   (backlog_word),
+      .snap_counted   (snap_counted),
+      .rate_we        (rate_we),
+      .rate_voq       (rate_voq),
+      .rate           (rate),
+      .done           (done),
+      .oversub        (oversub),
+      .busy           (busy)
   );
+
+  // Answer each backlog read two cycles later from the snapshot, as the exchange's RAM and its
+  // output register do
+  always_ff @(posedge clk) begin
+    read_port_q  <= backlog_rd_port;
+    backlog_word <= snap_backlog[read_port_q*NUM_CLASSES+:NUM_CLASSES];
+  end
+
+  logic unused_read;
+  assign unused_read = backlog_rd_en;
 
   // Sum the bases of the sources counted at base
   always_comb begin
@@ -130,8 +147,7 @@ module mzp_fabsched_alloc_check #(
   p_set_fits :
   assert property (@(posedge clk) !(started && rst_n && released) || (set_sum <= limit));
   p_set_complete :
-  assert property (@(posedge clk) !(started && rst_n && released) ||
-      (32'(written) == NUM_VOQ));
+  assert property (@(posedge clk) !(started && rst_n && released) || (32'(written) == NUM_VOQ));
 
   // The same properties as implications, for the simulator
 `ifndef FORMAL

@@ -173,7 +173,7 @@ module tb_oseg;
   mzp_deq_req_t sched_deq;
   logic sched_rsp_valid;
   mzp_deq_rsp_t sched_rsp;
-  mzp_ram_err_t [2:0] sched_ram_err;
+  mzp_ram_err_t [3:0] sched_ram_err;
   logic sched_init_done;
   mzp_csr_rsp_t sched_csr_rsp;
   logic [NUM_IRQ-1:0] sched_irq_evt;

@@ -10,7 +10,7 @@ module mzp_fabsched #(
     parameter type tbl_rsp_t = mzp_pkg::mzp_tbl_rsp_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_BASE,
     parameter int unsigned XCHG_RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_EXT_BASE,
-    localparam int unsigned NUM_RAMS = 3,
+    localparam int unsigned NUM_RAMS = 4,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
     localparam int unsigned NUM_VOQ = CFG.num_fab_ports * 8,
     localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ)

@@ -8,15 +8,20 @@ module mzp_fabsched_alloc #(
     localparam int unsigned NUM_MUL = (NUM_PORTS > 16) ? 2 : 1,
     localparam int unsigned RATE_W = mzp_fabsched_pkg::FAB_RATE_W,
     localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W,
-    localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ)
+    localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ),
+    localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                              start,
-    input logic [ RATE_W-1:0]                capacity,
-    input logic [NUM_VOQ-1:0][   RATE_W-1:0] snap_reserved,
-    input logic [NUM_VOQ-1:0][BACKLOG_W-1:0] snap_backlog,
+    input logic                           start,
+    input logic [ RATE_W-1:0]             capacity,
+    input logic [NUM_VOQ-1:0][RATE_W-1:0] snap_reserved,
+
+    // Snapshot backlogs of one source, FAB_BACKLOG_READ_DELAY cycles after the read
+    output logic                                  backlog_rd_en,
+    output logic [ PORT_IDX_W-1:0]                backlog_rd_port,
+    input  logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog_word,
 
     // Sources counted at their base, whose snap_reserved is that base and is given as it is
     input logic [NUM_PORTS-1:0] snap_counted,
@@ -29,7 +34,6 @@ module mzp_fabsched_alloc #(
     output logic                              busy
 );
 
-  localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned RSUM_W = RATE_W + VOQ_IDX_W;
   localparam int unsigned BSUM_W = BACKLOG_W + VOQ_IDX_W;
   localparam int unsigned DIV_W = (BSUM_W > RSUM_W) ? BSUM_W : RSUM_W;
@@ -48,7 +52,9 @@ module mzp_fabsched_alloc #(
   localparam int unsigned SPLIT = (FACTOR_W + 1) / 2;
   localparam int unsigned PROD_W = OPERAND_W + FACTOR_W;
   localparam int unsigned ISSUE_W = $clog2(NUM_VOQ / NUM_MUL + 1);
-  localparam int unsigned PIPE = 4;
+  localparam int unsigned READ_DELAY = mzp_fabsched_pkg::FAB_BACKLOG_READ_DELAY;
+  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
+  localparam int unsigned PIPE = 4 + READ_DELAY;
 
   typedef enum logic [2:0] {
     ALLOC_IDLE,
@@ -62,6 +68,10 @@ module mzp_fabsched_alloc #(
 
   alloc_state_e state;
   logic [RATE_W-1:0] pass_capacity;
+  logic [PORT_IDX_W-1:0] read_port;
+  logic read_more;
+  logic [READ_DELAY-1:0] sum_valid;
+  logic [READ_DELAY-1:0][PORT_IDX_W-1:0] sum_src;
   logic [PORT_IDX_W-1:0] sum_port;
   logic [RSUM_W-1:0] sum_reserved;
   logic [RSUM_W-1:0] sum_fixed;
@@ -91,13 +101,30 @@ module mzp_fabsched_alloc #(
   logic [ISSUE_W-1:0] issue;
   logic [2:0] drain;
 
-  // Sum the reservations and backlogs of one source per cycle
+  // Read the backlog words one source per cycle, and follow each read to its word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid <= '0;
+      sum_src   <= '0;
+    end else begin
+      sum_valid[0] <= (state == ALLOC_SUM) && read_more;
+      sum_src[0]   <= read_port;
+      for (int d = 1; d < READ_DELAY; d++) begin
+        sum_valid[d] <= sum_valid[d-1];
+        sum_src[d]   <= sum_src[d-1];
+      end
+    end
+  end
+
+  assign sum_port = sum_src[READ_DELAY-1];
+
+  // Sum the reservations and backlogs of the source whose word arrives
   always_comb begin
     port_reserved = '0;
     port_backlog  = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       port_reserved += RSUM_W'(snap_reserved[sum_port*NUM_CLASSES+c]);
-      port_backlog += BSUM_W'(snap_backlog[sum_port*NUM_CLASSES+c]);
+      port_backlog += BSUM_W'(backlog_word[c]);
     end
   end
 
@@ -135,7 +162,8 @@ module mzp_fabsched_alloc #(
     if (!rst_n) begin
       state <= ALLOC_IDLE;
       pass_capacity <= '0;
-      sum_port <= '0;
+      read_port <= '0;
+      read_more <= 1'b0;
       sum_reserved <= '0;
       sum_fixed <= '0;
       sum_backlog <= '0;
@@ -156,7 +184,8 @@ module mzp_fabsched_alloc #(
           if (start) begin
             state <= ALLOC_SUM;
             pass_capacity <= capacity;
-            sum_port <= '0;
+            read_port <= '0;
+            read_more <= 1'b1;
             sum_reserved <= '0;
             sum_fixed <= '0;
             sum_backlog <= '0;
@@ -164,11 +193,16 @@ module mzp_fabsched_alloc #(
         end
 
         ALLOC_SUM: begin
-          if (snap_counted[sum_port]) sum_fixed <= sum_fixed + port_reserved;
-          else sum_reserved <= sum_reserved + port_reserved;
-          sum_backlog <= sum_backlog + port_backlog;
-          if (32'(sum_port) == NUM_PORTS - 1) state <= ALLOC_CAP;
-          else sum_port <= sum_port + 1'b1;
+          if (read_more) begin
+            read_port <= read_port + 1'b1;
+            if (32'(read_port) == NUM_PORTS - 1) read_more <= 1'b0;
+          end
+          if (sum_valid[READ_DELAY-1]) begin
+            if (snap_counted[sum_port]) sum_fixed <= sum_fixed + port_reserved;
+            else sum_reserved <= sum_reserved + port_reserved;
+            sum_backlog <= sum_backlog + port_backlog;
+            if (32'(sum_port) == NUM_PORTS - 1) state <= ALLOC_CAP;
+          end
         end
 
         // Take the bases of the counted sources out of the capacity
@@ -224,14 +258,18 @@ module mzp_fabsched_alloc #(
   // Product pipeline, one lane per multiplier
   logic issue_valid;
   logic [SCALE_W-1:0] pass_scale;
-  logic [FACTOR_W-1:0] pass_factor;
+  logic [VOQ_IDX_W-1:0] issue_voq;
 
-  assign issue_valid  = state == ALLOC_PASS;
+  assign issue_valid = state == ALLOC_PASS;
+  assign issue_voq = VOQ_IDX_W'(32'(issue) * NUM_MUL);
+
+  // Read the word of the source of the VOQs issued, which every lane shares
+  assign backlog_rd_en = issue_valid || ((state == ALLOC_SUM) && read_more);
+  assign backlog_rd_port = issue_valid ? PORT_IDX_W'(issue_voq >> CLASS_W) : read_port;
   // The quotient plus one makes every product the exact floor, because a share below an integer
   // misses it by at least one over the divisor, more than the added unit can cover. With a
   // backlog sum of 2^24 or more that margin is gone, and the quotient is used as it is.
   assign factor_first = no_share ? '0 : quotient[FACTOR_W-1:0] + FACTOR_W'(exact);
-  assign pass_factor  = (issue == '0) ? factor_first : factor;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pass_scale <= '0;
@@ -239,6 +277,8 @@ module mzp_fabsched_alloc #(
   end
 
   for (genvar l = 0; l < NUM_MUL; l++) begin : g_lane
+    logic [READ_DELAY-1:0] read_valid;
+    logic [READ_DELAY-1:0][VOQ_IDX_W-1:0] read_voq;
     logic [VOQ_IDX_W-1:0] voq;
     logic counted;
     logic s1_valid;
@@ -257,8 +297,24 @@ module mzp_fabsched_alloc #(
     logic [RATE_W-1:0] s3_base;
     logic [PROD_W-1:0] shifted;
 
-    assign voq = VOQ_IDX_W'(32'(issue) * NUM_MUL + l);
-    assign counted = snap_counted[32'(voq)/NUM_CLASSES];
+    // Wait for the backlog word of the issued VOQ. The factor is set in the first issue cycle
+    // and holds for the pass.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_valid <= '0;
+        read_voq   <= '0;
+      end else begin
+        read_valid[0] <= issue_valid;
+        read_voq[0]   <= issue_voq + VOQ_IDX_W'(l);
+        for (int d = 1; d < READ_DELAY; d++) begin
+          read_valid[d] <= read_valid[d-1];
+          read_voq[d]   <= read_voq[d-1];
+        end
+      end
+    end
+
+    assign voq = read_voq[READ_DELAY-1];
+    assign counted = snap_counted[voq[VOQ_IDX_W-1:CLASS_W]];
 
     // Read the operand: backlog when sharing excess, reservation when scaling down
     always_ff @(posedge clk or negedge rst_n) begin
@@ -269,12 +325,12 @@ module mzp_fabsched_alloc #(
         s1_base <= '0;
         s1_factor <= '0;
       end else begin
-        s1_valid <= issue_valid;
+        s1_valid <= read_valid[READ_DELAY-1];
         s1_voq <= voq;
         s1_operand <= counted ? '0 : oversub ? OPERAND_W'(snap_reserved[voq]) :
-            OPERAND_W'(snap_backlog[voq]);
+            OPERAND_W'(backlog_word[voq[CLASS_W-1:0]]);
         s1_base <= (oversub && !counted) ? '0 : snap_reserved[voq];
-        s1_factor <= pass_factor;
+        s1_factor <= factor;
       end
     end
 
@@ -348,8 +404,14 @@ module mzp_fabsched_alloc #(
   a_factor_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ALLOC_PASS && !no_share |-> !quotient[QUOT_BITS-1]);
+  a_backlog_read_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> (issue_voq >> CLASS_W) == ((issue_voq + VOQ_IDX_W'(NUM_MUL - 1)) >> CLASS_W));
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ALLOC_IDLE);
+  if (READ_DELAY < 1) begin : g_delay_check
+    $error("the factor register needs a cycle before the first operand");
+  end
   a_remainder_below :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ALLOC_DIV |-> remainder < {1'b0, divisor} || divisor == '0);

@@ -20,6 +20,9 @@ package mzp_fabsched_pkg;
   // Rate sets an output keeps for the release rule
   localparam int unsigned FAB_HISTORY = 4;
 
+  // Cycles from a read of the snapshot backlogs to its word at the allocator
+  localparam int unsigned FAB_BACKLOG_READ_DELAY = 2;
+
   // Control cell payload
   localparam int unsigned CC_PERIOD = 0;
   localparam int unsigned CC_SET = 8;

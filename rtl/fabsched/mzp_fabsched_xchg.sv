@@ -3,7 +3,7 @@
 module mzp_fabsched_xchg #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_FABSCHED_EXT_BASE,
-    localparam int unsigned NUM_RAMS = 2,
+    localparam int unsigned NUM_RAMS = 3,
     localparam int unsigned NUM_PORTS = CFG.num_fab_ports,
     localparam int unsigned NUM_CLASSES = mzp_fabsched_pkg::FAB_CLASSES,
     localparam int unsigned NUM_VOQ = NUM_PORTS * NUM_CLASSES,
@@ -12,12 +12,12 @@ module mzp_fabsched_xchg #(
     localparam int unsigned BACKLOG_W = mzp_fabsched_pkg::FAB_BACKLOG_W,
     localparam int unsigned PERIOD_W = mzp_fabsched_pkg::FAB_PERIOD_W
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  run,
-    input  mzp_pkg::mzp_ram_ctl_t                 ram_ctl,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 run,
+    input  mzp_pkg::mzp_ram_ctl_t                ram_ctl,
     output mzp_pkg::mzp_ram_err_t [NUM_RAMS-1:0] ram_err,
-    output logic                                  init_done,
+    output logic                                 init_done,
 
     // Settings
     input logic                                      enable,
@@ -65,6 +65,8 @@ module mzp_fabsched_xchg #(
   localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
   localparam int unsigned RESTART_W = $clog2(FAB_RESTART_PERIODS);
   localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(FAB_RESTART_PERIODS - 1);
+  localparam int unsigned KEPT_RAMS = 2;
+  localparam int unsigned RAM_BACKLOG = KEPT_RAMS;
 
   typedef struct packed {
     logic [PERIOD_W-1:0] period;
@@ -152,9 +154,7 @@ module mzp_fabsched_xchg #(
 
   // Output side: reports, snapshot, rate sets and the release rule
   logic [NUM_VOQ-1:0][RATE_W-1:0] rep_reserved;
-  logic [NUM_VOQ-1:0][BACKLOG_W-1:0] rep_backlog;
   logic [NUM_VOQ-1:0][RATE_W-1:0] snap_reserved;
-  logic [NUM_VOQ-1:0][BACKLOG_W-1:0] snap_backlog;
   logic [NUM_VOQ-1:0][RATE_W-1:0] next_rate;
   logic [NUM_VOQ-1:0][RATE_W-1:0] high;
   logic [NUM_VOQ-1:0][RATE_W-1:0] base_bound;
@@ -185,23 +185,28 @@ module mzp_fabsched_xchg #(
   logic alloc_done;
   logic alloc_oversub;
   logic alloc_busy;
+  logic backlog_rd_en;
+  logic [PORT_IDX_W-1:0] backlog_rd_port;
+  logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog_word;
 
   mzp_fabsched_alloc #(
       .CFG(CFG)
   ) u_alloc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (alloc_start),
-      .capacity     (capacity),
-      .snap_reserved(snap_reserved),
-      .snap_backlog (snap_backlog),
-      .snap_counted (snap_counted),
-      .rate_we      (rate_we),
-      .rate_voq     (rate_voq),
-      .rate         (rate_value),
-      .done         (alloc_done),
-      .oversub      (alloc_oversub),
-      .busy         (alloc_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (alloc_start),
+      .capacity       (capacity),
+      .snap_reserved  (snap_reserved),
+      .backlog_rd_en  (backlog_rd_en),
+      .backlog_rd_port(backlog_rd_port),
+      .backlog_word   (backlog_word),
+      .snap_counted   (snap_counted),
+      .rate_we        (rate_we),
+      .rate_voq       (rate_voq),
+      .rate           (rate_value),
+      .done           (alloc_done),
+      .oversub        (alloc_oversub),
+      .busy           (alloc_busy)
   );
 
   // Count the cycles of each pass
@@ -316,6 +321,11 @@ module mzp_fabsched_xchg #(
   assign look_start_ok = cycle < 8'hFB;
   assign look_req = rx_use && (!rx_cc.echo_valid || synced[rx_src]);
 
+  logic kept_init_done;
+  logic backlog_init_done;
+
+  assign init_done = kept_init_done && backlog_init_done;
+
   mzp_fabsched_kept #(
       .CFG        (CFG),
       .RAM_ID_BASE(RAM_ID_BASE)
@@ -323,8 +333,8 @@ module mzp_fabsched_xchg #(
       .clk           (clk),
       .rst_n         (rst_n),
       .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err),
-      .init_done     (init_done),
+      .ram_err       (ram_err[KEPT_RAMS-1:0]),
+      .init_done     (kept_init_done),
       .new_set       (new_set),
       .new_slot      (HIST_W'(period + 1'b1)),
       .new_valid     (valid_next),
@@ -348,9 +358,7 @@ module mzp_fabsched_xchg #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rep_reserved <= '0;
-      rep_backlog <= '0;
       snap_reserved <= '0;
-      snap_backlog <= '0;
       next_rate <= '0;
       next_valid <= 1'b0;
       next_oversub <= 1'b0;
@@ -396,16 +404,9 @@ module mzp_fabsched_xchg #(
         // capacity first.
         snap_counted <= counted_next;
         for (int v = 0; v < NUM_VOQ; v++) begin
-          if (PORT_W'(v / NUM_CLASSES) == port_id) begin
-            snap_reserved[v] <= own_reserved[v];
-            snap_backlog[v]  <= own_backlog[v];
-          end else if (counted_next[v/NUM_CLASSES]) begin
-            snap_reserved[v] <= base_bound[v];
-            snap_backlog[v]  <= '0;
-          end else begin
-            snap_reserved[v] <= rep_reserved[v];
-            snap_backlog[v]  <= rep_backlog[v];
-          end
+          if (PORT_W'(v / NUM_CLASSES) == port_id) snap_reserved[v] <= own_reserved[v];
+          else if (counted_next[v/NUM_CLASSES]) snap_reserved[v] <= base_bound[v];
+          else snap_reserved[v] <= rep_reserved[v];
         end
 
         // Count the boundaries since reset until the first release
@@ -427,8 +428,9 @@ module mzp_fabsched_xchg #(
             if (valid_next[v/NUM_CLASSES]) begin
               base_bound[v] <= rate_max(base_bound[v], next_base[v]);
             end
-            high[v] <= (snap_counted[v/NUM_CLASSES] || !released_valid) ? next_rate[v] :
-                rate_max(high[v], next_rate[v]);
+            high[v] <= (snap_counted[v/NUM_CLASSES] || !released_valid) ? next_rate[v] : rate_max(
+                high[v], next_rate[v]
+            );
           end
           if (release_now) begin
             released_num   <= period + 1'b1;
@@ -484,7 +486,6 @@ module mzp_fabsched_xchg #(
         if (rx_cc.zero && !released_valid) zeroed[rx_src] <= 1'b1;
         for (int k = 0; k < NUM_CLASSES; k++) begin
           rep_reserved[rx_src*NUM_CLASSES+k] <= rx_cc.reserved[k];
-          rep_backlog[rx_src*NUM_CLASSES+k]  <= rx_cc.backlog[k];
         end
         if (!rx_cc.echo_valid) synced[rx_src] <= 1'b1;
 
@@ -495,7 +496,7 @@ module mzp_fabsched_xchg #(
           // back to, whatever the cell's rates
           if (!rx_cc.rates_valid && !fallback[rx_src]) fallback_pulse <= 1'b1;
           fallback[rx_src] <= !rx_cc.rates_valid;
-          echo_ok[rx_src] <= rx_cc.rates_valid;
+          echo_ok[rx_src]  <= rx_cc.rates_valid;
           if (rx_cc.rates_valid) echo_num[rx_src] <= rx_cc.set;
           for (int k = 0; k < NUM_CLASSES; k++) begin
             applied[rx_src*NUM_CLASSES+k] <= '0;
@@ -528,6 +529,70 @@ module mzp_fabsched_xchg #(
   end
 
   assign rcvd_pulse = rx_use;
+
+  // Reported backlogs in two banks. Each input's snapshot stays in one bank for the period after
+  // the boundary while its reports go to the other, and the boundary takes the bank of its newest
+  // report as the snapshot, so no table is copied at the boundary.
+  logic [NUM_PORTS-1:0] snap_bank;
+  logic [NUM_PORTS-1:0] report_bank;
+  logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] own_snap;
+  logic backlog_rvalid;
+  logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog_rdata;
+  logic backlog_corr;
+  logic backlog_bad;
+  logic [PORT_IDX_W-1:0] word_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_bank <= '0;
+      report_bank <= '0;
+      own_snap <= '0;
+    end else begin
+      if (rx_use) report_bank[rx_src] <= !snap_bank[rx_src];
+      if (boundary) begin
+        snap_bank <= report_bank;
+        own_snap  <= own_backlog[port_id*NUM_CLASSES+:NUM_CLASSES];
+      end
+    end
+  end
+
+  mzp_ram_tp #(
+      .DATA_W(NUM_CLASSES * BACKLOG_W),
+      .DEPTH (2 * NUM_PORTS),
+      .RAM_ID(RAM_ID_BASE + RAM_BACKLOG)
+  ) u_backlog (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (rx_use),
+      .wr_addr    ({!snap_bank[rx_src], rx_src}),
+      .wr_data    (rx_cc.backlog),
+      .rd_en      (backlog_rd_en),
+      .rd_addr    ({snap_bank[backlog_rd_port], backlog_rd_port}),
+      .rvalid     (backlog_rvalid),
+      .rdata      (backlog_rdata),
+      .rerr_corr  (backlog_corr),
+      .rerr_uncorr(backlog_bad),
+      .ctl        (ram_ctl),
+      .err        (ram_err[RAM_BACKLOG]),
+      .init_done  (backlog_init_done)
+  );
+
+  // Hand the allocator its word a cycle later. This port's own VOQs take the boundary's backlogs,
+  // and an input counted at base or an uncorrectable word has none, which can only lower rates.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_port <= '0;
+      backlog_word <= '0;
+    end else begin
+      if (backlog_rd_en) word_port <= backlog_rd_port;
+      if (PORT_W'(word_port) == port_id) backlog_word <= own_snap;
+      else if (snap_counted[word_port] || backlog_bad) backlog_word <= '0;
+      else backlog_word <= backlog_rdata;
+    end
+  end
+
+  logic backlog_unused;
+  assign backlog_unused = ^{backlog_rvalid, backlog_corr};
 
   // Transmit: one cell per period to every other port, each waiting for credit on its own
   logic [NUM_PORTS-1:0] pending;
@@ -621,6 +686,10 @@ module mzp_fabsched_xchg #(
   assert property (@(posedge clk) disable iff (!rst_n) boundary |-> !alloc_busy);
   a_lookup_in_period :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> !boundary);
+  a_no_report_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_use |-> !boundary);
+  a_backlog_read_timely :
+  assert property (@(posedge clk) disable iff (!rst_n) backlog_rd_en |=> backlog_rvalid);
   a_no_self_cell :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> ctrl_hdr[5:1] != port_id);
 
