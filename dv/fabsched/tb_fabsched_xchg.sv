@@ -28,6 +28,11 @@ module tb_fabsched_xchg_core #(
   localparam int unsigned NV = PORTS * 8;
   localparam int unsigned SELF = 0;
 
+  // Loop bounds of the period tasks. They are variables, so that Verilator keeps each loop as a
+  // loop instead of copying its body for every port into every call of run_periods.
+  int peer_count = PORTS;
+  int voq_count = NV;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -223,6 +228,11 @@ module tb_fabsched_xchg_core #(
   bit p_zero[PORTS];
   int unsigned p_drop_next[PORTS];
 
+  // A peer's base above the one that the block keeps for the set it came from, because the peer
+  // takes its base with a reservation whose report the block has not taken
+  bit p_base_above[PORTS][8];
+  int base_above_cycles = 0;
+
   // Peers as outputs toward this input: the sets they send and what the block must apply
   int unsigned q_rate[PORTS][8];
   int unsigned q_set[PORTS];
@@ -242,6 +252,14 @@ module tb_fabsched_xchg_core #(
   // Loss settings
   int drop_to_peer_pct = 0;
   int drop_from_peer_pct = 0;
+
+  // Reports sent in the last cycles of a period: at most four a period, the block taking them in
+  // its cycles 251 to 254, after the last cycle in which a lookup may start
+  int late_pct = 0;
+  int late_noecho_pct = 0;
+  bit p_reset_next[PORTS];
+  localparam int unsigned LATE_MAX = 4;
+  localparam int unsigned LATE_PUSH = 249;
   int max_sum = 0;
 
   // Cells to deliver: into the block, one per cycle, and to the peers after a delay
@@ -272,7 +290,273 @@ module tb_fabsched_xchg_core #(
   int unsigned last_zero_period;
   int first_release = -1;
 
+  // Reference model of the block as an output, from the specification's rules for applying and
+  // releasing sets: the highest rate and the highest base that each input may still apply, the
+  // last four sets sent to each input, and the inputs' silence as the block counts it
+  localparam int unsigned UNKNOWN = 16'hFFFF;
+  int unsigned m_high[PORTS][8];
+  int unsigned m_hbase[PORTS][8];
+  bit m_known[4][PORTS];
+  int unsigned m_kept_rate[4][PORTS][8];
+  int unsigned m_kept_base[4][PORTS][8];
+  int m_sil[PORTS];
+  bit m_synced[PORTS];
+  bit m_counted[PORTS];
+  bit m_valid_to[PORTS];
+  int unsigned m_snap_reserved[PORTS][8];
+  int m_boundaries;
+  int unsigned m_newest;
+  bit m_have_set;
+  bit m_released;
+  logic [7:0] m_period_seen;
+
+  // Every set the block has made since its reset: the inputs it gives valid rates and the rates
+  bit m_set_made[256];
+  bit m_set_valid[256][PORTS];
+  int unsigned m_set_rate[256][PORTS][8];
+
+  int model_releases = 0;
+  int model_held = 0;
+  int model_cells = 0;
+  int model_reports = 0;
+
+  // Reports without an echo that reach the block late in a period. The block may apply them only
+  // after the boundary, from the sets kept then, and holds the release at that boundary instead.
+  localparam int unsigned LATE_PHASE = 224;
+  int unsigned m_phase;
+  bit m_late_noecho[PORTS];
+  int unsigned m_high_before[PORTS][8];
+  int unsigned m_hbase_before[PORTS][8];
+  int late_noecho_reports = 0;
+
   always @(posedge clk) now <= now + 1;
+
+  function automatic int unsigned umax(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Start the model again, as a reset of the block starts the exchange from zero
+  task automatic model_reset();
+    m_boundaries = 0;
+    m_newest = 0;
+    m_have_set = 0;
+    m_released = 0;
+    for (int j = 0; j < PORTS; j++) begin
+      m_sil[j] = 0;
+      m_synced[j] = 0;
+      m_counted[j] = 0;
+      m_valid_to[j] = 0;
+      m_late_noecho[j] = 0;
+      for (int k = 0; k < 8; k++) begin
+        m_high[j][k] = UNKNOWN;
+        m_hbase[j][k] = 0;
+        m_snap_reserved[j][k] = 0;
+      end
+      for (int h = 0; h < 4; h++) m_known[h][j] = 0;
+    end
+    for (int s = 0; s < 256; s++) m_set_made[s] = 0;
+  endtask
+
+  // A kept set's rate or base for an input: the highest rate while it is unknown
+  function automatic int unsigned kept_rate(int unsigned set, int unsigned j, int k);
+    return m_known[set%4][j] ? m_kept_rate[set%4][j][k] : UNKNOWN;
+  endfunction
+
+  function automatic int unsigned kept_base(int unsigned set, int unsigned j, int k);
+    return m_known[set%4][j] ? m_kept_base[set%4][j][k] : UNKNOWN;
+  endfunction
+
+  // A report of input j reaches the block
+  task automatic model_report(int unsigned j, logic [CELL_DATA_W-1:0] data);
+    cell_t c;
+    c = unpack(data);
+    model_reports++;
+    m_sil[j] = 0;
+    if (!c.echo_valid) m_synced[j] = 1;
+    if (!c.echo_valid && m_phase >= LATE_PHASE) begin
+      m_late_noecho[j] = 1;
+      late_noecho_reports++;
+      for (int k = 0; k < 8; k++) begin
+        m_high_before[j][k] = m_high[j][k];
+        m_hbase_before[j][k] = m_hbase[j][k];
+      end
+    end
+    if (!m_have_set) return;
+    if (c.echo_valid) begin
+      // Lower to the highest rate and base sent from the echoed set to the newest one
+      int unsigned age;
+      age = (m_newest - c.echo) % 256;
+      if (age < 4) begin
+        for (int k = 0; k < 8; k++) begin
+          int unsigned rate;
+          int unsigned base;
+          rate = 0;
+          base = 0;
+          for (int a = 0; a <= int'(age); a++) begin
+            rate = umax(rate, kept_rate((m_newest - a) % 256, j, k));
+            base = umax(base, kept_base((m_newest - a) % 256, j, k));
+          end
+          m_high[j][k] = rate;
+          m_hbase[j][k] = base;
+        end
+      end
+    end else begin
+      model_raise(j);
+    end
+  endtask
+
+  // A report without an echo: the highest base of the last four sets, and the highest rate of
+  // those sets and that base
+  function automatic void model_raise(int unsigned j);
+    for (int k = 0; k < 8; k++) begin
+      int unsigned rate;
+      int unsigned base;
+      rate = 0;
+      base = m_hbase[j][k];
+      for (int a = 0; a < 4; a++) begin
+        rate = umax(rate, kept_rate((m_newest - a) % 256, j, k));
+        base = umax(base, kept_base((m_newest - a) % 256, j, k));
+      end
+      m_hbase[j][k] = base;
+      m_high[j][k] = umax(rate, base);
+    end
+  endfunction
+
+  // A boundary of the block: check a release against the highest rates, then take the new set
+  task automatic model_boundary();
+    bit counted_in_set[PORTS];
+    bit first;
+    m_boundaries++;
+    for (int j = 0; j < PORTS; j++) begin
+      counted_in_set[j] = m_counted[j];
+      if (j == SELF) continue;
+      if (m_sil[j] < 8) m_sil[j]++;
+      m_counted[j] = m_sil[j] >= 8;
+      if (m_counted[j]) m_synced[j] = 0;
+      m_valid_to[j] = m_synced[j] && m_sil[j] < 4;
+    end
+    if (m_boundaries >= 2) begin
+      m_newest = period;
+      if (release_pulse && m_released) begin
+        model_releases++;
+        for (int j = 0; j < PORTS; j++) begin
+          if (j == SELF || counted_in_set[j]) continue;
+          for (int k = 0; k < 8; k++) begin
+            if (m_high[j][k] > set_rate[j*8+k] && errors < 10) begin
+              fail($sformatf("set %0d released with %0d for port %0d class %0d, whose highest rate is %0d",
+                             m_newest, set_rate[j*8+k], j, k, m_high[j][k]));
+            end
+          end
+        end
+      end else if (!release_pulse && m_released) begin
+        model_held++;
+      end
+      first = release_pulse && !m_released;
+      if (release_pulse) m_released = 1;
+
+      // A late report without an echo held the release. Apply it again after the new set, from
+      // the values it found.
+      for (int j = 0; j < PORTS; j++) begin
+        if (!m_late_noecho[j]) continue;
+        for (int k = 0; k < 8; k++) begin
+          m_high[j][k] = m_high_before[j][k];
+          m_hbase[j][k] = m_hbase_before[j][k];
+        end
+      end
+
+      // Keep the set with its bases, and raise the highest rates and bases
+      m_set_made[m_newest] = 1;
+      for (int j = 0; j < PORTS; j++) begin
+        m_set_valid[m_newest][j] = (j != SELF) && m_valid_to[j];
+        for (int k = 0; k < 8; k++) m_set_rate[m_newest][j][k] = set_rate[j*8+k];
+        if (j == SELF) continue;
+        if (m_valid_to[j]) begin
+          m_known[m_newest%4][j] = 1;
+          for (int k = 0; k < 8; k++) begin
+            int unsigned rate;
+            int unsigned base;
+            rate = set_rate[j*8+k];
+            base = counted_in_set[j] ? rate :
+                (m_snap_reserved[j][k] < rate ? m_snap_reserved[j][k] : rate);
+            m_kept_rate[m_newest%4][j][k] = rate;
+            m_kept_base[m_newest%4][j][k] = base;
+            m_hbase[j][k] = umax(m_hbase[j][k], base);
+          end
+        end else begin
+          for (int k = 0; k < 8; k++) begin
+            m_kept_rate[m_newest%4][j][k] = 0;
+            m_kept_base[m_newest%4][j][k] = 0;
+          end
+        end
+        for (int k = 0; k < 8; k++) begin
+          m_high[j][k] = first ? set_rate[j*8+k] : umax(m_high[j][k], set_rate[j*8+k]);
+        end
+      end
+      m_have_set = 1;
+
+      // Take the late report without an echo from the sets kept now
+      for (int j = 0; j < PORTS; j++) begin
+        if (m_late_noecho[j]) model_raise(j);
+      end
+    end
+    for (int j = 0; j < PORTS; j++) m_late_noecho[j] = 0;
+
+    // Snapshot of the reports for the next set
+    for (int j = 0; j < PORTS; j++) begin
+      for (int k = 0; k < 8; k++) m_snap_reserved[j][k] = d_reserved[j][k];
+    end
+  endtask
+
+  // A control cell from the block: the set it names must carry the rates and validity kept for it
+  task automatic model_cell(int unsigned j, cell_t c);
+    model_cells++;
+    if (!c.rates_valid) begin
+      if (m_set_made[c.set] && m_set_valid[c.set][j] && errors < 10) begin
+        fail($sformatf("cell to port %0d with set %0d has rates_valid clear", j, c.set));
+      end
+      return;
+    end
+    if (!m_set_made[c.set] || !m_set_valid[c.set][j]) begin
+      if (errors < 10) fail($sformatf("cell to port %0d with set %0d has rates_valid set", j, c.set));
+      return;
+    end
+    for (int k = 0; k < 8; k++) begin
+      if (c.rate[k] != m_set_rate[c.set][j][k] && errors < 10) begin
+        fail($sformatf("cell to port %0d with set %0d gives class %0d rate %0d, the set %0d", j, c.set,
+                       k, c.rate[k], m_set_rate[c.set][j][k]));
+      end
+    end
+  endtask
+
+  // Follow the block's boundaries, and check every cycle that no input applies more toward the
+  // block than its highest rate
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      m_period_seen <= '0;
+      m_phase = 0;
+    end else if (enable) begin
+      m_phase++;
+      if (period != m_period_seen) begin
+        m_period_seen <= period;
+        m_phase = 0;
+        model_boundary();
+      end
+      if (m_released) begin
+        for (int j = 0; j < PORTS; j++) begin
+          if (j == SELF) continue;
+          for (int k = 0; k < 8; k++) begin
+            if (p_app[j][k] > m_high[j][k] && p_fall[j] && p_base_above[j][k]) begin
+              base_above_cycles++;
+            end else if (p_app[j][k] > m_high[j][k] && errors < 10) begin
+              fail($sformatf("port %0d applies %0d in class %0d toward the block, above its highest rate %0d",
+                             j, p_app[j][k], k, m_high[j][k]));
+            end
+          end
+        end
+      end
+    end
+  end
 
   // Drive received cells
   always @(posedge clk) begin
@@ -281,6 +565,7 @@ module tb_fabsched_xchg_core #(
       mzp_cell_hdr_t h;
       item = rx_queue.pop_front();
       sil_seen[item.src] = 0;
+      model_report(item.src, item.data);
       if (item.data[36] && !zero_seen[item.src]) begin
         zero_seen[item.src] = 1;
         last_zero_period = period;
@@ -313,6 +598,7 @@ module tb_fabsched_xchg_core #(
       for (int k = 0; k < 8; k++) begin
         p_app[j][k] = 0;
         p_base[j][k] = 0;
+        p_base_above[j][k] = 0;
       end
     end else if (!c.rates_valid) begin
       p_fall[j] = 1;
@@ -325,6 +611,7 @@ module tb_fabsched_xchg_core #(
       for (int k = 0; k < 8; k++) begin
         p_base[j][k] = c.oversub ? c.rate[k] : (p_reserved[j][k] < c.rate[k] ?
                                                 p_reserved[j][k] : c.rate[k]);
+        p_base_above[j][k] = m_known[c.set%4][j] && p_base[j][k] > m_kept_base[c.set%4][j][k];
         if (c.released_valid && c.released == c.set) p_app[j][k] = c.rate[k];
         else if (c.rate[k] < p_app[j][k]) p_app[j][k] = c.rate[k];
       end
@@ -342,6 +629,7 @@ module tb_fabsched_xchg_core #(
       if (32'(h.dst) >= PORTS || h.dst == PORT_W'(SELF)) fail("control cell to a wrong port");
       item.dst = h.dst;
       item.payload = unpack(ctrl_data);
+      model_cell(item.dst, item.payload);
       item.due = now + 20 + $urandom_range(0, 200);
       if (p_drop_next[item.dst] != 0) p_drop_next[item.dst]--;
       else if ($urandom_range(0, 99) >= drop_to_peer_pct && !p_silent[item.dst]) tx_queue.push_back(item);
@@ -413,6 +701,18 @@ module tb_fabsched_xchg_core #(
     end
   end
 
+  // A peer restarts from its reset: it applies nothing toward the block and has no set to echo
+  function automatic void peer_reset(int unsigned j);
+    p_sil[j] = 0;
+    p_newok[j] = 0;
+    p_fall[j] = 0;
+    for (int k = 0; k < 8; k++) begin
+      p_app[j][k] = 0;
+      p_base[j][k] = 0;
+      p_base_above[j][k] = 0;
+    end
+  endfunction
+
   // One period of every peer: its report, and its own set for this block
   task automatic peer_period(int unsigned j);
     cell_t c;
@@ -428,6 +728,7 @@ module tb_fabsched_xchg_core #(
         for (int k = 0; k < 8; k++) begin
           p_app[j][k] = 0;
           p_base[j][k] = 0;
+          p_base_above[j][k] = 0;
         end
       end
     end
@@ -481,7 +782,7 @@ module tb_fabsched_xchg_core #(
 
   // Period bookkeeping of the block's side as an input
   task automatic block_boundary();
-    for (int j = 0; j < PORTS; j++) begin
+    for (int j = 0; j < peer_count; j++) begin
       if (j == SELF) continue;
       if (x_sil[j] < 16) begin
         x_sil[j]++;
@@ -500,7 +801,7 @@ module tb_fabsched_xchg_core #(
   endtask
 
   task automatic check_input_side();
-    for (int j = 0; j < PORTS; j++) begin
+    for (int j = 0; j < peer_count; j++) begin
       if (j == SELF) continue;
       for (int k = 0; k < 8; k++) begin
         if (applied[j*8+k] != 16'(x_app[j][k]) && errors < 10) begin
@@ -520,7 +821,7 @@ module tb_fabsched_xchg_core #(
   int sets_checked = 0;
 
   task automatic take_snapshot();
-    for (int j = 0; j < PORTS; j++) begin
+    for (int j = 0; j < peer_count; j++) begin
       for (int k = 0; k < 8; k++) begin
         snap_r[j*8+k] = (j == SELF) ? own_reserved[j*8+k] : d_reserved[j][k];
         snap_b[j*8+k] = (j == SELF) ? own_backlog[j*8+k] : d_backlog[j][k];
@@ -534,7 +835,7 @@ module tb_fabsched_xchg_core #(
     int sum;
     sum = 0;
     $fwrite(dump, "%0d", snap_cap);
-    for (int v = 0; v < NV; v++) begin
+    for (int v = 0; v < voq_count; v++) begin
       $fwrite(dump, " %0d %0d %0d", snap_r[v], snap_b[v], set_rate[v]);
       sum += set_rate[v];
     end
@@ -545,7 +846,7 @@ module tb_fabsched_xchg_core #(
 
   // Random reports for the next period
   task automatic new_reports(int unsigned reserve_max, int unsigned backlog_max);
-    for (int j = 0; j < PORTS; j++) begin
+    for (int j = 0; j < peer_count; j++) begin
       for (int k = 0; k < 8; k++) begin
         int unsigned r;
         int unsigned b;
@@ -572,6 +873,9 @@ module tb_fabsched_xchg_core #(
   task automatic run_periods(int n, bit random_reports, int unsigned reserve_max,
                              int unsigned backlog_max, bit dump_sets);
     for (int i = 0; i < n; i++) begin
+      bit late[PORTS];
+      int late_count;
+      int unsigned late_ports[$];
       wait_boundary();
       @(posedge clk);
       #1;
@@ -579,14 +883,34 @@ module tb_fabsched_xchg_core #(
       take_snapshot();
       block_boundary();
       if (random_reports) new_reports(reserve_max, backlog_max);
+      late_count = 0;
+      for (int j = 0; j < peer_count; j++) begin
+        bit noecho;
+        if (p_reset_next[j]) peer_reset(j);
+        p_reset_next[j] = 0;
+        noecho = !p_newok[j] || p_fall[j] || p_sil[j] == 3;
+        late[j] = (j != SELF) && late_count < LATE_MAX &&
+            $urandom_range(0, 99) < (noecho ? late_noecho_pct : late_pct);
+        if (late[j]) begin
+          late_count++;
+          late_ports.push_back(j);
+        end
+      end
       repeat (20) @(posedge clk);
-      for (int j = 0; j < PORTS; j++) begin
-        if (j != SELF) peer_period(j);
+      for (int j = 0; j < peer_count; j++) begin
+        if (j != SELF && !late[j]) peer_period(j);
         @(posedge clk);
       end
       repeat (150) @(posedge clk);
       #1;
       if (test != "alloc" && test != "alloc251") check_input_side();
+
+      // Send the late reports two cycles before the block's cycle 251. The loop runs over a queue,
+      // so that the peer's period is not unrolled into a copy for every port.
+      if (late_count != 0) begin
+        repeat (LATE_PUSH - 172 - PORTS) @(posedge clk);
+        foreach (late_ports[i]) peer_period(late_ports[i]);
+      end
     end
   endtask
 
@@ -669,6 +993,7 @@ module tb_fabsched_xchg_core #(
       p_silent[j] = 0;
       p_zero[j] = 0;
       p_drop_next[j] = 0;
+      p_reset_next[j] = 0;
       q_fresh[j] = 0;
       q_silent[j] = 0;
       x_zero[j] = 0;
@@ -683,6 +1008,7 @@ module tb_fabsched_xchg_core #(
         d_backlog[j][k] = 0;
         p_app[j][k] = 0;
         p_base[j][k] = 0;
+        p_base_above[j][k] = 0;
         x_app[j][k] = 0;
         x_base[j][k] = 0;
       end
@@ -1083,6 +1409,39 @@ module tb_fabsched_xchg_core #(
         if (releases_checked < 8) fail($sformatf("only %0d releases to check", releases_checked));
       end
 
+      // Backlogs and reservations that move every three or four periods, peers that fall back
+      // because the block's cells to them are lost, and reports that come in the last cycles of
+      // a period, so that a report without an echo is still to be applied at a boundary
+      "late": begin
+        setup(32000);
+        drop_to_peer_pct = 5;
+        drop_from_peer_pct = 5;
+        late_pct = 10;
+        late_noecho_pct = 80;
+        for (int round = 0; round < 16; round++) begin
+          new_reports(300, 1 << 16);
+          for (int f = 0; f < 2; f++) p_drop_next[$urandom_range(1, PORTS - 1)] = 4;
+          run_periods(8, 0, 0, 0, 0);
+        end
+
+        // Reservations alone, rising and falling, and a peer that restarts from its reset in
+        // the first period of every round
+        for (int round = 0; round < 40; round++) begin
+          for (int j = 0; j < PORTS; j++) begin
+            for (int k = 0; k < 8; k++) begin
+              p_reserved[j][k] = ((round % 2 == 0) ? 80 : 10) * (1 + (j + k + round) % 3);
+              p_backlog[j][k] = 0;
+            end
+          end
+          p_reset_next[$urandom_range(1, PORTS - 1)] = 1;
+          run_periods(2 + round % 3, 0, 0, 0, 0);
+        end
+        $display("%0d late reports without an echo, %0d sets released, highest applied sum %0d of %0d",
+                 late_noecho_reports, u_count.releases, max_sum, capacity);
+        if (late_noecho_reports < 10) fail($sformatf("only %0d late reports without an echo", late_noecho_reports));
+        if (model_releases < 8) fail($sformatf("only %0d releases to check", model_releases));
+      end
+
       // Two bits flipped in port 5's rates of the set before the newest: the lookup that reads
       // them must report the word and take it as the highest rate, and releases stay safe
       "kept_ecc": begin
@@ -1186,6 +1545,10 @@ module tb_fabsched_xchg_core #(
     endcase
 
     $display("%0d releases checked against the rates the peers may still apply", releases_checked);
+    $display("model: %0d releases checked against the highest rates, %0d boundaries held a set back, %0d cells and %0d reports followed",
+             model_releases, model_held, model_cells, model_reports);
+    $display("model: %0d cycles of a peer in fallback above its highest rate, with a base above the block's",
+             base_above_cycles);
     if (errors == 0) $display("PASS");
     $finish;
   end

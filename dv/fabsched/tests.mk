@@ -162,3 +162,15 @@ fabsched_backlog_TOP      := tb_fabsched
 fabsched_backlog_FILES    := $(FABSCHED_FILES)
 fabsched_backlog_PLUSARGS := +test=backlog
 fabsched_backlog_SEEDS    := 1
+
+TESTS += fabsched_late
+fabsched_late_TOP      := tb_fabsched_xchg
+fabsched_late_FILES    := $(XCHG_FILES)
+fabsched_late_PLUSARGS := +test=late
+fabsched_late_SEEDS    := 1 2 3
+
+TESTS += fabsched_late32
+fabsched_late32_TOP      := tb_fabsched_xchg32
+fabsched_late32_FILES    := $(XCHG_FILES)
+fabsched_late32_PLUSARGS := +test=late
+fabsched_late32_SEEDS    := 1
