@@ -257,6 +257,11 @@ module tb_fabsched_xchg_core #(
   // its cycles 251 to 254, after the last cycle in which a lookup may start
   int late_pct = 0;
   int late_noecho_pct = 0;
+
+  // Bit flips planted in both banks of the last port's backlog word late in a period, one or two
+  // bits, after the pass has ended and before the boundary takes the word into the snapshot
+  int backlog_flip = 0;
+  bit backlog_none = 0;
   bit p_reset_next[PORTS];
   localparam int unsigned LATE_MAX = 4;
   localparam int unsigned LATE_PUSH = 249;
@@ -881,6 +886,10 @@ module tb_fabsched_xchg_core #(
       #1;
       if (dump_sets && snap_ok) dump_set();
       take_snapshot();
+      if (backlog_none) begin
+        for (int k = 0; k < 8; k++) snap_b[(PORTS-1)*8+k] = 0;
+        backlog_none = 0;
+      end
       block_boundary();
       if (random_reports) new_reports(reserve_max, backlog_max);
       late_count = 0;
@@ -904,6 +913,7 @@ module tb_fabsched_xchg_core #(
       repeat (150) @(posedge clk);
       #1;
       if (test != "alloc" && test != "alloc251") check_input_side();
+      if (backlog_flip != 0) flip_backlog();
 
       // Send the late reports two cycles before the block's cycle 251. The loop runs over a queue,
       // so that the peer's period is not unrolled into a copy for every port.
@@ -914,14 +924,39 @@ module tb_fabsched_xchg_core #(
     end
   endtask
 
-  // Uncorrectable reads that the RAMs of kept sets report
+  // Uncorrectable reads that the RAMs of kept sets report, and the reads of the backlog RAM
   int ram_uncorr = 0;
+  int backlog_corr = 0;
+  int backlog_uncorr = 0;
 
   always @(posedge clk) begin
     for (int r = 0; r < 2; r++) begin
       if (rst_n && ram_err[r].valid && ram_err[r].uncorr) ram_uncorr++;
     end
+    if (rst_n && ram_err[2].valid && !ram_err[2].uncorr) backlog_corr++;
+    if (rst_n && ram_err[2].valid && ram_err[2].uncorr) backlog_uncorr++;
   end
+
+  // Flip the bits in both banks, so that the next snapshot's word is hit whichever bank holds it.
+  // A word that the allocator reads as uncorrectable counts as no backlog, so the set to check
+  // has none for that port.
+  task automatic flip_backlog();
+    for (int bank = 0; bank < 2; bank++) begin
+      ram_ctl.inj_valid <= 1'b1;
+      ram_ctl.inj_ram <= 8'(RAMID_FABSCHED_EXT_BASE + 2);
+      ram_ctl.inj_addr <= 24'(bank * PORTS + PORTS - 1);
+      ram_ctl.inj_bit0 <= 10'(17 + bank);
+      ram_ctl.inj_bit1 <= 10'(150);
+      ram_ctl.inj_two <= backlog_flip == 2;
+      @(posedge clk);
+      ram_ctl.inj_valid <= 1'b0;
+
+      // Let the wrapper finish the flip before the next command replaces it
+      repeat (6) @(posedge clk);
+    end
+    backlog_none = backlog_flip == 2;
+    backlog_flip = 0;
+  endtask
 
   // Start the RAMs' initialization and wait for its end
   task automatic init_rams();
@@ -1407,6 +1442,31 @@ module tb_fabsched_xchg_core #(
         $display("highest applied sum %0d of %0d, %0d sets released", max_sum, capacity,
                  u_count.releases);
         if (releases_checked < 8) fail($sformatf("only %0d releases to check", releases_checked));
+      end
+
+      // One-bit and then two-bit flips in the backlog word of the last port: corrected words give
+      // the exact rates, and an uncorrectable word counts as no backlog
+      "backlog_ecc": begin
+        string file;
+        file = $sformatf("backlog_ecc_%0d_%0d.txt", PORTS, seed);
+        dump = $fopen(file, "w");
+        setup(32000);
+        run_periods(3, 1, 300, 1 << 20, 1);
+        for (int round = 0; round < 3; round++) begin
+          backlog_flip = 1;
+          run_periods(2, 1, 300, 1 << 20, 1);
+        end
+        if (backlog_corr == 0) fail("no corrected read of the backlog RAM reported");
+        if (backlog_uncorr != 0) fail("a one-bit flip in the backlog RAM reported as uncorrectable");
+        for (int round = 0; round < 3; round++) begin
+          backlog_flip = 2;
+          run_periods(2, 1, 300, 1 << 20, 1);
+        end
+        run_periods(2, 1, 300, 1 << 20, 1);
+        if (backlog_uncorr == 0) fail("no uncorrectable read of the backlog RAM reported");
+        $display("backlog RAM: %0d corrected and %0d uncorrectable reads reported", backlog_corr,
+                 backlog_uncorr);
+        run_numpy(file);
       end
 
       // Backlogs and reservations that move every three or four periods, peers that fall back

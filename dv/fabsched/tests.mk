@@ -174,3 +174,15 @@ fabsched_late32_TOP      := tb_fabsched_xchg32
 fabsched_late32_FILES    := $(XCHG_FILES)
 fabsched_late32_PLUSARGS := +test=late
 fabsched_late32_SEEDS    := 1
+
+TESTS += fabsched_backlog_ecc
+fabsched_backlog_ecc_TOP      := tb_fabsched_xchg
+fabsched_backlog_ecc_FILES    := $(XCHG_FILES)
+fabsched_backlog_ecc_PLUSARGS := +test=backlog_ecc
+fabsched_backlog_ecc_SEEDS    := 1 2
+
+TESTS += fabsched_backlog_ecc32
+fabsched_backlog_ecc32_TOP      := tb_fabsched_xchg32
+fabsched_backlog_ecc32_FILES    := $(XCHG_FILES)
+fabsched_backlog_ecc32_PLUSARGS := +test=backlog_ecc
+fabsched_backlog_ecc32_SEEDS    := 1
