@@ -227,11 +227,11 @@ Features not built yet
        Four registers still count beside the engine, because the
        uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
        and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
-   * - Rate-exchange backlogs at 32 ports
-     - The kept rate sets of the exchange are in RAM. The reported and snapshot backlogs stay in
-       flip-flops, because the boundary takes the whole snapshot in one cycle, and at 32 ports
-       they hold 6,144 bits each, past the 4,096-bit limit above which arrays go into SRAM
-       macros. The default build's arrays are within it.
+   * - The fabric scheduler's own backlogs at 32 ports
+     - The queue manager's byte backlogs of this port's VOQs, which the control cells and the
+       snapshot read, stay in flip-flops in ``mzp_fabsched``, because both of the queue manager's
+       lanes can write them in one cycle. At 32 ports they hold 6,144 bits, past the 4,096-bit
+       limit above which arrays go into SRAM macros. The default build's table is 3,072 bits.
    * - Pipelined line scheduler calendar
      - Specified (line scheduler, "Pipelined calendar") and reviewed by its designer alone, not
        built. The queue manager's join events and lengths ahead are in the unit's testbench

@@ -247,9 +247,25 @@ result may raise a highest rate. A word that reads back with an
 uncorrectable error counts as the highest rate, which holds back releases
 until a later report lowers it, and is reported on ``ram_err``.
 
-The tables of reports, snapshots, sets, highest rates and bases, applied and
-base rates are flip-flops, none above 4,096 bits at the default build. At 32
-ports the reported and snapshot backlogs hold 6,144 bits each.
+The reported backlogs live in a two-port RAM with SECDED (RAM identifier 82)
+of two banks, one word of eight classes per bank and input. Each input has a
+bank bit for its snapshot and one for its newest report. A report is written
+to the bank that does not hold the input's snapshot, and the boundary takes
+the bank of each input's newest report as its snapshot by copying the bank
+bits, so no table is copied at the boundary. No report is taken in the
+boundary cycle. The allocator reads one word per cycle, and the exchange
+registers the corrected word before handing it over, two cycles after the
+read. This port's own backlogs toward itself are taken into a register of
+eight classes at the boundary, and an input counted at base reads as no
+backlog. A word that reads back with an uncorrectable error also counts as no
+backlog in that read, which can only lower the shares of the set, and is
+reported on ``ram_err``. Scrub reads the RAM in the cycles that the allocator
+leaves free.
+
+The tables of reported and snapshot reservations, sets, highest rates and
+bases, applied and base rates are flip-flops, none above 4,096 bits at 32
+ports. The RAM holds 32 words at the default build and 64 at 32 ports, and
+stays in flip-flops at 4 ports.
 
 Table window
 ~~~~~~~~~~~~
@@ -271,7 +287,7 @@ The allocator (``mzp_fabsched_alloc``) starts in the cycle after a boundary
 and runs in four steps.
 
 #. It sums the reservations and backlogs of one source (eight classes) per
-   cycle. The bases of sources counted at base are summed apart and taken
+   cycle, as each backlog word arrives. The bases of sources counted at base are summed apart and taken
    out of the capacity in one more cycle, and those sources get their base
    as their rate.
 #. It chooses the case. For the excess share it forms the factor
@@ -280,7 +296,7 @@ and runs in four steps.
    ``floor(C * 2^41 / sum(R))``. Both factors are below 2^41.
 #. The divider retires two quotient bits per cycle, in 21 cycles.
 #. Every VOQ takes one product of its backlog (or reservation) and the
-   factor, in a pipeline of four stages that splits the 41-bit factor in two
+   factor, in a pipeline of two read stages and four product stages that splits the 41-bit factor in two
    halves. The product is shifted right and added to the reservation. At 16
    ports and below there is one multiplier, and at 32 ports two.
 
@@ -296,16 +312,17 @@ rate:
 =========  ==================  ===========
 Ports      Cycles of the 256   Test
 =========  ==================  ===========
-16         173                 ``fabsched_alloc``
-32         189                 ``fabsched_alloc32``
+16         177                 ``fabsched_alloc``
+32         193                 ``fabsched_alloc32``
 =========  ==================  ===========
 
 Ports
 ~~~~~
 
-Besides the common signals, the unit has these ports. ``ram_err`` has three
-entries: the RAM of held packets, then the kept rates and the kept bases of
-the exchange. ``init_done`` rises once all three are initialized.
+Besides the common signals, the unit has these ports. ``ram_err`` has four
+entries: the RAM of held packets, then the kept rates, the kept bases and the
+reported backlogs of the exchange. ``init_done`` rises once all four are
+initialized.
 
 =======================  =========  ======================  =======================================================
 Port                     Direction  Payload                 Rule
@@ -360,12 +377,14 @@ Every VOQ holding one 64-byte packet, one-packet bursts                6        
 Synthesis
 ~~~~~~~~~
 
-Before the kept sets moved into RAM, ``make synth-unit-fabsched`` (the unit
-alone at the default build, slow corner, layout estimate) gave 361,384 cells, 51,902 of them flip-flops, and
-met the 12.5 ns clock with 0.19 ns to spare. The latest paths run through
-the allocator's sums of one source (0.19 ns), from the RAM of held packets
-into the hold counts (0.23 ns), through the allocator's first product stage
-(0.24 ns), and from ``run`` into the bases of the input side (0.38 ns).
+``make synth-unit-fabsched`` (the unit alone at the default build, slow
+corner, layout estimate) gives 232,814 cells, 33,944 of them flip-flops, and
+21 SRAM macros, and meets the 12.5 ns clock with 0.26 ns to spare. Before the
+reported backlogs moved into RAM, the same run gave 251,156 cells and 39,179
+flip-flops with 0.23 ns to spare. The latest paths run from the RAM of kept
+rates through its decoder into the result of a lookup (0.26 ns) and from the
+dequeue responses into the packet and burst counters (0.49 ns). The 32-port
+build has not been synthesized.
 
 Registers
 ~~~~~~~~~

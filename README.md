@@ -61,7 +61,7 @@ clock.
   charged in fabric slots and cell padding, the rate exchange by control cells
   every 256 cycles with one credit kept per destination for them, the
   rate allocator, which counts silent inputs at their base rates, the last four
-  rate sets and their bases kept in RAM, the restart of the exchange from zero
+  rate sets and their bases and the reported backlogs kept in RAM, the restart of the exchange from zero
   after a port's reset, and its VOQ reservations as a table of the window.
 - The control block: register window, table-update queue with barriers to
   every table owner, a statistics engine with 64-bit port counters and the
@@ -127,7 +127,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.0124%, and within the allowance at 1 Mb/s to 10 Gb/s with 64 to 9,216-byte packets and a burst of one maximum packet | `make test T="linesched_shaper linesched_shaper_exact"` |
 | Interface shaper at the top level, 4 Mb/s, 100 Mb/s and 5 Gb/s, 64 to 1,500-byte packets | 0.05% plus one packet | 0.029 of that allowance over the window, 0.222 at any departure | `make test T=top_sched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
-| Rate allocation pass | within the 256-cycle period | 173 cycles at 16 ports, 189 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
+| Rate allocation pass | within the 256-cycle period | 177 cycles at 16 ports, 193 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
 | Route lookup, IPv6 /128 tables, window busy | 1 per 6.4 cycles | 1 per 6.01 cycles | `make test T=route_rate` |
 | Route lookup, IPv4 /32 tables, window busy | 1 per 4 cycles | 1 per 1.20 cycles | `make test T=route_rate` |
