@@ -397,9 +397,9 @@ the newest.
   may still apply. A new set raises it to the set's rate. An echo of a set
   lowers it to the highest rate sent to that input from the echoed set to the
   newest one, if the echoed set is among the last four. A report without an
-  echo sets it to the highest rate sent to that input over the last four sets
-  and the newest set, because sets sent after the report can still reach the
-  input.
+  echo sets it to the highest rate sent to that input over the last four sets,
+  the newest one included, because sets sent after the report can still
+  reach the input.
 * A new set is released when, for every input that is not counted at its
   base rate (below), that highest rate is no larger than the input's rate in
   the set. The release is carried by the cells of the period in which the set
@@ -416,6 +416,10 @@ the newest.
   to the newest one, and a report without an echo raises it to the highest
   base of the last four sets. A report without an echo also raises the
   highest rate to this base, because the input may be in fallback.
+* A report that the output takes in the last cycles of a period can move the
+  highest rate and base only after the boundary, over the sets kept then. No
+  set is released at that boundary while such a report without an echo is
+  still to be applied.
 * An input counted at its base rate gets that highest base in every set.
   The allocation first takes the bases of all inputs counted at base out of
   ``C`` (down to zero) and then allocates the rest to the other inputs by the

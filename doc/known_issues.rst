@@ -273,15 +273,12 @@ Weaknesses
    * - Bases and unreported reservations
      - The base of a set assumes the reservation that each input last reported. An input that
        raised its reservation in a report that never arrived can fall back to a higher base than
-       the output keeps for it.
-   * - Highest-rate lookups and the exchange testbench
-     - The exchange testbench checks every release against the rates that the peers may still
-       apply, but three faults planted in a copy of the kept-set lookup passed the lost, silent,
-       outreset, restart and kept tests: no wait at a boundary for a pending report without an
-       echo, a report without an echo that ignores the older sets, and the newest set copied into
-       the wrong slot. A fault that took an unknown slot as zero in seven of the eight classes was
-       found by lint, not by a test. The testbench has no reference model of the highest rates
-       and bases.
+       the output keeps for it. Its report without an echo then sets the highest rate below the
+       base that it applies, so a later release can count it below its rate, not only while it is
+       counted at base. The exchange testbench's model sees this in ``fabsched_lost``, where
+       reservations move under lost cells. It leaves such a peer out of the check of applied
+       rates and counts the cycles, and no test yet shows the sum of applied rates passing
+       ``C`` this way.
    * - Rate exchange restart and the fabric's delay
      - The first release after an output's reset is safe only if the cells that the output sent
        before its reset have arrived or been lost before it sends again. Initialization gives

@@ -455,8 +455,8 @@ by the unit's name, so that a draw can be repeated. The operator of a line is
 chosen by its line number among those that apply. New rows are committed
 before they are run, and you then replace ``TEST`` with the cheapest test
 that kills each row. A row leaves the table only when its line is gone or the
-fault no longer builds, and a later draw only adds rows. Rows M34 to M39 were
-planted by hand and are not counted as drawn. The 39 drawn rows cover all 13
+fault no longer builds, and a later draw only adds rows. Rows M34 to M39 and
+M49 to M51 were planted by hand and are not counted as drawn. The 39 drawn rows cover all 13
 units, and 25 of them are in control logic.
 
 ``dv/mutants/run.sh`` first runs the first seed of every test that the table
@@ -480,6 +480,17 @@ of an idle machine. On 8 cores the stage cannot end before ``ctrl_stats_top``
 has run twice, once unmutated and once for M40, which is the only test that
 reaches the statistics taps (about 200 s a run here). The first run of a
 changed file's proof adds up to 300 s for each such row.
+
+Rows M49 to M51 plant faults in the highest-rate lookups of the fabric
+scheduler's rate exchange, which the exchange testbench let pass before it
+had a model of the highest rates. M49 releases a set at a boundary while a
+report without an echo is still to be applied, M50 takes a report without an
+echo over the newest set and the highest base alone, leaving out the older
+kept sets, and M51 copies the newest set into the slot of the set before it.
+``fabsched_late`` kills M49 and M50 on its first seed, because a release then
+falls below the model's highest rate, and ``fabsched_kept`` kills M51 the same
+way. These three rows were run alone (``dv/mutants/run.sh
+dv/mutants/mutants.csv M49 M50 M51``), not with the whole table.
 
 Three of the new rows survived their tests and are now caught by checks
 added to the unit benches. Each of them changes only a reset value, and none

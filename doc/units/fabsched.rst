@@ -243,7 +243,9 @@ reads the three older ones, one per cycle, and its result is written five
 cycles after it starts. No lookup starts in the last five cycles of a period,
 so none ends at a boundary. A set is not released at a boundary while a
 report without an echo is still pending or being looked up, because its
-result may raise a highest rate. A word that reads back with an
+result may raise a highest rate. Such a report is looked up after the
+boundary, over the sets kept then, which no longer hold the oldest set of
+the period in which it arrived. A word that reads back with an
 uncorrectable error counts as the highest rate, which holds back releases
 until a later report lowers it, and is reported on ``ram_err``.
 
@@ -518,6 +520,23 @@ prediction before every boundary, and writes every set with its snapshot to a
 file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
 rate within 2^-12 of ``C`` and no set past ``C``.
 
+The testbench also holds a model of port 0 as an output, written from the
+specification's rules for applying and releasing sets. It keeps the last four
+sets sent to every input (unknown after a reset until a valid set replaces
+them), the inputs' silence and the highest rate and highest base of every
+input and class, and moves them on every report that it delivers and at every
+boundary. At every release after the first one since a reset, the set's rate
+must reach the model's highest rate for every input that the set does not
+count at base. Every cycle after that first release, no peer may apply more
+toward port 0 than the model's highest rate. A peer in fallback whose base
+came from a reservation that port 0 had not taken is left out of that check
+and counted, because of the weakness listed as "Bases and unreported
+reservations". Every control cell must carry the rates and ``rates_valid``
+that the model gives the set it names. A report without an echo that arrives
+in the last 32 cycles of a period raises the highest values before the
+boundary's release, and is taken again after the boundary from the sets kept
+then.
+
 ================  =================================================================
 Test              What it covers
 ================  =================================================================
@@ -528,6 +547,8 @@ silent            An input that goes silent and is counted at base after eight p
 outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
 kept              Reservations that rise and fall every two to four periods with 15% of the cells lost each way, so that releases wait on the highest rates, at least eight releases checked
 kept_ecc          Two bits flipped in one word of the kept rates: the lookup reports it on ``ram_err``, releases stay within the check above
+late              Reports without an echo that port 0 takes in cycles 251 to 254 of a period, from peers that fell back after their cells were lost or that restarted from a reset, first with backlogs and reservations that move every eight periods, then with reservations alone that rise and fall every two to four periods, at least ten such reports and eight releases checked against the model (and ``late32`` at 32 ports)
+backlog_ecc       One-bit flips in both banks of the last port's backlog word, then two-bit flips: corrected and uncorrectable reads on ``ram_err``, every set against the double-precision rates, with no backlog for that port where the word was uncorrectable (and ``backlog_ecc32`` at 32 ports)
 restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
 restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
 zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
