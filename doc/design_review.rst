@@ -66,7 +66,7 @@ First review
      - One product per VOQ per period from a snapshot, a divider that retires
        two bits per cycle, and multipliers sized from the port count.
      - ``fabsched_alloc`` and ``fabsched_alloc32``: a new rate set every
-       period, computed in 172 and 188 of the 256 cycles.
+       period, computed in 177 and 193 of the 256 cycles.
    * - A lost or late control cell let an input keep an old high rate while
        another took its new high rate, offering up to 1.83 C to one output.
      - Major
@@ -74,8 +74,9 @@ First review
        increases wait for the output to release the set, and a set is
        released only after every input whose rate fell has echoed it. The
        second review tightened this rule (below).
-     - The rate exchange's Murphi model (``make model``) and
-       ``fabsched_lost``. No top-level test drops control cells yet.
+     - The rate exchange's Murphi model (``make model``),
+       ``fabsched_lost``, and ``top_xchg_rates``, which loses a quarter of
+       the control cells each way under traffic.
    * - A reset of one port while the fabric ran lost credits toward an idle
        destination for good, let the fabric count twice the receive FIFO's
        depth, and a half-written AXI burst misaligned later DRAM writes.
@@ -165,8 +166,9 @@ Second review
        highest rate the input may still apply over all sets since its last
        echo, and releases a set only when none of these exceeds that input's
        rate in the set.
-     - The rate exchange's Murphi model (``make model``) and
-       ``fabsched_lost``.
+     - The rate exchange's Murphi model (``make model``), ``fabsched_lost``,
+       and ``fabsched_kept`` and ``fabsched_late``, which check every release
+       against a model of these highest rates.
    * - A port reset in mid-packet restarts its sequence at 0. If the peer
        happened to expect 0, no gap was seen and the next packet was spliced
        onto the old one.
