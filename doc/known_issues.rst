@@ -24,14 +24,6 @@ Failing tests
        reinsert. The fabric output passes its check at 9.31 Gb/s, with its last packet 994
        cycles after the last input. Verilator gave 5.71 Gb/s on the line and 9.58 Gb/s to the
        fabric before the merge and was not run after it.
-   * - ``top_xchg_output_reset``
-     - Seed 1, simulator, fabric cycle about 25,500, control cells to ports 1 and 2: with
-       port 3 silent since before the reset, the block's first release after its reset names
-       set 9, eight periods after its first cell. The restart rule of the rate exchange
-       releases no set before the 16th boundary of the running exchange unless every other
-       port has reported ``zero``, so the first release must name set 16. The rule is being
-       built in the fabric scheduler and is not on the main branch yet. The applied sum stayed
-       within the capacity and every packet sent after the release left.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line

@@ -363,11 +363,11 @@ Test                            Result
                                 the rate
 ``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
                                 the rate, within the bucket depth and two packets
-``top_xchg_output_reset``       Fails on the current design (see the known issues): the first
-                                release after the reset names set 9, where the restart rule
-                                releases set 16 with one port silent. Initialization takes 17
-                                periods, 226 sums are checked, the highest equals the capacity,
-                                and all 300 packets leave
+``top_xchg_output_reset``       Passes, and in Verilator too. The first release after the
+                                reset comes 3,840 cycles after the restart, with one port
+                                silent. Initialization takes 17 periods, 226 sums are checked
+                                (232 in Verilator), the highest equals the capacity, and all
+                                300 packets leave
 ==============================  ===========================================================
 
 Formal proofs
