@@ -196,11 +196,11 @@ Features not built yet
        sent bad carry their bytes, and reassembly's drops the datagram bytes they had received.
        ``DROP_ECC`` of reassembly still counts beside the engine's 0x389, because the
        uncorrectable-error test reads it and reassembly has not been changed yet.
-   * - Rate-exchange backlogs at 32 ports
-     - The kept rate sets of the exchange are in RAM. The reported and snapshot backlogs stay in
-       flip-flops, because the boundary takes the whole snapshot in one cycle, and at 32 ports
-       they hold 6,144 bits each, past the 4,096-bit limit above which arrays go into SRAM
-       macros. The default build's arrays are within it.
+   * - The fabric scheduler's own backlogs at 32 ports
+     - The queue manager's byte backlogs of this port's VOQs, which the control cells and the
+       snapshot read, stay in flip-flops in ``mzp_fabsched``, because both of the queue manager's
+       lanes can write them in one cycle. At 32 ports they hold 6,144 bits, past the 4,096-bit
+       limit above which arrays go into SRAM macros. The default build's table is 3,072 bits.
    * - Pipelined line scheduler calendar
      - Specified (line scheduler, "Pipelined calendar") and reviewed by its designer alone, not
        built. The queue manager's join events and lengths ahead are in the unit's testbench
@@ -242,15 +242,12 @@ Weaknesses
    * - Bases and unreported reservations
      - The base of a set assumes the reservation that each input last reported. An input that
        raised its reservation in a report that never arrived can fall back to a higher base than
-       the output keeps for it.
-   * - Highest-rate lookups and the exchange testbench
-     - The exchange testbench checks every release against the rates that the peers may still
-       apply, but three faults planted in a copy of the kept-set lookup passed the lost, silent,
-       outreset, restart and kept tests: no wait at a boundary for a pending report without an
-       echo, a report without an echo that ignores the older sets, and the newest set copied into
-       the wrong slot. A fault that took an unknown slot as zero in seven of the eight classes was
-       found by lint, not by a test. The testbench has no reference model of the highest rates
-       and bases.
+       the output keeps for it. Its report without an echo then sets the highest rate below the
+       base that it applies, so a later release can count it below its rate, not only while it is
+       counted at base. The exchange testbench's model sees this in ``fabsched_lost``, where
+       reservations move under lost cells. It leaves such a peer out of the check of applied
+       rates and counts the cycles, and no test yet shows the sum of applied rates passing
+       ``C`` this way.
    * - Rate exchange restart and the fabric's delay
      - The first release after an output's reset is safe only if the cells that the output sent
        before its reset have arrived or been lost before it sends again. Initialization gives

@@ -243,13 +243,31 @@ reads the three older ones, one per cycle, and its result is written five
 cycles after it starts. No lookup starts in the last five cycles of a period,
 so none ends at a boundary. A set is not released at a boundary while a
 report without an echo is still pending or being looked up, because its
-result may raise a highest rate. A word that reads back with an
+result may raise a highest rate. Such a report is looked up after the
+boundary, over the sets kept then, which no longer hold the oldest set of
+the period in which it arrived. A word that reads back with an
 uncorrectable error counts as the highest rate, which holds back releases
 until a later report lowers it, and is reported on ``ram_err``.
 
-The tables of reports, snapshots, sets, highest rates and bases, applied and
-base rates are flip-flops, none above 4,096 bits at the default build. At 32
-ports the reported and snapshot backlogs hold 6,144 bits each.
+The reported backlogs live in a two-port RAM with SECDED (RAM identifier 82)
+of two banks, one word of eight classes per bank and input. Each input has a
+bank bit for its snapshot and one for its newest report. A report is written
+to the bank that does not hold the input's snapshot, and the boundary takes
+the bank of each input's newest report as its snapshot by copying the bank
+bits, so no table is copied at the boundary. No report is taken in the
+boundary cycle. The allocator reads one word per cycle, and the exchange
+registers the corrected word before handing it over, two cycles after the
+read. This port's own backlogs toward itself are taken into a register of
+eight classes at the boundary, and an input counted at base reads as no
+backlog. A word that reads back with an uncorrectable error also counts as no
+backlog in that read, which can only lower the shares of the set, and is
+reported on ``ram_err``. Scrub reads the RAM in the cycles that the allocator
+leaves free.
+
+The tables of reported and snapshot reservations, sets, highest rates and
+bases, applied and base rates are flip-flops, none above 4,096 bits at 32
+ports. The RAM holds 32 words at the default build and 64 at 32 ports, and
+stays in flip-flops at 4 ports.
 
 Table window
 ~~~~~~~~~~~~
@@ -271,7 +289,7 @@ The allocator (``mzp_fabsched_alloc``) starts in the cycle after a boundary
 and runs in four steps.
 
 #. It sums the reservations and backlogs of one source (eight classes) per
-   cycle. The bases of sources counted at base are summed apart and taken
+   cycle, as each backlog word arrives. The bases of sources counted at base are summed apart and taken
    out of the capacity in one more cycle, and those sources get their base
    as their rate.
 #. It chooses the case. For the excess share it forms the factor
@@ -280,7 +298,7 @@ and runs in four steps.
    ``floor(C * 2^41 / sum(R))``. Both factors are below 2^41.
 #. The divider retires two quotient bits per cycle, in 21 cycles.
 #. Every VOQ takes one product of its backlog (or reservation) and the
-   factor, in a pipeline of four stages that splits the 41-bit factor in two
+   factor, in a pipeline of two read stages and four product stages that splits the 41-bit factor in two
    halves. The product is shifted right and added to the reservation. At 16
    ports and below there is one multiplier, and at 32 ports two.
 
@@ -296,16 +314,17 @@ rate:
 =========  ==================  ===========
 Ports      Cycles of the 256   Test
 =========  ==================  ===========
-16         173                 ``fabsched_alloc``
-32         189                 ``fabsched_alloc32``
+16         177                 ``fabsched_alloc``
+32         193                 ``fabsched_alloc32``
 =========  ==================  ===========
 
 Ports
 ~~~~~
 
-Besides the common signals, the unit has these ports. ``ram_err`` has three
-entries: the RAM of held packets, then the kept rates and the kept bases of
-the exchange. ``init_done`` rises once all three are initialized.
+Besides the common signals, the unit has these ports. ``ram_err`` has four
+entries: the RAM of held packets, then the kept rates, the kept bases and the
+reported backlogs of the exchange. ``init_done`` rises once all four are
+initialized.
 
 =======================  =========  ======================  =======================================================
 Port                     Direction  Payload                 Rule
@@ -360,12 +379,14 @@ Every VOQ holding one 64-byte packet, one-packet bursts                6        
 Synthesis
 ~~~~~~~~~
 
-Before the kept sets moved into RAM, ``make synth-unit-fabsched`` (the unit
-alone at the default build, slow corner, layout estimate) gave 361,384 cells, 51,902 of them flip-flops, and
-met the 12.5 ns clock with 0.19 ns to spare. The latest paths run through
-the allocator's sums of one source (0.19 ns), from the RAM of held packets
-into the hold counts (0.23 ns), through the allocator's first product stage
-(0.24 ns), and from ``run`` into the bases of the input side (0.38 ns).
+``make synth-unit-fabsched`` (the unit alone at the default build, slow
+corner, layout estimate) gives 232,814 cells, 33,944 of them flip-flops, and
+21 SRAM macros, and meets the 12.5 ns clock with 0.26 ns to spare. Before the
+reported backlogs moved into RAM, the same run gave 251,156 cells and 39,179
+flip-flops with 0.23 ns to spare. The latest paths run from the RAM of kept
+rates through its decoder into the result of a lookup (0.26 ns) and from the
+dequeue responses into the packet and burst counters (0.49 ns). The 32-port
+build has not been synthesized.
 
 Registers
 ~~~~~~~~~
@@ -499,6 +520,23 @@ prediction before every boundary, and writes every set with its snapshot to a
 file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
 rate within 2^-12 of ``C`` and no set past ``C``.
 
+The testbench also holds a model of port 0 as an output, written from the
+specification's rules for applying and releasing sets. It keeps the last four
+sets sent to every input (unknown after a reset until a valid set replaces
+them), the inputs' silence and the highest rate and highest base of every
+input and class, and moves them on every report that it delivers and at every
+boundary. At every release after the first one since a reset, the set's rate
+must reach the model's highest rate for every input that the set does not
+count at base. Every cycle after that first release, no peer may apply more
+toward port 0 than the model's highest rate. A peer in fallback whose base
+came from a reservation that port 0 had not taken is left out of that check
+and counted, because of the weakness listed as "Bases and unreported
+reservations". Every control cell must carry the rates and ``rates_valid``
+that the model gives the set it names. A report without an echo that arrives
+in the last 32 cycles of a period raises the highest values before the
+boundary's release, and is taken again after the boundary from the sets kept
+then.
+
 ================  =================================================================
 Test              What it covers
 ================  =================================================================
@@ -509,6 +547,8 @@ silent            An input that goes silent and is counted at base after eight p
 outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
 kept              Reservations that rise and fall every two to four periods with 15% of the cells lost each way, so that releases wait on the highest rates, at least eight releases checked
 kept_ecc          Two bits flipped in one word of the kept rates: the lookup reports it on ``ram_err``, releases stay within the check above
+late              Reports without an echo that port 0 takes in cycles 251 to 254 of a period, from peers that fell back after their cells were lost or that restarted from a reset, first with backlogs and reservations that move every eight periods, then with reservations alone that rise and fall every two to four periods, at least ten such reports and eight releases checked against the model (and ``late32`` at 32 ports)
+backlog_ecc       One-bit flips in both banks of the last port's backlog word, then two-bit flips: corrected and uncorrectable reads on ``ram_err``, every set against the double-precision rates, with no backlog for that port where the word was uncorrectable (and ``backlog_ecc32`` at 32 ports)
 restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
 restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
 zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
