@@ -224,9 +224,9 @@ Features not built yet
      - The engine counts the drops by reason, admission discards, push-outs, leaks and errors
        of every unit. Resolution's drops, the admission discards, push-outs and the packets
        sent bad carry their bytes, and reassembly's drops the datagram bytes they had received.
-       Four registers still count beside the engine, because the
-       uncorrectable-error test reads them: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT``
-       and ``LEAK_DESC_COUNT`` of the queue manager and ``PARK_LOST`` of output segmentation.
+       Three registers still count beside the engine, because the
+       uncorrectable-error test reads them: ``DESC_ERR_COUNT`` and ``LEAK_DESC_COUNT`` of
+       the queue manager and ``PARK_LOST`` of output segmentation.
    * - Rate-exchange backlogs at 32 ports
      - The kept rate sets of the exchange are in RAM. The reported and snapshot backlogs stay in
        flip-flops, because the boundary takes the whole snapshot in one cycle, and at 32 ports

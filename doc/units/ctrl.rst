@@ -458,10 +458,9 @@ counters differ from the event numbers of ``mzp_stats_pkg``.
 The other indices below 0x800 are free. An update with an index of 0x800 or more is not
 counted and adds one to ``STAT_BAD_INDEX``.
 
-No unit keeps a register for these counts, with four exceptions that still
-count beside the engine: ``DROP_ECC`` of reassembly, ``DESC_ERR_COUNT`` and
-``LEAK_DESC_COUNT`` of the queue manager, and ``PARK_LOST`` of output
-segmentation. The occupancy and free counts of the units (``LEAKED`` of the
+No unit keeps a register for these counts, with three exceptions that still
+count beside the engine: ``DESC_ERR_COUNT`` and ``LEAK_DESC_COUNT`` of the
+queue manager, and ``PARK_LOST`` of output segmentation. The occupancy and free counts of the units (``LEAKED`` of the
 buffer manager, ``LEAKED_DESC`` and ``FREE_DESC`` of the queue manager, for
 instance) are state, not event counts, and stay where they are, because you
 read them at quiescence to account for every chunk and descriptor. The ECC

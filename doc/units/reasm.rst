@@ -231,8 +231,7 @@ fabric contexts from the position before the dropping cell less the IH, and
 commit from the length in its flop copy of the entry, which is also what an
 unreadable commit record counts. Each drop also
 raises the ``IRQ_REASM_DROP`` event, from a register one cycle after the drop.
-``DROP_ECC`` (0x044) still counts the drops for an uncorrectable error beside
-the engine, as a 32-bit register that wraps.
+The unit keeps no drop counter of its own.
 
 =========  ==========  ==============================================
 Reason     Statistics  Drop

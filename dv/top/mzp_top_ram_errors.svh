@@ -422,19 +422,18 @@ class mzp_top_ram_errors extends mzp_top_class;
     int unsigned counted;
     int unsigned reported;
     string count_units[$] = '{
-        "reasm",
         "qm",
         "qm",
         "oseg"
     };
     string count_names[$] = '{
-        "DROP_ECC",
         "DESC_ERR_COUNT",
         "LEAK_DESC_COUNT",
         "PARK_LOST"
     };
-    // Resolution's drops and errors are counted by the statistics engine alone
+    // Reassembly's and resolution's drops and errors are counted by the statistics engine alone
     int unsigned count_events[$] = '{
+        mzp_stats_pkg::EVT_REASM_ECC,
         mzp_stats_pkg::EVT_RESOLVE_EXCEPTION,
         mzp_stats_pkg::EVT_RESOLVE_RECORD_ERR,
         mzp_stats_pkg::EVT_RESOLVE_GROUP_ERR,

@@ -84,7 +84,6 @@ module mzp_reasm #(
   localparam logic [11:0] REG_TIMEOUT = 12'h000;
   localparam logic [11:0] REG_STATUS = 12'h004;
   localparam logic [11:0] REG_COMMITTED = 12'h010;
-  localparam logic [11:0] REG_DROP_ECC = 12'h044;
 
   logic [TS_W-1:0] now;
   logic [TS_W-1:0] timeout;
@@ -560,7 +559,6 @@ module mzp_reasm #(
   // ---------------------------------------------------------------------------
   // Registers and counters
 
-  logic [31:0] ecc_drop_count;
   logic [31:0] committed_count;
   logic [NUM_DROP_EV-1:0] drop_valid_q;
   mzp_reasm_reason_e drop_reason_q[NUM_DROP_EV];
@@ -592,13 +590,11 @@ module mzp_reasm #(
     end
   end
 
-  // Count commits, and keep the uncorrectable-error drops beside the statistics
+  // Count commits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_drop_count  <= '0;
       committed_count <= '0;
     end else begin
-      ecc_drop_count  <= ecc_drop_count + 32'(stat_drop[DROP_ECC].packets);
       committed_count <= committed_count + 32'(commit_event_q);
     end
   end
@@ -628,8 +624,6 @@ module mzp_reasm #(
       csr_rdata = 32'(init_done);
     end else if (csr_offset == REG_COMMITTED) begin
       csr_rdata = committed_count;
-    end else if (csr_offset == REG_DROP_ECC) begin
-      csr_rdata = ecc_drop_count;
     end else begin
       csr_decoded = 1'b0;
     end
