@@ -123,19 +123,32 @@ packet that takes it from the pool (no buffer).
 Commit
 ~~~~~~
 
-A checked packet goes to the in-order commit queue (``commit_depth`` entries)
-and its beat 0 is written. Write answers of each channel are matched to their
-writes through a tag FIFO (64 entries per channel). A commit entry records, when
-its beat 0 is issued, the number of writes issued on each channel up to that
-point. The head entry commits once both channels have answered that many
-writes. Because a packet's other writes all leave before its beat 0, this covers
-every write of the packet.
+A context hands its packet to the path's finish queue at the last beat or cell
+and is free for the next packet at once. Commit takes one packet per cycle from
+the three finish queues in turn, checks the IPv4 header of a line packet, and
+gives each packet that passes an entry in the in-order commit queue
+(``commit_depth`` entries). The header record is written into the commit
+queue's record RAM (base + 7), which serves as the header slots of the unit:
+the slot number is the position in the commit queue, and the entry's flops hold
+only the small fields (tag, write counts, error mark, head chunk, chain length
+and datagram length). A packet whose header check fails is dropped there, and
+its chain is released once the packet's writes have left its path's write
+queue.
+
+The packet's beat 0 joins its path's chunk write queue behind the packet's own
+writes, so beat 0 is the packet's last write on either channel. Write answers
+of each channel are matched to their writes through a tag FIFO (64 entries per
+channel). A commit entry records, when its beat 0 is issued, the number of
+writes issued on each channel up to that point. The head entry commits once
+both channels have answered that many writes, which covers every write of the
+packet.
 
 A write answered with an error marks the packet it belongs to, wherever the
-packet is: open in its context, waiting to be checked, or in the commit queue.
-A marked packet is dropped when it reaches the head of the commit queue (write
-error). A dropped chain is released only after all its writes have been issued,
-so a reused chunk is never overwritten by a late write of the dropped packet.
+packet is: open in its context, in the finish queue, being checked, or in the
+commit queue. A marked packet is dropped when it reaches the head of the commit
+queue (write error). A dropped chain is released only after all its writes have
+been issued, so a reused chunk is never overwritten by a late write of the
+dropped packet.
 
 Every write carries the tag of its packet (path, context and a generation that
 the context advances at each packet start), and the tag FIFO returns it with
@@ -143,7 +156,16 @@ the answer, so a failed write is charged to its own packet also when its context
 has already started the next one. ``make test T=reasm_wrerr_next`` fails the
 last data write or beat 0 of a line or fabric packet and answers it only after
 the next packet of the same context has been under way for 20 cycles, and
-checks that exactly the failed packet is dropped and counted.
+checks that exactly the failed packet is dropped and counted and that the next
+packet is committed.
+
+The unit does not charge errors by channel write counts alone. The writes of
+the open packets of all contexts interleave on each channel, so the range of
+counts between two commit entries also holds writes of packets that commit
+later. For example, while line packet A waits for its answers, context B has
+already written the first beats of its packet. An error on B's beat would fall
+in A's range, and A would be dropped while B committed with a beat that was
+never written. The tag names the packet whatever the interleaving.
 
 Packet checks
 ~~~~~~~~~~~~~
@@ -318,10 +340,11 @@ Throughput
 
 The line path accepts one beat per cycle with interleaved interfaces, and the
 fabric path one cell per cycle, both at once. A cell may end one packet and
-start the next. Each path writes up to two DRAM beats per cycle into its queue.
-The two channels take one beat each per cycle, and a path's second queued beat
-may leave in the same cycle as its first when the two go to different
-channels.
+start the next. Each path writes up to two DRAM beats per cycle into its queue,
+and commit adds a beat 0 in the same cycle only while the queue has room for
+three. The two channels take one beat each per cycle, and a path's second
+queued beat may leave in the same cycle as its first when the two go to
+different channels.
 
 Each path reads the context words of a beat or cell two cycles before it
 updates them, because the SRAM macros answer late in the cycle, and writes the
@@ -340,7 +363,7 @@ does not fill them:
 Queue                       Line     Fabric
 ==========================  =======  ========
 Chunk writes                10       12
-Finished packets            6        8
+Finished packets            2        4
 Next-chunk requests         4        32
 Releases                    4        4
 First-chunk pool            8        8
@@ -348,7 +371,10 @@ First-chunk pool            8        8
 
 The fabric's request queue holds one next-chunk request for each of 32
 streams, so a round in which every stream starts a packet does not stall
-while the pools are refilled.
+while the pools are refilled. The processor path has three chunk writes and
+two finished packets. A finished packet no longer waits in its queue for its
+writes, so two entries for the line and four for the fabric keep one packet
+per cycle moving into commit.
 
 The testbench measures both rates with prompt memory and allocation models.
 A cell-rate measurement starts once the first 32 cells have been sent, and

@@ -118,6 +118,11 @@ module mzp_reasm #(
   logic fin_valid[NUM_PATHS];
   logic fin_ready[NUM_PATHS];
   mzp_reasm_fin_t fin[NUM_PATHS];
+  logic [MARK_W-1:0] fin_mark[NUM_PATHS];
+  logic [MARK_W-1:0] path_wr_popped[NUM_PATHS];
+  logic beat0_push[NUM_PATHS];
+  logic beat0_room[NUM_PATHS];
+  mzp_reasm_wr_t beat0_wr;
   logic prel_valid[NUM_PATHS];
   logic prel_ready[NUM_PATHS];
   mzp_release_t prel[NUM_PATHS];
@@ -212,7 +217,7 @@ module mzp_reasm #(
       .HAS_IH      (1'b0),
       .POOL_DEPTH  (8),
       .WR_DEPTH    (10),
-      .FIN_DEPTH   (6),
+      .FIN_DEPTH   (2),
       .RAM_ID_STATE(RAM_ID_BASE + 0),
       .RAM_ID_AUX  (RAM_ID_BASE + 1)
   ) u_line (
@@ -240,9 +245,14 @@ module mzp_reasm #(
       .wr_valid1     (path_wr_valid1[PATH_LINE]),
       .wr_ready1     (path_wr_ready1[PATH_LINE]),
       .wr1           (path_wr1[PATH_LINE]),
+      .wr_popped     (path_wr_popped[PATH_LINE]),
+      .beat0_push    (beat0_push[PATH_LINE]),
+      .beat0_wr      (beat0_wr),
+      .beat0_room    (beat0_room[PATH_LINE]),
       .fin_valid     (fin_valid[PATH_LINE]),
       .fin_ready     (fin_ready[PATH_LINE]),
       .fin           (fin[PATH_LINE]),
+      .fin_head_mark (fin_mark[PATH_LINE]),
       .rel_valid     (prel_valid[PATH_LINE]),
       .rel_ready     (prel_ready[PATH_LINE]),
       .rel           (prel[PATH_LINE]),
@@ -266,7 +276,7 @@ module mzp_reasm #(
       .CFG         (CFG),
       .POOL_DEPTH  (8),
       .WR_DEPTH    (12),
-      .FIN_DEPTH   (8),
+      .FIN_DEPTH   (4),
       .REQ_DEPTH   (32),
       .REL_DEPTH   (4),
       .RAM_ID_STATE(RAM_ID_BASE + 2),
@@ -302,9 +312,14 @@ module mzp_reasm #(
       .wr_valid1      (path_wr_valid1[PATH_FAB]),
       .wr_ready1      (path_wr_ready1[PATH_FAB]),
       .wr1            (path_wr1[PATH_FAB]),
+      .wr_popped      (path_wr_popped[PATH_FAB]),
+      .beat0_push     (beat0_push[PATH_FAB]),
+      .beat0_wr       (beat0_wr),
+      .beat0_room     (beat0_room[PATH_FAB]),
       .fin_valid      (fin_valid[PATH_FAB]),
       .fin_ready      (fin_ready[PATH_FAB]),
       .fin            (fin[PATH_FAB]),
+      .fin_head_mark  (fin_mark[PATH_FAB]),
       .rel_valid      (prel_valid[PATH_FAB]),
       .rel_ready      (prel_ready[PATH_FAB]),
       .rel            (prel[PATH_FAB]),
@@ -355,7 +370,7 @@ module mzp_reasm #(
       .PATH        (PATH_PROC),
       .NUM_CTX     (1),
       .HAS_IH      (1'b1),
-      .WR_DEPTH    (2),
+      .WR_DEPTH    (3),
       .FIN_DEPTH   (2),
       .RAM_ID_STATE(RAM_ID_BASE + 5),
       .RAM_ID_AUX  (RAM_ID_BASE + 6)
@@ -384,9 +399,14 @@ module mzp_reasm #(
       .wr_valid1     (path_wr_valid1[PATH_PROC]),
       .wr_ready1     (path_wr_ready1[PATH_PROC]),
       .wr1           (path_wr1[PATH_PROC]),
+      .wr_popped     (path_wr_popped[PATH_PROC]),
+      .beat0_push    (beat0_push[PATH_PROC]),
+      .beat0_wr      (beat0_wr),
+      .beat0_room    (beat0_room[PATH_PROC]),
       .fin_valid     (fin_valid[PATH_PROC]),
       .fin_ready     (fin_ready[PATH_PROC]),
       .fin           (fin[PATH_PROC]),
+      .fin_head_mark (fin_mark[PATH_PROC]),
       .rel_valid     (prel_valid[PATH_PROC]),
       .rel_ready     (prel_ready[PATH_PROC]),
       .rel           (prel[PATH_PROC]),
@@ -431,12 +451,17 @@ module mzp_reasm #(
       .fin_valid     (fin_valid),
       .fin_ready     (fin_ready),
       .fin           (fin),
+      .fin_mark      (fin_mark),
       .path_wr_valid (path_wr_valid),
       .path_wr_ready (path_wr_ready),
       .path_wr       (path_wr),
       .path_wr_valid1(path_wr_valid1),
       .path_wr_ready1(path_wr_ready1),
       .path_wr1      (path_wr1),
+      .path_wr_popped(path_wr_popped),
+      .path_beat0_room(beat0_room),
+      .path_beat0_push(beat0_push),
+      .beat0_wr      (beat0_wr),
       .chunk_wr_valid(chunk_wr_valid),
       .chunk_wr_ready(chunk_wr_ready),
       .chunk_wr      (chunk_wr),

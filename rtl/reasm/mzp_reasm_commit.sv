@@ -15,6 +15,7 @@ module mzp_reasm_commit #(
     input  logic                          fin_valid[mzp_reasm_pkg::NUM_PATHS],
     output logic                          fin_ready[mzp_reasm_pkg::NUM_PATHS],
     input  mzp_reasm_pkg::mzp_reasm_fin_t fin      [mzp_reasm_pkg::NUM_PATHS],
+    input  logic [mzp_reasm_pkg::MARK_W-1:0] fin_mark[mzp_reasm_pkg::NUM_PATHS],
 
     // Chunk writes of each path
     input  logic                         path_wr_valid [mzp_reasm_pkg::NUM_PATHS],
@@ -23,6 +24,12 @@ module mzp_reasm_commit #(
     input  logic                         path_wr_valid1[mzp_reasm_pkg::NUM_PATHS],
     output logic                         path_wr_ready1[mzp_reasm_pkg::NUM_PATHS],
     input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr1      [mzp_reasm_pkg::NUM_PATHS],
+    input  logic [mzp_reasm_pkg::MARK_W-1:0] path_wr_popped[mzp_reasm_pkg::NUM_PATHS],
+
+    // Beat 0 of each committed packet, into its path's write queue
+    input  logic                         path_beat0_room[mzp_reasm_pkg::NUM_PATHS],
+    output logic                         path_beat0_push[mzp_reasm_pkg::NUM_PATHS],
+    output mzp_reasm_pkg::mzp_reasm_wr_t beat0_wr,
 
     // Memory port, one write stream per channel
     output logic      chunk_wr_valid[2],
@@ -62,7 +69,7 @@ module mzp_reasm_commit #(
   localparam int unsigned DEPTH = CFG.commit_depth;
   localparam int unsigned SW = $clog2(DEPTH);
   localparam int unsigned NUM_SRC = NUM_PATHS + 1;
-  localparam int unsigned SRC_FIN = NUM_PATHS;
+  localparam int unsigned SRC_NONE = NUM_PATHS;
   localparam int unsigned TCW = $clog2(TAG_DEPTH + 1);
   localparam int unsigned REC_W = $bits(mzp_hdr_rec_t);
 
@@ -72,10 +79,13 @@ module mzp_reasm_commit #(
     mzp_reasm_tag_t tag;
   } wtag_t;
 
+  // A dropped chain, held until the packet's writes have left its path's queue
   typedef struct packed {
-    mzp_reasm_wr_t w;
-    logic [SW-1:0] slot;
-  } fin_wr_t;
+    mzp_release_t rel;
+    logic behind;
+    logic [PATH_W-1:0] path;
+    logic [MARK_W-1:0] mark;
+  } crel_t;
 
   typedef struct packed {
     mzp_reasm_tag_t tag;
@@ -88,21 +98,40 @@ module mzp_reasm_commit #(
     logic [DLEN_W-1:0] len;
   } meta_t;
 
+  // Give a write its strobes
+  function automatic chunk_wr_t expand(mzp_reasm_cw_t w);
+    chunk_wr_t out;
+    out.data = w.data;
+    out.strb = first_bytes(w.nbytes);
+    out.beat = w.beat;
+    out.chunk = w.chunk;
+    return out;
+  endfunction
+
   function automatic logic err_hit(mzp_reasm_tag_t tag, logic [1:0] valid, mzp_reasm_tag_t tags[2]);
     return (valid[0] && (tags[0] == tag)) || (valid[1] && (tags[1] == tag));
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Finish stage 0: pick a path
+  // Finish stage 1: pick a path and add up the IPv4 header
 
   logic [1:0] fin_rr;
   logic [1:0] fin_pick;
   logic fin_any;
-  logic f0_valid;
-  logic f0_take;
-  logic f0_advance;
-  mzp_reasm_fin_t f0;
+  logic f1_valid;
+  logic f1_take;
+  logic f1_advance;
   mzp_reasm_fin_t fin_sel;
+  mzp_reasm_fin_t f1;
+  logic [MARK_W-1:0] f1_mark;
+  logic [3:0][18:0] sum_now;
+  logic len_bad_now;
+  logic [3:0][18:0] f1_sum;
+  logic f1_len_bad;
+  logic f1_hdr_fail;
+  logic [20:0] sum_all;
+  logic [16:0] fold1;
+  logic [15:0] fold2;
 
   always_comb begin
     fin_any  = 1'b0;
@@ -117,84 +146,49 @@ module mzp_reasm_commit #(
     end
   end
 
-  assign f0_take = fin_any && (!f0_valid || f0_advance);
+  assign f1_take = fin_any && (!f1_valid || f1_advance);
   assign fin_sel = fin[fin_pick];
 
   always_comb begin
-    for (int i = 0; i < NUM_PATHS; i++) fin_ready[i] = f0_take && (fin_pick == 2'(i));
+    for (int i = 0; i < NUM_PATHS; i++) fin_ready[i] = f1_take && (fin_pick == 2'(i));
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f0_valid <= 1'b0;
-      fin_rr   <= '0;
-    end else begin
-      if (f0_take) begin
-        f0_valid <= 1'b1;
-        fin_rr   <= (fin_pick == 2'(NUM_PATHS - 1)) ? '0 : fin_pick + 1'b1;
-      end else if (f0_advance) begin
-        f0_valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (f0_take) begin
-      f0 <= fin_sel;
-      f0.failed <= fin_sel.failed || err_hit(fin_sel.tag, err_valid, err_tag);
-    end else if (f0_valid && err_hit(f0.tag, err_valid, err_tag)) begin
-      f0.failed <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Finish stage 1: check the IPv4 header
-
-  logic f1_valid;
-  logic f1_take;
-  logic f1_advance;
-  mzp_reasm_fin_t f1;
-  logic [3:0][18:0] sum_now;
-  logic len_bad_now;
-  logic [3:0][18:0] f1_sum;
-  logic f1_len_bad;
-  logic f1_hdr_fail;
-  logic [20:0] sum_all;
-  logic [16:0] fold1;
-  logic [15:0] fold2;
-
-  assign f1_take = f0_advance;
-  assign f0_advance = f0_valid && (!f1_valid || f1_advance);
 
   // Add the header words the IHL covers, in four groups
   always_comb begin
     logic [5:0] words;
-    words = 6'({f0.hdr[3:0], 1'b0});
+    words = 6'({fin_sel.hdr[3:0], 1'b0});
     for (int g = 0; g < 4; g++) begin
       sum_now[g] = '0;
       for (int w = 0; w < 8; w++) begin
         if (6'(g * 8 + w) < words) begin
-          sum_now[g] = sum_now[g] + 19'({f0.hdr[8*(2*(g*8+w))+:8], f0.hdr[8*(2*(g*8+w)+1)+:8]});
+          sum_now[g] = sum_now[g] +
+              19'({fin_sel.hdr[8*(2*(g*8+w))+:8], fin_sel.hdr[8*(2*(g*8+w)+1)+:8]});
         end
       end
     end
   end
 
-  assign len_bad_now = (DLEN_W'({f0.hdr[3:0], 2'b00}) > f0.len);
+  assign len_bad_now = (DLEN_W'({fin_sel.hdr[3:0], 2'b00}) > fin_sel.len);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f1_valid <= 1'b0;
+      fin_rr   <= '0;
     end else begin
-      if (f1_take) f1_valid <= 1'b1;
-      else if (f1_advance) f1_valid <= 1'b0;
+      if (f1_take) begin
+        f1_valid <= 1'b1;
+        fin_rr   <= (fin_pick == 2'(NUM_PATHS - 1)) ? '0 : fin_pick + 1'b1;
+      end else if (f1_advance) begin
+        f1_valid <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (f1_take) begin
-      f1 <= f0;
-      f1.failed <= f0.failed || err_hit(f0.tag, err_valid, err_tag);
+      f1 <= fin_sel;
+      f1.failed <= fin_sel.failed || err_hit(fin_sel.tag, err_valid, err_tag);
+      f1_mark <= fin_mark[fin_pick];
       f1_sum <= sum_now;
       f1_len_bad <= len_bad_now;
     end else if (f1_valid && err_hit(f1.tag, err_valid, err_tag)) begin
@@ -209,13 +203,12 @@ module mzp_reasm_commit #(
   logic [SW:0] cq_wr;
   logic [SW:0] cq_rd;
   logic cq_full;
-  logic fwq_space_ok;
+  logic beat0_room;
   logic crel_space_ok;
   logic f2_commit;
   logic f2_drop;
   meta_t meta[DEPTH];
   logic [DEPTH-1:0] meta_valid;
-  fin_wr_t fwq_in;
   logic [6:0] beat0_bytes;
 
   // Fold the group sums and check the IPv4 header of a line packet
@@ -227,7 +220,16 @@ module mzp_reasm_commit #(
 
   assign f1_failed_now = f1.failed || err_hit(f1.tag, err_valid, err_tag);
   assign cq_full = (cq_wr - cq_rd) == (SW + 1)'(DEPTH);
-  assign f1_advance = f1_valid && !cq_full && fwq_space_ok && crel_space_ok;
+  // Pick the room of the packet's own write queue
+  always_comb begin
+    case (f1.tag.path)
+      PATH_W'(PATH_LINE): beat0_room = path_beat0_room[PATH_LINE];
+      PATH_W'(PATH_FAB): beat0_room = path_beat0_room[PATH_FAB];
+      default: beat0_room = path_beat0_room[PATH_PROC];
+    endcase
+  end
+
+  assign f1_advance = f1_valid && !cq_full && beat0_room && crel_space_ok;
   assign f2_drop = f1_advance && f1_hdr_fail;
   assign f2_commit = f1_advance && !f1_hdr_fail;
 
@@ -250,43 +252,22 @@ module mzp_reasm_commit #(
     ih_out.timestamp = f1.timestamp;
   end
 
-  assign fwq_in = '{
-          w: '{
-              wr: '{
-                  data: {f1.hdr[(MEM_STRB_W-IH_BYTES)*8-1:0], ih_out},
-                  strb: first_bytes(beat0_bytes),
-                  beat: 2'd0,
-                  chunk: f1.head
-              },
-              tag: f1.tag
+  // Send beat 0 behind the packet's writes in its path's queue
+  assign beat0_wr = '{
+          wr: '{
+              data: {f1.hdr[(MEM_STRB_W-IH_BYTES)*8-1:0], ih_out},
+              nbytes: beat0_bytes,
+              beat: 2'd0,
+              chunk: f1.head
           },
-          slot: cq_wr[SW-1:0]
+          tag: f1.tag,
+          beat0: 1'b1,
+          slot: CQ_SLOT_W'(cq_wr[SW-1:0])
       };
 
-  // ---------------------------------------------------------------------------
-  // Beat-0 writes of committed packets
-
-  logic fwq_valid;
-  logic fwq_ready;
-  fin_wr_t fwq_head;
-  logic [2:0] fwq_space;
-
-  mzp_reasm_fifo2 #(
-      .T    (fin_wr_t),
-      .DEPTH(4)
-  ) u_fwq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push0    (f2_commit),
-      .data0    (fwq_in),
-      .push1    (1'b0),
-      .data1    (fwq_in),
-      .out_valid(fwq_valid),
-      .out_ready(fwq_ready),
-      .out_data (fwq_head),
-      .space    (fwq_space)
-  );
-  assign fwq_space_ok = (fwq_space != '0);
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) path_beat0_push[p] = f2_commit && (32'(f1.tag.path) == p);
+  end
 
   // ---------------------------------------------------------------------------
   // Channel arbiters with an output register each
@@ -316,11 +297,11 @@ module mzp_reasm_commit #(
     for (int s = 0; s < NUM_PATHS; s++) begin
       src_valid[s] = path_wr_valid[s];
       src_wr[s] = path_wr[s];
-      src_slot[s] = '0;
+      src_slot[s] = SW'(path_wr[s].slot);
     end
-    src_valid[SRC_FIN] = fwq_valid;
-    src_wr[SRC_FIN] = fwq_head.w;
-    src_slot[SRC_FIN] = fwq_head.slot;
+    src_valid[SRC_NONE] = 1'b0;
+    src_wr[SRC_NONE] = path_wr[0];
+    src_slot[SRC_NONE] = '0;
   end
 
   // Round robin among the sources whose head goes to this channel
@@ -367,7 +348,6 @@ module mzp_reasm_commit #(
           (second[1] && (second_src[1] == 2'(s)));
     end
   end
-  assign fwq_ready = src_grant[SRC_FIN];
 
   for (genvar c = 0; c < 2; c++) begin : g_chan
     logic [1:0] pick;
@@ -387,14 +367,14 @@ module mzp_reasm_commit #(
         if (load[c]) begin
           out_valid[c] <= 1'b1;
           rr[c] <= pick + 1'b1;
-          out_tag[c] <= '{
-              fin: (pick == 2'(SRC_FIN)),
-              slot: src_slot[pick],
-              tag: src_wr[pick].tag
-          };
+          out_tag[c] <= '{fin: src_wr[pick].beat0, slot: src_slot[pick], tag: src_wr[pick].tag};
         end else if (second[c]) begin
           out_valid[c] <= 1'b1;
-          out_tag[c]   <= '{fin: 1'b0, slot: '0, tag: path_wr1[second_src[c]].tag};
+          out_tag[c] <= '{
+              fin: path_wr1[second_src[c]].beat0,
+              slot: SW'(path_wr1[second_src[c]].slot),
+              tag: path_wr1[second_src[c]].tag
+          };
         end else if (chunk_wr_ready[c]) begin
           out_valid[c] <= 1'b0;
         end
@@ -404,8 +384,8 @@ module mzp_reasm_commit #(
     end
 
     always_ff @(posedge clk) begin
-      if (load[c]) out_wr[c] <= src_wr[pick].wr;
-      else if (second[c]) out_wr[c] <= path_wr1[second_src[c]].wr;
+      if (load[c]) out_wr[c] <= expand(src_wr[pick].wr);
+      else if (second[c]) out_wr[c] <= expand(path_wr1[second_src[c]].wr);
     end
 
     assign issued[c] = out_valid[c] && chunk_wr_ready[c];
@@ -516,20 +496,31 @@ module mzp_reasm_commit #(
   assign rec_rd = head_commit;
 
   logic crel_out_valid;
-  mzp_release_t crel_in0;
-  mzp_release_t crel_in1;
+  crel_t crel_in0;
+  crel_t crel_in1;
+  crel_t crel_head;
+  logic [MARK_W-1:0] crel_popped;
 
   // Drop a record read with an uncorrectable error and release its chain from the flop copy
   assign ecc_drop = rec_rvalid && rec_uncorr;
-  assign crel_in0 = '{direct: 1'b1, nchunks: f1.nchunks, head: f1.head};
-  assign crel_in1 = ecc_drop ?
-      '{direct: 1'b1, nchunks: rd_nchunks, head: rd_head} :
-      '{direct: 1'b1, nchunks: meta[head_slot].nchunks, head: meta[head_slot].head};
+  assign crel_in0 = '{
+          rel: '{direct: 1'b1, nchunks: f1.nchunks, head: f1.head},
+          behind: 1'b1,
+          path: f1.tag.path,
+          mark: f1_mark
+      };
+  assign crel_in1 = '{
+          rel: ecc_drop ? '{direct: 1'b1, nchunks: rd_nchunks, head: rd_head} :
+              '{direct: 1'b1, nchunks: meta[head_slot].nchunks, head: meta[head_slot].head},
+          behind: 1'b0,
+          path: '0,
+          mark: '0
+      };
   assign crel_space_ok = (crel_space >= 3'd2);
   assign crel_space_ok_head = (crel_space >= 3'd2);
 
   mzp_reasm_fifo2 #(
-      .T    (mzp_release_t),
+      .T    (crel_t),
       .DEPTH(4)
   ) u_crel (
       .clk      (clk),
@@ -539,12 +530,22 @@ module mzp_reasm_commit #(
       .push1    (head_drop || ecc_drop),
       .data1    (crel_in1),
       .out_valid(crel_out_valid),
-      .out_ready(rel_ready),
-      .out_data (rel),
+      .out_ready(rel_ready && rel_valid),
+      .out_data (crel_head),
       .space    (crel_space)
   );
 
-  assign rel_valid = crel_out_valid;
+  // A header drop waits for the writes its path still holds
+  always_comb begin
+    case (crel_head.path)
+      PATH_W'(PATH_LINE): crel_popped = path_wr_popped[PATH_LINE];
+      PATH_W'(PATH_FAB): crel_popped = path_wr_popped[PATH_FAB];
+      default: crel_popped = path_wr_popped[PATH_PROC];
+    endcase
+  end
+
+  assign rel_valid = crel_out_valid && (!crel_head.behind || mark_reached(crel_popped, crel_head.mark));
+  assign rel = crel_head.rel;
 
   // Track commit entries and mark failed writes
   always_ff @(posedge clk or negedge rst_n) begin

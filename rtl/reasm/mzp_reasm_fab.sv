@@ -52,9 +52,16 @@ module mzp_reasm_fab #(
     output logic                          wr_valid1,
     input  logic                          wr_ready1,
     output mzp_reasm_pkg::mzp_reasm_wr_t  wr1,
+    output logic [mzp_reasm_pkg::MARK_W-1:0] wr_popped,
+
+    // Beat 0 of a committed packet, which follows the packet's writes
+    input  logic                          beat0_push,
+    input  mzp_reasm_pkg::mzp_reasm_wr_t  beat0_wr,
+    output logic                          beat0_room,
     output logic                          fin_valid,
     input  logic                          fin_ready,
     output mzp_reasm_pkg::mzp_reasm_fin_t fin,
+    output logic [mzp_reasm_pkg::MARK_W-1:0] fin_head_mark,
     output logic                          rel_valid,
     input  logic                          rel_ready,
     output mzp_pkg::mzp_release_t         rel,
@@ -252,8 +259,11 @@ module mzp_reasm_fab #(
       .wr_data0      (wr_data0),
       .wr_push1      (wr_push1),
       .wr_data1      (wr_data1),
+      .wr_push2      (beat0_push),
+      .wr_data2      (beat0_wr),
       .wr_space      (wr_space),
       .wr_pushed     (wr_pushed),
+      .wr_popped     (wr_popped),
       .wr_valid      (wr_valid),
       .wr_ready      (wr_ready),
       .wr            (wr),
@@ -270,6 +280,7 @@ module mzp_reasm_fab #(
       .fin_valid     (fin_valid),
       .fin_ready     (fin_ready),
       .fin           (fin),
+      .fin_mark      (fin_head_mark),
       .err_valid     (err_valid),
       .err_tag       (err_tag),
       .rel_push      (rel_push),
@@ -285,6 +296,9 @@ module mzp_reasm_fab #(
       .areq_ready    (areq_ready),
       .areq          (areq)
   );
+
+  // Leave room for the cell stage's own two writes beside a beat 0
+  assign beat0_room = (32'(wr_space) >= 3);
 
   // ---------------------------------------------------------------------------
   // Cell stage

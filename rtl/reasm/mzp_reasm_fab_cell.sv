@@ -123,9 +123,9 @@ module mzp_reasm_fab_cell #(
   logic [POS_W-1:0] old_bytes_here;
   logic [POS_W-1:0] pos_new;
   logic [MEM_DATA_W-1:0] data0;
-  logic [MEM_STRB_W-1:0] strb0;
+  logic [BEAT_BYTES_W-1:0] bytes0;
   logic [MEM_DATA_W-1:0] data1;
-  logic [MEM_STRB_W-1:0] strb1;
+  logic [BEAT_BYTES_W-1:0] bytes1;
   mzp_chunk_t chunk0;
   mzp_chunk_t chunk1;
   logic old_want_areq;
@@ -213,9 +213,9 @@ module mzp_reasm_fab_cell #(
       .want_wr0     (want_wr0),
       .want_wr1     (want_wr1),
       .data0        (data0),
-      .strb0        (strb0),
+      .bytes0       (bytes0),
       .data1        (data1),
-      .strb1        (strb1),
+      .bytes1       (bytes1),
       .hdr_cell_slot(hdr_cell_slot),
       .old_ih       (old_ih),
       .old_hdr      (old_hdr),
@@ -308,8 +308,18 @@ module mzp_reasm_fab_cell #(
     fin_mark1 = '0;
     for (int b = 0; b < NUM_STG; b++) stg_wdata[b] = '0;
     for (int b = 0; b < NUM_HDR; b++) hdr_wdata[b] = '0;
-    wr_data0 = '{wr: '{data: data0, strb: strb0, beat: beat_a, chunk: chunk0}, tag: old_tag};
-    wr_data1 = '{wr: '{data: data1, strb: strb1, beat: beat_b, chunk: chunk1}, tag: old_tag};
+    wr_data0 = '{
+        wr: '{data: data0, nbytes: bytes0, beat: beat_a, chunk: chunk0},
+        tag: old_tag,
+        beat0: 1'b0,
+        slot: '0
+    };
+    wr_data1 = '{
+        wr: '{data: data1, nbytes: bytes1, beat: beat_b, chunk: chunk1},
+        tag: old_tag,
+        beat0: 1'b0,
+        slot: '0
+    };
 
     if (s1_done && !s1_tmo && is_ctrl) begin
       ctrl_take = 1'b1;

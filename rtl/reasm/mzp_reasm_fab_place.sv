@@ -26,9 +26,9 @@ module mzp_reasm_fab_place #(
     output logic                           want_wr0,
     output logic                           want_wr1,
     output logic [mzp_pkg::MEM_DATA_W-1:0] data0,
-    output logic [mzp_pkg::MEM_STRB_W-1:0] strb0,
+    output logic [mzp_reasm_pkg::BEAT_BYTES_W-1:0] bytes0,
     output logic [mzp_pkg::MEM_DATA_W-1:0] data1,
-    output logic [mzp_pkg::MEM_STRB_W-1:0] strb1,
+    output logic [mzp_reasm_pkg::BEAT_BYTES_W-1:0] bytes1,
 
     // Header banks and header bytes
     output logic [             NUM_HDR-1:0][9:0] hdr_cell_slot,
@@ -57,9 +57,9 @@ module mzp_reasm_fab_place #(
       want_wr0 = (cell_index != '0);
       want_wr1 = 1'b0;
       data0 = cd;
-      strb0 = old_ends ? first_bytes(7'(old_rem)) : '1;
+      bytes0 = old_ends ? 7'(old_rem) : 7'(MEM_STRB_W);
       data1 = cd;
-      strb1 = '0;
+      bytes1 = '0;
     end else begin
       beat_full = cell_index - 8'd1;
       beat_b = cell_index[1:0];
@@ -74,10 +74,10 @@ module mzp_reasm_fab_place #(
           data0[(i+4-32'(start_slot))*SLOT_BITS+:SLOT_BITS] = cd[i*SLOT_BITS+:SLOT_BITS];
         end
       end
-      strb0 = (old_ends && (old_rem < POS_W'({start_slot, 4'h0}))) ?
-          first_bytes(stage_bytes + 7'(old_rem)) : '1;
+      bytes0 = (old_ends && (old_rem < POS_W'({start_slot, 4'h0}))) ?
+          stage_bytes + 7'(old_rem) : 7'(MEM_STRB_W);
       data1 = cd >> ({start_slot, 4'h0} * 8);
-      strb1 = first_bytes(7'(old_rem) - 7'({start_slot, 4'h0}));
+      bytes1 = 7'(old_rem) - 7'({start_slot, 4'h0});
     end
   end
 

@@ -44,9 +44,16 @@ module mzp_reasm_line #(
     output logic                          wr_valid1,
     input  logic                          wr_ready1,
     output mzp_reasm_pkg::mzp_reasm_wr_t  wr1,
+    output logic [mzp_reasm_pkg::MARK_W-1:0] wr_popped,
+
+    // Beat 0 of a committed packet, which follows the packet's writes
+    input  logic                          beat0_push,
+    input  mzp_reasm_pkg::mzp_reasm_wr_t  beat0_wr,
+    output logic                          beat0_room,
     output logic                          fin_valid,
     input  logic                          fin_ready,
     output mzp_reasm_pkg::mzp_reasm_fin_t fin,
+    output logic [mzp_reasm_pkg::MARK_W-1:0] fin_head_mark,
     output logic                          rel_valid,
     input  logic                          rel_ready,
     output mzp_pkg::mzp_release_t         rel,
@@ -235,8 +242,11 @@ module mzp_reasm_line #(
       .wr_data0      (wr_data0),
       .wr_push1      (wr_push1),
       .wr_data1      (wr_data1),
+      .wr_push2      (beat0_push),
+      .wr_data2      (beat0_wr),
       .wr_space      (wr_space),
       .wr_pushed     (wr_pushed),
+      .wr_popped     (wr_popped),
       .wr_valid      (wr_valid),
       .wr_ready      (wr_ready),
       .wr            (wr),
@@ -253,6 +263,7 @@ module mzp_reasm_line #(
       .fin_valid     (fin_valid),
       .fin_ready     (fin_ready),
       .fin           (fin),
+      .fin_mark      (fin_head_mark),
       .err_valid     (err_valid),
       .err_tag       (err_tag),
       .rel_push      (rel_push),
@@ -268,6 +279,9 @@ module mzp_reasm_line #(
       .areq_ready    (areq_ready),
       .areq          (areq)
   );
+
+  // Leave room for the context stage's own two writes beside a beat 0
+  assign beat0_room = (32'(wr_space) >= 3);
 
   // ---------------------------------------------------------------------------
   // Context stage
@@ -312,7 +326,7 @@ module mzp_reasm_line #(
   mzp_chunk_t chunk0;
   mzp_chunk_t chunk1;
   logic [MEM_DATA_W-1:0] data0;
-  logic [MEM_STRB_W-1:0] strb0;
+  logic [BEAT_BYTES_W-1:0] bytes0;
   logic want_areq;
   logic [15:0] need_bytes;
 
@@ -433,25 +447,29 @@ module mzp_reasm_line #(
   always_comb begin
     if (odd) begin
       data0 = {beat.data[SLOT_BITS-1:0], stg_rdata[2], stg_rdata[1], stg_rdata[0]};
-      strb0 = (beat.last && beat.nbytes < 6'd16) ? first_bytes(7'd48 + 7'(beat.nbytes)) : '1;
+      bytes0 = (beat.last && beat.nbytes < 6'd16) ? 7'd48 + 7'(beat.nbytes) : 7'(MEM_STRB_W);
     end else begin
       data0 = {{SLOT_BITS{1'b0}}, beat.data, stg_rdata[0]};
-      strb0 = first_bytes(7'd16 + 7'(beat.nbytes));
+      bytes0 = 7'd16 + 7'(beat.nbytes);
     end
   end
 
   assign wr_data0 = '{
-          wr: '{data: data0, strb: strb0, beat: dram_beat0[1:0], chunk: chunk0},
-          tag: tag_cur
+          wr: '{data: data0, nbytes: bytes0, beat: dram_beat0[1:0], chunk: chunk0},
+          tag: tag_cur,
+          beat0: 1'b0,
+          slot: '0
       };
   assign wr_data1 = '{
           wr: '{
               data: MEM_DATA_W'(beat.data[LINE_DATA_W-1:SLOT_BITS]),
-              strb: first_bytes(7'(beat.nbytes) - 7'd16),
+              nbytes: 7'(beat.nbytes) - 7'd16,
               beat: dram_beat1,
               chunk: chunk1
           },
-          tag: tag_cur
+          tag: tag_cur,
+          beat0: 1'b0,
+          slot: '0
       };
 
   // Request the next chunk while the packet still needs one. The second chunk is asked for

@@ -30,8 +30,11 @@ module mzp_reasm_outq #(
     input  mzp_reasm_pkg::mzp_reasm_wr_t                             wr_data0,
     input  logic                                                     wr_push1,
     input  mzp_reasm_pkg::mzp_reasm_wr_t                             wr_data1,
+    input  logic                                                     wr_push2,
+    input  mzp_reasm_pkg::mzp_reasm_wr_t                             wr_data2,
     output logic                         [                  WCW-1:0] wr_space,
     output logic                         [mzp_reasm_pkg::MARK_W-1:0] wr_pushed,
+    output logic                         [mzp_reasm_pkg::MARK_W-1:0] wr_popped,
     output logic                                                     wr_valid,
     input  logic                                                     wr_ready,
     output mzp_reasm_pkg::mzp_reasm_wr_t                             wr,
@@ -39,7 +42,7 @@ module mzp_reasm_outq #(
     input  logic                                                     wr_ready1,
     output mzp_reasm_pkg::mzp_reasm_wr_t                             wr1,
 
-    // Finished packets, each behind its writes
+    // Finished packets, with the write count of their last data write
     input  logic                                                      fin_push0,
     input  mzp_reasm_pkg::mzp_reasm_fin_t                             fin_data0,
     input  logic                          [mzp_reasm_pkg::MARK_W-1:0] fin_mark0,
@@ -50,6 +53,7 @@ module mzp_reasm_outq #(
     output logic                                                      fin_valid,
     input  logic                                                      fin_ready,
     output mzp_reasm_pkg::mzp_reasm_fin_t                             fin,
+    output logic                          [mzp_reasm_pkg::MARK_W-1:0] fin_mark,
     input  logic                          [                      1:0] err_valid,
     input  mzp_reasm_pkg::mzp_reasm_tag_t                             err_tag  [2],
 
@@ -75,11 +79,8 @@ module mzp_reasm_outq #(
 
   logic [PCW-1:0] pool_space;
   logic [PCW-1:0] pool_inflight;
-  logic [MARK_W-1:0] wr_popped;
   logic [MARK_W-1:0] wr_popped_1;
   logic [MARK_W-1:0] wr_popped_2;
-  logic [MARK_W-1:0] fin_head_mark;
-  logic fin_head_valid;
   logic rel_head_valid;
   mzp_reasm_rel_t rel_head;
 
@@ -124,6 +125,8 @@ module mzp_reasm_outq #(
       .data0     (wr_data0),
       .push1     (wr_push1),
       .data1     (wr_data1),
+      .push2     (wr_push2),
+      .data2     (wr_data2),
       .out_valid (wr_valid),
       .out_ready (wr_ready),
       .out_data  (wr),
@@ -138,13 +141,13 @@ module mzp_reasm_outq #(
       wr_pushed <= '0;
       wr_popped <= '0;
     end else begin
-      wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1);
+      wr_pushed <= wr_pushed + MARK_W'(wr_push0) + MARK_W'(wr_push1) + MARK_W'(wr_push2);
       if (wr_valid1 && wr_ready1) wr_popped <= wr_popped_2;
       else if (wr_valid && wr_ready) wr_popped <= wr_popped_1;
     end
   end
 
-  // A finished packet waits until all its chunk writes have left the queue
+  // Queue the finished packets, whose beat 0 follows their writes through the write queue
   mzp_reasm_finq #(
       .DEPTH(FIN_DEPTH)
   ) u_finq (
@@ -156,16 +159,14 @@ module mzp_reasm_outq #(
       .push1    (fin_push1),
       .data1    (fin_data1),
       .mark1    (fin_mark1),
-      .out_valid(fin_head_valid),
+      .out_valid(fin_valid),
       .out_ready(fin_ready && fin_valid),
       .out_data (fin),
-      .out_mark (fin_head_mark),
+      .out_mark (fin_mark),
       .space    (fin_space),
       .err_valid(err_valid),
       .err_tag  (err_tag)
   );
-
-  assign fin_valid = fin_head_valid && mark_reached(wr_popped, fin_head_mark);
 
   // A dropped chain is released only after its queued writes have gone out
   mzp_reasm_fifo2 #(
@@ -213,7 +214,7 @@ module mzp_reasm_outq #(
       pool_rsp_valid |-> pool_inflight <= pool_space);
   a_wr_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(wr_push0) + 32'(wr_push1) <= 32'(wr_space) + 32'(wr_valid && wr_ready) +
+      32'(wr_push0) + 32'(wr_push1) + 32'(wr_push2) <= 32'(wr_space) + 32'(wr_valid && wr_ready) +
       32'(wr_valid1 && wr_ready1));
   a_rel_room :
   assert property (@(posedge clk) disable iff (!rst_n) rel_push |-> rel_space != '0);

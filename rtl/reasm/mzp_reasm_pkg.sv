@@ -16,6 +16,8 @@ package mzp_reasm_pkg;
   localparam int unsigned MARK_W = 16;
   localparam int unsigned NBYTES_W = 6;
   localparam int unsigned DLEN_W = 14;
+  localparam int unsigned CQ_SLOT_W = 8;
+  localparam int unsigned BEAT_BYTES_W = 7;
 
   // Fixed IP header sizes
   localparam int unsigned IPV4_HDR_BYTES = 20;
@@ -64,9 +66,20 @@ package mzp_reasm_pkg;
     logic [TS_W-1:0] last_seen;
   } mzp_reasm_shadow_t;
 
+  // Chunk write whose strobes cover its first bytes
   typedef struct packed {
-    mzp_chunk_wr_t  wr;
+    logic [MEM_DATA_W-1:0] data;
+    logic [BEAT_BYTES_W-1:0] nbytes;
+    logic [1:0] beat;
+    mzp_chunk_t chunk;
+  } mzp_reasm_cw_t;
+
+  // A chunk write, and for beat 0 the commit entry that waits for it
+  typedef struct packed {
+    mzp_reasm_cw_t wr;
     mzp_reasm_tag_t tag;
+    logic beat0;
+    logic [CQ_SLOT_W-1:0] slot;
   } mzp_reasm_wr_t;
 
   // Packet that passed the context checks, on its way to commit

@@ -10,6 +10,8 @@ module mzp_reasm_wrq #(
     input  mzp_reasm_pkg::mzp_reasm_wr_t          data0,
     input  logic                                  push1,
     input  mzp_reasm_pkg::mzp_reasm_wr_t          data1,
+    input  logic                                  push2,
+    input  mzp_reasm_pkg::mzp_reasm_wr_t          data2,
     output logic                                  out_valid,
     input  logic                                  out_ready,
     output mzp_reasm_pkg::mzp_reasm_wr_t          out_data,
@@ -31,16 +33,19 @@ module mzp_reasm_wrq #(
   // exceeds the flop limit of the RAM rules.
   logic [DATA_W-1:0] wr_data0;
   logic [DATA_W-1:0] wr_data1;
+  logic [DATA_W-1:0] wr_data2;
   logic [DATA_W-1:0] rd_data0;
   logic [DATA_W-1:0] rd_data1;
   logic [CW-1:0] count;
   logic [PW-1:0] wr_ptr;
   logic [PW-1:0] wr_ptr_next;
+  logic [PW-1:0] wr_ptr_second;
   logic [PW-1:0] rd_ptr;
   logic [PW-1:0] rd_ptr_next;
   logic [1:0] pops;
   logic free0;
   logic free1;
+  logic free2;
   logic [1:0] pushes;
 
   function automatic logic [PW-1:0] step(logic [PW-1:0] ptr);
@@ -52,18 +57,21 @@ module mzp_reasm_wrq #(
   assign out_data = mzp_reasm_wr_t'(rd_data0);
   assign out_data1 = mzp_reasm_wr_t'(rd_data1);
   assign pops = 2'(out_valid && out_ready) + 2'(out_valid1 && out_ready1);
-  assign pushes = 2'(push0) + 2'(push1);
+  assign pushes = 2'(push0) + 2'(push1) + 2'(push2);
   assign space = CW'(DEPTH) - count;
   assign wr_ptr_next = step(wr_ptr);
+  assign wr_ptr_second = step(wr_ptr_next);
   assign rd_ptr_next = step(rd_ptr);
 
-  // Store one or two entries
+  // Store up to three entries, the context's two first and beat 0 of commit last
   // Free entries are written every cycle and a push only moves the pointer, so that a late push
   // does not gate the enable of every bit of an entry.
   assign free0 = 32'(count) < DEPTH;
   assign free1 = 32'(count) + 1 < DEPTH;
-  assign wr_data0 = data0;
-  assign wr_data1 = data1;
+  assign free2 = 32'(count) + 2 < DEPTH;
+  assign wr_data0 = push0 ? data0 : push1 ? data1 : data2;
+  assign wr_data1 = (push0 && push1) ? data1 : data2;
+  assign wr_data2 = data2;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     localparam int unsigned LOW = slice * SLICE_W;
@@ -72,8 +80,9 @@ module mzp_reasm_wrq #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (free0) mem[wr_ptr] <= push0 ? wr_data0[LOW+:WIDTH] : wr_data1[LOW+:WIDTH];
+      if (free0) mem[wr_ptr] <= wr_data0[LOW+:WIDTH];
       if (free1) mem[wr_ptr_next] <= wr_data1[LOW+:WIDTH];
+      if (free2) mem[wr_ptr_second] <= wr_data2[LOW+:WIDTH];
     end
 
     assign rd_data0[LOW+:WIDTH] = mem[rd_ptr];
@@ -88,7 +97,8 @@ module mzp_reasm_wrq #(
       count  <= '0;
     end else begin
       if (pushes == 2'd1) wr_ptr <= wr_ptr_next;
-      if (pushes == 2'd2) wr_ptr <= step(wr_ptr_next);
+      if (pushes == 2'd2) wr_ptr <= wr_ptr_second;
+      if (pushes == 2'd3) wr_ptr <= step(wr_ptr_second);
       if (pops == 2'd1) rd_ptr <= rd_ptr_next;
       if (pops == 2'd2) rd_ptr <= step(rd_ptr_next);
       count <= count + CW'(pushes) - CW'(pops);
@@ -109,7 +119,7 @@ module mzp_reasm_wrq #(
   ));
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {push0, push1, out_ready, out_ready1}
+      {push0, push1, push2, out_ready, out_ready1}
   ));
 
 endmodule
