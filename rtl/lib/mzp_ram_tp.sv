@@ -10,6 +10,12 @@ module mzp_ram_tp #(
     // Register the scrub and injection commands in the wrapper. Clear it where the caller
     // registers one copy of the commands for several wrappers.
     parameter bit CTL_REG = 1'b1,
+    // Hold the array in macros even where it is small enough for flops, because macros are
+    // denser than flops at a few thousand bits
+    parameter bit MACRO = 1'b0,
+    // Forward a write to a read of the same address in the same cycle. Clear it where the caller
+    // never reads the word it writes, which drops a word of flops.
+    parameter bit FORWARD = 1'b1,
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                               clk,
@@ -33,7 +39,7 @@ module mzp_ram_tp #(
 
   localparam int unsigned CHECK_W = mzp_ecc_bits(DATA_W);
   localparam int unsigned CODE_W = DATA_W + CHECK_W;
-  localparam bit FLOPS = use_flops(DEPTH, CODE_W);
+  localparam bit FLOPS = !MACRO && use_flops(DEPTH, CODE_W);
   localparam mzp_sram_shape_t SHAPE = pick_2p(DEPTH, CODE_W);
   localparam int unsigned INIT_DEPTH = (FLOPS || DEPTH < SHAPE.depth) ? DEPTH : SHAPE.depth;
   localparam int unsigned READ_LATENCY = 1 + 32'(READ_REG);
@@ -165,20 +171,39 @@ module mzp_ram_tp #(
     end
   endgenerate
 
-  // Track the functional read and forward a same-cycle write
+  // Track the functional read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_q           <= 1'b0;
-      rd_addr_q      <= '0;
-      forward_q      <= 1'b0;
-      forward_data_q <= '0;
+      rd_q      <= 1'b0;
+      rd_addr_q <= '0;
     end else begin
-      rd_q      <= func_rd;
-      forward_q <= func_rd && func_wr && (rd_addr == wr_addr);
+      rd_q <= func_rd;
       if (func_rd) rd_addr_q <= rd_addr;
-      if (func_rd && func_wr) forward_data_q <= wr_data;
     end
   end
+
+  // Forward a same-cycle write
+  generate
+    if (FORWARD) begin : g_forward
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          forward_q      <= 1'b0;
+          forward_data_q <= '0;
+        end else begin
+          forward_q <= func_rd && func_wr && (rd_addr == wr_addr);
+          if (func_rd && func_wr) forward_data_q <= wr_data;
+        end
+      end
+    end else begin : g_no_forward
+      assign forward_q = 1'b0;
+      assign forward_data_q = '0;
+
+      a_no_collision :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(func_rd && func_wr && (rd_addr == wr_addr)))
+      else $error("mzp_ram_tp %0d: read of the address written in the same cycle", RAM_ID);
+    end
+  endgenerate
 
   // Give the decoder a cycle of its own when asked
   generate
