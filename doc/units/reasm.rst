@@ -283,8 +283,35 @@ base + 3          Fabric allocation slots, time-out shadow, staging, header buff
 base + 4          Fabric receive FIFO payloads
 base + 5          Processor context state
 base + 6          Processor slot, staging and header buffer
-base + 7          Commit queue records
+base + 7          Commit queue records, which are the header slots
 ================  ===========================================================
+
+Every array is held in SRAM macros except the processor path's one-word
+memories, which are flops. The sizes at the default build are listed below.
+Widths are data bits, and each word carries its SECDED check bits beside them.
+The unit takes no identifier of its extended range (64 and up).
+
+=============================================  ===========  ================
+Array                                          Identifier   Words x bits
+=============================================  ===========  ================
+Line context state                             base + 0     256 x 128
+Line allocation slots                          base + 1     256 x 18
+Line time-out shadow                           base + 1     256 x 25
+Line staging and header banks (11)             base + 1     256 x 128 each
+Fabric context state                           base + 2     128 x 137
+Fabric allocation slots                        base + 3     128 x 18
+Fabric time-out shadow                         base + 3     128 x 25
+Fabric staging and header banks (12)           base + 3     128 x 128 each
+Fabric receive FIFO payloads                   base + 4     32 x 512
+Processor context state                        base + 5     1 x 128
+Processor allocation slot                      base + 6     1 x 18
+Processor staging and header banks (12)        base + 6     1 x 128 each
+Commit records                                 base + 7     64 x 1,174
+=============================================  ===========  ================
+
+The finish queues (two line, four fabric and two processor entries of 1,236
+bits), the chunk write queues (10, 12 and 3 entries of 564 bits) and the
+commit entries' small fields are flops.
 
 Staging and header buffers are banks of 16 bytes, so a beat writes only the
 banks it fills. The banks of one identifier share it, and an injection command

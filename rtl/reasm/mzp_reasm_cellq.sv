@@ -151,10 +151,12 @@ module mzp_reasm_cellq #(
   end
   assign fab_rx_credit = run_q && (credits_owed != '0);
 
+  // A cell is issued only while the FIFO is not full, so never from the word being written
   mzp_ram_tp #(
-      .DATA_W(CELL_DATA_W),
-      .DEPTH (DEPTH),
-      .RAM_ID(RAM_ID)
+      .DATA_W (CELL_DATA_W),
+      .DEPTH  (DEPTH),
+      .RAM_ID (RAM_ID),
+      .FORWARD(1'b0)
   ) u_cells (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -458,10 +458,13 @@ module mzp_reasm_commit #(
   assign rec_wr = f1_valid && !cq_full;
   assign rec_wdata = '{hdr: f1.hdr, ih: ih_out, head: f1.head, nchunks: f1.nchunks};
 
+  // The free slot and the head meet only in an empty queue, which reads nothing, or a full one,
+  // which writes nothing
   mzp_ram_tp #(
-      .DATA_W(REC_W),
-      .DEPTH (DEPTH),
-      .RAM_ID(RAM_ID)
+      .DATA_W (REC_W),
+      .DEPTH  (DEPTH),
+      .RAM_ID (RAM_ID),
+      .FORWARD(1'b0)
   ) u_rec (
       .clk        (clk),
       .rst_n      (rst_n),

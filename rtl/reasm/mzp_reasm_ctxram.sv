@@ -172,7 +172,8 @@ module mzp_reasm_ctxram #(
       .DATA_W (SLOT_W),
       .DEPTH  (NUM_CTX),
       .RAM_ID (RAM_ID_AUX),
-      .CTL_REG(1'b0)
+      .CTL_REG(1'b0),
+      .MACRO  (NUM_CTX >= 64)
   ) u_slot (
       .clk        (clk),
       .rst_n      (rst_n),

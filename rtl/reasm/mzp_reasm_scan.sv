@@ -149,7 +149,8 @@ module mzp_reasm_scan #(
       .DATA_W  (SHADOW_W),
       .DEPTH   (NUM_LINE),
       .RAM_ID  (RAM_ID_LINE),
-      .READ_REG(1'b1)
+      .READ_REG(1'b1),
+      .MACRO   (1'b1)
   ) u_line (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -171,7 +172,8 @@ module mzp_reasm_scan #(
       .DATA_W  (SHADOW_W),
       .DEPTH   (NUM_FAB),
       .RAM_ID  (RAM_ID_FAB),
-      .READ_REG(1'b1)
+      .READ_REG(1'b1),
+      .MACRO   (1'b1)
   ) u_fab (
       .clk        (clk),
       .rst_n      (rst_n),
