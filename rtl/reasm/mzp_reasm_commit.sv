@@ -12,19 +12,19 @@ module mzp_reasm_commit #(
     input logic rst_n,
 
     // Finished packets of each path
-    input  logic                          fin_valid[mzp_reasm_pkg::NUM_PATHS],
-    output logic                          fin_ready[mzp_reasm_pkg::NUM_PATHS],
-    input  mzp_reasm_pkg::mzp_reasm_fin_t fin      [mzp_reasm_pkg::NUM_PATHS],
-    input  logic [mzp_reasm_pkg::MARK_W-1:0] fin_mark[mzp_reasm_pkg::NUM_PATHS],
+    input logic fin_valid[mzp_reasm_pkg::NUM_PATHS],
+    output logic fin_ready[mzp_reasm_pkg::NUM_PATHS],
+    input mzp_reasm_pkg::mzp_reasm_fin_t fin[mzp_reasm_pkg::NUM_PATHS],
+    input logic [mzp_reasm_pkg::MARK_W-1:0] fin_mark[mzp_reasm_pkg::NUM_PATHS],
 
     // Chunk writes of each path
-    input  logic                         path_wr_valid [mzp_reasm_pkg::NUM_PATHS],
-    output logic                         path_wr_ready [mzp_reasm_pkg::NUM_PATHS],
-    input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr       [mzp_reasm_pkg::NUM_PATHS],
-    input  logic                         path_wr_valid1[mzp_reasm_pkg::NUM_PATHS],
-    output logic                         path_wr_ready1[mzp_reasm_pkg::NUM_PATHS],
-    input  mzp_reasm_pkg::mzp_reasm_wr_t path_wr1      [mzp_reasm_pkg::NUM_PATHS],
-    input  logic [mzp_reasm_pkg::MARK_W-1:0] path_wr_popped[mzp_reasm_pkg::NUM_PATHS],
+    input logic path_wr_valid[mzp_reasm_pkg::NUM_PATHS],
+    output logic path_wr_ready[mzp_reasm_pkg::NUM_PATHS],
+    input mzp_reasm_pkg::mzp_reasm_wr_t path_wr[mzp_reasm_pkg::NUM_PATHS],
+    input logic path_wr_valid1[mzp_reasm_pkg::NUM_PATHS],
+    output logic path_wr_ready1[mzp_reasm_pkg::NUM_PATHS],
+    input mzp_reasm_pkg::mzp_reasm_wr_t path_wr1[mzp_reasm_pkg::NUM_PATHS],
+    input logic [mzp_reasm_pkg::MARK_W-1:0] path_wr_popped[mzp_reasm_pkg::NUM_PATHS],
 
     // Beat 0 of each committed packet, into its path's write queue
     input  logic                         path_beat0_room[mzp_reasm_pkg::NUM_PATHS],
@@ -101,9 +101,9 @@ module mzp_reasm_commit #(
   // Give a write its strobes
   function automatic chunk_wr_t expand(mzp_reasm_cw_t w);
     chunk_wr_t out;
-    out.data = w.data;
-    out.strb = first_bytes(w.nbytes);
-    out.beat = w.beat;
+    out.data  = w.data;
+    out.strb  = first_bytes(w.nbytes);
+    out.beat  = w.beat;
     out.chunk = w.chunk;
     return out;
   endfunction
@@ -513,8 +513,11 @@ module mzp_reasm_commit #(
           mark: f1_mark
       };
   assign crel_in1 = '{
-          rel: ecc_drop ? '{direct: 1'b1, nchunks: rd_nchunks, head: rd_head} :
-              '{direct: 1'b1, nchunks: meta[head_slot].nchunks, head: meta[head_slot].head},
+          rel:
+          ecc_drop
+          ?
+          '{direct: 1'b1, nchunks: rd_nchunks, head: rd_head}
+          : '{direct: 1'b1, nchunks: meta[head_slot].nchunks, head: meta[head_slot].head},
           behind: 1'b0,
           path: '0,
           mark: '0
@@ -547,7 +550,9 @@ module mzp_reasm_commit #(
     endcase
   end
 
-  assign rel_valid = crel_out_valid && (!crel_head.behind || mark_reached(crel_popped, crel_head.mark));
+  assign rel_valid = crel_out_valid && (!crel_head.behind || mark_reached(
+      crel_popped, crel_head.mark
+  ));
   assign rel = crel_head.rel;
 
   // Track commit entries and mark failed writes

@@ -21,13 +21,13 @@ module mzp_reasm_fab_place #(
     input logic [POS_W-1:0] new_plen,
 
     // DRAM beats that the open packet closes
-    output logic [                    1:0] beat_a,
-    output logic [                    1:0] beat_b,
-    output logic                           want_wr0,
-    output logic                           want_wr1,
-    output logic [mzp_pkg::MEM_DATA_W-1:0] data0,
+    output logic [                            1:0] beat_a,
+    output logic [                            1:0] beat_b,
+    output logic                                   want_wr0,
+    output logic                                   want_wr1,
+    output logic [        mzp_pkg::MEM_DATA_W-1:0] data0,
     output logic [mzp_reasm_pkg::BEAT_BYTES_W-1:0] bytes0,
-    output logic [mzp_pkg::MEM_DATA_W-1:0] data1,
+    output logic [        mzp_pkg::MEM_DATA_W-1:0] data1,
     output logic [mzp_reasm_pkg::BEAT_BYTES_W-1:0] bytes1,
 
     // Header banks and header bytes

@@ -38,25 +38,25 @@ module mzp_reasm_line #(
     input  mzp_reasm_pkg::mzp_reasm_slot_t                            slot_wr_data,
 
     // Chunk writes, finished packets and releases
-    output logic                          wr_valid,
-    input  logic                          wr_ready,
-    output mzp_reasm_pkg::mzp_reasm_wr_t  wr,
-    output logic                          wr_valid1,
-    input  logic                          wr_ready1,
-    output mzp_reasm_pkg::mzp_reasm_wr_t  wr1,
-    output logic [mzp_reasm_pkg::MARK_W-1:0] wr_popped,
+    output logic                                                     wr_valid,
+    input  logic                                                     wr_ready,
+    output mzp_reasm_pkg::mzp_reasm_wr_t                             wr,
+    output logic                                                     wr_valid1,
+    input  logic                                                     wr_ready1,
+    output mzp_reasm_pkg::mzp_reasm_wr_t                             wr1,
+    output logic                         [mzp_reasm_pkg::MARK_W-1:0] wr_popped,
 
     // Beat 0 of a committed packet, which follows the packet's writes
-    input  logic                          beat0_push,
-    input  mzp_reasm_pkg::mzp_reasm_wr_t  beat0_wr,
-    output logic                          beat0_room,
-    output logic                          fin_valid,
-    input  logic                          fin_ready,
-    output mzp_reasm_pkg::mzp_reasm_fin_t fin,
-    output logic [mzp_reasm_pkg::MARK_W-1:0] fin_head_mark,
-    output logic                          rel_valid,
-    input  logic                          rel_ready,
-    output mzp_pkg::mzp_release_t         rel,
+    input  logic                                                      beat0_push,
+    input  mzp_reasm_pkg::mzp_reasm_wr_t                              beat0_wr,
+    output logic                                                      beat0_room,
+    output logic                                                      fin_valid,
+    input  logic                                                      fin_ready,
+    output mzp_reasm_pkg::mzp_reasm_fin_t                             fin,
+    output logic                          [mzp_reasm_pkg::MARK_W-1:0] fin_head_mark,
+    output logic                                                      rel_valid,
+    input  logic                                                      rel_ready,
+    output mzp_pkg::mzp_release_t                                     rel,
 
     // Failed writes
     input logic                          [1:0] err_valid,
@@ -446,10 +446,10 @@ module mzp_reasm_line #(
 
   always_comb begin
     if (odd) begin
-      data0 = {beat.data[SLOT_BITS-1:0], stg_rdata[2], stg_rdata[1], stg_rdata[0]};
+      data0  = {beat.data[SLOT_BITS-1:0], stg_rdata[2], stg_rdata[1], stg_rdata[0]};
       bytes0 = (beat.last && beat.nbytes < 6'd16) ? 7'd48 + 7'(beat.nbytes) : 7'(MEM_STRB_W);
     end else begin
-      data0 = {{SLOT_BITS{1'b0}}, beat.data, stg_rdata[0]};
+      data0  = {{SLOT_BITS{1'b0}}, beat.data, stg_rdata[0]};
       bytes0 = 7'd16 + 7'(beat.nbytes);
     end
   end
