@@ -510,6 +510,9 @@ reviewer who had no part in them. The rows below carry that review's findings.
        reassembly header slots.
      - Minor
      - The queue manager keeps the third packet's length in its queue-state
-       words. The header slots are not built.
-     - ``make synth-unit-qm``: 92,594 cells and 13,247 registers. The
+       words. Reassembly's header slots are the 64 records of its commit
+       queue RAM, which a finished packet reaches without waiting for its
+       writes.
+     - ``make synth-unit-qm``: 92,594 cells and 13,247 registers.
+       ``make synth-unit-reasm``: 490,833 cells and 79,623 registers, and the
        reassembly size is listed as a missed target.

@@ -144,33 +144,30 @@ Missed targets
        earlier run (0.024 ns) the latest path ran from the line scheduler's bucket-head macro to
        its flow-state macro.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
-       Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
+       Reassembly meets it by 0.05 ns, the fabric scheduler by 0.01 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.13 ns, statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
        registers with the lengths held ahead for reserved flows). Exact match (0.17 ns),
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
-     - 573,375 cells and 101,217 registers (``make synth-unit-reasm``), down from 605,668 and
-       114,298, against a target of at most 30,000 registers. That run came before the drop
-       events carried their bytes, which add about 1,000 flops (a 14-bit length in each of the
-       64 commit entries and the event registers), and synthesis has not been run since. The
-       wrappers tile the unit's RAMs into 182 two-port macros (127 of 256 x 32 and 55 of
-       64 x 32), counted from the elaborated design. The header slots of the
-       architecture plan are not built. By the widths and depths in the RTL, the finish queues
-       hold 16 entries of 1,236 bits (19,776 flops) and the write queues 24 entries of 612 bits
-       (14,688), the commit stages, its beat-0 queue and its output queue about 7,400 more, the
-       write tag FIFOs 2 x 64 x 25 and the commit entries 64 x 88. Each context RAM wrapper
-       also keeps a forwarded word and a scrub codeword in flops, about twice its word width,
-       over about 1,700 bits of words per context, and the processor path's one-word RAMs are
-       flops altogether. Moving the headers to slots removes the finish queue bodies and most
-       of the commit stages, but each wide slot RAM brings about 2,300 flops of wrapper, so
-       30,000 also needs the context RAMs and their wrappers reworked. Two points shape the
-       slots: a fabric cell can finish two packets, so the fabric path needs two slot writes
-       in a cycle, and beat 0 and the IPv4 checksum need the first 60 header bytes before the
-       commit while the header record needs all 128 at it, so a slot RAM without a second copy
-       of the first bytes would be read twice per packet, which 0.8 fabric packets per cycle
-       cannot afford.
+     - 490,833 cells and 79,623 registers (``make synth-unit-reasm``), against a target of
+       at most 30,000 registers. The same run before the changes below gave 569,931 cells and
+       100,703 registers. The
+       wrappers tile the unit's RAMs into 184 two-port macros (129 of 256 x 32 and 55 of
+       64 x 32). A finished packet now moves from its context to the commit queue's record RAM,
+       which serves as the header slots, without waiting for its writes, because its beat 0
+       follows them through its path's write queue. The finish queues hold 2, 4 and 2 entries
+       instead of 6, 8 and 2, and the beat-0 queue and one commit stage are gone. The
+       fabric slots and time-out shadows are in macros. By the register names of that netlist,
+       the rest is the write queues (14,080 flops, 25 entries of 564 bits), the finish queues
+       (9,477), commit with its entries, tag FIFOs, output queue and stage (14,460), the
+       processor path (18,507, of which its one-word RAMs take 7,516 in flop wrappers), the
+       line and fabric context RAMs' wrappers and registers (7,573 and 7,982), the
+       write-error flags (3,200) and the cell headers (2,048). A wide RAM wrapper keeps about
+       two words of flops for scrub and forwarding, so moving a queue of a few entries into a
+       RAM saves little. 30,000 needs the write queues in RAM with a prefetch of the two heads,
+       the processor context out of one-word wrappers, and narrower commit entries.
    * - CI in ten minutes
      - Not met. The last full ``.ci/run`` on a clean clone, on 8 cores that other jobs shared
        for part of the run, took 5,881 s (98 minutes), 5,701 s of it in its job pool: 758 runs and builds
@@ -203,9 +200,9 @@ Missed targets
        shared machine gave it, one run at a time. At the reduced build the units synthesize to
        41,001 cells (control) up to 197,667 (general filter), so every wrapper is past 40,000
        cells. Their further reduction would need configurations smaller than any shipped
-       preset. Reassembly is 636,970 cells even at the reduced build (``make
-       synth-small-reasm``), because its finish and write queues stay in flops whatever the
-       build, and is not laid out.
+       preset. Reassembly was 636,970 cells even at the reduced build (``make
+       synth-small-reasm``, not run again since its finish queues were cut), because its
+       finish and write queues stay in flops whatever the build, and is not laid out.
    * - Equivalence of the routed netlists (``make pnr-equiv``)
      - Proved only for the units laid out. Each proof lets an unknown value of the RTL stand
        for any value of the netlist, because some index reads can pass the end of their array
@@ -323,7 +320,7 @@ Weaknesses
        where an index can pass the last entry of an array whose size is not a power of two.
        Among them are the library FIFO and RAM stores at such depths, route lookup's result
        tags and pending hits (24 entries), the statistics merge (80 counters), the line
-       scheduler's calendar and reassembly's finish and write queues. The simulator then gives X
+       scheduler's calendar and reassembly's write queues. The simulator then gives X
        and the netlist any value, so a fault there would show as X in simulation and act
        differently on the chip. Whether valid handshakes can reach such an index is not checked.
    * - Reserved-flow dequeues held behind arrivals
@@ -386,7 +383,8 @@ Weaknesses
        each write carries instead (``reasm_wrerr_next``). Write counts alone cannot name the
        packet, because the writes of the open packets of different contexts interleave on a
        channel, so the count range of one commit record also holds writes of packets that
-       commit later.
+       commit later. An error on such a write would drop the earlier packet and commit the
+       later one with a beat that was never written. The plan's rule is therefore not built.
    * - Resolution's tags
      - The peak was 48 of 128 live tags with /128-heavy IPv6 tables and line-rate 100-byte
        packets (``make test T=top_full_live_tags``).
