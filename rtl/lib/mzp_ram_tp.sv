@@ -43,6 +43,9 @@ module mzp_ram_tp #(
   localparam mzp_sram_shape_t SHAPE = pick_2p(DEPTH, CODE_W);
   localparam int unsigned INIT_DEPTH = (FLOPS || DEPTH < SHAPE.depth) ? DEPTH : SHAPE.depth;
   localparam int unsigned READ_LATENCY = 1 + 32'(READ_REG);
+  // A one-word array in flops is read straight from them, and they already hold a write of the
+  // read cycle
+  localparam bit ONE_WORD = FLOPS && (DEPTH == 1);
 
   logic init_active;
   logic [AW-1:0] init_addr;
@@ -150,8 +153,14 @@ module mzp_ram_tp #(
       end
 
       // Read one word
-      always_ff @(posedge clk) begin
-        if (mem_rd_en) mem_rd_data <= mem[mem_rd_addr];
+      if (ONE_WORD) begin : g_word
+        logic unused_rd;
+        assign unused_rd   = mem_rd_en ^ mem_rd_addr[0];
+        assign mem_rd_data = mem[0];
+      end else begin : g_array
+        always_ff @(posedge clk) begin
+          if (mem_rd_en) mem_rd_data <= mem[mem_rd_addr];
+        end
       end
 
     end else begin : g_macros
@@ -184,7 +193,7 @@ module mzp_ram_tp #(
 
   // Forward a same-cycle write
   generate
-    if (FORWARD) begin : g_forward
+    if (FORWARD && !ONE_WORD) begin : g_forward
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           forward_q      <= 1'b0;
@@ -194,6 +203,9 @@ module mzp_ram_tp #(
           if (func_rd && func_wr) forward_data_q <= wr_data;
         end
       end
+    end else if (ONE_WORD) begin : g_word_forward
+      assign forward_q = 1'b0;
+      assign forward_data_q = '0;
     end else begin : g_no_forward
       assign forward_q = 1'b0;
       assign forward_data_q = '0;
