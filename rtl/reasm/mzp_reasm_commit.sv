@@ -299,6 +299,7 @@ module mzp_reasm_commit #(
       src_wr[s] = path_wr[s];
       src_slot[s] = SW'(path_wr[s].slot);
     end
+    // Keep a fourth, idle source so that the two-bit round robin wraps by itself
     src_valid[SRC_NONE] = 1'b0;
     src_wr[SRC_NONE] = path_wr[0];
     src_slot[SRC_NONE] = '0;
