@@ -1058,6 +1058,7 @@ module tb_reasm #(
       if (csr_rsp.ack) begin
         rdata = csr_rsp.rdata;
         if (csr_rsp.err) fail($sformatf("register %h answered with an error", addr));
+        if (we && (rdata != '0)) fail($sformatf("write of register %h answered with data", addr));
         return;
       end
     end
