@@ -514,5 +514,5 @@ reviewer who had no part in them. The rows below carry that review's findings.
        queue RAM, which a finished packet reaches without waiting for its
        writes.
      - ``make synth-unit-qm``: 92,594 cells and 13,247 registers.
-       ``make synth-unit-reasm``: 490,833 cells and 79,623 registers, and the
+       ``make synth-unit-reasm``: 480,071 cells and 76,126 registers, and the
        reassembly size is listed as a missed target.

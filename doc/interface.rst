@@ -658,8 +658,8 @@ numbers). A table owner also has ``tbl_req_valid``, ``tbl_req_ready``,
 
 Register bus. The control block presents ``csr_req`` with ``valid`` high for
 one cycle. The unit that decodes the address answers with ``csr_rsp.ack`` high
-for one cycle, one to sixteen cycles later, with ``rdata`` for a read and
-``err`` for an address it does not decode inside its block. Units ignore
+for one cycle, one to sixteen cycles later, with ``rdata`` for a read (zero
+for a write) and ``err`` for an address it does not decode inside its block. Units ignore
 addresses outside their block and hold ``csr_rsp`` at zero. The control block
 ORs the responses.
 
@@ -667,7 +667,9 @@ RAM wrappers. ``mzp_ram_sp`` and ``mzp_ram_tp`` hold every on-chip RAM. A read
 returns corrected data one cycle after its request, or two cycles when the
 wrapper's ``READ_REG`` parameter is set, with ``rerr_corr`` and
 ``rerr_uncorr``. Arrays on the slower macros set ``READ_REG``. The two-port wrapper returns the new word when a read meets a
-write to the same address. On ``ram_ctl.init_start`` each wrapper writes the
+write to the same address, unless its ``FORWARD`` parameter is cleared, which a
+caller does only where that never happens. Arrays of up to 4,096 bits are held
+in flops unless the wrapper's ``MACRO`` parameter is set. On ``ram_ctl.init_start`` each wrapper writes the
 zero word everywhere and then raises ``init_done``. On ``ram_ctl.scrub_tick``
 it reads one word in an idle cycle and writes back a corrected word in a later
 idle cycle, unless a functional write to that address came in between. An

@@ -114,7 +114,10 @@ Failing tests
        discarded, since every copy leaves, but only because its timing differs. The test
        must either keep its traffic
        within the descriptors of the build or predict the discards (counted in statistics
-       counter 0x3A2).
+       counter 0x3A2). After the finish queues of reassembly were cut and its fabric slots and
+       shadows moved into macros, seeds 1, 2 and 4 passed in the simulator (``make test
+       T=top_ram_errors_corr SIMULATORS=sim``). Verilator was not run on that build, so the
+       test stays listed.
 
 Missed targets
 --------------
@@ -144,30 +147,30 @@ Missed targets
        earlier run (0.024 ns) the latest path ran from the line scheduler's bucket-head macro to
        its flow-state macro.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
-       Reassembly meets it by 0.05 ns, the fabric scheduler by 0.01 ns, the memory port and
+       Reassembly meets it by 0.06 ns, the fabric scheduler by 0.01 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.13 ns, statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
        registers with the lengths held ahead for reserved flows). Exact match (0.17 ns),
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
-     - 490,833 cells and 79,623 registers (``make synth-unit-reasm``), against a target of
+     - 480,071 cells and 76,126 registers (``make synth-unit-reasm``), against a target of
        at most 30,000 registers. The same run before the changes below gave 569,931 cells and
-       100,703 registers. The
-       wrappers tile the unit's RAMs into 184 two-port macros (129 of 256 x 32 and 55 of
-       64 x 32). A finished packet now moves from its context to the commit queue's record RAM,
-       which serves as the header slots, without waiting for its writes, because its beat 0
-       follows them through its path's write queue. The finish queues hold 2, 4 and 2 entries
-       instead of 6, 8 and 2, and the beat-0 queue and one commit stage are gone. The
-       fabric slots and time-out shadows are in macros. By the register names of that netlist,
-       the rest is the write queues (14,080 flops, 25 entries of 564 bits), the finish queues
-       (9,477), commit with its entries, tag FIFOs, output queue and stage (14,460), the
-       processor path (18,507, of which its one-word RAMs take 7,516 in flop wrappers), the
-       line and fabric context RAMs' wrappers and registers (7,573 and 7,982), the
-       write-error flags (3,200) and the cell headers (2,048). A wide RAM wrapper keeps about
-       two words of flops for scrub and forwarding, so moving a queue of a few entries into a
-       RAM saves little. 30,000 needs the write queues in RAM with a prefetch of the two heads,
-       the processor context out of one-word wrappers, and narrower commit entries.
+       100,703 registers. The wrappers tile the unit's RAMs into 184 two-port macros (129 of
+       256 x 32 and 55 of 64 x 32). A finished packet now moves from its context to the commit
+       queue's record RAM, which serves as the header slots, without waiting for its writes,
+       because its beat 0 follows them through its path's write queue. The finish queues hold
+       2, 4 and 2 entries instead of 6, 8 and 2, and the beat-0 queue and one commit stage are
+       gone. The fabric slots and time-out shadows are in macros, and a one-word RAM in flops
+       is read straight from its flops. By the register names of that netlist, the rest is the
+       write queues (14,080 flops, 25 entries of 564 bits), the finish queues (9,477), commit
+       with its entries, tag FIFOs, output queue and stage (14,460), the processor path
+       (15,011, of which its one-word RAMs take 4,020), the line and fabric context RAMs'
+       wrappers and registers (7,573 and 7,982), the write-error flags (3,200) and the cell
+       headers (2,048). A wide RAM wrapper keeps a word of flops for scrub and, unless the
+       caller never reads what it writes, one for forwarding. A write queue in RAM would also
+       need its two visible heads and the words in flight in flops, about 2,000 flops a path,
+       so it would save about 5,000 of the 14,080, and it is not built.
    * - CI in ten minutes
      - Not met. The last full ``.ci/run`` on a clean clone, on 8 cores that other jobs shared
        for part of the run, took 5,881 s (98 minutes), 5,701 s of it in its job pool: 758 runs and builds

@@ -73,7 +73,7 @@ missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.45 to 6.56 Gb/s of 10 at 64 to 129 bytes, because
 the line scheduler's calendar carries out one command at a time and makes one
 decision per 7.6 to 10.6 cycles with reserved flows against 4.1 (the pipelined
-calendar is specified, not built); reassembly holds about 80,000 registers
+calendar is specified, not built); reassembly holds about 76,000 registers
 against 30,000, mostly in its write queues, commit entries and processor path; the reference model
 does not predict admission discards or push-outs, the line-rate tests load
 routes only, and the scoreboards are not split per port; formal proofs cover
@@ -149,7 +149,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Scrub pass of a 65,536-word RAM | stated time | 4,194,309 cycles (52.4 ms) | `make test T=ctrl_scrub_cover` |
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.01 to 0.80 ns | `make synth-unit-<unit>` |
 | Clock, whole block at the default build, slow corner | 80 MHz | met by 0.017 ns (2,038,985 cells) | `make synth` |
-| Reassembly size | at most 30,000 registers | 490,833 cells, 79,623 registers (missed) | `make synth-unit-reasm` |
+| Reassembly size | at most 30,000 registers | 480,071 cells, 76,126 registers (missed) | `make synth-unit-reasm` |
 | Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
