@@ -399,7 +399,7 @@ First-chunk pool            8        8
 The fabric's request queue holds one next-chunk request for each of 32
 streams, so a round in which every stream starts a packet does not stall
 while the pools are refilled. The processor path has three chunk writes and
-two finished packets. A finished packet no longer waits in its queue for its
+two finished packets. A finished packet does not wait in its queue for its
 writes, so two entries for the line and four for the fabric keep one packet
 per cycle moving into commit.
 
