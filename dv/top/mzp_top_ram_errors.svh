@@ -421,10 +421,9 @@ class mzp_top_ram_errors extends mzp_top_class;
     int unsigned lost;
     int unsigned counted;
     int unsigned reported;
-    string count_units[$] = '{"reasm"};
-    string count_names[$] = '{"DROP_ECC"};
-    // The other units' drops and errors are counted by the statistics engine alone
+    // Every unit's drops and errors are counted by the statistics engine alone
     int unsigned count_events[$] = '{
+        mzp_stats_pkg::EVT_REASM_ECC,
         mzp_stats_pkg::EVT_RESOLVE_EXCEPTION,
         mzp_stats_pkg::EVT_RESOLVE_RECORD_ERR,
         mzp_stats_pkg::EVT_RESOLVE_GROUP_ERR,
@@ -477,11 +476,6 @@ class mzp_top_ram_errors extends mzp_top_class;
     // counts only, because a held fabric command that is lost is counted nowhere but in the RAM's
     // report, and a line calendar with a bad word may keep its packets.
     counted = 0;
-    foreach (count_names[i]) begin
-      env.read(env.regs.find(count_units[i], count_names[i]), value);
-      if (value != 0) env.note($sformatf("%s.%s = %0d", count_units[i], count_names[i], value));
-      counted += value;
-    end
     foreach (count_events[i]) begin
       read_event(mzp_stats_pkg::STAT_EVT_BASE + count_events[i], event_packets);
       if (event_packets != 0) env.note($sformatf("statistics event %0d = %0d", count_events[i],

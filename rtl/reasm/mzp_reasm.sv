@@ -84,7 +84,6 @@ module mzp_reasm #(
   localparam logic [11:0] REG_TIMEOUT = 12'h000;
   localparam logic [11:0] REG_STATUS = 12'h004;
   localparam logic [11:0] REG_COMMITTED = 12'h010;
-  localparam logic [11:0] REG_DROP_ECC = 12'h044;
 
   logic [TS_W-1:0] now;
   logic [TS_W-1:0] timeout;
@@ -119,6 +118,11 @@ module mzp_reasm #(
   logic fin_valid[NUM_PATHS];
   logic fin_ready[NUM_PATHS];
   mzp_reasm_fin_t fin[NUM_PATHS];
+  logic [MARK_W-1:0] fin_mark[NUM_PATHS];
+  logic [MARK_W-1:0] path_wr_popped[NUM_PATHS];
+  logic beat0_push[NUM_PATHS];
+  logic beat0_room[NUM_PATHS];
+  mzp_reasm_wr_t beat0_wr;
   logic prel_valid[NUM_PATHS];
   logic prel_ready[NUM_PATHS];
   mzp_release_t prel[NUM_PATHS];
@@ -213,7 +217,7 @@ module mzp_reasm #(
       .HAS_IH      (1'b0),
       .POOL_DEPTH  (8),
       .WR_DEPTH    (10),
-      .FIN_DEPTH   (6),
+      .FIN_DEPTH   (2),
       .RAM_ID_STATE(RAM_ID_BASE + 0),
       .RAM_ID_AUX  (RAM_ID_BASE + 1)
   ) u_line (
@@ -241,9 +245,14 @@ module mzp_reasm #(
       .wr_valid1     (path_wr_valid1[PATH_LINE]),
       .wr_ready1     (path_wr_ready1[PATH_LINE]),
       .wr1           (path_wr1[PATH_LINE]),
+      .wr_popped     (path_wr_popped[PATH_LINE]),
+      .beat0_push    (beat0_push[PATH_LINE]),
+      .beat0_wr      (beat0_wr),
+      .beat0_room    (beat0_room[PATH_LINE]),
       .fin_valid     (fin_valid[PATH_LINE]),
       .fin_ready     (fin_ready[PATH_LINE]),
       .fin           (fin[PATH_LINE]),
+      .fin_head_mark (fin_mark[PATH_LINE]),
       .rel_valid     (prel_valid[PATH_LINE]),
       .rel_ready     (prel_ready[PATH_LINE]),
       .rel           (prel[PATH_LINE]),
@@ -267,7 +276,7 @@ module mzp_reasm #(
       .CFG         (CFG),
       .POOL_DEPTH  (8),
       .WR_DEPTH    (12),
-      .FIN_DEPTH   (8),
+      .FIN_DEPTH   (4),
       .REQ_DEPTH   (32),
       .REL_DEPTH   (4),
       .RAM_ID_STATE(RAM_ID_BASE + 2),
@@ -303,9 +312,14 @@ module mzp_reasm #(
       .wr_valid1      (path_wr_valid1[PATH_FAB]),
       .wr_ready1      (path_wr_ready1[PATH_FAB]),
       .wr1            (path_wr1[PATH_FAB]),
+      .wr_popped      (path_wr_popped[PATH_FAB]),
+      .beat0_push     (beat0_push[PATH_FAB]),
+      .beat0_wr       (beat0_wr),
+      .beat0_room     (beat0_room[PATH_FAB]),
       .fin_valid      (fin_valid[PATH_FAB]),
       .fin_ready      (fin_ready[PATH_FAB]),
       .fin            (fin[PATH_FAB]),
+      .fin_head_mark  (fin_mark[PATH_FAB]),
       .rel_valid      (prel_valid[PATH_FAB]),
       .rel_ready      (prel_ready[PATH_FAB]),
       .rel            (prel[PATH_FAB]),
@@ -356,7 +370,7 @@ module mzp_reasm #(
       .PATH        (PATH_PROC),
       .NUM_CTX     (1),
       .HAS_IH      (1'b1),
-      .WR_DEPTH    (2),
+      .WR_DEPTH    (3),
       .FIN_DEPTH   (2),
       .RAM_ID_STATE(RAM_ID_BASE + 5),
       .RAM_ID_AUX  (RAM_ID_BASE + 6)
@@ -385,9 +399,14 @@ module mzp_reasm #(
       .wr_valid1     (path_wr_valid1[PATH_PROC]),
       .wr_ready1     (path_wr_ready1[PATH_PROC]),
       .wr1           (path_wr1[PATH_PROC]),
+      .wr_popped     (path_wr_popped[PATH_PROC]),
+      .beat0_push    (beat0_push[PATH_PROC]),
+      .beat0_wr      (beat0_wr),
+      .beat0_room    (beat0_room[PATH_PROC]),
       .fin_valid     (fin_valid[PATH_PROC]),
       .fin_ready     (fin_ready[PATH_PROC]),
       .fin           (fin[PATH_PROC]),
+      .fin_head_mark (fin_mark[PATH_PROC]),
       .rel_valid     (prel_valid[PATH_PROC]),
       .rel_ready     (prel_ready[PATH_PROC]),
       .rel           (prel[PATH_PROC]),
@@ -427,37 +446,42 @@ module mzp_reasm #(
       .hdr_rec_t (hdr_rec_t),
       .RAM_ID    (RAM_ID_BASE + 7)
   ) u_commit (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fin_valid     (fin_valid),
-      .fin_ready     (fin_ready),
-      .fin           (fin),
-      .path_wr_valid (path_wr_valid),
-      .path_wr_ready (path_wr_ready),
-      .path_wr       (path_wr),
-      .path_wr_valid1(path_wr_valid1),
-      .path_wr_ready1(path_wr_ready1),
-      .path_wr1      (path_wr1),
-      .chunk_wr_valid(chunk_wr_valid),
-      .chunk_wr_ready(chunk_wr_ready),
-      .chunk_wr      (chunk_wr),
-      .wr_rsp_valid  (wr_rsp_valid),
-      .wr_rsp        (wr_rsp),
-      .err_valid     (err_valid),
-      .err_tag       (err_tag),
-      .rel_valid     (crel_valid),
-      .rel_ready     (crel_ready),
-      .rel           (crel),
-      .hdr_rec_valid (hdr_rec_valid),
-      .hdr_rec_ready (hdr_rec_ready),
-      .hdr_rec       (hdr_rec),
-      .drop_valid    (commit_drop_valid),
-      .drop_reason   (commit_drop_reason),
-      .drop_bytes    (commit_drop_bytes),
-      .commit_event  (commit_event),
-      .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err[7]),
-      .init_done     (commit_init_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fin_valid      (fin_valid),
+      .fin_ready      (fin_ready),
+      .fin            (fin),
+      .fin_mark       (fin_mark),
+      .path_wr_valid  (path_wr_valid),
+      .path_wr_ready  (path_wr_ready),
+      .path_wr        (path_wr),
+      .path_wr_valid1 (path_wr_valid1),
+      .path_wr_ready1 (path_wr_ready1),
+      .path_wr1       (path_wr1),
+      .path_wr_popped (path_wr_popped),
+      .path_beat0_room(beat0_room),
+      .path_beat0_push(beat0_push),
+      .beat0_wr       (beat0_wr),
+      .chunk_wr_valid (chunk_wr_valid),
+      .chunk_wr_ready (chunk_wr_ready),
+      .chunk_wr       (chunk_wr),
+      .wr_rsp_valid   (wr_rsp_valid),
+      .wr_rsp         (wr_rsp),
+      .err_valid      (err_valid),
+      .err_tag        (err_tag),
+      .rel_valid      (crel_valid),
+      .rel_ready      (crel_ready),
+      .rel            (crel),
+      .hdr_rec_valid  (hdr_rec_valid),
+      .hdr_rec_ready  (hdr_rec_ready),
+      .hdr_rec        (hdr_rec),
+      .drop_valid     (commit_drop_valid),
+      .drop_reason    (commit_drop_reason),
+      .drop_bytes     (commit_drop_bytes),
+      .commit_event   (commit_event),
+      .ram_ctl        (ram_ctl),
+      .ram_err        (ram_err[7]),
+      .init_done      (commit_init_done)
   );
 
   assign drop_valid[5:4] = commit_drop_valid;
@@ -560,7 +584,6 @@ module mzp_reasm #(
   // ---------------------------------------------------------------------------
   // Registers and counters
 
-  logic [31:0] ecc_drop_count;
   logic [31:0] committed_count;
   logic [NUM_DROP_EV-1:0] drop_valid_q;
   mzp_reasm_reason_e drop_reason_q[NUM_DROP_EV];
@@ -592,13 +615,11 @@ module mzp_reasm #(
     end
   end
 
-  // Count commits, and keep the uncorrectable-error drops beside the statistics
+  // Count commits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_drop_count  <= '0;
       committed_count <= '0;
     end else begin
-      ecc_drop_count  <= ecc_drop_count + 32'(stat_drop[DROP_ECC].packets);
       committed_count <= committed_count + 32'(commit_event_q);
     end
   end
@@ -628,8 +649,6 @@ module mzp_reasm #(
       csr_rdata = 32'(init_done);
     end else if (csr_offset == REG_COMMITTED) begin
       csr_rdata = committed_count;
-    end else if (csr_offset == REG_DROP_ECC) begin
-      csr_rdata = ecc_drop_count;
     end else begin
       csr_decoded = 1'b0;
     end
