@@ -7,4 +7,5 @@ rtl/linesched/mzp_linesched_regs.sv
 rtl/linesched/mzp_linesched_cmdq.sv
 rtl/linesched/mzp_linesched_flight.sv
 rtl/linesched/mzp_linesched_beq.sv
+rtl/linesched/mzp_linesched_lens.sv
 rtl/linesched/mzp_linesched.sv

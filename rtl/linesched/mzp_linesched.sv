@@ -9,7 +9,8 @@ module mzp_linesched #(
     parameter type tbl_req_t = mzp_pkg::mzp_tbl_req_t,
     parameter type tbl_rsp_t = mzp_pkg::mzp_tbl_rsp_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_LINESCHED_BASE,
-    localparam int unsigned NUM_RAMS = 6
+    parameter int unsigned RAM_ID_EXT = mzp_pkg::RAMID_LINESCHED_EXT_BASE,
+    localparam int unsigned NUM_RAMS = 7
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -85,7 +86,7 @@ module mzp_linesched #(
   localparam int unsigned DEBT_W = 16;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned HELD_DEPTH = 2;
-  localparam int unsigned MIN_LEN_SHIFT = 6;
+  localparam int unsigned FLOW_IDX_W = $clog2(NUM_FLOWS);
 
   // Bytes that an aggregate sent again can have uncharged: its debt, the response of the cycle
   // and the packets in flight
@@ -106,6 +107,7 @@ module mzp_linesched #(
 
   localparam int unsigned RAM_IFPAR = 4;
   localparam int unsigned RAM_SHAPER = 5;
+  localparam int unsigned RAM_LENS = 6;
 
   typedef enum logic [1:0] {
     TURN_PICK,
@@ -127,23 +129,10 @@ module mzp_linesched #(
   // A line dequeue in flight
   typedef struct packed {
     logic [LEN_W-1:0] len;
-    logic [FTAG_W-1:0] floor;
     logic be;
     logic [CL_W-1:0] client;
     logic [FTAG_W-1:0] tag;
-    logic [INVW_W-1:0] inv_weight;
   } slot_t;
-
-  // Calendar work of a line response
-  typedef struct packed {
-    logic flow;
-    logic reinsert;
-    logic [IF_IDX_W-1:0] iface;
-    logic [CL_W-1:0] client;
-    logic [FTAG_W-1:0] tag;
-    logic [INVW_W-1:0] inv_weight;
-    logic [LEN_W-1:0] len;
-  } rsp_work_t;
 
   // A popped client waiting for the dequeue port
   typedef struct packed {
@@ -226,7 +215,12 @@ module mzp_linesched #(
   logic [FTAG_W-1:0] cal_pop_tag;
   logic [INVW_W-1:0] cal_pop_inv_weight;
   logic [LEN_W-1:0] cal_pop_len;
+  logic [1:0] cal_pop_count;
+  logic [LEN_W-1:0] cal_pop_next_len;
   be_drr_t cal_pop_drr;
+  logic pop_flow;
+  logic pop_reinsert;
+  logic [LEN_W-1:0] pop_mult;
   logic charge_valid;
   logic [LEN_W:0] charge_bytes;
   // Finish tag of the line dequeue on the port, which only the unit testbench reads
@@ -274,10 +268,26 @@ module mzp_linesched #(
 
   // In-flight slots
   slot_t slot_out;
-  logic floor_valid;
-  logic [FTAG_W-1:0] floor_tag;
-  logic pop_wait;
-  logic rsp_since_pop;
+  logic flow_out;
+
+  // Lengths held ahead of reserved flows
+  logic lens_op_valid;
+  lens_op_e lens_op;
+  logic [FLOW_IDX_W-1:0] lens_op_flow;
+  logic [LEN_W-1:0] lens_op_len;
+  logic cal_lens_req;
+  logic [CL_W-1:0] cal_lens_flow;
+  logic cal_lens_grant;
+  logic lens_res_valid;
+  lens_op_e lens_res_op;
+  logic [FLOW_IDX_W-1:0] lens_res_flow;
+  logic [LEN_W-1:0] lens_res_len;
+  logic [1:0] lens_res_count;
+  logic [LEN_W-1:0] lens_res_next_len;
+  logic lens_res_waiting;
+  logic lens_res_uncorr;
+  logic lens_push;
+  logic lens_may_push;
 
   // Processor port
   logic [WINDOW_W-1:0] window_rdata;
@@ -304,10 +314,8 @@ module mzp_linesched #(
   seg_cmd_t rsp_cmd;
   logic line_fifo_in_ready;
   logic [FIFO_CW-1:0] line_fifo_count;
-  logic [LEN_W+INVW_W-1:0] rsp_charge;
   logic be_activate_now;
   logic rq_valid;
-  rsp_work_t rq;
   logic evt_go;
 
   // Table window and parameter RAMs
@@ -329,7 +337,7 @@ module mzp_linesched #(
   logic shaper_rd_uncorr;
   logic ifpar_rd_busy;
   iface_par_t ifpar_rdata;
-  logic [2:0] ram_init;
+  logic [3:0] ram_init;
 
   // Processor counters
   logic [31:0] proc_pkts;
@@ -370,7 +378,7 @@ module mzp_linesched #(
   // left in flight or waiting to go back into the calendar
   assign turn_end = (turn_state == TURN_SERVE) && (line_inflight == '0) && !pop_busy && !held_valid &&
       !cal_pop_valid &&
-      !cmdq_out_valid && !rq_valid && cal_cmd_ready &&
+      !cmdq_out_valid && !rq_valid && !lens_may_push && cal_cmd_ready &&
       ((deficit <= 0) || !cal_nonempty[cur_if] || !eligible[cur_if]);
 
   // Count a response of this cycle as done, so that its slot is reused at once
@@ -379,25 +387,24 @@ module mzp_linesched #(
 
   // Count the dequeues in flight and those waiting for the dequeue port, where an issue only moves
   // a dequeue from one to the other
-  assign pop_result = cal_pop_valid && cal_pop_found && !pop_be_idle;
+  assign pop_result = pop_be ? !pop_be_idle : (pop_flow && cal_pop_count != '0);
   assign pending = 3'(line_inflight_now) + 3'(held_count) + 3'(pop_result);
 
   // Pop the next client while the turn has credit and a slot is free
-  assign serve_ok = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
-      !be_hold &&
+  assign serve_ok = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !be_hold &&
       !cmdq_out_valid && !rq_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
       (32'(pending) < LINE_DEPTH) &&
       (32'(held_count) - 32'(line_issue) + 32'(pop_result) < HELD_DEPTH) &&
       (32'(line_fifo_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) < FIFO_DEPTH) &&
-      (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 32'(rq_valid) + 2 <=
-       CMD_DEPTH);
+      (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 32'(rq_valid) +
+       32'(lens_may_push) + 2 <= CMD_DEPTH);
   assign pop_go = serve_ok && !be_repeat;
 
   // Send the aggregate again without a pop while it is the only client of the interface, no flow
   // is in flight, and its uncharged bytes are below one maximum packet. A pop could return nothing
   // else, and the bytes are charged at its next pop.
   assign be_repeat = serve_ok && ((cal_alone && (cal_alone_iface == cur_if)) || be_lead) &&
-      be_base_valid && be_in_cal_cur && !floor_valid && be_any_after &&
+      be_base_valid && be_in_cal_cur && !flow_out && be_any_after &&
       (be_debt < DEBT_W'(MAX_PKT_BYTES)) && (32'(held_count) < HELD_DEPTH);
 
   // The aggregate also goes again while it heads the first bucket and its charged tag would not
@@ -463,24 +470,18 @@ module mzp_linesched #(
     end
   end
 
-  // Turn a popped client into the dequeue of its queue
+  // Turn a popped client into the dequeue of its queue. A flow that holds its next length goes
+  // back at once with that length's tag, and one that holds none waits out of the calendar.
   assign pop_be = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) >= NUM_FLOWS);
+  assign pop_flow = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) < NUM_FLOWS);
+  assign pop_reinsert = pop_flow && (cal_pop_count >= 2'd2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_busy <= 1'b0;
-      pop_wait <= 1'b0;
-      rsp_since_pop <= 1'b0;
     end else begin
       if (cal_pop_valid) pop_busy <= 1'b0;
       if (pop_go && cal_cmd_ready) pop_busy <= 1'b1;
-
-      // Try again after a response, once a pop found nothing it may serve; a response that came
-      // while the pop ran may already have lifted the floor
-      if (pop_go && cal_cmd_ready) rsp_since_pop <= rsp_line;
-      else if (rsp_line) rsp_since_pop <= 1'b1;
-      if (cal_pop_valid && !cal_pop_found && !rsp_since_pop && !rsp_line) pop_wait <= 1'b1;
-      else if (rsp_line || turn_state != TURN_SERVE) pop_wait <= 1'b0;
     end
   end
 
@@ -489,9 +490,7 @@ module mzp_linesched #(
     held_in = '0;
     held_in.slot.client = be_repeat ? CL_W'(NUM_FLOWS) + CL_W'(cur_if) : cal_pop_client;
     held_in.slot.tag = cal_pop_tag;
-    held_in.slot.inv_weight = cal_pop_inv_weight;
     held_in.slot.len = cal_pop_len;
-    held_in.slot.floor = cal_pop_tag + FTAG_W'({cal_pop_inv_weight, MIN_LEN_SHIFT'(0)});
     if (!pop_be && !be_repeat) begin
       held_in.qid.kind  = QK_FLOW;
       held_in.qid.index = QIDX_W'(cal_pop_client);
@@ -518,13 +517,13 @@ module mzp_linesched #(
       .issue      (line_issue),
       .retire     (rsp_line),
       .slot       (slot_out),
-      .floor_valid(floor_valid),
-      .floor_tag  (floor_tag)
+      .flow_out   (flow_out)
   );
   assign held_qid = held_out.qid;
 
-  // Charge the aggregate with what it sent since its last pop
-  assign pop_charge = (DEBT_W + INVW_W)'(be_debt_now) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
+  // Charge the aggregate with what it sent since its last pop, and a flow with its next packet
+  assign pop_mult = pop_be ? be_debt_now : DEBT_W'(cal_pop_next_len);
+  assign pop_charge = (DEBT_W + INVW_W)'(pop_mult) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
 
   // Sort responses by queue kind
   assign rsp_be = rsp_valid && (rsp.qid.kind == QK_BE);
@@ -538,36 +537,26 @@ module mzp_linesched #(
     rsp_cmd.qid = rsp.qid;
   end
 
-  // Keep the calendar work of a response for the next cycle, which takes the product off the
-  // response's path
+  // Bring the aggregate back a cycle after a response that found it retired
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rq_valid <= 1'b0;
-      rq <= '0;
-    end else begin
-      rq_valid <= rsp_flow || be_activate_now;
-      rq.flow <= rsp_flow;
-      rq.reinsert <= rsp_good && rsp.next_valid;
-      rq.iface <= cur_if;
-      rq.client <= rsp_flow ? slot_out.client : CL_W'(NUM_FLOWS) + CL_W'(cur_if);
-      rq.tag <= slot_out.tag;
-      rq.inv_weight <= slot_out.inv_weight;
-      rq.len <= rsp.next_len;
-    end
+    if (!rst_n) rq_valid <= 1'b0;
+    else rq_valid <= be_activate_now;
   end
 
-  // The next tag of a flow takes its new head's length
-  assign rsp_charge = (LEN_W + INVW_W)'(rq.len) * (LEN_W + INVW_W)'(rq.inv_weight);
-
-  // Put the aggregate back at once, or retire it when its queues ran dry
+  // Put the aggregate back at once, or retire it when its queues ran dry, and put a flow back with
+  // the tag of its next packet
   always_comb begin
-    push_pop = pop_be || push_advance;
+    push_pop = pop_be || pop_reinsert || push_advance;
     cmd_pop = '0;
     cmd_pop.iface = cur_if;
     cmd_pop.client = cal_pop_client;
     if (pop_be) begin
       cmd_pop.op  = pop_be_idle ? CAL_RETIRE : CAL_REINSERT;
       cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
+    end else if (pop_flow) begin
+      cmd_pop.op  = CAL_REINSERT;
+      cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
+      cmd_pop.len = cal_pop_next_len;
     end else begin
       cmd_pop.op  = CAL_ADVANCE;
       cmd_pop.tag = be_vtime;
@@ -603,19 +592,21 @@ module mzp_linesched #(
   // aggregate itself only at its next pop.
   assign push_advance = be_base_valid && (turn_end || evt_activate);
 
-  // Queue the calendar work of a response or an event, after that of a pop
+  // Queue the calendar work of a response or an event, after that of a pop. A flow that waited
+  // goes back once its next length arrives, and leaves for good when its queue runs empty.
+  assign lens_push = lens_res_valid && lens_res_waiting &&
+      (lens_res_op == LENS_APPEND || lens_res_op == LENS_CLEAR);
+
   always_comb begin
     push_other = 1'b0;
     cmd_other = '0;
-    cmd_other.iface = rq.iface;
-    cmd_other.client = rq.client;
-    cmd_other.tag = rq.tag;
-    if (rq_valid && rq.flow) begin
+    cmd_other.iface = cur_if;
+    cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(cur_if);
+    if (lens_push) begin
       push_other = 1'b1;
-      cmd_other.op = rq.reinsert ? CAL_REINSERT : CAL_RETIRE;
-      cmd_other.len = rq.len;
-      if (rq.reinsert) cmd_other.tag = rq.tag + FTAG_W'(rsp_charge);
-      cmd_other.bnum = BNUM_W'(cmd_other.tag >> shift[rq.iface]);
+      cmd_other.op = (lens_res_op == LENS_APPEND) ? CAL_RESUME : CAL_DROP;
+      cmd_other.client = CL_W'(lens_res_flow);
+      cmd_other.len = lens_res_len;
     end else if (rq_valid) begin
       // A response can find the aggregate retired by a pop that saw no packet
       push_other   = 1'b1;
@@ -637,10 +628,72 @@ module mzp_linesched #(
       ((evt.qid.kind == QK_FLOW && 32'(evt.qid.index) < NUM_FLOWS) ||
        (evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ && !evt_be_in_cal));
 
-  // Events wait for a cycle without a response or pop, and for room behind the slots in flight
-  // for an activation and the advance ahead of it
-  assign evt_ready = run && !rsp_valid && !rq_valid && !cal_pop_valid &&
-      (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 3 <= CMD_DEPTH);
+  // Events wait for a cycle without a response, pop or length store result that may queue a
+  // command, and for room behind the slots in flight for an activation and the advance ahead of it.
+  // They also leave the length store to a pop that asks for it.
+  assign evt_ready = run && !rsp_valid && !rq_valid && !cal_pop_valid && !lens_may_push &&
+      !cal_lens_req && (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 3 <= CMD_DEPTH);
+
+  // Feed the lengths store from responses, then events, then the pop that waits for it
+  always_comb begin
+    lens_op_valid = 1'b0;
+    lens_op = LENS_APPEND;
+    lens_op_flow = FLOW_IDX_W'(rsp.qid.index);
+    lens_op_len = rsp.ahead_len;
+    if (rsp_flow && 32'(rsp.qid.index) < NUM_FLOWS) begin
+      if (!rsp.next_valid) begin
+        lens_op_valid = 1'b1;
+        lens_op = LENS_CLEAR;
+      end else if (rsp.ahead_valid) begin
+        lens_op_valid = 1'b1;
+      end
+    end else if (evt_go && evt.qid.kind == QK_FLOW && 32'(evt.qid.index) < NUM_FLOWS) begin
+      lens_op_valid = 1'b1;
+      lens_op_flow = FLOW_IDX_W'(evt.qid.index);
+      if (!evt.nonempty) begin
+        lens_op = LENS_CLEAR;
+      end else if (evt.join_valid) begin
+        lens_op_len = evt.join_len;
+      end else begin
+        lens_op = LENS_SET;
+        lens_op_len = evt.head_len;
+      end
+    end else if (cal_lens_req) begin
+      lens_op_valid = 1'b1;
+      lens_op = LENS_POP;
+      lens_op_flow = FLOW_IDX_W'(cal_lens_flow);
+    end
+  end
+  assign cal_lens_grant = cal_lens_req && lens_op_valid && (lens_op == LENS_POP);
+
+  // Note the results that can queue a command in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lens_may_push <= 1'b0;
+    else lens_may_push <= lens_op_valid && (lens_op == LENS_APPEND || lens_op == LENS_CLEAR);
+  end
+
+  mzp_linesched_lens #(
+      .CFG   (CFG),
+      .RAM_ID(RAM_ID_EXT)
+  ) u_lens (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ram_ctl     (ram_ctl),
+      .ram_err     (ram_err[RAM_LENS]),
+      .init_done   (ram_init[3]),
+      .op_valid    (lens_op_valid),
+      .op          (lens_op),
+      .op_flow     (lens_op_flow),
+      .op_len      (lens_op_len),
+      .res_valid   (lens_res_valid),
+      .res_op      (lens_res_op),
+      .res_flow    (lens_res_flow),
+      .res_len     (lens_res_len),
+      .res_count   (lens_res_count),
+      .res_next_len(lens_res_next_len),
+      .res_waiting (lens_res_waiting),
+      .res_uncorr  (lens_res_uncorr)
+  );
 
   // Command queue with two write ports
 
@@ -685,7 +738,15 @@ module mzp_linesched #(
       .pop_tag       (cal_pop_tag),
       .pop_inv_weight(cal_pop_inv_weight),
       .pop_len       (cal_pop_len),
+      .pop_count     (cal_pop_count),
+      .pop_next_len  (cal_pop_next_len),
       .pop_drr       (cal_pop_drr),
+      .lens_req      (cal_lens_req),
+      .lens_flow     (cal_lens_flow),
+      .lens_grant    (cal_lens_grant),
+      .lens_count    (lens_res_count),
+      .lens_next_len (lens_res_next_len),
+      .lens_uncorr   (lens_res_uncorr),
       .drr_in        (be_drr),
       .alone         (cal_alone),
       .alone_iface   (cal_alone_iface),
@@ -695,9 +756,6 @@ module mzp_linesched #(
       .broken        (cal_broken),
       .broken_evt    (cal_broken_evt),
       .broken_iface  (cal_broken_iface),
-      .hold_pick     (rsp_since_pop || rsp_line),
-      .floor_valid   (floor_valid),
-      .floor_tag     (floor_tag),
       .par_wr_en     (flow_par_wr_en),
       .par_wr_addr   (flow_par_addr),
       .par_wr_data   (flow_par_wr_data),
@@ -1018,9 +1076,8 @@ module mzp_linesched #(
 
   // Signals that no logic here reads
   logic unused;
-  assign unused = ^{evt.head_nchunks, evt.join_len, rsp.next_nchunks, rsp.ahead_len,
-                    rsp.ahead_valid, deq_tag, slot_out.floor, ifpar_rdata.shift,
-                    turn_shaper.burst, cal_broken};
+  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, deq_tag, slot_out.tag,
+                    ifpar_rdata.shift, turn_shaper.burst, cal_broken};
 
   // Assertions
   a_deq_stable :

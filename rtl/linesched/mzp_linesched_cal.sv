@@ -34,7 +34,17 @@ module mzp_linesched_cal #(
     output logic                       [mzp_linesched_pkg::FTAG_W-1:0] pop_tag,
     output logic                       [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
     output logic                       [           mzp_pkg::LEN_W-1:0] pop_len,
+    output logic                       [                          1:0] pop_count,
+    output logic                       [           mzp_pkg::LEN_W-1:0] pop_next_len,
     output mzp_linesched_pkg::be_drr_t                                 pop_drr,
+
+    // Lengths held ahead of the flow being popped, read a cycle after the request is granted
+    output logic                          lens_req,
+    output logic [                CL_W-1:0] lens_flow,
+    input  logic                          lens_grant,
+    input  logic [                   1:0] lens_count,
+    input  logic [    mzp_pkg::LEN_W-1:0] lens_next_len,
+    input  logic                          lens_uncorr,
 
     // Round-robin state of the best-effort queues, written by an advance
     input mzp_linesched_pkg::be_drr_t drr_in,
@@ -52,13 +62,6 @@ module mzp_linesched_cal #(
     output logic [  NUM_IF-1:0] broken,
     output logic                broken_evt,
     output logic [IF_IDX_W-1:0] broken_iface,
-
-    // A flow came back while this pop ran, and waits to be placed again
-    input logic hold_pick,
-
-    // Lowest tag that a flow in flight can come back with
-    input logic                                 floor_valid,
-    input logic [mzp_linesched_pkg::FTAG_W-1:0] floor_tag,
 
     // Flow parameter table
     input  logic            par_wr_en,
@@ -122,7 +125,8 @@ module mzp_linesched_cal #(
     S_MOVE_FLOW,
     S_MOVE_PLACE,
     S_MOVE_LINK,
-    S_ADVANCE
+    S_ADVANCE,
+    S_DROP
   } cal_state_e;
 
   cal_state_e state;
@@ -198,11 +202,8 @@ module mzp_linesched_cal #(
   logic [IF_IDX_W-1:0] act_iface;
   logic [LEN_W+INVW_W-1:0] act_charge;
   logic [FTAG_W-1:0] act_tag;
-  logic [BNUM_W-1:0] floor_bnum;
-  logic [BNUM_W-1:0] first_bnum;
-  logic held_back;
-  logic [BNUM_W-1:0] open_cursor;
-  logic open_held;
+  logic pop_flow;
+  logic pop_empty;
   logic popped_valid;
   logic [FTAG_W-1:0] popped_tag;
   logic [FTAG_W-1:0] vtime_now;
@@ -218,8 +219,9 @@ module mzp_linesched_cal #(
         BKT_W'(slot.bucket);
   endfunction
 
-  // An activation waits while the table window reads the flow parameters
-  assign cmd_ready = (state == S_IDLE) && (&ram_init) && !(cmd_op == CAL_ACTIVATE && par_rd_en);
+  // A command that reads the flow parameters waits while the table window reads them
+  assign cmd_ready = (state == S_IDLE) && (&ram_init) &&
+      !((cmd_op == CAL_ACTIVATE || cmd_op == CAL_RESUME || cmd_op == CAL_DROP) && par_rd_en);
   assign init_done = &ram_init;
 
   // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
@@ -265,24 +267,18 @@ module mzp_linesched_cal #(
     first2 = first_bucket(occ2_rot) + start;
   end
 
-  // Hold back a pop whose bucket lies past the floor of the flows in flight
-  assign floor_bnum = BNUM_W'(floor_tag >> shift[cur_iface]);
-  assign first_bnum = {is_q.cursor[BNUM_W-1:DIGIT_W], first0};
-  assign held_back = (floor_valid && $signed(
-      floor_bnum - first_bnum
-  ) < 0) || (state == S_PICK && hold_pick);
+  // Take the lengths of a popped reserved flow in the cycle of its flow word. A flow without a
+  // length left comes from a flushed queue and leaves the calendar without a dequeue.
+  assign pop_flow = (32'(client_q) < CFG.num_flows);
+  assign lens_req = (state == S_POP_READ) && pop_flow;
+  assign lens_flow = client_q;
+  assign pop_empty = pop_flow && (lens_count == '0);
 
-  // Open no span past the floor either. A flow that came back behind the new cursor would share
-  // the cursor's bucket with every other such flow, and that bucket is served last in, first out.
-  assign open_cursor = (is_q.occ[1] != '0) ? {is_q.cursor[BNUM_W-1:2*DIGIT_W], first1, DIGIT_W'(0)} :
-      {first2, DIGIT_W'(0), DIGIT_W'(0)};
-  assign open_held = (floor_valid && $signed(
-      floor_bnum - open_cursor
-  ) < 0) || (state == S_PICK && hold_pick);
-
-  // Start a flow that became backlogged at max(F, V) plus its head
+  // Start a flow that became backlogged at max(F, V) plus its head, and one that waited for its
+  // next length at F plus that length
   assign act_charge = (LEN_W + INVW_W)'(len_q) * (LEN_W + INVW_W)'(inv_weight_q);
-  assign act_tag = (($signed(tag_q - is_q.vtime) < 0) ? is_q.vtime : tag_q) + FTAG_W'(act_charge);
+  assign act_tag = ((op_q != CAL_RESUME && $signed(tag_q - is_q.vtime) < 0) ? is_q.vtime : tag_q) +
+      FTAG_W'(act_charge);
 
   // Best-effort aggregates belong to their own interface whatever the table says
   assign act_iface = (32'(client_q) >= CFG.num_flows) ? IF_IDX_W'(32'(client_q) - CFG.num_flows) :
@@ -313,7 +309,7 @@ module mzp_linesched_cal #(
     case (step)
       S_IDLE: begin
         if (accept) begin
-          if (cmd_op == CAL_ACTIVATE) begin
+          if (cmd_op == CAL_ACTIVATE || cmd_op == CAL_RESUME || cmd_op == CAL_DROP) begin
             flow_rd = 1'b1;
             flow_rd_addr = cmd_client;
             eng_par_rd = 1'b1;
@@ -362,10 +358,8 @@ module mzp_linesched_cal #(
       end
       S_PICK: begin
         if (is_q.occ[0] != '0) begin
-          head_rd = !held_back;
+          head_rd = 1'b1;
           head_rd_addr = bucket_addr(cur_iface, '{level: 2'd0, bucket: first0});
-        end else if (open_held) begin
-          head_rd = 1'b0;
         end else if (is_q.occ[1] != '0) begin
           // Open the next span of level 1 and move its flows down
           head_rd = 1'b1;
@@ -397,6 +391,18 @@ module mzp_linesched_cal #(
         is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
         is_d.count = is_q.count - 1'b1;
         is_we = 1'b1;
+
+        // Mark a flow that leaves without a dequeue out of the calendar
+        if (pop_empty) begin
+          flow_wr = 1'b1;
+          flow_wdata.tag = flow_rdata.tag;
+          flow_wdata.len = flow_rdata.len;
+        end
+      end
+      S_DROP: begin
+        flow_wr = 1'b1;
+        flow_wdata.tag = flow_rdata.tag;
+        flow_wdata.len = flow_rdata.len;
       end
       S_MOVE_READ: begin
         flow_rd = 1'b1;
@@ -468,6 +474,8 @@ module mzp_linesched_cal #(
       pop_tag <= '0;
       pop_inv_weight <= '0;
       pop_len <= '0;
+      pop_count <= '0;
+      pop_next_len <= '0;
       pop_drr <= '0;
       popped_valid <= 1'b0;
       popped_tag <= '0;
@@ -488,8 +496,10 @@ module mzp_linesched_cal #(
       case (step)
         S_IDLE: begin
           if (accept) begin
-            if (cmd_op == CAL_ACTIVATE) begin
+            if (cmd_op == CAL_ACTIVATE || cmd_op == CAL_RESUME) begin
               state <= S_ACT_FLOW;
+            end else if (cmd_op == CAL_DROP) begin
+              state <= S_DROP;
             end else if (cmd_op == CAL_RETIRE) begin
               state <= S_IDLE;
             end else if (cmd_broken) begin
@@ -512,8 +522,8 @@ module mzp_linesched_cal #(
           else state <= S_PLACE;
         end
         S_ACT_FLOW: begin
-          // A flow already in the calendar or in flight keeps its place
-          if (flow_rdata.in_cal) begin
+          // A flow already in the calendar or waiting for its next length keeps its place
+          if (flow_rdata.in_cal && op_q == CAL_ACTIVATE) begin
             state <= S_IDLE;
           end else begin
             iface_q <= act_iface;
@@ -543,14 +553,10 @@ module mzp_linesched_cal #(
         end
         S_LINK: state <= S_IDLE;
         S_PICK: begin
-          if (is_q.occ[0] != '0 && held_back) begin
-            pop_valid <= 1'b1;
-            pop_found <= 1'b0;
-            state <= S_IDLE;
-          end else if (is_q.occ[0] != '0) begin
+          if (is_q.occ[0] != '0) begin
             slot_q <= '{level: 2'd0, bucket: first0};
             state  <= S_POP_HEAD;
-          end else if ((is_q.occ[1] != '0 || is_q.occ[2] != '0) && !open_held) begin
+          end else if (is_q.occ[1] != '0 || is_q.occ[2] != '0) begin
             state <= S_MOVE_HEAD;
           end else begin
             pop_valid <= 1'b1;
@@ -564,7 +570,10 @@ module mzp_linesched_cal #(
           client_q <= head_rdata;
           state <= S_POP_READ;
         end
-        S_POP_READ: state <= S_POP_FLOW;
+        // Wait for the lengths store, which takes the operations of responses and events first
+        S_POP_READ: begin
+          if (!pop_flow || lens_grant) state <= S_POP_FLOW;
+        end
         S_POP_FLOW: begin
           pop_valid <= 1'b1;
           pop_found <= 1'b1;
@@ -572,6 +581,8 @@ module mzp_linesched_cal #(
           pop_tag <= flow_rdata.tag;
           pop_inv_weight <= par_rdata.inv_weight;
           pop_len <= flow_rdata.len;
+          pop_count <= pop_flow ? lens_count : 2'd0;
+          pop_next_len <= lens_next_len;
           pop_drr <= is_q.drr;
           state <= S_IDLE;
         end
@@ -628,12 +639,13 @@ module mzp_linesched_cal #(
         bad = is_uncorr;
         bad_iface = is_if_q;
       end
-      S_ACT_FLOW: begin
+      S_ACT_FLOW, S_DROP: begin
         bad = flow_uncorr;
         bad_iface = act_iface;
       end
       S_POP_HEAD, S_MOVE_HEAD, S_LINK, S_MOVE_LINK: bad = head_uncorr;
-      S_POP_FLOW, S_MOVE_FLOW: bad = flow_uncorr;
+      S_POP_FLOW: bad = flow_uncorr || (pop_flow && lens_uncorr);
+      S_MOVE_FLOW: bad = flow_uncorr;
       default: ;
     endcase
   end
@@ -814,14 +826,10 @@ module mzp_linesched_cal #(
   a_popped_cached :
   assert property (@(posedge clk) disable iff (!rst_n)
       popped_valid |-> state != S_ACT_TAG && state != S_LOAD && state != S_POP_FLOW);
-  // Check an opened span against the floor of the cycle that opened it. The floor can only rise
-  // after that, and a floor more than half the calendar ahead would read as behind.
-  a_open_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) state == S_MOVE_HEAD && $past(
-      floor_valid
-  ) |-> $signed(
-      $past(floor_bnum) - is_q.cursor
-  ) >= 0);
+  a_pop_lens_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) state == S_POP_FLOW && pop_flow |-> $past(
+      lens_grant
+  ));
   a_broken_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) accept && cmd_broken |=> state == S_IDLE);
   a_is_write_cached :

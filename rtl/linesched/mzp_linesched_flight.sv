@@ -23,17 +23,9 @@ module mzp_linesched_flight #(
     input  logic  retire,
     output slot_t slot,
 
-    // Lowest tag that a flow in flight or waiting can come back with
-    output logic                                 floor_valid,
-    output logic [mzp_linesched_pkg::FTAG_W-1:0] floor_tag
+    // A reserved flow's dequeue is waiting for the port or in flight
+    output logic flow_out
 );
-
-  import mzp_linesched_pkg::*;
-
-  typedef struct packed {
-    logic valid;
-    logic [FTAG_W-1:0] tag;
-  } floor_t;
 
   slot_t [SLOTS-1:0] slots;
   logic [SLOTS-1:0] slot_used;
@@ -42,8 +34,7 @@ module mzp_linesched_flight #(
   logic push_ready;
   logic slot_valid;
   logic slot_free;
-  logic floor_next_valid;
-  logic [FTAG_W-1:0] floor_next;
+  logic flow_out_next;
 
   // Hold popped clients until the port takes them
   mzp_fifo #(
@@ -85,41 +76,17 @@ module mzp_linesched_flight #(
     end
   end
 
-  // Lower of two floors
-  function automatic floor_t lower(floor_t a, floor_t b);
-    if (!a.valid) return b;
-    if (!b.valid) return a;
-    return ($signed(a.tag - b.tag) < 0) ? a : b;
-  endfunction
-
-  // A flow in flight will come back no earlier than one minimum packet after its tag, so no
-  // client behind that may be popped before it returns. The floor is registered from the
-  // entries that will be in flight or waiting in the next cycle, by a tree of comparisons.
+  // Tell whether a reserved flow's dequeue is waiting or in flight in the next cycle
   always_comb begin
-    floor_t entry[SLOTS+2];
-    floor_t low;
-    entry[0].valid = held_valid && !held.slot.be;
-    entry[0].tag   = held.slot.floor;
-    entry[1].valid = push && !push_data.slot.be;
-    entry[1].tag   = push_data.slot.floor;
+    flow_out_next = (held_valid && !held.slot.be) || (push && !push_data.slot.be);
     for (int n = 0; n < SLOTS; n++) begin
-      entry[n+2].valid = slot_used[n] && !slots[n].be && !(retire && SLOT_PW'(n) == slot_rd);
-      entry[n+2].tag   = slots[n].floor;
+      if (slot_used[n] && !slots[n].be && !(retire && SLOT_PW'(n) == slot_rd)) flow_out_next = 1'b1;
     end
-    low = lower(lower(lower(entry[0], entry[1]), lower(entry[2], entry[3])),
-                lower(entry[4], entry[5]));
-    floor_next_valid = low.valid;
-    floor_next = low.tag;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      floor_valid <= 1'b0;
-      floor_tag   <= '0;
-    end else begin
-      floor_valid <= floor_next_valid;
-      floor_tag   <= floor_next;
-    end
+    if (!rst_n) flow_out <= 1'b0;
+    else flow_out <= flow_out_next;
   end
 
   // Assertions

@@ -36,8 +36,18 @@ package mzp_linesched_pkg;
     CAL_ACTIVATE = 3'd1,
     CAL_REINSERT = 3'd2,
     CAL_RETIRE   = 3'd3,
-    CAL_ADVANCE  = 3'd4
+    CAL_ADVANCE  = 3'd4,
+    CAL_RESUME   = 3'd5,
+    CAL_DROP     = 3'd6
   } cal_op_e;
+
+  // Operations on the lengths held ahead of a reserved flow
+  typedef enum logic [1:0] {
+    LENS_APPEND = 2'd0,
+    LENS_POP    = 2'd1,
+    LENS_CLEAR  = 2'd2,
+    LENS_SET    = 2'd3
+  } lens_op_e;
 
   // Interface parameters read at the start of a turn
   typedef struct packed {

@@ -1,0 +1,142 @@
+// Line scheduler lengths held ahead
+
+module mzp_linesched_lens #(
+    parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter int unsigned RAM_ID = mzp_pkg::RAMID_LINESCHED_EXT_BASE,
+    localparam int unsigned NUM_FLOWS = CFG.num_flows,
+    localparam int unsigned FLOW_IDX_W = $clog2(NUM_FLOWS)
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t ram_ctl,
+    output mzp_pkg::mzp_ram_err_t ram_err,
+    output logic                  init_done,
+
+    // One operation per cycle
+    input logic                                             op_valid,
+    input mzp_linesched_pkg::lens_op_e                      op,
+    input logic                        [    FLOW_IDX_W-1:0] op_flow,
+    input logic                        [mzp_pkg::LEN_W-1:0] op_len,
+
+    // Result of every operation, a cycle after it, from the word as it was before
+    output logic                                             res_valid,
+    output mzp_linesched_pkg::lens_op_e                      res_op,
+    output logic                        [    FLOW_IDX_W-1:0] res_flow,
+    output logic                        [mzp_pkg::LEN_W-1:0] res_len,
+    output logic                        [               1:0] res_count,
+    output logic                        [mzp_pkg::LEN_W-1:0] res_next_len,
+    output logic                                             res_waiting,
+    output logic                                             res_uncorr
+);
+
+  import mzp_pkg::*;
+  import mzp_linesched_pkg::*;
+
+  // A flow waits out of the calendar for the length of its next packet while its count is zero
+  typedef struct packed {
+    logic waiting;
+    logic [1:0] count;
+    logic [LEN_AHEAD-1:0][LEN_W-1:0] len;
+  } lens_word_t;
+
+  logic op_q;
+  lens_op_e op_kind_q;
+  logic [FLOW_IDX_W-1:0] flow_q;
+  logic [LEN_W-1:0] len_q;
+  lens_word_t rdata;
+  lens_word_t word;
+  lens_word_t wdata;
+  logic rd_uncorr;
+  logic unused_rvalid;
+  logic unused_corr;
+
+  // Read the flow's word, and modify it in the next cycle. The wrapper forwards the word that the
+  // operation before writes in the cycle of the read, so back-to-back operations on one flow see
+  // each other.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q <= 1'b0;
+      op_kind_q <= LENS_APPEND;
+      flow_q <= '0;
+      len_q <= '0;
+    end else begin
+      op_q <= op_valid;
+      if (op_valid) begin
+        op_kind_q <= op;
+        flow_q <= op_flow;
+        len_q <= op_len;
+      end
+    end
+  end
+
+  // Take an uncorrectable word as empty
+  assign word = rd_uncorr ? '0 : rdata;
+
+  // Apply the operation
+  always_comb begin
+    wdata = word;
+    case (op_kind_q)
+      LENS_APPEND: begin
+        if (word.count < 2'(LEN_AHEAD)) begin
+          wdata.len[word.count] = len_q;
+          wdata.count = word.count + 1'b1;
+        end
+        wdata.waiting = 1'b0;
+      end
+      LENS_POP: begin
+        for (int i = 0; i < LEN_AHEAD - 1; i++) wdata.len[i] = word.len[i+1];
+        wdata.len[LEN_AHEAD-1] = '0;
+        wdata.count = (word.count != '0) ? word.count - 1'b1 : '0;
+        wdata.waiting = (word.count == 2'd1);
+      end
+      LENS_SET: begin
+        wdata = '0;
+        wdata.len[0] = len_q;
+        wdata.count = 2'd1;
+      end
+      default: wdata = '0;
+    endcase
+  end
+
+  assign res_valid = op_q;
+  assign res_op = op_kind_q;
+  assign res_flow = flow_q;
+  assign res_len = len_q;
+  assign res_count = word.count;
+  assign res_next_len = word.len[1];
+  assign res_waiting = word.waiting;
+  assign res_uncorr = op_q && rd_uncorr;
+
+  mzp_ram_tp #(
+      .DATA_W($bits(lens_word_t)),
+      .DEPTH (NUM_FLOWS),
+      .RAM_ID(RAM_ID)
+  ) u_lens (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (op_q),
+      .wr_addr    (flow_q),
+      .wr_data    (wdata),
+      .rd_en      (op_valid),
+      .rd_addr    (op_flow),
+      .rvalid     (unused_rvalid),
+      .rdata      (rdata),
+      .rerr_corr  (unused_corr),
+      .rerr_uncorr(rd_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err),
+      .init_done  (init_done)
+  );
+
+  logic unused;
+  assign unused = ^{unused_rvalid, unused_corr};
+
+  // Assertions
+  a_append_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_q && op_kind_q == LENS_APPEND && !rd_uncorr |-> rdata.count < 2'(LEN_AHEAD));
+  a_waiting_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_q && !rd_uncorr && rdata.waiting |-> rdata.count == '0);
+
+endmodule
