@@ -78,7 +78,10 @@ module mzp_linesched_cal #(
   import mzp_pkg::*;
   import mzp_linesched_pkg::*;
 
-  localparam int unsigned NUM_BUCKETS = NUM_IF * LEVELS * BUCKETS;
+  localparam int unsigned SPAN_W = BNUM_W - DIGIT_W;
+  localparam int unsigned BANKS = LEVELS + 1;
+  localparam int unsigned NUM_BUCKETS = NUM_IF * BANKS * BUCKETS;
+  localparam logic [1:0] LEVEL_NEXT = 2'd3;
   localparam int unsigned BKT_W = $clog2(NUM_BUCKETS);
   localparam int unsigned COUNT_W = CL_W + 1;
 
@@ -106,6 +109,9 @@ module mzp_linesched_cal #(
     logic [BNUM_W-1:0] cursor;
     logic [FTAG_W-1:0] vtime;
     logic [LEVELS-1:0][BUCKETS-1:0] occ;
+    logic half;
+    logic [SPAN_W-1:0] next_span;
+    logic [BUCKETS-1:0] occ_next;
   } iface_state_t;
 
   typedef enum logic [4:0] {
@@ -115,7 +121,6 @@ module mzp_linesched_cal #(
     S_ACT_IS,
     S_ACT_TAG,
     S_PLACE,
-    S_LINK,
     S_PICK,
     S_POP_HEAD,
     S_POP_READ,
@@ -195,10 +200,18 @@ module mzp_linesched_cal #(
   logic [BNUM_W-1:0] place_bnum;
   cal_slot_t place_slot;
   logic place_busy;
+  logic place_claim;
+  logic [SPAN_W-1:0] place_span;
   logic [DIGIT_W-1:0] first0;
   logic [DIGIT_W-1:0] first1;
   logic [DIGIT_W-1:0] first2;
+  logic [DIGIT_W-1:0] first2_rot;
+  logic [DIGIT_W-1:0] first_next;
+  logic [DIGIT_W-1:0] top_start;
   logic [BUCKETS-1:0] occ2_rot;
+  logic next_used;
+  logic switch_ok;
+  logic open_joins_next;
   logic [IF_IDX_W-1:0] act_iface;
   logic [LEN_W+INVW_W-1:0] act_charge;
   logic [FTAG_W-1:0] act_tag;
@@ -209,19 +222,42 @@ module mzp_linesched_cal #(
   logic [FTAG_W-1:0] vtime_now;
   logic [DIGIT_W-1:0] lead_bucket_q;
 
+  // Link of an insert or move into an occupied bucket. The head is written in the cycle after its
+  // read while the next command starts, and the flow word with the old head a cycle later, which
+  // keeps the head RAM's output off the flow RAM's input.
+  logic link_start;
+  logic link_pend;
+  logic link_bad;
+  logic flow_pend;
+  logic [CL_W-1:0] link_next;
+  logic [IF_IDX_W-1:0] link_iface;
+  logic [BKT_W-1:0] link_addr;
+  logic [CL_W-1:0] link_client;
+  logic [FTAG_W-1:0] link_tag;
+  logic [LEN_W-1:0] link_len;
+
   // Later of two tags, modulo 2^40
   function automatic logic [FTAG_W-1:0] later(logic [FTAG_W-1:0] a, logic [FTAG_W-1:0] b);
     return ($signed(b - a) > 0) ? b : a;
   endfunction
 
-  function automatic logic [BKT_W-1:0] bucket_addr(logic [IF_IDX_W-1:0] iface, cal_slot_t slot);
-    return BKT_W'(iface) * BKT_W'(LEVELS * BUCKETS) + BKT_W'(slot.level) * BKT_W'(BUCKETS) +
+  // Level 0 and the next span take turns in two banks of buckets, which the half bit swaps
+  function automatic logic [BKT_W-1:0] bucket_addr(logic [IF_IDX_W-1:0] iface, logic half,
+                                                   cal_slot_t slot);
+    logic [1:0] bank;
+    bank = slot.level;
+    if (slot.level == 2'd0 && half) bank = LEVEL_NEXT;
+    if (slot.level == LEVEL_NEXT && half) bank = 2'd0;
+    return BKT_W'(iface) * BKT_W'(BANKS * BUCKETS) + BKT_W'(bank) * BKT_W'(BUCKETS) +
         BKT_W'(slot.bucket);
   endfunction
 
-  // A command that reads the flow parameters waits while the table window reads them
+  // A command that reads the flow parameters waits while the table window reads them, and one that
+  // writes the flow or head RAM in its first cycle waits for a pending link
   assign cmd_ready = (state == S_IDLE) && (&ram_init) &&
-      !((cmd_op == CAL_ACTIVATE || cmd_op == CAL_RESUME || cmd_op == CAL_DROP) && par_rd_en);
+      !((cmd_op == CAL_ACTIVATE || cmd_op == CAL_RESUME || cmd_op == CAL_DROP) && par_rd_en) &&
+      !((link_pend || flow_pend) &&
+        (cmd_op == CAL_REINSERT || cmd_op == CAL_RETIRE || cmd_op == CAL_DROP));
   assign init_done = &ram_init;
 
   // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
@@ -254,18 +290,63 @@ module mzp_linesched_cal #(
     if (state == S_IDLE) place_bnum = cmd_bnum;
     else place_bnum = BNUM_W'(tag_q >> shift[iface_q]);
     place_slot = cal_place(place_bnum, is_q.cursor);
-    place_busy = is_q.occ[place_slot.level][place_slot.bucket];
+    place_span = (place_slot.level == 2'd0) ? is_q.cursor[BNUM_W-1:DIGIT_W] :
+        place_bnum[BNUM_W-1:DIGIT_W];
+    place_claim = 1'b0;
+
+    // Send a tag of the next span straight to its bank, and claim a free bank for the earliest
+    // span ahead, so that its clients need no moves
+    if (place_slot.level != 2'd0) begin
+      if (next_used) begin
+        if (place_span == is_q.next_span) begin
+          place_slot.level  = LEVEL_NEXT;
+          place_slot.bucket = place_bnum[DIGIT_W-1:0];
+        end
+      end else if ((place_slot.level == 2'd1 && (is_q.occ[1] == '0 || first1 > place_slot.bucket)) ||
+                   (place_slot.level == 2'd2 && is_q.occ[1] == '0 &&
+                    !is_q.occ[2][place_slot.bucket] &&
+                    (is_q.occ[2] == '0 || place_slot.bucket - top_start < first2_rot))) begin
+        place_claim = 1'b1;
+        place_slot.level = LEVEL_NEXT;
+        place_slot.bucket = place_bnum[DIGIT_W-1:0];
+      end
+    end
+    case (place_slot.level)
+      2'd0: place_busy = is_q.occ[0][place_slot.bucket];
+      2'd1: place_busy = is_q.occ[1][place_slot.bucket];
+      2'd2: place_busy = is_q.occ[2][place_slot.bucket];
+      default: place_busy = is_q.occ_next[place_slot.bucket];
+    endcase
   end
 
   // Find the first bucket of each level
   always_comb begin
-    logic [DIGIT_W-1:0] start;
-    start = is_q.cursor[BNUM_W-1:2*DIGIT_W] + 1'b1;
-    occ2_rot = (is_q.occ[2] >> start) | (is_q.occ[2] << (DIGIT_W'(BUCKETS - 1) - start + 1'b1));
+    top_start = is_q.cursor[BNUM_W-1:2*DIGIT_W] + 1'b1;
+    occ2_rot = (is_q.occ[2] >> top_start) |
+        (is_q.occ[2] << (DIGIT_W'(BUCKETS - 1) - top_start + 1'b1));
     first0 = first_bucket(is_q.occ[0]);
     first1 = first_bucket(is_q.occ[1]);
-    first2 = first_bucket(occ2_rot) + start;
+    first2_rot = first_bucket(occ2_rot);
+    first2 = first2_rot + top_start;
+    first_next = first_bucket(is_q.occ_next);
   end
+
+  // Serve the next span's bank once level 0 runs dry, unless a client of levels 1 or 2 lies ahead
+  // of that span. A level 2 bucket of the span's own upper digit has to be moved first.
+  assign next_used = (is_q.occ_next != '0);
+  always_comb begin
+    if (is_q.next_span[SPAN_W-1:DIGIT_W] == is_q.cursor[BNUM_W-1:2*DIGIT_W]) begin
+      switch_ok = (is_q.occ[1] == '0) || (first1 > is_q.next_span[DIGIT_W-1:0]);
+    end else begin
+      switch_ok = (is_q.occ[1] == '0) && !is_q.occ[2][is_q.next_span[SPAN_W-1:DIGIT_W]] &&
+          ((is_q.occ[2] == '0) || (is_q.next_span[SPAN_W-1:DIGIT_W] - top_start < first2_rot));
+    end
+    switch_ok = switch_ok && next_used;
+  end
+
+  // Opening the level 2 bucket whose first span is the next span's also takes over that bank
+  assign open_joins_next = next_used && (is_q.occ[1] == '0) &&
+      (is_q.next_span == {first2, DIGIT_W'(0)});
 
   // Take the lengths of a popped reserved flow in the cycle of its flow word. A flow without a
   // length left comes from a flushed queue and leaves the calendar without a dequeue.
@@ -306,6 +387,23 @@ module mzp_linesched_cal #(
     is_rd = 1'b0;
     eng_par_rd = 1'b0;
     eng_par_addr = client_q;
+
+    // Link the insert ahead of the old head of its bucket
+    if (link_pend && !link_bad) begin
+      head_wr = 1'b1;
+      head_wr_addr = link_addr;
+      head_wdata = link_client;
+    end
+    if (flow_pend) begin
+      flow_wr = 1'b1;
+      flow_wr_addr = link_client;
+      flow_wdata.tag = link_tag;
+      flow_wdata.len = link_len;
+      flow_wdata.in_cal = 1'b1;
+      flow_wdata.linked = 1'b1;
+      flow_wdata.next = link_next;
+    end
+
     case (step)
       S_IDLE: begin
         if (accept) begin
@@ -329,49 +427,55 @@ module mzp_linesched_cal #(
       S_PLACE: begin
         if (place_busy) begin
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(cur_iface, place_slot);
+          head_rd_addr = bucket_addr(cur_iface, is_q.half, place_slot);
+          is_d.count = is_q.count + 1'b1;
+          is_we = 1'b1;
         end else begin
           head_wr = 1'b1;
-          head_wr_addr = bucket_addr(cur_iface, place_slot);
+          head_wr_addr = bucket_addr(cur_iface, is_q.half, place_slot);
           head_wdata = cur_client;
           flow_wr = 1'b1;
           flow_wr_addr = cur_client;
           flow_wdata.tag = cur_tag;
           flow_wdata.len = (state == S_IDLE) ? cmd_len : len_q;
           flow_wdata.in_cal = 1'b1;
-          is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
+          if (place_slot.level == LEVEL_NEXT) is_d.occ_next[place_slot.bucket] = 1'b1;
+          else is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
+          if (place_claim) is_d.next_span = place_span;
           is_d.count = is_q.count + 1'b1;
           is_we = 1'b1;
         end
       end
-      S_LINK: begin
-        head_wr = 1'b1;
-        head_wr_addr = bucket_addr(iface_q, slot_q);
-        flow_wr = 1'b1;
-        flow_wdata.tag = tag_q;
-        flow_wdata.len = len_q;
-        flow_wdata.in_cal = 1'b1;
-        flow_wdata.linked = 1'b1;
-        flow_wdata.next = head_rdata;
-        is_d.count = is_q.count + 1'b1;
-        is_we = 1'b1;
-      end
       S_PICK: begin
         if (is_q.occ[0] != '0) begin
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(cur_iface, '{level: 2'd0, bucket: first0});
+          head_rd_addr = bucket_addr(cur_iface, is_q.half, '{level: 2'd0, bucket: first0});
+        end else if (switch_ok) begin
+          // Make the next span current and pop its first bucket
+          head_rd = 1'b1;
+          head_rd_addr = bucket_addr(cur_iface, is_q.half, '{level: LEVEL_NEXT, bucket: first_next});
+          is_d.cursor = {is_q.next_span, DIGIT_W'(0)};
+          is_d.occ[0] = is_q.occ_next;
+          is_d.occ_next = '0;
+          is_d.half = !is_q.half;
+          is_we = 1'b1;
         end else if (is_q.occ[1] != '0) begin
           // Open the next span of level 1 and move its flows down
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(cur_iface, '{level: 2'd1, bucket: first1});
+          head_rd_addr = bucket_addr(cur_iface, is_q.half, '{level: 2'd1, bucket: first1});
           is_d.cursor = {is_q.cursor[BNUM_W-1:2*DIGIT_W], first1, DIGIT_W'(0)};
           is_d.occ[1][first1] = 1'b0;
           is_we = 1'b1;
         end else if (is_q.occ[2] != '0) begin
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(cur_iface, '{level: 2'd2, bucket: first2});
+          head_rd_addr = bucket_addr(cur_iface, is_q.half, '{level: 2'd2, bucket: first2});
           is_d.cursor = {first2, DIGIT_W'(0), DIGIT_W'(0)};
           is_d.occ[2][first2] = 1'b0;
+          if (open_joins_next) begin
+            is_d.occ[0] = is_q.occ_next;
+            is_d.occ_next = '0;
+            is_d.half = !is_q.half;
+          end
           is_we = 1'b1;
         end
       end
@@ -385,7 +489,7 @@ module mzp_linesched_cal #(
         // Write the head back whether or not another client follows, because a head word of an
         // empty bucket is never read, and the enable then stays off the RAM's output
         head_wr = 1'b1;
-        head_wr_addr = bucket_addr(iface_q, slot_q);
+        head_wr_addr = bucket_addr(iface_q, is_q.half, slot_q);
         head_wdata = flow_rdata.next;
         if (!flow_rdata.linked) is_d.occ[0][slot_q.bucket] = 1'b0;
         is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
@@ -416,15 +520,17 @@ module mzp_linesched_cal #(
       S_MOVE_PLACE: begin
         if (place_busy) begin
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(iface_q, place_slot);
+          head_rd_addr = bucket_addr(iface_q, is_q.half, place_slot);
         end else begin
           head_wr = 1'b1;
-          head_wr_addr = bucket_addr(iface_q, place_slot);
+          head_wr_addr = bucket_addr(iface_q, is_q.half, place_slot);
           flow_wr = 1'b1;
           flow_wdata.tag = tag_q;
           flow_wdata.len = len_q;
           flow_wdata.in_cal = 1'b1;
-          is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
+          if (place_slot.level == LEVEL_NEXT) is_d.occ_next[place_slot.bucket] = 1'b1;
+          else is_d.occ[place_slot.level][place_slot.bucket] = 1'b1;
+          if (place_claim) is_d.next_span = place_span;
           is_we = 1'b1;
           if (move_more_q) begin
             flow_rd = 1'b1;
@@ -433,14 +539,6 @@ module mzp_linesched_cal #(
         end
       end
       S_MOVE_LINK: begin
-        head_wr = 1'b1;
-        head_wr_addr = bucket_addr(iface_q, slot_q);
-        flow_wr = 1'b1;
-        flow_wdata.tag = tag_q;
-        flow_wdata.len = len_q;
-        flow_wdata.in_cal = 1'b1;
-        flow_wdata.linked = 1'b1;
-        flow_wdata.next = head_rdata;
         if (move_more_q) begin
           flow_rd = 1'b1;
           flow_rd_addr = move_next_q;
@@ -549,12 +647,14 @@ module mzp_linesched_cal #(
         end
         S_PLACE: begin
           slot_q <= place_slot;
-          state  <= place_busy ? S_LINK : S_IDLE;
+          state  <= S_IDLE;
         end
-        S_LINK: state <= S_IDLE;
         S_PICK: begin
           if (is_q.occ[0] != '0) begin
             slot_q <= '{level: 2'd0, bucket: first0};
+            state  <= S_POP_HEAD;
+          end else if (switch_ok) begin
+            slot_q <= '{level: 2'd0, bucket: first_next};
             state  <= S_POP_HEAD;
           end else if (is_q.occ[1] != '0 || is_q.occ[2] != '0) begin
             state <= S_MOVE_HEAD;
@@ -643,7 +743,7 @@ module mzp_linesched_cal #(
         bad = flow_uncorr;
         bad_iface = act_iface;
       end
-      S_POP_HEAD, S_MOVE_HEAD, S_LINK, S_MOVE_LINK: bad = head_uncorr;
+      S_POP_HEAD, S_MOVE_HEAD: bad = head_uncorr;
       S_POP_FLOW: bad = flow_uncorr || (pop_flow && lens_uncorr);
       S_MOVE_FLOW: bad = flow_uncorr;
       default: ;
@@ -660,13 +760,44 @@ module mzp_linesched_cal #(
       broken_evt <= 1'b0;
       broken_iface <= '0;
     end else begin
-      bad_q <= bad;
-      bad_iface_q <= bad_iface;
+      bad_q <= bad || link_bad;
+      bad_iface_q <= bad ? bad_iface : link_iface;
       broken_evt <= bad_q && !broken[bad_iface_q];
       if (bad_q) begin
         broken[bad_iface_q] <= 1'b1;
         broken_iface <= bad_iface_q;
       end
+    end
+  end
+
+  // Hold the link of an insert into an occupied bucket for the next cycle. A head read that came
+  // back uncorrectable marks the interface broken without ending the command that started
+  // meanwhile.
+  assign link_bad = link_pend && head_uncorr;
+
+  assign link_start = (step == S_PLACE || state == S_MOVE_PLACE) && place_busy && !bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_pend <= 1'b0;
+      flow_pend <= 1'b0;
+      link_iface <= '0;
+      link_addr <= '0;
+      link_client <= '0;
+      link_tag <= '0;
+      link_len <= '0;
+      link_next <= '0;
+    end else begin
+      link_pend <= link_start;
+      flow_pend <= link_pend && !link_bad;
+      if (link_start) begin
+        link_iface <= cur_iface;
+        link_addr <= bucket_addr(cur_iface, is_q.half, place_slot);
+        link_client <= cur_client;
+        link_tag <= cur_tag;
+        link_len <= (state == S_IDLE) ? cmd_len : len_q;
+      end
+      if (link_pend) link_next <= head_rdata;
     end
   end
 
@@ -832,6 +963,9 @@ module mzp_linesched_cal #(
   ));
   a_broken_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) accept && cmd_broken |=> state == S_IDLE);
+  a_next_span_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_we && is_d.occ_next != '0 |-> is_d.next_span != is_d.cursor[BNUM_W-1:DIGIT_W]);
   a_is_write_cached :
   assert property (@(posedge clk) disable iff (!rst_n) is_we |-> is_hit_q);
 
