@@ -216,11 +216,8 @@ module mzp_linesched #(
   logic [INVW_W-1:0] cal_pop_inv_weight;
   logic [LEN_W-1:0] cal_pop_len;
   logic [1:0] cal_pop_count;
-  logic [LEN_W-1:0] cal_pop_next_len;
   be_drr_t cal_pop_drr;
   logic pop_flow;
-  logic pop_reinsert;
-  logic [LEN_W-1:0] pop_mult;
   logic charge_valid;
   logic [LEN_W:0] charge_bytes;
   // Finish tag of the line dequeue on the port, which only the unit testbench reads
@@ -276,6 +273,7 @@ module mzp_linesched #(
   logic [FLOW_IDX_W-1:0] lens_op_flow;
   logic [LEN_W-1:0] lens_op_len;
   logic cal_lens_req;
+  logic cal_lens_peek;
   logic [CL_W-1:0] cal_lens_flow;
   logic cal_lens_grant;
   logic lens_res_valid;
@@ -283,7 +281,9 @@ module mzp_linesched #(
   logic [FLOW_IDX_W-1:0] lens_res_flow;
   logic [LEN_W-1:0] lens_res_len;
   logic [1:0] lens_res_count;
+  logic [LEN_W-1:0] lens_res_head_len;
   logic [LEN_W-1:0] lens_res_next_len;
+  logic [LEN_W-1:0] lens_res_third_len;
   logic lens_res_waiting;
   logic lens_res_uncorr;
   logic lens_push;
@@ -470,11 +470,10 @@ module mzp_linesched #(
     end
   end
 
-  // Turn a popped client into the dequeue of its queue. A flow that holds its next length goes
-  // back at once with that length's tag, and one that holds none waits out of the calendar.
+  // Turn a popped client into the dequeue of its queue. The calendar itself puts back a flow that
+  // holds its next length, and one that holds none waits out of the calendar.
   assign pop_be = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) >= NUM_FLOWS);
   assign pop_flow = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) < NUM_FLOWS);
-  assign pop_reinsert = pop_flow && (cal_pop_count >= 2'd2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,9 +520,8 @@ module mzp_linesched #(
   );
   assign held_qid = held_out.qid;
 
-  // Charge the aggregate with what it sent since its last pop, and a flow with its next packet
-  assign pop_mult = pop_be ? be_debt_now : DEBT_W'(cal_pop_next_len);
-  assign pop_charge = (DEBT_W + INVW_W)'(pop_mult) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
+  // Charge the aggregate with what it sent since its last pop
+  assign pop_charge = (DEBT_W + INVW_W)'(be_debt_now) * (DEBT_W + INVW_W)'(cal_pop_inv_weight);
 
   // Sort responses by queue kind
   assign rsp_be = rsp_valid && (rsp.qid.kind == QK_BE);
@@ -543,20 +541,15 @@ module mzp_linesched #(
     else rq_valid <= be_activate_now;
   end
 
-  // Put the aggregate back at once, or retire it when its queues ran dry, and put a flow back with
-  // the tag of its next packet
+  // Put the aggregate back at once, or retire it when its queues ran dry
   always_comb begin
-    push_pop = pop_be || pop_reinsert || push_advance;
+    push_pop = pop_be || push_advance;
     cmd_pop = '0;
     cmd_pop.iface = cur_if;
     cmd_pop.client = cal_pop_client;
     if (pop_be) begin
       cmd_pop.op  = pop_be_idle ? CAL_RETIRE : CAL_REINSERT;
       cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
-    end else if (pop_flow) begin
-      cmd_pop.op  = CAL_REINSERT;
-      cmd_pop.tag = cal_pop_tag + FTAG_W'(pop_charge);
-      cmd_pop.len = cal_pop_next_len;
     end else begin
       cmd_pop.op  = CAL_ADVANCE;
       cmd_pop.tag = be_vtime;
@@ -660,11 +653,12 @@ module mzp_linesched #(
       end
     end else if (cal_lens_req) begin
       lens_op_valid = 1'b1;
-      lens_op = LENS_POP;
+      lens_op = cal_lens_peek ? LENS_PEEK : LENS_POP;
       lens_op_flow = FLOW_IDX_W'(cal_lens_flow);
     end
   end
-  assign cal_lens_grant = cal_lens_req && lens_op_valid && (lens_op == LENS_POP);
+  assign cal_lens_grant = cal_lens_req && lens_op_valid &&
+      (lens_op == LENS_POP || lens_op == LENS_PEEK);
 
   // Note the results that can queue a command in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -690,7 +684,9 @@ module mzp_linesched #(
       .res_flow    (lens_res_flow),
       .res_len     (lens_res_len),
       .res_count   (lens_res_count),
-      .res_next_len(lens_res_next_len),
+      .res_head_len (lens_res_head_len),
+      .res_next_len (lens_res_next_len),
+      .res_third_len(lens_res_third_len),
       .res_waiting (lens_res_waiting),
       .res_uncorr  (lens_res_uncorr)
   );
@@ -739,13 +735,15 @@ module mzp_linesched #(
       .pop_inv_weight(cal_pop_inv_weight),
       .pop_len       (cal_pop_len),
       .pop_count     (cal_pop_count),
-      .pop_next_len  (cal_pop_next_len),
       .pop_drr       (cal_pop_drr),
       .lens_req      (cal_lens_req),
+      .lens_peek     (cal_lens_peek),
       .lens_flow     (cal_lens_flow),
       .lens_grant    (cal_lens_grant),
       .lens_count    (lens_res_count),
+      .lens_head_len (lens_res_head_len),
       .lens_next_len (lens_res_next_len),
+      .lens_third_len(lens_res_third_len),
       .lens_uncorr   (lens_res_uncorr),
       .drr_in        (be_drr),
       .alone         (cal_alone),

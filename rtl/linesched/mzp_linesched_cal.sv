@@ -35,15 +35,17 @@ module mzp_linesched_cal #(
     output logic                       [mzp_linesched_pkg::INVW_W-1:0] pop_inv_weight,
     output logic                       [           mzp_pkg::LEN_W-1:0] pop_len,
     output logic                       [                          1:0] pop_count,
-    output logic                       [           mzp_pkg::LEN_W-1:0] pop_next_len,
     output mzp_linesched_pkg::be_drr_t                                 pop_drr,
 
     // Lengths held ahead of the flow being popped, read a cycle after the request is granted
     output logic                          lens_req,
+    output logic                          lens_peek,
     output logic [                CL_W-1:0] lens_flow,
     input  logic                          lens_grant,
     input  logic [                   1:0] lens_count,
+    input  logic [    mzp_pkg::LEN_W-1:0] lens_head_len,
     input  logic [    mzp_pkg::LEN_W-1:0] lens_next_len,
+    input  logic [    mzp_pkg::LEN_W-1:0] lens_third_len,
     input  logic                          lens_uncorr,
 
     // Round-robin state of the best-effort queues, written by an advance
@@ -95,7 +97,12 @@ module mzp_linesched_cal #(
     logic [INVW_W-1:0] inv_weight;
   } flow_par_t;
 
+  // A flow put back by its own pop also carries the tag of its packet after next, made from that
+  // packet's length, so that its next pop needs no product before it is placed
   typedef struct packed {
+    logic ahead_known;
+    logic [LEN_W-1:0] ahead_len;
+    logic [FTAG_W-1:0] ahead_tag;
     logic [LEN_W-1:0] len;
     logic in_cal;
     logic linked;
@@ -131,7 +138,8 @@ module mzp_linesched_cal #(
     S_MOVE_PLACE,
     S_MOVE_LINK,
     S_ADVANCE,
-    S_DROP
+    S_DROP,
+    S_AGAIN
   } cal_state_e;
 
   cal_state_e state;
@@ -147,6 +155,12 @@ module mzp_linesched_cal #(
   logic [FTAG_W-1:0] tag_q;
   logic [LEN_W-1:0] len_q;
   logic [INVW_W-1:0] inv_weight_q;
+  logic again_q;
+  logic again_fast;
+  logic peek_q;
+  logic [LEN_W-1:0] third_q;
+  logic third_known_q;
+  logic [LEN_W+INVW_W-1:0] ahead_charge;
   cal_slot_t slot_q;
   logic [CL_W-1:0] move_next_q;
   logic move_more_q;
@@ -229,7 +243,11 @@ module mzp_linesched_cal #(
   logic link_pend;
   logic link_bad;
   logic flow_pend;
+  logic link_linked;
   logic [CL_W-1:0] link_next;
+  logic link_ahead_known;
+  logic [LEN_W-1:0] link_ahead_len;
+  logic [LEN_W+INVW_W-1:0] link_ahead_charge;
   logic [IF_IDX_W-1:0] link_iface;
   logic [BKT_W-1:0] link_addr;
   logic [CL_W-1:0] link_client;
@@ -351,9 +369,14 @@ module mzp_linesched_cal #(
   // Take the lengths of a popped reserved flow in the cycle of its flow word. A flow without a
   // length left comes from a flushed queue and leaves the calendar without a dequeue.
   assign pop_flow = (32'(client_q) < CFG.num_flows);
-  assign lens_req = (state == S_POP_READ) && pop_flow;
+  assign lens_peek = (state == S_ACT_IS) && pop_flow && !broken[iface_q];
+  assign lens_req = ((state == S_POP_READ) && pop_flow) || lens_peek;
   assign lens_flow = client_q;
   assign pop_empty = pop_flow && (lens_count == '0);
+
+  // Take the tag that the entry carries when it was made from the length now next in the store
+  assign again_fast = flow_rdata.ahead_known && (flow_rdata.ahead_len == lens_next_len);
+  assign ahead_charge = (LEN_W + INVW_W)'(third_q) * (LEN_W + INVW_W)'(inv_weight_q);
 
   // Start a flow that became backlogged at max(F, V) plus its head, and one that waited for its
   // next length at F plus that length
@@ -388,8 +411,10 @@ module mzp_linesched_cal #(
     eng_par_rd = 1'b0;
     eng_par_addr = client_q;
 
-    // Link the insert ahead of the old head of its bucket
-    if (link_pend && !link_bad) begin
+    // Link the insert ahead of the old head of its bucket. The head is written even when its read
+    // came back uncorrectable, which keeps the decoder off the write enable, and the interface is
+    // marked broken.
+    if (link_pend) begin
       head_wr = 1'b1;
       head_wr_addr = link_addr;
       head_wdata = link_client;
@@ -400,8 +425,11 @@ module mzp_linesched_cal #(
       flow_wdata.tag = link_tag;
       flow_wdata.len = link_len;
       flow_wdata.in_cal = 1'b1;
-      flow_wdata.linked = 1'b1;
+      flow_wdata.linked = link_linked;
       flow_wdata.next = link_next;
+      flow_wdata.ahead_known = link_ahead_known;
+      flow_wdata.ahead_len = link_ahead_len;
+      flow_wdata.ahead_tag = link_tag + FTAG_W'(link_ahead_charge);
     end
 
     case (step)
@@ -434,7 +462,7 @@ module mzp_linesched_cal #(
           head_wr = 1'b1;
           head_wr_addr = bucket_addr(cur_iface, is_q.half, place_slot);
           head_wdata = cur_client;
-          flow_wr = 1'b1;
+          flow_wr = !again_q;
           flow_wr_addr = cur_client;
           flow_wdata.tag = cur_tag;
           flow_wdata.len = (state == S_IDLE) ? cmd_len : len_q;
@@ -558,6 +586,10 @@ module mzp_linesched_cal #(
       tag_q <= '0;
       len_q <= '0;
       inv_weight_q <= '0;
+      again_q <= 1'b0;
+      peek_q <= 1'b0;
+      third_q <= '0;
+      third_known_q <= 1'b0;
       slot_q <= '0;
       move_next_q <= '0;
       move_more_q <= 1'b0;
@@ -573,12 +605,19 @@ module mzp_linesched_cal #(
       pop_inv_weight <= '0;
       pop_len <= '0;
       pop_count <= '0;
-      pop_next_len <= '0;
       pop_drr <= '0;
       popped_valid <= 1'b0;
       popped_tag <= '0;
     end else begin
       pop_valid <= 1'b0;
+      if (state == S_PLACE) again_q <= 1'b0;
+
+      // Keep the second length that an activation found in the store
+      peek_q <= lens_peek && lens_grant;
+      if (peek_q) begin
+        third_q <= lens_next_len;
+        third_known_q <= (lens_count >= 2'd2);
+      end
       popped_valid <= (state == S_POP_FLOW);
       if (state == S_POP_FLOW) popped_tag <= flow_rdata.tag;
       if (is_we) is_q <= is_d;
@@ -615,7 +654,7 @@ module mzp_linesched_cal #(
         S_LOAD: begin
           is_q <= is_rdata;
           if (op_q == CAL_POP) state <= S_PICK;
-          else if (op_q == CAL_ACTIVATE) state <= S_ACT_TAG;
+          else if (op_q == CAL_ACTIVATE || op_q == CAL_RESUME) state <= S_ACT_TAG;
           else if (op_q == CAL_ADVANCE) state <= S_ADVANCE;
           else state <= S_PLACE;
         end
@@ -630,9 +669,12 @@ module mzp_linesched_cal #(
             state <= S_ACT_IS;
           end
         end
+        // Read the flow's lengths too, so that its entry can carry the tag of its next packet
         S_ACT_IS: begin
           if (broken[iface_q]) begin
             state <= S_IDLE;
+          end else if (lens_peek && !lens_grant) begin
+            state <= S_ACT_IS;
           end else if (is_hit_q && is_if_q == iface_q) begin
             state <= S_ACT_TAG;
           end else begin
@@ -643,6 +685,7 @@ module mzp_linesched_cal #(
         end
         S_ACT_TAG: begin
           tag_q <= act_tag;
+          again_q <= pop_flow;
           state <= S_PLACE;
         end
         S_PLACE: begin
@@ -680,11 +723,26 @@ module mzp_linesched_cal #(
           pop_client <= client_q;
           pop_tag <= flow_rdata.tag;
           pop_inv_weight <= par_rdata.inv_weight;
-          pop_len <= flow_rdata.len;
+          pop_len <= pop_flow ? lens_head_len : flow_rdata.len;
           pop_count <= pop_flow ? lens_count : 2'd0;
-          pop_next_len <= lens_next_len;
           pop_drr <= is_q.drr;
           state <= S_IDLE;
+
+          // Put a flow that holds its next length back at once, with the tag of that packet, which
+          // its entry carries when it was made from the same length
+          if (pop_flow && lens_count >= 2'd2) begin
+            tag_q <= again_fast ? flow_rdata.ahead_tag : flow_rdata.tag;
+            len_q <= lens_next_len;
+            inv_weight_q <= par_rdata.inv_weight;
+            third_q <= lens_third_len;
+            third_known_q <= (lens_count == 2'd3);
+            again_q <= 1'b1;
+            state <= again_fast ? S_PLACE : S_AGAIN;
+          end
+        end
+        S_AGAIN: begin
+          tag_q <= tag_q + FTAG_W'(act_charge);
+          state <= S_PLACE;
         end
         S_MOVE_HEAD: begin
           client_q <= head_rdata;
@@ -723,6 +781,7 @@ module mzp_linesched_cal #(
       // again instead of using it.
       if (bad) begin
         state <= S_IDLE;
+        if (state == S_POP_FLOW) again_q <= 1'b0;
         pop_valid <= (op_q == CAL_POP);
         pop_found <= 1'b0;
         if (state == S_LOAD) is_hit_q <= 1'b0;
@@ -787,15 +846,25 @@ module mzp_linesched_cal #(
       link_tag <= '0;
       link_len <= '0;
       link_next <= '0;
+      link_linked <= 1'b0;
+      link_ahead_known <= 1'b0;
+      link_ahead_len <= '0;
+      link_ahead_charge <= '0;
     end else begin
       link_pend <= link_start;
-      flow_pend <= link_pend && !link_bad;
-      if (link_start) begin
+
+      // Write the flow word of a linked insert, and that of a flow put back by its own pop
+      flow_pend <= (link_pend && !link_bad) || (state == S_PLACE && again_q && !place_busy);
+      if (link_start || (state == S_PLACE && again_q)) begin
         link_iface <= cur_iface;
         link_addr <= bucket_addr(cur_iface, is_q.half, place_slot);
         link_client <= cur_client;
         link_tag <= cur_tag;
         link_len <= (state == S_IDLE) ? cmd_len : len_q;
+        link_linked <= place_busy;
+        link_ahead_known <= again_q && third_known_q;
+        link_ahead_len <= third_q;
+        link_ahead_charge <= ahead_charge;
       end
       if (link_pend) link_next <= head_rdata;
     end

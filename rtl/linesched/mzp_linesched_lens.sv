@@ -24,7 +24,9 @@ module mzp_linesched_lens #(
     output logic                        [    FLOW_IDX_W-1:0] res_flow,
     output logic                        [mzp_pkg::LEN_W-1:0] res_len,
     output logic                        [               1:0] res_count,
+    output logic                        [mzp_pkg::LEN_W-1:0] res_head_len,
     output logic                        [mzp_pkg::LEN_W-1:0] res_next_len,
+    output logic                        [mzp_pkg::LEN_W-1:0] res_third_len,
     output logic                                             res_waiting,
     output logic                                             res_uncorr
 );
@@ -94,7 +96,8 @@ module mzp_linesched_lens #(
         wdata.len[0] = len_q;
         wdata.count = 2'd1;
       end
-      default: wdata = '0;
+      LENS_CLEAR: wdata = '0;
+      default: ;
     endcase
   end
 
@@ -103,7 +106,9 @@ module mzp_linesched_lens #(
   assign res_flow = flow_q;
   assign res_len = len_q;
   assign res_count = word.count;
+  assign res_head_len = word.len[0];
   assign res_next_len = word.len[1];
+  assign res_third_len = word.len[2];
   assign res_waiting = word.waiting;
   assign res_uncorr = op_q && rd_uncorr;
 

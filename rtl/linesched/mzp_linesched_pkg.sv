@@ -42,11 +42,12 @@ package mzp_linesched_pkg;
   } cal_op_e;
 
   // Operations on the lengths held ahead of a reserved flow
-  typedef enum logic [1:0] {
-    LENS_APPEND = 2'd0,
-    LENS_POP    = 2'd1,
-    LENS_CLEAR  = 2'd2,
-    LENS_SET    = 2'd3
+  typedef enum logic [2:0] {
+    LENS_APPEND = 3'd0,
+    LENS_POP    = 3'd1,
+    LENS_CLEAR  = 3'd2,
+    LENS_SET    = 3'd3,
+    LENS_PEEK   = 3'd4
   } lens_op_e;
 
   // Interface parameters read at the start of a turn
