@@ -2624,6 +2624,105 @@ module tb_linesched;
     drain(20000);
   endtask
 
+  // Three reserved flows and the aggregate whose tags stay in one bucket, so that every pop takes
+  // the bucket that the last reinsert went back into
+  task automatic test_same_bucket();
+    localparam int IFACE = 14;
+    localparam int SHIFT = 22;
+    localparam int LENGTH = 20000;
+    longint first_cyc;
+    longint first_cmds;
+    longint first_flows;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    len_max = 64;
+    bucket_width = 64'd1 << SHIFT;
+    set_iface(IFACE, 0, 0, SHIFT);
+    tbl_write(TBL_FLOW, NUM_FLOWS + IFACE, 64'd100);
+    for (int f = 50; f < 53; f++) begin
+      set_flow(f, IFACE, 100 + 50 * (f - 50));
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = 64;
+      flow_keep[f]   = 1'b1;
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    backlog_len[IFACE] = 64;
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    set_iface(IFACE, QUANTUM_RESET, 0, SHIFT);
+    first_cyc   = cyc;
+    first_cmds  = line_cmds;
+    first_flows = flow_cmds;
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("same_bucket: %0d cycles, %0d packets, %0d of reserved flows, %0d tags checked",
+               cyc - first_cyc, line_cmds - first_cmds, flow_cmds - first_flows, tags_checked);
+    end
+    per = per_decision(cyc - first_cyc, line_cmds - first_cmds);
+    $display("same_bucket: three flows and the aggregate in one bucket, %.2f cycles per decision",
+             per);
+    if (flow_cmds - first_flows < (line_cmds - first_cmds) / 4) begin
+      fail("reserved flows took less than a quarter of the decisions");
+    end
+    if (line_cmds - first_cmds < LENGTH / 20) fail("too few packets");
+    drain(20000);
+  endtask
+
+  // Reserved flows whose tags move from one to almost 2,000 spans a packet, within 2^17 buckets,
+  // so that spans are opened and their clients moved down between back-to-back pops, every tag
+  // and departure checked
+  task automatic test_span_moves();
+    localparam int IFACE = 15;
+    localparam int SHIFT = 4;
+    localparam int FLOWS = 24;
+    localparam int LENGTH = 20000;
+    longint first_cyc;
+    longint first_cmds;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    chk_if = IFACE;
+    len_max = 64;
+    bucket_width = 64'd1 << SHIFT;
+    set_iface(IFACE, 0, 0, SHIFT);
+    for (int f = 60; f < 60 + FLOWS; f++) begin
+      set_flow(f, IFACE, 20 + 60 * (f - 60) * (f - 60));
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = 64;
+      flow_keep[f]   = 1'b1;
+      chk_flows.push_back(f);
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    settle_events();
+    set_iface(IFACE, QUANTUM_RESET, 0, SHIFT);
+    first_cyc  = cyc;
+    first_cmds = line_cmds;
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("span_moves: %0d cycles, %0d packets, %0d tags and %0d departures checked",
+               cyc - first_cyc, line_cmds - first_cmds, tags_checked, departures_checked);
+    end
+    per = per_decision(cyc - first_cyc, line_cmds - first_cmds);
+    $display("span_moves: %0d flows moving 1 to 1,985 spans a packet, %.2f cycles per decision",
+             FLOWS, per);
+    $display("span_moves: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
+    if (line_cmds - first_cmds < LENGTH / 20) fail("too few packets");
+    drain(20000);
+  endtask
+
   // Tags that wrap past 2^40 many times, every tag and departure checked
   task automatic test_tag_wrap();
     localparam int IFACE = 13;
@@ -2715,6 +2814,8 @@ module tb_linesched;
       "popped_again": test_popped_again();
       "drain_in_flight": test_drain_in_flight();
       "tag_wrap": test_tag_wrap();
+      "same_bucket": test_same_bucket();
+      "span_moves": test_span_moves();
       "broken": test_broken();
       "window": test_window();
       "decision": test_decision(1'b0);

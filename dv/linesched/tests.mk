@@ -163,3 +163,15 @@ linesched_tag_wrap_TOP      := tb_linesched
 linesched_tag_wrap_FILES    := $(LINESCHED_FILES)
 linesched_tag_wrap_PLUSARGS := +test=tag_wrap
 linesched_tag_wrap_SEEDS    := 1
+
+TESTS += linesched_same_bucket
+linesched_same_bucket_TOP      := tb_linesched
+linesched_same_bucket_FILES    := $(LINESCHED_FILES)
+linesched_same_bucket_PLUSARGS := +test=same_bucket
+linesched_same_bucket_SEEDS    := 1
+
+TESTS += linesched_span_moves
+linesched_span_moves_TOP      := tb_linesched
+linesched_span_moves_FILES    := $(LINESCHED_FILES)
+linesched_span_moves_PLUSARGS := +test=span_moves
+linesched_span_moves_SEEDS    := 1

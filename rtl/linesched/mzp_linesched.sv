@@ -124,6 +124,7 @@ module mzp_linesched #(
     logic [FTAG_W-1:0] tag;
     logic [BNUM_W-1:0] bnum;
     logic [LEN_W-1:0] len;
+    logic poison;
   } cal_cmd_t;
 
   // A line dequeue in flight
@@ -287,6 +288,7 @@ module mzp_linesched #(
   logic lens_res_waiting;
   logic lens_res_uncorr;
   logic lens_push;
+  logic lens_poison;
   logic lens_may_push;
 
   // Processor port
@@ -586,9 +588,12 @@ module mzp_linesched #(
   assign push_advance = be_base_valid && (turn_end || evt_activate);
 
   // Queue the calendar work of a response or an event, after that of a pop. A flow that waited
-  // goes back once its next length arrives, and leaves for good when its queue runs empty.
-  assign lens_push = lens_res_valid && lens_res_waiting &&
-      (lens_res_op == LENS_APPEND || lens_res_op == LENS_CLEAR);
+  // goes back once its next length arrives, and leaves for good when its queue runs empty. A
+  // lengths word read uncorrectable marks the flow's interface broken through a drop.
+  assign lens_poison = lens_res_valid && lens_res_uncorr &&
+      (lens_res_op == LENS_APPEND || lens_res_op == LENS_CLEAR || lens_res_op == LENS_SET);
+  assign lens_push = lens_poison || (lens_res_valid && lens_res_waiting &&
+                                     (lens_res_op == LENS_APPEND || lens_res_op == LENS_CLEAR));
 
   always_comb begin
     push_other = 1'b0;
@@ -597,7 +602,8 @@ module mzp_linesched #(
     cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(cur_if);
     if (lens_push) begin
       push_other = 1'b1;
-      cmd_other.op = (lens_res_op == LENS_APPEND) ? CAL_RESUME : CAL_DROP;
+      cmd_other.op = (lens_res_op == LENS_APPEND && !lens_poison) ? CAL_RESUME : CAL_DROP;
+      cmd_other.poison = lens_poison;
       cmd_other.client = CL_W'(lens_res_flow);
       cmd_other.len = lens_res_len;
     end else if (rq_valid) begin
@@ -663,7 +669,9 @@ module mzp_linesched #(
   // Note the results that can queue a command in the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lens_may_push <= 1'b0;
-    else lens_may_push <= lens_op_valid && (lens_op == LENS_APPEND || lens_op == LENS_CLEAR);
+    else
+      lens_may_push <= lens_op_valid &&
+          (lens_op == LENS_APPEND || lens_op == LENS_CLEAR || lens_op == LENS_SET);
   end
 
   mzp_linesched_lens #(
@@ -728,6 +736,7 @@ module mzp_linesched #(
       .cmd_tag       (cal_cmd.tag),
       .cmd_len       (cal_cmd.len),
       .cmd_bnum      (cal_cmd.bnum),
+      .cmd_poison    (cal_cmd.poison),
       .pop_valid     (cal_pop_valid),
       .pop_found     (cal_pop_found),
       .pop_client    (cal_pop_client),

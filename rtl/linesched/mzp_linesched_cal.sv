@@ -26,6 +26,7 @@ module mzp_linesched_cal #(
     input  logic                       [mzp_linesched_pkg::FTAG_W-1:0] cmd_tag,
     input  logic                       [           mzp_pkg::LEN_W-1:0] cmd_len,
     input  logic                       [mzp_linesched_pkg::BNUM_W-1:0] cmd_bnum,
+    input  logic                                                       cmd_poison,
 
     // Result of a pop
     output logic                                                       pop_valid,
@@ -151,6 +152,9 @@ module mzp_linesched_cal #(
   logic [FTAG_W-1:0] cur_tag;
   cal_op_e op_q;
   logic [IF_IDX_W-1:0] iface_q;
+  // Bucket width shift of the command's interface, taken with it to keep the table off the
+  // placement path
+  logic [SHIFT_W-1:0] shift_q;
   logic [CL_W-1:0] client_q;
   logic [FTAG_W-1:0] tag_q;
   logic [LEN_W-1:0] len_q;
@@ -158,6 +162,7 @@ module mzp_linesched_cal #(
   logic again_q;
   logic again_fast;
   logic peek_q;
+  logic poison_q;
   logic [LEN_W-1:0] third_q;
   logic third_known_q;
   logic [LEN_W+INVW_W-1:0] ahead_charge;
@@ -306,7 +311,7 @@ module mzp_linesched_cal #(
 
     // A command brings its bucket number, so that no shift is on the path of its first step
     if (state == S_IDLE) place_bnum = cmd_bnum;
-    else place_bnum = BNUM_W'(tag_q >> shift[iface_q]);
+    else place_bnum = BNUM_W'(tag_q >> shift_q);
     place_slot = cal_place(place_bnum, is_q.cursor);
     place_span = (place_slot.level == 2'd0) ? is_q.cursor[BNUM_W-1:DIGIT_W] :
         place_bnum[BNUM_W-1:DIGIT_W];
@@ -582,12 +587,14 @@ module mzp_linesched_cal #(
       state <= S_IDLE;
       op_q <= CAL_POP;
       iface_q <= '0;
+      shift_q <= '0;
       client_q <= '0;
       tag_q <= '0;
       len_q <= '0;
       inv_weight_q <= '0;
       again_q <= 1'b0;
       peek_q <= 1'b0;
+      poison_q <= 1'b0;
       third_q <= '0;
       third_known_q <= 1'b0;
       slot_q <= '0;
@@ -624,8 +631,10 @@ module mzp_linesched_cal #(
       is_wb <= is_we;
       is_wb_addr <= is_if_q;
       if (accept) begin
+        poison_q <= cmd_poison;
         op_q <= cmd_op;
         iface_q <= cmd_iface;
+        shift_q <= shift[cmd_iface];
         client_q <= cmd_client;
         tag_q <= cmd_tag;
         len_q <= cmd_len;
@@ -671,6 +680,7 @@ module mzp_linesched_cal #(
         end
         // Read the flow's lengths too, so that its entry can carry the tag of its next packet
         S_ACT_IS: begin
+          shift_q <= shift[iface_q];
           if (broken[iface_q]) begin
             state <= S_IDLE;
           end else if (lens_peek && !lens_grant) begin
@@ -798,8 +808,12 @@ module mzp_linesched_cal #(
         bad = is_uncorr;
         bad_iface = is_if_q;
       end
-      S_ACT_FLOW, S_DROP: begin
+      S_ACT_FLOW: begin
         bad = flow_uncorr;
+        bad_iface = act_iface;
+      end
+      S_DROP: begin
+        bad = flow_uncorr || poison_q;
         bad_iface = act_iface;
       end
       S_POP_HEAD, S_MOVE_HEAD: bad = head_uncorr;
@@ -807,6 +821,12 @@ module mzp_linesched_cal #(
       S_MOVE_FLOW: bad = flow_uncorr;
       default: ;
     endcase
+
+    // An activation that found the flow's lengths uncorrectable
+    if (peek_q && lens_uncorr) begin
+      bad = 1'b1;
+      bad_iface = iface_q;
+    end
   end
 
   // Mark the interface broken until the next reset, a cycle later to keep the parameter RAM's
