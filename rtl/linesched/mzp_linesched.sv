@@ -93,7 +93,6 @@ module mzp_linesched #(
   localparam int unsigned LEAD_BYTES = (LINE_DEPTH + 2) * MAX_PKT_BYTES;
 
   localparam int unsigned CARRY_W = 16;
-  localparam int unsigned PENDING_W = 3;
 
   // A rate quantum stays below 2^17 bytes, so that it fits the deficit
   localparam logic [3:0] ROUND_SHIFT_MAX = 4'd13;
@@ -152,17 +151,6 @@ module mzp_linesched #(
   // Best-effort packets of a shaped interface not charged yet
   logic cur_shaped;
   logic signed [TOKEN_W-1:0] cur_tokens;
-  logic [PENDING_W-1:0] be_pending;
-  logic [PENDING_W-1:0] be_pending_next;
-  logic [LEN_W-1:0] be_len_est;
-  logic be_len_seen;
-  logic [NUM_IF-1:0][LEN_W-1:0] be_len_max;
-  logic [NUM_IF-1:0] be_len_known;
-  logic [LEN_W-1:0] be_len_next;
-  logic [LEN_W-1:0] be_len_store;
-  logic be_head_valid;
-  logic [LEN_W-1:0] be_head_len;
-  logic [PENDING_W+LEN_W:0] be_need;
   logic be_hold;
 
   // Quanta from the shaper rates
@@ -269,10 +257,6 @@ module mzp_linesched #(
   logic flow_out;
 
   // Lengths held ahead of reserved flows
-  logic lens_op_valid;
-  lens_op_e lens_op;
-  logic [FLOW_IDX_W-1:0] lens_op_flow;
-  logic [LEN_W-1:0] lens_op_len;
   logic cal_lens_req;
   logic cal_lens_peek;
   logic [CL_W-1:0] cal_lens_flow;
@@ -633,70 +617,37 @@ module mzp_linesched #(
   assign evt_ready = run && !rsp_valid && !rq_valid && !cal_pop_valid && !lens_may_push &&
       !cal_lens_req && (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 3 <= CMD_DEPTH);
 
-  // Feed the lengths store from responses, then events, then the pop that waits for it
-  always_comb begin
-    lens_op_valid = 1'b0;
-    lens_op = LENS_APPEND;
-    lens_op_flow = FLOW_IDX_W'(rsp.qid.index);
-    lens_op_len = rsp.ahead_len;
-    if (rsp_flow && 32'(rsp.qid.index) < NUM_FLOWS) begin
-      if (!rsp.next_valid) begin
-        lens_op_valid = 1'b1;
-        lens_op = LENS_CLEAR;
-      end else if (rsp.ahead_valid) begin
-        lens_op_valid = 1'b1;
-      end
-    end else if (evt_go && evt.qid.kind == QK_FLOW && 32'(evt.qid.index) < NUM_FLOWS) begin
-      lens_op_valid = 1'b1;
-      lens_op_flow = FLOW_IDX_W'(evt.qid.index);
-      if (!evt.nonempty) begin
-        lens_op = LENS_CLEAR;
-      end else if (evt.join_valid) begin
-        lens_op_len = evt.join_len;
-      end else begin
-        lens_op = LENS_SET;
-        lens_op_len = evt.head_len;
-      end
-    end else if (cal_lens_req) begin
-      lens_op_valid = 1'b1;
-      lens_op = cal_lens_peek ? LENS_PEEK : LENS_POP;
-      lens_op_flow = FLOW_IDX_W'(cal_lens_flow);
-    end
-  end
-  assign cal_lens_grant = cal_lens_req && lens_op_valid &&
-      (lens_op == LENS_POP || lens_op == LENS_PEEK);
-
-  // Note the results that can queue a command in the next cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lens_may_push <= 1'b0;
-    else
-      lens_may_push <= lens_op_valid &&
-          (lens_op == LENS_APPEND || lens_op == LENS_CLEAR || lens_op == LENS_SET);
-  end
-
+  // Lengths held ahead, fed by responses, events and the calendar
   mzp_linesched_lens #(
-      .CFG   (CFG),
-      .RAM_ID(RAM_ID_EXT)
+      .CFG      (CFG),
+      .deq_rsp_t(deq_rsp_t),
+      .qevent_t (qevent_t),
+      .RAM_ID   (RAM_ID_EXT)
   ) u_lens (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ram_ctl     (ram_ctl),
-      .ram_err     (ram_err[RAM_LENS]),
-      .init_done   (ram_init[3]),
-      .op_valid    (lens_op_valid),
-      .op          (lens_op),
-      .op_flow     (lens_op_flow),
-      .op_len      (lens_op_len),
-      .res_valid   (lens_res_valid),
-      .res_op      (lens_res_op),
-      .res_flow    (lens_res_flow),
-      .res_len     (lens_res_len),
-      .res_count   (lens_res_count),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (ram_err[RAM_LENS]),
+      .init_done    (ram_init[3]),
+      .rsp_valid    (rsp_flow),
+      .rsp          (rsp),
+      .evt_valid    (evt_go && evt.qid.kind == QK_FLOW),
+      .evt          (evt),
+      .cal_req      (cal_lens_req),
+      .cal_peek     (cal_lens_peek),
+      .cal_flow     (cal_lens_flow),
+      .cal_grant    (cal_lens_grant),
+      .may_push     (lens_may_push),
+      .res_valid    (lens_res_valid),
+      .res_op       (lens_res_op),
+      .res_flow     (lens_res_flow),
+      .res_len      (lens_res_len),
+      .res_count    (lens_res_count),
       .res_head_len (lens_res_head_len),
       .res_next_len (lens_res_next_len),
       .res_third_len(lens_res_third_len),
-      .res_waiting (lens_res_waiting),
-      .res_uncorr  (lens_res_uncorr)
+      .res_waiting  (lens_res_waiting),
+      .res_uncorr   (lens_res_uncorr)
   );
 
   // Command queue with two write ports
@@ -906,57 +857,26 @@ module mzp_linesched #(
     end
   end
 
-  // Hold a shaped interface's next decision while its bucket cannot pay for the best-effort
-  // packets still uncharged, each taken at the longest one the interface has returned or been
-  // told of as the next head of a queue. Without this the dequeues in flight leave together and
-  // the interface runs three packets ahead of its rate. A shorter estimate, such as the last
-  // returned length, falls short whenever a long packet follows short ones. The next head's
-  // length is stored a cycle after its response and counts from the cycle after that, which keeps
-  // a second comparison off the path into the hold.
-  assign be_pending_next = be_pending + PENDING_W'(be_serve) - PENDING_W'(rsp_be);
-  always_comb begin
-    be_len_next = be_len_est;
-    if (turn_start) begin
-      be_len_next = be_len_known[if_pick] ? be_len_max[if_pick] : LEN_W'(MAX_PKT_BYTES);
-    end else if (rsp_be && rsp_good && (!be_len_seen || rsp.desc.len > be_len_est)) begin
-      be_len_next = rsp.desc.len;
-    end
-    be_len_store = be_len_next;
-    if (!turn_start && be_head_valid && ((!be_len_seen && !(rsp_be && rsp_good)) ||
-                                         be_head_len > be_len_next)) begin
-      be_len_store = be_head_len;
-    end
-  end
-  assign be_need = (PENDING_W + LEN_W + 1)'(be_pending_next) *
-      (PENDING_W + LEN_W + 1)'((LEN_W + 1)'(be_len_next) + (LEN_W + 1)'(overhead));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      be_pending <= '0;
-      be_len_est <= '0;
-      be_len_seen <= 1'b0;
-      be_len_max <= '0;
-      be_len_known <= '0;
-      be_head_valid <= 1'b0;
-      be_head_len <= '0;
-      be_hold <= 1'b0;
-    end else begin
-      be_head_valid <= rsp_be && rsp_good && rsp.next_valid;
-      be_head_len <= rsp.next_len;
-      be_pending <= be_pending_next;
-      be_len_est <= be_len_store;
-      if (turn_start) begin
-        be_len_seen <= be_len_known[if_pick];
-      end else if ((rsp_be && rsp_good) || be_head_valid) begin
-        be_len_seen <= 1'b1;
-        be_len_max[cur_if] <= be_len_store;
-        be_len_known[cur_if] <= 1'b1;
-      end
-      be_hold <= cur_shaped && (be_pending_next != '0) && ((cur_tokens >>> TOKEN_FRAC) < $signed(
-          TOKEN_W'(be_need)
-      ));
-    end
-  end
+  // Hold a shaped interface while its bucket cannot pay for the best-effort packets uncharged
+  mzp_linesched_behold #(
+      .CFG       (CFG),
+      .deq_rsp_t (deq_rsp_t),
+      .MAX_PENDING(LINE_DEPTH + HELD_DEPTH)
+  ) u_behold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .turn_start (turn_start),
+      .turn_iface (if_pick),
+      .cur_if     (cur_if),
+      .overhead   (overhead),
+      .serve      (be_serve),
+      .rsp_be     (rsp_be),
+      .rsp_good   (rsp_good),
+      .rsp        (rsp),
+      .shaped     (cur_shaped),
+      .tokens     (cur_tokens),
+      .hold       (be_hold)
+  );
 
   // Best-effort queues and the deficit round robin among them
   assign be_serve = held_push && held_in.slot.be;
@@ -1110,8 +1030,6 @@ module mzp_linesched #(
       32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_line && line_inflight == '0));
   a_overdraft :
   assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
-  a_pending_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(be_pending) <= LINE_DEPTH + HELD_DEPTH);
   a_advance_alone :
   assert property (@(posedge clk) disable iff (!rst_n) push_advance |-> !pop_be);
   a_repeat_alone :

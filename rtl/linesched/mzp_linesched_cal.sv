@@ -88,10 +88,6 @@ module mzp_linesched_cal #(
   localparam int unsigned BKT_W = $clog2(NUM_BUCKETS);
   localparam int unsigned COUNT_W = CL_W + 1;
 
-  localparam int unsigned RAM_PAR = 0;
-  localparam int unsigned RAM_FLOW = 1;
-  localparam int unsigned RAM_HEAD = 2;
-  localparam int unsigned RAM_IFACE = 3;
 
   typedef struct packed {
     logic [IF_W-1:0]   iface;
@@ -196,13 +192,8 @@ module mzp_linesched_cal #(
   iface_state_t is_rdata;
   logic eng_par_rd;
   logic [CL_W-1:0] eng_par_addr;
-  logic par_rd;
-  logic par_rd_q;
   flow_par_t par_rdata;
   logic par_uncorr;
-  logic [NUM_RAMS-1:0] ram_init;
-  logic [NUM_RAMS-1:0] unused_rvalid;
-  logic [NUM_RAMS-1:0] unused_corr;
   logic flow_uncorr;
   logic head_uncorr;
   logic is_uncorr;
@@ -224,10 +215,7 @@ module mzp_linesched_cal #(
   logic [DIGIT_W-1:0] first0;
   logic [DIGIT_W-1:0] first1;
   logic [DIGIT_W-1:0] first2;
-  logic [DIGIT_W-1:0] first2_rot;
   logic [DIGIT_W-1:0] first_next;
-  logic [DIGIT_W-1:0] top_start;
-  logic [BUCKETS-1:0] occ2_rot;
   logic next_used;
   logic switch_ok;
   logic open_joins_next;
@@ -249,6 +237,8 @@ module mzp_linesched_cal #(
   logic link_bad;
   logic flow_pend;
   logic link_linked;
+  logic link_in_cal;
+  logic leave;
   logic [CL_W-1:0] link_next;
   logic link_ahead_known;
   logic [LEN_W-1:0] link_ahead_len;
@@ -277,11 +267,10 @@ module mzp_linesched_cal #(
 
   // A command that reads the flow parameters waits while the table window reads them, and one that
   // writes the flow or head RAM in its first cycle waits for a pending link
-  assign cmd_ready = (state == S_IDLE) && (&ram_init) &&
+  assign cmd_ready = (state == S_IDLE) && init_done &&
       !((cmd_op == CAL_ACTIVATE || cmd_op == CAL_RESUME || cmd_op == CAL_DROP) && par_rd_en) &&
       !((link_pend || flow_pend) &&
         (cmd_op == CAL_REINSERT || cmd_op == CAL_RETIRE || cmd_op == CAL_DROP));
-  assign init_done = &ram_init;
 
   // A pop or reinsert on the cached interface does its first step in the cycle it is accepted
   assign accept = cmd_valid && cmd_ready;
@@ -312,64 +301,26 @@ module mzp_linesched_cal #(
     // A command brings its bucket number, so that no shift is on the path of its first step
     if (state == S_IDLE) place_bnum = cmd_bnum;
     else place_bnum = BNUM_W'(tag_q >> shift_q);
-    place_slot = cal_place(place_bnum, is_q.cursor);
-    place_span = (place_slot.level == 2'd0) ? is_q.cursor[BNUM_W-1:DIGIT_W] :
-        place_bnum[BNUM_W-1:DIGIT_W];
-    place_claim = 1'b0;
-
-    // Send a tag of the next span straight to its bank, and claim a free bank for the earliest
-    // span ahead, so that its clients need no moves
-    if (place_slot.level != 2'd0) begin
-      if (next_used) begin
-        if (place_span == is_q.next_span) begin
-          place_slot.level  = LEVEL_NEXT;
-          place_slot.bucket = place_bnum[DIGIT_W-1:0];
-        end
-      end else if ((place_slot.level == 2'd1 && (is_q.occ[1] == '0 || first1 > place_slot.bucket)) ||
-                   (place_slot.level == 2'd2 && is_q.occ[1] == '0 &&
-                    !is_q.occ[2][place_slot.bucket] &&
-                    (is_q.occ[2] == '0 || place_slot.bucket - top_start < first2_rot))) begin
-        place_claim = 1'b1;
-        place_slot.level = LEVEL_NEXT;
-        place_slot.bucket = place_bnum[DIGIT_W-1:0];
-      end
-    end
-    case (place_slot.level)
-      2'd0: place_busy = is_q.occ[0][place_slot.bucket];
-      2'd1: place_busy = is_q.occ[1][place_slot.bucket];
-      2'd2: place_busy = is_q.occ[2][place_slot.bucket];
-      default: place_busy = is_q.occ_next[place_slot.bucket];
-    endcase
   end
 
-  // Find the first bucket of each level
-  always_comb begin
-    top_start = is_q.cursor[BNUM_W-1:2*DIGIT_W] + 1'b1;
-    occ2_rot = (is_q.occ[2] >> top_start) |
-        (is_q.occ[2] << (DIGIT_W'(BUCKETS - 1) - top_start + 1'b1));
-    first0 = first_bucket(is_q.occ[0]);
-    first1 = first_bucket(is_q.occ[1]);
-    first2_rot = first_bucket(occ2_rot);
-    first2 = first2_rot + top_start;
-    first_next = first_bucket(is_q.occ_next);
-  end
-
-  // Serve the next span's bank once level 0 runs dry, unless a client of levels 1 or 2 lies ahead
-  // of that span. A level 2 bucket of the span's own upper digit has to be moved first.
-  assign next_used = (is_q.occ_next != '0);
-  always_comb begin
-    if (is_q.next_span[SPAN_W-1:DIGIT_W] == is_q.cursor[BNUM_W-1:2*DIGIT_W]) begin
-      switch_ok = (is_q.occ[1] == '0) || (first1 > is_q.next_span[DIGIT_W-1:0]);
-    end else begin
-      switch_ok = (is_q.occ[1] == '0) && !is_q.occ[2][is_q.next_span[SPAN_W-1:DIGIT_W]] &&
-          ((is_q.occ[2] == '0) || (is_q.next_span[SPAN_W-1:DIGIT_W] - top_start < first2_rot));
-    end
-    switch_ok = switch_ok && next_used;
-  end
-
-  // Opening the level 2 bucket whose first span is the next span's also takes over that bank
-  assign open_joins_next = next_used && (is_q.occ[1] == '0) &&
-      (is_q.next_span == {first2, DIGIT_W'(0)});
+  mzp_linesched_cal_find u_find (
+      .cursor         (is_q.cursor),
+      .occ            (is_q.occ),
+      .next_span      (is_q.next_span),
+      .occ_next       (is_q.occ_next),
+      .place_bnum     (place_bnum),
+      .place_slot     (place_slot),
+      .place_span     (place_span),
+      .place_claim    (place_claim),
+      .place_busy     (place_busy),
+      .first0         (first0),
+      .first1         (first1),
+      .first2         (first2),
+      .first_next     (first_next),
+      .next_used      (next_used),
+      .switch_ok      (switch_ok),
+      .open_joins_next(open_joins_next)
+  );
 
   // Take the lengths of a popped reserved flow in the cycle of its flow word. A flow without a
   // length left comes from a flushed queue and leaves the calendar without a dequeue.
@@ -429,7 +380,7 @@ module mzp_linesched_cal #(
       flow_wr_addr = link_client;
       flow_wdata.tag = link_tag;
       flow_wdata.len = link_len;
-      flow_wdata.in_cal = 1'b1;
+      flow_wdata.in_cal = link_in_cal;
       flow_wdata.linked = link_linked;
       flow_wdata.next = link_next;
       flow_wdata.ahead_known = link_ahead_known;
@@ -528,18 +479,6 @@ module mzp_linesched_cal #(
         is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
         is_d.count = is_q.count - 1'b1;
         is_we = 1'b1;
-
-        // Mark a flow that leaves without a dequeue out of the calendar
-        if (pop_empty) begin
-          flow_wr = 1'b1;
-          flow_wdata.tag = flow_rdata.tag;
-          flow_wdata.len = flow_rdata.len;
-        end
-      end
-      S_DROP: begin
-        flow_wr = 1'b1;
-        flow_wdata.tag = flow_rdata.tag;
-        flow_wdata.len = flow_rdata.len;
       end
       S_MOVE_READ: begin
         flow_rd = 1'b1;
@@ -855,6 +794,7 @@ module mzp_linesched_cal #(
   assign link_bad = link_pend && head_uncorr;
 
   assign link_start = (step == S_PLACE || state == S_MOVE_PLACE) && place_busy && !bad;
+  assign leave = (state == S_POP_FLOW && pop_empty) || state == S_DROP;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -867,15 +807,26 @@ module mzp_linesched_cal #(
       link_len <= '0;
       link_next <= '0;
       link_linked <= 1'b0;
+      link_in_cal <= 1'b0;
       link_ahead_known <= 1'b0;
       link_ahead_len <= '0;
       link_ahead_charge <= '0;
     end else begin
       link_pend <= link_start;
 
-      // Write the flow word of a linked insert, and that of a flow put back by its own pop
-      flow_pend <= (link_pend && !link_bad) || (state == S_PLACE && again_q && !place_busy);
+      // Write the flow word of a linked insert, of a flow put back by its own pop, and of one that
+      // leaves the calendar, a cycle after its read
+      flow_pend <= (link_pend && !link_bad) || (state == S_PLACE && again_q && !place_busy) || leave;
+      if (leave) begin
+        link_client <= client_q;
+        link_tag <= flow_rdata.tag;
+        link_len <= flow_rdata.len;
+        link_linked <= 1'b0;
+        link_in_cal <= 1'b0;
+        link_ahead_known <= 1'b0;
+      end
       if (link_start || (state == S_PLACE && again_q)) begin
+        link_in_cal <= 1'b1;
         link_iface <= cur_iface;
         link_addr <= bucket_addr(cur_iface, is_q.half, place_slot);
         link_client <= cur_client;
@@ -891,7 +842,7 @@ module mzp_linesched_cal #(
   end
 
   // Tell whether the next pop of the cached interface can only return its one client
-  assign alone = (state == S_IDLE) && (&ram_init) && is_hit_q && (is_q.count == COUNT_W'(1));
+  assign alone = (state == S_IDLE) && init_done && is_hit_q && (is_q.count == COUNT_W'(1));
   assign alone_iface = is_if_q;
 
   // Remember a reinsert that lands ahead of every other client of its interface
@@ -925,109 +876,63 @@ module mzp_linesched_cal #(
   assign nonempty = nonempty_q & ~broken;
 
   // Flow parameters, shared with the table window
-  assign par_rd = eng_par_rd || (par_rd_en && par_rd_ready);
   assign par_rd_ready = (state != S_POP_READ);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) par_rd_q <= 1'b0;
-    else par_rd_q <= par_rd_en && par_rd_ready;
-  end
-  assign par_rd_valid  = par_rd_q;
-  assign par_rd_data   = par_rdata;
+  assign par_rd_data = par_rdata;
   assign par_rd_uncorr = par_uncorr;
 
-  mzp_ram_tp #(
-      .DATA_W($bits(flow_par_t)),
-      .DEPTH (NUM_CL),
-      .RAM_ID(RAM_ID_BASE + RAM_PAR)
-  ) u_par (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (par_wr_en),
-      .wr_addr    (par_wr_addr),
-      .wr_data    (par_wr_data),
-      .rd_en      (par_rd),
-      .rd_addr    (eng_par_rd ? eng_par_addr : par_rd_addr),
-      .rvalid     (unused_rvalid[RAM_PAR]),
-      .rdata      (par_rdata),
-      .rerr_corr  (unused_corr[RAM_PAR]),
-      .rerr_uncorr(par_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[RAM_PAR]),
-      .init_done  (ram_init[RAM_PAR])
-  );
-
-  mzp_ram_tp #(
-      .DATA_W($bits(flow_state_t)),
-      .DEPTH (NUM_CL),
-      .RAM_ID(RAM_ID_BASE + RAM_FLOW)
-  ) u_flow (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (flow_wr),
-      .wr_addr    (flow_wr_addr),
-      .wr_data    (flow_wdata),
-      .rd_en      (flow_rd),
-      .rd_addr    (flow_rd_addr),
-      .rvalid     (unused_rvalid[RAM_FLOW]),
-      .rdata      (flow_rdata),
-      .rerr_corr  (unused_corr[RAM_FLOW]),
-      .rerr_uncorr(flow_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[RAM_FLOW]),
-      .init_done  (ram_init[RAM_FLOW])
-  );
-
-  mzp_ram_tp #(
-      .DATA_W(CL_W),
-      .DEPTH (NUM_BUCKETS),
-      .RAM_ID(RAM_ID_BASE + RAM_HEAD)
-  ) u_head (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (head_wr),
-      .wr_addr    (head_wr_addr),
-      .wr_data    (head_wdata),
-      .rd_en      (head_rd),
-      .rd_addr    (head_rd_addr),
-      .rvalid     (unused_rvalid[RAM_HEAD]),
-      .rdata      (head_rdata),
-      .rerr_corr  (unused_corr[RAM_HEAD]),
-      .rerr_uncorr(head_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[RAM_HEAD]),
-      .init_done  (ram_init[RAM_HEAD])
-  );
-
-  mzp_ram_tp #(
-      .DATA_W($bits(iface_state_t)),
-      .DEPTH (NUM_IF),
-      .RAM_ID(RAM_ID_BASE + RAM_IFACE)
-  ) u_iface (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_en      (is_wb),
-      .wr_addr    (is_wb_addr),
-      .wr_data    (is_q),
-      .rd_en      (is_rd),
-      .rd_addr    ((state == S_ACT_IS) ? iface_q : cmd_iface),
-      .rvalid     (unused_rvalid[RAM_IFACE]),
-      .rdata      (is_rdata),
-      .rerr_corr  (unused_corr[RAM_IFACE]),
-      .rerr_uncorr(is_uncorr),
-      .ctl        (ram_ctl),
-      .err        (ram_err[RAM_IFACE]),
-      .init_done  (ram_init[RAM_IFACE])
+  mzp_linesched_cal_rams #(
+      .CFG          (CFG),
+      .RAM_ID_BASE  (RAM_ID_BASE),
+      .flow_par_t   (flow_par_t),
+      .flow_state_t (flow_state_t),
+      .iface_state_t(iface_state_t),
+      .NUM_BUCKETS  (NUM_BUCKETS)
+  ) u_rams (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ram_ctl     (ram_ctl),
+      .ram_err     (ram_err),
+      .init_done   (init_done),
+      .eng_par_rd  (eng_par_rd),
+      .eng_par_addr(eng_par_addr),
+      .par_wr_en   (par_wr_en),
+      .par_wr_addr (par_wr_addr),
+      .par_wr_data (par_wr_data),
+      .par_rd_en   (par_rd_en),
+      .par_rd_ready(par_rd_ready),
+      .par_rd_addr (par_rd_addr),
+      .par_rd_valid(par_rd_valid),
+      .par_rdata   (par_rdata),
+      .par_uncorr  (par_uncorr),
+      .flow_rd     (flow_rd),
+      .flow_rd_addr(flow_rd_addr),
+      .flow_wr     (flow_wr),
+      .flow_wr_addr(flow_wr_addr),
+      .flow_wdata  (flow_wdata),
+      .flow_rdata  (flow_rdata),
+      .flow_uncorr (flow_uncorr),
+      .head_rd     (head_rd),
+      .head_rd_addr(head_rd_addr),
+      .head_wr     (head_wr),
+      .head_wr_addr(head_wr_addr),
+      .head_wdata  (head_wdata),
+      .head_rdata  (head_rdata),
+      .head_uncorr (head_uncorr),
+      .is_rd       (is_rd),
+      .is_rd_addr  ((state == S_ACT_IS) ? iface_q : cmd_iface),
+      .is_wr       (is_wb),
+      .is_wr_addr  (is_wb_addr),
+      .is_wdata    (is_q),
+      .is_rdata    (is_rdata),
+      .is_uncorr   (is_uncorr)
   );
 
   logic unused;
-  assign unused = ^{unused_rvalid, unused_corr, par_rdata.iface};
+  assign unused = par_rdata.iface;
 
   // Assertions
   a_cmd_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> state == S_IDLE);
-  a_par_port_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) !(eng_par_rd && par_rd_en && par_rd_ready));
   a_flow_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == S_ACT_FLOW && !flow_rdata.in_cal && 32'(client_q) < CFG.num_flows |->

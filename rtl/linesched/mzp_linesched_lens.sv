@@ -2,9 +2,12 @@
 
 module mzp_linesched_lens #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
+    parameter type deq_rsp_t = mzp_pkg::mzp_deq_rsp_t,
+    parameter type qevent_t = mzp_pkg::mzp_qevent_t,
     parameter int unsigned RAM_ID = mzp_pkg::RAMID_LINESCHED_EXT_BASE,
     localparam int unsigned NUM_FLOWS = CFG.num_flows,
-    localparam int unsigned FLOW_IDX_W = $clog2(NUM_FLOWS)
+    localparam int unsigned FLOW_IDX_W = $clog2(NUM_FLOWS),
+    localparam int unsigned CL_W = $clog2(CFG.num_flows + CFG.num_if)
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -12,11 +15,20 @@ module mzp_linesched_lens #(
     output mzp_pkg::mzp_ram_err_t ram_err,
     output logic                  init_done,
 
-    // One operation per cycle
-    input logic                                             op_valid,
-    input mzp_linesched_pkg::lens_op_e                      op,
-    input logic                        [    FLOW_IDX_W-1:0] op_flow,
-    input logic                        [mzp_pkg::LEN_W-1:0] op_len,
+    // Responses and events of reserved-flow queues
+    input logic     rsp_valid,
+    input deq_rsp_t rsp,
+    input logic     evt_valid,
+    input qevent_t  evt,
+
+    // Pop or activation of the calendar, which waits for a cycle without the others
+    input  logic            cal_req,
+    input  logic            cal_peek,
+    input  logic [CL_W-1:0] cal_flow,
+    output logic            cal_grant,
+
+    // A result of the next cycle can ask for a calendar command
+    output logic may_push,
 
     // Result of every operation, a cycle after it, from the word as it was before
     output logic                                             res_valid,
@@ -41,6 +53,10 @@ module mzp_linesched_lens #(
     logic [LEN_AHEAD-1:0][LEN_W-1:0] len;
   } lens_word_t;
 
+  logic op_valid;
+  lens_op_e op;
+  logic [FLOW_IDX_W-1:0] op_flow;
+  logic [LEN_W-1:0] op_len;
   logic op_q;
   lens_op_e op_kind_q;
   logic [FLOW_IDX_W-1:0] flow_q;
@@ -52,16 +68,50 @@ module mzp_linesched_lens #(
   logic unused_rvalid;
   logic unused_corr;
 
+  // Take responses first, then events, then the calendar
+  always_comb begin
+    op_valid = 1'b0;
+    op = LENS_APPEND;
+    op_flow = FLOW_IDX_W'(rsp.qid.index);
+    op_len = rsp.ahead_len;
+    if (rsp_valid && 32'(rsp.qid.index) < NUM_FLOWS) begin
+      if (!rsp.next_valid) begin
+        op_valid = 1'b1;
+        op = LENS_CLEAR;
+      end else if (rsp.ahead_valid) begin
+        op_valid = 1'b1;
+      end
+    end else if (evt_valid && 32'(evt.qid.index) < NUM_FLOWS) begin
+      op_valid = 1'b1;
+      op_flow = FLOW_IDX_W'(evt.qid.index);
+      if (!evt.nonempty) begin
+        op = LENS_CLEAR;
+      end else if (evt.join_valid) begin
+        op_len = evt.join_len;
+      end else begin
+        op = LENS_SET;
+        op_len = evt.head_len;
+      end
+    end else if (cal_req) begin
+      op_valid = 1'b1;
+      op = cal_peek ? LENS_PEEK : LENS_POP;
+      op_flow = FLOW_IDX_W'(cal_flow);
+    end
+  end
+  assign cal_grant = cal_req && op_valid && (op == LENS_POP || op == LENS_PEEK);
+
   // Read the flow's word, and modify it in the next cycle. The wrapper forwards the word that the
   // operation before writes in the cycle of the read, so back-to-back operations on one flow see
   // each other.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      may_push <= 1'b0;
       op_q <= 1'b0;
       op_kind_q <= LENS_APPEND;
       flow_q <= '0;
       len_q <= '0;
     end else begin
+      may_push <= op_valid && (op == LENS_APPEND || op == LENS_CLEAR || op == LENS_SET);
       op_q <= op_valid;
       if (op_valid) begin
         op_kind_q <= op;
