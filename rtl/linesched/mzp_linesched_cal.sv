@@ -157,6 +157,9 @@ module mzp_linesched_cal #(
   logic [INVW_W-1:0] inv_weight_q;
   logic again_q;
   logic again_fast;
+  logic fast_q;
+  logic again_hold;
+  logic [FTAG_W-1:0] again_base_q;
   logic peek_q;
   logic poison_q;
   logic [LEN_W-1:0] third_q;
@@ -332,6 +335,7 @@ module mzp_linesched_cal #(
 
   // Take the tag that the entry carries when it was made from the length now next in the store
   assign again_fast = flow_rdata.ahead_known && (flow_rdata.ahead_len == lens_next_len);
+  assign again_hold = (state == S_PLACE) && again_q && !fast_q;
   assign ahead_charge = (LEN_W + INVW_W)'(third_q) * (LEN_W + INVW_W)'(inv_weight_q);
 
   // Start a flow that became backlogged at max(F, V) plus its head, and one that waited for its
@@ -409,7 +413,9 @@ module mzp_linesched_cal #(
         if (!(is_hit_q && is_if_q == iface_q) && !broken[iface_q]) is_rd = 1'b1;
       end
       S_PLACE: begin
-        if (place_busy) begin
+        if (again_hold) begin
+          // Form the product first
+        end else if (place_busy) begin
           head_rd = 1'b1;
           head_rd_addr = bucket_addr(cur_iface, is_q.half, place_slot);
           is_d.count = is_q.count + 1'b1;
@@ -535,6 +541,8 @@ module mzp_linesched_cal #(
       peek_q <= 1'b0;
       poison_q <= 1'b0;
       third_q <= '0;
+      again_base_q <= '0;
+      fast_q <= 1'b0;
       third_known_q <= 1'b0;
       slot_q <= '0;
       move_next_q <= '0;
@@ -556,7 +564,7 @@ module mzp_linesched_cal #(
       popped_tag <= '0;
     end else begin
       pop_valid <= 1'b0;
-      if (state == S_PLACE) again_q <= 1'b0;
+      if (state == S_PLACE && !again_hold) again_q <= 1'b0;
 
       // Keep the second length that an activation found in the store
       peek_q <= lens_peek && lens_grant;
@@ -635,11 +643,12 @@ module mzp_linesched_cal #(
         S_ACT_TAG: begin
           tag_q <= act_tag;
           again_q <= pop_flow;
+          fast_q <= 1'b1;
           state <= S_PLACE;
         end
         S_PLACE: begin
           slot_q <= place_slot;
-          state  <= S_IDLE;
+          state  <= again_hold ? S_AGAIN : S_IDLE;
         end
         S_PICK: begin
           if (is_q.occ[0] != '0) begin
@@ -680,17 +689,20 @@ module mzp_linesched_cal #(
           // Put a flow that holds its next length back at once, with the tag of that packet, which
           // its entry carries when it was made from the same length
           if (pop_flow && lens_count >= 2'd2) begin
-            tag_q <= again_fast ? flow_rdata.ahead_tag : flow_rdata.tag;
+            tag_q <= flow_rdata.ahead_tag;
+            again_base_q <= flow_rdata.tag;
             len_q <= lens_next_len;
             inv_weight_q <= par_rdata.inv_weight;
             third_q <= lens_third_len;
             third_known_q <= (lens_count == 2'd3);
             again_q <= 1'b1;
-            state <= again_fast ? S_PLACE : S_AGAIN;
+            fast_q <= again_fast;
+            state <= flow_rdata.ahead_known ? S_PLACE : S_AGAIN;
           end
         end
         S_AGAIN: begin
-          tag_q <= tag_q + FTAG_W'(act_charge);
+          tag_q <= again_base_q + FTAG_W'(act_charge);
+          fast_q <= 1'b1;
           state <= S_PLACE;
         end
         S_MOVE_HEAD: begin
@@ -793,7 +805,8 @@ module mzp_linesched_cal #(
   // meanwhile.
   assign link_bad = link_pend && head_uncorr;
 
-  assign link_start = (step == S_PLACE || state == S_MOVE_PLACE) && place_busy && !bad;
+  assign link_start = (step == S_PLACE || state == S_MOVE_PLACE) && place_busy && !bad &&
+      !again_hold;
   assign leave = (state == S_POP_FLOW && pop_empty) || state == S_DROP;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -816,7 +829,8 @@ module mzp_linesched_cal #(
 
       // Write the flow word of a linked insert, of a flow put back by its own pop, and of one that
       // leaves the calendar, a cycle after its read
-      flow_pend <= (link_pend && !link_bad) || (state == S_PLACE && again_q && !place_busy) || leave;
+      flow_pend <= (link_pend && !link_bad) ||
+          (state == S_PLACE && again_q && !again_hold && !place_busy) || leave;
       if (leave) begin
         link_client <= client_q;
         link_tag <= flow_rdata.tag;
@@ -825,7 +839,7 @@ module mzp_linesched_cal #(
         link_in_cal <= 1'b0;
         link_ahead_known <= 1'b0;
       end
-      if (link_start || (state == S_PLACE && again_q)) begin
+      if (link_start || (state == S_PLACE && again_q && !again_hold)) begin
         link_in_cal <= 1'b1;
         link_iface <= cur_iface;
         link_addr <= bucket_addr(cur_iface, is_q.half, place_slot);
@@ -855,7 +869,7 @@ module mzp_linesched_cal #(
     end else begin
       // Moving the virtual time leaves every bucket as it was
       if (accept && cmd_op != CAL_ADVANCE) lead <= 1'b0;
-      if (step == S_PLACE) begin
+      if (step == S_PLACE && !again_hold) begin
         lead <= (((state == S_IDLE) ? cmd_op : op_q) == CAL_REINSERT) && (place_slot.level == 2'd0) &&
             ((is_q.occ[0] & ((BUCKETS'(1) << place_slot.bucket) - 1'b1)) == '0);
         lead_iface <= cur_iface;

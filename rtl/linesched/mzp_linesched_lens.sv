@@ -64,6 +64,10 @@ module mzp_linesched_lens #(
   lens_word_t rdata;
   lens_word_t word;
   lens_word_t wdata;
+  logic forward;
+  logic wr_q;
+  logic [FLOW_IDX_W-1:0] wr_flow_q;
+  lens_word_t wr_data_q;
   logic rd_uncorr;
   logic unused_rvalid;
   logic unused_corr;
@@ -100,9 +104,9 @@ module mzp_linesched_lens #(
   end
   assign cal_grant = cal_req && op_valid && (op == LENS_POP || op == LENS_PEEK);
 
-  // Read the flow's word, and modify it in the next cycle. The wrapper forwards the word that the
-  // operation before writes in the cycle of the read, so back-to-back operations on one flow see
-  // each other.
+  // Read the flow's word, modify it in the next cycle and write it in the cycle after, which keeps
+  // the decoder and the encoder out of one cycle. The word of the operation just before is
+  // forwarded from its register, and the wrapper forwards the one written in the cycle of a read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       may_push <= 1'b0;
@@ -122,7 +126,25 @@ module mzp_linesched_lens #(
   end
 
   // Take an uncorrectable word as empty
-  assign word = rd_uncorr ? '0 : rdata;
+  assign forward = wr_q && (wr_flow_q == flow_q);
+  always_comb begin
+    word = rd_uncorr ? '0 : rdata;
+    if (forward) word = wr_data_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q <= 1'b0;
+      wr_flow_q <= '0;
+      wr_data_q <= '0;
+    end else begin
+      wr_q <= op_q;
+      if (op_q) begin
+        wr_flow_q <= flow_q;
+        wr_data_q <= wdata;
+      end
+    end
+  end
 
   // Apply the operation
   always_comb begin
@@ -160,7 +182,7 @@ module mzp_linesched_lens #(
   assign res_next_len = word.len[1];
   assign res_third_len = word.len[2];
   assign res_waiting = word.waiting;
-  assign res_uncorr = op_q && rd_uncorr;
+  assign res_uncorr = op_q && rd_uncorr && !forward;
 
   mzp_ram_tp #(
       .DATA_W($bits(lens_word_t)),
@@ -169,9 +191,9 @@ module mzp_linesched_lens #(
   ) u_lens (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_en      (op_q),
-      .wr_addr    (flow_q),
-      .wr_data    (wdata),
+      .wr_en      (wr_q),
+      .wr_addr    (wr_flow_q),
+      .wr_data    (wr_data_q),
       .rd_en      (op_valid),
       .rd_addr    (op_flow),
       .rvalid     (unused_rvalid),
@@ -189,9 +211,8 @@ module mzp_linesched_lens #(
   // Assertions
   a_append_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_q && op_kind_q == LENS_APPEND && !rd_uncorr |-> rdata.count < 2'(LEN_AHEAD));
+      op_q && op_kind_q == LENS_APPEND |-> word.count < 2'(LEN_AHEAD));
   a_waiting_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      op_q && !rd_uncorr && rdata.waiting |-> rdata.count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) op_q && word.waiting |-> word.count == '0);
 
 endmodule
