@@ -270,6 +270,7 @@ module mzp_linesched #(
   logic [LEN_W-1:0] lens_res_next_len;
   logic [LEN_W-1:0] lens_res_third_len;
   logic lens_res_waiting;
+  logic lens_res_stale;
   logic lens_res_uncorr;
   logic lens_push;
   logic lens_poison;
@@ -647,6 +648,7 @@ module mzp_linesched #(
       .res_next_len (lens_res_next_len),
       .res_third_len(lens_res_third_len),
       .res_waiting  (lens_res_waiting),
+      .res_stale    (lens_res_stale),
       .res_uncorr   (lens_res_uncorr)
   );
 
@@ -704,6 +706,7 @@ module mzp_linesched #(
       .lens_head_len (lens_res_head_len),
       .lens_next_len (lens_res_next_len),
       .lens_third_len(lens_res_third_len),
+      .lens_stale    (lens_res_stale),
       .lens_uncorr   (lens_res_uncorr),
       .drr_in        (be_drr),
       .alone         (cal_alone),

@@ -47,6 +47,7 @@ module mzp_linesched_cal #(
     input  logic [    mzp_pkg::LEN_W-1:0] lens_head_len,
     input  logic [    mzp_pkg::LEN_W-1:0] lens_next_len,
     input  logic [    mzp_pkg::LEN_W-1:0] lens_third_len,
+    input  logic                          lens_stale,
     input  logic                          lens_uncorr,
 
     // Round-robin state of the best-effort queues, written by an advance
@@ -94,11 +95,10 @@ module mzp_linesched_cal #(
     logic [INVW_W-1:0] inv_weight;
   } flow_par_t;
 
-  // A flow put back by its own pop also carries the tag of its packet after next, made from that
-  // packet's length, so that its next pop needs no product before it is placed
+  // A flow put back by its own pop also carries the tag of its packet after next, so that its next
+  // pop needs no product before it is placed
   typedef struct packed {
     logic ahead_known;
-    logic [LEN_W-1:0] ahead_len;
     logic [FTAG_W-1:0] ahead_tag;
     logic [LEN_W-1:0] len;
     logic in_cal;
@@ -244,7 +244,6 @@ module mzp_linesched_cal #(
   logic leave;
   logic [CL_W-1:0] link_next;
   logic link_ahead_known;
-  logic [LEN_W-1:0] link_ahead_len;
   logic [LEN_W+INVW_W-1:0] link_ahead_charge;
   logic [IF_IDX_W-1:0] link_iface;
   logic [BKT_W-1:0] link_addr;
@@ -333,8 +332,8 @@ module mzp_linesched_cal #(
   assign lens_flow = client_q;
   assign pop_empty = pop_flow && (lens_count == '0);
 
-  // Take the tag that the entry carries when it was made from the length now next in the store
-  assign again_fast = flow_rdata.ahead_known && (flow_rdata.ahead_len == lens_next_len);
+  // Take the tag that the entry carries unless the flow's lengths were cleared since it was made
+  assign again_fast = flow_rdata.ahead_known && !lens_stale;
   assign again_hold = (state == S_PLACE) && again_q && !fast_q;
   assign ahead_charge = (LEN_W + INVW_W)'(third_q) * (LEN_W + INVW_W)'(inv_weight_q);
 
@@ -388,7 +387,6 @@ module mzp_linesched_cal #(
       flow_wdata.linked = link_linked;
       flow_wdata.next = link_next;
       flow_wdata.ahead_known = link_ahead_known;
-      flow_wdata.ahead_len = link_ahead_len;
       flow_wdata.ahead_tag = link_tag + FTAG_W'(link_ahead_charge);
     end
 
@@ -822,7 +820,6 @@ module mzp_linesched_cal #(
       link_linked <= 1'b0;
       link_in_cal <= 1'b0;
       link_ahead_known <= 1'b0;
-      link_ahead_len <= '0;
       link_ahead_charge <= '0;
     end else begin
       link_pend <= link_start;
@@ -848,7 +845,6 @@ module mzp_linesched_cal #(
         link_len <= (state == S_IDLE) ? cmd_len : len_q;
         link_linked <= place_busy;
         link_ahead_known <= again_q && third_known_q;
-        link_ahead_len <= third_q;
         link_ahead_charge <= ahead_charge;
       end
       if (link_pend) link_next <= head_rdata;

@@ -40,14 +40,18 @@ module mzp_linesched_lens #(
     output logic                        [mzp_pkg::LEN_W-1:0] res_next_len,
     output logic                        [mzp_pkg::LEN_W-1:0] res_third_len,
     output logic                                             res_waiting,
+    output logic                                             res_stale,
     output logic                                             res_uncorr
 );
 
   import mzp_pkg::*;
   import mzp_linesched_pkg::*;
 
-  // A flow waits out of the calendar for the length of its next packet while its count is zero
+  // A flow waits out of the calendar for the length of its next packet while its count is zero.
+  // A word cleared or set anew since the last pop or read of the calendar is stale, so the next
+  // tag that the flow's entry carries may come from lengths that are gone.
   typedef struct packed {
+    logic stale;
     logic waiting;
     logic [1:0] count;
     logic [LEN_AHEAD-1:0][LEN_W-1:0] len;
@@ -162,14 +166,19 @@ module mzp_linesched_lens #(
         wdata.len[LEN_AHEAD-1] = '0;
         wdata.count = (word.count != '0) ? word.count - 1'b1 : '0;
         wdata.waiting = (word.count == 2'd1);
+        wdata.stale = 1'b0;
       end
       LENS_SET: begin
         wdata = '0;
         wdata.len[0] = len_q;
         wdata.count = 2'd1;
+        wdata.stale = 1'b1;
       end
-      LENS_CLEAR: wdata = '0;
-      default: ;
+      LENS_CLEAR: begin
+        wdata = '0;
+        wdata.stale = 1'b1;
+      end
+      default: wdata.stale = 1'b0;
     endcase
   end
 
@@ -182,6 +191,7 @@ module mzp_linesched_lens #(
   assign res_next_len = word.len[1];
   assign res_third_len = word.len[2];
   assign res_waiting = word.waiting;
+  assign res_stale = word.stale;
   assign res_uncorr = op_q && rd_uncorr && !forward;
 
   mzp_ram_tp #(
