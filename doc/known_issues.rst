@@ -35,24 +35,21 @@ Failing tests
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.63 cycles against 4.1 (simulator, with the queue
-       manager's join events in the stand-in, ``make test T=linesched_decision_weighted``). Each
-       reserved packet needs a calendar pop and a reinsert, the calendar carries out one command
-       at a time, and a popped flow stays out of the calendar until its dequeue response
-       returns. The pipelined calendar that fixes this is specified but not built.
+       scheduler makes one decision per 8.11 cycles against 4.1 (simulator,
+       ``make test T=linesched_decision_weighted``). A popped flow now goes back into the
+       calendar in the same pass with the lengths held ahead, but the calendar still carries out
+       one command at a time: a reserved decision costs a pop of four cycles and its return of
+       one or two, the aggregate's return goes through the command queue, and spans that the
+       second level-0 bank does not hold are opened with moves in line with the pops. The
+       stages and background moves of the specification's "Pipelined calendar" are not built.
    * - ``linesched_decision_one_if``
      - One interface with 64 reserved flows spread 1,000:1 and its weighted aggregate, all
-       64-byte packets: 7.60 cycles per decision against 4.1 (simulator), for the same reason.
+       64-byte packets: 7.75 cycles per decision against 4.1 (simulator), for the same reason.
    * - ``linesched_light63``
      - 63 equal light flows whose tags move 31 spans per packet, beside one idle heavy flow:
-       10.58 cycles per decision against 4.1 (simulator), for the same reason.
-   * - ``linesched_popped_again``
-     - The present calendar never pops a flow again before its dequeue has answered, so a lone
-       reserved flow of 64-byte packets sends one packet in 25 cycles (201 in 5,000). Every
-       tag matched exact SCFQ.
-   * - ``linesched_drain_in_flight``
-     - For the same reason the flow's queue never empties with two of its dequeues in flight.
-       All 727 tags matched exact SCFQ.
+       5.61 cycles per decision against 4.1 (simulator), every tag exact. The second level-0
+       bank takes the flows' next span without moves, and the rest is the pop and the return
+       of each decision.
    * - ``linesched_reserved``
      - With each flow's packet lengths drawn from a generator of its own, flow 0 ends the
        200,000-cycle window 1,839 bytes past its reservation, 1.226 of the allowance
@@ -133,9 +130,10 @@ Missed targets
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop,
        and ``linesched_be_one_queue`` meets it at 2.78. With reserved flows served, the unit
-       makes one decision per 7.60 to 10.58 cycles (see the failing tests above). The fix, a
-       pipelined calendar with the lengths held ahead, is specified in the line scheduler's
-       section "Pipelined calendar" and not built.
+       makes one decision per 5.61 to 8.11 cycles (see the failing tests above), and 8.68 in
+       ``linesched_span_moves``, where most spans are opened with moves. The lengths held ahead
+       and the same-pass return of a popped flow are built, the four-stage pipeline and the
+       background moves of the line scheduler's section "Pipelined calendar" are not.
    * - 80 MHz at the slow corner, margins
      - Met, with little to spare. The whole block meets 80 MHz by 0.017 ns by the layout
        estimate of ``make synth`` (2,038,985 cells, 352,991 registers). Its latest path runs
@@ -233,12 +231,15 @@ Features not built yet
        they hold 6,144 bits each, past the 4,096-bit limit above which arrays go into SRAM
        macros. The default build's arrays are within it.
    * - Pipelined line scheduler calendar
-     - Specified (line scheduler, "Pipelined calendar") and reviewed by its designer alone, not
-       built. The queue manager's join events and lengths ahead are in the unit's testbench
-       stand-in, and the present calendar ignores them. The lengths store is to take RAM
-       identifier 72 of the line scheduler's new range. The bench tests for two commands on one
-       bucket in consecutive cycles and for a span move under back-to-back pops need the new
-       calendar's stages and are not written.
+     - Partly built (line scheduler, "Pipelined calendar"). The lengths store (RAM identifier
+       72), the same-pass return of a popped flow with the tag its entry carries, the removal of
+       the floor rule and a second level-0 bank for the next span are built. The four stages of
+       overlapping commands, with their forwarding rules, and the background moves are not, and
+       the calendar carries out one command at a time with its link writes overlapping the next
+       command. ``linesched_same_bucket`` and ``linesched_span_moves`` test pops on the bucket
+       that the last return went into and span openings between back-to-back pops on the built
+       calendar. They do not reach the specified stages, whose meeting rules have not been
+       built or simulated.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles, and chunk ownership
@@ -264,12 +265,25 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Line scheduler floor far ahead of the cursor
-     - The line scheduler compares the floor of the flows in flight with the calendar cursor in
-       bucket numbers modulo 2^18. A floor more than half the calendar ahead, which a flow with a
-       large ``inv_weight`` can reach, reads as behind, so pops wait for that flow's response
-       although they could go. Seed 6 of ``linesched_random`` reaches such a floor. No client
-       passes the floor, but the interface loses those cycles.
+   * - Line scheduler flow refilled after a flush
+     - A reserved flow whose queue is flushed while its entry is in the calendar keeps that
+       entry, because a bucket list cannot drop a client in its middle. When packets arrive
+       again before it is popped, the activation finds the flow in the calendar and adds
+       nothing, so the new head leaves at the old entry's tag, up to (9,216 - 64) times
+       ``inv_weight`` later than exact SCFQ would send it, past the jitter bound. The shaper
+       charge uses the new head's length from the lengths store. No test measures the delay.
+   * - Line scheduler aggregate charge past 2^17 buckets
+     - The rule for the bucket width shift bounds one packet times the largest ``inv_weight``.
+       The best-effort aggregate is charged at a pop with every byte returned since its last pop,
+       up to five maximum packets, so an aggregate with a large ``inv_weight`` can land more
+       than 2^17 buckets ahead, read as behind the cursor and be popped again at once, and ``V``
+       then jumps past the reserved flows' tags. Choose the shift with 46,080 times the
+       aggregate's ``inv_weight`` below 2^(17 + s). The calendar before this one had the same
+       limit, and no test reaches it.
+   * - Line scheduler weight writes
+     - A flow put back by its own pop carries the tag of its packet after next, made with the
+       ``inv_weight`` of that time, so a weight written meanwhile applies one packet later than
+       the specification's "A parameter write takes effect for the next tag".
    * - Bases and unreported reservations
      - The base of a set assumes the reservation that each input last reported. An input that
        raised its reservation in a report that never arrived can fall back to a higher base than

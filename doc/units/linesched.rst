@@ -168,24 +168,11 @@ The scheduler takes them from the turn's first pop of the aggregate, keeps
 them while the turn lasts, and writes them back with the advance of the
 virtual time at the end of the turn.
 
-A popped flow is out of the calendar until its response returns with the
-length of its new head. It cannot come back with a tag below its old tag plus
-one minimum packet (64 bytes) times its ``inv_weight``. No client whose
-bucket lies past that floor is popped while the flow is out, so the in-flight
-dequeues never let a client overtake a flow with a lower tag. Nor is a span
-opened that starts past the floor, because the flow would then come back
-behind the cursor. Every such flow would share the cursor's bucket, which is
-served last in, first out, and one of them could be sent again and again
-ahead of the others. A pop that had to load the interface's calendar word or
-open new buckets gives up when a response came in meanwhile, and so does a
-pop that finds only spans past the floor. It is tried again once that flow
-is back in the calendar.
-
-The floor is compared with the cursor in bucket numbers modulo ``2^18``. A
-floor more than half the calendar ahead of the cursor, which a flow with a
-large ``inv_weight`` can reach, reads as behind it. Pops and span openings
-then wait for that flow's response, which costs throughput but never lets a
-client past the floor.
+A popped reserved flow goes back into the calendar in the same pass, with
+the tag of its next packet, made from the lengths that the scheduler holds
+ahead (see "Pipelined calendar"). A flow that holds no second length waits out
+of the calendar until its next length arrives, and a flow whose queue runs
+empty leaves it. No pop waits for a dequeue response.
 
 Calendar
 ~~~~~~~~
@@ -199,11 +186,20 @@ further ahead, by the upper 6 bits. The cursor is the bucket last popped. A
 client sits in exactly one bucket, as a list that is popped and pushed at its
 head. A tag behind the cursor goes into the cursor's bucket.
 
+Each interface also has a second bank of 64 level-0 buckets for the next
+span. An insert into a span ahead of the cursor's claims the bank when it is
+empty and no client of levels 1 and 2 lies in an earlier span, and every later
+insert into that span goes straight to the bank. The cursor's span is never
+the bank's.
+
 A pop takes the head of the lowest occupied level-0 bucket. When level 0 is
-empty, the lowest occupied level-1 bucket (or the next level-2 bucket after
-the cursor, wrapping) becomes the cursor's span, and its clients are moved
-down one per cycle before the pop goes on. Moves therefore always finish
-before any bucket they feed is served.
+empty and no client of levels 1 and 2 lies in a span before the bank's, the two
+banks swap in the cycle of the pop and the bank's span becomes the cursor's,
+with no moves. Otherwise the lowest occupied level-1 bucket (or the next
+level-2 bucket after the cursor, wrapping) becomes the cursor's span, and its
+clients are moved down one per cycle before the pop goes on. Moves therefore
+always finish before any bucket they feed is served. Opening the level-2
+bucket whose first span is the bank's also swaps the banks.
 
 All clients of an interface must stay within 2^17 buckets of the cursor, so
 choose ``s`` with ``9216 * max(inv_weight) < 2^(17 + s)``, or with the
@@ -254,19 +250,22 @@ design's.
 Pipelined calendar
 ~~~~~~~~~~~~~~~~~~
 
-The calendar above carries out one command at a time and waits for a
-reserved flow's dequeue response before the flow goes back, which gives one
-decision per 7.6 to 10.6 cycles with weighted reserved flows against the 4.1
-that 64-byte packets at 10 Gb/s need. This section specifies the calendar that
-replaces it. It is not in the RTL yet (see the known-issues list), and the
-figures under Throughput are those of the present calendar.
+One decision per 4.1 cycles is what 64-byte packets at 10 Gb/s need. This
+section specifies the calendar that gives it. The lengths held ahead, the
+decisions that put a popped flow back in the same pass, and a second level-0
+bank for the next span (see "Calendar") are built. The four-stage pipeline of
+overlapping commands and the background moves are not, so the calendar still
+carries out one command at a time, as "Built calendar" below describes, and
+misses the target (see the known-issues list and "Throughput").
 
 Lengths held ahead
 ^^^^^^^^^^^^^^^^^^
 
 The scheduler keeps up to three packet lengths of every reserved flow in a
-lengths store (4K words of three 14-bit lengths and a 2-bit count, behind a
-RAM wrapper, RAM identifier 72). The lengths are those of the first packets
+lengths store (4K words of three 14-bit lengths, a 2-bit count, a bit that
+marks a flow waiting for its next length and a bit that marks lengths cleared
+or set anew by an event or response since the flow's last pop, behind a RAM
+wrapper, RAM identifier 72). The lengths are those of the first packets
 of the flow's queue that the scheduler has not popped yet, in queue order.
 Each packet's length arrives exactly once, and the store appends it:
 
@@ -289,9 +288,13 @@ set and ``next_valid`` clear (a queue found empty, as after its state word
 broke). A response with ``err`` and ``next_valid`` set lost its head packet
 and appends its ``ahead_len`` like any other. The store takes one operation
 per cycle, and an operation on a flow whose word is still being written takes
-the written word by forwarding. When a pop and an append of one flow arrive
-in one cycle, the pop is applied first, so that a flow holding three lengths
-has room for the fourth.
+the written word by forwarding. Responses go first, then events (which are
+only taken in cycles without a response), then the calendar, whose pop waits
+a cycle for them. An append arriving with a pop is therefore applied first.
+It finds room, because a response's append ends a dequeue in flight and a
+join event's packet is at most the third of its queue. A word read
+uncorrectable is taken as empty, and the interface of its flow is marked
+broken like that of an uncorrectable flow state word.
 
 Decisions
 ^^^^^^^^^
@@ -304,32 +307,35 @@ calendar. If its queue holds more packets, the next length reaches it by a
 response or a join event, and the flow then goes back with ``F + L *
 inv_weight``, because it never stopped being backlogged. An event with
 ``nonempty`` set and ``join_valid`` clear brings a flow back with
-``max(F, V) + L * inv_weight``, as today. A pop of a flow whose count is
+``max(F, V) + L * inv_weight``, as before. A pop of a flow whose count is
 zero, which only a flushed queue gives, sends no dequeue and drops the flow
 from the calendar.
 
-A flow that leaves with a packet still queued does so only when it was
-popped with two dequeues in flight. It is out of the calendar for at most
-one answer time of the queue manager, and at most two other clients are
-popped meanwhile. This is the same allowance as the two packets that the
-jitter bound gives today for pops during a flow's dequeue in flight, so the
-bound keeps its form, and the floor rule and its comparison modulo ``2^18``
-are removed. The best-effort aggregate keeps its rules. It goes back at once
+A flow leaves with a packet still queued only when it was popped with two
+dequeues in flight, or while a join event of its queue was not yet taken (the
+queue manager then holds the flow's dequeue). In both cases the three
+dequeues in flight of its interface let at most two other clients be popped
+before it is back. This is the same allowance as the two packets that the
+jitter bound gave for pops during a flow's dequeue in flight, so the bound
+keeps its form, and the floor rule and its comparison modulo ``2^18`` are
+removed. The best-effort aggregate keeps its rules. It goes back at once
 after a pop with its returned bytes charged, and can have up to three
 dequeues in flight.
 
-Each calendar entry also carries the bucket number of the flow's next tag,
-``F + L2 * inv_weight``, computed when the flow is placed if the store holds
-its second length (a second multiplier stage), and marked unknown otherwise.
-A pop therefore learns where its reinsert lands when it reads the bucket's
-head, without waiting for the product.
+Each calendar entry that a pop or an activation places while the store holds
+the length after the entry's own packet also carries the tag of that next
+packet. A pop places the flow with that tag at once, without waiting for the
+product, unless the flow's lengths have been cleared or set anew since the
+entry was made. Any other pop of a reserved flow forms the product first,
+which costs one cycle. A write of ``inv_weight`` applies to a flow's tags from
+its packet after next.
 
 Commands and stages
 ^^^^^^^^^^^^^^^^^^^
 
-The calendar takes one command per cycle: a pop, an insert (an activation or
-a reinsert), a move or an advance of the virtual time. Each passes four
-stages.
+The stages below are not built. The calendar is to take one command per
+cycle: a pop, an insert (an activation or a reinsert), a move or an advance
+of the virtual time. Each passes four stages.
 
 =====  ===============================================================================================
 Stage  Work
@@ -363,8 +369,10 @@ activations take the slots that decisions leave.
 Background moves
 ^^^^^^^^^^^^^^^^
 
-Level 0 holds 128 buckets in two halves, each covering one span of 64
-buckets: the current span and the next occupied one. An insert into either
+The moves below are not built, and a span that the second bank does not hold
+is still opened with its moves in line with the pop. Level 0 holds 128
+buckets in two halves, each covering one span of 64 buckets: the current span
+and the next occupied one. An insert into either
 span goes straight to level 0, and only tags further ahead go to levels 1
 and 2. When the current span runs dry, the other half becomes current at
 once, and the half set free takes the next occupied span after it. Its
@@ -383,13 +391,35 @@ go straight to level 0, so no moves are needed.
 Tags, bucket numbers and span numbers are compared modulo their width, and
 every client must stay within ``2^17`` buckets of the cursor, as today.
 
+Built calendar
+^^^^^^^^^^^^^^
+
+The built calendar carries out one command at a time, as before, with three
+overlaps. A reserved flow that its pop finds with a second length is placed
+back by the calendar itself, in the cycle after the pop's result, or one
+cycle later when its entry carries no tag for that length. The flow word of
+such a flow is written a cycle after its bucket head. An insert into an
+occupied bucket writes the bucket's head in the cycle after its head read and
+the flow word a cycle after that, while the next command starts. Only an
+insert, a retire or a drop waits for these writes, and a pop that reads the
+head being written takes it by forwarding. The aggregate goes back through
+the command queue as before.
+
+A pop of the cached interface takes four cycles, so one interface makes one
+decision in five cycles at best. A pop waits a cycle for the lengths store
+when a response or an event uses it, and a span that the second bank does not
+hold is opened with its moves, one per three or four cycles, before the pop
+goes on.
+
 Jitter bound of the pipelined calendar
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A pop that takes a client of a span whose moves are late widens ``w`` in the
 bound above to ``64 * w`` for the packets popped from that span. Every other
 pop keeps the bound, with the two packets of ``2 * L_max`` now also covering
-the pops made while a flow is out of the calendar for its next length.
+the pops made while a flow is out of the calendar for its next length. The
+built calendar finishes every move before it serves the span, so every pop
+keeps the bound with ``w``.
 
 Processor port
 ~~~~~~~~~~~~~~
@@ -447,15 +477,17 @@ Ports
 ~~~~~
 
 Besides the common signals and the table window, the unit has these ports.
-``ram_err`` has six entries from ``RAM_ID_BASE``: flow parameters (+0), flow
-state (+1), bucket heads (+2), interface calendars (+3), interface parameters
-(+4) and shaper parameters (+5). A table read of an uncorrectable parameter
-word completes with ``err``.
+``ram_err`` has seven entries: flow parameters (+0), flow state (+1), bucket
+heads (+2), interface calendars (+3), interface parameters (+4) and shaper
+parameters (+5) from ``RAM_ID_BASE``, and the lengths store at
+``RAM_ID_EXT`` (RAM identifier 72) in the last entry. A table read of an
+uncorrectable parameter word completes with ``err``.
 
 When a calendar command reads an uncorrectable word from the flow state, the
-bucket heads or the interface calendars, the interface that the command works
-on is marked broken until the next reset. For an activation that is the
-interface of the flow's parameter word. The command ends without using the
+bucket heads, the interface calendars or the lengths store, the interface that
+the command works on is marked broken until the next reset. For an
+activation, and for a lengths word that a response or an event read, that is
+the interface of the flow's parameter word. The command ends without using the
 word, and a pop returns nothing. A broken interface shows no client, so it
 takes no further turn, and every later pop, return or advance of its calendar
 is dropped, as is every activation of its clients. Dequeues already in flight
@@ -479,10 +511,12 @@ Port                     Direction  Payload                 Rule
 =======================  =========  ======================  =======================================================
 
 Every input ready is low and no dequeue is sent while ``run`` is low. Events
-are taken only in cycles without a dequeue response. An event with
-``join_valid`` set tells of a packet that joined a backlogged reserved-flow
-queue. The present calendar takes it and does nothing with it, and
-``ahead_valid`` and ``ahead_len`` of responses are not used either. A command carries the
+are taken only in cycles without a dequeue response, and not in the cycle
+after a reserved-flow response or event that used the lengths store, nor while
+the calendar waits for the store. An event with ``join_valid`` set tells of a
+packet that joined a backlogged reserved-flow queue, and its ``join_len`` is
+appended to the flow's lengths, as is ``ahead_len`` of a response with
+``ahead_valid`` set. A command carries the
 response's ``desc`` and ``qid``, with ``resume`` and ``burst_last`` clear,
 and commands of each stream keep the order of their responses. Each stream
 has a four-entry command FIFO, and a dequeue is only sent while the FIFO has
@@ -513,10 +547,11 @@ Line and processor dequeues in one cycle               They alternate, one per c
 Throughput
 ~~~~~~~~~~
 
-The calendar carries out one command at a time. A pop on the interface of the
-last command takes four cycles, and a return to the calendar one or two. The
-head of a bucket is registered before it addresses the flow RAMs, which costs
-one cycle of each pop and keeps the unit at 80 MHz. The queue manager answers
+The calendar carries out one command at a time, with the overlaps of "Built
+calendar". A pop on the interface of the last command takes four cycles, and a
+reserved flow put back by its own pop one or two more. The head of a bucket is
+registered before it addresses the flow RAMs, which costs one cycle of each
+pop and keeps the unit at 80 MHz. The queue manager answers
 six cycles after it accepts a dequeue. A best-effort aggregate that is sent
 again without a pop takes no calendar command, so best-effort traffic is
 limited by the three dequeues in flight and the answer time of the queue
@@ -538,30 +573,38 @@ and lengths ahead in the stand-in:
    * - The same with the aggregates weighted 100 to 10,000 and a bucket width
        shift of 10
      - ``linesched_decision_weighted``
-     - 8.63
+     - 8.11
    * - One interface, 64 flows spread 1,000:1 and its weighted aggregate,
        64-byte packets
      - ``linesched_decision_one_if``
-     - 7.60
+     - 7.75
    * - 63 equal light flows, each reinserted 31 spans ahead, beside one idle
        heavy flow
      - ``linesched_light63``
-     - 10.58
+     - 5.61
    * - One best-effort queue of 64-byte packets
      - ``linesched_be_one_queue``
      - 2.78
+   * - Three reserved flows and the aggregate whose tags stay in one bucket
+     - ``linesched_same_bucket``
+     - 6.10
+   * - 24 reserved flows whose tags move 1 to 1,985 spans a packet
+     - ``linesched_span_moves``
+     - 8.68
 
-The first and the last meet the target of one decision in 4.1 cycles. In the
-first test the aggregates keep the ``inv_weight`` of 0 that they have after
-reset, so they lead their calendars and every decision goes to best-effort
-queues. With the aggregates weighted, reserved flows take most of the
-decisions. Each of their packets takes a pop and a return to the calendar,
-which carries out one command at a time, and a pop behind a flow in flight
-waits for that flow's response, so the middle three miss the target. A lone
-reserved flow on an interface sends one packet in 25 cycles
-(``linesched_popped_again``), because it is out of the calendar until its
-response returns and its turn ends meanwhile. The pipelined calendar above is
-the fix.
+The first and ``linesched_be_one_queue`` meet the target of one decision in
+4.1 cycles. In the first test the aggregates keep the ``inv_weight`` of 0
+that they have after reset, so they lead their calendars and every decision
+goes to best-effort queues. With the aggregates weighted, reserved flows take
+most of the decisions. Each of their packets takes a pop and a return to the
+calendar, at best five cycles, and the aggregate's return goes through the
+command queue, so ``linesched_decision_weighted``,
+``linesched_decision_one_if`` and ``linesched_light63`` miss the target. Spans
+that the second bank does not hold add their moves, which is most of the cost
+in ``linesched_span_moves``. A lone reserved flow of 64-byte packets sends 820
+packets in 5,000 cycles with two of its dequeues in flight
+(``linesched_popped_again``). The stages and background moves specified above
+are what is missing.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=1 make synth-unit-linesched``) meets the 12.5 ns clock at the
@@ -622,6 +665,8 @@ be_one_queue       10 Gb/s of 64-byte packets in one best-effort queue of one in
 popped_again       A lone flow of 64-byte packets, every tag checked, at least 500 packets in 5,000 cycles and at least two of its dequeues in flight at once
 drain_in_flight    A lone flow whose queue empties and gets two packets back, every tag and departure checked, with two dequeues in flight when it empties at least 20 times
 tag_wrap           Four flows with ``inv_weight`` 3,000,000 to 16,000,000 and packets of 64 to 9,216 bytes at a bucket width shift of 22, whose tags wrap 2^40 at least 20 times, every tag and departure checked
+same_bucket        Three reserved flows with ``inv_weight`` 100 to 200 and the aggregate at 100, 64-byte packets at a bucket width shift of 22, so that every client goes back into the bucket that the next pop takes, every tag checked and every queue drained
+span_moves         24 reserved flows with ``inv_weight`` 20 to 31,760, 64-byte packets at a bucket width shift of 4, whose tags move 1 to 1,985 spans a packet, so that spans are opened with moves between back-to-back pops, every tag and departure checked
 =================  ==========================================================================================
 
 In the ``catchup`` test every client has 1,000-byte packets, so the testbench
@@ -670,39 +715,42 @@ Results
 Every test below was run with ``make test T=<test> SIMULATORS=sim`` at the
 default build, on the seeds of ``dv/linesched/tests.mk``, with the queue
 manager's stand-in answering in six cycles and sending join events and
-lengths ahead, and with ``SIMULATORS=verilator`` on the same seeds. The
-reserved flows draw their packets from generators of their own, so both
-simulators see the same reserved traffic, and the other traffic differs.
+lengths ahead. The Verilator column is that of the same seeds with
+``SIMULATORS=verilator``. The reserved flows draw their packets from
+generators of their own, so both simulators see the same reserved traffic,
+and the other traffic differs.
 
 =================  ==========  ==========  ===========================================================================
 Test               Simulator   Verilator   Figure (simulator)
 =================  ==========  ==========  ===========================================================================
-random             pass        pass
-share              pass        pass
-mixed              pass        pass        Small interface 0.00398 of the bytes
-rate               pass        pass        2.77 cycles per decision, bound 3.0
-reset              pass        pass
-reserved           fail        fail        Flow 0 at 1.226 of the allowed error, the same as exact SCFQ on the same service (0.815 on a fluid server), a known failure
-reserved_busy      pass        pass        Largest flow error 0.672 of the allowed error, the same as exact SCFQ on the same service (0.815 in Verilator)
-shaper             pass        pass        Largest error 0.0124% of the rate, largest lead 0.817 of one packet
-shaper_mixed       pass        pass        Largest error 0.014% of the rate, largest lead 0.754 of one packet (0.832 in Verilator)
-shaper_exact       pass        pass        Largest error 0.076% at 10 Gb/s (0.26 of the allowance with 9,216-byte packets), largest lead 0.912 of one packet (0.591 in Verilator)
-alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
-alternating_drain  pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed
-broken             pass        pass        Both interfaces marked broken and silent, the other eight drained
-window             pass        pass
-decision           pass        pass        2.79 cycles per decision, bound 4.1
-decision_weighted  fail        fail        8.63 cycles per decision (8.42 in Verilator), bound 4.1 (a known failure)
-decision_one_if    fail        fail        7.60 cycles per decision, bound 4.1 (a known failure)
-light63            fail        fail        10.58 cycles per decision, bound 4.1, every tag exact (a known failure)
-be_one_queue       pass        pass        2.78 cycles per decision, bound 4.1
-popped_again       fail        fail        201 packets in 5,000 cycles, never two dequeues in flight, every tag exact (a known failure)
-drain_in_flight    fail        fail        Never two dequeues in flight when the queue emptied, all 727 tags exact (a known failure)
-tag_wrap           pass        pass        Tags wrapped 28 times, all 1,172 exact, smallest margin to the bound 18,432 bytes
-catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-round              pass        pass        Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4 (0.100, 0.202, 0.296 and 0.402 in Verilator)
-drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
-flush              pass        pass        78 and 98 queues flushed on seeds 1 and 2 (109 and 90 in Verilator)
+random             pass        not run
+share              pass        not run
+mixed              pass        not run     Small interface 0.00398 of the bytes
+rate               pass        not run     2.77 cycles per decision, bound 3.0
+reset              pass        not run
+reserved           fail        not run     Flow 0 at 1.226 of the allowed error, the same as exact SCFQ on the same service (0.815 on a fluid server), a known failure
+reserved_busy      pass        not run     Largest flow error 0.815 of the allowed error, the same as exact SCFQ on the same service
+shaper             pass        not run     Largest error 0.0114% of the rate, largest lead 0.852 of one packet
+shaper_mixed       pass        not run     Largest error 0.014% of the rate, largest lead 0.754 of one packet
+shaper_exact       pass        not run     Largest error 0.076% at 10 Gb/s (0.26 of the allowance with 9,216-byte packets), largest lead 0.912 of one packet
+alternating        pass        not run     Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
+alternating_drain  pass        not run     Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed
+broken             pass        not run     Both interfaces marked broken and silent, the other eight drained
+window             pass        not run
+decision           pass        not run     2.79 cycles per decision, bound 4.1
+decision_weighted  fail        not run     8.11 cycles per decision, bound 4.1 (a known failure)
+decision_one_if    fail        not run     7.75 cycles per decision, bound 4.1 (a known failure)
+light63            fail        not run     5.61 cycles per decision, bound 4.1, every tag exact (a known failure)
+be_one_queue       pass        not run     2.78 cycles per decision, bound 4.1
+popped_again       pass        not run     820 packets in 5,000 cycles, two dequeues in flight, every tag exact
+drain_in_flight    pass        not run     741 refills with two dequeues in flight, all 1,482 tags exact
+tag_wrap           pass        not run     Tags wrapped 48 times, all 1,828 exact, smallest margin to the bound 18,432 bytes
+same_bucket        pass        not run     6.10 cycles per decision, every tag exact, every queue drained
+span_moves         pass        not run     8.68 cycles per decision, every tag exact, smallest margin to the bound 128 bytes
+catchup            pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+round              pass        not run     Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4
+drr                pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
+flush              pass        not run     85 and 100 queues flushed on seeds 1 and 2
 =================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each

@@ -54,7 +54,9 @@ clock.
 - The line scheduler: 256 token-bucket interface shapers brought up to date
   at every visit from the cycles elapsed times the rate, SCFQ over each
   interface's reserved flows and its best-effort aggregate through a
-  three-level calendar, byte deficit round robin among each interface's four
+  three-level calendar with a second bank for the next span, with each
+  reserved flow put back at once from the lengths held ahead, byte deficit
+  round robin among each interface's four
   best-effort queues, quanta between interfaces that follow the shaper rates,
   and the processor port's outstanding-packet window.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
@@ -72,8 +74,8 @@ The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
 the default build carries 5.45 to 6.56 Gb/s of 10 at 64 to 129 bytes, because
 the line scheduler's calendar carries out one command at a time and makes one
-decision per 7.6 to 10.6 cycles with reserved flows against 4.1 (the pipelined
-calendar is specified, not built); reassembly holds about 101,000 registers
+decision per 5.6 to 8.1 cycles with reserved flows against 4.1 (the lengths
+held ahead are built, the pipelined stages and background moves are not); reassembly holds about 101,000 registers
 against 30,000, because its header slots are not built; the reference model
 does not predict admission discards or push-outs, the line-rate tests load
 routes only, and the scoreboards are not split per port; formal proofs cover
@@ -141,8 +143,8 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Output segmentation, line, 65-byte packets | 1 per 4.16 cycles | 1 per 3.00 to 3.06 cycles | `make test T=oseg_rate` |
 | Output segmentation, fabric, four destinations | 1 cell per cycle under credits | 0.95 to 0.97 cells per cycle | `make test T=oseg_fabfour` |
 | Line scheduler, one best-effort queue, dequeues answered in six cycles | 1 decision per 3 cycles | 1 per 2.77 cycles | `make test T=linesched_rate` |
-| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.63 cycles (8.42 in Verilator, missed) | `make test T=linesched_decision_weighted` |
-| Line scheduler, one interface at 10 Gb/s: 64 reserved flows spread 1,000:1 with the aggregate, 63 equal light flows, one best-effort queue | 1 decision per 4.1 cycles | 1 per 7.60, 10.58 (both missed) and 2.78 cycles | `make test T="linesched_decision_one_if linesched_light63 linesched_be_one_queue"` |
+| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.11 cycles (missed) | `make test T=linesched_decision_weighted SIMULATORS=sim` |
+| Line scheduler, one interface at 10 Gb/s: 64 reserved flows spread 1,000:1 with the aggregate, 63 equal light flows, one best-effort queue | 1 decision per 4.1 cycles | 1 per 7.75, 5.61 (both missed) and 2.78 cycles | `make test T="linesched_decision_one_if linesched_light63 linesched_be_one_queue" SIMULATORS=sim` |
 | Fabric scheduler, one-packet bursts over 128 VOQs, dequeues answered in six cycles as the queue manager does | 1 burst per 4.1 cycles | 1 per 4.00 cycles (3.50 with a five-cycle answer) | `make test T="fabsched_spread6 fabsched_spread"` |
 | Statistics, port-like load | no lost update | 2.2 updates per cycle, none lost | `make test T=ctrl_stats_burst` |
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
