@@ -459,7 +459,7 @@ module mzp_linesched #(
 
   // Turn a popped client into the dequeue of its queue. The calendar itself puts back a flow that
   // holds its next length, and one that holds none waits out of the calendar.
-  assign pop_be = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) >= NUM_FLOWS);
+  assign pop_be   = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) >= NUM_FLOWS);
   assign pop_flow = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) < NUM_FLOWS);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -493,17 +493,17 @@ module mzp_linesched #(
       .HELD_DEPTH(HELD_DEPTH),
       .SLOTS     (SLOTS)
   ) u_flight (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (held_push),
-      .push_data  (held_in),
-      .held_valid (held_valid),
-      .held       (held_out),
-      .held_count (held_count),
-      .issue      (line_issue),
-      .retire     (rsp_line),
-      .slot       (slot_out),
-      .flow_out   (flow_out)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (held_push),
+      .push_data (held_in),
+      .held_valid(held_valid),
+      .held      (held_out),
+      .held_count(held_count),
+      .issue     (line_issue),
+      .retire    (rsp_line),
+      .slot      (slot_out),
+      .flow_out  (flow_out)
   );
   assign held_qid = held_out.qid;
 
@@ -862,23 +862,23 @@ module mzp_linesched #(
 
   // Hold a shaped interface while its bucket cannot pay for the best-effort packets uncharged
   mzp_linesched_behold #(
-      .CFG       (CFG),
-      .deq_rsp_t (deq_rsp_t),
+      .CFG        (CFG),
+      .deq_rsp_t  (deq_rsp_t),
       .MAX_PENDING(LINE_DEPTH + HELD_DEPTH)
   ) u_behold (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .turn_start (turn_start),
-      .turn_iface (if_pick),
-      .cur_if     (cur_if),
-      .overhead   (overhead),
-      .serve      (be_serve),
-      .rsp_be     (rsp_be),
-      .rsp_good   (rsp_good),
-      .rsp        (rsp),
-      .shaped     (cur_shaped),
-      .tokens     (cur_tokens),
-      .hold       (be_hold)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .turn_start(turn_start),
+      .turn_iface(if_pick),
+      .cur_if    (cur_if),
+      .overhead  (overhead),
+      .serve     (be_serve),
+      .rsp_be    (rsp_be),
+      .rsp_good  (rsp_good),
+      .rsp       (rsp),
+      .shaped    (cur_shaped),
+      .tokens    (cur_tokens),
+      .hold      (be_hold)
   );
 
   // Best-effort queues and the deficit round robin among them

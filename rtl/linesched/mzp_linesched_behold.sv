@@ -11,10 +11,10 @@ module mzp_linesched_behold #(
     input logic rst_n,
 
     // Turn of the current interface
-    input logic                                          turn_start,
-    input logic [                          IF_IDX_W-1:0] turn_iface,
-    input logic [                          IF_IDX_W-1:0] cur_if,
-    input logic [mzp_linesched_pkg::OVERHEAD_W-1:0]      overhead,
+    input logic                                     turn_start,
+    input logic [                     IF_IDX_W-1:0] turn_iface,
+    input logic [                     IF_IDX_W-1:0] cur_if,
+    input logic [mzp_linesched_pkg::OVERHEAD_W-1:0] overhead,
 
     // Best-effort packets sent and returned
     input logic     serve,
@@ -23,9 +23,9 @@ module mzp_linesched_behold #(
     input deq_rsp_t rsp,
 
     // Tokens of the current interface
-    input logic                                               shaped,
-    input logic signed [mzp_linesched_pkg::TOKEN_W-1:0]       tokens,
-    output logic                                              hold
+    input  logic                                         shaped,
+    input  logic signed [mzp_linesched_pkg::TOKEN_W-1:0] tokens,
+    output logic                                         hold
 );
 
   import mzp_pkg::*;

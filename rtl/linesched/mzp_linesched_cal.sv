@@ -39,16 +39,16 @@ module mzp_linesched_cal #(
     output mzp_linesched_pkg::be_drr_t                                 pop_drr,
 
     // Lengths held ahead of the flow being popped, read a cycle after the request is granted
-    output logic                          lens_req,
-    output logic                          lens_peek,
-    output logic [                CL_W-1:0] lens_flow,
-    input  logic                          lens_grant,
-    input  logic [                   1:0] lens_count,
-    input  logic [    mzp_pkg::LEN_W-1:0] lens_head_len,
-    input  logic [    mzp_pkg::LEN_W-1:0] lens_next_len,
-    input  logic [    mzp_pkg::LEN_W-1:0] lens_third_len,
-    input  logic                          lens_stale,
-    input  logic                          lens_uncorr,
+    output logic                      lens_req,
+    output logic                      lens_peek,
+    output logic [          CL_W-1:0] lens_flow,
+    input  logic                      lens_grant,
+    input  logic [               1:0] lens_count,
+    input  logic [mzp_pkg::LEN_W-1:0] lens_head_len,
+    input  logic [mzp_pkg::LEN_W-1:0] lens_next_len,
+    input  logic [mzp_pkg::LEN_W-1:0] lens_third_len,
+    input  logic                      lens_stale,
+    input  logic                      lens_uncorr,
 
     // Round-robin state of the best-effort queues, written by an advance
     input mzp_linesched_pkg::be_drr_t drr_in,
@@ -340,8 +340,9 @@ module mzp_linesched_cal #(
   // Start a flow that became backlogged at max(F, V) plus its head, and one that waited for its
   // next length at F plus that length
   assign act_charge = (LEN_W + INVW_W)'(len_q) * (LEN_W + INVW_W)'(inv_weight_q);
-  assign act_tag = ((op_q != CAL_RESUME && $signed(tag_q - is_q.vtime) < 0) ? is_q.vtime : tag_q) +
-      FTAG_W'(act_charge);
+  assign act_tag = ((op_q != CAL_RESUME && $signed(
+      tag_q - is_q.vtime
+  ) < 0) ? is_q.vtime : tag_q) + FTAG_W'(act_charge);
 
   // Best-effort aggregates belong to their own interface whatever the table says
   assign act_iface = (32'(client_q) >= CFG.num_flows) ? IF_IDX_W'(32'(client_q) - CFG.num_flows) :
@@ -441,7 +442,8 @@ module mzp_linesched_cal #(
         end else if (switch_ok) begin
           // Make the next span current and pop its first bucket
           head_rd = 1'b1;
-          head_rd_addr = bucket_addr(cur_iface, is_q.half, '{level: LEVEL_NEXT, bucket: first_next});
+          head_rd_addr =
+              bucket_addr(cur_iface, is_q.half, '{level: LEVEL_NEXT, bucket: first_next});
           is_d.cursor = {is_q.next_span, DIGIT_W'(0)};
           is_d.occ[0] = is_q.occ_next;
           is_d.occ_next = '0;
@@ -639,10 +641,10 @@ module mzp_linesched_cal #(
           end
         end
         S_ACT_TAG: begin
-          tag_q <= act_tag;
+          tag_q   <= act_tag;
           again_q <= pop_flow;
-          fast_q <= 1'b1;
-          state <= S_PLACE;
+          fast_q  <= 1'b1;
+          state   <= S_PLACE;
         end
         S_PLACE: begin
           slot_q <= place_slot;
@@ -699,9 +701,9 @@ module mzp_linesched_cal #(
           end
         end
         S_AGAIN: begin
-          tag_q <= again_base_q + FTAG_W'(act_charge);
+          tag_q  <= again_base_q + FTAG_W'(act_charge);
           fast_q <= 1'b1;
-          state <= S_PLACE;
+          state  <= S_PLACE;
         end
         S_MOVE_HEAD: begin
           client_q <= head_rdata;

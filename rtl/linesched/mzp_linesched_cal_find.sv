@@ -8,11 +8,11 @@ module mzp_linesched_cal_find (
     input logic [mzp_linesched_pkg::BUCKETS-1:0] occ_next,
 
     // Bucket number to be placed, and where it goes
-    input  logic                       [mzp_linesched_pkg::BNUM_W-1:0] place_bnum,
-    output mzp_linesched_pkg::cal_slot_t                               place_slot,
+    input logic [mzp_linesched_pkg::BNUM_W-1:0] place_bnum,
+    output mzp_linesched_pkg::cal_slot_t place_slot,
     output logic [mzp_linesched_pkg::BNUM_W-mzp_linesched_pkg::DIGIT_W-1:0] place_span,
-    output logic                                                       place_claim,
-    output logic                                                       place_busy,
+    output logic place_claim,
+    output logic place_busy,
 
     // First occupied bucket of each level, and whether the next span is served next
     output logic [mzp_linesched_pkg::DIGIT_W-1:0] first0,

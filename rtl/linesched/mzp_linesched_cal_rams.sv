@@ -14,11 +14,11 @@ module mzp_linesched_cal_rams #(
     localparam int unsigned BKT_W = $clog2(NUM_BUCKETS),
     localparam int unsigned NUM_RAMS = 4
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  mzp_pkg::mzp_ram_ctl_t                 ram_ctl,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t                ram_ctl,
     output mzp_pkg::mzp_ram_err_t [NUM_RAMS-1:0] ram_err,
-    output logic                                  init_done,
+    output logic                                 init_done,
 
     // Flow parameters, read by the calendar and by the table window
     input  logic                 eng_par_rd,
@@ -35,30 +35,30 @@ module mzp_linesched_cal_rams #(
 
     // Flow state
     input  logic                   flow_rd,
-    input  logic      [CL_W-1:0]   flow_rd_addr,
+    input  logic        [CL_W-1:0] flow_rd_addr,
     input  logic                   flow_wr,
-    input  logic      [CL_W-1:0]   flow_wr_addr,
+    input  logic        [CL_W-1:0] flow_wr_addr,
     input  flow_state_t            flow_wdata,
     output flow_state_t            flow_rdata,
     output logic                   flow_uncorr,
 
     // Bucket heads
-    input  logic              head_rd,
-    input  logic [BKT_W-1:0]  head_rd_addr,
-    input  logic              head_wr,
-    input  logic [BKT_W-1:0]  head_wr_addr,
-    input  logic [ CL_W-1:0]  head_wdata,
-    output logic [ CL_W-1:0]  head_rdata,
-    output logic              head_uncorr,
+    input  logic             head_rd,
+    input  logic [BKT_W-1:0] head_rd_addr,
+    input  logic             head_wr,
+    input  logic [BKT_W-1:0] head_wr_addr,
+    input  logic [ CL_W-1:0] head_wdata,
+    output logic [ CL_W-1:0] head_rdata,
+    output logic             head_uncorr,
 
     // Interface calendar words
-    input  logic                     is_rd,
-    input  logic      [IF_IDX_W-1:0] is_rd_addr,
-    input  logic                     is_wr,
-    input  logic      [IF_IDX_W-1:0] is_wr_addr,
-    input  iface_state_t             is_wdata,
-    output iface_state_t             is_rdata,
-    output logic                     is_uncorr
+    input  logic                        is_rd,
+    input  logic         [IF_IDX_W-1:0] is_rd_addr,
+    input  logic                        is_wr,
+    input  logic         [IF_IDX_W-1:0] is_wr_addr,
+    input  iface_state_t                is_wdata,
+    output iface_state_t                is_rdata,
+    output logic                        is_uncorr
 );
 
   import mzp_pkg::*;

@@ -91,7 +91,7 @@ module mzp_linesched_lens #(
       end
     end else if (evt_valid && 32'(evt.qid.index) < NUM_FLOWS) begin
       op_valid = 1'b1;
-      op_flow = FLOW_IDX_W'(evt.qid.index);
+      op_flow  = FLOW_IDX_W'(evt.qid.index);
       if (!evt.nonempty) begin
         op = LENS_CLEAR;
       end else if (evt.join_valid) begin
