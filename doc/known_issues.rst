@@ -18,12 +18,13 @@ Failing tests
      - Reason
    * - ``top_full_line_64``
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.45 Gb/s of the 10 offered (simulator, seed 1, with the queue manager's join events
-       and lengths ahead merged), against 5.69 before. The line scheduler's calendar carries out
-       one command at a time, and a reserved-flow or aggregate turn costs a calendar pop and a
-       reinsert. The fabric output passes its check at 9.31 Gb/s, with its last packet 994
-       cycles after the last input. Verilator gave 5.71 Gb/s on the line and 9.58 Gb/s to the
-       fabric before the merge and was not run after it.
+       at 5.44 Gb/s of the 10 offered (simulator, seed 1, with the line scheduler's lengths held
+       ahead and second level-0 bank), against 5.45 with the calendar before them, so the
+       calendar's changes did not move this test. The fabric output passes its check at
+       9.32 Gb/s, with its last packet 980 cycles after the last input. Verilator gave
+       5.71 Gb/s on the line and 9.58 Gb/s to the fabric before the queue manager's join
+       events were merged and was not run after it. What holds the line output back at the top
+       level has not been traced since.
    * - ``top_xchg_output_reset``
      - Seed 1, simulator, fabric cycle about 25,500, control cells to ports 1 and 2: with
        port 3 silent since before the reset, the block's first release after its reset names
@@ -61,13 +62,13 @@ Failing tests
        interface rate reaches 0.815 on the same arrivals. ``linesched_reserved_busy`` passes at
        0.672 on the same arrivals.
    * - ``top_full_line_65``
-     - The same at 65 bytes: line output 5.35 Gb/s of 10 (simulator, seed 1, after the merge,
-       5.71 before). The fabric output passes its check at 9.35 Gb/s, with its last packet 940
-       cycles after the last input.
+     - The same at 65 bytes: line output 5.47 Gb/s of 10 (simulator, seed 1, 5.35 with the
+       calendar before). The fabric output passes its check at 9.39 Gb/s, with its last packet
+       883 cycles after the last input.
    * - ``top_full_line_129``
-     - The line output carries 6.56 Gb/s of 10 at 129 bytes over 256 interfaces (simulator,
-       seed 1, after the merge). The fabric output carried 9.98 Gb/s, with its last packet 171
-       cycles after the last input.
+     - The line output carries 6.61 Gb/s of 10 at 129 bytes over 256 interfaces (simulator,
+       seed 1, 6.56 with the calendar before). The fabric output carried 9.95 Gb/s, with its
+       last packet 206 cycles after the last input.
    * - ``top_sched_reserved``
      - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface over a
        200,000-cycle window. In the last full run the simulator passed (largest flow error 0.931
@@ -265,6 +266,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Line scheduler flows back behind the cursor
+     - Without the floor rule, a reserved flow that waits out of the calendar for its next length
+       can come back with ``F + L * inv_weight`` behind the cursor, when a client far ahead was
+       popped meanwhile. It then shares the cursor's bucket, which is served last in, first out,
+       with every other such flow, and one of them can be sent again and again ahead of another
+       with a lower tag until both reach the cursor, past the jitter bound. Placing such a flow at
+       ``max(F, V) + L * inv_weight`` instead was tried and broke ``linesched_catchup``, whose
+       flows then lost the service that the aggregate's pops had moved ``V`` past. No test
+       reaches the case (two flows out while a light flow far ahead is popped). A floor over the
+       flows that wait, as the calendar before had for every flow in flight, would close it.
    * - Line scheduler flow refilled after a flush
      - A reserved flow whose queue is flushed while its entry is in the calendar keeps that
        entry, because a bucket list cannot drop a client in its middle. When packets arrive

@@ -441,10 +441,14 @@ Queue state
 The scheduler keeps one bit per best-effort and processor queue, set by
 events and by ``next_valid`` of dequeue responses, and applied in that order
 when both arrive in one cycle. A reserved flow's state is kept with its tag
-in the calendar's RAMs. An event that empties a flow's queue (a flushed
-queue) leaves the flow in the calendar, and its next dequeue returns ``err``
-and retires it. A response with ``err`` set produces no command and retires
-a flow. A best-effort aggregate that is popped when none of its queues holds
+in the calendar's RAMs and in the lengths store. An event that empties a
+flow's queue (a flushed queue) clears the flow's lengths and leaves its entry
+in the calendar, and the pop that finds the count zero drops the entry
+without a dequeue. A response with ``err`` set gives its packet's charge back
+and otherwise counts like any other response: with ``next_valid`` set it
+appends its ``ahead_len``, and with ``next_valid`` clear it clears the
+lengths. A flow waiting out of the calendar leaves it for good when its
+lengths are cleared. A best-effort aggregate that is popped when none of its queues holds
 a packet leaves the calendar, and an event or response that finds a packet
 brings it back.
 

@@ -52,6 +52,7 @@ module tb_linesched;
   // State RAMs of the calendar, by RAM identifier
   localparam int RAM_FLOW_STATE = RAMID_LINESCHED_BASE + 1;
   localparam int RAM_IFACE_STATE = RAMID_LINESCHED_BASE + 3;
+  localparam int RAM_LENGTHS = RAMID_LINESCHED_EXT_BASE;
   localparam logic [11:0] R_PROC_WINDOW = 12'h800;
   localparam logic [11:0] R_PROC_OUTSTANDING = 12'hC00;
 
@@ -1964,6 +1965,75 @@ module tb_linesched;
     run_cycles(8);
   endtask
 
+  // A two-bit error in the lengths word of a backlogged flow of one closed interface, which is
+  // then opened beside eight busy interfaces. It must be marked broken and send nothing, while
+  // the others are served to the end.
+  task automatic test_broken_lengths();
+    localparam int BAD_IF = 11;
+    localparam int BAD_FLOW = 22;
+    int held;
+    int waited;
+    bit busy;
+    logic [31:0] value;
+    logic err;
+    deq_ready_pct = 90;
+    line_ready_pct = 90;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+
+    // Fill the flow while its interface is closed
+    set_iface(BAD_IF, 0, 0, 6);
+    set_flow(BAD_FLOW, BAD_IF, 2000);
+    for (int k = 0; k < 6; k++) arrive_flow(BAD_FLOW, cyc);
+    for (int i = 0; i < 8; i++) begin
+      set_iface(i, 9216, 0, 6);
+      set_flow(100 + i, i, 1000 + 500 * i);
+      flow_keep[100+i] = 1'b1;
+      while (flow_q[100+i].size() < keep_depth) arrive_flow(100 + i, cyc);
+      backlog_len[i] = -1;
+    end
+    backlog_hi   = 1500;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    run_cycles(2000);
+
+    // Break the lengths word, then open the interface
+    inject_two(RAM_LENGTHS, BAD_FLOW);
+    $display("broken_lengths: two-bit error in the lengths word of flow %0d", BAD_FLOW);
+    set_iface(BAD_IF, 9216, 0, 6);
+    run_cycles(20000);
+    $display("broken_lengths: %0d packets sent, %0d by interface %0d", line_cmds, if_count[BAD_IF],
+             BAD_IF);
+
+    // Let every other queue drain
+    keep_backlog = 1'b0;
+    held = flow_q[BAD_FLOW].size();
+    waited = 0;
+    do begin
+      cycle_models();
+      waited++;
+      busy = rsp_sched.size() > 0 || evt_sched.size() > 0 || exp_line.size() > 0;
+      for (int i = 0; i < 8; i++) begin
+        for (int q = 0; q < 4; q++) if (be_q[i*4+q].size() > 0) busy = 1'b1;
+        if (flow_q[100+i].size() > 0) busy = 1'b1;
+      end
+    end while (busy && waited < 100000);
+    run_cycles(200);
+    if (busy) fail("the interfaces without errors did not drain");
+    if (if_count[BAD_IF] != 0)
+      fail($sformatf("the broken interface sent %0d packets", if_count[BAD_IF]));
+    if (flow_q[BAD_FLOW].size() != held || held != 6)
+      fail("the flow of the broken interface was dequeued");
+    csr_expect(R_BROKEN_IFACES, 32'd1, "BROKEN_IFACES");
+    csr_access(1'b0, R_BROKEN_LAST, '0, value, err);
+    if (err || value != BAD_IF) fail($sformatf("BROKEN_LAST reads %0d", value));
+    $display("broken_lengths: interface %0d marked broken, %0d packets sent by the others", BAD_IF,
+             line_cmds);
+  endtask
+
   // Two-bit errors in the calendar word of one closed interface and in the state word of the
   // only flow of another, then both opened beside eight busy interfaces. Both must be marked
   // broken and send nothing, while the others are served to the end.
@@ -2817,6 +2887,7 @@ module tb_linesched;
       "same_bucket": test_same_bucket();
       "span_moves": test_span_moves();
       "broken": test_broken();
+      "broken_lengths": test_broken_lengths();
       "window": test_window();
       "decision": test_decision(1'b0);
       "decision_weighted": test_decision(1'b1);

@@ -175,3 +175,9 @@ linesched_span_moves_TOP      := tb_linesched
 linesched_span_moves_FILES    := $(LINESCHED_FILES)
 linesched_span_moves_PLUSARGS := +test=span_moves
 linesched_span_moves_SEEDS    := 1
+
+TESTS += linesched_broken_lengths
+linesched_broken_lengths_TOP      := tb_linesched
+linesched_broken_lengths_FILES    := $(LINESCHED_FILES)
+linesched_broken_lengths_PLUSARGS := +test=broken_lengths
+linesched_broken_lengths_SEEDS    := 1 2

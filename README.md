@@ -72,11 +72,12 @@ clock.
 
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
-the default build carries 5.45 to 6.56 Gb/s of 10 at 64 to 129 bytes, because
-the line scheduler's calendar carries out one command at a time and makes one
-decision per 5.6 to 8.1 cycles with reserved flows against 4.1 (the lengths
-held ahead are built, the pipelined stages and background moves are not); reassembly holds about 101,000 registers
-against 30,000, because its header slots are not built; the reference model
+the default build carries 5.44 to 6.61 Gb/s of 10 at 64 to 129 bytes, which the
+line scheduler's new calendar did not change; the line scheduler's calendar
+carries out one command at a time and makes one decision per 5.6 to 8.1 cycles
+with reserved flows against 4.1 (the lengths held ahead are built, the
+pipelined stages and background moves are not); reassembly holds about 101,000
+registers against 30,000, because its header slots are not built; the reference model
 does not predict admission discards or push-outs, the line-rate tests load
 routes only, and the scoreboards are not split per port; formal proofs cover
 the library FIFOs, the picker, the SECDED codec, the descriptor free list and,
@@ -120,7 +121,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Default build, full route tables, 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.88 to 10.05 Gb/s out on the line and to the fabric, every packet predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
-| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.45, 5.35 and 6.56 Gb/s (missed); fabric out 9.31 Gb/s at 64 bytes, with the last packet out 994 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
+| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.44, 5.47 and 6.61 Gb/s (missed); fabric out 9.32 Gb/s at 64 bytes, with the last packet out 980 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
