@@ -78,7 +78,8 @@ Failing tests
        every other flow, so the specified algorithm does not hold the target over every window
        either, and the design stays within the specification's jitter bound. With the shaper's
        visits and the queue manager's lengths ahead merged, the simulator passes again at 0.931
-       (exact SCFQ 1.013). Verilator was not run, because the default-build top is not built in
+       (exact SCFQ 1.013), and with the line scheduler's lengths held ahead at 0.698 (exact SCFQ
+       0.841, seed 1). Verilator was not run, because the default-build top is not built in
        Verilator on shared machines. The unit bench shows the cause of such gaps: on
        ``linesched_reserved`` the unit gives every flow the same bytes as exact SCFQ on the same
        service (the same packets in exact tag order, with the interface's bytes at the window's

@@ -242,6 +242,10 @@ module mzp_linesched_cal #(
   logic link_linked;
   logic link_in_cal;
   logic leave;
+  logic leave_q;
+  // Flow word of the last read, kept every cycle so that no select sits on the RAM's output
+  logic [FTAG_W-1:0] read_tag;
+  logic [LEN_W-1:0] read_len;
   logic [CL_W-1:0] link_next;
   logic link_ahead_known;
   logic [LEN_W+INVW_W-1:0] link_ahead_charge;
@@ -382,8 +386,8 @@ module mzp_linesched_cal #(
     if (flow_pend) begin
       flow_wr = 1'b1;
       flow_wr_addr = link_client;
-      flow_wdata.tag = link_tag;
-      flow_wdata.len = link_len;
+      flow_wdata.tag = leave_q ? read_tag : link_tag;
+      flow_wdata.len = leave_q ? read_len : link_len;
       flow_wdata.in_cal = link_in_cal;
       flow_wdata.linked = link_linked;
       flow_wdata.next = link_next;
@@ -821,6 +825,9 @@ module mzp_linesched_cal #(
       link_next <= '0;
       link_linked <= 1'b0;
       link_in_cal <= 1'b0;
+      leave_q <= 1'b0;
+      read_tag <= '0;
+      read_len <= '0;
       link_ahead_known <= 1'b0;
       link_ahead_charge <= '0;
     end else begin
@@ -830,10 +837,11 @@ module mzp_linesched_cal #(
       // leaves the calendar, a cycle after its read
       flow_pend <= (link_pend && !link_bad) ||
           (state == S_PLACE && again_q && !again_hold && !place_busy) || leave;
+      leave_q <= leave;
+      read_tag <= flow_rdata.tag;
+      read_len <= flow_rdata.len;
       if (leave) begin
         link_client <= client_q;
-        link_tag <= flow_rdata.tag;
-        link_len <= flow_rdata.len;
         link_linked <= 1'b0;
         link_in_cal <= 1'b0;
         link_ahead_known <= 1'b0;
