@@ -190,6 +190,7 @@ module mzp_linesched_cal #(
   logic head_wr;
   logic [BKT_W-1:0] head_wr_addr;
   logic [CL_W-1:0] head_wdata;
+  logic [CL_W-1:0] head_wdata_ram;
   logic [CL_W-1:0] head_rdata;
   logic is_rd;
   iface_state_t is_rdata;
@@ -484,7 +485,6 @@ module mzp_linesched_cal #(
         // empty bucket is never read, and the enable then stays off the RAM's output
         head_wr = 1'b1;
         head_wr_addr = bucket_addr(iface_q, is_q.half, slot_q);
-        head_wdata = flow_rdata.next;
         if (!flow_rdata.linked) is_d.occ[0][slot_q.bucket] = 1'b0;
         is_d.cursor = {is_q.cursor[BNUM_W-1:DIGIT_W], slot_q.bucket};
         is_d.count = is_q.count - 1'b1;
@@ -804,6 +804,9 @@ module mzp_linesched_cal #(
     end
   end
 
+  // Take a popped client's link last, so that the flow RAM's output meets one select only
+  assign head_wdata_ram = (state == S_POP_FLOW) ? flow_rdata.next : head_wdata;
+
   // Hold the link of an insert into an occupied bucket for the next cycle. A head read that came
   // back uncorrectable marks the interface broken without ending the command that started
   // meanwhile.
@@ -935,7 +938,7 @@ module mzp_linesched_cal #(
       .head_rd_addr(head_rd_addr),
       .head_wr     (head_wr),
       .head_wr_addr(head_wr_addr),
-      .head_wdata  (head_wdata),
+      .head_wdata  (head_wdata_ram),
       .head_rdata  (head_rdata),
       .head_uncorr (head_uncorr),
       .is_rd       (is_rd),
