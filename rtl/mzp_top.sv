@@ -172,7 +172,7 @@ module mzp_top #(
   localparam int unsigned GFILTER_RAMS = 6;
   localparam int unsigned RESOLVE_RAMS = 4;
   localparam int unsigned QM_RAMS = 6;
-  localparam int unsigned LINESCHED_RAMS = 7;
+  localparam int unsigned LINESCHED_RAMS = 8;
   localparam int unsigned FABSCHED_RAMS = 3;
   localparam int unsigned OSEG_RAMS = 4;
   localparam int unsigned STATS_RAMS = mzp_stats_pkg::STAT_BANKS;
@@ -544,10 +544,11 @@ module mzp_top #(
     for (int i = 0; i < GFILTER_RAMS; i++) ram_err[RAMID_GFILTER_BASE+i] = gfilter_ram_err[i];
     for (int i = 0; i < RESOLVE_RAMS; i++) ram_err[RAMID_RESOLVE_BASE+i] = resolve_ram_err[i];
     for (int i = 0; i < QM_RAMS; i++) ram_err[RAMID_QM_BASE+i] = qm_ram_err[i];
-    for (int i = 0; i < LINESCHED_RAMS - 1; i++) begin
+    for (int i = 0; i < LINESCHED_RAMS - 2; i++) begin
       ram_err[RAMID_LINESCHED_BASE+i] = linesched_ram_err[i];
     end
-    ram_err[RAMID_LINESCHED_EXT_BASE] = linesched_ram_err[LINESCHED_RAMS-1];
+    ram_err[RAMID_LINESCHED_EXT_BASE] = linesched_ram_err[LINESCHED_RAMS-2];
+    ram_err[RAMID_LINESCHED_EXT_BASE+1] = linesched_ram_err[LINESCHED_RAMS-1];
     ram_err[RAMID_FABSCHED_BASE] = fabsched_ram_err[0];
     for (int i = 1; i < FABSCHED_RAMS; i++) begin
       ram_err[RAMID_FABSCHED_EXT_BASE+i-1] = fabsched_ram_err[i];

@@ -4,7 +4,7 @@ module mzp_linesched_small
   import mzp_pkg::*;
 #(
     localparam mzp_cfg_t    CFG      = mzp_cfg_preset(MZP_BUILD_SMALL),
-    localparam int unsigned NUM_RAMS = 7
+    localparam int unsigned NUM_RAMS = 8
 ) (
     input logic clk,
     input logic rst_n,

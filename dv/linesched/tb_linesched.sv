@@ -61,7 +61,7 @@ module tb_linesched;
   logic run = 1'b0;
   logic run_next = 1'b0;
   mzp_ram_ctl_t ram_ctl;
-  mzp_ram_err_t [6:0] ram_err;
+  mzp_ram_err_t [7:0] ram_err;
   logic init_done;
   mzp_csr_req_t csr_req;
   mzp_csr_rsp_t csr_rsp;

@@ -10,7 +10,7 @@ module mzp_linesched #(
     parameter type tbl_rsp_t = mzp_pkg::mzp_tbl_rsp_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_LINESCHED_BASE,
     parameter int unsigned RAM_ID_EXT = mzp_pkg::RAMID_LINESCHED_EXT_BASE,
-    localparam int unsigned NUM_RAMS = 7
+    localparam int unsigned NUM_RAMS = 8
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -107,6 +107,7 @@ module mzp_linesched #(
   localparam int unsigned RAM_IFPAR = 4;
   localparam int unsigned RAM_SHAPER = 5;
   localparam int unsigned RAM_LENS = 6;
+  localparam int unsigned RAM_AHEAD = 7;
 
   typedef enum logic [1:0] {
     TURN_PICK,
@@ -325,6 +326,7 @@ module mzp_linesched #(
   logic ifpar_rd_busy;
   iface_par_t ifpar_rdata;
   logic [3:0] ram_init;
+  mzp_ram_err_t [4:0] cal_ram_err;
 
   // Processor counters
   logic [31:0] proc_pkts;
@@ -670,14 +672,18 @@ module mzp_linesched #(
       .count       (cmdq_count)
   );
 
+  assign ram_err[3:0] = cal_ram_err[3:0];
+  assign ram_err[RAM_AHEAD] = cal_ram_err[4];
+
   mzp_linesched_cal #(
-      .CFG        (CFG),
-      .RAM_ID_BASE(RAM_ID_BASE)
+      .CFG         (CFG),
+      .RAM_ID_BASE (RAM_ID_BASE),
+      .RAM_ID_AHEAD(RAM_ID_EXT + 1)
   ) u_cal (
       .clk           (clk),
       .rst_n         (rst_n),
       .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err[3:0]),
+      .ram_err       (cal_ram_err),
       .init_done     (ram_init[0]),
       .shift         (shift),
       .nonempty      (cal_nonempty),

@@ -3,11 +3,12 @@
 module mzp_linesched_cal #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_LINESCHED_BASE,
+    parameter int unsigned RAM_ID_AHEAD = mzp_pkg::RAMID_LINESCHED_EXT_BASE + 1,
     localparam int unsigned NUM_IF = CFG.num_if,
     localparam int unsigned NUM_CL = CFG.num_flows + CFG.num_if,
     localparam int unsigned CL_W = $clog2(NUM_CL),
     localparam int unsigned IF_IDX_W = (NUM_IF > 1) ? $clog2(NUM_IF) : 1,
-    localparam int unsigned NUM_RAMS = 4
+    localparam int unsigned NUM_RAMS = 5
 ) (
     input  logic                                                                 clk,
     input  logic                                                                 rst_n,
@@ -96,10 +97,14 @@ module mzp_linesched_cal #(
   } flow_par_t;
 
   // A flow put back by its own pop also carries the tag of its packet after next, so that its next
-  // pop needs no product before it is placed
+  // pop needs no product before it is placed. It is kept in a RAM of its own beside the flow
+  // state, which keeps the flow word's decoder short on the way into the head RAM.
   typedef struct packed {
-    logic ahead_known;
-    logic [FTAG_W-1:0] ahead_tag;
+    logic known;
+    logic [FTAG_W-1:0] tag;
+  } ahead_t;
+
+  typedef struct packed {
     logic [LEN_W-1:0] len;
     logic in_cal;
     logic linked;
@@ -191,6 +196,10 @@ module mzp_linesched_cal #(
   logic [BKT_W-1:0] head_wr_addr;
   logic [CL_W-1:0] head_wdata;
   logic [CL_W-1:0] head_wdata_ram;
+  ahead_t ahead_wdata;
+  ahead_t ahead_rdata;
+  ahead_t ahead_word;
+  logic ahead_uncorr;
   logic [CL_W-1:0] head_rdata;
   logic is_rd;
   iface_state_t is_rdata;
@@ -338,7 +347,7 @@ module mzp_linesched_cal #(
   assign pop_empty = pop_flow && (lens_count == '0);
 
   // Take the tag that the entry carries unless the flow's lengths were cleared since it was made
-  assign again_fast = flow_rdata.ahead_known && !lens_stale;
+  assign again_fast = ahead_rdata.known && !lens_stale;
   assign again_hold = (state == S_PLACE) && again_q && !fast_q;
   assign ahead_charge = (LEN_W + INVW_W)'(third_q) * (LEN_W + INVW_W)'(inv_weight_q);
 
@@ -392,8 +401,6 @@ module mzp_linesched_cal #(
       flow_wdata.in_cal = link_in_cal;
       flow_wdata.linked = link_linked;
       flow_wdata.next = link_next;
-      flow_wdata.ahead_known = link_ahead_known;
-      flow_wdata.ahead_tag = link_tag + FTAG_W'(link_ahead_charge);
     end
 
     case (step)
@@ -693,7 +700,7 @@ module mzp_linesched_cal #(
           // Put a flow that holds its next length back at once, with the tag of that packet, which
           // its entry carries when it was made from the same length
           if (pop_flow && lens_count >= 2'd2) begin
-            tag_q <= flow_rdata.ahead_tag;
+            tag_q <= ahead_rdata.tag;
             again_base_q <= flow_rdata.tag;
             len_q <= lens_next_len;
             inv_weight_q <= par_rdata.inv_weight;
@@ -701,7 +708,7 @@ module mzp_linesched_cal #(
             third_known_q <= (lens_count == 2'd3);
             again_q <= 1'b1;
             fast_q <= again_fast;
-            state <= flow_rdata.ahead_known ? S_PLACE : S_AGAIN;
+            state <= ahead_rdata.known ? S_PLACE : S_AGAIN;
           end
         end
         S_AGAIN: begin
@@ -802,6 +809,15 @@ module mzp_linesched_cal #(
         broken_iface <= bad_iface_q;
       end
     end
+  end
+
+  // Write the tag of the next packet with the flow word of a flow placed or leaving late. A word
+  // read uncorrectable only costs the product.
+  always_comb begin
+    ahead_wdata.known = !leave_q && link_ahead_known;
+    ahead_wdata.tag = link_tag + FTAG_W'(link_ahead_charge);
+    ahead_rdata = ahead_word;
+    if (ahead_uncorr) ahead_rdata.known = 1'b0;
   end
 
   // Take a popped client's link last, so that the flow RAM's output meets one select only
@@ -906,6 +922,8 @@ module mzp_linesched_cal #(
   mzp_linesched_cal_rams #(
       .CFG          (CFG),
       .RAM_ID_BASE  (RAM_ID_BASE),
+      .RAM_ID_AHEAD (RAM_ID_AHEAD),
+      .ahead_t      (ahead_t),
       .flow_par_t   (flow_par_t),
       .flow_state_t (flow_state_t),
       .iface_state_t(iface_state_t),
@@ -934,6 +952,10 @@ module mzp_linesched_cal #(
       .flow_wdata  (flow_wdata),
       .flow_rdata  (flow_rdata),
       .flow_uncorr (flow_uncorr),
+      .ahead_wr    (flow_pend),
+      .ahead_wdata (ahead_wdata),
+      .ahead_rdata (ahead_word),
+      .ahead_uncorr(ahead_uncorr),
       .head_rd     (head_rd),
       .head_rd_addr(head_rd_addr),
       .head_wr     (head_wr),

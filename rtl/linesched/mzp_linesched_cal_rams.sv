@@ -3,6 +3,8 @@
 module mzp_linesched_cal_rams #(
     parameter mzp_pkg::mzp_cfg_t CFG = mzp_pkg::MZP_CFG_DEFAULT,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_LINESCHED_BASE,
+    parameter int unsigned RAM_ID_AHEAD = mzp_pkg::RAMID_LINESCHED_EXT_BASE + 1,
+    parameter type ahead_t = logic,
     parameter type flow_par_t = logic,
     parameter type flow_state_t = logic,
     parameter type iface_state_t = logic,
@@ -12,7 +14,7 @@ module mzp_linesched_cal_rams #(
     localparam int unsigned CL_W = $clog2(NUM_CL),
     localparam int unsigned IF_IDX_W = (NUM_IF > 1) ? $clog2(NUM_IF) : 1,
     localparam int unsigned BKT_W = $clog2(NUM_BUCKETS),
-    localparam int unsigned NUM_RAMS = 4
+    localparam int unsigned NUM_RAMS = 5
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -42,6 +44,12 @@ module mzp_linesched_cal_rams #(
     output flow_state_t            flow_rdata,
     output logic                   flow_uncorr,
 
+    // Tags of the packet after next, read and written with the flow state
+    input  logic   ahead_wr,
+    input  ahead_t ahead_wdata,
+    output ahead_t ahead_rdata,
+    output logic   ahead_uncorr,
+
     // Bucket heads
     input  logic             head_rd,
     input  logic [BKT_W-1:0] head_rd_addr,
@@ -67,6 +75,7 @@ module mzp_linesched_cal_rams #(
   localparam int unsigned RAM_FLOW = 1;
   localparam int unsigned RAM_HEAD = 2;
   localparam int unsigned RAM_IFACE = 3;
+  localparam int unsigned RAM_AHEAD = 4;
 
   logic par_rd;
   logic [NUM_RAMS-1:0] ram_init;
@@ -123,6 +132,27 @@ module mzp_linesched_cal_rams #(
       .ctl        (ram_ctl),
       .err        (ram_err[RAM_FLOW]),
       .init_done  (ram_init[RAM_FLOW])
+  );
+
+  mzp_ram_tp #(
+      .DATA_W($bits(ahead_t)),
+      .DEPTH (NUM_CL),
+      .RAM_ID(RAM_ID_AHEAD)
+  ) u_ahead (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (ahead_wr),
+      .wr_addr    (flow_wr_addr),
+      .wr_data    (ahead_wdata),
+      .rd_en      (flow_rd),
+      .rd_addr    (flow_rd_addr),
+      .rvalid     (unused_rvalid[RAM_AHEAD]),
+      .rdata      (ahead_rdata),
+      .rerr_corr  (unused_corr[RAM_AHEAD]),
+      .rerr_uncorr(ahead_uncorr),
+      .ctl        (ram_ctl),
+      .err        (ram_err[RAM_AHEAD]),
+      .init_done  (ram_init[RAM_AHEAD])
   );
 
   mzp_ram_tp #(
