@@ -36,7 +36,7 @@ Failing tests
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.11 cycles against 4.1 (simulator,
+       scheduler makes one decision per 8.07 cycles against 4.1 (simulator,
        ``make test T=linesched_decision_weighted``). A popped flow now goes back into the
        calendar in the same pass with the lengths held ahead, but the calendar still carries out
        one command at a time: a reserved decision costs a pop of four cycles and its return of
@@ -45,7 +45,7 @@ Failing tests
        stages and background moves of the specification's "Pipelined calendar" are not built.
    * - ``linesched_decision_one_if``
      - One interface with 64 reserved flows spread 1,000:1 and its weighted aggregate, all
-       64-byte packets: 7.75 cycles per decision against 4.1 (simulator), for the same reason.
+       64-byte packets: 7.42 cycles per decision against 4.1 (simulator), for the same reason.
    * - ``linesched_light63``
      - 63 equal light flows whose tags move 31 spans per packet, beside one idle heavy flow:
        5.61 cycles per decision against 4.1 (simulator), every tag exact. The second level-0
@@ -132,7 +132,7 @@ Missed targets
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop,
        and ``linesched_be_one_queue`` meets it at 2.78. With reserved flows served, the unit
-       makes one decision per 5.61 to 8.11 cycles (see the failing tests above), and 8.68 in
+       makes one decision per 5.61 to 8.07 cycles (see the failing tests above), and 8.60 in
        ``linesched_span_moves``, where most spans are opened with moves. The lengths held ahead
        and the same-pass return of a popped flow are built, the four-stage pipeline and the
        background moves of the line scheduler's section "Pipelined calendar" are not.
@@ -234,11 +234,11 @@ Features not built yet
        macros. The default build's arrays are within it.
    * - Pipelined line scheduler calendar
      - Partly built (line scheduler, "Pipelined calendar"). The lengths store (RAM identifier
-       72), the same-pass return of a popped flow with the tag its entry carries, the removal of
-       the floor rule and a second level-0 bank for the next span are built. The four stages of
-       overlapping commands, with their forwarding rules, and the background moves are not, and
-       the calendar carries out one command at a time with its link writes overlapping the next
-       command. ``linesched_same_bucket`` and ``linesched_span_moves`` test pops on the bucket
+       72), the same-pass return of a popped flow with the tag its entry carries (RAM identifier
+       73), the removal of the floor rule and a second level-0 bank for the next span are built.
+       The four stages of overlapping commands, with their forwarding rules, and the background
+       moves are not, and the calendar carries out one command at a time with its link writes
+       overlapping the next command. ``linesched_same_bucket`` and ``linesched_span_moves`` test pops on the bucket
        that the last return went into and span openings between back-to-back pops on the built
        calendar. They do not reach the specified stages, whose meeting rules have not been
        built or simulated.

@@ -316,16 +316,20 @@ dequeues in flight, or while a join event of its queue was not yet taken (the
 queue manager then holds the flow's dequeue). In both cases the three
 dequeues in flight of its interface let at most two other clients be popped
 before it is back. This is the same allowance as the two packets that the
-jitter bound gave for pops during a flow's dequeue in flight, so the bound
-keeps its form, and the floor rule and its comparison modulo ``2^18`` are
-removed. The best-effort aggregate keeps its rules. It goes back at once
+jitter bound gave for pops during a flow's dequeue in flight, and the floor
+rule and its comparison modulo ``2^18`` are removed. The clients popped
+meanwhile can lie far ahead, though, and the flow then comes back behind the
+cursor, into the cursor's bucket, which is served last in, first out. Two
+such flows can then leave out of tag order past the bound, which is a known
+issue and not closed. The best-effort aggregate keeps its rules. It goes back at once
 after a pop with its returned bytes charged, and can have up to three
 dequeues in flight.
 
 Each calendar entry that a pop or an activation places while the store holds
 the length after the entry's own packet also carries the tag of that next
-packet. A pop places the flow with that tag at once, without waiting for the
-product, unless the flow's lengths have been cleared or set anew since the
+packet, in a RAM of its own beside the flow state (RAM identifier 73). A pop
+places the flow with that tag at once, without waiting for the product,
+unless the flow's lengths have been cleared or set anew since the
 entry was made. Any other pop of a reserved flow forms the product first,
 which costs one cycle. A write of ``inv_weight`` applies to a flow's tags from
 its packet after next.
@@ -481,10 +485,12 @@ Ports
 ~~~~~
 
 Besides the common signals and the table window, the unit has these ports.
-``ram_err`` has seven entries: flow parameters (+0), flow state (+1), bucket
+``ram_err`` has eight entries: flow parameters (+0), flow state (+1), bucket
 heads (+2), interface calendars (+3), interface parameters (+4) and shaper
-parameters (+5) from ``RAM_ID_BASE``, and the lengths store at
-``RAM_ID_EXT`` (RAM identifier 72) in the last entry. A table read of an
+parameters (+5) from ``RAM_ID_BASE``, then the lengths store (RAM identifier
+72) and the tags of the packet after next (73) from ``RAM_ID_EXT``. An
+uncorrectable word of the latter only costs the flow's next pop the
+product. A table read of an
 uncorrectable parameter word completes with ``err``.
 
 When a calendar command reads an uncorrectable word from the flow state, the
@@ -577,11 +583,11 @@ and lengths ahead in the stand-in:
    * - The same with the aggregates weighted 100 to 10,000 and a bucket width
        shift of 10
      - ``linesched_decision_weighted``
-     - 8.11
+     - 8.07
    * - One interface, 64 flows spread 1,000:1 and its weighted aggregate,
        64-byte packets
      - ``linesched_decision_one_if``
-     - 7.75
+     - 7.42
    * - 63 equal light flows, each reinserted 31 spans ahead, beside one idle
        heavy flow
      - ``linesched_light63``
@@ -594,7 +600,7 @@ and lengths ahead in the stand-in:
      - 6.10
    * - 24 reserved flows whose tags move 1 to 1,985 spans a packet
      - ``linesched_span_moves``
-     - 8.68
+     - 8.60
 
 The first and ``linesched_be_one_queue`` meet the target of one decision in
 4.1 cycles. In the first test the aggregates keep the ``inv_weight`` of 0
@@ -742,15 +748,15 @@ alternating_drain  pass        not run     Every tag matched exact SCFQ, smalles
 broken             pass        not run     Both interfaces marked broken and silent, the other eight drained
 window             pass        not run
 decision           pass        not run     2.79 cycles per decision, bound 4.1
-decision_weighted  fail        not run     8.11 cycles per decision, bound 4.1 (a known failure)
-decision_one_if    fail        not run     7.75 cycles per decision, bound 4.1 (a known failure)
+decision_weighted  fail        not run     8.07 cycles per decision, bound 4.1 (a known failure)
+decision_one_if    fail        not run     7.42 cycles per decision, bound 4.1 (a known failure)
 light63            fail        not run     5.61 cycles per decision, bound 4.1, every tag exact (a known failure)
 be_one_queue       pass        not run     2.78 cycles per decision, bound 4.1
 popped_again       pass        not run     820 packets in 5,000 cycles, two dequeues in flight, every tag exact
 drain_in_flight    pass        not run     741 refills with two dequeues in flight, all 1,482 tags exact
 tag_wrap           pass        not run     Tags wrapped 48 times, all 1,828 exact, smallest margin to the bound 18,432 bytes
 same_bucket        pass        not run     6.10 cycles per decision, every tag exact, every queue drained
-span_moves         pass        not run     8.68 cycles per decision, every tag exact, smallest margin to the bound 128 bytes
+span_moves         pass        not run     8.60 cycles per decision, every tag exact, smallest margin to the bound 128 bytes
 catchup            pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
 round              pass        not run     Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4
 drr                pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed

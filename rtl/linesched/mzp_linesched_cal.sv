@@ -828,8 +828,7 @@ module mzp_linesched_cal #(
   // meanwhile.
   assign link_bad = link_pend && head_uncorr;
 
-  assign link_start = (step == S_PLACE || state == S_MOVE_PLACE) && place_busy && !bad &&
-      !again_hold;
+  assign link_start = (step == S_PLACE || state == S_MOVE_PLACE) && place_busy && !again_hold;
   assign leave = (state == S_POP_FLOW && pop_empty) || state == S_DROP;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -876,7 +875,7 @@ module mzp_linesched_cal #(
         link_ahead_known <= again_q && third_known_q;
         link_ahead_charge <= ahead_charge;
       end
-      if (link_pend) link_next <= head_rdata;
+      link_next <= head_rdata;
     end
   end
 
@@ -1002,6 +1001,9 @@ module mzp_linesched_cal #(
   ));
   a_broken_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) accept && cmd_broken |=> state == S_IDLE);
+  a_place_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step == S_PLACE || state == S_MOVE_PLACE |-> !bad);
   a_next_span_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_we && is_d.occ_next != '0 |-> is_d.next_span != is_d.cursor[BNUM_W-1:DIGIT_W]);
