@@ -400,7 +400,7 @@ module mzp_linesched_cal #(
       flow_wdata.len = leave_q ? read_len : link_len;
       flow_wdata.in_cal = link_in_cal;
       flow_wdata.linked = link_linked;
-      flow_wdata.next = link_next;
+      flow_wdata.next = link_linked ? link_next : '0;
     end
 
     case (step)
