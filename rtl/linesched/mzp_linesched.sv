@@ -276,6 +276,8 @@ module mzp_linesched #(
   logic lens_push;
   logic lens_poison;
   logic lens_may_push;
+  logic lens_cmd_valid;
+  cal_cmd_t lens_cmd;
 
   // Processor port
   logic [WINDOW_W-1:0] window_rdata;
@@ -367,7 +369,7 @@ module mzp_linesched #(
   // left in flight or waiting to go back into the calendar
   assign turn_end = (turn_state == TURN_SERVE) && (line_inflight == '0) && !pop_busy && !held_valid &&
       !cal_pop_valid &&
-      !cmdq_out_valid && !rq_valid && !lens_may_push && cal_cmd_ready &&
+      !cmdq_out_valid && !rq_valid && !lens_may_push && !lens_cmd_valid && cal_cmd_ready &&
       ((deficit <= 0) || !cal_nonempty[cur_if] || !eligible[cur_if]);
 
   // Count a response of this cycle as done, so that its slot is reused at once
@@ -386,7 +388,7 @@ module mzp_linesched #(
       (32'(held_count) - 32'(line_issue) + 32'(pop_result) < HELD_DEPTH) &&
       (32'(line_fifo_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) < FIFO_DEPTH) &&
       (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 32'(rq_valid) +
-       32'(lens_may_push) + 2 <= CMD_DEPTH);
+       32'(lens_may_push) + 32'(lens_cmd_valid) + 2 <= CMD_DEPTH);
   assign pop_go = serve_ok && !be_repeat;
 
   // Send the aggregate again without a pop while it is the only client of the interface, no flow
@@ -524,10 +526,11 @@ module mzp_linesched #(
     rsp_cmd.qid = rsp.qid;
   end
 
-  // Bring the aggregate back a cycle after a response that found it retired
+  // Bring the aggregate back after a response that found it retired, once a flow's command from
+  // the lengths store has gone
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rq_valid <= 1'b0;
-    else rq_valid <= be_activate_now;
+    else rq_valid <= be_activate_now || (rq_valid && lens_cmd_valid);
   end
 
   // Put the aggregate back at once, or retire it when its queues ran dry
@@ -582,17 +585,29 @@ module mzp_linesched #(
   assign lens_push = lens_poison || (lens_res_valid && lens_res_waiting &&
                                      (lens_res_op == LENS_APPEND || lens_res_op == LENS_CLEAR));
 
+  // Queue such a command a cycle later, which keeps the lengths RAM's output off the queue's count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lens_cmd_valid <= 1'b0;
+      lens_cmd <= '0;
+    end else begin
+      lens_cmd_valid <= lens_push;
+      lens_cmd.op <= (lens_res_op == LENS_APPEND && !lens_poison) ? CAL_RESUME : CAL_DROP;
+      lens_cmd.poison <= lens_poison;
+      lens_cmd.iface <= cur_if;
+      lens_cmd.client <= CL_W'(lens_res_flow);
+      lens_cmd.len <= lens_res_len;
+    end
+  end
+
   always_comb begin
     push_other = 1'b0;
     cmd_other = '0;
     cmd_other.iface = cur_if;
     cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(cur_if);
-    if (lens_push) begin
+    if (lens_cmd_valid) begin
       push_other = 1'b1;
-      cmd_other.op = (lens_res_op == LENS_APPEND && !lens_poison) ? CAL_RESUME : CAL_DROP;
-      cmd_other.poison = lens_poison;
-      cmd_other.client = CL_W'(lens_res_flow);
-      cmd_other.len = lens_res_len;
+      cmd_other  = lens_cmd;
     end else if (rq_valid) begin
       // A response can find the aggregate retired by a pop that saw no packet
       push_other   = 1'b1;
@@ -618,7 +633,8 @@ module mzp_linesched #(
   // command, and for room behind the slots in flight for an activation and the advance ahead of it.
   // They also leave the length store to a pop that asks for it.
   assign evt_ready = run && !rsp_valid && !rq_valid && !cal_pop_valid && !lens_may_push &&
-      !cal_lens_req && (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 3 <= CMD_DEPTH);
+      !lens_cmd_valid && !cal_lens_req &&
+      (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 3 <= CMD_DEPTH);
 
   // Lengths held ahead, fed by responses, events and the calendar
   mzp_linesched_lens #(
