@@ -36,7 +36,7 @@ Failing tests
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.07 cycles against 4.1 (simulator,
+       scheduler makes one decision per 8.05 cycles against 4.1 (simulator,
        ``make test T=linesched_decision_weighted``). A popped flow now goes back into the
        calendar in the same pass with the lengths held ahead, but the calendar still carries out
        one command at a time: a reserved decision costs a pop of four cycles and its return of
@@ -132,7 +132,7 @@ Missed targets
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop,
        and ``linesched_be_one_queue`` meets it at 2.78. With reserved flows served, the unit
-       makes one decision per 5.61 to 8.07 cycles (see the failing tests above), and 8.60 in
+       makes one decision per 5.61 to 8.05 cycles (see the failing tests above), and 8.60 in
        ``linesched_span_moves``, where most spans are opened with moves. The lengths held ahead
        and the same-pass return of a popped flow are built, the four-stage pipeline and the
        background moves of the line scheduler's section "Pipelined calendar" are not.
@@ -145,7 +145,8 @@ Missed targets
        its flow-state macro.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
        Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
-       route lookup by 0.05 ns, the line scheduler by 0.13 ns, statistics by 0.19 ns, the
+       route lookup by 0.05 ns, the line scheduler by 0.08 ns with its lengths held ahead
+       (``SYNTH_THREADS=2 make synth-unit-linesched``), statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
        registers with the lengths held ahead for reserved flows). Exact match (0.17 ns),
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general

@@ -583,7 +583,7 @@ and lengths ahead in the stand-in:
    * - The same with the aggregates weighted 100 to 10,000 and a bucket width
        shift of 10
      - ``linesched_decision_weighted``
-     - 8.07
+     - 8.05
    * - One interface, 64 flows spread 1,000:1 and its weighted aggregate,
        64-byte packets
      - ``linesched_decision_one_if``
@@ -617,15 +617,15 @@ packets in 5,000 cycles with two of its dequeues in flight
 are what is missing.
 
 Synthesis of the unit alone at the default build
-(``SYNTH_THREADS=1 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.13 ns to spare, by the synthesis estimate of the layout.
-The latest path runs from the shaper's register of the interface being
-visited through the tokens of the charged interface into the best-effort
-hold. The unit has 227,740 cells, 37,120 of them flip-flops, of which 9,472
-hold the shaper tokens, 2,560 their cycle stamps, 2,048 the bits below the
-tokens' resolution and 3,840 the longest best-effort length of each
-interface. Before the shaper's visits the unit had 201,903 cells and 32,022
-flip-flops, with 0.09 ns to spare.
+(``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
+slow corner with 0.08 ns to spare, by the synthesis estimate of the layout.
+The latest path runs from the lengths store's macro into the calendar's tag
+register of a popped flow. The unit has 235,592 cells, 37,396 of them
+flip-flops. Before the lengths held ahead, the second level-0 bank and the
+tags of the packet after next, it had 227,740 cells and 37,120 flip-flops,
+with 0.13 ns to spare. The bucket heads now take 65,536 words in place of
+49,152, and the lengths store and the tags of the packet after next take two
+more RAMs of 4,096 and 4,352 words.
 
 Verification
 ~~~~~~~~~~~~
@@ -748,12 +748,12 @@ alternating_drain  pass        not run     Every tag matched exact SCFQ, smalles
 broken             pass        not run     Both interfaces marked broken and silent, the other eight drained
 window             pass        not run
 decision           pass        not run     2.79 cycles per decision, bound 4.1
-decision_weighted  fail        not run     8.07 cycles per decision, bound 4.1 (a known failure)
+decision_weighted  fail        not run     8.05 cycles per decision, bound 4.1 (a known failure)
 decision_one_if    fail        not run     7.42 cycles per decision, bound 4.1 (a known failure)
 light63            fail        not run     5.61 cycles per decision, bound 4.1, every tag exact (a known failure)
 be_one_queue       pass        not run     2.78 cycles per decision, bound 4.1
 popped_again       pass        not run     820 packets in 5,000 cycles, two dequeues in flight, every tag exact
-drain_in_flight    pass        not run     741 refills with two dequeues in flight, all 1,482 tags exact
+drain_in_flight    pass        not run     712 refills with two dequeues in flight, all 1,424 tags exact
 tag_wrap           pass        not run     Tags wrapped 48 times, all 1,828 exact, smallest margin to the bound 18,432 bytes
 same_bucket        pass        not run     6.10 cycles per decision, every tag exact, every queue drained
 span_moves         pass        not run     8.60 cycles per decision, every tag exact, smallest margin to the bound 128 bytes

@@ -144,7 +144,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Output segmentation, line, 65-byte packets | 1 per 4.16 cycles | 1 per 3.00 to 3.06 cycles | `make test T=oseg_rate` |
 | Output segmentation, fabric, four destinations | 1 cell per cycle under credits | 0.95 to 0.97 cells per cycle | `make test T=oseg_fabfour` |
 | Line scheduler, one best-effort queue, dequeues answered in six cycles | 1 decision per 3 cycles | 1 per 2.77 cycles | `make test T=linesched_rate` |
-| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.07 cycles (missed) | `make test T=linesched_decision_weighted SIMULATORS=sim` |
+| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.05 cycles (missed) | `make test T=linesched_decision_weighted SIMULATORS=sim` |
 | Line scheduler, one interface at 10 Gb/s: 64 reserved flows spread 1,000:1 with the aggregate, 63 equal light flows, one best-effort queue | 1 decision per 4.1 cycles | 1 per 7.42, 5.61 (both missed) and 2.78 cycles | `make test T="linesched_decision_one_if linesched_light63 linesched_be_one_queue" SIMULATORS=sim` |
 | Fabric scheduler, one-packet bursts over 128 VOQs, dequeues answered in six cycles as the queue manager does | 1 burst per 4.1 cycles | 1 per 4.00 cycles (3.50 with a five-cycle answer) | `make test T="fabsched_spread6 fabsched_spread"` |
 | Statistics, port-like load | no lost update | 2.2 updates per cycle, none lost | `make test T=ctrl_stats_burst` |
