@@ -658,6 +658,7 @@ reserved           64 flows with reservations spread geometrically 1,000:1 on a 
 reserved_busy      The same with 15 other interfaces backlogged
 shaper             Interfaces at 1 Mb/s, 10 Mb/s, 100 Mb/s, 1 Gb/s, 2.5 Gb/s and 10 Gb/s with 20 bytes of overhead, over 1,000,000 cycles, and every departure's lead over the rate
 broken             Two-bit errors in the calendar word of one closed interface and in the state word of the only flow of another, both then opened beside eight busy interfaces, which must be marked broken and send nothing while the others drain
+broken_lengths     A two-bit error in the lengths word of a backlogged flow of one closed interface, then opened beside eight busy interfaces, which must be marked broken and send nothing while the others drain
 shaper_mixed       Best-effort interfaces at 1, 5 and 10 Gb/s with 20 bytes of overhead and packets of 64 to 1,500 bytes, over 1,000,000 cycles, and every departure's lead over the rate
 alternating        A flow alternating 9,216 and 64-byte packets among three others, every tag and departure checked
 alternating_drain  Three flows queued before a 5 Gb/s interface opens, with a bucket width shift of 10 and ``inv_weight`` 5,000, 1,000 and 4,000, the slowest alternating 9,216 and 64-byte packets from a 9,216-byte head, until every queue is empty, every tag and departure checked
@@ -725,42 +726,42 @@ Results
 Every test below was run with ``make test T=<test> SIMULATORS=sim`` at the
 default build, on the seeds of ``dv/linesched/tests.mk``, with the queue
 manager's stand-in answering in six cycles and sending join events and
-lengths ahead. The Verilator column is that of the same seeds with
-``SIMULATORS=verilator``. The reserved flows draw their packets from
-generators of their own, so both simulators see the same reserved traffic,
-and the other traffic differs.
+lengths ahead, and with ``SIMULATORS=verilator`` on the same seeds. The
+reserved flows draw their packets from generators of their own, so both
+simulators see the same reserved traffic, and the other traffic differs.
 
 =================  ==========  ==========  ===========================================================================
 Test               Simulator   Verilator   Figure (simulator)
 =================  ==========  ==========  ===========================================================================
-random             pass        not run
-share              pass        not run
-mixed              pass        not run     Small interface 0.00398 of the bytes
-rate               pass        not run     2.77 cycles per decision, bound 3.0
-reset              pass        not run
-reserved           fail        not run     Flow 0 at 1.226 of the allowed error, the same as exact SCFQ on the same service (0.815 on a fluid server), a known failure
-reserved_busy      pass        not run     Largest flow error 0.815 of the allowed error, the same as exact SCFQ on the same service
-shaper             pass        not run     Largest error 0.0114% of the rate, largest lead 0.852 of one packet
-shaper_mixed       pass        not run     Largest error 0.014% of the rate, largest lead 0.754 of one packet
-shaper_exact       pass        not run     Largest error 0.076% at 10 Gb/s (0.26 of the allowance with 9,216-byte packets), largest lead 0.912 of one packet
-alternating        pass        not run     Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes
-alternating_drain  pass        not run     Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed
-broken             pass        not run     Both interfaces marked broken and silent, the other eight drained
-window             pass        not run
-decision           pass        not run     2.79 cycles per decision, bound 4.1
-decision_weighted  fail        not run     8.05 cycles per decision, bound 4.1 (a known failure)
-decision_one_if    fail        not run     7.42 cycles per decision, bound 4.1 (a known failure)
-light63            fail        not run     5.61 cycles per decision, bound 4.1, every tag exact (a known failure)
-be_one_queue       pass        not run     2.78 cycles per decision, bound 4.1
-popped_again       pass        not run     820 packets in 5,000 cycles, two dequeues in flight, every tag exact
-drain_in_flight    pass        not run     712 refills with two dequeues in flight, all 1,424 tags exact
-tag_wrap           pass        not run     Tags wrapped 48 times, all 1,828 exact, smallest margin to the bound 18,432 bytes
-same_bucket        pass        not run     6.10 cycles per decision, every tag exact, every queue drained
-span_moves         pass        not run     8.60 cycles per decision, every tag exact, smallest margin to the bound 128 bytes
-catchup            pass        not run     New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
-round              pass        not run     Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4
-drr                pass        not run     Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
-flush              pass        not run     85 and 100 queues flushed on seeds 1 and 2
+random             pass        pass
+share              pass        pass
+mixed              pass        pass        Small interface 0.00398 of the bytes
+rate               pass        pass        2.77 cycles per decision, bound 3.0
+reset              pass        pass
+reserved           fail        fail        Flow 0 at 1.226 of the allowed error, the same as exact SCFQ on the same service (0.815 on a fluid server), a known failure
+reserved_busy      pass        pass        Largest flow error 0.672 of the allowed error, the same as exact SCFQ on the same service (0.815 in Verilator)
+shaper             pass        pass        Largest error 0.0114% of the rate, largest lead 0.852 of one packet
+shaper_mixed       pass        pass        Largest error 0.014% of the rate (0.044% in Verilator), largest lead 0.754 of one packet (0.832 in Verilator)
+shaper_exact       pass        pass        Largest error 0.076% at 10 Gb/s (0.26 of the allowance with 9,216-byte packets), largest lead 0.912 of one packet (0.591 in Verilator)
+alternating        pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 16,940 bytes
+alternating_drain  pass        pass        Every tag matched exact SCFQ, smallest margin to the bound 18,432 bytes on every seed
+broken             pass        pass        Both interfaces marked broken and silent, the other eight drained
+broken_lengths     pass        pass        The interface marked broken and silent, the other eight drained
+window             pass        pass
+decision           pass        pass        2.79 cycles per decision, bound 4.1
+decision_weighted  fail        fail        8.05 cycles per decision (7.98 in Verilator), bound 4.1 (a known failure)
+decision_one_if    fail        fail        7.42 cycles per decision, bound 4.1 (a known failure)
+light63            fail        fail        5.61 cycles per decision, bound 4.1, every tag exact (a known failure)
+be_one_queue       pass        pass        2.78 cycles per decision, bound 4.1
+popped_again       pass        pass        820 packets in 5,000 cycles, two dequeues in flight, every tag exact
+drain_in_flight    pass        pass        712 refills with two dequeues in flight, all 1,424 tags exact
+tag_wrap           pass        pass        Tags wrapped 48 times, all 1,887 exact, smallest margin to the bound 1,139 bytes
+same_bucket        pass        pass        6.10 cycles per decision, every tag exact, every queue drained
+span_moves         pass        pass        8.60 cycles per decision, every tag exact, smallest margin to the bound 128 bytes
+catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
+round              pass        pass        Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4 (0.100, 0.201, 0.296 and 0.402 in Verilator)
+drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
+flush              pass        pass        81 and 108 queues flushed on seeds 1 and 2 (101 and 99 in Verilator)
 =================  ==========  ==========  ===========================================================================
 
 The reserved-flow target (within 0.5% or one maximum packet of each
