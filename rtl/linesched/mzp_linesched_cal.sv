@@ -435,7 +435,7 @@ module mzp_linesched_cal #(
           head_wr = 1'b1;
           head_wr_addr = bucket_addr(cur_iface, is_q.half, place_slot);
           head_wdata = cur_client;
-          flow_wr = !again_q;
+          flow_wr = !(again_q && state == S_PLACE);
           flow_wr_addr = cur_client;
           flow_wdata.tag = cur_tag;
           flow_wdata.len = (state == S_IDLE) ? cmd_len : len_q;
@@ -753,7 +753,7 @@ module mzp_linesched_cal #(
       // again instead of using it.
       if (bad) begin
         state <= S_IDLE;
-        if (state == S_POP_FLOW) again_q <= 1'b0;
+        again_q <= 1'b0;
         pop_valid <= (op_q == CAL_POP);
         pop_found <= 1'b0;
         if (state == S_LOAD) is_hit_q <= 1'b0;
@@ -1001,6 +1001,8 @@ module mzp_linesched_cal #(
   ));
   a_broken_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) accept && cmd_broken |=> state == S_IDLE);
+  a_again_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) state == S_IDLE |-> !again_q);
   a_place_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
       step == S_PLACE || state == S_MOVE_PLACE |-> !bad);
