@@ -131,7 +131,6 @@ module mzp_linesched #(
   typedef struct packed {
     logic [LEN_W-1:0] len;
     logic be;
-    logic [CL_W-1:0] client;
     logic [FTAG_W-1:0] tag;
   } slot_t;
 
@@ -478,7 +477,6 @@ module mzp_linesched #(
   always_comb begin
     held_push = pop_result || be_repeat;
     held_in = '0;
-    held_in.slot.client = be_repeat ? CL_W'(NUM_FLOWS) + CL_W'(cur_if) : cal_pop_client;
     held_in.slot.tag = cal_pop_tag;
     held_in.slot.len = cal_pop_len;
     if (!pop_be && !be_repeat) begin

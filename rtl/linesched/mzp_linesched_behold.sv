@@ -97,6 +97,10 @@ module mzp_linesched_behold #(
     end
   end
 
+  // Fields of the response that the hold does not read
+  logic unused;
+  assign unused = ^rsp;
+
   // Assertions
   a_pending_bounds :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(be_pending) <= MAX_PENDING);

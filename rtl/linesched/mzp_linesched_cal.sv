@@ -229,7 +229,6 @@ module mzp_linesched_cal #(
   logic [DIGIT_W-1:0] first1;
   logic [DIGIT_W-1:0] first2;
   logic [DIGIT_W-1:0] first_next;
-  logic next_used;
   logic switch_ok;
   logic open_joins_next;
   logic [IF_IDX_W-1:0] act_iface;
@@ -333,7 +332,6 @@ module mzp_linesched_cal #(
       .first1         (first1),
       .first2         (first2),
       .first_next     (first_next),
-      .next_used      (next_used),
       .switch_ok      (switch_ok),
       .open_joins_next(open_joins_next)
   );
@@ -972,7 +970,7 @@ module mzp_linesched_cal #(
   );
 
   logic unused;
-  assign unused = par_rdata.iface;
+  assign unused = ^par_rdata.iface;
 
   // Assertions
   a_cmd_one_at_a_time :

@@ -19,7 +19,6 @@ module mzp_linesched_cal_find (
     output logic [mzp_linesched_pkg::DIGIT_W-1:0] first1,
     output logic [mzp_linesched_pkg::DIGIT_W-1:0] first2,
     output logic [mzp_linesched_pkg::DIGIT_W-1:0] first_next,
-    output logic                                  next_used,
     output logic                                  switch_ok,
     output logic                                  open_joins_next
 );
@@ -32,6 +31,7 @@ module mzp_linesched_cal_find (
   logic [DIGIT_W-1:0] first2_rot;
   logic [DIGIT_W-1:0] top_start;
   logic [BUCKETS-1:0] occ2_rot;
+  logic next_used;
 
   // Find the first bucket of each level
   always_comb begin

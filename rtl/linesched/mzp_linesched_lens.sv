@@ -216,7 +216,7 @@ module mzp_linesched_lens #(
   );
 
   logic unused;
-  assign unused = ^{unused_rvalid, unused_corr};
+  assign unused = ^{unused_rvalid, unused_corr, rsp, evt, cal_flow};
 
   // Assertions
   a_append_room :
