@@ -145,7 +145,7 @@ Missed targets
        its flow-state macro.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
        Reassembly meets it by 0.02 ns, the fabric scheduler by 0.01 ns, the memory port and
-       route lookup by 0.05 ns, the line scheduler by 0.08 ns with its lengths held ahead
+       route lookup by 0.05 ns, the line scheduler by 0.09 ns with its lengths held ahead
        (``SYNTH_THREADS=2 make synth-unit-linesched``), statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
        registers with the lengths held ahead for reserved flows). Exact match (0.17 ns),

@@ -618,9 +618,9 @@ are what is missing.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
-slow corner with 0.08 ns to spare, by the synthesis estimate of the layout.
+slow corner with 0.09 ns to spare, by the synthesis estimate of the layout.
 The latest path runs from the lengths store's macro into the calendar's tag
-register of a popped flow. The unit has 235,592 cells, 37,396 of them
+register of a popped flow. The unit has 235,499 cells, 37,396 of them
 flip-flops. Before the lengths held ahead, the second level-0 bank and the
 tags of the packet after next, it had 227,740 cells and 37,120 flip-flops,
 with 0.13 ns to spare. The bucket heads now take 65,536 words in place of
