@@ -18,12 +18,13 @@ Failing tests
      - Reason
    * - ``top_full_line_64``
      - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.45 Gb/s of the 10 offered (simulator, seed 1, with the queue manager's join events
-       and lengths ahead merged), against 5.69 before. The line scheduler's calendar carries out
-       one command at a time, and a reserved-flow or aggregate turn costs a calendar pop and a
-       reinsert. The fabric output passes its check at 9.31 Gb/s, with its last packet 994
-       cycles after the last input. Verilator gave 5.71 Gb/s on the line and 9.58 Gb/s to the
-       fabric before the merge and was not run after it.
+       at 5.44 Gb/s of the 10 offered (simulator, seed 1, with the line scheduler's lengths held
+       ahead and second level-0 bank), against 5.45 with the calendar before them, so the
+       calendar's changes did not move this test. The fabric output passes its check at
+       9.32 Gb/s, with its last packet 980 cycles after the last input. Verilator gave
+       5.71 Gb/s on the line and 9.58 Gb/s to the fabric before the queue manager's join
+       events were merged and was not run after it. What holds the line output back at the top
+       level has not been traced since.
    * - ``top_review_header_rate``
      - In Verilator (seed 1, ``make ci``) the outputs carry 0.478 packets per cycle of the 0.488
        offered by 64-byte packets on the line and from the fabric, where the check asks for 0.98
@@ -33,24 +34,21 @@ Failing tests
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
-       scheduler makes one decision per 8.63 cycles against 4.1 (simulator, with the queue
-       manager's join events in the stand-in, ``make test T=linesched_decision_weighted``). Each
-       reserved packet needs a calendar pop and a reinsert, the calendar carries out one command
-       at a time, and a popped flow stays out of the calendar until its dequeue response
-       returns. The pipelined calendar that fixes this is specified but not built.
+       scheduler makes one decision per 8.05 cycles against 4.1 (simulator,
+       ``make test T=linesched_decision_weighted``). A popped flow now goes back into the
+       calendar in the same pass with the lengths held ahead, but the calendar still carries out
+       one command at a time: a reserved decision costs a pop of four cycles and its return of
+       one or two, the aggregate's return goes through the command queue, and spans that the
+       second level-0 bank does not hold are opened with moves in line with the pops. The
+       stages and background moves of the specification's "Pipelined calendar" are not built.
    * - ``linesched_decision_one_if``
      - One interface with 64 reserved flows spread 1,000:1 and its weighted aggregate, all
-       64-byte packets: 7.60 cycles per decision against 4.1 (simulator), for the same reason.
+       64-byte packets: 7.42 cycles per decision against 4.1 (simulator), for the same reason.
    * - ``linesched_light63``
      - 63 equal light flows whose tags move 31 spans per packet, beside one idle heavy flow:
-       10.58 cycles per decision against 4.1 (simulator), for the same reason.
-   * - ``linesched_popped_again``
-     - The present calendar never pops a flow again before its dequeue has answered, so a lone
-       reserved flow of 64-byte packets sends one packet in 25 cycles (201 in 5,000). Every
-       tag matched exact SCFQ.
-   * - ``linesched_drain_in_flight``
-     - For the same reason the flow's queue never empties with two of its dequeues in flight.
-       All 727 tags matched exact SCFQ.
+       5.61 cycles per decision against 4.1 (simulator), every tag exact. The second level-0
+       bank takes the flows' next span without moves, and the rest is the pop and the return
+       of each decision.
    * - ``linesched_reserved``
      - With each flow's packet lengths drawn from a generator of its own, flow 0 ends the
        200,000-cycle window 1,839 bytes past its reservation, 1.226 of the allowance
@@ -62,13 +60,13 @@ Failing tests
        interface rate reaches 0.815 on the same arrivals. ``linesched_reserved_busy`` passes at
        0.672 on the same arrivals.
    * - ``top_full_line_65``
-     - The same at 65 bytes: line output 5.35 Gb/s of 10 (simulator, seed 1, after the merge,
-       5.71 before). The fabric output passes its check at 9.35 Gb/s, with its last packet 940
-       cycles after the last input.
+     - The same at 65 bytes: line output 5.47 Gb/s of 10 (simulator, seed 1, 5.35 with the
+       calendar before). The fabric output passes its check at 9.39 Gb/s, with its last packet
+       883 cycles after the last input.
    * - ``top_full_line_129``
-     - The line output carries 6.56 Gb/s of 10 at 129 bytes over 256 interfaces (simulator,
-       seed 1, after the merge). The fabric output carried 9.98 Gb/s, with its last packet 171
-       cycles after the last input.
+     - The line output carries 6.61 Gb/s of 10 at 129 bytes over 256 interfaces (simulator,
+       seed 1, 6.56 with the calendar before). The fabric output carried 9.95 Gb/s, with its
+       last packet 206 cycles after the last input.
    * - ``top_sched_reserved``
      - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface over a
        200,000-cycle window. In the last full run the simulator passed (largest flow error 0.931
@@ -78,7 +76,8 @@ Failing tests
        every other flow, so the specified algorithm does not hold the target over every window
        either, and the design stays within the specification's jitter bound. With the shaper's
        visits and the queue manager's lengths ahead merged, the simulator passes again at 0.931
-       (exact SCFQ 1.013). Verilator was not run, because the default-build top is not built in
+       (exact SCFQ 1.013), and with the line scheduler's lengths held ahead at 0.698 (exact SCFQ
+       0.841, seed 1). Verilator was not run, because the default-build top is not built in
        Verilator on shared machines. The unit bench shows the cause of such gaps: on
        ``linesched_reserved`` the unit gives every flow the same bytes as exact SCFQ on the same
        service (the same packets in exact tag order, with the interface's bytes at the window's
@@ -103,9 +102,10 @@ Missed targets
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop,
        and ``linesched_be_one_queue`` meets it at 2.78. With reserved flows served, the unit
-       makes one decision per 7.60 to 10.58 cycles (see the failing tests above). The fix, a
-       pipelined calendar with the lengths held ahead, is specified in the line scheduler's
-       section "Pipelined calendar" and not built.
+       makes one decision per 5.61 to 8.05 cycles (see the failing tests above), and 8.60 in
+       ``linesched_span_moves``, where most spans are opened with moves. The lengths held ahead
+       and the same-pass return of a popped flow are built, the four-stage pipeline and the
+       background moves of the line scheduler's section "Pipelined calendar" are not.
    * - 80 MHz at the slow corner, margins
      - Met, with little to spare. The whole block meets 80 MHz by 0.017 ns by the layout
        estimate of ``make synth`` (2,038,985 cells, 352,991 registers). Its latest path runs
@@ -114,8 +114,9 @@ Missed targets
        earlier run (0.024 ns) the latest path ran from the line scheduler's bucket-head macro to
        its flow-state macro.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
-       Reassembly meets it by 0.06 ns, the fabric scheduler by 0.01 ns, the memory port and
-       route lookup by 0.05 ns, the line scheduler by 0.13 ns, statistics by 0.19 ns, the
+       Reassembly meets it by 0.06 ns, the fabric scheduler by 0.26 ns, the memory port and
+       route lookup by 0.05 ns, the line scheduler by 0.09 ns with its lengths held ahead
+       (``SYNTH_THREADS=2 make synth-unit-linesched``), statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
        registers with the lengths held ahead for reserved flows). Exact match (0.17 ns),
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
@@ -197,12 +198,15 @@ Features not built yet
        lanes can write them in one cycle. At 32 ports they hold 6,144 bits, past the 4,096-bit
        limit above which arrays go into SRAM macros. The default build's table is 3,072 bits.
    * - Pipelined line scheduler calendar
-     - Specified (line scheduler, "Pipelined calendar") and reviewed by its designer alone, not
-       built. The queue manager's join events and lengths ahead are in the unit's testbench
-       stand-in, and the present calendar ignores them. The lengths store is to take RAM
-       identifier 72 of the line scheduler's new range. The bench tests for two commands on one
-       bucket in consecutive cycles and for a span move under back-to-back pops need the new
-       calendar's stages and are not written.
+     - Partly built (line scheduler, "Pipelined calendar"). The lengths store (RAM identifier
+       72), the same-pass return of a popped flow with the tag its entry carries (RAM identifier
+       73), the removal of the floor rule and a second level-0 bank for the next span are built.
+       The four stages of overlapping commands, with their forwarding rules, and the background
+       moves are not, and the calendar carries out one command at a time with its link writes
+       overlapping the next command. ``linesched_same_bucket`` and ``linesched_span_moves`` test pops on the bucket
+       that the last return went into and span openings between back-to-back pops on the built
+       calendar. They do not reach the specified stages, whose meeting rules have not been
+       built or simulated.
    * - Formal proofs of the units
      - ``make formal`` proves the FIFOs, the skid buffer, the round-robin picker and the
        descriptor free list, most to a bounded depth of 16 to 20 cycles, and chunk ownership
@@ -228,12 +232,35 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Line scheduler floor far ahead of the cursor
-     - The line scheduler compares the floor of the flows in flight with the calendar cursor in
-       bucket numbers modulo 2^18. A floor more than half the calendar ahead, which a flow with a
-       large ``inv_weight`` can reach, reads as behind, so pops wait for that flow's response
-       although they could go. Seed 6 of ``linesched_random`` reaches such a floor. No client
-       passes the floor, but the interface loses those cycles.
+   * - Line scheduler flows back behind the cursor
+     - Without the floor rule, a reserved flow that waits out of the calendar for its next length
+       can come back with ``F + L * inv_weight`` behind the cursor, when a client far ahead was
+       popped meanwhile. It then shares the cursor's bucket, which is served last in, first out,
+       with every other such flow, and one of them can be sent again and again ahead of another
+       with a lower tag until both reach the cursor, past the jitter bound. Placing such a flow at
+       ``max(F, V) + L * inv_weight`` instead was tried and broke ``linesched_catchup``, whose
+       flows then lost the service that the aggregate's pops had moved ``V`` past. No test
+       reaches the case (two flows out while a light flow far ahead is popped). A floor over the
+       flows that wait, as the calendar before had for every flow in flight, would close it.
+   * - Line scheduler flow refilled after a flush
+     - A reserved flow whose queue is flushed while its entry is in the calendar keeps that
+       entry, because a bucket list cannot drop a client in its middle. When packets arrive
+       again before it is popped, the activation finds the flow in the calendar and adds
+       nothing, so the new head leaves at the old entry's tag, up to (9,216 - 64) times
+       ``inv_weight`` later than exact SCFQ would send it, past the jitter bound. The shaper
+       charge uses the new head's length from the lengths store. No test measures the delay.
+   * - Line scheduler aggregate charge past 2^17 buckets
+     - The rule for the bucket width shift bounds one packet times the largest ``inv_weight``.
+       The best-effort aggregate is charged at a pop with every byte returned since its last pop,
+       up to five maximum packets, so an aggregate with a large ``inv_weight`` can land more
+       than 2^17 buckets ahead, read as behind the cursor and be popped again at once, and ``V``
+       then jumps past the reserved flows' tags. Choose the shift with 46,080 times the
+       aggregate's ``inv_weight`` below 2^(17 + s). The calendar before this one had the same
+       limit, and no test reaches it.
+   * - Line scheduler weight writes
+     - A flow put back by its own pop carries the tag of its packet after next, made with the
+       ``inv_weight`` of that time, so a weight written meanwhile applies one packet later than
+       the specification's "A parameter write takes effect for the next tag".
    * - Bases and unreported reservations
      - The base of a set assumes the reservation that each input last reported. An input that
        raised its reservation in a report that never arrived can fall back to a higher base than

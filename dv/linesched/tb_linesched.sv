@@ -52,6 +52,7 @@ module tb_linesched;
   // State RAMs of the calendar, by RAM identifier
   localparam int RAM_FLOW_STATE = RAMID_LINESCHED_BASE + 1;
   localparam int RAM_IFACE_STATE = RAMID_LINESCHED_BASE + 3;
+  localparam int RAM_LENGTHS = RAMID_LINESCHED_EXT_BASE;
   localparam logic [11:0] R_PROC_WINDOW = 12'h800;
   localparam logic [11:0] R_PROC_OUTSTANDING = 12'hC00;
 
@@ -60,7 +61,7 @@ module tb_linesched;
   logic run = 1'b0;
   logic run_next = 1'b0;
   mzp_ram_ctl_t ram_ctl;
-  mzp_ram_err_t [5:0] ram_err;
+  mzp_ram_err_t [7:0] ram_err;
   logic init_done;
   mzp_csr_req_t csr_req;
   mzp_csr_rsp_t csr_rsp;
@@ -1964,6 +1965,75 @@ module tb_linesched;
     run_cycles(8);
   endtask
 
+  // A two-bit error in the lengths word of a backlogged flow of one closed interface, which is
+  // then opened beside eight busy interfaces. It must be marked broken and send nothing, while
+  // the others are served to the end.
+  task automatic test_broken_lengths();
+    localparam int BAD_IF = 11;
+    localparam int BAD_FLOW = 22;
+    int held;
+    int waited;
+    bit busy;
+    logic [31:0] value;
+    logic err;
+    deq_ready_pct = 90;
+    line_ready_pct = 90;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 3;
+
+    // Fill the flow while its interface is closed
+    set_iface(BAD_IF, 0, 0, 6);
+    set_flow(BAD_FLOW, BAD_IF, 2000);
+    for (int k = 0; k < 6; k++) arrive_flow(BAD_FLOW, cyc);
+    for (int i = 0; i < 8; i++) begin
+      set_iface(i, 9216, 0, 6);
+      set_flow(100 + i, i, 1000 + 500 * i);
+      flow_keep[100+i] = 1'b1;
+      while (flow_q[100+i].size() < keep_depth) arrive_flow(100 + i, cyc);
+      backlog_len[i] = -1;
+    end
+    backlog_hi   = 1500;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    run_cycles(2000);
+
+    // Break the lengths word, then open the interface
+    inject_two(RAM_LENGTHS, BAD_FLOW);
+    $display("broken_lengths: two-bit error in the lengths word of flow %0d", BAD_FLOW);
+    set_iface(BAD_IF, 9216, 0, 6);
+    run_cycles(20000);
+    $display("broken_lengths: %0d packets sent, %0d by interface %0d", line_cmds, if_count[BAD_IF],
+             BAD_IF);
+
+    // Let every other queue drain
+    keep_backlog = 1'b0;
+    held = flow_q[BAD_FLOW].size();
+    waited = 0;
+    do begin
+      cycle_models();
+      waited++;
+      busy = rsp_sched.size() > 0 || evt_sched.size() > 0 || exp_line.size() > 0;
+      for (int i = 0; i < 8; i++) begin
+        for (int q = 0; q < 4; q++) if (be_q[i*4+q].size() > 0) busy = 1'b1;
+        if (flow_q[100+i].size() > 0) busy = 1'b1;
+      end
+    end while (busy && waited < 100000);
+    run_cycles(200);
+    if (busy) fail("the interfaces without errors did not drain");
+    if (if_count[BAD_IF] != 0)
+      fail($sformatf("the broken interface sent %0d packets", if_count[BAD_IF]));
+    if (flow_q[BAD_FLOW].size() != held || held != 6)
+      fail("the flow of the broken interface was dequeued");
+    csr_expect(R_BROKEN_IFACES, 32'd1, "BROKEN_IFACES");
+    csr_access(1'b0, R_BROKEN_LAST, '0, value, err);
+    if (err || value != BAD_IF) fail($sformatf("BROKEN_LAST reads %0d", value));
+    $display("broken_lengths: interface %0d marked broken, %0d packets sent by the others", BAD_IF,
+             line_cmds);
+  endtask
+
   // Two-bit errors in the calendar word of one closed interface and in the state word of the
   // only flow of another, then both opened beside eight busy interfaces. Both must be marked
   // broken and send nothing, while the others are served to the end.
@@ -2624,6 +2694,105 @@ module tb_linesched;
     drain(20000);
   endtask
 
+  // Three reserved flows and the aggregate whose tags stay in one bucket, so that every pop takes
+  // the bucket that the last reinsert went back into
+  task automatic test_same_bucket();
+    localparam int IFACE = 14;
+    localparam int SHIFT = 22;
+    localparam int LENGTH = 20000;
+    longint first_cyc;
+    longint first_cmds;
+    longint first_flows;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    len_max = 64;
+    bucket_width = 64'd1 << SHIFT;
+    set_iface(IFACE, 0, 0, SHIFT);
+    tbl_write(TBL_FLOW, NUM_FLOWS + IFACE, 64'd100);
+    for (int f = 50; f < 53; f++) begin
+      set_flow(f, IFACE, 100 + 50 * (f - 50));
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = 64;
+      flow_keep[f]   = 1'b1;
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    backlog_len[IFACE] = 64;
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    set_iface(IFACE, QUANTUM_RESET, 0, SHIFT);
+    first_cyc   = cyc;
+    first_cmds  = line_cmds;
+    first_flows = flow_cmds;
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("same_bucket: %0d cycles, %0d packets, %0d of reserved flows, %0d tags checked",
+               cyc - first_cyc, line_cmds - first_cmds, flow_cmds - first_flows, tags_checked);
+    end
+    per = per_decision(cyc - first_cyc, line_cmds - first_cmds);
+    $display("same_bucket: three flows and the aggregate in one bucket, %.2f cycles per decision",
+             per);
+    if (flow_cmds - first_flows < (line_cmds - first_cmds) / 4) begin
+      fail("reserved flows took less than a quarter of the decisions");
+    end
+    if (line_cmds - first_cmds < LENGTH / 20) fail("too few packets");
+    drain(20000);
+  endtask
+
+  // Reserved flows whose tags move from one to almost 2,000 spans a packet, within 2^17 buckets,
+  // so that spans are opened and their clients moved down between back-to-back pops, every tag
+  // and departure checked
+  task automatic test_span_moves();
+    localparam int IFACE = 15;
+    localparam int SHIFT = 4;
+    localparam int FLOWS = 24;
+    localparam int LENGTH = 20000;
+    longint first_cyc;
+    longint first_cmds;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    keep_depth = 4;
+    chk_if = IFACE;
+    len_max = 64;
+    bucket_width = 64'd1 << SHIFT;
+    set_iface(IFACE, 0, 0, SHIFT);
+    for (int f = 60; f < 60 + FLOWS; f++) begin
+      set_flow(f, IFACE, 20 + 60 * (f - 60) * (f - 60));
+      flow_len_lo[f] = 64;
+      flow_len_hi[f] = 64;
+      flow_keep[f]   = 1'b1;
+      chk_flows.push_back(f);
+      while (flow_q[f].size() < keep_depth) arrive_flow(f, cyc);
+    end
+    tag_check = 1'b1;
+    keep_backlog = 1'b1;
+    settle_events();
+    set_iface(IFACE, QUANTUM_RESET, 0, SHIFT);
+    first_cyc  = cyc;
+    first_cmds = line_cmds;
+    for (int k = 0; k < 4; k++) begin
+      run_cycles(LENGTH / 4);
+      $display("span_moves: %0d cycles, %0d packets, %0d tags and %0d departures checked",
+               cyc - first_cyc, line_cmds - first_cmds, tags_checked, departures_checked);
+    end
+    per = per_decision(cyc - first_cyc, line_cmds - first_cmds);
+    $display("span_moves: %0d flows moving 1 to 1,985 spans a packet, %.2f cycles per decision",
+             FLOWS, per);
+    $display("span_moves: smallest margin to exact SCFQ plus the bound %0d bytes", worst_margin);
+    if (line_cmds - first_cmds < LENGTH / 20) fail("too few packets");
+    drain(20000);
+  endtask
+
   // Tags that wrap past 2^40 many times, every tag and departure checked
   task automatic test_tag_wrap();
     localparam int IFACE = 13;
@@ -2715,7 +2884,10 @@ module tb_linesched;
       "popped_again": test_popped_again();
       "drain_in_flight": test_drain_in_flight();
       "tag_wrap": test_tag_wrap();
+      "same_bucket": test_same_bucket();
+      "span_moves": test_span_moves();
       "broken": test_broken();
+      "broken_lengths": test_broken_lengths();
       "window": test_window();
       "decision": test_decision(1'b0);
       "decision_weighted": test_decision(1'b1);

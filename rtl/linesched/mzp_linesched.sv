@@ -9,7 +9,8 @@ module mzp_linesched #(
     parameter type tbl_req_t = mzp_pkg::mzp_tbl_req_t,
     parameter type tbl_rsp_t = mzp_pkg::mzp_tbl_rsp_t,
     parameter int unsigned RAM_ID_BASE = mzp_pkg::RAMID_LINESCHED_BASE,
-    localparam int unsigned NUM_RAMS = 6
+    parameter int unsigned RAM_ID_EXT = mzp_pkg::RAMID_LINESCHED_EXT_BASE,
+    localparam int unsigned NUM_RAMS = 8
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -85,14 +86,13 @@ module mzp_linesched #(
   localparam int unsigned DEBT_W = 16;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned HELD_DEPTH = 2;
-  localparam int unsigned MIN_LEN_SHIFT = 6;
+  localparam int unsigned FLOW_IDX_W = $clog2(NUM_FLOWS);
 
   // Bytes that an aggregate sent again can have uncharged: its debt, the response of the cycle
   // and the packets in flight
   localparam int unsigned LEAD_BYTES = (LINE_DEPTH + 2) * MAX_PKT_BYTES;
 
   localparam int unsigned CARRY_W = 16;
-  localparam int unsigned PENDING_W = 3;
 
   // A rate quantum stays below 2^17 bytes, so that it fits the deficit
   localparam logic [3:0] ROUND_SHIFT_MAX = 4'd13;
@@ -106,6 +106,8 @@ module mzp_linesched #(
 
   localparam int unsigned RAM_IFPAR = 4;
   localparam int unsigned RAM_SHAPER = 5;
+  localparam int unsigned RAM_LENS = 6;
+  localparam int unsigned RAM_AHEAD = 7;
 
   typedef enum logic [1:0] {
     TURN_PICK,
@@ -122,28 +124,15 @@ module mzp_linesched #(
     logic [FTAG_W-1:0] tag;
     logic [BNUM_W-1:0] bnum;
     logic [LEN_W-1:0] len;
+    logic poison;
   } cal_cmd_t;
 
   // A line dequeue in flight
   typedef struct packed {
     logic [LEN_W-1:0] len;
-    logic [FTAG_W-1:0] floor;
     logic be;
-    logic [CL_W-1:0] client;
     logic [FTAG_W-1:0] tag;
-    logic [INVW_W-1:0] inv_weight;
   } slot_t;
-
-  // Calendar work of a line response
-  typedef struct packed {
-    logic flow;
-    logic reinsert;
-    logic [IF_IDX_W-1:0] iface;
-    logic [CL_W-1:0] client;
-    logic [FTAG_W-1:0] tag;
-    logic [INVW_W-1:0] inv_weight;
-    logic [LEN_W-1:0] len;
-  } rsp_work_t;
 
   // A popped client waiting for the dequeue port
   typedef struct packed {
@@ -162,17 +151,6 @@ module mzp_linesched #(
   // Best-effort packets of a shaped interface not charged yet
   logic cur_shaped;
   logic signed [TOKEN_W-1:0] cur_tokens;
-  logic [PENDING_W-1:0] be_pending;
-  logic [PENDING_W-1:0] be_pending_next;
-  logic [LEN_W-1:0] be_len_est;
-  logic be_len_seen;
-  logic [NUM_IF-1:0][LEN_W-1:0] be_len_max;
-  logic [NUM_IF-1:0] be_len_known;
-  logic [LEN_W-1:0] be_len_next;
-  logic [LEN_W-1:0] be_len_store;
-  logic be_head_valid;
-  logic [LEN_W-1:0] be_head_len;
-  logic [PENDING_W+LEN_W:0] be_need;
   logic be_hold;
 
   // Quanta from the shaper rates
@@ -226,7 +204,9 @@ module mzp_linesched #(
   logic [FTAG_W-1:0] cal_pop_tag;
   logic [INVW_W-1:0] cal_pop_inv_weight;
   logic [LEN_W-1:0] cal_pop_len;
+  logic [1:0] cal_pop_count;
   be_drr_t cal_pop_drr;
+  logic pop_flow;
   logic charge_valid;
   logic [LEN_W:0] charge_bytes;
   // Finish tag of the line dequeue on the port, which only the unit testbench reads
@@ -274,10 +254,29 @@ module mzp_linesched #(
 
   // In-flight slots
   slot_t slot_out;
-  logic floor_valid;
-  logic [FTAG_W-1:0] floor_tag;
-  logic pop_wait;
-  logic rsp_since_pop;
+  logic flow_out;
+
+  // Lengths held ahead of reserved flows
+  logic cal_lens_req;
+  logic cal_lens_peek;
+  logic [CL_W-1:0] cal_lens_flow;
+  logic cal_lens_grant;
+  logic lens_res_valid;
+  lens_op_e lens_res_op;
+  logic [FLOW_IDX_W-1:0] lens_res_flow;
+  logic [LEN_W-1:0] lens_res_len;
+  logic [1:0] lens_res_count;
+  logic [LEN_W-1:0] lens_res_head_len;
+  logic [LEN_W-1:0] lens_res_next_len;
+  logic [LEN_W-1:0] lens_res_third_len;
+  logic lens_res_waiting;
+  logic lens_res_stale;
+  logic lens_res_uncorr;
+  logic lens_push;
+  logic lens_poison;
+  logic lens_may_push;
+  logic lens_cmd_valid;
+  cal_cmd_t lens_cmd;
 
   // Processor port
   logic [WINDOW_W-1:0] window_rdata;
@@ -304,10 +303,8 @@ module mzp_linesched #(
   seg_cmd_t rsp_cmd;
   logic line_fifo_in_ready;
   logic [FIFO_CW-1:0] line_fifo_count;
-  logic [LEN_W+INVW_W-1:0] rsp_charge;
   logic be_activate_now;
   logic rq_valid;
-  rsp_work_t rq;
   logic evt_go;
 
   // Table window and parameter RAMs
@@ -329,7 +326,8 @@ module mzp_linesched #(
   logic shaper_rd_uncorr;
   logic ifpar_rd_busy;
   iface_par_t ifpar_rdata;
-  logic [2:0] ram_init;
+  logic [3:0] ram_init;
+  mzp_ram_err_t [4:0] cal_ram_err;
 
   // Processor counters
   logic [31:0] proc_pkts;
@@ -370,7 +368,7 @@ module mzp_linesched #(
   // left in flight or waiting to go back into the calendar
   assign turn_end = (turn_state == TURN_SERVE) && (line_inflight == '0) && !pop_busy && !held_valid &&
       !cal_pop_valid &&
-      !cmdq_out_valid && !rq_valid && cal_cmd_ready &&
+      !cmdq_out_valid && !rq_valid && !lens_may_push && !lens_cmd_valid && cal_cmd_ready &&
       ((deficit <= 0) || !cal_nonempty[cur_if] || !eligible[cur_if]);
 
   // Count a response of this cycle as done, so that its slot is reused at once
@@ -379,25 +377,24 @@ module mzp_linesched #(
 
   // Count the dequeues in flight and those waiting for the dequeue port, where an issue only moves
   // a dequeue from one to the other
-  assign pop_result = cal_pop_valid && cal_pop_found && !pop_be_idle;
+  assign pop_result = pop_be ? !pop_be_idle : (pop_flow && cal_pop_count != '0);
   assign pending = 3'(line_inflight_now) + 3'(held_count) + 3'(pop_result);
 
   // Pop the next client while the turn has credit and a slot is free
-  assign serve_ok = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !pop_wait &&
-      !be_hold &&
+  assign serve_ok = (turn_state == TURN_SERVE) && run && !pop_busy && !cal_pop_valid && !be_hold &&
       !cmdq_out_valid && !rq_valid && (deficit_now > 0) && cal_nonempty[cur_if] && eligible[cur_if] &&
       (32'(pending) < LINE_DEPTH) &&
       (32'(held_count) - 32'(line_issue) + 32'(pop_result) < HELD_DEPTH) &&
       (32'(line_fifo_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) < FIFO_DEPTH) &&
-      (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 32'(rq_valid) + 2 <=
-       CMD_DEPTH);
+      (32'(cmdq_count) + 32'(line_inflight) + 32'(held_count) + 32'(pop_result) + 32'(rq_valid) +
+       32'(lens_may_push) + 32'(lens_cmd_valid) + 2 <= CMD_DEPTH);
   assign pop_go = serve_ok && !be_repeat;
 
   // Send the aggregate again without a pop while it is the only client of the interface, no flow
   // is in flight, and its uncharged bytes are below one maximum packet. A pop could return nothing
   // else, and the bytes are charged at its next pop.
   assign be_repeat = serve_ok && ((cal_alone && (cal_alone_iface == cur_if)) || be_lead) &&
-      be_base_valid && be_in_cal_cur && !floor_valid && be_any_after &&
+      be_base_valid && be_in_cal_cur && !flow_out && be_any_after &&
       (be_debt < DEBT_W'(MAX_PKT_BYTES)) && (32'(held_count) < HELD_DEPTH);
 
   // The aggregate also goes again while it heads the first bucket and its charged tag would not
@@ -463,35 +460,25 @@ module mzp_linesched #(
     end
   end
 
-  // Turn a popped client into the dequeue of its queue
-  assign pop_be = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) >= NUM_FLOWS);
+  // Turn a popped client into the dequeue of its queue. The calendar itself puts back a flow that
+  // holds its next length, and one that holds none waits out of the calendar.
+  assign pop_be   = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) >= NUM_FLOWS);
+  assign pop_flow = cal_pop_valid && cal_pop_found && (32'(cal_pop_client) < NUM_FLOWS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_busy <= 1'b0;
-      pop_wait <= 1'b0;
-      rsp_since_pop <= 1'b0;
     end else begin
       if (cal_pop_valid) pop_busy <= 1'b0;
       if (pop_go && cal_cmd_ready) pop_busy <= 1'b1;
-
-      // Try again after a response, once a pop found nothing it may serve; a response that came
-      // while the pop ran may already have lifted the floor
-      if (pop_go && cal_cmd_ready) rsp_since_pop <= rsp_line;
-      else if (rsp_line) rsp_since_pop <= 1'b1;
-      if (cal_pop_valid && !cal_pop_found && !rsp_since_pop && !rsp_line) pop_wait <= 1'b1;
-      else if (rsp_line || turn_state != TURN_SERVE) pop_wait <= 1'b0;
     end
   end
 
   always_comb begin
     held_push = pop_result || be_repeat;
     held_in = '0;
-    held_in.slot.client = be_repeat ? CL_W'(NUM_FLOWS) + CL_W'(cur_if) : cal_pop_client;
     held_in.slot.tag = cal_pop_tag;
-    held_in.slot.inv_weight = cal_pop_inv_weight;
     held_in.slot.len = cal_pop_len;
-    held_in.slot.floor = cal_pop_tag + FTAG_W'({cal_pop_inv_weight, MIN_LEN_SHIFT'(0)});
     if (!pop_be && !be_repeat) begin
       held_in.qid.kind  = QK_FLOW;
       held_in.qid.index = QIDX_W'(cal_pop_client);
@@ -508,18 +495,17 @@ module mzp_linesched #(
       .HELD_DEPTH(HELD_DEPTH),
       .SLOTS     (SLOTS)
   ) u_flight (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (held_push),
-      .push_data  (held_in),
-      .held_valid (held_valid),
-      .held       (held_out),
-      .held_count (held_count),
-      .issue      (line_issue),
-      .retire     (rsp_line),
-      .slot       (slot_out),
-      .floor_valid(floor_valid),
-      .floor_tag  (floor_tag)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (held_push),
+      .push_data (held_in),
+      .held_valid(held_valid),
+      .held      (held_out),
+      .held_count(held_count),
+      .issue     (line_issue),
+      .retire    (rsp_line),
+      .slot      (slot_out),
+      .flow_out  (flow_out)
   );
   assign held_qid = held_out.qid;
 
@@ -538,26 +524,12 @@ module mzp_linesched #(
     rsp_cmd.qid = rsp.qid;
   end
 
-  // Keep the calendar work of a response for the next cycle, which takes the product off the
-  // response's path
+  // Bring the aggregate back after a response that found it retired, once a flow's command from
+  // the lengths store has gone
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rq_valid <= 1'b0;
-      rq <= '0;
-    end else begin
-      rq_valid <= rsp_flow || be_activate_now;
-      rq.flow <= rsp_flow;
-      rq.reinsert <= rsp_good && rsp.next_valid;
-      rq.iface <= cur_if;
-      rq.client <= rsp_flow ? slot_out.client : CL_W'(NUM_FLOWS) + CL_W'(cur_if);
-      rq.tag <= slot_out.tag;
-      rq.inv_weight <= slot_out.inv_weight;
-      rq.len <= rsp.next_len;
-    end
+    if (!rst_n) rq_valid <= 1'b0;
+    else rq_valid <= be_activate_now || (rq_valid && lens_cmd_valid);
   end
-
-  // The next tag of a flow takes its new head's length
-  assign rsp_charge = (LEN_W + INVW_W)'(rq.len) * (LEN_W + INVW_W)'(rq.inv_weight);
 
   // Put the aggregate back at once, or retire it when its queues ran dry
   always_comb begin
@@ -603,19 +575,37 @@ module mzp_linesched #(
   // aggregate itself only at its next pop.
   assign push_advance = be_base_valid && (turn_end || evt_activate);
 
-  // Queue the calendar work of a response or an event, after that of a pop
+  // Queue the calendar work of a response or an event, after that of a pop. A flow that waited
+  // goes back once its next length arrives, and leaves for good when its queue runs empty. A
+  // lengths word read uncorrectable marks the flow's interface broken through a drop.
+  assign lens_poison = lens_res_valid && lens_res_uncorr &&
+      (lens_res_op == LENS_APPEND || lens_res_op == LENS_CLEAR || lens_res_op == LENS_SET);
+  assign lens_push = lens_poison || (lens_res_valid && lens_res_waiting &&
+                                     (lens_res_op == LENS_APPEND || lens_res_op == LENS_CLEAR));
+
+  // Queue such a command a cycle later, which keeps the lengths RAM's output off the queue's count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lens_cmd_valid <= 1'b0;
+      lens_cmd <= '0;
+    end else begin
+      lens_cmd_valid <= lens_push;
+      lens_cmd.op <= (lens_res_op == LENS_APPEND && !lens_poison) ? CAL_RESUME : CAL_DROP;
+      lens_cmd.poison <= lens_poison;
+      lens_cmd.iface <= cur_if;
+      lens_cmd.client <= CL_W'(lens_res_flow);
+      lens_cmd.len <= lens_res_len;
+    end
+  end
+
   always_comb begin
     push_other = 1'b0;
     cmd_other = '0;
-    cmd_other.iface = rq.iface;
-    cmd_other.client = rq.client;
-    cmd_other.tag = rq.tag;
-    if (rq_valid && rq.flow) begin
+    cmd_other.iface = cur_if;
+    cmd_other.client = CL_W'(NUM_FLOWS) + CL_W'(cur_if);
+    if (lens_cmd_valid) begin
       push_other = 1'b1;
-      cmd_other.op = rq.reinsert ? CAL_REINSERT : CAL_RETIRE;
-      cmd_other.len = rq.len;
-      if (rq.reinsert) cmd_other.tag = rq.tag + FTAG_W'(rsp_charge);
-      cmd_other.bnum = BNUM_W'(cmd_other.tag >> shift[rq.iface]);
+      cmd_other  = lens_cmd;
     end else if (rq_valid) begin
       // A response can find the aggregate retired by a pop that saw no packet
       push_other   = 1'b1;
@@ -637,10 +627,46 @@ module mzp_linesched #(
       ((evt.qid.kind == QK_FLOW && 32'(evt.qid.index) < NUM_FLOWS) ||
        (evt.qid.kind == QK_BE && 32'(evt.qid.index) < NUM_BEQ && !evt_be_in_cal));
 
-  // Events wait for a cycle without a response or pop, and for room behind the slots in flight
-  // for an activation and the advance ahead of it
-  assign evt_ready = run && !rsp_valid && !rq_valid && !cal_pop_valid &&
+  // Events wait for a cycle without a response, pop or length store result that may queue a
+  // command, and for room behind the slots in flight for an activation and the advance ahead of it.
+  // They also leave the length store to a pop that asks for it.
+  assign evt_ready = run && !rsp_valid && !rq_valid && !cal_pop_valid && !lens_may_push &&
+      !lens_cmd_valid && !cal_lens_req &&
       (32'(cmdq_count) + 32'(line_inflight) + 32'(pop_busy) + 3 <= CMD_DEPTH);
+
+  // Lengths held ahead, fed by responses, events and the calendar
+  mzp_linesched_lens #(
+      .CFG      (CFG),
+      .deq_rsp_t(deq_rsp_t),
+      .qevent_t (qevent_t),
+      .RAM_ID   (RAM_ID_EXT)
+  ) u_lens (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ram_ctl      (ram_ctl),
+      .ram_err      (ram_err[RAM_LENS]),
+      .init_done    (ram_init[3]),
+      .rsp_valid    (rsp_flow),
+      .rsp          (rsp),
+      .evt_valid    (evt_go && evt.qid.kind == QK_FLOW),
+      .evt          (evt),
+      .cal_req      (cal_lens_req),
+      .cal_peek     (cal_lens_peek),
+      .cal_flow     (cal_lens_flow),
+      .cal_grant    (cal_lens_grant),
+      .may_push     (lens_may_push),
+      .res_valid    (lens_res_valid),
+      .res_op       (lens_res_op),
+      .res_flow     (lens_res_flow),
+      .res_len      (lens_res_len),
+      .res_count    (lens_res_count),
+      .res_head_len (lens_res_head_len),
+      .res_next_len (lens_res_next_len),
+      .res_third_len(lens_res_third_len),
+      .res_waiting  (lens_res_waiting),
+      .res_stale    (lens_res_stale),
+      .res_uncorr   (lens_res_uncorr)
+  );
 
   // Command queue with two write ports
 
@@ -660,14 +686,18 @@ module mzp_linesched #(
       .count       (cmdq_count)
   );
 
+  assign ram_err[3:0] = cal_ram_err[3:0];
+  assign ram_err[RAM_AHEAD] = cal_ram_err[4];
+
   mzp_linesched_cal #(
-      .CFG        (CFG),
-      .RAM_ID_BASE(RAM_ID_BASE)
+      .CFG         (CFG),
+      .RAM_ID_BASE (RAM_ID_BASE),
+      .RAM_ID_AHEAD(RAM_ID_EXT + 1)
   ) u_cal (
       .clk           (clk),
       .rst_n         (rst_n),
       .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err[3:0]),
+      .ram_err       (cal_ram_err),
       .init_done     (ram_init[0]),
       .shift         (shift),
       .nonempty      (cal_nonempty),
@@ -679,13 +709,25 @@ module mzp_linesched #(
       .cmd_tag       (cal_cmd.tag),
       .cmd_len       (cal_cmd.len),
       .cmd_bnum      (cal_cmd.bnum),
+      .cmd_poison    (cal_cmd.poison),
       .pop_valid     (cal_pop_valid),
       .pop_found     (cal_pop_found),
       .pop_client    (cal_pop_client),
       .pop_tag       (cal_pop_tag),
       .pop_inv_weight(cal_pop_inv_weight),
       .pop_len       (cal_pop_len),
+      .pop_count     (cal_pop_count),
       .pop_drr       (cal_pop_drr),
+      .lens_req      (cal_lens_req),
+      .lens_peek     (cal_lens_peek),
+      .lens_flow     (cal_lens_flow),
+      .lens_grant    (cal_lens_grant),
+      .lens_count    (lens_res_count),
+      .lens_head_len (lens_res_head_len),
+      .lens_next_len (lens_res_next_len),
+      .lens_third_len(lens_res_third_len),
+      .lens_stale    (lens_res_stale),
+      .lens_uncorr   (lens_res_uncorr),
       .drr_in        (be_drr),
       .alone         (cal_alone),
       .alone_iface   (cal_alone_iface),
@@ -695,9 +737,6 @@ module mzp_linesched #(
       .broken        (cal_broken),
       .broken_evt    (cal_broken_evt),
       .broken_iface  (cal_broken_iface),
-      .hold_pick     (rsp_since_pop || rsp_line),
-      .floor_valid   (floor_valid),
-      .floor_tag     (floor_tag),
       .par_wr_en     (flow_par_wr_en),
       .par_wr_addr   (flow_par_addr),
       .par_wr_data   (flow_par_wr_data),
@@ -841,57 +880,26 @@ module mzp_linesched #(
     end
   end
 
-  // Hold a shaped interface's next decision while its bucket cannot pay for the best-effort
-  // packets still uncharged, each taken at the longest one the interface has returned or been
-  // told of as the next head of a queue. Without this the dequeues in flight leave together and
-  // the interface runs three packets ahead of its rate. A shorter estimate, such as the last
-  // returned length, falls short whenever a long packet follows short ones. The next head's
-  // length is stored a cycle after its response and counts from the cycle after that, which keeps
-  // a second comparison off the path into the hold.
-  assign be_pending_next = be_pending + PENDING_W'(be_serve) - PENDING_W'(rsp_be);
-  always_comb begin
-    be_len_next = be_len_est;
-    if (turn_start) begin
-      be_len_next = be_len_known[if_pick] ? be_len_max[if_pick] : LEN_W'(MAX_PKT_BYTES);
-    end else if (rsp_be && rsp_good && (!be_len_seen || rsp.desc.len > be_len_est)) begin
-      be_len_next = rsp.desc.len;
-    end
-    be_len_store = be_len_next;
-    if (!turn_start && be_head_valid && ((!be_len_seen && !(rsp_be && rsp_good)) ||
-                                         be_head_len > be_len_next)) begin
-      be_len_store = be_head_len;
-    end
-  end
-  assign be_need = (PENDING_W + LEN_W + 1)'(be_pending_next) *
-      (PENDING_W + LEN_W + 1)'((LEN_W + 1)'(be_len_next) + (LEN_W + 1)'(overhead));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      be_pending <= '0;
-      be_len_est <= '0;
-      be_len_seen <= 1'b0;
-      be_len_max <= '0;
-      be_len_known <= '0;
-      be_head_valid <= 1'b0;
-      be_head_len <= '0;
-      be_hold <= 1'b0;
-    end else begin
-      be_head_valid <= rsp_be && rsp_good && rsp.next_valid;
-      be_head_len <= rsp.next_len;
-      be_pending <= be_pending_next;
-      be_len_est <= be_len_store;
-      if (turn_start) begin
-        be_len_seen <= be_len_known[if_pick];
-      end else if ((rsp_be && rsp_good) || be_head_valid) begin
-        be_len_seen <= 1'b1;
-        be_len_max[cur_if] <= be_len_store;
-        be_len_known[cur_if] <= 1'b1;
-      end
-      be_hold <= cur_shaped && (be_pending_next != '0) && ((cur_tokens >>> TOKEN_FRAC) < $signed(
-          TOKEN_W'(be_need)
-      ));
-    end
-  end
+  // Hold a shaped interface while its bucket cannot pay for the best-effort packets uncharged
+  mzp_linesched_behold #(
+      .CFG        (CFG),
+      .deq_rsp_t  (deq_rsp_t),
+      .MAX_PENDING(LINE_DEPTH + HELD_DEPTH)
+  ) u_behold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .turn_start(turn_start),
+      .turn_iface(if_pick),
+      .cur_if    (cur_if),
+      .overhead  (overhead),
+      .serve     (be_serve),
+      .rsp_be    (rsp_be),
+      .rsp_good  (rsp_good),
+      .rsp       (rsp),
+      .shaped    (cur_shaped),
+      .tokens    (cur_tokens),
+      .hold      (be_hold)
+  );
 
   // Best-effort queues and the deficit round robin among them
   assign be_serve = held_push && held_in.slot.be;
@@ -1018,9 +1026,8 @@ module mzp_linesched #(
 
   // Signals that no logic here reads
   logic unused;
-  assign unused = ^{evt.head_nchunks, evt.join_len, rsp.next_nchunks, rsp.ahead_len,
-                    rsp.ahead_valid, deq_tag, slot_out.floor, ifpar_rdata.shift,
-                    turn_shaper.burst, cal_broken};
+  assign unused = ^{evt.head_nchunks, rsp.next_nchunks, deq_tag, slot_out.tag,
+                    ifpar_rdata.shift, turn_shaper.burst, cal_broken};
 
   // Assertions
   a_deq_stable :
@@ -1046,8 +1053,6 @@ module mzp_linesched #(
       32'(line_inflight_now) + 32'(line_issue) <= LINE_DEPTH && !(rsp_line && line_inflight == '0));
   a_overdraft :
   assert property (@(posedge clk) disable iff (!rst_n) turn_end |-> deficit > -MAX_OVERDRAFT);
-  a_pending_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(be_pending) <= LINE_DEPTH + HELD_DEPTH);
   a_advance_alone :
   assert property (@(posedge clk) disable iff (!rst_n) push_advance |-> !pop_be);
   a_repeat_alone :

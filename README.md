@@ -54,7 +54,9 @@ clock.
 - The line scheduler: 256 token-bucket interface shapers brought up to date
   at every visit from the cycles elapsed times the rate, SCFQ over each
   interface's reserved flows and its best-effort aggregate through a
-  three-level calendar, byte deficit round robin among each interface's four
+  three-level calendar with a second bank for the next span, with each
+  reserved flow put back at once from the lengths held ahead, byte deficit
+  round robin among each interface's four
   best-effort queues, quanta between interfaces that follow the shaper rates,
   and the processor port's outstanding-packet window.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
@@ -70,11 +72,12 @@ clock.
 
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
-the default build carries 5.45 to 6.56 Gb/s of 10 at 64 to 129 bytes, because
-the line scheduler's calendar carries out one command at a time and makes one
-decision per 7.6 to 10.6 cycles with reserved flows against 4.1 (the pipelined
-calendar is specified, not built); reassembly holds about 76,000 registers
-against 30,000, mostly in its write queues, commit entries and processor path; the reference model
+the default build carries 5.44 to 6.61 Gb/s of 10 at 64 to 129 bytes, which the
+line scheduler's new calendar did not change; the line scheduler's calendar
+carries out one command at a time and makes one decision per 5.6 to 8.1 cycles
+with reserved flows against 4.1 (the lengths held ahead are built, the
+pipelined stages and background moves are not); reassembly holds about 76,000
+registers against 30,000, mostly in its write queues, commit entries and processor path; the reference model
 does not predict admission discards or push-outs, the line-rate tests load
 routes only, and the scoreboards are not split per port; formal proofs cover
 the library FIFOs, the picker, the SECDED codec, the descriptor free list and,
@@ -119,7 +122,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Default build, full route tables, 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.88 to 10.05 Gb/s out on the line and to the fabric, every packet predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
-| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.45, 5.35 and 6.56 Gb/s (missed); fabric out 9.31 Gb/s at 64 bytes, with the last packet out 994 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
+| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.44, 5.47 and 6.61 Gb/s (missed); fabric out 9.32 Gb/s at 64 bytes, with the last packet out 980 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.479 carried of 0.488 offered in the simulator, 0.478 in Verilator (missed), held by the line output | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
@@ -142,8 +145,8 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Output segmentation, line, 65-byte packets | 1 per 4.16 cycles | 1 per 3.00 to 3.06 cycles | `make test T=oseg_rate` |
 | Output segmentation, fabric, four destinations | 1 cell per cycle under credits | 0.95 to 0.97 cells per cycle | `make test T=oseg_fabfour` |
 | Line scheduler, one best-effort queue, dequeues answered in six cycles | 1 decision per 3 cycles | 1 per 2.77 cycles | `make test T=linesched_rate` |
-| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.63 cycles (8.42 in Verilator, missed) | `make test T=linesched_decision_weighted` |
-| Line scheduler, one interface at 10 Gb/s: 64 reserved flows spread 1,000:1 with the aggregate, 63 equal light flows, one best-effort queue | 1 decision per 4.1 cycles | 1 per 7.60, 10.58 (both missed) and 2.78 cycles | `make test T="linesched_decision_one_if linesched_light63 linesched_be_one_queue"` |
+| Line scheduler, every queue in use, weighted aggregates and reserved flows | 1 decision per 4.1 cycles | 1 per 8.05 cycles (missed) | `make test T=linesched_decision_weighted SIMULATORS=sim` |
+| Line scheduler, one interface at 10 Gb/s: 64 reserved flows spread 1,000:1 with the aggregate, 63 equal light flows, one best-effort queue | 1 decision per 4.1 cycles | 1 per 7.42, 5.61 (both missed) and 2.78 cycles | `make test T="linesched_decision_one_if linesched_light63 linesched_be_one_queue" SIMULATORS=sim` |
 | Fabric scheduler, one-packet bursts over 128 VOQs, dequeues answered in six cycles as the queue manager does | 1 burst per 4.1 cycles | 1 per 4.00 cycles (3.50 with a five-cycle answer) | `make test T="fabsched_spread6 fabsched_spread"` |
 | Statistics, port-like load | no lost update | 2.2 updates per cycle, none lost | `make test T=ctrl_stats_burst` |
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
