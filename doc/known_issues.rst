@@ -342,8 +342,8 @@ Weaknesses
      - The plan names eight. A chain entry costs four cycles, so eight lookups give about 0.38
        per cycle at chain position 4 against 0.5 needed. Sixteen give 0.665 (``exact_rate``).
    * - General filter size
-     - 281,792 cells, 61,821 registers and 211 SRAM macros (``make synth-unit-gfilter``), mostly
-       the per-level boundary arrays of both banks.
+     - 266,466 cells, 54,362 registers and 211 SRAM macros (``make synth-unit-gfilter``,
+       meeting the clock by 0.68 ns), mostly the per-level boundary arrays of both banks.
    * - Verilator wide-word expansion
      - Verilator 5.052 can write zero to the top 32-bit word of a packed vector that it builds
        from slices, when the only bits of that word that are not constant are a few register

@@ -493,6 +493,12 @@ falls below the model's highest rate, and ``fabsched_kept`` kills M51 the same
 way. These three rows were run alone (``dv/mutants/run.sh
 dv/mutants/mutants.csv M49 M50 M51``), not with the whole table.
 
+Row M37 keeps the best-effort hold of a shaped interface off. With shaper
+tokens brought up to date at every visit, ``linesched_shaper``, which checks
+the long-run rate, let it pass, so the row now names ``linesched_shaper_exact``.
+That test checks the bytes sent against the rate at every departure and
+finds the mutant up to 13,774 bytes ahead where 10,042 are allowed.
+
 Three of the new rows survived their tests and are now caught by checks
 added to the unit benches. Each of them changes only a reset value, and none
 could be proved equivalent within the budget. M42 sets a stage of the
