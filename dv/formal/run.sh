@@ -34,14 +34,15 @@ sources=("${kept[@]}")
 
 # Copy the sources without their concurrent assertion sections, which the proof front end can't
 # read; the simulator runs those. A design file also loses the labelled concurrent assertions that
-# sit in a generate block, and any other form it holds fails to read.
+# sit in a generate block, and any other form it holds fails to read. The checks and property
+# modules of dv/formal keep theirs, which are written in the form the front end takes.
 names=()
 for src in "${sources[@]}"; do
   base=${src##*/}
   awk '/^[[:space:]]*\/\/ Assertions[[:space:]]*$/ { skip = 1; next }
        /^endmodule/ { skip = 0 }
        !skip' "$src" >"$work/src/$base"
-  if [ "$src" != "dv/formal/$top.sv" ]; then
+  if [[ $src != dv/formal/* ]]; then
     perl -0pi -e 's/^[ \t]*\w+[ \t]*:[ \t]*\n?[ \t]*assert[ \t]+property\b.*?\);[ \t]*$//gms' "$work/src/$base"
   fi
   names+=("$base")
@@ -49,6 +50,7 @@ done
 
 case $engine in
   yices) engine_line="smtbmc yices" ;;
+  bitwuzla) engine_line="smtbmc bitwuzla" ;;
   bmc3) engine_line="abc bmc3" ;;
   pdr) engine_line="abc pdr" ;;
   *) echo "formal: $name: unknown engine $engine"; exit 1 ;;
@@ -56,6 +58,7 @@ esac
 gparams=""
 for p in ${params//,/ }; do gparams+=" -G $p"; done
 
+# Leave every undefined value free in every cycle, because the AIGER engines take none
 cat >"$work/$name.sby" <<SBY
 [options]
 mode $mode
@@ -67,6 +70,7 @@ $engine_line
 [script]
 read_slang -D FORMAL --top $top$gparams ${names[*]}
 prep -top $top
+setundef -anyseq
 
 [files]
 $(for n in "${names[@]}"; do echo "src/$n"; done)
