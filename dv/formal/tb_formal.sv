@@ -60,6 +60,39 @@ module tb_formal;
   logic [ALLOC_PORTS-1:0] alloc_counted;
   int unsigned alloc_passes;
 
+  // Queue manager arrivals and dequeues, with one tracked packet
+  localparam int unsigned QM_IF = 2;
+  localparam int unsigned QM_DESC = 8;
+  logic qm_enq_valid;
+  mzp_pkg::mzp_enq_t qm_enq;
+  logic qm_line_valid;
+  mzp_pkg::mzp_qid_t qm_line_deq;
+  logic qm_fab_valid;
+  mzp_pkg::mzp_qid_t qm_fab_deq;
+  logic qm_line_evt_ready;
+  logic qm_fab_evt_ready;
+  mzp_pkg::mzp_chunk_t qm_track;
+  mzp_pkg::mzp_qid_t qm_track_qid;
+  logic [15:0] qm_next_id;
+  int unsigned qm_tracked;
+  logic qm_enq_stalled = 1'b0;
+  logic qm_line_stalled = 1'b0;
+  logic qm_fab_stalled = 1'b0;
+  int unsigned qm_departures;
+
+  // Route lookups and window writes, with one tracked tag
+  logic route_req_valid;
+  mzp_pkg::mzp_route_req_t route_req;
+  logic route_rsp_ready;
+  logic route_tbl_valid;
+  mzp_pkg::mzp_tbl_req_t route_tbl;
+  logic [mzp_pkg::TAG_W-1:0] route_track;
+  logic route_req_stalled = 1'b0;
+  logic route_tbl_stalled = 1'b0;
+  bit route_wrote;
+  int unsigned route_checked;
+  int unsigned route_split;
+
   // Codec word and flipped bits
   logic [15:0] codec_data;
   logic [4:0] codec_first;
@@ -149,6 +182,38 @@ module tb_formal;
       .snap_counted (alloc_counted)
   );
 
+  mzp_qm_order_check #(
+      .NUM_IF  (QM_IF),
+      .NUM_DESC(QM_DESC)
+  ) u_qm (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enq_valid     (qm_enq_valid),
+      .enq           (qm_enq),
+      .line_deq_valid(qm_line_valid),
+      .line_deq      (qm_line_deq),
+      .fab_deq_valid (qm_fab_valid),
+      .fab_deq       (qm_fab_deq),
+      .line_evt_ready(qm_line_evt_ready),
+      .fab_evt_ready (qm_fab_evt_ready),
+      .track         (qm_track),
+      .track_qid     (qm_track_qid)
+  );
+
+  mzp_route_update_check #(
+      .ROOT_BITS (4),
+      .NODE_WORDS(4)
+  ) u_route (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (route_req_valid),
+      .req          (route_req),
+      .rsp_ready    (route_rsp_ready),
+      .tbl_req_valid(route_tbl_valid),
+      .tbl_req      (route_tbl),
+      .track        (route_track)
+  );
+
   mzp_secded_check #(
       .DATA_W(16)
   ) u_secded (
@@ -161,6 +226,11 @@ module tb_formal;
   // Note the entries offered and not taken at each edge
   always @(posedge clk) begin
     for (int k = 0; k < NUM_FIFO; k++) stalled[k] <= in_valid[k] && !fifo_ready(k);
+    qm_enq_stalled <= qm_enq_valid && !u_qm.enq_ready;
+    qm_line_stalled <= qm_line_valid && !u_qm.line_deq_ready;
+    qm_fab_stalled <= qm_fab_valid && !u_qm.fab_deq_ready;
+    route_req_stalled <= route_req_valid && !u_route.req_ready;
+    route_tbl_stalled <= route_tbl_valid && !u_route.tbl_req_ready;
   end
 
   // Count the tracked pops that the order checks compared
@@ -179,6 +249,12 @@ module tb_formal;
     if (rst_n && u_chan.fill_event) chan_fills++;
     if (rst_n && chan_take && (u_chan.take_chunk == chan_sym)) chan_takes++;
     if (rst_n && u_alloc.released) alloc_passes++;
+    if (rst_n && u_qm.rsp_packet && (u_qm.rsp.desc.head == qm_track)) qm_tracked++;
+    if (rst_n && u_qm.rsp_packet) qm_departures++;
+    if (rst_n && u_route.track_answer && u_route.answer_new.clean && u_route.answer_old.clean) begin
+      route_checked++;
+      if (u_route.answer_new != u_route.answer_old) route_split++;
+    end
   end
 
   // Start the channel with new settings and an empty ring
@@ -260,6 +336,117 @@ module tb_formal;
     end
   endfunction
 
+  // Pick a legal queue, often the tracked one
+  function automatic mzp_pkg::mzp_qid_t qm_queue(bit line);
+    mzp_pkg::mzp_qid_t qid;
+    if ($urandom_range(0, 1) == 0) return qm_track_qid;
+    qid.kind = line ? mzp_pkg::mzp_qkind_e'($urandom_range(1, 3)) : mzp_pkg::QK_VOQ;
+    case (qid.kind)
+      mzp_pkg::QK_VOQ: qid.index = 14'($urandom_range(0, 7));
+      mzp_pkg::QK_FLOW: qid.index = 14'($urandom_range(0, 1));
+      mzp_pkg::QK_BE: qid.index = 14'($urandom_range(0, QM_IF * 4 - 1));
+      default: qid.index = '0;
+    endcase
+    return qid;
+  endfunction
+
+  // Start the queue manager's traffic with a new tracked packet and queue
+  function automatic void qm_reset();
+    qm_enq_valid = 1'b0;
+    qm_line_valid = 1'b0;
+    qm_fab_valid = 1'b0;
+    qm_next_id = '0;
+    qm_track = 16'($urandom_range(0, 40));
+    qm_track_qid.kind = mzp_pkg::mzp_qkind_e'($urandom_range(0, 3));
+    case (qm_track_qid.kind)
+      mzp_pkg::QK_VOQ: qm_track_qid.index = 14'($urandom_range(0, 7));
+      mzp_pkg::QK_FLOW: qm_track_qid.index = 14'($urandom_range(0, 1));
+      mzp_pkg::QK_BE: qm_track_qid.index = 14'($urandom_range(0, QM_IF * 4 - 1));
+      default: qm_track_qid.index = '0;
+    endcase
+  endfunction
+
+  // Offer arrivals with unique packet numbers while descriptors remain, and dequeues, each held
+  // until taken
+  function automatic void qm_drive();
+    if (!qm_enq_stalled || !rst_n) begin
+      qm_enq_valid = rst_n && ($urandom_range(0, 2) != 0) && (32'(u_qm.held) < QM_DESC - 1);
+      qm_enq.desc = mzp_pkg::mzp_desc_t'({$urandom, $urandom, $urandom});
+      qm_enq.desc.head = qm_next_id;
+      qm_enq.qid = (qm_next_id == qm_track) ? qm_track_qid : qm_queue($urandom_range(0, 1));
+      if (qm_enq_valid) qm_next_id++;
+    end
+    if (!qm_line_stalled || !rst_n) begin
+      qm_line_valid = rst_n && ($urandom_range(0, 2) != 0);
+      qm_line_deq = qm_queue(1'b1);
+      if (qm_line_deq.kind == mzp_pkg::QK_VOQ) qm_line_deq.kind = mzp_pkg::QK_BE;
+    end
+    if (!qm_fab_stalled || !rst_n) begin
+      qm_fab_valid = rst_n && ($urandom_range(0, 2) != 0);
+      qm_fab_deq = qm_queue(1'b0);
+      if (qm_fab_deq.kind != mzp_pkg::QK_VOQ) qm_fab_deq = '{kind: mzp_pkg::QK_VOQ, index: '0};
+    end
+    qm_line_evt_ready = ($urandom_range(0, 3) != 0);
+    qm_fab_evt_ready = ($urandom_range(0, 3) != 0);
+  endfunction
+
+  // Write a random word of a small trie, with pointers mostly inside the tables
+  function automatic mzp_pkg::mzp_tbl_req_t route_write();
+    mzp_pkg::mzp_tbl_req_t write;
+    int unsigned target;
+    write = '0;
+    write.we = 1'b1;
+    target = $urandom_range(0, 7);
+    if (target == 0) begin
+      write.table_id = mzp_pkg::TBL_ROUTE_ROOT4;
+      write.addr = 20'($urandom_range(0, 15));
+      write.wdata[33:0] = {1'($urandom), 16'($urandom_range(0, 3)), 1'($urandom),
+                           16'($urandom_range(0, 3))};
+    end else if (target == 7) begin
+      write.table_id = mzp_pkg::TBL_ROUTE_RESULT;
+      write.addr = 20'($urandom_range(0, 3));
+      write.wdata[34:0] = 35'({$urandom, $urandom});
+    end else begin
+      write.table_id = mzp_pkg::TBL_ROUTE_BANK0 + 6'(target - 1);
+      write.addr = 20'($urandom_range(0, 3));
+      write.wdata[14:0] = 15'($urandom & $urandom & $urandom);
+      if (target == 1) write.wdata[0] = 1'b0;
+      write.wdata[30:15] = 16'($urandom & $urandom & $urandom);
+      write.wdata[46:31] = 16'($urandom_range(0, 2));
+      write.wdata[62:47] = 16'($urandom_range(0, 2));
+    end
+    return write;
+  endfunction
+
+  // Offer lookups on free tags and writes, keeping the tracked lookup to one write
+  function automatic void route_drive();
+    bit pending;
+    if (!rst_n) begin
+      route_req_valid = 1'b0;
+      route_tbl_valid = 1'b0;
+      route_wrote = 1'b0;
+      return;
+    end
+    if (!route_req_stalled) begin
+      route_req = '0;
+      route_req.addr[127:96] = $urandom;
+      route_req.tag = ($urandom_range(0, 3) == 0) ? route_track : 7'($urandom);
+      route_req_valid = ($urandom_range(0, 2) != 0) && !u_route.outstanding[route_req.tag];
+      if (route_req_valid && (route_req.tag == route_track)) begin
+        route_req_valid = !u_route.track_busy && ($countones(u_route.recent_writes) == 0) &&
+            !route_tbl_valid;
+        route_wrote = 1'b0;
+      end
+    end
+    pending = (route_req_valid && (route_req.tag == route_track)) || u_route.track_busy;
+    if (!route_tbl_stalled) begin
+      route_tbl_valid = ($urandom_range(0, 5) == 0) && !(pending && route_wrote);
+      route_tbl = route_write();
+      if (route_tbl_valid && pending) route_wrote = 1'b1;
+    end
+    route_rsp_ready = ($urandom_range(0, 3) != 0);
+  endfunction
+
   function automatic bit fifo_ready(int k);
     case (k)
       0: return g_fifo[0].u_check.in_ready;
@@ -291,6 +478,18 @@ module tb_formal;
     injected = 1'b0;
     chan_on = $test$plusargs("chan");
     chan_reset();
+    route_track = 7'($urandom);
+    route_req = '0;
+    route_tbl = '0;
+    route_rsp_ready = 1'b1;
+    route_req_valid = 1'b0;
+    route_tbl_valid = 1'b0;
+    qm_reset();
+    qm_enq = '0;
+    qm_line_deq = '0;
+    qm_fab_deq = '0;
+    qm_line_evt_ready = 1'b1;
+    qm_fab_evt_ready = 1'b1;
     alloc_start = 1'b0;
     alloc_capacity = '0;
     alloc_reserved = '0;
@@ -309,6 +508,8 @@ module tb_formal;
         rst_n = 1'b0;
         held.delete();
         chan_reset();
+        qm_reset();
+        route_track = 7'($urandom);
         track = 6'($urandom_range(0, 15));
         injected = 1'b0;
       end else if (since_reset == RESET_EVERY + 2) begin
@@ -347,6 +548,8 @@ module tb_formal;
       if (free_pop) held.push_back(u_free.head);
       chan_drive();
       alloc_drive();
+      qm_drive();
+      route_drive();
       codec_data = 16'($urandom);
       codec_first = 5'($urandom_range(0, 21));
       codec_second = 5'((int'(codec_first) + $urandom_range(1, 21)) % 22);
@@ -374,6 +577,18 @@ module tb_formal;
     $display("formal sim: allocator passes %0d", alloc_passes);
     if (alloc_passes < 100) begin
       $display("FAIL: the allocator finished only %0d passes", alloc_passes);
+      failures++;
+    end
+    $display("formal sim: queue manager departures %0d, tracked packet departed %0d times",
+             qm_departures, qm_tracked);
+    if (qm_tracked < 20) begin
+      $display("FAIL: the tracked packet left the queue manager only %0d times", qm_tracked);
+      failures++;
+    end
+    $display("formal sim: route lookups compared %0d, of which old and new differed %0d",
+             route_checked, route_split);
+    if (route_checked < 100 || route_split < 5) begin
+      $display("FAIL: too few tracked route lookups were compared");
       failures++;
     end
     if (failures == 0) $display("PASS formal_sim");
