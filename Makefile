@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci regress lint test costs elab formal coverage model mutants regs synth synth-sim pnr pnr-report pnr-equiv clean FORCE
+.PHONY: ci regress lint test costs elab formal formal-long coverage model mutants regs synth synth-sim pnr pnr-report pnr-equiv clean FORCE
 .DEFAULT_GOAL := ci
 
 # Run every check in one pool of jobs, so that no stage waits for the tail of the one before, then
@@ -17,10 +17,12 @@ ci: POOL_RESULTS = $(CI_TEST_RESULTS)
 ci: POOL_BINS = $(CI_TEST_BINS)
 regress: POOL_RESULTS = $(REGRESS_TEST_RESULTS)
 regress: POOL_BINS = $(REGRESS_TEST_BINS)
+ci: POOL_PROOFS = $(FORMAL_JOBS)
+regress: POOL_PROOFS = $(FORMAL_JOBS) $(FORMAL_LONG_JOBS)
 
 ci regress:
 	@start=$$(date +%s); status=0; \
-	echo "$@: lint, $(words $(POOL_RESULTS)) test runs, $(words $(POOL_BINS)) Verilator builds, $(words $(FORMAL_JOBS)) proofs and elaboration on $(NPROC) cores"; \
+	echo "$@: lint, $(words $(POOL_RESULTS)) test runs, $(words $(POOL_BINS)) Verilator builds, $(words $(POOL_PROOFS)) proofs and elaboration on $(NPROC) cores"; \
 	$(if $(filter $(WIDE_BINS),$(POOL_BINS)),$(MAKE) --no-print-directory $(filter $(WIDE_BINS),$(POOL_BINS)) || status=1;) \
 	$(MAKE) --no-print-directory -k -j$(NPROC) $(call pool_jobs,$(POOL_RESULTS),$(POOL_BINS)) || status=1; \
 	pool=$$(date +%s); \
@@ -193,7 +195,9 @@ ELAB_RUNS := $(filter $(addprefix %@,$(ELAB_BUILDS)),$(DESIGN_RUNS))
 elab:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix elab-,$(ELAB_RUNS))
 
+# Proofs that CI runs, and the longer ones that only the regression runs
 FORMAL_JOBS := $(shell awk '!/^\#/ && NF { print $$1 }' dv/formal/jobs.txt)
+FORMAL_LONG_JOBS := $(shell awk '!/^\#/ && NF { print $$1 }' dv/formal/jobs_long.txt)
 
 # CI runs each test once, on its first seed, in one simulator: the one a test names in
 # NAME_CI_SIMULATOR, else the simulator for the default-build top, whose Verilator build is the
@@ -214,7 +218,7 @@ REGRESS_TEST_BINS := $(foreach top,$(call verilator_tops,$(TESTS)),build/test/ve
 
 # Everything of a check but the mutants, longest first. Test runs record their verdicts and never
 # fail the pool, and the summary judges them.
-pool_jobs = $(call longest_first,$(2) $(addprefix elab-,$(ELAB_RUNS)) $(addprefix formal-,$(FORMAL_JOBS)) \
+pool_jobs = $(call longest_first,$(2) $(addprefix elab-,$(ELAB_RUNS)) $(addprefix formal-,$(POOL_PROOFS)) \
   $(addprefix lint-verilator-,$(DESIGN_RUNS)) $(addprefix lint-slang-,$(DESIGN_RUNS)) $(1))
 
 elab-%: FORCE
@@ -241,6 +245,9 @@ coverage:
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-long:
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix formal-,$(FORMAL_LONG_JOBS))
 
 formal-%: FORCE
 	@dv/formal/run.sh $*
