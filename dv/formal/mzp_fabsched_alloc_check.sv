@@ -2,6 +2,7 @@
 
 module mzp_fabsched_alloc_check #(
     parameter int unsigned NUM_PORTS = 2,
+    parameter bit FORMULA = 1'b1,
     localparam mzp_pkg::mzp_cfg_t CFG = alloc_cfg(NUM_PORTS),
     localparam int unsigned NUM_CLASSES = 8,
     localparam int unsigned NUM_VOQ = NUM_PORTS * NUM_CLASSES,
@@ -225,23 +226,22 @@ module mzp_fabsched_alloc_check #(
 
   // Properties, in the one-expression form the proof tools take
   p_rate_exact :
-  assert property (@(posedge clk) !(started && rst_n && ran && exact_case) || (&rate_ok));
+  assert property (@(posedge clk) !(FORMULA && started && rst_n && ran && exact_case) ||
+      (&rate_ok));
   p_running_sum :
-  assert property (@(posedge clk) !(started && rst_n && ran && exact_case) ||
+  assert property (@(posedge clk) !(FORMULA && started && rst_n && ran && exact_case) ||
       (set_sum <= part_bound));
   p_set_fits :
   assert property (@(posedge clk) !(started && rst_n && released) || (set_sum <= limit));
   p_set_complete :
-  assert property (@(posedge clk) !(started && rst_n && released) ||
-      (32'(written) == NUM_VOQ));
+  assert property (@(posedge clk) !(started && rst_n && released) || (32'(written) == NUM_VOQ));
 
   // The same properties as implications, for the simulator
 `ifndef FORMAL
   a_rate_exact :
   assert property (@(posedge clk) disable iff (!rst_n) ran && exact_case |-> &rate_ok);
   a_running_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) ran && exact_case |->
-      set_sum <= part_bound);
+  assert property (@(posedge clk) disable iff (!rst_n) ran && exact_case |-> set_sum <= part_bound);
   a_set_fits :
   assert property (@(posedge clk) disable iff (!rst_n) released |-> set_sum <= limit);
   a_set_complete :

@@ -228,9 +228,9 @@ module mzp_qm_order_check #(
 
   function automatic logic qid_legal(mzp_qid_t qid);
     case (qid.kind)
-      QK_VOQ: return 32'(qid.index) < NUM_PORTS * 8;
+      QK_VOQ:  return 32'(qid.index) < NUM_PORTS * 8;
       QK_FLOW: return 32'(qid.index) < NUM_FLOWS;
-      QK_BE: return 32'(qid.index) < NUM_IF * 4;
+      QK_BE:   return 32'(qid.index) < NUM_IF * 4;
       default: return 32'(qid.index) < NUM_PROC;
     endcase
   endfunction

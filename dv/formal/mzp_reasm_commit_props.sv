@@ -78,6 +78,7 @@ module mzp_reasm_commit_props #(
   logic rec_stream_known;
   int unsigned rec_stream;
   logic [TS_W-1:0] stamp_step;
+  logic chain_done;
 
   assign alloc_fire = alloc_req_valid && alloc_req_ready;
   assign new_chain = alloc_rsp_valid && alloc_rsp.ok && (32'(alloc_rsp.chunk) < NUM_CHUNKS) &&
@@ -132,6 +133,7 @@ module mzp_reasm_commit_props #(
       rec_stream = NUM_IF;
     end
     stamp_step = hdr_rec.ih.timestamp - last_stamp[rec_stream];
+    chain_done = (unanswered[rec_chain] == '0) && (answered[rec_chain] != '0) && !failed[rec_chain];
   end
 
   // Follow allocations, writes and answers
@@ -195,7 +197,7 @@ module mzp_reasm_commit_props #(
   // Properties, in the one-expression form the proof tools take
   p_commit_after_okay :
   assert property (@(posedge clk) !(rst_n && rec_first && (32'(rec_chain) < NUM_CHUNKS)) ||
-      ((unanswered[rec_chain] == '0) && (answered[rec_chain] != '0) && !failed[rec_chain]));
+      chain_done);
   p_commit_in_order :
   assert property (@(posedge clk) !(rst_n && rec_first && rec_stream_known && stamped[rec_stream]) ||
       ((stamp_step != '0) && !stamp_step[TS_W-1]));
@@ -209,8 +211,8 @@ module mzp_reasm_commit_props #(
   final $display("commit %m: %0d records checked", records);
 
   a_commit_after_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_first && (32'(rec_chain) < NUM_CHUNKS) |->
-      (unanswered[rec_chain] == '0) && (answered[rec_chain] != '0) && !failed[rec_chain]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_first && (32'(rec_chain) < NUM_CHUNKS) |-> chain_done);
   a_commit_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_first && rec_stream_known && stamped[rec_stream] |->

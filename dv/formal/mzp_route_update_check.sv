@@ -200,7 +200,7 @@ module mzp_route_update_check #(
         answer.clean = 1'b0;
       end else begin
         answer.hit = 1'b1;
-        answer.result = mzp_route_result_t'(table_word(4'd8, best, undo)[RESULT_W-1:0]);
+        answer.result = mzp_route_result_t'(table_word(4'd8, best, undo) [RESULT_W-1:0]);
       end
     end
     return answer;
@@ -221,8 +221,8 @@ module mzp_route_update_check #(
       recent_writes <= {recent_writes[WINDOW-2:0], write_fire};
       if (write_fire) begin
         undo_target <= write_target;
-        undo_addr <= 16'(tbl_req.addr);
-        undo_word <= table_word(write_target, 16'(tbl_req.addr), 1'b0);
+        undo_addr   <= 16'(tbl_req.addr);
+        undo_word   <= table_word(write_target, 16'(tbl_req.addr), 1'b0);
       end
       if (track_accept) begin
         track_busy <= 1'b1;
@@ -240,7 +240,8 @@ module mzp_route_update_check #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int w = 0; w < ROOT_WORDS; w++) root_table[w] <= '0;
-      for (int b = 0; b < NUM_BANKS; b++) for (int w = 0; w < NODE_WORDS; w++) node_table[b][w] <= '0;
+      for (int b = 0; b < NUM_BANKS; b++)
+      for (int w = 0; w < NODE_WORDS; w++) node_table[b][w] <= '0;
       for (int w = 0; w < NODE_WORDS; w++) result_table[w] <= '0;
     end else if (write_fire) begin
       if (write_target == 4'd0) root_table[tbl_req.addr[ROOT_BITS-1:0]] <= tbl_req.wdata[33:0];
@@ -281,8 +282,9 @@ module mzp_route_update_check #(
   // write, and no level-0 node that holds a prefix of the root's length
 `ifdef FORMAL
   always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
     if (started) assume (track == track_q);
     assume (!req_valid || !req.v6);
     assume (!req_valid || !outstanding[req.tag]);

@@ -49,7 +49,8 @@ module mzp_sched_progress_props #(
     for (int i = 0; i < N; i++) if (rst_n && (32'(waits[i]) > longest)) longest = 32'(waits[i]);
   end
 
-  final $display("progress %m: %0d starts, longest wait %0d of %0d allowed", starts, longest, BOUND);
+  final
+    $display("progress %m: %0d starts, longest wait %0d of %0d allowed", starts, longest, BOUND);
 
   a_start_ready :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> ready[pick]);

@@ -111,16 +111,16 @@ module tb_formal;
         .KIND (k),
         .DEPTH(4)
     ) u_check (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (in_valid[k]),
-        .in_data  (in_data[k]),
-        .out_ready(out_ready[k]),
-        .track    (track),
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (in_valid[k]),
+        .in_data   (in_data[k]),
+        .out_ready (out_ready[k]),
+        .track     (track),
         .scrub_tick(scrub_tick),
-        .inj_valid(inj_valid && (k == 1 || k == 2)),
-        .inj_bit  (inj_bit),
-        .inj_addr (inj_addr)
+        .inj_valid (inj_valid && (k == 1 || k == 2)),
+        .inj_bit   (inj_bit),
+        .inj_addr  (inj_addr)
     );
   end
 
@@ -295,10 +295,10 @@ module tb_formal;
 
     // Write a spill beat when taken and answer it a few cycles later
     chan_spill_rsp_valid = 1'b0;
-    chan_spill_rsp_err = 1'b0;
+    chan_spill_rsp_err   = 1'b0;
     if (chan_wr_wait == 0) begin
       chan_spill_rsp_valid = 1'b1;
-      chan_spill_rsp_err = ($urandom_range(0, 5) == 0);
+      chan_spill_rsp_err   = ($urandom_range(0, 5) == 0);
     end
     if (chan_wr_wait >= 0) chan_wr_wait--;
     chan_spill_ready = rst_n && ($urandom_range(0, 3) != 0) && (chan_wr_wait < 0);
@@ -309,7 +309,7 @@ module tb_formal;
 
     // Read a fill beat when taken and return it a few cycles later
     chan_fill_data_valid = 1'b0;
-    chan_fill_data_err = 1'b0;
+    chan_fill_data_err   = 1'b0;
     if (chan_rd_wait == 0) begin
       chan_fill_data_valid = 1'b1;
       chan_fill_data = chan_ring[chan_rd_beat];
@@ -330,7 +330,8 @@ module tb_formal;
       alloc_capacity = 16'($urandom);
       for (int v = 0; v < ALLOC_PORTS * 8; v++) begin
         alloc_reserved[v] = ($urandom_range(0, 3) == 0) ? '0 : 16'($urandom_range(0, 'h3fff));
-        alloc_backlog[v] = ($urandom_range(0, 3) == 0) ? '0 : 24'($urandom >> $urandom_range(0, 31));
+        alloc_backlog[v] = ($urandom_range(0, 3) == 0) ? '0 :
+            24'($urandom >> $urandom_range(0, 31));
       end
       alloc_counted = ALLOC_PORTS'($urandom);
     end
@@ -378,16 +379,16 @@ module tb_formal;
     end
     if (!qm_line_stalled || !rst_n) begin
       qm_line_valid = rst_n && ($urandom_range(0, 2) != 0);
-      qm_line_deq = qm_queue(1'b1);
+      qm_line_deq   = qm_queue(1'b1);
       if (qm_line_deq.kind == mzp_pkg::QK_VOQ) qm_line_deq.kind = mzp_pkg::QK_BE;
     end
     if (!qm_fab_stalled || !rst_n) begin
       qm_fab_valid = rst_n && ($urandom_range(0, 2) != 0);
-      qm_fab_deq = qm_queue(1'b0);
+      qm_fab_deq   = qm_queue(1'b0);
       if (qm_fab_deq.kind != mzp_pkg::QK_VOQ) qm_fab_deq = '{kind: mzp_pkg::QK_VOQ, index: '0};
     end
     qm_line_evt_ready = ($urandom_range(0, 3) != 0);
-    qm_fab_evt_ready = ($urandom_range(0, 3) != 0);
+    qm_fab_evt_ready  = ($urandom_range(0, 3) != 0);
   endfunction
 
   // Write a random word of a small trie, with pointers mostly inside the tables
@@ -400,8 +401,9 @@ module tb_formal;
     if (target == 0) begin
       write.table_id = mzp_pkg::TBL_ROUTE_ROOT4;
       write.addr = 20'($urandom_range(0, 15));
-      write.wdata[33:0] = {1'($urandom), 16'($urandom_range(0, 3)), 1'($urandom),
-                           16'($urandom_range(0, 3))};
+      write.wdata[33:0] = {
+        1'($urandom), 16'($urandom_range(0, 3)), 1'($urandom), 16'($urandom_range(0, 3))
+      };
     end else if (target == 7) begin
       write.table_id = mzp_pkg::TBL_ROUTE_RESULT;
       write.addr = 20'($urandom_range(0, 3));
@@ -520,12 +522,12 @@ module tb_formal;
       for (int k = 0; k < NUM_FIFO; k++) begin
         if (!stalled[k] || !rst_n) begin
           in_valid[k] = ($urandom_range(0, 3) != 0);
-          in_data[k] = 4'($urandom);
+          in_data[k]  = 4'($urandom);
         end
         out_ready[k] = ($urandom_range(0, 2) != 0);
       end
       scrub_tick = ($urandom_range(0, 7) == 0);
-      inj_valid = !injected && ($urandom_range(0, 200) == 0);
+      inj_valid  = !injected && ($urandom_range(0, 200) == 0);
       if (inj_valid) begin
         injected = 1'b1;
         injections++;
@@ -550,8 +552,8 @@ module tb_formal;
       alloc_drive();
       qm_drive();
       route_drive();
-      codec_data = 16'($urandom);
-      codec_first = 5'($urandom_range(0, 21));
+      codec_data   = 16'($urandom);
+      codec_first  = 5'($urandom_range(0, 21));
       codec_second = 5'((int'(codec_first) + $urandom_range(1, 21)) % 22);
     end
 
