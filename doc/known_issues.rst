@@ -246,14 +246,19 @@ Features not built yet
        Each cycle past 16 of that job took two to six times as long as the one before (19
        cycles took 357 s, and a PDR run gave no answer in 10 minutes). The channel's spill and
        fill paths are checked in simulation only (``formal_chan_sim``).
-       The rate allocator's released sets are checked in simulation only (``formal_sim``,
-       about 700 passes a seed): a bounded run of one pass at one port (8 VOQs) with the
-       check's ``p_set_fits`` was still solving the first cycle in which a set can be
-       released after 7 minutes with bitwuzla and after 5 minutes with yices at two ports,
-       because the proof has to reason through the divider and the products. That job is
-       not in ``dv/formal/jobs.txt``. Queue order in the queue manager, old-or-new answers
-       of route lookup across a table update, in-order commit in reassembly and progress
-       bounds of both schedulers have no proof and no check module yet.
+       Queue order in the queue manager and old-or-new route answers are proved to 30 cycles,
+       which covers only the first three cycles in which an answer can come after the units'
+       RAMs are initialized. The fabric scheduler's progress bound is proved to 20 cycles,
+       shorter than a wait of 8 bursts. The rate allocator's released set is proved for one
+       whole pass, but only with 2-bit rate and backlog fields, so its inexact case (a backlog
+       sum of 2^24 or more) and a pass that follows another are not proved. Its rates against
+       the specification's formula are checked in simulation only (``formal_sim``), because
+       that proof needed 51 to more than 150 s per rate at 2 bits. The line scheduler's
+       progress bound and reassembly's commit rules have no decided proof
+       (``dv/formal/jobs_open.txt``): the line scheduler's bounded run ends before its first
+       turn can start, and reassembly's bounded run reported a violation at cycle 14
+       that has not been traced to the unit or to the check's environment. Both are checked
+       by properties bound into their unit benches, where they hold.
 
 Weaknesses
 ----------

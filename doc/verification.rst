@@ -375,11 +375,14 @@ Formal proofs
 
 ``make formal`` proves the properties that random simulation is least likely
 to break, at small sizes, with SymbiYosys. Each property sits in a check
-module in ``dv/formal`` beside the module it checks. The check numbers every
-entry that goes in and out, keeps the data of one entry whose number the
-solver chooses, and asserts that the entry comes out with that number and
-that data, so one proof covers order, loss and duplication for every entry.
-The jobs are listed in ``dv/formal/jobs.txt`` with their sizes and depths.
+module in ``dv/formal`` beside the module it checks, or in a property module
+that a check instantiates and that the unit benches bind into the unit. A
+queue or FIFO check numbers every entry that goes in and out, keeps the data
+of one entry whose number the solver chooses, and asserts that the entry comes
+out with that number and that data, so one proof covers order, loss and
+duplication for every entry. CI runs the jobs of ``dv/formal/jobs.txt``, and
+``make regress`` (or ``make formal-long``) also runs the longer ones of
+``dv/formal/jobs_long.txt``. Both tables give each job's sizes and depth.
 
 The proofs read the design without the concurrent assertions at the end of
 each module, or in a generate block, which the proof front end can't parse.
@@ -388,7 +391,14 @@ clocked assertion of one expression for the proof and once as an implication
 for the simulator. ``formal_sim`` runs the checks in the simulator and in
 Verilator with random traffic that keeps to the proofs' assumptions, and
 ``formal_chan_sim`` runs the buffer manager channel check the same way with a
-ring model behind the channel.
+ring model behind the channel. The proofs of whole units read the design with
+the SECDED codec replaced by the stand-ins in ``dv/formal/abstract``, which
+store the data with clear check bits, and with a plain model of the one SRAM
+macro that their small builds still use, because no error is injected.
+Jobs whose engine ends in ``x`` (``bmc3x``) map the design to gates and leave
+every undefined value free in every cycle, such as a read past the end of a
+vector, which the AIGER engines can't take otherwise. Such a job names the
+failing cycle but writes no trace.
 
 ==================  =============================================  ===============
 Job                 Properties                                     Depth
@@ -418,6 +428,38 @@ Job                 Properties                                     Depth
                     decodes unchanged with no flag, one flipped    (one cycle)
                     bit is corrected and flagged, two are flagged
                     uncorrectable
+``qm_order``        Queue manager with 8 descriptors, one fabric   30 cycles
+                    port, two flows, two interfaces and one
+                    processor queue (27 queues): a tracked
+                    packet, on a tracked queue, leaves once and
+                    exactly after the packets enqueued before it
+                    on that queue, a dequeue finds the queue
+                    empty only when every arrival before its
+                    slot has left, and nothing is discarded
+``alloc_sum``       Rate allocator at one port (8 VOQs) with       42 cycles
+                    2-bit reservations, backlogs and capacity:     (the whole
+                    the released set never sums past ``C``, or     pass)
+                    past the bases of the inputs counted at base
+                    where those alone exceed ``C``, and has a
+                    rate for every VOQ
+``fab_progress``    Fabric scheduler at one port (8 VOQs), every   20 cycles
+                    input free: a burst starts only on a ready
+                    VOQ, and no VOQ that stays ready waits past
+                    7 bursts of others
+``route_update``    Route lookup with a root of 4 bits and 4       30 cycles
+                    words per bank, IPv4 lookups: a lookup that
+                    one window write can reach answers with the
+                    walk of the old or of the new tables
+==================  =============================================  ===============
+
+The jobs that only the regression runs are these.
+
+==================  =============================================  ===============
+Job                 Properties                                     Depth
+==================  =============================================  ===============
+``alloc_sum2``      ``alloc_sum`` at two ports (16 VOQs), so       50 cycles
+                    that a set mixes inputs counted at base with   (the whole
+                    shared ones                                    pass)
 ==================  =============================================  ===============
 
 A bounded job holds for every trace of its depth from reset and says nothing
@@ -436,6 +478,142 @@ Even so each cycle past 16 took two to six times as long as the one before,
 and 18 cycles (40 s on a loaded core) reach hand-outs and returns but not the
 end of a spill, which gathers 32 chunks. Spills, fills, their errors and
 retries are checked by ``formal_chan_sim`` only.
+
+Queue order
+~~~~~~~~~~~
+
+``mzp_qm_order_check`` drives the queue manager's enqueue and both dequeue
+ports from free inputs. The solver chooses a packet number (the descriptor's
+``head`` field) and a queue, and the environment enqueues that packet at most
+once and only on that queue. It keeps fewer packets queued than descriptors,
+sets no limit and injects no error, so that every arrival must be admitted,
+and it holds every request until it is taken. The check counts the arrivals
+to the tracked queue and the packets that leave it, and compares each
+response, six cycles after its slot, with the arrivals before that slot.
+
+The unit's RAMs are initialized about 20 cycles after reset, so the first
+response can come at cycle 27. The 30 cycles of ``qm_order`` therefore cover
+the first three dequeue slots after initialization and no more. A run to 36
+cycles spent about 120 s on cycle 30 alone and was stopped. ``formal_sim``
+runs the same check with 8 descriptors, random queues and unique packet numbers, and
+compares about 4,400 departures and 57 departures of the tracked packet per
+seed.
+
+Rate allocator
+~~~~~~~~~~~~~~
+
+The allocator's divider and multipliers are the obstacle. At its own widths
+(16-bit rates, 24-bit backlogs), a bounded run of one pass at one port was
+still solving the cycle of the first release after 7 minutes with bitwuzla and
+after 5 minutes with yices, and at 4 and 6 bits abc's ``bmc3`` was still on
+that cycle when it was stopped after about a minute and a half. The proof
+therefore reads the fabric scheduler's package with ``FAB_RATE_W`` and ``FAB_BACKLOG_W`` set to 2, which the job gives
+as ``mzp_fabsched_pkg.sv@FAB_RATE_W=2,FAB_BACKLOG_W=2``. The allocator itself
+is unchanged, so its 41-bit factor, its restoring divider and its products run
+at full width on the narrow operands. Capacity, reservations, backlogs and the
+counted inputs are free, held through the pass, and the set is released at
+cycle 40 (cycle 49 at two ports), inside the depth. The proof covers one pass
+from reset. Note what it does not cover:
+
+* Widths of 2 bits never reach the allocator's inexact case, a backlog sum of
+  2^24 or more, in which the quotient is used without the added unit.
+* A pass that starts from the state left by an earlier pass is not proved.
+  The allocator loads every register that a pass uses at its start.
+
+The check also holds each written rate against the specification's formula
+(``p_rate_exact``) and bounds the running sum of a set by the formula applied
+to the partial sums (``p_running_sum``). With these two properties in the proof
+(``FORMULA=1``) each rate took longer than the one before at 2 bits and one
+port: ``bmc3`` spent 51 s, then 147 s, then more than 150 s on the fourth to
+sixth rates and was stopped, and yices reached the fifth rate in its 600 s.
+The proof jobs therefore set ``FORMULA=0``. ``formal_sim`` runs both at the real widths, on about 700 passes
+a seed, wherever the specification promises the exact floor.
+
+Route updates
+~~~~~~~~~~~~~
+
+``mzp_route_update_check`` keeps a copy of every table word that the window
+writes and walks it as the Route lookup section of the specification
+describes, for an IPv4 address. The solver chooses a tag. A lookup with that
+tag is answered with either the walk of the tables after the newest write or,
+when that write was taken in the eight cycles before the lookup or while it
+was in flight, the walk with that write undone. The environment lets at most
+one write reach the tracked lookup, writes nothing to a level-0 node's prefix
+of the root's length, and reuses no tag in flight. A walk that meets a
+pointer past the end of a table is not compared. The check uses a root of 4
+bits and four words per bank, so an IPv4 walk has seven levels.
+
+The unit's RAMs are initialized and a lookup can be answered from cycle 27 on,
+and a run with an added assertion that no tracked answer has different old
+and new walks failed at cycle 27. The 30 cycles of ``route_update`` therefore
+cover lookups that a write reaches, but only those answered in cycles 27 to
+29, which are the shortest walks.
+``formal_sim`` runs the check with random writes of small tries and random
+lookups, and compares about 1,000 tracked lookups a seed, of which about 8
+were answered while the old and the new table differed.
+
+Reassembly commit
+~~~~~~~~~~~~~~~~~
+
+``mzp_reasm_commit_props`` watches only the unit's ports. It follows every
+chain from its first chunk through the allocation answers, charges each write
+to the chain of its chunk and each answer, in issue order per channel, to the
+write it answers, and asserts that a header record is presented only when
+every write of its chain has been answered, at least one with OKAY and none
+with an error. It also asserts that the records of one line interface, and of
+the processor, come out in the order of their IH timestamps, which is the
+order in which their packets started. The reassembly benches bind it into
+``mzp_reasm``, so every reassembly test runs it (269 records in
+``reasm_random`` and 56 in ``reasm_wrerr_next``, seed 1).
+``mzp_reasm_commit_check`` wraps the unit at two interfaces and one fabric
+port with 32 chunks and a commit queue of 4, with line traffic and answers
+from free inputs, for a proof (see `Not decided`_).
+
+Scheduler progress
+~~~~~~~~~~~~~~~~~~
+
+``mzp_sched_progress_props`` counts, for every client that stays ready, the
+decisions that serve another client, and asserts that a decision serves only
+a ready client and that no client waits past ``N - 1`` decisions, for ``N``
+clients. It is bound into the fabric scheduler with the VOQs as clients (ready
+when eligible and paced, a decision being each burst start) and into the line
+scheduler with the interfaces as clients (ready when the calendar holds a
+client and the shaper allows it, a decision being each turn start). The bound
+is given in decisions, not cycles. A burst and a turn take a number of cycles
+that depends on the dequeue responses and the packet lengths, and a resume or
+held packets hold back the next burst, so no cycle bound follows from the
+specification. The bound held in every test of both scheduler benches, run
+on seed 1 in the simulator. The longest waits were 126 decisions of 127
+allowed in ``fabsched_burst`` (128 VOQs) and 250 of 255 in ``linesched_mixed``
+(256 interfaces).
+
+``fab_progress`` proves the fabric scheduler's bound for 20 cycles from reset
+with every input free. A run with the bound set to 0 failed at cycle 6, so
+bursts of other VOQs can start while one waits within the depth, but a wait of
+8 bursts does not fit in it.
+
+Not decided
+~~~~~~~~~~~
+
+These proofs gave no usable answer, and their jobs stand in
+``dv/formal/jobs_open.txt``, which no target runs. ``dv/formal/run.sh NAME``
+runs one of them.
+
+* Reassembly commit (``reasm_commit``, bounded at 30 cycles): ``bmc3`` reported
+  one of the two properties violated at cycle 14, after 656 s of CPU. The job
+  maps the design to gates and so writes no trace, and a run with yices had
+  not reached cycle 14 after 16 minutes. Whether the fault lies in the unit or
+  in the check's environment of free inputs is not known. The same properties
+  hold in every reassembly test.
+* Line scheduler progress (``line_progress``, bounded at 20 cycles): the run
+  passed in 54 s, but says nothing. A run with the bound set to 0 found no
+  violation in 32 cycles without a single solver decision, so no turn can
+  start that early. The unit's RAMs, among them a calendar of 384 words at two
+  interfaces, are initialized first, which is the likely cause. The property
+  is checked in the simulator only.
+* Queue order past the first three dequeue slots, route answers past cycle
+  29, and the fabric scheduler past 20 cycles, as given above.
+* The allocator at its own widths, and with ``FORMULA=1``, as given above.
 
 Mutants
 -------

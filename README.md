@@ -77,9 +77,12 @@ calendar is specified, not built); reassembly holds about 101,000 registers
 against 30,000, because its header slots are not built; the reference model
 does not predict admission discards or push-outs, the line-rate tests load
 routes only, and the scoreboards are not split per port; formal proofs cover
-the library FIFOs, the picker, the SECDED codec, the descriptor free list and,
-for 18 cycles, chunk ownership in a buffer manager channel; and five units of
-thirteen have been laid out.
+the library FIFOs, the picker, the SECDED codec and the descriptor free list,
+and, for 18 to 30 cycles only, chunk ownership in a buffer manager channel,
+queue order, old-or-new route answers and the fabric scheduler's progress,
+and the allocator's released sets only at 2-bit widths, while the line
+scheduler's progress and reassembly's commit rules are checked in simulation
+only; and five units of thirteen have been laid out.
 
 ## Using it
 
@@ -154,7 +157,8 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
 | Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 593 s and 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, all on a loaded machine (8-core aim missed) | `make mutants` |
-| Formal proofs of the FIFOs, picker, codec, descriptor free list and buffer manager channel | every job passes | 8 of 8, bounded at 16 to 20 cycles but two | `make formal` |
+| Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 42 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
+| Longer formal proofs (allocator sets at two ports) | every job passes | 1 of 1, bounded at 50 cycles (the whole pass), 105 s of CPU | `make formal-long`, also run by `make regress` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats and linesched: routed against synthesized netlist register by register in 10 to 17 s, synthesized netlist against RTL after reset in 42 to 595 s | `make pnr-equiv-<unit>` |
 | Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 657 s and 178 s wall (2,038,985 cells, 352,991 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
