@@ -256,9 +256,10 @@ Features not built yet
        that proof needed 51 to more than 150 s per rate at 2 bits. The line scheduler's
        progress bound and reassembly's commit rules have no decided proof
        (``dv/formal/jobs_open.txt``): the line scheduler's bounded run ends before its first
-       turn can start, and reassembly's bounded run reported a violation at cycle 14
-       that has not been traced to the unit or to the check's environment. Both are checked
-       by properties bound into their unit benches, where they hold.
+       turn can start, and reassembly's bounded run reported a violation at cycle 14 whose
+       inputs, replayed in the simulator, do not reproduce it, and which has not been traced
+       to the unit or to the check's environment. Both are checked by properties bound into
+       their unit benches, where they hold.
 
 Weaknesses
 ----------

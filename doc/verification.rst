@@ -600,11 +600,16 @@ These proofs gave no usable answer, and their jobs stand in
 runs one of them.
 
 * Reassembly commit (``reasm_commit``, bounded at 30 cycles): ``bmc3`` reported
-  one of the two properties violated at cycle 14, after 656 s of CPU. The job
+  ``p_commit_after_okay`` violated at cycle 14, after 656 s of CPU. The job
   maps the design to gates and so writes no trace, and a run with yices had
-  not reached cycle 14 after 16 minutes. Whether the fault lies in the unit or
-  in the check's environment of free inputs is not known. The same properties
-  hold in every reassembly test.
+  not reached cycle 14 after 16 minutes. The inputs of the counterexample,
+  read from the engine's own witness file and replayed in the simulator, gave
+  no write and no record at all, and the trace answers a write that the
+  replay never issued. The violation therefore rests on values that the proof
+  leaves free and the simulator does not, such as registers without a reset
+  value or reads past the end of a vector. Whether it shows a fault of the
+  unit or of the check's environment is not known. The same properties hold in
+  every reassembly test.
 * Line scheduler progress (``line_progress``, bounded at 20 cycles): the run
   passed in 54 s, but says nothing. A run with the bound set to 0 found no
   violation in 32 cycles without a single solver decision, so no turn can
