@@ -460,6 +460,8 @@ Job                 Properties                                     Depth
 ``alloc_sum2``      ``alloc_sum`` at two ports (16 VOQs), so       50 cycles
                     that a set mixes inputs counted at base with   (the whole
                     shared ones                                    pass)
+``qm_order_deep``   ``qm_order`` to 32 cycles, the first five      32 cycles
+                    dequeue slots after initialization
 ==================  =============================================  ===============
 
 A bounded job holds for every trace of its depth from reset and says nothing
@@ -493,8 +495,9 @@ response, six cycles after its slot, with the arrivals before that slot.
 
 The unit's RAMs are initialized about 20 cycles after reset, so the first
 response can come at cycle 27. The 30 cycles of ``qm_order`` therefore cover
-the first three dequeue slots after initialization and no more. A run to 36
-cycles spent about 120 s on cycle 30 alone and was stopped. ``formal_sim``
+the first three dequeue slots after initialization and no more, and
+``qm_order_deep`` covers five in 190 s of CPU. A run to 36 cycles on a loaded
+machine spent about 120 s on cycle 30 alone and was stopped. ``formal_sim``
 runs the same check with 8 descriptors, random queues and unique packet numbers, and
 compares about 4,400 departures and 57 departures of the tracked packet per
 seed.

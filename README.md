@@ -158,7 +158,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
 | Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 593 s and 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, all on a loaded machine (8-core aim missed) | `make mutants` |
 | Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 42 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
-| Longer formal proofs (allocator sets at two ports) | every job passes | 1 of 1, bounded at 50 cycles (the whole pass), 105 s of CPU | `make formal-long`, also run by `make regress` |
+| Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2, bounded at 50 cycles (the whole pass) and 32 cycles, 105 s and 190 s of CPU | `make formal-long`, also run by `make regress` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats and linesched: routed against synthesized netlist register by register in 10 to 17 s, synthesized netlist against RTL after reset in 42 to 595 s | `make pnr-equiv-<unit>` |
 | Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 657 s and 178 s wall (2,038,985 cells, 352,991 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
