@@ -598,9 +598,19 @@ bursts of other VOQs can start while one waits within the depth, but a wait of
 Not decided
 ~~~~~~~~~~~
 
-These proofs gave no usable answer, and their jobs stand in
-``dv/formal/jobs_open.txt``, which no target runs. ``dv/formal/run.sh NAME``
-runs one of them.
+These proofs gave no usable answer, or a failure that has not been traced,
+and their jobs stand in ``dv/formal/jobs_open.txt``, which no target runs.
+``dv/formal/run.sh NAME`` runs one of them.
+
+* Route updates to 33 cycles (``route_deep``): ``bmc3`` reported
+  ``p_old_or_new`` violated at cycle 30, in 97 s of CPU, where ``route_update``
+  passes to 30 cycles. The job writes no trace. The inputs of the
+  counterexample, replayed in the simulator, gave a tracked lookup answered
+  as a miss in cycle 28 while the check's walks of both tables came out
+  unknown, so the replay does not match the proof's trace either. It is not
+  known whether the unit returns a mix of two tables, or whether the check or
+  the values that the proof leaves free produce the failure. ``formal_sim``
+  compares about 1,000 tracked lookups a seed without a failure.
 
 * Reassembly commit (``reasm_commit``, bounded at 30 cycles): ``bmc3`` reported
   ``p_commit_after_okay`` violated at cycle 14, after 656 s of CPU. The job
