@@ -603,7 +603,7 @@ and their jobs stand in ``dv/formal/jobs_open.txt``, which no target runs.
 ``dv/formal/run.sh NAME`` runs one of them.
 
 * Route updates to 33 cycles (``route_deep``): ``bmc3`` reported
-  ``p_old_or_new`` violated at cycle 30, in 97 s of CPU, where ``route_update``
+  ``p_old_or_new`` violated at cycle 30, in about 100 s of CPU, where ``route_update``
   passes to 30 cycles. The job writes no trace. The inputs of the
   counterexample, replayed in the simulator, gave a tracked lookup answered
   as a miss in cycle 28 while the check's walks of both tables came out
