@@ -8,6 +8,7 @@ module mzp_route_update_check #(
     localparam int unsigned LAST = (32 - ROOT_BITS) / 4 - 1,
     localparam int unsigned NUM_BANKS = 6,
     localparam int unsigned WINDOW = 8,
+    localparam int unsigned COUNT_W = $clog2(WINDOW + 2) + 1,
     localparam int unsigned TAG_W = mzp_pkg::TAG_W,
     localparam int unsigned RESULT_W = $bits(mzp_pkg::mzp_route_result_t)
 ) (
@@ -66,14 +67,14 @@ module mzp_route_update_check #(
 
   // Writes of the last WINDOW cycles, and those that may reach the tracked lookup
   logic [WINDOW-1:0] recent_writes;
-  logic [1:0] track_writes;
+  logic [COUNT_W-1:0] track_writes;
   logic track_busy;
   logic [(1<<TAG_W)-1:0] outstanding;
   logic [31:0] track_addr;
 
   logic write_fire;
   logic [3:0] write_target;
-  logic [1:0] writes_before;
+  logic [COUNT_W-1:0] writes_before;
   logic track_accept;
   logic track_answer;
   answer_t answer_new;
@@ -128,7 +129,7 @@ module mzp_route_update_check #(
   end
 
   assign write_fire = tbl_req_valid && tbl_req_ready && tbl_req.we && (write_target != 4'hf);
-  assign writes_before = 2'($countones(recent_writes)) + 2'(write_fire);
+  assign writes_before = COUNT_W'($countones(recent_writes)) + COUNT_W'(write_fire);
   assign track_accept = req_valid && req_ready && (req.tag == track);
   assign track_answer = rsp_valid && rsp_ready && (rsp.tag == track) && track_busy;
 
@@ -230,7 +231,7 @@ module mzp_route_update_check #(
         track_q <= track;
       end else if (track_answer) begin
         track_busy <= 1'b0;
-      end else if (track_busy && write_fire && (track_writes != 2'd3)) begin
+      end else if (track_busy && write_fire && (track_writes != '1)) begin
         track_writes <= track_writes + 1'b1;
       end
     end
@@ -288,10 +289,10 @@ module mzp_route_update_check #(
     if (started) assume (track == track_q);
     assume (!req_valid || !req.v6);
     assume (!req_valid || !outstanding[req.tag]);
-    assume (!track_accept || track_busy || (writes_before <= 2'd1));
+    assume (!track_accept || track_busy || (writes_before <= COUNT_W'(1)));
     assume (!track_accept || !track_busy);
     assume (!(write_fire && track_busy && (track_writes != '0)));
-    assume (!(write_fire && track_accept && (writes_before > 2'd1)));
+    assume (!(write_fire && track_accept && (writes_before > COUNT_W'(1))));
     assume (!(tbl_req_valid && tbl_req.we && (tbl_req.table_id == TBL_ROUTE_BANK0) &&
               tbl_req.wdata[0]));
   end
