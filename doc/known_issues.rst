@@ -248,9 +248,8 @@ Features not built yet
        fill paths are checked in simulation only (``formal_chan_sim``).
        Queue order in the queue manager and old-or-new route answers are proved to 30 cycles,
        which covers only the first three cycles in which an answer can come after the units'
-       RAMs are initialized (queue order to 32 cycles in the regression). The route proof
-       run to 33 cycles reports a violation at cycle 30 that has not been traced to the unit,
-       the check or the values that the proof leaves free. The fabric scheduler's progress bound is proved to 20 cycles,
+       RAMs are initialized (queue order to 32 cycles in the regression). A route proof to 33
+       cycles passed cycle 30 and gave no answer for cycle 31 in the time it was given. The fabric scheduler's progress bound is proved to 20 cycles,
        shorter than a wait of 8 bursts. The rate allocator's released set is proved for one
        whole pass, but only with 2-bit rate and backlog fields, so its inexact case (a backlog
        sum of 2^24 or more) and a pass that follows another are not proved. Its rates against

@@ -602,16 +602,15 @@ These proofs gave no usable answer, or a failure that has not been traced,
 and their jobs stand in ``dv/formal/jobs_open.txt``, which no target runs.
 ``dv/formal/run.sh NAME`` runs one of them.
 
-* Route updates to 33 cycles (``route_deep``): ``bmc3`` reported
-  ``p_old_or_new`` violated at cycle 30, in about 100 s of CPU, where ``route_update``
-  passes to 30 cycles. The job writes no trace. The inputs of the
-  counterexample, replayed in the simulator, gave a tracked lookup answered
-  as a miss in cycle 28 while the check's walks of both tables came out
-  unknown, so the replay does not match the proof's trace either. It is not
-  known whether the unit returns a mix of two tables, or whether the check or
-  the values that the proof leaves free produce the failure. ``formal_sim``
-  compares about 1,000 tracked lookups a seed without a failure.
-
+* Route updates to 33 cycles (``route_deep``): a first run reported
+  ``p_old_or_new`` violated at cycle 30. Its inputs, read from the engine's
+  witness file and replayed in the simulator, showed a tracked lookup
+  accepted in the same cycle as a write to its own root word and three cycles
+  after three other writes, which the environment means to exclude. The
+  check's count of those writes had 2 bits and wrapped, so the assumption let
+  the case through. With the count widened, ``route_update`` passes again to
+  30 cycles, and ``route_deep`` passed cycle 30 in 203 s of CPU and had not
+  finished cycle 31 when it was stopped.
 * Reassembly commit (``reasm_commit``, bounded at 30 cycles): ``bmc3`` reported
   ``p_commit_after_okay`` violated at cycle 14, after 656 s of CPU. The job
   maps the design to gates and so writes no trace, and a run with yices had
