@@ -605,8 +605,8 @@ and their jobs stand in ``dv/formal/jobs_open.txt``, which no target runs.
 * Route updates to 33 cycles (``route_deep``): a first run reported
   ``p_old_or_new`` violated at cycle 30. Its inputs, read from the engine's
   witness file and replayed in the simulator, showed a tracked lookup
-  accepted in the same cycle as a write to its own root word and three cycles
-  after three other writes, which the environment means to exclude. The
+  accepted in the same cycle as a write to its own root word and one to three
+  cycles after three other writes, which the environment means to exclude. The
   check's count of those writes had 2 bits and wrapped, so the assumption let
   the case through. With the count widened, ``route_update`` passes again to
   30 cycles, and ``route_deep`` passed cycle 30 in 203 s of CPU and had not
