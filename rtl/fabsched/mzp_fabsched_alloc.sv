@@ -314,7 +314,7 @@ module mzp_fabsched_alloc #(
     end
 
     assign voq = read_voq[READ_DELAY-1];
-    assign counted = snap_counted[voq[VOQ_IDX_W-1:CLASS_W]];
+    assign counted = snap_counted[PORT_IDX_W'(voq >> CLASS_W)];
 
     // Read the operand: backlog when sharing excess, reservation when scaling down
     always_ff @(posedge clk or negedge rst_n) begin
