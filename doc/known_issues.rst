@@ -191,14 +191,14 @@ Missed targets
        to run twice (unmutated and for M40), the only test that reaches the statistics taps.
    * - Layout of every unit (``make pnr``)
      - Every unit has a reduced layout wrapper that synthesizes, but only route lookup, the
-       control block, the buffer manager, statistics and the line scheduler have been laid out,
-       and each of them meets every layout target (see the README). The queue manager stopped
+       control block, the buffer manager, statistics, the line scheduler and output segmentation
+       have been laid out, and each of them meets every layout target (see the README). The queue manager stopped
        at global routing with congestion (``make pnr-qm``): 166,123 overflowing edges, most of
        them on Metal2 and Metal4, and 12% of the die asking for more than detailed routing can
        fill, up to 1,187% near (3,629, 4,334) um, while the layers are 24% used on average. Its
        100 macros sit in the fixed 5 mm by 5 mm die, so the channels between them are the likely
-       cause, and the floorplan has not been changed. Resolution, exact match, output
-       segmentation, the fabric scheduler, the memory port and the general filter were not laid
+       cause, and the floorplan has not been changed. Resolution, exact match, the
+       fabric scheduler, the memory port and the general filter were not laid
        out in this run, because one layout took 15 to 31 minutes on the two cores that the
        shared machine gave it, one run at a time. At the reduced build the units synthesize to
        41,001 cells (control) up to 197,667 (general filter), so every wrapper is past 40,000
@@ -416,6 +416,14 @@ Weaknesses
        fabric scheduler's new logic (best-effort quanta and hold, slot charge, counted bases),
        not drawn by ``dv/mutants/draw.sh``. They are run and killed like the drawn rows, but
        they are not part of the random draw across the units.
+   * - Remainders in round-robin pickers
+     - Several round-robin pickers take the next index as a 32-bit sum modulo the requester
+       count (output segmentation's arbiter, the buffer manager's count pipeline, reassembly's
+       commit and allocation pickers). Where the count is not a power of two this is a
+       remainder of a signal, which synthesis builds as a divider. At output segmentation's
+       layout wrapper, synthesis counted about 15% of the gates early in the run at the
+       arbiter's three remainders by 3, before optimization. A wrap-around compare would do the
+       same work.
    * - Repeated logic and long files
      - Parts of output segmentation's line and processor streams are written twice rather than
        shared.
