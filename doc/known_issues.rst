@@ -192,12 +192,12 @@ Missed targets
    * - Layout of every unit (``make pnr``)
      - Every unit has a reduced layout wrapper that synthesizes, but only route lookup, the
        control block, the buffer manager, statistics, the line scheduler, output segmentation,
-       resolution and the fabric scheduler have been laid out, and each of them meets every layout target (see the README). The queue manager stopped
+       resolution, the fabric scheduler and the memory port have been laid out, and each of them meets every layout target (see the README). The queue manager stopped
        at global routing with congestion (``make pnr-qm``): 166,123 overflowing edges, most of
        them on Metal2 and Metal4, and 12% of the die asking for more than detailed routing can
        fill, up to 1,187% near (3,629, 4,334) um, while the layers are 24% used on average. Its
        100 macros sit in the fixed 5 mm by 5 mm die, so the channels between them are the likely
-       cause, and the floorplan has not been changed. Exact match, the memory port and the general filter were not laid
+       cause, and the floorplan has not been changed. Exact match and the general filter were not laid
        out in this run, because one layout took 15 to 31 minutes on the two cores that the
        shared machine gave it, one run at a time. At the reduced build the units synthesize to
        41,001 cells (control) up to 197,667 (general filter), so every wrapper is past 40,000

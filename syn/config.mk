@@ -36,8 +36,18 @@ DIE_AREA_qm = 0 0 5000 5000
 CORE_AREA_qm = 20 20 4980 4980
 FENCE_qm = 150 150 4850 4850
 
+# The memory port's 34 macros of 256 x 32 were placed against the die edge with their pins
+# facing it, and 1,564 nets had to pass 1,014 tracks there, so they are fenced like the above
+DIE_AREA_memport = 0 0 4400 4400
+CORE_AREA_memport = 20 20 4380 4380
+FENCE_memport = 150 150 4250 4250
+
 UTILIZATION_resolve = 45
 UTILIZATION_ctrl = 30
+
+# The memory port's cells are spread wider to ease its 512-bit paths. Without the fence
+# above, global routing overflowed by about 60,000 tracks at this density and at 0.60.
+PLACE_DENSITY_memport = 0.35
 
 ifneq ($(DIE_AREA_$(PNR_UNIT)),)
 export DIE_AREA = $(DIE_AREA_$(PNR_UNIT))
@@ -66,7 +76,7 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
 export IO_CONSTRAINTS = $(SYN_DIR)/io.tcl
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = $(or $(PLACE_DENSITY_$(PNR_UNIT)),0.60)
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 0.2
 export USE_FILL = 1

@@ -78,7 +78,7 @@ against 30,000, because its header slots are not built; the reference model
 does not predict admission discards or push-outs, the line-rate tests load
 routes only, and the scoreboards are not split per port; formal proofs cover
 the library FIFOs, the picker, the SECDED codec, the descriptor free list and,
-for 18 cycles, chunk ownership in a buffer manager channel; and eight units of
+for 18 cycles, chunk ownership in a buffer manager channel; and nine units of
 thirteen have been laid out.
 
 ## Using it
@@ -155,7 +155,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
 | Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 593 s and 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, all on a loaded machine (8-core aim missed) | `make mutants` |
 | Formal proofs of the FIFOs, picker, codec, descriptor free list and buffer manager channel | every job passes | 8 of 8, bounded at 16 to 20 cycles but two | `make formal` |
-| Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats, linesched, oseg, resolve and fabsched: routed against synthesized netlist register by register in 9 to 17 s, synthesized netlist against RTL after reset in 42 to 595 s | `make pnr-equiv-<unit>` |
+| Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats, linesched, oseg, resolve, fabsched and memport: routed against synthesized netlist register by register in 4 to 17 s, synthesized netlist against RTL after reset in 38 to 595 s | `make pnr-equiv-<unit>` |
 | Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 657 s and 178 s wall (2,038,985 cells, 352,991 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
 ### Layout
@@ -180,6 +180,7 @@ the sign-off reports. Units without a row were not laid out (see `doc/known_issu
 | oseg | reduced | 141,574 | 10 | 2.69 in 5.75 | +0.49 / +3.92 | +0.14 / +0.15 | `make pnr-oseg` |
 | resolve | reduced | 144,111 | 26 | 4.47 in 8.77 | +2.23 / +4.72 | +0.22 / +0.09 | `make pnr-resolve` |
 | fabsched | reduced | 138,609 | 4 | 2.44 in 5.47 | +1.77 / +5.26 | +0.03 / +0.16 | `make pnr-fabsched` |
+| memport | reduced | 199,291 | 34 | 6.17 in 19.36 | +0.34 / +4.17 | +0.20 / +0.08 | `make pnr-memport` |
 
 Every unit laid out had every net routed and no router DRC violation.
 
