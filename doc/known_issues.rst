@@ -190,21 +190,33 @@ Missed targets
        within the 25 minutes aimed at on 2 cores. On 8 cores it waits for ``ctrl_stats_top``
        to run twice (unmutated and for M40), the only test that reaches the statistics taps.
    * - Layout of every unit (``make pnr``)
-     - Every unit has a reduced layout wrapper that synthesizes, but only route lookup, the
-       control block, the buffer manager, statistics, the line scheduler, output segmentation,
-       resolution, the fabric scheduler and the memory port have been laid out, and each of them meets every layout target (see the README). The queue manager stopped
-       at global routing with congestion (``make pnr-qm``): 166,123 overflowing edges, most of
-       them on Metal2 and Metal4, and 12% of the die asking for more than detailed routing can
-       fill, up to 1,187% near (3,629, 4,334) um, while the layers are 24% used on average. Its
-       100 macros sit in the fixed 5 mm by 5 mm die, so the channels between them are the likely
-       cause, and the floorplan has not been changed. Exact match and the general filter were not laid
-       out in this run, because one layout took 15 to 31 minutes on the two cores that the
-       shared machine gave it, one run at a time. At the reduced build the units synthesize to
-       41,001 cells (control) up to 197,667 (general filter), so every wrapper is past 40,000
-       cells. Their further reduction would need configurations smaller than any shipped
-       preset. Reassembly is 636,970 cells even at the reduced build (``make
-       synth-small-reasm``), because its finish and write queues stay in flops whatever the
-       build, and is not laid out.
+     - Every unit has a reduced layout wrapper that synthesizes. Route lookup, the control block,
+       the buffer manager, statistics, the line scheduler, output segmentation, resolution, the
+       fabric scheduler and the memory port have been laid out, and each of them meets every
+       layout target (see the README). Four units have not.
+
+       Exact match (``make pnr-exact``, 95,565 cells and 51 macros after synthesis) reached
+       detailed routing in a die sized at 40% utilization, where its macros left 3.2 mm² of
+       rows for 1.6 mm² of cells. Global routing ended with 470 tracks of overflow, and detailed
+       routing went from 27,289 violations to 12,811 in four iterations, then started again at
+       26,484, mostly shorts on Metal5 and spacing on Metal3. The run was stopped there to free
+       the machine for the queue manager, so exact match has no layout. A fixed die with a
+       macro fence, as the memory port needed, is the likely fix, and has not been tried.
+
+       The queue manager (``make pnr-qm``, 90,135 cells and 112 two-port macros of 18.7 mm²)
+       stopped at global routing with congestion in a 5 mm by 5 mm die (166,123 overflowing
+       edges in an earlier run with 100 macros). Its die is now 7 mm by 7 mm, so that the macros
+       fill 42% of their fence. In that die the macro placement left about 378 more wires to
+       pass between the macros than their channels hold, and the power grid could not be built,
+       because channels of 7 to 8 um left between some macros had no room for the core rails.
+       No layout of the queue manager exists.
+
+       The general filter (197,667 cells at the reduced build) was not laid out, because the
+       time went to the units above, one layout at a time on three cores. Reassembly is 636,970
+       cells even at the reduced build (``make synth-small-reasm``), because its finish and
+       write queues stay in flops whatever the build, and was not laid out either. At the
+       reduced build every wrapper is past 40,000 cells, and further reduction would need
+       configurations smaller than any shipped preset.
    * - Equivalence of the routed netlists (``make pnr-equiv``)
      - Proved only for the units laid out. Each proof lets an unknown value of the RTL stand
        for any value of the netlist, because some index reads can pass the end of their array

@@ -27,14 +27,16 @@ export ADDITIONAL_GDS = $(foreach cell,$(SRAM_CELLS),$(SRAM_DIR)/gds/$(cell).gds
 
 # Floorplan. A unit with many macros gets a fixed die and a fence that keeps the
 # macros 150 um inside it, so that the pins on every edge have room to get out.
-# The route lookup fence holds its 39 macros of 4096 x 16 as 8 columns by 5 rows, and
-# the queue manager fence holds its 82 two-port macros with room for their halos.
+# The route lookup fence holds its 39 macros of 4096 x 16 as 8 columns by 5 rows.
+# The queue manager's 112 two-port macros take 18.7 mm2, with up to 376 pins on one edge.
+# In a 4.7 mm fence global routing overflowed in the channels between them, so their fence is
+# 6.7 mm wide and they fill 42% of it. Its power grid has not been built in this floorplan yet.
 DIE_AREA_route = 0 0 4200 3800
 CORE_AREA_route = 20 20 4180 3780
 FENCE_route = 150 150 4050 3650
-DIE_AREA_qm = 0 0 5000 5000
-CORE_AREA_qm = 20 20 4980 4980
-FENCE_qm = 150 150 4850 4850
+DIE_AREA_qm = 0 0 7000 7000
+CORE_AREA_qm = 20 20 6980 6980
+FENCE_qm = 150 150 6850 6850
 
 # The memory port's 34 macros of 256 x 32 were placed against the die edge with their pins
 # facing it, and 1,564 nets had to pass 1,014 tracks there, so they are fenced like the above
