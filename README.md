@@ -81,11 +81,11 @@ registers against 30,000, mostly in its write queues, commit entries and process
 does not predict admission discards or push-outs, the line-rate tests load
 routes only, and the scoreboards are not split per port; formal proofs cover
 the library FIFOs, the picker, the SECDED codec and the descriptor free list,
-and, for 18 to 30 cycles only, chunk ownership in a buffer manager channel,
+and, for 18 to 56 cycles only, chunk ownership in a buffer manager channel,
 queue order, old-or-new route answers and the fabric scheduler's progress,
 and the allocator's released sets only at 2-bit widths, while the line
 scheduler's progress and reassembly's commit rules are checked in simulation
-only; and five units of thirteen have been laid out.
+only; and nine units of thirteen have been laid out.
 
 ## Using it
 
@@ -161,9 +161,9 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
 | Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 593 s and 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, all on a loaded machine (8-core aim missed) | `make mutants` |
-| Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 42 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
-| Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2, bounded at 50 cycles (the whole pass) and 32 cycles, 105 s and 190 s of CPU | `make formal-long`, also run by `make regress` |
-| Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats and linesched: routed against synthesized netlist register by register in 10 to 17 s, synthesized netlist against RTL after reset in 42 to 595 s | `make pnr-equiv-<unit>` |
+| Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 56 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
+| Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2 before the allocator's backlogs moved to RAM, bounded at 50 and 32 cycles, 105 s and 190 s of CPU; the allocator job, now 64 cycles, not run since | `make formal-long`, also run by `make regress` |
+| Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats, linesched, oseg, resolve, fabsched and memport: routed against synthesized netlist register by register in 4 to 17 s, synthesized netlist against RTL after reset in 38 to 595 s | `make pnr-equiv-<unit>` |
 | Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 657 s and 178 s wall (2,038,985 cells, 352,991 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
 ### Layout
@@ -185,6 +185,10 @@ the sign-off reports. Units without a row were not laid out (see `doc/known_issu
 | bufmgr | reduced | 63,793 | 8 | 2.67 in 6.28 | +1.72 / +4.36 | +0.29 / +0.19 | `make pnr-bufmgr` |
 | stats | full | 106,459 | 20 | 4.63 in 10.88 | +1.60 / +6.49 | +0.29 / +0.08 | `make pnr-stats` |
 | linesched | reduced | 106,691 | 38 | 4.60 in 11.04 | +0.75 / +4.70 | +0.26 / +0.11 | `make pnr-linesched` |
+| oseg | reduced | 141,574 | 10 | 2.69 in 5.75 | +0.49 / +3.92 | +0.14 / +0.15 | `make pnr-oseg` |
+| resolve | reduced | 144,111 | 26 | 4.47 in 8.77 | +2.23 / +4.72 | +0.22 / +0.09 | `make pnr-resolve` |
+| fabsched | reduced | 138,609 | 4 | 2.44 in 5.47 | +1.77 / +5.26 | +0.03 / +0.16 | `make pnr-fabsched` |
+| memport | reduced | 199,291 | 34 | 6.17 in 19.36 | +0.34 / +4.17 | +0.20 / +0.08 | `make pnr-memport` |
 
 Every unit laid out had every net routed and no router DRC violation.
 
