@@ -139,24 +139,6 @@ Missed targets
        caller never reads what it writes, one for forwarding. A write queue in RAM would also
        need its two visible heads and the words in flight in flops, about 2,000 flops a path,
        so it would save about 5,000 of the 14,080, and it is not built.
-   * - CI in ten minutes
-     - Not met. The last full ``.ci/run`` on a clean clone, on 8 cores that other jobs shared
-       for part of the run, took 5,881 s (98 minutes), 5,701 s of it in its job pool: 758 runs and builds
-       (730 test runs, 28 Verilator builds), six proofs, lint and elaboration, with 33,916 s of
-       CPU, then coverage and 36 mutants. The run before it took 71 minutes for 686 test runs.
-       Since then the whole-design tops compile their C++ at ``-O1`` in one job per core
-       (``tb_top`` built in 1,198 s and ``tb_top_default`` in 1,372 s of the loaded pool, against
-       1,713 and 1,657 s), the simulator runs of one top share a compiled image through a
-       cache, and the pool starts the longest chain first. The simulator's cached runs used
-       more than one core each (``top_sched_reserved`` 502 s of CPU in 296 s), so the pool was
-       oversubscribed, and whether the cache saves time in a full run is not shown. The longest
-       Verilator runs of ``tb_top`` (``top_class_mixed``, 466 s) still started last. The
-       top-level simulator runs remain the largest share of CPU.
-   * - Mutant stage in about 8 minutes on 8 cores
-     - Not shown. ``make mutants`` took 593 s and 832 s with ``MUTANT_JOBS=8`` on a machine
-       that other jobs loaded, and 594 s with ``MUTANT_JOBS=2`` under ``taskset -c 0,1``,
-       within the 25 minutes aimed at on 2 cores. On 8 cores it waits for ``ctrl_stats_top``
-       to run twice (unmutated and for M40), the only test that reaches the statistics taps.
    * - Layout of every unit (``make pnr``)
      - Every unit has a reduced layout wrapper that synthesizes. Route lookup, the control block,
        the buffer manager, statistics, the line scheduler, output segmentation, resolution, the

@@ -883,6 +883,8 @@ module tb_linesched;
       end
       1: begin
         q = $urandom_range(NUM_PQ - 1, 0);
+        // Take the next processor queue that holds packets, since they drain within a few cycles
+        for (int k = 0; k < NUM_PQ && proc_q[q].size() == 0; k++) q = (q + 1) % NUM_PQ;
         if (proc_q[q].size() == 0) return;
         proc_q[q].delete();
         push_event(QK_PROC, q, 1'b0, 0, slot);

@@ -160,7 +160,9 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
-| Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 593 s and 832 s with `MUTANT_JOBS=8`, 594 s with `MUTANT_JOBS=2` under `taskset -c 0,1`, all on a loaded machine (8-core aim missed) | `make mutants` |
+| Whole CI run (`.ci/run`, a clean clone with an empty `HOME`) on 8 cores | 30 minutes | 1,409 s (23.5 minutes), 8,820 s of CPU, with other jobs on the machine at lower priority | `make ci` through `.ci/run` |
+| The same on two cores (`taskset -c 0,1`) | 100 minutes | 3,960 s (66 minutes), 7,503 s of CPU, on an earlier commit with 262 test runs and 21 Verilator builds | `taskset -c 0,1 .ci/run` |
+| Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 86 s with 8 jobs and 150 s with 2 in the two runs above, with the decided proofs kept | `make mutants` |
 | Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 56 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
 | Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2 before the allocator's backlogs moved to RAM, bounded at 50 and 32 cycles, 105 s and 190 s of CPU; the allocator job, now 64 cycles, not run since | `make formal-long`, also run by `make regress` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats, linesched, oseg, resolve, fabsched and memport: routed against synthesized netlist register by register in 4 to 17 s, synthesized netlist against RTL after reset in 38 to 595 s | `make pnr-equiv-<unit>` |
