@@ -1,211 +1,5 @@
 // Classification and replication tests of the top level
 
-// Scoreboard of packets that leave as several copies
-class mzp_class_sb extends mzp_fab_sink;
-  mzp_top_env env;
-  mzp_class_expect expected[int unsigned];
-  int unsigned order[string][$];
-  int unsigned seen[dest_e];
-  int unsigned copies_seen;
-  int unsigned copies_expected;
-  int unsigned optional_lost;
-  int unsigned errors;
-  longint unsigned last_progress;
-
-  function new(mzp_top_env env);
-    this.env = env;
-    errors = 0;
-    copies_seen = 0;
-    copies_expected = 0;
-    optional_lost = 0;
-    last_progress = 0;
-  endfunction
-
-  function void error(string text);
-    env.fail({"scoreboard: ", text});
-    errors++;
-  endfunction
-
-  virtual function void fabric_error(string text);
-    error({"fabric: ", text});
-  endfunction
-
-  function void add(mzp_class_expect exp);
-    if (expected.exists(exp.pkt.id)) error($sformatf("packet %0d predicted twice", exp.pkt.id));
-    if (exp.copies.size() == 0 && !exp.has_alternative) return;
-    expected[exp.pkt.id] = exp;
-    copies_expected += exp.copies.size();
-    if (exp.has_alternative) return;
-    foreach (exp.copies[i]) begin
-      if (exp.copies[i].dest != DEST_DROP && !exp.copies[i].optional) begin
-        order[exp.copies[i].order].push_back(exp.pkt.id);
-        exp.copies[i].ordered = 1'b1;
-      end
-    end
-  endfunction
-
-  function int unsigned outstanding();
-    int unsigned total;
-    total = 0;
-    foreach (expected[id]) begin
-      if (expected[id].has_alternative && (expected[id].alternative.size() == 0 ||
-                                           expected[id].copies.size() == 0)) continue;
-      foreach (expected[id].copies[i]) begin
-        if (expected[id].copies[i].dest != DEST_DROP && !expected[id].copies[i].optional) total++;
-      end
-    end
-    return total;
-  endfunction
-
-  // Pick the copy that this departure is, from the packet's current answer or its alternative
-  function int find_copy(mzp_class_copy copies[$], dest_e dest, int unsigned port, bit has_ih,
-                         mzp_ih_t ih, bit strict = 1'b0);
-    foreach (copies[i]) begin
-      if (copies[i].dest != dest || copies[i].port != port) continue;
-      if (has_ih && (ih.qkind != copies[i].kind || ih.qindex != copies[i].qindex)) continue;
-      if (strict && has_ih && (ih.flags != copies[i].flags || ih.flow_id != copies[i].flow_id ||
-                               (copies[i].check_cls && ih.cls != copies[i].cls))) continue;
-      return i;
-    end
-    return -1;
-  endfunction
-
-  function void observe(dest_e dest, int unsigned port, mzp_packet pkt, bit has_ih, mzp_ih_t ih,
-                        bit bad, longint unsigned cycle);
-    int unsigned id;
-    int pick;
-    mzp_class_expect exp;
-    mzp_class_copy copy;
-    id = pkt.read_stamp();
-    last_progress = cycle;
-    copies_seen++;
-    seen[dest] = seen.exists(dest) ? seen[dest] + 1 : 1;
-    if (!expected.exists(id)) begin
-      error($sformatf("unexpected copy on %0d port %0d (stamp %0d, %0d bytes, queue %0d.%0d)", dest,
-                      port, id, pkt.size(), ih.qkind, ih.qindex));
-      return;
-    end
-    exp  = expected[id];
-    pick = find_copy(exp.copies, dest, port, has_ih, ih, exp.has_alternative);
-    if (exp.has_alternative) begin
-      int other;
-      other = find_copy(exp.alternative, dest, port, has_ih, ih, 1'b1);
-      if (pick >= 0 && other >= 0) begin
-        exp.alternative.delete(other);
-      end else if (other >= 0) begin
-        exp.copies = exp.alternative;
-        exp.outcome = exp.alternative_outcome;
-        exp.has_alternative = 1'b0;
-        pick = other;
-      end else begin
-        exp.has_alternative = 1'b0;
-      end
-    end
-    if (pick < 0) begin
-      error($sformatf("%s (%s) left on %0d port %0d queue %0d.%0d, not one of its %0d copies",
-                      exp.pkt.describe(), exp.outcome, dest, port, ih.qkind, ih.qindex,
-                      exp.copies.size()));
-      return;
-    end
-    copy = exp.copies[pick];
-    exp.copies.delete(pick);
-    if (exp.copies.size() == 0 && !(exp.has_alternative && exp.alternative.size() > 0)) begin
-      expected.delete(id);
-    end
-    if (pkt.data != exp.pkt.data) error($sformatf("%s left with different bytes", exp.pkt.describe()));
-    if (bad) error($sformatf("%s left marked bad", exp.pkt.describe()));
-    if (has_ih) check_ih(exp, copy, ih);
-
-    // Order within the flow and queue
-    if (copy.ordered && order.exists(copy.order) && order[copy.order].size() > 0) begin
-      if (order[copy.order][0] != id) begin
-        error($sformatf("%s left out of order in %s (head is packet %0d)", exp.pkt.describe(),
-                        copy.order, order[copy.order][0]));
-        foreach (order[copy.order][i]) begin
-          if (order[copy.order][i] == id) begin
-            order[copy.order].delete(i);
-            break;
-          end
-        end
-      end else void'(order[copy.order].pop_front());
-    end
-  endfunction
-
-  function void check_ih(mzp_class_expect exp, mzp_class_copy copy, mzp_ih_t ih);
-    if (ih.flags != copy.flags || ih.flow_id != copy.flow_id ||
-        (copy.check_cls && ih.cls != copy.cls) ||
-        (copy.kind == QK_VOQ && ih.out_port != copy.out_port)) begin
-      error($sformatf(
-            "%s (%s) %s: IH flags %05b flow %0d class %0d port %0d, expected flags %05b flow %0d class %0d port %0d",
-            exp.pkt.describe(), exp.outcome, copy.describe(), ih.flags, ih.flow_id, ih.cls,
-            ih.out_port, copy.flags, copy.flow_id, copy.cls, copy.out_port));
-    end
-  endfunction
-
-  virtual function void take_cell_packet(int unsigned dst, mzp_ih_t ih, mzp_packet pkt, bit bad,
-                                         longint unsigned cycle);
-    observe(DEST_FABRIC, dst, pkt, 1'b1, ih, bad, cycle);
-  endfunction
-
-  // Report what never came, apart from copies that may be lost
-  function void final_check();
-    int unsigned shown;
-    int unsigned missing;
-    shown   = 0;
-    missing = 0;
-    foreach (expected[id]) begin
-      if (expected[id].has_alternative && (expected[id].alternative.size() == 0 ||
-                                           expected[id].copies.size() == 0)) continue;
-      foreach (expected[id].copies[i]) begin
-        if (expected[id].copies[i].dest == DEST_DROP || expected[id].copies[i].optional) begin
-          optional_lost++;
-          continue;
-        end
-        missing++;
-        if (shown++ < 8) begin
-          error($sformatf("%s (%s) never left as %s", expected[id].pkt.describe(),
-                          expected[id].outcome, expected[id].copies[i].describe()));
-        end
-      end
-    end
-    if (missing != 0) error($sformatf("%0d predicted copies missing", missing));
-  endfunction
-endclass
-
-class mzp_class_line_sink extends mzp_pkt_sink;
-  mzp_class_sb sb;
-  function new(mzp_class_sb sb);
-    this.sb = sb;
-  endfunction
-  virtual function void take(mzp_packet pkt, bit tuser, longint unsigned cycle);
-    sb.observe(DEST_LINE, pkt.out_if, pkt, 1'b0, '0, tuser, cycle);
-  endfunction
-endclass
-
-class mzp_class_proc_sink extends mzp_pkt_sink;
-  mzp_class_sb sb;
-  mzp_proc_sink credits;
-  function new(mzp_class_sb sb, mzp_proc_sink credits);
-    this.sb = sb;
-    this.credits = credits;
-  endfunction
-  virtual function void take(mzp_packet pkt, bit tuser, longint unsigned cycle);
-    mzp_ih_t ih;
-    logic [127:0] bits;
-    mzp_packet datagram;
-    if (pkt.size() < IH_BYTES) begin
-      sb.error($sformatf("processor packet of %0d bytes has no IH", pkt.size()));
-      return;
-    end
-    for (int i = 0; i < IH_BYTES; i++) bits[8*i+:8] = pkt.data[i];
-    ih = bits;
-    datagram = new();
-    for (int i = IH_BYTES; i < pkt.size(); i++) datagram.data.push_back(pkt.data[i]);
-    credits.credits_due.push_back(ih.qindex);
-    sb.observe(DEST_PROC, ih.qindex, datagram, 1'b1, ih, tuser, cycle);
-  endfunction
-endclass
-
 // One flow of the traffic, with the packet that its later packets copy
 typedef struct {
   int unsigned id;
@@ -222,7 +16,7 @@ class mzp_top_class extends mzp_top_case;
   localparam real LINE_GBPS = 10.0;
 
   mzp_class_tables tables;
-  mzp_class_sb csb;
+  mzp_top_sb csb;
   class_traffic_flow_t pool[$];
   int unsigned table_flows;
   int unsigned next_block;
@@ -235,7 +29,7 @@ class mzp_top_class extends mzp_top_case;
   function new(mzp_top_env env);
     super.new(env);
     tables = new(env, model);
-    csb = new(env);
+    csb = env.sb;
     next_block = 0;
     mcast_pct = 0;
     max_copies = 16;
@@ -267,17 +61,6 @@ class mzp_top_class extends mzp_top_case;
   // Flows loaded at the other builds: the whole table up to 2,048 flows, and a part of it above
   function int unsigned table_size();
     return (env.cfg.num_flows > 2048) ? 1024 : env.cfg.num_flows;
-  endfunction
-
-  // Route the output ports to the classification scoreboard
-  function void attach();
-    mzp_class_line_sink line_sink;
-    mzp_class_proc_sink proc_sink;
-    line_sink = new(csb);
-    proc_sink = new(csb, env.proc_adapter);
-    env.line_out.sink = line_sink;
-    env.proc_out.sink = proc_sink;
-    env.fabric.sink = csb;
   endfunction
 
   // Random actions of flows and rules
@@ -531,7 +314,6 @@ class mzp_top_class extends mzp_top_case;
   // Routes, tables and the scoreboard
   task setup(int unsigned flows, int unsigned groups);
     prepare(48, LINE_GBPS);
-    attach();
     env.proc_credits();
     if (groups > 0) make_groups(groups);
     table_flows = flows;
@@ -591,7 +373,7 @@ class mzp_top_class extends mzp_top_case;
         held_copies++;
       end
     end
-    csb.add(exp);
+    csb.add_copies(exp);
     offer(flow, pkt);
     return exp;
   endfunction
@@ -1300,7 +1082,7 @@ class mzp_top_class extends mzp_top_case;
         exp.has_alternative = 1'b1;
         changed++;
       end
-      csb.add(exp);
+      csb.add_copies(exp);
       offer(burst_flows[i], packets[i]);
     end
     env.note($sformatf("step %0d: %s, %0d of %0d packets may see either answer", step, what,

@@ -330,8 +330,7 @@ class mzp_top_full extends mzp_top_case;
       env.fail($sformatf("LEAKED_DESC %0d, FREE_DESC %0d against LEAK_DESC_COUNT %0d",
                          leaked_desc, free_desc, leak_desc));
     end
-    sb.expected.delete();
-    sb.flows.delete();
+    sb.forget_all();
 
     // Chunks of the lost packets stay chained, and every other chunk returns
     env.check_chunks("uncorrectable", 1'b1, leak_chunks, leak_desc);

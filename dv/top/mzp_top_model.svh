@@ -95,6 +95,11 @@ class mzp_class_copy;
   bit optional;
   bit ordered;
   string order;
+  bit full_ih;
+  bit check_all_ih;
+  mzp_ih_t ih;
+  bit bad;
+  bit may_be_bad;
 
   function string describe();
     return $sformatf("queue %0d.%0d flags %05b", kind, qindex, flags);

@@ -157,8 +157,7 @@ class mzp_top_qstate_errors extends mzp_top_ram_errors;
     env.note(
         $sformatf(
         "%0d packets (%0d chunks) of possibly broken queues never left", missing, missing_chunks));
-    sb.expected.delete();
-    sb.flows.delete();
+    sb.forget_all();
 
     // The missing packets are either held in the broken queues or discarded at them
     env.read(env.regs.find("qm", "DROP_BROKEN_COUNT"), broken_drops);

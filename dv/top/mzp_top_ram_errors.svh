@@ -476,8 +476,7 @@ class mzp_top_ram_errors extends mzp_top_class;
              sb.bad_restamped,
              sb.bad_unknown
              ));
-    sb.expected.delete();
-    sb.flows.delete();
+    sb.forget_all();
     scrub_pass("after the traffic");
 
     // Every chunk and descriptor is accounted for. Lost packets are listed against the units'
@@ -694,8 +693,7 @@ class mzp_top_ram_errors extends mzp_top_class;
                leak_desc
                ));
     end
-    sb.expected.delete();
-    sb.flows.delete();
+    sb.forget_all();
     env.check_chunks("two-bit flips", 1'b1, leak_chunks, leak_desc);
     expect_irq(IRQ_QM_ERR, "QM_ERR");
     env.check_pcap();

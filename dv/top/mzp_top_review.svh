@@ -204,9 +204,9 @@ class mzp_top_review extends mzp_top_case;
     foreach (ids[f]) check_refused_last(ids[f], interfaces[f]);
     sb.allowed_losses = offered - admitted;
     foreach (ids[f]) begin
-      foreach (ids[f][i]) if (sb.expected.exists(ids[f][i])) sb.expected.delete(ids[f][i]);
+      foreach (ids[f][i]) sb.forget(ids[f][i]);
     end
-    sb.flows.delete();
+    sb.forget_order();
     settle("channel balance");
 
     // Undo the predictions of the refused packets before the counters are compared

@@ -6,7 +6,7 @@ class mzp_top_updates extends mzp_top_case;
   localparam int unsigned WALKS_WANTED = 8;
 
   mzp_top_class cls;
-  mzp_update_sb usb;
+  mzp_top_sb usb;
   mzp_route_trie trie;
 
   // Traffic
@@ -35,7 +35,7 @@ class mzp_top_updates extends mzp_top_case;
   function new(mzp_top_env env);
     super.new(env);
     cls = new(env);
-    usb = new(env);
+    usb = env.sb;
     hot_pct = 50;
     sizes = '{64, 65, 129, 300, 576, 1500};
     feeding = 1'b0;
@@ -73,15 +73,8 @@ class mzp_top_updates extends mzp_top_case;
     endcase
   endtask
 
-  // Scoreboard on every output, first beats timed, traffic fed behind a short backlog
+  // First beats timed, traffic fed behind a short backlog
   task start_traffic();
-    mzp_update_line_sink line_sink;
-    mzp_update_proc_sink proc_sink;
-    line_sink = new(usb);
-    proc_sink = new(usb, env.proc_adapter);
-    env.line_out.sink = line_sink;
-    env.proc_out.sink = proc_sink;
-    env.fabric.sink = usb;
     env.line_in.accepted.delete();
     fork
       forever begin
@@ -136,7 +129,7 @@ class mzp_top_updates extends mzp_top_case;
     mzp_packet pkt;
     class_input_t in;
     pkt = cls.flow_packet_of(flow, sizes[$urandom_range(sizes.size()-1, 0)], in);
-    usb.add(pkt, in, model.predict(pkt, in));
+    usb.add_versioned(pkt, in, model.predict(pkt, in), env.cycle);
     cls.offer(flow, pkt);
     if (flow.egress) fabric_sent++;
     else line_sent++;
