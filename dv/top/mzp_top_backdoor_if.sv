@@ -1,4 +1,4 @@
-// Backdoor loads of the route RAMs
+// Backdoor loads of the table RAMs
 
 interface mzp_top_backdoor_if (
     input logic clk
@@ -6,20 +6,24 @@ interface mzp_top_backdoor_if (
 
   import mzp_sram_pkg::*;
 
+  // Widest data word and codeword that a load takes
+  localparam int unsigned WORD_W = 576;
+  typedef logic [WORD_W-1:0] word_t;
+
   // Design instance, whose path the bench sets
   string dut_path;
 
   // Codeword from the definition of the code: data bit j at the j-th position from 3 that is not
   // a power of two, Hamming bit i over the positions with bit i set, then overall parity
-  function automatic logic [127:0] secded_code(logic [63:0] data, int unsigned data_w);
+  function automatic word_t secded_code(word_t data, int unsigned data_w);
     int unsigned hamming_w;
     int unsigned position;
     logic [15:0] hamming;
     logic parity;
-    logic [63:0] word;
+    word_t word;
     hamming_w = 1;
     while ((1 << hamming_w) < data_w + hamming_w + 1) hamming_w++;
-    word = data & ((64'(1) << data_w) - 1);
+    word = data & ((word_t'(1) << data_w) - 1);
     hamming = '0;
     position = 3;
     for (int unsigned j = 0; j < data_w; j++) begin
@@ -30,7 +34,7 @@ interface mzp_top_backdoor_if (
       position++;
     end
     parity = ^{hamming, word};
-    return (128'(parity) << (data_w + hamming_w)) | (128'(hamming) << data_w) | 128'(word);
+    return (word_t'(parity) << (data_w + hamming_w)) | (word_t'(hamming) << data_w) | word;
   endfunction
 
   function automatic int unsigned code_width(int unsigned data_w);
@@ -40,22 +44,28 @@ interface mzp_top_backdoor_if (
     return data_w + hamming_w + 1;
   endfunction
 
+  // Whether a wrapper keeps its array in flops, where the backdoor cannot reach it
+  function automatic bit in_flops(int unsigned depth, int unsigned data_w);
+    return use_flops(depth, code_width(data_w));
+  endfunction
+
   // Encode the words of one RAM wrapper and split each codeword across the macro tiles that hold
   // it, as images for the macro models. Returns an empty string, or why the RAM cannot be loaded.
   function automatic string stage(string ram, int unsigned depth, int unsigned data_w,
-                                  int unsigned addrs[$], logic [63:0] words[$]);
+                                  int unsigned addrs[$], word_t words[$]);
     mzp_sram_shape_t shape;
     int unsigned code_w;
     int unsigned columns;
     int unsigned row;
-    logic [127:0] code;
-    logic [127:0] tile_mask;
+    word_t code;
+    word_t tile_mask;
     string tiles[int unsigned];
     code_w = code_width(data_w);
-    if (use_flops(depth, code_w)) return $sformatf("%s is held in flops, not in macros", ram);
+    if (code_w > WORD_W) return $sformatf("%s has codewords of %0d bits", ram, code_w);
+    if (in_flops(depth, data_w)) return $sformatf("%s is held in flops, not in macros", ram);
     shape = pick_1p(depth, code_w);
     columns = (code_w + shape.width - 1) / shape.width;
-    tile_mask = (128'(1) << shape.width) - 1;
+    tile_mask = (word_t'(1) << shape.width) - 1;
     foreach (addrs[i]) begin
       if (addrs[i] >= depth) return $sformatf("%s has no word %0d", ram, addrs[i]);
       code = secded_code(words[i], data_w);

@@ -25,6 +25,8 @@ class mzp_top_class extends mzp_top_case;
   int unsigned blocked_voq;
   int unsigned held_copies;
   bit narrow_monitors;
+  bit same_side;
+  int unsigned small_groups;
 
   function new(mzp_top_env env);
     super.new(env);
@@ -36,6 +38,8 @@ class mzp_top_class extends mzp_top_case;
     blocked_voq = '1;
     held_copies = 0;
     narrow_monitors = 1'b1;
+    same_side = 1'b0;
+    small_groups = 0;
   endfunction
 
   task run(string name);
@@ -67,6 +71,7 @@ class mzp_top_class extends mzp_top_case;
   function mzp_action_t random_action(bit egress, bit monitor);
     mzp_action_t action;
     int unsigned pick;
+    if (same_side) return same_side_action(egress, monitor);
     action = '0;
     action.prio = PRIO_W'($urandom_range(15, 0));
     action.cls_valid = ($urandom_range(3, 0) == 0);
@@ -111,6 +116,153 @@ class mzp_top_class extends mzp_top_case;
     foreach (model.lists[g]) groups.push_back(g);
     return groups[$urandom_range(groups.size()-1, 0)];
   endfunction
+
+  // Actions that keep a packet's copies on the side it was headed for: the fabric for ingress
+  // and the line for egress, with a few processor copies, so that neither output is offered more
+  // than its line rate. Only ingress flows take small multicast groups.
+  function mzp_action_t same_side_action(bit egress, bit monitor);
+    mzp_action_t action;
+    int unsigned pick;
+    action = '0;
+    action.prio = PRIO_W'($urandom_range(15, 0));
+    action.cls_valid = ($urandom_range(3, 0) == 0);
+    action.cls = CLASS_W'($urandom_range(7, 0));
+    pick = $urandom_range(99, 0);
+    if (monitor) begin
+      if (pick < 60) begin
+        action.kind = ACT_PROC;
+        action.arg = 16'($urandom_range(env.cfg.num_proc_queues - 1, 0));
+      end else if (pick < 90) begin
+        action.kind = ACT_QUEUE;
+        action.arg = same_side_queue(egress);
+      end else begin
+        action.kind = ACT_FORWARD;
+      end
+      return action;
+    end
+    if (pick < 70) begin
+      action.kind = ACT_FORWARD;
+    end else if (pick < 82) begin
+      action.kind = ACT_QUEUE;
+      action.arg = same_side_queue(egress);
+    end else if (pick < 91) begin
+      action.kind = ACT_DROP;
+    end else if (pick < 95 && !egress && small_groups > 0) begin
+      action.kind = ACT_MCAST;
+      action.arg = 16'($urandom_range(small_groups - 1, 0));
+    end else if (pick < 98) begin
+      action.kind = ACT_PROC;
+      action.arg = 16'($urandom_range(env.cfg.num_proc_queues - 1, 0));
+    end else begin
+      action.kind = ACT_FORWARD;
+    end
+    return action;
+  endfunction
+
+  function logic [15:0] same_side_queue(bit egress);
+    if (egress) return {2'(QK_BE), 14'(any_if() * 4 + $urandom_range(3, 0))};
+    return {2'(QK_VOQ), 14'(other_port() * 8 + $urandom_range(7, 0))};
+  endfunction
+
+  // One flow of a test's own traffic, which the full tables are built around
+  function void add_traffic_flow(mzp_packet base, bit egress, int unsigned in_if,
+                                 int unsigned in_port, int unsigned flow_cls,
+                                 int unsigned out_if);
+    class_traffic_flow_t flow;
+    flow.id = 0;
+    flow.egress = egress;
+    flow.in_table = 1'b0;
+    flow.base = base;
+    flow.in_if = in_if;
+    flow.in_port = in_port;
+    flow.cls = flow_cls;
+    flow.out_if = out_if;
+    pool.push_back(flow);
+  endfunction
+
+  // Every table full for the line-rate tests: every multicast group, every flow entry with
+  // table_pct percent of the traffic's flows among them, and every rule cut around a traffic
+  // flow, all loaded by backdoor but the group words and the words held in flops
+  task line_rate_tables(int unsigned table_pct = 80);
+    int unsigned chains[int unsigned][$];
+    class_traffic_flow_t entries[$];
+    bit taken[logic [297:0]];
+    int unsigned free_ids[4][$];
+    int unsigned next_bank;
+    int unsigned traffic_entries;
+    same_side = 1'b1;
+    small_groups = 64;
+
+    // Groups: small ones of VOQ copies for the traffic, the rest up to 16 copies
+    for (int g = 0; g < env.cfg.num_mc_groups; g++) begin
+      int unsigned copies;
+      mzp_mc_copy_t list[$];
+      copies = (g < small_groups) ? $urandom_range(3, 1) : $urandom_range(16, 1);
+      for (int k = 0; k < copies; k++) begin
+        mzp_mc_copy_t copy;
+        copy.out_if = IF_W'(any_if());
+        if (g >= small_groups && $urandom_range(9, 0) == 0) begin
+          copy.qid = {2'(QK_BE), 14'(copy.out_if * 4 + k % 4)};
+        end else begin
+          copy.qid = {2'(QK_VOQ), 14'(other_port() * 8 + $urandom_range(7, 0))};
+        end
+        list.push_back(copy);
+      end
+      model.lists[g] = list;
+      model.group_block[g] = g;
+    end
+    next_block = env.cfg.num_mc_groups;
+
+    // Flow entries: most of the traffic's flows, then other flows up to a full table
+    traffic_entries = 0;
+    foreach (pool[i]) begin
+      if (taken.exists({pool[i].egress, model.key_of(pool[i].base)})) continue;
+      if ($urandom_range(99, 0) >= table_pct) continue;
+      taken[{pool[i].egress, model.key_of(pool[i].base)}] = 1'b1;
+      entries.push_back(pool[i]);
+      traffic_entries++;
+    end
+    while (entries.size() < env.cfg.num_flows) begin
+      class_traffic_flow_t flow;
+      flow = new_flow($urandom_range(1, 0), 128);
+      if (taken.exists({flow.egress, model.key_of(flow.base)})) continue;
+      taken[{flow.egress, model.key_of(flow.base)}] = 1'b1;
+      entries.push_back(flow);
+    end
+
+    // Identifiers by chain, each entry of a chain in the bank after its predecessor's
+    for (int id = 0; id < env.cfg.num_flows; id++) free_ids[id%4].push_back(id);
+    foreach (entries[i]) chains[model.bucket_of(entries[i].base)].push_back(i);
+    next_bank = 0;
+    foreach (chains[bucket]) begin
+      foreach (chains[bucket][k]) begin
+        int unsigned bank;
+        int unsigned id;
+        bank = (next_bank + k) % 4;
+        while (free_ids[bank].size() == 0) bank = (bank + 1) % 4;
+        id = free_ids[bank].pop_front();
+        entries[chains[bucket][k]].id = id;
+        entries[chains[bucket][k]].in_table = 1'b1;
+        model.add_flow(id, model.key_of(entries[chains[bucket][k]].base),
+                       entries[chains[bucket][k]].egress,
+                       same_side_action(entries[chains[bucket][k]].egress, 1'b0), bucket);
+      end
+      next_bank = (next_bank + 1) % 4;
+    end
+    foreach (pool[i]) begin
+      if (!pool[i].in_table) continue;
+      pool[i].id = model.flow_of_key[{pool[i].egress, model.key_of(pool[i].base)}];
+    end
+    table_flows = env.cfg.num_flows;
+    env.note($sformatf("%0d flows in %0d buckets, %0d of them flows of the traffic (%0d flows)",
+                       model.flows.num(), model.chains.num(), traffic_entries, pool.size()));
+
+    // Rules around the traffic's flows, a quarter of them monitors
+    make_rules(env.cfg.num_rules);
+    tables.load_groups_backdoor();
+    tables.load_exact_backdoor();
+    tables.load_filter_backdoor();
+  endtask
 
   // Multicast groups of VOQ copies, with a few best-effort copies
   function void make_groups(int unsigned count);

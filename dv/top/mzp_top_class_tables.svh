@@ -11,6 +11,12 @@ localparam int unsigned TBL_GF_MASK = TBL_GFILTER_BASE + 11;
 localparam int unsigned TBL_MC_GROUPS = TBL_RESOLVE_BASE;
 localparam int unsigned TBL_MC_LISTS = TBL_RESOLVE_BASE + 1;
 
+localparam int unsigned EXACT_BUCKET_W = 16;
+localparam int unsigned EXACT_ENTRY_W = 340;
+localparam int unsigned MC_LIST_W = 384;
+localparam int unsigned ACTION_W = 27;
+localparam int unsigned MAX_LEVELS = 12;
+
 typedef logic [511:0] table_word_t;
 
 class mzp_class_tables;
@@ -325,4 +331,243 @@ class mzp_class_tables;
     end
     env.note($sformatf("wrote %0d multicast groups", model.lists.num()));
   endtask
+  // Backdoor loads, which write the images into the macro models' arrays
+
+  function void stage(string ram, int unsigned depth, int unsigned data_w, int unsigned addrs[$],
+                      backdoor_word_t words[$]);
+    string why;
+    if (addrs.size() == 0) return;
+    why = env.backdoor.stage(ram, depth, data_w, addrs, words);
+    env.checks++;
+    if (why != "") env.fail({"table backdoor: ", why});
+  endfunction
+
+  task load_staged(string what);
+    string missed[$];
+    env.backdoor.load(missed);
+    env.checks++;
+    if (missed.size() > 0) begin
+      env.fail($sformatf("%s backdoor: %0d tile images found no macro model, first %s", what,
+                         missed.size(), missed[0]));
+    end
+  endtask
+
+  // Read words back through the window, which decodes and corrects them
+  task read_back(string what, int unsigned ids[$], int unsigned addrs[$], table_word_t words[$],
+                 int unsigned samples);
+    int unsigned mismatches;
+    mismatches = 0;
+    for (int i = 0; i < samples && ids.size() > 0; i++) begin
+      int unsigned k;
+      table_word_t data;
+      bit err;
+      k = (i < ids.size() && samples >= ids.size()) ? i : $urandom_range(ids.size() - 1, 0);
+      window_read(ids[k], addrs[k], data, err);
+      env.checks++;
+      if (data != words[k]) begin
+        if (mismatches++ < 5) begin
+          env.fail($sformatf("%s backdoor: table %0d word %0d reads %0h, written %0h", what,
+                             ids[k], addrs[k], data, words[k]));
+        end
+      end
+    end
+    env.note($sformatf("%s: read back %0d sampled words through the window, %0d mismatches",
+                       what, samples, mismatches));
+  endtask
+
+  // Bucket words and flow entries, each entry in bank id mod 4 at word id / 4
+  task load_exact_backdoor(int unsigned samples = 48);
+    int unsigned bucket_addrs[$];
+    backdoor_word_t bucket_words[$];
+    int unsigned entry_addrs[4][$];
+    backdoor_word_t entry_words[4][$];
+    int unsigned check_ids[$];
+    int unsigned check_addrs[$];
+    table_word_t check_words[$];
+    int unsigned entries;
+    entries = 0;
+    foreach (model.chains[bucket]) begin
+      if (model.chains[bucket].size() == 0) continue;
+      bucket_addrs.push_back(bucket);
+      bucket_words.push_back(backdoor_word_t'(bucket_word(bucket)));
+      check_ids.push_back(TBL_EXACT_BUCKET);
+      check_addrs.push_back(bucket);
+      check_words.push_back(bucket_word(bucket));
+      foreach (model.chains[bucket][i]) begin
+        int unsigned id;
+        table_word_t word;
+        id = model.chains[bucket][i];
+        word = entry_word(id, (i + 1 < model.chains[bucket].size()) ? model.chains[bucket][i+1] : -1);
+        entry_addrs[id%4].push_back(id / 4);
+        entry_words[id%4].push_back(backdoor_word_t'(word));
+        check_ids.push_back(TBL_EXACT_ENTRY);
+        check_addrs.push_back(id);
+        check_words.push_back(word);
+        entries++;
+      end
+    end
+    stage("u_exact.u_bucket", 2 * env.cfg.num_flows, EXACT_BUCKET_W, bucket_addrs, bucket_words);
+    for (int b = 0; b < 4; b++) begin
+      stage($sformatf("u_exact.g_bank[%0d].u_bank.u_ram", b), env.cfg.num_flows / 4, EXACT_ENTRY_W,
+            entry_addrs[b], entry_words[b]);
+    end
+    load_staged("flow table");
+    env.note($sformatf("wrote %0d flow entries in %0d chains into the macro models", entries,
+                       bucket_addrs.size()));
+    read_back("flow table", check_ids, check_addrs, check_words, samples);
+  endtask
+
+  // Copy lists, one block to a word; the group words go through the window
+  task load_groups_backdoor(int unsigned samples = 16);
+    int unsigned addrs[$];
+    backdoor_word_t words[$];
+    int unsigned check_ids[$];
+    table_word_t check_words[$];
+    foreach (model.lists[group]) begin
+      table_word_t word;
+      word = '0;
+      foreach (model.lists[group][k]) word[24*k+:24] = model.lists[group][k];
+      addrs.push_back(model.group_block[group]);
+      words.push_back(backdoor_word_t'(word));
+      check_ids.push_back(TBL_MC_LISTS);
+      check_words.push_back(word);
+    end
+    stage("u_resolve.u_mcast.u_list_ram", 2 * env.cfg.num_mc_groups, MC_LIST_W, addrs, words);
+    load_staged("copy lists");
+    read_back("copy lists", check_ids, addrs, check_words, samples);
+    foreach (model.lists[group]) begin
+      write_group(group, model.group_block[group], model.lists[group].size());
+    end
+    env.note($sformatf("wrote %0d copy lists into the macro models and %0d group words", addrs.size(),
+                       model.lists.num()));
+  endtask
+
+  // The rule set into the shadow bank, then a swap. Boundary word j sits at position j + 1 of the
+  // search, in level 0 for position 2N and otherwise in level L - t as word p >> (t + 1), where t
+  // counts the trailing zeros of the position. A word of bank b is at b * W + w of its memory.
+  // Memories that the wrapper keeps in flops go through the window.
+  task load_filter_backdoor(int unsigned samples = 64);
+    table_word_t image[int unsigned][int unsigned];
+    int unsigned shadow;
+    int unsigned levels;
+    int unsigned bounds_n;
+    int unsigned by_window;
+    int unsigned by_backdoor;
+    int unsigned check_ids[$];
+    int unsigned check_addrs[$];
+    table_word_t check_words[$];
+    shadow = 1 - active_bank;
+    build_filter(image);
+    bounds_n = 2 * rules;
+    levels = $clog2(bounds_n);
+    if (levels >= MAX_LEVELS) begin
+      env.fail($sformatf("filter backdoor: %0d search levels", levels + 1));
+      return;
+    end
+    by_window = 0;
+    by_backdoor = 0;
+
+    // Boundary levels and the map of each range field
+    for (int field = 0; field < 4; field++) begin
+      int unsigned key_w;
+      int unsigned id;
+      int unsigned addrs[MAX_LEVELS][$];
+      backdoor_word_t words[MAX_LEVELS][$];
+      key_w = (field < 2) ? 128 : 16;
+      id = TBL_GF_SRC_BOUNDS + 2 * field;
+      if (image.exists(id)) begin
+        foreach (image[id][j]) begin
+          int unsigned position;
+          int unsigned trailing;
+          int unsigned level;
+          int unsigned word;
+          int unsigned per_bank;
+          position = j + 1;
+          if (position == bounds_n) begin
+            level = 0;
+            word = 0;
+          end else begin
+            trailing = 0;
+            while (((position >> trailing) & 1) == 0) trailing++;
+            level = levels - trailing;
+            word = position >> (trailing + 1);
+          end
+          per_bank = (level == 0) ? 1 : (1 << (level - 1));
+          check_ids.push_back(id);
+          check_addrs.push_back(j);
+          check_words.push_back(image[id][j]);
+          if (env.backdoor.in_flops(2 * per_bank, key_w + 1)) begin
+            window_write(id, j, image[id][j]);
+            by_window++;
+          end else begin
+            addrs[level].push_back(shadow * per_bank + word);
+            words[level].push_back(backdoor_word_t'(image[id][j]));
+            by_backdoor++;
+          end
+        end
+      end
+      for (int level = 0; level <= levels; level++) begin
+        int unsigned per_bank;
+        per_bank = (level == 0) ? 1 : (1 << (level - 1));
+        stage($sformatf("u_gfilter.g_field[%0d].u_search.g_level[%0d].u_level.u_mem.u_ram", field,
+                        level), 2 * per_bank, key_w + 1, addrs[level], words[level]);
+      end
+      stage_map(image, id + 1, field, bounds_n + 1, shadow, check_ids, check_addrs, check_words,
+                by_backdoor);
+    end
+    stage_map(image, TBL_GF_PROTO, 4, 512, shadow, check_ids, check_addrs, check_words,
+              by_backdoor);
+    stage_map(image, TBL_GF_INPUT, 5, 580, shadow, check_ids, check_addrs, check_words,
+              by_backdoor);
+
+    // Both copies of the actions
+    begin
+      int unsigned addrs[$];
+      backdoor_word_t words[$];
+      if (image.exists(TBL_GF_ACTIONS)) begin
+        foreach (image[TBL_GF_ACTIONS][r]) begin
+          addrs.push_back(shadow * rules + r);
+          words.push_back(backdoor_word_t'(image[TBL_GF_ACTIONS][r]));
+          check_ids.push_back(TBL_GF_ACTIONS);
+          check_addrs.push_back(r);
+          check_words.push_back(image[TBL_GF_ACTIONS][r]);
+          by_backdoor++;
+        end
+      end
+      stage("u_gfilter.u_excl_action.u_ram", 2 * rules, ACTION_W, addrs, words);
+      stage("u_gfilter.u_mon_action.u_ram", 2 * rules, ACTION_W, addrs, words);
+    end
+    load_staged("filter");
+
+    // The exclusive mask is one word a bank, held in flops
+    if (image.exists(TBL_GF_MASK)) begin
+      window_write(TBL_GF_MASK, 0, image[TBL_GF_MASK][0]);
+      by_window++;
+    end
+    env.note($sformatf("filter rules: %0d words into the macro models of bank %0d, %0d through the window",
+                       by_backdoor, shadow, by_window));
+    read_back("filter", check_ids, check_addrs, check_words, samples);
+    filter_image[shadow] = image;
+    swap_banks();
+  endtask
+
+  function void stage_map(ref table_word_t image[int unsigned][int unsigned], input int unsigned id,
+                          input int unsigned map, input int unsigned per_bank,
+                          input int unsigned shadow, ref int unsigned check_ids[$],
+                          ref int unsigned check_addrs[$], ref table_word_t check_words[$],
+                          ref int unsigned count);
+    int unsigned addrs[$];
+    backdoor_word_t words[$];
+    if (image.exists(id)) begin
+      foreach (image[id][k]) begin
+        addrs.push_back(shadow * per_bank + k);
+        words.push_back(backdoor_word_t'(image[id][k]));
+        check_ids.push_back(id);
+        check_addrs.push_back(k);
+        check_words.push_back(image[id][k]);
+        count++;
+      end
+    end
+    stage($sformatf("u_gfilter.g_map[%0d].u_map.u_ram", map), 2 * per_bank, rules, addrs, words);
+  endfunction
 endclass

@@ -71,13 +71,17 @@ class mzp_top_full extends mzp_top_case;
     env.configure();
   endtask
 
-  // Note the ports and interfaces that the predictions use
+  // Note the interfaces that the line traffic comes in on and the ports its copies go to
   function void tally();
-    foreach (sb.expected[id]) begin
-      mzp_expect exp;
-      exp = sb.expected[id];
-      if (exp.dest == DEST_FABRIC) ports_used[exp.port] = 1;
-      if (exp.pkt.in_if < env.cfg.num_if && exp.dest == DEST_FABRIC) ifs_used[exp.pkt.in_if] = 1;
+    foreach (env.line_in.pending[i]) begin
+      if (env.line_in.pending[i].in_if < env.cfg.num_if) ifs_used[env.line_in.pending[i].in_if] = 1;
+    end
+    foreach (sb.entries[id]) begin
+      foreach (sb.entries[id].answers[0].left[k]) begin
+        if (sb.entries[id].answers[0].left[k].dest == DEST_FABRIC) begin
+          ports_used[sb.entries[id].answers[0].left[k].port] = 1;
+        end
+      end
     end
   endfunction
 
@@ -99,6 +103,7 @@ class mzp_top_full extends mzp_top_case;
       return;
     end
     full_setup(mode == "window");
+    if (mode != "window") full_tables(sizes, mode == "v6");
     env.line_in.max_active = 16;
 
     // Enough packets to cover every interface and about 12,000 cycles of line rate
@@ -145,7 +150,55 @@ class mzp_top_full extends mzp_top_case;
     keeps_up(DEST_LINE, env.fabric.last_send, "line output");
     keeps_up(DEST_FABRIC, env.line_in.last_cycle, "fabric output");
     check_counters();
+    if (cls != null) check_classified();
     env.check_pcap();
+  endtask
+
+  // Every classification table full, built around the flows of the traffic to come
+  mzp_top_class cls;
+
+  task full_tables(int unsigned sizes[$], bit v6_only);
+    bit sized[2];
+    if (!env.has("exact") || !env.has("gfilter")) return;
+    cls = new(env);
+    env.proc_credits();
+    sized = {1'b0, 1'b0};
+    foreach (sizes[i]) sized[sizes[i] >= 100] = 1'b1;
+    for (int flow = 0; flow < SPREAD_FLOWS; flow++) begin
+      for (int big = 0; big < 2; big++) begin
+        string name;
+        mzp_ih_t ih;
+        if (!sized[big]) continue;
+        if (v6_only) begin
+          void'(flow_line_packet(flow, 128, 6, flow % env.cfg.num_fab_ports));
+          name = $sformatf("6.%0d.%0d", flow, flow % env.cfg.num_fab_ports);
+          cls.add_traffic_flow(bases[name], 1'b0, bases[name].in_if, 0, 0, 0);
+        end else begin
+          name = env.ingress_flow(flow, big);
+          cls.add_traffic_flow(env.flow_base[name], 1'b0, env.flow_base[name].in_if, 0, 0, 0);
+        end
+        name = env.egress_flow(flow, big);
+        ih = env.flow_ih[name];
+        cls.add_traffic_flow(env.flow_base[name], 1'b1, 0, ih.in_port, ih.cls, ih.out_if);
+      end
+    end
+    cls.line_rate_tables();
+  endtask
+
+  // Counters of the classifiers and resolution, and where the copies went
+  task check_classified();
+    env.note($sformatf({"classified: %0d flow hits of %0d lookups, %0d exclusive and %0d monitor ",
+                        "rule hits, %0d queue, %0d processor, %0d multicast and %0d drop actions, ",
+                        "%0d monitor copies"}, model.exact_hits, model.exact_lookups,
+                       model.gf_excl, model.gf_mon, model.counted("queue"),
+                       model.counted("proc"), model.counted("mcast"), model.counted("drop"),
+                       model.counted("mon")));
+    env.checks++;
+    if (model.exact_hits == 0 || model.gf_excl == 0 || model.gf_mon == 0 ||
+        model.counted("mcast") == 0 || model.counted("mon") == 0) begin
+      env.fail("the traffic missed the flows, the rules or the multicast groups");
+    end
+    cls.check_class_counters();
   endtask
 
   // A packet of one of the class's own flows, each flow routed once toward its port

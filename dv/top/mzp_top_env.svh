@@ -21,6 +21,9 @@ localparam int unsigned SYNC_EDGES = 2;
 localparam int unsigned OWN_PORT = 0;
 localparam int unsigned NUM_FLOWS = 48;
 localparam int unsigned ROUTE_ROOT_W = 34;
+localparam int unsigned BACKDOOR_W = 576;
+
+typedef logic [BACKDOOR_W-1:0] backdoor_word_t;
 
 class mzp_top_env;
   mzp_cfg_t cfg;
@@ -748,7 +751,7 @@ class mzp_top_env;
     int unsigned widths[9];
     int unsigned ids[9];
     int unsigned addrs[9][$];
-    logic [63:0] words[9][$];
+    backdoor_word_t words[9][$];
     int unsigned total;
     int unsigned mismatches;
     string why;
@@ -756,21 +759,21 @@ class mzp_top_env;
     builder.build(model.routes);
     foreach (builder.root[0][e]) begin
       addrs[0].push_back(e);
-      words[0].push_back(64'(builder.root[0][e]));
+      words[0].push_back(backdoor_word_t'(builder.root[0][e]));
     end
     foreach (builder.root[1][e]) begin
       addrs[1].push_back(e);
-      words[1].push_back(64'(builder.root[1][e]));
+      words[1].push_back(backdoor_word_t'(builder.root[1][e]));
     end
     for (int b = 0; b < 6; b++) begin
       foreach (builder.bank[b][a]) begin
         addrs[2+b].push_back(a);
-        words[2+b].push_back(builder.bank[b][a]);
+        words[2+b].push_back(backdoor_word_t'(builder.bank[b][a]));
       end
     end
     foreach (builder.result_mem[a]) begin
       addrs[8].push_back(a);
-      words[8].push_back(64'(builder.result_mem[a]));
+      words[8].push_back(backdoor_word_t'(builder.result_mem[a]));
     end
     total = 0;
     foreach (addrs[r]) begin
@@ -822,16 +825,16 @@ class mzp_top_env;
       k = $urandom_range(addrs[r].size() - 1, 0);
       table_read(ids[r], addrs[r][k], data, status);
       checks++;
-      if (status != 0 || data != words[r][k]) begin
+      if (status != 0 || backdoor_word_t'(data) != words[r][k]) begin
         if (mismatches++ < 5) begin
           int unsigned found_at;
           found_at = '1;
-          foreach (words[q]) foreach (words[q][j]) if (words[q][j] == data) begin
+          foreach (words[q]) foreach (words[q][j]) if (words[q][j] == backdoor_word_t'(data)) begin
             found_at = addrs[q][j];
             note($sformatf("  that word was written to RAM %0d word %0d", q, found_at));
           end
           fail($sformatf("table %0d word %0d reads 0x%016x status %0d, written 0x%016x%s", ids[r],
-                         addrs[r][k], data, status, words[r][k],
+                         addrs[r][k], data, status, 64'(words[r][k]),
                          found_at == '1 ? "" : $sformatf(", the word written to %0d", found_at)));
         end
       end
@@ -1040,22 +1043,61 @@ class mzp_top_env;
       int unsigned flow;
       size = sizes[i%sizes.size()];
       flow = spread_flows ? i % flow_count : $urandom_range(flow_count - 1, 0);
-      name = $sformatf("in%0d.%0d", flow, size < 100);
-      if (!flow_base.exists(name)) begin
-        if (spread_flows) begin
-          pkt = flow_packet(name, size >= 100, flow % cfg.num_if);
-          route_destination_to(flow_base[name], flow % cfg.num_fab_ports);
-        end else begin
-          pkt = flow_packet(name, size >= 100, $urandom_range(cfg.num_if - 1, 0));
-          route_destination(flow_base[name]);
-        end
-      end
+      name = ingress_flow(flow, size >= 100);
       pkt = flow_packet(name, size >= 100, 0);
       size_packet(pkt, size);
       if ($urandom_range(99, 0) < error_pct) add_error(pkt);
-      sb.add(model.predict_ingress(pkt, SRC_LINE));
+      expect_packet(pkt, model.ingress_input(pkt, SRC_LINE));
       line_in.send(pkt);
     end
+  endfunction
+
+  // Predict every copy of a packet. A packet of one copy at most is checked against the whole
+  // header that output segmentation rebuilds.
+  function void expect_packet(mzp_packet pkt, class_input_t in);
+    mzp_class_expect answer;
+    answer = model.predict(pkt, in);
+    if (answer.copies.size() > 1) sb.add_copies(answer);
+    else sb.add(model.departure(answer, in));
+  endfunction
+
+  // Name of an ingress flow, made and routed on first use
+  function string ingress_flow(int unsigned flow, bit big);
+    string name;
+    mzp_packet pkt;
+    name = $sformatf("in%0d.%0d", flow, !big);
+    if (!flow_base.exists(name)) begin
+      if (spread_flows) begin
+        pkt = flow_packet(name, big, flow % cfg.num_if);
+        route_destination_to(flow_base[name], flow % cfg.num_fab_ports);
+      end else begin
+        pkt = flow_packet(name, big, $urandom_range(cfg.num_if - 1, 0));
+        route_destination(flow_base[name]);
+      end
+    end
+    return name;
+  endfunction
+
+  // Name of an egress flow, with the header that its cells carry, made on first use
+  function string egress_flow(int unsigned flow, bit big);
+    string name;
+    mzp_packet pkt;
+    mzp_ih_t ih;
+    name = $sformatf("out%0d.%0d", flow, !big);
+    pkt  = flow_packet(name, big, 0);
+    if (!flow_ih.exists(name)) begin
+      ih = '0;
+      ih.src = SRC_LINE;
+      ih.cmd = CMD_EGRESS;
+      ih.in_port = PORT_W'($urandom_range(cfg.num_fab_ports - 1, 1));
+      ih.in_if = IF_W'($urandom_range(255, 0));
+      ih.out_port = PORT_W'(model.port_id);
+      ih.out_if = IF_W'(spread_flows ? flow % cfg.num_if : $urandom_range(cfg.num_if - 1, 0));
+      ih.cls = CLASS_W'($urandom_range(7, 0));
+      ih.flow_hash = HASH_W'($urandom);
+      flow_ih[name] = ih;
+    end
+    return name;
   endfunction
 
   // Send a packet under a random route of its own family
@@ -1149,24 +1191,12 @@ class mzp_top_env;
       int unsigned flow;
       size = sizes[i%sizes.size()];
       flow = $urandom_range(flow_count - 1, 0);
-      name = $sformatf("out%0d.%0d", flow, size < 100);
+      name = egress_flow(flow, size >= 100);
       pkt  = flow_packet(name, size >= 100, 0);
       size_packet(pkt, size);
-      if (!flow_ih.exists(name)) begin
-        ih = '0;
-        ih.src = SRC_LINE;
-        ih.cmd = CMD_EGRESS;
-        ih.in_port = PORT_W'($urandom_range(cfg.num_fab_ports - 1, 1));
-        ih.in_if = IF_W'($urandom_range(255, 0));
-        ih.out_port = PORT_W'(model.port_id);
-        ih.out_if = IF_W'(spread_flows ? flow % cfg.num_if : $urandom_range(cfg.num_if - 1, 0));
-        ih.cls = CLASS_W'($urandom_range(7, 0));
-        ih.flow_hash = HASH_W'($urandom);
-        flow_ih[name] = ih;
-      end
       ih = flow_ih[name];
       ih.timestamp = TS_W'($urandom);
-      sb.add(model.predict_egress(pkt, ih.out_if, 1'b0, model.fabric_origin(ih.in_port, ih.cls)));
+      expect_packet(pkt, model.egress_input(ih.out_if, model.fabric_origin(ih.in_port, ih.cls)));
       fabric.send(ih.in_port, ih.cls, ih, pkt);
     end
   endfunction
@@ -1235,6 +1265,7 @@ class mzp_top_env;
           ih.cmd = CMD_CREDIT;
           ih.credit_queue = PQ_W'(proc_adapter.credits_due.pop_front());
           ih.credit_count = 1;
+          sb.add(model.predict_proc(pkt, ih));
           send_proc(ih, pkt);
         end
       end

@@ -214,7 +214,7 @@ class mzp_top_case;
   endfunction
 
   function void send_line(mzp_packet pkt);
-    sb.add(model.predict_ingress(pkt, SRC_LINE));
+    env.expect_packet(pkt, model.ingress_input(pkt, SRC_LINE));
     env.line_in.send(pkt);
   endfunction
 
@@ -245,7 +245,7 @@ class mzp_top_case;
 
   function void send_fabric(int unsigned src, int unsigned cls, mzp_packet pkt,
                             int unsigned out_if);
-    sb.add(model.predict_egress(pkt, out_if, 1'b0, model.fabric_origin(src, cls)));
+    env.expect_packet(pkt, model.egress_input(out_if, model.fabric_origin(src, cls)));
     env.fabric.send(src, cls, fabric_ih(src, cls, out_if, pkt.size()), pkt);
   endfunction
 
@@ -446,7 +446,8 @@ class mzp_top_case;
     committed = model.enqueued("voq") + model.enqueued("be") + model.enqueued("direct") +
         model.enqueued("proc-route") + model.enqueued("proc-noroute") +
         model.enqueued("proc-exception") + model.dropped("route") + model.dropped("noroute") +
-        model.dropped("exception") + model.dropped("credit");
+        model.dropped("exception") + model.dropped("credit") + model.counted("queue") +
+        model.counted("proc") + model.counted("mcast") + model.counted("drop");
     expect_reg("reasm", "COMMITTED", committed);
     expect_stat("fabric receive overflows", mzp_stats_pkg::EVT_REASM_FAB_OVERFLOW, 0);
     expect_reg("resolve", "VOQ_COUNT", model.enqueued("voq"));

@@ -561,6 +561,13 @@ class mzp_top_model;
   function mzp_expect predict_ingress(mzp_packet pkt, mzp_src_e src, int unsigned ih_out_port = 0,
                                       int unsigned ih_out_if = 0);
     class_input_t in;
+    in = ingress_input(pkt, src, ih_out_port, ih_out_if);
+    return departure(predict(pkt, in), in);
+  endfunction
+
+  function class_input_t ingress_input(mzp_packet pkt, mzp_src_e src, int unsigned ih_out_port = 0,
+                                       int unsigned ih_out_if = 0);
+    class_input_t in;
     in.egress = 1'b0;
     in.src = src;
     in.in_port = 0;
@@ -569,7 +576,7 @@ class mzp_top_model;
     in.ih_out_if = ih_out_if;
     in.ih_cls = 0;
     in.origin = (src == SRC_LINE) ? $sformatf("if%0d", pkt.in_if) : "processor";
-    return departure(predict(pkt, in), in);
+    return in;
   endfunction
 
   // The single departure of a packet that leaves as one copy at most, for the unicast scoreboard
@@ -672,6 +679,12 @@ class mzp_top_model;
   function mzp_expect predict_egress(mzp_packet pkt, int unsigned out_if, bit cell_error,
                                      string origin = "fabric");
     class_input_t in;
+    in = egress_input(out_if, origin);
+    return departure(predict(pkt, in, cell_error), in);
+  endfunction
+
+  function class_input_t egress_input(int unsigned out_if, string origin = "fabric");
+    class_input_t in;
     int unsigned src_port;
     int unsigned src_cls;
     in.egress = 1'b1;
@@ -686,7 +699,7 @@ class mzp_top_model;
       in.in_port = src_port;
       in.ih_cls = src_cls;
     end
-    return departure(predict(pkt, in, cell_error), in);
+    return in;
   endfunction
 
   function void clear_counts();
