@@ -2,6 +2,7 @@
 
 typedef class mzp_top_errors;
 typedef class mzp_top_review;
+typedef class mzp_top_congestion;
 typedef class mzp_top_xchg;
 typedef class mzp_top_full;
 typedef class mzp_top_class;
@@ -1666,6 +1667,10 @@ class mzp_top_env;
           mzp_top_review review_tests;
           review_tests = new(this);
           review_tests.run(test.substr(7, test.len() - 1));
+        end else if (test.len() > 11 && test.substr(0, 10) == "congestion_") begin
+          mzp_top_congestion congestion_tests;
+          congestion_tests = new(this);
+          congestion_tests.run(test.substr(11, test.len() - 1));
         end else if (test == "qstate_errors") begin
           mzp_top_qstate_errors qstate_test;
           qstate_test = new(this);

@@ -20,6 +20,7 @@ package mzp_top_env_pkg;
   `include "mzp_top_default.svh"
   `include "mzp_top_class_tables.svh"
   `include "mzp_top_class.svh"
+  `include "mzp_top_congestion.svh"
   `include "mzp_top_ram_errors.svh"
   `include "mzp_top_qstate_errors.svh"
   `include "mzp_top_xchg.svh"

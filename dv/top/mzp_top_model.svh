@@ -315,6 +315,113 @@ class mzp_route_builder;
   endfunction
 endclass
 
+// Admission and best-effort push-out of the queue manager, for arrivals that the test spaces
+// far enough apart that each push-out drop is carried out before the next arrival, and for
+// queues that nothing dequeues while the model follows them. A class that the model limits
+// must hold no queue that it does not follow.
+class mzp_admission_model;
+  int unsigned be_limit;
+  int unsigned packet_limit[int unsigned];
+  int unsigned queue_class[int unsigned];
+  int unsigned class_limit[int unsigned];
+  int unsigned queued[int unsigned][$];
+  int unsigned chunks_of[int unsigned];
+  int unsigned drop_queue[int unsigned];
+  int unsigned discarded;
+  int unsigned class_discarded;
+  int unsigned pushed_out;
+
+  function new();
+    be_limit = '1;
+    discarded = 0;
+    class_discarded = 0;
+    pushed_out = 0;
+  endfunction
+
+  function int unsigned class_of(int unsigned index);
+    return queue_class.exists(index) ? queue_class[index] : 0;
+  endfunction
+
+  // Chunks of an admission class over the queues that the model follows
+  function int unsigned class_chunks(int unsigned aclass);
+    int unsigned total;
+    total = 0;
+    foreach (queued[index]) if (class_of(index) == aclass) total += chunks_in(index);
+    return total;
+  endfunction
+
+  static function int unsigned chunks(int unsigned len);
+    return (len + IH_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
+  endfunction
+
+  function int unsigned packets_in(int unsigned index);
+    return queued.exists(index) ? queued[index].size() : 0;
+  endfunction
+
+  function int unsigned chunks_in(int unsigned index);
+    int unsigned total;
+    total = 0;
+    if (queued.exists(index)) foreach (queued[index][i]) total += chunks_of[queued[index][i]];
+    return total;
+  endfunction
+
+  // One arrival at best-effort queue index (interface * 4 + sub-queue). Returns 0 when it is
+  // discarded, and sets pushed to the packet that its push-out drop removes, or -1.
+  function bit arrive(int unsigned index, int unsigned id, int unsigned len, output int pushed);
+    int unsigned line_if;
+    int unsigned occupancy;
+    int unsigned drop;
+    pushed = -1;
+    line_if = index / 4;
+
+    // Packet limit, then the chunk limit of the admission class. The descriptor and chunk
+    // reserves are not followed, so a test must keep far from them.
+    if (packet_limit.exists(index) && packet_limit[index] != 0 &&
+        packets_in(index) >= packet_limit[index]) begin
+      discarded++;
+      return 1'b0;
+    end
+    if (class_limit.exists(class_of(index)) &&
+        class_chunks(class_of(index)) >= class_limit[class_of(index)]) begin
+      class_discarded++;
+      return 1'b0;
+    end
+
+    // Occupancy of the interface before the arrival, and the drop queue with its hysteresis
+    occupancy = 0;
+    for (int q = 0; q < 4; q++) occupancy += chunks_in(line_if * 4 + q);
+    chunks_of[id] = chunks(len);
+    queued[index].push_back(id);
+    if (occupancy < be_limit) return 1'b1;
+    if (!drop_queue.exists(line_if)) drop_queue[line_if] = 0;
+    drop = drop_queue[line_if];
+    begin
+      bit shortest;
+      int unsigned longest;
+      int unsigned held_chunks[4];
+      for (int q = 0; q < 4; q++) begin
+        held_chunks[q] = chunks_in(line_if * 4 + q);
+        if (line_if * 4 + q == index) held_chunks[q] -= chunks_of[id];
+      end
+      shortest = 1'b1;
+      for (int q = 0; q < 4; q++) if (held_chunks[drop] > held_chunks[q]) shortest = 1'b0;
+      if (shortest) begin
+        longest = 0;
+        for (int q = 1; q < 4; q++) if (held_chunks[q] > held_chunks[longest]) longest = q;
+        drop = longest;
+      end
+    end
+    drop_queue[line_if] = drop;
+
+    // The drop takes the head of the drop queue as it is after the arrival
+    if (packets_in(line_if * 4 + drop) > 0) begin
+      pushed = queued[line_if*4+drop].pop_front();
+      pushed_out++;
+    end
+    return 1'b1;
+  endfunction
+endclass
+
 // Transaction-level model: route, flow and filter lookups, resolution and its copies, the
 // queue and counter decisions, with the statistics and scheduler models as its parts
 class mzp_top_model;

@@ -107,6 +107,7 @@ ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
 $(foreach top,$(TOP_BUILD_TOPS),$(eval $(call top_build_test,$(top))))
 $(foreach name,$(TOP_ERROR_TESTS),$(eval $(call top_named_test,errors,$(name),1 2)))
 $(foreach name,$(TOP_REVIEW_TESTS),$(eval $(call top_named_test,review,$(name),1)))
+$(eval $(call top_named_test,congestion,pushout,1 2))
 endif
 
 # Default build with full route tables, each Verilator run sharing the one build of tb_top_default
