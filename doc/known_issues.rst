@@ -23,7 +23,9 @@ Failing tests
        one command at a time, and a reserved-flow or aggregate turn costs a calendar pop and a
        reinsert. The fabric output passes its check at 9.31 Gb/s, with its last packet 994
        cycles after the last input. Verilator gave 5.71 Gb/s on the line and 9.58 Gb/s to the
-       fabric before the merge and was not run after it.
+       fabric before the merge and was not run after it. With every classification table full
+       (simulator, seed 1), the line output ran at 6.50 Gb/s and ended 12,239 cycles after the
+       last input, and every copy left as the model predicted.
    * - ``top_xchg_output_reset``
      - Seed 1, simulator, fabric cycle about 25,500, control cells to ports 1 and 2: with
        port 3 silent since before the reset, the block's first release after its reset names
@@ -288,20 +290,31 @@ Weaknesses
        about 4,100 cycles at the default build and fewer at the reduced builds. The block does not
        check the fabric's delay.
    * - Scoreboards over all ports
-     - The reference model is one, but each scoreboard still covers every output port. Packets
-       that leave as one copy (unicast, error, exchange, scheduler and line-rate tests) are
-       checked by one scoreboard, packets that leave as several copies (classification and RAM
-       error tests) by another, and the update tests keep a third that holds the answers of
-       several table versions. There is no scoreboard per output port yet.
+     - Each output port has a scoreboard of its own, fed by the one model. A packet that leaves
+       as one copy is checked against the whole internal header that output segmentation
+       rebuilds, but the copies of a packet that leaves as several (multicast and monitor
+       copies) and the packets of the update tests, which may take one of several answers, are
+       checked on their queue, flags, flow, class and VOQ port only. A packet with several
+       answers is only checked never to overtake a later packet of its flow, not to keep its
+       place among packets that were still due.
    * - Classification tables in the line-rate tests
-     - ``top_full_line_*`` load the full route tables through the backdoor, but no flows,
-       filter rules or multicast groups, so their traffic meets routes only. The backdoor
-       encodes words of up to 64 data bits, and the flow entries, filter words and copy lists
-       are wider. Written through the window, one flow entry takes about 90 cycles.
+     - ``top_full_line_*`` load every table full (4,096 flows, 256 rules, 1,024 groups), but
+       their actions keep each copy on the side of the block its packet was headed for, so no
+       test at line rate sends ingress packets to line queues or egress packets to the fabric,
+       and their multicast traffic meets only groups of one to three copies. Their runs are
+       short at the larger sizes (256 packets each way at 1,500 bytes, in the mix and in IPv6),
+       so that traffic meets only part of its 512 flows of each direction. The monitor rules,
+       each cut to one pair of ports, copied 19 percent of the 64-byte packets, more than the
+       one in twenty of the header-rate review case. The 65, 129 and 9,216-byte tests and
+       Verilator were not run with the full tables.
    * - Admission and push-out in the model
-     - The model predicts the queue of every copy, but not admission discards or best-effort
-       push-outs. Tests that fill the buffer or a queue allow for the refused packets from the
-       specification's chunk and descriptor counts rather than from the model.
+     - The model predicts packet-limit and class-limit discards and best-effort push-outs only
+       for queues that nothing dequeues while it follows them, with arrivals far enough apart
+       that each push-out drop is carried out before the next arrival, as in
+       ``top_congestion_pushout``. It does not follow the descriptor and chunk reserves, nor
+       queues that the schedulers serve meanwhile. ``top_review_channel_balance`` still allows
+       for the packets that reassembly refuses from the specification's chunk counts, and
+       ``top_class_discard16`` marks the copies that meet its held VOQ itself.
    * - Output reset within the silence limit
      - After a reset of the whole block, initialization takes 17 periods at the SMALL build,
        longer than the 16 periods after which an input that hears nothing from an output

@@ -39,25 +39,80 @@ Reference model        One transaction-level model for every test. It predicts
 Route builder          Tree Bitmap images in the layout of the route lookup
                        chapter, checked against the linear match by the
                        ``top_model`` test
-Scoreboards            Every output port, with order per flow, the internal
-                       header, the bad-data marks, throughput and latency
+Scoreboards            One for each output port (line, fabric and processor),
+                       fed by the reference model, with order per flow, the
+                       internal header, the bad-data marks, throughput and
+                       latency (see `Scoreboards`_)
 Capture check          Line output written to a pcap file and dissected by an
                        independent script
 =====================  ==========================================================
 
-Route tables
-------------
+Scoreboards
+-----------
 
-Tests on the SMALL build write their route tables through the table window.
-Tests on the default build load full tables (16,384 IPv4 and 4,096 IPv6
+The reference model predicts every packet as a list of copies, each with its
+output port, port number, queue, header fields and its flow at that output.
+A packet whose answer depends on a table update carries one answer for each
+table version that may be live while it is in the block, or the old and the
+new answer of the update. The predictions are held once, by packet, and each
+output port has a scoreboard of its own that checks the copies leaving it:
+
+==================  ==============================================================
+Scoreboard          What it checks at each departure
+==================  ==============================================================
+Line output         The copy is due on that interface, its bytes, its bad mark,
+                    its place in its flow, and the capture
+Fabric output       The copy is due to that destination in that queue, its bytes,
+                    the header that output segmentation rebuilt, its bad mark and
+                    its place in its flow
+Processor output    The same as the fabric output, by processor queue, and a
+                    window credit returned for it
+==================  ==============================================================
+
+A copy must keep its place among the copies of its flow at its output (the
+same input, queue and 5-tuple), as the specification's ordering rules require.
+Copies of different flows may leave in any order. A packet with several
+answers is checked only never to overtake a later packet of its flow. The
+first departure of such a packet rules out every answer that does not hold
+that copy, so the copies on the other ports must then come from the answer
+that remains. At the end of a test each scoreboard reports the copies still
+due on its own port. A copy that the model marks as optional (a copy into a
+queue that the test holds at its limit) may be missing.
+
+When the model predicts a discard at admission or a push-out drop, the
+dropped packet's prediction is taken back from every port, so that its
+departure fails the test.
+
+Table loads
+-----------
+
+Tests on the SMALL build write their tables through the table window.
+Tests on the default build load full route tables (16,384 IPv4 and 4,096 IPv6
 prefixes with a default route of each family, about 117,000 words) through a
-backdoor once initialization has ended. The testbench encodes each word with
-its own SECDED encoder, splits the codeword across the macro tiles of its RAM
-and hands every tile image to the SRAM macro simulation models, which copy
-them into their arrays in one time step. The load takes no clock cycles, and
-the test fails if any tile image finds no model. The testbench then reads a
-random sample of the words back through the window, which decodes them.
-``top_full_line_window`` loads its table through the window instead.
+backdoor once initialization has ended. The line-rate tests also load every
+flow entry (4,096), every multicast copy list (1,024 groups, one block each)
+and 256 filter rules the same way. The testbench encodes each word with its
+own SECDED encoder, of any width up to 565 data bits, splits the codeword
+across the macro tiles of its RAM and hands every tile image to the SRAM macro
+simulation models, which copy them into their arrays in one time step. The
+load takes no clock cycles, and the test fails if any tile image finds no
+model. The filter rules go into the shadow bank, word by word as the filter
+chapter places boundaries in the levels of its search, and a swap makes them
+active. Words whose wrapper holds its array in flops (the upper search levels
+and the exclusive mask) and the group words are written through the window.
+The testbench then reads a random sample of every table's words back through
+the window, which decodes them. ``top_full_line_window`` loads its route table
+through the window instead, and the classification tests on the SMALL build
+(``top_class_*``) and the update tests write every table through the window.
+
+The flow table of a line-rate test holds 80 percent of the traffic's own flows
+and other flows up to the full 4,096, each entry of a chain in the bank after
+its predecessor's. Rules are cut around traffic flows, a quarter of them
+monitor rules that match one pair of ports. Actions keep each copy on the side
+of the block its packet was headed for (a VOQ for ingress, a line queue for
+egress), with a few processor copies and, for ingress flows, small multicast
+groups of one to three VOQ copies, so that neither output is offered more than
+its line rate. The other groups hold up to 16 copies.
 
 Checks at the end of a traffic test
 -----------------------------------
@@ -212,9 +267,12 @@ Test                       What it covers
 =========================  ==========================================================
 
 Each line-rate test checks both inputs and both outputs at 9.8 Gb/s or more,
-every packet against the model, the reassembly, resolution and route
-counters, and the capture. Latency is taken from the last beat of a packet on
-the line input to its departure on the fabric.
+every copy against the model, the reassembly, resolution and route
+counters, and the capture. Apart from ``top_full_line_window``, the tests load
+every classification table full (see `Table loads`_) and also check the
+exact-match, filter and resolution counters, and that the traffic met flows,
+exclusive and monitor rules and multicast groups. Latency is taken from the
+last beat of a packet on the line input to its departure on the fabric.
 
 Results
 -------
@@ -232,15 +290,24 @@ every run.
 Test                            Line out      Fabric out      Latency (cycles)             Verdict
                                 (Gb/s)        (Gb/s)          min, mean, max
 ==============================  ============  ==============  ===========================  ========
-``top_full_line_64``            7.01 (7.05)   8.75 (8.55)     119, 1,347, 2,987            fails
+``top_full_line_64``            6.50          8.85            144, 708, 1,570              fails
 ``top_full_line_65``            7.13          8.73            124, 1,355, 3,530            fails
 ``top_full_line_129``           8.56          9.94            125, 189, 231                fails
-``top_full_line_1500``          10.04         10.04           138, 168, 244                passes
+``top_full_line_1500``          11.45         9.52            172, 219, 707                passes
 ``top_full_line_9216``          10.05         10.03           299, 432, 468                passes
-``top_full_line_mixed``         9.88 (9.89)   10.00 (9.99)    100, 189, 512                passes
-``top_full_line_v6``            9.90 (9.92)   10.00           121, 200, 505                passes
+``top_full_line_mixed``         10.96         9.70            137, 215, 640                passes
+``top_full_line_v6``            10.99         9.78            129, 232, 1,294              passes
 ``top_full_line_window``        9.96 (9.97)   10.02 (10.00)   98, 182, 514                 passes
 ==============================  ============  ==============  ===========================  ========
+
+The rows of ``top_full_line_64``, ``_1500``, ``_mixed`` and ``_v6`` were
+measured in the simulator with every classification table full. Their outputs
+carry the monitor copies as well, and their drop actions take part of the
+offered load away, so a rate can lie above or below the 10 Gb/s offered. Both
+outputs of ``_1500``, ``_mixed`` and ``_v6`` ended within 471 cycles of the
+last input. The rows of ``_65``, ``_129`` and ``_9216`` are from runs with the
+route tables alone and were not run again with the full tables, nor was any
+line-rate test run in Verilator with them.
 
 At 64, 65 and 129 bytes the line output falls short with egress traffic spread
 over all 256 interfaces. The same 64-byte traffic over the 16 interfaces of the
@@ -281,6 +348,31 @@ The registered test runs at 48 credits.
    * - All 256 line contexts open, one packet cut
      - 256 open at once, one time-out, no chunk leaked
      - ``make test T=top_full_contexts``
+
+Congestion
+----------
+
+The model follows the best-effort queues of one interface through admission
+and push-out as the queue manager chapter states them: the packet limit of a
+queue, the chunk limit of its admission class, and at each admitted arrival
+with the interface's occupancy at or above ``BE_LIMIT``, the choice of the drop
+queue with its hysteresis and the drop of that queue's head. It does not follow
+the descriptor and chunk reserves. It predicts the fate of each arrival before the
+packet is sent, and takes the prediction of a pushed-out packet back from the
+scoreboards.
+
+``top_congestion_pushout`` (SMALL build, seeds 1 and 2) holds the line output
+and fills the path to it with 40 packets of another interface, then checks
+that the queues of that interface stand still between two reads, so that
+nothing is dequeued while the model follows the congested interface. It sets
+``BE_LIMIT`` to 80 chunks, a limit of three packets on one of the four
+queues and another queue alone in an admission class of 15 chunks, and sends
+60 packets of 576 to 1,500 bytes in 12 flows through one
+fabric input, so that arrivals reach the queue manager many cycles apart. It
+then checks the packets and chunks that each of the four queues holds through
+``TBL_QM_QCFG``, releases the output, and checks that exactly the kept packets
+leave, in flow order, and that the statistics count the predicted push-outs
+and the discards at each limit.
 
 Rate exchange
 -------------

@@ -75,8 +75,9 @@ the line scheduler's calendar carries out one command at a time and makes one
 decision per 7.6 to 10.6 cycles with reserved flows against 4.1 (the pipelined
 calendar is specified, not built); reassembly holds about 101,000 registers
 against 30,000, because its header slots are not built; the reference model
-does not predict admission discards or push-outs, the line-rate tests load
-routes only, and the scoreboards are not split per port; formal proofs cover
+predicts push-outs and packet-limit discards only where a test holds the
+congested queues still, and the line-rate tests keep every copy on the side
+of the block its packet was headed for; formal proofs cover
 the library FIFOs, the picker, the SECDED codec, the descriptor free list and,
 for 18 cycles, chunk ownership in a buffer manager channel; and five units of
 thirteen have been laid out.
@@ -117,8 +118,9 @@ time limit, and a build that fails, fail the check even where the test is a know
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Default build, full route tables, 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.88 to 10.05 Gb/s out on the line and to the fabric, every packet predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
-| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.45, 5.35 and 6.56 Gb/s (missed); fabric out 9.31 Gb/s at 64 bytes, with the last packet out 994 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
+| Default build, every table full (routes, flows, rules, groups), 1,500 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.52 to 11.45 Gb/s out on the line and to the fabric with the monitor copies, each output ending within 471 cycles of the last input, every copy predicted | `make test T="top_full_line_1500 top_full_line_mixed top_full_line_v6"` |
+| Default build, full route tables, 9,216 bytes | 10 Gb/s in and out, no loss | 10.03 and 10.05 Gb/s out, every packet predicted (not run again with the other tables full) | `make test T=top_full_line_9216` |
+| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.45, 5.35 and 6.56 Gb/s with routes alone, 6.50 Gb/s at 64 bytes with every table full (missed); fabric out 9.31 Gb/s at 64 bytes, with the last packet out 994 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
