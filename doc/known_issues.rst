@@ -83,7 +83,9 @@ Failing tests
        either, and the design stays within the specification's jitter bound. With the shaper's
        visits and the queue manager's lengths ahead merged, the simulator passes again at 0.931
        (exact SCFQ 1.013). Verilator was not run, because the default-build top is not built in
-       Verilator on shared machines. The unit bench shows the cause of such gaps: on
+       Verilator on shared machines. With the per-port scoreboards, whose objects draw on the
+       random state of the test, the simulator's packets differ too, and it fails with 1.074 on
+       flow 1342, where exact SCFQ on the same arrivals reaches 1.262. The unit bench shows the cause of such gaps: on
        ``linesched_reserved`` the unit gives every flow the same bytes as exact SCFQ on the same
        service (the same packets in exact tag order, with the interface's bytes at the window's
        ends taken from the departures), and the gap to exact SCFQ on a fluid server at the
