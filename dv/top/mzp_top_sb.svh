@@ -80,6 +80,18 @@ class mzp_port_sb;
     last_id.delete();
   endfunction
 
+  // Rebuild each flow's queue without the packet, because Verilator's C++ cannot delete from a
+  // queue that it reaches through a loop over the flows
+  function void withdraw(int unsigned id);
+    string flows[$];
+    foreach (order[flow]) flows.push_back(flow);
+    foreach (flows[k]) begin
+      int unsigned kept[$];
+      foreach (order[flows[k]][i]) if (order[flows[k]][i] != id) kept.push_back(order[flows[k]][i]);
+      order[flows[k]] = kept;
+    end
+  endfunction
+
   // Copies still due here, under the answer with the fewest
   function int unsigned outstanding();
     int unsigned total;
@@ -678,16 +690,7 @@ class mzp_top_sb extends mzp_fab_sink;
   // Take back the prediction of a packet that the model now drops
   function void withdraw(int unsigned id);
     forget(id);
-    foreach (ports[dest]) begin
-      foreach (ports[dest].order[flow]) begin
-        foreach (ports[dest].order[flow][i]) begin
-          if (ports[dest].order[flow][i] == id) begin
-            ports[dest].order[flow].delete(i);
-            break;
-          end
-        end
-      end
-    end
+    foreach (ports[dest]) ports[dest].withdraw(id);
   endfunction
 
   function void forget(int unsigned id);
