@@ -108,8 +108,19 @@ class mzp_top_congestion extends mzp_top_case;
     env.read_stat(mzp_stats_pkg::STAT_EVT_BASE + mzp_stats_pkg::EVT_QM_CLASS, classes_before,
                   unused_bytes);
 
-    // Flows of one fabric input, so that arrivals reach the queue manager one packet apart
-    for (int f = 0; f < 12; f++) bases.push_back(egress_packet(128));
+    // Three flows for each of the four queues, all from one fabric input, so that arrivals
+    // reach the queue manager one packet apart
+    for (int sub = 0; sub < 4; sub++) begin
+      int unsigned found;
+      found = 0;
+      while (found < 3) begin
+        mzp_packet base;
+        base = egress_packet(128);
+        if (base.flow_hash() % 4 != sub) continue;
+        bases.push_back(base);
+        found++;
+      end
+    end
     count = 60;
     admitted = 0;
     env.note($sformatf("offering %0d packets of %0d flows to interface %0d, push-out at %0d chunks",
