@@ -304,11 +304,12 @@ Weaknesses
        their actions keep each copy on the side of the block its packet was headed for, so no
        test at line rate sends ingress packets to line queues or egress packets to the fabric,
        and their multicast traffic meets only groups of one to three copies. Their runs are
-       short at the larger sizes (256 packets each way at 1,500 bytes, in the mix and in IPv6),
+       short at the larger sizes (256 packets each way at 1,500 and 9,216 bytes, in the mix and
+       in IPv6),
        so that traffic meets only part of its 512 flows of each direction. The monitor rules,
        each cut to one pair of ports, copied 19 percent of the 64-byte packets, more than the
-       one in twenty of the header-rate review case. The 65, 129 and 9,216-byte tests and
-       Verilator were not run with the full tables.
+       one in twenty of the header-rate review case. The 65 and 129-byte tests were not run
+       with the full tables, and no line-rate test was run with them in Verilator.
    * - Admission and push-out in the model
      - The model predicts packet-limit and class-limit discards and best-effort push-outs only
        for queues that nothing dequeues while it follows them, with arrivals far enough apart

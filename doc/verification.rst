@@ -294,20 +294,20 @@ Test                            Line out      Fabric out      Latency (cycles)  
 ``top_full_line_65``            7.13          8.73            124, 1,355, 3,530            fails
 ``top_full_line_129``           8.56          9.94            125, 189, 231                fails
 ``top_full_line_1500``          11.45         9.52            172, 219, 707                passes
-``top_full_line_9216``          10.05         10.03           299, 432, 468                passes
+``top_full_line_9216``          11.46         9.52            316, 508, 3,020              passes
 ``top_full_line_mixed``         10.96         9.70            137, 215, 640                passes
 ``top_full_line_v6``            10.99         9.78            129, 232, 1,294              passes
 ``top_full_line_window``        9.96 (9.97)   10.02 (10.00)   98, 182, 514                 passes
 ==============================  ============  ==============  ===========================  ========
 
-The rows of ``top_full_line_64``, ``_1500``, ``_mixed`` and ``_v6`` were
-measured in the simulator with every classification table full. Their outputs
-carry the monitor copies as well, and their drop actions take part of the
-offered load away, so a rate can lie above or below the 10 Gb/s offered. Both
-outputs of ``_1500``, ``_mixed`` and ``_v6`` ended within 471 cycles of the
-last input. The rows of ``_65``, ``_129`` and ``_9216`` are from runs with the
-route tables alone and were not run again with the full tables, nor was any
-line-rate test run in Verilator with them.
+The rows of ``top_full_line_64``, ``_1500``, ``_9216``, ``_mixed`` and
+``_v6`` were measured in the simulator with every classification table full.
+Their outputs carry the monitor copies as well, and their drop actions take
+part of the offered load away, so a rate can lie above or below the 10 Gb/s
+offered. Both outputs of ``_1500``, ``_9216``, ``_mixed`` and ``_v6`` ended
+within 471 cycles of the last input. The rows of ``_65`` and ``_129`` are from
+runs with the route tables alone and were not run again with the full tables,
+nor was any line-rate test run in Verilator with them.
 
 At 64, 65 and 129 bytes the line output falls short with egress traffic spread
 over all 256 interfaces. The same 64-byte traffic over the 16 interfaces of the

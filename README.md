@@ -118,8 +118,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Default build, every table full (routes, flows, rules, groups), 1,500 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.52 to 11.45 Gb/s out on the line and to the fabric with the monitor copies, each output ending within 471 cycles of the last input, every copy predicted | `make test T="top_full_line_1500 top_full_line_mixed top_full_line_v6"` |
-| Default build, full route tables, 9,216 bytes | 10 Gb/s in and out, no loss | 10.03 and 10.05 Gb/s out, every packet predicted (not run again with the other tables full) | `make test T=top_full_line_9216` |
+| Default build, every table full (routes, flows, rules, groups), 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.52 to 11.46 Gb/s out on the line and to the fabric with the monitor copies, each output ending within 471 cycles of the last input, every copy predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
 | Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.45, 5.35 and 6.56 Gb/s with routes alone, 6.50 Gb/s at 64 bytes with every table full (missed); fabric out 9.31 Gb/s at 64 bytes, with the last packet out 994 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.487 carried of 0.488 offered, no loss | `make test T=top_review_header_rate` |
