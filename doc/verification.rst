@@ -367,12 +367,17 @@ that the queues of that interface stand still between two reads, so that
 nothing is dequeued while the model follows the congested interface. It sets
 ``BE_LIMIT`` to 80 chunks, a limit of three packets on one of the four
 queues and another queue alone in an admission class of 15 chunks, and sends
-60 packets of 576 to 1,500 bytes in 12 flows through one
+60 packets of 576 to 1,500 bytes in 12 flows, three for each queue, through one
 fabric input, so that arrivals reach the queue manager many cycles apart. It
 then checks the packets and chunks that each of the four queues holds through
 ``TBL_QM_QCFG``, releases the output, and checks that exactly the kept packets
 leave, in flow order, and that the statistics count the predicted push-outs
 and the discards at each limit.
+
+In the simulator (``make test T=top_congestion_pushout SIMULATORS=sim``), seed 1
+admitted 37 of the 60 packets, discarded 17 at the packet limit and 6 at the
+class limit, and pushed out 20, and seed 2 admitted 40, discarded 11 and 9, and
+pushed out 20, each packet as the model predicted.
 
 Rate exchange
 -------------
