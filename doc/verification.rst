@@ -377,7 +377,9 @@ and the discards at each limit.
 In the simulator (``make test T=top_congestion_pushout SIMULATORS=sim``), seed 1
 admitted 37 of the 60 packets, discarded 17 at the packet limit and 6 at the
 class limit, and pushed out 20, and seed 2 admitted 40, discarded 11 and 9, and
-pushed out 20, each packet as the model predicted.
+pushed out 20, each packet as the model predicted. In Verilator, whose packets
+differ, seed 1 discarded 10 and 10 and pushed out 23, and seed 2 discarded 12
+and 13 and pushed out 16, also as predicted.
 
 Rate exchange
 -------------
