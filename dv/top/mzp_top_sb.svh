@@ -92,30 +92,6 @@ class mzp_port_sb;
     end
   endfunction
 
-  // Copies still due here, under the answer with the fewest
-  function int unsigned outstanding();
-    int unsigned total;
-    total = 0;
-    foreach (hub.entries[id]) begin
-      int least;
-      if (hub.entries[id].complete) continue;
-      least = -1;
-      foreach (hub.entries[id].answers[a]) begin
-        int unsigned count;
-        if (!hub.entries[id].answers[a].consistent) continue;
-        count = 0;
-        foreach (hub.entries[id].answers[a].left[i]) begin
-          if (hub.entries[id].answers[a].left[i].dest == dest &&
-              !hub.entries[id].answers[a].left[i].optional)
-            count++;
-        end
-        if (least < 0 || count < least) least = count;
-      end
-      if (least > 0) total += least;
-    end
-    return total;
-  endfunction
-
   function string copies_text(mzp_sb_entry entry);
     string text;
     text = "";
@@ -215,7 +191,10 @@ class mzp_port_sb;
       if (copy == null) copy = answer.left[pick];
       answer.left.delete(pick);
     end
-    if (copy != null) return copy;
+    if (copy != null) begin
+      hub.copy_gone(entry, copy);
+      return copy;
+    end
 
     // No answer gives this copy; a packet of one answer is charged with its next copy
     if (strict) begin
@@ -231,6 +210,7 @@ class mzp_port_sb;
     foreach (entry.answers[0].left[i]) begin
       if (entry.answers[0].left[i].dest != DEST_DROP) begin
         copy = entry.answers[0].left[i];
+        hub.copy_gone(entry, copy);
         entry.answers[0].left.delete(i);
         return copy;
       end
@@ -368,6 +348,11 @@ class mzp_top_sb extends mzp_fab_sink;
   // The single departure of each one-copy prediction, for tests that look at what is due
   mzp_expect expected[int unsigned];
 
+  // Copies still due of the packets with one answer, and the packets with several, which
+  // the drains ask about every cycle
+  int unsigned certain_due;
+  bit uncertain[int unsigned];
+
   // Table versions: each starts when its switching command is pushed, and the one before ends
   // when the queue is seen empty behind it
   longint unsigned pushed[$];
@@ -449,6 +434,20 @@ class mzp_top_sb extends mzp_fab_sink;
     latency_max = 0;
     pcap = null;
     first_error = "";
+    certain_due = 0;
+  endfunction
+
+  // Note a new entry in the counts that outstanding() reads
+  function void track(mzp_sb_entry entry);
+    if (entry.certain()) certain_due += entry.answers[0].required();
+    else uncertain[entry.pkt.id] = 1'b1;
+  endfunction
+
+  // A required copy of a one-answer packet has left or was passed over
+  function void copy_gone(mzp_sb_entry entry, mzp_class_copy copy);
+    if (entry.certain() && copy.dest != DEST_DROP && !copy.optional && certain_due > 0) begin
+      certain_due--;
+    end
   endfunction
 
   function void error(string text);
@@ -539,6 +538,7 @@ class mzp_top_sb extends mzp_fab_sink;
     expected[exp.pkt.id] = exp;
     copies_expected++;
     ports[copy.dest].enlist(exp.pkt.id, copy);
+    track(entry);
   endfunction
 
   // A packet and every copy it leaves as; an alternative holds the answer of the table before
@@ -559,6 +559,7 @@ class mzp_top_sb extends mzp_fab_sink;
       end
     end
     entries[exp.pkt.id] = entry;
+    track(entry);
   endfunction
 
   // A packet whose answer may change with every table version live while it is in the block
@@ -572,6 +573,7 @@ class mzp_top_sb extends mzp_fab_sink;
     entry.answers.push_back(answer_of(exp.copies, exp.outcome));
     copies_expected += exp.copies.size();
     entries[pkt.id] = entry;
+    track(entry);
   endfunction
 
   function int unsigned version();
@@ -678,6 +680,7 @@ class mzp_top_sb extends mzp_fab_sink;
     foreach (entry.answers[a]) begin
       foreach (entry.answers[a].left[i]) begin
         if (entry.answers[a].left[i].dest == dest && entry.answers[a].left[i].order == flow) begin
+          copy_gone(entry, entry.answers[a].left[i]);
           entry.answers[a].left.delete(i);
           break;
         end
@@ -694,14 +697,22 @@ class mzp_top_sb extends mzp_fab_sink;
   endfunction
 
   function void forget(int unsigned id);
+    if (entries.exists(id) && entries[id].certain()) begin
+      int unsigned left;
+      left = entries[id].answers[0].required();
+      certain_due = (certain_due > left) ? certain_due - left : 0;
+    end
     entries.delete(id);
     expected.delete(id);
+    uncertain.delete(id);
   endfunction
 
   // Forget every prediction, for tests that account for what is left themselves
   function void forget_all();
     entries.delete();
     expected.delete();
+    uncertain.delete();
+    certain_due = 0;
     foreach (ports[dest]) ports[dest].forget_all();
   endfunction
 
@@ -716,11 +727,22 @@ class mzp_top_sb extends mzp_fab_sink;
     forget_all();
   endfunction
 
-  // Copies still due on every port
+  // Copies still due on every port, under the answer with the fewest where a packet has several
   function int unsigned outstanding();
     int unsigned total;
-    total = 0;
-    foreach (ports[dest]) total += ports[dest].outstanding();
+    total = certain_due;
+    foreach (uncertain[id]) begin
+      int least;
+      if (!entries.exists(id) || entries[id].complete) continue;
+      least = -1;
+      foreach (entries[id].answers[a]) begin
+        if (!entries[id].answers[a].consistent) continue;
+        if (least < 0 || entries[id].answers[a].required() < least) begin
+          least = entries[id].answers[a].required();
+        end
+      end
+      if (least > 0) total += least;
+    end
     return total;
   endfunction
 
