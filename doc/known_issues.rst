@@ -24,7 +24,9 @@ Failing tests
        9.32 Gb/s, with its last packet 980 cycles after the last input. Verilator gave
        5.71 Gb/s on the line and 9.58 Gb/s to the fabric before the queue manager's join
        events were merged and was not run after it. What holds the line output back at the top
-       level has not been traced since.
+       level has not been traced since. With every classification table full (simulator,
+       seed 1, on the build before the lengths held ahead), the line output ran at 6.50 Gb/s
+       and ended 12,239 cycles after the last input, and every copy left as the model predicted.
    * - ``top_review_header_rate``
      - In Verilator (seed 1, ``make ci``) the outputs carry 0.478 packets per cycle of the 0.488
        offered by 64-byte packets on the line and from the fabric, where the check asks for 0.98
@@ -78,7 +80,10 @@ Failing tests
        visits and the queue manager's lengths ahead merged, the simulator passes again at 0.931
        (exact SCFQ 1.013), and with the line scheduler's lengths held ahead at 0.698 (exact SCFQ
        0.841, seed 1). Verilator was not run, because the default-build top is not built in
-       Verilator on shared machines. The unit bench shows the cause of such gaps: on
+       Verilator on shared machines. With the per-port scoreboards, whose objects draw on the
+       random state of the test, the simulator's packets differ too, and on the build before
+       the lengths held ahead it failed with 1.074 on flow 1342, where exact SCFQ on the same
+       arrivals reaches 1.262. The unit bench shows the cause of such gaps: on
        ``linesched_reserved`` the unit gives every flow the same bytes as exact SCFQ on the same
        service (the same packets in exact tag order, with the interface's bytes at the window's
        ends taken from the departures), and the gap to exact SCFQ on a fluid server at the
@@ -276,20 +281,32 @@ Weaknesses
        about 4,100 cycles at the default build and fewer at the reduced builds. The block does not
        check the fabric's delay.
    * - Scoreboards over all ports
-     - The reference model is one, but each scoreboard still covers every output port. Packets
-       that leave as one copy (unicast, error, exchange, scheduler and line-rate tests) are
-       checked by one scoreboard, packets that leave as several copies (classification and RAM
-       error tests) by another, and the update tests keep a third that holds the answers of
-       several table versions. There is no scoreboard per output port yet.
+     - Each output port has a scoreboard of its own, fed by the one model. A packet that leaves
+       as one copy is checked against the whole internal header that output segmentation
+       rebuilds, but the copies of a packet that leaves as several (multicast and monitor
+       copies) and the packets of the update tests, which may take one of several answers, are
+       checked on their queue, flags, flow, class and VOQ port only. A packet with several
+       answers is only checked never to overtake a later packet of its flow, not to keep its
+       place among packets that were still due.
    * - Classification tables in the line-rate tests
-     - ``top_full_line_*`` load the full route tables through the backdoor, but no flows,
-       filter rules or multicast groups, so their traffic meets routes only. The backdoor
-       encodes words of up to 64 data bits, and the flow entries, filter words and copy lists
-       are wider. Written through the window, one flow entry takes about 90 cycles.
+     - ``top_full_line_*`` load every table full (4,096 flows, 256 rules, 1,024 groups), but
+       their actions keep each copy on the side of the block its packet was headed for, so no
+       test at line rate sends ingress packets to line queues or egress packets to the fabric,
+       and their multicast traffic meets only groups of one to three copies. Their runs are
+       short at the larger sizes (256 packets each way at 1,500 and 9,216 bytes, in the mix and
+       in IPv6),
+       so that traffic meets only part of its 512 flows of each direction. The monitor rules,
+       each cut to one pair of ports, copied 19 percent of the 64-byte packets, more than the
+       one in twenty of the header-rate review case. The 65 and 129-byte tests were not run
+       with the full tables, and no line-rate test was run with them in Verilator.
    * - Admission and push-out in the model
-     - The model predicts the queue of every copy, but not admission discards or best-effort
-       push-outs. Tests that fill the buffer or a queue allow for the refused packets from the
-       specification's chunk and descriptor counts rather than from the model.
+     - The model predicts packet-limit and class-limit discards and best-effort push-outs only
+       for queues that nothing dequeues while it follows them, with arrivals far enough apart
+       that each push-out drop is carried out before the next arrival, as in
+       ``top_congestion_pushout``. It does not follow the descriptor and chunk reserves, nor
+       queues that the schedulers serve meanwhile. ``top_review_channel_balance`` still allows
+       for the packets that reassembly refuses from the specification's chunk counts, and
+       ``top_class_discard16`` marks the copies that meet its held VOQ itself.
    * - Output reset within the silence limit
      - After a reset of the whole block, initialization takes 17 periods at the SMALL build,
        longer than the 16 periods after which an input that hears nothing from an output

@@ -78,8 +78,9 @@ carries out one command at a time and makes one decision per 5.6 to 8.1 cycles
 with reserved flows against 4.1 (the lengths held ahead are built, the
 pipelined stages and background moves are not); reassembly holds about 76,000
 registers against 30,000, mostly in its write queues, commit entries and processor path; the reference model
-does not predict admission discards or push-outs, the line-rate tests load
-routes only, and the scoreboards are not split per port; formal proofs cover
+predicts push-outs and packet-limit discards only where a test holds the
+congested queues still, and the line-rate tests keep every copy on the side
+of the block its packet was headed for; formal proofs cover
 the library FIFOs, the picker, the SECDED codec and the descriptor free list,
 and, for 18 to 56 cycles only, chunk ownership in a buffer manager channel,
 queue order, old-or-new route answers and the fabric scheduler's progress,
@@ -124,13 +125,13 @@ time limit, and a build that fails, fail the check even where the test is a know
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Default build, full route tables, 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.88 to 10.05 Gb/s out on the line and to the fabric, every packet predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
-| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.44, 5.47 and 6.61 Gb/s (missed); fabric out 9.32 Gb/s at 64 bytes, with the last packet out 980 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
+| Default build, every table full (routes, flows, rules, groups), 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.52 to 11.46 Gb/s out on the line and to the fabric with the monitor copies, each output ending within 471 cycles of the last input, every copy predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
+| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.44, 5.47 and 6.61 Gb/s with routes alone, and 6.50 Gb/s at 64 bytes with every table full on the build before the line scheduler's lengths held ahead (missed); fabric out 9.32 Gb/s at 64 bytes, with the last packet out 980 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.479 carried of 0.488 offered in the simulator, 0.478 in Verilator (missed), held by the line output | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
 | Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | 1.226 of that allowance on flow 0 (missed), the same as exact SCFQ on the same service | `make test T=linesched_reserved` |
-| The same at the top level, default build | within 0.5% or one packet | 0.931 of that allowance in the simulator; 1.539 in Verilator, whose packets differ and where exact SCFQ on the same arrivals reaches 1.015 (missed) | `make test T=top_sched_reserved` |
+| The same at the top level, default build | within 0.5% or one packet | 1.074 of that allowance in the simulator, where exact SCFQ on the same arrivals reaches 1.262 (0.931 before the testbench's packets changed); 1.539 in Verilator, where exact SCFQ reaches 1.015 (missed) | `make test T=top_sched_reserved` |
 | Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.0124%, and within the allowance at 1 Mb/s to 10 Gb/s with 64 to 9,216-byte packets and a burst of one maximum packet | `make test T="linesched_shaper linesched_shaper_exact"` |
 | Interface shaper at the top level, 4 Mb/s, 100 Mb/s and 5 Gb/s, 64 to 1,500-byte packets | 0.05% plus one packet | 0.029 of that allowance over the window, 0.222 at any departure | `make test T=top_sched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
