@@ -33,6 +33,16 @@ Failing tests
        of it. The fabric output keeps up. The line output leaves 0.234 packets per cycle of the
        0.244 offered, which is the line scheduler's decision rate (the rows below). The simulator
        passes at 0.479 on the same seed.
+   * - ``top_ram_errors_uncorr``
+     - Verilator, seed 1 (``make ci``): after the second round of two-bit flips in every RAM,
+       the fabric output's stream 1.1 starts a packet at cell slot 0 while its earlier packet
+       has not ended, 13 times, so the cells of a packet are cut short on the fabric. Each
+       range of RAM identifiers flipped alone (0 to 15, 16 to 31, 32 to 47, 48 to 63) passes,
+       so no one RAM has been named. The test passed in Verilator before the merges of the
+       reassembly storage, the line scheduler's lengths held ahead, the fabric scheduler's
+       backlog RAM and the counter changes, and passes in the simulator on the same seed.
+       Until the cause is found this stands as possible corruption of the fabric framing after
+       uncorrectable errors.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
