@@ -1970,6 +1970,22 @@ module tb_linesched;
   // A two-bit error in the lengths word of a backlogged flow of one closed interface, which is
   // then opened beside eight busy interfaces. It must be marked broken and send nothing, while
   // the others are served to the end.
+  // Keep interfaces 0 to 7 busy with one kept flow each and best-effort backlog
+  task automatic keep_eight_busy();
+    for (int i = 0; i < 8; i++) begin
+      set_iface(i, 9216, 0, 6);
+      set_flow(100 + i, i, 1000 + 500 * i);
+      flow_keep[100+i] = 1'b1;
+      while (flow_q[100+i].size() < keep_depth) arrive_flow(100 + i, cyc);
+      backlog_len[i] = -1;
+    end
+    backlog_hi   = 1500;
+    keep_backlog = 1'b1;
+    refill(cyc);
+    settle_events();
+    run_cycles(2000);
+  endtask
+
   task automatic test_broken_lengths();
     localparam int BAD_IF = 11;
     localparam int BAD_FLOW = 22;
@@ -1989,18 +2005,7 @@ module tb_linesched;
     set_iface(BAD_IF, 0, 0, 6);
     set_flow(BAD_FLOW, BAD_IF, 2000);
     for (int k = 0; k < 6; k++) arrive_flow(BAD_FLOW, cyc);
-    for (int i = 0; i < 8; i++) begin
-      set_iface(i, 9216, 0, 6);
-      set_flow(100 + i, i, 1000 + 500 * i);
-      flow_keep[100+i] = 1'b1;
-      while (flow_q[100+i].size() < keep_depth) arrive_flow(100 + i, cyc);
-      backlog_len[i] = -1;
-    end
-    backlog_hi   = 1500;
-    keep_backlog = 1'b1;
-    refill(cyc);
-    settle_events();
-    run_cycles(2000);
+    keep_eight_busy();
 
     // Break the lengths word, then open the interface
     inject_two(RAM_LENGTHS, BAD_FLOW);
@@ -2066,18 +2071,7 @@ module tb_linesched;
       arrive_flow(OTHER_FLOW, cyc);
       for (int q = 0; q < 4; q++) arrive_be(BAD_IF * 4 + q, pick_len(64, 1500), cyc);
     end
-    for (int i = 0; i < 8; i++) begin
-      set_iface(i, 9216, 0, 6);
-      set_flow(100 + i, i, 1000 + 500 * i);
-      flow_keep[100+i] = 1'b1;
-      while (flow_q[100+i].size() < keep_depth) arrive_flow(100 + i, cyc);
-      backlog_len[i] = -1;
-    end
-    backlog_hi   = 1500;
-    keep_backlog = 1'b1;
-    refill(cyc);
-    settle_events();
-    run_cycles(2000);
+    keep_eight_busy();
 
     // Break both words, then open the interfaces
     inject_two(RAM_IFACE_STATE, BAD_IF);
