@@ -17,16 +17,14 @@ Failing tests
    * - Test
      - Reason
    * - ``top_full_line_64``
-     - At the default build with 256 interfaces and 128 VOQs, 64-byte packets leave on the line
-       at 5.44 Gb/s of the 10 offered (simulator, seed 1, with the line scheduler's lengths held
-       ahead and second level-0 bank), against 5.45 with the calendar before them, so the
-       calendar's changes did not move this test. The fabric output passes its check at
-       9.32 Gb/s, with its last packet 980 cycles after the last input. Verilator gave
-       5.71 Gb/s on the line and 9.58 Gb/s to the fabric before the queue manager's join
-       events were merged and was not run after it. What holds the line output back at the top
-       level has not been traced since. With every classification table full (simulator,
-       seed 1, on the build before the lengths held ahead), the line output ran at 6.50 Gb/s
-       and ended 12,239 cycles after the last input, and every copy left as the model predicted.
+     - At the default build with 256 interfaces, 128 VOQs and every table full, 64-byte packets
+       leave on the line at 6.48 Gb/s of the 10 offered and the line output ends 12,280 cycles
+       after the last input (simulator, seed 1, ``make ci``). Every copy left as the model
+       predicted, and the fabric output carried 8.85 Gb/s with its last packet 899 cycles after
+       the last input. With routes alone the line output ran at 5.44 Gb/s before and after the
+       line scheduler's lengths held ahead, so those changes did not move this test, and what
+       holds the line output back at the top level has not been traced. 65 and 129-byte packets
+       leave at 6.52 and 7.40 Gb/s (``top_full_line_65``, ``top_full_line_129``).
    * - ``top_review_header_rate``
      - In Verilator (seed 1, ``make ci``) the outputs carry 0.478 packets per cycle of the 0.488
        offered by 64-byte packets on the line and from the fabric, where the check asks for 0.98
@@ -72,13 +70,11 @@ Failing tests
        interface rate reaches 0.815 on the same arrivals. ``linesched_reserved_busy`` passes at
        0.672 on the same arrivals.
    * - ``top_full_line_65``
-     - The same at 65 bytes: line output 5.47 Gb/s of 10 (simulator, seed 1, 5.35 with the
-       calendar before). The fabric output passes its check at 9.39 Gb/s, with its last packet
-       883 cycles after the last input.
+     - The same at 65 bytes with every table full: line output 6.52 Gb/s of 10, ending 12,238
+       cycles after the last input (simulator, seed 1, ``make ci``).
    * - ``top_full_line_129``
-     - The line output carries 6.61 Gb/s of 10 at 129 bytes over 256 interfaces (simulator,
-       seed 1, 6.56 with the calendar before). The fabric output carried 9.95 Gb/s, with its
-       last packet 206 cycles after the last input.
+     - The same at 129 bytes: line output 7.40 Gb/s of 10, ending 5,802 cycles after the last
+       input (simulator, seed 1, ``make ci``).
    * - ``top_sched_reserved``
      - At the default build, 64 reserved flows spread 1,000:1 on a 2.5 Gb/s interface over a
        200,000-cycle window. In the last full run the simulator passed (largest flow error 0.931
@@ -91,9 +87,9 @@ Failing tests
        (exact SCFQ 1.013), and with the line scheduler's lengths held ahead at 0.698 (exact SCFQ
        0.841, seed 1). Verilator was not run, because the default-build top is not built in
        Verilator on shared machines. With the per-port scoreboards, whose objects draw on the
-       random state of the test, the simulator's packets differ too, and on the build before
-       the lengths held ahead it failed with 1.074 on flow 1342, where exact SCFQ on the same
-       arrivals reaches 1.262. The unit bench shows the cause of such gaps: on
+       random state of the test, the simulator's packets differ too, and it fails with 1.074 on
+       flow 1342, where exact SCFQ on the same arrivals reaches 1.262 on flow 1518 (seed 1,
+       ``make ci``). The unit bench shows the cause of such gaps: on
        ``linesched_reserved`` the unit gives every flow the same bytes as exact SCFQ on the same
        service (the same packets in exact tag order, with the interface's bytes at the window's
        ends taken from the departures), and the gap to exact SCFQ on a fluid server at the

@@ -126,7 +126,7 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Default build, every table full (routes, flows, rules, groups), 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.52 to 11.46 Gb/s out on the line and to the fabric with the monitor copies, each output ending within 471 cycles of the last input, every copy predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
-| Default build, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 5.44, 5.47 and 6.61 Gb/s with routes alone, and 6.50 Gb/s at 64 bytes with every table full on the build before the line scheduler's lengths held ahead (missed); fabric out 9.32 Gb/s at 64 bytes, with the last packet out 980 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
+| Default build, every table full, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 6.48, 6.52 and 7.40 Gb/s (missed), ending 12,280, 12,238 and 5,802 cycles after the input; fabric out 8.85 Gb/s at 64 bytes, with the last packet out 899 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.479 carried of 0.488 offered in the simulator, 0.478 in Verilator (missed), held by the line output | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
@@ -158,12 +158,12 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.01 to 0.80 ns | `make synth-unit-<unit>` |
 | Clock, whole block at the default build, slow corner | 80 MHz | met by 0.017 ns (2,038,985 cells) | `make synth` |
 | Reassembly size | at most 30,000 registers | 480,071 cells, 76,126 registers (missed) | `make synth-unit-reasm` |
-| Line and branch coverage of the RTL over every Verilator run but the default-build top | 90% each | lines 98.9% (7,668 of 7,757), branches 99.1% (7,023 of 7,086) | `make coverage` after `make test` |
-| Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make coverage` after `make test` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 40 killed, 3 proved equivalent, 2 waived of 45 | `make mutants` |
-| Whole CI run (`.ci/run`, a clean clone with an empty `HOME`) on 8 cores | 30 minutes | 1,409 s (23.5 minutes), 8,820 s of CPU, with other jobs on the machine at lower priority | `make ci` through `.ci/run` |
-| The same on two cores (`taskset -c 0,1`) | 100 minutes | 3,960 s (66 minutes), 7,503 s of CPU, on an earlier commit with 262 test runs and 21 Verilator builds | `taskset -c 0,1 .ci/run` |
-| Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 86 s with 8 jobs and 150 s with 2 in the two runs above, with the decided proofs kept | `make mutants` |
+| Line and branch coverage of the RTL over the Verilator runs of `make ci` (every top but the default-build top and the unit benches at other sizes) | 90% each | lines 98.8% (8,172 of 8,268), branches 99.0% (7,574 of 7,653) | `make ci` |
+| Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make ci` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 43 killed, 3 proved equivalent, 2 waived of 48 | `make mutants` |
+| Whole CI run (`.ci/run`, a clean clone with an empty `HOME`) on 8 cores | 30 minutes | 1,416 s (23.6 minutes), 9,422 s of CPU for 272 test runs, 21 Verilator builds and 12 proofs, with other jobs on the machine at lower priority | `make ci` through `.ci/run` |
+| The same on two cores (`taskset -c 0,1`) | 100 minutes | 3,960 s (66 minutes) and 7,503 s of CPU on an earlier commit with 262 test runs and 21 Verilator builds; the present run's 9,422 s of CPU were not timed on two cores | `taskset -c 0,1 .ci/run` |
+| Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 95 s with 8 jobs and 150 s with 2 in the two runs above, with the decided proofs kept | `make mutants` |
 | Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 56 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
 | Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2 before the allocator's backlogs moved to RAM, bounded at 50 and 32 cycles, 105 s and 190 s of CPU; the allocator job, now 64 cycles, not run since | `make formal-long`, also run by `make regress` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats, linesched, oseg, resolve, fabsched and memport: routed against synthesized netlist register by register in 4 to 17 s, synthesized netlist against RTL after reset in 38 to 595 s | `make pnr-equiv-<unit>` |
