@@ -56,6 +56,10 @@ class mzp_fabric_model;
   int unsigned ctrl_cells;
   int unsigned errors;
   int unsigned cut_packets;
+  // A start at slot 0 of a cell may end the open packet of its stream, as a receiver does after a
+  // gap, while uncorrectable errors can lose a parked packet's state
+  bit allow_restart;
+  int unsigned restarts;
   mzp_xchg_player xchg;
   int unsigned ctrl_sent;
   longint unsigned pace_bytes[int unsigned];
@@ -90,6 +94,8 @@ class mzp_fabric_model;
     ctrl_cells = 0;
     errors = 0;
     cut_packets = 0;
+    allow_restart = 1'b0;
+    restarts = 0;
     xchg = null;
     ctrl_sent = 0;
     pace_from = 0;
@@ -401,7 +407,16 @@ class mzp_fabric_model;
           continue;
         end
       end else if (hdr.sop && int'(hdr.sop_slot) == slot) begin
-        error($sformatf("stream %0d.%0d: start at slot %0d inside a packet", dst, hdr.cls, slot));
+        if (allow_restart && slot == 0) begin
+          // Drop the open packet and start the new one here
+          started = 1'b1;
+          restarts++;
+          streams[key].bytes.delete();
+          streams[key].need = 0;
+          streams[key].bad  = 1'b0;
+        end else begin
+          error($sformatf("stream %0d.%0d: start at slot %0d inside a packet", dst, hdr.cls, slot));
+        end
       end
       take_slot(key, dst, hdr, data[128*slot+:128]);
     end

@@ -433,6 +433,7 @@ class mzp_top_ram_errors extends mzp_top_class;
         mzp_stats_pkg::EVT_OSEG_PARK_LOST
     };
     longint unsigned event_packets;
+    longint unsigned park_lost;
     prepare();
     all_interfaces(interfaces);
     env.write_reg("resolve", "EXCEPTION_ACTION", 0);
@@ -442,6 +443,8 @@ class mzp_top_ram_errors extends mzp_top_class;
     sb.allow_loss  = 1'b1;
     sb.allow_bad   = 1'b1;
     sb.bad_data_ok = 1'b1;
+    env.fabric.allow_restart = 1'b1;
+    env.fabric.restarts = 0;
 
     // Queues held full while two-bit flips go into every RAM, then released
     env.note($sformatf(
@@ -474,14 +477,32 @@ class mzp_top_ram_errors extends mzp_top_class;
     // Every chunk and descriptor is accounted for. Lost packets are listed against the units'
     // counts only, because a held fabric command that is lost is counted nowhere but in the RAM's
     // report, and a line calendar with a bad word may keep its packets.
-    counted = 0;
+    counted   = 0;
+    park_lost = 0;
     foreach (count_events[i]) begin
       read_event(mzp_stats_pkg::STAT_EVT_BASE + count_events[i], event_packets);
+      if (count_events[i] == mzp_stats_pkg::EVT_OSEG_PARK_LOST) park_lost = event_packets;
       if (event_packets != 0) env.note($sformatf("statistics event %0d = %0d", count_events[i],
                                                  event_packets));
       counted += int'(event_packets);
     end
     env.note($sformatf("%0d packets lost or held, %0d counted by the units", lost, counted));
+
+    // Only a packet whose parked state was lost may be left open by the next start
+    env.checks++;
+    if (env.fabric.restarts > park_lost) begin
+      env.fail($sformatf(
+               "%0d fabric packets were cut by the next start, but only %0d parked packets were lost",
+               env.fabric.restarts,
+               park_lost
+               ));
+    end else begin
+      env.note($sformatf(
+               "%0d fabric packets cut by the next start, %0d parked packets lost",
+               env.fabric.restarts,
+               park_lost
+               ));
+    end
     reported = 0;
     foreach (rams[i]) begin
       read_ecc(rams[i].id, corr, uncorr);
@@ -531,6 +552,7 @@ class mzp_top_ram_errors extends mzp_top_class;
     sb.allow_loss  = 1'b0;
     sb.allow_bad   = 1'b0;
     sb.bad_data_ok = 1'b0;
+    env.fabric.allow_restart = 1'b0;
     env.configure();
     env.write_reg("resolve", "EXCEPTION_ACTION", 0);
     env.leaks_expected = 0;
