@@ -34,15 +34,14 @@ Failing tests
        0.244 offered, which is the line scheduler's decision rate (the rows below). The simulator
        passes at 0.479 on the same seed.
    * - ``top_ram_errors_uncorr``
-     - Verilator, seed 1 (``make ci``): after the second round of two-bit flips in every RAM,
-       the fabric output's stream 1.1 starts a packet at cell slot 0 while its earlier packet
-       has not ended, 13 times, so the cells of a packet are cut short on the fabric. Each
-       range of RAM identifiers flipped alone (0 to 15, 16 to 31, 32 to 47, 48 to 63) passes,
-       so no one RAM has been named. The test passed in Verilator before the merges of the
-       reassembly storage, the line scheduler's lengths held ahead, the fabric scheduler's
-       backlog RAM and the counter changes, and passes in the simulator on the same seed.
-       Until the cause is found this stands as possible corruption of the fabric framing after
-       uncorrectable errors.
+     - Verilator, seed 1 (``make ci``): the second round of two-bit flips hits output
+       segmentation's parked-packet word of VOQ 9 while that VOQ is parked. The resumed packet
+       is dropped and counted (statistics event 69), and its follower starts at slot 0 of a new
+       cell on stream 1.1, as output segmentation's section on errors allows. The fabric model
+       of the top testbench did not drop the open packet at that start, so it reported the one
+       cut as 13 framing errors. The model now drops it in this test and fails when such cuts
+       outnumber the lost parked packets. The simulator passes seed 1 with that change, but it
+       has not yet been run in Verilator, so the test stays listed until it has.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
