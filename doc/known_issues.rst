@@ -33,15 +33,6 @@ Failing tests
        of it. The fabric output keeps up. The line output leaves 0.234 packets per cycle of the
        0.244 offered, which is the line scheduler's decision rate (the rows below). The simulator
        passes at 0.479 on the same seed.
-   * - ``top_ram_errors_uncorr``
-     - Verilator, seed 1 (``make ci``): the second round of two-bit flips hits output
-       segmentation's parked-packet word of VOQ 9 while that VOQ is parked. The resumed packet
-       is dropped and counted (statistics event 69), and its follower starts at slot 0 of a new
-       cell on stream 1.1, as output segmentation's section on errors allows. The fabric model
-       of the top testbench did not drop the open packet at that start, so it reported the one
-       cut as 13 framing errors. The model now drops it in this test and fails when such cuts
-       outnumber the lost parked packets. The simulator passes seed 1 with that change, but it
-       has not yet been run in Verilator, so the test stays listed until it has.
    * - ``linesched_decision_weighted``
      - With every interface, flow and best-effort queue backlogged with 64-byte packets, the
        aggregates weighted 100 to 10,000 and reserved flows taking most decisions, the line
