@@ -203,7 +203,9 @@ The buffer has 65,536 chunks of 256 bytes. Chunk ``c`` lives on channel
 the datagram, from byte 0 of its first chunk, and continues in the next chunk
 of its chain every 256 bytes. Each channel also holds a free-list ring of
 32,768 16-bit chunk numbers at ``RING_BASE``, read and written as 64-byte beats
-of 32 entries (entry k of a beat in bits [16k+15:16k]).
+of 32 entries (entry k of a beat in bits [16k+15:16k]). Set ``CHUNK_BASEc`` and
+``RING_BASEc`` before traffic so that the 64 KiB ring and the 8 MiB of chunks
+of a channel do not overlap, because both reset to 0.
 
 Forwarding
 ----------
@@ -246,7 +248,7 @@ Flow hash
 The flow hash is bits [11:0] of a CRC-32 (polynomial 0x04C11DB7, initial value
 0xFFFFFFFF, no reflection, no final inversion) over the flow key bytes in this
 order: source address, destination address, protocol (IPv4) or the upper-layer
-next header (IPv6), source port and destination port (two bytes each, zero
+next header (IPv6), source port and destination port (two bytes each, in network byte order, zero
 unless the packet is TCP or UDP and not a non-first fragment). IPv4 addresses
 are 4 bytes and IPv6 addresses 16.
 
@@ -270,8 +272,12 @@ Each drop counter also counts the datagram bytes that reassembly had received
 of the packet when it dropped it. A packet dropped on the line or processor
 input counts the bytes up to and including the beat that dropped it, and a
 fabric packet counts the bytes of the cells taken before the cell that dropped
-it, so one dropped in its first cell counts none. A time-out counts the bytes
-received before it. A packet dropped after its last beat (a header checksum or
+it, so one dropped in its first cell counts none. On the processor input a
+beat is a group of 32 datagram bytes as the input gathers them after the IH,
+so a drop counts to the end of the group that holds the dropping 8-byte beat,
+or to the packet's end. A time-out counts the bytes received before it. A
+fabric packet that times out counts the bytes of its cells from its start slot
+to the end of the last cell taken, less the IH. A packet dropped after its last beat (a header checksum or
 IHL error, a write error, or an unreadable commit record) counts its whole
 datagram length. A context word read with an uncorrectable error counts none,
 because the length was in that word.

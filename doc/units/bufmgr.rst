@@ -108,8 +108,8 @@ Register                     Value
 ``LEAKED``                   0
 ===========================  ==================================================
 
-At the default build that is 32,760 free and 128 cached chunks per channel and
-16 chained chunks, and in the small build 2,040 free and 32 cached per channel.
+At the default build that is 32,758 free and 128 cached chunks per channel and
+20 chained chunks, and in the small build 2,038 free and 32 cached per channel.
 
 Allocation
 ~~~~~~~~~~

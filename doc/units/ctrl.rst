@@ -381,7 +381,7 @@ Index           Bank   Counter                   Counted at
 ==============  =====  ========================  ==========================================================
 0x000 + ``i``   0      Line receive, interface   Every accepted ``line_rx`` beat adds its ``tkeep`` bytes, and the last beat one packet
 0x200 + ``i``   1      Line transmit, interface  Every packet on ``line_tx``, with its datagram bytes, at the last beat
-0x300           1      Processor receive         Every packet on ``proc_rx``, IH included, at the last beat
+0x300           1      Processor receive         Every accepted ``proc_rx`` beat adds its ``tkeep`` bytes, IH included, and the last beat one packet
 0x301           1      Processor transmit        Every packet on ``proc_tx``, IH included, at the last beat
 0x400 + ``p``   2      Fabric receive, source    Every cell on ``fab_rx`` from source port ``p`` (``src``), control cells included, as one packet of 64 bytes
 0x600 + ``p``   3      Fabric transmit, dest.    Every cell on ``fab_tx`` to port ``p`` (``dst``), control cells included, as one packet of 64 bytes
@@ -399,53 +399,53 @@ datagram bytes that reassembly had received of a packet it dropped (see Packet
 checks in the interface specification). The byte counts of the other counters
 stay zero.
 
-=====  ===============================  =====================================================================================  =============================================
-Index  Counter                          Counted                                                                                Bytes
-=====  ===============================  =====================================================================================  =============================================
-0x380  Reassembly abort                 Packets dropped for ``tuser``                                                          Received
-0x381  Reassembly over-length           Packets dropped for more than 9,216 datagram bytes                                     Received
-0x382  Reassembly truncated             Packets shorter than their IP length                                                   Received
-0x383  Reassembly length mismatch       Packets longer than their IP length                                                    Received
-0x384  Reassembly header                Packets with a bad IP version, IHL or IPv4 header checksum                             Received
-0x385  Reassembly time-out              Packets whose context timed out                                                        Received
-0x386  Reassembly no buffer             Packets refused a chunk                                                                Received
-0x387  Reassembly write error           Packets with a failed DRAM write                                                       Received
-0x388  Reassembly sequence              Fabric packets lost to a sequence gap, an early start or an ``err`` cell               Received
-0x389  Reassembly uncorrectable error   Packets dropped for an uncorrectable error in a reassembly RAM                         Received
-0x38A  Fabric receive overflow          Cells dropped because the fabric receive FIFO was full                                 None
-0x390  Route miss                       Ingress packets without a route, dropped by ``NOROUTE_ACTION``                         ``len``
-0x391  Route action drop                Ingress packets dropped by a route action                                              ``len``
-0x392  Lookup exception                 Packets with a failed lookup or multicast table read, dropped by ``EXCEPTION_ACTION``  ``len``
-0x393  Processor command drop           Processor packets with ``cmd`` 3, dropped after their credits were applied             ``len``
-0x394  Classification drop              Packets dropped by a classification action                                             ``len``
-0x395  Reorder record error             Packets lost to an uncorrectable reorder record                                        None
-0x396  Multicast group error            Packets whose multicast group word was uncorrectable                                   None
-0x397  Copy list error                  Packets whose copy list block was uncorrectable                                        None
-0x398  Monitor copy left out            Monitor copies left out because the packet already had 16 copies                       None
-0x3A0  Admission, queue limit           Arrivals discarded at the queue's packet limit                                         ``len``
-0x3A1  Admission, class limit           Arrivals discarded at the admission class's chunk limit                                ``len``
-0x3A2  Admission, descriptor reserve    Arrivals discarded by the descriptor reserve                                           ``len``
-0x3A3  Admission, chunk reserve         Arrivals discarded by a channel's chunk reserve                                        ``len``
-0x3A4  Best-effort push-out             Packets removed by push-out                                                            ``len``, none for an uncorrectable descriptor
-0x3A5  Descriptor error                 Packets lost to an uncorrectable descriptor word                                       None
-0x3A6  Link error                       Queues flushed after an uncorrectable link word                                        None
-0x3A7  Leaked descriptors               Descriptors counted as leaked by the queue manager                                     None
-0x3A8  Leaked chunks, queue manager     Chunks counted as leaked by the queue manager                                          None
-0x3A9  Broken queue discard             Arrivals discarded at a queue broken by an uncorrectable state word                    ``len``
-0x3B0  Admission discards, class ``a``  Arrivals of admission class ``a`` discarded for any reason, at 0x3B0 + ``a``           ``len``
-0x3B8  Leaked chunks, buffer manager    Chunks counted as leaked by the buffer manager (``LEAKED`` keeps the total)            None
-0x3B9  Ring write error                 Free-list ring write error responses                                                   None
-0x3BA  Ring read error                  Free-list ring read error responses                                                    None
-0x3BB  Zero-count release               Counted releases that found a copy count of zero                                       None
-0x3BC  DRAM read error, channel ``c``   Read beats with SLVERR or DECERR, at 0x3BC + ``c``                                     None
-0x3BE  DRAM write error, channel ``c``  Write responses with SLVERR or DECERR, at 0x3BE + ``c``                                None
-0x3C0  Processor window credit error    Window credits beyond the packets outstanding on their queue                           None
-0x3C1  Control cell lost                Rate-exchange control cells replaced before they were sent                             None
-0x3C2  Line packet sent bad             Line packets sent with ``tuser`` set                                                   Bytes sent, ``len``
-0x3C3  Processor packet sent bad        Processor packets sent with ``tuser`` set                                              Bytes sent, ``len`` + 16
-0x3C4  Fabric packet sent bad           Fabric packets sent with ``err`` set in their cells                                    ``len``
-0x3C5  Parked packet lost               Parked packets dropped for an uncorrectable error in the parked state                  None
-=====  ===============================  =====================================================================================  =============================================
+=====  ===============================  =====================================================================================================================  =============================================
+Index  Counter                          Counted                                                                                                                Bytes
+=====  ===============================  =====================================================================================================================  =============================================
+0x380  Reassembly abort                 Packets dropped for ``tuser``                                                                                          Received
+0x381  Reassembly over-length           Packets dropped for more than 9,216 datagram bytes                                                                     Received
+0x382  Reassembly truncated             Packets shorter than their IP length                                                                                   Received
+0x383  Reassembly length mismatch       Packets longer than their IP length                                                                                    Received
+0x384  Reassembly header                Packets with a bad IP version, IHL or IPv4 header checksum                                                             Received
+0x385  Reassembly time-out              Packets whose context timed out                                                                                        Received
+0x386  Reassembly no buffer             Packets refused a chunk                                                                                                Received
+0x387  Reassembly write error           Packets with a failed DRAM write                                                                                       Received
+0x388  Reassembly sequence              Fabric packets lost to a sequence gap, an early start or an ``err`` cell                                               Received
+0x389  Reassembly uncorrectable error   Packets dropped for an uncorrectable error in a reassembly RAM                                                         Received
+0x38A  Fabric receive overflow          Cells dropped because the fabric receive FIFO was full                                                                 None
+0x390  Route miss                       Ingress packets without a route, dropped by ``NOROUTE_ACTION``                                                         ``len``
+0x391  Route action drop                Ingress packets dropped by a route action                                                                              ``len``
+0x392  Lookup exception                 Packets with a failed lookup or multicast table read, dropped by ``EXCEPTION_ACTION``                                  ``len``
+0x393  Processor command drop           Processor packets with ``cmd`` 3, dropped after their credits were applied                                             ``len``
+0x394  Classification drop              Packets dropped by a classification action                                                                             ``len``
+0x395  Reorder record error             Packets lost to an uncorrectable reorder record                                                                        None
+0x396  Multicast group error            Packets whose multicast group word was uncorrectable                                                                   None
+0x397  Copy list error                  Packets whose copy list block was uncorrectable                                                                        None
+0x398  Monitor copy left out            Monitor copies left out because the packet already had 16 copies                                                       None
+0x3A0  Admission, queue limit           Arrivals discarded at the queue's packet limit                                                                         ``len``
+0x3A1  Admission, class limit           Arrivals discarded at the admission class's chunk limit                                                                ``len``
+0x3A2  Admission, descriptor reserve    Arrivals discarded by the descriptor reserve                                                                           ``len``
+0x3A3  Admission, chunk reserve         Arrivals discarded by a channel's chunk reserve                                                                        ``len``
+0x3A4  Best-effort push-out             Packets removed by push-out                                                                                            ``len``, none for an uncorrectable descriptor
+0x3A5  Descriptor error                 Packets lost to an uncorrectable descriptor word                                                                       None
+0x3A6  Link error                       Queues flushed after an uncorrectable link word                                                                        None
+0x3A7  Leaked descriptors               Descriptors counted as leaked by the queue manager                                                                     None
+0x3A8  Leaked chunks, queue manager     Chunks counted as leaked by the queue manager                                                                          None
+0x3A9  Broken queue discard             Arrivals discarded at a queue broken by an uncorrectable state word                                                    ``len``
+0x3B0  Admission discards, class ``a``  Arrivals of admission class ``a`` discarded for any reason, at 0x3B0 + ``a``                                           ``len``
+0x3B8  Leaked chunks, buffer manager    Chunks counted as leaked by the buffer manager (``LEAKED`` keeps the total)                                            None
+0x3B9  Ring write error                 Free-list ring write error responses                                                                                   None
+0x3BA  Ring read error                  Free-list ring read error responses                                                                                    None
+0x3BB  Zero-count release               Counted releases that found a copy count of zero                                                                       None
+0x3BC  DRAM read error, channel ``c``   Read beats with SLVERR or DECERR, at 0x3BC + ``c``                                                                     None
+0x3BE  DRAM write error, channel ``c``  Write responses with SLVERR or DECERR, at 0x3BE + ``c``                                                                None
+0x3C0  Processor window credit error    Window credits beyond the packets outstanding on their queue                                                           None
+0x3C1  Control cell lost                Rate-exchange control cells replaced before they were sent                                                             None
+0x3C2  Line packet sent bad             Line packets sent with ``tuser`` set                                                                                   Bytes sent, ``len``
+0x3C3  Processor packet sent bad        Processor packets sent with ``tuser`` set                                                                              Bytes sent, ``len`` + 16
+0x3C4  Fabric packet sent bad           Fabric packets read with an error; a good packet that shares a cell with one is sent with ``err`` but not counted      ``len``
+0x3C5  Parked packet lost               Parked packets dropped for an uncorrectable error in the parked state                                                  None
+=====  ===============================  =====================================================================================================================  =============================================
 
 The register header gives the index of every counter of the map as
 ``MZP_STAT_<name>``, with the event name for a unit counter

@@ -166,7 +166,9 @@ RD_BEATS0/1    0x040   0                Read beats per channel
 WR_BEATS0/1    0x048   0                Write beats per channel
 =============  ======  ===============  ==================================================
 
-Each pair occupies consecutive words, channel 0 first. The counters wrap at
+Each pair occupies consecutive words, channel 0 first. Set ``CHUNK_BASEc`` and
+``RING_BASEc`` before traffic so that the 64 KiB ring and the 8 MiB of chunks
+of a channel do not overlap. The counters wrap at
 2^32 and are cleared only by reset. Read beats and write responses with an
 error response are reported per channel on ``stat_rd_err`` and
 ``stat_wr_err`` and counted by the statistics engine, at the indices of the

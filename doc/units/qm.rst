@@ -243,7 +243,8 @@ queue 0 after reset. When a best-effort arrival is admitted and its
 interface's best-effort occupancy (the chunks in its four queues before the
 arrival) is at least ``BE_LIMIT``, the unit chooses a queue to drop from:
 
-#. If the drop queue holds no more chunks than any of the four, the longest
+#. If the drop queue holds no more chunks than any of the four before the
+   arrival, the longest
    queue (the lowest number on a tie) becomes the drop queue.
 #. Otherwise the drop queue stays.
 

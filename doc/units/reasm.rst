@@ -245,7 +245,8 @@ Registers
 The registers are listed in the register reference. Every dropped packet is
 counted once under its first reason by the statistics engine, in the unit
 counters 0x380 to 0x389 (``stat_drop``, reason ``r`` at 0x380 + ``r`` - 1), and
-cells lost to a full receive FIFO in 0x38A (``stat_overflow``). A drop event
+cells lost to a full receive FIFO in 0x38A (``stat_overflow``). A cell lost to
+a full receive FIFO raises no interrupt event. A drop event
 carries the datagram bytes received of the packet, as the Packet checks section
 of the interface specification defines them. The line and processor contexts
 take them from the received length with the dropping beat included, the

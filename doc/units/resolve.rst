@@ -200,7 +200,8 @@ schedulers and output segmentation send a copy where its queue points. A VOQ
 gives ``out_port`` and ``cls`` (index ``out_port * 8 + cls``), and a
 best-effort queue gives ``out_if`` (index ``out_if * 4 + n``). An exception
 carries ``flow_id`` 0, the IH's ``out_port`` and ``out_if``, and the class
-without any override.
+from ``CLASS_MAP`` for ingress packets and the IH's ``cls`` for other packets.
+Neither the route's nor the action's class applies.
 
 Flags are zero except: ``cpu`` on every copy for a processor queue, ``exc`` on
 an exception, ``rsv`` when the exact match won with a queue action that names

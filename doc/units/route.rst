@@ -86,14 +86,16 @@ Software builds the trie and writes it through the table window. Every table
 word is given below with its bits as they sit in the window's data registers.
 Unused bits must be written as zero.
 
-====================  ======================  ========  ==========================
-Table identifier      Memory                  Words     Data bits
-====================  ======================  ========  ==========================
-``TBL_ROUTE_ROOT4``   IPv4 root               4,096     34
-``TBL_ROUTE_ROOT6``   IPv6 root               4,096     34
-``TBL_ROUTE_BANK0``   Node bank 0 (to +5)     40,960    64
-``TBL_ROUTE_RESULT``  Result memory           40,960    35
-====================  ======================  ========  ==========================
+====================  ======  ======================  ========  ==========================
+Table identifier      Number  Memory                  Words     Data bits
+====================  ======  ======================  ========  ==========================
+``TBL_ROUTE_ROOT4``   0       IPv4 root               4,096     34
+``TBL_ROUTE_ROOT6``   1       IPv6 root               4,096     34
+``TBL_ROUTE_BANK0``   2       Node bank 0 (to +5)     40,960    64
+``TBL_ROUTE_RESULT``  8       Result memory           40,960    35
+====================  ======  ======================  ========  ==========================
+
+Node bank ``b`` is table 2 + ``b``, so the banks take the numbers 2 to 7.
 
 The node banks and the result memory have ``CFG.route_node_words`` words each
 (40,960 at the default build, 4,096 in the SMALL build).

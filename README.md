@@ -130,8 +130,8 @@ time limit, and a build that fails, fail the check even where the test is a know
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.479 carried of 0.488 offered in the simulator, 0.478 in Verilator (missed), held by the line output | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
-| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within 0.5% or one packet | 1.226 of that allowance on flow 0 (missed), the same as exact SCFQ on the same service | `make test T=linesched_reserved` |
-| The same at the top level, default build | within 0.5% or one packet | 1.074 of that allowance in the simulator, where exact SCFQ on the same arrivals reaches 1.262 (0.931 before the testbench's packets changed); 1.539 in Verilator, where exact SCFQ reaches 1.015 (missed) | `make test T=top_sched_reserved` |
+| Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within the allowance, the larger of 0.5% of the reservation and the largest packet that the interface carries | 1.226 of that allowance on flow 0 (missed), the same as exact SCFQ on the same service | `make test T=linesched_reserved` |
+| The same at the top level, default build | within the same allowance | 1.074 of that allowance in the simulator, where exact SCFQ on the same arrivals reaches 1.262 (0.931 before the testbench's packets changed); 1.539 in Verilator, where exact SCFQ reaches 1.015 (missed) | `make test T=top_sched_reserved` |
 | Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.0124%, and within the allowance at 1 Mb/s to 10 Gb/s with 64 to 9,216-byte packets and a burst of one maximum packet | `make test T="linesched_shaper linesched_shaper_exact"` |
 | Interface shaper at the top level, 4 Mb/s, 100 Mb/s and 5 Gb/s, 64 to 1,500-byte packets | 0.05% plus one packet | 0.029 of that allowance over the window, 0.222 at any departure | `make test T=top_sched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
