@@ -24,3 +24,7 @@ SYNTH_CMD = tools/synth.sh
 PNR_CMD = tools/pnr.sh
 EQUIV_CMD = eqcheck --config
 EQUIV_NETLIST_CMD = tools/equiv_netlist.sh
+
+# Reports of a synthesis run read back, failing on negative setup slack or a period other than PERIOD
+#   $(call synth_check_cmd,OUT_DIR,PERIOD)
+synth_check_cmd = python3 tools/check_synth.py --period $(2) $(1)
