@@ -7,7 +7,7 @@ export TMPDIR ?= /tmp
 include tools/tools.mk
 include $(sort $(wildcard dv/*/tests.mk))
 
-.PHONY: ci regress lint test costs elab formal formal-long coverage model mutants regs synth synth-sim pnr pnr-report pnr-equiv clean FORCE
+.PHONY: ci regress lint test costs elab formal formal-long coverage model mutants regs synth synth-report synth-sim pnr pnr-report pnr-equiv clean FORCE
 .DEFAULT_GOAL := ci
 
 # Run every check in one pool of jobs, so that no stage waits for the tail of the one before, then
@@ -300,8 +300,17 @@ regs:
 SYNTH_TOP ?= mzp_top
 SYNTH_BUILD ?= 0
 
+# Every synthesis run must be timed at the clock of the requirements, 80 MHz, and meet it. The
+# check reads the reports back, because synthesis ends with success whatever the slack.
+SYNTH_PERIOD := 12.5
+
 synth:
 	$(SYNTH_CMD) $(SYNTH_TOP) "$(PKG_LIST) rtl/mzp_top.f" "BUILD=$(SYNTH_BUILD)" syn/$(SYNTH_TOP).sdc build/synth
+	$(call synth_check_cmd,build/synth,$(SYNTH_PERIOD))
+
+# Check the reports that an earlier synthesis run left, without running it
+synth-report:
+	$(call synth_check_cmd,build/synth,$(SYNTH_PERIOD))
 
 # The full-size netlist in the simulator, started from X, on one top-level test. The netlist
 # takes the bench's BUILD parameter, which must name the build it was synthesized at.
@@ -322,6 +331,7 @@ synth-sim: FORCE
 # One unit alone at the default build, with the unit constraints
 synth-unit-%: FORCE
 	$(SYNTH_CMD) mzp_$* "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f" "" syn/mzp_unit.sdc build/synth/unit_$*
+	$(call synth_check_cmd,build/synth/unit_$*,$(SYNTH_PERIOD))
 
 # Layout runs unit by unit at the reduced build, from one configuration and the unit constraints,
 # one unit at a time on PNR_THREADS cores
@@ -332,6 +342,7 @@ export PNR_THREADS
 synth-small-%: FORCE
 	SYNTH_STAGES=build/synth/$*_small/stages $(SYNTH_CMD) mzp_$*_small "$(PKG_LIST) rtl/mzp_lib.f rtl/mzp_$*.f syn/mzp_$*_small.sv" "" \
 	  syn/mzp_unit.sdc build/synth/$*_small
+	$(call synth_check_cmd,build/synth/$*_small,$(SYNTH_PERIOD))
 
 pnr-%: synth-small-%
 	PNR_UNIT=$* $(PNR_CMD) syn/config.mk build/synth/$*_small/mzp_$*_small.v build/pnr/$*
