@@ -10,6 +10,10 @@ SIM_CACHE ?= $(CURDIR)/build/sim/cache
 sim_cmd = poppy sim --threads 1 --build-threads 1 --cache $(SIM_CACHE) $(addprefix -f ,$(2)) --top $(1) --seed $(3) \
   $(if $(4),--two-state=random:$(3) --two-state-module $(4))
 
+# Lines by which the simulator reports an $error or a failed assertion. It carries on after them
+# and exits with status 1, so the test runner looks for them in the log of a known failure.
+export SIM_ERROR_LINES := ^ERROR:
+
 # Simulator on a netlist with the kit's cell models, timing checks and specify paths off
 #   $(call netlist_sim_cmd,TOP,FILES,SEED,CELL_MODELS)
 netlist_sim_cmd = poppy sim --threads 1 $(foreach item,$(2),$(if $(filter %.f,$(item)),-f $(item),$(item))) \
