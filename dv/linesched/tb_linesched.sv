@@ -193,6 +193,7 @@ module tb_linesched;
   longint last_rsp_t;
   int unsigned next_id;
   int failures;
+  string first_failure;
   string test;
   int seed;
 
@@ -307,6 +308,7 @@ module tb_linesched;
   int be_quanta[NUM_IF];
 
   function automatic void fail(string msg);
+    if (failures == 0) first_failure = msg;
     failures++;
     $display("ERROR %0t: %s", $time, msg);
   endfunction
@@ -2898,7 +2900,7 @@ module tb_linesched;
       $display("PASS linesched_%s", test);
       $finish;
     end else begin
-      $display("FAIL linesched_%s: %0d errors", test, failures);
+      $display("FAIL linesched_%s: %s (%0d errors)", test, first_failure, failures);
       $fatal(1, "linesched_%s failed", test);
     end
   end
