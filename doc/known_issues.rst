@@ -4,8 +4,10 @@ Known issues
 This page lists the tests that fail, the targets that are missed, the features that are not built
 yet and the weaknesses that are known, one line each with its reason. Work can land with entries
 here, but a release has all its features and no known data corruption or hang. A failing test
-listed here is also named in ``dv/known_failures.txt``, so that ``make test`` reports it as
-``XFAIL`` and does not fail on it.
+listed here also has an entry in ``dv/known_failures.txt`` that names its simulator and matches
+the message of its FAIL line. ``make test`` reports a run as ``XFAIL`` and does not fail on it
+only where every FAIL line of the run matches such an entry, so any other failure of the test
+still fails.
 
 Failing tests
 -------------

@@ -28,6 +28,17 @@ def exclusions(path):
     return ranges
 
 
+def known_failure(path, name, simulator, message):
+    """Whether an entry of the known failures (TEST SIMULATOR PATTERN # REASON) matches a failure."""
+    if not Path(path).exists():
+        return False
+    for text in Path(path).read_text().splitlines():
+        entry = re.match(r"\s*(\S+)\s+(\S+)\s+(\S.*?)\s+#", text)
+        if entry and entry[1] == name and entry[2] in (simulator, "*") and re.search(entry[3], message):
+            return True
+    return False
+
+
 def line_branch(info, exclusion_file, known_file):
     excluded = exclusions(exclusion_file)
     lines = defaultdict(dict)
@@ -77,8 +88,7 @@ def line_branch(info, exclusion_file, known_file):
     if line_pct >= TARGET and branch_pct >= TARGET:
         print("coverage: PASS")
         return 0
-    known = Path(known_file).exists() and re.search(r"^\s*coverage\s*(#|$)",
-                                                    Path(known_file).read_text(), re.M)
+    known = known_failure(known_file, "coverage", "verilator", "below target")
     print("coverage: below target, listed as a known issue (XFAIL)" if known else
           "coverage: FAIL, below target")
     return 0 if known else 1

@@ -9,14 +9,42 @@
 set -u
 known=${KNOWN_FAILURES:-dv/known_failures.txt}
 
-is_known() {
-  [ -f "$known" ] && grep -qE "^\s*$1\s*(#|$)" "$known"
+# Patterns of the known failures of a test in a simulator, one a line. A malformed entry of
+# the test fails the lookup, so that it waives nothing.
+known_patterns() {
+  [ -f "$known" ] || return 0
+  awk -v name="$1" -v simulator="$2" '
+    $1 != name { next }
+    {
+      pattern = $0
+      sub(/^[ \t]*[^ \t]+[ \t]+[^ \t]+[ \t]+/, "", pattern)
+      if (($2 != "sim" && $2 != "verilator" && $2 != "*") || !match(pattern, /[ \t]#/) ||
+        RSTART == 1) {
+        bad = FILENAME " line " NR " is not TEST SIMULATOR PATTERN # REASON"
+        next
+      }
+      pattern = substr(pattern, 1, RSTART - 1)
+      sub(/[ \t]+$/, "", pattern)
+      if ($2 == simulator || $2 == "*") patterns = patterns pattern "\n"
+    }
+    END {
+      printf "%s", bad ? bad : patterns
+      exit bad != ""
+    }' "$known"
+}
+
+# The FAIL lines on standard input whose message no pattern matches
+unlisted_failures() {
+  local patterns=$1 line
+  while IFS= read -r line; do
+    sed -E 's/^FAIL:? ?//' <<<"$line" | grep -qE -f <(printf '%s\n' "$patterns") || echo "$line"
+  done
 }
 
 run_one() {
   local name=$1 simulator=$2 seed=$3 dir=$4 limit=$5
   shift 5
-  local root status reason verdict start wall cpu
+  local root status reason verdict start wall cpu failing patterns unlisted
   root=$(pwd)
   mkdir -p "$dir"
   rm -f "$dir/result" "$dir/time"
@@ -38,30 +66,52 @@ run_one() {
     reason=""
   fi
 
-  # Judge by exit status, PASS line and absence of a FAIL line
+  # Judge by exit status, PASS line and FAIL lines
+  failing=$(grep -E '^FAIL( |:|$)' "$dir/log")
   if [ -z "$reason" ]; then
     if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
       reason="time-out after $limit s"
+    elif [ "$status" -eq 126 ] || [ "$status" -eq 127 ]; then
+      reason="could not run (exit status $status)"
+    elif [ -n "$failing" ]; then
+      reason=${failing%%$'\n'*}
     elif [ "$status" -ne 0 ]; then
       reason="exit status $status"
-    elif grep -qE '^FAIL( |:|$)' "$dir/log"; then
-      reason=$(grep -m1 -E '^FAIL( |:|$)' "$dir/log")
     elif ! grep -qE '^PASS( |$)' "$dir/log"; then
       reason="no PASS line"
     fi
   fi
-  # A run that could not start or reached its time limit fails even where the test is a known
-  # failure
-  if [ "$status" -eq 126 ] || [ "$status" -eq 127 ]; then
-    verdict=FAIL
-    reason=${reason:-"could not run (exit status $status)"}
-  elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-    verdict=FAIL
-  elif is_known "$name"; then
-    verdict=$([ -z "$reason" ] && echo XPASS || echo XFAIL)
-  else
-    verdict=$([ -z "$reason" ] && echo PASS || echo FAIL)
-  fi
+  verdict=$([ -z "$reason" ] && echo PASS || echo FAIL)
+
+  # Waive a failure only where every FAIL line matches a known failure of the test in this
+  # simulator. Exit status 1 is expected, because both simulators give it for the $fatal that
+  # ends a failed test. They also give it for $error. Verilator stops there before the bench
+  # prints its FAIL line, but the simulator carries on, so its error lines fail the run. A
+  # time-out or a run that could not start fails in any case.
+  case $status in
+    124 | 126 | 127 | 137) ;;
+    *)
+      if ! patterns=$(known_patterns "$name" "$simulator"); then
+        verdict=FAIL
+        reason=$patterns
+      elif [ -n "$patterns" ] && [ "$verdict" = PASS ]; then
+        verdict=XPASS
+      elif [ -n "$patterns" ] && [ -n "$failing" ]; then
+        unlisted=$(unlisted_failures "$patterns" <<<"$failing")
+        if [ -n "$unlisted" ]; then
+          reason="${unlisted%%$'\n'*} (not a known failure)"
+        elif [ "$status" -ne 1 ]; then
+          reason="exit status $status after $reason"
+        elif [ "$simulator" = sim ] && [ -z "${SIM_ERROR_LINES:-}" ]; then
+          reason="SIM_ERROR_LINES is not set, so the simulator's error lines cannot be checked"
+        elif [ "$simulator" = sim ] && grep -qE -- "$SIM_ERROR_LINES" "$dir/log"; then
+          reason="$(grep -m1 -E -- "$SIM_ERROR_LINES" "$dir/log") (not a known failure)"
+        else
+          verdict=XFAIL
+        fi
+      fi
+      ;;
+  esac
   echo "$verdict $reason" >"$dir/result"
   read -r wall cpu 2>/dev/null <"$dir/time" || { wall=$(($(date +%s) - start)); cpu=0; }
   printf '%-5s %s seed %s %s (%s s, %s s CPU)%s\n' "$verdict" "$name" "$seed" "$simulator" \

@@ -118,8 +118,10 @@ templates in `dv/tests/cases/` needs the Python package scapy.
 | Top level, default build (`tb_top_default`), and the agents' test | first seed, in the simulator | every seed, in the simulator and Verilator where the test names both |
 | Top level at the other sizes (the tops `tb_top_if16`, `_ports4`, `_ports32`, `_flows1k`, `_flows16k`, `_rules64` and `_rules512`) | first seed, in the simulator | every seed, in the simulator |
 
-A test can name another simulator for CI (`NAME_CI_SIMULATOR`). A run that reaches its
-time limit, and a build that fails, fail the check even where the test is a known failure.
+A test can name another simulator for CI (`NAME_CI_SIMULATOR`). A run of a known failure
+counts as `XFAIL` only where every FAIL line in its log matches an entry of
+`dv/known_failures.txt` for its test and simulator. Any other failure of the test fails the
+check, as does a run that reaches its time limit or cannot start and a build that fails.
 
 ## Measured results
 
