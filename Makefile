@@ -10,9 +10,10 @@ include $(sort $(wildcard dv/*/tests.mk))
 .PHONY: ci regress lint test costs elab formal formal-long coverage model mutants regs synth synth-sim pnr pnr-report pnr-equiv clean FORCE
 .DEFAULT_GOAL := ci
 
-# Run every check in one pool of jobs, so that no stage waits for the tail of the one before, then
-# summarize the tests, measure coverage and run the mutants, and fail if any check failed. CI runs
-# each test once (make ci), and the regression runs every seed in both simulators (make regress).
+# Check the test runner's verdicts on fake tests, then run every check in one pool of jobs, so
+# that no stage waits for the tail of the one before, summarize the tests, measure coverage and
+# run the mutants, and fail if any check failed. CI runs each test once (make ci), and the
+# regression runs every seed in both simulators (make regress).
 ci: POOL_RESULTS = $(CI_TEST_RESULTS)
 ci: POOL_BINS = $(CI_TEST_BINS)
 regress: POOL_RESULTS = $(REGRESS_TEST_RESULTS)
@@ -23,6 +24,7 @@ regress: POOL_PROOFS = $(FORMAL_JOBS) $(FORMAL_LONG_JOBS)
 ci regress:
 	@start=$$(date +%s); status=0; \
 	echo "$@: lint, $(words $(POOL_RESULTS)) test runs, $(words $(POOL_BINS)) Verilator builds, $(words $(POOL_PROOFS)) proofs and elaboration on $(NPROC) cores"; \
+	dv/run_tests_check.sh || status=1; \
 	$(if $(filter $(WIDE_BINS),$(POOL_BINS)),$(MAKE) --no-print-directory $(filter $(WIDE_BINS),$(POOL_BINS)) || status=1;) \
 	$(MAKE) --no-print-directory -k -j$(NPROC) $(call pool_jobs,$(POOL_RESULTS),$(POOL_BINS)) || status=1; \
 	pool=$$(date +%s); \

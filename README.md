@@ -99,13 +99,13 @@ only; and nine units of thirteen have been laid out.
 | `syn/` | Timing constraints and the layout configuration |
 | `tools/` | The commands of the simulator, synthesis, layout and equivalence tools, with their versions |
 
-The test command is `make ci`, which CI runs through `.ci/run`. It runs lint and
-elaboration of every shipped build, the formal proofs, every registered test
-once, coverage and the mutants, in one pool of jobs sized from the cores that it
-may use (`nproc`). `make regress` runs the same checks with every seed of every
-test in each simulator that the test names, and is run outside CI before a
-release. `make test T="name ..."` runs the named tests on every seed in both
-simulators. `make model` runs the Murphi protocol models, and `make synth` and
+The test command is `make ci`, which CI runs through `.ci/run`. It checks the
+test runner's verdicts on fake tests, then runs lint and elaboration of every
+shipped build, the formal proofs, every registered test once, coverage and the
+mutants, in one pool of jobs sized from the cores that it may use (`nproc`).
+`make regress` runs the same checks with every seed of every test in each
+simulator that the test names, and is run outside CI before a release.
+`make test T="name ..."` runs the named tests on every seed in both simulators. `make model` runs the Murphi protocol models, and `make synth` and
 `make pnr` run synthesis and the unit-by-unit layout. Regenerating the packet
 templates in `dv/tests/cases/` needs the Python package scapy.
 
