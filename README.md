@@ -99,13 +99,13 @@ only; and nine units of thirteen have been laid out.
 | `syn/` | Timing constraints and the layout configuration |
 | `tools/` | The commands of the simulator, synthesis, layout and equivalence tools, with their versions |
 
-The test command is `make ci`, which CI runs through `.ci/run`. It runs lint and
-elaboration of every shipped build, the formal proofs, every registered test
-once, coverage and the mutants, in one pool of jobs sized from the cores that it
-may use (`nproc`). `make regress` runs the same checks with every seed of every
-test in each simulator that the test names, and is run outside CI before a
-release. `make test T="name ..."` runs the named tests on every seed in both
-simulators. `make model` runs the Murphi protocol models, and `make synth` and
+The test command is `make ci`, which CI runs through `.ci/run`. It checks the
+test runner's verdicts on fake tests, then runs lint and elaboration of every
+shipped build, the formal proofs, every registered test once, coverage and the
+mutants, in one pool of jobs sized from the cores that it may use (`nproc`).
+`make regress` runs the same checks with every seed of every test in each
+simulator that the test names, and is run outside CI before a release.
+`make test T="name ..."` runs the named tests on every seed in both simulators. `make model` runs the Murphi protocol models, and `make synth` and
 `make pnr` run synthesis and the unit-by-unit layout. Regenerating the packet
 templates in `dv/tests/cases/` needs the Python package scapy.
 
@@ -118,8 +118,10 @@ templates in `dv/tests/cases/` needs the Python package scapy.
 | Top level, default build (`tb_top_default`), and the agents' test | first seed, in the simulator | every seed, in the simulator and Verilator where the test names both |
 | Top level at the other sizes (the tops `tb_top_if16`, `_ports4`, `_ports32`, `_flows1k`, `_flows16k`, `_rules64` and `_rules512`) | first seed, in the simulator | every seed, in the simulator |
 
-A test can name another simulator for CI (`NAME_CI_SIMULATOR`). A run that reaches its
-time limit, and a build that fails, fail the check even where the test is a known failure.
+A test can name another simulator for CI (`NAME_CI_SIMULATOR`). A run of a known failure
+counts as `XFAIL` only where every FAIL line in its log matches an entry of
+`dv/known_failures.txt` for its test and simulator. Any other failure of the test fails the
+check, as does a run that reaches its time limit or cannot start and a build that fails.
 
 ## Measured results
 
