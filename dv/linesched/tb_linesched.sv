@@ -2621,6 +2621,72 @@ module tb_linesched;
     drain(20000);
   endtask
 
+  // 64-byte best-effort packets at the line rate, each for a random queue of a random interface,
+  // so that most interfaces hold one packet at a time
+  task automatic test_spread();
+    localparam int PACKETS = 3000;
+    localparam real ARRIVAL_CYCLES = 4.16;
+    localparam real CARRIED_MIN = 0.98;
+    longint first_cyc;
+    longint last_cyc;
+    longint first_cmds;
+    longint first_bytes;
+    int sent;
+    int deepest;
+    real offered;
+    real carried;
+    real per;
+    deq_ready_pct = 100;
+    line_ready_pct = 100;
+    proc_ready_pct = 100;
+    drop_pct = 0;
+    rsp_extra = 0;
+    run_cycles(200);
+    first_cyc = cyc;
+    first_cmds = line_cmds;
+    first_bytes = 0;
+    for (int i = 0; i < NUM_IF; i++) first_bytes += served[i];
+    sent = 0;
+    deepest = 0;
+
+    // Offer one packet per 4.16 cycles
+    while (sent < PACKETS) begin
+      while (sent < PACKETS && real'(sent) * ARRIVAL_CYCLES <= real'(cyc - first_cyc)) begin
+        arrive_be($urandom_range(NUM_BEQ - 1, 0), 64, cyc);
+        sent++;
+      end
+      cycle_models();
+      for (int q = 0; q < NUM_BEQ; q++) if (be_q[q].size() > deepest) deepest = be_q[q].size();
+      if (sent % 1000 == 0 && real'(sent) * ARRIVAL_CYCLES <= real'(cyc - first_cyc)) begin
+        $display("spread: %0d packets offered, %0d sent, at cycle %0d", sent,
+                 line_cmds - first_cmds, cyc - first_cyc);
+      end
+    end
+
+    // Wait for the last departure
+    while (line_cmds - first_cmds < PACKETS && cyc - first_cyc < 40 * PACKETS) cycle_models();
+    last_cyc = cyc;
+    if (line_cmds - first_cmds != PACKETS) begin
+      fail($sformatf("%0d of %0d packets sent", line_cmds - first_cmds, PACKETS));
+    end
+    offered = 64.0 / ARRIVAL_CYCLES;
+    carried = 0.0;
+    for (int i = 0; i < NUM_IF; i++) carried += real'(served[i]);
+    carried = (carried - real'(first_bytes)) / real'(last_cyc - first_cyc);
+    per = per_decision(last_cyc - first_cyc, line_cmds - first_cmds);
+    $display("spread: %0d packets over %0d cycles, last arrival at cycle %0d, deepest queue %0d",
+             line_cmds - first_cmds, last_cyc - first_cyc, int'(real'(PACKETS - 1) * ARRIVAL_CYCLES),
+             deepest);
+    $display("spread: %.3f decisions per cycle (%.2f cycles per decision), %.2f line bytes per cycle of %.2f offered, %.3f of the offer",
+             1.0 / per, per, carried, offered, carried / offered);
+    if (carried < CARRIED_MIN * offered) begin
+      fail($sformatf("line output %.2f bytes per cycle, below %.2f of the %.2f offered", carried,
+                     CARRIED_MIN, offered));
+    end
+    drain(20000);
+    counters_match();
+  endtask
+
   // A lone flow of 64-byte packets, which the scheduler pops again before its earlier dequeue
   // has answered
   task automatic test_popped_again();
@@ -2877,6 +2943,7 @@ module tb_linesched;
       "decision_one_if": test_decision_one_if();
       "light63": test_light63();
       "be_one_queue": test_be_one_queue();
+      "spread": test_spread();
       "popped_again": test_popped_again();
       "drain_in_flight": test_drain_in_flight();
       "tag_wrap": test_tag_wrap();

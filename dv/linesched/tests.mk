@@ -181,3 +181,9 @@ linesched_broken_lengths_TOP      := tb_linesched
 linesched_broken_lengths_FILES    := $(LINESCHED_FILES)
 linesched_broken_lengths_PLUSARGS := +test=broken_lengths
 linesched_broken_lengths_SEEDS    := 1 2
+
+TESTS += linesched_spread
+linesched_spread_TOP      := tb_linesched
+linesched_spread_FILES    := $(LINESCHED_FILES)
+linesched_spread_PLUSARGS := +test=spread
+linesched_spread_SEEDS    := 1 2
