@@ -601,6 +601,10 @@ and lengths ahead in the stand-in:
    * - 24 reserved flows whose tags move 1 to 1,985 spans a packet
      - ``linesched_span_moves``
      - 8.60
+   * - 64-byte best-effort packets at one per 4.16 cycles, each for a random
+       queue of the 256 interfaces
+     - ``linesched_spread``
+     - 7.70
 
 The first and ``linesched_be_one_queue`` meet the target of one decision in
 4.1 cycles. In the first test the aggregates keep the ``inv_weight`` of 0
@@ -615,6 +619,27 @@ in ``linesched_span_moves``. A lone reserved flow of 64-byte packets sends 820
 packets in 5,000 cycles with two of its dequeues in flight
 (``linesched_popped_again``). The stages and background moves specified above
 are what is missing.
+
+Traffic spread over many interfaces leaves few packets queued on each, so the
+fixed costs of a turn are shared by few packets. A turn that sends one
+best-effort packet costs the aggregate's activation, a pop on an interface
+word that is not cached, the answer of the queue manager (a turn ends only
+once every response has returned), a second pop that finds the queues empty
+and retires the aggregate, and the advance of the virtual time. The next turn
+starts about seven cycles after the last one ends. The aggregate is sent again
+while its queue still shows a packet, so such a turn also sends up to two
+dequeues that return ``err``. Queued commands go before pops, so the
+activations of newly backlogged interfaces also hold back the pops of the
+current turn.
+
+In ``linesched_spread`` a turn of ``k`` packets lasts about ``28 + 2.6 * k``
+cycles, so the unit keeps up with one packet per 4.16 cycles only once about
+22 packets are queued per interface. Over the test it sends 0.541 of the
+offered line bytes (seed 1), with 28% of its line dequeues returning ``err``.
+The calendar alone is busy for 4.9 cycles per packet sent, and for about 20
+cycles per packet when each interface holds one packet. Turns that overlapped
+while their responses are in flight would therefore still miss the rate
+while the calendar carries out one command at a time.
 
 Synthesis of the unit alone at the default build
 (``SYNTH_THREADS=2 make synth-unit-linesched``) meets the 12.5 ns clock at the
@@ -678,6 +703,7 @@ drain_in_flight    A lone flow whose queue empties and gets two packets back, ev
 tag_wrap           Four flows with ``inv_weight`` 3,000,000 to 16,000,000 and packets of 64 to 9,216 bytes at a bucket width shift of 22, whose tags wrap 2^40 at least 20 times, every tag and departure checked
 same_bucket        Three reserved flows with ``inv_weight`` 100 to 200 and the aggregate at 100, 64-byte packets at a bucket width shift of 22, so that every client goes back into the bucket that the next pop takes, every tag checked and every queue drained
 span_moves         24 reserved flows with ``inv_weight`` 20 to 31,760, 64-byte packets at a bucket width shift of 4, whose tags move 1 to 1,985 spans a packet, so that spans are opened with moves between back-to-back pops, every tag and departure checked
+spread             3,000 64-byte best-effort packets at one per 4.16 cycles, each for a random queue of a random interface, at least 0.98 of the offered line bytes per cycle from the first arrival to the last departure, every queue drained
 =================  ==========================================================================================
 
 In the ``catchup`` test every client has 1,000-byte packets, so the testbench
@@ -758,6 +784,7 @@ drain_in_flight    pass        pass        712 refills with two dequeues in flig
 tag_wrap           pass        pass        Tags wrapped 48 times, all 1,887 exact, smallest margin to the bound 1,139 bytes
 same_bucket        pass        pass        6.10 cycles per decision, every tag exact, every queue drained
 span_moves         pass        pass        8.60 cycles per decision, every tag exact, smallest margin to the bound 128 bytes
+spread             fail        fail        0.541 of the offered line bytes, 7.70 cycles per decision (0.530 and 7.85 in Verilator)
 catchup            pass        pass        New flows' tags at most 16,000 below exact SCFQ (24,000 allowed)
 round              pass        pass        Shares 0.098, 0.203, 0.305 and 0.394 against 0.1, 0.2, 0.3 and 0.4 (0.100, 0.201, 0.296 and 0.402 in Verilator)
 drr                pass        pass        Largest distance 4,206 bytes from the fair share and 4,500 from the reference, 4,500 allowed
