@@ -380,8 +380,8 @@ VOQs toward the output.
 The rates of one set therefore never sum past ``C``. Each rate is within
 2^-12 of ``C`` of the same formula in double precision, and in the
 oversubscribed case and whenever ``sum(B)`` is below 2^24 it equals the exact
-floor. The set is sent in the cells of the period after the one in which it
-was computed. The base rate of an input is its rate with no backlog: ``R``
+floor. A set is ready at the boundary after the one of its snapshot, and the
+rules below decide whether the cells carry it. The base rate of an input is its rate with no backlog: ``R``
 when ``oversub`` is clear, and the rate itself when it is set.
 
 Applying and releasing sets
@@ -390,20 +390,30 @@ Applying and releasing sets
 Cells between two ports arrive in order, so a receiver takes every cell as
 the newest.
 
+* The output holds one set and sends it, unchanged in number and rates, in
+  the cells of every period until a ready set replaces it. A ready set
+  replaces the held set when no set has been released since the reset, when
+  the held set has been released, when the two count different inputs at
+  base, or when the held set has been sent in four periods and is not
+  released at this boundary. Otherwise the ready set is dropped. The held
+  set's rates are valid to an input only if they were when it was first
+  sent, so an input that is synced again gets valid rates with the next set.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
   equal to ``set``. It echoes the set in its next cells.
 * For each input and class, the output keeps the highest rate that the input
-  may still apply. A new set raises it to the set's rate. An echo of a set
-  lowers it to the highest rate sent to that input from the echoed set to the
-  newest one, if the echoed set is among the last four. A report without an
-  echo sets it to the highest rate sent to that input over the last four sets,
-  the newest one included, because sets sent after the report can still
-  reach the input.
-* A new set is released when, for every input that is not counted at its
-  base rate (below), that highest rate is no larger than the input's rate in
-  the set. The release is carried by the cells of the period in which the set
-  is first sent.
+  may still apply. A set raises it to the set's rate when it replaces the
+  held set. An echo of a set lowers it to the highest rate sent to that input
+  from the echoed set to the newest one, if the echoed set is among the last
+  four sets sent. A report without an echo sets it to the highest rate sent
+  to that input over the last four sets, the newest one included, because
+  sets sent after the report can still reach the input.
+* At every boundary, the set that the cells will carry (the held set or the
+  one replacing it) is released when, for every input that it does not count
+  at its base rate (below), that highest rate is no larger than the input's
+  rate in the set. A held set is therefore released once every input whose
+  rate fell has echoed it. The release is carried by the cells of the period
+  after the boundary, and the next ready set then replaces the held set.
 * An output that has had no report from an input for four periods clears
   ``rates_valid`` in its cells to that input. After eight periods it counts
   the input at its base rate with no backlog, leaves it out of the release
@@ -411,11 +421,12 @@ the newest.
   again.
 * For each input and class, the output also keeps the highest base rate that
   the input may fall back to, with the reservation that the input last
-  reported. It is kept like the highest rate: a new set raises it to the
-  set's base, an echo lowers it to the highest base sent from the echoed set
-  to the newest one, and a report without an echo raises it to the highest
-  base of the last four sets. A report without an echo also raises the
-  highest rate to this base, because the input may be in fallback.
+  reported. It is kept like the highest rate: a set that replaces the held
+  set raises it to the set's base, an echo lowers it to the highest base sent
+  from the echoed set to the newest one, and a report without an echo raises
+  it to the highest base of the last four sets. A report without an echo also
+  raises the highest rate to this base, because the input may be in
+  fallback.
 * A report that the output takes in the last cycles of a period can move the
   highest rate and base only after the boundary, over the sets kept then. No
   set is released at that boundary while such a report without an echo is
@@ -460,9 +471,9 @@ stops applying whatever it held toward it:
 * An input that has had no cell from the output for 16 periods applies zero
   toward it, whether or not the output was reset (rule above).
 
-The output computes and sends a set every period as usual. It releases its
-first set at the first boundary at which a set is ready and either of these
-holds:
+Until its first release, every ready set replaces the held set, so the
+output sends a new set every period. It releases its first set at the first
+boundary at which a set is ready and either of these holds:
 
 * every other port of the build has sent it a cell with ``zero`` set since
   the reset, or

@@ -180,10 +180,11 @@ the Rate exchange section of the interface specification. Once ``XCHG_CTRL``
 bit 0 is set, a period counter runs, and at the end of every 256 cycles the
 unit does all of the following in one cycle:
 
-* takes the set that the allocator finished as the newest set with its
-  bases, raises each input's highest rate and highest base and releases the
-  set when the release rule allows, leaving out the inputs that the set
-  counts at base,
+* decides whether the set that the allocator finished replaces the held
+  set, and if so takes it as the newest set with its bases and raises each
+  input's highest rate and highest base,
+* releases the newest set when the release rule allows, leaving out the
+  inputs that it counts at base,
 * until the first release after a reset, counts the boundaries and releases
   the set once every other port has reported ``zero`` or at the 16th
   boundary, and then sets every highest rate to the released set,
@@ -195,6 +196,11 @@ unit does all of the following in one cycle:
   and a flag per port,
 * marks one control cell due for every other port, and counts the cells that
   are still due as lost.
+
+The held set waits for its release for at most four periods, counted from
+its number. The boundary compares the highest rates with both the held set
+and the finished set, and a release of the held set at its fourth boundary
+keeps it for one more period.
 
 This port's own VOQs toward itself need no cells. They apply a released set
 at once and otherwise the lower of the old and new rate, and they never hold
@@ -224,18 +230,19 @@ that never arrived can therefore hold a higher base than the output keeps.
 
 The rates and bases sent to each input in the last four sets are kept in
 two two-port RAMs with SECDED (RAM identifiers 80 and 81), one word per set
-and input holding the eight classes. The newest set stays in flip-flops,
-where the cells take their rates, and is copied into its RAM slot one input
-per cycle in the first cycles of the period after the boundary that made it
-newest. That slot held the set that has just left the four, so nothing reads
-it meanwhile.
+and input holding the eight classes. Sets take the four slots in the order
+in which they are sent, and a register per slot holds the set's number. The
+newest set stays in flip-flops, where the cells take their rates, and is
+copied into its RAM slot one input per cycle in the first cycles of the
+period after the boundary that made it newest. That slot held the set that
+has just left the four, so nothing reads it meanwhile.
 
 A report moves the highest rate and base of its input through a lookup in
 the RAMs. A report without an echo asks for the highest rate and base over
 the four sets, the newest rates and the highest base. A report with an echo
 from an input that has sent one without an echo since it was counted at base
 or since the reset asks for them over the sets from the echoed one to the
-newest, and the lookup drops it if the echoed set is no longer kept. Each
+newest, and the lookup drops it if no kept set has the echoed number. Each
 input has one pending lookup, which a newer report replaces, because the
 newer result would overwrite the older one. Lookups run one at a time, in
 turn among the inputs. Each takes the newest set from the flip-flops and
