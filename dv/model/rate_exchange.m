@@ -5,12 +5,14 @@ const
   CAP: 4;        -- output capacity
   BASE: 1;       -- base rate of input 0 in every set
   UNKNOWN: 4;    -- bound on an input that the output knows nothing about
-  NPER: 4;       -- period and set numbers wrap here (256 in the design)
+  NPER: 4;       -- set numbers wrap here (256 in the design)
   HIST: 2;       -- sets the output keeps for the release rule (four)
+  HOLD: 2;       -- periods a held set waits for its release (four)
   FALL: 2;       -- silent periods before fallback (four in the design)
   COUNTED: 4;    -- silent periods before the output counts an input at base (eight)
   ZERO: 3;       -- silent periods before an input applies zero (16)
   RESTART: 3;    -- periods after its reset before an output releases without every zero (16)
+  WAIT: 5;       -- bound on periods without a release once cells are no longer lost
 
 type
   in_t: 0..NIN-1;
@@ -21,6 +23,8 @@ type
   osil_t: 0..COUNTED;
   isil_t: 0..ZERO;
   restart_t: 0..RESTART;
+  hold_t: 0..HOLD;
+  wait_t: 0..WAIT;
   slot_t: 0..1;
   count_t: 0..2;
 
@@ -51,10 +55,14 @@ type
 var
   -- Output
   o_up: boolean;
-  o_per: per_t;
+  o_per: per_t;         -- number of the held set, counted in sets
   o_age: age_t;
   o_sent: array [0..HIST-1] of array [in_t] of rate_t;  -- zero where the cell was invalid
-  o_released: boolean;  -- the newest set is released
+  o_released: boolean;  -- the held set is released
+  o_rate: array [in_t] of rate_t;       -- held set
+  o_valid: array [in_t] of boolean;     -- held set valid to the input when first sent
+  o_counted: array [in_t] of boolean;   -- held set counts the input at base
+  o_held: hold_t;                       -- periods the held set has been sent
   o_hi: array [in_t] of rate_t;
   o_bb: array [in_t] of rate_t;  -- highest base that the input may fall back to, kept at 1 for
                                  -- input 0, whose base is 1 in every set
@@ -77,6 +85,11 @@ var
   -- Channels, in order, the second cell still waiting for credit at its sender
   down: array [in_t] of down_ch_t;
   up: array [in_t] of up_ch_t;
+
+  -- From calm on, no cell is lost or late and no port is reset, and a set must be released
+  -- within WAIT periods
+  calm: boolean;
+  o_wait: wait_t;
 
 function dist(a: per_t; b: per_t): dist_t;
 begin
@@ -221,6 +234,12 @@ begin
     endfor;
   endfor;
   o_released := false;
+  o_held := 0;
+  for i: in_t do
+    o_rate[i] := 0;
+    o_valid[i] := false;
+    o_counted[i] := false;
+  endfor;
   o_fresh := true;
   o_restart := 0;
   for i: in_t do
@@ -246,6 +265,8 @@ end;
 
 startstate
 begin
+  calm := false;
+  o_wait := 0;
   o_up := true;
   output_reset();
   for i: in_t do
@@ -265,7 +286,8 @@ end;
 ruleset set: 0..1 do
   rule "period"
     (set = 0 | o_up) &
-    down[1].count < 2 & up[1].count < 2
+    down[1].count < 2 & up[1].count < 2 &
+    (!calm | down[1].count = 0 & up[1].count = 0)
   ==>
   var
     c: down_t;
@@ -273,6 +295,8 @@ ruleset set: 0..1 do
     rates: array [in_t] of rate_t;
     bases: array [in_t] of rate_t;
     ok: boolean;
+    held_ok: boolean;
+    replace: boolean;
   begin
     switch set
       case 0: rates[0] := 3; rates[1] := 1; bases[0] := 1; bases[1] := 1;
@@ -305,12 +329,39 @@ ruleset set: 0..1 do
           endfor;
         endif;
       endfor;
-      o_per := (o_per + 1) % NPER;
-      if o_age < HIST then o_age := o_age + 1; endif;
+      -- A computed set replaces the held one before the first release, after the held set's
+      -- release, when it counts other inputs at base, or when the held set has waited HOLD
+      -- periods and is not released now
+      held_ok := !o_fresh & !o_released;
       for i: in_t do
-        o_hi[i] := maxrate(o_hi[i], rates[i]);
-        if i = 1 & o_sync[i] & o_sil[i] < FALL then o_bb[i] := maxrate(o_bb[i], bases[i]); endif;
+        if !o_counted[i] & o_hi[i] > o_rate[i] then held_ok := false; endif;
       endfor;
+      replace := o_fresh | o_released | (o_held >= HOLD & !held_ok);
+      for i: in_t do
+        if o_counted[i] != (o_sil[i] = COUNTED) then replace := true; endif;
+      endfor;
+
+      if replace then
+        o_per := (o_per + 1) % NPER;
+        if o_age < HIST then o_age := o_age + 1; endif;
+        o_held := 0;
+        for i: in_t do
+          o_hi[i] := maxrate(o_hi[i], rates[i]);
+          if i = 1 & o_sync[i] & o_sil[i] < FALL then o_bb[i] := maxrate(o_bb[i], bases[i]); endif;
+          o_rate[i] := rates[i];
+          o_counted[i] := o_sil[i] = COUNTED;
+          o_valid[i] := o_sync[i] & o_sil[i] < FALL;
+          if o_valid[i] then
+            assert bases[i] = set_base(i, rates[i]) "the base follows from the rate";
+            o_sent[o_per % HIST][i] := rates[i];
+          elsif o_sent[o_per % HIST][i] != UNKNOWN then
+            -- A set from before a reset stays unknown until a valid set takes its place, because
+            -- an echo of an invalid set names that older set
+            o_sent[o_per % HIST][i] := 0;
+          endif;
+        endfor;
+      endif;
+      if o_held < HOLD then o_held := o_held + 1; endif;
 
       -- Release: the first set after a reset once every input applies zero, or after RESTART
       -- periods, and every later set by the highest rates
@@ -322,32 +373,28 @@ ruleset set: 0..1 do
             o_hi[i] := rates[i];
           endfor;
         endif;
-      else
+      elsif replace then
         ok := true;
         for i: in_t do
-          if o_hi[i] > rates[i] then ok := false; endif;
+          if !o_counted[i] & o_hi[i] > o_rate[i] then ok := false; endif;
         endfor;
+      else
+        ok := held_ok;
       endif;
-      o_released := ok;
+      if ok then o_released := true; elsif replace then o_released := false; endif;
+      if calm & !ok & o_wait < WAIT then o_wait := o_wait + 1; endif;
+      if ok then o_wait := 0; endif;
 
-      -- Send
+      -- Send the held set
       for i: in_t do
-        if o_sync[i] & o_sil[i] < FALL then
-          assert bases[i] = set_base(i, rates[i]) "the base follows from the rate";
-          o_sent[o_per % HIST][i] := rates[i];
-        elsif o_sent[o_per % HIST][i] != UNKNOWN then
-          -- A set from before a reset stays unknown until a valid set takes its place, because an
-          -- echo of an invalid set names that older set
-          o_sent[o_per % HIST][i] := 0;
-        endif;
         if i_up[i] then
           -- An input takes nothing but the flag from an invalid cell
-          c.valid := o_sync[i] & o_sil[i] < FALL;
+          c.valid := o_valid[i] & o_sync[i] & o_sil[i] < FALL;
           c.fresh := o_fresh;
           if c.valid then
             c.per := o_per;
-            c.rate := rates[i];
-            c.released := ok;
+            c.rate := o_rate[i];
+            c.released := o_released;
           else
             undefine c.per;
             undefine c.rate;
@@ -417,14 +464,14 @@ end;
 
 -- Cells of input 1 are lost in the fabric
 rule "cell to input lost"
-  down[1].count > 0
+  !calm & down[1].count > 0
 ==>
 begin
   down_pop(1);
 end;
 
 rule "report lost"
-  up[1].count > 0
+  !calm & up[1].count > 0
 ==>
 begin
   up_pop(1);
@@ -433,7 +480,7 @@ end;
 -- Input 1 is reset and later returns, input 0 stays up
 ruleset i: in_t do
   rule "input goes down"
-    i = 1 & i_up[i]
+    !calm & i = 1 & i_up[i]
   ==>
   begin
     i_up[i] := false;
@@ -452,7 +499,7 @@ endruleset;
 
 -- Reports in flight are lost with the output's reset, and its cells in flight are not
 rule "output goes down"
-  o_up
+  !calm & o_up
 ==>
 begin
   o_up := false;
@@ -486,3 +533,13 @@ invariant "once the output has released a set, it bounds the base of every input
 
 invariant "an input that applies zero after a fresh cell holds no base"
   forall i: in_t do i_zero[i] -> i_app[i] = 0 & i_base[i] = 0 endforall;
+
+rule "cells flow"
+  !calm & o_up & i_up[1]
+==>
+begin
+  calm := true;
+end;
+
+invariant "once cells flow, a set is released within WAIT periods"
+  o_wait < WAIT;
