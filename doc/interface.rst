@@ -392,12 +392,19 @@ the newest.
 
 * The output holds one set and sends it, unchanged in number and rates, in
   the cells of every period until a ready set replaces it. A ready set
-  replaces the held set when no set has been released since the reset, when
-  the held set has been released, when the two count different inputs at
-  base, or when the held set has been sent in four periods and is not
-  released at this boundary. Otherwise the ready set is dropped. The held
-  set's rates are valid to an input only if they were when it was first
-  sent, so an input that is synced again gets valid rates with the next set.
+  replaces the held set when any of these holds:
+
+  * no set has been released since the reset,
+  * the held set has been released,
+  * the two sets count different inputs at base,
+  * the ready set gives valid rates to an input that the held set does not,
+  * the ready set was computed for a lower ``C``,
+  * the held set has been sent in four periods and is not released at this
+    boundary.
+
+  Otherwise the ready set is dropped. The held set's rates are valid to an
+  input only if they were when it was first sent, so an input that is
+  synced again gets valid rates with the next set.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
   equal to ``set``. It echoes the set in its next cells.

@@ -12,7 +12,7 @@ const
   COUNTED: 4;    -- silent periods before the output counts an input at base (eight)
   ZERO: 3;       -- silent periods before an input applies zero (16)
   RESTART: 3;    -- periods after its reset before an output releases without every zero (16)
-  WAIT: 5;       -- bound on periods without a release once cells are no longer lost
+  WAIT: 4;       -- bound on periods without a release once cells are no longer lost
 
 type
   in_t: 0..NIN-1;
@@ -330,8 +330,8 @@ ruleset set: 0..1 do
         endif;
       endfor;
       -- A computed set replaces the held one before the first release, after the held set's
-      -- release, when it counts other inputs at base, or when the held set has waited HOLD
-      -- periods and is not released now
+      -- release, when it counts other inputs at base or gives valid rates to an input that the
+      -- held set does not, or when the held set has waited HOLD periods and is not released now
       held_ok := !o_fresh & !o_released;
       for i: in_t do
         if !o_counted[i] & o_hi[i] > o_rate[i] then held_ok := false; endif;
@@ -339,6 +339,7 @@ ruleset set: 0..1 do
       replace := o_fresh | o_released | (o_held >= HOLD & !held_ok);
       for i: in_t do
         if o_counted[i] != (o_sil[i] = COUNTED) then replace := true; endif;
+        if !o_valid[i] & o_sync[i] & o_sil[i] < FALL then replace := true; endif;
       endfor;
 
       if replace then
