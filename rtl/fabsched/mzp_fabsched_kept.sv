@@ -17,14 +17,13 @@ module mzp_fabsched_kept #(
     output mzp_pkg::mzp_ram_err_t [NUM_RAMS-1:0] ram_err,
     output logic                                  init_done,
 
-    // A new set at a boundary: its slot, the inputs it gives valid rates and its bases
+    // A new set at a boundary: its number, the inputs it gives valid rates and its bases
     input logic                                 new_set,
-    input logic [$clog2(mzp_fabsched_pkg::FAB_HISTORY)-1:0] new_slot,
+    input logic [mzp_fabsched_pkg::FAB_PERIOD_W-1:0] new_num,
     input logic [NUM_PORTS-1:0]                 new_valid,
     input logic [  NUM_VOQ-1:0][RATE_W-1:0]     new_base,
 
     // Newest set, as the exchange holds it
-    input logic [PERIOD_W-1:0]               set_num,
     input logic                              set_valid,
     input logic [ NUM_VOQ-1:0][RATE_W-1:0]  set_rate,
     input logic [ NUM_VOQ-1:0][RATE_W-1:0]  base_bound,
@@ -65,20 +64,33 @@ module mzp_fabsched_kept #(
     return m;
   endfunction
 
-  // Newest set's bases and validity, and which slots hold a set sent since reset
+  // Newest set's bases and validity, which slots hold a set sent since reset, and the number of
+  // each slot's set. Sets take the slots in the order sent.
   word_t [NUM_PORTS-1:0] set_base;
   logic [NUM_PORTS-1:0] set_valid_to;
   logic [FAB_HISTORY-1:0][NUM_PORTS-1:0] known;
+  logic [FAB_HISTORY-1:0] used;
+  logic [FAB_HISTORY-1:0][PERIOD_W-1:0] slot_num;
+  logic [HIST_W-1:0] newest_slot;
+  logic [HIST_W-1:0] new_slot;
+
+  assign new_slot = newest_slot + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_base <= '0;
       set_valid_to <= '0;
       known <= '0;
+      used <= '0;
+      slot_num <= '0;
+      newest_slot <= '0;
     end else if (new_set) begin
       set_base <= new_base;
       set_valid_to <= new_valid;
       known[new_slot] <= known[new_slot] | new_valid;
+      used[new_slot] <= 1'b1;
+      slot_num[new_slot] <= new_num;
+      newest_slot <= new_slot;
     end
   end
 
@@ -182,16 +194,23 @@ module mzp_fabsched_kept #(
   logic [PERIOD_W-1:0] start_age;
 
   assign look_src = start ? pick : cur_src;
-  assign start_age = set_num - pend_echo[pick];
   assign rd_en = start || (busy && 32'(step) < FAB_HISTORY - 1);
-  assign rd_slot = HIST_W'(set_num) - HIST_W'(start ? 1 : 32'(step) + 1);
+  assign rd_slot = newest_slot - HIST_W'(start ? 1 : 32'(step) + 1);
+
+  // Age of the echoed set in sets, past the kept four when no kept set has its number
+  always_comb begin
+    start_age = PERIOD_W'(FAB_HISTORY);
+    for (int h = 0; h < FAB_HISTORY; h++) begin
+      if (used[h] && slot_num[h] == pend_echo[pick]) start_age = PERIOD_W'(newest_slot - HIST_W'(h));
+    end
+  end
   assign rd_addr = {rd_slot, look_src};
 
   // Unknown or unreadable words count as the highest rate
   always_comb begin
     newest_rate = UNKNOWN;
     newest_base = UNKNOWN;
-    if (known[HIST_W'(set_num)][pick]) begin
+    if (known[newest_slot][pick]) begin
       newest_rate = set_valid_to[pick] ? set_rate[pick*NUM_CLASSES+:NUM_CLASSES] : '0;
       newest_base = set_valid_to[pick] ? set_base[pick] : '0;
     end

@@ -17,8 +17,9 @@ package mzp_fabsched_pkg;
   localparam int unsigned FAB_ZERO_PERIODS = 16;
   localparam int unsigned FAB_RESTART_PERIODS = 16;
 
-  // Rate sets an output keeps for the release rule
+  // Rate sets an output keeps for the release rule, and periods a held set waits for its release
   localparam int unsigned FAB_HISTORY = 4;
+  localparam int unsigned FAB_HOLD_PERIODS = 4;
 
   // Cycles from a read of the snapshot backlogs to its word at the allocator
   localparam int unsigned FAB_BACKLOG_READ_DELAY = 2;

@@ -59,7 +59,6 @@ module mzp_fabsched_xchg #(
 
   localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
   localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int unsigned HIST_W = $clog2(FAB_HISTORY);
   localparam logic [RATE_W-1:0] UNKNOWN = '1;
   localparam int unsigned RX_DEPTH = 2;
   localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
@@ -165,6 +164,11 @@ module mzp_fabsched_xchg #(
   logic [PERIOD_W-1:0] set_num;
   logic set_valid;
   logic set_oversub;
+  logic [NUM_PORTS-1:0] set_counted;
+  logic [NUM_PORTS-1:0] set_valid_to;
+  logic set_released;
+  logic [RATE_W-1:0] set_capacity;
+  logic [RATE_W-1:0] next_capacity;
   logic next_valid;
   logic next_oversub;
   logic [NUM_PORTS-1:0] zeroed;
@@ -279,7 +283,11 @@ module mzp_fabsched_xchg #(
   logic [NUM_PORTS-1:0][3:0] out_silent_next;
   logic [NUM_PORTS-1:0] synced_next;
   logic [NUM_PORTS-1:0] valid_next;
+  logic held_ok;
+  logic next_ok;
+  logic replace;
   logic release_now;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] carried_rate;
   logic [NUM_PORTS-1:0] counted_next;
   logic [NUM_VOQ-1:0][RATE_W-1:0] next_base;
 
@@ -300,15 +308,25 @@ module mzp_fabsched_xchg #(
     for (int v = 0; v < NUM_VOQ; v++) begin
       next_base[v] = next_oversub ? next_rate[v] : rate_min(snap_reserved[v], next_rate[v]);
     end
-    // Leave out the inputs that the new set counts at their base, and wait for a report without an
-    // echo that is still being looked up
-    release_now = next_valid && !raise_pending;
+    // Check the held set and the finished one against the highest rates. Leave out the inputs that
+    // each counts at base, and wait for a report without an echo that is still being looked up.
+    held_ok = set_valid && released_valid && !set_released && !raise_pending;
+    next_ok = next_valid && !raise_pending;
     for (int v = 0; v < NUM_VOQ; v++) begin
-      if ((PORT_W'(v / NUM_CLASSES) != port_id) && !snap_counted[v/NUM_CLASSES] &&
-          (high[v] > next_rate[v])) begin
-        release_now = 1'b0;
+      if (PORT_W'(v / NUM_CLASSES) != port_id) begin
+        if (!set_counted[v/NUM_CLASSES] && high[v] > set_rate[v]) held_ok = 1'b0;
+        if (!snap_counted[v/NUM_CLASSES] && high[v] > next_rate[v]) next_ok = 1'b0;
       end
     end
+
+    // Replace the held set before the first release, after its release, when the finished set
+    // counts other inputs at base, gives valid rates to an input that the held set does not or
+    // was computed for a lower capacity, and once the held set has waited its periods
+    replace = next_valid && (!released_valid || set_released || snap_counted != set_counted ||
+        (valid_next & ~set_valid_to) != '0 || next_capacity < set_capacity ||
+        (period - set_num >= PERIOD_W'(FAB_HOLD_PERIODS - 1) && !held_ok));
+    release_now = replace ? next_ok : held_ok;
+    carried_rate = replace ? next_rate : set_rate;
 
     // Release the first set after a reset once every other port applies zero, or at the last
     // restart boundary, whatever the highest rates say
@@ -317,7 +335,7 @@ module mzp_fabsched_xchg #(
     end
   end
 
-  assign new_set = boundary && next_valid;
+  assign new_set = boundary && replace;
   assign look_start_ok = cycle < 8'hFB;
   assign look_req = rx_use && (!rx_cc.echo_valid || synced[rx_src]);
 
@@ -336,10 +354,9 @@ module mzp_fabsched_xchg #(
       .ram_err       (ram_err[KEPT_RAMS-1:0]),
       .init_done     (kept_init_done),
       .new_set       (new_set),
-      .new_slot      (HIST_W'(period + 1'b1)),
+      .new_num       (period + 1'b1),
       .new_valid     (valid_next),
       .new_base      (next_base),
-      .set_num       (set_num),
       .set_valid     (set_valid),
       .set_rate      (set_rate),
       .base_bound    (base_bound),
@@ -366,6 +383,10 @@ module mzp_fabsched_xchg #(
       set_num <= '0;
       set_valid <= 1'b0;
       set_oversub <= 1'b0;
+      set_counted <= '0;
+      set_valid_to <= '0;
+      set_released <= 1'b0;
+      set_capacity <= '0;
       released_num <= '0;
       released_valid <= 1'b0;
       high <= {NUM_VOQ{UNKNOWN}};
@@ -415,15 +436,21 @@ module mzp_fabsched_xchg #(
         // Silence of every input toward this output
         out_silent <= out_silent_next;
         synced <= synced_next;
-        rates_valid_to <= valid_next & {NUM_PORTS{next_valid}};
 
-        // Newest set and the release rule
-        if (next_valid) begin
-          next_valid <= 1'b0;
+        // A held set stays valid only to the inputs that it was valid to when first sent
+        rates_valid_to <= valid_next & (replace ? {NUM_PORTS{1'b1}} : set_valid_to);
+
+        // Newest set, which replaces the held set or is dropped
+        next_valid <= 1'b0;
+        if (replace) begin
           set_rate <= next_rate;
           set_num <= period + 1'b1;
           set_valid <= 1'b1;
           set_oversub <= next_oversub;
+          set_counted <= snap_counted;
+          set_valid_to <= valid_next;
+          set_released <= 1'b0;
+          set_capacity <= next_capacity;
           for (int v = 0; v < NUM_VOQ; v++) begin
             if (valid_next[v/NUM_CLASSES]) begin
               base_bound[v] <= rate_max(base_bound[v], next_base[v]);
@@ -432,22 +459,24 @@ module mzp_fabsched_xchg #(
                 high[v], next_rate[v]
             );
           end
-          if (release_now) begin
-            released_num   <= period + 1'b1;
-            released_valid <= 1'b1;
-            release_pulse  <= 1'b1;
-          end
+        end
+
+        // Release the set that the cells carry from now on
+        if (release_now) begin
+          released_num   <= replace ? period + 1'b1 : set_num;
+          released_valid <= 1'b1;
+          release_pulse  <= 1'b1;
+          set_released   <= 1'b1;
         end
 
         // Silence of every output toward this input, and this port's own VOQs
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (PORT_W'(p) == port_id) begin
-            if (next_valid) begin
+            if (replace || release_now) begin
               for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= release_now ? next_rate[p*NUM_CLASSES+k] : rate_min(
-                    applied[p*NUM_CLASSES+k], next_rate[p*NUM_CLASSES+k]
-                );
-                base[p*NUM_CLASSES+k] <= next_rate[p*NUM_CLASSES+k];
+                applied[p*NUM_CLASSES+k] <= release_now ? carried_rate[p*NUM_CLASSES+k] :
+                    rate_min(applied[p*NUM_CLASSES+k], carried_rate[p*NUM_CLASSES+k]);
+                base[p*NUM_CLASSES+k] <= carried_rate[p*NUM_CLASSES+k];
               end
             end
           end else if (in_silent[p] < SILENT_W'(FAB_ZERO_PERIODS)) begin
@@ -693,9 +722,8 @@ module mzp_fabsched_xchg #(
   a_no_self_cell :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> ctrl_hdr[5:1] != port_id);
 
-  // Every released set fits the capacity it was computed for
+  // Capacity of the pass, and every released set fits the capacity it was computed for
   logic [RATE_W+VOQ_IDX_W-1:0] set_total;
-  logic [RATE_W-1:0] next_capacity;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) next_capacity <= '0;
@@ -715,7 +743,10 @@ module mzp_fabsched_xchg #(
 
   a_release_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary && next_valid && release_now |->
+      boundary && replace && release_now |->
       set_total <= (RATE_W + VOQ_IDX_W)'(next_capacity) || set_total == fixed_total);
+  a_held_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary && release_now && !replace |-> set_valid && !set_released);
 
 endmodule
