@@ -520,19 +520,22 @@ port from the specification: reports with their echoes, sets of their own
 with random releases, inputs that apply sets by the rules, cells delivered 20
 to 220 cycles late or lost, and credit held back so that cells are replaced.
 It checks every cycle that the rates applied toward port 0 by all inputs sum
-to at most ``CAPACITY``, checks at every release that no input outside those
+to at most ``CAPACITY``, or to its highest value at the last three boundaries
+while a lower capacity's set is on its way, checks at every release that no input outside those
 that the set counts at base applies more than the set gives it, or has a
 released rate on its way that does, checks port 0's applied rates against its own
-prediction before every boundary, and writes every set with its snapshot to a
-file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
+prediction before every boundary, and writes every set that the allocator
+computes, sent or not, with its snapshot to a file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
 rate within 2^-12 of ``C`` and no set past ``C``.
 
 The testbench also holds a model of port 0 as an output, written from the
 specification's rules for applying and releasing sets. It keeps the last four
 sets sent to every input (unknown after a reset until a valid set replaces
-them), the inputs' silence and the highest rate and highest base of every
-input and class, and moves them on every report that it delivers and at every
-boundary. At every release after the first one since a reset, the set's rate
+them), the held set, the inputs' silence and the highest rate and highest
+base of every input and class, and moves them on every report that it
+delivers and at every boundary. At every boundary, the block must keep the
+held set or replace it as the rules allow, and a release must name the set
+that the cells carry from then on. At every release after the first one since a reset, the set's rate
 must reach the model's highest rate for every input that the set does not
 count at base. Every cycle after that first release, no peer may apply more
 toward port 0 than the model's highest rate. A peer in fallback whose base
@@ -558,6 +561,9 @@ late              Reports without an echo that port 0 takes in cycles 251 to 254
 backlog_ecc       One-bit flips in both banks of the last port's backlog word, then two-bit flips: corrected and uncorrectable reads on ``ram_err``, every set against the double-precision rates, with no backlog for that port where the word was uncorrectable (and ``backlog_ecc32`` at 32 ports)
 restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
 restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
+drift             Backlogs of 20,000 to 100,000 bytes that drift by a factor of 0.97 to 1.03 each period, with VOQ (3,0) backlogged from period 12 on: its rate must reach port 3 within 8 periods, and the applied rates stay within ``CAPACITY`` over 160 periods
+drawn             The drift test with backlogs drawn anew each period
+drift_loss        The drift test with 10% of the cells lost each way, and a bound of 12 periods
 zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
 pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
 ================  =================================================================

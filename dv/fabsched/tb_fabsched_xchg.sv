@@ -266,6 +266,8 @@ module tb_fabsched_xchg_core #(
   localparam int unsigned LATE_MAX = 4;
   localparam int unsigned LATE_PUSH = 249;
   int max_sum = 0;
+  longint sum_total = 0;
+  longint sum_cycles = 0;
 
   // Cells to deliver: into the block, one per cycle, and to the peers after a delay
   typedef struct {
@@ -287,6 +289,7 @@ module tb_fabsched_xchg_core #(
   int sil_seen[PORTS];
   bit counted_seen[PORTS];
   bit exempt[PORTS];
+  logic [7:0] held_seen;
   int releases_checked = 0;
   logic [7:0] period_seen = '0;
 
@@ -297,17 +300,27 @@ module tb_fabsched_xchg_core #(
 
   // Reference model of the block as an output, from the specification's rules for applying and
   // releasing sets: the highest rate and the highest base that each input may still apply, the
-  // last four sets sent to each input, and the inputs' silence as the block counts it
+  // last four sets sent to each input in the order sent, the held set, and the inputs' silence as
+  // the block counts it
   localparam int unsigned UNKNOWN = 16'hFFFF;
   int unsigned m_high[PORTS][8];
   int unsigned m_hbase[PORTS][8];
   bit m_known[4][PORTS];
+  bit m_used[4];
+  int unsigned m_kept_num[4];
+  int unsigned m_kept_slot;
   int unsigned m_kept_rate[4][PORTS][8];
   int unsigned m_kept_base[4][PORTS][8];
   int m_sil[PORTS];
   bit m_synced[PORTS];
   bit m_counted[PORTS];
   bit m_valid_to[PORTS];
+  bit m_valid_prev[PORTS];
+  bit m_held_counted[PORTS];
+  bit m_held_released;
+  int unsigned m_held_cap;
+  int unsigned m_pass_cap;
+  int m_replaced = 0;
   int unsigned m_snap_reserved[PORTS][8];
   int m_boundaries;
   int unsigned m_newest;
@@ -346,11 +359,21 @@ module tb_fabsched_xchg_core #(
     m_newest = 0;
     m_have_set = 0;
     m_released = 0;
+    m_held_released = 0;
+    m_held_cap = 0;
+    m_pass_cap = 0;
+    m_kept_slot = 0;
+    for (int h = 0; h < 4; h++) begin
+      m_used[h] = 0;
+      m_kept_num[h] = 0;
+    end
     for (int j = 0; j < PORTS; j++) begin
       m_sil[j] = 0;
       m_synced[j] = 0;
       m_counted[j] = 0;
       m_valid_to[j] = 0;
+      m_valid_prev[j] = 0;
+      m_held_counted[j] = 0;
       m_late_noecho[j] = 0;
       for (int k = 0; k < 8; k++) begin
         m_high[j][k] = UNKNOWN;
@@ -362,13 +385,26 @@ module tb_fabsched_xchg_core #(
     for (int s = 0; s < 256; s++) m_set_made[s] = 0;
   endtask
 
-  // A kept set's rate or base for an input: the highest rate while it is unknown
-  function automatic int unsigned kept_rate(int unsigned set, int unsigned j, int k);
-    return m_known[set%4][j] ? m_kept_rate[set%4][j][k] : UNKNOWN;
+  // A kept set's rate or base for an input, by its age in sets: the highest rate while it is
+  // unknown
+  function automatic int unsigned kept_rate(int unsigned age, int unsigned j, int k);
+    int unsigned h;
+    h = (m_kept_slot + 4 - age) % 4;
+    return m_known[h][j] ? m_kept_rate[h][j][k] : UNKNOWN;
   endfunction
 
-  function automatic int unsigned kept_base(int unsigned set, int unsigned j, int k);
-    return m_known[set%4][j] ? m_kept_base[set%4][j][k] : UNKNOWN;
+  function automatic int unsigned kept_base(int unsigned age, int unsigned j, int k);
+    int unsigned h;
+    h = (m_kept_slot + 4 - age) % 4;
+    return m_known[h][j] ? m_kept_base[h][j][k] : UNKNOWN;
+  endfunction
+
+  // Age in sets of the kept set with a number, or 4 when no kept set has it
+  function automatic int unsigned kept_age(int unsigned num);
+    for (int h = 0; h < 4; h++) begin
+      if (m_used[h] && m_kept_num[h] == num) return (m_kept_slot + 4 - h) % 4;
+    end
+    return 4;
   endfunction
 
   // A report of input j reaches the block
@@ -390,7 +426,7 @@ module tb_fabsched_xchg_core #(
     if (c.echo_valid) begin
       // Lower to the highest rate and base sent from the echoed set to the newest one
       int unsigned age;
-      age = (m_newest - c.echo) % 256;
+      age = kept_age(c.echo);
       if (age < 4) begin
         for (int k = 0; k < 8; k++) begin
           int unsigned rate;
@@ -398,8 +434,8 @@ module tb_fabsched_xchg_core #(
           rate = 0;
           base = 0;
           for (int a = 0; a <= int'(age); a++) begin
-            rate = umax(rate, kept_rate((m_newest - a) % 256, j, k));
-            base = umax(base, kept_base((m_newest - a) % 256, j, k));
+            rate = umax(rate, kept_rate(a, j, k));
+            base = umax(base, kept_base(a, j, k));
           end
           m_high[j][k] = rate;
           m_hbase[j][k] = base;
@@ -419,33 +455,63 @@ module tb_fabsched_xchg_core #(
       rate = 0;
       base = m_hbase[j][k];
       for (int a = 0; a < 4; a++) begin
-        rate = umax(rate, kept_rate((m_newest - a) % 256, j, k));
-        base = umax(base, kept_base((m_newest - a) % 256, j, k));
+        rate = umax(rate, kept_rate(a, j, k));
+        base = umax(base, kept_base(a, j, k));
       end
       m_hbase[j][k] = base;
       m_high[j][k] = umax(rate, base);
     end
   endfunction
 
-  // A boundary of the block: check a release against the highest rates, then take the new set
+  // A boundary of the block: follow its choice of the set that the cells carry, which must be one
+  // that the rules allow, check a release against the highest rates, then take a new set
   task automatic model_boundary();
     bit counted_in_set[PORTS];
+    bit carried_counted[PORTS];
     bit first;
+    bit replace;
+    bit differs;
+    int unsigned pass_cap;
     m_boundaries++;
+    differs = 0;
+    pass_cap = m_pass_cap;
+    m_pass_cap = capacity;
     for (int j = 0; j < PORTS; j++) begin
       counted_in_set[j] = m_counted[j];
+      if (counted_in_set[j] != m_held_counted[j]) differs = 1;
+      m_valid_prev[j] = m_valid_to[j];
       if (j == SELF) continue;
       if (m_sil[j] < 8) m_sil[j]++;
       m_counted[j] = m_sil[j] >= 8;
       if (m_counted[j]) m_synced[j] = 0;
       m_valid_to[j] = m_synced[j] && m_sil[j] < 4;
+      if (m_have_set && m_valid_to[j] && !m_set_valid[m_newest][j]) differs = 1;
     end
+    if (m_have_set && pass_cap < m_held_cap) differs = 1;
     if (m_boundaries >= 2) begin
-      m_newest = period;
+      replace = !m_have_set || int'(dut.set_num) != int'(m_newest);
+      if (replace && m_released && !m_held_released && !differs &&
+          ((period - 8'(m_newest)) % 256) < 4 && errors < 10) begin
+        fail($sformatf("set %0d replaced after %0d periods without a release",
+                       m_newest, (period - 8'(m_newest)) % 256));
+      end
+      if (!replace && !(m_released && !m_held_released && !differs &&
+                        (((period - 8'(m_newest)) % 256) < 4 || release_pulse)) && errors < 10) begin
+        fail($sformatf("set %0d still held after %0d periods, released %0d, replacement due %0d",
+                       m_newest, (period - 8'(m_newest)) % 256, m_held_released, differs));
+      end
+      if (replace) begin
+        m_replaced++;
+        m_newest = period;
+        for (int j = 0; j < PORTS; j++) m_held_counted[j] = counted_in_set[j];
+        m_held_released = 0;
+        m_held_cap = pass_cap;
+      end
+      for (int j = 0; j < PORTS; j++) carried_counted[j] = m_held_counted[j];
       if (release_pulse && m_released) begin
         model_releases++;
         for (int j = 0; j < PORTS; j++) begin
-          if (j == SELF || counted_in_set[j]) continue;
+          if (j == SELF || carried_counted[j]) continue;
           for (int k = 0; k < 8; k++) begin
             if (m_high[j][k] > set_rate[j*8+k] && errors < 10) begin
               fail($sformatf("set %0d released with %0d for port %0d class %0d, whose highest rate is %0d",
@@ -457,7 +523,13 @@ module tb_fabsched_xchg_core #(
         model_held++;
       end
       first = release_pulse && !m_released;
-      if (release_pulse) m_released = 1;
+      if (release_pulse) begin
+        m_released = 1;
+        m_held_released = 1;
+        if (int'(released_num) != int'(m_newest) && errors < 10) begin
+          fail($sformatf("released %0d while the cells carry set %0d", released_num, m_newest));
+        end
+      end
 
       // A late report without an echo held the release. Apply it again after the new set, from
       // the values it found.
@@ -469,32 +541,37 @@ module tb_fabsched_xchg_core #(
         end
       end
 
-      // Keep the set with its bases, and raise the highest rates and bases
-      m_set_made[m_newest] = 1;
-      for (int j = 0; j < PORTS; j++) begin
-        m_set_valid[m_newest][j] = (j != SELF) && m_valid_to[j];
-        for (int k = 0; k < 8; k++) m_set_rate[m_newest][j][k] = set_rate[j*8+k];
-        if (j == SELF) continue;
-        if (m_valid_to[j]) begin
-          m_known[m_newest%4][j] = 1;
-          for (int k = 0; k < 8; k++) begin
-            int unsigned rate;
-            int unsigned base;
-            rate = set_rate[j*8+k];
-            base = counted_in_set[j] ? rate :
-                (m_snap_reserved[j][k] < rate ? m_snap_reserved[j][k] : rate);
-            m_kept_rate[m_newest%4][j][k] = rate;
-            m_kept_base[m_newest%4][j][k] = base;
-            m_hbase[j][k] = umax(m_hbase[j][k], base);
+      // Keep a new set with its bases, and raise the highest rates and bases
+      if (replace) begin
+        m_kept_slot = (m_kept_slot + 1) % 4;
+        m_used[m_kept_slot] = 1;
+        m_kept_num[m_kept_slot] = m_newest;
+        m_set_made[m_newest] = 1;
+        for (int j = 0; j < PORTS; j++) begin
+          m_set_valid[m_newest][j] = (j != SELF) && m_valid_to[j];
+          for (int k = 0; k < 8; k++) m_set_rate[m_newest][j][k] = set_rate[j*8+k];
+          if (j == SELF) continue;
+          if (m_valid_to[j]) begin
+            m_known[m_kept_slot][j] = 1;
+            for (int k = 0; k < 8; k++) begin
+              int unsigned rate;
+              int unsigned base;
+              rate = set_rate[j*8+k];
+              base = counted_in_set[j] ? rate :
+                  (m_snap_reserved[j][k] < rate ? m_snap_reserved[j][k] : rate);
+              m_kept_rate[m_kept_slot][j][k] = rate;
+              m_kept_base[m_kept_slot][j][k] = base;
+              m_hbase[j][k] = umax(m_hbase[j][k], base);
+            end
+          end else begin
+            for (int k = 0; k < 8; k++) begin
+              m_kept_rate[m_kept_slot][j][k] = 0;
+              m_kept_base[m_kept_slot][j][k] = 0;
+            end
           end
-        end else begin
           for (int k = 0; k < 8; k++) begin
-            m_kept_rate[m_newest%4][j][k] = 0;
-            m_kept_base[m_newest%4][j][k] = 0;
+            m_high[j][k] = first ? set_rate[j*8+k] : umax(m_high[j][k], set_rate[j*8+k]);
           end
-        end
-        for (int k = 0; k < 8; k++) begin
-          m_high[j][k] = first ? set_rate[j*8+k] : umax(m_high[j][k], set_rate[j*8+k]);
         end
       end
       m_have_set = 1;
@@ -516,12 +593,13 @@ module tb_fabsched_xchg_core #(
   task automatic model_cell(int unsigned j, cell_t c);
     model_cells++;
     if (!c.rates_valid) begin
-      if (m_set_made[c.set] && m_set_valid[c.set][j] && errors < 10) begin
+      if (m_set_made[c.set] && m_set_valid[c.set][j] && m_valid_to[j] && m_valid_prev[j] &&
+          errors < 10) begin
         fail($sformatf("cell to port %0d with set %0d has rates_valid clear", j, c.set));
       end
       return;
     end
-    if (!m_set_made[c.set] || !m_set_valid[c.set][j]) begin
+    if (!m_set_made[c.set] || !m_set_valid[c.set][j] || !(m_valid_to[j] || m_valid_prev[j])) begin
       if (errors < 10) fail($sformatf("cell to port %0d with set %0d has rates_valid set", j, c.set));
       return;
     end
@@ -616,7 +694,9 @@ module tb_fabsched_xchg_core #(
       for (int k = 0; k < 8; k++) begin
         p_base[j][k] = c.oversub ? c.rate[k] : (p_reserved[j][k] < c.rate[k] ?
                                                 p_reserved[j][k] : c.rate[k]);
-        p_base_above[j][k] = m_known[c.set%4][j] && p_base[j][k] > m_kept_base[c.set%4][j][k];
+        p_base_above[j][k] = kept_age(c.set) < 4 &&
+            m_known[(m_kept_slot + 4 - kept_age(c.set)) % 4][j] &&
+            p_base[j][k] > m_kept_base[(m_kept_slot + 4 - kept_age(c.set)) % 4][j][k];
         if (c.released_valid && c.released == c.set) p_app[j][k] = c.rate[k];
         else if (c.rate[k] < p_app[j][k]) p_app[j][k] = c.rate[k];
       end
@@ -646,18 +726,36 @@ module tb_fabsched_xchg_core #(
     end
   end
 
-  // Check the sum of the rates that every input applies toward this output
+  // Check the sum of the rates that every input applies toward this output. When CAPACITY falls,
+  // the inputs keep the rates of the higher one until the set computed for it reaches them, so the
+  // bound is the highest CAPACITY of the last three boundaries.
+  int unsigned cap_seen[3];
+  logic [7:0] cap_period;
+
   always @(posedge clk) begin
+    if (!rst_n) begin
+      cap_period <= period;
+      for (int h = 0; h < 3; h++) cap_seen[h] = capacity;
+    end else if (period != cap_period) begin
+      cap_period <= period;
+      cap_seen[2] = cap_seen[1];
+      cap_seen[1] = cap_seen[0];
+      cap_seen[0] = capacity;
+    end
     if (enable) begin
       int sum;
+      int unsigned bound;
+      bound = umax(capacity, umax(cap_seen[0], umax(cap_seen[1], cap_seen[2])));
       sum = 0;
       for (int k = 0; k < 8; k++) sum += applied[SELF*8+k];
       for (int j = 0; j < PORTS; j++) begin
         if (j != SELF) for (int k = 0; k < 8; k++) sum += p_app[j][k];
       end
       if (sum > max_sum) max_sum = sum;
-      if (sum > capacity && errors < 10) begin
-        fail($sformatf("applied rates sum to %0d past capacity %0d at cycle %0d", sum, capacity, now));
+      sum_total += sum;
+      sum_cycles++;
+      if (sum > bound && errors < 10) begin
+        fail($sformatf("applied rates sum to %0d past capacity %0d at cycle %0d", sum, bound, now));
       end
     end
   end
@@ -673,11 +771,15 @@ module tb_fabsched_xchg_core #(
         counted_seen[j] = 0;
         exempt[j] = 0;
       end
+      held_seen = '0;
     end else begin
       if (period != period_seen) begin
+        bit replaced;
         period_seen <= period;
+        replaced = dut.set_num != held_seen;
+        held_seen = dut.set_num;
         for (int j = 0; j < PORTS; j++) begin
-          exempt[j] = counted_seen[j];
+          if (replaced) exempt[j] = counted_seen[j];
           if (sil_seen[j] < 8) sil_seen[j]++;
           counted_seen[j] = sil_seen[j] >= 8;
         end
@@ -836,13 +938,15 @@ module tb_fabsched_xchg_core #(
     snap_ok = 1;
   endtask
 
+  // The allocator's set stays in place for the first cycles after the boundary, whether or not it
+  // replaces the held set
   task automatic dump_set();
     int sum;
     sum = 0;
     $fwrite(dump, "%0d", snap_cap);
     for (int v = 0; v < voq_count; v++) begin
-      $fwrite(dump, " %0d %0d %0d", snap_r[v], snap_b[v], set_rate[v]);
-      sum += set_rate[v];
+      $fwrite(dump, " %0d %0d %0d", snap_r[v], snap_b[v], dut.next_rate[v]);
+      sum += dut.next_rate[v];
     end
     $fwrite(dump, "\n");
     if (sum > snap_cap) fail($sformatf("set sums to %0d past capacity %0d", sum, snap_cap));
@@ -1444,6 +1548,76 @@ module tb_fabsched_xchg_core #(
         if (releases_checked < 8) fail($sformatf("only %0d releases to check", releases_checked));
       end
 
+      // Backlogs that drift by 0.97 to 1.03 each period (drawn anew in drawn, cells lost in
+      // drift_loss), and VOQ (3,0) that becomes backlogged at period 12: its rate must reach
+      // port 3 within the bound, and the applied rates must stay within the capacity
+      "drift", "drawn", "drift_loss": begin
+        localparam int unsigned NEW_PORT = 3;
+        localparam int DRIFT_PERIODS = 160;
+        localparam int START_PERIOD = 12;
+        int bound;
+        longint start_cycle;
+        longint reach_cycle;
+        int reach_periods;
+        int unsigned released_before;
+        setup(28160 - 256 * (PORTS - 16));
+        bound = (test == "drift_loss") ? 12 : 8;
+        if (test == "drift_loss") begin
+          drop_to_peer_pct = 10;
+          drop_from_peer_pct = 10;
+        end
+        for (int j = 0; j < PORTS; j++) begin
+          for (int k = 0; k < 8; k++) begin
+            if (j == SELF) continue;
+            p_reserved[j][k] = $urandom_range(0, capacity / (16 * PORTS) - 1);
+            p_backlog[j][k] = $urandom_range(20000, 100000);
+          end
+        end
+        p_reserved[NEW_PORT][0] = 0;
+        p_backlog[NEW_PORT][0] = 0;
+        start_cycle = -1;
+        reach_cycle = -1;
+        released_before = u_count.releases;
+        sum_total = 0;
+        sum_cycles = 0;
+        for (int i = 0; i < DRIFT_PERIODS; i++) begin
+          for (int j = 0; j < PORTS; j++) begin
+            for (int k = 0; k < 8; k++) begin
+              longint b;
+              if (j == SELF || (j == NEW_PORT && k == 0 && i < START_PERIOD)) continue;
+              if (test == "drawn") b = $urandom_range(20000, 100000);
+              else b = longint'(p_backlog[j][k]) * $urandom_range(9700, 10300) / 10000;
+              p_backlog[j][k] = (b > 24'hFFFFFF) ? 24'hFFFFFF : int'(b);
+            end
+          end
+          if (i == START_PERIOD) begin
+            p_backlog[NEW_PORT][0] = 150000;
+            start_cycle = now;
+            $display("period %0d: VOQ (%0d,0) reports a backlog of 150,000 bytes", i, NEW_PORT);
+          end
+          run_periods(1, 0, 0, 0, 0);
+          if (start_cycle >= 0 && reach_cycle < 0 && p_app[NEW_PORT][0] > 0) begin
+            reach_cycle = now;
+            $display("period %0d: port %0d applies %0d toward the block in class 0", i, NEW_PORT,
+                     p_app[NEW_PORT][0]);
+          end
+          if (i % 40 == 39) begin
+            $display("period %0d: %0d sets released, highest applied sum %0d of %0d", i,
+                     u_count.releases - released_before, max_sum, capacity);
+          end
+        end
+        reach_periods = (reach_cycle < 0) ? -1 : int'((reach_cycle - start_cycle + 255) / 256);
+        $display("VOQ (%0d,0) applied its rate %0d periods after its first backlog, bound %0d",
+                 NEW_PORT, reach_periods, bound);
+        $display("%0d sets released in %0d periods, applied sum %0.1f%% of capacity on average, highest %0d of %0d",
+                 u_count.releases - released_before, DRIFT_PERIODS,
+                 100.0 * real'(sum_total) / real'(sum_cycles) / real'(capacity), max_sum, capacity);
+        if (reach_periods < 0 || reach_periods > bound) begin
+          fail($sformatf("VOQ (%0d,0) applied no rate within %0d periods of its first backlog",
+                         NEW_PORT, bound));
+        end
+      end
+
       // One-bit and then two-bit flips in the backlog word of the last port: corrected words give
       // the exact rates, and an uncorrectable word counts as no backlog
       "backlog_ecc": begin
@@ -1605,8 +1779,8 @@ module tb_fabsched_xchg_core #(
     endcase
 
     $display("%0d releases checked against the rates the peers may still apply", releases_checked);
-    $display("model: %0d releases checked against the highest rates, %0d boundaries held a set back, %0d cells and %0d reports followed",
-             model_releases, model_held, model_cells, model_reports);
+    $display("model: %0d releases checked against the highest rates, %0d boundaries held a set back, %0d sets sent, %0d cells and %0d reports followed",
+             model_releases, model_held, m_replaced, model_cells, model_reports);
     $display("model: %0d cycles of a peer in fallback above its highest rate, with a base above the block's",
              base_above_cycles);
     if (errors == 0) $display("PASS");

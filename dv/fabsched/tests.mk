@@ -186,3 +186,21 @@ fabsched_backlog_ecc32_TOP      := tb_fabsched_xchg32
 fabsched_backlog_ecc32_FILES    := $(XCHG_FILES)
 fabsched_backlog_ecc32_PLUSARGS := +test=backlog_ecc
 fabsched_backlog_ecc32_SEEDS    := 1
+
+TESTS += fabsched_drift
+fabsched_drift_TOP      := tb_fabsched_xchg
+fabsched_drift_FILES    := $(XCHG_FILES)
+fabsched_drift_PLUSARGS := +test=drift
+fabsched_drift_SEEDS    := 1 2
+
+TESTS += fabsched_drawn
+fabsched_drawn_TOP      := tb_fabsched_xchg
+fabsched_drawn_FILES    := $(XCHG_FILES)
+fabsched_drawn_PLUSARGS := +test=drawn
+fabsched_drawn_SEEDS    := 1 2
+
+TESTS += fabsched_drift_loss
+fabsched_drift_loss_TOP      := tb_fabsched_xchg
+fabsched_drift_loss_FILES    := $(XCHG_FILES)
+fabsched_drift_loss_PLUSARGS := +test=drift_loss
+fabsched_drift_loss_SEEDS    := 1 2
