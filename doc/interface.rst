@@ -351,7 +351,7 @@ Bits                 Width  Field               Meaning
 7:0                  8      ``period``          Period number of the sender
 15:8                 8      ``set``             Number of the rate set in ``rate``
 23:16                8      ``released``        Newest set that the sender, as an output, has released
-31:24                8      ``echo``            Newest set from the receiver that the sender applies
+31:24                8      ``echo``            Newest set from the receiver that reached the sender with valid rates
 32                   1      ``rates_valid``     ``rate`` may be applied (clear while the receiver is silent)
 33                   1      ``released_valid``  ``released`` names a set (clear from the sender's reset to its first release)
 34                   1      ``echo_valid``      ``echo`` names a set (clear in fallback and after reset)
@@ -407,7 +407,9 @@ the newest.
   synced again gets valid rates with the next set.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
-  equal to ``set``. It echoes the set in its next cells.
+  equal to ``set``. A cell with ``rates_valid`` clear gives it neither. It
+  echoes the newest set whose cell arrived with ``rates_valid`` set, whether
+  it took that set or not, in its next cells.
 * For each input and class, the output keeps the highest rate that the input
   may still apply. A set raises it to the set's rate when it replaces the
   held set. An echo of a set lowers it to the highest rate sent to that input
