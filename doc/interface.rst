@@ -407,9 +407,12 @@ the newest.
   synced again gets valid rates with the next set.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
-  equal to ``set``. A cell with ``rates_valid`` clear gives it neither. It
-  echoes the newest set whose cell arrived with ``rates_valid`` set, whether
-  it took that set or not, in its next cells.
+  equal to ``set``. It treats the base of the set the same way, with its
+  own reservation at the time the cell arrives: a valid cell lowers its base
+  to the set's base, and a released set sets it. A cell with
+  ``rates_valid`` clear gives it no rate and no base. It echoes the newest
+  set whose cell arrived with ``rates_valid`` set, whether it took that set
+  or not, in its next cells.
 * For each input and class, the output keeps the highest rate that the input
   may still apply. A set raises it to the set's rate when it replaces the
   held set. An echo of a set lowers it to the highest rate sent to that input
@@ -447,8 +450,8 @@ the newest.
   the others when reservations rise or ``C`` falls. A set is exempt from the
   release rule only for the inputs that it counts at base.
 * An input that has had no cell from an output for four periods, or gets one
-  with ``rates_valid`` clear, falls back to the last base rate that it
-  received from that output and sends no echo until it gets a valid set.
+  with ``rates_valid`` clear, falls back to its base toward that output and
+  sends no echo until it gets a valid set.
 * An input that has had no cell from an output for 16 periods applies zero
   toward it and drops its base, as if that output had been reset.
 * After a reset an input applies nothing until it takes a released set, and

@@ -564,6 +564,7 @@ restart_echo      Three resets with every input answering: the first set is rele
 drift             Backlogs of 20,000 to 100,000 bytes that drift by a factor of 0.97 to 1.03 each period, with VOQ (3,0) backlogged from period 12 on: its rate must reach port 3 within 8 periods, and the applied rates stay within ``CAPACITY`` over 160 periods
 drawn             The drift test with backlogs drawn anew each period
 drift_loss        The drift test with 10% of the cells lost each way, and a bound of 12 periods
+fallback_oversub  Oversubscribed reservations, so that bases equal rates: port 2's rate falls in a set that port 1 gets and port 2 never does, then both fall back, port 1 to the base of the released set (applied rates within ``CAPACITY``), and a release once cells flow again
 zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
 pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
 ================  =================================================================

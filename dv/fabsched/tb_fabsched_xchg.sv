@@ -692,11 +692,14 @@ module tb_fabsched_xchg_core #(
       p_new[j] = c.set;
       p_newok[j] = 1;
       for (int k = 0; k < 8; k++) begin
-        p_base[j][k] = c.oversub ? c.rate[k] : (p_reserved[j][k] < c.rate[k] ?
-                                                p_reserved[j][k] : c.rate[k]);
-        p_base_above[j][k] = kept_age(c.set) < 4 &&
-            m_known[(m_kept_slot + 4 - kept_age(c.set)) % 4][j] &&
-            p_base[j][k] > m_kept_base[(m_kept_slot + 4 - kept_age(c.set)) % 4][j][k];
+        int unsigned base;
+        base = c.oversub ? c.rate[k] : (p_reserved[j][k] < c.rate[k] ? p_reserved[j][k] : c.rate[k]);
+        if (c.released == c.set || base < p_base[j][k]) begin
+          p_base[j][k] = base;
+          p_base_above[j][k] = kept_age(c.set) < 4 &&
+              m_known[(m_kept_slot + 4 - kept_age(c.set)) % 4][j] &&
+              p_base[j][k] > m_kept_base[(m_kept_slot + 4 - kept_age(c.set)) % 4][j][k];
+        end
         if (c.released_valid && c.released == c.set) p_app[j][k] = c.rate[k];
         else if (c.rate[k] < p_app[j][k]) p_app[j][k] = c.rate[k];
       end
@@ -878,8 +881,10 @@ module tb_fabsched_xchg_core #(
     end else begin
       x_fall[j] = 0;
       for (int k = 0; k < 8; k++) begin
-        x_base[j][k] = c.oversub ? c.rate[k] :
+        int unsigned base;
+        base = c.oversub ? c.rate[k] :
             (own_reserved[j*8+k] < c.rate[k] ? own_reserved[j*8+k] : c.rate[k]);
+        if (q_released[j] || base < x_base[j][k]) x_base[j][k] = base;
         if (q_released[j]) x_app[j][k] = c.rate[k];
         else if (c.rate[k] < x_app[j][k]) x_app[j][k] = c.rate[k];
       end
@@ -1616,6 +1621,36 @@ module tb_fabsched_xchg_core #(
           fail($sformatf("VOQ (%0d,0) applied no rate within %0d periods of its first backlog",
                          NEW_PORT, bound));
         end
+      end
+
+      // Oversubscribed reservations, so that bases equal rates. Port 2's rate falls in a set that
+      // port 1 gets and port 2 never does, then both fall back: port 1 must fall back to the base
+      // of the released set, not to the higher one of the set it got unreleased.
+      "fallback_oversub": begin
+        int unsigned released_before;
+        setup(32000);
+        p_reserved[1][0] = 20000;
+        p_reserved[2][0] = 30000;
+        run_periods(8, 0, 0, 0, 0);
+        $display("ports 1 and 2 apply %0d and %0d", p_app[1][0], p_app[2][0]);
+        if (p_app[1][0] == 0 || p_app[2][0] == 0) fail("no released set reached ports 1 and 2");
+        p_reserved[1][0] = 30000;
+        p_reserved[2][0] = 20000;
+        p_drop_next[2] = 1000;
+        run_periods(4, 0, 0, 0, 0);
+        $display("port 1 applies %0d with base %0d, port 2 applies %0d with base %0d",
+                 p_app[1][0], p_base[1][0], p_app[2][0], p_base[2][0]);
+        p_drop_next[1] = 1000;
+        run_periods(7, 0, 0, 0, 0);
+        $display("after fallback port 1 applies %0d and port 2 applies %0d", p_app[1][0],
+                 p_app[2][0]);
+        if (!p_fall[1] || !p_fall[2]) fail("ports 1 and 2 did not fall back");
+        p_drop_next[1] = 0;
+        p_drop_next[2] = 0;
+        released_before = u_count.releases;
+        run_periods(6, 0, 0, 0, 0);
+        if (u_count.releases == released_before) fail("no set released once cells flowed again");
+        $display("highest applied sum %0d of %0d", max_sum, capacity);
       end
 
       // One-bit and then two-bit flips in the backlog word of the last port: corrected words give

@@ -204,3 +204,9 @@ fabsched_drift_loss_TOP      := tb_fabsched_xchg
 fabsched_drift_loss_FILES    := $(XCHG_FILES)
 fabsched_drift_loss_PLUSARGS := +test=drift_loss
 fabsched_drift_loss_SEEDS    := 1 2
+
+TESTS += fabsched_fallback_oversub
+fabsched_fallback_oversub_TOP      := tb_fabsched_xchg
+fabsched_fallback_oversub_FILES    := $(XCHG_FILES)
+fabsched_fallback_oversub_PLUSARGS := +test=fallback_oversub
+fabsched_fallback_oversub_SEEDS    := 1

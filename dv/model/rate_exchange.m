@@ -3,7 +3,6 @@
 const
   NIN: 2;
   CAP: 4;        -- output capacity
-  BASE: 1;       -- base rate of input 0 in every set
   UNKNOWN: 4;    -- bound on an input that the output knows nothing about
   NPER: 4;       -- set numbers wrap here (256 in the design)
   HIST: 2;       -- sets the output keeps for the release rule (four)
@@ -31,6 +30,7 @@ type
   down_t: record
     per: per_t;
     rate: rate_t;
+    base: rate_t;
     released: boolean;   -- the set is released (the cell's released number equals its set)
     valid: boolean;
     fresh: boolean;      -- the output has released no set since its reset
@@ -58,14 +58,15 @@ var
   o_per: per_t;         -- number of the held set, counted in sets
   o_age: age_t;
   o_sent: array [0..HIST-1] of array [in_t] of rate_t;  -- zero where the cell was invalid
+  o_sentb: array [0..HIST-1] of array [in_t] of rate_t; -- bases of the same sets
   o_released: boolean;  -- the held set is released
   o_rate: array [in_t] of rate_t;       -- held set
+  o_base: array [in_t] of rate_t;
   o_valid: array [in_t] of boolean;     -- held set valid to the input when first sent
   o_counted: array [in_t] of boolean;   -- held set counts the input at base
   o_held: hold_t;                       -- periods the held set has been sent
   o_hi: array [in_t] of rate_t;
-  o_bb: array [in_t] of rate_t;  -- highest base that the input may fall back to, kept at 1 for
-                                 -- input 0, whose base is 1 in every set
+  o_bb: array [in_t] of rate_t;  -- highest base that the input may fall back to
   o_sil: array [in_t] of osil_t;
   o_sync: array [in_t] of boolean;
   o_fresh: boolean;
@@ -119,17 +120,6 @@ begin
   return m;
 end;
 
--- Base of input i in a set that gives it rate r. In the sets of this model the base follows from
--- the rate (the period rule checks it), so the output keeps only the rates.
-function set_base(i: in_t; r: rate_t): rate_t;
-begin
-  if r = UNKNOWN then return UNKNOWN;
-  elsif r = 0 then return 0;
-  elsif i = 1 & r = 2 then return 2;
-  else return 1;
-  endif;
-end;
-
 -- Highest base of input i over the kept sets from e to the newest
 function histb_max(i: in_t; e: per_t): rate_t;
 var m: rate_t;
@@ -137,7 +127,7 @@ begin
   m := 0;
   for k: 0..HIST-1 do
     if dist(o_per, e) >= k then
-      m := maxrate(m, set_base(i, o_sent[(e + k) % NPER % HIST][i]));
+      m := maxrate(m, o_sentb[(e + k) % NPER % HIST][i]);
     endif;
   endfor;
   return m;
@@ -189,12 +179,13 @@ begin
     undefine i_new[i];
   else
     i_fall[i] := false;
-    if !c.fresh then i_base[i] := set_base(i, c.rate); endif;
     i_app[i] := minrate(i_app[i], c.rate);
+    if !c.fresh then i_base[i] := minrate(i_base[i], c.base); endif;
     i_new[i] := c.per;
     i_newok[i] := true;
     if c.released then
       i_app[i] := c.rate;
+      i_base[i] := c.base;
     endif;
   endif;
 end;
@@ -211,15 +202,13 @@ begin
     for k: 0..HIST-1 do
       if k < o_age then
         o_hi[i] := maxrate(o_hi[i], o_sent[(o_per + NPER - k) % NPER % HIST][i]);
-        if i = 1 then
-          o_bb[i] := maxrate(o_bb[i], set_base(i, o_sent[(o_per + NPER - k) % NPER % HIST][i]));
-        endif;
+        o_bb[i] := maxrate(o_bb[i], o_sentb[(o_per + NPER - k) % NPER % HIST][i]);
       endif;
     endfor;
     o_sync[i] := true;
   elsif o_sync[i] & dist(o_per, u.echo) < o_age then
     o_hi[i] := hist_max(i, u.echo);
-    if i = 1 then o_bb[i] := histb_max(i, u.echo); endif;
+    o_bb[i] := histb_max(i, u.echo);
   endif;
 end;
 
@@ -231,12 +220,14 @@ begin
   for k: 0..HIST-1 do
     for i: in_t do
       o_sent[k][i] := UNKNOWN;
+      o_sentb[k][i] := UNKNOWN;
     endfor;
   endfor;
   o_released := false;
   o_held := 0;
   for i: in_t do
     o_rate[i] := 0;
+    o_base[i] := 0;
     o_valid[i] := false;
     o_counted[i] := false;
   endfor;
@@ -244,8 +235,7 @@ begin
   o_restart := 0;
   for i: in_t do
     o_hi[i] := UNKNOWN;
-    -- Input 0's base is 1 in every set, and every base of input 1 after the reset is tracked
-    if i = 0 then o_bb[i] := BASE; else o_bb[i] := 0; endif;
+    o_bb[i] := 0;
     o_sil[i] := 0;
     o_sync[i] := false;
     o_zeroed[i] := false;
@@ -279,10 +269,11 @@ begin
   endfor;
 end;
 
--- One period: the output computes and sends one of two sets, every input reports. Input 0
--- reserves 1, and input 1 reserves 1 in set 0 and 2 in set 1, so that an input that falls back
--- to its base from set 1 and is then counted at it overlaps the rate that set 0 gives the other
--- input unless that base is taken out of the capacity.
+-- One period: the output computes one of two sets, sends the held set, and every input reports.
+-- Set 0 is oversubscribed, so its bases are its rates. In set 1 input 0 reserves 1 and input 1
+-- reserves 2, so that an input that falls back to its base from set 1 and is then counted at it
+-- overlaps the rate that set 0 gives the other input unless that base is taken out of the
+-- capacity.
 ruleset set: 0..1 do
   rule "period"
     (set = 0 | o_up) &
@@ -299,7 +290,7 @@ ruleset set: 0..1 do
     replace: boolean;
   begin
     switch set
-      case 0: rates[0] := 3; rates[1] := 1; bases[0] := 1; bases[1] := 1;
+      case 0: rates[0] := 3; rates[1] := 1; bases[0] := 3; bases[1] := 1;
       else rates[0] := 2; rates[1] := 2; bases[0] := 1; bases[1] := 2;
     endswitch;
 
@@ -348,17 +339,19 @@ ruleset set: 0..1 do
         o_held := 0;
         for i: in_t do
           o_hi[i] := maxrate(o_hi[i], rates[i]);
-          if i = 1 & o_sync[i] & o_sil[i] < FALL then o_bb[i] := maxrate(o_bb[i], bases[i]); endif;
+          if o_sync[i] & o_sil[i] < FALL then o_bb[i] := maxrate(o_bb[i], bases[i]); endif;
           o_rate[i] := rates[i];
+          o_base[i] := bases[i];
           o_counted[i] := o_sil[i] = COUNTED;
           o_valid[i] := o_sync[i] & o_sil[i] < FALL;
           if o_valid[i] then
-            assert bases[i] = set_base(i, rates[i]) "the base follows from the rate";
             o_sent[o_per % HIST][i] := rates[i];
+            o_sentb[o_per % HIST][i] := bases[i];
           elsif o_sent[o_per % HIST][i] != UNKNOWN then
             -- A set from before a reset stays unknown until a valid set takes its place, because
             -- an echo of an invalid set names that older set
             o_sent[o_per % HIST][i] := 0;
+            o_sentb[o_per % HIST][i] := 0;
           endif;
         endfor;
       endif;
@@ -395,10 +388,12 @@ ruleset set: 0..1 do
           if c.valid then
             c.per := o_per;
             c.rate := o_rate[i];
+            c.base := o_base[i];
             c.released := o_released;
           else
             undefine c.per;
             undefine c.rate;
+            undefine c.base;
             undefine c.released;
           endif;
           if i = 0 then

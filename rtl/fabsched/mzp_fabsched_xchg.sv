@@ -248,6 +248,16 @@ module mzp_fabsched_xchg #(
   assign rx_use = rx_take && enable && (32'(rx_head_hdr.src) < NUM_PORTS) &&
       (rx_head_hdr.src != port_id);
 
+  // Base of the received set, with this port's own reservation
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] rx_base;
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      rx_base[k] = rx_cc.oversub ? rx_cc.rate[k] :
+          rate_min(own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_fifo  <= '0;
@@ -542,15 +552,16 @@ module mzp_fabsched_xchg #(
           fallback[rx_src] <= 1'b0;
           echo_ok[rx_src]  <= 1'b1;
           echo_num[rx_src] <= rx_cc.set;
+          // Take the set's rates and base when it is released, and otherwise only lower them
           for (int k = 0; k < NUM_CLASSES; k++) begin
-            base[rx_src*NUM_CLASSES+k] <= rx_cc.oversub ? rx_cc.rate[k] : rate_min(
-                own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]
-            );
-            applied[rx_src*NUM_CLASSES+k] <=
-                (rx_cc.released_valid && rx_cc.released == rx_cc.set) ? rx_cc.rate[k] :
-                rate_min(
-                applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]
-            );
+            if (rx_cc.released == rx_cc.set) begin
+              base[rx_src*NUM_CLASSES+k] <= rx_base[k];
+              applied[rx_src*NUM_CLASSES+k] <= rx_cc.rate[k];
+            end else begin
+              base[rx_src*NUM_CLASSES+k] <= rate_min(base[rx_src*NUM_CLASSES+k], rx_base[k]);
+              applied[rx_src*NUM_CLASSES+k] <= rate_min(applied[rx_src*NUM_CLASSES+k],
+                                                        rx_cc.rate[k]);
+            end
           end
         end
       end
