@@ -402,9 +402,12 @@ the newest.
   * the held set has been sent in four periods and is not released at this
     boundary.
 
-  Otherwise the ready set is dropped. The held set's rates are valid to an
-  input only if they were when it was first sent, so an input that is
-  synced again gets valid rates with the next set.
+  Otherwise the ready set is dropped. A ready set is also dropped when its
+  number would equal that of the newest released set, which can happen only
+  after the period counter has wrapped, and the held set is then kept one
+  more period. The held set's rates are valid to an input only if they were
+  when it was first sent, so an input that is synced again gets valid rates
+  with the next set.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
   equal to ``set``. It treats the base of the set the same way, with its

@@ -318,6 +318,7 @@ module tb_fabsched_xchg_core #(
   bit m_valid_prev[PORTS];
   bit m_held_counted[PORTS];
   bit m_held_released;
+  int unsigned m_released_num;
   int unsigned m_held_cap;
   int unsigned m_pass_cap;
   int m_replaced = 0;
@@ -490,13 +491,17 @@ module tb_fabsched_xchg_core #(
     if (m_have_set && pass_cap < m_held_cap) differs = 1;
     if (m_boundaries >= 2) begin
       replace = !m_have_set || int'(dut.set_num) != int'(m_newest);
+      if (replace && m_released && int'(period) == int'(m_released_num) && errors < 10) begin
+        fail($sformatf("set %0d first sent with the number of the released set", period));
+      end
       if (replace && m_released && !m_held_released && !differs &&
           ((period - 8'(m_newest)) % 256) < 4 && errors < 10) begin
         fail($sformatf("set %0d replaced after %0d periods without a release",
                        m_newest, (period - 8'(m_newest)) % 256));
       end
       if (!replace && !(m_released && !m_held_released && !differs &&
-                        (((period - 8'(m_newest)) % 256) < 4 || release_pulse)) && errors < 10) begin
+                        (((period - 8'(m_newest)) % 256) < 4 || release_pulse)) &&
+          !(m_released && int'(period) == int'(m_released_num)) && errors < 10) begin
         fail($sformatf("set %0d still held after %0d periods, released %0d, replacement due %0d",
                        m_newest, (period - 8'(m_newest)) % 256, m_held_released, differs));
       end
@@ -526,6 +531,7 @@ module tb_fabsched_xchg_core #(
       if (release_pulse) begin
         m_released = 1;
         m_held_released = 1;
+        m_released_num = released_num;
         if (int'(released_num) != int'(m_newest) && errors < 10) begin
           fail($sformatf("released %0d while the cells carry set %0d", released_num, m_newest));
         end

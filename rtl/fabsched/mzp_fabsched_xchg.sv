@@ -335,6 +335,10 @@ module mzp_fabsched_xchg #(
     replace = next_valid && (!released_valid || set_released || snap_counted != set_counted ||
         (valid_next & ~set_valid_to) != '0 || next_capacity < set_capacity ||
         (period - set_num >= PERIOD_W'(FAB_HOLD_PERIODS - 1) && !held_ok));
+
+    // Keep the held set one more period rather than number a set as the released one, which the
+    // inputs would take as released after the period counter has wrapped
+    if (released_valid && period + 1'b1 == released_num) replace = 1'b0;
     release_now = replace ? next_ok : held_ok;
     carried_rate = replace ? next_rate : set_rate;
 
