@@ -399,15 +399,15 @@ the newest.
   * the two sets count different inputs at base,
   * the ready set gives valid rates to an input that the held set does not,
   * the ready set was computed for a lower ``C``,
-  * the held set has been sent in four periods and is not released at this
-    boundary.
+  * the held set has been sent in four periods and the release rule below
+    does not allow it at this boundary.
 
   Otherwise the ready set is dropped. A ready set is also dropped when its
   number would equal that of the newest released set, which can happen only
   after the period counter has wrapped, and the held set is then kept one
   more period. The held set's rates are valid to an input only if they were
-  when it was first sent, so an input that is synced again gets valid rates
-  with the next set.
+  at the boundary at which it was first sent, so an input that is synced
+  again gets valid rates with the next set, which replaces the held one.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
   equal to ``set``. It treats the base of the set the same way, with its
@@ -427,13 +427,17 @@ the newest.
   one replacing it) is released when, for every input that it does not count
   at its base rate (below), that highest rate is no larger than the input's
   rate in the set. A held set is therefore released once every input whose
-  rate fell has echoed it. The release is carried by the cells of the period
-  after the boundary, and the next ready set then replaces the held set.
+  rate fell has echoed it. The output decides the replacement first and then
+  applies this rule, so a replacement for another reason gives up a held set
+  that could have been released. The release is carried by the cells of the
+  period after the boundary, and the next ready set then replaces the held
+  set. An input whose cell of that period is lost or replaced waits for the
+  next release.
 * An output that has had no report from an input for four periods clears
   ``rates_valid`` in its cells to that input. After eight periods it counts
-  the input at its base rate with no backlog, leaves it out of the release
-  rule, and needs a report without an echo before it sends valid rates to it
-  again.
+  the input at its base rate with no backlog, the sets that count it so leave
+  it out of the release rule, and the output needs a report without an echo
+  before it sends valid rates to it again.
 * For each input and class, the output also keeps the highest base rate that
   the input may fall back to, with the reservation that the input last
   reported. It is kept like the highest rate: a set that replaces the held
@@ -468,6 +472,15 @@ the newest.
   the next period's cell to the same destination is due is replaced by it and
   counted in the statistics counter 0x3C1. A waiting cell is built when it is sent, so it
   carries the newest state.
+
+The hold relies on quick control cells. An input whose rate fell must take
+a cell of the held set, and its echo must reach the output before the held
+set's fourth boundary. This holds when a control cell and the answer to it
+each cross the fabric within 375 cycles, credit waits included. Then the
+output releases a set at least once in every five periods, and a backlog in
+the snapshot of a boundary reaches the inputs in a set released within nine
+periods of that boundary. With slower crossings, sets are released only at
+boundaries at which no input's rate has fallen.
 
 Restart after a reset
 ^^^^^^^^^^^^^^^^^^^^^
