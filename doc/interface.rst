@@ -480,7 +480,12 @@ each cross the fabric within 375 cycles, credit waits included. Then the
 output releases a set at least once in every five periods, and a backlog in
 the snapshot of a boundary reaches the inputs in a set released within nine
 periods of that boundary. With slower crossings, sets are released only at
-boundaries at which no input's rate has fallen.
+boundaries at which no input's rate has fallen. Under the same crossing, each
+lost control cell delays a take by at most five periods. A lost cell of the
+held set to an input, or a lost report from it, delays its echo by one
+period, which can carry the held set past its fourth boundary so that the
+next set starts the wait again. An input that loses a release cell takes the
+next release, which comes at most five periods later.
 
 Restart after a reset
 ^^^^^^^^^^^^^^^^^^^^^
