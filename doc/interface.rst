@@ -357,7 +357,7 @@ Bits                 Width  Field               Meaning
 7:0                  8      ``period``          Period number of the sender
 15:8                 8      ``set``             Number of the rate set in ``rate``
 23:16                8      ``released``        Newest set that the sender, as an output, has released
-31:24                8      ``echo``            Newest set from the receiver that the sender applies
+31:24                8      ``echo``            Newest set from the receiver that reached the sender with valid rates
 32                   1      ``rates_valid``     ``rate`` may be applied (clear while the receiver is silent)
 33                   1      ``released_valid``  ``released`` names a set (clear from the sender's reset to its first release)
 34                   1      ``echo_valid``      ``echo`` names a set (clear in fallback and after reset)
@@ -386,8 +386,8 @@ VOQs toward the output.
 The rates of one set therefore never sum past ``C``. Each rate is within
 2^-12 of ``C`` of the same formula in double precision, and in the
 oversubscribed case and whenever ``sum(B)`` is below 2^24 it equals the exact
-floor. The set is sent in the cells of the period after the one in which it
-was computed. The base rate of an input is its rate with no backlog: ``R``
+floor. A set is ready at the boundary after the one of its snapshot, and the
+rules below decide whether the cells carry it. The base rate of an input is its rate with no backlog: ``R``
 when ``oversub`` is clear, and the rate itself when it is set.
 
 Applying and releasing sets
@@ -396,32 +396,62 @@ Applying and releasing sets
 Cells between two ports arrive in order, so a receiver takes every cell as
 the newest.
 
+* The output holds one set and sends it, unchanged in number and rates, in
+  the cells of every period until a ready set replaces it. A ready set
+  replaces the held set when any of these holds:
+
+  * no set has been released since the reset,
+  * the held set has been released,
+  * the two sets count different inputs at base,
+  * the ready set gives valid rates to an input that the held set does not,
+  * the ready set was computed for a lower ``C``,
+  * the held set has been sent in four periods and the release rule below
+    does not allow it at this boundary.
+
+  Otherwise the ready set is dropped. A ready set is also dropped when its
+  number would equal that of the newest released set, which can happen only
+  after the period counter has wrapped, and the held set is then kept one
+  more period. The held set's rates are valid to an input only if they were
+  at the boundary at which it was first sent, so an input that is synced
+  again gets valid rates with the next set, which replaces the held one.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
-  equal to ``set``. It echoes the set in its next cells.
+  equal to ``set``. It treats the base of the set the same way, with its
+  own reservation at the time the cell arrives: a valid cell lowers its base
+  to the set's base, and a released set sets it. A cell with
+  ``rates_valid`` clear gives it no rate and no base. It echoes the newest
+  set whose cell arrived with ``rates_valid`` set, whether it took that set
+  or not, in its next cells.
 * For each input and class, the output keeps the highest rate that the input
-  may still apply. A new set raises it to the set's rate. An echo of a set
-  lowers it to the highest rate sent to that input from the echoed set to the
-  newest one, if the echoed set is among the last four. A report without an
-  echo sets it to the highest rate sent to that input over the last four sets,
-  the newest one included, because sets sent after the report can still
-  reach the input.
-* A new set is released when, for every input that is not counted at its
-  base rate (below), that highest rate is no larger than the input's rate in
-  the set. The release is carried by the cells of the period in which the set
-  is first sent.
+  may still apply. A set raises it to the set's rate when it replaces the
+  held set. An echo of a set lowers it to the highest rate sent to that input
+  from the echoed set to the newest one, if the echoed set is among the last
+  four sets sent. A report without an echo sets it to the highest rate sent
+  to that input over the last four sets, the newest one included, because
+  sets sent after the report can still reach the input.
+* At every boundary, the set that the cells will carry (the held set or the
+  one replacing it) is released when, for every input that it does not count
+  at its base rate (below), that highest rate is no larger than the input's
+  rate in the set. A held set is therefore released once every input whose
+  rate fell has echoed it. The output decides the replacement first and then
+  applies this rule, so a replacement for another reason gives up a held set
+  that could have been released. The release is carried by the cells of the
+  period after the boundary, and the next ready set then replaces the held
+  set. An input whose cell of that period is lost or replaced waits for the
+  next release.
 * An output that has had no report from an input for four periods clears
   ``rates_valid`` in its cells to that input. After eight periods it counts
-  the input at its base rate with no backlog, leaves it out of the release
-  rule, and needs a report without an echo before it sends valid rates to it
-  again.
+  the input at its base rate with no backlog, the sets that count it so leave
+  it out of the release rule, and the output needs a report without an echo
+  before it sends valid rates to it again.
 * For each input and class, the output also keeps the highest base rate that
   the input may fall back to, with the reservation that the input last
-  reported. It is kept like the highest rate: a new set raises it to the
-  set's base, an echo lowers it to the highest base sent from the echoed set
-  to the newest one, and a report without an echo raises it to the highest
-  base of the last four sets. A report without an echo also raises the
-  highest rate to this base, because the input may be in fallback.
+  reported. It is kept like the highest rate: a set that replaces the held
+  set raises it to the set's base, an echo lowers it to the highest base sent
+  from the echoed set to the newest one, and a report without an echo raises
+  it to the highest base of the last four sets. A report without an echo also
+  raises the highest rate to this base, because the input may be in
+  fallback.
 * A report that the output takes in the last cycles of a period can move the
   highest rate and base only after the boundary, over the sets kept then. No
   set is released at that boundary while such a report without an echo is
@@ -433,8 +463,8 @@ the newest.
   the others when reservations rise or ``C`` falls. A set is exempt from the
   release rule only for the inputs that it counts at base.
 * An input that has had no cell from an output for four periods, or gets one
-  with ``rates_valid`` clear, falls back to the last base rate that it
-  received from that output and sends no echo until it gets a valid set.
+  with ``rates_valid`` clear, falls back to its base toward that output and
+  sends no echo until it gets a valid set.
 * An input that has had no cell from an output for 16 periods applies zero
   toward it and drops its base, as if that output had been reset.
 * After a reset an input applies nothing until it takes a released set, and
@@ -448,6 +478,20 @@ the newest.
   the next period's cell to the same destination is due is replaced by it and
   counted in the statistics counter 0x3C1. A waiting cell is built when it is sent, so it
   carries the newest state.
+
+The hold relies on quick control cells. An input whose rate fell must take
+a cell of the held set, and its echo must reach the output before the held
+set's fourth boundary. This holds when a control cell and the answer to it
+each cross the fabric within 375 cycles, credit waits included. Then the
+output releases a set at least once in every five periods, and a backlog in
+the snapshot of a boundary reaches the inputs in a set released within nine
+periods of that boundary. With slower crossings, sets are released only at
+boundaries at which no input's rate has fallen. Under the same crossing, each
+lost control cell delays a take by at most five periods. A lost cell of the
+held set to an input, or a lost report from it, delays its echo by one
+period, which can carry the held set past its fourth boundary so that the
+next set starts the wait again. An input that loses a release cell takes the
+next release, which comes at most five periods later.
 
 Restart after a reset
 ^^^^^^^^^^^^^^^^^^^^^
@@ -466,9 +510,9 @@ stops applying whatever it held toward it:
 * An input that has had no cell from the output for 16 periods applies zero
   toward it, whether or not the output was reset (rule above).
 
-The output computes and sends a set every period as usual. It releases its
-first set at the first boundary at which a set is ready and either of these
-holds:
+Until its first release, every ready set replaces the held set, so the
+output sends a new set every period. It releases its first set at the first
+boundary at which a set is ready and either of these holds:
 
 * every other port of the build has sent it a cell with ``zero`` set since
   the reset, or

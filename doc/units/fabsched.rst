@@ -180,10 +180,11 @@ the Rate exchange section of the interface specification. Once ``XCHG_CTRL``
 bit 0 is set, a period counter runs, and at the end of every 256 cycles the
 unit does all of the following in one cycle:
 
-* takes the set that the allocator finished as the newest set with its
-  bases, raises each input's highest rate and highest base and releases the
-  set when the release rule allows, leaving out the inputs that the set
-  counts at base,
+* decides whether the set that the allocator finished replaces the held
+  set, and if so takes it as the newest set with its bases and raises each
+  input's highest rate and highest base,
+* releases the newest set when the release rule allows, leaving out the
+  inputs that it counts at base,
 * until the first release after a reset, counts the boundaries and releases
   the set once every other port has reported ``zero`` or at the 16th
   boundary, and then sets every highest rate to the released set,
@@ -195,6 +196,11 @@ unit does all of the following in one cycle:
   and a flag per port,
 * marks one control cell due for every other port, and counts the cells that
   are still due as lost.
+
+The held set waits for its release for at most four periods, counted from
+its number. The boundary compares the highest rates with both the held set
+and the finished set, and a release of the held set at its fourth boundary
+keeps it for one more period.
 
 This port's own VOQs toward itself need no cells. They apply a released set
 at once and otherwise the lower of the old and new rate, and they never hold
@@ -224,18 +230,19 @@ that never arrived can therefore hold a higher base than the output keeps.
 
 The rates and bases sent to each input in the last four sets are kept in
 two two-port RAMs with SECDED (RAM identifiers 80 and 81), one word per set
-and input holding the eight classes. The newest set stays in flip-flops,
-where the cells take their rates, and is copied into its RAM slot one input
-per cycle in the first cycles of the period after the boundary that made it
-newest. That slot held the set that has just left the four, so nothing reads
-it meanwhile.
+and input holding the eight classes. Sets take the four slots in the order
+in which they are sent, and a register per slot holds the set's number. The
+newest set stays in flip-flops, where the cells take their rates, and is
+copied into its RAM slot one input per cycle in the first cycles of the
+period after the boundary that made it newest. That slot held the set that
+has just left the four, so nothing reads it meanwhile.
 
 A report moves the highest rate and base of its input through a lookup in
 the RAMs. A report without an echo asks for the highest rate and base over
 the four sets, the newest rates and the highest base. A report with an echo
 from an input that has sent one without an echo since it was counted at base
 or since the reset asks for them over the sets from the echoed one to the
-newest, and the lookup drops it if the echoed set is no longer kept. Each
+newest, and the lookup drops it if no kept set has the echoed number. Each
 input has one pending lookup, which a newer report replaces, because the
 newer result would overwrite the older one. Lookups run one at a time, in
 turn among the inputs. Each takes the newest set from the flip-flops and
@@ -380,13 +387,13 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gives 232,814 cells, 33,944 of them flip-flops, and
-21 SRAM macros, and meets the 12.5 ns clock with 0.26 ns to spare. Before the
-reported backlogs moved into RAM, the same run gave 251,156 cells and 39,179
-flip-flops with 0.23 ns to spare. The latest paths run from the RAM of kept
-rates through its decoder into the result of a lookup (0.26 ns) and from the
-dequeue responses into the packet and burst counters (0.49 ns). The 32-port
-build has not been synthesized.
+corner, layout estimate) gives 246,961 cells, 34,157 of them flip-flops, and
+21 SRAM macros, and meets the 12.5 ns clock with 0.07 ns to spare. Before the
+exchange held its sets, the same run gave 232,814 cells and 33,944
+flip-flops with 0.26 ns to spare, and before the reported backlogs moved into
+RAM, 251,156 cells and 39,179 flip-flops with 0.23 ns to spare. The latest
+path runs from the RAM of kept rates through its decoder into the result of
+a lookup. The 32-port build has not been synthesized.
 
 Registers
 ~~~~~~~~~
@@ -513,19 +520,22 @@ port from the specification: reports with their echoes, sets of their own
 with random releases, inputs that apply sets by the rules, cells delivered 20
 to 220 cycles late or lost, and credit held back so that cells are replaced.
 It checks every cycle that the rates applied toward port 0 by all inputs sum
-to at most ``CAPACITY``, checks at every release that no input outside those
+to at most ``CAPACITY``, or to its highest value at the last three boundaries
+while a lower capacity's set is on its way, checks at every release that no input outside those
 that the set counts at base applies more than the set gives it, or has a
 released rate on its way that does, checks port 0's applied rates against its own
-prediction before every boundary, and writes every set with its snapshot to a
-file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
+prediction before every boundary, and writes every set that the allocator
+computes, sent or not, with its snapshot to a file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
 rate within 2^-12 of ``C`` and no set past ``C``.
 
 The testbench also holds a model of port 0 as an output, written from the
 specification's rules for applying and releasing sets. It keeps the last four
 sets sent to every input (unknown after a reset until a valid set replaces
-them), the inputs' silence and the highest rate and highest base of every
-input and class, and moves them on every report that it delivers and at every
-boundary. At every release after the first one since a reset, the set's rate
+them), the held set, the inputs' silence and the highest rate and highest
+base of every input and class, and moves them on every report that it
+delivers and at every boundary. At every boundary, the block must keep the
+held set or replace it as the rules allow, and a release must name the set
+that the cells carry from then on. At every release after the first one since a reset, the set's rate
 must reach the model's highest rate for every input that the set does not
 count at base. Every cycle after that first release, no peer may apply more
 toward port 0 than the model's highest rate. A peer in fallback whose base
@@ -551,6 +561,10 @@ late              Reports without an echo that port 0 takes in cycles 251 to 254
 backlog_ecc       One-bit flips in both banks of the last port's backlog word, then two-bit flips: corrected and uncorrectable reads on ``ram_err``, every set against the double-precision rates, with no backlog for that port where the word was uncorrectable (and ``backlog_ecc32`` at 32 ports)
 restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
 restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
+drift             Backlogs of 20,000 to 100,000 bytes that drift by a factor of 0.97 to 1.03 each period, with VOQ (3,0) backlogged from period 12 on: its rate must reach port 3 within 8 periods, and the applied rates stay within ``CAPACITY`` over 160 periods
+drawn             The drift test with backlogs drawn anew each period
+drift_loss        The drift test with 10% of the cells lost each way, and a bound of 12 periods
+fallback_oversub  Oversubscribed reservations, so that bases equal rates: port 2's rate falls in a set that port 1 gets and port 2 never does, then both fall back, port 1 to the base of the released set (applied rates within ``CAPACITY``), and a release once cells flow again
 zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
 pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
 ================  =================================================================

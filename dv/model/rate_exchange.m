@@ -3,14 +3,15 @@
 const
   NIN: 2;
   CAP: 4;        -- output capacity
-  BASE: 1;       -- base rate of input 0 in every set
   UNKNOWN: 4;    -- bound on an input that the output knows nothing about
-  NPER: 4;       -- period and set numbers wrap here (256 in the design)
+  NPER: 4;       -- set numbers wrap here (256 in the design)
   HIST: 2;       -- sets the output keeps for the release rule (four)
+  HOLD: 2;       -- periods a held set waits for its release (four)
   FALL: 2;       -- silent periods before fallback (four in the design)
   COUNTED: 4;    -- silent periods before the output counts an input at base (eight)
   ZERO: 3;       -- silent periods before an input applies zero (16)
   RESTART: 3;    -- periods after its reset before an output releases without every zero (16)
+  WAIT: 4;       -- bound on periods without a release once cells are no longer lost
 
 type
   in_t: 0..NIN-1;
@@ -21,12 +22,15 @@ type
   osil_t: 0..COUNTED;
   isil_t: 0..ZERO;
   restart_t: 0..RESTART;
+  hold_t: 0..HOLD;
+  wait_t: 0..WAIT;
   slot_t: 0..1;
   count_t: 0..2;
 
   down_t: record
     per: per_t;
     rate: rate_t;
+    base: rate_t;
     released: boolean;   -- the set is released (the cell's released number equals its set)
     valid: boolean;
     fresh: boolean;      -- the output has released no set since its reset
@@ -51,13 +55,18 @@ type
 var
   -- Output
   o_up: boolean;
-  o_per: per_t;
+  o_per: per_t;         -- number of the held set, counted in sets
   o_age: age_t;
   o_sent: array [0..HIST-1] of array [in_t] of rate_t;  -- zero where the cell was invalid
-  o_released: boolean;  -- the newest set is released
+  o_sentb: array [0..HIST-1] of array [in_t] of rate_t; -- bases of the same sets
+  o_released: boolean;  -- the held set is released
+  o_rate: array [in_t] of rate_t;       -- held set
+  o_base: array [in_t] of rate_t;
+  o_valid: array [in_t] of boolean;     -- held set valid to the input when first sent
+  o_counted: array [in_t] of boolean;   -- held set counts the input at base
+  o_held: hold_t;                       -- periods the held set has been sent
   o_hi: array [in_t] of rate_t;
-  o_bb: array [in_t] of rate_t;  -- highest base that the input may fall back to, kept at 1 for
-                                 -- input 0, whose base is 1 in every set
+  o_bb: array [in_t] of rate_t;  -- highest base that the input may fall back to
   o_sil: array [in_t] of osil_t;
   o_sync: array [in_t] of boolean;
   o_fresh: boolean;
@@ -77,6 +86,11 @@ var
   -- Channels, in order, the second cell still waiting for credit at its sender
   down: array [in_t] of down_ch_t;
   up: array [in_t] of up_ch_t;
+
+  -- From calm on, no cell is lost or late and no port is reset, and a set must be released
+  -- within WAIT periods
+  calm: boolean;
+  o_wait: wait_t;
 
 function dist(a: per_t; b: per_t): dist_t;
 begin
@@ -106,17 +120,6 @@ begin
   return m;
 end;
 
--- Base of input i in a set that gives it rate r. In the sets of this model the base follows from
--- the rate (the period rule checks it), so the output keeps only the rates.
-function set_base(i: in_t; r: rate_t): rate_t;
-begin
-  if r = UNKNOWN then return UNKNOWN;
-  elsif r = 0 then return 0;
-  elsif i = 1 & r = 2 then return 2;
-  else return 1;
-  endif;
-end;
-
 -- Highest base of input i over the kept sets from e to the newest
 function histb_max(i: in_t; e: per_t): rate_t;
 var m: rate_t;
@@ -124,7 +127,7 @@ begin
   m := 0;
   for k: 0..HIST-1 do
     if dist(o_per, e) >= k then
-      m := maxrate(m, set_base(i, o_sent[(e + k) % NPER % HIST][i]));
+      m := maxrate(m, o_sentb[(e + k) % NPER % HIST][i]);
     endif;
   endfor;
   return m;
@@ -176,12 +179,13 @@ begin
     undefine i_new[i];
   else
     i_fall[i] := false;
-    if !c.fresh then i_base[i] := set_base(i, c.rate); endif;
     i_app[i] := minrate(i_app[i], c.rate);
+    if !c.fresh then i_base[i] := minrate(i_base[i], c.base); endif;
     i_new[i] := c.per;
     i_newok[i] := true;
     if c.released then
       i_app[i] := c.rate;
+      i_base[i] := c.base;
     endif;
   endif;
 end;
@@ -198,15 +202,13 @@ begin
     for k: 0..HIST-1 do
       if k < o_age then
         o_hi[i] := maxrate(o_hi[i], o_sent[(o_per + NPER - k) % NPER % HIST][i]);
-        if i = 1 then
-          o_bb[i] := maxrate(o_bb[i], set_base(i, o_sent[(o_per + NPER - k) % NPER % HIST][i]));
-        endif;
+        o_bb[i] := maxrate(o_bb[i], o_sentb[(o_per + NPER - k) % NPER % HIST][i]);
       endif;
     endfor;
     o_sync[i] := true;
   elsif o_sync[i] & dist(o_per, u.echo) < o_age then
     o_hi[i] := hist_max(i, u.echo);
-    if i = 1 then o_bb[i] := histb_max(i, u.echo); endif;
+    o_bb[i] := histb_max(i, u.echo);
   endif;
 end;
 
@@ -218,15 +220,22 @@ begin
   for k: 0..HIST-1 do
     for i: in_t do
       o_sent[k][i] := UNKNOWN;
+      o_sentb[k][i] := UNKNOWN;
     endfor;
   endfor;
   o_released := false;
+  o_held := 0;
+  for i: in_t do
+    o_rate[i] := 0;
+    o_base[i] := 0;
+    o_valid[i] := false;
+    o_counted[i] := false;
+  endfor;
   o_fresh := true;
   o_restart := 0;
   for i: in_t do
     o_hi[i] := UNKNOWN;
-    -- Input 0's base is 1 in every set, and every base of input 1 after the reset is tracked
-    if i = 0 then o_bb[i] := BASE; else o_bb[i] := 0; endif;
+    o_bb[i] := 0;
     o_sil[i] := 0;
     o_sync[i] := false;
     o_zeroed[i] := false;
@@ -246,6 +255,8 @@ end;
 
 startstate
 begin
+  calm := false;
+  o_wait := 0;
   o_up := true;
   output_reset();
   for i: in_t do
@@ -258,14 +269,16 @@ begin
   endfor;
 end;
 
--- One period: the output computes and sends one of two sets, every input reports. Input 0
--- reserves 1, and input 1 reserves 1 in set 0 and 2 in set 1, so that an input that falls back
--- to its base from set 1 and is then counted at it overlaps the rate that set 0 gives the other
--- input unless that base is taken out of the capacity.
+-- One period: the output computes one of two sets, sends the held set, and every input reports.
+-- Set 0 is oversubscribed, so its bases are its rates. In set 1 input 0 reserves 1 and input 1
+-- reserves 2, so that an input that falls back to its base from set 1 and is then counted at it
+-- overlaps the rate that set 0 gives the other input unless that base is taken out of the
+-- capacity.
 ruleset set: 0..1 do
   rule "period"
     (set = 0 | o_up) &
-    down[1].count < 2 & up[1].count < 2
+    down[1].count < 2 & up[1].count < 2 &
+    (!calm | down[1].count = 0 & up[1].count = 0)
   ==>
   var
     c: down_t;
@@ -273,9 +286,11 @@ ruleset set: 0..1 do
     rates: array [in_t] of rate_t;
     bases: array [in_t] of rate_t;
     ok: boolean;
+    held_ok: boolean;
+    replace: boolean;
   begin
     switch set
-      case 0: rates[0] := 3; rates[1] := 1; bases[0] := 1; bases[1] := 1;
+      case 0: rates[0] := 3; rates[1] := 1; bases[0] := 3; bases[1] := 1;
       else rates[0] := 2; rates[1] := 2; bases[0] := 1; bases[1] := 2;
     endswitch;
 
@@ -305,12 +320,42 @@ ruleset set: 0..1 do
           endfor;
         endif;
       endfor;
-      o_per := (o_per + 1) % NPER;
-      if o_age < HIST then o_age := o_age + 1; endif;
+      -- A computed set replaces the held one before the first release, after the held set's
+      -- release, when it counts other inputs at base or gives valid rates to an input that the
+      -- held set does not, or when the held set has waited HOLD periods and is not released now
+      held_ok := !o_fresh & !o_released;
       for i: in_t do
-        o_hi[i] := maxrate(o_hi[i], rates[i]);
-        if i = 1 & o_sync[i] & o_sil[i] < FALL then o_bb[i] := maxrate(o_bb[i], bases[i]); endif;
+        if !o_counted[i] & o_hi[i] > o_rate[i] then held_ok := false; endif;
       endfor;
+      replace := o_fresh | o_released | (o_held >= HOLD & !held_ok);
+      for i: in_t do
+        if o_counted[i] != (o_sil[i] = COUNTED) then replace := true; endif;
+        if !o_valid[i] & o_sync[i] & o_sil[i] < FALL then replace := true; endif;
+      endfor;
+
+      if replace then
+        o_per := (o_per + 1) % NPER;
+        if o_age < HIST then o_age := o_age + 1; endif;
+        o_held := 0;
+        for i: in_t do
+          o_hi[i] := maxrate(o_hi[i], rates[i]);
+          if o_sync[i] & o_sil[i] < FALL then o_bb[i] := maxrate(o_bb[i], bases[i]); endif;
+          o_rate[i] := rates[i];
+          o_base[i] := bases[i];
+          o_counted[i] := o_sil[i] = COUNTED;
+          o_valid[i] := o_sync[i] & o_sil[i] < FALL;
+          if o_valid[i] then
+            o_sent[o_per % HIST][i] := rates[i];
+            o_sentb[o_per % HIST][i] := bases[i];
+          elsif o_sent[o_per % HIST][i] != UNKNOWN then
+            -- A set from before a reset stays unknown until a valid set takes its place, because
+            -- an echo of an invalid set names that older set
+            o_sent[o_per % HIST][i] := 0;
+            o_sentb[o_per % HIST][i] := 0;
+          endif;
+        endfor;
+      endif;
+      if o_held < HOLD then o_held := o_held + 1; endif;
 
       -- Release: the first set after a reset once every input applies zero, or after RESTART
       -- periods, and every later set by the highest rates
@@ -322,35 +367,33 @@ ruleset set: 0..1 do
             o_hi[i] := rates[i];
           endfor;
         endif;
-      else
+      elsif replace then
         ok := true;
         for i: in_t do
-          if o_hi[i] > rates[i] then ok := false; endif;
+          if !o_counted[i] & o_hi[i] > o_rate[i] then ok := false; endif;
         endfor;
+      else
+        ok := held_ok;
       endif;
-      o_released := ok;
+      if ok then o_released := true; elsif replace then o_released := false; endif;
+      if calm & !ok & o_wait < WAIT then o_wait := o_wait + 1; endif;
+      if ok then o_wait := 0; endif;
 
-      -- Send
+      -- Send the held set
       for i: in_t do
-        if o_sync[i] & o_sil[i] < FALL then
-          assert bases[i] = set_base(i, rates[i]) "the base follows from the rate";
-          o_sent[o_per % HIST][i] := rates[i];
-        elsif o_sent[o_per % HIST][i] != UNKNOWN then
-          -- A set from before a reset stays unknown until a valid set takes its place, because an
-          -- echo of an invalid set names that older set
-          o_sent[o_per % HIST][i] := 0;
-        endif;
         if i_up[i] then
           -- An input takes nothing but the flag from an invalid cell
-          c.valid := o_sync[i] & o_sil[i] < FALL;
+          c.valid := o_valid[i] & o_sync[i] & o_sil[i] < FALL;
           c.fresh := o_fresh;
           if c.valid then
             c.per := o_per;
-            c.rate := rates[i];
-            c.released := ok;
+            c.rate := o_rate[i];
+            c.base := o_base[i];
+            c.released := o_released;
           else
             undefine c.per;
             undefine c.rate;
+            undefine c.base;
             undefine c.released;
           endif;
           if i = 0 then
@@ -417,14 +460,14 @@ end;
 
 -- Cells of input 1 are lost in the fabric
 rule "cell to input lost"
-  down[1].count > 0
+  !calm & down[1].count > 0
 ==>
 begin
   down_pop(1);
 end;
 
 rule "report lost"
-  up[1].count > 0
+  !calm & up[1].count > 0
 ==>
 begin
   up_pop(1);
@@ -433,7 +476,7 @@ end;
 -- Input 1 is reset and later returns, input 0 stays up
 ruleset i: in_t do
   rule "input goes down"
-    i = 1 & i_up[i]
+    !calm & i = 1 & i_up[i]
   ==>
   begin
     i_up[i] := false;
@@ -452,7 +495,7 @@ endruleset;
 
 -- Reports in flight are lost with the output's reset, and its cells in flight are not
 rule "output goes down"
-  o_up
+  !calm & o_up
 ==>
 begin
   o_up := false;
@@ -486,3 +529,13 @@ invariant "once the output has released a set, it bounds the base of every input
 
 invariant "an input that applies zero after a fresh cell holds no base"
   forall i: in_t do i_zero[i] -> i_app[i] = 0 & i_base[i] = 0 endforall;
+
+rule "cells flow"
+  !calm & o_up & i_up[1]
+==>
+begin
+  calm := true;
+end;
+
+invariant "once cells flow, a set is released within WAIT periods"
+  o_wait < WAIT;
