@@ -709,3 +709,78 @@ written or run yet.
      - ``linesched_weight_write`` (not yet run): a backlogged flow's weight
        rewritten every few hundred cycles beside three others, every tag and
        departure checked.
+
+Review of the held rate set
+---------------------------
+
+The rate exchange was changed so that an output holds one rate set and sends
+it in every period until it is released, because a new set every period let
+drifting backlogs stop every release. One reviewer who had no part in the
+change read the requirements and the changed sections of the interface
+specification and of the fabric scheduler's chapter, read no RTL, and worked
+each case by hand with two or three inputs and a capacity of 100. The rows
+give the findings and what was done with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Oversubscribed reservations, so that each base equals its rate. An
+       input takes the base of a held set that is never released, another
+       keeps the base of the released set, and both fall back when their
+       cells are lost, applying 110 against a capacity of 100.
+     - Major
+     - A valid cell only lowers an input's base, and the input takes a set's
+       base only with its release, as it takes its rates.
+     - ``fabsched_fallback_oversub``, and the Murphi model of the exchange,
+       whose input takes the base with the release.
+   * - The text did not say which set an input echoes. Read as the set it
+       took, a held set that lowers any rate is never echoed, so it is never
+       released, and a backlogged input stays at rate 0.
+     - Major
+     - An input echoes the newest set that reached it with valid rates,
+       whether it took it or not.
+     - ``fabsched_drift``, ``fabsched_drawn``, ``top_xchg_drift`` and
+       ``top_xchg_drawn``.
+   * - An input raises its reservation in a report that is lost, and its
+       later reports are lost too. It falls back to a base made from the new
+       reservation, while the output counts it at base with the old one and
+       gives the difference to another input (120 against 100). The rules
+       allowed this before the change as well.
+     - Major
+     - Not built. The proposal is to carry the period of the report that
+       each set was computed from, so that an input's base is the lower of
+       the rate and the reservation of that report. Listed as a known issue.
+     - None yet. The Murphi model leaves out reservation changes, so it
+       cannot show the case.
+   * - Cells that take about 400 cycles to cross, sent late in the
+       receiver's period, bring every echo after the held set has been
+       replaced, so nothing is released.
+     - Minor
+     - The specification states that the four-period hold relies on control
+       cells crossing within 375 cycles, and gives the release bound of nine
+       periods from a snapshot under that condition, with at most five more
+       periods for each lost control cell.
+     - ``fabsched_drift_loss`` and ``top_xchg_drift_loss`` check the bound
+       with lost cells. No test delays cells up to the stated crossing.
+   * - Oversubscribed reservations are swapped between two inputs, then
+       both fall silent and are counted at their highest bases, so the next
+       set sums to 120 against 100. The rules allowed this before the change
+       as well.
+     - Minor
+     - Not built. The proposal is to raise the highest base only at a
+       release, now that an input takes a base only with a release. Listed
+       as a known issue.
+     - None yet.
+   * - After 252 periods without a release, a new set would be first sent
+       under the number of the newest released set, so inputs would take it
+       unreleased.
+     - Minor
+     - A new set whose number would equal the newest released one waits one
+       more period.
+     - The exchange bench's model checks every replacement against the
+       rules. No test runs 256 periods without a release.
