@@ -1626,6 +1626,213 @@ module tb_reasm #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Claimed lengths near 2^16
+
+  longint irq_drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_evt[IRQ_REASM_DROP]) irq_drops++;
+  end
+
+  // Rewrite the IPv4 total length and the header checksum to match
+  function automatic void set_ipv4_len(ref byte d[$], input int claim);
+    int sum;
+    d[2]  = byte'(claim >> 8);
+    d[3]  = byte'(claim);
+    d[10] = 8'h00;
+    d[11] = 8'h00;
+    sum   = ~ones_sum(d, 4 * (d[0] & 15)) & 16'hFFFF;
+    d[10] = byte'(sum >> 8);
+    d[11] = byte'(sum);
+  endfunction
+
+  function automatic void set_ipv6_payload(ref byte d[$], input int payload);
+    d[4] = byte'(payload >> 8);
+    d[5] = byte'(payload);
+  endfunction
+
+  function automatic bit line_left();
+    for (int t = 0; t < NUM_IF; t++) if (line_q[t].size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Wait for the queued line beats to be taken, and give up on an input that stopped
+  task automatic line_wait(string what, int limit);
+    longint t0;
+    int left;
+    t0 = cycle;
+    while (line_left() && cycle < t0 + limit) @(posedge clk);
+    if (line_left()) begin
+      left = 0;
+      for (int t = 0; t < NUM_IF; t++) begin
+        left += line_q[t].size();
+        line_q[t].delete();
+      end
+      fail($sformatf("%s: line input stopped for %0d cycles with %0d beats queued", what, limit,
+                     left));
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  // Compare the drop counters with the model now
+  task automatic check_drops_now(string what);
+    for (int r = 1; r < NUM_R; r++) begin
+      if (r == R_NOBUF || r == R_WRERR) continue;
+      if (stat_drop_packets[r] != exp_drops[r] || stat_drop_bytes[r] != exp_drop_bytes[r])
+        fail($sformatf(
+             "%s: drop counter %0d is %0d packets of %0d bytes, expected %0d of %0d",
+             what,
+             r,
+             stat_drop_packets[r],
+             stat_drop_bytes[r],
+             exp_drops[r],
+             exp_drop_bytes[r]
+             ));
+    end
+    $display("[%0t] %s: drops by reason %p", $time, what, exp_drops);
+  endtask
+
+  task automatic test_claim_wrap();
+    byte d[$];
+    int claim;
+    int total_drops;
+    csr_write(REG_TIMEOUT, 32'(8 * NUM_IF + 2000));
+
+    // Send a 33-byte IPv6 runt that claims 65,569 bytes, in two beats
+    make_ipv6(d, 33, next_id);
+    set_ipv6_payload(d, 16'hFFF9);
+    void'(line_packet(5 % NUM_IF, d));
+    line_wait("IPv6 runt claiming 65,569 bytes", 2000);
+    check_drops_now("IPv6 runt claiming 65,569 bytes");
+
+    // Send a 600-byte IPv4 packet that claims 65,530 bytes, then a good one
+    make_ipv4(d, 600, next_id);
+    set_ipv4_len(d, 65530);
+    void'(line_packet(1 % NUM_IF, d));
+    line_wait("IPv4 packet claiming 65,530 bytes", 2000);
+    line_good(2 % NUM_IF, 100, 1'b0);
+    line_wait("good packet after the long claim", 2000);
+    check_drops_now("IPv4 packet claiming 65,530 bytes");
+
+    // Sweep IPv6 payload lengths of 65,497 to 65,535 over short packets
+    for (int i = 0; i < 39; i++) begin
+      make_ipv6(d, rand_len(44, 300), next_id);
+      set_ipv6_payload(d, 65497 + i);
+      void'(line_packet(i % NUM_IF, d));
+      if (i % 4 == 0) line_good((i + 1) % NUM_IF, rand_len(64, 600), i % 8 == 0);
+    end
+    line_wait("IPv6 payload lengths of 65,497 to 65,535", 20000);
+    $display("[%0t] IPv6 payload lengths of 65,497 to 65,535 sent", $time);
+
+    // Sweep IPv4 total lengths of 65,520 to 65,535 over packets of two chunks and more
+    for (int i = 0; i < 16; i++) begin
+      make_ipv4(d, rand_len(260, 2000), next_id);
+      set_ipv4_len(d, 65520 + i);
+      void'(line_packet((3 * i) % NUM_IF, d));
+      if (i % 4 == 0) line_good((3 * i + 1) % NUM_IF, rand_len(64, 600), 1'b1);
+    end
+    line_wait("IPv4 total lengths of 65,520 to 65,535", 20000);
+    $display("[%0t] IPv4 total lengths of 65,520 to 65,535 sent", $time);
+
+    // Send the largest claims of both versions, one over-length
+    make_ipv6(d, 3000, next_id);
+    set_ipv6_payload(d, 16'hFFFF);
+    void'(line_packet(4 % NUM_IF, d));
+    make_ipv4(d, 9300, next_id);
+    set_ipv4_len(d, 16'hFFFF);
+    void'(line_packet(6 % NUM_IF, d));
+    line_good(7 % NUM_IF, 1500, 1'b0);
+    line_wait("largest claims", 20000);
+    check_drops_now("claims near 2^16");
+
+    // Send a processor packet with the largest IH length
+    claim = (1 << LEN_W) - 1;
+    make_ipv4(d, 600, next_id);
+    void'(proc_packet(d, claim));
+    drain();
+    check_drops_now("processor claim of the largest IH length");
+
+    // Check one drop event for every drop, none of them in the same cycle
+    total_drops = 0;
+    for (int r = 1; r < NUM_R; r++) total_drops += exp_drops[r];
+    if (irq_drops != total_drops)
+      fail($sformatf("%0d drop events raised, expected %0d", irq_drops, total_drops));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // First chunks refused while the buffer is full
+
+  task automatic test_pool_refused();
+    byte d[$];
+    int sent;
+    int stalls_before;
+    longint nobuf_before;
+    int committed_before;
+    csr_write(REG_TIMEOUT, 32'(8 * NUM_IF + 2000));
+
+    // Refuse every first chunk and start more packets than the pools hold
+    alloc_refuse_pct = 100;
+    stalls_before = line_stalls;
+    sent = 0;
+    for (int i = 0; i < 24; i++) begin
+      line_good(i % NUM_IF, rand_len(64, 600), i % 3 == 0);
+      make_ipv4(d, rand_len(64, 600), next_id);
+      void'(fab_packet(i % NUM_PORTS, (i / NUM_PORTS) % 8, d));
+      sent += 2;
+    end
+    for (int i = 0; i < 8; i++) begin
+      int len = rand_len(64, 600);
+      make_ipv4(d, len, next_id);
+      void'(proc_packet(d, len));
+      sent++;
+    end
+    foreach (streams[k]) begin
+      stream_close(k);
+      foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
+      streams[k].cells.delete();
+    end
+    drain();
+    $display("[%0t] buffer full: %0d of %0d packets dropped for no buffer, %0d line stalls",
+             $time, stat_drop_packets[R_NOBUF], sent, line_stalls - stalls_before);
+    if (stat_drop_packets[R_NOBUF] < sent - POOL_SLACK)
+      fail($sformatf("only %0d of %0d packets dropped for no buffer with every first chunk refused",
+                     stat_drop_packets[R_NOBUF], sent));
+
+    // Grant first chunks again, then send packets on every path
+    alloc_refuse_pct = 0;
+    repeat (200) @(posedge clk);
+    nobuf_before = stat_drop_packets[R_NOBUF];
+    committed_before = committed;
+    sent = 0;
+    for (int i = 0; i < 12; i++) begin
+      line_good(i % NUM_IF, rand_len(64, 600), i % 3 == 0);
+      make_ipv4(d, rand_len(64, 600), next_id);
+      void'(fab_packet(i % NUM_PORTS, (i / NUM_PORTS) % 8, d));
+      sent += 2;
+    end
+    for (int i = 0; i < 4; i++) begin
+      int len = rand_len(64, 600);
+      make_ipv4(d, len, next_id);
+      void'(proc_packet(d, len));
+      sent++;
+    end
+    foreach (streams[k]) begin
+      stream_close(k);
+      foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
+      streams[k].cells.delete();
+    end
+    drain();
+    $display("[%0t] buffer with room: %0d of %0d packets committed", $time,
+             committed - committed_before, sent);
+    if (stat_drop_packets[R_NOBUF] != nobuf_before)
+      fail($sformatf("%0d packets dropped for no buffer after first chunks were granted again",
+                     stat_drop_packets[R_NOBUF] - nobuf_before));
+    if (committed - committed_before != sent)
+      fail($sformatf("%0d of %0d packets committed after first chunks were granted again",
+                     committed - committed_before, sent));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SECDED error injection
 
   localparam int RAM_STATE_LINE = 0;
@@ -1987,6 +2194,8 @@ module tb_reasm #(
       "ecc_state": test_ecc_state();
       "wrerr_next": test_wrerr_next();
       "ecc_rest": test_ecc_rest();
+      "claim_wrap": test_claim_wrap();
+      "pool_refused": test_pool_refused();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

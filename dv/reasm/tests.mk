@@ -111,3 +111,15 @@ reasm_ecc_rest_TOP      := tb_reasm
 reasm_ecc_rest_FILES    := $(REASM_FILES)
 reasm_ecc_rest_PLUSARGS := +test=ecc_rest
 reasm_ecc_rest_SEEDS    := 1 2
+
+TESTS += reasm_claim_wrap
+reasm_claim_wrap_TOP      := tb_reasm
+reasm_claim_wrap_FILES    := $(REASM_FILES)
+reasm_claim_wrap_PLUSARGS := +test=claim_wrap
+reasm_claim_wrap_SEEDS    := 1 2
+
+TESTS += reasm_pool_refused
+reasm_pool_refused_TOP      := tb_reasm
+reasm_pool_refused_FILES    := $(REASM_FILES)
+reasm_pool_refused_PLUSARGS := +test=pool_refused
+reasm_pool_refused_SEEDS    := 1 2
