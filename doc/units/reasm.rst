@@ -191,6 +191,13 @@ could be counted as a length mismatch. A runt that
 spans two beats (an IPv6 packet of 33 to 39 bytes) claims at least 40 bytes,
 so the ordinary truncation check counts it.
 
+On the line the claimed length is the IPv4 total length, or 40 plus the IPv6
+payload length, which reaches 65,575 bytes. The context keeps the claim in 17
+bits and adds the 16-byte IH to it in 18 bits to decide on its next chunk, so
+no claim wraps. A packet that claims more than 9,216 bytes is therefore
+dropped as over-length or truncated, and its chain grows to at most the 37
+chunks of a 9,216-byte datagram.
+
 After the last beat, line IPv4 packets are checked for an IHL that reaches past
 the datagram and for the header checksum (header error). The IP header checks
 apply to line packets only. Fabric and processor packets are checked against
@@ -294,7 +301,7 @@ The unit takes no identifier of its extended range (64 and up).
 =============================================  ===========  ================
 Array                                          Identifier   Words x bits
 =============================================  ===========  ================
-Line context state                             base + 0     256 x 128
+Line context state                             base + 0     256 x 129
 Line allocation slots                          base + 1     256 x 18
 Line time-out shadow                           base + 1     256 x 25
 Line staging and header banks (11)             base + 1     256 x 128 each
@@ -303,7 +310,7 @@ Fabric allocation slots                        base + 3     128 x 18
 Fabric time-out shadow                         base + 3     128 x 25
 Fabric staging and header banks (12)           base + 3     128 x 128 each
 Fabric receive FIFO payloads                   base + 4     32 x 512
-Processor context state                        base + 5     1 x 128
+Processor context state                        base + 5     1 x 129
 Processor allocation slot                      base + 6     1 x 18
 Processor staging and header banks (12)        base + 6     1 x 128 each
 Commit records                                 base + 7     64 x 1,174

@@ -95,7 +95,7 @@ module mzp_reasm_line #(
     logic open;
     logic discard;
     logic [DLEN_W-1:0] dlen;
-    logic [15:0] exp_len;
+    logic [CLAIM_W-1:0] exp_len;
     mzp_chunk_t head;
     mzp_chunk_t cur;
     mzp_nchunk_t nchunks;
@@ -293,12 +293,12 @@ module mzp_reasm_line #(
   logic starting;
   logic [8:0] beat_index;
   logic [DLEN_W:0] dlen_new;
-  logic [15:0] exp_len;
+  logic [CLAIM_W-1:0] exp_len;
   logic hdr_bad;
   logic hdr_short;
   logic [3:0] version;
   logic [3:0] ihl;
-  logic [15:0] ip_len;
+  logic [CLAIM_W-1:0] ip_len;
   logic odd;
   logic [8:0] dram_beat0;
   logic [1:0] dram_beat1;
@@ -328,7 +328,7 @@ module mzp_reasm_line #(
   logic [MEM_DATA_W-1:0] data0;
   logic [BEAT_BYTES_W-1:0] bytes0;
   logic want_areq;
-  logic [15:0] need_bytes;
+  logic [CLAIM_W:0] need_bytes;
 
   assign st = st_rdata;
   assign beat = s1_beat;
@@ -346,12 +346,12 @@ module mzp_reasm_line #(
     ip_len  = '0;
     hdr_bad = 1'b0;
     if (HAS_IH) begin
-      ip_len = 16'(beat.ih[LEN_W-1:0]);
+      ip_len = CLAIM_W'(beat.ih[LEN_W-1:0]);
     end else if (version == 4'd4) begin
-      ip_len  = {beat.data[23:16], beat.data[31:24]};
+      ip_len  = CLAIM_W'({beat.data[23:16], beat.data[31:24]});
       hdr_bad = (ihl < 4'd5);
     end else if (version == 4'd6) begin
-      ip_len = {beat.data[39:32], beat.data[47:40]} + 16'd40;
+      ip_len = CLAIM_W'({beat.data[39:32], beat.data[47:40]}) + CLAIM_W'(IPV6_HDR_BYTES);
     end else begin
       hdr_bad = 1'b1;
     end
@@ -385,8 +385,8 @@ module mzp_reasm_line #(
       else if (starting && hdr_bad) reason = DROP_HDR;
       else if (hdr_short) reason = DROP_TRUNC;
       else if (dlen_new > (DLEN_W + 1)'(MAX_PKT_BYTES)) reason = DROP_OVERLEN;
-      else if (17'(dlen_new) > 17'(exp_len)) reason = DROP_MISMATCH;
-      else if (beat.last && (17'(dlen_new) < 17'(exp_len))) reason = DROP_TRUNC;
+      else if (CLAIM_W'(dlen_new) > exp_len) reason = DROP_MISMATCH;
+      else if (beat.last && (CLAIM_W'(dlen_new) < exp_len)) reason = DROP_TRUNC;
       else if (data_uncorr) reason = DROP_ECC;
       else if (starting && pool_out_valid && !pool_head.ok) reason = DROP_NOBUF;
       else if (need_slot && slot_ready && !slot_rdata.ok) reason = DROP_NOBUF;
@@ -474,15 +474,16 @@ module mzp_reasm_line #(
 
   // Request the next chunk while the packet still needs one. The second chunk is asked for
   // at the first write into the head, which spreads requests when many interfaces start at once.
-  assign need_bytes = 16'(IH_BYTES) + exp_len;
+  assign need_bytes = (CLAIM_W + 1)'(IH_BYTES) + (CLAIM_W + 1)'(exp_len);
   always_comb begin
     want_areq = 1'b0;
     if (!drop && !s1_tmo) begin
       if (!starting && !st.req && (st.nchunks == NCHUNK_W'(1)) && want_wr0 &&
           (dram_beat0 == 9'd1)) begin
-        want_areq = need_bytes > 16'(CHUNK_BYTES);
+        want_areq = need_bytes > (CLAIM_W + 1)'(CHUNK_BYTES);
       end else if (need_slot) begin
-        want_areq = (need_bytes > (16'(nchunks_after) << 8)) && (32'(nchunks_after) < MAX_CHUNKS);
+        want_areq = (32'(need_bytes) > 32'(nchunks_after) * CHUNK_BYTES) &&
+            (32'(nchunks_after) < MAX_CHUNKS);
       end
     end
   end

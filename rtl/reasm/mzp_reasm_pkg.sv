@@ -23,6 +23,9 @@ package mzp_reasm_pkg;
   localparam int unsigned IPV4_HDR_BYTES = 20;
   localparam int unsigned IPV6_HDR_BYTES = 40;
 
+  // Claimed datagram length, up to 40 + 65,535 for IPv6
+  localparam int unsigned CLAIM_W = 17;
+
   // Largest chain: 16-byte IH and 9,216 datagram bytes in 256-byte chunks
   localparam int unsigned MAX_CHUNKS = (IH_BYTES + MAX_PKT_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
 
