@@ -117,8 +117,18 @@ cells before it is needed, so a burst of starts on many streams takes the port
 and the next-chunk requests wait in their queue. Once the requests have waited
 32 cycles without a grant, they join the round robin with the pool refills
 again until one of them is granted, so a long run of packet starts cannot hold
-back a packet that needs its next chunk. An answer with ``ok`` low for a first chunk drops the
-packet that takes it from the pool (no buffer).
+back a packet that needs its next chunk.
+
+Only granted first chunks enter a pool. An answer with ``ok`` low marks the
+pool as refused until the next answer with ``ok`` high. While its pool is
+refused, a path keeps one refill outstanding at a time, and that refill takes
+no precedence over next-chunk requests, so open packets keep getting their
+chunks while the buffer is full. A packet that starts while its pool is empty
+waits for the refills already requested, or is dropped at once (no buffer)
+when the pool is refused. A packet is therefore dropped for no buffer at its
+start only when its pool is empty and the latest answer to it was a refusal,
+and the pool fills again from the first granted refill once the buffer has
+room.
 
 Commit
 ~~~~~~
@@ -182,7 +192,8 @@ packet up to ``tlast`` (line, processor) or the next cell with ``sop``
 #. over-length: more than 9,216 datagram bytes received,
 #. length mismatch: more bytes received than the packet claims,
 #. truncated: the last beat arrives before the claimed length,
-#. no buffer: the head chunk, or a next chunk, was refused.
+#. no buffer: the packet starts while its path's pool is empty and refused, or its next chunk
+   was refused.
 
 The check on a short first beat comes before the length checks, because a
 runt of 1 to 3 bytes ends before the IPv4 total-length field. The length would

@@ -1100,13 +1100,19 @@ module tb_reasm #(
     return (proc_q.size() > 0) || (fab_q.size() > 0);
   endfunction
 
+  // Count only granted chunks in flight, because a refused pool keeps asking while idle
+  function automatic bit alloc_granted_left();
+    foreach (alloc_q[i]) if (alloc_q[i].ok) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic drain(int quiet = 300);
     int idle = 0;
     longint limit;
     limit = cycle + 400000;
     while ((traffic_left() || idle < quiet) && cycle < limit) begin
       @(posedge clk);
-      if (traffic_left() || hdr_rec_valid || rel_valid || alloc_q.size() > 0 ||
+      if (traffic_left() || hdr_rec_valid || rel_valid || alloc_granted_left() ||
           wr_q[0].size() > 0 || wr_q[1].size() > 0 || chunk_wr_valid[0] || chunk_wr_valid[1])
         idle = 0;
       else idle++;
@@ -1668,8 +1674,8 @@ module tb_reasm #(
         left += line_q[t].size();
         line_q[t].delete();
       end
-      fail($sformatf("%s: line input stopped for %0d cycles with %0d beats queued", what, limit,
-                     left));
+      fail($sformatf(
+           "%s: line input stopped for %0d cycles with %0d beats queued", what, limit, left));
     end
     repeat (50) @(posedge clk);
   endtask
@@ -1792,11 +1798,20 @@ module tb_reasm #(
       streams[k].cells.delete();
     end
     drain();
-    $display("[%0t] buffer full: %0d of %0d packets dropped for no buffer, %0d line stalls",
-             $time, stat_drop_packets[R_NOBUF], sent, line_stalls - stalls_before);
+    $display("[%0t] buffer full: %0d of %0d packets dropped for no buffer, %0d line stalls", $time,
+             stat_drop_packets[R_NOBUF], sent, line_stalls - stalls_before);
     if (stat_drop_packets[R_NOBUF] < sent - POOL_SLACK)
-      fail($sformatf("only %0d of %0d packets dropped for no buffer with every first chunk refused",
-                     stat_drop_packets[R_NOBUF], sent));
+      fail($sformatf(
+           "only %0d of %0d packets dropped for no buffer with every first chunk refused",
+           stat_drop_packets[R_NOBUF],
+           sent
+           ));
+    // Allow a start to wait for one refill already asked for, and no more
+    if (line_stalls - stalls_before > alloc_lat_max + 8)
+      fail($sformatf(
+           "line input stalled %0d cycles with every first chunk refused",
+           line_stalls - stalls_before
+           ));
 
     // Grant first chunks again, then send packets on every path
     alloc_refuse_pct = 0;
@@ -1825,11 +1840,16 @@ module tb_reasm #(
     $display("[%0t] buffer with room: %0d of %0d packets committed", $time,
              committed - committed_before, sent);
     if (stat_drop_packets[R_NOBUF] != nobuf_before)
-      fail($sformatf("%0d packets dropped for no buffer after first chunks were granted again",
-                     stat_drop_packets[R_NOBUF] - nobuf_before));
+      fail($sformatf(
+           "%0d packets dropped for no buffer after first chunks were granted again",
+           stat_drop_packets[R_NOBUF] - nobuf_before
+           ));
     if (committed - committed_before != sent)
-      fail($sformatf("%0d of %0d packets committed after first chunks were granted again",
-                     committed - committed_before, sent));
+      fail($sformatf(
+           "%0d of %0d packets committed after first chunks were granted again",
+           committed - committed_before,
+           sent
+           ));
   endtask
 
   // ---------------------------------------------------------------------------

@@ -101,6 +101,7 @@ module mzp_reasm #(
   // Paths
 
   logic pool_want[NUM_PATHS];
+  logic pool_refused[NUM_PATHS];
   logic pool_req_sent[NUM_PATHS];
   logic pool_rsp_valid[NUM_PATHS];
   logic areq_valid[NUM_PATHS];
@@ -230,6 +231,7 @@ module mzp_reasm #(
       .in_ready      (line_rx_tready),
       .in_beat       (line_beat),
       .pool_want     (pool_want[PATH_LINE]),
+      .pool_refused  (pool_refused[PATH_LINE]),
       .pool_req_sent (pool_req_sent[PATH_LINE]),
       .pool_rsp_valid(pool_rsp_valid[PATH_LINE]),
       .pool_rsp      (pool_rsp),
@@ -297,6 +299,7 @@ module mzp_reasm #(
       .ctrl_cell_hdr  (ctrl_cell_hdr),
       .ctrl_cell_data (ctrl_cell_data),
       .pool_want      (pool_want[PATH_FAB]),
+      .pool_refused   (pool_refused[PATH_FAB]),
       .pool_req_sent  (pool_req_sent[PATH_FAB]),
       .pool_rsp_valid (pool_rsp_valid[PATH_FAB]),
       .pool_rsp       (pool_rsp),
@@ -384,6 +387,7 @@ module mzp_reasm #(
       .in_ready      (pgear_ready),
       .in_beat       (pgear_beat),
       .pool_want     (pool_want[PATH_PROC]),
+      .pool_refused  (pool_refused[PATH_PROC]),
       .pool_req_sent (pool_req_sent[PATH_PROC]),
       .pool_rsp_valid(pool_rsp_valid[PATH_PROC]),
       .pool_rsp      (pool_rsp),
@@ -513,6 +517,7 @@ module mzp_reasm #(
       .areq_ready     (areq_ready),
       .areq           (areq),
       .pool_want      (pool_want),
+      .pool_refused   (pool_refused),
       .pool_req_sent  (pool_req_sent),
       .pool_rsp_valid (pool_rsp_valid),
       .pool_rsp       (pool_rsp),

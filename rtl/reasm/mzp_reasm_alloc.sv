@@ -15,6 +15,7 @@ module mzp_reasm_alloc #(
 
     // First-chunk pools of the paths
     input  logic                    pool_want     [mzp_reasm_pkg::NUM_PATHS],
+    input  logic                    pool_refused  [mzp_reasm_pkg::NUM_PATHS],
     output logic                    pool_req_sent [mzp_reasm_pkg::NUM_PATHS],
     output logic                    pool_rsp_valid[mzp_reasm_pkg::NUM_PATHS],
     output mzp_pkg::mzp_alloc_rsp_t pool_rsp,
@@ -68,11 +69,12 @@ module mzp_reasm_alloc #(
   // A packet start waits for its pool at once, while a next chunk is asked for several cells
   // before it is needed, so a burst of starts takes the port and the requests queue behind it.
   // Requests that have waited AREQ_WAIT_MAX cycles join the round robin again, so that a stream
-  // of starts cannot hold back a long packet for good.
+  // of starts cannot hold back a long packet for good. A refill that probes a refused pool takes
+  // no precedence, so that open packets keep getting their next chunks while the buffer is full.
   always_comb begin
     logic pool_any;
     pool_any = 1'b0;
-    for (int p = 0; p < NUM_PATHS; p++) pool_any |= pool_want[p];
+    for (int p = 0; p < NUM_PATHS; p++) pool_any |= pool_want[p] && !pool_refused[p];
     for (int p = 0; p < NUM_PATHS; p++) begin
       alloc_src_valid[p] = areq_valid[p] && (!pool_any || areq_overdue);
       alloc_src_valid[NUM_PATHS+p] = pool_want[p];

@@ -33,6 +33,7 @@ module mzp_reasm_fab #(
 
     // First-chunk pool
     output logic                    pool_want,
+    output logic                    pool_refused,
     input  logic                    pool_req_sent,
     input  logic                    pool_rsp_valid,
     input  mzp_pkg::mzp_alloc_rsp_t pool_rsp,
@@ -217,7 +218,7 @@ module mzp_reasm_fab #(
 
   logic pool_pop;
   logic pool_out_valid;
-  mzp_alloc_rsp_t pool_head;
+  mzp_chunk_t pool_head;
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
@@ -255,6 +256,7 @@ module mzp_reasm_fab #(
       .pool_pop      (pool_pop),
       .pool_out_valid(pool_out_valid),
       .pool_head     (pool_head),
+      .pool_refused  (pool_refused),
       .wr_push0      (wr_push0),
       .wr_data0      (wr_data0),
       .wr_push1      (wr_push1),
@@ -343,6 +345,7 @@ module mzp_reasm_fab #(
       .shadow        (shadow),
       .pool_out_valid(pool_out_valid),
       .pool_head     (pool_head),
+      .pool_refused  (pool_refused),
       .pool_pop      (pool_pop),
       .wr_space      (wr_space),
       .fin_space     (fin_space),

@@ -53,14 +53,15 @@ module mzp_reasm_fab_cell #(
     output mzp_reasm_pkg::mzp_reasm_shadow_t                              shadow,
 
     // First-chunk pool and output queue room
-    input  logic                                                pool_out_valid,
-    input  mzp_pkg::mzp_alloc_rsp_t                             pool_head,
-    output logic                                                pool_pop,
-    input  logic                    [                  WCW-1:0] wr_space,
-    input  logic                    [                  NCW-1:0] fin_space,
-    input  logic                    [                  LCW-1:0] rel_space,
-    input  logic                    [                  RCW-1:0] areq_space,
-    input  logic                    [mzp_reasm_pkg::MARK_W-1:0] wr_pushed,
+    input  logic                                            pool_out_valid,
+    input  mzp_pkg::mzp_chunk_t                             pool_head,
+    input  logic                                            pool_refused,
+    output logic                                            pool_pop,
+    input  logic                [                  WCW-1:0] wr_space,
+    input  logic                [                  NCW-1:0] fin_space,
+    input  logic                [                  LCW-1:0] rel_space,
+    input  logic                [                  RCW-1:0] areq_space,
+    input  logic                [mzp_reasm_pkg::MARK_W-1:0] wr_pushed,
 
     // Queue pushes
     output logic                                                       wr_push0,
@@ -249,7 +250,7 @@ module mzp_reasm_fab_cell #(
       if (s1_hdr.err) new_reason = DROP_FABRIC;
       else if (32'(new_ih.len) > MAX_PKT_BYTES) new_reason = DROP_OVERLEN;
       else if (fifo_uncorr) new_reason = DROP_ECC;
-      else if (pool_out_valid && !pool_head.ok) new_reason = DROP_NOBUF;
+      else if (!pool_out_valid && pool_refused) new_reason = DROP_NOBUF;
     end
   end
   assign new_drop = (new_reason != DROP_NONE);
@@ -272,7 +273,7 @@ module mzp_reasm_fab_cell #(
     stall = 1'b0;
     if (s1_valid && !st_uncorr && !(is_ctrl && !s1_tmo)) begin
       if (!out_space_ok) stall = 1'b1;
-      if (need_pool && !pool_out_valid) stall = 1'b1;
+      if (need_pool && !pool_out_valid && !pool_refused) stall = 1'b1;
       if (old_ok && need_slot && !slot_ready) stall = 1'b1;
       if (old_drop && st.req && !slot_ready) stall = 1'b1;
     end
@@ -410,22 +411,21 @@ module mzp_reasm_fab_cell #(
         if (new_drop) begin
           drop_valid[1] = 1'b1;
           st_next.open  = 1'b0;
-          if (new_reason == DROP_NOBUF) pool_pop = 1'b1;
         end else begin
           pool_pop = 1'b1;
           st_next.open = !new_ends;
           st_next.start_slot = ns;
           st_next.pos = POS_W'(new_room);
           st_next.plen = new_plen;
-          st_next.head = pool_head.chunk;
-          st_next.cur = pool_head.chunk;
+          st_next.head = pool_head;
+          st_next.cur = pool_head;
           st_next.nchunks = NCHUNK_W'(1);
           st_next.req = 1'b0;
           st_next.timestamp = now;
           if (new_want_areq) begin
             areq_push = 1'b1;
             st_next.req = 1'b1;
-            areq_data.prev = pool_head.chunk;
+            areq_data.prev = pool_head;
             areq_data.toggle = !st_next.toggle;
           end
           for (int b = 0; b < 4; b++) begin
@@ -444,7 +444,7 @@ module mzp_reasm_fab_cell #(
                 in_port: PORT_W'(s1_hdr.src),
                 len: DLEN_W'(new_ih.len),
                 timestamp: now,
-                head: pool_head.chunk,
+                head: pool_head,
                 nchunks: NCHUNK_W'(1),
                 failed: new_werr
             };

@@ -25,6 +25,7 @@ module mzp_reasm_line #(
 
     // First-chunk pool
     output logic                    pool_want,
+    output logic                    pool_refused,
     input  logic                    pool_req_sent,
     input  logic                    pool_rsp_valid,
     input  mzp_pkg::mzp_alloc_rsp_t pool_rsp,
@@ -204,7 +205,7 @@ module mzp_reasm_line #(
 
   logic pool_pop;
   logic pool_out_valid;
-  mzp_alloc_rsp_t pool_head;
+  mzp_chunk_t pool_head;
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
@@ -238,6 +239,7 @@ module mzp_reasm_line #(
       .pool_pop      (pool_pop),
       .pool_out_valid(pool_out_valid),
       .pool_head     (pool_head),
+      .pool_refused  (pool_refused),
       .wr_push0      (wr_push0),
       .wr_data0      (wr_data0),
       .wr_push1      (wr_push1),
@@ -388,7 +390,7 @@ module mzp_reasm_line #(
       else if (CLAIM_W'(dlen_new) > exp_len) reason = DROP_MISMATCH;
       else if (beat.last && (CLAIM_W'(dlen_new) < exp_len)) reason = DROP_TRUNC;
       else if (data_uncorr) reason = DROP_ECC;
-      else if (starting && pool_out_valid && !pool_head.ok) reason = DROP_NOBUF;
+      else if (starting && !pool_out_valid && pool_refused) reason = DROP_NOBUF;
       else if (need_slot && slot_ready && !slot_rdata.ok) reason = DROP_NOBUF;
     end else if (s1_tmo && st.open && tmo_expired) begin
       reason = DROP_TIMEOUT;
@@ -412,7 +414,7 @@ module mzp_reasm_line #(
     stall = 1'b0;
     if (s1_valid && !st_uncorr) begin
       if (!out_space_ok) stall = 1'b1;
-      if (need_pool && !pool_out_valid) stall = 1'b1;
+      if (need_pool && !pool_out_valid && !pool_refused) stall = 1'b1;
       if (!s1_tmo && !drop && need_slot && !slot_ready) stall = 1'b1;
       if (drop && !starting && st.req && !slot_ready) stall = 1'b1;
     end
@@ -543,8 +545,7 @@ module mzp_reasm_line #(
         st_next.discard = !beat.last;
       end else if (drop) begin
         drop_valid = 1'b1;
-        rel_push   = (rel_nchunks != '0);
-        if (starting && pool_out_valid && (reason == DROP_NOBUF)) pool_pop = 1'b1;
+        rel_push = (rel_nchunks != '0);
         st_next.open = 1'b0;
         st_next.discard = !beat.last;
         st_next.req = 1'b0;
@@ -557,12 +558,12 @@ module mzp_reasm_line #(
         if (starting) begin
           pool_pop = 1'b1;
           st_next.exp_len = exp_len;
-          st_next.head = pool_head.chunk;
-          st_next.cur = pool_head.chunk;
+          st_next.head = pool_head;
+          st_next.cur = pool_head;
           st_next.nchunks = NCHUNK_W'(1);
           st_next.req = 1'b0;
           st_next.timestamp = now;
-          areq_data.prev = pool_head.chunk;
+          areq_data.prev = pool_head;
         end
         if (need_slot) begin
           st_next.cur = slot_rdata.chunk;
@@ -606,7 +607,7 @@ module mzp_reasm_line #(
               in_port: '0,
               len: DLEN_W'(dlen_new),
               timestamp: starting ? now : st.timestamp,
-              head: starting ? pool_head.chunk : st.head,
+              head: starting ? pool_head : st.head,
               nchunks: starting ? NCHUNK_W'(1) : nchunks_after,
               failed: werr_hit
           };

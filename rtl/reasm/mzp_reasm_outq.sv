@@ -23,7 +23,8 @@ module mzp_reasm_outq #(
     input  mzp_pkg::mzp_alloc_rsp_t pool_rsp,
     input  logic                    pool_pop,
     output logic                    pool_out_valid,
-    output mzp_pkg::mzp_alloc_rsp_t pool_head,
+    output mzp_pkg::mzp_chunk_t     pool_head,
+    output logic                    pool_refused,
 
     // Chunk writes
     input  logic                                                     wr_push0,
@@ -84,17 +85,17 @@ module mzp_reasm_outq #(
   logic rel_head_valid;
   mzp_reasm_rel_t rel_head;
 
-  // Keep the first-chunk pool topped up
+  // Keep the granted first chunks
   mzp_reasm_fifo2 #(
-      .T    (mzp_alloc_rsp_t),
+      .T    (mzp_chunk_t),
       .DEPTH(POOL_DEPTH)
   ) u_pool (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push0    (pool_rsp_valid),
-      .data0    (pool_rsp),
+      .push0    (pool_rsp_valid && pool_rsp.ok),
+      .data0    (pool_rsp.chunk),
       .push1    (1'b0),
-      .data1    (pool_rsp),
+      .data1    (pool_rsp.chunk),
       .out_valid(pool_out_valid),
       .out_ready(pool_pop),
       .out_data (pool_head),
@@ -109,7 +110,18 @@ module mzp_reasm_outq #(
     end
   end
 
-  assign pool_want   = run && (pool_inflight < pool_space);
+  // Mark the pool refused from a refused refill up to the next granted one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_refused <= 1'b0;
+    end else if (pool_rsp_valid) begin
+      pool_refused <= !pool_rsp.ok;
+    end
+  end
+
+  // Ask for one refill at a time while the pool is refused. A full buffer is then probed about
+  // once per allocation round trip, and the next-chunk requests of open packets keep the port.
+  assign pool_want = run && (pool_inflight < pool_space) && !(pool_refused && pool_inflight != '0);
 
   // Add ahead of the grants, which come late from the channel arbiters
   assign wr_popped_1 = wr_popped + 1'b1;
@@ -212,6 +224,8 @@ module mzp_reasm_outq #(
   a_pool_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       pool_rsp_valid |-> pool_inflight <= pool_space);
+  a_pool_sent_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_req_sent |-> pool_want);
   a_wr_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(wr_push0) + 32'(wr_push1) + 32'(wr_push2) <= 32'(wr_space) + 32'(wr_valid && wr_ready) +
