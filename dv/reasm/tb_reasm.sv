@@ -1722,7 +1722,7 @@ module tb_reasm #(
 
     // Sweep IPv6 payload lengths of 65,497 to 65,535 over short packets
     for (int i = 0; i < 39; i++) begin
-      make_ipv6(d, rand_len(44, 300), next_id);
+      make_ipv6(d, rand_len(41, 300), next_id);
       set_ipv6_payload(d, 65497 + i);
       void'(line_packet(i % NUM_IF, d));
       if (i % 4 == 0) line_good((i + 1) % NUM_IF, rand_len(64, 600), i % 8 == 0);
