@@ -117,8 +117,18 @@ cells before it is needed, so a burst of starts on many streams takes the port
 and the next-chunk requests wait in their queue. Once the requests have waited
 32 cycles without a grant, they join the round robin with the pool refills
 again until one of them is granted, so a long run of packet starts cannot hold
-back a packet that needs its next chunk. An answer with ``ok`` low for a first chunk drops the
-packet that takes it from the pool (no buffer).
+back a packet that needs its next chunk.
+
+Only granted first chunks enter a pool. An answer with ``ok`` low marks the
+pool as refused until the next answer with ``ok`` high. While its pool is
+refused, a path keeps one refill outstanding at a time, and that refill takes
+no precedence over next-chunk requests, so open packets keep getting their
+chunks while the buffer is full. A packet that starts while its pool is empty
+waits for the refills already requested, or is dropped at once (no buffer)
+when the pool is refused. A packet is therefore dropped for no buffer at its
+start only when its pool is empty and the latest answer to it was a refusal,
+and the pool fills again from the first granted refill once the buffer has
+room.
 
 Commit
 ~~~~~~
@@ -182,7 +192,8 @@ packet up to ``tlast`` (line, processor) or the next cell with ``sop``
 #. over-length: more than 9,216 datagram bytes received,
 #. length mismatch: more bytes received than the packet claims,
 #. truncated: the last beat arrives before the claimed length,
-#. no buffer: the head chunk, or a next chunk, was refused.
+#. no buffer: the packet starts while its path's pool is empty and refused, or its next chunk
+   was refused.
 
 The check on a short first beat comes before the length checks, because a
 runt of 1 to 3 bytes ends before the IPv4 total-length field. The length would
@@ -190,6 +201,13 @@ then be read from bytes past ``tkeep``, which can hold any value, and the runt
 could be counted as a length mismatch. A runt that
 spans two beats (an IPv6 packet of 33 to 39 bytes) claims at least 40 bytes,
 so the ordinary truncation check counts it.
+
+On the line the claimed length is the IPv4 total length, or 40 plus the IPv6
+payload length, which reaches 65,575 bytes. The context keeps the claim in 17
+bits and adds the 16-byte IH to it in 18 bits to decide on its next chunk, so
+no claim wraps. A packet that claims more than 9,216 bytes is therefore
+dropped as over-length or truncated, and its chain grows to at most the 37
+chunks of a 9,216-byte datagram.
 
 After the last beat, line IPv4 packets are checked for an IHL that reaches past
 the datagram and for the header checksum (header error). The IP header checks
@@ -295,7 +313,7 @@ The unit takes no identifier of its extended range (64 and up).
 =============================================  ===========  ================
 Array                                          Identifier   Words x bits
 =============================================  ===========  ================
-Line context state                             base + 0     256 x 128
+Line context state                             base + 0     256 x 129
 Line allocation slots                          base + 1     256 x 18
 Line time-out shadow                           base + 1     256 x 25
 Line staging and header banks (11)             base + 1     256 x 128 each
@@ -304,7 +322,7 @@ Fabric allocation slots                        base + 3     128 x 18
 Fabric time-out shadow                         base + 3     128 x 25
 Fabric staging and header banks (12)           base + 3     128 x 128 each
 Fabric receive FIFO payloads                   base + 4     32 x 512
-Processor context state                        base + 5     1 x 128
+Processor context state                        base + 5     1 x 129
 Processor allocation slot                      base + 6     1 x 18
 Processor staging and header banks (12)        base + 6     1 x 128 each
 Commit records                                 base + 7     64 x 1,174

@@ -25,6 +25,7 @@ module mzp_reasm_line #(
 
     // First-chunk pool
     output logic                    pool_want,
+    output logic                    pool_refused,
     input  logic                    pool_req_sent,
     input  logic                    pool_rsp_valid,
     input  mzp_pkg::mzp_alloc_rsp_t pool_rsp,
@@ -95,7 +96,7 @@ module mzp_reasm_line #(
     logic open;
     logic discard;
     logic [DLEN_W-1:0] dlen;
-    logic [15:0] exp_len;
+    logic [CLAIM_W-1:0] exp_len;
     mzp_chunk_t head;
     mzp_chunk_t cur;
     mzp_nchunk_t nchunks;
@@ -204,7 +205,7 @@ module mzp_reasm_line #(
 
   logic pool_pop;
   logic pool_out_valid;
-  mzp_alloc_rsp_t pool_head;
+  mzp_chunk_t pool_head;
   logic wr_push0;
   logic wr_push1;
   mzp_reasm_wr_t wr_data0;
@@ -238,6 +239,7 @@ module mzp_reasm_line #(
       .pool_pop      (pool_pop),
       .pool_out_valid(pool_out_valid),
       .pool_head     (pool_head),
+      .pool_refused  (pool_refused),
       .wr_push0      (wr_push0),
       .wr_data0      (wr_data0),
       .wr_push1      (wr_push1),
@@ -293,12 +295,12 @@ module mzp_reasm_line #(
   logic starting;
   logic [8:0] beat_index;
   logic [DLEN_W:0] dlen_new;
-  logic [15:0] exp_len;
+  logic [CLAIM_W-1:0] exp_len;
   logic hdr_bad;
   logic hdr_short;
   logic [3:0] version;
   logic [3:0] ihl;
-  logic [15:0] ip_len;
+  logic [CLAIM_W-1:0] ip_len;
   logic odd;
   logic [8:0] dram_beat0;
   logic [1:0] dram_beat1;
@@ -328,7 +330,7 @@ module mzp_reasm_line #(
   logic [MEM_DATA_W-1:0] data0;
   logic [BEAT_BYTES_W-1:0] bytes0;
   logic want_areq;
-  logic [15:0] need_bytes;
+  logic [CLAIM_W:0] need_bytes;
 
   assign st = st_rdata;
   assign beat = s1_beat;
@@ -346,12 +348,12 @@ module mzp_reasm_line #(
     ip_len  = '0;
     hdr_bad = 1'b0;
     if (HAS_IH) begin
-      ip_len = 16'(beat.ih[LEN_W-1:0]);
+      ip_len = CLAIM_W'(beat.ih[LEN_W-1:0]);
     end else if (version == 4'd4) begin
-      ip_len  = {beat.data[23:16], beat.data[31:24]};
+      ip_len  = CLAIM_W'({beat.data[23:16], beat.data[31:24]});
       hdr_bad = (ihl < 4'd5);
     end else if (version == 4'd6) begin
-      ip_len = {beat.data[39:32], beat.data[47:40]} + 16'd40;
+      ip_len = CLAIM_W'({beat.data[39:32], beat.data[47:40]}) + CLAIM_W'(IPV6_HDR_BYTES);
     end else begin
       hdr_bad = 1'b1;
     end
@@ -385,10 +387,10 @@ module mzp_reasm_line #(
       else if (starting && hdr_bad) reason = DROP_HDR;
       else if (hdr_short) reason = DROP_TRUNC;
       else if (dlen_new > (DLEN_W + 1)'(MAX_PKT_BYTES)) reason = DROP_OVERLEN;
-      else if (17'(dlen_new) > 17'(exp_len)) reason = DROP_MISMATCH;
-      else if (beat.last && (17'(dlen_new) < 17'(exp_len))) reason = DROP_TRUNC;
+      else if (CLAIM_W'(dlen_new) > exp_len) reason = DROP_MISMATCH;
+      else if (beat.last && (CLAIM_W'(dlen_new) < exp_len)) reason = DROP_TRUNC;
       else if (data_uncorr) reason = DROP_ECC;
-      else if (starting && pool_out_valid && !pool_head.ok) reason = DROP_NOBUF;
+      else if (starting && !pool_out_valid && pool_refused) reason = DROP_NOBUF;
       else if (need_slot && slot_ready && !slot_rdata.ok) reason = DROP_NOBUF;
     end else if (s1_tmo && st.open && tmo_expired) begin
       reason = DROP_TIMEOUT;
@@ -412,7 +414,7 @@ module mzp_reasm_line #(
     stall = 1'b0;
     if (s1_valid && !st_uncorr) begin
       if (!out_space_ok) stall = 1'b1;
-      if (need_pool && !pool_out_valid) stall = 1'b1;
+      if (need_pool && !pool_out_valid && !pool_refused) stall = 1'b1;
       if (!s1_tmo && !drop && need_slot && !slot_ready) stall = 1'b1;
       if (drop && !starting && st.req && !slot_ready) stall = 1'b1;
     end
@@ -474,15 +476,16 @@ module mzp_reasm_line #(
 
   // Request the next chunk while the packet still needs one. The second chunk is asked for
   // at the first write into the head, which spreads requests when many interfaces start at once.
-  assign need_bytes = 16'(IH_BYTES) + exp_len;
+  assign need_bytes = (CLAIM_W + 1)'(IH_BYTES) + (CLAIM_W + 1)'(exp_len);
   always_comb begin
     want_areq = 1'b0;
     if (!drop && !s1_tmo) begin
       if (!starting && !st.req && (st.nchunks == NCHUNK_W'(1)) && want_wr0 &&
           (dram_beat0 == 9'd1)) begin
-        want_areq = need_bytes > 16'(CHUNK_BYTES);
+        want_areq = need_bytes > (CLAIM_W + 1)'(CHUNK_BYTES);
       end else if (need_slot) begin
-        want_areq = (need_bytes > (16'(nchunks_after) << 8)) && (32'(nchunks_after) < MAX_CHUNKS);
+        want_areq = (32'(need_bytes) > 32'(nchunks_after) * CHUNK_BYTES) &&
+            (32'(nchunks_after) < MAX_CHUNKS);
       end
     end
   end
@@ -542,8 +545,7 @@ module mzp_reasm_line #(
         st_next.discard = !beat.last;
       end else if (drop) begin
         drop_valid = 1'b1;
-        rel_push   = (rel_nchunks != '0);
-        if (starting && pool_out_valid && (reason == DROP_NOBUF)) pool_pop = 1'b1;
+        rel_push = (rel_nchunks != '0);
         st_next.open = 1'b0;
         st_next.discard = !beat.last;
         st_next.req = 1'b0;
@@ -556,12 +558,12 @@ module mzp_reasm_line #(
         if (starting) begin
           pool_pop = 1'b1;
           st_next.exp_len = exp_len;
-          st_next.head = pool_head.chunk;
-          st_next.cur = pool_head.chunk;
+          st_next.head = pool_head;
+          st_next.cur = pool_head;
           st_next.nchunks = NCHUNK_W'(1);
           st_next.req = 1'b0;
           st_next.timestamp = now;
-          areq_data.prev = pool_head.chunk;
+          areq_data.prev = pool_head;
         end
         if (need_slot) begin
           st_next.cur = slot_rdata.chunk;
@@ -605,7 +607,7 @@ module mzp_reasm_line #(
               in_port: '0,
               len: DLEN_W'(dlen_new),
               timestamp: starting ? now : st.timestamp,
-              head: starting ? pool_head.chunk : st.head,
+              head: starting ? pool_head : st.head,
               nchunks: starting ? NCHUNK_W'(1) : nchunks_after,
               failed: werr_hit
           };
