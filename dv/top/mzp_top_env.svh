@@ -10,6 +10,7 @@ typedef class mzp_top_updates;
 typedef class mzp_top_sched;
 typedef class mzp_top_ram_errors;
 typedef class mzp_top_qstate_errors;
+typedef class mzp_top_reasm;
 
 typedef mzp_axis_source#(LINE_DATA_W, IF_W) line_source_t;
 typedef mzp_axis_sink#(LINE_DATA_W, IF_W) line_sink_t;
@@ -1695,6 +1696,10 @@ class mzp_top_env;
           mzp_top_sched sched_tests;
           sched_tests = new(this);
           sched_tests.run(test.substr(6, test.len() - 1));
+        end else if (test.len() > 6 && test.substr(0, 5) == "reasm_") begin
+          mzp_top_reasm reasm_tests;
+          reasm_tests = new(this);
+          reasm_tests.run(test.substr(6, test.len() - 1));
         end else if (test.len() > 8 && test.substr(0, 7) == "unicast_") begin
           if (!unicast_path_built() && !$test$plusargs("force")) begin
             fail("the unicast path is not built in the top");

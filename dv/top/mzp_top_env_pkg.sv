@@ -28,5 +28,6 @@ package mzp_top_env_pkg;
   `include "mzp_top_updates.svh"
   `include "mzp_top_sched_model.svh"
   `include "mzp_top_sched.svh"
+  `include "mzp_top_reasm.svh"
 
 endpackage

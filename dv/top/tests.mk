@@ -249,3 +249,20 @@ top_ram_errors_links_PLUSARGS := +test=ram_errors_uncorr +ram_first=10 +ram_last
 top_ram_errors_links_SEEDS    := 1 2
 top_ram_errors_links_TIMEOUT  := 1800
 endif
+
+# Reassembly length claims past 16 bits, and first chunks refused while the buffer was full
+define top_reasm_test
+TESTS += top_reasm_$(1)
+top_reasm_$(1)_TOP      := tb_top
+top_reasm_$(1)_FILES    := $$(TB_TOP_FILES)
+top_reasm_$(1)_PLUSARGS := +test=reasm_$(1)
+top_reasm_$(1)_SEEDS    := 1 2
+top_reasm_$(1)_TIMEOUT  := $(2)
+top_reasm_$(1)_SIMULATORS := sim verilator
+endef
+
+ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS) stats),)
+$(eval $(call top_reasm_test,claim6,900))
+$(eval $(call top_reasm_test,claim4,900))
+$(eval $(call top_reasm_test,refused_pool,1800))
+endif
