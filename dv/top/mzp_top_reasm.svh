@@ -318,8 +318,6 @@ class mzp_top_reasm extends mzp_top_case;
     for (int i = SHAPED_FIRST; i <= SHAPED_LAST; i++) write_shaper(i, 1'b0);
     env.note("shapers off, reserves 0x100");
     wait_still(300000, 20000);
-    sb.final_check();
-    if (sb.errors != 0) return;
 
     // The packets that never left were refused, and those held at once fit in the buffer
     dropped = 0;
@@ -333,6 +331,11 @@ class mzp_top_reasm extends mzp_top_case;
       end
     end
     sb.forget_order();
+    env.checks++;
+    if (sb.outstanding() != 0) begin
+      env.fail($sformatf("%0d copies still due after the packets of the filling were settled",
+                         sb.outstanding()));
+    end
     for (int i = 0; i < dropped; i++) model.count_drop("nobuf");
     model.outcomes["be"] -= dropped;
     env.note($sformatf("%0d of %0d packets dropped, %0d chunks held behind the shapers", dropped,
