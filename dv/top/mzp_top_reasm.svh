@@ -1,6 +1,7 @@
 // Reassembly length claims and buffer recovery at the top level
 
 class mzp_top_reasm extends mzp_top_case;
+  // Drop reasons as offsets from the first reassembly counter
   localparam int unsigned REASON_TRUNCATED = 2;
   localparam int unsigned REASON_LENGTH = 3;
   localparam int unsigned REASON_NOBUF = 6;
@@ -362,8 +363,9 @@ class mzp_top_reasm extends mzp_top_case;
                   any_if());
       send_line(line_packet($urandom_range(1500, 64), any_if()));
     end
-    settle("after the refusals");
+    wait_still(60000, 5000);
     expect_stat("no-buffer drops at the end", mzp_stats_pkg::EVT_REASM_NOBUF, dropped);
+    settle("after the refusals");
     check_counters();
     expect_drop_irq(1'b0, "after the last packets");
     env.check_pcap();
