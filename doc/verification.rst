@@ -382,6 +382,41 @@ pushed out 20, each packet as the model predicted. In Verilator, whose packets
 differ, seed 1 discarded 10 and 10 and pushed out 23, and seed 2 discarded 12
 and 13 and pushed out 16, also as predicted.
 
+Length claims and buffer recovery
+---------------------------------
+
+These tests run on the SMALL build, seeds 1 and 2, in both simulators. The
+claim tests add the truncated and length-mismatch counters (0x382 and 0x383)
+to the statistics check, with the bytes that the Packet checks section gives
+each drop, and check ``IRQ_STATUS.REASM_DROP`` and the ``irq`` pin with only
+that interrupt enabled.
+
+==============================  ==============================================================
+Test                            What it covers
+==============================  ==============================================================
+``top_reasm_claim6``            A 33-byte IPv6 packet on interface 5 in two back-to-back
+                                beats with a payload length of 0xFFF9, alone in the block and
+                                under a route, which must be counted as truncated with 33
+                                bytes. Then 20 IPv6 packets of 41 to 300 bytes with payload
+                                lengths of 65,497 to 65,535 on different interfaces among good
+                                line and fabric packets, each truncated, none a length mismatch
+``top_reasm_claim4``            A 600-byte IPv4 packet on interface 1 in 19 back-to-back beats
+                                with IHL 5, a total length of 65,530 and a correct checksum,
+                                then a good 100-byte packet on interface 2. The line input
+                                must take both within 2,000 cycles, the first is truncated
+                                with 600 bytes and the second leaves. Then every total length
+                                from 65,520 to 65,535 in packets of 241 to 1,500 bytes among
+                                good traffic
+``top_reasm_refused_pool``      Shapers of interfaces 1 to 4 on at rate 0 after one packet
+                                each, ``RESERVE0`` and ``RESERVE1`` at 0 to 8, and fabric
+                                packets of 200 to 2,000 bytes for those interfaces worth 4,700
+                                chunks, so that the last ones are refused. The packets that
+                                never leave once the shapers are off must equal the no-buffer
+                                count, and those held at once must fit in the buffer. After
+                                20,000 quiet cycles, 12 fabric and 12 line packets must all
+                                leave with no further drop and no drop interrupt
+==============================  ==============================================================
+
 Rate exchange
 -------------
 
