@@ -2,6 +2,7 @@
 
 class mzp_top_reasm extends mzp_top_case;
   // Drop reasons as offsets from the first reassembly counter
+  localparam int unsigned REASON_OVERLENGTH = 1;
   localparam int unsigned REASON_TRUNCATED = 2;
   localparam int unsigned REASON_LENGTH = 3;
   localparam int unsigned REASON_NOBUF = 6;
@@ -52,6 +53,7 @@ class mzp_top_reasm extends mzp_top_case;
     env.configure();
     env.line_in.bytes_per_cycle = 0.0;
     env.fabric.bytes_per_cycle = 10.0e9 / 8.0 / 80.0e6;
+    env.stats.add(drop_index(REASON_OVERLENGTH), "over-length drops");
     env.stats.add(drop_index(REASON_TRUNCATED), "truncated drops");
     env.stats.add(drop_index(REASON_LENGTH), "length mismatch drops");
     env.stats.add(drop_index(REASON_NOBUF), "no-buffer drops");
@@ -93,6 +95,11 @@ class mzp_top_reasm extends mzp_top_case;
     ip = pkt.info();
     if (reason == "truncated") begin
       env.stats.count(drop_index(REASON_TRUNCATED), pkt.size(), 1'b1);
+    end else if (reason == "over-length") begin
+      // Dropped by the beat that takes it past 9,216 bytes
+      bytes = (MAX_PKT_BYTES / LINE_KEEP_W + 1) * LINE_KEEP_W;
+      if (bytes > pkt.size()) bytes = pkt.size();
+      env.stats.count(drop_index(REASON_OVERLENGTH), bytes, 1'b1);
     end else if (reason == "length") begin
       // Dropped by the beat that takes it past its claim
       bytes = (ip.ip_len / LINE_KEEP_W + 1) * LINE_KEEP_W;
@@ -195,6 +202,11 @@ class mzp_top_reasm extends mzp_top_case;
       send_counted(long_claim6(size, payload, in_if));
       good_between(2, in_if);
     end
+
+    // Claims past 9,216 bytes in packets of 9,216 bytes and of more
+    env.note("IPv6 packets of 9,216 and 9,250 bytes claiming 65,575 and 65,540 bytes");
+    send_counted(long_claim6(MAX_PKT_BYTES, 65535, 7));
+    send_counted(long_claim6(MAX_PKT_BYTES + 34, 65500, 8));
     all_interfaces(interfaces);
     background(30, interfaces, 8);
     settle("IPv6 claims");
@@ -231,6 +243,11 @@ class mzp_top_reasm extends mzp_top_case;
         send_counted(long_claim4($urandom_range(1500, CHUNK_BYTES - IH_BYTES + 1), total, in_if));
         good_between(2, in_if);
       end
+
+      // Claims past 9,216 bytes in packets of 9,216 bytes and of more
+      env.note("IPv4 packets of 9,216 and 9,300 bytes claiming 65,535 and 65,530 bytes");
+      send_counted(long_claim4(MAX_PKT_BYTES, 65535, 7));
+      send_counted(long_claim4(MAX_PKT_BYTES + 84, 65530, 8));
       wait_line_taken(40000, "the IPv4 claims");
     end
     all_interfaces(interfaces);
