@@ -399,14 +399,17 @@ Test                            What it covers
                                 under a route, which must be counted as truncated with 33
                                 bytes. Then 20 IPv6 packets of 41 to 300 bytes with payload
                                 lengths of 65,497 to 65,535 on different interfaces among good
-                                line and fabric packets, each truncated, none a length mismatch
+                                line and fabric packets, each truncated, none a length mismatch.
+                                Last, a 9,216-byte packet claiming 65,575 bytes (truncated) and
+                                a 9,250-byte one (over-length, 9,248 bytes counted)
 ``top_reasm_claim4``            A 600-byte IPv4 packet on interface 1 in 19 back-to-back beats
                                 with IHL 5, a total length of 65,530 and a correct checksum,
                                 then a good 100-byte packet on interface 2. The line input
                                 must take both within 2,000 cycles, the first is truncated
                                 with 600 bytes and the second leaves. Then every total length
                                 from 65,520 to 65,535 in packets of 241 to 1,500 bytes among
-                                good traffic
+                                good traffic, and packets of 9,216 and 9,300 bytes claiming
+                                65,535 and 65,530 (truncated and over-length)
 ``top_reasm_refused_pool``      Shapers of interfaces 1 to 4 on at rate 0 after one packet
                                 each, ``RESERVE0`` and ``RESERVE1`` at 0 to 8, and fabric
                                 packets of 200 to 2,000 bytes for those interfaces worth 4,700
@@ -416,6 +419,15 @@ Test                            What it covers
                                 20,000 quiet cycles, 12 fabric and 12 line packets must all
                                 leave with no further drop and no drop interrupt
 ==============================  ==============================================================
+
+The claim tests add the over-length counter (0x381) to the statistics check as
+well. All three pass on seeds 1 and 2 in the simulator and in Verilator
+(``make test T="top_reasm_claim6 top_reasm_claim4 top_reasm_refused_pool"``).
+In ``top_reasm_refused_pool`` the simulator's seed 1 set the reserves to 6 and
+offered 950 packets (4,700 chunks), of which 126 were refused and 4,079 chunks
+were held behind the shapers, and seed 2 set 7 and offered 970, with 119
+refused and 4,080 chunks held. At rest the free counts then add up to 4,076 of
+4,096, the other 20 chunks being in the first-chunk pools.
 
 Rate exchange
 -------------
