@@ -71,6 +71,7 @@ class mzp_top_reasm extends mzp_top_case;
     if (env.ctl.irq !== 1'b0) env.fail("irq high with only REASM_DROP enabled and clear");
   endtask
 
+  // Check the drop interrupt in IRQ_STATUS and on the pin
   task expect_drop_irq(bit want, string what);
     logic [31:0] value;
     env.read(env.regs.find("ctrl", "IRQ_STATUS"), value);
@@ -146,6 +147,7 @@ class mzp_top_reasm extends mzp_top_case;
     end
   endtask
 
+  // Check the packets and bytes of one counter pair
   task expect_stat_bytes(string name, int unsigned index, longint unsigned packets,
                          longint unsigned bytes);
     longint unsigned seen_packets;
@@ -258,10 +260,12 @@ class mzp_top_reasm extends mzp_top_case;
     env.check_pcap();
   endtask
 
+  // Turn an interface's shaper on at rate 0, or off
   task write_shaper(int unsigned line_if, bit on);
     env.table_write(TBL_SCHED_BASE + 2, line_if, mzp_sched_words::shaper(on, 32'h0, MAX_PKT_BYTES));
   endtask
 
+  // Chunks of a buffered packet, its IH included
   function int unsigned chunks_of(int unsigned size);
     return (size + IH_BYTES + CHUNK_BYTES - 1) / CHUNK_BYTES;
   endfunction
