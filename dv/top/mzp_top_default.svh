@@ -26,6 +26,8 @@ class mzp_top_full extends mzp_top_case;
     else if (name == "credits") credits();
     else if (name == "parked") parked();
     else if (name == "live_tags") live_tags();
+    else if (name == "spread_64") spread_64(1'b0);
+    else if (name == "one_if_64") spread_64(1'b1);
     else env.fail($sformatf("unknown default-build test %s", name));
   endtask
 
@@ -547,5 +549,106 @@ class mzp_top_full extends mzp_top_case;
     if (rate < 9.8) env.fail($sformatf("line input ran at %.2f Gb/s with IPv6 host routes", rate));
     if (peak >= 128) env.fail("every resolution tag was live");
     check_counters();
+  endtask
+
+  // Track a 10 Gb/s server fed by the fabric input's cells, by the datagram bytes that start in
+  // each cell, until told to stop
+  bit serving;
+  real server_end;
+
+  task follow_server();
+    longint unsigned seen;
+    real per_cycle;
+    per_cycle = gbps_to_bytes(10.0);
+    seen = env.fabric.sent_bytes;
+    server_end = 0.0;
+    serving = 1'b1;
+    fork
+      while (serving) begin
+        @(posedge env.ctl.clk);
+        if (env.fabric.sent_bytes != seen) begin
+          if (server_end < real'(env.fabric.cycle)) server_end = real'(env.fabric.cycle);
+          server_end += real'(env.fabric.sent_bytes - seen) / per_cycle;
+          seen = env.fabric.sent_bytes;
+        end
+      end
+    join_none
+  endtask
+
+  // 64-byte packets from the fabric to random interfaces (or all to one) and classes at 10 Gb/s,
+  // beside 64-byte line packets to the fabric, with one route to each other port
+  task spread_64(bit one_if);
+    localparam int unsigned COUNT = 1500;
+    int unsigned sizes[$] = '{64};
+    int unsigned target_if;
+    int unsigned per_if[int unsigned];
+    longint unsigned line_end;
+    real rate;
+    real line_gbps;
+
+    // Routes, credits and rates
+    sb.pcap = new("line_tx.pcap");
+    env.fabric.init_credits = credits_per_port;
+    env.watchdog = env.cycle + 2000000;
+    env.make_routes(0, 1'b0);
+    for (int p = 0; p < env.cfg.num_fab_ports; p++) begin
+      route_t route;
+      mzp_route_result_t result;
+      if (p == OWN_PORT) continue;
+      route.v6 = 1'b0;
+      route.len = 16;
+      route.addr = {8'd10, 8'(p), 112'h0};
+      result = '0;
+      result.out_port = PORT_W'(p);
+      result.out_if = IF_W'(p % env.cfg.num_if);
+      result.action = RT_FORWARD;
+      route.result = 35'(result);
+      model.routes.push_back(route);
+    end
+    env.route_backdoor = 1'b0;
+    env.configure();
+    env.line_in.max_active = 16;
+    env.fabric.bytes_per_cycle = gbps_to_bytes(10.0);
+    target_if = any_if();
+    env.note($sformatf("%0d routes, one to each other port; %0d packets of 64 bytes each way at 10 Gb/s, from the fabric to %s",
+                       model.routes.size(), COUNT, one_if ? $sformatf("interface %0d", target_if) :
+                       "random interfaces"));
+
+    // Both directions at once
+    follow_server();
+    env.ingress_traffic(COUNT, sizes, 10.0, 0);
+    for (int i = 0; i < COUNT; i++) begin
+      int unsigned out_if;
+      out_if = one_if ? target_if : any_if();
+      per_if[out_if] = per_if.exists(out_if) ? per_if[out_if] + 1 : 1;
+      send_fabric(other_port(), $urandom_range(7, 0), egress_packet(64), out_if);
+    end
+    env.note($sformatf("fabric packets spread over %0d interfaces", per_if.num()));
+    quiet(200000);
+    serving = 1'b0;
+    settle(one_if ? "one interface 64" : "spread 64");
+    env.report_rates(one_if ? "one interface 64" : "spread 64");
+
+    // Inputs at the offered rate
+    rate = env.rate_of(env.line_in.sent_bytes, env.line_in.first_cycle, env.line_in.last_cycle);
+    env.checks++;
+    if (rate < 9.8) env.fail($sformatf("line input ran at %.2f Gb/s, offered 10", rate));
+    rate = env.rate_of(env.fabric.sent_bytes, env.fabric.first_send, env.fabric.last_send);
+    env.checks++;
+    if (rate < 9.8) env.fail($sformatf("fabric input ran at %.2f Gb/s, offered 10", rate));
+
+    // Line output against the input and the ideal server
+    env.checks++;
+    if (!sb.out_bytes.exists(DEST_LINE)) begin
+      env.fail("nothing left on the line output");
+      return;
+    end
+    line_end = sb.out_last[DEST_LINE];
+    line_gbps = env.rate_of(sb.out_bytes[DEST_LINE], sb.out_first[DEST_LINE], line_end);
+    env.note($sformatf("line output %.2f Gb/s over cycles %0d to %0d, %0d bytes; a 10 Gb/s server of the fabric input ends at %.0f, the line output %.0f cycles later",
+                       line_gbps, sb.out_first[DEST_LINE], line_end, sb.out_bytes[DEST_LINE],
+                       server_end, real'(line_end) - server_end));
+    keeps_up(DEST_LINE, env.fabric.last_send, "line output");
+    env.check_pcap();
   endtask
 endclass

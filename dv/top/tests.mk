@@ -125,6 +125,13 @@ endef
 
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
 $(foreach name,$(TOP_FULL_TESTS),$(eval $(call top_full_test,$(name))))
+
+# 64-byte line output over every interface, and over one, in the simulator only
+$(foreach name,spread_64 one_if_64,$(eval $(call top_full_test,$(name))))
+top_full_spread_64_SEEDS := 1 2
+top_full_spread_64_SIMULATORS := sim
+top_full_one_if_64_SEEDS := 1 2
+top_full_one_if_64_SIMULATORS := sim
 endif
 
 # Classification and replication against the model, on the small build and on the builds with
