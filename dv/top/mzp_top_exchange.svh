@@ -97,7 +97,10 @@ class mzp_xchg_player;
   int unsigned delivered_backlog[int unsigned];
   int unsigned own_backlog[int unsigned];
   int unsigned expected[int unsigned][int unsigned];
+  real expected_real[int unsigned][int unsigned];
   bit expected_valid[int unsigned];
+  real tolerance;
+  real worst_deviation;
   bit snapshot_taken;
   int unsigned cells_out;
   int unsigned cells_dropped_out;
@@ -132,6 +135,8 @@ class mzp_xchg_player;
     echoes_checked = 0;
     worst_sum = 0;
     predict_sets = 1'b1;
+    tolerance = -1.0;
+    worst_deviation = 0.0;
     releases = 0;
     for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
       report_reserved[v] = 0;
@@ -230,6 +235,30 @@ class mzp_xchg_player;
       end else begin
         excess = capacity - sum_reserved;
         rates[v] = reserved[v] + int'(excess * backlog[v] / sum_backlog);
+      end
+    end
+  endfunction
+
+  // Allocation of one output from a snapshot in double precision
+  static function void allocate_real(int unsigned capacity, int unsigned reserved[int unsigned],
+                                     int unsigned backlog[int unsigned], int unsigned count,
+                                     ref real rates[int unsigned]);
+    real sum_reserved;
+    real sum_backlog;
+    sum_reserved = 0.0;
+    sum_backlog = 0.0;
+    for (int v = 0; v < count; v++) begin
+      sum_reserved += real'(reserved[v]);
+      sum_backlog += real'(backlog[v]);
+    end
+    for (int v = 0; v < count; v++) begin
+      if (sum_reserved > real'(capacity)) begin
+        rates[v] = real'(reserved[v]) * real'(capacity) / sum_reserved;
+      end else if (sum_backlog == 0.0) begin
+        rates[v] = real'(reserved[v]);
+      end else begin
+        rates[v] = real'(reserved[v]) +
+            (real'(capacity) - sum_reserved) * real'(backlog[v]) / sum_backlog;
       end
     end
   endfunction
@@ -415,6 +444,7 @@ class mzp_xchg_player;
     int unsigned reserved[int unsigned];
     int unsigned backlog[int unsigned];
     int unsigned rates[int unsigned];
+    real exact[int unsigned];
     int unsigned label;
     snapshot_taken = 1'b1;
     if (!block_period_known || !predict_sets) return;
@@ -428,10 +458,12 @@ class mzp_xchg_player;
       end
     end
     allocate(capacity, reserved, backlog, num_ports * XCHG_CLASSES, rates);
+    allocate_real(capacity, reserved, backlog, num_ports * XCHG_CLASSES, exact);
 
     // The set computed after this boundary is first sent one period later
     label = (block_period + 2 + int'((cycle - block_period_cycle) / XCHG_PERIOD)) % 256;
     foreach (rates[v]) expected[label][v] = rates[v];
+    foreach (exact[v]) expected_real[label][v] = exact[v];
     expected_valid[label] = 1'b1;
     expected_valid.delete((label + 128) % 256);
   endfunction
@@ -473,9 +505,21 @@ class mzp_xchg_player;
       sets_checked++;
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         int unsigned want;
+        real deviation;
         want = expected[fields.set][p*XCHG_CLASSES+k];
         rates_checked++;
-        if (fields.rate[k] != want) begin
+
+        // Against double precision within the allowed error where a tolerance is given
+        if (tolerance >= 0.0) begin
+          deviation = real'(fields.rate[k]) - expected_real[fields.set][p*XCHG_CLASSES+k];
+          if (deviation < 0.0) deviation = -deviation;
+          if (deviation > worst_deviation) worst_deviation = deviation;
+          if (deviation > tolerance) begin
+            error($sformatf("set %0d to port %0d class %0d: rate %0d, %.2f in double precision",
+                            fields.set, p, k, fields.rate[k],
+                            expected_real[fields.set][p*XCHG_CLASSES+k]));
+          end
+        end else if (fields.rate[k] != want) begin
           error($sformatf("set %0d to port %0d class %0d: rate %0d, expected %0d", fields.set,
                           p, k, fields.rate[k], want));
         end
@@ -732,6 +776,194 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
       allowed_steps[v].delete();
       delivered_reserved[v] = 0;
       delivered_backlog[v] = 0;
+    end
+  endfunction
+endclass
+
+// Other ports as inputs that report drifting backlogs, take the block's released sets by the
+// input rules and echo the newest set taken, with the time from each set to its input noted
+class mzp_xchg_drift_player extends mzp_xchg_reset_player;
+  int unsigned lost_out_row_max;
+  int unsigned lost_out_row[int unsigned];
+  bit drawn;
+  real factor_low;
+  real factor_high;
+  int unsigned backlog_low;
+  int unsigned backlog_high;
+
+  // Late VOQ: no reservation and no backlog until a period, then a fixed backlog
+  int unsigned late_voq;
+  int unsigned late_period;
+  int unsigned late_backlog;
+  bit late_offered;
+  longint unsigned late_first_rate;
+  longint unsigned late_applied;
+
+  // Sets taken by each input, and the block's periods, each with its newest set, that no set
+  // taken yet covers
+  int unsigned taken_set[int unsigned];
+  bit taken_known[int unsigned];
+  bit in_fallback[int unsigned];
+  int unsigned waiting[int unsigned][$];
+  int unsigned newest_period[int unsigned];
+  bit any_sent[int unsigned];
+  int unsigned delay_count[int unsigned];
+  int unsigned takes;
+  int unsigned released_seen[$];
+
+  // Staleness at the boundaries, and the applied sum over them
+  int unsigned check_from;
+  int unsigned stale_bound;
+  int unsigned stale_max;
+  int unsigned stale_over;
+  string first_stale;
+  real applied_fraction_sum;
+  int unsigned applied_samples;
+  int unsigned boundaries;
+
+  function new(int unsigned num_ports, int unsigned own_port, int unsigned capacity);
+    super.new(num_ports, own_port, capacity);
+    lost_out_row_max = 2;
+    drawn = 1'b0;
+    factor_low = 0.97;
+    factor_high = 1.03;
+    backlog_low = 20000;
+    backlog_high = 100000;
+    late_offered = 1'b0;
+    late_first_rate = 0;
+    late_applied = 0;
+    takes = 0;
+    check_from = 20;
+    stale_bound = 8;
+    stale_max = 0;
+    stale_over = 0;
+    first_stale = "";
+    applied_fraction_sum = 0.0;
+    applied_samples = 0;
+    boundaries = 0;
+    for (int p = 0; p < num_ports; p++) begin
+      lost_out_row[p] = 0;
+      taken_known[p] = 1'b0;
+      in_fallback[p] = 1'b0;
+      any_sent[p] = 1'b0;
+    end
+  endfunction
+
+  function real draw(real low, real high);
+    return low + (high - low) * real'($urandom_range(1000000, 0)) / 1000000.0;
+  endfunction
+
+  // Reservations below capacity / (16 * ports) and starting backlogs of every other port
+  function void start_reports(int unsigned late);
+    int unsigned most;
+    most = capacity / (16 * num_ports);
+    late_voq = late;
+    for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
+      if (v / XCHG_CLASSES == own_port) continue;
+      report_reserved[v] = $urandom_range(most - 1, 0);
+      report_backlog[v] = $urandom_range(backlog_high, backlog_low);
+    end
+    report_reserved[late_voq] = 0;
+    report_backlog[late_voq] = 0;
+  endfunction
+
+  // Cells from the block lost at random, never more than a few in a row
+  virtual function bit lost_out(int unsigned p);
+    bit lost;
+    lost = $urandom_range(99, 0) < loss_out_pct && lost_out_row[p] < lost_out_row_max;
+    lost_out_row[p] = lost ? lost_out_row[p] + 1 : 0;
+    return lost;
+  endfunction
+
+  // Reports carry zero until the input has taken a released set
+  virtual function bit zero_toward_block(int unsigned p);
+    return !taken_known[p];
+  endfunction
+
+  // Valid sets sent to each input wait until the input takes that set or a newer one
+  virtual function void sent(int unsigned p, xchg_payload_t fields);
+    super.sent(p, fields);
+    if (fields.released_valid) begin
+      if (released_seen.size() == 0 || released_seen[$] != fields.released) begin
+        released_seen.push_back(fields.released);
+      end
+    end
+    if (!fields.rates_valid && !any_sent[p]) return;
+    if (!any_sent[p] || newest_period[p] != fields.period) begin
+      waiting[p].push_back(fields.period);
+      newest_period[p] = fields.period;
+      any_sent[p] = 1'b1;
+    end
+    if (p == late_voq / XCHG_CLASSES && late_offered && late_first_rate == 0 &&
+        fields.rate[late_voq%XCHG_CLASSES] > 0) begin
+      late_first_rate = cycle;
+    end
+  endfunction
+
+  // Input rules, then the echo of the newest set taken and the delay of every set it covers
+  virtual function void reached(int unsigned p, xchg_payload_t fields);
+    super.reached(p, fields);
+    if (!fields.rates_valid) in_fallback[p] = 1'b1;
+    if (fields.rates_valid && fields.released_valid && fields.released == fields.set) begin
+      taken_set[p] = fields.set;
+      taken_known[p] = 1'b1;
+      in_fallback[p] = 1'b0;
+      takes++;
+      while (waiting[p].size() > 0 && ((fields.set - waiting[p][0]) & 8'hFF) < 128) begin
+        int unsigned delay;
+        delay = (fields.period - waiting[p][0]) & 8'hFF;
+        delay_count[delay] = delay_count.exists(delay) ? delay_count[delay] + 1 : 1;
+        void'(waiting[p].pop_front());
+      end
+    end
+    block_set_known[p] = taken_known[p] && !in_fallback[p];
+    if (taken_known[p]) block_set_heard[p] = taken_set[p];
+    if (late_first_rate != 0 && late_applied == 0 && applied_in[late_voq] > 0) late_applied = cycle;
+  endfunction
+
+  // Fallback after silence, staleness of every input, and the next reports
+  virtual function void period_end();
+    int unsigned sum;
+    super.period_end();
+    boundaries++;
+    for (int p = 0; p < num_ports; p++) begin
+      int unsigned stale;
+      if (p == own_port) continue;
+      if (cycle - last_heard[p] >= FALLBACK_PERIODS * XCHG_PERIOD) in_fallback[p] = 1'b1;
+      block_set_known[p] = taken_known[p] && !in_fallback[p];
+      if (boundaries < check_from || !any_sent[p]) continue;
+      stale = (waiting[p].size() == 0) ? 0 : (newest_period[p] - waiting[p][0]) & 8'hFF;
+      if (stale > stale_max) stale_max = stale;
+      if (stale > stale_bound) begin
+        stale_over++;
+        if (first_stale == "") begin
+          first_stale = $sformatf("[%0d] port %0d has taken %s at the block's period %0d, the set of period %0d untaken",
+                                  cycle, p, taken_known[p] ? $sformatf("set %0d", taken_set[p]) :
+                                  "no set", newest_period[p], waiting[p][0]);
+        end
+      end
+    end
+
+    // Share of the capacity that the inputs may apply
+    if (boundaries >= check_from) begin
+      sum = 0;
+      foreach (applied_in[v]) if (v / XCHG_CLASSES != own_port) sum += applied_in[v];
+      applied_fraction_sum += real'(sum) / real'(capacity);
+      applied_samples++;
+    end
+
+    // Backlogs for the next reports
+    for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
+      if (v / XCHG_CLASSES == own_port || v == late_voq) continue;
+      if (drawn) report_backlog[v] = $urandom_range(backlog_high, backlog_low);
+      else begin
+        report_backlog[v] = int'(real'(report_backlog[v]) * draw(factor_low, factor_high));
+        if (report_backlog[v] > 24'hFFFFFF) report_backlog[v] = 24'hFFFFFF;
+      end
+    end
+    if (period + 1 >= late_period && !late_offered) begin
+      report_backlog[late_voq] = late_backlog;
+      late_offered = 1'b1;
     end
   endfunction
 endclass

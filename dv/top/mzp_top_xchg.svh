@@ -10,6 +10,7 @@ class mzp_top_xchg extends mzp_top_case;
 
   mzp_xchg_player player;
   mzp_xchg_reset_player reset_player;
+  mzp_xchg_drift_player drift_player;
   bit input_rules;
   int unsigned capacity;
   int unsigned num_voq;
@@ -37,6 +38,9 @@ class mzp_top_xchg extends mzp_top_case;
       "rates": rates();
       "pace": pace();
       "output_reset": output_reset();
+      "drift": drift(1'b0, 1'b0);
+      "drawn": drift(1'b1, 1'b0);
+      "drift_loss": drift(1'b0, 1'b1);
       default: env.fail($sformatf("unknown exchange test %s", name));
     endcase
   endtask
@@ -433,6 +437,117 @@ class mzp_top_xchg extends mzp_top_case;
     env.note($sformatf("%0d sums of applied rates checked, highest %0d of %0d", reset_player.applied_checks,
                        reset_player.applied_sum_max, capacity));
     env.checks += reset_player.applied_checks;
+    stop();
+  endtask
+
+  // The block as the output of other ports whose backlogs drift by 3% a period (or are drawn
+  // anew), with one VOQ that starts late. Every set must reach its input within a few periods,
+  // and the rates that the inputs apply must never sum past the capacity.
+  task drift(bit drawn, bit lossy);
+    localparam int unsigned PERIODS = 160;
+    localparam int unsigned LATE_PERIOD = 12;
+    localparam int unsigned LATE_BACKLOG = 150000;
+    localparam int unsigned DELAY_BOUND = 8;
+    int unsigned late_port;
+    bit stale_reported;
+    logic [31:0] value;
+    string text;
+    prepare(48, LINE_GBPS);
+    env.watchdog = env.cycle + (PERIODS + 40) * XCHG_PERIOD + 200000;
+
+    // Other ports as inputs, with the block's own reservations zero
+    capacity = $urandom_range(32000, 20000);
+    drift_player = new(env.cfg.num_fab_ports, OWN_PORT, capacity);
+    player = drift_player;
+    reset_player = drift_player;
+    player.tolerance = real'(capacity) / 4096.0;
+    drift_player.drawn = drawn;
+    drift_player.stale_bound = DELAY_BOUND;
+    drift_player.late_period = LATE_PERIOD;
+    drift_player.late_backlog = LATE_BACKLOG;
+    late_port = (OWN_PORT + $urandom_range(env.cfg.num_fab_ports - 1, 1)) % env.cfg.num_fab_ports;
+    drift_player.start_reports(late_port * XCHG_CLASSES);
+    if (lossy) begin
+      player.loss_in_pct = 10;
+      player.loss_out_pct = 10;
+    end
+    env.note($sformatf({"capacity %0d, reservations below %0d, backlogs from %0d to %0d %s; ",
+                        "port %0d class 0 reports %0d bytes from period %0d; %0d%% of cells lost ",
+                        "each way"}, capacity, capacity / (16 * env.cfg.num_fab_ports),
+                       drift_player.backlog_low, drift_player.backlog_high,
+                       drawn ? "drawn anew every period" : "drifting by 0.97 to 1.03 a period",
+                       late_port, LATE_BACKLOG, LATE_PERIOD, player.loss_in_pct));
+    env.fabric.xchg = player;
+    player.start(env.fabric.cycle);
+    program_block(1'b0);
+
+    // Periods of the exchange
+    stale_reported = 1'b0;
+    for (int period = 1; period <= PERIODS; period++) begin
+      wait_cycles(XCHG_PERIOD);
+      take_player_errors();
+      env.checks++;
+      if (drift_player.stale_over > 0 && !stale_reported) begin
+        stale_reported = 1'b1;
+        env.fail($sformatf("a set waited more than %0d periods for its input: %s", DELAY_BOUND,
+                           drift_player.first_stale));
+      end
+      if (period % 20 == 0) begin
+        env.note($sformatf({"period %0d: %0d cells in (%0d lost), %0d out (%0d lost), %0d sets ",
+                            "checked, %0d taken, oldest wait %0d periods, applied sum at most %0d"},
+                           period, player.cells_in, player.cells_dropped_in, player.cells_out,
+                           player.cells_dropped_out, player.sets_checked, drift_player.takes,
+                           drift_player.stale_max, drift_player.applied_sum_max));
+      end
+    end
+
+    // Releases and delays
+    read_fabsched("RELEASES", value);
+    text = "";
+    foreach (drift_player.released_seen[i]) begin
+      if (i < 6 || i + 3 >= drift_player.released_seen.size()) begin
+        text = {text, $sformatf(" %0d", drift_player.released_seen[i])};
+      end else if (i == 6) text = {text, " ..."};
+    end
+    env.note($sformatf("block released %0d sets, %0d seen in its cells:%s", value,
+                       drift_player.released_seen.size(), text));
+    text = "";
+    foreach (drift_player.delay_count[delay]) begin
+      text = {text, $sformatf(" %0d:%0d", delay, drift_player.delay_count[delay])};
+    end
+    env.note($sformatf("periods from a set to the set its input took (periods:count):%s",
+                       text == "" ? " none taken" : text));
+    env.note($sformatf("oldest untaken set %0d periods at most, %0d port-boundaries past %0d",
+                       drift_player.stale_max, drift_player.stale_over, DELAY_BOUND));
+    env.note($sformatf("applied rates toward the block average %.1f%% of capacity over %0d boundaries, at most %0d of %0d in %0d checks",
+                       drift_player.applied_samples == 0 ? 0.0 :
+                       100.0 * drift_player.applied_fraction_sum / real'(drift_player.applied_samples),
+                       drift_player.applied_samples, drift_player.applied_sum_max, capacity,
+                       drift_player.applied_checks));
+    env.note($sformatf("%0d sets checked, rates within %.2f of double precision (allowed %.2f)",
+                       player.sets_checked, player.worst_deviation, player.tolerance));
+    env.checks += drift_player.applied_checks;
+
+    // The late VOQ's rate at its input
+    env.checks += 4;
+    if (drift_player.late_first_rate == 0) begin
+      env.fail($sformatf("no set gave port %0d class 0 a rate after its backlog arrived", late_port));
+    end else if (drift_player.late_applied == 0) begin
+      env.fail($sformatf("port %0d class 0 applies no rate, although sets give it one from cycle %0d",
+                         late_port, drift_player.late_first_rate));
+    end else begin
+      env.note($sformatf("port %0d class 0 got a rate in a set at cycle %0d and applied one %0d cycles later",
+                         late_port, drift_player.late_first_rate,
+                         drift_player.late_applied - drift_player.late_first_rate));
+      if (drift_player.late_applied - drift_player.late_first_rate > DELAY_BOUND * XCHG_PERIOD) begin
+        env.fail($sformatf("port %0d class 0 applied its rate %0d periods after the first set that gave one",
+                           late_port, (drift_player.late_applied - drift_player.late_first_rate) /
+                           XCHG_PERIOD));
+      end
+    end
+    if (player.sets_checked == 0) env.fail("no rate set from the block could be checked");
+    if (drift_player.takes == 0) env.fail("no input took a released set");
+    if (player.cells_out == 0) env.fail("the block sent no control cell");
     stop();
   endtask
 endclass
