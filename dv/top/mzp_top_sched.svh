@@ -31,6 +31,7 @@ class mzp_top_sched extends mzp_top_case;
       "window": window();
       "alternating": alternating();
       "fabric_cells": fabric_cells();
+      "reserved32": reserved32();
       default: env.fail($sformatf("unknown scheduler test %s", name));
     endcase
   endtask
@@ -379,6 +380,195 @@ class mzp_top_sched extends mzp_top_case;
         env.fail($sformatf(
                  "packet %0d on interface %0d belongs to no reserved flow", departure.id, target_if
                  ));
+        continue;
+      end
+      $fwrite(fd, "departure %0d %0d %0d\n", flow_of_id[departure.id], departure.bytes,
+              departure.cycle);
+    end
+    $fclose(fd);
+    status = $system("python3 dv/top/sched_rates.py sched_reserved.log");
+    env.checks++;
+    if (status != 0) env.fail($sformatf("the departure-log check failed (status %0d)", status));
+  endtask
+
+  // Reserved flows spread geometrically 1,000:1 on one interface of the reduced build, each
+  // reached by its own exact-match entry from the fabric, every flow backlogged before the
+  // interface opens at 2.5 Gb/s. Each flow's bytes over 50,000 cycles are checked against its
+  // reservation and exact SCFQ by the departure-log script.
+  task reserved32();
+    localparam int unsigned FLOWS = 32;
+    localparam int unsigned WINDOW = 50000;
+    localparam int unsigned SIZE = 1500;
+    localparam int unsigned BURST = 1500;
+    localparam int unsigned SHIFT = 14;
+    localparam int unsigned OPEN_DELAY = 3000;
+    mzp_top_class classes;
+    class_traffic_flow_t traffic[FLOWS];
+    int unsigned target_if;
+    int unsigned flows[$];
+    int unsigned watched[$];
+    bit flow_taken[int unsigned];
+    bit bucket_taken[int unsigned];
+    longint unsigned inv_weight[FLOWS];
+    real share[FLOWS];
+    real weight_total;
+    logic [31:0] rate_field;
+    real rate;
+    real budget;
+    sched_fill_t fill[$];
+    int unsigned arrival_flow[$];
+    longint unsigned arrived;
+    longint unsigned first;
+    int fd;
+    int status;
+
+    prepare(48, 10.0);
+    env.watchdog = env.cycle + 1500000;
+    classes = new(env);
+    target_if = any_if();
+    while (flows.size() < FLOWS) begin
+      int unsigned flow;
+      flow = $urandom_range(env.cfg.num_flows - 1, 0);
+      if (flow_taken.exists(flow)) continue;
+      flow_taken[flow] = 1'b1;
+      flows.push_back(flow);
+    end
+
+    // Weights 2^20 times the smallest reservation over the flow's own, a bucket width shift that
+    // holds a 1,500-byte packet of the slowest
+    rate_field = mzp_sched_words::rate_field(gbps_to_bytes(2.5));
+    rate = mzp_sched_words::rate_of(rate_field);
+    weight_total = 0.0;
+    for (int f = 0; f < FLOWS; f++) begin
+      inv_weight[f] = longint'(1048576.0 / (1000.0 ** (real'(f) / real'(FLOWS - 1))));
+      weight_total += 1.0 / real'(inv_weight[f]);
+    end
+    for (int f = 0; f < FLOWS; f++) begin
+      share[f] = (1.0 / real'(inv_weight[f])) / weight_total;
+      write_flow(flows[f], int'(inv_weight[f]), target_if);
+    end
+    env.note($sformatf({"interface %0d at %.5f bytes per cycle (2.5 Gb/s), burst %0d, %0d flows ",
+                        "with inv_weight %0d to %0d, shares %.7f to %.5f, shift %0d"}, target_if,
+                       rate, BURST, FLOWS, inv_weight[0], inv_weight[FLOWS-1], share[0],
+                       share[FLOWS-1], SHIFT));
+    write_interface(target_if, 0, 0, SHIFT);
+    write_shaper(target_if, 1'b1, rate_field, BURST);
+
+    // One exact-match entry per flow, each in a bucket of its own, whose action is the flow queue
+    for (int f = 0; f < FLOWS; f++) begin
+      mzp_action_t action;
+      int unsigned bucket;
+      do begin
+        traffic[f] = classes.new_flow(1'b1, SIZE);
+        bucket = model.bucket_of(traffic[f].base);
+      end while (bucket_taken.exists(bucket));
+      bucket_taken[bucket] = 1'b1;
+      traffic[f].out_if = target_if;
+      traffic[f].id = f;
+      traffic[f].in_table = 1'b1;
+      action = '0;
+      action.kind = ACT_QUEUE;
+      action.arg = {2'(QK_FLOW), 14'(flows[f])};
+      model.add_flow(f, model.key_of(traffic[f].base), 1'b1, action, bucket);
+    end
+    classes.tables.load_exact();
+
+    // Backlog every flow from the fabric with its share of the window and a few packets more,
+    // in the order of the packets' GPS finish times
+    budget = 1.2 * rate * real'(WINDOW);
+    for (int f = 0; f < FLOWS; f++) begin
+      int unsigned count;
+      count = int'(share[f] * budget / real'(SIZE)) + 3;
+      for (int k = 1; k <= count; k++) begin
+        sched_fill_t item;
+        item.at = real'(k) / share[f];
+        item.flow = f;
+        item.size = SIZE;
+        fill.push_back(item);
+      end
+    end
+    fill.sort with (item.at);
+    foreach (fill[i]) begin
+      mzp_packet pkt;
+      class_input_t in;
+      mzp_class_expect exp;
+      int unsigned f;
+      int unsigned queued;
+      f = fill[i].flow;
+      pkt = classes.flow_packet_of(traffic[f], SIZE, in);
+      exp = model.predict(pkt, in);
+
+      // A flow queue implies no interface, so the copy leaves on the IH's out_if
+      queued = 0;
+      foreach (exp.copies[k]) begin
+        if (exp.copies[k].kind == QK_FLOW && exp.copies[k].qindex == flows[f]) begin
+          exp.copies[k].dest = DEST_LINE;
+          exp.copies[k].port = target_if;
+          queued++;
+        end
+      end
+      env.checks++;
+      if (queued != 1 || exp.copies.size() != 1) begin
+        env.fail($sformatf("the model gives a packet of flow %0d %0d copies, %0d to its flow queue",
+                           flows[f], exp.copies.size(), queued));
+      end
+      sb.add_copies(exp);
+      classes.offer(traffic[f], pkt);
+      flow_of_id[pkt.id] = flows[f];
+      arrival_flow.push_back(flows[f]);
+    end
+    env.note($sformatf("offered %0d packets of %0d bytes to the reserved flows from the fabric, %0d to %0d a flow",
+                       fill.size(), SIZE, int'(share[0] * budget / real'(SIZE)) + 3,
+                       int'(share[FLOWS-1] * budget / real'(SIZE)) + 3));
+
+    // Open the interface once every packet is in
+    while (!(env.fabric.idle() && env.fabric.quiet())) @(posedge env.ctl.clk);
+    arrived = env.cycle;
+    wait_cycles(OPEN_DELAY);
+    env.checks++;
+    if (line_log.count_on.exists(target_if)) begin
+      env.fail($sformatf("interface %0d sent with a quantum of 0", target_if));
+    end
+    env.note($sformatf("every packet in by cycle %0d, interface %0d opened", arrived, target_if));
+    watched.push_back(target_if);
+    report_progress(watched, 10000);
+    write_interface(target_if, DEFAULT_QUANTUM, 0, SHIFT);
+    wait_first(target_if, 100000, first);
+    if (first == 0) begin
+      reporting = 1'b0;
+      return;
+    end
+    env.note($sformatf("first departure on interface %0d at cycle %0d, window to %0d", target_if,
+                       first, first + WINDOW));
+    wait_until(first + WINDOW + 2000);
+    reporting = 1'b0;
+
+    // Let the backlogs go at line rate
+    env.note("window over, shaper off to drain the queues");
+    write_shaper(target_if, 1'b0, rate_field, BURST);
+    quiet(100000);
+    settle("reserved flows");
+
+    // Departure log for the script
+    fd = $fopen("sched_reserved.log", "w");
+    env.checks++;
+    if (fd == 0) begin
+      env.fail("cannot write sched_reserved.log");
+      return;
+    end
+    $fwrite(fd, "rate %.12f\n", rate);
+    $fwrite(fd, "window %0d %0d\n", first, first + WINDOW);
+    $fwrite(fd, "largest %0d\n", SIZE);
+    $fwrite(fd, "bound %0d %0d\n", 1 << SHIFT, SIZE);
+    for (int f = 0; f < FLOWS; f++) $fwrite(fd, "flow %0d %0d\n", flows[f], inv_weight[f]);
+    foreach (arrival_flow[i]) $fwrite(fd, "arrival %0d %0d %0d\n", arrival_flow[i], SIZE, arrived);
+    foreach (line_log.departures[i]) begin
+      sched_departure_t departure;
+      departure = line_log.departures[i];
+      if (departure.out_if != target_if) continue;
+      if (!flow_of_id.exists(departure.id)) begin
+        env.fail($sformatf("packet %0d on interface %0d belongs to no reserved flow", departure.id,
+                           target_if));
         continue;
       end
       $fwrite(fd, "departure %0d %0d %0d\n", flow_of_id[departure.id], departure.bytes,

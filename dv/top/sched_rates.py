@@ -111,6 +111,8 @@ def main():
     failures = 0
     worst = 0.0
     worst_flow = None
+    worst_bound = 0.0
+    past_bound = 0
     lag_low = float("inf")
     lag_high = float("-inf")
     for index, flow in enumerate(ids):
@@ -136,9 +138,15 @@ def main():
         error = carried - expected
         allowance = max(0.005 * expected, float(largest))
         used = abs(error) / allowance
+
+        # SCFQ's fairness bound for clients backlogged throughout, Lmax (1 + N share)
+        bound = largest * (1.0 + len(ids) * share[index]) / allowance
+        if abs(error) > bound * allowance:
+            past_bound += 1
         if used > worst:
             worst = used
             worst_flow = flow
+            worst_bound = bound
 
         # GPS departure times from the window start, at the flow's reserved rate
         before = int(np.sum(mine[mine[:, 2] <= start, 1]))
@@ -160,13 +168,15 @@ def main():
         print(f"rates: flow {flow:5d} inv_weight {int(inv_weight[index]):8d} share {share[index]:.6f}: "
               f"{carried:7d} bytes, {expected:10.1f} reserved, error {error:+9.1f} "
               f"({100.0 * error / expected:+8.3f}%), {used:.3f} of the allowed {allowance:.1f}, "
-              f"exact SCFQ {ideal_used:.3f} {verdict}")
+              f"exact SCFQ {ideal_used:.3f}, SCFQ bound {bound:.3f} {verdict}")
 
     print(f"rates: largest flow error {worst:.3f} of the allowance (flow {worst_flow}), "
           f"departures of flows with {BUSY_FLOW} or more packets from {lag_low:+.0f} to "
           f"{lag_high:+.0f} cycles around their GPS times")
     print(f"rates: exact SCFQ on the same arrivals reaches {reference_worst:.3f} of the allowance "
           f"(flow {reference_flow})")
+    print(f"rates: SCFQ's fairness bound for flow {worst_flow} is {worst_bound:.3f} of the allowance, "
+          f"{past_bound} flows past their own bound")
     if failures:
         print(f"rates: FAIL {failures} flows outside their allowance or not backlogged")
         return 1

@@ -223,6 +223,8 @@ $(eval $(call top_sched_test,shaper,tb_top_default))
 $(eval $(call top_sched_test,window,tb_top))
 $(eval $(call top_sched_test,alternating,tb_top))
 $(eval $(call top_sched_test,fabric_cells,tb_top))
+$(eval $(call top_sched_test,reserved32,tb_top))
+top_sched_reserved32_SEEDS := 1 2
 endif
 
 # SECDED errors in every kind of on-chip RAM under traffic, each outcome predicted by the model
