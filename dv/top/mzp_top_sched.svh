@@ -559,6 +559,7 @@ class mzp_top_sched extends mzp_top_case;
     $fwrite(fd, "rate %.12f\n", rate);
     $fwrite(fd, "window %0d %0d\n", first, first + WINDOW);
     $fwrite(fd, "largest %0d\n", SIZE);
+    $fwrite(fd, "basis served\n");
     $fwrite(fd, "bound %0d %0d\n", 1 << SHIFT, SIZE);
     for (int f = 0; f < FLOWS; f++) $fwrite(fd, "flow %0d %0d\n", flows[f], inv_weight[f]);
     foreach (arrival_flow[i]) $fwrite(fd, "arrival %0d %0d %0d\n", arrival_flow[i], SIZE, arrived);

@@ -33,6 +33,8 @@ def read_log(path):
                     header["window"] = (int(words[1]), int(words[2]))
                 elif kind == "largest":
                     header["largest"] = int(words[1])
+                elif kind == "basis":
+                    header["basis"] = words[1]
                 elif kind == "bound":
                     header["width"] = int(words[1])
                 elif kind == "flow":
@@ -105,6 +107,13 @@ def main():
 
     # Exact SCFQ on the same arrivals, as a reference for what the algorithm itself reaches
     reference = exact_scfq(flows, arrivals, rate, int(np.min(departures[:, 2])))
+
+    # Each flow's share of the bytes that the interface sent in the window ("basis served"), or
+    # of the interface's rate over the window
+    served = header.get("basis", "rate") == "served"
+    reference_total = float(np.sum(reference[(reference[:, 2] > start) & (reference[:, 2] <= end), 1]))
+    if served:
+        print(f"rates: shares of the bytes sent in the window, exact SCFQ sent {reference_total:.0f}")
     reference_worst = 0.0
     reference_flow = None
 
@@ -134,7 +143,7 @@ def main():
         # Bytes in the window against the reservation
         inside = (mine[:, 2] > start) & (mine[:, 2] <= end)
         carried = int(np.sum(mine[inside, 1]))
-        expected = rate * share[index] * span
+        expected = (total if served else rate * span) * share[index]
         error = carried - expected
         allowance = max(0.005 * expected, float(largest))
         used = abs(error) / allowance
@@ -158,7 +167,8 @@ def main():
             lag_high = max(lag_high, float(np.max(lag)))
         ideal = reference[reference[:, 0] == flow]
         ideal_bytes = float(np.sum(ideal[(ideal[:, 2] > start) & (ideal[:, 2] <= end), 1]))
-        ideal_used = abs(ideal_bytes - expected) / allowance
+        ideal_expected = reference_total * share[index] if served else expected
+        ideal_used = abs(ideal_bytes - ideal_expected) / allowance
         if ideal_used > reference_worst:
             reference_worst = ideal_used
             reference_flow = flow
