@@ -780,9 +780,11 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
   endfunction
 endclass
 
-// Other ports as inputs that report drifting backlogs, take the block's released sets by the
-// input rules and echo the newest set taken, with the time from each set to its input noted
+// Other ports as inputs that report drifting backlogs and take the block's released sets by the
+// input rules, with the time from each set to its input noted. They echo the newest set that
+// reached them with valid rates, or with echo_taken the newest set taken.
 class mzp_xchg_drift_player extends mzp_xchg_reset_player;
+  bit echo_taken;
   int unsigned lost_out_row_max;
   int unsigned lost_out_row[int unsigned];
   bit drawn;
@@ -823,6 +825,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
 
   function new(int unsigned num_ports, int unsigned own_port, int unsigned capacity);
     super.new(num_ports, own_port, capacity);
+    echo_taken = 1'b0;
     lost_out_row_max = 2;
     drawn = 1'b0;
     factor_low = 0.97;
@@ -875,9 +878,10 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     return lost;
   endfunction
 
-  // Reports carry zero until the input has taken a released set
+  // Reports carry zero from a cell that names no released set, or with echo_taken until the
+  // input has taken a released set
   virtual function bit zero_toward_block(int unsigned p);
-    return !taken_known[p];
+    return echo_taken ? !taken_known[p] : super.zero_toward_block(p);
   endfunction
 
   // Valid sets sent to each input wait until the input takes that set or a newer one
@@ -895,7 +899,8 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
       any_sent[p] = 1'b1;
     end
     if (p == late_voq / XCHG_CLASSES && late_offered && late_first_rate == 0 &&
-        fields.rate[late_voq%XCHG_CLASSES] > 0) begin
+        (fields.rate[late_voq%XCHG_CLASSES] > 0 ||
+         (expected_valid.exists(fields.period) && expected[fields.period][late_voq] > 0))) begin
       late_first_rate = cycle;
     end
   endfunction
@@ -916,8 +921,10 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
         void'(waiting[p].pop_front());
       end
     end
-    block_set_known[p] = taken_known[p] && !in_fallback[p];
-    if (taken_known[p]) block_set_heard[p] = taken_set[p];
+    if (echo_taken) begin
+      block_set_known[p] = taken_known[p] && !in_fallback[p];
+      if (taken_known[p]) block_set_heard[p] = taken_set[p];
+    end else if (!fields.rates_valid) block_set_known[p] = 1'b0;
     if (late_first_rate != 0 && late_applied == 0 && applied_in[late_voq] > 0) late_applied = cycle;
   endfunction
 
@@ -930,7 +937,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
       int unsigned stale;
       if (p == own_port) continue;
       if (cycle - last_heard[p] >= FALLBACK_PERIODS * XCHG_PERIOD) in_fallback[p] = 1'b1;
-      block_set_known[p] = taken_known[p] && !in_fallback[p];
+      if (echo_taken) block_set_known[p] = taken_known[p] && !in_fallback[p];
       if (boundaries < check_from || !any_sent[p]) continue;
       stale = (waiting[p].size() == 0) ? 0 : (newest_period[p] - waiting[p][0]) & 8'hFF;
       if (stale > stale_max) stale_max = stale;

@@ -462,6 +462,7 @@ class mzp_top_xchg extends mzp_top_case;
     reset_player = drift_player;
     player.tolerance = real'(capacity) / 4096.0;
     drift_player.drawn = drawn;
+    drift_player.echo_taken = $test$plusargs("echo_taken");
     drift_player.stale_bound = DELAY_BOUND;
     drift_player.late_period = LATE_PERIOD;
     drift_player.late_backlog = LATE_BACKLOG;
@@ -473,10 +474,12 @@ class mzp_top_xchg extends mzp_top_case;
     end
     env.note($sformatf({"capacity %0d, reservations below %0d, backlogs from %0d to %0d %s; ",
                         "port %0d class 0 reports %0d bytes from period %0d; %0d%% of cells lost ",
-                        "each way"}, capacity, capacity / (16 * env.cfg.num_fab_ports),
+                        "each way; inputs echo the newest set %s"}, capacity,
+                       capacity / (16 * env.cfg.num_fab_ports),
                        drift_player.backlog_low, drift_player.backlog_high,
                        drawn ? "drawn anew every period" : "drifting by 0.97 to 1.03 a period",
-                       late_port, LATE_BACKLOG, LATE_PERIOD, player.loss_in_pct));
+                       late_port, LATE_BACKLOG, LATE_PERIOD, player.loss_in_pct,
+                       drift_player.echo_taken ? "taken" : "received with valid rates"));
     env.fabric.xchg = player;
     player.start(env.fabric.cycle);
     program_block(1'b0);
@@ -531,16 +534,17 @@ class mzp_top_xchg extends mzp_top_case;
     // The late VOQ's rate at its input
     env.checks += 4;
     if (drift_player.late_first_rate == 0) begin
-      env.fail($sformatf("no set gave port %0d class 0 a rate after its backlog arrived", late_port));
+      env.fail($sformatf("the allocation gave port %0d class 0 no rate after its backlog arrived",
+                         late_port));
     end else if (drift_player.late_applied == 0) begin
-      env.fail($sformatf("port %0d class 0 applies no rate, although sets give it one from cycle %0d",
+      env.fail($sformatf("port %0d class 0 applies no rate, although the allocation gives it one from cycle %0d",
                          late_port, drift_player.late_first_rate));
     end else begin
-      env.note($sformatf("port %0d class 0 got a rate in a set at cycle %0d and applied one %0d cycles later",
+      env.note($sformatf("port %0d class 0 has a rate in the allocation from cycle %0d and applied one %0d cycles later",
                          late_port, drift_player.late_first_rate,
                          drift_player.late_applied - drift_player.late_first_rate));
       if (drift_player.late_applied - drift_player.late_first_rate > DELAY_BOUND * XCHG_PERIOD) begin
-        env.fail($sformatf("port %0d class 0 applied its rate %0d periods after the first set that gave one",
+        env.fail($sformatf("port %0d class 0 applied its rate %0d periods after the allocation first gave one",
                            late_port, (drift_player.late_applied - drift_player.late_first_rate) /
                            XCHG_PERIOD));
       end
