@@ -576,10 +576,37 @@ class mzp_top_sched extends mzp_top_case;
               departure.cycle);
     end
     $fclose(fd);
-    status = $system("python3 dv/top/sched_rates.py sched_reserved.log");
+    status = $system({"python3 dv/top/sched_rates.py sched_reserved.log >sched_rates.out; ",
+                      "code=$?; cat sched_rates.out; exit $code"});
     env.checks++;
-    if (status != 0) env.fail($sformatf("the departure-log check failed (status %0d)", status));
+    if (status != 0) begin
+      env.fail($sformatf("the departure-log check failed (status %0d): %s", status,
+                         script_summary("sched_rates.out")));
+    end
   endtask
+
+  // The script's worst-flow line, for the failure message
+  function string script_summary(string path);
+    int fd;
+    string line;
+    string found;
+    found = "no summary";
+    fd = $fopen(path, "r");
+    if (fd == 0) return found;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() > 26 && line.substr(0, 24) == "rates: largest flow error") begin
+        found = line.substr(7, line.len() - 2);
+        for (int i = 0; i + 12 < found.len(); i++) begin
+          if (found.substr(i, i + 11) == ", departures") begin
+            found = found.substr(0, i - 1);
+            break;
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    return found;
+  endfunction
 
   // Shapers at a low, a middle and a high rate with 20 bytes of framing overhead, long-run error
   // at most 0.05% of the rate plus one packet
