@@ -265,6 +265,11 @@ Test                       What it covers
                            counted against the beats the packets need
 ``top_full_live_tags``     IPv6 /128-heavy tables at 100 bytes, peak of
                            ``STATUS.LIVE_TAGS`` of resolution
+``top_full_spread_64``     1,500 64-byte packets from the fabric to random
+                           interfaces and classes beside 1,500 64-byte line
+                           packets, one route to each other port, no shapers,
+                           seeds 1 and 2, in the simulator only
+``top_full_one_if_64``     The same with every fabric packet for one interface
 =========================  ==========================================================
 
 Each line-rate test checks both inputs and both outputs at 9.8 Gb/s or more,
@@ -329,6 +334,24 @@ Credits  Fabric out (Gb/s)    Last packet after the last input (cycles)
 =======  ===================  ==============================================
 
 The registered test runs at 48 credits.
+
+``top_full_spread_64`` and ``top_full_one_if_64`` check every packet against the
+model and the line output as the line-rate tests do. They also follow a 10 Gb/s
+server fed by the fabric input's cells, counted in the datagram bytes that start
+in each cell, and report how long after it the line output ends. Measured in the
+simulator on seeds 1 and 2:
+
+=========================  ==============  ==========================================
+Test                       Line out        Last packet after the 10 Gb/s server
+                           (Gb/s)          (cycles)
+=========================  ==============  ==========================================
+``top_full_spread_64``     4.32, 4.33      9,204, 9,214 (fails)
+``top_full_one_if_64``     10.02, 9.98     171, 180 (passes)
+=========================  ==============  ==========================================
+
+Both inputs ran at 10.00 Gb/s and no packet was lost. The 64-byte line output
+keeps up on one interface and falls to under half the line rate when the same
+packets are spread over the 256 interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -914,7 +937,10 @@ model and from the parameters written, never from the block.
 
 ``top_sched_reserved`` writes the departures and arrivals of its interface to
 ``sched_reserved.log`` in the run folder, and ``dv/top/sched_rates.py`` (NumPy)
-checks every flow's bytes over the window against its reservation, checks that
+checks every flow's bytes over the window against its reservation (or, in
+``top_sched_reserved32``, against its share of the bytes that the interface
+sent), runs exact SCFQ on the same arrivals for comparison, prints SCFQ's
+fairness bound for each flow, checks that
 every flow was backlogged throughout the window, and reports how far the
 departures lie from their GPS times. One maximum packet is the largest packet
 of the test (1,500 bytes), as in the specification's jitter example.
@@ -950,6 +976,17 @@ Test                           What it covers
                                alternating flow is the slowest, so that a tag made from
                                the wrong one of its lengths moves a packet past more
                                than the bound's two packets of other bytes
+``top_sched_reserved32``       SMALL build, seeds 1 and 2, both simulators. 32
+                               reserved flows of one interface with ``inv_weight``
+                               ``2^20`` times the smallest reservation over the flow's
+                               own (1,048,576 to 1,049, 1,000:1, geometric), each
+                               reached from the fabric by an exact-match entry whose
+                               action is its flow queue. 1,500-byte packets, every flow
+                               backlogged before the interface opens at 2.5 Gb/s with a
+                               burst of 1,500 bytes, shift 14. Every flow within 0.5%
+                               or one maximum packet of its share of the bytes that the
+                               interface sent over the 50,000 cycles from its first
+                               departure
 ``top_sched_fabric_cells``     Exchange and pacing on, every VOQ applied at 600
                                (0.00916 cells per cycle), 65- and 129-byte packets at
                                5 Gb/s. Data cells toward each destination over 40,000
@@ -992,6 +1029,15 @@ Test                           Result
                                1,030.2 and 734.1. Pacing meets its charging rule, but
                                slots and the padding of closed cells are not charged.
                                Verilator fails the same way
+``top_sched_reserved32``       Fails on seeds 1 and 2 in both simulators. The worst flow
+                               (share 0.160) carried 34,500 bytes against 31,443.8 of its
+                               share, 2.037 of the allowed 1,500 bytes, and the next
+                               (0.128) 1.225. Exact SCFQ on the same arrivals reaches
+                               2.022 (the largest flow, share 0.200). SCFQ's fairness
+                               bound ``L_max * (1 + N * share)`` is 7.39 allowances for
+                               the largest flow (6.12 for the worst), and no flow
+                               passes its own bound. For the 64 flows of
+                               ``top_sched_reserved`` the bound is 7.65
 =============================  ==========================================================
 Run times
 ---------
