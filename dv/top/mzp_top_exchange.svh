@@ -813,7 +813,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
   int unsigned takes;
   int unsigned released_seen[$];
 
-  // Staleness at the boundaries, and the applied sum over them
+  // Delays past the bound, at takes and at the boundaries, and the applied sum
   int unsigned check_from;
   int unsigned stale_bound;
   int unsigned stale_max;
@@ -918,6 +918,14 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
         int unsigned delay;
         delay = (fields.period - waiting[p][0]) & 8'hFF;
         delay_count[delay] = delay_count.exists(delay) ? delay_count[delay] + 1 : 1;
+        if (delay > stale_max) stale_max = delay;
+        if (delay > stale_bound && boundaries >= check_from) begin
+          stale_over++;
+          if (first_stale == "") begin
+            first_stale = $sformatf("[%0d] port %0d took set %0d at the block's period %0d, %0d periods after the allocation of period %0d",
+                                    cycle, p, fields.set, fields.period, delay, waiting[p][0]);
+          end
+        end
         void'(waiting[p].pop_front());
       end
     end

@@ -520,7 +520,7 @@ class mzp_top_xchg extends mzp_top_case;
     end
     env.note($sformatf("periods from a set to the set its input took (periods:count):%s",
                        text == "" ? " none taken" : text));
-    env.note($sformatf("oldest untaken set %0d periods at most, %0d port-boundaries past %0d",
+    env.note($sformatf("longest wait %0d periods, %0d takes and port-boundaries past %0d",
                        drift_player.stale_max, drift_player.stale_over, DELAY_BOUND));
     env.note($sformatf("applied rates toward the block average %.1f%% of capacity over %0d boundaries, at most %0d of %0d in %0d checks",
                        drift_player.applied_samples == 0 ? 0.0 :
