@@ -248,6 +248,16 @@ module mzp_fabsched_xchg #(
   assign rx_use = rx_take && enable && (32'(rx_head_hdr.src) < NUM_PORTS) &&
       (rx_head_hdr.src != port_id);
 
+  // Base of the received set, with this port's own reservation
+  logic [NUM_CLASSES-1:0][RATE_W-1:0] rx_base;
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      rx_base[k] = rx_cc.oversub ? rx_cc.rate[k] :
+          rate_min(own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_fifo  <= '0;
@@ -325,6 +335,10 @@ module mzp_fabsched_xchg #(
     replace = next_valid && (!released_valid || set_released || snap_counted != set_counted ||
         (valid_next & ~set_valid_to) != '0 || next_capacity < set_capacity ||
         (period - set_num >= PERIOD_W'(FAB_HOLD_PERIODS - 1) && !held_ok));
+
+    // Keep the held set one more period rather than number a set as the released one, which the
+    // inputs would take as released after the period counter has wrapped
+    if (released_valid && period + 1'b1 == released_num) replace = 1'b0;
     release_now = replace ? next_ok : held_ok;
     carried_rate = replace ? next_rate : set_rate;
 
@@ -542,15 +556,16 @@ module mzp_fabsched_xchg #(
           fallback[rx_src] <= 1'b0;
           echo_ok[rx_src]  <= 1'b1;
           echo_num[rx_src] <= rx_cc.set;
+          // Take the set's rates and base when it is released, and otherwise only lower them
           for (int k = 0; k < NUM_CLASSES; k++) begin
-            base[rx_src*NUM_CLASSES+k] <= rx_cc.oversub ? rx_cc.rate[k] : rate_min(
-                own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]
-            );
-            applied[rx_src*NUM_CLASSES+k] <=
-                (rx_cc.released_valid && rx_cc.released == rx_cc.set) ? rx_cc.rate[k] :
-                rate_min(
-                applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]
-            );
+            if (rx_cc.released == rx_cc.set) begin
+              base[rx_src*NUM_CLASSES+k] <= rx_base[k];
+              applied[rx_src*NUM_CLASSES+k] <= rx_cc.rate[k];
+            end else begin
+              base[rx_src*NUM_CLASSES+k] <= rate_min(base[rx_src*NUM_CLASSES+k], rx_base[k]);
+              applied[rx_src*NUM_CLASSES+k] <= rate_min(applied[rx_src*NUM_CLASSES+k],
+                                                        rx_cc.rate[k]);
+            end
           end
         end
       end
