@@ -722,10 +722,18 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
       end else if (!fields.rates_valid) begin
         applied_in[v] = base_in_known[v] ? base_in[v] : 0;
       end else begin
-        base_in[v] = fields.oversub ? fields.rate[k] : report_reserved[v];
-        base_in_known[v] = 1'b1;
-        if (fields.released == fields.set) applied_in[v] = fields.rate[k];
-        else if (fields.rate[k] < applied_in[v]) applied_in[v] = fields.rate[k];
+        int unsigned set_base;
+
+        // The base follows the rates: set by a released set, lowered by any valid one
+        set_base = fields.oversub ? fields.rate[k] : report_reserved[v];
+        if (fields.released == fields.set) begin
+          applied_in[v] = fields.rate[k];
+          base_in[v] = set_base;
+          base_in_known[v] = 1'b1;
+        end else begin
+          if (fields.rate[k] < applied_in[v]) applied_in[v] = fields.rate[k];
+          if (base_in_known[v] && set_base < base_in[v]) base_in[v] = set_base;
+        end
       end
     end
     if (!fields.released_valid) zero_cells++;
