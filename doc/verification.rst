@@ -446,6 +446,16 @@ Test                        What it covers
 ``top_xchg_output_reset``   A reset of the block while one other port is
                             silent and the others still apply its sets, with
                             its first cell to one of them lost (below)
+``top_xchg_drift``          The block's own reservations zero. The other
+                            ports report reservations below ``C / (16 * N)``
+                            and backlogs of 20,000 to 100,000 bytes that
+                            drift by a factor of 0.97 to 1.03 every period,
+                            and one port's class 0 reports no reservation and
+                            a backlog of 150,000 bytes from period 12, for 160
+                            periods (below)
+``top_xchg_drawn``          The same with the backlogs drawn anew every period
+``top_xchg_drift_loss``     The drift with 10 percent of the cells lost each
+                            way, never more than two in a row
 ==========================  ==================================================
 
 In ``top_xchg_output_reset`` the other ports also play inputs toward the block
@@ -463,6 +473,19 @@ period boundary, checks that the first cell to each port after the reset names
 no released set and that the first release, with one port silent throughout,
 is of set 16, and then sends 300 packets from the two live ports, every one of
 which must leave on the line.
+
+In the drift tests the other ports play inputs toward the block by the same
+rules and echo the newest set that reached them with valid rates, taken or
+not. Every set in the block's cells must lie within ``C / 4096`` of the
+allocation computed in double precision from the reports that reached the
+block, and the rates that the inputs apply must never sum past ``C``. The
+allocation of every period must reach each input within 8 periods, by a set
+of that period or a later one that the input takes, which is the progress
+bound of the interface specification (a set released within nine periods of
+its snapshot). The late VOQ must apply a rate within 8 periods of the first
+allocation that gives it one. The tests report the distribution of these
+delays and the mean share of ``C`` that the inputs may apply. Both seeds run
+in both simulators.
 
 Measured on the simulator with seed 1 unless the row says otherwise
 (``make test T=NAME SIMULATORS=sim``):
