@@ -514,6 +514,20 @@ Test                            Result
                                 silent. Initialization takes 17 periods, 226 sums are checked
                                 (232 in Verilator), the highest equals the capacity, and all
                                 300 packets leave
+``top_xchg_drift``              Seeds 1 and 2 pass in both simulators. 53 sets released in
+                                160 periods, every allocation taken by its input within 4
+                                periods (2 periods 156 times, 3 153 times, 4 153 times),
+                                the inputs apply 99.3% of ``C`` on average and at most
+                                25,794 of 25,803, and the late VOQ applies a rate 512 cycles
+                                after its first allocation. 472 sets within 1.0 of double
+                                precision
+``top_xchg_drawn``              Seeds 1 and 2 pass in both simulators, with the delays of
+                                ``top_xchg_drift`` and 88.5% to 89.6% of ``C`` applied
+``top_xchg_drift_loss``         Fails on seeds 1 and 2 in both simulators. Allocations wait
+                                up to 13 periods for their inputs (seed 1, 30 takes past 8),
+                                12 on seed 2 and 12 and 9 in Verilator, because an input
+                                whose release cell is lost waits for the next release. The
+                                rates in the sets and the applied sums stay correct
 ==============================  ===========================================================
 
 Formal proofs
