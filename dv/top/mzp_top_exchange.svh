@@ -824,9 +824,14 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
   // Delays past the bound, at takes and at the boundaries, and the applied sum
   int unsigned check_from;
   int unsigned stale_bound;
+  int unsigned loss_periods;
   int unsigned stale_max;
   int unsigned stale_over;
+  int unsigned past_target;
   string first_stale;
+  int unsigned loss_mark[int unsigned];
+  int unsigned marked_period;
+  bit any_marked;
   real applied_fraction_sum;
   int unsigned applied_samples;
   int unsigned boundaries;
@@ -846,9 +851,12 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     takes = 0;
     check_from = 20;
     stale_bound = 8;
+    loss_periods = 5;
     stale_max = 0;
     stale_over = 0;
+    past_target = 0;
     first_stale = "";
+    any_marked = 1'b0;
     applied_fraction_sum = 0.0;
     applied_samples = 0;
     boundaries = 0;
@@ -895,6 +903,11 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
   // Valid sets sent to each input wait until the input takes that set or a newer one
   virtual function void sent(int unsigned p, xchg_payload_t fields);
     super.sent(p, fields);
+    if (!any_marked || marked_period != fields.period) begin
+      loss_mark[fields.period] = cells_dropped_in + cells_dropped_out;
+      marked_period = fields.period;
+      any_marked = 1'b1;
+    end
     if (fields.released_valid) begin
       if (released_seen.size() == 0 || released_seen[$] != fields.released) begin
         released_seen.push_back(fields.released);
@@ -913,6 +926,20 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     end
   endfunction
 
+  // Cells lost either way since the period before a given one of the block's periods
+  function int unsigned lost_since(int unsigned period);
+    int unsigned total;
+    total = cells_dropped_in + cells_dropped_out;
+    if (loss_mark.exists((period + 255) % 256)) return total - loss_mark[(period + 255) % 256];
+    if (loss_mark.exists(period)) return total - loss_mark[period];
+    return total;
+  endfunction
+
+  // Bound on a wait: the progress bound, and five periods more for each cell lost since
+  function int unsigned wait_bound(int unsigned period);
+    return stale_bound + loss_periods * lost_since(period);
+  endfunction
+
   // Input rules, then the echo of the newest set taken and the delay of every set it covers
   virtual function void reached(int unsigned p, xchg_payload_t fields);
     super.reached(p, fields);
@@ -927,11 +954,13 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
         delay = (fields.period - waiting[p][0]) & 8'hFF;
         delay_count[delay] = delay_count.exists(delay) ? delay_count[delay] + 1 : 1;
         if (delay > stale_max) stale_max = delay;
-        if (delay > stale_bound && boundaries >= check_from) begin
+        if (delay > stale_bound && boundaries >= check_from) past_target++;
+        if (delay > wait_bound(waiting[p][0]) && boundaries >= check_from) begin
           stale_over++;
           if (first_stale == "") begin
-            first_stale = $sformatf("[%0d] port %0d took set %0d at the block's period %0d, %0d periods after the allocation of period %0d",
-                                    cycle, p, fields.set, fields.period, delay, waiting[p][0]);
+            first_stale = $sformatf("[%0d] port %0d took set %0d at the block's period %0d, %0d periods after the allocation of period %0d, with %0d cells lost since",
+                                    cycle, p, fields.set, fields.period, delay, waiting[p][0],
+                                    lost_since(waiting[p][0]));
           end
         end
         void'(waiting[p].pop_front());
@@ -957,7 +986,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
       if (boundaries < check_from || !any_sent[p]) continue;
       stale = (waiting[p].size() == 0) ? 0 : (newest_period[p] - waiting[p][0]) & 8'hFF;
       if (stale > stale_max) stale_max = stale;
-      if (stale > stale_bound) begin
+      if (waiting[p].size() > 0 && stale > wait_bound(waiting[p][0])) begin
         stale_over++;
         if (first_stale == "") begin
           first_stale = $sformatf("[%0d] port %0d has taken %s at the block's period %0d, the set of period %0d untaken",

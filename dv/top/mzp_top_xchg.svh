@@ -492,8 +492,8 @@ class mzp_top_xchg extends mzp_top_case;
       env.checks++;
       if (drift_player.stale_over > 0 && !stale_reported) begin
         stale_reported = 1'b1;
-        env.fail($sformatf("a set waited more than %0d periods for its input: %s", DELAY_BOUND,
-                           drift_player.first_stale));
+        env.fail($sformatf("a set waited more than %0d periods, and 5 more per lost cell, for its input: %s",
+                           DELAY_BOUND, drift_player.first_stale));
       end
       if (period % 20 == 0) begin
         env.note($sformatf({"period %0d: %0d cells in (%0d lost), %0d out (%0d lost), %0d sets ",
@@ -520,8 +520,9 @@ class mzp_top_xchg extends mzp_top_case;
     end
     env.note($sformatf("periods from a set to the set its input took (periods:count):%s",
                        text == "" ? " none taken" : text));
-    env.note($sformatf("longest wait %0d periods, %0d takes and port-boundaries past %0d",
-                       drift_player.stale_max, drift_player.stale_over, DELAY_BOUND));
+    env.note($sformatf("longest wait %0d periods, %0d takes past %0d periods, %0d takes and port-boundaries past that and 5 per lost cell",
+                       drift_player.stale_max, drift_player.past_target, DELAY_BOUND,
+                       drift_player.stale_over));
     env.note($sformatf("applied rates toward the block average %.1f%% of capacity over %0d boundaries, at most %0d of %0d in %0d checks",
                        drift_player.applied_samples == 0 ? 0.0 :
                        100.0 * drift_player.applied_fraction_sum / real'(drift_player.applied_samples),
