@@ -468,9 +468,13 @@ class mzp_top_xchg extends mzp_top_case;
     drift_player.late_backlog = LATE_BACKLOG;
     late_port = (OWN_PORT + $urandom_range(env.cfg.num_fab_ports - 1, 1)) % env.cfg.num_fab_ports;
     drift_player.start_reports(late_port * XCHG_CLASSES);
+    // Lose few cells, because each lost cell adds five periods to the bound, and at 10% the
+    // bound grows faster than the wait of a set that is never released
     if (lossy) begin
-      player.loss_in_pct = 10;
-      player.loss_out_pct = 10;
+      int unsigned loss_pct;
+      if (!$value$plusargs("loss_pct=%d", loss_pct)) loss_pct = 2;
+      player.loss_in_pct = loss_pct;
+      player.loss_out_pct = loss_pct;
     end
     env.note($sformatf({"capacity %0d, reservations below %0d, backlogs from %0d to %0d %s; ",
                         "port %0d class 0 reports %0d bytes from period %0d; %0d%% of cells lost ",
