@@ -790,9 +790,8 @@ endclass
 
 // Other ports as inputs that report drifting backlogs and take the block's released sets by the
 // input rules, with the time from each set to its input noted. They echo the newest set that
-// reached them with valid rates, or with echo_taken the newest set taken.
+// reached them with valid rates.
 class mzp_xchg_drift_player extends mzp_xchg_reset_player;
-  bit echo_taken;
   int unsigned lost_out_row_max;
   int unsigned lost_out_row[int unsigned];
   bit drawn;
@@ -813,7 +812,6 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
   // taken yet covers
   int unsigned taken_set[int unsigned];
   bit taken_known[int unsigned];
-  bit in_fallback[int unsigned];
   int unsigned waiting[int unsigned][$];
   int unsigned newest_period[int unsigned];
   bit any_sent[int unsigned];
@@ -838,7 +836,6 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
 
   function new(int unsigned num_ports, int unsigned own_port, int unsigned capacity);
     super.new(num_ports, own_port, capacity);
-    echo_taken = 1'b0;
     lost_out_row_max = 2;
     drawn = 1'b0;
     factor_low = 0.97;
@@ -863,7 +860,6 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     for (int p = 0; p < num_ports; p++) begin
       lost_out_row[p] = 0;
       taken_known[p] = 1'b0;
-      in_fallback[p] = 1'b0;
       any_sent[p] = 1'b0;
     end
   endfunction
@@ -892,12 +888,6 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     lost = $urandom_range(99, 0) < loss_out_pct && lost_out_row[p] < lost_out_row_max;
     lost_out_row[p] = lost ? lost_out_row[p] + 1 : 0;
     return lost;
-  endfunction
-
-  // Reports carry zero from a cell that names no released set, or with echo_taken until the
-  // input has taken a released set
-  virtual function bit zero_toward_block(int unsigned p);
-    return echo_taken ? !taken_known[p] : super.zero_toward_block(p);
   endfunction
 
   // Valid sets sent to each input wait until the input takes that set or a newer one
@@ -943,11 +933,9 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
   // Input rules, then the echo of the newest set taken and the delay of every set it covers
   virtual function void reached(int unsigned p, xchg_payload_t fields);
     super.reached(p, fields);
-    if (!fields.rates_valid) in_fallback[p] = 1'b1;
     if (fields.rates_valid && fields.released_valid && fields.released == fields.set) begin
       taken_set[p] = fields.set;
       taken_known[p] = 1'b1;
-      in_fallback[p] = 1'b0;
       takes++;
       while (waiting[p].size() > 0 && ((fields.set - waiting[p][0]) & 8'hFF) < 128) begin
         int unsigned delay;
@@ -966,10 +954,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
         void'(waiting[p].pop_front());
       end
     end
-    if (echo_taken) begin
-      block_set_known[p] = taken_known[p] && !in_fallback[p];
-      if (taken_known[p]) block_set_heard[p] = taken_set[p];
-    end else if (!fields.rates_valid) block_set_known[p] = 1'b0;
+    if (!fields.rates_valid) block_set_known[p] = 1'b0;
     if (late_first_rate != 0 && late_applied == 0 && applied_in[late_voq] > 0) late_applied = cycle;
   endfunction
 
@@ -981,8 +966,6 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     for (int p = 0; p < num_ports; p++) begin
       int unsigned stale;
       if (p == own_port) continue;
-      if (cycle - last_heard[p] >= FALLBACK_PERIODS * XCHG_PERIOD) in_fallback[p] = 1'b1;
-      if (echo_taken) block_set_known[p] = taken_known[p] && !in_fallback[p];
       if (boundaries < check_from || !any_sent[p]) continue;
       stale = (waiting[p].size() == 0) ? 0 : (newest_period[p] - waiting[p][0]) & 8'hFF;
       if (stale > stale_max) stale_max = stale;

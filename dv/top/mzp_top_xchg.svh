@@ -462,7 +462,6 @@ class mzp_top_xchg extends mzp_top_case;
     reset_player = drift_player;
     player.tolerance = real'(capacity) / 4096.0;
     drift_player.drawn = drawn;
-    drift_player.echo_taken = $test$plusargs("echo_taken");
     drift_player.stale_bound = DELAY_BOUND;
     drift_player.late_period = LATE_PERIOD;
     drift_player.late_backlog = LATE_BACKLOG;
@@ -478,12 +477,11 @@ class mzp_top_xchg extends mzp_top_case;
     end
     env.note($sformatf({"capacity %0d, reservations below %0d, backlogs from %0d to %0d %s; ",
                         "port %0d class 0 reports %0d bytes from period %0d; %0d%% of cells lost ",
-                        "each way; inputs echo the newest set %s"}, capacity,
+                        "each way"}, capacity,
                        capacity / (16 * env.cfg.num_fab_ports),
                        drift_player.backlog_low, drift_player.backlog_high,
                        drawn ? "drawn anew every period" : "drifting by 0.97 to 1.03 a period",
-                       late_port, LATE_BACKLOG, LATE_PERIOD, player.loss_in_pct,
-                       drift_player.echo_taken ? "taken" : "received with valid rates"));
+                       late_port, LATE_BACKLOG, LATE_PERIOD, player.loss_in_pct));
     env.fabric.xchg = player;
     player.start(env.fabric.cycle);
     program_block(1'b0);
