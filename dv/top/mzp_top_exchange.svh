@@ -930,7 +930,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     return stale_bound + loss_periods * lost_since(period);
   endfunction
 
-  // Input rules, then the echo of the newest set taken and the delay of every set it covers
+  // Input rules, then the delay of every allocation that a take covers
   virtual function void reached(int unsigned p, xchg_payload_t fields);
     super.reached(p, fields);
     if (fields.rates_valid && fields.released_valid && fields.released == fields.set) begin
@@ -958,7 +958,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     if (late_first_rate != 0 && late_applied == 0 && applied_in[late_voq] > 0) late_applied = cycle;
   endfunction
 
-  // Fallback after silence, staleness of every input, and the next reports
+  // Waits of every input, the applied share and the next reports
   virtual function void period_end();
     int unsigned sum;
     super.period_end();
