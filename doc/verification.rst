@@ -265,6 +265,11 @@ Test                       What it covers
                            counted against the beats the packets need
 ``top_full_live_tags``     IPv6 /128-heavy tables at 100 bytes, peak of
                            ``STATUS.LIVE_TAGS`` of resolution
+``top_full_spread_64``     1,500 64-byte packets from the fabric to random
+                           interfaces and classes beside 1,500 64-byte line
+                           packets, one route to each other port, no shapers,
+                           seeds 1 and 2, in the simulator only
+``top_full_one_if_64``     The same with every fabric packet for one interface
 =========================  ==========================================================
 
 Each line-rate test checks both inputs and both outputs at 9.8 Gb/s or more,
@@ -329,6 +334,24 @@ Credits  Fabric out (Gb/s)    Last packet after the last input (cycles)
 =======  ===================  ==============================================
 
 The registered test runs at 48 credits.
+
+``top_full_spread_64`` and ``top_full_one_if_64`` check every packet against the
+model and the line output as the line-rate tests do. They also follow a 10 Gb/s
+server fed by the fabric input's cells, counted in the datagram bytes that start
+in each cell, and report how long after it the line output ends. Measured in the
+simulator on seeds 1 and 2:
+
+=========================  ==============  ==========================================
+Test                       Line out        Last packet after the 10 Gb/s server
+                           (Gb/s)          (cycles)
+=========================  ==============  ==========================================
+``top_full_spread_64``     4.32, 4.33      9,204, 9,214 (fails)
+``top_full_one_if_64``     10.02, 9.98     171, 180 (passes)
+=========================  ==============  ==========================================
+
+Both inputs ran at 10.00 Gb/s and no packet was lost. The 64-byte line output
+keeps up on one interface and falls to under half the line rate when the same
+packets are spread over the 256 interfaces.
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +493,17 @@ Test                        What it covers
 ``top_xchg_output_reset``   A reset of the block while one other port is
                             silent and the others still apply its sets, with
                             its first cell to one of them lost (below)
+``top_xchg_drift``          The block's own reservations zero. The other
+                            ports report reservations below ``C / (16 * N)``
+                            and backlogs of 20,000 to 100,000 bytes that
+                            drift by a factor of 0.97 to 1.03 every period,
+                            and one port's class 0 reports no reservation and
+                            a backlog of 150,000 bytes from period 12, for 160
+                            periods (below)
+``top_xchg_drawn``          The same with the backlogs drawn anew every period
+``top_xchg_drift_loss``     The drift with 2 percent of the cells lost each
+                            way, never more than two in a row (``+loss_pct=N``
+                            for another rate)
 ==========================  ==================================================
 
 In ``top_xchg_output_reset`` the other ports also play inputs toward the block
@@ -487,6 +521,20 @@ period boundary, checks that the first cell to each port after the reset names
 no released set and that the first release, with one port silent throughout,
 is of set 16, and then sends 300 packets from the two live ports, every one of
 which must leave on the line.
+
+In the drift tests the other ports play inputs toward the block by the same
+rules and echo the newest set that reached them with valid rates, taken or
+not. Every set in the block's cells must lie within ``C / 4096`` of the
+allocation computed in double precision from the reports that reached the
+block, and the rates that the inputs apply must never sum past ``C``. The
+allocation of every period must reach each input within 8 periods, by a set
+of that period or a later one that the input takes, which is the progress
+bound of the interface specification (a set released within nine periods of
+its snapshot), plus five periods for each control cell lost either way since
+the period before the allocation. The late VOQ must apply a rate within 8
+periods of the first allocation that gives it one. The tests report the distribution of these
+delays and the mean share of ``C`` that the inputs may apply. Both seeds run
+in both simulators.
 
 Measured on the simulator with seed 1 unless the row says otherwise
 (``make test T=NAME SIMULATORS=sim``):
@@ -515,6 +563,22 @@ Test                            Result
                                 silent. Initialization takes 17 periods, 226 sums are checked
                                 (232 in Verilator), the highest equals the capacity, and all
                                 300 packets leave
+``top_xchg_drift``              Seeds 1 and 2 pass in both simulators. 53 sets released in
+                                160 periods, every allocation taken by its input within 4
+                                periods (2 periods 156 times, 3 153 times, 4 153 times),
+                                the inputs apply 99.3% of ``C`` on average and at most
+                                25,794 of 25,803, and the late VOQ applies a rate 512 cycles
+                                after its first allocation. 472 sets within 1.0 of double
+                                precision
+``top_xchg_drawn``              Seeds 1 and 2 pass in both simulators, with the delays of
+                                ``top_xchg_drift`` and 88.5% to 89.6% of ``C`` applied
+``top_xchg_drift_loss``         Seeds 1 and 2 pass in both simulators. Allocations wait up
+                                to 8 periods (7 on seed 2, 7 and 9 in Verilator), within
+                                their bounds. With ``+loss_pct=10`` they waited up to 13
+                                periods (30 takes past 8 on seed 1), within the five periods
+                                per lost cell, because an input whose release cell is lost
+                                waits for the next release. At 2 percent the test fails
+                                against the fabric scheduler without held sets
 ==============================  ===========================================================
 
 Formal proofs
@@ -961,7 +1025,10 @@ model and from the parameters written, never from the block.
 
 ``top_sched_reserved`` writes the departures and arrivals of its interface to
 ``sched_reserved.log`` in the run folder, and ``dv/top/sched_rates.py`` (NumPy)
-checks every flow's bytes over the window against its reservation, checks that
+checks every flow's bytes over the window against its reservation (or, in
+``top_sched_reserved32``, against its share of the bytes that the interface
+sent), runs exact SCFQ on the same arrivals for comparison, prints SCFQ's
+fairness bound for each flow, checks that
 every flow was backlogged throughout the window, and reports how far the
 departures lie from their GPS times. One maximum packet is the largest packet
 of the test (1,500 bytes), as in the specification's jitter example.
@@ -997,6 +1064,17 @@ Test                           What it covers
                                alternating flow is the slowest, so that a tag made from
                                the wrong one of its lengths moves a packet past more
                                than the bound's two packets of other bytes
+``top_sched_reserved32``       SMALL build, seeds 1 and 2, both simulators. 32
+                               reserved flows of one interface with ``inv_weight``
+                               ``2^20`` times the smallest reservation over the flow's
+                               own (1,048,576 to 1,049, 1,000:1, geometric), each
+                               reached from the fabric by an exact-match entry whose
+                               action is its flow queue. 1,500-byte packets, every flow
+                               backlogged before the interface opens at 2.5 Gb/s with a
+                               burst of 1,500 bytes, shift 14. Every flow within 0.5%
+                               or one maximum packet of its share of the bytes that the
+                               interface sent over the 50,000 cycles from its first
+                               departure
 ``top_sched_fabric_cells``     Exchange and pacing on, every VOQ applied at 600
                                (0.00916 cells per cycle), 65- and 129-byte packets at
                                5 Gb/s. Data cells toward each destination over 40,000
@@ -1039,6 +1117,15 @@ Test                           Result
                                1,030.2 and 734.1. Pacing meets its charging rule, but
                                slots and the padding of closed cells are not charged.
                                Verilator fails the same way
+``top_sched_reserved32``       Fails on seeds 1 and 2 in both simulators. The worst flow
+                               (share 0.160) carried 34,500 bytes against 31,443.8 of its
+                               share, 2.037 of the allowed 1,500 bytes, and the next
+                               (0.128) 1.225. Exact SCFQ on the same arrivals reaches
+                               2.022 (the largest flow, share 0.200). SCFQ's fairness
+                               bound ``L_max * (1 + N * share)`` is 7.39 allowances for
+                               the largest flow (6.12 for the worst), and no flow
+                               passes its own bound. For the 64 flows of
+                               ``top_sched_reserved`` the bound is 7.65
 =============================  ==========================================================
 Run times
 ---------

@@ -33,6 +33,8 @@ def read_log(path):
                     header["window"] = (int(words[1]), int(words[2]))
                 elif kind == "largest":
                     header["largest"] = int(words[1])
+                elif kind == "basis":
+                    header["basis"] = words[1]
                 elif kind == "bound":
                     header["width"] = int(words[1])
                 elif kind == "flow":
@@ -105,12 +107,21 @@ def main():
 
     # Exact SCFQ on the same arrivals, as a reference for what the algorithm itself reaches
     reference = exact_scfq(flows, arrivals, rate, int(np.min(departures[:, 2])))
+
+    # Each flow's share of the bytes that the interface sent in the window ("basis served"), or
+    # of the interface's rate over the window
+    served = header.get("basis", "rate") == "served"
+    reference_total = float(np.sum(reference[(reference[:, 2] > start) & (reference[:, 2] <= end), 1]))
+    if served:
+        print(f"rates: shares of the bytes sent in the window, exact SCFQ sent {reference_total:.0f}")
     reference_worst = 0.0
     reference_flow = None
 
     failures = 0
     worst = 0.0
     worst_flow = None
+    worst_bound = 0.0
+    past_bound = 0
     lag_low = float("inf")
     lag_high = float("-inf")
     for index, flow in enumerate(ids):
@@ -132,13 +143,19 @@ def main():
         # Bytes in the window against the reservation
         inside = (mine[:, 2] > start) & (mine[:, 2] <= end)
         carried = int(np.sum(mine[inside, 1]))
-        expected = rate * share[index] * span
+        expected = (total if served else rate * span) * share[index]
         error = carried - expected
         allowance = max(0.005 * expected, float(largest))
         used = abs(error) / allowance
+
+        # SCFQ's fairness bound for clients backlogged throughout, Lmax (1 + N share)
+        bound = largest * (1.0 + len(ids) * share[index]) / allowance
+        if abs(error) > bound * allowance:
+            past_bound += 1
         if used > worst:
             worst = used
             worst_flow = flow
+            worst_bound = bound
 
         # GPS departure times from the window start, at the flow's reserved rate
         before = int(np.sum(mine[mine[:, 2] <= start, 1]))
@@ -150,7 +167,8 @@ def main():
             lag_high = max(lag_high, float(np.max(lag)))
         ideal = reference[reference[:, 0] == flow]
         ideal_bytes = float(np.sum(ideal[(ideal[:, 2] > start) & (ideal[:, 2] <= end), 1]))
-        ideal_used = abs(ideal_bytes - expected) / allowance
+        ideal_expected = reference_total * share[index] if served else expected
+        ideal_used = abs(ideal_bytes - ideal_expected) / allowance
         if ideal_used > reference_worst:
             reference_worst = ideal_used
             reference_flow = flow
@@ -160,13 +178,15 @@ def main():
         print(f"rates: flow {flow:5d} inv_weight {int(inv_weight[index]):8d} share {share[index]:.6f}: "
               f"{carried:7d} bytes, {expected:10.1f} reserved, error {error:+9.1f} "
               f"({100.0 * error / expected:+8.3f}%), {used:.3f} of the allowed {allowance:.1f}, "
-              f"exact SCFQ {ideal_used:.3f} {verdict}")
+              f"exact SCFQ {ideal_used:.3f}, SCFQ bound {bound:.3f} {verdict}")
 
     print(f"rates: largest flow error {worst:.3f} of the allowance (flow {worst_flow}), "
           f"departures of flows with {BUSY_FLOW} or more packets from {lag_low:+.0f} to "
           f"{lag_high:+.0f} cycles around their GPS times")
     print(f"rates: exact SCFQ on the same arrivals reaches {reference_worst:.3f} of the allowance "
           f"(flow {reference_flow})")
+    print(f"rates: SCFQ's fairness bound for flow {worst_flow} is {worst_bound:.3f} of the allowance, "
+          f"{past_bound} flows past their own bound")
     if failures:
         print(f"rates: FAIL {failures} flows outside their allowance or not backlogged")
         return 1

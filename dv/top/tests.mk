@@ -125,6 +125,13 @@ endef
 
 ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
 $(foreach name,$(TOP_FULL_TESTS),$(eval $(call top_full_test,$(name))))
+
+# 64-byte line output over every interface, and over one, in the simulator only
+$(foreach name,spread_64 one_if_64,$(eval $(call top_full_test,$(name))))
+top_full_spread_64_SEEDS := 1 2
+top_full_spread_64_SIMULATORS := sim
+top_full_one_if_64_SEEDS := 1 2
+top_full_one_if_64_SIMULATORS := sim
 endif
 
 # Classification and replication against the model, on the small build and on the builds with
@@ -172,6 +179,9 @@ ifeq ($(filter-out $(TOP_BUILT_UNITS),$(TOP_PROC_UNITS)),)
 $(eval $(call top_xchg_test,rates,tb_top,rates,1 2,sim verilator))
 $(eval $(call top_xchg_test,pace,tb_top,pace,1,sim verilator))
 $(eval $(call top_xchg_test,output_reset,tb_top,output_reset,1,sim verilator))
+$(eval $(call top_xchg_test,drift,tb_top,drift,1 2,sim verilator))
+$(eval $(call top_xchg_test,drawn,tb_top,drawn,1 2,sim verilator))
+$(eval $(call top_xchg_test,drift_loss,tb_top,drift_loss,1 2,sim verilator))
 $(eval $(call top_xchg_test,pace_default,tb_top_default,pace,1,sim verilator))
 $(eval $(call top_xchg_test,pace_ports4,tb_top_ports4,pace,1,sim))
 $(eval $(call top_xchg_test,pace_ports32,tb_top_ports32,pace,1,sim))
@@ -213,6 +223,8 @@ $(eval $(call top_sched_test,shaper,tb_top_default))
 $(eval $(call top_sched_test,window,tb_top))
 $(eval $(call top_sched_test,alternating,tb_top))
 $(eval $(call top_sched_test,fabric_cells,tb_top))
+$(eval $(call top_sched_test,reserved32,tb_top))
+top_sched_reserved32_SEEDS := 1 2
 endif
 
 # SECDED errors in every kind of on-chip RAM under traffic, each outcome predicted by the model
