@@ -61,6 +61,32 @@ Failing tests
        bytes for flow 0 against an allowance of 1,500. Exact SCFQ on a fluid server at the
        interface rate reaches 0.815 on the same arrivals. ``linesched_reserved_busy`` passes at
        0.672 on the same arrivals.
+   * - ``top_full_spread_64``
+     - At the default build with no shapers and the default quanta, 1,500 64-byte packets from
+       the fabric, each for a random one of the 256 interfaces in a random class, beside 1,500
+       64-byte line packets, both at 10 Gb/s. No packet is lost, but the line output carries
+       4.32 Gb/s (4.33 on seed 2) and ends 9,204 cycles after a 10 Gb/s server fed by the same
+       cells (simulator, seeds 1 and 2). The same packets all for one interface leave at
+       10.02 Gb/s (``top_full_one_if_64`` passes). The cause is the line scheduler's turn
+       (``linesched_spread``).
+   * - ``linesched_spread``
+     - 3,000 64-byte best-effort packets at one per 4.16 cycles, each for a random queue of the
+       256 interfaces, dequeues answered in six cycles: the unit sends 0.541 of the offered line
+       bytes, one decision per 7.70 cycles (simulator, seed 1; 0.530 in Verilator). A turn of
+       ``k`` packets lasts about ``28 + 2.6 * k`` cycles, because it pays the aggregate's
+       activation, a pop on an interface word that is not cached, the queue manager's answer (a
+       turn ends only once every response has returned), a second pop that retires the emptied
+       aggregate and the advance of the virtual time, and 28% of the line dequeues return
+       ``err`` because the aggregate is sent again while its queue still shows a packet. The
+       calendar alone is busy 4.9 cycles per packet, so overlapping the turns of different
+       interfaces would not reach the rate while the calendar carries out one command at a time.
+   * - ``top_sched_reserved32``
+     - SMALL build, 32 reserved flows of one interface spread 1,000:1, 1,500-byte packets, the
+       interface at 2.5 Gb/s, 50,000 cycles. The worst flow ends 2.037 allowances from its share
+       of the bytes that the interface sent (both seeds, both simulators), and exact SCFQ on the
+       same arrivals reaches 2.022 on the largest flow, so the specified algorithm sets the
+       figure. SCFQ's own bound for this traffic is 7.39 allowances for the largest flow (see
+       the reserved-flow target below).
    * - ``top_full_line_65``
      - The same at 65 bytes with every table full: line output 6.52 Gb/s of 10, ending 12,238
        cycles after the last input (simulator, seed 1, ``make ci``).
@@ -98,9 +124,32 @@ Missed targets
    * - Target
      - Best figure and reason
    * - No loss at 10 Gb/s, 64 to 129 bytes, default build
-     - See the three failing tests above (``make test T="top_full_line_64 top_full_line_65
-       top_full_line_129"``). Sizes from 1,500 bytes, the random mix and IPv6 from 100 bytes
-       meet it.
+     - No packet is lost, but the line output falls below 10 Gb/s. See the failing tests above
+       (``make test T="top_full_line_64 top_full_line_65 top_full_line_129 top_full_spread_64"``):
+       6.48, 6.52 and 7.40 Gb/s with every table full, and 4.32 Gb/s with 64-byte packets spread
+       over the 256 interfaces. The figure that holds for all 64-byte traffic is lower. When
+       every interface holds one packet, each decision costs a pop on an interface word that is
+       not cached, the dequeue, the queue manager's answer of six cycles, a second pop that
+       retires the emptied aggregate and the start of the next turn, about 21 cycles by the
+       line scheduler's rules. The line output then carries one 64-byte packet per 21 cycles,
+       about 2.0 Gb/s of 10 (0.20 of the offer). A run of the unit bench with arrivals spaced so
+       that each interface held one packet showed turns of exactly 21 cycles (not a registered
+       test). Sizes from 1,500 bytes, the random mix and IPv6 from 100 bytes meet the target,
+       and so do 64-byte packets that all go to one interface (``top_full_one_if_64``).
+   * - Reserved-flow accuracy
+     - The target is each flow within the allowance, the larger of 0.5% of its reservation and
+       the largest packet that the interface carries, over 200,000 cycles. Measured:
+       ``linesched_reserved`` 1.226 allowances (64 flows, unit bench), ``top_sched_reserved``
+       1.074 (64 flows, default build) and ``top_sched_reserved32`` 2.037 (32 flows, SMALL
+       build), each where exact SCFQ on the same arrivals or service misses by about as much.
+       The bound that holds for every traffic the target covers comes from SCFQ's fairness.
+       For clients backlogged throughout, ``|W_i / phi_i - W_j / phi_j|`` is at most
+       ``L_max / phi_i + L_max / phi_j``, so a client with share ``rho_i`` of ``N`` clients
+       ends within ``L_max * (1 + N * rho_i)`` bytes of its share. That is 7.65 allowances for
+       the largest of the requirements' 64 flows and 7.39 for the largest of 32, and the
+       calendar's jitter bound (line scheduler, "Jitter bound") adds to it. Meeting the target
+       over every window would need a scheduler that tracks GPS more closely than SCFQ, such as
+       WF2Q+, which the requirements do not specify.
    * - Line scheduler decisions with weighted reserved flows
      - ``linesched_decision`` meets one decision per 4.1 cycles (2.79) only because its
        best-effort aggregates keep ``inv_weight`` 0 and are sent again without a calendar pop,
@@ -272,7 +321,26 @@ Weaknesses
        counted at base. The exchange testbench's model sees this in ``fabsched_lost``, where
        reservations move under lost cells. It leaves such a peer out of the check of applied
        rates and counts the cycles, and no test yet shows the sum of applied rates passing
-       ``C`` this way.
+       ``C`` this way. The design review works such a case to 120 against a capacity of 100.
+       Carrying in each set the period of the report that it was computed from, so that an
+       input's base is the lower of its rate and the reservation of that report, would close
+       it, and is not built.
+   * - Highest bases of silent inputs
+     - An output counts an input that has been silent for eight periods at its highest base.
+       When the reservations are oversubscribed (each base equal to its rate) and two inputs
+       swap them before both fall silent, the highest bases keep the larger of each, and the
+       next set can sum past ``C`` (120 against 100 in the design review's case). A proposed
+       fix, raising the highest base only at a release, is not built, and no test reaches the
+       case.
+   * - Rate exchange under lost cells
+     - Each lost control cell can delay an input's take by up to five periods, and an input
+       that loses the one cell that carries a release waits for the next release. With 10% of
+       the cells lost each way, allocations waited up to 13 periods for their inputs in
+       ``top_xchg_drift_loss`` (``+loss_pct=10``, not the registered rate of 2%). Repeating a
+       released set for one more period would shorten this, and is not built. The hold of four
+       periods relies on control cells crossing within 375 cycles, and no test delays cells to
+       that bound. No test runs 256 periods without a release, where the rule that a new set
+       never takes the number of the newest release applies.
    * - Rate exchange restart and the fabric's delay
      - The first release after an output's reset is safe only if the cells that the output sent
        before its reset have arrived or been lost before it sends again. Initialization gives
