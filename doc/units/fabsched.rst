@@ -246,9 +246,10 @@ newest, and the lookup drops it if no kept set has the echoed number. Each
 input has one pending lookup, which a newer report replaces, because the
 newer result would overwrite the older one. Lookups run one at a time, in
 turn among the inputs. Each takes the newest set from the flip-flops and
-reads the three older ones, one per cycle, and its result is written five
-cycles after it starts. No lookup starts in the last five cycles of a period,
-so none ends at a boundary. A set is not released at a boundary while a
+reads the three older ones, one per cycle. Each word read is decoded and
+registered before it is folded into the maxima, and the result is written six
+cycles after the lookup starts. No lookup starts in the last six cycles of a
+period, so none ends at a boundary. A set is not released at a boundary while a
 report without an echo is still pending or being looked up, because its
 result may raise a highest rate. Such a report is looked up after the
 boundary, over the sets kept then, which no longer hold the oldest set of

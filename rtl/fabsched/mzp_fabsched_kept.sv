@@ -174,18 +174,23 @@ module mzp_fabsched_kept #(
     end
   end
 
-  // Read the older kept sets of the input one per cycle, and fold each into the maxima the cycle
-  // after. Step 0 takes the newest set from the flops.
+  // Read the older kept sets of the input one per cycle, register each decoded word the cycle
+  // after and fold it into the maxima the cycle after that. Step 0 takes the newest set from the
+  // flops.
   logic rd_en;
   logic [ADDR_W-1:0] rd_addr;
   logic [HIST_W-1:0] rd_slot;
-  logic [HIST_W-1:0] data_slot;
-  logic data_valid;
-  logic [STEP_W-1:0] data_step;
+  logic read_valid;
+  logic [HIST_W-1:0] read_slot;
+  logic [STEP_W-1:0] read_step;
   word_t rate_word;
   word_t base_word;
   logic rate_bad;
   logic base_bad;
+  word_t read_rate;
+  word_t read_base;
+  logic data_valid;
+  logic [STEP_W-1:0] data_step;
   word_t data_rate;
   word_t data_base;
   word_t newest_rate;
@@ -214,11 +219,11 @@ module mzp_fabsched_kept #(
       newest_rate = set_valid_to[pick] ? set_rate[pick*NUM_CLASSES+:NUM_CLASSES] : '0;
       newest_base = set_valid_to[pick] ? set_base[pick] : '0;
     end
-    data_rate = UNKNOWN;
-    data_base = UNKNOWN;
-    if (known[data_slot][cur_src]) begin
-      data_rate = rate_bad ? UNKNOWN : rate_word;
-      data_base = base_bad ? UNKNOWN : base_word;
+    read_rate = UNKNOWN;
+    read_base = UNKNOWN;
+    if (known[read_slot][cur_src]) begin
+      read_rate = rate_bad ? UNKNOWN : rate_word;
+      read_base = base_bad ? UNKNOWN : base_word;
     end
   end
 
@@ -233,37 +238,51 @@ module mzp_fabsched_kept #(
       acc_base <= '0;
       acc_echo_rate <= '0;
       acc_echo_base <= '0;
+      read_valid <= 1'b0;
+      read_slot <= '0;
+      read_step <= '0;
       data_valid <= 1'b0;
       data_step <= '0;
-      data_slot <= '0;
+      data_rate <= '0;
+      data_base <= '0;
       upd_valid <= 1'b0;
       upd_src <= '0;
       upd_high <= '0;
       upd_base <= '0;
     end else begin
-      data_valid <= rd_en;
-      data_slot <= rd_slot;
-      data_step <= start ? STEP_W'(1) : step + 1'b1;
+      read_valid <= rd_en;
+      read_slot <= rd_slot;
+      read_step <= start ? STEP_W'(1) : step + 1'b1;
       upd_valid <= 1'b0;
 
-      // Start with the newest set, which every echo still covers
+      // Register the decoded words
+      data_valid <= read_valid;
+      data_step <= read_step;
+      data_rate <= read_rate;
+      data_base <= read_base;
+
+      // Step through the older sets
       if (start) begin
         busy <= 1'b1;
         step <= STEP_W'(1);
         cur_src <= pick;
         cur_noecho <= pend_noecho[pick];
         cur_age <= start_age;
-        acc_rate <= newest_rate;
-        acc_base <= newest_base;
-        acc_echo_rate <= newest_rate;
-        acc_echo_base <= newest_base;
       end else if (busy) begin
         step <= step + 1'b1;
         if (32'(step) == FAB_HISTORY - 1) busy <= 1'b0;
       end
 
-      // Fold in an older set, into the echo's maxima while it is not older than the echo
-      if (data_valid) begin
+      // Start with the newest set, which every echo still covers, or fold in an older set, into
+      // the echo's maxima while it is not older than the echo. A lookup can start in the cycle of
+      // the previous one's last fold, so the start must take precedence here. That fold reaches
+      // the result below directly.
+      if (start) begin
+        acc_rate <= newest_rate;
+        acc_base <= newest_base;
+        acc_echo_rate <= newest_rate;
+        acc_echo_base <= newest_base;
+      end else if (data_valid) begin
         acc_rate <= word_max(acc_rate, data_rate);
         acc_base <= word_max(acc_base, data_base);
         if (PERIOD_W'(data_step) <= cur_age) begin
@@ -296,7 +315,7 @@ module mzp_fabsched_kept #(
 
   // A report without an echo raises the highest rate, so the release waits for it
   assign raise_pending = |(pend_valid & pend_noecho) || (busy && cur_noecho) ||
-      (data_valid && cur_noecho);
+      ((read_valid || data_valid) && cur_noecho);
 
   // Rates and bases of the kept sets, one word per slot and input
   logic [NUM_RAMS-1:0] ram_init_done;
@@ -357,8 +376,12 @@ module mzp_fabsched_kept #(
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_active && rd_en |-> rd_slot != copy_slot);
   a_one_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy && !data_valid ||
-      32'(data_step) == FAB_HISTORY - 1);
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy && !read_valid &&
+      (!data_valid || 32'(data_step) == FAB_HISTORY - 1));
+  a_start_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=>
+      acc_rate == $past(newest_rate) && acc_base == $past(newest_base) &&
+      acc_echo_rate == $past(newest_rate) && acc_echo_base == $past(newest_base));
   if (FAB_HISTORY < 2) begin : g_history_check
     $error("a lookup reads at least one older set");
   end

@@ -279,7 +279,7 @@ module mzp_fabsched_xchg #(
   end
 
   // Kept sets and the lookups of the highest rates and bases that reports ask for. A lookup
-  // takes five cycles and ends before the boundary cycle.
+  // takes six cycles and ends before the boundary cycle.
   logic new_set;
   logic look_start_ok;
   logic look_req;
@@ -350,7 +350,7 @@ module mzp_fabsched_xchg #(
   end
 
   assign new_set = boundary && replace;
-  assign look_start_ok = cycle < 8'hFB;
+  assign look_start_ok = cycle < 8'hFA;
   assign look_req = rx_use && (!rx_cc.echo_valid || synced[rx_src]);
 
   logic kept_init_done;
