@@ -388,13 +388,15 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gives 246,961 cells, 34,157 of them flip-flops, and
-21 SRAM macros, and meets the 12.5 ns clock with 0.07 ns to spare. Before the
-exchange held its sets, the same run gave 232,814 cells and 33,944
-flip-flops with 0.26 ns to spare, and before the reported backlogs moved into
-RAM, 251,156 cells and 39,179 flip-flops with 0.23 ns to spare. The latest
-path runs from the RAM of kept rates through its decoder into the result of
-a lookup. The 32-port build has not been synthesized.
+corner, layout estimate) gives 245,667 cells, 34,417 of them flip-flops, and
+21 SRAM macros, and meets the 12.5 ns clock with 0.045 ns to spare. Before
+the lookups of kept sets registered the decoded words, the same run gave
+246,961 cells and 34,157 flip-flops with 0.07 ns to spare, before the
+exchange held its sets 232,814 cells and 33,944 flip-flops with 0.26 ns to
+spare, and before the reported backlogs moved into RAM 251,156 cells and
+39,179 flip-flops with 0.23 ns to spare. The latest path runs from the RAM of
+held packet commands through its decoder into the count of held commands of
+a VOQ. The 32-port build has not been synthesized.
 
 Registers
 ~~~~~~~~~
