@@ -246,9 +246,10 @@ newest, and the lookup drops it if no kept set has the echoed number. Each
 input has one pending lookup, which a newer report replaces, because the
 newer result would overwrite the older one. Lookups run one at a time, in
 turn among the inputs. Each takes the newest set from the flip-flops and
-reads the three older ones, one per cycle, and its result is written five
-cycles after it starts. No lookup starts in the last five cycles of a period,
-so none ends at a boundary. A set is not released at a boundary while a
+reads the three older ones, one per cycle. Each word read is decoded and
+registered before it is folded into the maxima, and the result is written six
+cycles after the lookup starts. No lookup starts in the last six cycles of a
+period, so none ends at a boundary. A set is not released at a boundary while a
 report without an echo is still pending or being looked up, because its
 result may raise a highest rate. Such a report is looked up after the
 boundary, over the sets kept then, which no longer hold the oldest set of
@@ -387,13 +388,15 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gives 246,961 cells, 34,157 of them flip-flops, and
-21 SRAM macros, and meets the 12.5 ns clock with 0.07 ns to spare. Before the
-exchange held its sets, the same run gave 232,814 cells and 33,944
-flip-flops with 0.26 ns to spare, and before the reported backlogs moved into
-RAM, 251,156 cells and 39,179 flip-flops with 0.23 ns to spare. The latest
-path runs from the RAM of kept rates through its decoder into the result of
-a lookup. The 32-port build has not been synthesized.
+corner, layout estimate) gives 245,667 cells, 34,417 of them flip-flops, and
+21 SRAM macros, and meets the 12.5 ns clock with 0.045 ns to spare. Before
+the lookups of kept sets registered the decoded words, the same run gave
+246,961 cells and 34,157 flip-flops with 0.07 ns to spare, before the
+exchange held its sets 232,814 cells and 33,944 flip-flops with 0.26 ns to
+spare, and before the reported backlogs moved into RAM 251,156 cells and
+39,179 flip-flops with 0.23 ns to spare. The latest path runs from the RAM of
+held packet commands through its decoder into the count of held commands of
+a VOQ. The 32-port build has not been synthesized.
 
 Registers
 ~~~~~~~~~
