@@ -62,9 +62,11 @@ clock.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
   charged in fabric slots and cell padding, the rate exchange by control cells
   every 256 cycles with one credit kept per destination for them, the
-  rate allocator, which counts silent inputs at their base rates, the last four
-  rate sets and their bases and the reported backlogs kept in RAM, the restart of the exchange from zero
-  after a port's reset, and its VOQ reservations as a table of the window.
+  rate allocator, which counts silent inputs at their base rates, one rate set
+  held in the control cells until every input whose rate fell has echoed it,
+  the last four sets sent and their bases and the reported backlogs kept in RAM,
+  the restart of the exchange from zero after a port's reset, and its VOQ
+  reservations as a table of the window.
 - The control block: register window, table-update queue with barriers to
   every table owner, a statistics engine with 64-bit port counters and the
   units' drop, discard and error counters (with their bytes where the unit
@@ -72,8 +74,12 @@ clock.
 
 The known-issues list (`doc/known_issues.rst`) gives every missing feature,
 missed target, failing test and known weakness. Among them: the line output at
-the default build carries 5.44 to 6.61 Gb/s of 10 at 64 to 129 bytes, which the
-line scheduler's new calendar did not change; the line scheduler's calendar
+the default build carries 6.48 to 7.40 Gb/s of 10 at 64 to 129 bytes with every
+table full, 4.32 Gb/s with 64-byte packets spread over every interface, and
+by the line scheduler's rules about 2 Gb/s when each interface holds one
+64-byte packet, because a turn ends only once its dequeue answers have returned; reserved flows
+end up to 2.04 allowances from their share where exact SCFQ reaches 2.02, and
+SCFQ itself allows up to 7.65 for the largest of 64 flows; the line scheduler's calendar
 carries out one command at a time and makes one decision per 5.6 to 8.1 cycles
 with reserved flows against 4.1 (the lengths held ahead are built, the
 pipelined stages and background moves are not); reassembly holds about 76,000
@@ -129,15 +135,19 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 |---|---|---|---|
 | Default build, every table full (routes, flows, rules, groups), 1,500 and 9,216 bytes, a mix, IPv6 from 100 bytes | 10 Gb/s in and out, no loss | 9.52 to 11.46 Gb/s out on the line and to the fabric with the monitor copies, each output ending within 471 cycles of the last input, every copy predicted | `make test T="top_full_line_1500 top_full_line_9216 top_full_line_mixed top_full_line_v6"` |
 | Default build, every table full, 64, 65 and 129 bytes | 10 Gb/s, no loss | line out 6.48, 6.52 and 7.40 Gb/s (missed), ending 12,280, 12,238 and 5,802 cycles after the input; fabric out 8.85 Gb/s at 64 bytes, with the last packet out 899 cycles after the input ended | `make test T="top_full_line_64 top_full_line_65 top_full_line_129"` |
+| Default build, 64-byte packets from the fabric spread over the 256 interfaces beside 64-byte line input, no shapers | 10 Gb/s, no loss | no loss, line out 4.32 and 4.33 Gb/s (missed), ending 9,204 and 9,214 cycles after a 10 Gb/s server fed by the same cells; 10.02 and 9.98 Gb/s with every packet for one interface | `make test T="top_full_spread_64 top_full_one_if_64"` |
 | Reduced build, line in, 64 and 65-byte packets | 10 Gb/s, no loss | 10.00 Gb/s line and fabric input, every packet predicted | `make test T="top_unicast_64 top_unicast_65"` |
 | Header path, 64-byte packets on the line and from the fabric | 0.49 packets per cycle | 0.479 carried of 0.488 offered in the simulator, 0.478 in Verilator (missed), held by the line output | `make test T=top_review_header_rate` |
 | Header path with a monitor filter on 1 packet in 20 | 0.49 packets per cycle | 0.504 offered, no loss; copies left at 0.426 per cycle of 0.457 due in the steady window, the rest after the input ends | `make test T=top_class_header_rate` |
 | Reserved flows, 64 spread 1,000:1 on a saturated 2.5 Gb/s interface, 200,000 cycles, line scheduler bench | within the allowance, the larger of 0.5% of the reservation and the largest packet that the interface carries | 1.226 of that allowance on flow 0 (missed), the same as exact SCFQ on the same service | `make test T=linesched_reserved` |
 | The same at the top level, default build | within the same allowance | 1.074 of that allowance in the simulator, where exact SCFQ on the same arrivals reaches 1.262 (0.931 before the testbench's packets changed); 1.539 in Verilator, where exact SCFQ reaches 1.015 (missed) | `make test T=top_sched_reserved` |
+| 32 flows spread 1,000:1 on a 2.5 Gb/s interface, 50,000 cycles, reduced build | within the same allowance | 2.037 of that allowance on the worst flow in both simulators, where exact SCFQ on the same arrivals reaches 2.022 (missed); SCFQ's fairness bound for the largest flow is 7.39 | `make test T=top_sched_reserved32` |
 | Interface shapers, 1 Mb/s to 10 Gb/s, line scheduler bench | 0.05% plus one packet | 0.0124%, and within the allowance at 1 Mb/s to 10 Gb/s with 64 to 9,216-byte packets and a burst of one maximum packet | `make test T="linesched_shaper linesched_shaper_exact"` |
 | Interface shaper at the top level, 4 Mb/s, 100 Mb/s and 5 Gb/s, 64 to 1,500-byte packets | 0.05% plus one packet | 0.029 of that allowance over the window, 0.222 at any departure | `make test T=top_sched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Rate allocation pass | within the 256-cycle period | 177 cycles at 16 ports, 193 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
+| Rate sets with backlogs that drift by 0.97 to 1.03 each period, 160 periods, reduced build | a new allocation reaches its input within a few periods, applied rates never past capacity | every allocation taken within 4 periods, 53 sets released, at most 25,794 of 25,803 applied; with 2% of the control cells lost, within 9 periods | `make test T="top_xchg_drift top_xchg_drawn top_xchg_drift_loss"` |
+| The same at the fabric scheduler bench, 16 ports | the same | a newly backlogged VOQ applies a rate 6 periods after its first backlog (9 with 10% of cells lost), at most 28,109 of 28,160 applied | `make test T="fabsched_drift fabsched_drawn fabsched_drift_loss"` |
 | Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
 | Route lookup, IPv6 /128 tables, window busy | 1 per 6.4 cycles | 1 per 6.01 cycles | `make test T=route_rate` |
 | Route lookup, IPv4 /32 tables, window busy | 1 per 4 cycles | 1 per 1.20 cycles | `make test T=route_rate` |
