@@ -44,6 +44,12 @@ DIE_AREA_memport = 0 0 4400 4400
 CORE_AREA_memport = 20 20 4380 4380
 FENCE_memport = 150 150 4250 4250
 
+# The fabric scheduler's 2,923 pins crowd every edge, and one run placed a macro against the
+# top edge, where 546 nets had to pass 197 tracks, so its four macros are fenced as well
+DIE_AREA_fabsched = 0 0 2600 2600
+CORE_AREA_fabsched = 20 20 2580 2580
+FENCE_fabsched = 150 150 2450 2450
+
 UTILIZATION_resolve = 45
 UTILIZATION_ctrl = 30
 
