@@ -159,14 +159,13 @@ Missed targets
        and the same-pass return of a popped flow are built, the four-stage pipeline and the
        background moves of the line scheduler's section "Pipelined calendar" are not.
    * - 80 MHz at the slow corner, margins
-     - Met, with little to spare. The whole block meets 80 MHz by 0.017 ns by the layout
-       estimate of ``make synth`` (2,038,985 cells, 352,991 registers). Its latest path runs
-       from output segmentation's fabric planner state to its credit count. Synthesis trades
-       spare time for area, so a small margin here says little about any one path. At an
-       earlier run (0.024 ns) the latest path ran from the line scheduler's bucket-head macro to
-       its flow-state macro.
+     - Met, with little to spare. The whole block meets 80 MHz by 0.210 ns by the layout
+       estimate of ``make synth`` (1,875,302 cells, 320,389 registers), which now fails on a
+       negative slack or a relaxed clock. Its latest path runs from the queue manager's link
+       macro to the enqueue stage's head length. Synthesis trades spare time for area, so a
+       small margin here says little about any one path.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
-       Reassembly meets it by 0.06 ns, the fabric scheduler by 0.26 ns, the memory port and
+       Reassembly meets it by 0.06 ns (before its claimed length was widened), the fabric scheduler by 0.045 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.09 ns with its lengths held ahead
        (``SYNTH_THREADS=2 make synth-unit-linesched``), statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
