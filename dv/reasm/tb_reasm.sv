@@ -1768,25 +1768,17 @@ module tb_reasm #(
   // ---------------------------------------------------------------------------
   // First chunks refused while the buffer is full
 
-  task automatic test_pool_refused();
+  // Send line and fabric packets in pairs and processor packets, then wait for them all
+  task automatic send_mixed(input int pairs, input int proc_count, output int sent);
     byte d[$];
-    int sent;
-    int stalls_before;
-    longint nobuf_before;
-    int committed_before;
-    csr_write(REG_TIMEOUT, 32'(8 * NUM_IF + 2000));
-
-    // Refuse every first chunk and start more packets than the pools hold
-    alloc_refuse_pct = 100;
-    stalls_before = line_stalls;
     sent = 0;
-    for (int i = 0; i < 24; i++) begin
+    for (int i = 0; i < pairs; i++) begin
       line_good(i % NUM_IF, rand_len(64, 600), i % 3 == 0);
       make_ipv4(d, rand_len(64, 600), next_id);
       void'(fab_packet(i % NUM_PORTS, (i / NUM_PORTS) % 8, d));
       sent += 2;
     end
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < proc_count; i++) begin
       int len = rand_len(64, 600);
       make_ipv4(d, len, next_id);
       void'(proc_packet(d, len));
@@ -1798,6 +1790,19 @@ module tb_reasm #(
       streams[k].cells.delete();
     end
     drain();
+  endtask
+
+  task automatic test_pool_refused();
+    int sent;
+    int stalls_before;
+    longint nobuf_before;
+    int committed_before;
+    csr_write(REG_TIMEOUT, 32'(8 * NUM_IF + 2000));
+
+    // Refuse every first chunk and start more packets than the pools hold
+    alloc_refuse_pct = 100;
+    stalls_before = line_stalls;
+    send_mixed(24, 8, sent);
     $display("[%0t] buffer full: %0d of %0d packets dropped for no buffer, %0d line stalls", $time,
              stat_drop_packets[R_NOBUF], sent, line_stalls - stalls_before);
     if (stat_drop_packets[R_NOBUF] < sent - POOL_SLACK)
@@ -1818,25 +1823,7 @@ module tb_reasm #(
     repeat (200) @(posedge clk);
     nobuf_before = stat_drop_packets[R_NOBUF];
     committed_before = committed;
-    sent = 0;
-    for (int i = 0; i < 12; i++) begin
-      line_good(i % NUM_IF, rand_len(64, 600), i % 3 == 0);
-      make_ipv4(d, rand_len(64, 600), next_id);
-      void'(fab_packet(i % NUM_PORTS, (i / NUM_PORTS) % 8, d));
-      sent += 2;
-    end
-    for (int i = 0; i < 4; i++) begin
-      int len = rand_len(64, 600);
-      make_ipv4(d, len, next_id);
-      void'(proc_packet(d, len));
-      sent++;
-    end
-    foreach (streams[k]) begin
-      stream_close(k);
-      foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
-      streams[k].cells.delete();
-    end
-    drain();
+    send_mixed(12, 4, sent);
     $display("[%0t] buffer with room: %0d of %0d packets committed", $time,
              committed - committed_before, sent);
     if (stat_drop_packets[R_NOBUF] != nobuf_before)
