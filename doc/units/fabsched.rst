@@ -423,7 +423,7 @@ Register          Offset  Access  Meaning
 ``RES_INDEX``     0x050   RW      VOQ ``v`` whose reservation ``RES_RATE`` reaches (bits 7:0), reset 0
 ``RES_RATE``      0x054   RW      Reserved rate of VOQ ``RES_INDEX`` (bits 15:0), reset 0
 ``APPLIED[v]``    0x800   RO      Rate applied to VOQ ``v`` at ``0x800 + 4v``
-``ALLOCATED[v]``  0xC00   RO      Rate of the newest set for source VOQ ``v`` at ``0xC00 + 4v``
+``ALLOCATED[v]``  0xC00   RO      Rate of the held set (carried by this period's cells) for source VOQ ``v`` at ``0xC00 + 4v``
 ================  ======  ======  ==================================================
 
 Counters are 32 bits and wrap. A VOQ ``v`` is ``port * 8 + class``. A VOQ
