@@ -909,6 +909,15 @@ module tb_reasm #(
     fab_q.push_back(c);
   endfunction
 
+  // Close every stream and deliver its cells
+  function automatic void streams_deliver();
+    foreach (streams[k]) begin
+      stream_close(k);
+      foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
+      streams[k].cells.delete();
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && fab_rx_credit) begin
       fab_credits++;
@@ -1623,11 +1632,7 @@ module tb_reasm #(
         void'(proc_packet(d, len));
       end
     end
-    foreach (streams[k]) begin
-      stream_close(k);
-      foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
-      streams[k].cells.delete();
-    end
+    streams_deliver();
     drain();
   endtask
 
@@ -1784,11 +1789,7 @@ module tb_reasm #(
       void'(proc_packet(d, len));
       sent++;
     end
-    foreach (streams[k]) begin
-      stream_close(k);
-      foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
-      streams[k].cells.delete();
-    end
+    streams_deliver();
     drain();
   endtask
 
@@ -1907,11 +1908,7 @@ module tb_reasm #(
         void'(proc_packet(d, len));
       end
     end
-    foreach (streams[k]) begin
-      stream_close(k);
-      foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
-      streams[k].cells.delete();
-    end
+    streams_deliver();
   endtask
 
   // Inject into every RAM in turn while traffic flows. Every other injection into the records
@@ -2144,11 +2141,7 @@ module tb_reasm #(
       // Other traffic beside them
       for (int i = 0; i < 6; i++) line_good((t + 1 + i) % NUM_IF, rand_len(64, 600), i % 2 == 1);
       if (fabric) begin
-        foreach (streams[k]) begin
-          stream_close(k);
-          foreach (streams[k].cells[i]) fab_deliver(streams[k].cells[i]);
-          streams[k].cells.delete();
-        end
+        streams_deliver();
         expect_wrerr(first);
       end
       $display("[%0t] %s packet %0d fails its %s, packet %0d follows on the same context", $time,
