@@ -363,7 +363,10 @@ Bits                 Width  Field               Meaning
 34                   1      ``echo_valid``      ``echo`` names a set (clear in fallback and after reset)
 35                   1      ``oversub``         The reservations toward the sender sum past its capacity
 36                   1      ``zero``            The sender applies zero toward the receiver (see `Restart after a reset`_)
-63:37                27     reserved            Zero
+37                   1      ``report_valid``    ``report`` may acknowledge the receiver's reservations
+39:38                2      reserved            Zero
+47:40                8      ``report``          Period number of the receiver's report that ``rate`` was computed from
+63:48                16     reserved            Zero
 64+24k+23:64+24k     24     ``backlog[k]``      Sender's backlog toward the receiver in class ``k``, in bytes
 256+16k+15:256+16k   16     ``reserved[k]``     Sender's reserved rate toward the receiver in class ``k``
 384+16k+15:384+16k   16     ``rate[k]``         Rate of the receiver's VOQ toward the sender in class ``k``
@@ -387,14 +390,18 @@ The rates of one set therefore never sum past ``C``. Each rate is within
 2^-12 of ``C`` of the same formula in double precision, and in the
 oversubscribed case and whenever ``sum(B)`` is below 2^24 it equals the exact
 floor. A set is ready at the boundary after the one of its snapshot, and the
-rules below decide whether the cells carry it. The base rate of an input is its rate with no backlog: ``R``
-when ``oversub`` is clear, and the rate itself when it is set.
+rules below decide whether the cells carry it. The base rate of an input in
+a set is its rate with no backlog, the lower of its rate and its ``R`` in the
+snapshot (``R`` when ``oversub`` is clear, the rate itself when it is set).
 
 Applying and releasing sets
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Cells between two ports arrive in order, so a receiver takes every cell as
-the newest.
+the newest. An input raises a rate only when it takes a released set, so the
+output tracks, for each input and class, the highest rate and the highest
+base that the input may apply now or later, and releases a set only when no
+input can then apply more than the set gives it.
 
 * The output holds one set and sends it, unchanged in number and rates, in
   the cells of every period until a ready set replaces it. A ready set
@@ -404,64 +411,55 @@ the newest.
   * the held set has been released,
   * the two sets count different inputs at base,
   * the ready set gives valid rates to an input that the held set does not,
-  * the ready set was computed for a lower ``C``,
-  * the held set has been sent in four periods and the release rule below
-    does not allow it at this boundary.
+  * the ready set was computed for a lower ``C``.
 
-  Otherwise the ready set is dropped. A ready set is also dropped when its
-  number would equal that of the newest released set, which can happen only
-  after the period counter has wrapped, and the held set is then kept one
-  more period. The held set's rates are valid to an input only if they were
-  at the boundary at which it was first sent, so an input that is synced
-  again gets valid rates with the next set, which replaces the held one.
+  Otherwise the ready set is dropped. A held set is never replaced for its
+  age, so a set whose echoes take long to come back is still released. A
+  ready set is also dropped when its number would equal that of the newest
+  released set, which can happen only after the period counter has wrapped,
+  and the held set is then kept one more period.
+* The held set's rates are valid to an input only if they were at the
+  boundary at which it was first sent, so an input that is synced again gets
+  valid rates with the next set, which replaces the held one.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
-  equal to ``set``. It treats the base of the set the same way, with its
-  own reservation at the time the cell arrives: a valid cell lowers its base
-  to the set's base, and a released set sets it. A cell with
-  ``rates_valid`` clear gives it no rate and no base. It echoes the newest
-  set whose cell arrived with ``rates_valid`` set, whether it took that set
-  or not, in its next cells.
-* For each input and class, the output keeps the highest rate that the input
-  may still apply. A set raises it to the set's rate when it replaces the
-  held set. An echo of a set lowers it to the highest rate sent to that input
-  from the echoed set to the newest one, if the echoed set is among the last
-  four sets sent. A report without an echo sets it to the highest rate sent
-  to that input over the last four sets, the newest one included, because
-  sets sent after the report can still reach the input.
+  equal to ``set``. Its base from a set is the lower of the rate and its
+  acknowledged reservation (below). A valid cell lowers its base to that
+  value, and a released set sets it. A cell with ``rates_valid`` clear gives
+  it no rate and no base. It echoes the newest set whose cell arrived with
+  ``rates_valid`` set, whether it took that set or not, in its next cells.
+* For each input and class, the output keeps the highest rate and the
+  highest base that the input may apply. Only a release raises them. When a
+  set is released, each input that it gives valid rates gets the highest
+  rate raised to its rate in the set and the highest base raised to its base
+  in the set, and each input that it counts at base gets the highest rate
+  set to its base. An input to which the set is invalid and that it does not
+  count at base keeps both.
+* An echo lowers them. An echo of a set among the last four sets sent sets
+  the highest rate to the lower of its present value and the highest of the
+  input's rate in the echoed set and its rates in every later set that has
+  been released, and the highest base in the same way. An echo of any other
+  set and a report without an echo change neither.
 * At every boundary, the set that the cells will carry (the held set or the
   one replacing it) is released when, for every input that it does not count
   at its base rate (below), that highest rate is no larger than the input's
   rate in the set. A held set is therefore released once every input whose
   rate fell has echoed it. The output decides the replacement first and then
-  applies this rule, so a replacement for another reason gives up a held set
-  that could have been released. The release is carried by the cells of the
-  period after the boundary, and the next ready set then replaces the held
-  set. An input whose cell of that period is lost or replaced waits for the
-  next release.
+  applies this rule. The release is carried by the cells of the period after
+  the boundary, and the next ready set then replaces the held set. An input
+  whose cell of that period is lost or replaced waits for the next release.
 * An output that has had no report from an input for four periods clears
-  ``rates_valid`` in its cells to that input. After eight periods it counts
-  the input at its base rate with no backlog, the sets that count it so leave
-  it out of the release rule, and the output needs a report without an echo
-  before it sends valid rates to it again.
-* For each input and class, the output also keeps the highest base rate that
-  the input may fall back to, with the reservation that the input last
-  reported. It is kept like the highest rate: a set that replaces the held
-  set raises it to the set's base, an echo lowers it to the highest base sent
-  from the echoed set to the newest one, and a report without an echo raises
-  it to the highest base of the last four sets. A report without an echo also
-  raises the highest rate to this base, because the input may be in
-  fallback.
-* A report that the output takes in the last cycles of a period can move the
-  highest rate and base only after the boundary, over the sets kept then. No
-  set is released at that boundary while such a report without an echo is
-  still to be applied.
-* An input counted at its base rate gets that highest base in every set.
-  The allocation first takes the bases of all inputs counted at base out of
-  ``C`` (down to zero) and then allocates the rest to the other inputs by the
-  formulas above, so that a silent input's base never overlaps the shares of
-  the others when reservations rise or ``C`` falls. A set is exempt from the
-  release rule only for the inputs that it counts at base.
+  ``rates_valid`` in its cells to that input. After 24 periods it counts the
+  input at its base rate with no backlog, the sets that count it so leave it
+  out of the release rule, and the output needs a report without an echo
+  (which makes the input synced) before it sends valid rates to it again.
+  An input counted at its base rate gets its highest base in every set. The
+  allocation first takes the bases of all inputs counted at base out of
+  ``C`` and then allocates the rest to the other inputs by the formulas
+  above. Because the highest rates of all inputs never sum past the
+  ``C`` of the last release, the counted bases fit, and a set sums past
+  ``C`` only after ``CAPACITY`` has been lowered below the bases of silent
+  inputs, which they apply until they hear from the output again.
 * An input that has had no cell from an output for four periods, or gets one
   with ``rates_valid`` clear, falls back to its base toward that output and
   sends no echo until it gets a valid set.
@@ -479,19 +477,54 @@ the newest.
   counted in the statistics counter 0x3C1. A waiting cell is built when it is sent, so it
   carries the newest state.
 
-The hold relies on quick control cells. An input whose rate fell must take
-a cell of the held set, and its echo must reach the output before the held
-set's fourth boundary. This holds when a control cell and the answer to it
-each cross the fabric within 375 cycles, credit waits included. Then the
-output releases a set at least once in every five periods, and a backlog in
-the snapshot of a boundary reaches the inputs in a set released within nine
-periods of that boundary. With slower crossings, sets are released only at
-boundaries at which no input's rate has fallen. Under the same crossing, each
-lost control cell delays a take by at most five periods. A lost cell of the
-held set to an input, or a lost report from it, delays its echo by one
-period, which can carry the held set past its fourth boundary so that the
-next set starts the wait again. An input that loses a release cell takes the
-next release, which comes at most five periods later.
+An input's reservations reach the output only in its reports, and a report
+can be lost, so an input's base must not assume a reservation that the
+output has not seen. Each cell from the output names, in ``report``, the
+period number of the input's report that the set's rate for it was computed
+from. It sets ``report_valid`` when the set gives valid rates to that input
+and was first sent in one of the last 64 periods, so that the number is
+never older than the period counter can tell apart. For each output, the
+input keeps an acknowledged reservation per class and counts the periods
+since the last write of any of its reservations toward that output:
+
+* A write that lowers a reservation lowers the acknowledged one with it. Any
+  write restarts the count at zero, in the period of the write.
+* A cell with ``rates_valid`` and ``report_valid`` set whose ``report`` is fewer periods old, by the input's own period counter,
+  than the latest write acknowledges every class: the acknowledged
+  reservations take the present ones. Such a report was sent in a period
+  after the write, so the output computed the set from the present values.
+  The count saturates at 255, beyond which any such cell acknowledges.
+* After a reset the acknowledged reservations are zero, the count starts
+  from the reset, and no cell acknowledges until the input's 100th boundary.
+  By then every cell that carries a ``report`` from before the reset has
+  arrived or been lost: the output computes sets from such reports only
+  until the input's first report after the reset arrives, and carries each
+  set's report numbers for 64 periods.
+
+The input's base from a set is therefore never above the base that the
+output computed for it, and the output's highest base covers every base that
+the input can fall back to, whatever reports are lost.
+
+Crossing time
+^^^^^^^^^^^^^
+
+The release rule needs no bound on the time a control cell takes to cross
+the fabric. A set is released once every input whose rate fell has echoed
+it, however long the echoes take, and each lost cell delays the echo by one
+period. When control cells and the answers to them cross in at most ``D``
+periods each, credit waits included, and none is lost, a held set is
+released within ``2D + 3`` periods of its first send, and a backlog in the
+snapshot of a boundary reaches its input in a released set within
+``5D + 8`` periods. A ready set that gives no input less than its highest
+rate is released at the boundary at which it replaces the held set.
+
+Three rules assume that a control cell crosses in at most 16 periods (4,096
+cycles), credit waits included, or is lost: the count at base after 24
+silent periods (four before ``rates_valid`` clears, four more before a lone
+input falls back, and 16 for cells still crossing), the 100 periods in which
+an input takes no acknowledgment after its reset (64 periods of report
+numbers, one crossing each way and four periods of rounding), and the
+restart below. The fabric must deliver a control cell within that time.
 
 Restart after a reset
 ^^^^^^^^^^^^^^^^^^^^^
@@ -539,8 +572,8 @@ The restart relies on one property of the switch: a control cell crosses
 the fabric faster than a reset port initializes, so the cells that an output
 sent before its reset have arrived or been lost before it sends again. A
 port sends nothing while it is in reset or initializing (``fab_link_up`` is
-low), which takes about 4,100 cycles at the default build, and the fabric
-must deliver a control cell within that time. Under this property the rates
+low), which takes about 4,100 cycles at the default build, longer than the
+16 periods of `Crossing time`_. Under this property the rates
 that the inputs apply toward the reset output never sum past ``C``. Before
 the first release an input takes nothing from the output but zero, so the
 rates applied toward it stay within what it allowed before its reset. An
@@ -551,8 +584,8 @@ before the output's 16th boundary.
 A fabric model that plays the other ports for a test of the block needs
 these rules on its side, as inputs of the block: zero and no base on a cell
 with ``released_valid`` clear, ``zero`` in the reports from then until a
-released set, fallback to the base after four silent periods and zero after
-16. With every port answering, the block's first set after its reset is
+released set, bases from acknowledged reservations, fallback to the base
+after four silent periods and zero after 16. With every port answering, the block's first set after its reset is
 released at the first boundary after the last ``zero`` report reached it,
 and ``PERIOD.RELEASED`` then names that set. With one port silent
 throughout, it is released at the 16th boundary, as set 16. The cells sent
