@@ -595,10 +595,20 @@ its rate, so traffic toward the block flows again.
 Model check
 ^^^^^^^^^^^
 
-The Murphi model of the exchange (two inputs, one output, two rate sets
-with different bases, cells lost, one period late or replaced, resets of the
-output at any time) found six faults in the rules as first written, which the
-rules above correct.
+The Murphi model of the exchange has two inputs and one output. The inputs
+switch between two reservations, and the reports and sets carry the report
+numbers that acknowledge them. Cells and reports are lost or replaced, cells
+arrive one period late, and the output is reset at any time. Once no cell is
+lost, every cell crosses in exactly two periods and the backlog moves
+between the inputs in every period, and the model checks that a set is then
+released at least once in every seven periods. It explores 25,456,231
+states in 253 seconds. It leaves out the reset of an input, crossing
+times that vary once no cell is lost, and more than one class.
+
+It checks that the rates that the inputs apply never sum past ``C``, that no
+released set sums past ``C``, and that the output's highest rate and base of
+every input cover what that input holds. It found these faults in earlier
+rules, which the rules above correct.
 
 .. list-table::
    :header-rows: 1
@@ -608,12 +618,13 @@ rules above correct.
    * - A report without an echo, sent before a released set reached the
        input, arrived after it, and the output counted the input at its base
        rate while another input rose.
-     - A report without an echo counts the highest rate of the last four sets
-       sent to the input (``fabsched_silent``).
+     - Only a release raises the highest rate and base, so they already
+       cover every set that the input can take, and a report without an echo
+       changes neither (``fabsched_silent``).
    * - An output reset and came back within a period. A released set sent
        before the reset reached an input late and was applied beside a new
        set.
-     - An output treats the sets before its reset as unknown for four periods
+     - An output treats the sets before its reset as unknown
        (``fabsched_outreset``).
    * - After an output reset, inputs were counted at base four periods early.
      - Silence counts from zero after a reset, and valid rates wait for a
@@ -636,6 +647,18 @@ rules above correct.
        cell's crossing of the fabric (see `Restart after a reset`_). The
        restart tests of the unit testbench hold the block in reset for whole
        periods, longer than any crossing they give a cell.
+   * - Control cells crossed in two periods each way while the backlog moved
+       in every period. Every held set was replaced for its age before its
+       echoes came back, and no set was released for seven periods.
+     - A held set is never replaced for its age.
+   * - One input raised its reservation, another lowered its own, and both
+       fell silent before echoing the set that followed. That set raised
+       their highest bases when it replaced the held set, and the set that
+       counted both at base summed past ``C``.
+     - Only a release raises the highest base.
+   * - An input raised its reservation in reports that were lost and took a
+       released set with a base above the one that the output had computed.
+     - An input takes its base with its acknowledged reservation.
 
 Error handling
 --------------
