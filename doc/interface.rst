@@ -455,8 +455,8 @@ input can then apply more than the set gives it.
   (which makes the input synced) before it sends valid rates to it again.
   An input counted at its base rate gets its highest base in every set. The
   allocation first takes the bases of all inputs counted at base out of
-  ``C`` and then allocates the rest to the other inputs by the formulas
-  above. Because the highest rates of all inputs never sum past the
+  ``C`` (leaving zero when they exceed it) and then allocates the rest to the
+  other inputs by the formulas above. Because the highest rates of all inputs never sum past the
   ``C`` of the last release, the counted bases fit, and a set sums past
   ``C`` only after ``CAPACITY`` has been lowered below the bases of silent
   inputs, which they apply until they hear from the output again.
