@@ -430,7 +430,8 @@ input can then apply more than the set gives it.
   ``rates_valid`` set, whether it took that set or not, in its next cells.
 * For each input and class, the output keeps the highest rate and the
   highest base that the input may apply. Only a release raises them. When a
-  set is released, each input that it gives valid rates gets the highest
+  set is released, each input that it gave valid rates when it was first
+  sent gets the highest
   rate raised to its rate in the set and the highest base raised to its base
   in the set, and each input that it counts at base gets the highest rate
   set to its base. An input to which the set is invalid and that it does not
@@ -481,9 +482,9 @@ An input's reservations reach the output only in its reports, and a report
 can be lost, so an input's base must not assume a reservation that the
 output has not seen. Each cell from the output names, in ``report``, the
 period number of the input's report that the set's rate for it was computed
-from. It sets ``report_valid`` when the set gives valid rates to that input
-and was first sent in one of the last 64 periods, so that the number is
-never older than the period counter can tell apart. For each output, the
+from. It sets ``report_valid`` when the cell has ``rates_valid`` set and the
+set was first sent in one of the last 64 periods, counted without wrapping,
+so that the number is never older than the period counter can tell apart. For each output, the
 input keeps an acknowledged reservation per class and counts the periods
 since the last write of any of its reservations toward that output:
 
@@ -491,7 +492,8 @@ since the last write of any of its reservations toward that output:
   write restarts the count at zero, in the period of the write.
 * A cell with ``rates_valid`` and ``report_valid`` set whose ``report`` is fewer periods old, by the input's own period counter,
   than the latest write acknowledges every class: the acknowledged
-  reservations take the present ones. Such a report was sent in a period
+  reservations take the present ones, before the cell's base is taken.
+  Such a report was sent in a period
   after the write, so the output computed the set from the present values.
   The count saturates at 255, beyond which any such cell acknowledges.
 * After a reset the acknowledged reservations are zero, the count starts
