@@ -415,12 +415,19 @@ input can then apply more than the set gives it.
 
   Otherwise the ready set is dropped. A held set is never replaced for its
   age, so a set whose echoes take long to come back is still released. A
-  ready set is also dropped when its number would equal that of the newest
-  released set, which can happen only after the period counter has wrapped,
-  and the held set is then kept one more period.
-* The held set's rates are valid to an input only if they were at the
-  boundary at which it was first sent, so an input that is synced again gets
-  valid rates with the next set, which replaces the held one.
+  ready set is also dropped, and the held set kept one more period, when its
+  number would equal that of the newest released set, or that of a set that
+  was held for 128 periods or more and was last sent in the last 40 periods
+  (the held set included). Both can happen only after the period counter has
+  wrapped, and the rule keeps every set that an input can still take or echo
+  under a number of its own.
+* A set gives valid rates to the inputs that are synced (below) and that it
+  does not count at base at the boundary at which it is first sent. Its cells
+  to such an input carry ``rates_valid`` while the output has had a report
+  from it in the last four periods, so an input whose reports pause for a
+  while gets the held set's rates again when they resume. An input that is
+  synced again after being counted at base gets valid rates with the next
+  set, which replaces the held one.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
   equal to ``set``. Its base from a set is the lower of the rate and its
@@ -429,18 +436,24 @@ input can then apply more than the set gives it.
   it no rate and no base. It echoes the newest set whose cell arrived with
   ``rates_valid`` set, whether it took that set or not, in its next cells.
 * For each input and class, the output keeps the highest rate and the
-  highest base that the input may apply. Only a release raises them. When a
-  set is released, each input that it gave valid rates when it was first
-  sent gets the highest
-  rate raised to its rate in the set and the highest base raised to its base
-  in the set, and each input that it counts at base gets the highest rate
-  set to its base. An input to which the set is invalid and that it does not
-  count at base keeps both.
+  highest base that the input may apply. Only released sets raise them. At
+  every boundary after which the cells carry a released set, each input to
+  which they will carry ``rates_valid`` gets the highest rate raised to its
+  rate in the set and the highest base raised to its base in the set. When
+  a set is released, each input that it counts at base gets the highest rate
+  set to its base in the set.
 * An echo lowers them. An echo of a set among the last four sets sent sets
   the highest rate to the lower of its present value and the highest of the
   input's rate in the echoed set and its rates in every later set that has
   been released, and the highest base in the same way. An echo of any other
-  set and a report without an echo change neither.
+  set changes neither.
+* A report without an echo was sent while the input applied at most its
+  base, and after it the input can take only releases whose cells were
+  still crossing. When such a report arrives more than 34 periods after the
+  last boundary after which the cells carried a released set to that input
+  with ``rates_valid`` set, none can still be crossing (16 periods each way
+  and two of rounding), and the report sets the highest rate of every class
+  to the highest base. Otherwise it changes neither.
 * At every boundary, the set that the cells will carry (the held set or the
   one replacing it) is released when, for every input that it does not count
   at its base rate (below), that highest rate is no larger than the input's
@@ -514,16 +527,23 @@ The release rule needs no bound on the time a control cell takes to cross
 the fabric. A set is released once every input whose rate fell has echoed
 it, however long the echoes take, and each lost cell delays the echo by one
 period. When control cells and the answers to them cross in at most ``D``
-periods each, credit waits included, and none is lost, a held set is
+periods each, credit waits included, none is lost, and consecutive cells
+between two ports arrive less than four periods apart, a held set is
 released within ``2D + 3`` periods of its first send, and a backlog in the
 snapshot of a boundary reaches its input in a released set within
-``5D + 8`` periods. A ready set that gives no input less than its highest
+``5D + 8`` periods. Longer gaps make the silence rules clear
+``rates_valid`` and make inputs fall back, which delays echoes and releases
+but never lets the rates pass ``C``. An input whose cells from the output
+are all lost while its reports still arrive holds back the release of a set
+that lowers its rate until its report without an echo lowers its highest
+rate, at most 36 periods after the last release that it could take. A ready set that gives no input less than its highest
 rate is released at the boundary at which it replaces the held set.
 
-Three rules assume that a control cell crosses in at most 16 periods (4,096
+Four rules assume that a control cell crosses in at most 16 periods (4,096
 cycles), credit waits included, or is lost: the count at base after 24
 silent periods (four before ``rates_valid`` clears, four more before a lone
-input falls back, and 16 for cells still crossing), the 100 periods in which
+input falls back, and 16 for cells still crossing), the 34 periods after
+which a report without an echo lowers the highest rate, the 100 periods in which
 an input takes no acknowledgment after its reset (64 periods of report
 numbers, one crossing each way and four periods of rounding), and the
 restart below. The fabric must deliver a control cell within that time.
