@@ -165,7 +165,7 @@ Missed targets
        macro to the enqueue stage's head length. Synthesis trades spare time for area, so a
        small margin here says little about any one path.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
-       Reassembly meets it by 0.06 ns (before its claimed length was widened), the fabric scheduler by 0.045 ns, the memory port and
+       Reassembly meets it by 0.07 ns, the fabric scheduler by 0.045 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.09 ns with its lengths held ahead
        (``SYNTH_THREADS=2 make synth-unit-linesched``), statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247
@@ -173,9 +173,8 @@ Missed targets
        resolution (0.27 ns), output segmentation (0.32 ns), control (0.40 ns) and general
        filter (0.80 ns) were last measured before the RAM maintenance registers were shared.
    * - Reassembly size
-     - 480,071 cells and 76,126 registers (``make synth-unit-reasm``), against a target of
-       at most 30,000 registers. The same run before the changes below gave 569,931 cells and
-       100,703 registers. The wrappers tile the unit's RAMs into 184 two-port macros (129 of
+     - 479,262 cells and 76,117 registers (``make synth-unit-reasm``), against a target of
+       at most 30,000 registers. The wrappers tile the unit's RAMs into 184 two-port macros (129 of
        256 x 32 and 55 of 64 x 32). A finished packet now moves from its context to the commit
        queue's record RAM, which serves as the header slots, without waiting for its writes,
        because its beat 0 follows them through its path's write queue. The finish queues hold
@@ -312,39 +311,22 @@ Weaknesses
      - A flow put back by its own pop carries the tag of its packet after next, made with the
        ``inv_weight`` of that time, so a weight written meanwhile applies one packet later than
        the specification's "A parameter write takes effect for the next tag".
-   * - Bases and unreported reservations
-     - The base of a set assumes the reservation that each input last reported. An input that
-       raised its reservation in a report that never arrived can fall back to a higher base than
-       the output keeps for it. Its report without an echo then sets the highest rate below the
-       base that it applies, so a later release can count it below its rate, not only while it is
-       counted at base. The exchange testbench's model sees this in ``fabsched_lost``, where
-       reservations move under lost cells. It leaves such a peer out of the check of applied
-       rates and counts the cycles, and no test yet shows the sum of applied rates passing
-       ``C`` this way. The design review works such a case to 120 against a capacity of 100.
-       Carrying in each set the period of the report that it was computed from, so that an
-       input's base is the lower of its rate and the reservation of that report, would close
-       it, and is not built.
-   * - Highest bases of silent inputs
-     - An output counts an input that has been silent for eight periods at its highest base.
-       When the reservations are oversubscribed (each base equal to its rate) and two inputs
-       swap them before both fall silent, the highest bases keep the larger of each, and the
-       next set can sum past ``C`` (120 against 100 in the design review's case). A proposed
-       fix, raising the highest base only at a release, is not built, and no test reaches the
-       case.
    * - Rate exchange under lost cells
-     - Each lost control cell can delay an input's take by up to five periods, and an input
-       that loses the one cell that carries a release waits for the next release. With 10% of
-       the cells lost each way, allocations waited up to 13 periods for their inputs in
-       ``top_xchg_drift_loss`` (``+loss_pct=10``, not the registered rate of 2%). Repeating a
-       released set for one more period would shorten this, and is not built. The hold of four
-       periods relies on control cells crossing within 375 cycles, and no test delays cells to
-       that bound. No test runs 256 periods without a release, where the rule that a new set
-       never takes the number of the newest release applies.
-   * - Rate exchange restart and the fabric's delay
-     - The first release after an output's reset is safe only if the cells that the output sent
-       before its reset have arrived or been lost before it sends again. Initialization gives
-       about 4,100 cycles at the default build and fewer at the reduced builds. The block does not
-       check the fabric's delay.
+     - Each lost control cell delays an echo by a period, and an input that loses the one cell
+       that carries a release waits for the next release. An input whose cells are replaced in
+       every period that carries a release (its credit returning every other period while the
+       releases keep one phase) never takes a release, and keeps the lowest rate that reached it.
+       Letting an input take the newest valid set when a later cell names it as released would
+       close this, and is not built. No test runs 256 periods without a release, where the rules
+       that keep set numbers apart apply.
+   * - Rate exchange and the fabric's delay
+     - The count at base, the lowering of a deaf input's highest rate, the acknowledgment guard
+       after an input's reset and the first release after an output's reset assume that a
+       control cell crosses the fabric within 16 periods (4,096 cycles). The block does not
+       check the fabric's delay. The restart is safe only if a reset port stays silent for longer
+       than that, and initialization gives about 4,100 cycles at the default build and fewer at
+       the reduced builds. Starting the first period a fixed 4,352 cycles after the reset would
+       close this at every build, and is not built.
    * - Scoreboards over all ports
      - Each output port has a scoreboard of its own, fed by the one model. A packet that leaves
        as one copy is checked against the whole internal header that output segmentation
