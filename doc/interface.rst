@@ -422,12 +422,15 @@ input can then apply more than the set gives it.
   wrapped, and the rule keeps every set that an input can still take or echo
   under a number of its own.
 * A set gives valid rates to the inputs that are synced (below) and that it
-  does not count at base at the boundary at which it is first sent. Its cells
-  to such an input carry ``rates_valid`` while the output has had a report
-  from it in the last four periods, so an input whose reports pause for a
-  while gets the held set's rates again when they resume. An input that is
-  synced again after being counted at base gets valid rates with the next
-  set, which replaces the held one.
+  does not count at base, and to the deaf inputs that it counts at base
+  (below), as they are at the boundary at which it is first sent. Its cells
+  of a period carry ``rates_valid`` to such an input when, at the boundary
+  that starts the period, the output has had a report from it in the last
+  four periods. The decision holds for every cell of the period, a cell that
+  waits for credit included. So an input whose reports pause for a while
+  gets the held set's rates again when they resume. An input that is synced
+  again after being counted at base gets valid rates with the next set,
+  which replaces the held one.
 * An input applies a lower rate as soon as its cell arrives, and takes the
   whole set only when the cell has ``released_valid`` set and ``released``
   equal to ``set``. Its base from a set is the lower of the rate and its
@@ -452,8 +455,12 @@ input can then apply more than the set gives it.
   still crossing. When such a report arrives more than 34 periods after the
   last boundary after which the cells carried a released set to that input
   with ``rates_valid`` set, none can still be crossing (16 periods each way
-  and two of rounding), and the report sets the highest rate of every class
-  to the highest base. Otherwise it changes neither.
+  and two of rounding). The input is then deaf: the report sets its highest
+  rate of every class to its highest base, and the output counts it at base,
+  as it counts a silent input, until a report with an echo arrives. The sets
+  that count a deaf input give it valid rates, which are its highest bases
+  and which it may apply anyway, so that it echoes one once it hears the
+  output again. Otherwise a report without an echo changes neither.
 * At every boundary, the set that the cells will carry (the held set or the
   one replacing it) is released when, for every input that it does not count
   at its base rate (below), that highest rate is no larger than the input's
@@ -495,8 +502,9 @@ An input's reservations reach the output only in its reports, and a report
 can be lost, so an input's base must not assume a reservation that the
 output has not seen. Each cell from the output names, in ``report``, the
 period number of the input's report that the set's rate for it was computed
-from. It sets ``report_valid`` when the cell has ``rates_valid`` set and the
-set was first sent in one of the last 64 periods, counted without wrapping,
+from. It sets ``report_valid`` when the cell has ``rates_valid`` set, the set
+does not count the receiver at base, and the set was first sent in one of
+the last 64 periods, counted without wrapping,
 so that the number is never older than the period counter can tell apart. For each output, the
 input keeps an acknowledged reservation per class and counts the periods
 since the last write of any of its reservations toward that output:
@@ -510,11 +518,14 @@ since the last write of any of its reservations toward that output:
   after the write, so the output computed the set from the present values.
   The count saturates at 255, beyond which any such cell acknowledges.
 * After a reset the acknowledged reservations are zero, the count starts
-  from the reset, and no cell acknowledges until the input's 100th boundary.
+  from the reset, and no cell acknowledges until the input's 124th boundary
+  (boundaries of the running exchange, as the period counter counts them).
   By then every cell that carries a ``report`` from before the reset has
-  arrived or been lost: the output computes sets from such reports only
-  until the input's first report after the reset arrives, and carries each
-  set's report numbers for 64 periods.
+  arrived or been lost: the last report from before the reset arrives
+  within 16 periods, the output computes sets from it for at most 24
+  periods more (until a newer report arrives or it counts the input at
+  base), it carries each set's report numbers for 64 periods, and the last
+  such cell crosses in 16.
 
 The input's base from a set is therefore never above the base that the
 output computed for it, and the output's highest base covers every base that
@@ -534,19 +545,19 @@ snapshot of a boundary reaches its input in a released set within
 ``5D + 8`` periods. Longer gaps make the silence rules clear
 ``rates_valid`` and make inputs fall back, which delays echoes and releases
 but never lets the rates pass ``C``. An input whose cells from the output
-are all lost while its reports still arrive holds back the release of a set
-that lowers its rate until its report without an echo lowers its highest
-rate, at most 36 periods after the last release that it could take. A ready set that gives no input less than its highest
+are all lost while its reports still arrive is deaf, and counted at base,
+at most 37 periods after the boundary of the last release that reached it
+(16 for that cell, four to its fallback, one to its next report and 16 for
+that report), and the exchange goes on without it. A ready set that gives no input less than its highest
 rate is released at the boundary at which it replaces the held set.
 
 Four rules assume that a control cell crosses in at most 16 periods (4,096
 cycles), credit waits included, or is lost: the count at base after 24
 silent periods (four before ``rates_valid`` clears, four more before a lone
 input falls back, and 16 for cells still crossing), the 34 periods after
-which a report without an echo lowers the highest rate, the 100 periods in which
-an input takes no acknowledgment after its reset (64 periods of report
-numbers, one crossing each way and four periods of rounding), and the
-restart below. The fabric must deliver a control cell within that time.
+which a report without an echo makes an input deaf, the 124 periods in
+which an input takes no acknowledgment after its reset, and the restart
+below. The fabric must deliver a control cell within that time.
 
 Restart after a reset
 ^^^^^^^^^^^^^^^^^^^^^
