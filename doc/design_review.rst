@@ -752,30 +752,27 @@ give the findings and what was done with them.
        gives the difference to another input (120 against 100). The rules
        allowed this before the change as well.
      - Major
-     - Not built. The proposal is to carry the period of the report that
-       each set was computed from, so that an input's base is the lower of
-       the rate and the reservation of that report. Listed as a known issue.
-     - None yet. The Murphi model leaves out reservation changes, so it
-       cannot show the case.
+     - Each cell names the period of the receiver's report that its rate
+       was computed from, and an input takes its base with reservations
+       that such a number has acknowledged.
+     - ``fabsched_lost_raise``, ``fabsched_ack``, ``top_xchg_lost_raise``,
+       and the Murphi model of the exchange, whose inputs change their
+       reservations.
    * - Cells that take about 400 cycles to cross, sent late in the
        receiver's period, bring every echo after the held set has been
        replaced, so nothing is released.
      - Minor
-     - The specification states that the four-period hold relies on control
-       cells crossing within 375 cycles, and gives the release bound of nine
-       periods from a snapshot under that condition, with at most five more
-       periods for each lost control cell.
-     - ``fabsched_drift_loss`` and ``top_xchg_drift_loss`` check the bound
-       with lost cells. No test delays cells up to the stated crossing.
+     - A held set is no longer replaced for its age, so it is released once
+       its echoes come back, however long they take.
+     - ``fabsched_drift_slow`` and ``top_xchg_slow``, with cells crossing in
+       800 to 1,200 cycles.
    * - Oversubscribed reservations are swapped between two inputs, then
        both fall silent and are counted at their highest bases, so the next
        set sums to 120 against 100. The rules allowed this before the change
        as well.
      - Minor
-     - Not built. The proposal is to raise the highest base only at a
-       release, now that an input takes a base only with a release. Listed
-       as a known issue.
-     - None yet.
+     - Only a released set raises the highest rate and base.
+     - ``fabsched_swap_silent`` and ``top_xchg_swap``.
    * - After 252 periods without a release, a new set would be first sent
        under the number of the newest released set, so inputs would take it
        unreleased.
@@ -784,3 +781,116 @@ give the findings and what was done with them.
        more period.
      - The exchange bench's model checks every replacement against the
        rules. No test runs 256 periods without a release.
+
+Review of the rate exchange without an age limit
+------------------------------------------------
+
+The held set's age limit was removed, the highest rates and bases are now
+raised only by released sets, and inputs take their bases from acknowledged
+reservations. Two reviewers who had no part in the change read the
+requirements and the changed rate exchange section of the interface
+specification, one after the other, read no RTL, testbench or model, and
+worked each case by hand at the default build's capacity of 28,160 or a
+capacity of 100. The second read the text as mended after the first. The
+rows give the findings and what was done with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Every cell from the output to input X is lost while its reports still
+       arrive. X falls back and reports without an echo, so nothing lowers
+       its highest rate, and a set that lowers its rate is never released.
+       One port's failed receive side stalls every output it reports to.
+     - Major
+     - A report without an echo that arrives more than 34 periods after the
+       last release that X could take makes X deaf: its highest rate falls
+       to its highest base and it is counted at base, with valid rates,
+       until it echoes again.
+     - To be named.
+   * - Crossings vary within 10 periods with no cell lost, and two inputs'
+       reports arrive in bunches, so at every boundary one of them has been
+       silent for four periods. Every held set is first sent while one of
+       them is invalid, and is replaced when it reports again, so none is
+       released.
+     - Major
+     - A set is valid to every synced input that it does not count at base,
+       and its cells carry ``rates_valid`` while the input reports. The
+       release bounds are stated for cells that arrive less than four
+       periods apart.
+     - To be named.
+   * - After a hold of 254 periods, a new set takes the number of the old
+       one, and an echo of the old set is credited to the new one, which is
+       released while an input can still take the old rate (33,522 against
+       28,160).
+     - Major
+     - A ready set is dropped when its number equals that of a set held for
+       128 periods or more and last sent in the last 40 periods.
+     - To be named.
+   * - Counted bases above a lowered ``CAPACITY`` leave a negative rest,
+       which the formulas turn into a rate of 60,640 or a division of zero by
+       zero.
+     - Minor
+     - The counted bases leave zero for the others, and an assertion checks
+       that no rate of an input that a set does not count exceeds ``C``.
+     - The assertion runs in every exchange test.
+   * - The restart needs a reset port to stay silent for longer than a
+       16-period crossing, and the reduced builds initialize in fewer than
+       4,096 cycles.
+     - Minor
+     - Not built. Starting the first period a fixed 4,352 cycles after the
+       reset would close it. Listed as a known issue.
+     - None.
+   * - An input whose cells in every period that carries a release are
+       replaced for lack of credit never takes a release, and keeps the
+       lowest rate that reached it.
+     - Minor
+     - Not built. An input could take the newest valid set when a later cell
+       names it as released. Listed as a known issue.
+     - None.
+   * - A release at the boundary whose snapshot first counts an input at
+       base raised that input's highest base, read as valid at the set's
+       first send, after the new set had read the old one, and a later set
+       summed to 33,792 against 28,160.
+     - Minor
+     - A released set raises the highest rate and base of an input only at
+       a boundary after which its cells carry ``rates_valid`` to it.
+     - To be named.
+   * - A report arrives after a boundary but before the period's cell to its
+       input leaves after a wait for credit, so the cell carries
+       ``rates_valid`` and a release for which the input's highest rate was
+       not raised (140 against 100).
+     - Critical
+     - ``rates_valid`` is decided once per period at its boundary, for every
+       cell of the period.
+     - To be named.
+   * - A deaf input whose rate in the held set is below its highest base,
+       after an oversubscription or a lowered reservation, keeps every set
+       from being released, because lowering its highest rate to its highest
+       base is not enough.
+     - Major
+     - A deaf input is counted at base (see the first row).
+     - To be named.
+   * - A reset input whose first eight reports are lost lets the output
+       compute sets from its last report before the reset for 24 more
+       periods, and such a set's cells reach it after its 100th boundary and
+       acknowledge a reservation written after the reset (37,546 against
+       28,160).
+     - Major
+     - The guard after an input's reset is 124 boundaries, which covers the
+       24 periods before the count at base.
+     - To be named.
+   * - A deaf input is counted at base 37 periods after its last release,
+       not 36, when that release's cell took the whole crossing.
+     - Minor
+     - The text gives 37.
+     - None.
+   * - The first check that no rate of a set exceeds ``C`` fires on a counted
+       base above a lowered ``CAPACITY``, which the text allows.
+     - Minor
+     - The assertion leaves out the inputs that the set counts at base.
+     - The assertion runs in every exchange test.
