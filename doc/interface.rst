@@ -409,7 +409,7 @@ input can then apply more than the set gives it.
 
   * no set has been released since the reset,
   * the held set has been released,
-  * the two sets count different inputs at base,
+  * the ready set counts at base an input that the held set does not,
   * the ready set gives valid rates to an input that the held set does not,
   * the ready set was computed for a lower ``C``.
 
@@ -426,8 +426,9 @@ input can then apply more than the set gives it.
   (below), as they are at the boundary at which it is first sent. Its cells
   of a period carry ``rates_valid`` to such an input when, at the boundary
   that starts the period, the output has had a report from it in the last
-  four periods. The decision holds for every cell of the period, a cell that
-  waits for credit included. So an input whose reports pause for a while
+  four periods and, if the input is deaf, the set counts it at base. The
+  decision holds for every cell of the period, a cell that waits for credit
+  included. So an input whose reports pause for a while
   gets the held set's rates again when they resume. An input that is synced
   again after being counted at base gets valid rates with the next set,
   which replaces the held one.
@@ -474,7 +475,9 @@ input can then apply more than the set gives it.
   input at its base rate with no backlog, the sets that count it so leave it
   out of the release rule, and the output needs a report without an echo
   (which makes the input synced) before it sends valid rates to it again.
-  An input counted at its base rate gets its highest base in every set. The
+  An input counted at its base rate enters the allocation with its highest
+  base in place of its reservation and with no backlog, so that both its
+  rate and its base in the set are its highest base. The
   allocation first takes the bases of all inputs counted at base out of
   ``C`` (leaving zero when they exceed it) and then allocates the rest to the
   other inputs by the formulas above. Because the highest rates of all inputs never sum past the
@@ -545,10 +548,11 @@ snapshot of a boundary reaches its input in a released set within
 ``5D + 8`` periods. Longer gaps make the silence rules clear
 ``rates_valid`` and make inputs fall back, which delays echoes and releases
 but never lets the rates pass ``C``. An input whose cells from the output
-are all lost while its reports still arrive is deaf, and counted at base,
-at most 37 periods after the boundary of the last release that reached it
-(16 for that cell, four to its fallback, one to its next report and 16 for
-that report), and the exchange goes on without it. A ready set that gives no input less than its highest
+are all lost while its reports still arrive becomes deaf, and is counted at
+base, once a report without an echo arrives more than 34 periods after the
+last boundary after which a released set was carried to it with valid rates:
+within 38 periods of that boundary when its reports arrive less than four
+periods apart, and within 51 otherwise. The exchange then goes on without it. A ready set that gives no input less than its highest
 rate is released at the boundary at which it replaces the held set.
 
 Four rules assume that a control cell crosses in at most 16 periods (4,096
