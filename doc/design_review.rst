@@ -787,11 +787,11 @@ Review of the rate exchange without an age limit
 
 The held set's age limit was removed, the highest rates and bases are now
 raised only by released sets, and inputs take their bases from acknowledged
-reservations. Two reviewers who had no part in the change read the
+reservations. Three reviewers who had no part in the change read the
 requirements and the changed rate exchange section of the interface
 specification, one after the other, read no RTL, testbench or model, and
 worked each case by hand at the default build's capacity of 28,160 or a
-capacity of 100. The second read the text as mended after the first. The
+capacity of 100. Each read the text as mended after the one before. The
 rows give the findings and what was done with them.
 
 .. list-table::
@@ -894,3 +894,33 @@ rows give the findings and what was done with them.
      - Minor
      - The assertion leaves out the inputs that the set counts at base.
      - The assertion runs in every exchange test.
+   * - An input turns deaf while a held set waits for it. The held set is
+       released at the next boundary and carried to it with valid rates, so
+       its highest rate rises, and the set that counts it at base then sets
+       that rate back to its base. The input took the first release and
+       applies it beside the others' new rates (37,546 against 28,160).
+     - Critical
+     - While an input is deaf, its cells carry ``rates_valid`` only with a
+       set that counts it at base.
+     - To be named.
+   * - An input that hears one cell in eight turns deaf and back every few
+       periods, and each change of the counted inputs replaced the held set,
+       so no set was released again.
+     - Major
+     - A ready set replaces the held set for the counted inputs only when it
+       counts at base an input that the held set does not.
+     - To be named.
+   * - The text gave a counted input's base in a set as the lower of its rate
+       and its reservation, so after it lowered its reservation a release set
+       its highest rate below the base it still applied (110 against 100).
+     - Major
+     - A counted input enters the allocation with its highest base in place
+       of its reservation, so its rate and its base in the set are both that
+       highest base.
+     - The exchange bench's model checks every set against the rules.
+   * - The bound of 37 periods before a deaf input is counted fails when its
+       reports cross in 0.2 periods and then in 16.
+     - Minor
+     - The text gives 38 periods when the reports arrive less than four
+       periods apart and 51 otherwise.
+     - None.
