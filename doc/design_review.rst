@@ -887,7 +887,7 @@ rows give the findings and what was done with them.
    * - A deaf input is counted at base 37 periods after its last release,
        not 36, when that release's cell took the whole crossing.
      - Minor
-     - The text gives 37.
+     - The bound is restated after the third review (below).
      - None.
    * - The first check that no rate of a set exceeds ``C`` fires on a counted
        base above a lowered ``CAPACITY``, which the text allows.
