@@ -62,9 +62,12 @@ clock.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
   charged in fabric slots and cell padding, the rate exchange by control cells
   every 256 cycles with one credit kept per destination for them, the
-  rate allocator, which counts silent inputs at their base rates, one rate set
-  held in the control cells until every input whose rate fell has echoed it,
-  the last four sets sent and their bases and the reported backlogs kept in RAM,
+  rate allocator, which counts silent and deaf inputs at their base rates, one
+  rate set held in the control cells until every input whose rate fell has
+  echoed it however long the echoes take, highest rates and bases raised only
+  by released sets, bases taken from reservations that the output has
+  acknowledged by report number, the last four sets sent and their bases and
+  the reported backlogs kept in RAM,
   the restart of the exchange from zero after a port's reset, and its VOQ
   reservations as a table of the window.
 - The control block: register window, table-update queue with barriers to
