@@ -159,13 +159,13 @@ Missed targets
        and the same-pass return of a popped flow are built, the four-stage pipeline and the
        background moves of the line scheduler's section "Pipelined calendar" are not.
    * - 80 MHz at the slow corner, margins
-     - Met, with little to spare. The whole block meets 80 MHz by 0.210 ns by the layout
-       estimate of ``make synth`` (1,875,302 cells, 320,389 registers), which now fails on a
-       negative slack or a relaxed clock. Its latest path runs from the queue manager's link
-       macro to the enqueue stage's head length. Synthesis trades spare time for area, so a
+     - Met, with little to spare. The whole block meets 80 MHz by 0.070 ns by the layout
+       estimate of ``make synth`` (1,893,146 cells, 322,972 registers), which fails on a
+       negative slack or a relaxed clock. Its latest path runs from the line scheduler's shaper
+       to its best-effort hold. Synthesis trades spare time for area, so a
        small margin here says little about any one path.
        Every unit meets the clock alone at the default build (``make synth-unit-<unit>``).
-       Reassembly meets it by 0.07 ns, the fabric scheduler by 0.045 ns, the memory port and
+       Reassembly meets it by 0.07 ns, the fabric scheduler by 0.22 ns, the memory port and
        route lookup by 0.05 ns, the line scheduler by 0.09 ns with its lengths held ahead
        (``SYNTH_THREADS=2 make synth-unit-linesched``), statistics by 0.19 ns, the
        buffer manager by 0.26 ns and the queue manager by 0.26 ns (92,594 cells and 13,247

@@ -171,7 +171,7 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
 | Scrub pass of a 65,536-word RAM | stated time | 4,194,309 cycles (52.4 ms) | `make test T=ctrl_scrub_cover` |
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.01 to 0.80 ns | `make synth-unit-<unit>` |
-| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.210 ns (1,875,302 cells, 320,389 registers), checked from the reports, which fail the target on negative slack or a relaxed clock | `make synth` |
+| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.070 ns (1,893,146 cells, 322,972 registers), checked from the reports, which fail the target on negative slack or a relaxed clock | `make synth` |
 | Reassembly size | at most 30,000 registers | 480,071 cells, 76,126 registers (missed) | `make synth-unit-reasm` |
 | Line and branch coverage of the RTL over the Verilator runs of `make ci` (every top but the default-build top and the unit benches at other sizes) | 90% each | lines 98.8% (8,213 of 8,309), branches 99.0% (7,615 of 7,694) | `make ci` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make ci` |
@@ -182,7 +182,7 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 | Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 56 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
 | Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2 before the allocator's backlogs moved to RAM, bounded at 50 and 32 cycles, 105 s and 190 s of CPU; the allocator job, now 64 cycles, not run since | `make formal-long`, also run by `make regress` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats, linesched, oseg, resolve, fabsched and memport: routed against synthesized netlist register by register in 4 to 17 s, synthesized netlist against RTL after reset in 38 to 595 s | `make pnr-equiv-<unit>` |
-| Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 56 s and 28 s wall (1,875,302 cells, 320,389 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
+| Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 51 s and 48 s wall (1,893,146 cells, 322,972 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
 ### Layout
 
