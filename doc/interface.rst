@@ -453,10 +453,10 @@ input can then apply more than the set gives it.
   set changes neither.
 * A report without an echo was sent while the input applied at most its
   base, and after it the input can take only releases whose cells were
-  still crossing. When such a report arrives more than 34 periods after the
+  still crossing. When such a report arrives 34 boundaries or more after the
   last boundary after which the cells carried a released set to that input
-  with ``rates_valid`` set, none can still be crossing (16 periods each way
-  and two of rounding). The input is then deaf: the report sets its highest
+  with ``rates_valid`` set, or after the output's reset, none can still be
+  crossing (16 periods each way and two of rounding). The input is then deaf: the report sets its highest
   rate of every class to its highest base, and the output counts it at base,
   as it counts a silent input, until a report with an echo arrives. The sets
   that count a deaf input give it valid rates, which are its highest bases
@@ -506,8 +506,9 @@ can be lost, so an input's base must not assume a reservation that the
 output has not seen. Each cell from the output names, in ``report``, the
 period number of the input's report that the set's rate for it was computed
 from. It sets ``report_valid`` when the cell has ``rates_valid`` set, the set
-does not count the receiver at base, and the set was first sent in one of
-the last 64 periods, counted without wrapping,
+does not count the receiver at base and was computed from a report of it
+received since the output's reset, and the set was first sent in one of the
+last 64 periods, counted without wrapping,
 so that the number is never older than the period counter can tell apart. For each output, the
 input keeps an acknowledged reservation per class and counts the periods
 since the last write of any of its reservations toward that output:
