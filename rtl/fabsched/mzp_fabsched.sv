@@ -285,6 +285,12 @@ module mzp_fabsched #(
   logic [31:0] fallbacks;
   logic [7:0] res_index;
   logic res_in_build;
+  logic res_csr_write;
+  logic res_csr_pending;
+  logic [VOQ_IDX_W-1:0] res_csr_voq;
+  logic [RATE_W-1:0] res_csr_rate;
+  logic res_write;
+  logic [VOQ_IDX_W-1:0] res_voq;
 
   assign res_in_build = 32'(res_index) < NUM_VOQ;
 
@@ -320,6 +326,8 @@ module mzp_fabsched #(
       .capacity      (capacity),
       .own_reserved  (reserved),
       .own_backlog   (backlog),
+      .res_write     (res_write),
+      .res_voq       (res_voq),
       .ctrl_valid    (ctrl_tx_valid),
       .ctrl_ready    (ctrl_tx_ready),
       .ctrl_hdr      (ctrl_tx_hdr),
@@ -807,11 +815,15 @@ module mzp_fabsched #(
     end
   end
 
-  // Table window: table 60 holds the VOQ reservations, 61 to 63 hold nothing
+  // Table window: table 60 holds the VOQ reservations, 61 to 63 hold nothing. A RES_RATE write
+  // lands in the cycle after its request, in which no table access is taken, so that the exchange
+  // is told one write per cycle.
   logic tbl_take;
   logic tbl_reserved;
 
-  assign tbl_req_ready = run;
+  assign res_csr_write = csr_hit && csr_req.we && csr_req.addr[11:0] == REG_RES_RATE &&
+      res_in_build;
+  assign tbl_req_ready = run && !res_csr_pending;
   assign tbl_take = tbl_req_valid && tbl_req_ready;
   assign tbl_reserved = (tbl_req.table_id == TBL_FABSCHED_BASE) && (32'(tbl_req.addr) < NUM_VOQ);
 
@@ -826,6 +838,9 @@ module mzp_fabsched #(
       pace_burst <= PACE_BURST_DEFAULT;
       reserved <= '0;
       res_index <= '0;
+      res_csr_pending <= 1'b0;
+      res_csr_voq <= '0;
+      res_csr_rate <= '0;
     end else begin
       csr_rsp.ack   <= csr_hit;
       csr_rsp.err   <= csr_hit && !csr_decoded;
@@ -840,15 +855,27 @@ module mzp_fabsched #(
           default: ;
         endcase
         if (csr_req.addr[11:0] == REG_RES_INDEX) res_index <= csr_req.wdata[7:0];
-        if (csr_req.addr[11:0] == REG_RES_RATE && res_in_build) begin
-          reserved[VOQ_IDX_W'(res_index)] <= csr_req.wdata[RATE_W-1:0];
-        end
       end
-
-      // A table write lands after a register write of the same cycle
+      res_csr_pending <= res_csr_write;
+      if (res_csr_write) begin
+        res_csr_voq  <= VOQ_IDX_W'(res_index);
+        res_csr_rate <= csr_req.wdata[RATE_W-1:0];
+      end
+      if (res_csr_pending) reserved[res_csr_voq] <= res_csr_rate;
       if (tbl_take && tbl_req.we && tbl_reserved) begin
         reserved[VOQ_IDX_W'(tbl_req.addr)] <= tbl_req.wdata[RATE_W-1:0];
       end
+    end
+  end
+
+  // Tell the exchange of a reservation write in the cycle after it, when reserved holds it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_write <= 1'b0;
+      res_voq   <= '0;
+    end else begin
+      res_write <= res_csr_pending || (tbl_take && tbl_req.we && tbl_reserved);
+      res_voq   <= res_csr_pending ? res_csr_voq : VOQ_IDX_W'(tbl_req.addr);
     end
   end
 
@@ -882,6 +909,10 @@ module mzp_fabsched #(
   // Assertions
   a_tbl_until_run :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !tbl_req_ready);
+  a_res_write_told :
+  assert property (@(posedge clk) disable iff (!rst_n) res_write |-> reserved[res_voq] == $past(
+      res_csr_pending ? res_csr_rate : tbl_req.wdata[RATE_W-1:0]
+  ));
   a_deq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_valid && !deq_ready |=> deq_valid && $stable(

@@ -11,38 +11,39 @@ module mzp_fabsched_kept #(
     localparam int unsigned PERIOD_W = mzp_fabsched_pkg::FAB_PERIOD_W,
     localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  mzp_pkg::mzp_ram_ctl_t                 ram_ctl,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  mzp_pkg::mzp_ram_ctl_t                ram_ctl,
     output mzp_pkg::mzp_ram_err_t [NUM_RAMS-1:0] ram_err,
-    output logic                                  init_done,
+    output logic                                 init_done,
 
     // A new set at a boundary: its number, the inputs it gives valid rates and its bases
-    input logic                                 new_set,
-    input logic [mzp_fabsched_pkg::FAB_PERIOD_W-1:0] new_num,
-    input logic [NUM_PORTS-1:0]                 new_valid,
-    input logic [  NUM_VOQ-1:0][RATE_W-1:0]     new_base,
+    input logic                                                  new_set,
+    input logic [mzp_fabsched_pkg::FAB_PERIOD_W-1:0]             new_num,
+    input logic [                     NUM_PORTS-1:0]             new_valid,
+    input logic [                       NUM_VOQ-1:0][RATE_W-1:0] new_base,
 
-    // Newest set, as the exchange holds it
-    input logic                              set_valid,
-    input logic [ NUM_VOQ-1:0][RATE_W-1:0]  set_rate,
-    input logic [ NUM_VOQ-1:0][RATE_W-1:0]  base_bound,
+    // Newest set, as the exchange holds it, and its bases
+    input  logic                           set_valid,
+    input  logic [NUM_VOQ-1:0][RATE_W-1:0] set_rate,
+    output logic [NUM_VOQ-1:0][RATE_W-1:0] newest_base,
+
+    // Release of the set that the cells carry from a boundary
+    input logic release_set,
 
     // A lookup may start (none may end in a boundary cycle)
     input logic start_ok,
 
-    // Reports that move the highest rate and base of their input: without an echo, or with one
+    // Reports with an echo
     input logic                  req_valid,
     input logic [PORT_IDX_W-1:0] req_src,
-    input logic                  req_echo_valid,
     input logic [  PERIOD_W-1:0] req_echo,
 
-    // New highest rate and base of one input, and a raise that is still to come
-    output logic                                      upd_valid,
-    output logic [PORT_IDX_W-1:0]                     upd_src,
-    output logic [NUM_CLASSES-1:0][RATE_W-1:0]        upd_high,
-    output logic [NUM_CLASSES-1:0][RATE_W-1:0]        upd_base,
-    output logic                                      raise_pending
+    // Highest rate and base of one input that its echo allows
+    output logic                               upd_valid,
+    output logic [ PORT_IDX_W-1:0]             upd_src,
+    output logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_high,
+    output logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_base
 );
 
   import mzp_fabsched_pkg::*;
@@ -64,17 +65,19 @@ module mzp_fabsched_kept #(
     return m;
   endfunction
 
-  // Newest set's bases and validity, which slots hold a set sent since reset, and the number of
-  // each slot's set. Sets take the slots in the order sent.
+  // Newest set's bases and validity, which slots hold a set sent since reset, which hold a
+  // released set, and the number of each slot's set. Sets take the slots in the order sent.
   word_t [NUM_PORTS-1:0] set_base;
   logic [NUM_PORTS-1:0] set_valid_to;
   logic [FAB_HISTORY-1:0][NUM_PORTS-1:0] known;
   logic [FAB_HISTORY-1:0] used;
+  logic [FAB_HISTORY-1:0] released;
   logic [FAB_HISTORY-1:0][PERIOD_W-1:0] slot_num;
   logic [HIST_W-1:0] newest_slot;
   logic [HIST_W-1:0] new_slot;
 
   assign new_slot = newest_slot + 1'b1;
+  assign newest_base = set_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,6 +85,7 @@ module mzp_fabsched_kept #(
       set_valid_to <= '0;
       known <= '0;
       used <= '0;
+      released <= '0;
       slot_num <= '0;
       newest_slot <= '0;
     end else if (new_set) begin
@@ -89,8 +93,11 @@ module mzp_fabsched_kept #(
       set_valid_to <= new_valid;
       known[new_slot] <= known[new_slot] | new_valid;
       used[new_slot] <= 1'b1;
+      released[new_slot] <= release_set;
       slot_num[new_slot] <= new_num;
       newest_slot <= new_slot;
+    end else if (release_set) begin
+      released[newest_slot] <= 1'b1;
     end
   end
 
@@ -106,12 +113,12 @@ module mzp_fabsched_kept #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_active <= 1'b0;
-      copy_port <= '0;
-      copy_slot <= '0;
+      copy_port   <= '0;
+      copy_slot   <= '0;
     end else if (new_set) begin
       copy_active <= 1'b1;
-      copy_port <= '0;
-      copy_slot <= new_slot;
+      copy_port   <= '0;
+      copy_slot   <= new_slot;
     end else if (copy_active) begin
       copy_port <= copy_port + 1'b1;
       if (32'(copy_port) == NUM_PORTS - 1) copy_active <= 1'b0;
@@ -121,10 +128,9 @@ module mzp_fabsched_kept #(
   assign copy_rates = set_valid_to[copy_port] ? set_rate[copy_port*NUM_CLASSES+:NUM_CLASSES] : '0;
   assign copy_bases = set_valid_to[copy_port] ? set_base[copy_port] : '0;
 
-  // Pending lookups, one per input: a newer report replaces an older one, whose result it would
-  // overwrite anyway
+  // Pending lookups, one per input: a newer echo replaces an older one, whose result it would
+  // lower further anyway
   logic [NUM_PORTS-1:0] pend_valid;
-  logic [NUM_PORTS-1:0] pend_noecho;
   logic [NUM_PORTS-1:0][PERIOD_W-1:0] pend_echo;
   logic [PORT_IDX_W-1:0] pick_ptr;
   logic pick_valid;
@@ -134,12 +140,9 @@ module mzp_fabsched_kept #(
   logic busy;
   logic [STEP_W-1:0] step;
   logic [PORT_IDX_W-1:0] cur_src;
-  logic cur_noecho;
   logic [PERIOD_W-1:0] cur_age;
   word_t acc_rate;
   word_t acc_base;
-  word_t acc_echo_rate;
-  word_t acc_echo_base;
 
   mzp_rr_pick #(
       .N(NUM_PORTS)
@@ -158,9 +161,8 @@ module mzp_fabsched_kept #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid <= '0;
-      pend_noecho <= '0;
-      pend_echo <= '0;
-      pick_ptr <= '0;
+      pend_echo  <= '0;
+      pick_ptr   <= '0;
     end else begin
       if (start) begin
         pend_valid[pick] <= 1'b0;
@@ -168,8 +170,7 @@ module mzp_fabsched_kept #(
       end
       if (req_valid) begin
         pend_valid[req_src] <= 1'b1;
-        pend_noecho[req_src] <= !req_echo_valid;
-        pend_echo[req_src] <= req_echo;
+        pend_echo[req_src]  <= req_echo;
       end
     end
   end
@@ -191,33 +192,40 @@ module mzp_fabsched_kept #(
   word_t read_base;
   logic data_valid;
   logic [STEP_W-1:0] data_step;
+  logic data_released;
   word_t data_rate;
   word_t data_base;
+  logic data_fold;
   word_t newest_rate;
-  word_t newest_base;
+  word_t newest_bases;
+  logic newest_fold;
   logic [PORT_IDX_W-1:0] look_src;
   logic [PERIOD_W-1:0] start_age;
 
   assign look_src = start ? pick : cur_src;
   assign rd_en = start || (busy && 32'(step) < FAB_HISTORY - 1);
   assign rd_slot = newest_slot - HIST_W'(start ? 1 : 32'(step) + 1);
+  assign rd_addr = {rd_slot, look_src};
 
-  // Age of the echoed set in sets, past the kept four when no kept set has its number
+  // Age of the echoed set in sets, past the kept four when no kept set has its number. The
+  // newest set of that number wins, because a set kept from before the period counter wrapped can
+  // carry it too.
   always_comb begin
     start_age = PERIOD_W'(FAB_HISTORY);
-    for (int h = 0; h < FAB_HISTORY; h++) begin
-      if (used[h] && slot_num[h] == pend_echo[pick]) start_age = PERIOD_W'(newest_slot - HIST_W'(h));
+    for (int age = FAB_HISTORY - 1; age >= 0; age--) begin
+      if (used[newest_slot-HIST_W'(age)] && slot_num[newest_slot-HIST_W'(age)] == pend_echo[pick]) begin
+        start_age = PERIOD_W'(age);
+      end
     end
   end
-  assign rd_addr = {rd_slot, look_src};
 
   // Unknown or unreadable words count as the highest rate
   always_comb begin
-    newest_rate = UNKNOWN;
-    newest_base = UNKNOWN;
+    newest_rate  = UNKNOWN;
+    newest_bases = UNKNOWN;
     if (known[newest_slot][pick]) begin
-      newest_rate = set_valid_to[pick] ? set_rate[pick*NUM_CLASSES+:NUM_CLASSES] : '0;
-      newest_base = set_valid_to[pick] ? set_base[pick] : '0;
+      newest_rate  = set_valid_to[pick] ? set_rate[pick*NUM_CLASSES+:NUM_CLASSES] : '0;
+      newest_bases = set_valid_to[pick] ? set_base[pick] : '0;
     end
     read_rate = UNKNOWN;
     read_base = UNKNOWN;
@@ -227,22 +235,25 @@ module mzp_fabsched_kept #(
     end
   end
 
+  // Fold the echoed set and every newer set that has been released
+  assign newest_fold = (start_age == '0) || released[newest_slot];
+  assign data_fold = (PERIOD_W'(data_step) == cur_age) ||
+      (PERIOD_W'(data_step) < cur_age && data_released);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy <= 1'b0;
       step <= '0;
       cur_src <= '0;
-      cur_noecho <= 1'b0;
       cur_age <= '0;
       acc_rate <= '0;
       acc_base <= '0;
-      acc_echo_rate <= '0;
-      acc_echo_base <= '0;
       read_valid <= 1'b0;
       read_slot <= '0;
       read_step <= '0;
       data_valid <= 1'b0;
       data_step <= '0;
+      data_released <= 1'b0;
       data_rate <= '0;
       data_base <= '0;
       upd_valid <= 1'b0;
@@ -258,6 +269,7 @@ module mzp_fabsched_kept #(
       // Register the decoded words
       data_valid <= read_valid;
       data_step <= read_step;
+      data_released <= released[read_slot];
       data_rate <= read_rate;
       data_base <= read_base;
 
@@ -266,56 +278,32 @@ module mzp_fabsched_kept #(
         busy <= 1'b1;
         step <= STEP_W'(1);
         cur_src <= pick;
-        cur_noecho <= pend_noecho[pick];
         cur_age <= start_age;
       end else if (busy) begin
         step <= step + 1'b1;
         if (32'(step) == FAB_HISTORY - 1) busy <= 1'b0;
       end
 
-      // Start with the newest set, which every echo still covers, or fold in an older set, into
-      // the echo's maxima while it is not older than the echo. A lookup can start in the cycle of
-      // the previous one's last fold, so the start must take precedence here. That fold reaches
-      // the result below directly.
+      // Start with the newest set, or fold in an older one. A lookup can start in the cycle of the
+      // previous one's last fold, so the start must take precedence here. That fold reaches the
+      // result below directly.
       if (start) begin
-        acc_rate <= newest_rate;
-        acc_base <= newest_base;
-        acc_echo_rate <= newest_rate;
-        acc_echo_base <= newest_base;
-      end else if (data_valid) begin
+        acc_rate <= newest_fold ? newest_rate : '0;
+        acc_base <= newest_fold ? newest_bases : '0;
+      end else if (data_valid && data_fold) begin
         acc_rate <= word_max(acc_rate, data_rate);
         acc_base <= word_max(acc_base, data_base);
-        if (PERIOD_W'(data_step) <= cur_age) begin
-          acc_echo_rate <= word_max(acc_echo_rate, data_rate);
-          acc_echo_base <= word_max(acc_echo_base, data_base);
-        end
       end
 
-      // Give the result after the last fold. A report without an echo covers every kept set,
-      // the newest set and the highest base, and an echo only a set that is still kept.
+      // Give the result after the last fold, for an echo of a set that is still kept
       if (data_valid && 32'(data_step) == FAB_HISTORY - 1) begin
-        upd_src <= cur_src;
-        if (cur_noecho) begin
-          upd_valid <= 1'b1;
-          upd_high <= word_max(word_max(acc_rate, data_rate),
-                               word_max(set_rate[cur_src*NUM_CLASSES+:NUM_CLASSES],
-                                        base_bound[cur_src*NUM_CLASSES+:NUM_CLASSES]));
-          upd_base <= word_max(word_max(acc_base, data_base),
-                               base_bound[cur_src*NUM_CLASSES+:NUM_CLASSES]);
-        end else begin
-          upd_valid <= set_valid && (cur_age < PERIOD_W'(FAB_HISTORY));
-          upd_high <= (PERIOD_W'(data_step) <= cur_age) ? word_max(acc_echo_rate, data_rate) :
-              acc_echo_rate;
-          upd_base <= (PERIOD_W'(data_step) <= cur_age) ? word_max(acc_echo_base, data_base) :
-              acc_echo_base;
-        end
+        upd_src   <= cur_src;
+        upd_valid <= set_valid && (cur_age < PERIOD_W'(FAB_HISTORY));
+        upd_high  <= data_fold ? word_max(acc_rate, data_rate) : acc_rate;
+        upd_base  <= data_fold ? word_max(acc_base, data_base) : acc_base;
       end
     end
   end
-
-  // A report without an echo raises the highest rate, so the release waits for it
-  assign raise_pending = |(pend_valid & pend_noecho) || (busy && cur_noecho) ||
-      ((read_valid || data_valid) && cur_noecho);
 
   // Rates and bases of the kept sets, one word per slot and input
   logic [NUM_RAMS-1:0] ram_init_done;
@@ -379,9 +367,15 @@ module mzp_fabsched_kept #(
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy && !read_valid &&
       (!data_valid || 32'(data_step) == FAB_HISTORY - 1));
   a_start_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=>
-      acc_rate == $past(newest_rate) && acc_base == $past(newest_base) &&
-      acc_echo_rate == $past(newest_rate) && acc_echo_base == $past(newest_base));
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> acc_rate == ($past(
+      newest_fold
+  ) ? $past(
+      newest_rate
+  ) : '0) && acc_base == ($past(
+      newest_fold
+  ) ? $past(
+      newest_bases
+  ) : '0));
   if (FAB_HISTORY < 2) begin : g_history_check
     $error("a lookup reads at least one older set");
   end

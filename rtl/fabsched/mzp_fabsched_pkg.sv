@@ -8,18 +8,28 @@ package mzp_fabsched_pkg;
   localparam int unsigned FAB_BACKLOG_LANES = 2;
   localparam int unsigned FAB_PERIOD_W = 8;
 
-  // Silent periods before fallback, and before an output counts an input at its base rate
+  // Longest crossing of a control cell that the exchange allows, credit waits included
+  localparam int unsigned FAB_CROSS_PERIODS = 16;
+
+  // Silent periods before fallback, and before an output counts an input at its base rate. The
+  // count waits for the input's own fallback and for the valid cells still crossing.
   localparam int unsigned FAB_FALLBACK_PERIODS = 4;
-  localparam int unsigned FAB_COUNTED_PERIODS = 8;
+  localparam int unsigned FAB_COUNTED_PERIODS = 2 * FAB_FALLBACK_PERIODS + FAB_CROSS_PERIODS;
+
+  // Periods since a set was first sent in which its cells still carry report numbers
+  localparam int unsigned FAB_REPORT_PERIODS = 64;
+
+  // Periods after its reset before an input takes acknowledgments, so that no cell carrying a
+  // report number from before the reset is still crossing
+  localparam int unsigned FAB_ACK_OPEN_PERIODS = FAB_REPORT_PERIODS + 2 * FAB_CROSS_PERIODS + 4;
 
   // Silent periods before an input applies zero, and periods after its reset before an output
   // releases its first set without every input's zero
   localparam int unsigned FAB_ZERO_PERIODS = 16;
   localparam int unsigned FAB_RESTART_PERIODS = 16;
 
-  // Rate sets an output keeps for the release rule, and periods a held set waits for its release
+  // Rate sets an output keeps for the release rule
   localparam int unsigned FAB_HISTORY = 4;
-  localparam int unsigned FAB_HOLD_PERIODS = 4;
 
   // Cycles from a read of the snapshot backlogs to its word at the allocator
   localparam int unsigned FAB_BACKLOG_READ_DELAY = 2;
@@ -34,6 +44,8 @@ package mzp_fabsched_pkg;
   localparam int unsigned CC_ECHO_VALID = 34;
   localparam int unsigned CC_OVERSUB = 35;
   localparam int unsigned CC_ZERO = 36;
+  localparam int unsigned CC_REPORT_VALID = 37;
+  localparam int unsigned CC_REPORT = 40;
   localparam int unsigned CC_BACKLOG = 64;
   localparam int unsigned CC_RESERVED = 256;
   localparam int unsigned CC_RATE = 384;

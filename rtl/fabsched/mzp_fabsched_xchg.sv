@@ -26,6 +26,10 @@ module mzp_fabsched_xchg #(
     input logic [        NUM_VOQ-1:0][   RATE_W-1:0] own_reserved,
     input logic [        NUM_VOQ-1:0][BACKLOG_W-1:0] own_backlog,
 
+    // A reservation write: high for one cycle while own_reserved[res_voq] holds the new value
+    input logic                       res_write,
+    input logic [$clog2(NUM_VOQ)-1:0] res_voq,
+
     // Control cells to output segmentation
     output logic                            ctrl_valid,
     input  logic                            ctrl_ready,
@@ -58,10 +62,14 @@ module mzp_fabsched_xchg #(
   import mzp_fabsched_pkg::*;
 
   localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
+  localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES);
   localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam logic [RATE_W-1:0] UNKNOWN = '1;
   localparam int unsigned RX_DEPTH = 2;
   localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
+  localparam int unsigned OUT_SILENT_W = $clog2(FAB_COUNTED_PERIODS + 1);
+  localparam int unsigned SET_AGE_W = $clog2(FAB_REPORT_PERIODS + 1);
+  localparam logic [PERIOD_W-1:0] ACK_OPEN_LAST = PERIOD_W'(FAB_ACK_OPEN_PERIODS - 1);
   localparam int unsigned RESTART_W = $clog2(FAB_RESTART_PERIODS);
   localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(FAB_RESTART_PERIODS - 1);
   localparam int unsigned KEPT_RAMS = 2;
@@ -77,6 +85,8 @@ module mzp_fabsched_xchg #(
     logic echo_valid;
     logic oversub;
     logic zero;
+    logic report_valid;
+    logic [PERIOD_W-1:0] report;
     logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog;
     logic [NUM_CLASSES-1:0][RATE_W-1:0] reserved;
     logic [NUM_CLASSES-1:0][RATE_W-1:0] rate;
@@ -94,6 +104,8 @@ module mzp_fabsched_xchg #(
     cc.echo_valid = data[CC_ECHO_VALID];
     cc.oversub = data[CC_OVERSUB];
     cc.zero = data[CC_ZERO];
+    cc.report_valid = data[CC_REPORT_VALID];
+    cc.report = data[CC_REPORT+:PERIOD_W];
     for (int k = 0; k < NUM_CLASSES; k++) begin
       cc.backlog[k] = data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W];
       cc.reserved[k] = data[CC_RESERVED+k*RATE_W+:RATE_W];
@@ -114,6 +126,8 @@ module mzp_fabsched_xchg #(
     data[CC_ECHO_VALID] = cc.echo_valid;
     data[CC_OVERSUB] = cc.oversub;
     data[CC_ZERO] = cc.zero;
+    data[CC_REPORT_VALID] = cc.report_valid;
+    data[CC_REPORT+:PERIOD_W] = cc.report;
     for (int k = 0; k < NUM_CLASSES; k++) begin
       data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W] = cc.backlog[k];
       data[CC_RESERVED+k*RATE_W+:RATE_W] = cc.reserved[k];
@@ -158,7 +172,7 @@ module mzp_fabsched_xchg #(
   logic [NUM_VOQ-1:0][RATE_W-1:0] high;
   logic [NUM_VOQ-1:0][RATE_W-1:0] base_bound;
   logic [NUM_PORTS-1:0] snap_counted;
-  logic [NUM_PORTS-1:0][3:0] out_silent;
+  logic [NUM_PORTS-1:0][OUT_SILENT_W-1:0] out_silent;
   logic [NUM_PORTS-1:0] synced;
   logic [NUM_PORTS-1:0] rates_valid_to;
   logic [PERIOD_W-1:0] set_num;
@@ -173,6 +187,23 @@ module mzp_fabsched_xchg #(
   logic next_oversub;
   logic [NUM_PORTS-1:0] zeroed;
   logic [RESTART_W-1:0] restart;
+  logic [RATE_W-1:0] released_capacity;
+
+  // Report numbers of the newest reports, the snapshot and the held set, and whether a report has
+  // arrived since reset
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] rep_period;
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] snap_period;
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] set_report;
+  logic [NUM_PORTS-1:0] rep_heard;
+  logic [NUM_PORTS-1:0] snap_heard;
+  logic [NUM_PORTS-1:0] set_heard;
+  logic [SET_AGE_W-1:0] set_age;
+
+  // Raise of the highest rates and bases in the cycle after a release
+  logic raise_now;
+  logic raise_first;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] set_base;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] raised_base;
 
   // Input side
   logic [NUM_VOQ-1:0][RATE_W-1:0] base;
@@ -181,6 +212,10 @@ module mzp_fabsched_xchg #(
   logic [NUM_PORTS-1:0] fallback;
   logic [NUM_PORTS-1:0][PERIOD_W-1:0] echo_num;
   logic [NUM_PORTS-1:0] echo_ok;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] ack_reserved;
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] ack_count;
+  logic ack_open;
+  logic ack_take;
 
   // Allocator
   logic [NUM_MUL-1:0] rate_we;
@@ -237,9 +272,9 @@ module mzp_fabsched_xchg #(
   logic [PORT_IDX_W-1:0] rx_src;
   logic rx_use;
 
-  // The sender's period number and the data-cell fields are not used
+  // The data-cell fields are not used, and an input takes its base without oversub
   logic rx_unused;
-  assign rx_unused = ^{rx_head_hdr, rx_cc.period};
+  assign rx_unused = ^{rx_head_hdr, rx_cc.oversub};
 
   assign rx_take = (rx_count != '0) && !boundary;
   assign rx_head_hdr = mzp_cell_hdr_t'(rx_fifo[0][CELL_HDR_W+CELL_DATA_W-1:CELL_DATA_W]);
@@ -248,13 +283,50 @@ module mzp_fabsched_xchg #(
   assign rx_use = rx_take && enable && (32'(rx_head_hdr.src) < NUM_PORTS) &&
       (rx_head_hdr.src != port_id);
 
-  // Base of the received set, with this port's own reservation
+  // Acknowledge the reservations toward the sender when the set was computed from a report sent
+  // after their latest write. A write told in this cycle has not restarted its count yet.
+  logic [  PERIOD_W-1:0] rx_report_age;
+  logic [PORT_IDX_W-1:0] res_port;
+
+  assign rx_report_age = period - rx_cc.report;
+  assign res_port = PORT_IDX_W'(res_voq >> CLASS_IDX_W);
+  assign ack_take = rx_use && rx_cc.rates_valid && rx_cc.report_valid && ack_open &&
+      rx_report_age < ack_count[rx_src] && !(res_write && res_port == rx_src);
+
+  // Base of the received set, with the acknowledged reservation
   logic [NUM_CLASSES-1:0][RATE_W-1:0] rx_base;
 
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
-      rx_base[k] = rx_cc.oversub ? rx_cc.rate[k] :
-          rate_min(own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+      rx_base[k] = rate_min(
+        ack_take ? own_reserved[rx_src*NUM_CLASSES+k] : ack_reserved[rx_src*NUM_CLASSES+k],
+        rx_cc.rate[k]
+      );
+    end
+  end
+
+  // Acknowledged reservations and the periods since the latest write toward every output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_reserved <= '0;
+      ack_count <= '0;
+      ack_open <= 1'b0;
+    end else begin
+      if (boundary) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (ack_count[p] != '1) ack_count[p] <= ack_count[p] + 1'b1;
+        end
+        if (period == ACK_OPEN_LAST) ack_open <= 1'b1;
+      end
+      if (ack_take) begin
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          ack_reserved[rx_src*NUM_CLASSES+k] <= own_reserved[rx_src*NUM_CLASSES+k];
+        end
+      end
+      if (res_write) begin
+        ack_reserved[res_voq] <= rate_min(ack_reserved[res_voq], own_reserved[res_voq]);
+        ack_count[res_port]   <= '0;
+      end
     end
   end
 
@@ -278,19 +350,19 @@ module mzp_fabsched_xchg #(
     end
   end
 
-  // Kept sets and the lookups of the highest rates and bases that reports ask for. A lookup
-  // takes six cycles and ends before the boundary cycle.
+  // Kept sets and the lookups of the highest rates and bases that echoes ask for. A lookup takes
+  // six cycles and ends before the boundary cycle.
   logic new_set;
+  logic release_set;
   logic look_start_ok;
   logic look_req;
   logic upd_valid;
   logic [PORT_IDX_W-1:0] upd_src;
   logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_high;
   logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_base;
-  logic raise_pending;
 
   // Boundary values
-  logic [NUM_PORTS-1:0][3:0] out_silent_next;
+  logic [NUM_PORTS-1:0][OUT_SILENT_W-1:0] out_silent_next;
   logic [NUM_PORTS-1:0] synced_next;
   logic [NUM_PORTS-1:0] valid_next;
   logic held_ok;
@@ -307,21 +379,22 @@ module mzp_fabsched_xchg #(
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      out_silent_next[p] = (out_silent[p] < 4'(FAB_COUNTED_PERIODS)) ? out_silent[p] + 1'b1 :
-          out_silent[p];
-      synced_next[p] = synced[p] && (out_silent_next[p] < 4'(FAB_COUNTED_PERIODS));
-      valid_next[p] = synced_next[p] && (out_silent_next[p] < 4'(FAB_FALLBACK_PERIODS));
-      counted_next[p] = (PORT_W'(p) != port_id) && (out_silent_next[p] >= 4'(FAB_COUNTED_PERIODS));
+      out_silent_next[p] = (out_silent[p] < OUT_SILENT_W'(FAB_COUNTED_PERIODS)) ?
+          out_silent[p] + 1'b1 : out_silent[p];
+      synced_next[p] = synced[p] && (out_silent_next[p] < OUT_SILENT_W'(FAB_COUNTED_PERIODS));
+      valid_next[p] = synced_next[p] && (out_silent_next[p] < OUT_SILENT_W'(FAB_FALLBACK_PERIODS));
+      counted_next[p] = (PORT_W'(p) != port_id) &&
+          (out_silent_next[p] >= OUT_SILENT_W'(FAB_COUNTED_PERIODS));
     end
 
     // Base that an input takes from the new set, with the reservation it last reported
     for (int v = 0; v < NUM_VOQ; v++) begin
       next_base[v] = next_oversub ? next_rate[v] : rate_min(snap_reserved[v], next_rate[v]);
     end
-    // Check the held set and the finished one against the highest rates. Leave out the inputs that
-    // each counts at base, and wait for a report without an echo that is still being looked up.
-    held_ok = set_valid && released_valid && !set_released && !raise_pending;
-    next_ok = next_valid && !raise_pending;
+    // Check the held set and the finished one against the highest rates, leaving out the inputs
+    // that each counts at base
+    held_ok = set_valid && released_valid && !set_released;
+    next_ok = next_valid;
     for (int v = 0; v < NUM_VOQ; v++) begin
       if (PORT_W'(v / NUM_CLASSES) != port_id) begin
         if (!set_counted[v/NUM_CLASSES] && high[v] > set_rate[v]) held_ok = 1'b0;
@@ -329,17 +402,16 @@ module mzp_fabsched_xchg #(
       end
     end
 
-    // Replace the held set before the first release, after its release, when the finished set
+    // Replace the held set before the first release, after its release, and when the finished set
     // counts other inputs at base, gives valid rates to an input that the held set does not or
-    // was computed for a lower capacity, and once the held set has waited its periods
+    // was computed for a lower capacity
     replace = next_valid && (!released_valid || set_released || snap_counted != set_counted ||
-        (valid_next & ~set_valid_to) != '0 || next_capacity < set_capacity ||
-        (period - set_num >= PERIOD_W'(FAB_HOLD_PERIODS - 1) && !held_ok));
+        (valid_next & ~set_valid_to) != '0 || next_capacity < set_capacity);
 
     // Keep the held set one more period rather than number a set as the released one, which the
     // inputs would take as released after the period counter has wrapped
     if (released_valid && period + 1'b1 == released_num) replace = 1'b0;
-    release_now = replace ? next_ok : held_ok;
+    release_now  = replace ? next_ok : held_ok;
     carried_rate = replace ? next_rate : set_rate;
 
     // Release the first set after a reset once every other port applies zero, or at the last
@@ -350,8 +422,9 @@ module mzp_fabsched_xchg #(
   end
 
   assign new_set = boundary && replace;
+  assign release_set = boundary && release_now;
   assign look_start_ok = cycle < 8'hFA;
-  assign look_req = rx_use && (!rx_cc.echo_valid || synced[rx_src]);
+  assign look_req = rx_use && rx_cc.echo_valid;
 
   logic kept_init_done;
   logic backlog_init_done;
@@ -362,29 +435,36 @@ module mzp_fabsched_xchg #(
       .CFG        (CFG),
       .RAM_ID_BASE(RAM_ID_BASE)
   ) u_kept (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err[KEPT_RAMS-1:0]),
-      .init_done     (kept_init_done),
-      .new_set       (new_set),
-      .new_num       (period + 1'b1),
-      .new_valid     (valid_next),
-      .new_base      (next_base),
-      .set_valid     (set_valid),
-      .set_rate      (set_rate),
-      .base_bound    (base_bound),
-      .start_ok      (look_start_ok),
-      .req_valid     (look_req),
-      .req_src       (rx_src),
-      .req_echo_valid(rx_cc.echo_valid),
-      .req_echo      (rx_cc.echo),
-      .upd_valid     (upd_valid),
-      .upd_src       (upd_src),
-      .upd_high      (upd_high),
-      .upd_base      (upd_base),
-      .raise_pending (raise_pending)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ram_ctl    (ram_ctl),
+      .ram_err    (ram_err[KEPT_RAMS-1:0]),
+      .init_done  (kept_init_done),
+      .new_set    (new_set),
+      .new_num    (period + 1'b1),
+      .new_valid  (valid_next),
+      .new_base   (next_base),
+      .set_valid  (set_valid),
+      .set_rate   (set_rate),
+      .newest_base(set_base),
+      .release_set(release_set),
+      .start_ok   (look_start_ok),
+      .req_valid  (look_req),
+      .req_src    (rx_src),
+      .req_echo   (rx_cc.echo),
+      .upd_valid  (upd_valid),
+      .upd_src    (upd_src),
+      .upd_high   (upd_high),
+      .upd_base   (upd_base)
   );
+
+  // Bases after the raise of a release: the set's base for every input that it gives valid rates
+  always_comb begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      raised_base[v] = set_valid_to[v/NUM_CLASSES] ? rate_max(base_bound[v], set_base[v]) :
+          base_bound[v];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,6 +487,16 @@ module mzp_fabsched_xchg #(
       base_bound <= '0;
       zeroed <= '0;
       restart <= '0;
+      released_capacity <= '0;
+      rep_period <= '0;
+      snap_period <= '0;
+      set_report <= '0;
+      rep_heard <= '0;
+      snap_heard <= '0;
+      set_heard <= '0;
+      set_age <= '0;
+      raise_now <= 1'b0;
+      raise_first <= 1'b0;
       zero_held <= '0;
       snap_counted <= '0;
       out_silent <= '0;
@@ -423,6 +513,7 @@ module mzp_fabsched_xchg #(
     end else begin
       release_pulse  <= 1'b0;
       fallback_pulse <= 1'b0;
+      raise_now      <= 1'b0;
 
       // Take the allocator's rates
       for (int l = 0; l < NUM_MUL; l++) begin
@@ -438,6 +529,8 @@ module mzp_fabsched_xchg #(
         // its base gets the highest base it may fall back to, which the allocator takes out of the
         // capacity first.
         snap_counted <= counted_next;
+        snap_period  <= rep_period;
+        snap_heard   <= rep_heard;
         for (int v = 0; v < NUM_VOQ; v++) begin
           if (PORT_W'(v / NUM_CLASSES) == port_id) snap_reserved[v] <= own_reserved[v];
           else if (counted_next[v/NUM_CLASSES]) snap_reserved[v] <= base_bound[v];
@@ -454,8 +547,9 @@ module mzp_fabsched_xchg #(
         // A held set stays valid only to the inputs that it was valid to when first sent
         rates_valid_to <= valid_next & (replace ? {NUM_PORTS{1'b1}} : set_valid_to);
 
-        // Newest set, which replaces the held set or is dropped
+        // Newest set, which replaces the held set or is dropped, and the age of the held set
         next_valid <= 1'b0;
+        if (set_age != SET_AGE_W'(FAB_REPORT_PERIODS)) set_age <= set_age + 1'b1;
         if (replace) begin
           set_rate <= next_rate;
           set_num <= period + 1'b1;
@@ -465,22 +559,21 @@ module mzp_fabsched_xchg #(
           set_valid_to <= valid_next;
           set_released <= 1'b0;
           set_capacity <= next_capacity;
-          for (int v = 0; v < NUM_VOQ; v++) begin
-            if (valid_next[v/NUM_CLASSES]) begin
-              base_bound[v] <= rate_max(base_bound[v], next_base[v]);
-            end
-            high[v] <= (snap_counted[v/NUM_CLASSES] || !released_valid) ? next_rate[v] : rate_max(
-                high[v], next_rate[v]
-            );
-          end
+          set_report <= snap_period;
+          set_heard <= snap_heard;
+          set_age <= '0;
         end
 
-        // Release the set that the cells carry from now on
+        // Release the set that the cells carry from now on, and raise the highest rates and bases
+        // to it in the next cycle
         if (release_now) begin
-          released_num   <= replace ? period + 1'b1 : set_num;
+          released_num <= replace ? period + 1'b1 : set_num;
           released_valid <= 1'b1;
-          release_pulse  <= 1'b1;
-          set_released   <= 1'b1;
+          released_capacity <= replace ? next_capacity : set_capacity;
+          release_pulse <= 1'b1;
+          set_released <= 1'b1;
+          raise_now <= 1'b1;
+          raise_first <= !released_valid;
         end
 
         // Silence of every output toward this input, and this port's own VOQs
@@ -488,8 +581,9 @@ module mzp_fabsched_xchg #(
           if (PORT_W'(p) == port_id) begin
             if (replace || release_now) begin
               for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= release_now ? carried_rate[p*NUM_CLASSES+k] :
-                    rate_min(applied[p*NUM_CLASSES+k], carried_rate[p*NUM_CLASSES+k]);
+                applied[p*NUM_CLASSES+k] <= release_now ? carried_rate[p*NUM_CLASSES+k] : rate_min(
+                    applied[p*NUM_CLASSES+k], carried_rate[p*NUM_CLASSES+k]
+                );
                 base[p*NUM_CLASSES+k] <= carried_rate[p*NUM_CLASSES+k];
               end
             end
@@ -515,11 +609,27 @@ module mzp_fabsched_xchg #(
         end
       end
 
-      // A lookup's highest rate and base of one input
+      // Raise the highest rates and bases to the released set, which the held set's registers
+      // hold from the boundary on. An input counted at base enters the next snapshot with its
+      // raised base.
+      if (raise_now) begin
+        for (int v = 0; v < NUM_VOQ; v++) begin
+          if (raise_first || set_counted[v/NUM_CLASSES]) high[v] <= set_rate[v];
+          else if (set_valid_to[v/NUM_CLASSES]) high[v] <= rate_max(high[v], set_rate[v]);
+          base_bound[v] <= raised_base[v];
+          if (PORT_W'(v / NUM_CLASSES) != port_id && snap_counted[v/NUM_CLASSES]) begin
+            snap_reserved[v] <= raised_base[v];
+          end
+        end
+      end
+
+      // Lower the highest rate and base of one input to what its echo allows
       if (upd_valid) begin
         for (int k = 0; k < NUM_CLASSES; k++) begin
-          high[upd_src*NUM_CLASSES+k] <= upd_high[k];
-          base_bound[upd_src*NUM_CLASSES+k] <= upd_base[k];
+          high[upd_src*NUM_CLASSES+k] <= rate_min(high[upd_src*NUM_CLASSES+k], upd_high[k]);
+          base_bound[upd_src*NUM_CLASSES+k] <= rate_min(
+              base_bound[upd_src*NUM_CLASSES+k], upd_base[k]
+          );
         end
       end
 
@@ -527,6 +637,8 @@ module mzp_fabsched_xchg #(
       if (rx_use) begin
         out_silent[rx_src] <= '0;
         if (rx_cc.zero && !released_valid) zeroed[rx_src] <= 1'b1;
+        rep_period[rx_src] <= rx_cc.period;
+        rep_heard[rx_src]  <= 1'b1;
         for (int k = 0; k < NUM_CLASSES; k++) begin
           rep_reserved[rx_src*NUM_CLASSES+k] <= rx_cc.reserved[k];
         end
@@ -563,8 +675,9 @@ module mzp_fabsched_xchg #(
               applied[rx_src*NUM_CLASSES+k] <= rx_cc.rate[k];
             end else begin
               base[rx_src*NUM_CLASSES+k] <= rate_min(base[rx_src*NUM_CLASSES+k], rx_base[k]);
-              applied[rx_src*NUM_CLASSES+k] <= rate_min(applied[rx_src*NUM_CLASSES+k],
-                                                        rx_cc.rate[k]);
+              applied[rx_src*NUM_CLASSES+k] <= rate_min(
+                  applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]
+              );
             end
           end
         end
@@ -677,6 +790,9 @@ module mzp_fabsched_xchg #(
     tx_cc.echo_valid = echo_ok[send_pick];
     tx_cc.oversub = set_oversub;
     tx_cc.zero = zero_held[send_pick];
+    tx_cc.report_valid = tx_cc.rates_valid && set_heard[send_pick] &&
+        (set_age < SET_AGE_W'(FAB_REPORT_PERIODS));
+    tx_cc.report = set_report[send_pick];
     for (int k = 0; k < NUM_CLASSES; k++) begin
       tx_cc.backlog[k] = own_backlog[send_pick*NUM_CLASSES+k];
       tx_cc.reserved[k] = own_reserved[send_pick*NUM_CLASSES+k];
@@ -737,31 +853,76 @@ module mzp_fabsched_xchg #(
   a_no_self_cell :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> ctrl_hdr[5:1] != port_id);
 
-  // Capacity of the pass, and every released set fits the capacity it was computed for
-  logic [RATE_W+VOQ_IDX_W-1:0] set_total;
-
+  // Capacity of the pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) next_capacity <= '0;
     else if (alloc_start) next_capacity <= capacity;
   end
 
-  logic [RATE_W+VOQ_IDX_W-1:0] fixed_total;
+  // A released set fits the capacity it was computed for, unless that capacity is below the one of
+  // the previous release, because the bases of silent inputs may then pass it
+  logic [RATE_W+VOQ_IDX_W-1:0] carried_total;
+  logic [RATE_W-1:0] carried_capacity;
 
   always_comb begin
-    set_total   = '0;
-    fixed_total = '0;
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      set_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
-      if (snap_counted[v/NUM_CLASSES]) fixed_total += (RATE_W + VOQ_IDX_W)'(snap_reserved[v]);
-    end
+    carried_total = '0;
+    for (int v = 0; v < NUM_VOQ; v++) carried_total += (RATE_W + VOQ_IDX_W)'(carried_rate[v]);
+    carried_capacity = replace ? next_capacity : set_capacity;
   end
 
   a_release_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary && replace && release_now |->
-      set_total <= (RATE_W + VOQ_IDX_W)'(next_capacity) || set_total == fixed_total);
+      boundary && release_now |-> carried_total <= (RATE_W + VOQ_IDX_W)'(carried_capacity) ||
+      (released_valid && carried_capacity < released_capacity));
   a_held_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       boundary && release_now && !replace |-> set_valid && !set_released);
+
+  // Highest rates rise only with a release, which leaves no input that it does not count at base
+  // above its rate in the set
+  logic [NUM_VOQ-1:0][RATE_W-1:0] high_before;
+  logic high_rose;
+  logic high_above_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) high_before <= {NUM_VOQ{UNKNOWN}};
+    else high_before <= high;
+  end
+
+  always_comb begin
+    high_rose = 1'b0;
+    high_above_set = 1'b0;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (high[v] > high_before[v]) high_rose = 1'b1;
+      if (PORT_W'(v / NUM_CLASSES) != port_id && !set_counted[v/NUM_CLASSES] &&
+          high[v] > set_rate[v]) begin
+        high_above_set = 1'b1;
+      end
+    end
+  end
+
+  a_high_rises_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) high_rose |-> $past(raise_now));
+  a_release_covers_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raise_now && !raise_first |-> !high_above_set);
+  a_raise_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) raise_now |-> !upd_valid && !boundary);
+
+  // An acknowledged reservation passes the present one only until its write is told
+  logic ack_over;
+
+  always_comb begin
+    ack_over = 1'b0;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (ack_reserved[v] > own_reserved[v] && !(res_write && 32'(res_voq) == v)) ack_over = 1'b1;
+    end
+  end
+
+  a_ack_within_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) !ack_over);
+  if (FAB_ACK_OPEN_PERIODS > (1 << PERIOD_W) - 1) begin : g_ack_open_check
+    $error("the period counter must reach the boundary that opens acknowledgments");
+  end
 
 endmodule
