@@ -202,6 +202,7 @@ module mzp_fabsched_xchg #(
   // Raise of the highest rates and bases in the cycle after a release
   logic raise_now;
   logic raise_first;
+  logic own_take;
   logic [NUM_VOQ-1:0][RATE_W-1:0] set_base;
   logic [NUM_VOQ-1:0][RATE_W-1:0] raised_base;
 
@@ -284,24 +285,38 @@ module mzp_fabsched_xchg #(
       (rx_head_hdr.src != port_id);
 
   // Acknowledge the reservations toward the sender when the set was computed from a report sent
-  // after their latest write. A write told in this cycle has not restarted its count yet.
+  // after their latest write. A write told in this cycle has not restarted its count yet. The
+  // report's age is compared with every output's count before the sender picks one, to keep the
+  // acknowledgment short.
   logic [  PERIOD_W-1:0] rx_report_age;
+  logic [ NUM_PORTS-1:0] rx_report_new;
   logic [PORT_IDX_W-1:0] res_port;
 
   assign rx_report_age = period - rx_cc.report;
   assign res_port = PORT_IDX_W'(res_voq >> CLASS_IDX_W);
-  assign ack_take = rx_use && rx_cc.rates_valid && rx_cc.report_valid && ack_open &&
-      rx_report_age < ack_count[rx_src] && !(res_write && res_port == rx_src);
 
-  // Base of the received set, with the acknowledged reservation
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) rx_report_new[p] = rx_report_age < ack_count[p];
+  end
+
+  assign ack_take = rx_use && rx_cc.rates_valid && rx_cc.report_valid && ack_open &&
+      rx_report_new[rx_src] && !(res_write && res_port == rx_src);
+
+  // Base that the received cell leaves, with and without its acknowledgment. Both are formed
+  // before the acknowledgment picks one, because that decision comes late in the cycle.
   logic [NUM_CLASSES-1:0][RATE_W-1:0] rx_base;
+  logic [RATE_W-1:0] base_acked;
+  logic [RATE_W-1:0] base_kept;
 
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
-      rx_base[k] = rate_min(
-        ack_take ? own_reserved[rx_src*NUM_CLASSES+k] : ack_reserved[rx_src*NUM_CLASSES+k],
-        rx_cc.rate[k]
-      );
+      base_acked = rate_min(own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+      base_kept  = rate_min(ack_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+      if (rx_cc.released != rx_cc.set) begin
+        base_acked = rate_min(base[rx_src*NUM_CLASSES+k], base_acked);
+        base_kept  = rate_min(base[rx_src*NUM_CLASSES+k], base_kept);
+      end
+      rx_base[k] = ack_take ? base_acked : base_kept;
     end
   end
 
@@ -497,6 +512,7 @@ module mzp_fabsched_xchg #(
       set_age <= '0;
       raise_now <= 1'b0;
       raise_first <= 1'b0;
+      own_take <= 1'b0;
       zero_held <= '0;
       snap_counted <= '0;
       out_silent <= '0;
@@ -514,6 +530,7 @@ module mzp_fabsched_xchg #(
       release_pulse  <= 1'b0;
       fallback_pulse <= 1'b0;
       raise_now      <= 1'b0;
+      own_take       <= 1'b0;
 
       // Take the allocator's rates
       for (int l = 0; l < NUM_MUL; l++) begin
@@ -576,18 +593,12 @@ module mzp_fabsched_xchg #(
           raise_first <= !released_valid;
         end
 
-        // Silence of every output toward this input, and this port's own VOQs
+        // This port's own VOQs take the carried set in the next cycle
+        own_take <= replace || release_now;
+
+        // Silence of every output toward this input
         for (int p = 0; p < NUM_PORTS; p++) begin
-          if (PORT_W'(p) == port_id) begin
-            if (replace || release_now) begin
-              for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= release_now ? carried_rate[p*NUM_CLASSES+k] : rate_min(
-                    applied[p*NUM_CLASSES+k], carried_rate[p*NUM_CLASSES+k]
-                );
-                base[p*NUM_CLASSES+k] <= carried_rate[p*NUM_CLASSES+k];
-              end
-            end
-          end else if (in_silent[p] < SILENT_W'(FAB_ZERO_PERIODS)) begin
+          if (PORT_W'(p) != port_id && in_silent[p] < SILENT_W'(FAB_ZERO_PERIODS)) begin
             in_silent[p] <= in_silent[p] + 1'b1;
             if (in_silent[p] == SILENT_W'(FAB_FALLBACK_PERIODS - 1)) begin
               fallback[p] <= 1'b1;
@@ -605,6 +616,17 @@ module mzp_fabsched_xchg #(
                 base[p*NUM_CLASSES+k] <= '0;
               end
             end
+          end
+        end
+      end
+
+      // Apply the carried set to this port's own VOQs: at once when released, and otherwise only
+      // where it is lower
+      if (own_take) begin
+        for (int v = 0; v < NUM_VOQ; v++) begin
+          if (PORT_W'(v / NUM_CLASSES) == port_id) begin
+            applied[v] <= raise_now ? set_rate[v] : rate_min(applied[v], set_rate[v]);
+            base[v] <= set_rate[v];
           end
         end
       end
@@ -670,14 +692,12 @@ module mzp_fabsched_xchg #(
           echo_num[rx_src] <= rx_cc.set;
           // Take the set's rates and base when it is released, and otherwise only lower them
           for (int k = 0; k < NUM_CLASSES; k++) begin
+            base[rx_src*NUM_CLASSES+k] <= rx_base[k];
             if (rx_cc.released == rx_cc.set) begin
-              base[rx_src*NUM_CLASSES+k] <= rx_base[k];
               applied[rx_src*NUM_CLASSES+k] <= rx_cc.rate[k];
             end else begin
-              base[rx_src*NUM_CLASSES+k] <= rate_min(base[rx_src*NUM_CLASSES+k], rx_base[k]);
-              applied[rx_src*NUM_CLASSES+k] <= rate_min(
-                  applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]
-              );
+              applied[rx_src*NUM_CLASSES+k] <=
+                  rate_min(applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
             end
           end
         end
