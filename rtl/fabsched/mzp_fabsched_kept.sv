@@ -219,7 +219,8 @@ module mzp_fabsched_kept #(
     end
   end
 
-  // Unknown or unreadable words count as the highest rate
+  // Unknown or unreadable words count as the highest rate. A bad rate or base word makes both
+  // unknown, so that no highest base is left above its highest rate.
   always_comb begin
     newest_rate  = UNKNOWN;
     newest_bases = UNKNOWN;
@@ -230,8 +231,8 @@ module mzp_fabsched_kept #(
     read_rate = UNKNOWN;
     read_base = UNKNOWN;
     if (known[read_slot][cur_src]) begin
-      read_rate = rate_bad ? UNKNOWN : rate_word;
-      read_base = base_bad ? UNKNOWN : base_word;
+      read_rate = (rate_bad || base_bad) ? UNKNOWN : rate_word;
+      read_base = (rate_bad || base_bad) ? UNKNOWN : base_word;
     end
   end
 

@@ -19,6 +19,15 @@ package mzp_fabsched_pkg;
   // Periods since a set was first sent in which its cells still carry report numbers
   localparam int unsigned FAB_REPORT_PERIODS = 64;
 
+  // Periods after the last carried release after which a report without an echo can have no
+  // released set still crossing toward its input
+  localparam int unsigned FAB_LATE_REPORT_PERIODS = 2 * FAB_CROSS_PERIODS + 2;
+
+  // A set held this long keeps its number from new sets until it has not been sent for the
+  // second count of periods, because its echoes may still come back
+  localparam int unsigned FAB_LONG_HOLD_PERIODS = 128;
+  localparam int unsigned FAB_NUMBER_GUARD_PERIODS = 40;
+
   // Periods after its reset before an input takes acknowledgments, so that no cell carrying a
   // report number from before the reset is still crossing
   localparam int unsigned FAB_ACK_OPEN_PERIODS = FAB_REPORT_PERIODS + 2 * FAB_CROSS_PERIODS + 4;

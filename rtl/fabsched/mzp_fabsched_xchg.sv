@@ -68,7 +68,10 @@ module mzp_fabsched_xchg #(
   localparam int unsigned RX_DEPTH = 2;
   localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
   localparam int unsigned OUT_SILENT_W = $clog2(FAB_COUNTED_PERIODS + 1);
-  localparam int unsigned SET_AGE_W = $clog2(FAB_REPORT_PERIODS + 1);
+  localparam int unsigned SET_AGE_W = PERIOD_W;
+  localparam int unsigned LATE_W = $clog2(FAB_LATE_REPORT_PERIODS + 2);
+  localparam logic [LATE_W-1:0] LATE_LAST = LATE_W'(FAB_LATE_REPORT_PERIODS + 1);
+  localparam int unsigned GUARD_W = $clog2(FAB_NUMBER_GUARD_PERIODS + 1);
   localparam logic [PERIOD_W-1:0] ACK_OPEN_LAST = PERIOD_W'(FAB_ACK_OPEN_PERIODS - 1);
   localparam int unsigned RESTART_W = $clog2(FAB_RESTART_PERIODS);
   localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(FAB_RESTART_PERIODS - 1);
@@ -199,8 +202,17 @@ module mzp_fabsched_xchg #(
   logic [NUM_PORTS-1:0] set_heard;
   logic [SET_AGE_W-1:0] set_age;
 
+  // Number of the last set held for long, and the periods since it was last sent
+  logic long_used;
+  logic [PERIOD_W-1:0] long_num;
+  logic [GUARD_W-1:0] long_since;
+
+  // Periods since the cells last carried a released set with valid rates to each input
+  logic [NUM_PORTS-1:0][LATE_W-1:0] carried_since;
+
   // Raise of the highest rates and bases in the cycle after a release
   logic raise_now;
+  logic raise_release;
   logic raise_first;
   logic own_take;
   logic [NUM_VOQ-1:0][RATE_W-1:0] set_base;
@@ -379,7 +391,12 @@ module mzp_fabsched_xchg #(
   // Boundary values
   logic [NUM_PORTS-1:0][OUT_SILENT_W-1:0] out_silent_next;
   logic [NUM_PORTS-1:0] synced_next;
+  logic [NUM_PORTS-1:0] recent_next;
+  logic [NUM_PORTS-1:0] first_valid;
   logic [NUM_PORTS-1:0] valid_next;
+  logic [PERIOD_W-1:0] new_num;
+  logic number_taken;
+  logic carried_released;
   logic held_ok;
   logic next_ok;
   logic replace;
@@ -397,7 +414,8 @@ module mzp_fabsched_xchg #(
       out_silent_next[p] = (out_silent[p] < OUT_SILENT_W'(FAB_COUNTED_PERIODS)) ?
           out_silent[p] + 1'b1 : out_silent[p];
       synced_next[p] = synced[p] && (out_silent_next[p] < OUT_SILENT_W'(FAB_COUNTED_PERIODS));
-      valid_next[p] = synced_next[p] && (out_silent_next[p] < OUT_SILENT_W'(FAB_FALLBACK_PERIODS));
+      recent_next[p] = out_silent_next[p] < OUT_SILENT_W'(FAB_FALLBACK_PERIODS);
+      first_valid[p] = synced_next[p] && !snap_counted[p];
       counted_next[p] = (PORT_W'(p) != port_id) &&
           (out_silent_next[p] >= OUT_SILENT_W'(FAB_COUNTED_PERIODS));
     end
@@ -421,11 +439,15 @@ module mzp_fabsched_xchg #(
     // counts other inputs at base, gives valid rates to an input that the held set does not or
     // was computed for a lower capacity
     replace = next_valid && (!released_valid || set_released || snap_counted != set_counted ||
-        (valid_next & ~set_valid_to) != '0 || next_capacity < set_capacity);
+        (first_valid & ~set_valid_to) != '0 || next_capacity < set_capacity);
 
-    // Keep the held set one more period rather than number a set as the released one, which the
-    // inputs would take as released after the period counter has wrapped
-    if (released_valid && period + 1'b1 == released_num) replace = 1'b0;
+    // Keep the held set one more period rather than reuse the number of the released set, or of a
+    // long-held set whose echoes may still come back, after the period counter has wrapped
+    new_num = period + 1'b1;
+    number_taken = (released_valid && new_num == released_num) ||
+        (long_used && long_since < GUARD_W'(FAB_NUMBER_GUARD_PERIODS) && new_num == long_num) ||
+        (set_valid && set_age >= SET_AGE_W'(FAB_LONG_HOLD_PERIODS) && new_num == set_num);
+    if (number_taken) replace = 1'b0;
     release_now  = replace ? next_ok : held_ok;
     carried_rate = replace ? next_rate : set_rate;
 
@@ -434,6 +456,10 @@ module mzp_fabsched_xchg #(
     if (!released_valid) begin
       release_now = next_valid && ((zeroed | port_onehot) == '1 || restart == RESTART_LAST);
     end
+
+    // Inputs to which the cells will carry valid rates, and whether they carry a released set
+    valid_next = (replace ? first_valid : set_valid_to) & recent_next;
+    carried_released = release_now || (!replace && set_released);
   end
 
   assign new_set = boundary && replace;
@@ -456,8 +482,8 @@ module mzp_fabsched_xchg #(
       .ram_err    (ram_err[KEPT_RAMS-1:0]),
       .init_done  (kept_init_done),
       .new_set    (new_set),
-      .new_num    (period + 1'b1),
-      .new_valid  (valid_next),
+      .new_num    (new_num),
+      .new_valid  (first_valid),
       .new_base   (next_base),
       .set_valid  (set_valid),
       .set_rate   (set_rate),
@@ -473,10 +499,10 @@ module mzp_fabsched_xchg #(
       .upd_base   (upd_base)
   );
 
-  // Bases after the raise of a release: the set's base for every input that it gives valid rates
+  // Bases after a raise: the set's base for every input to which the cells carry valid rates
   always_comb begin
     for (int v = 0; v < NUM_VOQ; v++) begin
-      raised_base[v] = set_valid_to[v/NUM_CLASSES] ? rate_max(base_bound[v], set_base[v]) :
+      raised_base[v] = rates_valid_to[v/NUM_CLASSES] ? rate_max(base_bound[v], set_base[v]) :
           base_bound[v];
     end
   end
@@ -510,7 +536,12 @@ module mzp_fabsched_xchg #(
       snap_heard <= '0;
       set_heard <= '0;
       set_age <= '0;
+      long_used <= 1'b0;
+      long_num <= '0;
+      long_since <= '0;
+      carried_since <= {NUM_PORTS{LATE_LAST}};
       raise_now <= 1'b0;
+      raise_release <= 1'b0;
       raise_first <= 1'b0;
       own_take <= 1'b0;
       zero_held <= '0;
@@ -529,8 +560,9 @@ module mzp_fabsched_xchg #(
     end else begin
       release_pulse  <= 1'b0;
       fallback_pulse <= 1'b0;
-      raise_now      <= 1'b0;
       own_take       <= 1'b0;
+      raise_now      <= 1'b0;
+      raise_release  <= 1'b0;
 
       // Take the allocator's rates
       for (int l = 0; l < NUM_MUL; l++) begin
@@ -561,36 +593,48 @@ module mzp_fabsched_xchg #(
         out_silent <= out_silent_next;
         synced <= synced_next;
 
-        // A held set stays valid only to the inputs that it was valid to when first sent
-        rates_valid_to <= valid_next & (replace ? {NUM_PORTS{1'b1}} : set_valid_to);
+        // Valid rates to the inputs that the carried set was valid to when first sent and that
+        // reported in the last periods, and the periods since each got a released set so
+        rates_valid_to <= valid_next;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (carried_released && valid_next[p]) carried_since[p] <= '0;
+          else if (carried_since[p] != LATE_LAST) carried_since[p] <= carried_since[p] + 1'b1;
+        end
 
         // Newest set, which replaces the held set or is dropped, and the age of the held set
         next_valid <= 1'b0;
-        if (set_age != SET_AGE_W'(FAB_REPORT_PERIODS)) set_age <= set_age + 1'b1;
+        if (set_age != '1) set_age <= set_age + 1'b1;
+        if (long_since != GUARD_W'(FAB_NUMBER_GUARD_PERIODS)) long_since <= long_since + 1'b1;
         if (replace) begin
           set_rate <= next_rate;
-          set_num <= period + 1'b1;
+          set_num <= new_num;
           set_valid <= 1'b1;
           set_oversub <= next_oversub;
           set_counted <= snap_counted;
-          set_valid_to <= valid_next;
+          set_valid_to <= first_valid;
           set_released <= 1'b0;
           set_capacity <= next_capacity;
           set_report <= snap_period;
           set_heard <= snap_heard;
           set_age <= '0;
+          if (set_valid && set_age >= SET_AGE_W'(FAB_LONG_HOLD_PERIODS)) begin
+            long_used  <= 1'b1;
+            long_num   <= set_num;
+            long_since <= GUARD_W'(1);
+          end
         end
 
-        // Release the set that the cells carry from now on, and raise the highest rates and bases
-        // to it in the next cycle
+        // Release the set that the cells carry from now on. Raise the highest rates and bases to a
+        // released set in the cycle after every boundary that leaves the cells carrying it.
+        raise_now <= carried_released;
+        raise_release <= release_now;
+        raise_first <= release_now && !released_valid;
         if (release_now) begin
-          released_num <= replace ? period + 1'b1 : set_num;
+          released_num <= replace ? new_num : set_num;
           released_valid <= 1'b1;
           released_capacity <= replace ? next_capacity : set_capacity;
           release_pulse <= 1'b1;
           set_released <= 1'b1;
-          raise_now <= 1'b1;
-          raise_first <= !released_valid;
         end
 
         // This port's own VOQs take the carried set in the next cycle
@@ -625,7 +669,7 @@ module mzp_fabsched_xchg #(
       if (own_take) begin
         for (int v = 0; v < NUM_VOQ; v++) begin
           if (PORT_W'(v / NUM_CLASSES) == port_id) begin
-            applied[v] <= raise_now ? set_rate[v] : rate_min(applied[v], set_rate[v]);
+            applied[v] <= raise_release ? set_rate[v] : rate_min(applied[v], set_rate[v]);
             base[v] <= set_rate[v];
           end
         end
@@ -636,8 +680,8 @@ module mzp_fabsched_xchg #(
       // raised base.
       if (raise_now) begin
         for (int v = 0; v < NUM_VOQ; v++) begin
-          if (raise_first || set_counted[v/NUM_CLASSES]) high[v] <= set_rate[v];
-          else if (set_valid_to[v/NUM_CLASSES]) high[v] <= rate_max(high[v], set_rate[v]);
+          if (raise_first || (raise_release && set_counted[v/NUM_CLASSES])) high[v] <= set_rate[v];
+          else if (rates_valid_to[v/NUM_CLASSES]) high[v] <= rate_max(high[v], set_rate[v]);
           base_bound[v] <= raised_base[v];
           if (PORT_W'(v / NUM_CLASSES) != port_id && snap_counted[v/NUM_CLASSES]) begin
             snap_reserved[v] <= raised_base[v];
@@ -665,6 +709,14 @@ module mzp_fabsched_xchg #(
           rep_reserved[rx_src*NUM_CLASSES+k] <= rx_cc.reserved[k];
         end
         if (!rx_cc.echo_valid) synced[rx_src] <= 1'b1;
+
+        // A report without an echo long after the input's last released set leaves it no more
+        // than its highest base
+        if (!rx_cc.echo_valid && carried_since[rx_src] == LATE_LAST) begin
+          for (int k = 0; k < NUM_CLASSES; k++) begin
+            high[rx_src*NUM_CLASSES+k] <= base_bound[rx_src*NUM_CLASSES+k];
+          end
+        end
 
         in_silent[rx_src] <= '0;
         zero_held[rx_src] <= !rx_cc.released_valid;
@@ -890,6 +942,24 @@ module mzp_fabsched_xchg #(
     carried_capacity = replace ? next_capacity : set_capacity;
   end
 
+  // The inputs that a finished set does not count at base get at most what the counted bases
+  // leave of its capacity
+  logic [RATE_W+VOQ_IDX_W-1:0] fixed_total;
+  logic [RATE_W+VOQ_IDX_W-1:0] free_total;
+
+  always_comb begin
+    fixed_total = '0;
+    free_total  = '0;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (snap_counted[v/NUM_CLASSES]) fixed_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
+      else free_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
+    end
+  end
+
+  a_free_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary && next_valid |-> free_total + fixed_total <= (RATE_W + VOQ_IDX_W)'(next_capacity) ||
+      free_total == '0);
   a_release_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       boundary && release_now |-> carried_total <= (RATE_W + VOQ_IDX_W)'(carried_capacity) ||
@@ -898,11 +968,13 @@ module mzp_fabsched_xchg #(
   assert property (@(posedge clk) disable iff (!rst_n)
       boundary && release_now && !replace |-> set_valid && !set_released);
 
-  // Highest rates rise only with a release, which leaves no input that it does not count at base
-  // above its rate in the set
+  // Highest rates rise only after a boundary that leaves the cells carrying a released set, a
+  // release leaves no input that it does not count at base above its rate in the set, and no
+  // highest base passes its highest rate
   logic [NUM_VOQ-1:0][RATE_W-1:0] high_before;
   logic high_rose;
   logic high_above_set;
+  logic base_above_high;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) high_before <= {NUM_VOQ{UNKNOWN}};
@@ -912,8 +984,10 @@ module mzp_fabsched_xchg #(
   always_comb begin
     high_rose = 1'b0;
     high_above_set = 1'b0;
+    base_above_high = 1'b0;
     for (int v = 0; v < NUM_VOQ; v++) begin
       if (high[v] > high_before[v]) high_rose = 1'b1;
+      if (base_bound[v] > high[v]) base_above_high = 1'b1;
       if (PORT_W'(v / NUM_CLASSES) != port_id && !set_counted[v/NUM_CLASSES] &&
           high[v] > set_rate[v]) begin
         high_above_set = 1'b1;
@@ -925,7 +999,9 @@ module mzp_fabsched_xchg #(
   assert property (@(posedge clk) disable iff (!rst_n) high_rose |-> $past(raise_now));
   a_release_covers_high :
   assert property (@(posedge clk) disable iff (!rst_n)
-      raise_now && !raise_first |-> !high_above_set);
+      raise_release && !raise_first |-> !high_above_set);
+  a_base_within_high :
+  assert property (@(posedge clk) disable iff (!rst_n) !base_above_high);
   a_raise_alone :
   assert property (@(posedge clk) disable iff (!rst_n) raise_now |-> !upd_valid && !boundary);
 
