@@ -30,7 +30,8 @@ package mzp_fabsched_pkg;
 
   // Periods after its reset before an input takes acknowledgments, so that no cell carrying a
   // report number from before the reset is still crossing
-  localparam int unsigned FAB_ACK_OPEN_PERIODS = FAB_REPORT_PERIODS + 2 * FAB_CROSS_PERIODS + 4;
+  localparam int unsigned FAB_ACK_OPEN_PERIODS =
+      FAB_REPORT_PERIODS + FAB_COUNTED_PERIODS + 2 * FAB_CROSS_PERIODS + 4;
 
   // Silent periods before an input applies zero, and periods after its reset before an output
   // releases its first set without every input's zero

@@ -207,8 +207,10 @@ module mzp_fabsched_xchg #(
   logic [PERIOD_W-1:0] long_num;
   logic [GUARD_W-1:0] long_since;
 
-  // Periods since the cells last carried a released set with valid rates to each input
+  // Periods since the cells last carried a released set with valid rates to each input, and the
+  // inputs that a late report without an echo showed deaf to this output
   logic [NUM_PORTS-1:0][LATE_W-1:0] carried_since;
+  logic [NUM_PORTS-1:0] deaf;
 
   // Raise of the highest rates and bases in the cycle after a release
   logic raise_now;
@@ -314,21 +316,20 @@ module mzp_fabsched_xchg #(
   assign ack_take = rx_use && rx_cc.rates_valid && rx_cc.report_valid && ack_open &&
       rx_report_new[rx_src] && !(res_write && res_port == rx_src);
 
-  // Base that the received cell leaves, with and without its acknowledgment. Both are formed
-  // before the acknowledgment picks one, because that decision comes late in the cycle.
+  // Base that the received cell leaves: the lower of the acknowledged reservation and what the
+  // rate and a held base allow. The second part needs no acknowledgment, which comes late in the
+  // cycle, so that only one comparison follows it.
   logic [NUM_CLASSES-1:0][RATE_W-1:0] rx_base;
-  logic [RATE_W-1:0] base_acked;
-  logic [RATE_W-1:0] base_kept;
+  logic [RATE_W-1:0] rx_base_cap;
 
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
-      base_acked = rate_min(own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
-      base_kept  = rate_min(ack_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
-      if (rx_cc.released != rx_cc.set) begin
-        base_acked = rate_min(base[rx_src*NUM_CLASSES+k], base_acked);
-        base_kept  = rate_min(base[rx_src*NUM_CLASSES+k], base_kept);
-      end
-      rx_base[k] = ack_take ? base_acked : base_kept;
+      rx_base_cap = (rx_cc.released == rx_cc.set) ? rx_cc.rate[k] :
+          rate_min(base[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
+      rx_base[k] = rate_min(
+        ack_take ? own_reserved[rx_src*NUM_CLASSES+k] : ack_reserved[rx_src*NUM_CLASSES+k],
+        rx_base_cap
+      );
     end
   end
 
@@ -415,9 +416,9 @@ module mzp_fabsched_xchg #(
           out_silent[p] + 1'b1 : out_silent[p];
       synced_next[p] = synced[p] && (out_silent_next[p] < OUT_SILENT_W'(FAB_COUNTED_PERIODS));
       recent_next[p] = out_silent_next[p] < OUT_SILENT_W'(FAB_FALLBACK_PERIODS);
-      first_valid[p] = synced_next[p] && !snap_counted[p];
+      first_valid[p] = snap_counted[p] ? deaf[p] : synced_next[p];
       counted_next[p] = (PORT_W'(p) != port_id) &&
-          (out_silent_next[p] >= OUT_SILENT_W'(FAB_COUNTED_PERIODS));
+          (out_silent_next[p] >= OUT_SILENT_W'(FAB_COUNTED_PERIODS) || deaf[p]);
     end
 
     // Base that an input takes from the new set, with the reservation it last reported
@@ -540,6 +541,7 @@ module mzp_fabsched_xchg #(
       long_num <= '0;
       long_since <= '0;
       carried_since <= {NUM_PORTS{LATE_LAST}};
+      deaf <= '0;
       raise_now <= 1'b0;
       raise_release <= 1'b0;
       raise_first <= 1'b0;
@@ -710,9 +712,11 @@ module mzp_fabsched_xchg #(
         end
         if (!rx_cc.echo_valid) synced[rx_src] <= 1'b1;
 
-        // A report without an echo long after the input's last released set leaves it no more
-        // than its highest base
+        // A report without an echo long after the input's last released set shows it deaf, so it
+        // is left its highest base and counted at base until it echoes a set again
+        if (rx_cc.echo_valid) deaf[rx_src] <= 1'b0;
         if (!rx_cc.echo_valid && carried_since[rx_src] == LATE_LAST) begin
+          deaf[rx_src] <= 1'b1;
           for (int k = 0; k < NUM_CLASSES; k++) begin
             high[rx_src*NUM_CLASSES+k] <= base_bound[rx_src*NUM_CLASSES+k];
           end
@@ -862,7 +866,7 @@ module mzp_fabsched_xchg #(
     tx_cc.echo_valid = echo_ok[send_pick];
     tx_cc.oversub = set_oversub;
     tx_cc.zero = zero_held[send_pick];
-    tx_cc.report_valid = tx_cc.rates_valid && set_heard[send_pick] &&
+    tx_cc.report_valid = tx_cc.rates_valid && !set_counted[send_pick] && set_heard[send_pick] &&
         (set_age < SET_AGE_W'(FAB_REPORT_PERIODS));
     tx_cc.report = set_report[send_pick];
     for (int k = 0; k < NUM_CLASSES; k++) begin
