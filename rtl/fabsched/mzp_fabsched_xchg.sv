@@ -69,8 +69,8 @@ module mzp_fabsched_xchg #(
   localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
   localparam int unsigned OUT_SILENT_W = $clog2(FAB_COUNTED_PERIODS + 1);
   localparam int unsigned SET_AGE_W = PERIOD_W;
-  localparam int unsigned LATE_W = $clog2(FAB_LATE_REPORT_PERIODS + 2);
-  localparam logic [LATE_W-1:0] LATE_LAST = LATE_W'(FAB_LATE_REPORT_PERIODS + 1);
+  localparam int unsigned LATE_W = $clog2(FAB_LATE_REPORT_PERIODS + 1);
+  localparam logic [LATE_W-1:0] LATE_LAST = LATE_W'(FAB_LATE_REPORT_PERIODS);
   localparam int unsigned GUARD_W = $clog2(FAB_NUMBER_GUARD_PERIODS + 1);
   localparam logic [PERIOD_W-1:0] ACK_OPEN_LAST = PERIOD_W'(FAB_ACK_OPEN_PERIODS - 1);
   localparam int unsigned RESTART_W = $clog2(FAB_RESTART_PERIODS);
@@ -540,7 +540,7 @@ module mzp_fabsched_xchg #(
       long_used <= 1'b0;
       long_num <= '0;
       long_since <= '0;
-      carried_since <= {NUM_PORTS{LATE_LAST}};
+      carried_since <= '0;
       deaf <= '0;
       raise_now <= 1'b0;
       raise_release <= 1'b0;
