@@ -181,13 +181,14 @@ bit 0 is set, a period counter runs, and at the end of every 256 cycles the
 unit does all of the following in one cycle:
 
 * decides whether the set that the allocator finished replaces the held
-  set, and if so takes it as the newest set with its bases and raises each
-  input's highest rate and highest base,
-* releases the newest set when the release rule allows, leaving out the
-  inputs that it counts at base,
+  set, and if so takes it as the newest set with its bases and the report
+  numbers of its snapshot,
+* releases the set that the cells carry from then on when the release rule
+  allows, leaving out the inputs that it counts at base,
+* decides to which inputs the cells of the next period carry ``rates_valid``,
 * until the first release after a reset, counts the boundaries and releases
   the set once every other port has reported ``zero`` or at the 16th
-  boundary, and then sets every highest rate to the released set,
+  boundary,
 * counts the silent periods of every input and output, and applies fallback
   after four and zero after 16,
 * takes the snapshot of the reports for the next allocation, with this
@@ -197,14 +198,52 @@ unit does all of the following in one cycle:
 * marks one control cell due for every other port, and counts the cells that
   are still due as lost.
 
-The held set waits for its release for at most four periods, counted from
-its number. The boundary compares the highest rates with both the held set
-and the finished set, and a release of the held set at its fourth boundary
-keeps it for one more period.
+The held set is kept until a ready set replaces it by one of the
+specification's rules, however long its echoes take. Nothing else ends it,
+so a set whose echoes come back after many periods is still released. The
+held set's age in periods is counted up to 255 and stops there.
 
-This port's own VOQs toward itself need no cells. They apply a released set
-at once and otherwise the lower of the old and new rate, and they never hold
-back a release.
+A set gives valid rates to the inputs that are synced and that it does not
+count at base, and to the deaf inputs that it counts at base, as they are at
+the boundary of its first send. A flag per input keeps that with the held
+set. At every boundary, the cells of the next period get ``rates_valid`` for
+such an input when the output has had a report from it in the last four
+periods, and every cell of the period keeps that decision, so a report that
+ends a pause brings the held set's rates back at the next boundary. An output
+counts an input at base after 24 silent periods, so the silence counters are
+five bits wide.
+
+The highest rates and bases rise only in the cycle after a boundary that
+leaves the cells carrying a released set, whether released at that boundary
+or held since its release. The held set's registers then hold that set. Every
+input to which the cells carry ``rates_valid`` gets the higher of its highest
+rate and its rate in the set, and the higher of its highest base and its base
+in the set. At the release itself, every input that the set counts at base
+gets its rate in the set as its highest rate, and the first release after a
+reset sets the highest rate of every input to its rate in the set. The same
+cycle writes the raised base into the snapshot of every input counted at
+base, so the allocator, which reads the snapshot from the third cycle of its
+pass on, counts it at the base that the raise left.
+
+A counter per input holds the periods since the last boundary after which
+the cells carried a released set to it with ``rates_valid``, from zero at the
+reset up to 34. A report without an echo that arrives while the counter is at
+34 marks the input deaf and sets its highest rate of every class to its
+highest base. Any other report without an echo moves neither. A deaf input is
+counted at base from the next snapshot on, as a silent one is, and a report
+with an echo clears the flag.
+
+A ready set is dropped, and the held set kept one more period, when its
+number would equal that of the newest released set, or that of a set held for
+128 periods or more that was still sent in one of the last 40 periods, the
+held set included. When a set held that long is replaced, a
+register keeps its number and a counter the periods since it was last sent,
+up to 40. A set held 128 periods is replaced at most once in 40 periods, so
+one register is enough.
+
+This port's own VOQs toward itself need no cells. In the cycle after the
+boundary they apply a released set as it is and otherwise the lower of the
+old and new rate, and they never hold back a release.
 
 While the exchange runs, ``ctrl_keep`` is high and output segmentation keeps
 one credit of every destination for control cells, which data never takes.
@@ -223,39 +262,84 @@ as ``zero`` in the next cells to that output. As an output, it keeps one flag
 per input that a cell with ``zero`` sets while no set has been released since
 the reset.
 
+Report numbers
+^^^^^^^^^^^^^^
+
+As an output, the unit keeps the ``period`` of every input's newest report,
+takes it into the snapshot at the boundary with the reservations, and keeps
+the snapshot's numbers with the held set. A cell sends the held set's number
+for its destination in ``report``. A flag per input, also taken into the
+snapshot and kept with the held set, tells whether any report from that input
+had arrived since the reset. ``report_valid`` is set when the cell has
+``rates_valid`` set, the held set does not count the receiver at base, that
+flag is set and the held set is younger than 64 periods by its age counter,
+which never wraps. The flag keeps a set from acknowledging reservations that
+the output never received, because after a reset a set can be valid to an
+input whose first report reached the output only after the snapshot.
+
 The base of a set for an input is its rate when the set is oversubscribed
 and otherwise the lower of its rate and the reservation in the snapshot that
-the set was computed from. An input that raised its reservation in a report
-that never arrived can therefore hold a higher base than the output keeps.
+the set was computed from.
+
+Acknowledged reservations
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+As an input, the unit keeps an acknowledged reservation per VOQ (16 bits)
+and, per output, an 8-bit count of the periods since the latest write of a
+reservation toward it, which stops at 255. The unit tells the exchange of
+every write of ``RES_RATE`` and of table 60 in the cycle after it, when the
+reservation register already holds the new value, one write per cycle (see
+Table window). The write lowers the acknowledged reservation of its VOQ to
+the new value when that is lower, and sets the count of its output to zero.
+
+A received cell acknowledges when ``rates_valid`` and ``report_valid`` are
+set and its ``report``, subtracted from this port's period number modulo 256,
+is below the count of its sender. It sets the acknowledged reservations of
+all eight classes toward the sender to the present ones. A cell that would
+acknowledge in the cycle in which a write toward its sender is told does
+not, because the count has not been cleared yet. The cell's own set already
+takes its base with the acknowledged values. After a reset the acknowledged
+reservations and the counts are zero, and no cell acknowledges until the
+124th boundary of the running exchange, which the period counter marks in a
+flag that stays set.
+
+A cell's base for a VOQ is the lower of the set's rate and the acknowledged
+reservation. A valid cell lowers the VOQ's base to it, a released set sets
+it, and ``oversub`` is not used.
+
+Kept sets
+^^^^^^^^^
 
 The rates and bases sent to each input in the last four sets are kept in
 two two-port RAMs with SECDED (RAM identifiers 80 and 81), one word per set
 and input holding the eight classes. Sets take the four slots in the order
-in which they are sent, and a register per slot holds the set's number. The
-newest set stays in flip-flops, where the cells take their rates, and is
-copied into its RAM slot one input per cycle in the first cycles of the
-period after the boundary that made it newest. That slot held the set that
-has just left the four, so nothing reads it meanwhile.
+in which they are sent, and registers per slot hold the set's number and
+whether it has been released. The newest set stays in flip-flops, where the
+cells take their rates, and is copied into its RAM slot one input per cycle
+in the first cycles of the period after the boundary that made it newest.
+That slot held the set that has just left the four, so nothing reads it
+meanwhile.
 
-A report moves the highest rate and base of its input through a lookup in
-the RAMs. A report without an echo asks for the highest rate and base over
-the four sets, the newest rates and the highest base. A report with an echo
-from an input that has sent one without an echo since it was counted at base
-or since the reset asks for them over the sets from the echoed one to the
-newest, and the lookup drops it if no kept set has the echoed number. Each
-input has one pending lookup, which a newer report replaces, because the
-newer result would overwrite the older one. Lookups run one at a time, in
-turn among the inputs. Each takes the newest set from the flip-flops and
-reads the three older ones, one per cycle. Each word read is decoded and
-registered before it is folded into the maxima, and the result is written six
-cycles after the lookup starts. No lookup starts in the last six cycles of a
-period, so none ends at a boundary. A set is not released at a boundary while a
-report without an echo is still pending or being looked up, because its
-result may raise a highest rate. Such a report is looked up after the
-boundary, over the sets kept then, which no longer hold the oldest set of
-the period in which it arrived. A word that reads back with an
-uncorrectable error counts as the highest rate, which holds back releases
-until a later report lowers it, and is reported on ``ram_err``.
+Only a report with an echo starts a lookup. When a kept set has the echoed
+number (the newest such set, after the period counter has wrapped), the
+lookup takes the maximum of the input's words in the echoed set and in every
+newer kept set that has been released, and lowers the highest rate and the
+highest base of every class to it where it is lower. An echo of a set that
+is no longer kept changes nothing.
+Each input has one pending lookup, which a newer echo replaces. Lookups run
+one at a time, in turn among the inputs. Each takes the newest set from the
+flip-flops and reads the three older ones, one per cycle. Each word read is
+decoded and registered before it is folded into the maxima, and the result is
+written six cycles after the lookup starts. No lookup starts in the last six
+cycles of a period, so none ends at a boundary or in the cycle of a raise. A
+word of a slot that has held no set valid to the input since the reset, or
+one that reads back with an uncorrectable error, counts as the highest rate,
+so it lowers nothing, and the error is reported on ``ram_err``. An
+uncorrectable error in either the rate or the base word makes both unknown, so
+that no highest base is left above its highest rate.
+
+Reported backlogs
+^^^^^^^^^^^^^^^^^
 
 The reported backlogs live in a two-port RAM with SECDED (RAM identifier 82)
 of two banks, one word of eight classes per bank and input. Each input has a
@@ -273,9 +357,9 @@ reported on ``ram_err``. Scrub reads the RAM in the cycles that the allocator
 leaves free.
 
 The tables of reported and snapshot reservations, sets, highest rates and
-bases, applied and base rates are flip-flops, none above 4,096 bits at 32
-ports. The RAM holds 32 words at the default build and 64 at 32 ports, and
-stays in flip-flops at 4 ports.
+bases, acknowledged reservations, applied and base rates are flip-flops,
+none above 4,096 bits at 32 ports. The RAM holds 32 words at the default
+build and 64 at 32 ports, and stays in flip-flops at 4 ports.
 
 Table window
 ~~~~~~~~~~~~
@@ -283,12 +367,13 @@ Table window
 The unit owns table identifiers 60 to 63. Word ``v`` of table 60 holds the
 reserved rate of VOQ ``v`` in bits 15:0, the same value that ``RES_INDEX`` and
 ``RES_RATE`` reach. A read returns it with zeros above, and a write takes bits
-15:0. Every access is taken in one cycle while ``run`` is high and answered in
-the next. An access to identifiers 61 to 63, or to a word past the build's
-VOQs, writes nothing and is answered with ``err`` and zero data. When a table
-write and a ``RES_RATE`` write reach the same VOQ in one cycle, the table
-write wins. A barrier is answered in the cycle after it, because no request
-of the unit waits on a reservation.
+15:0. A ``RES_RATE`` write lands in the cycle after its register request. An
+access is taken while ``run`` is high, except in that cycle, and is answered in
+the cycle after it is taken. A table write made in the cycle of a
+``RES_RATE`` request therefore lands first, and the register write wins.
+An access to identifiers 61 to 63, or to a word past the build's VOQs, writes
+nothing and is answered with ``err`` and zero data. A barrier is answered in
+the cycle after it, because no request of the unit waits on a reservation.
 
 Rate allocator
 ~~~~~~~~~~~~~~
@@ -388,15 +473,13 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gives 245,667 cells, 34,417 of them flip-flops, and
-21 SRAM macros, and meets the 12.5 ns clock with 0.045 ns to spare. Before
-the lookups of kept sets registered the decoded words, the same run gave
-246,961 cells and 34,157 flip-flops with 0.07 ns to spare, before the
-exchange held its sets 232,814 cells and 33,944 flip-flops with 0.26 ns to
-spare, and before the reported backlogs moved into RAM 251,156 cells and
-39,179 flip-flops with 0.23 ns to spare. The latest path runs from the RAM of
-held packet commands through its decoder into the count of held commands of
-a VOQ. The 32-port build has not been synthesized.
+corner, layout estimate) gives 259,930 cells, 36,984 of them flip-flops, and
+21 SRAM macros, and meets the 12.5 ns clock with 0.045 ns to spare. The
+latest path runs from the source field of the received control cell through
+the acknowledgment into the base rates of the exchange. Synthesis sizes the
+long paths close to the clock, so those of the pacer's tokens and the
+allocator's multiplier come within 0.06 ns of it as well. The 32-port build
+has not been synthesized.
 
 Registers
 ~~~~~~~~~
@@ -446,6 +529,8 @@ The queue gets a packet after ``next_valid`` was clear                      A sp
 A burst ends with an ``err`` response                                       A speculative packet in flight closes the cell. Otherwise a close follows once the FIFO is empty.
 A close and a resume are both due                                           The resume goes first and closes the cell, and no close is sent.
 A control cell arrives in a boundary cycle                                  It waits one cycle in the receive queue and is applied after the boundary.
+A table write and a ``RES_RATE`` request in one cycle                        The table write lands first, and the ``RES_RATE`` write a cycle later wins.
+A table access in the cycle in which a ``RES_RATE`` write lands              The table access waits one cycle.
 A cell to a port is still due at the next boundary                          It is replaced by the new one and counted in the statistics counter 0x3C1. A cell already offered on ``ctrl_tx`` stays until taken.
 A dequeue response charges the VOQ that is refreshed                        The refresh and the charge are applied together, and the cap applies to the carried tokens before both.
 The next burst's response comes before the running burst has ended          It waits in its register and is taken in the cycle after the hand-over.
