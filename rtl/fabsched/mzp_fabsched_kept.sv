@@ -213,7 +213,8 @@ module mzp_fabsched_kept #(
   always_comb begin
     start_age = PERIOD_W'(FAB_HISTORY);
     for (int age = FAB_HISTORY - 1; age >= 0; age--) begin
-      if (used[newest_slot-HIST_W'(age)] && slot_num[newest_slot-HIST_W'(age)] == pend_echo[pick]) begin
+      if (used[newest_slot-HIST_W'(age)] &&
+          slot_num[newest_slot-HIST_W'(age)] == pend_echo[pick]) begin
         start_age = PERIOD_W'(age);
       end
     end

@@ -437,10 +437,11 @@ module mzp_fabsched_xchg #(
     end
 
     // Replace the held set before the first release, after its release, and when the finished set
-    // counts other inputs at base, gives valid rates to an input that the held set does not or
-    // was computed for a lower capacity
-    replace = next_valid && (!released_valid || set_released || snap_counted != set_counted ||
-        (first_valid & ~set_valid_to) != '0 || next_capacity < set_capacity);
+    // counts at base an input that the held set does not, gives valid rates to an input that the
+    // held set does not or was computed for a lower capacity
+    replace = next_valid && (!released_valid || set_released ||
+        (snap_counted & ~set_counted) != '0 || (first_valid & ~set_valid_to) != '0 ||
+        next_capacity < set_capacity);
 
     // Keep the held set one more period rather than reuse the number of the released set, or of a
     // long-held set whose echoes may still come back, after the period counter has wrapped
@@ -458,8 +459,10 @@ module mzp_fabsched_xchg #(
       release_now = next_valid && ((zeroed | port_onehot) == '1 || restart == RESTART_LAST);
     end
 
-    // Inputs to which the cells will carry valid rates, and whether they carry a released set
-    valid_next = (replace ? first_valid : set_valid_to) & recent_next;
+    // Inputs to which the cells will carry valid rates, a deaf one only with a set that counts it
+    // at base, and whether the cells carry a released set
+    valid_next = (replace ? first_valid : set_valid_to) & recent_next &
+        (~deaf | (replace ? snap_counted : set_counted));
     carried_released = release_now || (!replace && set_released);
   end
 
