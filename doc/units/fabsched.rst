@@ -208,8 +208,9 @@ count at base, and to the deaf inputs that it counts at base, as they are at
 the boundary of its first send. A flag per input keeps that with the held
 set. At every boundary, the cells of the next period get ``rates_valid`` for
 such an input when the output has had a report from it in the last four
-periods, and every cell of the period keeps that decision, so a report that
-ends a pause brings the held set's rates back at the next boundary. An output
+periods and, while the input is deaf, the set counts it at base. Every cell
+of the period keeps that decision, so a report that ends a pause brings the
+held set's rates back at the next boundary. An output
 counts an input at base after 24 silent periods, so the silence counters are
 five bits wide.
 
