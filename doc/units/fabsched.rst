@@ -474,13 +474,11 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth-unit-fabsched`` (the unit alone at the default build, slow
-corner, layout estimate) gives 259,930 cells, 36,984 of them flip-flops, and
-21 SRAM macros, and meets the 12.5 ns clock with 0.045 ns to spare. The
-latest path runs from the source field of the received control cell through
-the acknowledgment into the base rates of the exchange. Synthesis sizes the
-long paths close to the clock, so those of the pacer's tokens and the
-allocator's multiplier come within 0.06 ns of it as well. The 32-port build
-has not been synthesized.
+corner, layout estimate) gives 260,515 cells, 36,986 of them flip-flops, and
+21 SRAM macros, and meets the 12.5 ns clock with 0.217 ns to spare. The
+latest path runs through the first product stage of the allocator's
+multiplier, and the next ones through its divider. The 32-port build has not
+been synthesized.
 
 Registers
 ~~~~~~~~~
