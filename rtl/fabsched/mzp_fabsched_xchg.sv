@@ -212,7 +212,7 @@ module mzp_fabsched_xchg #(
   logic [NUM_PORTS-1:0][LATE_W-1:0] carried_since;
   logic [NUM_PORTS-1:0] deaf;
 
-  // Raise of the highest rates and bases in the cycle after a release
+  // Raise of the highest rates and bases in the cycle after a boundary
   logic raise_now;
   logic raise_release;
   logic raise_first;
@@ -598,8 +598,8 @@ module mzp_fabsched_xchg #(
         out_silent <= out_silent_next;
         synced <= synced_next;
 
-        // Valid rates to the inputs that the carried set was valid to when first sent and that
-        // reported in the last periods, and the periods since each got a released set so
+        // Decide the period's valid rates, and count the periods since each input got a released
+        // set with them
         rates_valid_to <= valid_next;
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (carried_released && valid_next[p]) carried_since[p] <= '0;
