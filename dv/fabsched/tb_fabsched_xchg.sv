@@ -44,6 +44,8 @@ module tb_fabsched_xchg_core #(
   logic [15:0] capacity;
   logic [NV-1:0][15:0] own_reserved;
   logic [NV-1:0][23:0] own_backlog;
+  logic res_write;
+  logic [$clog2(NV)-1:0] res_voq;
   logic ctrl_valid;
   logic ctrl_ready;
   logic [CELL_HDR_W-1:0] ctrl_hdr;
@@ -78,6 +80,8 @@ module tb_fabsched_xchg_core #(
       .capacity      (capacity),
       .own_reserved  (own_reserved),
       .own_backlog   (own_backlog),
+      .res_write     (res_write),
+      .res_voq       (res_voq),
       .ctrl_valid    (ctrl_valid),
       .ctrl_ready    (ctrl_ready),
       .ctrl_hdr      (ctrl_hdr),
@@ -141,6 +145,8 @@ module tb_fabsched_xchg_core #(
     bit echo_valid;
     bit oversub;
     bit zero;
+    bit report_valid;
+    int unsigned report;
     int unsigned backlog[8];
     int unsigned reserved[8];
     int unsigned rate[8];
@@ -157,6 +163,8 @@ module tb_fabsched_xchg_core #(
     d[34] = c.echo_valid;
     d[35] = c.oversub;
     d[36] = c.zero;
+    d[37] = c.report_valid;
+    d[47:40] = 8'(c.report);
     for (int k = 0; k < 8; k++) begin
       d[64+24*k+:24] = 24'(c.backlog[k]);
       d[256+16*k+:16] = 16'(c.reserved[k]);
@@ -176,6 +184,8 @@ module tb_fabsched_xchg_core #(
     c.echo_valid = d[34];
     c.oversub = d[35];
     c.zero = d[36];
+    c.report_valid = d[37];
+    c.report = d[47:40];
     for (int k = 0; k < 8; k++) begin
       c.backlog[k] = d[64+24*k+:24];
       c.reserved[k] = d[256+16*k+:16];
@@ -212,33 +222,61 @@ module tb_fabsched_xchg_core #(
     $display("FAIL: %s", msg);
   endtask
 
-  // Peers as inputs of this output: their reports and the rates they apply
+  // Checks that run every cycle or cell print their first five failures each
+  int fails_at[int];
+
+  function automatic bit room(int line);
+    if (!fails_at.exists(line)) fails_at[line] = 0;
+    fails_at[line]++;
+    return fails_at[line] <= 5;
+  endfunction
+
+  // Peers as inputs of this output: their reports and the rates they apply. Each peer counts its
+  // own periods from its own start, and keeps acknowledged reservations toward the block with the
+  // periods since its last write (p_res_w holds the written values, p_reserved the test's next
+  // ones, which the peer writes at its next boundary).
   int unsigned p_reserved[PORTS][8];
   int unsigned p_backlog[PORTS][8];
   int unsigned p_app[PORTS][8];
   int unsigned d_reserved[PORTS][8];
   int unsigned d_backlog[PORTS][8];
+  int unsigned d_report[PORTS];
   int unsigned p_base[PORTS][8];
   int unsigned p_new[PORTS];
   bit p_newok[PORTS];
   bit p_fall[PORTS];
   int p_sil[PORTS];
   bit p_silent[PORTS];
+  bit p_mute[PORTS];
   bit p_reset_pending[PORTS];
   bit p_zero[PORTS];
   int unsigned p_drop_next[PORTS];
+  int unsigned p_period[PORTS];
+  int unsigned p_bounds[PORTS];
+  int unsigned p_wcount[PORTS];
+  int unsigned p_res_w[PORTS][8];
+  int unsigned p_rack[PORTS][8];
+  int p_acks = 0;
 
-  // A peer's base above the one that the block keeps for the set it came from, because the peer
-  // takes its base with a reservation whose report the block has not taken
-  bit p_base_above[PORTS][8];
-  int base_above_cycles = 0;
+  // Boundaries after an input's reset before it takes an acknowledgment, and the count's ceiling
+  localparam int unsigned ACK_OPEN = 100;
+  localparam int unsigned WRITE_COUNT_MAX = 255;
 
-  // Peers as outputs toward this input: the sets they send and what the block must apply
+  // Peers as outputs toward this input: the sets they send and what the block must apply. A peer
+  // names in report the newest of the block's reports that reached it, unless a test holds or
+  // forces the number.
   int unsigned q_rate[PORTS][8];
   int unsigned q_set[PORTS];
   bit q_released[PORTS];
   bit q_valid[PORTS];
   bit q_oversub[PORTS];
+  bit q_fixed[PORTS];
+  int unsigned q_fixed_rate[PORTS];
+  int unsigned q_heard[PORTS];
+  bit q_heard_ok[PORTS];
+  bit q_report_hold[PORTS];
+  int q_report_force[PORTS];
+  int unsigned q_report_held[PORTS];
   int unsigned x_app[PORTS][8];
   int unsigned x_base[PORTS][8];
   int x_sil[PORTS];
@@ -248,6 +286,33 @@ module tb_fabsched_xchg_core #(
   bit q_silent[PORTS];
   int unsigned echo_seen[PORTS];
   bit echo_seen_ok[PORTS];
+
+  // The block's acknowledged reservations toward each output, the periods since its last write
+  // toward each, and its boundaries since its reset
+  int unsigned x_rack[PORTS][8];
+  int unsigned x_wcount[PORTS];
+  int unsigned x_bounds = 0;
+  int x_acks = 0;
+  logic [7:0] x_period_seen = '0;
+
+  // Reservation writes of the block, one a cycle, each with its pulse
+  typedef struct {
+    int unsigned voq;
+    int unsigned value;
+  } write_item_t;
+  write_item_t write_queue[$];
+
+  // Crossing of the fabric: cycles from the block to each peer and from each peer to the block,
+  // drawn per cell or once per peer, cells kept in order per peer
+  int to_peer_min = 20;
+  int to_peer_max = 220;
+  int from_peer_min = 0;
+  int from_peer_max = 0;
+  bit delay_per_peer = 0;
+  int p_to_delay[PORTS];
+  int p_from_delay[PORTS];
+  longint to_last_due[PORTS];
+  longint from_last_due[PORTS];
 
   // Loss settings
   int drop_to_peer_pct = 0;
@@ -269,11 +334,14 @@ module tb_fabsched_xchg_core #(
   longint sum_total = 0;
   longint sum_cycles = 0;
 
-  // Cells to deliver: into the block, one per cycle, and to the peers after a delay
+  // Cells to deliver: into the block, one per cycle, and to the peers, each after its crossing
   typedef struct {
+    longint due;
     int unsigned src;
+    bit late;
     logic [CELL_DATA_W-1:0] data;
   } rx_item_t;
+  rx_item_t from_queue[PORTS][$];
   rx_item_t rx_queue[$];
 
   typedef struct {
@@ -281,8 +349,15 @@ module tb_fabsched_xchg_core #(
     int unsigned dst;
     cell_t payload;
   } tx_item_t;
-  tx_item_t tx_queue[$];
+  tx_item_t to_queue[PORTS][$];
   longint now = 0;
+
+  // Cycle of the block's last boundary, and the cycles of its period in which the bench hands it a
+  // peer's cell or a reservation write. A cell that crosses later waits for the next period, as
+  // for credit, so that the model knows the period and the snapshot in which the block takes it.
+  longint boundary_cycle = 0;
+  localparam int unsigned RX_FIRST = 4;
+  localparam int unsigned RX_LAST = 239;
 
   // Boundaries since each peer's last report reached the block, counted as the block counts them,
   // and the peers that the newest set counts at base
@@ -298,15 +373,20 @@ module tb_fabsched_xchg_core #(
   int unsigned last_zero_period;
   int first_release = -1;
 
+  // Silent periods after which an output clears rates_valid and counts an input at base
+  localparam int FALLBACK = 4;
+  localparam int COUNTED = 24;
+
   // Reference model of the block as an output, from the specification's rules for applying and
   // releasing sets: the highest rate and the highest base that each input may still apply, the
-  // last four sets sent to each input in the order sent, the held set, and the inputs' silence as
-  // the block counts it
+  // last four sets sent to each input in the order sent and which of them were released, the held
+  // set, and the inputs' silence as the block counts it
   localparam int unsigned UNKNOWN = 16'hFFFF;
   int unsigned m_high[PORTS][8];
   int unsigned m_hbase[PORTS][8];
   bit m_known[4][PORTS];
   bit m_used[4];
+  bit m_kept_rel[4];
   int unsigned m_kept_num[4];
   int unsigned m_kept_slot;
   int unsigned m_kept_rate[4][PORTS][8];
@@ -323,35 +403,64 @@ module tb_fabsched_xchg_core #(
   int unsigned m_pass_cap;
   int m_replaced = 0;
   int unsigned m_snap_reserved[PORTS][8];
+  int unsigned m_snap_report[PORTS];
+  int unsigned m_hbase_snap[PORTS][8];
   int m_boundaries;
   int unsigned m_newest;
   bit m_have_set;
   bit m_released;
   logic [7:0] m_period_seen;
 
-  // Every set the block has made since its reset: the inputs it gives valid rates and the rates
+  // Every set the block has made since its reset: the inputs it gives valid rates, the rates and
+  // the number of each input's report that it was computed from
   bit m_set_made[256];
   bit m_set_valid[256][PORTS];
   int unsigned m_set_rate[256][PORTS][8];
+  int unsigned m_set_report[256][PORTS];
 
   int model_releases = 0;
   int model_held = 0;
   int model_cells = 0;
   int model_reports = 0;
+  int model_late_checks = 0;
 
-  // Reports without an echo that reach the block late in a period. The block may apply them only
-  // after the boundary, from the sets kept then, and holds the release at that boundary instead.
+  // The highest rates late in each period. They only fall until the boundary, so a set that gives
+  // no input less than them must be released there, whatever echoes arrive in the last cycles.
   localparam int unsigned LATE_PHASE = 224;
   int unsigned m_phase;
-  bit m_late_noecho[PORTS];
-  int unsigned m_high_before[PORTS][8];
-  int unsigned m_hbase_before[PORTS][8];
+  int unsigned m_high_early[PORTS][8];
+  bit m_early_ok;
   int late_noecho_reports = 0;
+
+  // Crossing bound of a test in periods (0 where the test checks none): the held set's age and the
+  // boundaries between releases must stay within 2D + 3
+  int bound_d = 0;
+  int gap = 0;
+  int max_gap = 0;
+  int max_age = 0;
+
+  // A VOQ of class 0 watched from the first report of a backlog that reaches the block, through
+  // the snapshot that holds it, to the first cycle its port applies a rate for it
+  int watch_port = -1;
+  longint watch_report_cycle = -1;
+  longint watch_snap_cycle = -1;
+  longint watch_reach_cycle = -1;
+  int unsigned watch_reach_rate = 0;
 
   always @(posedge clk) now <= now + 1;
 
   function automatic int unsigned umax(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
+  endfunction
+
+  function automatic int unsigned umin(int unsigned a, int unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic bit rx_open();
+    longint phase;
+    phase = now - boundary_cycle;
+    return !enable || (phase >= RX_FIRST && phase <= RX_LAST);
   endfunction
 
   // Start the model again, as a reset of the block starts the exchange from zero
@@ -364,8 +473,11 @@ module tb_fabsched_xchg_core #(
     m_held_cap = 0;
     m_pass_cap = 0;
     m_kept_slot = 0;
+    m_early_ok = 0;
+    gap = 0;
     for (int h = 0; h < 4; h++) begin
       m_used[h] = 0;
+      m_kept_rel[h] = 0;
       m_kept_num[h] = 0;
     end
     for (int j = 0; j < PORTS; j++) begin
@@ -375,10 +487,11 @@ module tb_fabsched_xchg_core #(
       m_valid_to[j] = 0;
       m_valid_prev[j] = 0;
       m_held_counted[j] = 0;
-      m_late_noecho[j] = 0;
+      m_snap_report[j] = 0;
       for (int k = 0; k < 8; k++) begin
         m_high[j][k] = UNKNOWN;
         m_hbase[j][k] = 0;
+        m_hbase_snap[j][k] = 0;
         m_snap_reserved[j][k] = 0;
       end
       for (int h = 0; h < 4; h++) m_known[h][j] = 0;
@@ -400,6 +513,10 @@ module tb_fabsched_xchg_core #(
     return m_known[h][j] ? m_kept_base[h][j][k] : UNKNOWN;
   endfunction
 
+  function automatic bit kept_released(int unsigned age);
+    return m_kept_rel[(m_kept_slot + 4 - age) % 4];
+  endfunction
+
   // Age in sets of the kept set with a number, or 4 when no kept set has it
   function automatic int unsigned kept_age(int unsigned num);
     for (int h = 0; h < 4; h++) begin
@@ -408,69 +525,44 @@ module tb_fabsched_xchg_core #(
     return 4;
   endfunction
 
-  // A report of input j reaches the block
+  // A report of input j reaches the block. Only an echo of a kept set moves the highest rate and
+  // base, down to the echoed set's values and those of every later set that has been released.
   task automatic model_report(int unsigned j, logic [CELL_DATA_W-1:0] data);
     cell_t c;
+    int unsigned age;
     c = unpack(data);
     model_reports++;
     m_sil[j] = 0;
     if (!c.echo_valid) m_synced[j] = 1;
-    if (!c.echo_valid && m_phase >= LATE_PHASE) begin
-      m_late_noecho[j] = 1;
-      late_noecho_reports++;
-      for (int k = 0; k < 8; k++) begin
-        m_high_before[j][k] = m_high[j][k];
-        m_hbase_before[j][k] = m_hbase[j][k];
-      end
-    end
-    if (!m_have_set) return;
-    if (c.echo_valid) begin
-      // Lower to the highest rate and base sent from the echoed set to the newest one
-      int unsigned age;
-      age = kept_age(c.echo);
-      if (age < 4) begin
-        for (int k = 0; k < 8; k++) begin
-          int unsigned rate;
-          int unsigned base;
-          rate = 0;
-          base = 0;
-          for (int a = 0; a <= int'(age); a++) begin
-            rate = umax(rate, kept_rate(a, j, k));
-            base = umax(base, kept_base(a, j, k));
-          end
-          m_high[j][k] = rate;
-          m_hbase[j][k] = base;
-        end
-      end
-    end else begin
-      model_raise(j);
-    end
-  endtask
-
-  // A report without an echo: the highest base of the last four sets, and the highest rate of
-  // those sets and that base
-  function automatic void model_raise(int unsigned j);
+    if (!c.echo_valid && m_phase >= LATE_PHASE) late_noecho_reports++;
+    if (!m_have_set || !c.echo_valid) return;
+    age = kept_age(c.echo);
+    if (age >= 4) return;
     for (int k = 0; k < 8; k++) begin
       int unsigned rate;
       int unsigned base;
-      rate = 0;
-      base = m_hbase[j][k];
-      for (int a = 0; a < 4; a++) begin
+      rate = kept_rate(age, j, k);
+      base = kept_base(age, j, k);
+      for (int a = 0; a < int'(age); a++) begin
+        if (!kept_released(a)) continue;
         rate = umax(rate, kept_rate(a, j, k));
         base = umax(base, kept_base(a, j, k));
       end
-      m_hbase[j][k] = base;
-      m_high[j][k] = umax(rate, base);
+      m_high[j][k] = umin(m_high[j][k], rate);
+      m_hbase[j][k] = umin(m_hbase[j][k], base);
     end
-  endfunction
+  endtask
 
-  // A boundary of the block: follow its choice of the set that the cells carry, which must be one
-  // that the rules allow, check a release against the highest rates, then take a new set
+  // A boundary of the block: follow its choice of the set that the cells carry, which must be the
+  // one that the rules choose, check its release against the highest rates, then raise them with
+  // a release and keep a new set
   task automatic model_boundary();
     bit counted_in_set[PORTS];
     bit carried_counted[PORTS];
     bit first;
     bit replace;
+    bit rule;
+    bit wrap;
     bit differs;
     int unsigned pass_cap;
     m_boundaries++;
@@ -482,92 +574,135 @@ module tb_fabsched_xchg_core #(
       if (counted_in_set[j] != m_held_counted[j]) differs = 1;
       m_valid_prev[j] = m_valid_to[j];
       if (j == SELF) continue;
-      if (m_sil[j] < 8) m_sil[j]++;
-      m_counted[j] = m_sil[j] >= 8;
+      if (m_sil[j] < COUNTED) m_sil[j]++;
+      m_counted[j] = m_sil[j] >= COUNTED;
       if (m_counted[j]) m_synced[j] = 0;
-      m_valid_to[j] = m_synced[j] && m_sil[j] < 4;
+      m_valid_to[j] = m_synced[j] && m_sil[j] < FALLBACK;
       if (m_have_set && m_valid_to[j] && !m_set_valid[m_newest][j]) differs = 1;
     end
     if (m_have_set && pass_cap < m_held_cap) differs = 1;
     if (m_boundaries >= 2) begin
       replace = !m_have_set || int'(dut.set_num) != int'(m_newest);
-      if (replace && m_released && int'(period) == int'(m_released_num) && errors < 10) begin
+      wrap = m_released && int'(period) == int'(m_released_num);
+      rule = !m_have_set || !m_released || m_held_released || differs;
+      if (replace && wrap && room(`__LINE__)) begin
         fail($sformatf("set %0d first sent with the number of the released set", period));
       end
-      if (replace && m_released && !m_held_released && !differs &&
-          ((period - 8'(m_newest)) % 256) < 4 && errors < 10) begin
-        fail($sformatf("set %0d replaced after %0d periods without a release",
-                       m_newest, (period - 8'(m_newest)) % 256));
+      if (replace && !rule && room(`__LINE__)) begin
+        fail($sformatf("set %0d replaced by set %0d at period %0d, though no rule replaces it",
+                       m_newest, dut.set_num, period));
       end
-      if (!replace && !(m_released && !m_held_released && !differs &&
-                        (((period - 8'(m_newest)) % 256) < 4 || release_pulse)) &&
-          !(m_released && int'(period) == int'(m_released_num)) && errors < 10) begin
-        fail($sformatf("set %0d still held after %0d periods, released %0d, replacement due %0d",
-                       m_newest, (period - 8'(m_newest)) % 256, m_held_released, differs));
+      if (!replace && rule && !wrap && room(`__LINE__)) begin
+        fail($sformatf("set %0d kept at period %0d, though a rule replaces it (released %0d, changed %0d)",
+                       m_newest, period, m_held_released, differs));
       end
       if (replace) begin
+        int sum;
+        int counted_sum;
         m_replaced++;
         m_newest = period;
         for (int j = 0; j < PORTS; j++) m_held_counted[j] = counted_in_set[j];
         m_held_released = 0;
         m_held_cap = pass_cap;
+
+        // Inputs counted at base get their highest base, and the set fits its capacity
+        sum = 0;
+        counted_sum = 0;
+        for (int j = 0; j < PORTS; j++) begin
+          for (int k = 0; k < 8; k++) begin
+            sum += set_rate[j*8+k];
+            if (j == SELF || !counted_in_set[j]) continue;
+            counted_sum += m_hbase_snap[j][k];
+            if ((set_rate[j*8+k] > m_hbase_snap[j][k] || set_rate[j*8+k] < m_hbase[j][k]) &&
+                room(`__LINE__)) begin
+              fail($sformatf("set %0d gives port %0d class %0d, counted at base, %0d, not its highest base %0d",
+                             m_newest, j, k, set_rate[j*8+k], m_hbase_snap[j][k]));
+            end
+          end
+        end
+        if (sum > int'(pass_cap) && counted_sum <= int'(pass_cap) && room(`__LINE__)) begin
+          fail($sformatf("set %0d sums to %0d past capacity %0d", m_newest, sum, pass_cap));
+        end
       end
       for (int j = 0; j < PORTS; j++) carried_counted[j] = m_held_counted[j];
       if (release_pulse && m_released) begin
+        int sum;
         model_releases++;
+        sum = 0;
         for (int j = 0; j < PORTS; j++) begin
-          if (j == SELF || carried_counted[j]) continue;
           for (int k = 0; k < 8; k++) begin
-            if (m_high[j][k] > set_rate[j*8+k] && errors < 10) begin
+            sum += set_rate[j*8+k];
+            if (j == SELF || carried_counted[j]) continue;
+            if (m_high[j][k] > set_rate[j*8+k] && room(`__LINE__)) begin
               fail($sformatf("set %0d released with %0d for port %0d class %0d, whose highest rate is %0d",
                              m_newest, set_rate[j*8+k], j, k, m_high[j][k]));
             end
           end
         end
+        if (sum > int'(capacity) && room(`__LINE__)) begin
+          fail($sformatf("set %0d released summing to %0d past capacity %0d", m_newest, sum, capacity));
+        end
       end else if (!release_pulse && m_released) begin
         model_held++;
+        if (m_early_ok && !(m_held_released && !replace)) begin
+          bit due;
+          due = 1;
+          model_late_checks++;
+          for (int j = 0; j < PORTS; j++) begin
+            if (j == SELF || carried_counted[j]) continue;
+            for (int k = 0; k < 8; k++) if (m_high_early[j][k] > set_rate[j*8+k]) due = 0;
+          end
+          if (due && room(`__LINE__)) begin
+            fail($sformatf("set %0d not released at period %0d, though no input's highest rate is above it",
+                           m_newest, period));
+          end
+        end
       end
+
+      // Held set's age and the boundaries since the last release against the crossing bound
+      if (m_released) begin
+        int age;
+        gap = release_pulse ? 0 : gap + 1;
+        age = release_pulse ? 0 : int'((period - 8'(m_newest)) % 256);
+        if (gap > max_gap) max_gap = gap;
+        if (age > max_age) max_age = age;
+        if (bound_d > 0 && gap == 2 * bound_d + 4 && room(`__LINE__)) begin
+          fail($sformatf("no set released in %0d periods to period %0d, past the bound of %0d",
+                         gap, period, 2 * bound_d + 3));
+        end
+        if (bound_d > 0 && age == 2 * bound_d + 4 && room(`__LINE__)) begin
+          fail($sformatf("set %0d held unreleased for %0d periods, past the bound of %0d", m_newest,
+                         age, 2 * bound_d + 3));
+        end
+      end
+
       first = release_pulse && !m_released;
       if (release_pulse) begin
         m_released = 1;
         m_held_released = 1;
         m_released_num = released_num;
-        if (int'(released_num) != int'(m_newest) && errors < 10) begin
+        if (int'(released_num) != int'(m_newest) && room(`__LINE__)) begin
           fail($sformatf("released %0d while the cells carry set %0d", released_num, m_newest));
         end
       end
 
-      // A late report without an echo held the release. Apply it again after the new set, from
-      // the values it found.
-      for (int j = 0; j < PORTS; j++) begin
-        if (!m_late_noecho[j]) continue;
-        for (int k = 0; k < 8; k++) begin
-          m_high[j][k] = m_high_before[j][k];
-          m_hbase[j][k] = m_hbase_before[j][k];
-        end
-      end
-
-      // Keep a new set with its bases, and raise the highest rates and bases
+      // Keep a new set with its bases
       if (replace) begin
         m_kept_slot = (m_kept_slot + 1) % 4;
         m_used[m_kept_slot] = 1;
+        m_kept_rel[m_kept_slot] = 0;
         m_kept_num[m_kept_slot] = m_newest;
         m_set_made[m_newest] = 1;
         for (int j = 0; j < PORTS; j++) begin
           m_set_valid[m_newest][j] = (j != SELF) && m_valid_to[j];
+          m_set_report[m_newest][j] = m_snap_report[j];
           for (int k = 0; k < 8; k++) m_set_rate[m_newest][j][k] = set_rate[j*8+k];
           if (j == SELF) continue;
           if (m_valid_to[j]) begin
             m_known[m_kept_slot][j] = 1;
             for (int k = 0; k < 8; k++) begin
-              int unsigned rate;
-              int unsigned base;
-              rate = set_rate[j*8+k];
-              base = counted_in_set[j] ? rate :
-                  (m_snap_reserved[j][k] < rate ? m_snap_reserved[j][k] : rate);
-              m_kept_rate[m_kept_slot][j][k] = rate;
-              m_kept_base[m_kept_slot][j][k] = base;
-              m_hbase[j][k] = umax(m_hbase[j][k], base);
+              m_kept_rate[m_kept_slot][j][k] = set_rate[j*8+k];
+              m_kept_base[m_kept_slot][j][k] = umin(m_snap_reserved[j][k], set_rate[j*8+k]);
             end
           end else begin
             for (int k = 0; k < 8; k++) begin
@@ -575,42 +710,71 @@ module tb_fabsched_xchg_core #(
               m_kept_base[m_kept_slot][j][k] = 0;
             end
           end
+        end
+      end
+
+      // Raise the highest rates and bases with a release: to the set's values for the inputs it
+      // gives valid rates, the rate to the base for those it counts at base
+      if (release_pulse) begin
+        m_kept_rel[m_kept_slot] = 1;
+        for (int j = 0; j < PORTS; j++) begin
+          if (j == SELF) continue;
           for (int k = 0; k < 8; k++) begin
-            m_high[j][k] = first ? set_rate[j*8+k] : umax(m_high[j][k], set_rate[j*8+k]);
+            int unsigned rate;
+            rate = set_rate[j*8+k];
+            if (first || carried_counted[j]) m_high[j][k] = rate;
+            else if (m_set_valid[m_newest][j]) m_high[j][k] = umax(m_high[j][k], rate);
+            if (m_set_valid[m_newest][j]) begin
+              m_hbase[j][k] = umax(m_hbase[j][k], m_kept_base[m_kept_slot][j][k]);
+            end
           end
         end
       end
       m_have_set = 1;
-
-      // Take the late report without an echo from the sets kept now
-      for (int j = 0; j < PORTS; j++) begin
-        if (m_late_noecho[j]) model_raise(j);
-      end
     end
-    for (int j = 0; j < PORTS; j++) m_late_noecho[j] = 0;
 
     // Snapshot of the reports for the next set
     for (int j = 0; j < PORTS; j++) begin
-      for (int k = 0; k < 8; k++) m_snap_reserved[j][k] = d_reserved[j][k];
+      m_snap_report[j] = d_report[j];
+      for (int k = 0; k < 8; k++) begin
+        m_snap_reserved[j][k] = d_reserved[j][k];
+        m_hbase_snap[j][k] = m_hbase[j][k];
+      end
     end
+    m_early_ok = 0;
   endtask
 
-  // A control cell from the block: the set it names must carry the rates and validity kept for it
+  // A control cell from the block: the set it names must carry the rates, validity and report
+  // numbers kept for it
   task automatic model_cell(int unsigned j, cell_t c);
+    int unsigned age;
     model_cells++;
+    age = (period - 8'(c.set)) % 256;
+    if (c.report_valid && !(m_set_made[c.set] && m_set_valid[c.set][j] && age < 64) && room(`__LINE__)) begin
+      fail($sformatf("cell to port %0d with set %0d, %0d periods old, has report_valid set", j, c.set,
+                     age));
+    end
     if (!c.rates_valid) begin
       if (m_set_made[c.set] && m_set_valid[c.set][j] && m_valid_to[j] && m_valid_prev[j] &&
-          errors < 10) begin
+          room(`__LINE__)) begin
         fail($sformatf("cell to port %0d with set %0d has rates_valid clear", j, c.set));
       end
       return;
     end
     if (!m_set_made[c.set] || !m_set_valid[c.set][j] || !(m_valid_to[j] || m_valid_prev[j])) begin
-      if (errors < 10) fail($sformatf("cell to port %0d with set %0d has rates_valid set", j, c.set));
+      if (room(`__LINE__)) fail($sformatf("cell to port %0d with set %0d has rates_valid set", j, c.set));
       return;
     end
+    if (!c.report_valid && age < 64 && room(`__LINE__)) begin
+      fail($sformatf("cell to port %0d with set %0d, %0d periods old, has report_valid clear", j,
+                     c.set, age));
+    end
+    if (c.report_valid && c.report != m_set_report[c.set][j] && room(`__LINE__)) begin
+      fail($sformatf("cell to port %0d with set %0d names report %0d, the set's is %0d", j, c.set,
+                     c.report, m_set_report[c.set][j]));
+    end
     for (int k = 0; k < 8; k++) begin
-      if (c.rate[k] != m_set_rate[c.set][j][k] && errors < 10) begin
+      if (c.rate[k] != m_set_rate[c.set][j][k] && room(`__LINE__)) begin
         fail($sformatf("cell to port %0d with set %0d gives class %0d rate %0d, the set %0d", j, c.set,
                        k, c.rate[k], m_set_rate[c.set][j][k]));
       end
@@ -629,15 +793,25 @@ module tb_fabsched_xchg_core #(
       if (period != m_period_seen) begin
         m_period_seen <= period;
         m_phase = 0;
+        boundary_cycle = now;
+        if (watch_report_cycle >= 0 && watch_snap_cycle < 0) watch_snap_cycle = now;
         model_boundary();
+      end
+      if (watch_snap_cycle >= 0 && watch_reach_cycle < 0 && p_app[watch_port][0] > 0) begin
+        watch_reach_cycle = now;
+        watch_reach_rate = p_app[watch_port][0];
+      end
+      if (m_phase == LATE_PHASE) begin
+        m_early_ok = 1;
+        for (int j = 0; j < PORTS; j++) begin
+          for (int k = 0; k < 8; k++) m_high_early[j][k] = m_high[j][k];
+        end
       end
       if (m_released) begin
         for (int j = 0; j < PORTS; j++) begin
           if (j == SELF) continue;
           for (int k = 0; k < 8; k++) begin
-            if (p_app[j][k] > m_high[j][k] && p_fall[j] && p_base_above[j][k]) begin
-              base_above_cycles++;
-            end else if (p_app[j][k] > m_high[j][k] && errors < 10) begin
+            if (p_app[j][k] > m_high[j][k] && room(`__LINE__)) begin
               fail($sformatf("port %0d applies %0d in class %0d toward the block, above its highest rate %0d",
                              j, p_app[j][k], k, m_high[j][k]));
             end
@@ -647,18 +821,58 @@ module tb_fabsched_xchg_core #(
     end
   end
 
-  // Drive received cells
+  // The block takes a peer's set as an input: an acknowledgment, then the rates and base
+  function automatic void block_take(int unsigned j, cell_t c);
+    x_sil[j] = 0;
+    x_zero[j] = !c.released_valid;
+    if (c.rates_valid && c.report_valid && x_bounds >= ACK_OPEN &&
+        ((period - 8'(c.report)) % 256) < x_wcount[j]) begin
+      for (int k = 0; k < 8; k++) x_rack[j][k] = own_reserved[j*8+k];
+      x_acks++;
+    end
+    if (!c.released_valid) begin
+      x_fall[j] = !c.rates_valid;
+      for (int k = 0; k < 8; k++) begin
+        x_app[j][k] = 0;
+        x_base[j][k] = 0;
+      end
+    end else if (!c.rates_valid) begin
+      x_fall[j] = 1;
+      for (int k = 0; k < 8; k++) x_app[j][k] = x_base[j][k];
+    end else begin
+      x_fall[j] = 0;
+      for (int k = 0; k < 8; k++) begin
+        int unsigned base;
+        base = umin(c.rate[k], x_rack[j][k]);
+        if (c.released == c.set || base < x_base[j][k]) x_base[j][k] = base;
+        if (c.released == c.set) x_app[j][k] = c.rate[k];
+        else if (c.rate[k] < x_app[j][k]) x_app[j][k] = c.rate[k];
+      end
+    end
+  endfunction
+
+  // Move the peers' cells that have crossed, and drive one a cycle into the block
   always @(posedge clk) begin
-    if (rx_queue.size() != 0 && rst_n) begin
+    for (int j = 0; j < peer_count; j++) begin
+      while (from_queue[j].size() != 0 && from_queue[j][0].due <= now) begin
+        rx_queue.push_back(from_queue[j].pop_front());
+      end
+    end
+    if (rx_queue.size() != 0 && rst_n && (rx_queue[0].late || rx_open())) begin
       rx_item_t item;
       mzp_cell_hdr_t h;
       item = rx_queue.pop_front();
       sil_seen[item.src] = 0;
+      if (int'(item.src) == watch_port && item.data[64+:24] != 0 && watch_report_cycle < 0) begin
+        watch_report_cycle = now;
+      end
       model_report(item.src, item.data);
+      block_take(item.src, unpack(item.data));
       if (item.data[36] && !zero_seen[item.src]) begin
         zero_seen[item.src] = 1;
         last_zero_period = period;
       end
+      d_report[item.src] = item.data[7:0];
       for (int k = 0; k < 8; k++) begin
         d_backlog[item.src][k] = item.data[64+24*k+:24];
         d_reserved[item.src][k] = item.data[256+16*k+:16];
@@ -675,10 +889,63 @@ module tb_fabsched_xchg_core #(
     end
   end
 
-  // A peer applies a set from this output by the rules of the specification
+  // The block's boundaries and writes as an input: the periods since each output's last write, and
+  // the acknowledged reservations, which a lowering write lowers with it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      x_bounds = 0;
+      x_period_seen <= '0;
+      for (int j = 0; j < PORTS; j++) begin
+        x_wcount[j] = 0;
+        for (int k = 0; k < 8; k++) x_rack[j][k] = 0;
+      end
+    end else if (enable && period != x_period_seen) begin
+      x_period_seen <= period;
+      if (x_bounds < ACK_OPEN) x_bounds++;
+      for (int j = 0; j < PORTS; j++) begin
+        if (x_wcount[j] < WRITE_COUNT_MAX) x_wcount[j]++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    res_write <= 1'b0;
+    if (rst_n && write_queue.size() != 0 && rx_open()) begin
+      write_item_t w;
+      int unsigned j;
+      int unsigned k;
+      w = write_queue.pop_front();
+      j = w.voq / 8;
+      k = w.voq % 8;
+      if (w.value < x_rack[j][k]) x_rack[j][k] = w.value;
+      x_wcount[j] = 0;
+      own_reserved[w.voq] <= 16'(w.value);
+      res_write <= 1'b1;
+      res_voq <= $clog2(NV)'(w.voq);
+    end
+  end
+
+  // Change one of the block's reservations through a write
+  int unsigned own_next[NV];
+
+  function automatic void reserve(int unsigned v, int unsigned value);
+    if (own_next[v] == value) return;
+    own_next[v] = value;
+    write_queue.push_back('{voq: v, value: value});
+  endfunction
+
+  // A peer applies a set from this output by the rules of the specification: an acknowledgment of
+  // its reservations, then the rates and base
   function automatic void peer_take(int unsigned j, cell_t c);
     p_sil[j] = 0;
     p_zero[j] = !c.released_valid;
+    q_heard[j] = c.period;
+    q_heard_ok[j] = 1;
+    if (c.rates_valid && c.report_valid && p_bounds[j] >= ACK_OPEN &&
+        ((p_period[j] - c.report) % 256) < p_wcount[j]) begin
+      for (int k = 0; k < 8; k++) p_rack[j][k] = p_res_w[j][k];
+      p_acks++;
+    end
     if (!c.released_valid) begin
       // Nothing released since the block's reset: zero and no base, an echo only of valid rates
       p_fall[j] = !c.rates_valid;
@@ -687,7 +954,6 @@ module tb_fabsched_xchg_core #(
       for (int k = 0; k < 8; k++) begin
         p_app[j][k] = 0;
         p_base[j][k] = 0;
-        p_base_above[j][k] = 0;
       end
     end else if (!c.rates_valid) begin
       p_fall[j] = 1;
@@ -699,20 +965,15 @@ module tb_fabsched_xchg_core #(
       p_newok[j] = 1;
       for (int k = 0; k < 8; k++) begin
         int unsigned base;
-        base = c.oversub ? c.rate[k] : (p_reserved[j][k] < c.rate[k] ? p_reserved[j][k] : c.rate[k]);
-        if (c.released == c.set || base < p_base[j][k]) begin
-          p_base[j][k] = base;
-          p_base_above[j][k] = kept_age(c.set) < 4 &&
-              m_known[(m_kept_slot + 4 - kept_age(c.set)) % 4][j] &&
-              p_base[j][k] > m_kept_base[(m_kept_slot + 4 - kept_age(c.set)) % 4][j][k];
-        end
-        if (c.released_valid && c.released == c.set) p_app[j][k] = c.rate[k];
+        base = umin(c.rate[k], p_rack[j][k]);
+        if (c.released == c.set || base < p_base[j][k]) p_base[j][k] = base;
+        if (c.released == c.set) p_app[j][k] = c.rate[k];
         else if (c.rate[k] < p_app[j][k]) p_app[j][k] = c.rate[k];
       end
     end
   endfunction
 
-  // Take the block's cells and deliver them later, or lose them
+  // Take the block's cells and deliver them after their crossing, in order per peer, or lose them
   always @(posedge clk) begin
     if (rst_n && ctrl_valid && ctrl_ready) begin
       mzp_cell_hdr_t h;
@@ -724,14 +985,21 @@ module tb_fabsched_xchg_core #(
       item.dst = h.dst;
       item.payload = unpack(ctrl_data);
       model_cell(item.dst, item.payload);
-      item.due = now + 20 + $urandom_range(0, 200);
-      if (p_drop_next[item.dst] != 0) p_drop_next[item.dst]--;
-      else if ($urandom_range(0, 99) >= drop_to_peer_pct && !p_silent[item.dst]) tx_queue.push_back(item);
+      item.due = now + (delay_per_peer ? p_to_delay[item.dst] : $urandom_range(to_peer_min, to_peer_max));
+      if (item.due < to_last_due[item.dst]) item.due = to_last_due[item.dst];
+      if (p_drop_next[item.dst] != 0) begin
+        p_drop_next[item.dst]--;
+      end else if ($urandom_range(0, 99) >= drop_to_peer_pct && !p_silent[item.dst]) begin
+        to_last_due[item.dst] = item.due;
+        to_queue[item.dst].push_back(item);
+      end
     end
-    while (tx_queue.size() != 0 && tx_queue[0].due <= now) begin
-      tx_item_t item;
-      item = tx_queue.pop_front();
-      if (!p_silent[item.dst]) peer_take(item.dst, item.payload);
+    for (int j = 0; j < peer_count; j++) begin
+      while (to_queue[j].size() != 0 && to_queue[j][0].due <= now) begin
+        tx_item_t item;
+        item = to_queue[j].pop_front();
+        if (!p_silent[j]) peer_take(j, item.payload);
+      end
     end
   end
 
@@ -763,7 +1031,7 @@ module tb_fabsched_xchg_core #(
       if (sum > max_sum) max_sum = sum;
       sum_total += sum;
       sum_cycles++;
-      if (sum > bound && errors < 10) begin
+      if (sum > bound && room(`__LINE__)) begin
         fail($sformatf("applied rates sum to %0d past capacity %0d at cycle %0d", sum, bound, now));
       end
     end
@@ -789,8 +1057,8 @@ module tb_fabsched_xchg_core #(
         held_seen = dut.set_num;
         for (int j = 0; j < PORTS; j++) begin
           if (replaced) exempt[j] = counted_seen[j];
-          if (sil_seen[j] < 8) sil_seen[j]++;
-          counted_seen[j] = sil_seen[j] >= 8;
+          if (sil_seen[j] < COUNTED) sil_seen[j]++;
+          counted_seen[j] = sil_seen[j] >= COUNTED;
         end
       end
       if (release_pulse) begin
@@ -800,14 +1068,14 @@ module tb_fabsched_xchg_core #(
           for (int k = 0; k < 8; k++) begin
             int unsigned may;
             may = p_app[j][k];
-            foreach (tx_queue[i]) begin
-              if (tx_queue[i].dst == j && tx_queue[i].payload.released_valid &&
-                  tx_queue[i].payload.released == tx_queue[i].payload.set &&
-                  tx_queue[i].payload.rate[k] > may) begin
-                may = tx_queue[i].payload.rate[k];
+            for (int i = 0; i < to_queue[j].size(); i++) begin
+              if (to_queue[j][i].payload.released_valid &&
+                  to_queue[j][i].payload.released == to_queue[j][i].payload.set &&
+                  to_queue[j][i].payload.rate[k] > may) begin
+                may = to_queue[j][i].payload.rate[k];
               end
             end
-            if (may > set_rate[j*8+k] && errors < 10) begin
+            if (may > set_rate[j*8+k] && room(`__LINE__)) begin
               fail($sformatf("set %0d released with %0d for port %0d class %0d, which may apply %0d",
                              released_num, set_rate[j*8+k], j, k, may));
             end
@@ -817,22 +1085,39 @@ module tb_fabsched_xchg_core #(
     end
   end
 
-  // A peer restarts from its reset: it applies nothing toward the block and has no set to echo
+  // A peer restarts from its reset: it applies nothing toward the block, has no set to echo, and
+  // acknowledges nothing before its 100th boundary
   function automatic void peer_reset(int unsigned j);
     p_sil[j] = 0;
     p_newok[j] = 0;
     p_fall[j] = 0;
+    p_period[j] = 0;
+    p_bounds[j] = 0;
+    p_wcount[j] = 0;
     for (int k = 0; k < 8; k++) begin
       p_app[j][k] = 0;
       p_base[j][k] = 0;
-      p_base_above[j][k] = 0;
+      p_rack[j][k] = 0;
     end
   endfunction
 
-  // One period of every peer: its report, and its own set for this block
-  task automatic peer_period(int unsigned j);
+  // One period of every peer: its boundary and reservation writes, its report, and its own set
+  // for this block. A late cell goes straight to the block's queue and names no report.
+  task automatic peer_period(int unsigned j, bit late = 0);
     cell_t c;
+    bit wrote;
     c = '{default: 0};
+    p_period[j] = (p_period[j] + 1) % 256;
+    if (p_bounds[j] < ACK_OPEN) p_bounds[j]++;
+    if (p_wcount[j] < WRITE_COUNT_MAX) p_wcount[j]++;
+    wrote = 0;
+    for (int k = 0; k < 8; k++) begin
+      if (p_reserved[j][k] == p_res_w[j][k]) continue;
+      if (p_reserved[j][k] < p_rack[j][k]) p_rack[j][k] = p_reserved[j][k];
+      p_res_w[j][k] = p_reserved[j][k];
+      wrote = 1;
+    end
+    if (wrote) p_wcount[j] = 0;
     if (p_sil[j] < 16) begin
       p_sil[j]++;
       if (p_sil[j] == 4) begin
@@ -844,58 +1129,50 @@ module tb_fabsched_xchg_core #(
         for (int k = 0; k < 8; k++) begin
           p_app[j][k] = 0;
           p_base[j][k] = 0;
-          p_base_above[j][k] = 0;
         end
       end
     end
     if (p_silent[j]) return;
-    c.period = period;
+    c.period = p_period[j];
     c.echo = p_new[j];
     c.echo_valid = p_newok[j] && !p_fall[j];
     c.zero = p_zero[j];
     for (int k = 0; k < 8; k++) begin
       c.backlog[k] = p_backlog[j][k];
-      c.reserved[k] = p_reserved[j][k];
+      c.reserved[k] = p_res_w[j][k];
     end
 
-    // The peer's own set toward this block, with a random release
+    // The peer's own set toward this block, with a random release unless the test fixes it
     q_set[j] = (q_set[j] + 1) % 256;
-    for (int k = 0; k < 8; k++) q_rate[j][k] = $urandom_range(0, 4000);
-    q_released[j] = $urandom_range(0, 2) != 0;
-    q_oversub[j] = $urandom_range(0, 3) == 0;
+    for (int k = 0; k < 8; k++) q_rate[j][k] = q_fixed[j] ? q_fixed_rate[j] : $urandom_range(0, 4000);
+    q_released[j] = q_fixed[j] || $urandom_range(0, 2) != 0;
+    q_oversub[j] = !q_fixed[j] && $urandom_range(0, 3) == 0;
     c.set = q_set[j];
     c.released = q_released[j] ? q_set[j] : (q_set[j] + 255) % 256;
     c.released_valid = !q_fresh[j];
     c.rates_valid = q_valid[j];
     c.oversub = q_oversub[j];
     for (int k = 0; k < 8; k++) c.rate[k] = q_rate[j][k];
-
-    if ($urandom_range(0, 99) < drop_from_peer_pct || q_silent[j]) return;
-
-    // What the block must apply from this cell
-    x_sil[j] = 0;
-    x_zero[j] = q_fresh[j];
-    if (q_fresh[j]) begin
-      x_fall[j] = !c.rates_valid;
-      for (int k = 0; k < 8; k++) begin
-        x_app[j][k] = 0;
-        x_base[j][k] = 0;
-      end
-    end else if (!c.rates_valid) begin
-      x_fall[j] = 1;
-      for (int k = 0; k < 8; k++) x_app[j][k] = x_base[j][k];
+    if (!q_report_hold[j]) q_report_held[j] = q_heard[j];
+    if (q_report_force[j] >= 0) begin
+      c.report = q_report_force[j];
+      c.report_valid = q_valid[j];
     end else begin
-      x_fall[j] = 0;
-      for (int k = 0; k < 8; k++) begin
-        int unsigned base;
-        base = c.oversub ? c.rate[k] :
-            (own_reserved[j*8+k] < c.rate[k] ? own_reserved[j*8+k] : c.rate[k]);
-        if (q_released[j] || base < x_base[j][k]) x_base[j][k] = base;
-        if (q_released[j]) x_app[j][k] = c.rate[k];
-        else if (c.rate[k] < x_app[j][k]) x_app[j][k] = c.rate[k];
-      end
+      c.report = q_report_held[j];
+      c.report_valid = q_valid[j] && q_heard_ok[j] && !late;
     end
-    rx_queue.push_back('{src: j, data: pack(c)});
+
+    if ($urandom_range(0, 99) < drop_from_peer_pct || q_silent[j] || p_mute[j]) return;
+    if (late) begin
+      rx_queue.push_back('{due: now, src: j, late: 1, data: pack(c)});
+    end else begin
+      rx_item_t item;
+      item = '{due: now + (delay_per_peer ? p_from_delay[j] : $urandom_range(from_peer_min, from_peer_max)),
+               src: j, late: 0, data: pack(c)};
+      if (item.due < from_last_due[j]) item.due = from_last_due[j];
+      from_last_due[j] = item.due;
+      from_queue[j].push_back(item);
+    end
   endtask
 
   // Period bookkeeping of the block's side as an input
@@ -922,7 +1199,7 @@ module tb_fabsched_xchg_core #(
     for (int j = 0; j < peer_count; j++) begin
       if (j == SELF) continue;
       for (int k = 0; k < 8; k++) begin
-        if (applied[j*8+k] != 16'(x_app[j][k]) && errors < 10) begin
+        if (applied[j*8+k] != 16'(x_app[j][k]) && room(`__LINE__)) begin
           fail($sformatf("applied rate toward port %0d class %0d is %0d, expected %0d", j, k,
                          applied[j*8+k], x_app[j][k]));
         end
@@ -973,7 +1250,7 @@ module tb_fabsched_xchg_core #(
         r = $urandom_range(0, reserve_max);
         b = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, backlog_max);
         if (j == SELF) begin
-          own_reserved[j*8+k] = 16'(r);
+          reserve(j * 8 + k, r);
           own_backlog[j*8+k] = 24'(b);
         end else begin
           p_reserved[j][k] = r;
@@ -1034,7 +1311,7 @@ module tb_fabsched_xchg_core #(
       // so that the peer's period is not unrolled into a copy for every port.
       if (late_count != 0) begin
         repeat (LATE_PUSH - 172 - PORTS) @(posedge clk);
-        foreach (late_ports[i]) peer_period(late_ports[i]);
+        foreach (late_ports[i]) peer_period(late_ports[i], 1);
       end
     end
   endtask
@@ -1096,6 +1373,7 @@ module tb_fabsched_xchg_core #(
     snap_ok = 0;
     first_release = -1;
     for (int j = 0; j < PORTS; j++) begin
+      from_queue[j].delete();
       zero_seen[j] = 0;
       x_sil[j] = 0;
       x_fall[j] = 0;
@@ -1121,6 +1399,10 @@ module tb_fabsched_xchg_core #(
     capacity = 16'(cap);
     own_reserved = '0;
     own_backlog = '0;
+    res_write = 0;
+    res_voq = '0;
+    write_queue.delete();
+    for (int v = 0; v < NV; v++) own_next[v] = 0;
     ctrl_ready = 1;
     dst_credit_ok = '1;
     pace_enable = 0;
@@ -1144,6 +1426,21 @@ module tb_fabsched_xchg_core #(
       p_zero[j] = 0;
       p_drop_next[j] = 0;
       p_reset_next[j] = 0;
+      p_mute[j] = 0;
+      p_period[j] = $urandom_range(0, 255);
+      p_bounds[j] = ACK_OPEN;
+      p_wcount[j] = WRITE_COUNT_MAX;
+      d_report[j] = 0;
+      q_fixed[j] = 0;
+      q_heard[j] = 0;
+      q_heard_ok[j] = 0;
+      q_report_hold[j] = 0;
+      q_report_force[j] = -1;
+      q_report_held[j] = 0;
+      p_to_delay[j] = $urandom_range(to_peer_min, to_peer_max);
+      p_from_delay[j] = $urandom_range(from_peer_min, from_peer_max);
+      to_last_due[j] = 0;
+      from_last_due[j] = 0;
       q_fresh[j] = 0;
       q_silent[j] = 0;
       x_zero[j] = 0;
@@ -1158,7 +1455,8 @@ module tb_fabsched_xchg_core #(
         d_backlog[j][k] = 0;
         p_app[j][k] = 0;
         p_base[j][k] = 0;
-        p_base_above[j][k] = 0;
+        p_res_w[j][k] = 0;
+        p_rack[j][k] = 0;
         x_app[j][k] = 0;
         x_base[j][k] = 0;
       end
@@ -1169,6 +1467,21 @@ module tb_fabsched_xchg_core #(
     init_rams();
     repeat (5) @(posedge clk);
     enable = 1;
+  endtask
+
+  // Make the block fall back toward an output for one period, and check its base in every class
+  task automatic fallback_check(int unsigned out_port, int unsigned want[8], string when);
+    q_valid[out_port] = 0;
+    run_periods(1, 0, 0, 0, 0);
+    q_valid[out_port] = 1;
+    for (int k = 0; k < 8; k++) begin
+      if (applied[out_port*8+k] != 16'(want[k])) begin
+        fail($sformatf("%s: the block falls back to %0d toward port %0d class %0d, not %0d", when,
+                       applied[out_port*8+k], out_port, k, want[k]));
+      end
+    end
+    $display("%s: the block falls back to %0d toward port %0d in class 0", when, applied[out_port*8],
+             out_port);
   endtask
 
   task automatic run_numpy(string file);
@@ -1355,13 +1668,20 @@ module tb_fabsched_xchg_core #(
 
   initial begin
     void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("to_peer_min=%d", to_peer_min));
+    void'($value$plusargs("to_peer_max=%d", to_peer_max));
+    void'($value$plusargs("from_peer_min=%d", from_peer_min));
+    void'($value$plusargs("from_peer_max=%d", from_peer_max));
+    delay_per_peer = $test$plusargs("delay_per_peer");
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     ram_ctl = '0;
     rx_valid = 0;
     rx_hdr = '0;
     rx_data = '0;
-    $display("test %s at %0d ports, seed %0d", test, PORTS, seed);
+    $display("test %s at %0d ports, seed %0d, cells cross in %0d to %0d cycles to the peers and %0d to %0d from them%s",
+             test, PORTS, seed, to_peer_min, to_peer_max, from_peer_min, from_peer_max,
+             delay_per_peer ? ", drawn once per peer" : "");
 
     case (test)
       // Oversubscribed reservations of 251 each: every rate must be 32,000 over the VOQ count
@@ -1372,7 +1692,7 @@ module tb_fabsched_xchg_core #(
         setup(32000);
         for (int j = 0; j < PORTS; j++) begin
           for (int k = 0; k < 8; k++) begin
-            if (j == SELF) own_reserved[j*8+k] = 251;
+            if (j == SELF) reserve(j * 8 + k, 251);
             else p_reserved[j][k] = 251;
             if (j == SELF) own_backlog[j*8+k] = 24'($urandom_range(0, 100000));
             else p_backlog[j][k] = $urandom_range(0, 100000);
@@ -1380,7 +1700,7 @@ module tb_fabsched_xchg_core #(
         end
         run_periods(6, 0, 0, 0, 1);
         for (int v = 0; v < NV; v++) begin
-          if (set_rate[v] != 16'(32000 / NV) && errors < 10) begin
+          if (set_rate[v] != 16'(32000 / NV) && room(`__LINE__)) begin
             fail($sformatf("VOQ %0d got %0d, not %0d", v, set_rate[v], 32000 / NV));
           end
         end
@@ -1432,7 +1752,7 @@ module tb_fabsched_xchg_core #(
         if (u_count.lost == 0) fail("no control cell was replaced");
       end
 
-      // A silent input, counted at base after eight periods, then back after a reset
+      // A silent input, counted at base after 24 periods, then back after a reset
       "silent": begin
         int released_before;
         setup(32000);
@@ -1442,7 +1762,7 @@ module tb_fabsched_xchg_core #(
         q_valid[5] = 0;
         run_periods(5, 0, 0, 0, 0);
         if (u_count.last_valid[3]) fail("cells to a silent input still carry valid rates");
-        run_periods(5, 0, 0, 0, 0);
+        run_periods(COUNTED - 4, 0, 0, 0, 0);
         released_before = int'(u_count.releases);
         run_periods(4, 0, 0, 0, 0);
         if (int'(u_count.releases) == released_before) fail("no set released without the silent input");
@@ -1457,10 +1777,7 @@ module tb_fabsched_xchg_core #(
         for (int k = 0; k < 8; k++) p_reserved[7][k] = 150;
         // The input returns from reset: nothing applied and no echo
         p_silent[3] = 0;
-        p_sil[3] = 0;
-        p_newok[3] = 0;
-        p_fall[3] = 0;
-        for (int k = 0; k < 8; k++) p_app[3][k] = 0;
+        peer_reset(3);
         q_valid[5] = 1;
         drop_to_peer_pct = 40;
         run_periods(6, 0, 0, 0, 0);
@@ -1561,22 +1878,33 @@ module tb_fabsched_xchg_core #(
 
       // Backlogs that drift by 0.97 to 1.03 each period (drawn anew in drawn, cells lost in
       // drift_loss), and VOQ (3,0) that becomes backlogged at period 12: its rate must reach
-      // port 3 within the bound, and the applied rates must stay within the capacity
+      // port 3 within the bound, the sets must keep being released, and the applied rates must
+      // stay within the capacity. The crossing bound D is the slowest crossing set by the
+      // plusargs, in periods rounded up, and without lost cells the specification bounds the
+      // release of every held set by 2D + 3 periods and the rate's arrival by 5D + 8 periods from
+      // the snapshot that first holds the backlog.
       "drift", "drawn", "drift_loss": begin
         localparam int unsigned NEW_PORT = 3;
-        localparam int DRIFT_PERIODS = 160;
         localparam int START_PERIOD = 12;
+        int drift_periods;
+        int crossing;
         int bound;
-        longint start_cycle;
-        longint reach_cycle;
         int reach_periods;
         int unsigned released_before;
         setup(28160 - 256 * (PORTS - 16));
-        bound = (test == "drift_loss") ? 12 : 8;
+        crossing = (to_peer_max > from_peer_max + int'(RX_FIRST) + 255 - int'(RX_LAST)) ?
+            to_peer_max : from_peer_max + int'(RX_FIRST) + 255 - int'(RX_LAST);
         if (test == "drift_loss") begin
           drop_to_peer_pct = 10;
           drop_from_peer_pct = 10;
+          bound = 12;
+        end else begin
+          bound_d = (crossing + 255) / 256;
+          bound = 5 * bound_d + 8;
+          $display("crossing bound D of %0d periods: releases within %0d periods, the new rate within %0d",
+                   bound_d, 2 * bound_d + 3, bound);
         end
+        drift_periods = 100 + 4 * bound;
         for (int j = 0; j < PORTS; j++) begin
           for (int k = 0; k < 8; k++) begin
             if (j == SELF) continue;
@@ -1586,12 +1914,10 @@ module tb_fabsched_xchg_core #(
         end
         p_reserved[NEW_PORT][0] = 0;
         p_backlog[NEW_PORT][0] = 0;
-        start_cycle = -1;
-        reach_cycle = -1;
         released_before = u_count.releases;
         sum_total = 0;
         sum_cycles = 0;
-        for (int i = 0; i < DRIFT_PERIODS; i++) begin
+        for (int i = 0; i < drift_periods; i++) begin
           for (int j = 0; j < PORTS; j++) begin
             for (int k = 0; k < 8; k++) begin
               longint b;
@@ -1603,29 +1929,30 @@ module tb_fabsched_xchg_core #(
           end
           if (i == START_PERIOD) begin
             p_backlog[NEW_PORT][0] = 150000;
-            start_cycle = now;
+            watch_port = NEW_PORT;
             $display("period %0d: VOQ (%0d,0) reports a backlog of 150,000 bytes", i, NEW_PORT);
           end
           run_periods(1, 0, 0, 0, 0);
-          if (start_cycle >= 0 && reach_cycle < 0 && p_app[NEW_PORT][0] > 0) begin
-            reach_cycle = now;
-            $display("period %0d: port %0d applies %0d toward the block in class 0", i, NEW_PORT,
-                     p_app[NEW_PORT][0]);
-          end
           if (i % 40 == 39) begin
             $display("period %0d: %0d sets released, highest applied sum %0d of %0d", i,
                      u_count.releases - released_before, max_sum, capacity);
           end
         end
-        reach_periods = (reach_cycle < 0) ? -1 : int'((reach_cycle - start_cycle + 255) / 256);
-        $display("VOQ (%0d,0) applied its rate %0d periods after its first backlog, bound %0d",
-                 NEW_PORT, reach_periods, bound);
+        reach_periods = (watch_reach_cycle < 0) ? -1 :
+            int'((watch_reach_cycle - watch_snap_cycle + 255) / 256);
+        $display("VOQ (%0d,0) applied its rate %0d %0d periods after the snapshot that first held its backlog, bound %0d",
+                 NEW_PORT, watch_reach_rate, reach_periods, bound);
         $display("%0d sets released in %0d periods, applied sum %0.1f%% of capacity on average, highest %0d of %0d",
-                 u_count.releases - released_before, DRIFT_PERIODS,
+                 u_count.releases - released_before, drift_periods,
                  100.0 * real'(sum_total) / real'(sum_cycles) / real'(capacity), max_sum, capacity);
+        if (watch_snap_cycle < 0) fail($sformatf("no report of VOQ (%0d,0) reached the block", NEW_PORT));
         if (reach_periods < 0 || reach_periods > bound) begin
-          fail($sformatf("VOQ (%0d,0) applied no rate within %0d periods of its first backlog",
+          fail($sformatf("VOQ (%0d,0) applied no rate within %0d periods of the snapshot that first held its backlog",
                          NEW_PORT, bound));
+        end
+        if (bound_d > 0 && u_count.releases - released_before < drift_periods / (2 * bound_d + 4)) begin
+          fail($sformatf("only %0d sets released in %0d periods", u_count.releases - released_before,
+                         drift_periods));
         end
       end
 
@@ -1772,10 +2099,12 @@ module tb_fabsched_xchg_core #(
       "zero16": begin
         setup(32000);
         for (int k = 0; k < 8; k++) begin
-          own_reserved[4*8+k] = 16'(500 + 100 * k);
-          own_reserved[6*8+k] = 16'(500 + 100 * k);
+          reserve(4 * 8 + k, 500 + 100 * k);
+          reserve(6 * 8 + k, 500 + 100 * k);
         end
-        run_periods(6, 0, 0, 0, 0);
+
+        // Start past the block's 100th boundary, from which it takes bases from its reservations
+        run_periods(ACK_OPEN + 6, 0, 0, 0, 0);
         q_silent[4] = 1;
         q_fresh[6] = 1;
         run_periods(3, 0, 0, 0, 0);
@@ -1796,6 +2125,178 @@ module tb_fabsched_xchg_core #(
         run_periods(4, 0, 0, 0, 0);
         if (u_count.last_zero[6]) fail("cells to port 6 still carry zero after its release");
         $display("%0d fallbacks", u_count.fallbacks);
+      end
+
+      // Ports A and B reserve 0.9 and 0.6 of the capacity in class 0 and every port has a backlog.
+      // After the sets from these reservations are released, A and B swap their reservations in
+      // one report and then send nothing more, while they still receive. The block counts both at
+      // the base of the last set it released to them, so no set sums past the capacity.
+      "swap_silent": begin
+        localparam int unsigned PORT_A = 1;
+        localparam int unsigned PORT_B = 2;
+        int unsigned cap;
+        int unsigned base_a;
+        int unsigned base_b;
+        int sum;
+        setup(28160 - 256 * (PORTS - 16));
+        cap = capacity;
+        for (int j = 0; j < PORTS; j++) begin
+          if (j != SELF) p_backlog[j][0] = $urandom_range(20000, 100000);
+        end
+        p_reserved[PORT_A][0] = cap * 9 / 10;
+        p_reserved[PORT_B][0] = cap * 6 / 10;
+        base_a = int'(longint'(p_reserved[PORT_A][0]) * cap / (p_reserved[PORT_A][0] + p_reserved[PORT_B][0]));
+        base_b = int'(longint'(p_reserved[PORT_B][0]) * cap / (p_reserved[PORT_A][0] + p_reserved[PORT_B][0]));
+        run_periods(14, 0, 0, 0, 0);
+        $display("ports A and B apply %0d and %0d, the oversubscribed rates %0d and %0d", p_app[PORT_A][0],
+                 p_app[PORT_B][0], base_a, base_b);
+        if (p_app[PORT_A][0] != base_a || p_app[PORT_B][0] != base_b) begin
+          fail($sformatf("ports A and B apply %0d and %0d, not %0d and %0d", p_app[PORT_A][0],
+                         p_app[PORT_B][0], base_a, base_b));
+        end
+        p_reserved[PORT_A][0] = cap * 6 / 10;
+        p_reserved[PORT_B][0] = cap * 9 / 10;
+        run_periods(1, 0, 0, 0, 0);
+        p_mute[PORT_A] = 1;
+        p_mute[PORT_B] = 1;
+        run_periods(COUNTED + 16, 0, 0, 0, 0);
+        sum = 0;
+        for (int v = 0; v < voq_count; v++) sum += set_rate[v];
+        $display("held set %0d gives A %0d and B %0d and sums to %0d of %0d, ports apply %0d and %0d",
+                 dut.set_num, set_rate[PORT_A*8], set_rate[PORT_B*8], sum, capacity, p_app[PORT_A][0],
+                 p_app[PORT_B][0]);
+        if (set_rate[PORT_A*8] != base_a || set_rate[PORT_B*8] != base_b) begin
+          fail($sformatf("silent ports A and B counted at %0d and %0d, not at the bases %0d and %0d of the last release",
+                         set_rate[PORT_A*8], set_rate[PORT_B*8], base_a, base_b));
+        end
+        if (sum > int'(capacity)) fail($sformatf("held set sums to %0d past capacity %0d", sum, capacity));
+        $display("highest applied sum %0d of %0d", max_sum, capacity);
+      end
+
+      // Port A reserves 0.2 of the capacity in class 0 and port B nothing, both with backlogs. A
+      // raises its reservation to 0.5 and every report of A is lost from then on, while it still
+      // receives: its base stays at the acknowledged reservation, and the block counts it there.
+      // Then the same with the block as the input: its reports to output port O are lost from its
+      // raise on, so O's cells name older reports and the block falls back to its old reservation.
+      "lost_raise": begin
+        localparam int unsigned PORT_A = 1;
+        localparam int unsigned PORT_B = 2;
+        int unsigned out_port;
+        int unsigned cap;
+        int unsigned low;
+        int unsigned high;
+        int unsigned share;
+        int unsigned only_low[8];
+        setup(28160 - 256 * (PORTS - 16));
+        cap = capacity;
+        out_port = PORTS - 1;
+        low = cap / 5;
+        high = cap / 2;
+        share = (cap - low) / 2;
+        for (int k = 0; k < 8; k++) only_low[k] = (k == 0) ? low : 0;
+        p_reserved[PORT_A][0] = low;
+        p_backlog[PORT_A][0] = 100000;
+        p_backlog[PORT_B][0] = 100000;
+        run_periods(14, 0, 0, 0, 0);
+        $display("ports A and B apply %0d and %0d", p_app[PORT_A][0], p_app[PORT_B][0]);
+        if (p_app[PORT_A][0] != low + share || p_app[PORT_B][0] != share) begin
+          fail($sformatf("ports A and B apply %0d and %0d, not %0d and %0d", p_app[PORT_A][0],
+                         p_app[PORT_B][0], low + share, share));
+        end
+        if (p_rack[PORT_A][0] != low) fail($sformatf("port A acknowledged %0d, not %0d", p_rack[PORT_A][0], low));
+        p_reserved[PORT_A][0] = high;
+        p_mute[PORT_A] = 1;
+        run_periods(COUNTED + 16, 0, 0, 0, 0);
+        $display("port A applies %0d with base %0d and acknowledged reservation %0d, port B applies %0d",
+                 p_app[PORT_A][0], p_base[PORT_A][0], p_rack[PORT_A][0], p_app[PORT_B][0]);
+        if (p_rack[PORT_A][0] != low || p_base[PORT_A][0] != low || p_app[PORT_A][0] != low) begin
+          fail($sformatf("port A applies %0d with base %0d and acknowledged reservation %0d, not %0d",
+                         p_app[PORT_A][0], p_base[PORT_A][0], p_rack[PORT_A][0], low));
+        end
+        if (p_app[PORT_B][0] != cap - low) begin
+          fail($sformatf("port B applies %0d, not the %0d left beside A counted at base", p_app[PORT_B][0],
+                         cap - low));
+        end
+
+        // The block as the input, past its 100th boundary so that it takes acknowledgments
+        q_fixed[out_port] = 1;
+        q_fixed_rate[out_port] = cap;
+        reserve(out_port * 8, low);
+        while (x_bounds < ACK_OPEN) run_periods(1, 0, 0, 0, 0);
+        run_periods(4, 0, 0, 0, 0);
+        fallback_check(out_port, only_low, "before the raise");
+        p_drop_next[out_port] = 1000000;
+        reserve(out_port * 8, high);
+        run_periods(6, 0, 0, 0, 0);
+        fallback_check(out_port, only_low, "after a raise that no report carried");
+        p_drop_next[out_port] = 0;
+        $display("highest applied sum %0d of %0d", max_sum, capacity);
+      end
+
+      // The block as an input toward output port O, which releases a fixed rate every period. Its
+      // base from a set is the lower of the rate and its acknowledged reservation, which O's cells
+      // acknowledge with a report sent after the latest write, never in the first 100 boundaries
+      // after a reset. A raised reservation waits for such a report, a lowered one applies at once.
+      // Each step makes the block fall back and reads its base from the applied rates.
+      "ack": begin
+        int unsigned out_port;
+        int unsigned first[8];
+        int unsigned raised[8];
+        int unsigned lowered[8];
+        int unsigned none[8];
+        int unsigned write_period;
+        setup(32000);
+        out_port = (PORTS > 4) ? 4 : 2;
+        q_fixed[out_port] = 1;
+        q_fixed_rate[out_port] = 3000;
+        for (int k = 0; k < 8; k++) begin
+          first[k] = 500 + 100 * k;
+          raised[k] = 2000 + 100 * k;
+          lowered[k] = 200 + 50 * k;
+          none[k] = 0;
+          reserve(out_port * 8 + k, first[k]);
+        end
+        for (int round = 0; round < 12; round++) begin
+          run_periods(7, 0, 0, 0, 0);
+          fallback_check(out_port, none, $sformatf("at boundary %0d after the reset", x_bounds));
+        end
+        while (x_bounds < ACK_OPEN) run_periods(1, 0, 0, 0, 0);
+        run_periods(2, 0, 0, 0, 0);
+        fallback_check(out_port, first, "past the 100th boundary");
+
+        // A raise, with O naming a report from before the write, then one from the period of the
+        // write, then a later one
+        q_report_hold[out_port] = 1;
+        for (int k = 0; k < 8; k++) reserve(out_port * 8 + k, raised[k]);
+        repeat (12) @(posedge clk);
+        write_period = period;
+        run_periods(3, 0, 0, 0, 0);
+        fallback_check(out_port, first, "after a raise with older reports");
+        q_report_force[out_port] = write_period;
+        run_periods(3, 0, 0, 0, 0);
+        fallback_check(out_port, first, "after a raise with the report of the period of the write");
+        q_report_force[out_port] = -1;
+        q_report_hold[out_port] = 0;
+        run_periods(3, 0, 0, 0, 0);
+        fallback_check(out_port, raised, "after a raise with a later report");
+
+        // A lowering write, with O naming a report from before it
+        q_report_hold[out_port] = 1;
+        for (int k = 0; k < 8; k++) reserve(out_port * 8 + k, lowered[k]);
+        run_periods(2, 0, 0, 0, 0);
+        fallback_check(out_port, lowered, "after a lowering write with older reports");
+        q_report_hold[out_port] = 0;
+
+        // A reset of the block: nothing acknowledged before its 100th boundary again
+        reset_block(2);
+        for (int round = 0; round < 12; round++) begin
+          run_periods(7, 0, 0, 0, 0);
+          fallback_check(out_port, none, $sformatf("at boundary %0d after a reset of the block", x_bounds));
+        end
+        while (x_bounds < ACK_OPEN) run_periods(1, 0, 0, 0, 0);
+        run_periods(2, 0, 0, 0, 0);
+        fallback_check(out_port, lowered, "past the 100th boundary after a reset of the block");
+        $display("highest applied sum %0d of %0d", max_sum, capacity);
       end
 
       "pace": begin
@@ -1822,8 +2323,9 @@ module tb_fabsched_xchg_core #(
     $display("%0d releases checked against the rates the peers may still apply", releases_checked);
     $display("model: %0d releases checked against the highest rates, %0d boundaries held a set back, %0d sets sent, %0d cells and %0d reports followed",
              model_releases, model_held, m_replaced, model_cells, model_reports);
-    $display("model: %0d cycles of a peer in fallback above its highest rate, with a base above the block's",
-             base_above_cycles);
+    $display("model: %0d boundaries checked for a due release, longest wait for a release %0d periods, oldest held set %0d periods",
+             model_late_checks, max_gap, max_age);
+    $display("acknowledgments taken: %0d by the peers, %0d by the block", p_acks, x_acks);
     if (errors == 0) $display("PASS");
     $finish;
   end
@@ -1857,4 +2359,8 @@ endmodule
 
 module tb_fabsched_xchg32;
   tb_fabsched_xchg_core #(.PORTS(32)) core ();
+endmodule
+
+module tb_fabsched_xchg4;
+  tb_fabsched_xchg_core #(.PORTS(4)) core ();
 endmodule

@@ -58,6 +58,7 @@ fabsched_hold_SEEDS    := 1 2
 # The flip-flop tables make a large model, which builds in time only without optimization
 tb_fabsched_xchg_VERILATOR_FLAGS := -CFLAGS -O0
 tb_fabsched_xchg32_VERILATOR_FLAGS := -CFLAGS -O0
+tb_fabsched_xchg4_VERILATOR_FLAGS := -CFLAGS -O0
 
 XCHG_FILES := rtl/mzp_pkg.f rtl/mzp_lib.f rtl/mzp_sim_macros.f rtl/mzp_fabsched.f dv/fabsched/tb_fabsched_xchg.f
 
@@ -210,3 +211,70 @@ fabsched_fallback_oversub_TOP      := tb_fabsched_xchg
 fabsched_fallback_oversub_FILES    := $(XCHG_FILES)
 fabsched_fallback_oversub_PLUSARGS := +test=fallback_oversub
 fabsched_fallback_oversub_SEEDS    := 1
+
+# Drifting backlogs with control cells that take 800 to 1,200 cycles to reach the peers
+TESTS += fabsched_drift_slow
+fabsched_drift_slow_TOP      := tb_fabsched_xchg
+fabsched_drift_slow_FILES    := $(XCHG_FILES)
+fabsched_drift_slow_PLUSARGS := +test=drift +to_peer_min=800 +to_peer_max=1200 +from_peer_max=8
+fabsched_drift_slow_SEEDS    := 1 2
+
+TESTS += fabsched_drift_slow_peer
+fabsched_drift_slow_peer_TOP      := tb_fabsched_xchg
+fabsched_drift_slow_peer_FILES    := $(XCHG_FILES)
+fabsched_drift_slow_peer_PLUSARGS := +test=drift +to_peer_min=800 +to_peer_max=1200 +from_peer_min=800 +from_peer_max=1200 +delay_per_peer
+fabsched_drift_slow_peer_SEEDS    := 1
+
+TESTS += fabsched_drift_slow4
+fabsched_drift_slow4_TOP      := tb_fabsched_xchg4
+fabsched_drift_slow4_FILES    := $(XCHG_FILES)
+fabsched_drift_slow4_PLUSARGS := +test=drift +to_peer_min=800 +to_peer_max=1200 +from_peer_max=8
+fabsched_drift_slow4_SEEDS    := 1
+fabsched_drift_slow4_CI_SIMULATOR := sim
+
+# The same with crossings near the 16 periods that the exchange allows a control cell
+TESTS += fabsched_drift_slow16
+fabsched_drift_slow16_TOP      := tb_fabsched_xchg
+fabsched_drift_slow16_FILES    := $(XCHG_FILES)
+fabsched_drift_slow16_PLUSARGS := +test=drift +to_peer_min=3840 +to_peer_max=4096 +from_peer_max=8
+fabsched_drift_slow16_SEEDS    := 1
+
+TESTS += fabsched_swap_silent
+fabsched_swap_silent_TOP      := tb_fabsched_xchg
+fabsched_swap_silent_FILES    := $(XCHG_FILES)
+fabsched_swap_silent_PLUSARGS := +test=swap_silent
+fabsched_swap_silent_SEEDS    := 1 2
+
+TESTS += fabsched_swap_silent4
+fabsched_swap_silent4_TOP      := tb_fabsched_xchg4
+fabsched_swap_silent4_FILES    := $(XCHG_FILES)
+fabsched_swap_silent4_PLUSARGS := +test=swap_silent
+fabsched_swap_silent4_SEEDS    := 1
+fabsched_swap_silent4_CI_SIMULATOR := sim
+
+TESTS += fabsched_lost_raise
+fabsched_lost_raise_TOP      := tb_fabsched_xchg
+fabsched_lost_raise_FILES    := $(XCHG_FILES)
+fabsched_lost_raise_PLUSARGS := +test=lost_raise
+fabsched_lost_raise_SEEDS    := 1 2
+
+TESTS += fabsched_lost_raise4
+fabsched_lost_raise4_TOP      := tb_fabsched_xchg4
+fabsched_lost_raise4_FILES    := $(XCHG_FILES)
+fabsched_lost_raise4_PLUSARGS := +test=lost_raise
+fabsched_lost_raise4_SEEDS    := 1
+fabsched_lost_raise4_CI_SIMULATOR := sim
+
+TESTS += fabsched_ack
+fabsched_ack_TOP      := tb_fabsched_xchg
+fabsched_ack_FILES    := $(XCHG_FILES)
+fabsched_ack_PLUSARGS := +test=ack
+fabsched_ack_SEEDS    := 1 2
+
+TESTS += fabsched_ack4
+fabsched_ack4_TOP      := tb_fabsched_xchg4
+fabsched_ack4_FILES    := $(XCHG_FILES)
+fabsched_ack4_PLUSARGS := +test=ack
+fabsched_ack4_SEEDS    := 1
+fabsched_ack4_CI_SIMULATOR := sim
+
