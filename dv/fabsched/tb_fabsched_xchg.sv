@@ -248,7 +248,6 @@ module tb_fabsched_xchg_core #(
   int p_sil[PORTS];
   bit p_silent[PORTS];
   bit p_mute[PORTS];
-  bit p_reset_pending[PORTS];
   bit p_zero[PORTS];
   int unsigned p_drop_next[PORTS];
   int unsigned p_period[PORTS];
@@ -284,8 +283,6 @@ module tb_fabsched_xchg_core #(
   bit x_zero[PORTS];
   bit q_fresh[PORTS];
   bit q_silent[PORTS];
-  int unsigned echo_seen[PORTS];
-  bit echo_seen_ok[PORTS];
 
   // The block's acknowledged reservations toward each output, the periods since its last write
   // toward each, and its boundaries since its reset
@@ -2013,7 +2010,8 @@ module tb_fabsched_xchg_core #(
 
       // Backlogs and reservations that move every three or four periods, peers that fall back
       // because the block's cells to them are lost, and reports that come in the last cycles of
-      // a period, so that a report without an echo is still to be applied at a boundary
+      // a period, after the last cycle in which the block starts an echo's lookup. The late
+      // reports name no report number, and those without an echo must move no highest rate.
       "late": begin
         setup(32000);
         drop_to_peer_pct = 5;
