@@ -374,6 +374,14 @@ module tb_fabsched_xchg_core #(
   localparam int FALLBACK = 4;
   localparam int COUNTED = 24;
 
+  // Periods after the last boundary at which the cells carried a released set with valid rates to
+  // an input, past which its report without an echo sets its highest rates to its highest bases;
+  // periods a set must be held, and then periods after its last send, for its number to be kept
+  // apart
+  localparam int NOECHO_PERIODS = 34;
+  localparam int LONG_HOLD = 128;
+  localparam int LONG_KEEP = 40;
+
   // Reference model of the block as an output, from the specification's rules for applying and
   // releasing sets: the highest rate and the highest base that each input may still apply, the
   // last four sets sent to each input in the order sent and which of them were released, the held
@@ -391,8 +399,12 @@ module tb_fabsched_xchg_core #(
   int m_sil[PORTS];
   bit m_synced[PORTS];
   bit m_counted[PORTS];
-  bit m_valid_to[PORTS];
-  bit m_valid_prev[PORTS];
+  bit m_ready_valid[PORTS];
+  bit m_recent[PORTS];
+  bit m_recent_prev[PORTS];
+  bit m_has_report[PORTS];
+  bit m_snap_has[PORTS];
+  int m_since_carried[PORTS];
   bit m_held_counted[PORTS];
   bit m_held_released;
   int unsigned m_released_num;
@@ -404,6 +416,10 @@ module tb_fabsched_xchg_core #(
   int unsigned m_hbase_snap[PORTS][8];
   int m_boundaries;
   int unsigned m_newest;
+  int m_newest_first;
+  bit m_long_ok;
+  int unsigned m_long_num;
+  int m_long_last;
   bit m_have_set;
   bit m_released;
   logic [7:0] m_period_seen;
@@ -414,6 +430,9 @@ module tb_fabsched_xchg_core #(
   bit m_set_valid[256][PORTS];
   int unsigned m_set_rate[256][PORTS][8];
   int unsigned m_set_report[256][PORTS];
+  bit m_set_has[256][PORTS];
+  int m_set_first[256];
+  int report_unnamed = 0;
 
   int model_releases = 0;
   int model_held = 0;
@@ -471,6 +490,10 @@ module tb_fabsched_xchg_core #(
     m_pass_cap = 0;
     m_kept_slot = 0;
     m_early_ok = 0;
+    m_newest_first = 0;
+    m_long_ok = 0;
+    m_long_num = 0;
+    m_long_last = 0;
     gap = 0;
     for (int h = 0; h < 4; h++) begin
       m_used[h] = 0;
@@ -481,8 +504,12 @@ module tb_fabsched_xchg_core #(
       m_sil[j] = 0;
       m_synced[j] = 0;
       m_counted[j] = 0;
-      m_valid_to[j] = 0;
-      m_valid_prev[j] = 0;
+      m_ready_valid[j] = 0;
+      m_recent[j] = 0;
+      m_recent_prev[j] = 0;
+      m_has_report[j] = 0;
+      m_snap_has[j] = 0;
+      m_since_carried[j] = 0;
       m_held_counted[j] = 0;
       m_snap_report[j] = 0;
       for (int k = 0; k < 8; k++) begin
@@ -514,24 +541,32 @@ module tb_fabsched_xchg_core #(
     return m_kept_rel[(m_kept_slot + 4 - age) % 4];
   endfunction
 
-  // Age in sets of the kept set with a number, or 4 when no kept set has it
+  // Age in sets of the newest kept set with a number, or 4 when no kept set has it
   function automatic int unsigned kept_age(int unsigned num);
-    for (int h = 0; h < 4; h++) begin
-      if (m_used[h] && m_kept_num[h] == num) return (m_kept_slot + 4 - h) % 4;
+    for (int a = 0; a < 4; a++) begin
+      int unsigned h;
+      h = (m_kept_slot + 4 - a) % 4;
+      if (m_used[h] && m_kept_num[h] == num) return a;
     end
     return 4;
   endfunction
 
-  // A report of input j reaches the block. Only an echo of a kept set moves the highest rate and
-  // base, down to the echoed set's values and those of every later set that has been released.
+  // A report of input j reaches the block. An echo of a kept set lowers the highest rate and base
+  // to the echoed set's values and those of every later set that has been released. A report
+  // without an echo sets the highest rates to the highest bases once no release can still be
+  // crossing to the input, and otherwise changes neither.
   task automatic model_report(int unsigned j, logic [CELL_DATA_W-1:0] data);
     cell_t c;
     int unsigned age;
     c = unpack(data);
     model_reports++;
     m_sil[j] = 0;
+    m_has_report[j] = 1;
     if (!c.echo_valid) m_synced[j] = 1;
     if (!c.echo_valid && m_phase >= LATE_PHASE) late_noecho_reports++;
+    if (!c.echo_valid && m_since_carried[j] >= NOECHO_PERIODS) begin
+      for (int k = 0; k < 8; k++) m_high[j][k] = m_hbase[j][k];
+    end
     if (!m_have_set || !c.echo_valid) return;
     age = kept_age(c.echo);
     if (age >= 4) return;
@@ -559,45 +594,59 @@ module tb_fabsched_xchg_core #(
     bit first;
     bit replace;
     bit rule;
-    bit wrap;
+    bit keep_number;
     bit differs;
     int unsigned pass_cap;
     m_boundaries++;
     differs = 0;
     pass_cap = m_pass_cap;
     m_pass_cap = capacity;
+
+    // Silence, sync and counting at base; the ready set's validity is that of this boundary
     for (int j = 0; j < PORTS; j++) begin
       counted_in_set[j] = m_counted[j];
       if (counted_in_set[j] != m_held_counted[j]) differs = 1;
-      m_valid_prev[j] = m_valid_to[j];
+      m_recent_prev[j] = m_recent[j];
       if (j == SELF) continue;
       if (m_sil[j] < COUNTED) m_sil[j]++;
       m_counted[j] = m_sil[j] >= COUNTED;
       if (m_counted[j]) m_synced[j] = 0;
-      m_valid_to[j] = m_synced[j] && m_sil[j] < FALLBACK;
-      if (m_have_set && m_valid_to[j] && !m_set_valid[m_newest][j]) differs = 1;
+      m_recent[j] = m_sil[j] < FALLBACK;
+      m_ready_valid[j] = m_synced[j] && !counted_in_set[j];
+      if (m_have_set && m_ready_valid[j] && !m_set_valid[m_newest][j]) differs = 1;
     end
     if (m_have_set && pass_cap < m_held_cap) differs = 1;
     if (m_boundaries >= 2) begin
       replace = !m_have_set || int'(dut.set_num) != int'(m_newest);
-      wrap = m_released && int'(period) == int'(m_released_num);
+
+      // The ready set's number must differ from the newest release and from a set held for
+      // 128 periods and sent in the last 40, the held one included
+      keep_number = (m_released && int'(period) == int'(m_released_num)) ||
+          (m_long_ok && int'(period) == int'(m_long_num) && m_boundaries - m_long_last <= LONG_KEEP) ||
+          (m_have_set && int'(period) == int'(m_newest) && m_boundaries - m_newest_first >= LONG_HOLD);
       rule = !m_have_set || !m_released || m_held_released || differs;
-      if (replace && wrap && room(`__LINE__)) begin
-        fail($sformatf("set %0d first sent with the number of the released set", period));
+      if (replace && keep_number && room(`__LINE__)) begin
+        fail($sformatf("set %0d first sent with the number of a set still in use", period));
       end
       if (replace && !rule && room(`__LINE__)) begin
         fail($sformatf("set %0d replaced by set %0d at period %0d, though no rule replaces it",
                        m_newest, dut.set_num, period));
       end
-      if (!replace && rule && !wrap && room(`__LINE__)) begin
+      if (!replace && rule && !keep_number && room(`__LINE__)) begin
         fail($sformatf("set %0d kept at period %0d, though a rule replaces it (released %0d, changed %0d)",
                        m_newest, period, m_held_released, differs));
       end
       if (replace) begin
         int sum;
         int counted_sum;
+        if (m_have_set && m_boundaries - m_newest_first >= LONG_HOLD) begin
+          m_long_ok = 1;
+          m_long_num = m_newest;
+          m_long_last = m_boundaries - 1;
+        end
         m_replaced++;
         m_newest = period;
+        m_newest_first = m_boundaries;
         for (int j = 0; j < PORTS; j++) m_held_counted[j] = counted_in_set[j];
         m_held_released = 0;
         m_held_cap = pass_cap;
@@ -622,6 +671,9 @@ module tb_fabsched_xchg_core #(
         end
       end
       for (int j = 0; j < PORTS; j++) carried_counted[j] = m_held_counted[j];
+
+      // A release only where no input outside those counted at base has a highest rate above the
+      // set's, and always where none had one late in the period
       if (release_pulse && m_released) begin
         int sum;
         model_releases++;
@@ -660,7 +712,7 @@ module tb_fabsched_xchg_core #(
       if (m_released) begin
         int age;
         gap = release_pulse ? 0 : gap + 1;
-        age = release_pulse ? 0 : int'((period - 8'(m_newest)) % 256);
+        age = release_pulse ? 0 : m_boundaries - m_newest_first;
         if (gap > max_gap) max_gap = gap;
         if (age > max_age) max_age = age;
         if (bound_d > 0 && gap == 2 * bound_d + 4 && room(`__LINE__)) begin
@@ -683,19 +735,21 @@ module tb_fabsched_xchg_core #(
         end
       end
 
-      // Keep a new set with its bases
+      // Keep a new set with its rates and bases for the inputs it gives valid rates
       if (replace) begin
         m_kept_slot = (m_kept_slot + 1) % 4;
         m_used[m_kept_slot] = 1;
         m_kept_rel[m_kept_slot] = 0;
         m_kept_num[m_kept_slot] = m_newest;
         m_set_made[m_newest] = 1;
+        m_set_first[m_newest] = m_boundaries;
         for (int j = 0; j < PORTS; j++) begin
-          m_set_valid[m_newest][j] = (j != SELF) && m_valid_to[j];
+          m_set_valid[m_newest][j] = (j != SELF) && m_ready_valid[j];
           m_set_report[m_newest][j] = m_snap_report[j];
+          m_set_has[m_newest][j] = m_snap_has[j];
           for (int k = 0; k < 8; k++) m_set_rate[m_newest][j][k] = set_rate[j*8+k];
           if (j == SELF) continue;
-          if (m_valid_to[j]) begin
+          if (m_ready_valid[j]) begin
             m_known[m_kept_slot][j] = 1;
             for (int k = 0; k < 8; k++) begin
               m_kept_rate[m_kept_slot][j][k] = set_rate[j*8+k];
@@ -710,21 +764,22 @@ module tb_fabsched_xchg_core #(
         end
       end
 
-      // Raise the highest rates and bases with a release: to the set's values for the inputs it
-      // gives valid rates, the rate to the base for those it counts at base
-      if (release_pulse) begin
-        m_kept_rel[m_kept_slot] = 1;
-        for (int j = 0; j < PORTS; j++) begin
-          if (j == SELF) continue;
-          for (int k = 0; k < 8; k++) begin
-            int unsigned rate;
-            rate = set_rate[j*8+k];
-            if (first || carried_counted[j]) m_high[j][k] = rate;
-            else if (m_set_valid[m_newest][j]) m_high[j][k] = umax(m_high[j][k], rate);
-            if (m_set_valid[m_newest][j]) begin
-              m_hbase[j][k] = umax(m_hbase[j][k], m_kept_base[m_kept_slot][j][k]);
-            end
-          end
+      // Raise the highest rates and bases while the cells carry a released set: to the set's
+      // values for the inputs that they carry valid rates, the rate to the base for those that a
+      // release counts at base, and every rate to the set's with the first release
+      if (m_held_released) m_kept_rel[m_kept_slot] = 1;
+      for (int j = 0; j < PORTS; j++) begin
+        bit carried;
+        if (j == SELF) continue;
+        carried = m_held_released && m_set_valid[m_newest][j] && m_recent[j];
+        if (m_since_carried[j] < 255) m_since_carried[j]++;
+        if (carried) m_since_carried[j] = 0;
+        for (int k = 0; k < 8; k++) begin
+          int unsigned rate;
+          rate = set_rate[j*8+k];
+          if (first || (release_pulse && carried_counted[j])) m_high[j][k] = rate;
+          else if (carried) m_high[j][k] = umax(m_high[j][k], rate);
+          if (carried) m_hbase[j][k] = umax(m_hbase[j][k], m_kept_base[m_kept_slot][j][k]);
         end
       end
       m_have_set = 1;
@@ -733,6 +788,7 @@ module tb_fabsched_xchg_core #(
     // Snapshot of the reports for the next set
     for (int j = 0; j < PORTS; j++) begin
       m_snap_report[j] = d_report[j];
+      m_snap_has[j] = m_has_report[j];
       for (int k = 0; k < 8; k++) begin
         m_snap_reserved[j][k] = d_reserved[j][k];
         m_hbase_snap[j][k] = m_hbase[j][k];
@@ -744,29 +800,33 @@ module tb_fabsched_xchg_core #(
   // A control cell from the block: the set it names must carry the rates, validity and report
   // numbers kept for it
   task automatic model_cell(int unsigned j, cell_t c);
-    int unsigned age;
+    int age;
+    bit recent;
     model_cells++;
-    age = (period - 8'(c.set)) % 256;
-    if (c.report_valid && !(m_set_made[c.set] && m_set_valid[c.set][j] && age < 64) && room(`__LINE__)) begin
-      fail($sformatf("cell to port %0d with set %0d, %0d periods old, has report_valid set", j, c.set,
-                     age));
+    age = m_boundaries - m_set_first[c.set];
+    recent = m_recent[j] || m_recent_prev[j] || m_sil[j] == 0;
+    if (c.report_valid && !c.rates_valid && room(`__LINE__)) begin
+      fail($sformatf("cell to port %0d with set %0d has report_valid set and rates_valid clear", j, c.set));
     end
     if (!c.rates_valid) begin
-      if (m_set_made[c.set] && m_set_valid[c.set][j] && m_valid_to[j] && m_valid_prev[j] &&
+      if (m_set_made[c.set] && m_set_valid[c.set][j] && m_recent[j] && m_recent_prev[j] &&
           room(`__LINE__)) begin
         fail($sformatf("cell to port %0d with set %0d has rates_valid clear", j, c.set));
       end
       return;
     end
-    if (!m_set_made[c.set] || !m_set_valid[c.set][j] || !(m_valid_to[j] || m_valid_prev[j])) begin
+    if (!m_set_made[c.set] || !m_set_valid[c.set][j] || !recent) begin
       if (room(`__LINE__)) fail($sformatf("cell to port %0d with set %0d has rates_valid set", j, c.set));
       return;
     end
-    if (!c.report_valid && age < 64 && room(`__LINE__)) begin
-      fail($sformatf("cell to port %0d with set %0d, %0d periods old, has report_valid clear", j,
-                     c.set, age));
-    end
-    if (c.report_valid && c.report != m_set_report[c.set][j] && room(`__LINE__)) begin
+
+    // A set computed without a report of the input since the block's reset names none
+    if (!m_set_has[c.set][j]) begin
+      if (c.report_valid) report_unnamed++;
+    end else if (c.report_valid != (age < 64) && room(`__LINE__)) begin
+      fail($sformatf("cell to port %0d with set %0d, %0d periods old, has report_valid %0d", j, c.set,
+                     age, c.report_valid));
+    end else if (c.report_valid && c.report != m_set_report[c.set][j] && room(`__LINE__)) begin
       fail($sformatf("cell to port %0d with set %0d names report %0d, the set's is %0d", j, c.set,
                      c.report, m_set_report[c.set][j]));
     end
@@ -2324,6 +2384,7 @@ module tb_fabsched_xchg_core #(
     $display("model: %0d boundaries checked for a due release, longest wait for a release %0d periods, oldest held set %0d periods",
              model_late_checks, max_gap, max_age);
     $display("acknowledgments taken: %0d by the peers, %0d by the block", p_acks, x_acks);
+    $display("model: %0d cells named a report for a set computed without one", report_unnamed);
     if (errors == 0) $display("PASS");
     $finish;
   end
