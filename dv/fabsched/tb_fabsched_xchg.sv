@@ -451,6 +451,9 @@ module tb_fabsched_xchg_core #(
   // Crossing bound of a test in periods (0 where the test checks none): the held set's age and the
   // boundaries between releases must stay within 2D + 3
   int bound_d = 0;
+
+  // Port whose view the model prints at every boundary, from +trace_port
+  int trace_port = -1;
   int gap = 0;
   int max_gap = 0;
   int max_age = 0;
@@ -688,8 +691,8 @@ module tb_fabsched_xchg_core #(
             end
           end
         end
-        if (sum > int'(capacity) && room(`__LINE__)) begin
-          fail($sformatf("set %0d released summing to %0d past capacity %0d", m_newest, sum, capacity));
+        if (sum > int'(m_held_cap) && room(`__LINE__)) begin
+          fail($sformatf("set %0d released summing to %0d past capacity %0d", m_newest, sum, m_held_cap));
         end
       end else if (!release_pulse && m_released) begin
         model_held++;
@@ -783,6 +786,14 @@ module tb_fabsched_xchg_core #(
         end
       end
       m_have_set = 1;
+    end
+
+    if (trace_port >= 0) begin
+      $display("trace %0d: period %0d set %0d%s released %0d, port %0d silent %0d synced %0d counted %0d valid %0d high %0d base %0d rate %0d",
+               now, period, m_newest, release_pulse ? " released" : "", m_released_num, trace_port,
+               m_sil[trace_port], m_synced[trace_port], m_counted[trace_port],
+               m_set_valid[m_newest][trace_port], m_high[trace_port][0], m_hbase[trace_port][0],
+               set_rate[trace_port*8]);
     end
 
     // Snapshot of the reports for the next set
@@ -1730,6 +1741,7 @@ module tb_fabsched_xchg_core #(
     void'($value$plusargs("from_peer_min=%d", from_peer_min));
     void'($value$plusargs("from_peer_max=%d", from_peer_max));
     delay_per_peer = $test$plusargs("delay_per_peer");
+    void'($value$plusargs("trace_port=%d", trace_port));
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     ram_ctl = '0;
@@ -1997,7 +2009,7 @@ module tb_fabsched_xchg_core #(
         end
         reach_periods = (watch_reach_cycle < 0) ? -1 :
             int'((watch_reach_cycle - watch_snap_cycle + 255) / 256);
-        $display("VOQ (%0d,0) applied its rate %0d %0d periods after the snapshot that first held its backlog, bound %0d",
+        $display("VOQ (%0d,0) applied a rate of %0d, %0d periods after the snapshot that first held its backlog, bound %0d",
                  NEW_PORT, watch_reach_rate, reach_periods, bound);
         $display("%0d sets released in %0d periods, applied sum %0.1f%% of capacity on average, highest %0d of %0d",
                  u_count.releases - released_before, drift_periods,
