@@ -2369,6 +2369,40 @@ module tb_fabsched_xchg_core #(
         $display("highest applied sum %0d of %0d", max_sum, capacity);
       end
 
+      // Port A hears nothing from the block from period 10 on while its reports still arrive, and
+      // its backlog falls, so every later set lowers its rate. The release waits until A's report
+      // without an echo lowers its highest rate to its base, at most 36 periods after the last
+      // release that A could take, and then every set is released again.
+      "deaf": begin
+        localparam int unsigned PORT_A = 1;
+        localparam int DEAF_WAIT = 36;
+        int released_before;
+        setup(28160 - 256 * (PORTS - 16));
+        for (int j = 0; j < PORTS; j++) begin
+          if (j == SELF) continue;
+          p_reserved[j][0] = capacity / (4 * PORTS);
+          p_backlog[j][0] = 50000;
+        end
+        p_backlog[PORT_A][0] = 200000;
+        run_periods(10, 0, 0, 0, 0);
+        if (p_app[PORT_A][0] == 0) fail("port A applies nothing before it goes deaf");
+        p_drop_next[PORT_A] = 1000000;
+        p_backlog[PORT_A][0] = 1000;
+        max_gap = 0;
+        run_periods(DEAF_WAIT + 10, 0, 0, 0, 0);
+        $display("longest wait for a release %0d periods, port A applies %0d with base %0d", max_gap,
+                 p_app[PORT_A][0], p_base[PORT_A][0]);
+        if (max_gap > DEAF_WAIT) fail($sformatf("no set released for %0d periods with port A deaf", max_gap));
+        released_before = int'(u_count.releases);
+        run_periods(6, 0, 0, 0, 0);
+        if (int'(u_count.releases) - released_before < 5) begin
+          fail($sformatf("%0d sets released in 6 periods after port A's highest rate fell",
+                         int'(u_count.releases) - released_before));
+        end
+        p_drop_next[PORT_A] = 0;
+        $display("highest applied sum %0d of %0d", max_sum, capacity);
+      end
+
       "pace": begin
         setup(32000);
         enable = 0;

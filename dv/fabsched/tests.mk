@@ -278,3 +278,16 @@ fabsched_ack4_PLUSARGS := +test=ack
 fabsched_ack4_SEEDS    := 1
 fabsched_ack4_CI_SIMULATOR := sim
 
+
+TESTS += fabsched_deaf
+fabsched_deaf_TOP      := tb_fabsched_xchg
+fabsched_deaf_FILES    := $(XCHG_FILES)
+fabsched_deaf_PLUSARGS := +test=deaf
+fabsched_deaf_SEEDS    := 1
+
+TESTS += fabsched_deaf4
+fabsched_deaf4_TOP      := tb_fabsched_xchg4
+fabsched_deaf4_FILES    := $(XCHG_FILES)
+fabsched_deaf4_PLUSARGS := +test=deaf
+fabsched_deaf4_SEEDS    := 1
+fabsched_deaf4_CI_SIMULATOR := sim
