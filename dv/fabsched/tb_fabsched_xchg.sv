@@ -258,7 +258,7 @@ module tb_fabsched_xchg_core #(
   int p_acks = 0;
 
   // Boundaries after an input's reset before it takes an acknowledgment, and the count's ceiling
-  localparam int unsigned ACK_OPEN = 100;
+  localparam int unsigned ACK_OPEN = 124;
   localparam int unsigned WRITE_COUNT_MAX = 255;
 
   // Peers as outputs toward this input: the sets they send and what the block must apply. A peer
@@ -399,6 +399,7 @@ module tb_fabsched_xchg_core #(
   int m_sil[PORTS];
   bit m_synced[PORTS];
   bit m_counted[PORTS];
+  bit m_deaf[PORTS];
   bit m_ready_valid[PORTS];
   bit m_recent[PORTS];
   bit m_recent_prev[PORTS];
@@ -431,6 +432,7 @@ module tb_fabsched_xchg_core #(
   int unsigned m_set_rate[256][PORTS][8];
   int unsigned m_set_report[256][PORTS];
   bit m_set_has[256][PORTS];
+  bit m_set_counted[256][PORTS];
   int m_set_first[256];
   int report_unnamed = 0;
 
@@ -507,12 +509,13 @@ module tb_fabsched_xchg_core #(
       m_sil[j] = 0;
       m_synced[j] = 0;
       m_counted[j] = 0;
+      m_deaf[j] = 0;
       m_ready_valid[j] = 0;
       m_recent[j] = 0;
       m_recent_prev[j] = 0;
       m_has_report[j] = 0;
       m_snap_has[j] = 0;
-      m_since_carried[j] = 0;
+      m_since_carried[j] = 255;
       m_held_counted[j] = 0;
       m_snap_report[j] = 0;
       for (int k = 0; k < 8; k++) begin
@@ -555,9 +558,9 @@ module tb_fabsched_xchg_core #(
   endfunction
 
   // A report of input j reaches the block. An echo of a kept set lowers the highest rate and base
-  // to the echoed set's values and those of every later set that has been released. A report
-  // without an echo sets the highest rates to the highest bases once no release can still be
-  // crossing to the input, and otherwise changes neither.
+  // to the echoed set's values and those of every later set that has been released, and any echo
+  // ends deafness. A report without an echo, once no release can still be crossing to the input,
+  // makes it deaf and sets its highest rates to its highest bases, and otherwise changes neither.
   task automatic model_report(int unsigned j, logic [CELL_DATA_W-1:0] data);
     cell_t c;
     int unsigned age;
@@ -567,7 +570,9 @@ module tb_fabsched_xchg_core #(
     m_has_report[j] = 1;
     if (!c.echo_valid) m_synced[j] = 1;
     if (!c.echo_valid && m_phase >= LATE_PHASE) late_noecho_reports++;
-    if (!c.echo_valid && m_since_carried[j] >= NOECHO_PERIODS) begin
+    if (c.echo_valid) m_deaf[j] = 0;
+    if (!c.echo_valid && m_since_carried[j] > NOECHO_PERIODS) begin
+      m_deaf[j] = 1;
       for (int k = 0; k < 8; k++) m_high[j][k] = m_hbase[j][k];
     end
     if (!m_have_set || !c.echo_valid) return;
@@ -612,10 +617,10 @@ module tb_fabsched_xchg_core #(
       m_recent_prev[j] = m_recent[j];
       if (j == SELF) continue;
       if (m_sil[j] < COUNTED) m_sil[j]++;
-      m_counted[j] = m_sil[j] >= COUNTED;
-      if (m_counted[j]) m_synced[j] = 0;
+      if (m_sil[j] >= COUNTED) m_synced[j] = 0;
+      m_counted[j] = m_sil[j] >= COUNTED || m_deaf[j];
       m_recent[j] = m_sil[j] < FALLBACK;
-      m_ready_valid[j] = m_synced[j] && !counted_in_set[j];
+      m_ready_valid[j] = (m_synced[j] && !counted_in_set[j]) || (m_deaf[j] && counted_in_set[j]);
       if (m_have_set && m_ready_valid[j] && !m_set_valid[m_newest][j]) differs = 1;
     end
     if (m_have_set && pass_cap < m_held_cap) differs = 1;
@@ -750,13 +755,15 @@ module tb_fabsched_xchg_core #(
           m_set_valid[m_newest][j] = (j != SELF) && m_ready_valid[j];
           m_set_report[m_newest][j] = m_snap_report[j];
           m_set_has[m_newest][j] = m_snap_has[j];
+          m_set_counted[m_newest][j] = counted_in_set[j];
           for (int k = 0; k < 8; k++) m_set_rate[m_newest][j][k] = set_rate[j*8+k];
           if (j == SELF) continue;
           if (m_ready_valid[j]) begin
             m_known[m_kept_slot][j] = 1;
             for (int k = 0; k < 8; k++) begin
               m_kept_rate[m_kept_slot][j][k] = set_rate[j*8+k];
-              m_kept_base[m_kept_slot][j][k] = umin(m_snap_reserved[j][k], set_rate[j*8+k]);
+              m_kept_base[m_kept_slot][j][k] = counted_in_set[j] ? set_rate[j*8+k] :
+                  umin(m_snap_reserved[j][k], set_rate[j*8+k]);
             end
           end else begin
             for (int k = 0; k < 8; k++) begin
@@ -789,9 +796,9 @@ module tb_fabsched_xchg_core #(
     end
 
     if (trace_port >= 0) begin
-      $display("trace %0d: period %0d set %0d%s released %0d, port %0d silent %0d synced %0d counted %0d valid %0d high %0d base %0d rate %0d",
+      $display("trace %0d: period %0d set %0d%s released %0d, port %0d silent %0d synced %0d deaf %0d counted %0d valid %0d high %0d base %0d rate %0d",
                now, period, m_newest, release_pulse ? " released" : "", m_released_num, trace_port,
-               m_sil[trace_port], m_synced[trace_port], m_counted[trace_port],
+               m_sil[trace_port], m_synced[trace_port], m_deaf[trace_port], m_counted[trace_port],
                m_set_valid[m_newest][trace_port], m_high[trace_port][0], m_hbase[trace_port][0],
                set_rate[trace_port*8]);
     end
@@ -808,35 +815,40 @@ module tb_fabsched_xchg_core #(
     m_early_ok = 0;
   endtask
 
-  // A control cell from the block: the set it names must carry the rates, validity and report
-  // numbers kept for it
-  task automatic model_cell(int unsigned j, cell_t c);
+  // A control cell from the block, sent in the period that the model follows now or in the one
+  // before: the set it names must carry the rates and report number kept for it, rates_valid as
+  // decided at the boundary that started the period, and report_valid where the set does not count
+  // the receiver at base and is less than 64 periods old
+  typedef struct {
+    int unsigned dst;
+    cell_t payload;
+    logic [7:0] period;
+  } cell_check_t;
+  cell_check_t cell_checks[$];
+
+  task automatic model_cell(int unsigned j, cell_t c, bit earlier);
     int age;
-    bit recent;
+    bit want;
     model_cells++;
-    age = m_boundaries - m_set_first[c.set];
-    recent = m_recent[j] || m_recent_prev[j] || m_sil[j] == 0;
-    if (c.report_valid && !c.rates_valid && room(`__LINE__)) begin
-      fail($sformatf("cell to port %0d with set %0d has report_valid set and rates_valid clear", j, c.set));
+    age = m_boundaries - int'(earlier) - m_set_first[c.set];
+    want = m_set_made[c.set] && m_set_valid[c.set][j] && (earlier ? m_recent_prev[j] : m_recent[j]);
+    if (c.rates_valid != want && room(`__LINE__)) begin
+      fail($sformatf("cell to port %0d with set %0d has rates_valid %0d", j, c.set, c.rates_valid));
     end
-    if (!c.rates_valid) begin
-      if (m_set_made[c.set] && m_set_valid[c.set][j] && m_recent[j] && m_recent_prev[j] &&
-          room(`__LINE__)) begin
-        fail($sformatf("cell to port %0d with set %0d has rates_valid clear", j, c.set));
+    if (!c.rates_valid || !want) begin
+      if (c.report_valid && room(`__LINE__)) begin
+        fail($sformatf("cell to port %0d with set %0d has report_valid set and rates_valid clear", j,
+                       c.set));
       end
-      return;
-    end
-    if (!m_set_made[c.set] || !m_set_valid[c.set][j] || !recent) begin
-      if (room(`__LINE__)) fail($sformatf("cell to port %0d with set %0d has rates_valid set", j, c.set));
       return;
     end
 
     // A set computed without a report of the input since the block's reset names none
     if (!m_set_has[c.set][j]) begin
       if (c.report_valid) report_unnamed++;
-    end else if (c.report_valid != (age < 64) && room(`__LINE__)) begin
-      fail($sformatf("cell to port %0d with set %0d, %0d periods old, has report_valid %0d", j, c.set,
-                     age, c.report_valid));
+    end else if (c.report_valid != (age < 64 && !m_set_counted[c.set][j]) && room(`__LINE__)) begin
+      fail($sformatf("cell to port %0d with set %0d, %0d periods old and counting it at base %0d, has report_valid %0d",
+                     j, c.set, age, m_set_counted[c.set][j], c.report_valid));
     end else if (c.report_valid && c.report != m_set_report[c.set][j] && room(`__LINE__)) begin
       fail($sformatf("cell to port %0d with set %0d names report %0d, the set's is %0d", j, c.set,
                      c.report, m_set_report[c.set][j]));
@@ -854,6 +866,7 @@ module tb_fabsched_xchg_core #(
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
+      cell_checks.delete();
       m_period_seen <= '0;
       m_phase = 0;
     end else if (enable) begin
@@ -864,6 +877,11 @@ module tb_fabsched_xchg_core #(
         boundary_cycle = now;
         if (watch_report_cycle >= 0 && watch_snap_cycle < 0) watch_snap_cycle = now;
         model_boundary();
+      end
+      while (cell_checks.size() != 0) begin
+        cell_check_t check;
+        check = cell_checks.pop_front();
+        model_cell(check.dst, check.payload, check.period != period);
       end
       if (watch_snap_cycle >= 0 && watch_reach_cycle < 0 && p_app[watch_port][0] > 0) begin
         watch_reach_cycle = now;
@@ -1052,7 +1070,7 @@ module tb_fabsched_xchg_core #(
       if (32'(h.dst) >= PORTS || h.dst == PORT_W'(SELF)) fail("control cell to a wrong port");
       item.dst = h.dst;
       item.payload = unpack(ctrl_data);
-      model_cell(item.dst, item.payload);
+      cell_checks.push_back('{dst: item.dst, payload: item.payload, period: period});
       item.due = now + (delay_per_peer ? p_to_delay[item.dst] : $urandom_range(to_peer_min, to_peer_max));
       if (item.due < to_last_due[item.dst]) item.due = to_last_due[item.dst];
       if (p_drop_next[item.dst] != 0) begin
@@ -1154,7 +1172,7 @@ module tb_fabsched_xchg_core #(
   end
 
   // A peer restarts from its reset: it applies nothing toward the block, has no set to echo, and
-  // acknowledges nothing before its 100th boundary
+  // acknowledges nothing before its 124th boundary
   function automatic void peer_reset(int unsigned j);
     p_sil[j] = 0;
     p_newok[j] = 0;
@@ -1280,6 +1298,7 @@ module tb_fabsched_xchg_core #(
   int unsigned snap_r[NV];
   int unsigned snap_b[NV];
   bit snap_ok = 0;
+  bit snap_counted[PORTS];
   int unsigned snap_cap;
   int sets_checked = 0;
 
@@ -1290,19 +1309,27 @@ module tb_fabsched_xchg_core #(
         snap_b[j*8+k] = (j == SELF) ? own_backlog[j*8+k] : d_backlog[j][k];
       end
     end
+    for (int j = 0; j < PORTS; j++) snap_counted[j] = m_counted[j];
     snap_cap = capacity;
     snap_ok = 1;
   endtask
 
   // The allocator's set stays in place for the first cycles after the boundary, whether or not it
-  // replaces the held set
+  // replaces the held set. The inputs that it counts at base take their rates out of the capacity
+  // (the model checks those rates), and the others share the rest.
   task automatic dump_set();
     int sum;
+    int rest;
     sum = 0;
-    $fwrite(dump, "%0d", snap_cap);
+    rest = snap_cap;
     for (int v = 0; v < voq_count; v++) begin
-      $fwrite(dump, " %0d %0d %0d", snap_r[v], snap_b[v], dut.next_rate[v]);
+      if (snap_counted[v / 8]) rest -= dut.next_rate[v];
+    end
+    $fwrite(dump, "%0d", (rest > 0) ? rest : 0);
+    for (int v = 0; v < voq_count; v++) begin
       sum += dut.next_rate[v];
+      if (snap_counted[v / 8]) continue;
+      $fwrite(dump, " %0d %0d %0d", snap_r[v], snap_b[v], dut.next_rate[v]);
     end
     $fwrite(dump, "\n");
     if (sum > snap_cap) fail($sformatf("set sums to %0d past capacity %0d", sum, snap_cap));
@@ -2173,7 +2200,7 @@ module tb_fabsched_xchg_core #(
           reserve(6 * 8 + k, 500 + 100 * k);
         end
 
-        // Start past the block's 100th boundary, from which it takes bases from its reservations
+        // Start past the block's 124th boundary, from which it takes bases from its reservations
         run_periods(ACK_OPEN + 6, 0, 0, 0, 0);
         q_silent[4] = 1;
         q_fresh[6] = 1;
@@ -2288,7 +2315,7 @@ module tb_fabsched_xchg_core #(
                          cap - low));
         end
 
-        // The block as the input, past its 100th boundary so that it takes acknowledgments
+        // The block as the input, past its 124th boundary so that it takes acknowledgments
         q_fixed[out_port] = 1;
         q_fixed_rate[out_port] = cap;
         reserve(out_port * 8, low);
@@ -2305,7 +2332,7 @@ module tb_fabsched_xchg_core #(
 
       // The block as an input toward output port O, which releases a fixed rate every period. Its
       // base from a set is the lower of the rate and its acknowledged reservation, which O's cells
-      // acknowledge with a report sent after the latest write, never in the first 100 boundaries
+      // acknowledge with a report sent after the latest write, never in the first 124 boundaries
       // after a reset. A raised reservation waits for such a report, a lowered one applies at once.
       // Each step makes the block fall back and reads its base from the applied rates.
       "ack": begin
@@ -2326,13 +2353,13 @@ module tb_fabsched_xchg_core #(
           none[k] = 0;
           reserve(out_port * 8 + k, first[k]);
         end
-        for (int round = 0; round < 12; round++) begin
+        for (int round = 0; round < (ACK_OPEN - 8) / 8; round++) begin
           run_periods(7, 0, 0, 0, 0);
           fallback_check(out_port, none, $sformatf("at boundary %0d after the reset", x_bounds));
         end
         while (x_bounds < ACK_OPEN) run_periods(1, 0, 0, 0, 0);
         run_periods(2, 0, 0, 0, 0);
-        fallback_check(out_port, first, "past the 100th boundary");
+        fallback_check(out_port, first, "past the 124th boundary");
 
         // A raise, with O naming a report from before the write, then one from the period of the
         // write, then a later one
@@ -2357,25 +2384,25 @@ module tb_fabsched_xchg_core #(
         fallback_check(out_port, lowered, "after a lowering write with older reports");
         q_report_hold[out_port] = 0;
 
-        // A reset of the block: nothing acknowledged before its 100th boundary again
+        // A reset of the block: nothing acknowledged before its 124th boundary again
         reset_block(2);
-        for (int round = 0; round < 12; round++) begin
+        for (int round = 0; round < (ACK_OPEN - 8) / 8; round++) begin
           run_periods(7, 0, 0, 0, 0);
           fallback_check(out_port, none, $sformatf("at boundary %0d after a reset of the block", x_bounds));
         end
         while (x_bounds < ACK_OPEN) run_periods(1, 0, 0, 0, 0);
         run_periods(2, 0, 0, 0, 0);
-        fallback_check(out_port, lowered, "past the 100th boundary after a reset of the block");
+        fallback_check(out_port, lowered, "past the 124th boundary after a reset of the block");
         $display("highest applied sum %0d of %0d", max_sum, capacity);
       end
 
       // Port A hears nothing from the block from period 10 on while its reports still arrive, and
       // its backlog falls, so every later set lowers its rate. The release waits until A's report
-      // without an echo lowers its highest rate to its base, at most 36 periods after the last
-      // release that A could take, and then every set is released again.
+      // without an echo makes it deaf and the block counts it at base, at most 37 periods after
+      // the last release that reached it, and then every set is released again.
       "deaf": begin
         localparam int unsigned PORT_A = 1;
-        localparam int DEAF_WAIT = 36;
+        localparam int DEAF_WAIT = 37;
         int released_before;
         setup(28160 - 256 * (PORTS - 16));
         for (int j = 0; j < PORTS; j++) begin
@@ -2401,6 +2428,37 @@ module tb_fabsched_xchg_core #(
         end
         p_drop_next[PORT_A] = 0;
         $display("highest applied sum %0d of %0d", max_sum, capacity);
+      end
+
+      // Port A hears nothing from the block until its report without an echo makes it deaf, and
+      // hears it again from the next period on. Its backlog halves meanwhile, so the held set
+      // lowers its rate but leaves it well above its base. No input may then apply more than its
+      // highest rate, and the applied rates must stay within the capacity.
+      "deaf_back": begin
+        localparam int unsigned PORT_A = 1;
+        int periods;
+        setup(28160 - 256 * (PORTS - 16));
+        for (int j = 0; j < PORTS; j++) begin
+          if (j == SELF) continue;
+          p_reserved[j][0] = capacity / (4 * PORTS);
+          p_backlog[j][0] = 50000;
+        end
+        p_backlog[PORT_A][0] = 400000;
+        run_periods(10, 0, 0, 0, 0);
+        p_drop_next[PORT_A] = 1000000;
+        p_backlog[PORT_A][0] = 200000;
+        periods = 0;
+        while (!m_deaf[PORT_A] && periods < 60) begin
+          run_periods(1, 0, 0, 0, 0);
+          periods++;
+        end
+        if (!m_deaf[PORT_A]) fail("port A never became deaf");
+        p_drop_next[PORT_A] = 0;
+        $display("port A deaf after %0d periods without a cell, applies %0d with base %0d", periods,
+                 p_app[PORT_A][0], p_base[PORT_A][0]);
+        run_periods(10, 0, 0, 0, 0);
+        $display("port A applies %0d, highest applied sum %0d of %0d", p_app[PORT_A][0], max_sum,
+                 capacity);
       end
 
       "pace": begin

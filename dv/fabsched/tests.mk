@@ -291,3 +291,16 @@ fabsched_deaf4_FILES    := $(XCHG_FILES)
 fabsched_deaf4_PLUSARGS := +test=deaf
 fabsched_deaf4_SEEDS    := 1
 fabsched_deaf4_CI_SIMULATOR := sim
+
+TESTS += fabsched_deaf_back
+fabsched_deaf_back_TOP      := tb_fabsched_xchg
+fabsched_deaf_back_FILES    := $(XCHG_FILES)
+fabsched_deaf_back_PLUSARGS := +test=deaf_back
+fabsched_deaf_back_SEEDS    := 1
+
+TESTS += fabsched_deaf_back4
+fabsched_deaf_back4_TOP      := tb_fabsched_xchg4
+fabsched_deaf_back4_FILES    := $(XCHG_FILES)
+fabsched_deaf_back4_PLUSARGS := +test=deaf_back
+fabsched_deaf_back4_SEEDS    := 1
+fabsched_deaf_back4_CI_SIMULATOR := sim
