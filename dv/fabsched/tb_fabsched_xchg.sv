@@ -515,7 +515,7 @@ module tb_fabsched_xchg_core #(
       m_recent_prev[j] = 0;
       m_has_report[j] = 0;
       m_snap_has[j] = 0;
-      m_since_carried[j] = 255;
+      m_since_carried[j] = 0;
       m_held_counted[j] = 0;
       m_snap_report[j] = 0;
       for (int k = 0; k < 8; k++) begin
@@ -571,7 +571,7 @@ module tb_fabsched_xchg_core #(
     if (!c.echo_valid) m_synced[j] = 1;
     if (!c.echo_valid && m_phase >= LATE_PHASE) late_noecho_reports++;
     if (c.echo_valid) m_deaf[j] = 0;
-    if (!c.echo_valid && m_since_carried[j] > NOECHO_PERIODS) begin
+    if (!c.echo_valid && m_since_carried[j] >= NOECHO_PERIODS) begin
       m_deaf[j] = 1;
       for (int k = 0; k < 8; k++) m_high[j][k] = m_hbase[j][k];
     end
