@@ -375,9 +375,8 @@ module tb_fabsched_xchg_core #(
   localparam int COUNTED = 24;
 
   // Periods after the last boundary at which the cells carried a released set with valid rates to
-  // an input, past which its report without an echo sets its highest rates to its highest bases;
-  // periods a set must be held, and then periods after its last send, for its number to be kept
-  // apart
+  // an input, from which its report without an echo makes it deaf, and periods that a set must be
+  // held, and then periods after its last send, for its number to be kept apart
   localparam int NOECHO_PERIODS = 34;
   localparam int LONG_HOLD = 128;
   localparam int LONG_KEEP = 40;
