@@ -402,6 +402,8 @@ module tb_fabsched_xchg_core #(
   bit m_ready_valid[PORTS];
   bit m_recent[PORTS];
   bit m_recent_prev[PORTS];
+  bit m_deaf_b[PORTS];
+  bit m_deaf_b_prev[PORTS];
   bit m_has_report[PORTS];
   bit m_snap_has[PORTS];
   int m_since_carried[PORTS];
@@ -512,6 +514,8 @@ module tb_fabsched_xchg_core #(
       m_ready_valid[j] = 0;
       m_recent[j] = 0;
       m_recent_prev[j] = 0;
+      m_deaf_b[j] = 0;
+      m_deaf_b_prev[j] = 0;
       m_has_report[j] = 0;
       m_snap_has[j] = 0;
       m_since_carried[j] = 0;
@@ -612,13 +616,15 @@ module tb_fabsched_xchg_core #(
     // Silence, sync and counting at base; the ready set's validity is that of this boundary
     for (int j = 0; j < PORTS; j++) begin
       counted_in_set[j] = m_counted[j];
-      if (counted_in_set[j] != m_held_counted[j]) differs = 1;
+      if (counted_in_set[j] && !m_held_counted[j]) differs = 1;
       m_recent_prev[j] = m_recent[j];
+      m_deaf_b_prev[j] = m_deaf_b[j];
       if (j == SELF) continue;
       if (m_sil[j] < COUNTED) m_sil[j]++;
       if (m_sil[j] >= COUNTED) m_synced[j] = 0;
       m_counted[j] = m_sil[j] >= COUNTED || m_deaf[j];
       m_recent[j] = m_sil[j] < FALLBACK;
+      m_deaf_b[j] = m_deaf[j];
       m_ready_valid[j] = (m_synced[j] && !counted_in_set[j]) || (m_deaf[j] && counted_in_set[j]);
       if (m_have_set && m_ready_valid[j] && !m_set_valid[m_newest][j]) differs = 1;
     end
@@ -780,7 +786,8 @@ module tb_fabsched_xchg_core #(
       for (int j = 0; j < PORTS; j++) begin
         bit carried;
         if (j == SELF) continue;
-        carried = m_held_released && m_set_valid[m_newest][j] && m_recent[j];
+        carried = m_held_released && m_set_valid[m_newest][j] && m_recent[j] &&
+            (!m_deaf_b[j] || m_set_counted[m_newest][j]);
         if (m_since_carried[j] < 255) m_since_carried[j]++;
         if (carried) m_since_carried[j] = 0;
         for (int k = 0; k < 8; k++) begin
@@ -816,8 +823,9 @@ module tb_fabsched_xchg_core #(
 
   // A control cell from the block, sent in the period that the model follows now or in the one
   // before: the set it names must carry the rates and report number kept for it, rates_valid as
-  // decided at the boundary that started the period, and report_valid where the set does not count
-  // the receiver at base and is less than 64 periods old
+  // decided at the boundary that started the period (to a deaf input only with a set that counts it
+  // at base), and report_valid where the set does not count the receiver and is less than 64
+  // periods old
   typedef struct {
     int unsigned dst;
     cell_t payload;
@@ -830,7 +838,8 @@ module tb_fabsched_xchg_core #(
     bit want;
     model_cells++;
     age = m_boundaries - int'(earlier) - m_set_first[c.set];
-    want = m_set_made[c.set] && m_set_valid[c.set][j] && (earlier ? m_recent_prev[j] : m_recent[j]);
+    want = m_set_made[c.set] && m_set_valid[c.set][j] && (earlier ? m_recent_prev[j] : m_recent[j]) &&
+        (!(earlier ? m_deaf_b_prev[j] : m_deaf_b[j]) || m_set_counted[c.set][j]);
     if (c.rates_valid != want && room(`__LINE__)) begin
       fail($sformatf("cell to port %0d with set %0d has rates_valid %0d", j, c.set, c.rates_valid));
     end
@@ -2397,11 +2406,11 @@ module tb_fabsched_xchg_core #(
 
       // Port A hears nothing from the block from period 10 on while its reports still arrive, and
       // its backlog falls, so every later set lowers its rate. The release waits until A's report
-      // without an echo makes it deaf and the block counts it at base, at most 37 periods after
-      // the last release that reached it, and then every set is released again.
+      // without an echo makes it deaf and the block counts it at base, within 38 periods of the
+      // last release that reached it, and then every set is released again.
       "deaf": begin
         localparam int unsigned PORT_A = 1;
-        localparam int DEAF_WAIT = 37;
+        localparam int DEAF_WAIT = 38;
         int released_before;
         setup(28160 - 256 * (PORTS - 16));
         for (int j = 0; j < PORTS; j++) begin
