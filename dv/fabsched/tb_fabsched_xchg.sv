@@ -2044,8 +2044,10 @@ module tb_fabsched_xchg_core #(
         end
         reach_periods = (watch_reach_cycle < 0) ? -1 :
             int'((watch_reach_cycle - watch_snap_cycle + 255) / 256);
-        $display("VOQ (%0d,0) applied a rate of %0d, %0d periods after the snapshot that first held its backlog, bound %0d",
-                 NEW_PORT, watch_reach_rate, reach_periods, bound);
+        if (reach_periods >= 0) begin
+          $display("VOQ (%0d,0) applied a rate of %0d, %0d periods after the snapshot that first held its backlog, bound %0d",
+                   NEW_PORT, watch_reach_rate, reach_periods, bound);
+        end
         $display("%0d sets released in %0d periods, applied sum %0.1f%% of capacity on average, highest %0d of %0d",
                  u_count.releases - released_before, drift_periods,
                  100.0 * real'(sum_total) / real'(sum_cycles) / real'(capacity), max_sum, capacity);
