@@ -250,6 +250,9 @@ module tb_fabsched_xchg_core #(
   bit p_mute[PORTS];
   bit p_zero[PORTS];
   int unsigned p_drop_next[PORTS];
+  int unsigned p_hear_every[PORTS];
+  int unsigned p_hear_count[PORTS];
+  longint last_report_cycle[PORTS];
   int unsigned p_period[PORTS];
   int unsigned p_bounds[PORTS];
   int unsigned p_wcount[PORTS];
@@ -957,6 +960,7 @@ module tb_fabsched_xchg_core #(
       mzp_cell_hdr_t h;
       item = rx_queue.pop_front();
       sil_seen[item.src] = 0;
+      last_report_cycle[item.src] = now;
       if (int'(item.src) == watch_port && item.data[64+:24] != 0 && watch_report_cycle < 0) begin
         watch_report_cycle = now;
       end
@@ -1081,6 +1085,11 @@ module tb_fabsched_xchg_core #(
       cell_checks.push_back('{dst: item.dst, payload: item.payload, period: period});
       item.due = now + (delay_per_peer ? p_to_delay[item.dst] : $urandom_range(to_peer_min, to_peer_max));
       if (item.due < to_last_due[item.dst]) item.due = to_last_due[item.dst];
+      // Lose the cells that a peer which hears one in p_hear_every misses
+      if (p_hear_every[item.dst] != 0) p_hear_count[item.dst]++;
+      if (p_hear_every[item.dst] != 0 && p_hear_count[item.dst] % p_hear_every[item.dst] != 0) begin
+        p_drop_next[item.dst]++;
+      end
       if (p_drop_next[item.dst] != 0) begin
         p_drop_next[item.dst]--;
       end else if ($urandom_range(0, 99) >= drop_to_peer_pct && !p_silent[item.dst]) begin
@@ -1530,6 +1539,9 @@ module tb_fabsched_xchg_core #(
       p_drop_next[j] = 0;
       p_reset_next[j] = 0;
       p_mute[j] = 0;
+      p_hear_every[j] = 0;
+      p_hear_count[j] = 0;
+      last_report_cycle[j] = -1;
       p_period[j] = $urandom_range(0, 255);
       p_bounds[j] = ACK_OPEN;
       p_wcount[j] = WRITE_COUNT_MAX;
@@ -2469,6 +2481,112 @@ module tb_fabsched_xchg_core #(
         run_periods(10, 0, 0, 0, 0);
         $display("port A applies %0d, highest applied sum %0d of %0d", p_app[PORT_A][0], max_sum,
                  capacity);
+      end
+
+      // Port P's reports pause for five periods, and the block's cell to it in the next period
+      // waits for credit until P's next report has arrived. That cell must carry rates_valid as
+      // decided at the boundary that started the period, clear. Three rounds.
+      "valid_credit": begin
+        int unsigned port_p;
+        setup(32000);
+        port_p = (PORTS > 4) ? 5 : 2;
+        new_reports(300, 1 << 16);
+        run_periods(6, 0, 0, 0, 0);
+        for (int round = 0; round < 3; round++) begin
+          p_mute[port_p] = 1;
+          run_periods(5, 0, 0, 0, 0);
+          dst_credit_ok[port_p] = 0;
+          p_mute[port_p] = 0;
+          fork
+            run_periods(1, 0, 0, 0, 0);
+            begin
+              wait_boundary();
+              repeat (120) @(posedge clk);
+              dst_credit_ok[port_p] = 1;
+              @(posedge clk);
+              while (!(ctrl_valid && ctrl_ready && 32'(mzp_cell_hdr_t'(ctrl_hdr).dst) == port_p)) begin
+                @(posedge clk);
+              end
+              $display("round %0d: cell to port %0d sent %0d cycles after its report, rates_valid %0d",
+                       round, port_p, now - last_report_cycle[port_p], ctrl_data[32]);
+              if (last_report_cycle[port_p] < 0 || now - last_report_cycle[port_p] > 200) begin
+                fail($sformatf("round %0d: port %0d's report did not arrive before the waiting cell",
+                               round, port_p));
+              end
+              if (ctrl_data[32]) begin
+                fail($sformatf("round %0d: cell to port %0d carries rates_valid, though it had been silent for five periods at the boundary",
+                               round, port_p));
+              end
+            end
+          join
+          run_periods(3, 0, 0, 0, 0);
+          if (!u_count.last_valid[port_p]) fail($sformatf("round %0d: no valid rates to port %0d again", round, port_p));
+        end
+      end
+
+      // The block resets while output port O names one of the block's reports from before the
+      // reset, and O hears nothing from the block after it, so it keeps naming that report, which
+      // a count from the reset would take as newer than any write. The block must take no
+      // acknowledgment before its 124th boundary, and must take one from then on.
+      "ack_reset": begin
+        int unsigned out_port;
+        int unsigned first[8];
+        int unsigned none[8];
+        setup(32000);
+        out_port = (PORTS > 4) ? 4 : 2;
+        q_fixed[out_port] = 1;
+        q_fixed_rate[out_port] = 3000;
+        for (int k = 0; k < 8; k++) begin
+          first[k] = 500 + 100 * k;
+          none[k] = 0;
+          reserve(out_port * 8 + k, first[k]);
+        end
+        run_periods(20, 0, 0, 0, 0);
+        q_report_hold[out_port] = 1;
+        p_drop_next[out_port] = 1000000;
+        reset_block(2);
+        $display("port %0d names report %0d from before the reset", out_port, q_report_held[out_port]);
+        for (int round = 0; round < (ACK_OPEN - 8) / 8; round++) begin
+          run_periods(7, 0, 0, 0, 0);
+          fallback_check(out_port, none, $sformatf("at boundary %0d after the reset", x_bounds));
+        end
+        while (x_bounds < ACK_OPEN) run_periods(1, 0, 0, 0, 0);
+        run_periods(2, 0, 0, 0, 0);
+        fallback_check(out_port, first, "past the 124th boundary");
+        p_drop_next[out_port] = 0;
+      end
+
+      // Port A hears one of the block's cells in eight while its backlog drifts. Releases must go
+      // on within the 51 periods in which the block counts a deaf input at base, and the applied
+      // rates must stay within the capacity.
+      "deaf_flicker": begin
+        localparam int unsigned PORT_A = 1;
+        localparam int DEAF_BOUND = 51;
+        int unsigned released_before;
+        setup(28160 - 256 * (PORTS - 16));
+        for (int j = 0; j < PORTS; j++) begin
+          if (j == SELF) continue;
+          p_reserved[j][0] = capacity / (4 * PORTS);
+          p_backlog[j][0] = $urandom_range(20000, 100000);
+        end
+        run_periods(10, 0, 0, 0, 0);
+        p_hear_every[PORT_A] = 8;
+        max_gap = 0;
+        released_before = u_count.releases;
+        for (int i = 0; i < 150; i++) begin
+          for (int j = 0; j < PORTS; j++) begin
+            longint b;
+            if (j == SELF) continue;
+            b = longint'(p_backlog[j][0]) * $urandom_range(9700, 10300) / 10000;
+            p_backlog[j][0] = int'(b);
+          end
+          run_periods(1, 0, 0, 0, 0);
+        end
+        $display("%0d sets released in 150 periods, longest wait for a release %0d periods, highest applied sum %0d of %0d",
+                 u_count.releases - released_before, max_gap, max_sum, capacity);
+        if (max_gap > DEAF_BOUND) fail($sformatf("no set released for %0d periods", max_gap));
+        if (u_count.releases - released_before < 150 / DEAF_BOUND) fail("releases stopped");
+        p_hear_every[PORT_A] = 0;
       end
 
       "pace": begin

@@ -304,3 +304,42 @@ fabsched_deaf_back4_FILES    := $(XCHG_FILES)
 fabsched_deaf_back4_PLUSARGS := +test=deaf_back
 fabsched_deaf_back4_SEEDS    := 1
 fabsched_deaf_back4_CI_SIMULATOR := sim
+
+TESTS += fabsched_valid_credit
+fabsched_valid_credit_TOP      := tb_fabsched_xchg
+fabsched_valid_credit_FILES    := $(XCHG_FILES)
+fabsched_valid_credit_PLUSARGS := +test=valid_credit
+fabsched_valid_credit_SEEDS    := 1
+
+TESTS += fabsched_valid_credit4
+fabsched_valid_credit4_TOP      := tb_fabsched_xchg4
+fabsched_valid_credit4_FILES    := $(XCHG_FILES)
+fabsched_valid_credit4_PLUSARGS := +test=valid_credit
+fabsched_valid_credit4_SEEDS    := 1
+fabsched_valid_credit4_CI_SIMULATOR := sim
+
+TESTS += fabsched_ack_reset
+fabsched_ack_reset_TOP      := tb_fabsched_xchg
+fabsched_ack_reset_FILES    := $(XCHG_FILES)
+fabsched_ack_reset_PLUSARGS := +test=ack_reset
+fabsched_ack_reset_SEEDS    := 1
+
+TESTS += fabsched_ack_reset4
+fabsched_ack_reset4_TOP      := tb_fabsched_xchg4
+fabsched_ack_reset4_FILES    := $(XCHG_FILES)
+fabsched_ack_reset4_PLUSARGS := +test=ack_reset
+fabsched_ack_reset4_SEEDS    := 1
+fabsched_ack_reset4_CI_SIMULATOR := sim
+
+TESTS += fabsched_deaf_flicker
+fabsched_deaf_flicker_TOP      := tb_fabsched_xchg
+fabsched_deaf_flicker_FILES    := $(XCHG_FILES)
+fabsched_deaf_flicker_PLUSARGS := +test=deaf_flicker
+fabsched_deaf_flicker_SEEDS    := 1
+
+TESTS += fabsched_deaf_flicker4
+fabsched_deaf_flicker4_TOP      := tb_fabsched_xchg4
+fabsched_deaf_flicker4_FILES    := $(XCHG_FILES)
+fabsched_deaf_flicker4_PLUSARGS := +test=deaf_flicker
+fabsched_deaf_flicker4_SEEDS    := 1
+fabsched_deaf_flicker4_CI_SIMULATOR := sim
