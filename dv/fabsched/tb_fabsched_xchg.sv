@@ -251,6 +251,7 @@ module tb_fabsched_xchg_core #(
   bit p_zero[PORTS];
   int unsigned p_drop_next[PORTS];
   int unsigned p_hear_every[PORTS];
+  int p_echo_force[PORTS];
   int unsigned p_hear_count[PORTS];
   longint last_report_cycle[PORTS];
   int unsigned p_period[PORTS];
@@ -445,6 +446,8 @@ module tb_fabsched_xchg_core #(
   int model_cells = 0;
   int model_reports = 0;
   int model_late_checks = 0;
+  int echo_fold_newest = 0;
+  int echo_skip_unreleased = 0;
 
   // The highest rates late in each period. They only fall until the boundary, so a set that gives
   // no input less than them must be released there, whatever echoes arrive in the last cycles.
@@ -587,13 +590,24 @@ module tb_fabsched_xchg_core #(
     for (int k = 0; k < 8; k++) begin
       int unsigned rate;
       int unsigned base;
+      int unsigned skipped;
       rate = kept_rate(age, j, k);
       base = kept_base(age, j, k);
-      for (int a = 0; a < int'(age); a++) begin
-        if (!kept_released(a)) continue;
+      skipped = 0;
+      for (int a = int'(age) - 1; a >= 0; a--) begin
+        if (!kept_released(a)) begin
+          skipped = umax(skipped, kept_rate(a, j, k));
+          continue;
+        end
+
+        // Count the echoes whose result depends on the newest set's release
+        if (a == 0 && kept_rate(0, j, k) > rate && rate < m_high[j][k]) echo_fold_newest++;
         rate = umax(rate, kept_rate(a, j, k));
         base = umax(base, kept_base(a, j, k));
       end
+
+      // and those whose result depends on an unreleased set being left out
+      if (skipped > rate && rate < m_high[j][k]) echo_skip_unreleased++;
       m_high[j][k] = umin(m_high[j][k], rate);
       m_hbase[j][k] = umin(m_hbase[j][k], base);
     end
@@ -1237,7 +1251,7 @@ module tb_fabsched_xchg_core #(
     end
     if (p_silent[j]) return;
     c.period = p_period[j];
-    c.echo = p_new[j];
+    c.echo = (p_echo_force[j] >= 0) ? p_echo_force[j] : p_new[j];
     c.echo_valid = p_newok[j] && !p_fall[j];
     c.zero = p_zero[j];
     for (int k = 0; k < 8; k++) begin
@@ -1540,6 +1554,7 @@ module tb_fabsched_xchg_core #(
       p_reset_next[j] = 0;
       p_mute[j] = 0;
       p_hear_every[j] = 0;
+      p_echo_force[j] = -1;
       p_hear_count[j] = 0;
       last_report_cycle[j] = -1;
       p_period[j] = $urandom_range(0, 255);
@@ -2500,12 +2515,15 @@ module tb_fabsched_xchg_core #(
           fork
             run_periods(1, 0, 0, 0, 0);
             begin
+              mzp_cell_hdr_t h;
               wait_boundary();
               repeat (120) @(posedge clk);
               dst_credit_ok[port_p] = 1;
               @(posedge clk);
-              while (!(ctrl_valid && ctrl_ready && 32'(mzp_cell_hdr_t'(ctrl_hdr).dst) == port_p)) begin
+              h = mzp_cell_hdr_t'(ctrl_hdr);
+              while (!(ctrl_valid && ctrl_ready && 32'(h.dst) == port_p)) begin
                 @(posedge clk);
+                h = mzp_cell_hdr_t'(ctrl_hdr);
               end
               $display("round %0d: cell to port %0d sent %0d cycles after its report, rates_valid %0d",
                        round, port_p, now - last_report_cycle[port_p], ctrl_data[32]);
@@ -2589,6 +2607,34 @@ module tb_fabsched_xchg_core #(
         p_hear_every[PORT_A] = 0;
       end
 
+      // Port A's rate falls and it echoes only a set that the block no longer keeps, so the held
+      // set that lowers its rate waits for about 250 periods, past a wrap of the period counter.
+      // Then A echoes what it gets and the sets are released every period again. No ready set may
+      // take the number of the long-held set while it is held or in the 40 periods after its last
+      // send, and the model checks that the block keeps the held set instead.
+      "long_hold": begin
+        localparam int unsigned PORT_A = 1;
+        int unsigned long_set;
+        int held_periods;
+        setup(32000);
+        new_reports(300, 1 << 16);
+        for (int k = 0; k < 8; k++) p_backlog[PORT_A][k] = 200000;
+        run_periods(10, 0, 0, 0, 0);
+        p_echo_force[PORT_A] = (p_new[PORT_A] + 200) % 256;
+        for (int k = 0; k < 8; k++) p_backlog[PORT_A][k] = 1000;
+        run_periods(3, 0, 0, 0, 0);
+        long_set = m_newest;
+        while (m_boundaries - m_newest_first < 250 && m_newest == long_set) run_periods(1, 0, 0, 0, 0);
+        held_periods = m_boundaries - m_newest_first;
+        $display("set %0d held for %0d periods, released %0d", long_set, held_periods, m_held_released);
+        if (m_newest != long_set || held_periods < LONG_HOLD) fail($sformatf("set %0d was not held for %0d periods",
+                                                                             long_set, LONG_HOLD));
+        p_echo_force[PORT_A] = -1;
+        run_periods(LONG_KEEP, 0, 0, 0, 0);
+        if (!m_long_ok || m_long_num != long_set) fail($sformatf("set %0d never counted as held long", long_set));
+        $display("after the long hold: %0d sets released in all, newest set %0d", u_count.releases, m_newest);
+      end
+
       "pace": begin
         setup(32000);
         enable = 0;
@@ -2617,6 +2663,8 @@ module tb_fabsched_xchg_core #(
              model_late_checks, max_gap, max_age);
     $display("acknowledgments taken: %0d by the peers, %0d by the block", p_acks, x_acks);
     $display("model: %0d cells named a report for a set computed without one", report_unnamed);
+    $display("model: %0d echoes lowered to a newest set released in their period, %0d left out an unreleased set",
+             echo_fold_newest, echo_skip_unreleased);
     if (errors == 0) $display("PASS");
     $finish;
   end

@@ -343,3 +343,24 @@ fabsched_deaf_flicker4_FILES    := $(XCHG_FILES)
 fabsched_deaf_flicker4_PLUSARGS := +test=deaf_flicker
 fabsched_deaf_flicker4_SEEDS    := 1
 fabsched_deaf_flicker4_CI_SIMULATOR := sim
+
+# Alternating reservations with control cells that take one to three periods to reach the peers,
+# so that echoes name older sets while newer ones are released
+TESTS += fabsched_kept_lag
+fabsched_kept_lag_TOP      := tb_fabsched_xchg
+fabsched_kept_lag_FILES    := $(XCHG_FILES)
+fabsched_kept_lag_PLUSARGS := +test=kept +to_peer_min=300 +to_peer_max=700
+fabsched_kept_lag_SEEDS    := 1 2
+
+TESTS += fabsched_long_hold
+fabsched_long_hold_TOP      := tb_fabsched_xchg
+fabsched_long_hold_FILES    := $(XCHG_FILES)
+fabsched_long_hold_PLUSARGS := +test=long_hold
+fabsched_long_hold_SEEDS    := 1
+
+TESTS += fabsched_long_hold4
+fabsched_long_hold4_TOP      := tb_fabsched_xchg4
+fabsched_long_hold4_FILES    := $(XCHG_FILES)
+fabsched_long_hold4_PLUSARGS := +test=long_hold
+fabsched_long_hold4_SEEDS    := 1
+fabsched_long_hold4_CI_SIMULATOR := sim
