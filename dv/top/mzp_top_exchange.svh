@@ -2,7 +2,11 @@
 
 localparam int unsigned XCHG_PERIOD = 256;
 localparam int unsigned XCHG_CLASSES = 8;
-localparam int unsigned XCHG_HISTORY = 5;
+localparam int unsigned XCHG_HISTORY = 4;
+localparam int unsigned XCHG_FALLBACK_PERIODS = 4;
+localparam int unsigned XCHG_COUNTED_PERIODS = 24;
+localparam int unsigned XCHG_REPORT_PERIODS = 64;
+localparam int unsigned XCHG_ACK_OPEN_PERIODS = 100;
 
 typedef struct {
   logic [CELL_DATA_W-1:0] data;
@@ -22,10 +26,19 @@ typedef struct {
   bit echo_valid;
   bit oversub;
   bit zero;
+  bit report_valid;
+  int unsigned report;
   int unsigned backlog[XCHG_CLASSES];
   int unsigned reserved[XCHG_CLASSES];
   int unsigned rate[XCHG_CLASSES];
 } xchg_payload_t;
+
+// Cell of the block on its way to another port
+typedef struct {
+  int unsigned dst;
+  xchg_payload_t fields;
+  longint unsigned due;
+} xchg_arrival_t;
 
 // Change of a rate bound at a cycle
 typedef struct {
@@ -43,62 +56,96 @@ class mzp_xchg_player;
   bit running;
   string errors[$];
 
-  // Losses and delays toward the block and from it
+  // Losses and crossing delays toward the block and from it, in cycles
   int unsigned loss_in_pct;
   int unsigned loss_out_pct;
+  int unsigned delay_min;
   int unsigned delay_max;
+  int unsigned out_delay_min;
+  int unsigned out_delay_max;
   int unsigned lost_in_row_max;
   bit fixed_rates;
   int unsigned fixed_rate[int unsigned];
+  bit mute[int unsigned];
 
-  // Reports that the other ports make as inputs toward the block
+  // Reports that the other ports make as inputs toward the block, with their acknowledged
+  // reservations and the period of the latest write toward the block
   int unsigned report_reserved[int unsigned];
   int unsigned report_backlog[int unsigned];
+  int unsigned acked[int unsigned];
+  longint unsigned write_period[int unsigned];
 
   // Block's own reservations, for its base rates and its reports
   int unsigned block_reserved[int unsigned];
+  int unsigned block_reserved_before[int unsigned];
+  longint unsigned block_write_cycle[int unsigned];
 
-  // Virtual outputs: sets sent to the block and its highest possible rate per class
+  // Virtual outputs: sets sent to the block, the block's highest rate and base per class, and
+  // the newest report of the block that reached each of them
   longint unsigned origin;
   int unsigned period;
+  longint unsigned period_count;
   int unsigned set_rates[int unsigned][int unsigned][XCHG_CLASSES];
+  int unsigned set_bases[int unsigned][int unsigned][XCHG_CLASSES];
+  bit set_released[int unsigned][int unsigned];
   int unsigned set_order[int unsigned][$];
   int unsigned newest_released[int unsigned];
   bit any_released[int unsigned];
   bit heard[int unsigned];
+  bit synced[int unsigned];
+  bit counting[int unsigned];
+  longint unsigned last_report[int unsigned];
+  int unsigned report_period[int unsigned];
+  int unsigned reported_reserved[int unsigned];
   int unsigned highest[int unsigned][XCHG_CLASSES];
+  int unsigned highest_base[int unsigned][XCHG_CLASSES];
+  int unsigned released_rate[int unsigned][XCHG_CLASSES];
   int unsigned lost_in_row[int unsigned];
   int unsigned hold[int unsigned];
   int unsigned current_rate[int unsigned];
   int unsigned releases;
+  int unsigned counted_sets;
   int unsigned block_set_heard[int unsigned];
   bit block_set_known[int unsigned];
   xchg_cell_t queue[$];
   longint unsigned last_due[int unsigned];
+  xchg_arrival_t arrivals[$];
+  longint unsigned last_arrival_due[int unsigned];
   int unsigned cells_in;
   int unsigned cells_dropped_in;
 
-  // Block as an input: what the rules let it apply toward each other port
+  // Block as an input: what the rules let it apply toward each other port, and its acknowledged
+  // reservations with the block's period of its latest write toward each port
   int unsigned allowed[int unsigned];
   int unsigned base[int unsigned];
   bit base_known[int unsigned];
+  int unsigned block_acked[int unsigned];
+  longint unsigned block_write_period[int unsigned];
+  int unsigned block_acks;
   longint unsigned last_delivery[int unsigned];
   xchg_steps_t allowed_steps[int unsigned];
+  xchg_steps_t base_steps[int unsigned];
   xchg_steps_t highest_steps[int unsigned];
   int unsigned sets_delivered[int unsigned][$];
 
-  // Block as an output: its period phase and the sets it must compute
+  // Block as an output: its period phase, the sets it must compute and the report number that
+  // each set carries to each port
   bit phase_known;
   int unsigned phase;
   int unsigned block_period;
+  longint unsigned block_period_count;
   longint unsigned block_period_cycle;
   bit block_period_known;
   int unsigned delivered_reserved[int unsigned];
   int unsigned delivered_backlog[int unsigned];
+  int unsigned delivered_period[int unsigned];
+  bit delivered_known[int unsigned];
   int unsigned own_backlog[int unsigned];
   int unsigned expected[int unsigned][int unsigned];
   real expected_real[int unsigned][int unsigned];
   bit expected_valid[int unsigned];
+  int unsigned expected_report[int unsigned][int unsigned];
+  int unsigned period_set[int unsigned];
   real tolerance;
   real worst_deviation;
   bit snapshot_taken;
@@ -108,8 +155,20 @@ class mzp_xchg_player;
   int unsigned sets_checked;
   int unsigned sums_checked;
   int unsigned echoes_checked;
+  int unsigned reports_checked;
   int unsigned worst_sum;
   bit predict_sets;
+
+  // Rates of each set of the block as its cells carry them, and the sums of released sets
+  int unsigned cell_rates[int unsigned][int unsigned];
+  longint unsigned cell_set_period[int unsigned];
+  bit set_sum_checked[int unsigned];
+  int unsigned released_sums_checked;
+  int unsigned worst_released_sum;
+
+  // Faults in the fields of the block's cells, given at the end of a test
+  int unsigned field_faults;
+  string first_field_fault;
 
   function new(int unsigned num_ports, int unsigned own_port, int unsigned capacity);
     this.num_ports = num_ports;
@@ -118,12 +177,17 @@ class mzp_xchg_player;
     running = 1'b0;
     loss_in_pct = 0;
     loss_out_pct = 0;
+    delay_min = 0;
     delay_max = 0;
+    out_delay_min = 0;
+    out_delay_max = 0;
     lost_in_row_max = 2;
     fixed_rates = 1'b0;
     period = 0;
+    period_count = 0;
     phase_known = 1'b0;
     block_period_known = 1'b0;
+    block_period_count = 0;
     snapshot_taken = 1'b0;
     cells_in = 0;
     cells_dropped_in = 0;
@@ -133,15 +197,27 @@ class mzp_xchg_player;
     sets_checked = 0;
     sums_checked = 0;
     echoes_checked = 0;
+    reports_checked = 0;
     worst_sum = 0;
+    released_sums_checked = 0;
+    worst_released_sum = 0;
+    field_faults = 0;
+    first_field_fault = "";
     predict_sets = 1'b1;
     tolerance = -1.0;
     worst_deviation = 0.0;
     releases = 0;
+    counted_sets = 0;
+    block_acks = 0;
     for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
       report_reserved[v] = 0;
       report_backlog[v] = 0;
+      acked[v] = 0;
       block_reserved[v] = 0;
+      block_reserved_before[v] = 0;
+      block_write_cycle[v] = 0;
+      block_acked[v] = 0;
+      reported_reserved[v] = 0;
       delivered_reserved[v] = 0;
       delivered_backlog[v] = 0;
       own_backlog[v] = 0;
@@ -153,17 +229,45 @@ class mzp_xchg_player;
       any_released[p] = 1'b0;
       newest_released[p] = 0;
       heard[p] = 1'b0;
+      synced[p] = 1'b0;
+      counting[p] = 1'b0;
+      last_report[p] = 0;
+      report_period[p] = 0;
       lost_in_row[p] = 0;
       hold[p] = 0;
+      mute[p] = 1'b0;
       block_set_known[p] = 1'b0;
       last_due[p] = 0;
+      last_arrival_due[p] = 0;
       last_delivery[p] = 0;
-      for (int k = 0; k < XCHG_CLASSES; k++) highest[p][k] = 0;
+      write_period[p] = 0;
+      block_write_period[p] = 0;
+      delivered_period[p] = 0;
+      delivered_known[p] = 1'b0;
+      for (int k = 0; k < XCHG_CLASSES; k++) begin
+        highest[p][k] = 0;
+        highest_base[p][k] = 0;
+        released_rate[p][k] = 0;
+      end
     end
   endfunction
 
   function void error(string text);
     errors.push_back($sformatf("[%0d] %s", cycle, text));
+  endfunction
+
+  // Count a fault in a cell's fields and keep the first
+  function void field_fault(string text);
+    if (field_faults == 0) first_field_fault = $sformatf("[%0d] %s", cycle, text);
+    field_faults++;
+  endfunction
+
+  // Faults in the cells' fields, as one error at the end of a test
+  function void finish();
+    if (field_faults > 0) begin
+      errors.push_back($sformatf("%0d faults in the fields of the block's control cells, the first %s",
+                                 field_faults, first_field_fault));
+    end
   endfunction
 
   // Start the other ports' periods
@@ -172,6 +276,42 @@ class mzp_xchg_player;
     origin = now;
     period = 0;
     for (int p = 0; p < num_ports; p++) last_delivery[p] = now;
+  endfunction
+
+  // Crossing delays from plusargs, each a range of cycles
+  function void crossing_from_plusargs();
+    int unsigned value;
+    if ($value$plusargs("xchg_in_min=%d", value)) delay_min = value;
+    if ($value$plusargs("xchg_in_max=%d", value)) delay_max = value;
+    if ($value$plusargs("xchg_out_min=%d", value)) out_delay_min = value;
+    if ($value$plusargs("xchg_out_max=%d", value)) out_delay_max = value;
+    if (delay_max < delay_min) delay_max = delay_min;
+    if (out_delay_max < out_delay_min) out_delay_max = out_delay_min;
+  endfunction
+
+  // Longest crossing of a cell and of the answer to it, in whole periods. A cell toward the block
+  // is held up to 88 cycles more, away from the block's boundaries.
+  function int unsigned crossing_periods();
+    int unsigned longest;
+    longest = out_delay_max;
+    if (delay_max + 88 > longest) longest = delay_max + 88;
+    return (longest + XCHG_PERIOD - 1) / XCHG_PERIOD;
+  endfunction
+
+  // Write of another port's reservation toward the block
+  function void reserve(int unsigned v, int unsigned value);
+    if (value < acked[v]) acked[v] = value;
+    report_reserved[v] = value;
+    write_period[v/XCHG_CLASSES] = period_count;
+  endfunction
+
+  // Write of the block's own reservation, made just before the register write
+  function void block_write(int unsigned v, int unsigned value);
+    block_reserved_before[v] = block_reserved[v];
+    block_write_cycle[v] = cycle;
+    block_reserved[v] = value;
+    if (value < block_acked[v]) block_acked[v] = value;
+    block_write_period[v/XCHG_CLASSES] = block_period_known ? block_now() : 0;
   endfunction
 
   // Unpack and pack the payload
@@ -186,6 +326,8 @@ class mzp_xchg_player;
     fields.echo_valid = data[34];
     fields.oversub = data[35];
     fields.zero = data[36];
+    fields.report_valid = data[37];
+    fields.report = data[47:40];
     for (int k = 0; k < XCHG_CLASSES; k++) begin
       fields.backlog[k] = data[64+24*k+:24];
       fields.reserved[k] = data[256+16*k+:16];
@@ -206,6 +348,8 @@ class mzp_xchg_player;
     data[34] = fields.echo_valid;
     data[35] = fields.oversub;
     data[36] = fields.zero;
+    data[37] = fields.report_valid;
+    data[47:40] = 8'(fields.report);
     for (int k = 0; k < XCHG_CLASSES; k++) begin
       data[64+24*k+:24] = 24'(fields.backlog[k]);
       data[256+16*k+:16] = 16'(fields.reserved[k]);
@@ -264,42 +408,62 @@ class mzp_xchg_player;
   endfunction
 
   // Highest value of a bound over a window of cycles
-  function int unsigned window_max(xchg_steps_t steps, longint unsigned from);
+  function int unsigned window_max(ref xchg_steps_t history[int unsigned], input int unsigned v,
+                                   input longint unsigned from);
     int unsigned best;
     best = 0;
-    for (int i = steps.size() - 1; i >= 0; i--) begin
-      if (steps[i].value > best) best = steps[i].value;
-      if (steps[i].cycle <= from) break;
+    if (!history.exists(v)) return 0;
+    for (int i = history[v].size() - 1; i >= 0; i--) begin
+      if (history[v][i].value > best) best = history[v][i].value;
+      if (history[v][i].cycle <= from) break;
     end
     return best;
   endfunction
 
-  function xchg_steps_t appended(xchg_steps_t steps, int unsigned value);
+  function void append(ref xchg_steps_t history[int unsigned], input int unsigned v,
+                       input int unsigned value);
     xchg_step_t step;
     step.cycle = cycle;
     step.value = value;
-    steps.push_back(step);
-    if (steps.size() > 64) void'(steps.pop_front());
-    return steps;
+    history[v].push_back(step);
+    if (history[v].size() > 64) void'(history[v].pop_front());
   endfunction
 
   // Bound on what the block may apply toward VOQ v during a window
   function int unsigned ceiling(int unsigned v, longint unsigned from);
     int unsigned best;
-    best = window_max(allowed_steps[v], from);
-    if (base_known[v] && cycle - last_delivery[v/XCHG_CLASSES] > 3 * XCHG_PERIOD
-        && base[v] > best) best = base[v];
+    best = window_max(allowed_steps, v, from);
+    if (base_known[v] && cycle - last_delivery[v/XCHG_CLASSES] > 3 * XCHG_PERIOD) begin
+      int unsigned fallback;
+      fallback = window_max(base_steps, v, from);
+      if (fallback > best) best = fallback;
+    end
     return best;
   endfunction
 
   function int unsigned output_bound(int unsigned v, longint unsigned from);
-    return window_max(highest_steps[v], from);
+    return window_max(highest_steps, v, from);
+  endfunction
+
+  // The block's period, counted from its reset, at this cycle
+  function longint unsigned block_now();
+    return block_period_count + (cycle - block_period_cycle) / XCHG_PERIOD;
   endfunction
 
   // One cycle of the other ports
   function void tick(longint unsigned now);
     cycle = now;
     if (!running) return;
+    // Cells of the block whose crossing ends, in order per port
+    for (int i = 0; i < arrivals.size(); i++) begin
+      if (arrivals[i].due <= cycle) begin
+        xchg_arrival_t item;
+        item = arrivals[i];
+        arrivals.delete(i);
+        i--;
+        arrive(item.dst, item.fields);
+      end
+    end
     if ((cycle - origin) % XCHG_PERIOD == 0) begin
       boundary();
       period_end();
@@ -319,11 +483,22 @@ class mzp_xchg_player;
   // New sets of the virtual outputs, with their release, and one cell each toward the block
   function void boundary();
     period = (period + 1) % 256;
+    period_count++;
     for (int p = 0; p < num_ports; p++) begin
       bit may_release;
+      bit valid;
+      longint unsigned quiet;
       xchg_payload_t fields;
       xchg_cell_t item;
       if (p == own_port || silent(p)) continue;
+
+      // Rates valid while the block reports, and the block counted at its base after long silence
+      quiet = cycle - last_report[p];
+      if (heard[p] && quiet >= XCHG_COUNTED_PERIODS * XCHG_PERIOD && !counting[p]) begin
+        counting[p] = 1'b1;
+        synced[p] = 1'b0;
+      end
+      valid = heard[p] && synced[p] && quiet < XCHG_FALLBACK_PERIODS * XCHG_PERIOD;
 
       // Make and record the set. Rates hold for a few periods, so that sets can be released.
       may_release = 1'b1;
@@ -339,25 +514,46 @@ class mzp_xchg_player;
       end
       hold[p]--;
       for (int k = 0; k < XCHG_CLASSES; k++) begin
+        int unsigned v;
         int unsigned rate;
-        rate = current_rate[p*XCHG_CLASSES+k];
+        v = p * XCHG_CLASSES + k;
+        if (counting[p]) begin
+          rate = highest_base[p][k];
+          set_bases[p][period][k] = rate;
+        end else begin
+          rate = current_rate[v];
+          set_bases[p][period][k] = rate < reported_reserved[v] ? rate : reported_reserved[v];
+          if (highest[p][k] > rate) may_release = 1'b0;
+        end
         set_rates[p][period][k] = rate;
-        if (highest[p][k] > rate) may_release = 1'b0;
       end
+      set_released[p][period] = may_release;
       set_order[p].push_back(period);
       if (set_order[p].size() > XCHG_HISTORY) begin
         set_rates[p].delete(set_order[p][0]);
+        set_bases[p].delete(set_order[p][0]);
+        set_released[p].delete(set_order[p][0]);
         void'(set_order[p].pop_front());
       end
-      for (int k = 0; k < XCHG_CLASSES; k++) begin
-        if (set_rates[p][period][k] > highest[p][k]) highest[p][k] = set_rates[p][period][k];
-        highest_steps[p*XCHG_CLASSES+k] = appended(highest_steps[p*XCHG_CLASSES+k],
-                                                   highest[p][k]);
-      end
+
+      // Only a release raises the highest rate and base: to the set's where it is valid, and the
+      // rate to the base where the set counts the block at base
       if (may_release) begin
         releases++;
+        if (counting[p]) counted_sets++;
         newest_released[p] = period;
         any_released[p] = 1'b1;
+        for (int k = 0; k < XCHG_CLASSES; k++) begin
+          released_rate[p][k] = set_rates[p][period][k];
+          if (counting[p]) highest[p][k] = highest_base[p][k];
+          else if (valid) begin
+            if (set_rates[p][period][k] > highest[p][k]) highest[p][k] = set_rates[p][period][k];
+            if (set_bases[p][period][k] > highest_base[p][k]) begin
+              highest_base[p][k] = set_bases[p][period][k];
+            end
+          end
+          append(highest_steps, p*XCHG_CLASSES+k, highest[p][k]);
+        end
       end
 
       // Build the cell
@@ -365,11 +561,13 @@ class mzp_xchg_player;
       fields.set = period;
       fields.released = newest_released[p];
       fields.released_valid = any_released[p];
-      fields.rates_valid = heard[p];
+      fields.rates_valid = valid;
       fields.echo = 0;
       fields.echo_valid = 1'b0;
       fields.oversub = 1'b0;
       fields.zero = zero_toward_block(p);
+      fields.report = report_period[p];
+      fields.report_valid = valid;
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         fields.backlog[k] = report_backlog[p*XCHG_CLASSES+k];
         fields.reserved[k] = report_reserved[p*XCHG_CLASSES+k];
@@ -381,10 +579,11 @@ class mzp_xchg_player;
       end
       item.data = pack(fields);
       item.src = p;
-      item.due = cycle + $urandom_range(delay_max, 0);
+      item.due = cycle + $urandom_range(delay_max, delay_min);
       if (item.due < last_due[p]) item.due = last_due[p];
       last_due[p] = item.due;
-      item.lost = $urandom_range(99, 0) < loss_in_pct && lost_in_row[p] < lost_in_row_max;
+      item.lost = mute[p] ||
+          ($urandom_range(99, 0) < loss_in_pct && lost_in_row[p] < lost_in_row_max);
       lost_in_row[p] = item.lost ? lost_in_row[p] + 1 : 0;
       queue.push_back(item);
     end
@@ -417,21 +616,49 @@ class mzp_xchg_player;
 
   // Follow the rules of an input for the block as a cell reaches it
   function void deliver(int unsigned p, xchg_payload_t fields);
+    longint unsigned now;
     last_delivery[p] = cycle;
+    delivered_period[p] = fields.period;
+    delivered_known[p] = 1'b1;
+
+    // An acknowledgment from the block's 100th boundary on, of a report sent after its last write
+    now = block_now();
+    if (fields.rates_valid && fields.report_valid && now >= XCHG_ACK_OPEN_PERIODS) begin
+      longint unsigned count;
+      int unsigned age;
+      count = now - block_write_period[p];
+      if (count > 255) count = 255;
+      age = (int'(now % 256) - fields.report) & 8'hFF;
+      if (age < count) begin
+        block_acks++;
+        for (int k = 0; k < XCHG_CLASSES; k++) begin
+          block_acked[p*XCHG_CLASSES+k] = block_reserved[p*XCHG_CLASSES+k];
+        end
+      end
+    end
     for (int k = 0; k < XCHG_CLASSES; k++) begin
       int unsigned v;
+      int unsigned set_base;
       v = p * XCHG_CLASSES + k;
       delivered_reserved[v] = fields.reserved[k];
       delivered_backlog[v] = fields.backlog[k];
-      if (!fields.rates_valid) begin
-        allowed[v] = base_known[v] ? base[v] : 0;
-      end else begin
-        base[v] = fields.oversub ? fields.rate[k] : block_reserved[v];
+      set_base = fields.rate[k] < block_acked[v] ? fields.rate[k] : block_acked[v];
+      if (!fields.released_valid) begin
+        allowed[v] = 0;
+        base[v] = 0;
         base_known[v] = 1'b1;
-        if (fields.released_valid && fields.released == fields.set) allowed[v] = fields.rate[k];
-        else if (fields.rate[k] < allowed[v]) allowed[v] = fields.rate[k];
+      end else if (!fields.rates_valid) begin
+        allowed[v] = base_known[v] ? base[v] : 0;
+      end else if (fields.released == fields.set) begin
+        allowed[v] = fields.rate[k];
+        base[v] = set_base;
+        base_known[v] = 1'b1;
+      end else begin
+        if (fields.rate[k] < allowed[v]) allowed[v] = fields.rate[k];
+        if (base_known[v] && set_base < base[v]) base[v] = set_base;
       end
-      allowed_steps[v] = appended(allowed_steps[v], allowed[v]);
+      append(allowed_steps, v, allowed[v]);
+      append(base_steps, v, base_known[v] ? base[v] : 0);
     end
     if (fields.rates_valid) begin
       sets_delivered[p].push_back(fields.set);
@@ -439,8 +666,9 @@ class mzp_xchg_player;
     end
   endfunction
 
-  // Snapshot of the reports as the block takes it at its next boundary
-  function void take_snapshot();
+  // Snapshot of the reports as the block takes it at its next boundary. An input silent for long
+  // is counted at its highest base, which the model does not follow, so no set is predicted then.
+  virtual function void take_snapshot();
     int unsigned reserved[int unsigned];
     int unsigned backlog[int unsigned];
     int unsigned rates[int unsigned];
@@ -448,6 +676,12 @@ class mzp_xchg_player;
     int unsigned label;
     snapshot_taken = 1'b1;
     if (!block_period_known || !predict_sets) return;
+    for (int p = 0; p < num_ports; p++) begin
+      if (p != own_port && delivered_known[p] &&
+          cycle - last_delivery[p] > (XCHG_COUNTED_PERIODS - 4) * XCHG_PERIOD) begin
+        return;
+      end
+    end
     for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
       if (v / XCHG_CLASSES == own_port) begin
         reserved[v] = block_reserved[v];
@@ -461,18 +695,24 @@ class mzp_xchg_player;
     allocate_real(capacity, reserved, backlog, num_ports * XCHG_CLASSES, exact);
 
     // The set computed after this boundary is first sent one period later
-    label = (block_period + 2 + int'((cycle - block_period_cycle) / XCHG_PERIOD)) % 256;
+    label = int'((block_now() + 2) % 256);
     foreach (rates[v]) expected[label][v] = rates[v];
     foreach (exact[v]) expected_real[label][v] = exact[v];
     expected_valid[label] = 1'b1;
     expected_valid.delete((label + 128) % 256);
+    expected_report.delete(label);
+    for (int p = 0; p < num_ports; p++) begin
+      if (p != own_port && delivered_known[p]) expected_report[label][p] = delivered_period[p];
+    end
   endfunction
 
-  // Check a control cell from the block and play the receiving output
+  // Check a control cell from the block and send it on toward the receiving output
   function void take(mzp_cell_hdr_t hdr, logic [CELL_DATA_W-1:0] data);
     xchg_payload_t fields;
+    xchg_arrival_t item;
     int unsigned p;
     int unsigned sum;
+    int unsigned age;
     p = hdr.dst;
     fields = unpack(data);
     cells_out++;
@@ -485,18 +725,27 @@ class mzp_xchg_player;
         phase = candidate;
       end
       phase_known = 1'b1;
+      if (block_period_known) block_period_count += (fields.period - block_period) & 8'hFF;
+      else block_period_count = fields.period;
       block_period = fields.period;
 
       // A first cell that waited for credit still belongs to the period that began at the phase
       block_period_cycle = cycle - (cycle + XCHG_PERIOD - phase) % XCHG_PERIOD;
       block_period_known = 1'b1;
+      period_set[block_period] = fields.set;
+    end else if (period_set[block_period] != fields.set) begin
+      field_fault($sformatf("cell to port %0d in period %0d carries set %0d, another cell of the period set %0d",
+                            p, fields.period, fields.set, period_set[block_period]));
     end
 
-    // Reports must carry the block's own reservations
+    // Reports must carry the block's own reservations, the earlier value just after a write
     for (int k = 0; k < XCHG_CLASSES; k++) begin
-      if (fields.reserved[k] != block_reserved[p*XCHG_CLASSES+k]) begin
+      int unsigned v;
+      v = p * XCHG_CLASSES + k;
+      if (fields.reserved[k] != block_reserved[v] &&
+          (cycle > block_write_cycle[v] + 64 || fields.reserved[k] != block_reserved_before[v])) begin
         error($sformatf("cell to port %0d reports reservation %0d in class %0d, programmed %0d",
-                        p, fields.reserved[k], k, block_reserved[p*XCHG_CLASSES+k]));
+                        p, fields.reserved[k], k, block_reserved[v]));
       end
     end
 
@@ -529,6 +778,30 @@ class mzp_xchg_player;
     for (int k = 0; k < XCHG_CLASSES; k++) sum += fields.rate[k];
     if (sum > capacity) error($sformatf("cell to port %0d carries rates summing to %0d", p, sum));
 
+    // Report numbers: given with valid rates for 64 periods after the set's first send, and the
+    // period of the receiver's report in the set's snapshot
+    age = (fields.period - fields.set) & 8'hFF;
+    if (fields.rates_valid) begin
+      reports_checked++;
+      if (age < XCHG_REPORT_PERIODS && !fields.report_valid) begin
+        field_fault($sformatf("cell to port %0d with valid rates of set %0d, first sent %0d periods before, has report_valid clear",
+                              p, fields.set, age));
+      end
+      if (fields.report_valid && expected_valid.exists(fields.set) &&
+          expected_report.exists(fields.set) && expected_report[fields.set].exists(p) &&
+          fields.report != expected_report[fields.set][p]) begin
+        field_fault($sformatf("set %0d to port %0d names report %0d, computed from the report of period %0d",
+                              fields.set, p, fields.report, expected_report[fields.set][p]));
+      end
+    end
+    if (fields.report_valid && age >= XCHG_REPORT_PERIODS) begin
+      field_fault($sformatf("cell to port %0d names a report for set %0d, first sent %0d periods before",
+                            p, fields.set, age));
+    end
+
+    // Rates of each set toward every port, and the sum of a released set
+    note_set_rates(p, fields);
+
     // Echoes name a set that reached the block with valid rates
     if (fields.echo_valid) begin
       bit found;
@@ -538,39 +811,83 @@ class mzp_xchg_player;
       if (!found) error($sformatf("cell to port %0d echoes set %0d, never delivered", p, fields.echo));
     end
 
-    // Lose some cells on their way to the other ports
+    // Lose some cells on their way to the other ports, and delay the rest in order per port
     sent(p, fields);
     if (lost_out(p)) begin
       cells_dropped_out++;
       return;
     end
+    item.dst = p;
+    item.fields = fields;
+    item.due = cycle + $urandom_range(out_delay_max, out_delay_min);
+    if (item.due < last_arrival_due[p]) item.due = last_arrival_due[p];
+    last_arrival_due[p] = item.due;
+    arrivals.push_back(item);
+  endfunction
+
+  // A set's rates as the cells carry them to each port, and the sum once it is released
+  function void note_set_rates(int unsigned p, xchg_payload_t fields);
+    if (!cell_set_period.exists(fields.set) ||
+        block_now() - cell_set_period[fields.set] >= 128) begin
+      cell_rates.delete(fields.set);
+      set_sum_checked.delete(fields.set);
+      cell_set_period[fields.set] = block_now();
+    end
+    for (int k = 0; k < XCHG_CLASSES; k++) cell_rates[fields.set][p*XCHG_CLASSES+k] = fields.rate[k];
+    if (fields.released_valid && cell_rates.exists(fields.released) &&
+        !set_sum_checked.exists(fields.released) &&
+        cell_rates[fields.released].num() == (num_ports - 1) * XCHG_CLASSES) begin
+      int unsigned sum;
+      sum = 0;
+      foreach (cell_rates[fields.released][v]) sum += cell_rates[fields.released][v];
+      set_sum_checked[fields.released] = 1'b1;
+      released_sums_checked++;
+      if (sum > worst_released_sum) worst_released_sum = sum;
+      if (sum > capacity) begin
+        error($sformatf("released set %0d gives the other ports rates summing to %0d past capacity %0d",
+                        fields.released, sum, capacity));
+      end
+    end
+  endfunction
+
+  // A cell of the block reaches the output that it was sent to
+  function void arrive(int unsigned p, xchg_payload_t fields);
     heard[p] = 1'b1;
+    last_report[p] = cycle;
+    report_period[p] = fields.period;
+    for (int k = 0; k < XCHG_CLASSES; k++) begin
+      reported_reserved[p*XCHG_CLASSES+k] = fields.reserved[k];
+    end
+    if (!fields.echo_valid) synced[p] = 1'b1;
+    counting[p] = 1'b0;
     if (fields.rates_valid) begin
       block_set_heard[p] = fields.set;
       block_set_known[p] = 1'b1;
     end
-    for (int k = 0; k < XCHG_CLASSES; k++) begin
-      int unsigned bound;
-      bound = 0;
-      if (fields.echo_valid && set_rates[p].exists(fields.echo)) begin
-        bit counting;
-        counting = 1'b0;
+
+    // An echo of one of the last four sets lowers the highest rate and base to those of the echoed
+    // set and every later released set. Other echoes and reports without one change neither.
+    if (fields.echo_valid && set_rates[p].exists(fields.echo)) begin
+      for (int k = 0; k < XCHG_CLASSES; k++) begin
+        int unsigned bound;
+        int unsigned base_bound;
+        bit later;
+        bound = set_rates[p][fields.echo][k];
+        base_bound = set_bases[p][fields.echo][k];
+        later = 1'b0;
         foreach (set_order[p][i]) begin
-          if (set_order[p][i] == fields.echo) counting = 1'b1;
-          if (counting && set_rates[p][set_order[p][i]][k] > bound) begin
-            bound = set_rates[p][set_order[p][i]][k];
+          int unsigned label;
+          label = set_order[p][i];
+          if (later && set_released[p][label]) begin
+            if (set_rates[p][label][k] > bound) bound = set_rates[p][label][k];
+            if (set_bases[p][label][k] > base_bound) base_bound = set_bases[p][label][k];
           end
+          if (label == fields.echo) later = 1'b1;
         end
-      end else if (!fields.echo_valid) begin
-        foreach (set_order[p][i]) begin
-          if (set_rates[p][set_order[p][i]][k] > bound) bound = set_rates[p][set_order[p][i]][k];
-        end
-      end else begin
-        bound = highest[p][k];
+        if (bound < highest[p][k]) highest[p][k] = bound;
+        if (base_bound < highest_base[p][k]) highest_base[p][k] = base_bound;
+        append(highest_steps, p*XCHG_CLASSES+k, highest[p][k]);
       end
-      highest[p][k] = bound;
-      highest_steps[p*XCHG_CLASSES+k] = appended(highest_steps[p*XCHG_CLASSES+k],
-                                                 bound);
     end
     reached(p, fields);
   endfunction
@@ -597,12 +914,13 @@ class mzp_xchg_player;
 endclass
 
 // Other ports as inputs toward the block, applying its sets by the input rules, through a reset
-// of the block with one port silent and chosen cells from the block lost
+// of the block with one port silent and chosen cells from the block lost. The ports were up long
+// before the block, so their acknowledgments are taken from the start.
 class mzp_xchg_reset_player extends mzp_xchg_player;
-  localparam int unsigned FALLBACK_PERIODS = 4;
   localparam int unsigned ZERO_PERIODS = 16;
 
   int silent_port;
+  bit mute_out[int unsigned];
   int unsigned drop_next[int unsigned];
   longint unsigned last_heard[int unsigned];
   bit sent_since_reset[int unsigned];
@@ -621,10 +939,12 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
   longint unsigned first_release_cycle;
   bit release_seen;
   int unsigned zero_cells;
+  int unsigned acks;
 
   function new(int unsigned num_ports, int unsigned own_port, int unsigned capacity);
     super.new(num_ports, own_port, capacity);
     silent_port = -1;
+    acks = 0;
     applied_sum_max = 0;
     applied_checks = 0;
     after_reset = 1'b0;
@@ -632,6 +952,7 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
     zero_cells = 0;
     for (int p = 0; p < num_ports; p++) begin
       last_heard[p] = 0;
+      mute_out[p] = 1'b0;
       drop_next[p] = 0;
       sent_since_reset[p] = 1'b0;
       zero_pending[p] = 1'b0;
@@ -650,7 +971,7 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
   endfunction
 
   virtual function bit lost_out(int unsigned p);
-    if (silent(p)) return 1'b1;
+    if (silent(p) || mute_out[p]) return 1'b1;
     if (drop_next[p] > 0) begin
       drop_next[p]--;
       return 1'b1;
@@ -713,6 +1034,21 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
   virtual function void reached(int unsigned p, xchg_payload_t fields);
     last_heard[p] = cycle;
     zero_pending[p] = !fields.released_valid;
+
+    // Acknowledge the present reservations with a report sent after the latest write
+    if (fields.rates_valid && fields.report_valid) begin
+      longint unsigned count;
+      int unsigned age;
+      count = period_count - write_period[p];
+      if (count > 255) count = 255;
+      age = (period - fields.report) & 8'hFF;
+      if (age < count) begin
+        acks++;
+        for (int k = 0; k < XCHG_CLASSES; k++) begin
+          acked[p*XCHG_CLASSES+k] = report_reserved[p*XCHG_CLASSES+k];
+        end
+      end
+    end
     for (int k = 0; k < XCHG_CLASSES; k++) begin
       int unsigned v;
       v = p * XCHG_CLASSES + k;
@@ -725,7 +1061,7 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
         int unsigned set_base;
 
         // The base follows the rates: set by a released set, lowered by any valid one
-        set_base = fields.oversub ? fields.rate[k] : report_reserved[v];
+        set_base = fields.rate[k] < acked[v] ? fields.rate[k] : acked[v];
         if (fields.released == fields.set) begin
           applied_in[v] = fields.rate[k];
           base_in[v] = set_base;
@@ -746,7 +1082,7 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
       longint unsigned quiet;
       if (p == own_port) continue;
       quiet = cycle - last_heard[p];
-      if (quiet < FALLBACK_PERIODS * XCHG_PERIOD) continue;
+      if (quiet < XCHG_FALLBACK_PERIODS * XCHG_PERIOD) continue;
       block_set_known[p] = 1'b0;
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         int unsigned v;
@@ -769,19 +1105,29 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
     phase_known = 1'b0;
     block_period_known = 1'b0;
     snapshot_taken = 1'b0;
+    block_period_count = 0;
     expected_valid.delete();
+    expected_report.delete();
+    period_set.delete();
+    cell_rates.delete();
+    cell_set_period.delete();
+    set_sum_checked.delete();
     queue.delete();
     for (int p = 0; p < num_ports; p++) begin
       sent_since_reset[p] = 1'b0;
       block_set_known[p] = 1'b0;
       sets_delivered[p].delete();
       last_due[p] = 0;
+      delivered_known[p] = 1'b0;
+      block_write_period[p] = 0;
     end
     for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
       allowed[v] = 0;
       base[v] = 0;
       base_known[v] = 1'b0;
-      allowed_steps[v].delete();
+      block_acked[v] = 0;
+      allowed_steps.delete(v);
+      base_steps.delete(v);
       delivered_reserved[v] = 0;
       delivered_backlog[v] = 0;
     end
@@ -805,6 +1151,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
   int unsigned late_period;
   int unsigned late_backlog;
   bit late_offered;
+  longint unsigned late_boundary;
   longint unsigned late_first_rate;
   longint unsigned late_applied;
 
@@ -843,6 +1190,7 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     backlog_low = 20000;
     backlog_high = 100000;
     late_offered = 1'b0;
+    late_boundary = 0;
     late_first_rate = 0;
     late_applied = 0;
     takes = 0;
@@ -864,6 +1212,14 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     end
   endfunction
 
+  // The block's first boundary whose snapshot holds the late VOQ's backlog
+  virtual function void take_snapshot();
+    super.take_snapshot();
+    if (late_offered && late_boundary == 0 && delivered_backlog[late_voq] > 0) begin
+      late_boundary = cycle + XCHG_PERIOD - offset();
+    end
+  endfunction
+
   function real draw(real low, real high);
     return low + (high - low) * real'($urandom_range(1000000, 0)) / 1000000.0;
   endfunction
@@ -875,10 +1231,10 @@ class mzp_xchg_drift_player extends mzp_xchg_reset_player;
     late_voq = late;
     for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin
       if (v / XCHG_CLASSES == own_port) continue;
-      report_reserved[v] = $urandom_range(most - 1, 0);
+      reserve(v, $urandom_range(most - 1, 0));
       report_backlog[v] = $urandom_range(backlog_high, backlog_low);
     end
-    report_reserved[late_voq] = 0;
+    reserve(late_voq, 0);
     report_backlog[late_voq] = 0;
   endfunction
 

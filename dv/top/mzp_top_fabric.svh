@@ -442,7 +442,9 @@ class mzp_fabric_model;
       error($sformatf("control cell to port %0d", hdr.dst));
       return;
     end
-    if (data[63:37] != '0) error($sformatf("control cell to port %0d with reserved bits set", hdr.dst));
+    if (data[39:38] != '0 || data[63:48] != '0) begin
+      error($sformatf("control cell to port %0d with reserved bits set", hdr.dst));
+    end
     xchg.take(hdr, data);
   endfunction
 
