@@ -145,7 +145,9 @@ class mzp_xchg_player;
   real expected_real[int unsigned][int unsigned];
   bit expected_valid[int unsigned];
   int unsigned expected_report[int unsigned][int unsigned];
+  bit snapshot_known[int unsigned];
   int unsigned period_set[int unsigned];
+  longint unsigned held_first;
   real tolerance;
   real worst_deviation;
   bit snapshot_taken;
@@ -675,7 +677,18 @@ class mzp_xchg_player;
     real exact[int unsigned];
     int unsigned label;
     snapshot_taken = 1'b1;
-    if (!block_period_known || !predict_sets) return;
+    if (!block_period_known) return;
+
+    // The set computed after this boundary is first sent one period later, and names the newest
+    // report of each input that its snapshot holds
+    label = int'((block_now() + 2) % 256);
+    snapshot_known[label] = 1'b1;
+    snapshot_known.delete((label + 128) % 256);
+    expected_report.delete(label);
+    for (int p = 0; p < num_ports; p++) begin
+      if (p != own_port && delivered_known[p]) expected_report[label][p] = delivered_period[p];
+    end
+    if (!predict_sets) return;
     for (int p = 0; p < num_ports; p++) begin
       if (p != own_port && delivered_known[p] &&
           cycle - last_delivery[p] > (XCHG_COUNTED_PERIODS - 4) * XCHG_PERIOD) begin
@@ -694,16 +707,10 @@ class mzp_xchg_player;
     allocate(capacity, reserved, backlog, num_ports * XCHG_CLASSES, rates);
     allocate_real(capacity, reserved, backlog, num_ports * XCHG_CLASSES, exact);
 
-    // The set computed after this boundary is first sent one period later
-    label = int'((block_now() + 2) % 256);
     foreach (rates[v]) expected[label][v] = rates[v];
     foreach (exact[v]) expected_real[label][v] = exact[v];
     expected_valid[label] = 1'b1;
     expected_valid.delete((label + 128) % 256);
-    expected_report.delete(label);
-    for (int p = 0; p < num_ports; p++) begin
-      if (p != own_port && delivered_known[p]) expected_report[label][p] = delivered_period[p];
-    end
   endfunction
 
   // Check a control cell from the block and send it on toward the receiving output
@@ -731,6 +738,10 @@ class mzp_xchg_player;
 
       // A first cell that waited for credit still belongs to the period that began at the phase
       block_period_cycle = cycle - (cycle + XCHG_PERIOD - phase) % XCHG_PERIOD;
+      if (!block_period_known || !period_set.exists((block_period + 255) % 256) ||
+          period_set[(block_period+255)%256] != fields.set) begin
+        held_first = block_period_count - ((fields.period - fields.set) & 8'hFF);
+      end
       block_period_known = 1'b1;
       period_set[block_period] = fields.set;
     end else if (period_set[block_period] != fields.set) begin
@@ -778,21 +789,25 @@ class mzp_xchg_player;
     for (int k = 0; k < XCHG_CLASSES; k++) sum += fields.rate[k];
     if (sum > capacity) error($sformatf("cell to port %0d carries rates summing to %0d", p, sum));
 
-    // Report numbers: given with valid rates for 64 periods after the set's first send, and the
-    // period of the receiver's report in the set's snapshot
-    age = (fields.period - fields.set) & 8'hFF;
-    if (fields.rates_valid) begin
+    // Report numbers: given with valid rates for 64 periods after the set's first send, counted
+    // without wrapping, and naming the receiver's report in the set's snapshot. A snapshot that
+    // held no report of the receiver may give report_valid either way.
+    age = int'(block_now() - held_first);
+    if (fields.rates_valid && snapshot_known.exists(fields.set)) begin
+      bit had_report;
+      had_report = expected_report.exists(fields.set) && expected_report[fields.set].exists(p);
       reports_checked++;
-      if (age < XCHG_REPORT_PERIODS && !fields.report_valid) begin
+      if (had_report && age < XCHG_REPORT_PERIODS && !fields.report_valid) begin
         field_fault($sformatf("cell to port %0d with valid rates of set %0d, first sent %0d periods before, has report_valid clear",
                               p, fields.set, age));
       end
-      if (fields.report_valid && expected_valid.exists(fields.set) &&
-          expected_report.exists(fields.set) && expected_report[fields.set].exists(p) &&
-          fields.report != expected_report[fields.set][p]) begin
+      if (had_report && fields.report_valid && fields.report != expected_report[fields.set][p]) begin
         field_fault($sformatf("set %0d to port %0d names report %0d, computed from the report of period %0d",
                               fields.set, p, fields.report, expected_report[fields.set][p]));
       end
+    end
+    if (fields.report_valid && !fields.rates_valid) begin
+      field_fault($sformatf("cell to port %0d with rates_valid clear has report_valid set", p));
     end
     if (fields.report_valid && age >= XCHG_REPORT_PERIODS) begin
       field_fault($sformatf("cell to port %0d names a report for set %0d, first sent %0d periods before",
@@ -1108,6 +1123,7 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
     block_period_count = 0;
     expected_valid.delete();
     expected_report.delete();
+    snapshot_known.delete();
     period_set.delete();
     cell_rates.delete();
     cell_set_period.delete();
