@@ -40,6 +40,13 @@ typedef struct {
   longint unsigned due;
 } xchg_arrival_t;
 
+// Reservation write of another port, due at one of its boundaries
+typedef struct {
+  longint unsigned period;
+  int unsigned voq;
+  int unsigned value;
+} xchg_write_t;
+
 // Change of a rate bound at a cycle
 typedef struct {
   longint unsigned cycle;
@@ -67,6 +74,8 @@ class mzp_xchg_player;
   bit fixed_rates;
   int unsigned fixed_rate[int unsigned];
   bit mute[int unsigned];
+  longint unsigned mute_from[int unsigned];
+  xchg_write_t writes_due[$];
 
   // Reports that the other ports make as inputs toward the block, with their acknowledged
   // reservations and the period of the latest write toward the block
@@ -307,6 +316,20 @@ class mzp_xchg_player;
     write_period[v/XCHG_CLASSES] = period_count;
   endfunction
 
+  // A reservation write and a silence of another port from one of its boundaries on, made at the
+  // boundary before the cell of that period is built
+  function void reserve_at(longint unsigned when, int unsigned v, int unsigned value);
+    xchg_write_t item;
+    item.period = when;
+    item.voq = v;
+    item.value = value;
+    writes_due.push_back(item);
+  endfunction
+
+  function void mute_at(longint unsigned when, int unsigned p);
+    mute_from[p] = when;
+  endfunction
+
   // Write of the block's own reservation, made just before the register write
   function void block_write(int unsigned v, int unsigned value);
     block_reserved_before[v] = block_reserved[v];
@@ -486,6 +509,14 @@ class mzp_xchg_player;
   function void boundary();
     period = (period + 1) % 256;
     period_count++;
+    for (int i = 0; i < writes_due.size(); i++) begin
+      if (writes_due[i].period <= period_count) begin
+        reserve(writes_due[i].voq, writes_due[i].value);
+        writes_due.delete(i);
+        i--;
+      end
+    end
+    foreach (mute_from[p]) if (mute_from[p] <= period_count) mute[p] = 1'b1;
     for (int p = 0; p < num_ports; p++) begin
       bit may_release;
       bit valid;

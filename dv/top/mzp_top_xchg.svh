@@ -7,6 +7,8 @@ class mzp_top_xchg extends mzp_top_case;
   localparam int unsigned ALLOCATED_BASE = FABSCHED_BASE + 32'hC00;
   localparam int unsigned PACE_BURST = 4;
   localparam int unsigned APPLY_LATENCY = 48;
+  // ALLOCATED registers read within one period, at about four cycles a read
+  localparam int unsigned ALLOCATED_CHUNK = 40;
 
   mzp_xchg_player player;
   mzp_xchg_reset_player reset_player;
@@ -127,69 +129,85 @@ class mzp_top_xchg extends mzp_top_case;
     end
   endtask
 
-  // ALLOCATED of every VOQ, read within one period of the block, with that period's number
+  // ALLOCATED of every VOQ, in chunks that each fit in one period of the block. The reads are
+  // whole when every chunk fits, and held gives for each VOQ the set that the cells of its
+  // chunk's period carry, where the model has seen them.
   task read_allocated(output int unsigned rates[int unsigned], output int unsigned period,
-                      output bit whole);
-    logic [31:0] opening;
-    logic [31:0] closing;
-    logic [31:0] start;
+                      output bit whole, output int unsigned held[int unsigned]);
+    whole = 1'b1;
+    for (int first = 0; first < num_voq; first += ALLOCATED_CHUNK) begin
+      logic [31:0] opening;
+      logic [31:0] closing;
+      logic [31:0] start;
+      longint unsigned limit;
 
-    // Start right after a boundary, so that the whole window fits in one period
-    read_fabsched("PERIOD", start);
-    do read_fabsched("PERIOD", opening); while (opening[7:0] == start[7:0]);
-    for (int v = 0; v < num_voq; v++) begin
-      logic [31:0] value;
-      env.read(ALLOCATED_BASE + 4 * v, value);
-      rates[v] = value[15:0];
+      // Start right after a boundary
+      read_fabsched("PERIOD", start);
+      do read_fabsched("PERIOD", opening); while (opening[7:0] == start[7:0]);
+      for (int v = first; v < first + ALLOCATED_CHUNK && v < num_voq; v++) begin
+        logic [31:0] value;
+        env.read(ALLOCATED_BASE + 4 * v, value);
+        rates[v] = value[15:0];
+      end
+      read_fabsched("PERIOD", closing);
+      if (opening[7:0] != closing[7:0]) whole = 1'b0;
+      period = opening[7:0];
+
+      // Wait for the first cell of the period, which names the held set
+      limit = env.fabric.cycle + XCHG_PERIOD;
+      while (!(player.block_period_known && player.block_period == period) &&
+             env.fabric.cycle < limit) begin
+        wait_cycles(8);
+      end
+      if (player.block_period_known && player.block_period == period) begin
+        for (int v = first; v < first + ALLOCATED_CHUNK && v < num_voq; v++) begin
+          held[v] = player.period_set[period];
+        end
+      end
     end
-    read_fabsched("PERIOD", closing);
-    period = opening[7:0];
-    whole = opening[7:0] == closing[7:0];
   endtask
 
-  // Held set of the block as an output, against its capacity and against the model's set of the
-  // number that the period's control cells carry
+  // Held set of the block as an output, against its capacity where one set was read, and
+  // against the model's set of the number that the period's control cells carry
   task check_allocated();
     int unsigned rates[int unsigned];
+    int unsigned held[int unsigned];
     int unsigned sum;
     int unsigned period;
-    int unsigned held;
     bit whole;
-    longint unsigned limit;
-    read_allocated(rates, period, whole);
+    bit one_set;
+    bit matched;
+    read_allocated(rates, period, whole, held);
     if (!whole) return;
-    allocated_reads++;
-    sum = 0;
-    foreach (rates[v]) sum += rates[v];
-    env.checks++;
-    if (sum > capacity) begin
-      env.fail($sformatf("ALLOCATED in period %0d sums to %0d past capacity %0d", period, sum,
-                         capacity));
+    one_set = held.num() == num_voq;
+    if (one_set) foreach (held[v]) if (held[v] != held[0]) one_set = 1'b0;
+    if (num_voq <= ALLOCATED_CHUNK || one_set) begin
+      allocated_reads++;
+      sum = 0;
+      foreach (rates[v]) sum += rates[v];
+      env.checks++;
+      if (sum > capacity) begin
+        env.fail($sformatf("ALLOCATED in period %0d sums to %0d past capacity %0d", period, sum,
+                           capacity));
+      end
+      if (sum > player.worst_sum) player.worst_sum = sum;
     end
-    if (sum > player.worst_sum) player.worst_sum = sum;
-
-    // Wait for the first cell of the period, which names the held set
-    limit = env.fabric.cycle + XCHG_PERIOD;
-    while (!(player.block_period_known && player.block_period == period) &&
-           env.fabric.cycle < limit) begin
-      wait_cycles(8);
-    end
-    if (!player.block_period_known || player.block_period != period) return;
-    held = player.period_set[period];
-    if (!player.expected_valid.exists(held)) return;
-    env.checks++;
+    matched = 1'b0;
     foreach (rates[v]) begin
       real deviation;
-      deviation = real'(rates[v]) - player.expected_real[held][v];
+      if (!held.exists(v) || !player.expected_valid.exists(held[v])) continue;
+      deviation = real'(rates[v]) - player.expected_real[held[v]][v];
       if (deviation < 0.0) deviation = -deviation;
+      if (!matched) env.checks++;
+      matched = 1'b1;
       if (player.tolerance >= 0.0 ? deviation > player.tolerance :
-          rates[v] != player.expected[held][v]) begin
+          rates[v] != player.expected[held[v]][v]) begin
         env.fail($sformatf("ALLOCATED[%0d] in period %0d reads %0d, the model gives %0d in set %0d, which the period's cells carry",
-                           v, period, rates[v], player.expected[held][v], held));
+                           v, period, rates[v], player.expected[held[v]][v], held[v]));
         return;
       end
     end
-    player.sums_checked++;
+    if (matched) player.sums_checked++;
   endtask
 
   function void take_player_errors();
@@ -623,13 +641,16 @@ class mzp_top_xchg extends mzp_top_case;
 
       // The late VOQ's rate in the held set, against the model's set of the period's cells
       if (drift_player.late_boundary != 0 && late_allocated == 0) begin
+        logic [31:0] closing;
         env.read(ALLOCATED_BASE + 4 * drift_player.late_voq, value);
+        read_fabsched("PERIOD", closing);
         if (value[15:0] > 0) begin
           int unsigned held;
           late_allocated = env.fabric.cycle;
           late_rate = value[15:0];
           held = player.period_set[player.block_period];
-          if (player.expected_valid.exists(held)) begin
+          if (closing[7:0] == last_period && player.block_period == last_period &&
+              player.expected_valid.exists(held)) begin
             real deviation;
             deviation = real'(late_rate) - player.expected_real[held][drift_player.late_voq];
             env.checks++;
@@ -774,9 +795,19 @@ class mzp_top_xchg extends mzp_top_case;
   task check_final_set(int unsigned want[int unsigned], string what);
     int unsigned rates[int unsigned];
     int unsigned period;
+    int unsigned held[int unsigned];
     bit whole;
-    do read_allocated(rates, period, whole); while (!whole);
+    int unsigned tries;
+    tries = 0;
+    do begin
+      read_allocated(rates, period, whole, held);
+      tries++;
+    end while (!whole && tries < 8);
     env.checks++;
+    if (!whole) begin
+      env.fail($sformatf("ALLOCATED could not be read within its periods in %0d tries", tries));
+      return;
+    end
     foreach (want[v]) begin
       if (rates[v] != want[v]) begin
         env.fail($sformatf("ALLOCATED[%0d] reads %0d in period %0d, the set that %s gives %0d",
@@ -860,19 +891,12 @@ class mzp_top_xchg extends mzp_top_case;
                         "give them %0d and %0d; they swap in period %0d and fall silent after it"},
                        capacity, port_a, high, port_b, low, settled[port_a*XCHG_CLASSES],
                        settled[port_b*XCHG_CLASSES], SWAP_PERIOD));
+    player.reserve_at(SWAP_PERIOD, port_a * XCHG_CLASSES, low);
+    player.reserve_at(SWAP_PERIOD, port_b * XCHG_CLASSES, high);
+    player.mute_at(SWAP_PERIOD + 1, port_a);
+    player.mute_at(SWAP_PERIOD + 1, port_b);
     player.start(env.fabric.cycle);
     program_block(1'b0);
-
-    watch(SWAP_PERIOD, 1'b0, -1);
-    player.reserve(port_a * XCHG_CLASSES, low);
-    player.reserve(port_b * XCHG_CLASSES, high);
-    env.note($sformatf("period %0d: ports %0d and %0d swap their reservations", SWAP_PERIOD,
-                       port_a, port_b));
-    watch(SWAP_PERIOD + 1, 1'b0, -1);
-    player.mute[port_a] = 1'b1;
-    player.mute[port_b] = 1'b1;
-    env.note($sformatf("period %0d: ports %0d and %0d send nothing from now on", SWAP_PERIOD + 1,
-                       port_a, port_b));
     watch(PERIODS, 1'b0, -1);
 
     // Both silent ports counted at the bases of the sets released before the swap
@@ -952,14 +976,10 @@ class mzp_top_xchg extends mzp_top_case;
                        port_b, settled[port_b*XCHG_CLASSES], high, RAISE_PERIOD));
     env.note($sformatf("the block reserves %0d toward port %0d, which gives it %0d",
                        low, port_x, share));
+    player.reserve_at(RAISE_PERIOD, port_a * XCHG_CLASSES, high);
+    player.mute_at(RAISE_PERIOD, port_a);
     player.start(env.fabric.cycle);
     program_block(1'b0);
-
-    watch(RAISE_PERIOD, 1'b0, port_x);
-    player.reserve(port_a * XCHG_CLASSES, high);
-    player.mute[port_a] = 1'b1;
-    env.note($sformatf("period %0d: port %0d reserves %0d, and its reports are lost from now on",
-                       RAISE_PERIOD, port_a, high));
 
     // The block's raise, in the middle of one of its periods so that the model knows its period
     watch(BLOCK_RAISE_PERIOD, 1'b1, port_x);
