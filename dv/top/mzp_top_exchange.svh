@@ -7,6 +7,7 @@ localparam int unsigned XCHG_FALLBACK_PERIODS = 4;
 localparam int unsigned XCHG_COUNTED_PERIODS = 24;
 localparam int unsigned XCHG_REPORT_PERIODS = 64;
 localparam int unsigned XCHG_ACK_OPEN_PERIODS = 100;
+localparam int unsigned XCHG_UNECHOED_PERIODS = 34;
 
 typedef struct {
   logic [CELL_DATA_W-1:0] data;
@@ -104,6 +105,7 @@ class mzp_xchg_player;
   bit synced[int unsigned];
   bit counting[int unsigned];
   longint unsigned last_report[int unsigned];
+  longint unsigned last_valid_release[int unsigned];
   int unsigned report_period[int unsigned];
   int unsigned reported_reserved[int unsigned];
   int unsigned highest[int unsigned][XCHG_CLASSES];
@@ -243,6 +245,7 @@ class mzp_xchg_player;
       synced[p] = 1'b0;
       counting[p] = 1'b0;
       last_report[p] = 0;
+      last_valid_release[p] = 0;
       report_period[p] = 0;
       lost_in_row[p] = 0;
       hold[p] = 0;
@@ -573,6 +576,7 @@ class mzp_xchg_player;
       // rate to the base where the set counts the block at base
       if (may_release) begin
         releases++;
+        if (valid) last_valid_release[p] = cycle;
         if (counting[p]) counted_sets++;
         newest_released[p] = period;
         any_released[p] = 1'b1;
@@ -906,6 +910,15 @@ class mzp_xchg_player;
     end
     if (!fields.echo_valid) synced[p] = 1'b1;
     counting[p] = 1'b0;
+
+    // A report without an echo, long after the last release that the block could take, brings
+    // the highest rate down to the highest base
+    if (!fields.echo_valid && cycle - last_valid_release[p] > XCHG_UNECHOED_PERIODS * XCHG_PERIOD) begin
+      for (int k = 0; k < XCHG_CLASSES; k++) begin
+        highest[p][k] = highest_base[p][k];
+        append(highest_steps, p*XCHG_CLASSES+k, highest[p][k]);
+      end
+    end
     if (fields.rates_valid) begin
       block_set_heard[p] = fields.set;
       block_set_known[p] = 1'b1;
