@@ -6,7 +6,7 @@ localparam int unsigned XCHG_HISTORY = 4;
 localparam int unsigned XCHG_FALLBACK_PERIODS = 4;
 localparam int unsigned XCHG_COUNTED_PERIODS = 24;
 localparam int unsigned XCHG_REPORT_PERIODS = 64;
-localparam int unsigned XCHG_ACK_OPEN_PERIODS = 100;
+localparam int unsigned XCHG_ACK_OPEN_PERIODS = 124;
 localparam int unsigned XCHG_UNECHOED_PERIODS = 34;
 
 typedef struct {
@@ -104,6 +104,7 @@ class mzp_xchg_player;
   bit heard[int unsigned];
   bit synced[int unsigned];
   bit counting[int unsigned];
+  bit deaf[int unsigned];
   longint unsigned last_report[int unsigned];
   longint unsigned last_valid_release[int unsigned];
   int unsigned report_period[int unsigned];
@@ -151,6 +152,9 @@ class mzp_xchg_player;
   int unsigned delivered_backlog[int unsigned];
   int unsigned delivered_period[int unsigned];
   bit delivered_known[int unsigned];
+  bit delivered_echo[int unsigned];
+  longint unsigned last_echo_delivery[int unsigned];
+  longint unsigned block_started;
   int unsigned own_backlog[int unsigned];
   int unsigned expected[int unsigned][int unsigned];
   real expected_real[int unsigned][int unsigned];
@@ -244,6 +248,7 @@ class mzp_xchg_player;
       heard[p] = 1'b0;
       synced[p] = 1'b0;
       counting[p] = 1'b0;
+      deaf[p] = 1'b0;
       last_report[p] = 0;
       last_valid_release[p] = 0;
       report_period[p] = 0;
@@ -258,6 +263,8 @@ class mzp_xchg_player;
       block_write_period[p] = 0;
       delivered_period[p] = 0;
       delivered_known[p] = 1'b0;
+      delivered_echo[p] = 1'b0;
+      last_echo_delivery[p] = 0;
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         highest[p][k] = 0;
         highest_base[p][k] = 0;
@@ -288,8 +295,12 @@ class mzp_xchg_player;
   function void start(longint unsigned now);
     running = 1'b1;
     origin = now;
+    block_started = now;
     period = 0;
-    for (int p = 0; p < num_ports; p++) last_delivery[p] = now;
+    for (int p = 0; p < num_ports; p++) begin
+      last_delivery[p] = now;
+      last_valid_release[p] = now;
+    end
   endfunction
 
   // Crossing delays from plusargs, each a range of cycles
@@ -528,13 +539,16 @@ class mzp_xchg_player;
       xchg_cell_t item;
       if (p == own_port || silent(p)) continue;
 
-      // Rates valid while the block reports, and the block counted at its base after long silence
+      // Rates valid while the block reports, and the block counted at its base after long
+      // silence, or while deaf with valid rates
       quiet = cycle - last_report[p];
       if (heard[p] && quiet >= XCHG_COUNTED_PERIODS * XCHG_PERIOD && !counting[p]) begin
         counting[p] = 1'b1;
         synced[p] = 1'b0;
+        deaf[p] = 1'b0;
       end
-      valid = heard[p] && synced[p] && quiet < XCHG_FALLBACK_PERIODS * XCHG_PERIOD;
+      valid = heard[p] && quiet < XCHG_FALLBACK_PERIODS * XCHG_PERIOD &&
+          (deaf[p] || (synced[p] && !counting[p]));
 
       // Make and record the set. Rates hold for a few periods, so that sets can be released.
       may_release = 1'b1;
@@ -553,7 +567,7 @@ class mzp_xchg_player;
         int unsigned v;
         int unsigned rate;
         v = p * XCHG_CLASSES + k;
-        if (counting[p]) begin
+        if (counting[p] || deaf[p]) begin
           rate = highest_base[p][k];
           set_bases[p][period][k] = rate;
         end else begin
@@ -577,12 +591,12 @@ class mzp_xchg_player;
       if (may_release) begin
         releases++;
         if (valid) last_valid_release[p] = cycle;
-        if (counting[p]) counted_sets++;
+        if (counting[p] || deaf[p]) counted_sets++;
         newest_released[p] = period;
         any_released[p] = 1'b1;
         for (int k = 0; k < XCHG_CLASSES; k++) begin
           released_rate[p][k] = set_rates[p][period][k];
-          if (counting[p]) highest[p][k] = highest_base[p][k];
+          if (counting[p] || deaf[p]) highest[p][k] = highest_base[p][k];
           else if (valid) begin
             if (set_rates[p][period][k] > highest[p][k]) highest[p][k] = set_rates[p][period][k];
             if (set_bases[p][period][k] > highest_base[p][k]) begin
@@ -604,7 +618,7 @@ class mzp_xchg_player;
       fields.oversub = 1'b0;
       fields.zero = zero_toward_block(p);
       fields.report = report_period[p];
-      fields.report_valid = valid;
+      fields.report_valid = valid && !deaf[p];
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         fields.backlog[k] = report_backlog[p*XCHG_CLASSES+k];
         fields.reserved[k] = report_reserved[p*XCHG_CLASSES+k];
@@ -657,8 +671,10 @@ class mzp_xchg_player;
     last_delivery[p] = cycle;
     delivered_period[p] = fields.period;
     delivered_known[p] = 1'b1;
+    delivered_echo[p] = fields.echo_valid;
+    if (fields.echo_valid) last_echo_delivery[p] = cycle;
 
-    // An acknowledgment from the block's 100th boundary on, of a report sent after its last write
+    // An acknowledgment from the block's 124th boundary on, of a report sent after its last write
     now = block_now();
     if (fields.rates_valid && fields.report_valid && now >= XCHG_ACK_OPEN_PERIODS) begin
       longint unsigned count;
@@ -703,6 +719,15 @@ class mzp_xchg_player;
     end
   endfunction
 
+  // An input that the block may count at base as deaf: its reports have carried no echo for
+  // nearly the 34 periods after which the block marks it so
+  function bit maybe_deaf(int unsigned p);
+    longint unsigned since;
+    if (!delivered_known[p] || delivered_echo[p]) return 1'b0;
+    since = last_echo_delivery[p] > block_started ? last_echo_delivery[p] : block_started;
+    return cycle - since > (XCHG_UNECHOED_PERIODS - 4) * XCHG_PERIOD;
+  endfunction
+
   // Snapshot of the reports as the block takes it at its next boundary. An input silent for long
   // is counted at its highest base, which the model does not follow, so no set is predicted then.
   virtual function void take_snapshot();
@@ -721,12 +746,14 @@ class mzp_xchg_player;
     snapshot_known.delete((label + 128) % 256);
     expected_report.delete(label);
     for (int p = 0; p < num_ports; p++) begin
-      if (p != own_port && delivered_known[p]) expected_report[label][p] = delivered_period[p];
+      if (p != own_port && delivered_known[p] && !maybe_deaf(p)) begin
+        expected_report[label][p] = delivered_period[p];
+      end
     end
     if (!predict_sets) return;
     for (int p = 0; p < num_ports; p++) begin
       if (p != own_port && delivered_known[p] &&
-          cycle - last_delivery[p] > (XCHG_COUNTED_PERIODS - 4) * XCHG_PERIOD) begin
+          (cycle - last_delivery[p] > (XCHG_COUNTED_PERIODS - 4) * XCHG_PERIOD || maybe_deaf(p))) begin
         return;
       end
     end
@@ -911,9 +938,12 @@ class mzp_xchg_player;
     if (!fields.echo_valid) synced[p] = 1'b1;
     counting[p] = 1'b0;
 
-    // A report without an echo, long after the last release that the block could take, brings
-    // the highest rate down to the highest base
-    if (!fields.echo_valid && cycle - last_valid_release[p] > XCHG_UNECHOED_PERIODS * XCHG_PERIOD) begin
+    // A report without an echo, long after the last release that the block could take, makes it
+    // deaf: its highest rate comes down to the highest base and it is counted at base until it
+    // echoes again
+    if (fields.echo_valid) deaf[p] = 1'b0;
+    else if (cycle - last_valid_release[p] > XCHG_UNECHOED_PERIODS * XCHG_PERIOD) begin
+      deaf[p] = 1'b1;
       for (int k = 0; k < XCHG_CLASSES; k++) begin
         highest[p][k] = highest_base[p][k];
         append(highest_steps, p*XCHG_CLASSES+k, highest[p][k]);
@@ -1158,6 +1188,7 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
   // The block forgot every report, set and echo; its cells toward it were lost with the link
   function void block_reset();
     after_reset = 1'b1;
+    block_started = cycle;
     zero_cells = 0;
     predict_sets = 1'b0;
     release_seen = 1'b0;
@@ -1179,6 +1210,7 @@ class mzp_xchg_reset_player extends mzp_xchg_player;
       sets_delivered[p].delete();
       last_due[p] = 0;
       delivered_known[p] = 1'b0;
+      delivered_echo[p] = 1'b0;
       block_write_period[p] = 0;
     end
     for (int v = 0; v < num_ports * XCHG_CLASSES; v++) begin

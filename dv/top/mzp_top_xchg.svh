@@ -919,12 +919,12 @@ class mzp_top_xchg extends mzp_top_case;
   // period 14 A raises its reservation to 0.5, and every later report of A is lost while A still
   // receives the block's cells. A's base stays at the reservation that the block acknowledged,
   // and the block counts A at the base of its last report. The block then plays A toward a third
-  // port X, which gives it 0.6 of its capacity: after the block's 100th boundary, from which it
+  // port X, which gives it 0.6 of its capacity: after the block's 124th boundary, from which it
   // takes acknowledgments, it raises its reservation toward X from 0.2 to 0.5, and its cells to X
   // are lost from then on, so X counts it at the base of its last report.
   task lost_raise();
     localparam int unsigned RAISE_PERIOD = 14;
-    localparam int unsigned BLOCK_RAISE_PERIOD = 110;
+    localparam int unsigned BLOCK_RAISE_PERIOD = 134;
     localparam int unsigned END_PERIOD = BLOCK_RAISE_PERIOD + 48;
     int unsigned port_a;
     int unsigned port_b;
