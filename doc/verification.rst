@@ -458,22 +458,30 @@ Rate exchange
 A test of the exchange programs ``PORT_ID``, ``CAPACITY`` and every
 reservation of the fabric scheduler, sets ``XCHG_CTRL``, and attaches the other
 ports to the fabric model. Each of them sends the block one control cell per
-period with its report (reservations and backlogs toward the block), a rate
-set of its own for the block's VOQs, the release of that set and the echo of
-the newest set it heard. A set is released when the highest rate that the
-block may still apply, kept by the rules of the interface specification, is no
-larger than the new rate. Cells to the block are lost at random (never more
-than two in a row) and delayed by up to 200 cycles, and are held back from the
-48 cycles around each of the block's boundaries, so that every snapshot the
-block takes is known. Cells from the block are lost at random before the
-other ports act on them.
+period with its report (its period number, reservations and backlogs toward
+the block), a rate set of its own for the block's VOQs with the block's report
+number, the release of that set and the echo of the newest set it heard. As
+outputs, the other ports keep the block's highest rates and bases by the rules
+of the interface specification, raised only by their releases, and as inputs
+they take bases from the reservations that the block's report numbers have
+acknowledged. Cells to the block are lost at random (never more than two in a
+row) and delayed by up to 200 cycles, and are held back from the 48 cycles
+around each of the block's boundaries, so that every snapshot the block takes
+is known. Cells from the block are lost at random before the other ports act
+on them. ``+xchg_out_min``/``+xchg_out_max`` and ``+xchg_in_min``/``+xchg_in_max``
+set the crossing of the control cells from and to the block in cycles, kept in
+order per port, and the tests take the bounds of the specification's "Crossing
+time" from the longest of them (``D``).
 
 The fabric model predicts every set that the block allocates as an output
 with exact integer arithmetic and compares it with the rates in the block's
-control cells and with its ``ALLOCATED`` window, read within one period. It
-also predicts, for the block as an input, the highest rate that the rules let
-it apply toward each other port, and checks every read of ``APPLIED``
-against that and against the bound that the other port keeps.
+control cells and with its ``ALLOCATED`` window, read in chunks of one period
+and compared with the set that the period's cells carry. It checks
+``report`` and ``report_valid`` in every cell from the block and sums every
+released set from the cells. For the block as an input, it predicts the
+highest rate that the rules let it apply toward each other port, with the
+acknowledgments that open at its 124th boundary, and checks every read of
+``APPLIED`` against that and against the bound that the other port keeps.
 
 ==========================  ==================================================
 Test                        What it covers
@@ -504,6 +512,20 @@ Test                        What it covers
 ``top_xchg_drift_loss``     The drift with 2 percent of the cells lost each
                             way, never more than two in a row (``+loss_pct=N``
                             for another rate)
+``top_xchg_slow``           The drift with the block's cells crossing in 800
+                            to 1,200 cycles
+``top_xchg_swap``           Two ports reserve 0.9 and 0.6 of ``C`` in class 0,
+                            swap their reservations in period 14 and fall
+                            silent after it. No released set may sum past
+                            ``C``, and the final set must count both at the
+                            bases of the last release. Also at the default
+                            build
+``top_xchg_lost_raise``     One port raises its reservation in period 14 and
+                            every later report of it is lost while it still
+                            hears the block. Then the block raises its own
+                            reservation toward a third port and its cells to
+                            that port are lost, so that its ``APPLIED`` must
+                            fall back to the acknowledged base
 ==========================  ==================================================
 
 In ``top_xchg_output_reset`` the other ports also play inputs toward the block
@@ -527,58 +549,48 @@ rules and echo the newest set that reached them with valid rates, taken or
 not. Every set in the block's cells must lie within ``C / 4096`` of the
 allocation computed in double precision from the reports that reached the
 block, and the rates that the inputs apply must never sum past ``C``. The
-allocation of every period must reach each input within 8 periods, by a set
-of that period or a later one that the input takes, which is the progress
-bound of the interface specification (a set released within nine periods of
-its snapshot), plus five periods for each control cell lost either way since
-the period before the allocation. The late VOQ must apply a rate within 8
-periods of the first allocation that gives it one. The tests report the distribution of these
-delays and the mean share of ``C`` that the inputs may apply. Both seeds run
-in both simulators.
+allocation of every period must reach each input within ``5D + 8`` periods of
+its snapshot, by a set of that period or a later one that the input takes,
+plus ``2D + 4`` periods for each control cell lost either way since the period
+before the allocation, and ``PERIOD`` must name a new released set at least
+every ``2D + 4`` periods while no cell is lost. The late VOQ must apply a rate
+within ``5D + 8`` periods of the snapshot that first holds its backlog. The
+tests report the distribution of these delays and the mean share of ``C``
+that the inputs may apply.
 
-Measured on the simulator with seed 1 unless the row says otherwise
-(``make test T=NAME SIMULATORS=sim``):
+Measured on the simulator with seed 1 (``make test T=NAME SIMULATORS=sim``);
+every test and seed listed in ``dv/top/tests.mk`` also passes in Verilator:
 
 ==============================  ===========================================================
 Test                            Result
 ==============================  ===========================================================
-``top_xchg_rates``              Seeds 1 and 2 pass. 147 cells of the block's sets and 49
-                                ``ALLOCATED`` windows match the model exactly. The largest
-                                set sums to 29,994 of 30,001 (seed 1) and 21,965 of 21,969
-                                (seed 2). 1,322 of 1,440 ``APPLIED`` reads are nonzero, and
-                                none exceeds its bound
-``top_xchg_pace``               Passes. Five VOQs carried 3,629.6 cells against 3,662.1 at
-                                their rates over 40,000 cycles, at most 1.016 times the rate
-``top_xchg_pace_default``       Passes. Six VOQs carried 4,442.4 cells against 4,394.5, at
-                                most 1.045 times the rate
-``top_xchg_pace_ports4``        Passes, with the figures of ``top_xchg_pace``
-``top_xchg_rates`` (Verilator)  Seeds 1 and 2 pass. The largest sets sum to 30,507 of 30,514
-                                and 25,508 of 25,515
-``top_xchg_pace`` (Verilator)   Passes. 3,718.6 cells against 3,662.1, at most 1.041 times
-                                the rate
-``top_xchg_pace_ports32``       Passes. 3,757.0 cells against 3,662.1, at most 1.053 times
-                                the rate, within the bucket depth and two packets
-``top_xchg_output_reset``       Passes, and in Verilator too. The first release after the
-                                reset comes 3,840 cycles after the restart, with one port
-                                silent. Initialization takes 17 periods, 226 sums are checked
-                                (232 in Verilator), the highest equals the capacity, and all
-                                300 packets leave
-``top_xchg_drift``              Seeds 1 and 2 pass in both simulators. 53 sets released in
-                                160 periods, every allocation taken by its input within 4
-                                periods (2 periods 156 times, 3 153 times, 4 153 times),
-                                the inputs apply 99.3% of ``C`` on average and at most
-                                25,794 of 25,803, and the late VOQ applies a rate 512 cycles
-                                after its first allocation. 472 sets within 1.0 of double
-                                precision
-``top_xchg_drawn``              Seeds 1 and 2 pass in both simulators, with the delays of
-                                ``top_xchg_drift`` and 88.5% to 89.6% of ``C`` applied
-``top_xchg_drift_loss``         Seeds 1 and 2 pass in both simulators. Allocations wait up
-                                to 8 periods (7 on seed 2, 7 and 9 in Verilator), within
-                                their bounds. With ``+loss_pct=10`` they waited up to 13
-                                periods (30 takes past 8 on seed 1), within the five periods
-                                per lost cell, because an input whose release cell is lost
-                                waits for the next release. At 2 percent the test fails
-                                against the fabric scheduler without held sets
+``top_xchg_rates``              Passes. 12 sets released by the block and 96 by the other
+                                ports, 174 cells with valid rates checked for their report
+                                numbers, the largest released set 25,008 of 25,803
+``top_xchg_pace``               Passes, 53 s wall
+``top_xchg_output_reset``       Passes. 47 released sets summed from the cells, the largest
+                                25,802 of 25,803
+``top_xchg_drift``              Passes. 54 sets released in 160 periods, never more than 2
+                                periods apart, every allocation taken within 4 periods (2
+                                periods 159 times, 3 156 times, 4 156 times), the inputs
+                                apply 99.3% of ``C`` on average and at most 25,794 of 25,803,
+                                and the late VOQ applies a rate 3 periods after its snapshot.
+                                480 sets within 1.0 of double precision
+``top_xchg_drawn``              Passes, with the delays of ``top_xchg_drift`` and 88.1% of
+                                ``C`` applied on average
+``top_xchg_drift_loss``         Passes. 51 sets released, allocations taken within 7
+                                periods, at most 25,794 of 25,803 applied
+``top_xchg_slow``               Passes. ``D`` is 5 periods. 24 sets released, never more
+                                than 6 periods apart (bound 14), allocations taken within 12
+                                periods (bound 33), the late VOQ's rate applied 10 periods
+                                after its snapshot, at most 31,221 of 31,232 applied
+``top_xchg_swap``               Passes. 47 released sets summed from the cells, the largest
+                                31,232 of 31,232, and the last set counts the silent ports at
+                                18,739 and 12,492
+``top_xchg_swap_default``       Passes. 50 released sets, the largest 28,160 of 28,160
+``top_xchg_lost_raise``         Passes. 181 released sets, the largest 31,232 of 31,232. The
+                                block applies 6,246 toward the third port, its acknowledged
+                                base, and that port has released 25 sets counting it at base
 ==============================  ===========================================================
 
 Formal proofs
