@@ -559,7 +559,7 @@ tests report the distribution of these delays and the mean share of ``C``
 that the inputs may apply.
 
 Measured on the simulator with seed 1 (``make test T=NAME SIMULATORS=sim``);
-every test and seed listed in ``dv/top/tests.mk`` also passes in Verilator:
+the tests that ``dv/top/tests.mk`` registers for Verilator also pass there, every seed:
 
 ==============================  ===========================================================
 Test                            Result
