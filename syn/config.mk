@@ -50,6 +50,11 @@ DIE_AREA_fabsched = 0 0 2600 2600
 CORE_AREA_fabsched = 20 20 2580 2580
 FENCE_fabsched = 150 150 2450 2450
 
+# Repair hold to 0.4 ns in the fabric scheduler. The estimate of global routing times its long
+# input wires up to 0.35 ns slower than the routed wires, and an input path repaired to 0.2 ns
+# there ended 0.05 ns short of hold at the slow corner after routing.
+HOLD_SLACK_MARGIN_fabsched = 0.4
+
 UTILIZATION_resolve = 45
 UTILIZATION_ctrl = 30
 
@@ -86,7 +91,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 export PLACE_DENSITY = $(or $(PLACE_DENSITY_$(PNR_UNIT)),0.60)
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN = 0.2
+export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(PNR_UNIT)),0.2)
 export USE_FILL = 1
 
 # Decap cells break the metal rule M1.b of the kit, so fill with fill cells alone
