@@ -2635,6 +2635,105 @@ module tb_fabsched_xchg_core #(
         $display("after the long hold: %0d sets released in all, newest set %0d", u_count.releases, m_newest);
       end
 
+      // Ports A and B reserve 4,000 and 28,000 in class 0, and the block's cells take 600 cycles
+      // to reach A and 30 to reach the others, so A echoes the set of three periods before. For
+      // one report the two swap their reservations, so that A's rate rises and B's falls in set S,
+      // and then both reserve 16,000. S is released once B echoes it, and in that period A echoes
+      // the set before S, which must leave A's highest rate at S's 28,000: A is about to take S.
+      // The next set gives A 16,000 and must wait for A's echo of it.
+      "kept_released": begin
+        localparam int unsigned PORT_A = 1;
+        localparam int unsigned PORT_B = 2;
+        int folds_before;
+        setup(32000);
+        delay_per_peer = 1;
+        for (int j = 0; j < PORTS; j++) p_to_delay[j] = 30;
+        p_to_delay[PORT_A] = 600;
+        $display("cells cross in %0d cycles to port A and %0d to the others", p_to_delay[PORT_A],
+                 p_to_delay[PORT_B]);
+        p_reserved[PORT_A][0] = 4000;
+        p_reserved[PORT_B][0] = 28000;
+        run_periods(12, 0, 0, 0, 0);
+        if (p_app[PORT_A][0] != 4000 || p_app[PORT_B][0] != 28000) begin
+          fail($sformatf("ports A and B apply %0d and %0d, not 4000 and 28000", p_app[PORT_A][0],
+                         p_app[PORT_B][0]));
+        end
+
+        // Swap for one report, then meet halfway
+        p_reserved[PORT_A][0] = 28000;
+        p_reserved[PORT_B][0] = 4000;
+        run_periods(1, 0, 0, 0, 0);
+        p_reserved[PORT_A][0] = 16000;
+        p_reserved[PORT_B][0] = 16000;
+        folds_before = echo_fold_newest;
+        run_periods(12, 0, 0, 0, 0);
+        $display("%0d echoes of an older set after the newest was released, ports A and B apply %0d and %0d",
+                 echo_fold_newest - folds_before, p_app[PORT_A][0], p_app[PORT_B][0]);
+        if (echo_fold_newest == folds_before) fail("no echo of an older set came after the newest set's release");
+        if (p_app[PORT_A][0] != 16000 || p_app[PORT_B][0] != 16000) begin
+          fail($sformatf("ports A and B apply %0d and %0d at the end, not 16000 each", p_app[PORT_A][0],
+                         p_app[PORT_B][0]));
+        end
+        $display("highest applied sum %0d of %0d", max_sum, capacity);
+      end
+
+      // The same crossings, with ports A and B at 16,000 and 4,000. A's rate falls to 4,000 and B's
+      // rises to 14,000 in set S1, then A reserves 12,000 and B 6,000 for one report, then they go
+      // back. CAPACITY falls by 1,000 at each of these three snapshots, so S2 (A at 12,000) and S3
+      // (A at 4,000) each replace the held set unreleased. A's echo of S1 must then lower its
+      // highest rate to 4,000, leaving out S2, which was never released, and S3 must be released
+      // at the next boundary.
+      "kept_unreleased": begin
+        localparam int unsigned PORT_A = 1;
+        localparam int unsigned PORT_B = 2;
+        int skips_before;
+        int unsigned releases_before;
+        setup(32000);
+        delay_per_peer = 1;
+        for (int j = 0; j < PORTS; j++) p_to_delay[j] = 30;
+        p_to_delay[PORT_A] = 600;
+        $display("cells cross in %0d cycles to port A and %0d to the others", p_to_delay[PORT_A],
+                 p_to_delay[PORT_B]);
+        p_reserved[PORT_A][0] = 16000;
+        p_reserved[PORT_B][0] = 4000;
+        run_periods(12, 0, 0, 0, 0);
+        if (p_app[PORT_A][0] != 16000 || p_app[PORT_B][0] != 4000) begin
+          fail($sformatf("ports A and B apply %0d and %0d, not 16000 and 4000", p_app[PORT_A][0],
+                         p_app[PORT_B][0]));
+        end
+
+        // Three reports, each taken into a snapshot with a lower capacity
+        skips_before = echo_skip_unreleased;
+        releases_before = u_count.releases;
+        max_gap = 0;
+        p_reserved[PORT_A][0] = 4000;
+        p_reserved[PORT_B][0] = 14000;
+        run_periods(1, 0, 0, 0, 0);
+        capacity = 16'(31000);
+        p_reserved[PORT_A][0] = 12000;
+        p_reserved[PORT_B][0] = 6000;
+        run_periods(1, 0, 0, 0, 0);
+        capacity = 16'(30000);
+        p_reserved[PORT_A][0] = 4000;
+        p_reserved[PORT_B][0] = 14000;
+        run_periods(1, 0, 0, 0, 0);
+        capacity = 16'(29000);
+        run_periods(12, 0, 0, 0, 0);
+        $display("%0d echoes left out an unreleased set, %0d sets released, ports A and B apply %0d and %0d",
+                 echo_skip_unreleased - skips_before, u_count.releases - releases_before,
+                 p_app[PORT_A][0], p_app[PORT_B][0]);
+        if (echo_skip_unreleased == skips_before) fail("no echo came across a set that was never released");
+
+        // S1 is first sent two boundaries after its report and A's echo of it comes three periods
+        // later, so S3 goes out with the fifth boundary from S1's
+        if (max_gap > 4) fail($sformatf("no set released for %0d periods, S3 was due after 4", max_gap));
+        if (p_app[PORT_A][0] != 4000 || p_app[PORT_B][0] != 14000) begin
+          fail($sformatf("ports A and B apply %0d and %0d at the end, not 4000 and 14000", p_app[PORT_A][0],
+                         p_app[PORT_B][0]));
+        end
+        $display("highest applied sum %0d of %0d", max_sum, capacity);
+      end
+
       "pace": begin
         setup(32000);
         enable = 0;

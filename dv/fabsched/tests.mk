@@ -364,3 +364,29 @@ fabsched_long_hold4_FILES    := $(XCHG_FILES)
 fabsched_long_hold4_PLUSARGS := +test=long_hold
 fabsched_long_hold4_SEEDS    := 1
 fabsched_long_hold4_CI_SIMULATOR := sim
+
+TESTS += fabsched_kept_released
+fabsched_kept_released_TOP      := tb_fabsched_xchg
+fabsched_kept_released_FILES    := $(XCHG_FILES)
+fabsched_kept_released_PLUSARGS := +test=kept_released
+fabsched_kept_released_SEEDS    := 1 2
+
+TESTS += fabsched_kept_unreleased
+fabsched_kept_unreleased_TOP      := tb_fabsched_xchg
+fabsched_kept_unreleased_FILES    := $(XCHG_FILES)
+fabsched_kept_unreleased_PLUSARGS := +test=kept_unreleased
+fabsched_kept_unreleased_SEEDS    := 1 2
+
+TESTS += fabsched_kept_released4
+fabsched_kept_released4_TOP      := tb_fabsched_xchg4
+fabsched_kept_released4_FILES    := $(XCHG_FILES)
+fabsched_kept_released4_PLUSARGS := +test=kept_released
+fabsched_kept_released4_SEEDS    := 1
+fabsched_kept_released4_CI_SIMULATOR := sim
+
+TESTS += fabsched_kept_unreleased4
+fabsched_kept_unreleased4_TOP      := tb_fabsched_xchg4
+fabsched_kept_unreleased4_FILES    := $(XCHG_FILES)
+fabsched_kept_unreleased4_PLUSARGS := +test=kept_unreleased
+fabsched_kept_unreleased4_SEEDS    := 1
+fabsched_kept_unreleased4_CI_SIMULATOR := sim
