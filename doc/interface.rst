@@ -449,8 +449,10 @@ input can then apply more than the set gives it.
 * An echo lowers them. An echo of a set among the last four sets sent sets
   the highest rate to the lower of its present value and the highest of the
   input's rate in the echoed set and its rates in every later set that has
-  been released, and the highest base in the same way. An echo of any other
-  set changes neither.
+  been released, the one released at the boundary before the echo arrives
+  included, and the highest base in the same way. A set that gave the input
+  no valid rates counts as zero here. An echo of any other set changes
+  neither.
 * A report without an echo was sent while the input applied at most its
   base, and after it the input can take only releases whose cells were
   still crossing. When such a report arrives 34 boundaries or more after the
