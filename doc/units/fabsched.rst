@@ -601,59 +601,76 @@ oseg_schedclose     Bursts of two packets whose second dequeue flushes the queue
 oseg_schedpark      The traffic of the park test with three credits per port, through the scheduler
 ==================  ============================================================
 
-A second testbench (``tb_fabsched_xchg``, and ``tb_fabsched_xchg32`` at 32
-ports) drives the exchange and the allocator as port 0 and plays every other
-port from the specification: reports with their echoes, sets of their own
-with random releases, inputs that apply sets by the rules, cells delivered 20
-to 220 cycles late or lost, and credit held back so that cells are replaced.
-It checks every cycle that the rates applied toward port 0 by all inputs sum
-to at most ``CAPACITY``, or to its highest value at the last three boundaries
-while a lower capacity's set is on its way, checks at every release that no input outside those
-that the set counts at base applies more than the set gives it, or has a
-released rate on its way that does, checks port 0's applied rates against its own
-prediction before every boundary, and writes every set that the allocator
-computes, sent or not, with its snapshot to a file that ``dv/fabsched/fabric_rates.py`` checks in double precision: each
-rate within 2^-12 of ``C`` and no set past ``C``.
+A second testbench (``tb_fabsched_xchg``, with ``tb_fabsched_xchg4`` and
+``tb_fabsched_xchg32`` at 4 and 32 ports) drives the exchange and the
+allocator as port 0 and plays every other port from the specification:
+reports with their echoes, sets of their own with random releases, inputs
+that apply sets by the rules with acknowledged reservations, cells lost or
+late, and credit held back so that cells are replaced. A cell reaches a peer
+20 to 220 cycles after it leaves the block and a report reaches the block at
+once, unless ``+to_peer_min``, ``+to_peer_max``, ``+from_peer_min`` and
+``+from_peer_max`` set other bounds in cycles (``+delay_per_peer`` draws one
+delay per peer and keeps it). Every cycle the testbench checks that the rates
+applied toward port 0 by all inputs sum to at most ``CAPACITY``, or to its
+highest value at the last three boundaries while a lower capacity's set is on
+its way. It checks port 0's applied rates against its own prediction before
+every boundary, and writes every set that the allocator computes, sent or not,
+with its snapshot to a file that ``dv/fabsched/fabric_rates.py`` checks in
+double precision: each rate within 2^-12 of ``C`` and no set past ``C``.
 
 The testbench also holds a model of port 0 as an output, written from the
 specification's rules for applying and releasing sets. It keeps the last four
-sets sent to every input (unknown after a reset until a valid set replaces
-them), the held set, the inputs' silence and the highest rate and highest
-base of every input and class, and moves them on every report that it
-delivers and at every boundary. At every boundary, the block must keep the
-held set or replace it as the rules allow, and a release must name the set
-that the cells carry from then on. At every release after the first one since a reset, the set's rate
-must reach the model's highest rate for every input that the set does not
-count at base. Every cycle after that first release, no peer may apply more
-toward port 0 than the model's highest rate. A peer in fallback whose base
-came from a reservation that port 0 had not taken is left out of that check
-and counted, because of the weakness listed as "Bases and unreported
-reservations". Every control cell must carry the rates and ``rates_valid``
-that the model gives the set it names. A report without an echo that arrives
-in the last 32 cycles of a period raises the highest values before the
-boundary's release, and is taken again after the boundary from the sets kept
-then.
+sets sent to every input and which of them were released (unknown after a
+reset until a valid set replaces them), the held set, every input's silence,
+sync, deafness and count at base after 24 silent periods, and the highest
+rate and highest base of every input and class. It raises them in the cycle
+after every boundary that leaves a released set carried, lowers them on
+every echo it delivers and on a late report without an echo, and follows the
+number rule of long-held sets. At every boundary the block must keep the held
+set or replace it as the rules allow, and a release must name the set that
+the cells carry from then on. Every release after the first one since a reset
+must give every input that it does not count at base at least the model's
+highest rate, and no input may ever apply more than it. Every control cell
+must carry the rates, ``rates_valid`` as decided at the boundary that started
+its period, ``report`` and ``report_valid`` that the model gives the set it
+names. The drift tests without lost cells take ``D`` as the slowest crossing
+in periods, rounded up, and no held set may wait more than ``2D + 3``
+periods.
 
-================  =================================================================
-Test              What it covers
-================  =================================================================
-alloc251          128 reservations of 251 with ``C`` of 32,000, every rate exactly 250 (and 256 of them at 125 in ``alloc251_32``)
-alloc             30 sets of random reports and capacities, undersubscribed and oversubscribed, at 16 ports and at 32 (``alloc32``), with the pass time
-lost              30% of the cells lost each way while backlogs move between inputs, replaced cells, then a release once cells flow
-silent            An input that goes silent and is counted at base after eight periods, another input's reservations raised past the capacity meanwhile (applied rates within ``CAPACITY``; 32,315 of 32,000 before the highest base was taken out), and the return with no echo under 40% loss
-outreset          Port 0 reset three times while its cells are in flight and the other ports keep running
-kept              Reservations that rise and fall every two to four periods with 15% of the cells lost each way, so that releases wait on the highest rates, at least eight releases checked
-kept_ecc          Two bits flipped in one word of the kept rates: the lookup reports it on ``ram_err``, releases stay within the check above
-late              Reports without an echo that port 0 takes in cycles 251 to 254 of a period, from peers that fell back after their cells were lost or that restarted from a reset, first with backlogs and reservations that move every eight periods, then with reservations alone that rise and fall every two to four periods, at least ten such reports and eight releases checked against the model (and ``late32`` at 32 ports)
-backlog_ecc       One-bit flips in both banks of the last port's backlog word, then two-bit flips: corrected and uncorrectable reads on ``ram_err``, every set against the double-precision rates, with no backlog for that port where the word was uncorrectable (and ``backlog_ecc32`` at 32 ports)
-restart_silent    Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
-restart_echo      Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
-drift             Backlogs of 20,000 to 100,000 bytes that drift by a factor of 0.97 to 1.03 each period, with VOQ (3,0) backlogged from period 12 on: its rate must reach port 3 within 8 periods, and the applied rates stay within ``CAPACITY`` over 160 periods
-drawn             The drift test with backlogs drawn anew each period
-drift_loss        The drift test with 10% of the cells lost each way, and a bound of 12 periods
-fallback_oversub  Oversubscribed reservations, so that bases equal rates: port 2's rate falls in a set that port 1 gets and port 2 never does, then both fall back, port 1 to the base of the released set (applied rates within ``CAPACITY``), and a release once cells flow again
-zero16            Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
-pace              32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
-================  =================================================================
+==================  =================================================================
+Test                What it covers
+==================  =================================================================
+alloc251            128 reservations of 251 with ``C`` of 32,000, every rate exactly 250 (and 256 of them at 125 in ``alloc251_32``)
+alloc               30 sets of random reports and capacities, undersubscribed and oversubscribed, at 16 ports and at 32 (``alloc32``), with the pass time
+lost                30% of the cells lost each way while backlogs move between inputs, replaced cells, then a release once cells flow
+silent              An input that goes silent and is counted at base after 24 periods, another input's reservations raised past the capacity meanwhile, and the return after a reset
+outreset            Port 0 reset three times while its cells are in flight and the other ports keep running
+kept                Reservations that rise and fall every two to four periods with 15% of the cells lost each way, so that releases wait on the highest rates, at least eight releases checked
+kept_lag            The kept test with cells that take 300 to 700 cycles to reach the peers, so that echoes name older sets while newer ones are released
+kept_ecc            Two bits flipped in one word of the kept rates: the lookup reports it on ``ram_err``, releases stay within the check above
+late                Backlogs and reservations that move every three or four periods, peers that fall back because port 0's cells to them are lost, and reports in the last cycles of a period, after the last cycle in which a lookup starts (and ``late32`` at 32 ports)
+backlog_ecc         One-bit flips in both banks of the last port's backlog word, then two-bit flips: corrected and uncorrectable reads on ``ram_err``, every set against the double-precision rates, with no backlog for that port where the word was uncorrectable (and ``backlog_ecc32`` at 32 ports)
+restart_silent      Inputs 3 and 5 hold half of ``C`` each when port 0 resets, input 3 silent from then on, the first cell to input 5 lost, input 7 reserving all of ``C``: no release before the 16th boundary, set 16 released, input 7's rate above zero and input 3's at zero
+restart_echo        Three resets with every input answering: the first set is released at the boundary after the last ``zero`` report reached port 0
+drift               Backlogs of 20,000 to 100,000 bytes that drift by a factor of 0.97 to 1.03 each period, with VOQ (3,0) backlogged from period 12 on: its rate must reach port 3 within ``5D + 8`` periods, sets keep being released, and the applied rates stay within ``CAPACITY``
+drawn               The drift test with backlogs drawn anew each period
+drift_loss          The drift test with 10% of the cells lost each way, and a bound of 12 periods for the rate
+drift_slow          The drift test with cells that take 800 to 1,200 cycles to reach the peers (also at 4 ports, ``drift_slow4``)
+drift_slow_peer     The drift test with 800 to 1,200 cycles each way, one delay per peer
+drift_slow16        The drift test with cells that take 3,840 to 4,096 cycles, close to the 16 periods that the exchange allows
+fallback_oversub    Oversubscribed reservations, so that bases equal rates: port 2's rate falls in a set that port 1 gets and port 2 never does, then both fall back, port 1 to the base of the released set, and a release once cells flow again
+swap_silent         Ports A and B reserve 0.9 and 0.6 of ``C``, swap their reservations in one report and then send nothing while they still receive: no set sums past ``C`` (and at 4 ports)
+lost_raise          Port A raises its reservation from 0.2 to 0.5 of ``C`` and every report of A is lost from then on: its base stays at the acknowledged reservation and port 0 counts it there; then the same with port 0 as the input (and at 4 ports)
+ack                 Port 0 as an input toward an output that releases a fixed rate every period: a raised reservation waits for a cell that acknowledges it, a lowered one applies at once, and none acknowledges in the first 124 boundaries after a reset (and at 4 ports)
+ack_reset           Port 0 resets while an output keeps naming one of its reports from before the reset: no acknowledgment before the 124th boundary, one from then on (and at 4 ports)
+deaf                Port A hears nothing from port 0 from period 10 on while its reports arrive and its rate falls: it is counted at base within 38 periods of the last release that reached it, and the sets are released again (and at 4 ports)
+deaf_back           Port A deaf until its report without an echo, then hearing port 0 again while the held set still gives it more than its base: no input above its highest rate, the applied rates within ``CAPACITY`` (and at 4 ports)
+deaf_flicker        Port A hears one of port 0's cells in eight while backlogs drift: releases go on within 51 periods (and at 4 ports)
+valid_credit        Port P's reports pause for five periods and port 0's next cell to it waits for credit until P's report has arrived: the cell carries ``rates_valid`` clear, as decided at the boundary (and at 4 ports)
+long_hold           A held set waits about 250 periods, past a wrap of the period counter, then sets flow again: no ready set takes the number of the long-held set while it is held or in the 40 periods after its last send (and at 4 ports)
+zero16              Port 0 as an input: an output silent for 20 periods (base after four, zero after 16) and an output that sends ``released_valid`` clear (zero at once, ``zero`` in port 0's cells until a released set)
+pace                32 VOQs at random rates against a greedy sender, each within four cells and two packets of its rate over 200,000 cycles
+==================  =================================================================
 
-Every test runs at the default build in both simulators.
+Every test runs in both simulators in the regression, and CI runs the 4-port
+and 32-port variants in the simulator only.
