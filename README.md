@@ -149,8 +149,10 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 | Interface shaper at the top level, 4 Mb/s, 100 Mb/s and 5 Gb/s, 64 to 1,500-byte packets | 0.05% plus one packet | 0.029 of that allowance over the window, 0.222 at any departure | `make test T=top_sched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Rate allocation pass | within the 256-cycle period | 177 cycles at 16 ports, 193 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
-| Rate sets with backlogs that drift by 0.97 to 1.03 each period, 160 periods, reduced build | a new allocation reaches its input within a few periods, applied rates never past capacity | every allocation taken within 4 periods, 53 sets released, at most 25,794 of 25,803 applied; with 2% of the control cells lost, within 9 periods | `make test T="top_xchg_drift top_xchg_drawn top_xchg_drift_loss"` |
-| The same at the fabric scheduler bench, 16 ports | the same | a newly backlogged VOQ applies a rate 6 periods after its first backlog (9 with 10% of cells lost), at most 28,109 of 28,160 applied | `make test T="fabsched_drift fabsched_drawn fabsched_drift_loss"` |
+| Rate sets with backlogs that drift by 0.97 to 1.03 each period, 160 periods, reduced build | a new allocation reaches its input within a few periods, applied rates never past capacity | every allocation taken within 4 periods, 54 sets released, at most 25,794 of 25,803 applied; with 2% of the control cells lost, within 7 periods | `make test T="top_xchg_drift top_xchg_drawn top_xchg_drift_loss"` |
+| The same with the block's control cells crossing in 800 to 1,200 cycles | the same, for any crossing up to the specification's 16 periods | 24 sets released, never more than 6 periods apart, every allocation taken within 12 periods, at most 31,221 of 31,232 applied | `make test T=top_xchg_slow` |
+| The same at the fabric scheduler bench, 16 ports | the same | a newly backlogged VOQ applies a rate 5 periods after the snapshot that holds its backlog (8 with 10% of cells lost, 11 with cells crossing in 800 to 1,200 cycles, 18 with 3,840 to 4,096), at most 28,106 of 28,160 applied | `make test T="fabsched_drift fabsched_drift_loss fabsched_drift_slow fabsched_drift_slow16"` |
+| Inputs fallen silent after swapping oversubscribed reservations, and a reservation raised in reports that are lost | no set and no sum of applied rates past capacity | every released set within capacity (largest 31,232 of 31,232, and 28,160 of 28,160 at the default build), and the block as an input falls back to its acknowledged base | `make test T="top_xchg_swap top_xchg_swap_default top_xchg_lost_raise fabsched_swap_silent fabsched_lost_raise"` |
 | Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
 | Route lookup, IPv6 /128 tables, window busy | 1 per 6.4 cycles | 1 per 6.01 cycles | `make test T=route_rate` |
 | Route lookup, IPv4 /32 tables, window busy | 1 per 4 cycles | 1 per 1.20 cycles | `make test T=route_rate` |
