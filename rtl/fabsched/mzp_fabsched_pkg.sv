@@ -60,4 +60,22 @@ package mzp_fabsched_pkg;
   localparam int unsigned CC_RESERVED = 256;
   localparam int unsigned CC_RATE = 384;
 
+  // Payload fields
+  typedef struct packed {
+    logic [FAB_PERIOD_W-1:0] period;
+    logic [FAB_PERIOD_W-1:0] set;
+    logic [FAB_PERIOD_W-1:0] released;
+    logic [FAB_PERIOD_W-1:0] echo;
+    logic rates_valid;
+    logic released_valid;
+    logic echo_valid;
+    logic oversub;
+    logic zero;
+    logic report_valid;
+    logic [FAB_PERIOD_W-1:0] report;
+    logic [FAB_CLASSES-1:0][FAB_BACKLOG_W-1:0] backlog;
+    logic [FAB_CLASSES-1:0][FAB_RATE_W-1:0] reserved;
+    logic [FAB_CLASSES-1:0][FAB_RATE_W-1:0] rate;
+  } fab_cc_t;
+
 endpackage

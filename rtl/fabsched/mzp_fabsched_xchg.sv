@@ -62,42 +62,22 @@ module mzp_fabsched_xchg #(
   import mzp_fabsched_pkg::*;
 
   localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
-  localparam int unsigned CLASS_IDX_W = $clog2(NUM_CLASSES);
   localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam logic [RATE_W-1:0] UNKNOWN = '1;
   localparam int unsigned RX_DEPTH = 2;
-  localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
   localparam int unsigned OUT_SILENT_W = $clog2(FAB_COUNTED_PERIODS + 1);
   localparam int unsigned SET_AGE_W = PERIOD_W;
   localparam int unsigned LATE_W = $clog2(FAB_LATE_REPORT_PERIODS + 1);
   localparam logic [LATE_W-1:0] LATE_LAST = LATE_W'(FAB_LATE_REPORT_PERIODS);
   localparam int unsigned GUARD_W = $clog2(FAB_NUMBER_GUARD_PERIODS + 1);
-  localparam logic [PERIOD_W-1:0] ACK_OPEN_LAST = PERIOD_W'(FAB_ACK_OPEN_PERIODS - 1);
   localparam int unsigned RESTART_W = $clog2(FAB_RESTART_PERIODS);
   localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(FAB_RESTART_PERIODS - 1);
   localparam int unsigned KEPT_RAMS = 2;
   localparam int unsigned RAM_BACKLOG = KEPT_RAMS;
 
-  typedef struct packed {
-    logic [PERIOD_W-1:0] period;
-    logic [PERIOD_W-1:0] set;
-    logic [PERIOD_W-1:0] released;
-    logic [PERIOD_W-1:0] echo;
-    logic rates_valid;
-    logic released_valid;
-    logic echo_valid;
-    logic oversub;
-    logic zero;
-    logic report_valid;
-    logic [PERIOD_W-1:0] report;
-    logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog;
-    logic [NUM_CLASSES-1:0][RATE_W-1:0] reserved;
-    logic [NUM_CLASSES-1:0][RATE_W-1:0] rate;
-  } cc_t;
-
   // Unpack and pack a payload
-  function automatic cc_t cc_unpack(logic [CELL_DATA_W-1:0] data);
-    cc_t cc;
+  function automatic fab_cc_t cc_unpack(logic [CELL_DATA_W-1:0] data);
+    fab_cc_t cc;
     cc.period = data[CC_PERIOD+:PERIOD_W];
     cc.set = data[CC_SET+:PERIOD_W];
     cc.released = data[CC_RELEASED+:PERIOD_W];
@@ -117,7 +97,7 @@ module mzp_fabsched_xchg #(
     return cc;
   endfunction
 
-  function automatic logic [CELL_DATA_W-1:0] cc_pack(cc_t cc);
+  function automatic logic [CELL_DATA_W-1:0] cc_pack(fab_cc_t cc);
     logic [CELL_DATA_W-1:0] data;
     data = '0;
     data[CC_PERIOD+:PERIOD_W] = cc.period;
@@ -220,17 +200,10 @@ module mzp_fabsched_xchg #(
   logic [NUM_VOQ-1:0][RATE_W-1:0] set_base;
   logic [NUM_VOQ-1:0][RATE_W-1:0] raised_base;
 
-  // Input side
-  logic [NUM_VOQ-1:0][RATE_W-1:0] base;
-  logic [NUM_PORTS-1:0][SILENT_W-1:0] in_silent;
-  logic [NUM_PORTS-1:0] zero_held;
-  logic [NUM_PORTS-1:0] fallback;
+  // Input side, toward every output
   logic [NUM_PORTS-1:0][PERIOD_W-1:0] echo_num;
   logic [NUM_PORTS-1:0] echo_ok;
-  logic [NUM_VOQ-1:0][RATE_W-1:0] ack_reserved;
-  logic [NUM_PORTS-1:0][PERIOD_W-1:0] ack_count;
-  logic ack_open;
-  logic ack_take;
+  logic [NUM_PORTS-1:0] zero_held;
 
   // Allocator
   logic [NUM_MUL-1:0] rate_we;
@@ -283,7 +256,7 @@ module mzp_fabsched_xchg #(
   logic [1:0] rx_count;
   logic rx_take;
   mzp_cell_hdr_t rx_head_hdr;
-  cc_t rx_cc;
+  fab_cc_t rx_cc;
   logic [PORT_IDX_W-1:0] rx_src;
   logic rx_use;
 
@@ -297,66 +270,6 @@ module mzp_fabsched_xchg #(
   assign rx_src = PORT_IDX_W'(rx_head_hdr.src);
   assign rx_use = rx_take && enable && (32'(rx_head_hdr.src) < NUM_PORTS) &&
       (rx_head_hdr.src != port_id);
-
-  // Acknowledge the reservations toward the sender when the set was computed from a report sent
-  // after their latest write. A write told in this cycle has not restarted its count yet. The
-  // report's age is compared with every output's count before the sender picks one, to keep the
-  // acknowledgment short.
-  logic [  PERIOD_W-1:0] rx_report_age;
-  logic [ NUM_PORTS-1:0] rx_report_new;
-  logic [PORT_IDX_W-1:0] res_port;
-
-  assign rx_report_age = period - rx_cc.report;
-  assign res_port = PORT_IDX_W'(res_voq >> CLASS_IDX_W);
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) rx_report_new[p] = rx_report_age < ack_count[p];
-  end
-
-  assign ack_take = rx_use && rx_cc.rates_valid && rx_cc.report_valid && ack_open &&
-      rx_report_new[rx_src] && !(res_write && res_port == rx_src);
-
-  // Base that the received cell leaves: the lower of the acknowledged reservation and what the
-  // rate and a held base allow. The second part needs no acknowledgment, which comes late in the
-  // cycle, so that only one comparison follows it.
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] rx_base;
-  logic [RATE_W-1:0] rx_base_cap;
-
-  always_comb begin
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      rx_base_cap = (rx_cc.released == rx_cc.set) ? rx_cc.rate[k] :
-          rate_min(base[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
-      rx_base[k] = rate_min(
-        ack_take ? own_reserved[rx_src*NUM_CLASSES+k] : ack_reserved[rx_src*NUM_CLASSES+k],
-        rx_base_cap
-      );
-    end
-  end
-
-  // Acknowledged reservations and the periods since the latest write toward every output
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ack_reserved <= '0;
-      ack_count <= '0;
-      ack_open <= 1'b0;
-    end else begin
-      if (boundary) begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (ack_count[p] != '1) ack_count[p] <= ack_count[p] + 1'b1;
-        end
-        if (period == ACK_OPEN_LAST) ack_open <= 1'b1;
-      end
-      if (ack_take) begin
-        for (int k = 0; k < NUM_CLASSES; k++) begin
-          ack_reserved[rx_src*NUM_CLASSES+k] <= own_reserved[rx_src*NUM_CLASSES+k];
-        end
-      end
-      if (res_write) begin
-        ack_reserved[res_voq] <= rate_min(ack_reserved[res_voq], own_reserved[res_voq]);
-        ack_count[res_port]   <= '0;
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,6 +290,31 @@ module mzp_fabsched_xchg #(
       end
     end
   end
+
+  // Input side: applied rates, bases, acknowledged reservations, silence and echoes
+  mzp_fabsched_xchg_in #(
+      .CFG(CFG)
+  ) u_in (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .boundary      (boundary),
+      .period        (period),
+      .port_id       (port_id),
+      .own_reserved  (own_reserved),
+      .res_write     (res_write),
+      .res_voq       (res_voq),
+      .rx_use        (rx_use),
+      .rx_src        (rx_src),
+      .rx_cc         (rx_cc),
+      .own_take      (own_take),
+      .own_released  (raise_release),
+      .set_rate      (set_rate),
+      .applied       (applied),
+      .echo_num      (echo_num),
+      .echo_ok       (echo_ok),
+      .zero_held     (zero_held),
+      .fallback_pulse(fallback_pulse)
+  );
 
   // Kept sets and the lookups of the highest rates and bases that echoes ask for. A lookup takes
   // six cycles and ends before the boundary cycle.
@@ -549,25 +487,16 @@ module mzp_fabsched_xchg #(
       raise_release <= 1'b0;
       raise_first <= 1'b0;
       own_take <= 1'b0;
-      zero_held <= '0;
       snap_counted <= '0;
       out_silent <= '0;
       synced <= '0;
       rates_valid_to <= '0;
-      base <= '0;
-      applied <= '0;
-      in_silent <= '0;
-      fallback <= '0;
-      echo_num <= '0;
-      echo_ok <= '0;
       release_pulse <= 1'b0;
-      fallback_pulse <= 1'b0;
     end else begin
-      release_pulse  <= 1'b0;
-      fallback_pulse <= 1'b0;
-      own_take       <= 1'b0;
-      raise_now      <= 1'b0;
-      raise_release  <= 1'b0;
+      release_pulse <= 1'b0;
+      own_take      <= 1'b0;
+      raise_now     <= 1'b0;
+      raise_release <= 1'b0;
 
       // Take the allocator's rates
       for (int l = 0; l < NUM_MUL; l++) begin
@@ -644,40 +573,6 @@ module mzp_fabsched_xchg #(
 
         // This port's own VOQs take the carried set in the next cycle
         own_take <= replace || release_now;
-
-        // Silence of every output toward this input
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (PORT_W'(p) != port_id && in_silent[p] < SILENT_W'(FAB_ZERO_PERIODS)) begin
-            in_silent[p] <= in_silent[p] + 1'b1;
-            if (in_silent[p] == SILENT_W'(FAB_FALLBACK_PERIODS - 1)) begin
-              fallback[p] <= 1'b1;
-              echo_ok[p] <= 1'b0;
-              fallback_pulse <= 1'b1;
-              for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= base[p*NUM_CLASSES+k];
-              end
-            end
-
-            // Drop the rates of an output that has been silent long enough to have been reset
-            if (in_silent[p] == SILENT_W'(FAB_ZERO_PERIODS - 1)) begin
-              for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= '0;
-                base[p*NUM_CLASSES+k] <= '0;
-              end
-            end
-          end
-        end
-      end
-
-      // Apply the carried set to this port's own VOQs: at once when released, and otherwise only
-      // where it is lower
-      if (own_take) begin
-        for (int v = 0; v < NUM_VOQ; v++) begin
-          if (PORT_W'(v / NUM_CLASSES) == port_id) begin
-            applied[v] <= raise_release ? set_rate[v] : rate_min(applied[v], set_rate[v]);
-            base[v] <= set_rate[v];
-          end
-        end
       end
 
       // Raise the highest rates and bases to the released set, which the held set's registers
@@ -704,7 +599,7 @@ module mzp_fabsched_xchg #(
         end
       end
 
-      // A received cell: the report of its sender as an input, and its rates as an output
+      // A received cell: the report of its sender as an input
       if (rx_use) begin
         out_silent[rx_src] <= '0;
         if (rx_cc.zero && !released_valid) zeroed[rx_src] <= 1'b1;
@@ -722,42 +617,6 @@ module mzp_fabsched_xchg #(
           deaf[rx_src] <= 1'b1;
           for (int k = 0; k < NUM_CLASSES; k++) begin
             high[rx_src*NUM_CLASSES+k] <= base_bound[rx_src*NUM_CLASSES+k];
-          end
-        end
-
-        in_silent[rx_src] <= '0;
-        zero_held[rx_src] <= !rx_cc.released_valid;
-        if (!rx_cc.released_valid) begin
-          // An output that has released nothing since its reset gets zero, with no base to fall
-          // back to, whatever the cell's rates
-          if (!rx_cc.rates_valid && !fallback[rx_src]) fallback_pulse <= 1'b1;
-          fallback[rx_src] <= !rx_cc.rates_valid;
-          echo_ok[rx_src]  <= rx_cc.rates_valid;
-          if (rx_cc.rates_valid) echo_num[rx_src] <= rx_cc.set;
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            applied[rx_src*NUM_CLASSES+k] <= '0;
-            base[rx_src*NUM_CLASSES+k] <= '0;
-          end
-        end else if (!rx_cc.rates_valid) begin
-          if (!fallback[rx_src]) fallback_pulse <= 1'b1;
-          fallback[rx_src] <= 1'b1;
-          echo_ok[rx_src]  <= 1'b0;
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            applied[rx_src*NUM_CLASSES+k] <= base[rx_src*NUM_CLASSES+k];
-          end
-        end else begin
-          fallback[rx_src] <= 1'b0;
-          echo_ok[rx_src]  <= 1'b1;
-          echo_num[rx_src] <= rx_cc.set;
-          // Take the set's rates and base when it is released, and otherwise only lower them
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            base[rx_src*NUM_CLASSES+k] <= rx_base[k];
-            if (rx_cc.released == rx_cc.set) begin
-              applied[rx_src*NUM_CLASSES+k] <= rx_cc.rate[k];
-            end else begin
-              applied[rx_src*NUM_CLASSES+k] <=
-                  rate_min(applied[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
-            end
           end
         end
       end
@@ -837,7 +696,7 @@ module mzp_fabsched_xchg #(
   logic send_pick_valid;
   logic [PORT_IDX_W-1:0] send_pick;
   logic load;
-  cc_t tx_cc;
+  fab_cc_t tx_cc;
   mzp_cell_hdr_t tx_hdr;
 
   assign send_req = pending & dst_credit_ok;
@@ -1011,21 +870,5 @@ module mzp_fabsched_xchg #(
   assert property (@(posedge clk) disable iff (!rst_n) !base_above_high);
   a_raise_alone :
   assert property (@(posedge clk) disable iff (!rst_n) raise_now |-> !upd_valid && !boundary);
-
-  // An acknowledged reservation passes the present one only until its write is told
-  logic ack_over;
-
-  always_comb begin
-    ack_over = 1'b0;
-    for (int v = 0; v < NUM_VOQ; v++) begin
-      if (ack_reserved[v] > own_reserved[v] && !(res_write && 32'(res_voq) == v)) ack_over = 1'b1;
-    end
-  end
-
-  a_ack_within_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) !ack_over);
-  if (FAB_ACK_OPEN_PERIODS > (1 << PERIOD_W) - 1) begin : g_ack_open_check
-    $error("the period counter must reach the boundary that opens acknowledgments");
-  end
 
 endmodule
