@@ -64,7 +64,6 @@ module mzp_fabsched_xchg #(
   localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
   localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam logic [RATE_W-1:0] UNKNOWN = '1;
-  localparam int unsigned RX_DEPTH = 2;
   localparam int unsigned OUT_SILENT_W = $clog2(FAB_COUNTED_PERIODS + 1);
   localparam int unsigned SET_AGE_W = PERIOD_W;
   localparam int unsigned LATE_W = $clog2(FAB_LATE_REPORT_PERIODS + 1);
@@ -74,50 +73,6 @@ module mzp_fabsched_xchg #(
   localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(FAB_RESTART_PERIODS - 1);
   localparam int unsigned KEPT_RAMS = 2;
   localparam int unsigned RAM_BACKLOG = KEPT_RAMS;
-
-  // Unpack and pack a payload
-  function automatic fab_cc_t cc_unpack(logic [CELL_DATA_W-1:0] data);
-    fab_cc_t cc;
-    cc.period = data[CC_PERIOD+:PERIOD_W];
-    cc.set = data[CC_SET+:PERIOD_W];
-    cc.released = data[CC_RELEASED+:PERIOD_W];
-    cc.echo = data[CC_ECHO+:PERIOD_W];
-    cc.rates_valid = data[CC_RATES_VALID];
-    cc.released_valid = data[CC_RELEASED_VALID];
-    cc.echo_valid = data[CC_ECHO_VALID];
-    cc.oversub = data[CC_OVERSUB];
-    cc.zero = data[CC_ZERO];
-    cc.report_valid = data[CC_REPORT_VALID];
-    cc.report = data[CC_REPORT+:PERIOD_W];
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      cc.backlog[k] = data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W];
-      cc.reserved[k] = data[CC_RESERVED+k*RATE_W+:RATE_W];
-      cc.rate[k] = data[CC_RATE+k*RATE_W+:RATE_W];
-    end
-    return cc;
-  endfunction
-
-  function automatic logic [CELL_DATA_W-1:0] cc_pack(fab_cc_t cc);
-    logic [CELL_DATA_W-1:0] data;
-    data = '0;
-    data[CC_PERIOD+:PERIOD_W] = cc.period;
-    data[CC_SET+:PERIOD_W] = cc.set;
-    data[CC_RELEASED+:PERIOD_W] = cc.released;
-    data[CC_ECHO+:PERIOD_W] = cc.echo;
-    data[CC_RATES_VALID] = cc.rates_valid;
-    data[CC_RELEASED_VALID] = cc.released_valid;
-    data[CC_ECHO_VALID] = cc.echo_valid;
-    data[CC_OVERSUB] = cc.oversub;
-    data[CC_ZERO] = cc.zero;
-    data[CC_REPORT_VALID] = cc.report_valid;
-    data[CC_REPORT+:PERIOD_W] = cc.report;
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W] = cc.backlog[k];
-      data[CC_RESERVED+k*RATE_W+:RATE_W] = cc.reserved[k];
-      data[CC_RATE+k*RATE_W+:RATE_W] = cc.rate[k];
-    end
-    return data;
-  endfunction
 
   function automatic logic [RATE_W-1:0] rate_max(logic [RATE_W-1:0] a, logic [RATE_W-1:0] b);
     return (a > b) ? a : b;
@@ -251,45 +206,51 @@ module mzp_fabsched_xchg #(
     end
   end
 
-  // Received cells wait here while the boundary updates every table
-  logic [RX_DEPTH-1:0][CELL_HDR_W+CELL_DATA_W-1:0] rx_fifo;
-  logic [1:0] rx_count;
-  logic rx_take;
-  mzp_cell_hdr_t rx_head_hdr;
-  fab_cc_t rx_cc;
-  logic [PORT_IDX_W-1:0] rx_src;
+  // Control cells in both directions
   logic rx_use;
+  logic [PORT_IDX_W-1:0] rx_src;
+  fab_cc_t rx_cc;
 
-  // The data-cell fields are not used, and an input takes its base without oversub
-  logic rx_unused;
-  assign rx_unused = ^{rx_head_hdr, rx_cc.oversub};
-
-  assign rx_take = (rx_count != '0) && !boundary;
-  assign rx_head_hdr = mzp_cell_hdr_t'(rx_fifo[0][CELL_HDR_W+CELL_DATA_W-1:CELL_DATA_W]);
-  assign rx_cc = cc_unpack(rx_fifo[0][CELL_DATA_W-1:0]);
-  assign rx_src = PORT_IDX_W'(rx_head_hdr.src);
-  assign rx_use = rx_take && enable && (32'(rx_head_hdr.src) < NUM_PORTS) &&
-      (rx_head_hdr.src != port_id);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_fifo  <= '0;
-      rx_count <= '0;
-    end else begin
-      if (rx_take) begin
-        rx_fifo[0] <= rx_fifo[1];
-        if (rx_valid) begin
-          if (rx_count == 2'd1) rx_fifo[0] <= {rx_hdr, rx_data};
-          else rx_fifo[1] <= {rx_hdr, rx_data};
-        end else begin
-          rx_count <= rx_count - 1'b1;
-        end
-      end else if (rx_valid) begin
-        rx_fifo[rx_count[0]] <= {rx_hdr, rx_data};
-        rx_count <= rx_count + 1'b1;
-      end
-    end
-  end
+  mzp_fabsched_xchg_cells #(
+      .CFG(CFG)
+  ) u_cells (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .enable        (enable),
+      .boundary      (boundary),
+      .period        (period),
+      .port_id       (port_id),
+      .rx_valid      (rx_valid),
+      .rx_hdr        (rx_hdr),
+      .rx_data       (rx_data),
+      .rx_use        (rx_use),
+      .rx_src        (rx_src),
+      .rx_cc         (rx_cc),
+      .set_num       (set_num),
+      .set_valid     (set_valid),
+      .set_oversub   (set_oversub),
+      .set_age       (set_age),
+      .set_counted   (set_counted),
+      .set_heard     (set_heard),
+      .set_report    (set_report),
+      .set_rate      (set_rate),
+      .released_num  (released_num),
+      .released_valid(released_valid),
+      .rates_valid_to(rates_valid_to),
+      .echo_num      (echo_num),
+      .echo_ok       (echo_ok),
+      .zero_held     (zero_held),
+      .own_backlog   (own_backlog),
+      .own_reserved  (own_reserved),
+      .ctrl_valid    (ctrl_valid),
+      .ctrl_ready    (ctrl_ready),
+      .ctrl_hdr      (ctrl_hdr),
+      .ctrl_data     (ctrl_data),
+      .dst_credit_ok (dst_credit_ok),
+      .sent_pulse    (sent_pulse),
+      .lost_pulse    (lost_pulse)
+  );
 
   // Input side: applied rates, bases, acknowledged reservations, silence and echoes
   mzp_fabsched_xchg_in #(
@@ -689,107 +650,13 @@ module mzp_fabsched_xchg #(
   logic backlog_unused;
   assign backlog_unused = ^{backlog_rvalid, backlog_corr};
 
-  // Transmit: one cell per period to every other port, each waiting for credit on its own
-  logic [NUM_PORTS-1:0] pending;
-  logic [NUM_PORTS-1:0] send_req;
-  logic [PORT_IDX_W-1:0] send_ptr;
-  logic send_pick_valid;
-  logic [PORT_IDX_W-1:0] send_pick;
-  logic load;
-  fab_cc_t tx_cc;
-  mzp_cell_hdr_t tx_hdr;
-
-  assign send_req = pending & dst_credit_ok;
-
-  mzp_rr_pick #(
-      .N(NUM_PORTS)
-  ) u_send_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (send_req),
-      .mask      (send_req),
-      .ptr       (send_ptr),
-      .pick_valid(send_pick_valid),
-      .pick      (send_pick)
-  );
-
-  assign load = run && enable && send_pick_valid && send_req[send_pick] &&
-      (!ctrl_valid || ctrl_ready);
-
-  // Build the cell for the picked destination
-  always_comb begin
-    tx_cc = '0;
-    tx_cc.period = period;
-    tx_cc.set = set_num;
-    tx_cc.released = released_num;
-    tx_cc.echo = echo_num[send_pick];
-    tx_cc.rates_valid = rates_valid_to[send_pick] && set_valid;
-    tx_cc.released_valid = released_valid;
-    tx_cc.echo_valid = echo_ok[send_pick];
-    tx_cc.oversub = set_oversub;
-    tx_cc.zero = zero_held[send_pick];
-    tx_cc.report_valid = tx_cc.rates_valid && !set_counted[send_pick] && set_heard[send_pick] &&
-        (set_age < SET_AGE_W'(FAB_REPORT_PERIODS));
-    tx_cc.report = set_report[send_pick];
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      tx_cc.backlog[k] = own_backlog[send_pick*NUM_CLASSES+k];
-      tx_cc.reserved[k] = own_reserved[send_pick*NUM_CLASSES+k];
-      tx_cc.rate[k] = set_rate[send_pick*NUM_CLASSES+k];
-    end
-    tx_hdr = '0;
-    tx_hdr.ctype = CELL_CTRL;
-    tx_hdr.dst = PORT_W'(send_pick);
-    tx_hdr.src = port_id;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending <= '0;
-      send_ptr <= '0;
-      ctrl_valid <= 1'b0;
-      ctrl_hdr <= '0;
-      ctrl_data <= '0;
-      lost_pulse <= 1'b0;
-    end else begin
-      lost_pulse <= 1'b0;
-      if (ctrl_valid && ctrl_ready) ctrl_valid <= 1'b0;
-      if (load) begin
-        ctrl_valid <= 1'b1;
-        ctrl_hdr   <= CELL_HDR_W'(tx_hdr);
-        ctrl_data  <= cc_pack(tx_cc);
-        send_ptr   <= (32'(send_pick) == NUM_PORTS - 1) ? '0 : send_pick + 1'b1;
-      end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (load && PORT_IDX_W'(p) == send_pick) pending[p] <= 1'b0;
-        if (boundary && PORT_W'(p) != port_id) begin
-          pending[p] <= 1'b1;
-          if (pending[p] && !(load && PORT_IDX_W'(p) == send_pick)) lost_pulse <= 1'b1;
-        end
-      end
-      if (!enable) pending <= '0;
-    end
-  end
-
-  assign sent_pulse = ctrl_valid && ctrl_ready;
-
   // Assertions
-  a_ctrl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_valid && !ctrl_ready |=> ctrl_valid && $stable(
-      {ctrl_hdr, ctrl_data}
-  ));
-  a_rx_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_count < 2'(RX_DEPTH) || rx_take);
   a_alloc_in_period :
   assert property (@(posedge clk) disable iff (!rst_n) boundary |-> !alloc_busy);
   a_lookup_in_period :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> !boundary);
-  a_no_report_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_use |-> !boundary);
   a_backlog_read_timely :
   assert property (@(posedge clk) disable iff (!rst_n) backlog_rd_en |=> backlog_rvalid);
-  a_no_self_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> ctrl_hdr[5:1] != port_id);
 
   // Capacity of the pass
   always_ff @(posedge clk or negedge rst_n) begin
