@@ -207,7 +207,7 @@ the sign-off reports. Units without a row were not laid out (see `doc/known_issu
 | linesched | reduced | 106,691 | 38 | 4.60 in 11.04 | +0.75 / +4.70 | +0.26 / +0.11 | `make pnr-linesched` |
 | oseg | reduced | 141,574 | 10 | 2.69 in 5.75 | +0.49 / +3.92 | +0.14 / +0.15 | `make pnr-oseg` |
 | resolve | reduced | 144,111 | 26 | 4.47 in 8.77 | +2.23 / +4.72 | +0.22 / +0.09 | `make pnr-resolve` |
-| fabsched | reduced | 172,017 | 4 | 2.94 in 6.76 | +1.34 / +5.58 | +0.17 / +0.28 | `make pnr-fabsched` |
+| fabsched | reduced | 174,564 | 4 | 2.92 in 6.76 | +0.75 / +5.03 | +0.44 / +0.27 | `make pnr-fabsched` |
 | memport | reduced | 199,291 | 34 | 6.17 in 19.36 | +0.34 / +4.17 | +0.20 / +0.08 | `make pnr-memport` |
 
 Every unit laid out had every net routed and no router DRC violation.
