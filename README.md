@@ -184,7 +184,7 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 | Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 56 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
 | Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2 before the allocator's backlogs moved to RAM, bounded at 50 and 32 cycles, 105 s and 190 s of CPU; the allocator job, now 64 cycles, not run since | `make formal-long`, also run by `make regress` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats, linesched, oseg, resolve, fabsched and memport: routed against synthesized netlist register by register in 4 to 17 s, synthesized netlist against RTL after reset in 38 to 595 s | `make pnr-equiv-<unit>` |
-| Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 51 s and 48 s wall (1,893,146 cells, 322,972 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
+| Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 105 s and 61 s wall on a loaded machine (1,893,146 cells, 322,972 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
 ### Layout
 
