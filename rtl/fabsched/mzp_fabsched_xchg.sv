@@ -26,6 +26,10 @@ module mzp_fabsched_xchg #(
     input logic [        NUM_VOQ-1:0][   RATE_W-1:0] own_reserved,
     input logic [        NUM_VOQ-1:0][BACKLOG_W-1:0] own_backlog,
 
+    // A reservation write: high for one cycle while own_reserved[res_voq] holds the new value
+    input logic                       res_write,
+    input logic [$clog2(NUM_VOQ)-1:0] res_voq,
+
     // Control cells to output segmentation
     output logic                            ctrl_valid,
     input  logic                            ctrl_ready,
@@ -60,67 +64,15 @@ module mzp_fabsched_xchg #(
   localparam int unsigned VOQ_IDX_W = $clog2(NUM_VOQ);
   localparam int unsigned PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam logic [RATE_W-1:0] UNKNOWN = '1;
-  localparam int unsigned RX_DEPTH = 2;
-  localparam int unsigned SILENT_W = $clog2(FAB_ZERO_PERIODS + 1);
+  localparam int unsigned OUT_SILENT_W = $clog2(FAB_COUNTED_PERIODS + 1);
+  localparam int unsigned SET_AGE_W = PERIOD_W;
+  localparam int unsigned LATE_W = $clog2(FAB_LATE_REPORT_PERIODS + 1);
+  localparam logic [LATE_W-1:0] LATE_LAST = LATE_W'(FAB_LATE_REPORT_PERIODS);
+  localparam int unsigned GUARD_W = $clog2(FAB_NUMBER_GUARD_PERIODS + 1);
   localparam int unsigned RESTART_W = $clog2(FAB_RESTART_PERIODS);
   localparam logic [RESTART_W-1:0] RESTART_LAST = RESTART_W'(FAB_RESTART_PERIODS - 1);
   localparam int unsigned KEPT_RAMS = 2;
   localparam int unsigned RAM_BACKLOG = KEPT_RAMS;
-
-  typedef struct packed {
-    logic [PERIOD_W-1:0] period;
-    logic [PERIOD_W-1:0] set;
-    logic [PERIOD_W-1:0] released;
-    logic [PERIOD_W-1:0] echo;
-    logic rates_valid;
-    logic released_valid;
-    logic echo_valid;
-    logic oversub;
-    logic zero;
-    logic [NUM_CLASSES-1:0][BACKLOG_W-1:0] backlog;
-    logic [NUM_CLASSES-1:0][RATE_W-1:0] reserved;
-    logic [NUM_CLASSES-1:0][RATE_W-1:0] rate;
-  } cc_t;
-
-  // Unpack and pack a payload
-  function automatic cc_t cc_unpack(logic [CELL_DATA_W-1:0] data);
-    cc_t cc;
-    cc.period = data[CC_PERIOD+:PERIOD_W];
-    cc.set = data[CC_SET+:PERIOD_W];
-    cc.released = data[CC_RELEASED+:PERIOD_W];
-    cc.echo = data[CC_ECHO+:PERIOD_W];
-    cc.rates_valid = data[CC_RATES_VALID];
-    cc.released_valid = data[CC_RELEASED_VALID];
-    cc.echo_valid = data[CC_ECHO_VALID];
-    cc.oversub = data[CC_OVERSUB];
-    cc.zero = data[CC_ZERO];
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      cc.backlog[k] = data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W];
-      cc.reserved[k] = data[CC_RESERVED+k*RATE_W+:RATE_W];
-      cc.rate[k] = data[CC_RATE+k*RATE_W+:RATE_W];
-    end
-    return cc;
-  endfunction
-
-  function automatic logic [CELL_DATA_W-1:0] cc_pack(cc_t cc);
-    logic [CELL_DATA_W-1:0] data;
-    data = '0;
-    data[CC_PERIOD+:PERIOD_W] = cc.period;
-    data[CC_SET+:PERIOD_W] = cc.set;
-    data[CC_RELEASED+:PERIOD_W] = cc.released;
-    data[CC_ECHO+:PERIOD_W] = cc.echo;
-    data[CC_RATES_VALID] = cc.rates_valid;
-    data[CC_RELEASED_VALID] = cc.released_valid;
-    data[CC_ECHO_VALID] = cc.echo_valid;
-    data[CC_OVERSUB] = cc.oversub;
-    data[CC_ZERO] = cc.zero;
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      data[CC_BACKLOG+k*BACKLOG_W+:BACKLOG_W] = cc.backlog[k];
-      data[CC_RESERVED+k*RATE_W+:RATE_W] = cc.reserved[k];
-      data[CC_RATE+k*RATE_W+:RATE_W] = cc.rate[k];
-    end
-    return data;
-  endfunction
 
   function automatic logic [RATE_W-1:0] rate_max(logic [RATE_W-1:0] a, logic [RATE_W-1:0] b);
     return (a > b) ? a : b;
@@ -158,7 +110,7 @@ module mzp_fabsched_xchg #(
   logic [NUM_VOQ-1:0][RATE_W-1:0] high;
   logic [NUM_VOQ-1:0][RATE_W-1:0] base_bound;
   logic [NUM_PORTS-1:0] snap_counted;
-  logic [NUM_PORTS-1:0][3:0] out_silent;
+  logic [NUM_PORTS-1:0][OUT_SILENT_W-1:0] out_silent;
   logic [NUM_PORTS-1:0] synced;
   logic [NUM_PORTS-1:0] rates_valid_to;
   logic [PERIOD_W-1:0] set_num;
@@ -173,14 +125,40 @@ module mzp_fabsched_xchg #(
   logic next_oversub;
   logic [NUM_PORTS-1:0] zeroed;
   logic [RESTART_W-1:0] restart;
+  logic [RATE_W-1:0] released_capacity;
 
-  // Input side
-  logic [NUM_VOQ-1:0][RATE_W-1:0] base;
-  logic [NUM_PORTS-1:0][SILENT_W-1:0] in_silent;
-  logic [NUM_PORTS-1:0] zero_held;
-  logic [NUM_PORTS-1:0] fallback;
+  // Report numbers of the newest reports, the snapshot and the held set, and whether a report has
+  // arrived since reset
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] rep_period;
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] snap_period;
+  logic [NUM_PORTS-1:0][PERIOD_W-1:0] set_report;
+  logic [NUM_PORTS-1:0] rep_heard;
+  logic [NUM_PORTS-1:0] snap_heard;
+  logic [NUM_PORTS-1:0] set_heard;
+  logic [SET_AGE_W-1:0] set_age;
+
+  // Number of the last set held for long, and the periods since it was last sent
+  logic long_used;
+  logic [PERIOD_W-1:0] long_num;
+  logic [GUARD_W-1:0] long_since;
+
+  // Periods since the cells last carried a released set with valid rates to each input, and the
+  // inputs that a late report without an echo showed deaf to this output
+  logic [NUM_PORTS-1:0][LATE_W-1:0] carried_since;
+  logic [NUM_PORTS-1:0] deaf;
+
+  // Raise of the highest rates and bases in the cycle after a boundary
+  logic raise_now;
+  logic raise_release;
+  logic raise_first;
+  logic own_take;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] set_base;
+  logic [NUM_VOQ-1:0][RATE_W-1:0] raised_base;
+
+  // Input side, toward every output
   logic [NUM_PORTS-1:0][PERIOD_W-1:0] echo_num;
   logic [NUM_PORTS-1:0] echo_ok;
+  logic [NUM_PORTS-1:0] zero_held;
 
   // Allocator
   logic [NUM_MUL-1:0] rate_we;
@@ -228,71 +206,97 @@ module mzp_fabsched_xchg #(
     end
   end
 
-  // Received cells wait here while the boundary updates every table
-  logic [RX_DEPTH-1:0][CELL_HDR_W+CELL_DATA_W-1:0] rx_fifo;
-  logic [1:0] rx_count;
-  logic rx_take;
-  mzp_cell_hdr_t rx_head_hdr;
-  cc_t rx_cc;
-  logic [PORT_IDX_W-1:0] rx_src;
+  // Control cells in both directions
   logic rx_use;
+  logic [PORT_IDX_W-1:0] rx_src;
+  fab_cc_t rx_cc;
 
-  // The sender's period number and the data-cell fields are not used
-  logic rx_unused;
-  assign rx_unused = ^{rx_head_hdr, rx_cc.period};
+  mzp_fabsched_xchg_cells #(
+      .CFG(CFG)
+  ) u_cells (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .enable        (enable),
+      .boundary      (boundary),
+      .period        (period),
+      .port_id       (port_id),
+      .rx_valid      (rx_valid),
+      .rx_hdr        (rx_hdr),
+      .rx_data       (rx_data),
+      .rx_use        (rx_use),
+      .rx_src        (rx_src),
+      .rx_cc         (rx_cc),
+      .set_num       (set_num),
+      .set_valid     (set_valid),
+      .set_oversub   (set_oversub),
+      .set_age       (set_age),
+      .set_counted   (set_counted),
+      .set_heard     (set_heard),
+      .set_report    (set_report),
+      .set_rate      (set_rate),
+      .released_num  (released_num),
+      .released_valid(released_valid),
+      .rates_valid_to(rates_valid_to),
+      .echo_num      (echo_num),
+      .echo_ok       (echo_ok),
+      .zero_held     (zero_held),
+      .own_backlog   (own_backlog),
+      .own_reserved  (own_reserved),
+      .ctrl_valid    (ctrl_valid),
+      .ctrl_ready    (ctrl_ready),
+      .ctrl_hdr      (ctrl_hdr),
+      .ctrl_data     (ctrl_data),
+      .dst_credit_ok (dst_credit_ok),
+      .sent_pulse    (sent_pulse),
+      .lost_pulse    (lost_pulse)
+  );
 
-  assign rx_take = (rx_count != '0) && !boundary;
-  assign rx_head_hdr = mzp_cell_hdr_t'(rx_fifo[0][CELL_HDR_W+CELL_DATA_W-1:CELL_DATA_W]);
-  assign rx_cc = cc_unpack(rx_fifo[0][CELL_DATA_W-1:0]);
-  assign rx_src = PORT_IDX_W'(rx_head_hdr.src);
-  assign rx_use = rx_take && enable && (32'(rx_head_hdr.src) < NUM_PORTS) &&
-      (rx_head_hdr.src != port_id);
+  // Input side: applied rates, bases, acknowledged reservations, silence and echoes
+  mzp_fabsched_xchg_in #(
+      .CFG(CFG)
+  ) u_in (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .boundary      (boundary),
+      .period        (period),
+      .port_id       (port_id),
+      .own_reserved  (own_reserved),
+      .res_write     (res_write),
+      .res_voq       (res_voq),
+      .rx_use        (rx_use),
+      .rx_src        (rx_src),
+      .rx_cc         (rx_cc),
+      .own_take      (own_take),
+      .own_released  (raise_release),
+      .set_rate      (set_rate),
+      .applied       (applied),
+      .echo_num      (echo_num),
+      .echo_ok       (echo_ok),
+      .zero_held     (zero_held),
+      .fallback_pulse(fallback_pulse)
+  );
 
-  // Base of the received set, with this port's own reservation
-  logic [NUM_CLASSES-1:0][RATE_W-1:0] rx_base;
-
-  always_comb begin
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      rx_base[k] = rx_cc.oversub ? rx_cc.rate[k] :
-          rate_min(own_reserved[rx_src*NUM_CLASSES+k], rx_cc.rate[k]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_fifo  <= '0;
-      rx_count <= '0;
-    end else begin
-      if (rx_take) begin
-        rx_fifo[0] <= rx_fifo[1];
-        if (rx_valid) begin
-          if (rx_count == 2'd1) rx_fifo[0] <= {rx_hdr, rx_data};
-          else rx_fifo[1] <= {rx_hdr, rx_data};
-        end else begin
-          rx_count <= rx_count - 1'b1;
-        end
-      end else if (rx_valid) begin
-        rx_fifo[rx_count[0]] <= {rx_hdr, rx_data};
-        rx_count <= rx_count + 1'b1;
-      end
-    end
-  end
-
-  // Kept sets and the lookups of the highest rates and bases that reports ask for. A lookup
-  // takes six cycles and ends before the boundary cycle.
+  // Kept sets and the lookups of the highest rates and bases that echoes ask for. A lookup takes
+  // six cycles and ends before the boundary cycle.
   logic new_set;
+  logic release_set;
   logic look_start_ok;
   logic look_req;
   logic upd_valid;
   logic [PORT_IDX_W-1:0] upd_src;
   logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_high;
   logic [NUM_CLASSES-1:0][RATE_W-1:0] upd_base;
-  logic raise_pending;
 
   // Boundary values
-  logic [NUM_PORTS-1:0][3:0] out_silent_next;
+  logic [NUM_PORTS-1:0][OUT_SILENT_W-1:0] out_silent_next;
   logic [NUM_PORTS-1:0] synced_next;
+  logic [NUM_PORTS-1:0] recent_next;
+  logic [NUM_PORTS-1:0] first_valid;
   logic [NUM_PORTS-1:0] valid_next;
+  logic [PERIOD_W-1:0] new_num;
+  logic number_taken;
+  logic carried_released;
   logic held_ok;
   logic next_ok;
   logic replace;
@@ -307,21 +311,23 @@ module mzp_fabsched_xchg #(
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      out_silent_next[p] = (out_silent[p] < 4'(FAB_COUNTED_PERIODS)) ? out_silent[p] + 1'b1 :
-          out_silent[p];
-      synced_next[p] = synced[p] && (out_silent_next[p] < 4'(FAB_COUNTED_PERIODS));
-      valid_next[p] = synced_next[p] && (out_silent_next[p] < 4'(FAB_FALLBACK_PERIODS));
-      counted_next[p] = (PORT_W'(p) != port_id) && (out_silent_next[p] >= 4'(FAB_COUNTED_PERIODS));
+      out_silent_next[p] = (out_silent[p] < OUT_SILENT_W'(FAB_COUNTED_PERIODS)) ?
+          out_silent[p] + 1'b1 : out_silent[p];
+      synced_next[p] = synced[p] && (out_silent_next[p] < OUT_SILENT_W'(FAB_COUNTED_PERIODS));
+      recent_next[p] = out_silent_next[p] < OUT_SILENT_W'(FAB_FALLBACK_PERIODS);
+      first_valid[p] = snap_counted[p] ? deaf[p] : synced_next[p];
+      counted_next[p] = (PORT_W'(p) != port_id) &&
+          (out_silent_next[p] >= OUT_SILENT_W'(FAB_COUNTED_PERIODS) || deaf[p]);
     end
 
     // Base that an input takes from the new set, with the reservation it last reported
     for (int v = 0; v < NUM_VOQ; v++) begin
       next_base[v] = next_oversub ? next_rate[v] : rate_min(snap_reserved[v], next_rate[v]);
     end
-    // Check the held set and the finished one against the highest rates. Leave out the inputs that
-    // each counts at base, and wait for a report without an echo that is still being looked up.
-    held_ok = set_valid && released_valid && !set_released && !raise_pending;
-    next_ok = next_valid && !raise_pending;
+    // Check the held set and the finished one against the highest rates, leaving out the inputs
+    // that each counts at base
+    held_ok = set_valid && released_valid && !set_released;
+    next_ok = next_valid;
     for (int v = 0; v < NUM_VOQ; v++) begin
       if (PORT_W'(v / NUM_CLASSES) != port_id) begin
         if (!set_counted[v/NUM_CLASSES] && high[v] > set_rate[v]) held_ok = 1'b0;
@@ -329,17 +335,21 @@ module mzp_fabsched_xchg #(
       end
     end
 
-    // Replace the held set before the first release, after its release, when the finished set
-    // counts other inputs at base, gives valid rates to an input that the held set does not or
-    // was computed for a lower capacity, and once the held set has waited its periods
-    replace = next_valid && (!released_valid || set_released || snap_counted != set_counted ||
-        (valid_next & ~set_valid_to) != '0 || next_capacity < set_capacity ||
-        (period - set_num >= PERIOD_W'(FAB_HOLD_PERIODS - 1) && !held_ok));
+    // Replace the held set before the first release, after its release, and when the finished set
+    // counts at base an input that the held set does not, gives valid rates to an input that the
+    // held set does not or was computed for a lower capacity
+    replace = next_valid && (!released_valid || set_released ||
+        (snap_counted & ~set_counted) != '0 || (first_valid & ~set_valid_to) != '0 ||
+        next_capacity < set_capacity);
 
-    // Keep the held set one more period rather than number a set as the released one, which the
-    // inputs would take as released after the period counter has wrapped
-    if (released_valid && period + 1'b1 == released_num) replace = 1'b0;
-    release_now = replace ? next_ok : held_ok;
+    // Keep the held set one more period rather than reuse the number of the released set, or of a
+    // long-held set whose echoes may still come back, after the period counter has wrapped
+    new_num = period + 1'b1;
+    number_taken = (released_valid && new_num == released_num) ||
+        (long_used && long_since < GUARD_W'(FAB_NUMBER_GUARD_PERIODS) && new_num == long_num) ||
+        (set_valid && set_age >= SET_AGE_W'(FAB_LONG_HOLD_PERIODS) && new_num == set_num);
+    if (number_taken) replace = 1'b0;
+    release_now  = replace ? next_ok : held_ok;
     carried_rate = replace ? next_rate : set_rate;
 
     // Release the first set after a reset once every other port applies zero, or at the last
@@ -347,11 +357,18 @@ module mzp_fabsched_xchg #(
     if (!released_valid) begin
       release_now = next_valid && ((zeroed | port_onehot) == '1 || restart == RESTART_LAST);
     end
+
+    // Inputs to which the cells will carry valid rates, a deaf one only with a set that counts it
+    // at base, and whether the cells carry a released set
+    valid_next = (replace ? first_valid : set_valid_to) & recent_next &
+        (~deaf | (replace ? snap_counted : set_counted));
+    carried_released = release_now || (!replace && set_released);
   end
 
   assign new_set = boundary && replace;
+  assign release_set = boundary && release_now;
   assign look_start_ok = cycle < 8'hFA;
-  assign look_req = rx_use && (!rx_cc.echo_valid || synced[rx_src]);
+  assign look_req = rx_use && rx_cc.echo_valid;
 
   logic kept_init_done;
   logic backlog_init_done;
@@ -362,29 +379,36 @@ module mzp_fabsched_xchg #(
       .CFG        (CFG),
       .RAM_ID_BASE(RAM_ID_BASE)
   ) u_kept (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ram_ctl       (ram_ctl),
-      .ram_err       (ram_err[KEPT_RAMS-1:0]),
-      .init_done     (kept_init_done),
-      .new_set       (new_set),
-      .new_num       (period + 1'b1),
-      .new_valid     (valid_next),
-      .new_base      (next_base),
-      .set_valid     (set_valid),
-      .set_rate      (set_rate),
-      .base_bound    (base_bound),
-      .start_ok      (look_start_ok),
-      .req_valid     (look_req),
-      .req_src       (rx_src),
-      .req_echo_valid(rx_cc.echo_valid),
-      .req_echo      (rx_cc.echo),
-      .upd_valid     (upd_valid),
-      .upd_src       (upd_src),
-      .upd_high      (upd_high),
-      .upd_base      (upd_base),
-      .raise_pending (raise_pending)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ram_ctl    (ram_ctl),
+      .ram_err    (ram_err[KEPT_RAMS-1:0]),
+      .init_done  (kept_init_done),
+      .new_set    (new_set),
+      .new_num    (new_num),
+      .new_valid  (first_valid),
+      .new_base   (next_base),
+      .set_valid  (set_valid),
+      .set_rate   (set_rate),
+      .newest_base(set_base),
+      .release_set(release_set),
+      .start_ok   (look_start_ok),
+      .req_valid  (look_req),
+      .req_src    (rx_src),
+      .req_echo   (rx_cc.echo),
+      .upd_valid  (upd_valid),
+      .upd_src    (upd_src),
+      .upd_high   (upd_high),
+      .upd_base   (upd_base)
   );
+
+  // Bases after a raise: the set's base for every input to which the cells carry valid rates
+  always_comb begin
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      raised_base[v] = rates_valid_to[v/NUM_CLASSES] ? rate_max(base_bound[v], set_base[v]) :
+          base_bound[v];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,22 +431,33 @@ module mzp_fabsched_xchg #(
       base_bound <= '0;
       zeroed <= '0;
       restart <= '0;
-      zero_held <= '0;
+      released_capacity <= '0;
+      rep_period <= '0;
+      snap_period <= '0;
+      set_report <= '0;
+      rep_heard <= '0;
+      snap_heard <= '0;
+      set_heard <= '0;
+      set_age <= '0;
+      long_used <= 1'b0;
+      long_num <= '0;
+      long_since <= '0;
+      carried_since <= '0;
+      deaf <= '0;
+      raise_now <= 1'b0;
+      raise_release <= 1'b0;
+      raise_first <= 1'b0;
+      own_take <= 1'b0;
       snap_counted <= '0;
       out_silent <= '0;
       synced <= '0;
       rates_valid_to <= '0;
-      base <= '0;
-      applied <= '0;
-      in_silent <= '0;
-      fallback <= '0;
-      echo_num <= '0;
-      echo_ok <= '0;
       release_pulse <= 1'b0;
-      fallback_pulse <= 1'b0;
     end else begin
-      release_pulse  <= 1'b0;
-      fallback_pulse <= 1'b0;
+      release_pulse <= 1'b0;
+      own_take      <= 1'b0;
+      raise_now     <= 1'b0;
+      raise_release <= 1'b0;
 
       // Take the allocator's rates
       for (int l = 0; l < NUM_MUL; l++) begin
@@ -438,6 +473,8 @@ module mzp_fabsched_xchg #(
         // its base gets the highest base it may fall back to, which the allocator takes out of the
         // capacity first.
         snap_counted <= counted_next;
+        snap_period  <= rep_period;
+        snap_heard   <= rep_heard;
         for (int v = 0; v < NUM_VOQ; v++) begin
           if (PORT_W'(v / NUM_CLASSES) == port_id) snap_reserved[v] <= own_reserved[v];
           else if (counted_next[v/NUM_CLASSES]) snap_reserved[v] <= base_bound[v];
@@ -451,121 +488,96 @@ module mzp_fabsched_xchg #(
         out_silent <= out_silent_next;
         synced <= synced_next;
 
-        // A held set stays valid only to the inputs that it was valid to when first sent
-        rates_valid_to <= valid_next & (replace ? {NUM_PORTS{1'b1}} : set_valid_to);
+        // Decide the period's valid rates, and count the periods since each input got a released
+        // set with them
+        rates_valid_to <= valid_next;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (carried_released && valid_next[p]) carried_since[p] <= '0;
+          else if (carried_since[p] != LATE_LAST) carried_since[p] <= carried_since[p] + 1'b1;
+        end
 
-        // Newest set, which replaces the held set or is dropped
+        // Newest set, which replaces the held set or is dropped, and the age of the held set
         next_valid <= 1'b0;
+        if (set_age != '1) set_age <= set_age + 1'b1;
+        if (long_since != GUARD_W'(FAB_NUMBER_GUARD_PERIODS)) long_since <= long_since + 1'b1;
         if (replace) begin
           set_rate <= next_rate;
-          set_num <= period + 1'b1;
+          set_num <= new_num;
           set_valid <= 1'b1;
           set_oversub <= next_oversub;
           set_counted <= snap_counted;
-          set_valid_to <= valid_next;
+          set_valid_to <= first_valid;
           set_released <= 1'b0;
           set_capacity <= next_capacity;
-          for (int v = 0; v < NUM_VOQ; v++) begin
-            if (valid_next[v/NUM_CLASSES]) begin
-              base_bound[v] <= rate_max(base_bound[v], next_base[v]);
-            end
-            high[v] <= (snap_counted[v/NUM_CLASSES] || !released_valid) ? next_rate[v] : rate_max(
-                high[v], next_rate[v]
-            );
+          set_report <= snap_period;
+          set_heard <= snap_heard;
+          set_age <= '0;
+          if (set_valid && set_age >= SET_AGE_W'(FAB_LONG_HOLD_PERIODS)) begin
+            long_used  <= 1'b1;
+            long_num   <= set_num;
+            long_since <= GUARD_W'(1);
           end
         end
 
-        // Release the set that the cells carry from now on
+        // Release the set that the cells carry from now on. Raise the highest rates and bases to a
+        // released set in the cycle after every boundary that leaves the cells carrying it.
+        raise_now <= carried_released;
+        raise_release <= release_now;
+        raise_first <= release_now && !released_valid;
         if (release_now) begin
-          released_num   <= replace ? period + 1'b1 : set_num;
+          released_num <= replace ? new_num : set_num;
           released_valid <= 1'b1;
-          release_pulse  <= 1'b1;
-          set_released   <= 1'b1;
+          released_capacity <= replace ? next_capacity : set_capacity;
+          release_pulse <= 1'b1;
+          set_released <= 1'b1;
         end
 
-        // Silence of every output toward this input, and this port's own VOQs
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (PORT_W'(p) == port_id) begin
-            if (replace || release_now) begin
-              for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= release_now ? carried_rate[p*NUM_CLASSES+k] :
-                    rate_min(applied[p*NUM_CLASSES+k], carried_rate[p*NUM_CLASSES+k]);
-                base[p*NUM_CLASSES+k] <= carried_rate[p*NUM_CLASSES+k];
-              end
-            end
-          end else if (in_silent[p] < SILENT_W'(FAB_ZERO_PERIODS)) begin
-            in_silent[p] <= in_silent[p] + 1'b1;
-            if (in_silent[p] == SILENT_W'(FAB_FALLBACK_PERIODS - 1)) begin
-              fallback[p] <= 1'b1;
-              echo_ok[p] <= 1'b0;
-              fallback_pulse <= 1'b1;
-              for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= base[p*NUM_CLASSES+k];
-              end
-            end
+        // This port's own VOQs take the carried set in the next cycle
+        own_take <= replace || release_now;
+      end
 
-            // Drop the rates of an output that has been silent long enough to have been reset
-            if (in_silent[p] == SILENT_W'(FAB_ZERO_PERIODS - 1)) begin
-              for (int k = 0; k < NUM_CLASSES; k++) begin
-                applied[p*NUM_CLASSES+k] <= '0;
-                base[p*NUM_CLASSES+k] <= '0;
-              end
-            end
+      // Raise the highest rates and bases to the released set, which the held set's registers
+      // hold from the boundary on. An input counted at base enters the next snapshot with its
+      // raised base.
+      if (raise_now) begin
+        for (int v = 0; v < NUM_VOQ; v++) begin
+          if (raise_first || (raise_release && set_counted[v/NUM_CLASSES])) high[v] <= set_rate[v];
+          else if (rates_valid_to[v/NUM_CLASSES]) high[v] <= rate_max(high[v], set_rate[v]);
+          base_bound[v] <= raised_base[v];
+          if (PORT_W'(v / NUM_CLASSES) != port_id && snap_counted[v/NUM_CLASSES]) begin
+            snap_reserved[v] <= raised_base[v];
           end
         end
       end
 
-      // A lookup's highest rate and base of one input
+      // Lower the highest rate and base of one input to what its echo allows
       if (upd_valid) begin
         for (int k = 0; k < NUM_CLASSES; k++) begin
-          high[upd_src*NUM_CLASSES+k] <= upd_high[k];
-          base_bound[upd_src*NUM_CLASSES+k] <= upd_base[k];
+          high[upd_src*NUM_CLASSES+k] <= rate_min(high[upd_src*NUM_CLASSES+k], upd_high[k]);
+          base_bound[upd_src*NUM_CLASSES+k] <= rate_min(
+              base_bound[upd_src*NUM_CLASSES+k], upd_base[k]
+          );
         end
       end
 
-      // A received cell: the report of its sender as an input, and its rates as an output
+      // A received cell: the report of its sender as an input
       if (rx_use) begin
         out_silent[rx_src] <= '0;
         if (rx_cc.zero && !released_valid) zeroed[rx_src] <= 1'b1;
+        rep_period[rx_src] <= rx_cc.period;
+        rep_heard[rx_src]  <= 1'b1;
         for (int k = 0; k < NUM_CLASSES; k++) begin
           rep_reserved[rx_src*NUM_CLASSES+k] <= rx_cc.reserved[k];
         end
         if (!rx_cc.echo_valid) synced[rx_src] <= 1'b1;
 
-        in_silent[rx_src] <= '0;
-        zero_held[rx_src] <= !rx_cc.released_valid;
-        if (!rx_cc.released_valid) begin
-          // An output that has released nothing since its reset gets zero, with no base to fall
-          // back to, whatever the cell's rates
-          if (!rx_cc.rates_valid && !fallback[rx_src]) fallback_pulse <= 1'b1;
-          fallback[rx_src] <= !rx_cc.rates_valid;
-          echo_ok[rx_src]  <= rx_cc.rates_valid;
-          if (rx_cc.rates_valid) echo_num[rx_src] <= rx_cc.set;
+        // A report without an echo long after the input's last released set shows it deaf, so it
+        // is left its highest base and counted at base until it echoes a set again
+        if (rx_cc.echo_valid) deaf[rx_src] <= 1'b0;
+        if (!rx_cc.echo_valid && carried_since[rx_src] == LATE_LAST) begin
+          deaf[rx_src] <= 1'b1;
           for (int k = 0; k < NUM_CLASSES; k++) begin
-            applied[rx_src*NUM_CLASSES+k] <= '0;
-            base[rx_src*NUM_CLASSES+k] <= '0;
-          end
-        end else if (!rx_cc.rates_valid) begin
-          if (!fallback[rx_src]) fallback_pulse <= 1'b1;
-          fallback[rx_src] <= 1'b1;
-          echo_ok[rx_src]  <= 1'b0;
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            applied[rx_src*NUM_CLASSES+k] <= base[rx_src*NUM_CLASSES+k];
-          end
-        end else begin
-          fallback[rx_src] <= 1'b0;
-          echo_ok[rx_src]  <= 1'b1;
-          echo_num[rx_src] <= rx_cc.set;
-          // Take the set's rates and base when it is released, and otherwise only lower them
-          for (int k = 0; k < NUM_CLASSES; k++) begin
-            if (rx_cc.released == rx_cc.set) begin
-              base[rx_src*NUM_CLASSES+k] <= rx_base[k];
-              applied[rx_src*NUM_CLASSES+k] <= rx_cc.rate[k];
-            end else begin
-              base[rx_src*NUM_CLASSES+k] <= rate_min(base[rx_src*NUM_CLASSES+k], rx_base[k]);
-              applied[rx_src*NUM_CLASSES+k] <= rate_min(applied[rx_src*NUM_CLASSES+k],
-                                                        rx_cc.rate[k]);
-            end
+            high[rx_src*NUM_CLASSES+k] <= base_bound[rx_src*NUM_CLASSES+k];
           end
         end
       end
@@ -638,130 +650,92 @@ module mzp_fabsched_xchg #(
   logic backlog_unused;
   assign backlog_unused = ^{backlog_rvalid, backlog_corr};
 
-  // Transmit: one cell per period to every other port, each waiting for credit on its own
-  logic [NUM_PORTS-1:0] pending;
-  logic [NUM_PORTS-1:0] send_req;
-  logic [PORT_IDX_W-1:0] send_ptr;
-  logic send_pick_valid;
-  logic [PORT_IDX_W-1:0] send_pick;
-  logic load;
-  cc_t tx_cc;
-  mzp_cell_hdr_t tx_hdr;
-
-  assign send_req = pending & dst_credit_ok;
-
-  mzp_rr_pick #(
-      .N(NUM_PORTS)
-  ) u_send_pick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (send_req),
-      .mask      (send_req),
-      .ptr       (send_ptr),
-      .pick_valid(send_pick_valid),
-      .pick      (send_pick)
-  );
-
-  assign load = run && enable && send_pick_valid && send_req[send_pick] &&
-      (!ctrl_valid || ctrl_ready);
-
-  // Build the cell for the picked destination
-  always_comb begin
-    tx_cc = '0;
-    tx_cc.period = period;
-    tx_cc.set = set_num;
-    tx_cc.released = released_num;
-    tx_cc.echo = echo_num[send_pick];
-    tx_cc.rates_valid = rates_valid_to[send_pick] && set_valid;
-    tx_cc.released_valid = released_valid;
-    tx_cc.echo_valid = echo_ok[send_pick];
-    tx_cc.oversub = set_oversub;
-    tx_cc.zero = zero_held[send_pick];
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      tx_cc.backlog[k] = own_backlog[send_pick*NUM_CLASSES+k];
-      tx_cc.reserved[k] = own_reserved[send_pick*NUM_CLASSES+k];
-      tx_cc.rate[k] = set_rate[send_pick*NUM_CLASSES+k];
-    end
-    tx_hdr = '0;
-    tx_hdr.ctype = CELL_CTRL;
-    tx_hdr.dst = PORT_W'(send_pick);
-    tx_hdr.src = port_id;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending <= '0;
-      send_ptr <= '0;
-      ctrl_valid <= 1'b0;
-      ctrl_hdr <= '0;
-      ctrl_data <= '0;
-      lost_pulse <= 1'b0;
-    end else begin
-      lost_pulse <= 1'b0;
-      if (ctrl_valid && ctrl_ready) ctrl_valid <= 1'b0;
-      if (load) begin
-        ctrl_valid <= 1'b1;
-        ctrl_hdr   <= CELL_HDR_W'(tx_hdr);
-        ctrl_data  <= cc_pack(tx_cc);
-        send_ptr   <= (32'(send_pick) == NUM_PORTS - 1) ? '0 : send_pick + 1'b1;
-      end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (load && PORT_IDX_W'(p) == send_pick) pending[p] <= 1'b0;
-        if (boundary && PORT_W'(p) != port_id) begin
-          pending[p] <= 1'b1;
-          if (pending[p] && !(load && PORT_IDX_W'(p) == send_pick)) lost_pulse <= 1'b1;
-        end
-      end
-      if (!enable) pending <= '0;
-    end
-  end
-
-  assign sent_pulse = ctrl_valid && ctrl_ready;
-
   // Assertions
-  a_ctrl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_valid && !ctrl_ready |=> ctrl_valid && $stable(
-      {ctrl_hdr, ctrl_data}
-  ));
-  a_rx_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_count < 2'(RX_DEPTH) || rx_take);
   a_alloc_in_period :
   assert property (@(posedge clk) disable iff (!rst_n) boundary |-> !alloc_busy);
   a_lookup_in_period :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> !boundary);
-  a_no_report_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_use |-> !boundary);
   a_backlog_read_timely :
   assert property (@(posedge clk) disable iff (!rst_n) backlog_rd_en |=> backlog_rvalid);
-  a_no_self_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_valid |-> ctrl_hdr[5:1] != port_id);
 
-  // Capacity of the pass, and every released set fits the capacity it was computed for
-  logic [RATE_W+VOQ_IDX_W-1:0] set_total;
-
+  // Capacity of the pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) next_capacity <= '0;
     else if (alloc_start) next_capacity <= capacity;
   end
 
-  logic [RATE_W+VOQ_IDX_W-1:0] fixed_total;
+  // A released set fits the capacity it was computed for, unless that capacity is below the one of
+  // the previous release, because the bases of silent inputs may then pass it
+  logic [RATE_W+VOQ_IDX_W-1:0] carried_total;
+  logic [RATE_W-1:0] carried_capacity;
 
   always_comb begin
-    set_total   = '0;
+    carried_total = '0;
+    for (int v = 0; v < NUM_VOQ; v++) carried_total += (RATE_W + VOQ_IDX_W)'(carried_rate[v]);
+    carried_capacity = replace ? next_capacity : set_capacity;
+  end
+
+  // The inputs that a finished set does not count at base get at most what the counted bases
+  // leave of its capacity
+  logic [RATE_W+VOQ_IDX_W-1:0] fixed_total;
+  logic [RATE_W+VOQ_IDX_W-1:0] free_total;
+
+  always_comb begin
     fixed_total = '0;
+    free_total  = '0;
     for (int v = 0; v < NUM_VOQ; v++) begin
-      set_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
-      if (snap_counted[v/NUM_CLASSES]) fixed_total += (RATE_W + VOQ_IDX_W)'(snap_reserved[v]);
+      if (snap_counted[v/NUM_CLASSES]) fixed_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
+      else free_total += (RATE_W + VOQ_IDX_W)'(next_rate[v]);
     end
   end
 
+  a_free_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary && next_valid |-> free_total + fixed_total <= (RATE_W + VOQ_IDX_W)'(next_capacity) ||
+      free_total == '0);
   a_release_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary && replace && release_now |->
-      set_total <= (RATE_W + VOQ_IDX_W)'(next_capacity) || set_total == fixed_total);
+      boundary && release_now |-> carried_total <= (RATE_W + VOQ_IDX_W)'(carried_capacity) ||
+      (released_valid && carried_capacity < released_capacity));
   a_held_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       boundary && release_now && !replace |-> set_valid && !set_released);
+
+  // Highest rates rise only after a boundary that leaves the cells carrying a released set, a
+  // release leaves no input that it does not count at base above its rate in the set, and no
+  // highest base passes its highest rate
+  logic [NUM_VOQ-1:0][RATE_W-1:0] high_before;
+  logic high_rose;
+  logic high_above_set;
+  logic base_above_high;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) high_before <= {NUM_VOQ{UNKNOWN}};
+    else high_before <= high;
+  end
+
+  always_comb begin
+    high_rose = 1'b0;
+    high_above_set = 1'b0;
+    base_above_high = 1'b0;
+    for (int v = 0; v < NUM_VOQ; v++) begin
+      if (high[v] > high_before[v]) high_rose = 1'b1;
+      if (base_bound[v] > high[v]) base_above_high = 1'b1;
+      if (PORT_W'(v / NUM_CLASSES) != port_id && !set_counted[v/NUM_CLASSES] &&
+          high[v] > set_rate[v]) begin
+        high_above_set = 1'b1;
+      end
+    end
+  end
+
+  a_high_rises_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) high_rose |-> $past(raise_now));
+  a_release_covers_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raise_release && !raise_first |-> !high_above_set);
+  a_base_within_high :
+  assert property (@(posedge clk) disable iff (!rst_n) !base_above_high);
+  a_raise_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) raise_now |-> !upd_valid && !boundary);
 
 endmodule

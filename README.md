@@ -62,9 +62,12 @@ clock.
 - The fabric scheduler: bursts of two VOQs in flight under credits, parking and resume, VOQ pacing
   charged in fabric slots and cell padding, the rate exchange by control cells
   every 256 cycles with one credit kept per destination for them, the
-  rate allocator, which counts silent inputs at their base rates, one rate set
-  held in the control cells until every input whose rate fell has echoed it,
-  the last four sets sent and their bases and the reported backlogs kept in RAM,
+  rate allocator, which counts silent and deaf inputs at their base rates, one
+  rate set held in the control cells until every input whose rate fell has
+  echoed it however long the echoes take, highest rates and bases raised only
+  by released sets, bases taken from reservations that the output has
+  acknowledged by report number, the last four sets sent and their bases and
+  the reported backlogs kept in RAM,
   the restart of the exchange from zero after a port's reset, and its VOQ
   reservations as a table of the window.
 - The control block: register window, table-update queue with barriers to
@@ -146,8 +149,10 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 | Interface shaper at the top level, 4 Mb/s, 100 Mb/s and 5 Gb/s, 64 to 1,500-byte packets | 0.05% plus one packet | 0.029 of that allowance over the window, 0.222 at any departure | `make test T=top_sched_shaper` |
 | Fabric rates against a double-precision computation | within 2^-12 of capacity | 0.29 x 2^-12, no set past capacity | `make test T="fabsched_alloc fabsched_alloc32"` |
 | Rate allocation pass | within the 256-cycle period | 177 cycles at 16 ports, 193 at 32 | `make test T="fabsched_alloc fabsched_alloc32"` |
-| Rate sets with backlogs that drift by 0.97 to 1.03 each period, 160 periods, reduced build | a new allocation reaches its input within a few periods, applied rates never past capacity | every allocation taken within 4 periods, 53 sets released, at most 25,794 of 25,803 applied; with 2% of the control cells lost, within 9 periods | `make test T="top_xchg_drift top_xchg_drawn top_xchg_drift_loss"` |
-| The same at the fabric scheduler bench, 16 ports | the same | a newly backlogged VOQ applies a rate 6 periods after its first backlog (9 with 10% of cells lost), at most 28,109 of 28,160 applied | `make test T="fabsched_drift fabsched_drawn fabsched_drift_loss"` |
+| Rate sets with backlogs that drift by 0.97 to 1.03 each period, 160 periods, reduced build | a new allocation reaches its input within a few periods, applied rates never past capacity | every allocation taken within 4 periods, 54 sets released, at most 25,794 of 25,803 applied; with 2% of the control cells lost, within 7 periods | `make test T="top_xchg_drift top_xchg_drawn top_xchg_drift_loss"` |
+| The same with the block's control cells crossing in 800 to 1,200 cycles | the same, for any crossing up to the specification's 16 periods | 24 sets released, never more than 6 periods apart, every allocation taken within 12 periods, at most 31,221 of 31,232 applied | `make test T=top_xchg_slow` |
+| The same at the fabric scheduler bench, 16 ports | the same | a newly backlogged VOQ applies a rate 5 periods after the snapshot that holds its backlog (8 with 10% of cells lost, 11 with cells crossing in 800 to 1,200 cycles, 18 with 3,840 to 4,096), at most 28,106 of 28,160 applied | `make test T="fabsched_drift fabsched_drift_loss fabsched_drift_slow fabsched_drift_slow16"` |
+| Inputs fallen silent after swapping oversubscribed reservations, and a reservation raised in reports that are lost | no set and no sum of applied rates past capacity | every released set within capacity (largest 31,232 of 31,232, and 28,160 of 28,160 at the default build), and the block as an input falls back to its acknowledged base | `make test T="top_xchg_swap top_xchg_swap_default top_xchg_lost_raise fabsched_swap_silent fabsched_lost_raise"` |
 | Live route, flow, filter and multicast updates under 10 Gb/s | old or new answer, never a mix | 14,611 packets checked in five tests, none refused | `make test T="top_upd_route top_upd_route_walks top_upd_class top_upd_barrier top_upd_route_default"` |
 | Route lookup, IPv6 /128 tables, window busy | 1 per 6.4 cycles | 1 per 6.01 cycles | `make test T=route_rate` |
 | Route lookup, IPv4 /32 tables, window busy | 1 per 4 cycles | 1 per 1.20 cycles | `make test T=route_rate` |
@@ -168,7 +173,7 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 | Statistics, all 80 unit counters every cycle | no lost event | none lost | `make test T=ctrl_stats_events` |
 | Scrub pass of a 65,536-word RAM | stated time | 4,194,309 cycles (52.4 ms) | `make test T=ctrl_scrub_cover` |
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.01 to 0.80 ns | `make synth-unit-<unit>` |
-| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.210 ns (1,875,302 cells, 320,389 registers), checked from the reports, which fail the target on negative slack or a relaxed clock | `make synth` |
+| Clock, whole block at the default build, slow corner | 80 MHz | met by 0.070 ns (1,893,146 cells, 322,972 registers), checked from the reports, which fail the target on negative slack or a relaxed clock | `make synth` |
 | Reassembly size | at most 30,000 registers | 480,071 cells, 76,126 registers (missed) | `make synth-unit-reasm` |
 | Line and branch coverage of the RTL over the Verilator runs of `make ci` (every top but the default-build top and the unit benches at other sizes) | 90% each | lines 98.8% (8,213 of 8,309), branches 99.0% (7,615 of 7,694) | `make ci` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make ci` |
@@ -179,7 +184,7 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 | Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 56 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
 | Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2 before the allocator's backlogs moved to RAM, bounded at 50 and 32 cycles, 105 s and 190 s of CPU; the allocator job, now 64 cycles, not run since | `make formal-long`, also run by `make regress` |
 | Routed netlist of each laid-out unit equal to its RTL | proved | proved for route, ctrl, bufmgr, stats, linesched, oseg, resolve, fabsched and memport: routed against synthesized netlist register by register in 4 to 17 s, synthesized netlist against RTL after reset in 38 to 595 s | `make pnr-equiv-<unit>` |
-| Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 56 s and 28 s wall (1,875,302 cells, 320,389 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
+| Full-size netlist from X in the simulator, top-level register and initialization tests | pass, every control output known after reset | both passed, 105 s and 61 s wall on a loaded machine (1,893,146 cells, 322,972 registers) | `make synth`, then `make synth-sim` and `make synth-sim SYNTH_SIM_TEST=init` |
 
 ### Layout
 
@@ -202,7 +207,7 @@ the sign-off reports. Units without a row were not laid out (see `doc/known_issu
 | linesched | reduced | 106,691 | 38 | 4.60 in 11.04 | +0.75 / +4.70 | +0.26 / +0.11 | `make pnr-linesched` |
 | oseg | reduced | 141,574 | 10 | 2.69 in 5.75 | +0.49 / +3.92 | +0.14 / +0.15 | `make pnr-oseg` |
 | resolve | reduced | 144,111 | 26 | 4.47 in 8.77 | +2.23 / +4.72 | +0.22 / +0.09 | `make pnr-resolve` |
-| fabsched | reduced | 154,000 | 4 | 2.64 in 6.76 | +1.79 / +5.77 | +0.13 / +0.12 | `make pnr-fabsched` |
+| fabsched | reduced | 174,564 | 4 | 2.92 in 6.76 | +0.75 / +5.03 | +0.44 / +0.27 | `make pnr-fabsched` |
 | memport | reduced | 199,291 | 34 | 6.17 in 19.36 | +0.34 / +4.17 | +0.20 / +0.08 | `make pnr-memport` |
 
 Every unit laid out had every net routed and no router DRC violation.
