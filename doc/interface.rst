@@ -643,7 +643,12 @@ lost, every cell crosses in exactly two periods and the backlog moves
 between the inputs in every period, and the model checks that a set is then
 released at least once in every seven periods. It explores 25,456,231
 states in 253 seconds. It leaves out the reset of an input, crossing
-times that vary once no cell is lost, and more than one class.
+times that vary once no cell is lost, and more than one class. It also
+leaves out these rules, which it predates: deaf inputs, the raise at every
+boundary after which the cells carry a released set (the model raises at
+the release), a set's validity that does not depend on recent reports, the
+replacement only for an input newly counted at base, and the dropped set
+numbers.
 
 It checks that the rates that the inputs apply never sum past ``C``, that no
 released set sums past ``C``, and that the output's highest rate and base of
@@ -658,9 +663,8 @@ rules, which the rules above correct.
    * - A report without an echo, sent before a released set reached the
        input, arrived after it, and the output counted the input at its base
        rate while another input rose.
-     - Only a release raises the highest rate and base, so they already
-       cover every set that the input can take, and a report without an echo
-       changes neither (``fabsched_silent``).
+     - Only released sets raise the highest rate and base, so they already
+       cover every set that the input can take (``fabsched_silent``).
    * - An output reset and came back within a period. A released set sent
        before the reset reached an input late and was applied beside a new
        set.
@@ -695,7 +699,7 @@ rules, which the rules above correct.
        fell silent before echoing the set that followed. That set raised
        their highest bases when it replaced the held set, and the set that
        counted both at base summed past ``C``.
-     - Only a release raises the highest base.
+     - Only released sets raise the highest base.
    * - An input raised its reservation in reports that were lost and took a
        released set with a base above the one that the output had computed.
      - An input takes its base with its acknowledged reservation.
