@@ -319,6 +319,17 @@ Weaknesses
        Letting an input take the newest valid set when a later cell names it as released would
        close this, and is not built. No test runs 256 periods without a release, where the rules
        that keep set numbers apart apply.
+   * - Model check of the rate exchange
+     - The Murphi model checks the exchange's rules as they stood before the deaf inputs, the
+       raise at every boundary after which the cells carry a released set, the validity that
+       no longer depends on recent reports, the narrower replacement for counted inputs and the
+       rule that keeps set numbers apart. It also leaves out the reset of an input (a smaller
+       version with it passed 36 million states without finishing) and crossing times that
+       vary once no cell is lost, where bursts of cells five periods apart make an input end
+       every burst in fallback. Those rules are checked by three reviews by hand and by the
+       exchange testbench (``fabsched_deaf``, ``fabsched_deaf_back``, ``fabsched_deaf_flicker``,
+       ``fabsched_valid_credit``, ``fabsched_long_hold``, ``fabsched_ack_reset``), not by the
+       model.
    * - Rate exchange and the fabric's delay
      - The count at base, the lowering of a deaf input's highest rate, the acknowledgment guard
        after an input's reset and the first release after an output's reset assume that a

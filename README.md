@@ -175,11 +175,11 @@ check, as does a run that reaches its time limit or cannot start and a build tha
 | Clock, each unit alone at the default build, slow corner | 80 MHz | met by every unit measured, by 0.01 to 0.80 ns | `make synth-unit-<unit>` |
 | Clock, whole block at the default build, slow corner | 80 MHz | met by 0.070 ns (1,893,146 cells, 322,972 registers), checked from the reports, which fail the target on negative slack or a relaxed clock | `make synth` |
 | Reassembly size | at most 30,000 registers | 480,071 cells, 76,126 registers (missed) | `make synth-unit-reasm` |
-| Line and branch coverage of the RTL over the Verilator runs of `make ci` (every top but the default-build top and the unit benches at other sizes) | 90% each | lines 98.8% (8,213 of 8,309), branches 99.0% (7,615 of 7,694) | `make ci` |
+| Line and branch coverage of the RTL over the Verilator runs of `make ci` (every top but the default-build top and the unit benches at other sizes) | 90% each | lines 98.9% (8,325 of 8,421), branches 99.0% (7,726 of 7,804) | `make ci` |
 | Cover points of the test plan, over the same runs | every point hit or excluded with a reason | 56 of 56 covered, two bins excluded | `make ci` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 43 killed, 3 proved equivalent, 2 waived of 48 | `make mutants` |
-| Whole CI run (`.ci/run`, a clean clone with an empty `HOME`) on 8 cores | 30 minutes | 1,061 s (17.7 minutes), 5,718 s of CPU for 288 test runs, 21 Verilator builds and 12 proofs | `make ci` through `.ci/run` |
-| The same on two cores (`taskset -c 0,1`) | 100 minutes | 3,960 s (66 minutes) and 7,503 s of CPU on an earlier commit with 262 test runs and 21 Verilator builds; the present run's 5,718 s of CPU were not timed on two cores | `taskset -c 0,1 .ci/run` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 41 killed, 3 proved equivalent, 2 waived of 46 | `make mutants` |
+| Whole CI run (`.ci/run`, a clean clone with an empty `HOME`) on 8 cores | 30 minutes | 1,270 s (21.2 minutes), 6,733 s of CPU for 319 test runs, 21 Verilator builds and 12 proofs, on a machine shared with one other job for its first minutes | `make ci` through `.ci/run` |
+| The same on two cores (`taskset -c 0,1`) | 100 minutes | 3,960 s (66 minutes) and 7,503 s of CPU on an earlier commit with 262 test runs and 21 Verilator builds; the present run's 6,733 s of CPU were not timed on two cores | `taskset -c 0,1 .ci/run` |
 | Mutants stage time | about 8 minutes on 8 cores, 25 on 2 | 60 s with 8 jobs in the 8-core run above and 150 s with 2 in the earlier two-core run, with the decided proofs kept | `make mutants` |
 | Formal proofs of the FIFOs, picker, codec, descriptor free list, buffer manager channel, queue order, route updates, allocator sets and fabric scheduler progress | every job passes | 12 of 12, bounded at 16 to 56 cycles but two, in 350 s of CPU one job at a time on a loaded machine | `make formal` |
 | Longer formal proofs (allocator sets at two ports, queue order to 32 cycles) | every job passes | 2 of 2 before the allocator's backlogs moved to RAM, bounded at 50 and 32 cycles, 105 s and 190 s of CPU; the allocator job, now 64 cycles, not run since | `make formal-long`, also run by `make regress` |
