@@ -811,7 +811,7 @@ rows give the findings and what was done with them.
        last release that X could take makes X deaf: its highest rate falls
        to its highest base and it is counted at base, with valid rates,
        until it echoes again.
-     - To be named.
+     - ``fabsched_deaf``, in which one input hears nothing while its rate falls in every set.
    * - Crossings vary within 10 periods with no cell lost, and two inputs'
        reports arrive in bunches, so at every boundary one of them has been
        silent for four periods. Every held set is first sent while one of
@@ -822,7 +822,7 @@ rows give the findings and what was done with them.
        and its cells carry ``rates_valid`` while the input reports. The
        release bounds are stated for cells that arrive less than four
        periods apart.
-     - To be named.
+     - ``fabsched_kept``, whose inputs pause, and ``fabsched_kept_lag`` with crossings of 300 to 700 cycles.
    * - After a hold of 254 periods, a new set takes the number of the old
        one, and an echo of the old set is credited to the new one, which is
        released while an input can still take the old rate (33,522 against
@@ -830,7 +830,7 @@ rows give the findings and what was done with them.
      - Major
      - A ready set is dropped when its number equals that of a set held for
        128 periods or more and last sent in the last 40 periods.
-     - To be named.
+     - ``fabsched_long_hold``.
    * - Counted bases above a lowered ``CAPACITY`` leave a negative rest,
        which the formulas turn into a rate of 60,640 or a division of zero by
        zero.
@@ -859,7 +859,7 @@ rows give the findings and what was done with them.
      - Minor
      - A released set raises the highest rate and base of an input only at
        a boundary after which its cells carry ``rates_valid`` to it.
-     - To be named.
+     - ``fabsched_valid_credit``, whose cells wait for credit.
    * - A report arrives after a boundary but before the period's cell to its
        input leaves after a wait for credit, so the cell carries
        ``rates_valid`` and a release for which the input's highest rate was
@@ -867,14 +867,14 @@ rows give the findings and what was done with them.
      - Critical
      - ``rates_valid`` is decided once per period at its boundary, for every
        cell of the period.
-     - To be named.
+     - ``fabsched_valid_credit``.
    * - A deaf input whose rate in the held set is below its highest base,
        after an oversubscription or a lowered reservation, keeps every set
        from being released, because lowering its highest rate to its highest
        base is not enough.
      - Major
      - A deaf input is counted at base (see the first row).
-     - To be named.
+     - ``fabsched_deaf``.
    * - A reset input whose first eight reports are lost lets the output
        compute sets from its last report before the reset for 24 more
        periods, and such a set's cells reach it after its 100th boundary and
@@ -883,7 +883,7 @@ rows give the findings and what was done with them.
      - Major
      - The guard after an input's reset is 124 boundaries, which covers the
        24 periods before the count at base.
-     - To be named.
+     - ``fabsched_ack_reset``.
    * - A deaf input is counted at base 37 periods after its last release,
        not 36, when that release's cell took the whole crossing.
      - Minor
@@ -902,14 +902,14 @@ rows give the findings and what was done with them.
      - Critical
      - While an input is deaf, its cells carry ``rates_valid`` only with a
        set that counts it at base.
-     - To be named.
+     - ``fabsched_deaf_back``.
    * - An input that hears one cell in eight turns deaf and back every few
        periods, and each change of the counted inputs replaced the held set,
        so no set was released again.
      - Major
      - A ready set replaces the held set for the counted inputs only when it
        counts at base an input that the held set does not.
-     - To be named.
+     - ``fabsched_deaf_flicker``.
    * - The text gave a counted input's base in a set as the lower of its rate
        and its reservation, so after it lowered its reservation a release set
        its highest rate below the base it still applied (110 against 100).
